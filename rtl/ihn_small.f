@@ -1,0 +1,24 @@
+rtl/cfg/ihn_cfg_small.sv
+rtl/ihn_pkg.sv
+rtl/slice/ihn_trk_pkg.sv
+rtl/lib/ihn_reset_sync.sv
+rtl/lib/ihn_fifo.sv
+rtl/lib/ihn_rr_arb.sv
+rtl/lib/ihn_first_set.sv
+rtl/lib/ihn_secded_enc.sv
+rtl/lib/ihn_secded_dec.sv
+rtl/lib/ihn_ram_1r1w.sv
+rtl/slice/ihn_arb.sv
+rtl/slice/ihn_hazard.sv
+rtl/slice/ihn_sf.sv
+rtl/slice/ihn_decide.sv
+rtl/slice/ihn_tracker.sv
+rtl/slice/ihn_snoop.sv
+rtl/slice/ihn_datapath.sv
+rtl/slice/ihn_memif.sv
+rtl/slice/ihn_slice.sv
+rtl/port/ihn_cport.sv
+rtl/port/ihn_iobridge.sv
+rtl/port/ihn_xbar.sv
+rtl/port/ihn_regs.sv
+rtl/ihn_top.sv

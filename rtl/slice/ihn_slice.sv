@@ -1,0 +1,442 @@
+// One address slice: arbiter, pipeline, trackers, snoop engine, data path and memory port.
+module ihn_slice
+  import ihn_pkg::*;
+  import ihn_trk_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests
+    input  logic  [NUM_PORTS-1:0] xbar_slc_req_valid,
+    input  creq_t [NUM_PORTS-1:0] xbar_slc_req,
+    output logic  [NUM_PORTS-1:0] slc_xbar_req_ready,
+
+    // Inbound responses and data, always sunk
+    input logic    [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    input rsp_in_t [NUM_CPORTS-1:0] xbar_slc_rsp,
+    input logic                     xbar_slc_dat_valid,
+    input dat_in_t                  xbar_slc_dat,
+
+    // Outbound snoops, responses and data
+    output logic  [NUM_CPORTS-1:0] slc_xbar_snp_valid,
+    output csnp_t [NUM_CPORTS-1:0] slc_xbar_snp,
+    input  logic  [NUM_CPORTS-1:0] xbar_slc_snp_ready,
+    output logic  [ NUM_PORTS-1:0] slc_xbar_rsp_valid,
+    output crsp_t [ NUM_PORTS-1:0] slc_xbar_rsp,
+    input  logic  [ NUM_PORTS-1:0] xbar_slc_rsp_ready,
+    output logic  [ NUM_PORTS-1:0] slc_xbar_dat_valid,
+    output cdat_t [ NUM_PORTS-1:0] slc_xbar_dat,
+    input  logic  [ NUM_PORTS-1:0] xbar_slc_dat_ready,
+
+    // Memory port
+    output logic    hn_mem_aw_valid,
+    output mem_ax_t hn_mem_aw,
+    input  logic    mem_hn_aw_ready,
+    output logic    hn_mem_w_valid,
+    output mem_w_t  hn_mem_w,
+    input  logic    mem_hn_w_ready,
+    input  logic    mem_hn_b_valid,
+    input  mem_b_t  mem_hn_b,
+    output logic    hn_mem_b_ready,
+    output logic    hn_mem_ar_valid,
+    output mem_ax_t hn_mem_ar,
+    input  logic    mem_hn_ar_ready,
+    input  logic    mem_hn_r_valid,
+    input  mem_r_t  mem_hn_r,
+    output logic    hn_mem_r_ready,
+
+    // Register block
+    input  slc_cfg_t     regs_slc_cfg,
+    input  slc_dbg_req_t regs_slc_dbg_req,
+    output logic         slc_regs_dbg_ack,
+    output slc_dbg_rsp_t slc_regs_dbg_rsp,
+    input  slc_dbg_req_t regs_slc_lost_clr_req,
+    output logic         slc_regs_lost_clr_ack,
+    output slc_status_t  slc_regs_status
+);
+
+  // PIPELINE STAGES
+  pipe_op_t arb_sf_op_s0;
+  pipe_op_t sf_op_s1;
+  pipe_op_t sf_op_s2;
+  pipe_op_t sf_op_s3;
+  pipe_op_t sf_op_s4;
+
+  // ARBITER AND TRACKERS
+  trk_vec_t  trk_arb_free;
+  logic      arb_trk_alloc_valid;
+  trk_idx_t  arb_trk_alloc_idx;
+  creq_t     arb_trk_alloc_req;
+  logic      trk_arb_rerun_valid;
+  trk_idx_t  trk_arb_rerun_idx;
+  creq_t     trk_arb_rerun_req;
+  logic      arb_trk_rerun_ready;
+  logic      arb_trk_rsp_valid;
+  port_idx_t arb_trk_rsp_port;
+  crsp_t     arb_trk_rsp;
+  port_vec_t trk_arb_rsp_ready;
+  logic      sf_arb_init_done;
+  logic      arb_regs_retry;
+
+  // HAZARD UNIT
+  logic       arb_haz_alloc_valid;
+  trk_idx_t   arb_haz_alloc_idx;
+  line_addr_t arb_haz_alloc_line;
+  logic       haz_dec_sleep_s1;
+  logic       dec_haz_victim_valid_s4;
+  trk_idx_t   dec_haz_victim_idx_s4;
+  line_addr_t dec_haz_victim_line_s4;
+  logic       trk_haz_release_valid;
+  trk_idx_t   trk_haz_release_idx;
+  logic       trk_haz_victim_done_valid;
+  trk_idx_t   trk_haz_victim_done_idx;
+  trk_vec_t   haz_trk_wake;
+
+  // FILTER AND DECIDE
+  way_vec_t   trk_sf_locked_ways_s1;
+  sf_lookup_t sf_dec_lookup_s3;
+  sf_write_t  dec_sf_write_s4;
+  trk_start_t dec_trk_start_s4;
+  logic       dec_mem_rd_valid_s3;
+  mem_req_t   dec_mem_rd_s3;
+  logic       dec_snp_valid_s3;
+  snp_req_t   dec_snp_s3;
+  logic       sf_regs_ce;
+  logic       sf_regs_ue;
+  set_t       sf_regs_ue_set;
+  way_t       sf_regs_ue_way;
+  logic       sf_regs_ue_set_state;
+
+  // SNOOP ENGINE
+  logic         trk_snp_req_valid;
+  snp_req_t     trk_snp_req;
+  logic         snp_trk_req_ready;
+  logic         snp_trk_done_valid;
+  trk_idx_t     snp_trk_done_idx;
+  snp_summary_t snp_trk_done;
+  cport_vec_t   snp_regs_busy;
+  logic         snp_regs_tag_err;
+  port_idx_t    snp_regs_tag_err_port;
+  logic         snp_regs_snoop;
+
+  // MEMORY AND DATA PATH
+  logic          trk_mem_rd_valid;
+  mem_req_t      trk_mem_rd;
+  logic          mem_trk_rd_done_valid;
+  mem_done_t     mem_trk_rd_done;
+  logic          trk_mem_wr_valid;
+  mem_req_t      trk_mem_wr;
+  logic          mem_trk_wr_ready;
+  logic          mem_trk_wr_done_valid;
+  mem_done_t     mem_trk_wr_done;
+  logic          mem_dp_rd_valid;
+  trk_idx_t      mem_dp_rd_trk;
+  logic          mem_dp_rd_beat;
+  data_t         mem_dp_rd_data;
+  logic          mem_dp_wdata_req_valid;
+  trk_idx_t      mem_dp_wdata_req_trk;
+  logic          mem_dp_wdata_req_beat;
+  logic          dp_mem_wdata_req_ready;
+  logic          dp_mem_wdata_valid;
+  data_t         dp_mem_wdata;
+  byte_en_t      dp_mem_wdata_strb;
+  logic          dp_trk_dat_valid;
+  dp_dat_event_t dp_trk_dat;
+  logic          trk_dp_send_valid;
+  dp_send_t      trk_dp_send;
+  port_vec_t     dp_trk_send_ready;
+  logic          dp_trk_send_done_valid;
+  trk_idx_t      dp_trk_send_done_idx;
+  logic          mem_regs_err;
+  axi_resp_e     mem_regs_err_resp;
+  addr_t         mem_regs_err_addr;
+  logic          mem_regs_read;
+  logic          mem_regs_write;
+
+  // STATUS
+  cport_vec_t trk_regs_busy;
+  logic       trk_regs_tag_err;
+  port_idx_t  trk_regs_tag_err_port;
+
+  ihn_arb #(
+      .SLICE_ID(SLICE_ID)
+  ) u_arb (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .xbar_arb_req_valid   (xbar_slc_req_valid),
+      .xbar_arb_req         (xbar_slc_req),
+      .arb_xbar_req_ready   (slc_xbar_req_ready),
+      .regs_arb_cfg         (regs_slc_cfg),
+      .sf_arb_init_done     (sf_arb_init_done),
+      .regs_arb_dbg_req     (regs_slc_dbg_req),
+      .arb_regs_dbg_ack     (slc_regs_dbg_ack),
+      .regs_arb_lost_clr_req(regs_slc_lost_clr_req),
+      .arb_regs_lost_clr_ack(slc_regs_lost_clr_ack),
+      .trk_arb_free         (trk_arb_free),
+      .arb_trk_alloc_valid  (arb_trk_alloc_valid),
+      .arb_trk_alloc_idx    (arb_trk_alloc_idx),
+      .arb_trk_alloc_req    (arb_trk_alloc_req),
+      .trk_arb_rerun_valid  (trk_arb_rerun_valid),
+      .trk_arb_rerun_idx    (trk_arb_rerun_idx),
+      .trk_arb_rerun_req    (trk_arb_rerun_req),
+      .arb_trk_rerun_ready  (arb_trk_rerun_ready),
+      .arb_trk_rsp_valid    (arb_trk_rsp_valid),
+      .arb_trk_rsp_port     (arb_trk_rsp_port),
+      .arb_trk_rsp          (arb_trk_rsp),
+      .trk_arb_rsp_ready    (trk_arb_rsp_ready),
+      .arb_haz_alloc_valid  (arb_haz_alloc_valid),
+      .arb_haz_alloc_idx    (arb_haz_alloc_idx),
+      .arb_haz_alloc_line   (arb_haz_alloc_line),
+      .arb_sf_op_s0         (arb_sf_op_s0),
+      .sf_op_s1             (sf_op_s1),
+      .sf_op_s2             (sf_op_s2),
+      .sf_op_s3             (sf_op_s3),
+      .sf_op_s4             (sf_op_s4),
+      .arb_regs_retry       (arb_regs_retry)
+  );
+
+  ihn_hazard u_hazard (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .arb_haz_alloc_valid      (arb_haz_alloc_valid),
+      .arb_haz_alloc_idx        (arb_haz_alloc_idx),
+      .arb_haz_alloc_line       (arb_haz_alloc_line),
+      .sf_op_s1                 (sf_op_s1),
+      .haz_dec_sleep_s1         (haz_dec_sleep_s1),
+      .dec_haz_victim_valid_s4  (dec_haz_victim_valid_s4),
+      .dec_haz_victim_idx_s4    (dec_haz_victim_idx_s4),
+      .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
+      .trk_haz_release_valid    (trk_haz_release_valid),
+      .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
+      .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_wake             (haz_trk_wake)
+  );
+
+  ihn_sf u_sf (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .arb_sf_op_s0         (arb_sf_op_s0),
+      .sf_op_s1             (sf_op_s1),
+      .sf_op_s2             (sf_op_s2),
+      .sf_op_s3             (sf_op_s3),
+      .sf_op_s4             (sf_op_s4),
+      .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
+      .regs_sf_domain       (regs_slc_cfg.domain),
+      .sf_dec_lookup_s3     (sf_dec_lookup_s3),
+      .dec_sf_write_s4      (dec_sf_write_s4),
+      .sf_arb_init_done     (sf_arb_init_done),
+      .sf_regs_dbg_rsp      (slc_regs_dbg_rsp),
+      .sf_regs_ce           (sf_regs_ce),
+      .sf_regs_ue           (sf_regs_ue),
+      .sf_regs_ue_set       (sf_regs_ue_set),
+      .sf_regs_ue_way       (sf_regs_ue_way),
+      .sf_regs_ue_set_state (sf_regs_ue_set_state)
+  );
+
+  ihn_decide #(
+      .SLICE_ID(SLICE_ID)
+  ) u_decide (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_dec_cfg           (regs_slc_cfg),
+      .haz_dec_sleep_s1       (haz_dec_sleep_s1),
+      .sf_op_s3               (sf_op_s3),
+      .sf_dec_lookup_s3       (sf_dec_lookup_s3),
+      .dec_mem_rd_valid_s3    (dec_mem_rd_valid_s3),
+      .dec_mem_rd_s3          (dec_mem_rd_s3),
+      .dec_snp_valid_s3       (dec_snp_valid_s3),
+      .dec_snp_s3             (dec_snp_s3),
+      .dec_sf_write_s4        (dec_sf_write_s4),
+      .dec_haz_victim_valid_s4(dec_haz_victim_valid_s4),
+      .dec_haz_victim_idx_s4  (dec_haz_victim_idx_s4),
+      .dec_haz_victim_line_s4 (dec_haz_victim_line_s4),
+      .dec_trk_start_s4       (dec_trk_start_s4)
+  );
+
+  ihn_tracker #(
+      .SLICE_ID(SLICE_ID)
+  ) u_tracker (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_trk_cfg             (regs_slc_cfg),
+      .trk_arb_free             (trk_arb_free),
+      .arb_trk_alloc_valid      (arb_trk_alloc_valid),
+      .arb_trk_alloc_idx        (arb_trk_alloc_idx),
+      .arb_trk_alloc_req        (arb_trk_alloc_req),
+      .trk_arb_rerun_valid      (trk_arb_rerun_valid),
+      .trk_arb_rerun_idx        (trk_arb_rerun_idx),
+      .trk_arb_rerun_req        (trk_arb_rerun_req),
+      .arb_trk_rerun_ready      (arb_trk_rerun_ready),
+      .arb_trk_rsp_valid        (arb_trk_rsp_valid),
+      .arb_trk_rsp_port         (arb_trk_rsp_port),
+      .arb_trk_rsp              (arb_trk_rsp),
+      .trk_arb_rsp_ready        (trk_arb_rsp_ready),
+      .sf_op_s1                 (sf_op_s1),
+      .trk_sf_locked_ways_s1    (trk_sf_locked_ways_s1),
+      .dec_trk_start_s4         (dec_trk_start_s4),
+      .haz_trk_wake             (haz_trk_wake),
+      .trk_haz_release_valid    (trk_haz_release_valid),
+      .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
+      .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .trk_snp_req_valid        (trk_snp_req_valid),
+      .trk_snp_req              (trk_snp_req),
+      .snp_trk_req_ready        (snp_trk_req_ready),
+      .snp_trk_done_valid       (snp_trk_done_valid),
+      .snp_trk_done_idx         (snp_trk_done_idx),
+      .snp_trk_done             (snp_trk_done),
+      .trk_mem_rd_valid         (trk_mem_rd_valid),
+      .trk_mem_rd               (trk_mem_rd),
+      .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
+      .mem_trk_rd_done          (mem_trk_rd_done),
+      .trk_mem_wr_valid         (trk_mem_wr_valid),
+      .trk_mem_wr               (trk_mem_wr),
+      .mem_trk_wr_ready         (mem_trk_wr_ready),
+      .mem_trk_wr_done_valid    (mem_trk_wr_done_valid),
+      .mem_trk_wr_done          (mem_trk_wr_done),
+      .dp_trk_dat_valid         (dp_trk_dat_valid),
+      .dp_trk_dat               (dp_trk_dat),
+      .trk_dp_send_valid        (trk_dp_send_valid),
+      .trk_dp_send              (trk_dp_send),
+      .dp_trk_send_ready        (dp_trk_send_ready),
+      .dp_trk_send_done_valid   (dp_trk_send_done_valid),
+      .dp_trk_send_done_idx     (dp_trk_send_done_idx),
+      .xbar_trk_rsp_valid       (xbar_slc_rsp_valid),
+      .xbar_trk_rsp             (xbar_slc_rsp),
+      .slc_xbar_rsp_valid       (slc_xbar_rsp_valid),
+      .slc_xbar_rsp             (slc_xbar_rsp),
+      .xbar_slc_rsp_ready       (xbar_slc_rsp_ready),
+      .trk_regs_busy            (trk_regs_busy),
+      .trk_regs_tag_err         (trk_regs_tag_err),
+      .trk_regs_tag_err_port    (trk_regs_tag_err_port)
+  );
+
+  ihn_snoop #(
+      .SLICE_ID(SLICE_ID)
+  ) u_snoop (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_snp_domain      (regs_slc_cfg.domain),
+      .dec_snp_valid_s3     (dec_snp_valid_s3),
+      .dec_snp_s3           (dec_snp_s3),
+      .trk_snp_req_valid    (trk_snp_req_valid),
+      .trk_snp_req          (trk_snp_req),
+      .snp_trk_req_ready    (snp_trk_req_ready),
+      .slc_xbar_snp_valid   (slc_xbar_snp_valid),
+      .slc_xbar_snp         (slc_xbar_snp),
+      .xbar_slc_snp_ready   (xbar_slc_snp_ready),
+      .xbar_snp_rsp_valid   (xbar_slc_rsp_valid),
+      .xbar_snp_rsp         (xbar_slc_rsp),
+      .snp_trk_done_valid   (snp_trk_done_valid),
+      .snp_trk_done_idx     (snp_trk_done_idx),
+      .snp_trk_done         (snp_trk_done),
+      .snp_regs_busy        (snp_regs_busy),
+      .snp_regs_tag_err     (snp_regs_tag_err),
+      .snp_regs_tag_err_port(snp_regs_tag_err_port),
+      .snp_regs_snoop       (snp_regs_snoop)
+  );
+
+  ihn_datapath #(
+      .SLICE_ID(SLICE_ID)
+  ) u_datapath (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .xbar_slc_dat_valid    (xbar_slc_dat_valid),
+      .xbar_slc_dat          (xbar_slc_dat),
+      .dp_trk_dat_valid      (dp_trk_dat_valid),
+      .dp_trk_dat            (dp_trk_dat),
+      .mem_dp_rd_valid       (mem_dp_rd_valid),
+      .mem_dp_rd_trk         (mem_dp_rd_trk),
+      .mem_dp_rd_beat        (mem_dp_rd_beat),
+      .mem_dp_rd_data        (mem_dp_rd_data),
+      .mem_dp_wdata_req_valid(mem_dp_wdata_req_valid),
+      .mem_dp_wdata_req_trk  (mem_dp_wdata_req_trk),
+      .mem_dp_wdata_req_beat (mem_dp_wdata_req_beat),
+      .dp_mem_wdata_req_ready(dp_mem_wdata_req_ready),
+      .dp_mem_wdata_valid    (dp_mem_wdata_valid),
+      .dp_mem_wdata          (dp_mem_wdata),
+      .dp_mem_wdata_strb     (dp_mem_wdata_strb),
+      .trk_dp_send_valid     (trk_dp_send_valid),
+      .trk_dp_send           (trk_dp_send),
+      .dp_trk_send_ready     (dp_trk_send_ready),
+      .dp_trk_send_done_valid(dp_trk_send_done_valid),
+      .dp_trk_send_done_idx  (dp_trk_send_done_idx),
+      .slc_xbar_dat_valid    (slc_xbar_dat_valid),
+      .slc_xbar_dat          (slc_xbar_dat),
+      .xbar_slc_dat_ready    (xbar_slc_dat_ready)
+  );
+
+  ihn_memif u_memif (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dec_mem_rd_valid_s3   (dec_mem_rd_valid_s3),
+      .dec_mem_rd_s3         (dec_mem_rd_s3),
+      .trk_mem_rd_valid      (trk_mem_rd_valid),
+      .trk_mem_rd            (trk_mem_rd),
+      .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
+      .mem_trk_rd_done       (mem_trk_rd_done),
+      .trk_mem_wr_valid      (trk_mem_wr_valid),
+      .trk_mem_wr            (trk_mem_wr),
+      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .mem_trk_wr_done_valid (mem_trk_wr_done_valid),
+      .mem_trk_wr_done       (mem_trk_wr_done),
+      .mem_dp_rd_valid       (mem_dp_rd_valid),
+      .mem_dp_rd_trk         (mem_dp_rd_trk),
+      .mem_dp_rd_beat        (mem_dp_rd_beat),
+      .mem_dp_rd_data        (mem_dp_rd_data),
+      .mem_dp_wdata_req_valid(mem_dp_wdata_req_valid),
+      .mem_dp_wdata_req_trk  (mem_dp_wdata_req_trk),
+      .mem_dp_wdata_req_beat (mem_dp_wdata_req_beat),
+      .dp_mem_wdata_req_ready(dp_mem_wdata_req_ready),
+      .dp_mem_wdata_valid    (dp_mem_wdata_valid),
+      .dp_mem_wdata          (dp_mem_wdata),
+      .dp_mem_wdata_strb     (dp_mem_wdata_strb),
+      .hn_mem_aw_valid       (hn_mem_aw_valid),
+      .hn_mem_aw             (hn_mem_aw),
+      .mem_hn_aw_ready       (mem_hn_aw_ready),
+      .hn_mem_w_valid        (hn_mem_w_valid),
+      .hn_mem_w              (hn_mem_w),
+      .mem_hn_w_ready        (mem_hn_w_ready),
+      .mem_hn_b_valid        (mem_hn_b_valid),
+      .mem_hn_b              (mem_hn_b),
+      .hn_mem_b_ready        (hn_mem_b_ready),
+      .hn_mem_ar_valid       (hn_mem_ar_valid),
+      .hn_mem_ar             (hn_mem_ar),
+      .mem_hn_ar_ready       (mem_hn_ar_ready),
+      .mem_hn_r_valid        (mem_hn_r_valid),
+      .mem_hn_r              (mem_hn_r),
+      .hn_mem_r_ready        (hn_mem_r_ready),
+      .mem_regs_err          (mem_regs_err),
+      .mem_regs_err_resp     (mem_regs_err_resp),
+      .mem_regs_err_addr     (mem_regs_err_addr),
+      .mem_regs_read         (mem_regs_read),
+      .mem_regs_write        (mem_regs_write)
+  );
+
+  // STATUS TO THE REGISTER BLOCK
+  always_comb begin
+    slc_regs_status = '0;
+    slc_regs_status.init_done = sf_arb_init_done;
+    slc_regs_status.busy = trk_regs_busy | snp_regs_busy;
+    slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
+    slc_regs_status.events.hit = sf_op_s3.valid && sf_dec_lookup_s3.hit;
+    slc_regs_status.events.snoop = snp_regs_snoop;
+    slc_regs_status.events.retry = arb_regs_retry;
+    slc_regs_status.events.mem_read = mem_regs_read;
+    slc_regs_status.events.mem_write = mem_regs_write;
+    slc_regs_status.ce = sf_regs_ce;
+    slc_regs_status.ue = sf_regs_ue;
+    slc_regs_status.ue_set = sf_regs_ue_set;
+    slc_regs_status.ue_way = sf_regs_ue_way;
+    slc_regs_status.ue_set_state = sf_regs_ue_set_state;
+    slc_regs_status.mem_err = mem_regs_err;
+    slc_regs_status.mem_err_resp = mem_regs_err_resp;
+    slc_regs_status.mem_err_addr = mem_regs_err_addr;
+    slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
+    slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
+  end
+
+endmodule
