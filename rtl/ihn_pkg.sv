@@ -50,6 +50,7 @@ package ihn_pkg;
   typedef logic [NUM_CPORTS-1:0] cport_vec_t;
   typedef logic [NUM_PORTS-1:0] port_vec_t;
   typedef logic [NUM_TRK-1:0] trk_vec_t;
+  typedef logic [TRK_W-1:0] trk_slot_t;  // tracker index sized to the build
   typedef logic [TXN_W-1:0] txn_t;
   typedef logic [QOS_W-1:0] qos_t;
 
@@ -472,6 +473,11 @@ package ihn_pkg;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
+
+  // TRACKER INDEX
+  function automatic trk_slot_t trk_slot(trk_idx_t trk);
+    return trk[TRK_W-1:0];
+  endfunction
 
   // ADDRESS HASH
   function automatic line_addr_t line_of(addr_t addr);

@@ -60,30 +60,316 @@ module ihn_memif
     output logic      mem_regs_write
 );
 
-  assign mem_trk_rd_done_valid = 1'b0;
-  assign mem_trk_rd_done = '0;
-  assign mem_trk_wr_ready = 1'b0;
-  assign mem_trk_wr_done_valid = 1'b0;
-  assign mem_trk_wr_done = '0;
-  assign mem_dp_rd_valid = 1'b0;
-  assign mem_dp_rd_trk = '0;
-  assign mem_dp_rd_beat = 1'b0;
-  assign mem_dp_rd_data = '0;
-  assign mem_dp_wdata_req_valid = 1'b0;
-  assign mem_dp_wdata_req_trk = '0;
-  assign mem_dp_wdata_req_beat = 1'b0;
-  assign hn_mem_aw_valid = 1'b0;
-  assign hn_mem_aw = '0;
-  assign hn_mem_w_valid = 1'b0;
-  assign hn_mem_w = '0;
-  assign hn_mem_b_ready = 1'b0;
-  assign hn_mem_ar_valid = 1'b0;
-  assign hn_mem_ar = '0;
-  assign hn_mem_r_ready = 1'b0;
-  assign mem_regs_err = 1'b0;
-  assign mem_regs_err_resp = AXI_OKAY;
-  assign mem_regs_err_addr = '0;
-  assign mem_regs_read = 1'b0;
-  assign mem_regs_write = 1'b0;
+  localparam int unsigned WR_QUEUE_DEPTH = 4;
+  localparam int unsigned W_QUEUE_DEPTH = 4;
+  localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
+
+  // READ ADDRESS
+  // A read goes straight into the AR register when nothing waits; otherwise it
+  // parks as a pending bit of its tracker, since every tracker has at most one read.
+  trk_vec_t                         rd_pend_q;
+  trk_vec_t                         rd_pend_set;
+  trk_vec_t                         rd_pend_clr;
+  line_addr_t                       rd_line_q    [NUM_TRK];
+
+  logic                             ar_valid_q;
+  mem_req_t                         ar_req_q;
+  logic                             ar_load;
+  logic                             ar_load_pend;
+  logic                             ar_load_dec;
+  logic                             ar_load_trk;
+  mem_req_t                         ar_req_d;
+
+  logic                             pend_any;
+  trk_idx_t                         pend_idx;
+  logic       [$clog2(NUM_TRK)-1:0] pend_pick;
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_pend_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rd_pend_q),
+      .advance    (ar_load_pend),
+      .grant      (),
+      .grant_idx  (pend_pick),
+      .grant_valid(pend_any)
+  );
+
+  assign pend_idx = trk_idx_t'(pend_pick);
+  assign ar_load = !ar_valid_q || mem_hn_ar_ready;
+  assign ar_load_pend = ar_load && pend_any;
+  assign ar_load_dec = ar_load && !pend_any && dec_mem_rd_valid_s3;
+  assign ar_load_trk = ar_load && !pend_any && !dec_mem_rd_valid_s3 && trk_mem_rd_valid;
+
+  always_comb begin
+    ar_req_d = '0;
+    if (pend_any) begin
+      ar_req_d.trk  = pend_idx;
+      ar_req_d.line = rd_line_q[trk_slot(pend_idx)];
+    end else if (dec_mem_rd_valid_s3) begin
+      ar_req_d = dec_mem_rd_s3;
+    end else begin
+      ar_req_d = trk_mem_rd;
+    end
+  end
+
+  always_comb begin
+    rd_pend_set = '0;
+    rd_pend_clr = '0;
+    if (dec_mem_rd_valid_s3 && !ar_load_dec) begin
+      rd_pend_set[trk_slot(dec_mem_rd_s3.trk)] = 1'b1;
+    end
+    if (trk_mem_rd_valid && !ar_load_trk) begin
+      rd_pend_set[trk_slot(trk_mem_rd.trk)] = 1'b1;
+    end
+    if (ar_load_pend) begin
+      rd_pend_clr[trk_slot(pend_idx)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_q <= '0;
+    end else if (|rd_pend_set || |rd_pend_clr) begin
+      rd_pend_q <= (rd_pend_q & ~rd_pend_clr) | rd_pend_set;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_rd_line
+    logic rd_line_en;
+
+    assign rd_line_en = (dec_mem_rd_valid_s3 && dec_mem_rd_s3.trk == trk_idx_t'(t))
+        || (trk_mem_rd_valid && trk_mem_rd.trk == trk_idx_t'(t));
+
+    always_ff @(posedge clk) begin
+      if (rd_line_en) begin
+        rd_line_q[t] <= (dec_mem_rd_valid_s3 && dec_mem_rd_s3.trk == trk_idx_t'(t)) ?
+            dec_mem_rd_s3.line : trk_mem_rd.line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= ar_load_pend || ar_load_dec || ar_load_trk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_req_q <= ar_req_d;
+    end
+  end
+
+  assign hn_mem_ar_valid = ar_valid_q;
+  assign hn_mem_ar = '{
+          id: ar_req_q.trk,
+          addr: {ar_req_q.line, LINE_OFFSET_W'(0)},
+          len: 8'd1,
+          size: AXI_SIZE_32B,
+          burst: AXI_BURST_INCR
+      };
+  assign mem_regs_read = ar_valid_q && mem_hn_ar_ready;
+
+  // READ DATA
+  // Beats are registered once and written to the read buffer, so R never waits.
+  logic     r_valid_q;
+  mem_r_t   r_q;
+  trk_vec_t r_beat_q;  // second beat expected next
+  trk_vec_t r_err_q;
+  logic     r_err;
+
+  assign hn_mem_r_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= mem_hn_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_hn_r_valid) begin
+      r_q <= mem_hn_r;
+    end
+  end
+
+  assign r_err = (r_q.resp != AXI_OKAY);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beat_q <= '0;
+      r_err_q  <= '0;
+    end else if (r_valid_q) begin
+      r_beat_q[trk_slot(r_q.id)] <= !r_q.last;
+      r_err_q[trk_slot(r_q.id)]  <= !r_q.last && (r_err_q[trk_slot(r_q.id)] || r_err);
+    end
+  end
+
+  assign mem_dp_rd_valid = r_valid_q;
+  assign mem_dp_rd_trk = r_q.id;
+  assign mem_dp_rd_beat = r_beat_q[trk_slot(r_q.id)];
+  assign mem_dp_rd_data = r_q.data;
+
+  assign mem_trk_rd_done_valid = r_valid_q && r_q.last;
+  assign mem_trk_rd_done = '{trk: r_q.id, err: r_err_q[trk_slot(r_q.id)] || r_err};
+
+  // WRITE REQUESTS
+  logic     wr_req_valid;
+  trk_idx_t wr_req_trk;
+  logic     wr_req_pop;
+  logic     aw_push;
+  logic     aw_ready;
+  logic     job_push;
+  logic     job_ready;
+
+  assign mem_trk_wr_ready = aw_ready && job_ready;
+  assign aw_push = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign job_push = aw_push;
+
+  // Address channel
+  mem_req_t aw_req;
+
+  ihn_fifo #(
+      .WIDTH($bits(mem_req_t)),
+      .DEPTH(WR_QUEUE_DEPTH)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push),
+      .in_ready (aw_ready),
+      .in_data  (trk_mem_wr),
+      .out_valid(hn_mem_aw_valid),
+      .out_ready(mem_hn_aw_ready),
+      .out_data (aw_req),
+      .count    ()
+  );
+
+  assign hn_mem_aw = '{
+          id: aw_req.trk,
+          addr: {aw_req.line, LINE_OFFSET_W'(0)},
+          len: 8'd1,
+          size: AXI_SIZE_32B,
+          burst: AXI_BURST_INCR
+      };
+  assign mem_regs_write = hn_mem_aw_valid && mem_hn_aw_ready;
+
+  // Data fetch jobs, one per line, two line-buffer reads each
+  ihn_fifo #(
+      .WIDTH(TRK_IDX_W),
+      .DEPTH(WR_QUEUE_DEPTH)
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_ready),
+      .in_data  (trk_mem_wr.trk),
+      .out_valid(wr_req_valid),
+      .out_ready(wr_req_pop),
+      .out_data (wr_req_trk),
+      .count    ()
+  );
+
+  // Line addresses of the writes in flight, for the error record
+  line_addr_t wr_line_q[NUM_TRK];
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_wr_line
+    logic wr_line_en;
+
+    assign wr_line_en = aw_push && (trk_mem_wr.trk == trk_idx_t'(t));
+
+    always_ff @(posedge clk) begin
+      if (wr_line_en) begin
+        wr_line_q[t] <= trk_mem_wr.line;
+      end
+    end
+  end
+
+  // WRITE DATA
+  // A beat is requested only when the W queue has room for it and every beat in flight.
+  logic                   fetch_beat_q;
+  logic                   fetch;
+  logic                   fetch_valid_q;
+  logic                   fetch_last_q;
+  logic   [W_COUNT_W-1:0] w_count;
+  logic                   w_room;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                   w_ready;  // always high by w_room, checked by assertion
+  // verilator lint_on UNUSEDSIGNAL
+  mem_w_t                 w_in;
+
+  assign w_room = (w_count + W_COUNT_W'(fetch_valid_q)) < W_COUNT_W'(W_QUEUE_DEPTH);
+  assign mem_dp_wdata_req_valid = wr_req_valid && w_room;
+  assign mem_dp_wdata_req_trk = wr_req_trk;
+  assign mem_dp_wdata_req_beat = fetch_beat_q;
+  assign fetch = mem_dp_wdata_req_valid && dp_mem_wdata_req_ready;
+  assign wr_req_pop = fetch && fetch_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_beat_q <= 1'b0;
+    end else if (fetch) begin
+      fetch_beat_q <= !fetch_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      fetch_last_q  <= 1'b0;
+    end else begin
+      fetch_valid_q <= fetch;
+      fetch_last_q  <= fetch && fetch_beat_q;
+    end
+  end
+
+  assign w_in = '{data: dp_mem_wdata, strb: dp_mem_wdata_strb, last: fetch_last_q};
+
+  ihn_fifo #(
+      .WIDTH($bits(mem_w_t)),
+      .DEPTH(W_QUEUE_DEPTH)
+  ) u_w_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dp_mem_wdata_valid),
+      .in_ready (w_ready),
+      .in_data  (w_in),
+      .out_valid(hn_mem_w_valid),
+      .out_ready(mem_hn_w_ready),
+      .out_data (hn_mem_w),
+      .count    (w_count)
+  );
+
+  // WRITE RESPONSE
+  logic b_err;
+
+  assign hn_mem_b_ready = 1'b1;
+  assign b_err = (mem_hn_b.resp != AXI_OKAY);
+  assign mem_trk_wr_done_valid = mem_hn_b_valid;
+  assign mem_trk_wr_done = '{trk: mem_hn_b.id, err: b_err};
+
+  // ERROR RECORD
+  logic rd_err_report;
+  logic wr_err_report;
+
+  assign rd_err_report = r_valid_q && r_err;
+  assign wr_err_report = mem_hn_b_valid && b_err;
+
+  always_comb begin
+    mem_regs_err = rd_err_report || wr_err_report;
+    mem_regs_err_resp = AXI_OKAY;
+    mem_regs_err_addr = '0;
+    if (rd_err_report) begin
+      mem_regs_err_resp = r_q.resp;
+      mem_regs_err_addr = {rd_line_q[trk_slot(r_q.id)], LINE_OFFSET_W'(0)};
+    end else if (wr_err_report) begin
+      mem_regs_err_resp = mem_hn_b.resp;
+      mem_regs_err_addr = {wr_line_q[trk_slot(mem_hn_b.id)], LINE_OFFSET_W'(0)};
+    end
+  end
 
 endmodule

@@ -1,0 +1,74 @@
+// Assertions bound into the memory interface.
+module ihn_memif_chk
+  import ihn_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     dec_mem_rd_valid_s3,
+    input mem_req_t dec_mem_rd_s3,
+    input logic     trk_mem_rd_valid,
+    input mem_req_t trk_mem_rd,
+    input logic     hn_mem_ar_valid,
+    input mem_ax_t  hn_mem_ar,
+    input logic     mem_hn_ar_ready,
+    input logic     hn_mem_aw_valid,
+    input mem_ax_t  hn_mem_aw,
+    input logic     mem_hn_aw_ready,
+    input logic     hn_mem_w_valid,
+    input mem_w_t   hn_mem_w,
+    input logic     mem_hn_w_ready,
+    input logic     mem_hn_r_valid,
+    input mem_r_t   mem_hn_r,
+    input logic     dp_mem_wdata_valid,
+    input logic     w_ready
+);
+
+  // Reads in flight per tracker, from launch to the last beat
+  trk_vec_t reading_q;
+  trk_vec_t launch;
+  trk_vec_t finish;
+
+  always_comb begin
+    launch = '0;
+    finish = '0;
+    if (dec_mem_rd_valid_s3) launch[trk_slot(dec_mem_rd_s3.trk)] = 1'b1;
+    if (trk_mem_rd_valid) launch[trk_slot(trk_mem_rd.trk)] = 1'b1;
+    if (mem_hn_r_valid && mem_hn_r.last) finish[trk_slot(mem_hn_r.id)] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reading_q <= '0;
+    else reading_q <= (reading_q & ~finish) | launch;
+  end
+
+  // HANDSHAKES
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hn_mem_ar_valid && !mem_hn_ar_ready |=> hn_mem_ar_valid && $stable(hn_mem_ar));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hn_mem_aw_valid && !mem_hn_aw_ready |=> hn_mem_aw_valid && $stable(hn_mem_aw));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hn_mem_w_valid && !mem_hn_w_ready |=> hn_mem_w_valid && $stable(hn_mem_w));
+
+  // READS
+  a_one_read_per_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) (launch & reading_q) == '0);
+  a_two_launches_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_mem_rd_valid_s3 && trk_mem_rd_valid |-> dec_mem_rd_s3.trk != trk_mem_rd.trk);
+  a_read_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_hn_r_valid |-> reading_q[trk_slot(mem_hn_r.id)]);
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hn_mem_ar_valid |-> hn_mem_ar.len == 8'd1 && hn_mem_ar.addr[LINE_OFFSET_W-1:0] == '0);
+
+  // WRITE DATA
+  a_w_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_mem_wdata_valid |-> w_ready);
+
+endmodule
+
+bind ihn_memif ihn_memif_chk u_chk (.*);
