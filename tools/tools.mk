@@ -1,0 +1,31 @@
+# SIMULATOR
+# One call compiles and runs. Exit status 1 on $error, $fatal or a failed assertion.
+SIM_RUN := poppy sim
+SIM_TOP := --top
+SIM_SEED := --seed
+SIM_DEFINE := -D
+SIM_FILELIST := -f
+SIM_TIMESCALE := --timescale 1ns/1ps
+
+# Random start state of every flop and memory in the instances of module $(2), seed $(1)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# File $(1) receives the run's status. Its first word is SIM_STATUS_RAN once the
+# design was built and started, so a refused compile is told from a failed test.
+SIM_STATUS = --status $(1) --status-ended
+SIM_STATUS_RAN := ran
+
+# SYNTHESIS LINT
+# Chip rules refuse latches, combinational loops, and undriven or multiply driven nets.
+ELAB_LINT := gatesyn lint --rules chip --no-latches --portable
+ELAB_TOP := --top
+ELAB_DEFINE := -D
+ELAB_FILELIST := -f
+
+# Models of the PDK macros are read as trusted sources
+ELAB_MACRO_MODEL := --ours
+
+# SYNTHESIS, PLACE AND ROUTE, EQUIVALENCE
+SYNTH := gatesyn
+PNR_EXE := laypnr
+EQCHECK := eqcheck
