@@ -1,0 +1,208 @@
+include tools/tools.mk
+include dv/tests.mk
+
+# BUILDS AND SOURCES
+BUILD ?= large small
+TOP ?= ihn_top
+FILELIST_large ?= rtl/ihn_large.f
+FILELIST_small ?= rtl/ihn_small.f
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+ASAP7_MODELS := rtl/lib/sim/ihn_asap7_models.f
+ASAP7_MODEL_FILES = $(shell cat $(ASAP7_MODELS))
+ASAP7_DEFINE := IHN_ASAP7
+
+BUILD_DIR := build
+TEST_DIR := $(BUILD_DIR)/test
+MODEL_DIR := $(BUILD_DIR)/model
+
+# OPEN TOOLS
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CC := cc
+MODEL_CFLAGS := -O2 -mcx16 -pthread
+
+# Width casts in parameterized code are useless only for some parameter values
+SLANG_FLAGS := -Wextra -Wno-useless-cast -Werror
+VERILATOR_LINT_FLAGS := --lint-only -Wall lint/verilator.vlt
+
+# TEST OPTIONS
+# SIM selects the simulator: default (the team simulator) or verilator.
+SIM ?= default
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
+PASS_LINE := TEST PASSED
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique
+
+MODEL_SRC_DIR ?= model
+MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
+
+.PHONY: all ci tools-check lint elab test test-runs model clean FORCE
+.DELETE_ON_ERROR:
+
+all: ci
+
+# The test summary is repeated last, so that it closes the output of a passing run
+ci: lint test elab
+	@cat $(TEST_DIR)/summary.txt
+
+# Every command that lint, test and elab call (the simulator builds DPI C with cc)
+CI_COMMANDS = $(VERILATOR) $(SLANG) $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)) $(CC) \
+	timeout awk grep
+
+tools-check:
+	@missing=0; for command in $(CI_COMMANDS); do \
+		command -v $$command > /dev/null 2>&1 || { echo "error: $$command is not installed" >&2; missing=1; }; \
+	done; exit $$missing
+
+# LINT
+# The bound checkers are linted by slang only, because Verilator reports every
+# disable iff on the reset as a synchronous use of an asynchronous reset.
+lint: $(addprefix lint-,$(BUILD))
+
+lint-%: FORCE
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(TOP) -f $(FILELIST_$*)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(TOP) -D$(ASAP7_DEFINE) \
+		-f $(FILELIST_$*) -f $(ASAP7_MODELS)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(FILELIST_$*) $(CHECKERS)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -D$(ASAP7_DEFINE) -f $(FILELIST_$*) \
+		-f $(ASAP7_MODELS) $(CHECKERS)
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILD))
+
+elab-%: FORCE
+	$(ELAB_LINT) $(ELAB_TOP) $(TOP) $(ELAB_FILELIST) $(FILELIST_$*)
+	$(ELAB_LINT) $(ELAB_TOP) $(TOP) $(ELAB_DEFINE) $(ASAP7_DEFINE) \
+		$(addprefix $(ELAB_MACRO_MODEL) ,$(ASAP7_MODEL_FILES)) $(ELAB_FILELIST) $(FILELIST_$*)
+
+# TESTS
+# Every run of a test of the selected builds leaves its log and a result word
+# (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
+# simulator exits 0 and the testbench printed its pass line.
+SELECTED_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t).build),$(BUILD)),$(t)))
+SKIPPED_TESTS := $(filter-out $(SELECTED_TESTS),$(TESTS))
+RUNS := $(foreach t,$(SELECTED_TESTS),$(addprefix $(t)@,$($(t).seeds)))
+SKIPPED_RUNS := $(foreach t,$(SKIPPED_TESTS),$($(t).seeds))
+RESULTS := $(foreach r,$(RUNS),$(TEST_DIR)/$(subst @,_,$(r)).result)
+
+ifneq ($(filter test ci,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all),)
+$(foreach t,$(TESTS),\
+	$(if $(filter large small,$($(t).build)),,$(error test $(t): build must be large or small))\
+	$(if $($(t).top),,$(error test $(t): no top module))\
+	$(if $($(t).seeds),,$(error test $(t): no seeds)))
+endif
+ifeq ($(filter default verilator,$(SIM)),)
+$(error SIM must be default or verilator)
+endif
+
+# Sources of test $(1), after the option $(2) that names a file list
+test_sources = $(2) $(FILELIST_$($(1).build)) $(CHECKERS) \
+	$(foreach f,$($(1).files),$(if $(filter %.f,$(f)),$(2) $(f),$(f)))
+test_timeout = $(or $($(1).timeout),$(TEST_TIMEOUT))
+
+# Classify a finished run from rc, its log and whether it ran
+define classify
+	if [ "$$rc" = 124 ]; then result=timeout; \
+	elif [ "$$ran" != yes ]; then result=norun; \
+	elif [ "$$rc" = 0 ] && grep -q '^$(PASS_LINE)' "$$log"; then result=pass; \
+	else result=fail; fi; \
+	echo "$$result" > $(TEST_DIR)/$(1)_$(2).result; \
+	echo "$$result: $(1) seed $(2) ($$log)"
+endef
+
+# Run test $(1) with seed $(2) in the team simulator
+define run_default
+	@mkdir -p $(TEST_DIR)
+	@log=$(TEST_DIR)/$(1)_$(2).log; status=$(TEST_DIR)/$(1)_$(2).status; rm -f "$$status"; \
+	timeout $(call test_timeout,$(1)) $(SIM_RUN) $(SIM_TIMESCALE) \
+		$(addprefix $(SIM_DEFINE),$($(1).defines)) \
+		$(call test_sources,$(1),$(SIM_FILELIST)) \
+		$(SIM_TOP) $($(1).top) $(SIM_SEED) $(2) \
+		$(if $($(1).dut),$(call SIM_RANDOM_INIT,$(2),$($(1).dut))) \
+		$(call SIM_STATUS,$$status) > "$$log" 2>&1; rc=$$?; \
+	ran=no; [ -f "$$status" ] && [ "$$(awk 'NR==1{print $$1}' "$$status")" = $(SIM_STATUS_RAN) ] && ran=yes; \
+	$(call classify,$(1),$(2))
+endef
+
+# Build test $(1) once in Verilator, then run seed $(2) from a random start state
+define run_verilator
+	@mkdir -p $(TEST_DIR)
+	@log=$(TEST_DIR)/$(1)_$(2).log; \
+	if [ -x $(TEST_DIR)/verilator/$(1)/V$($(1).top) ]; then \
+		timeout $(call test_timeout,$(1)) $(TEST_DIR)/verilator/$(1)/V$($(1).top) \
+			+verilator+seed+$(2) +verilator+rand+reset+2 > "$$log" 2>&1; rc=$$?; ran=yes; \
+	else \
+		echo "the Verilator build of $(1) failed, see $(TEST_DIR)/verilator/$(1).log" > "$$log"; \
+		rc=1; ran=no; \
+	fi; \
+	$(call classify,$(1),$(2))
+endef
+
+define test_rules
+$(TEST_DIR)/verilator/$(1)/V$($(1).top): FORCE
+	@mkdir -p $(TEST_DIR)/verilator/$(1)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(addprefix -D,$($(1).defines)) \
+		$(call test_sources,$(1),-f) --top-module $($(1).top) \
+		-Mdir $(TEST_DIR)/verilator/$(1) > $(TEST_DIR)/verilator/$(1).log 2>&1 \
+		|| { echo "Verilator build of $(1) failed"; rm -f $$@; }
+
+$(foreach s,$($(1).seeds),$(TEST_DIR)/$(1)_$(s).result): FORCE \
+		$(if $(filter verilator,$(SIM)),$(TEST_DIR)/verilator/$(1)/V$($(1).top))
+	$$(call run_$(SIM),$(1),$$(patsubst $(TEST_DIR)/$(1)_%.result,%,$$@))
+endef
+
+$(foreach t,$(SELECTED_TESTS),$(eval $(call test_rules,$(t))))
+
+test:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@passed=0; failed=0; broken=0; \
+	for run in $(RUNS); do \
+		name=$${run%@*}; seed=$${run##*@}; file=$(TEST_DIR)/$${name}_$${seed}.result; \
+		result=$$(cat "$$file" 2>/dev/null || echo norun); \
+		case " $(KNOWN_TESTS) " in *" $$name "*) is_known=yes;; *) is_known=no;; esac; \
+		if [ "$$result" = pass ]; then \
+			passed=$$((passed + 1)); \
+			[ $$is_known = yes ] && echo "known issue now passes: $$name seed $$seed"; \
+		else \
+			failed=$$((failed + 1)); \
+			if [ "$$result" = norun ]; then broken=$$((broken + 1)); \
+				echo "could not run: $$name seed $$seed"; \
+			elif [ $$is_known = yes ]; then \
+				echo "known issue: $$name seed $$seed ($$result)"; \
+			else broken=$$((broken + 1)); fi; \
+		fi; \
+	done; \
+	skipped=$(words $(SKIPPED_RUNS)); \
+	line="$$passed passed, $$failed failed"; \
+	[ "$$skipped" -gt 0 ] && line="$$line, $$skipped skipped"; \
+	echo "$$line" | tee $(TEST_DIR)/summary.txt; \
+	[ "$$broken" -eq 0 ]
+
+KNOWN_TESTS := $(foreach t,$(TESTS),$(if $($(t).known),$(t)))
+
+test-runs: $(RESULTS)
+
+# MODEL CHECKING
+# Every model is checked for its invariants and deadlock within MODEL_TIMEOUT seconds.
+model: $(patsubst $(MODEL_SRC_DIR)/%.m,$(MODEL_DIR)/%.checked,$(MODELS))
+
+$(MODEL_DIR)/%.checked: $(MODEL_SRC_DIR)/%.m FORCE
+	@mkdir -p $(MODEL_DIR)
+	$(RUMUR) --output $(MODEL_DIR)/$*.c $<
+	$(CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c
+	@rc=0; timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1 || rc=$$?; \
+	tail -n 20 $(MODEL_DIR)/$*.log; \
+	if [ $$rc = 124 ]; then echo "$*: timed out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$rc != 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$*.log; then \
+		echo "$*: failed, see $(MODEL_DIR)/$*.log"; exit 1; fi
+	@touch $@
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

@@ -1,0 +1,54 @@
+# Each test sets NAME.build (large or small), NAME.top, NAME.files (testbench
+# sources, C files for DPI and .f lists) and NAME.seeds, one run per seed.
+# Optional: NAME.dut (module that starts from a random state), NAME.defines,
+# NAME.timeout (seconds) and NAME.known (set while the test is a known issue).
+
+# LIBRARY
+TESTS += unit_secded
+unit_secded.build := large
+unit_secded.top := tb_ihn_secded
+unit_secded.files := dv/unit/tb_ihn_secded.sv
+unit_secded.seeds := 1 2
+
+TESTS += unit_fifo
+unit_fifo.build := large
+unit_fifo.top := tb_ihn_fifo
+unit_fifo.files := dv/unit/tb_ihn_fifo.sv
+unit_fifo.seeds := 1 2 3
+unit_fifo.dut := ihn_fifo
+
+TESTS += unit_first_set
+unit_first_set.build := large
+unit_first_set.top := tb_ihn_first_set
+unit_first_set.files := dv/unit/tb_ihn_first_set.sv
+unit_first_set.seeds := 1
+
+TESTS += unit_rr_arb
+unit_rr_arb.build := large
+unit_rr_arb.top := tb_ihn_rr_arb
+unit_rr_arb.files := dv/unit/tb_ihn_rr_arb.sv
+unit_rr_arb.seeds := 1 2
+unit_rr_arb.dut := ihn_rr_arb
+
+TESTS += unit_reset_sync
+unit_reset_sync.build := large
+unit_reset_sync.top := tb_ihn_reset_sync
+unit_reset_sync.files := dv/unit/tb_ihn_reset_sync.sv
+unit_reset_sync.seeds := 1
+unit_reset_sync.dut := ihn_reset_sync
+
+TESTS += unit_ram
+unit_ram.build := large
+unit_ram.top := tb_ihn_ram_1r1w
+unit_ram.files := dv/unit/tb_ihn_ram_1r1w.sv
+unit_ram.seeds := 1 2
+unit_ram.dut := ihn_ram_1r1w
+
+TESTS += unit_ram_asap7
+unit_ram_asap7.build := large
+unit_ram_asap7.top := tb_ihn_ram_1r1w
+unit_ram_asap7.files := rtl/lib/sim/ihn_asap7_models.f dv/unit/tb_ihn_ram_1r1w.sv
+unit_ram_asap7.seeds := 1 2
+unit_ram_asap7.defines := IHN_ASAP7
+unit_ram_asap7.dut := ihn_ram_1r1w
+

@@ -1,0 +1,114 @@
+// Unit test of the RAM wrapper at sizes that map to flops and to each macro tiling.
+module tb_ihn_ram_1r1w;
+
+  localparam int unsigned NUM_CONFIGS = 6;
+  localparam int unsigned DEPTHS[NUM_CONFIGS] = '{16, 96, 1000, 128, 64, 32};
+  localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138};
+  localparam int unsigned MAX_WIDTH = 256;
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned MAX_REPORTS = 10;
+
+  logic        clk = 1'b0;
+  logic        running = 1'b1;
+  int unsigned errors = 0;
+  int unsigned checked_reads  [NUM_CONFIGS] = '{default: 0};
+
+  function automatic void report(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $error("%s", message);
+    end
+  endfunction
+
+  function automatic logic [MAX_WIDTH-1:0] random_data();
+    logic [MAX_WIDTH-1:0] value = '0;
+    for (int unsigned i = 0; i < MAX_WIDTH; i += 32) begin
+      value = (value << 32) | MAX_WIDTH'($urandom());
+    end
+    return value;
+  endfunction
+
+  always #5 clk = ~clk;
+
+  for (genvar g = 0; g < NUM_CONFIGS; g++) begin : g_config
+    localparam int unsigned DEPTH = DEPTHS[g];
+    localparam int unsigned WIDTH = WIDTHS[g];
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+    logic              rd_en = 1'b0;
+    logic [ADDR_W-1:0] rd_addr = '0;
+    logic [ WIDTH-1:0] rd_data;
+    logic              wr_en = 1'b0;
+    logic [ADDR_W-1:0] wr_addr = '0;
+    logic [ WIDTH-1:0] wr_data = '0;
+
+    // Reference words, and whether a word and the held read data are known
+    logic [ WIDTH-1:0] model                 [DEPTH];
+    logic              written               [DEPTH] = '{default: 1'b0};
+    logic [ WIDTH-1:0] expected;
+    logic              expected_known = 1'b0;
+
+    ihn_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+
+    // MODEL
+    // A read of the word written in the same cycle is unknown, so it is not checked.
+    always @(posedge clk) begin
+      if (rd_en) begin
+        expected       <= model[rd_addr];
+        expected_known <= written[rd_addr] && !(wr_en && wr_addr == rd_addr);
+      end
+      if (wr_en) begin
+        model[wr_addr]   <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
+    end
+
+    // CHECK, THEN NEXT STIMULUS
+    // Read data must hold through cycles without a read, even when its word is rewritten.
+    always @(negedge clk) begin
+      if (expected_known) begin
+        checked_reads[g]++;
+        if (rd_data !== expected) begin
+          report($sformatf("%0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rd_data, expected));
+        end
+      end
+      rd_en   <= running && ($urandom_range(99) < 50);
+      rd_addr <= ADDR_W'($urandom_range(DEPTH - 1));
+      wr_en   <= running && ($urandom_range(99) < 60);
+      wr_addr <= ADDR_W'($urandom_range(DEPTH - 1));
+      wr_data <= WIDTH'(random_data());
+    end
+  end
+
+  initial begin
+    repeat (CYCLES) @(negedge clk);
+    running = 1'b0;
+    repeat (3) @(negedge clk);
+
+    for (int unsigned g = 0; g < NUM_CONFIGS; g++) begin
+      if (checked_reads[g] < CYCLES / 4) begin
+        report($sformatf("%0dx%0d: only %0d reads checked", DEPTHS[g], WIDTHS[g], checked_reads[g]
+               ));
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+`verilator_config
+
+// Both builds define ihn_cfg_pkg, each in a file named after its build, so the
+// package name cannot match the file name.
+lint_off -rule DECLFILENAME -file "*rtl/cfg/ihn_cfg_*.sv" -match "*ihn_cfg_pkg*"
+
+// With a single requester there is no pointer, so the clock, reset and advance
+// inputs of ihn_rr_arb are left unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ihn_rr_arb.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ihn_rr_arb.sv" -match "*'rst_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ihn_rr_arb.sv" -match "*'advance'*"
+
+// The decoder re-encodes the received data and keeps only the Hamming bits, so the
+// copy of the data and the parity bit of that code word are left unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ihn_secded_dec.sv" -match "*'recoded'*"
+
+// Macro columns are padded past the RAM width, and the read bits of the padding
+// are left unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ihn_ram_1r1w.sv" -match "*'rd_word'*"
+
+// An output of a library module that a unit does not need is left open on purpose,
+// with an empty connection by name.
+lint_off -rule PINCONNECTEMPTY
+
+// The shared package defines every width, field and helper of the block; a build
+// or a unit uses only part of them, and the hash and index helpers each read
+// only some bits of their arguments.
+lint_off -rule UNUSEDPARAM -file "*rtl/ihn_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ihn_pkg.sv"

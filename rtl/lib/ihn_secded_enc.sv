@@ -1,0 +1,45 @@
+// Extended Hamming SECDED encoder.
+module ihn_secded_enc #(
+    parameter int unsigned DATA_W = 32,
+    localparam int unsigned HAMMING_W = $clog2(DATA_W + $clog2(DATA_W + 1) + 1),
+    localparam int unsigned CHECK_W = HAMMING_W + 1,
+    localparam int unsigned CODE_W = DATA_W + CHECK_W
+) (
+    input  logic [DATA_W-1:0] data,
+    output logic [CODE_W-1:0] code   // {overall parity, Hamming bits, data}
+);
+
+  typedef logic [HAMMING_W-1:0] position_t;
+
+  // Position of data bit i in the Hamming word, skipping the powers of two
+  function automatic position_t data_position(int unsigned index);
+    int unsigned seen = 0;
+    for (int unsigned position = 3; position < (1 << HAMMING_W); position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (seen == index) begin
+          return position_t'(position);
+        end
+        seen++;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] check_mask(int unsigned check_index);
+    logic [DATA_W-1:0] mask;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      mask[i] = 1'(data_position(i) >> check_index);
+    end
+    return mask;
+  endfunction
+
+  logic [HAMMING_W-1:0] hamming;
+
+  for (genvar j = 0; j < HAMMING_W; j++) begin : g_check
+    localparam logic [DATA_W-1:0] MASK = check_mask(j);
+    assign hamming[j] = ^(data & MASK);
+  end
+
+  assign code = {^{hamming, data}, hamming, data};
+
+endmodule
