@@ -4,10 +4,12 @@ include dv/tests.mk
 # BUILDS AND SOURCES
 BUILD ?= large small
 TOP ?= ihn_top
-FILELIST_large ?= rtl/ihn_large.f
-FILELIST_small ?= rtl/ihn_small.f
+# RTL_ROOT may point at a copy of rtl/ whose file lists name the copy's files
+RTL_ROOT ?= rtl
+FILELIST_large ?= $(RTL_ROOT)/ihn_large.f
+FILELIST_small ?= $(RTL_ROOT)/ihn_small.f
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
-ASAP7_MODELS := rtl/lib/sim/ihn_asap7_models.f
+ASAP7_MODELS := $(RTL_ROOT)/lib/sim/ihn_asap7_models.f
 ASAP7_MODEL_FILES = $(shell cat $(ASAP7_MODELS))
 ASAP7_DEFINE := IHN_ASAP7
 
@@ -45,12 +47,12 @@ MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 all: ci
 
 # The test summary is repeated last, so that it closes the output of a passing run
-ci: lint test elab
+ci: lint test elab mutants
 	@cat $(TEST_DIR)/summary.txt
 
 # Every command that lint, test and elab call (the simulator builds DPI C with cc)
 CI_COMMANDS = $(VERILATOR) $(SLANG) $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)) $(CC) \
-	timeout awk grep
+	timeout awk grep python3 shuf
 
 tools-check:
 	@missing=0; for command in $(CI_COMMANDS); do \
@@ -98,9 +100,10 @@ ifeq ($(filter default verilator,$(SIM)),)
 $(error SIM must be default or verilator)
 endif
 
-# Sources of test $(1), after the option $(2) that names a file list
+# Sources of test $(1), after the option $(2) that names a file list. Files of
+# the test under rtl/ are taken from RTL_ROOT.
 test_sources = $(2) $(FILELIST_$($(1).build)) $(CHECKERS) \
-	$(foreach f,$($(1).files),$(if $(filter %.f,$(f)),$(2) $(f),$(f)))
+	$(foreach f,$(patsubst rtl/%,$(RTL_ROOT)/%,$($(1).files)),$(if $(filter %.f,$(f)),$(2) $(f),$(f)))
 test_timeout = $(or $($(1).timeout),$(TEST_TIMEOUT))
 
 # Classify a finished run from rc, its log and whether it ran
@@ -206,3 +209,5 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+include mutants/mutants.mk

@@ -4,6 +4,10 @@ module tb_ihn_ram_1r1w;
   localparam int unsigned NUM_CONFIGS = 6;
   localparam int unsigned DEPTHS[NUM_CONFIGS] = '{16, 96, 1000, 128, 64, 32};
   localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138};
+
+  // Macro tiles of least area in the ASAP7 mapping, 0 for an array in flops
+  localparam int unsigned TILE_DEPTHS[NUM_CONFIGS] = '{0, 0, 128, 128, 64, 32};
+  localparam int unsigned TILE_WIDTHS[NUM_CONFIGS] = '{0, 0, 64, 64, 64, 46};
   localparam int unsigned MAX_WIDTH = 256;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned MAX_REPORTS = 10;
@@ -60,6 +64,19 @@ module tb_ihn_ram_1r1w;
         .wr_addr(wr_addr),
         .wr_data(wr_data)
     );
+
+`ifdef IHN_ASAP7
+    // TILING
+    initial begin
+      if (u_dut.USE_MACRO != (TILE_DEPTHS[g] != 0) ||
+          (u_dut.USE_MACRO &&
+           (u_dut.TILE_DEPTH != TILE_DEPTHS[g] || u_dut.TILE_WIDTH != TILE_WIDTHS[g]))) begin
+        report($sformatf("%0dx%0d: mapped to %0dx%0d tiles, least area is %0dx%0d", DEPTH, WIDTH,
+                         u_dut.USE_MACRO ? u_dut.TILE_DEPTH : 0,
+                         u_dut.USE_MACRO ? u_dut.TILE_WIDTH : 0, TILE_DEPTHS[g], TILE_WIDTHS[g]));
+      end
+    end
+`endif
 
     // MODEL
     // A read of the word written in the same cycle is unknown, so it is not checked.

@@ -1,0 +1,195 @@
+Mutants
+=======
+
+We check the testbench by breaking the RTL on purpose. A mutant is one line of
+one RTL file with one operator changed. Every mutant is applied to a copy of
+``rtl/`` under ``build/mutants/ID/`` and run against the one test that must
+catch it. These faults are deliberate, exist only in those copies and are never
+part of the product.
+
+The block carries 30 mutants, half of them in control logic. Each unit holds a
+share, listed with its files in ``mutants/shares.tsv``. A unit's share is drawn
+once, in the landing where the unit's own tests first pass, so mutants do not
+wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
+the old line, the new line and the test that must catch it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - unit
+     - mutants
+     - drawn
+   * - ``ihn_regs``, ``ihn_tracker``
+     - 4 each
+     - no
+   * - ``ihn_cport``, ``ihn_iobridge``, ``ihn_xbar``, ``ihn_arb``,
+       ``ihn_hazard``, ``ihn_sf``, ``ihn_decide``, ``ihn_snoop``,
+       ``ihn_datapath``, ``ihn_memif``
+     - 2 each
+     - no
+   * - library (``rtl/lib``)
+     - 2
+     - yes, m01 and m02
+
+Drawing a unit
+--------------
+
+``mutants/draw UNIT TEST`` draws the unit's share and adds its rows to the
+table. A plain ``TEST`` is used for every row. ``NAME=TEST`` sets the test for
+the lines of one file, by its base name, which is how the library gets one
+test per module. The script refuses a unit that already has rows, and
+``mutants/draw --list UNIT`` prints the candidate lines without drawing.
+
+A candidate line is a code line of one of the unit's files to which a fault of
+the list below applies. These are never candidates:
+
+* comments, blank lines and preprocessor lines
+* declarations of parameters, ports, signals and types, with any expression
+  they hold and the lines they continue on
+* loop headers, whose bounds are parameters
+* code under ```ifndef SYNTHESIS``, assertions, properties and sequences,
+  lines that call ``$error``, ``$fatal``, ``$warning``, ``$info`` or
+  ``$display``, and an ``if`` whose body is such a call
+* lines holding a string or a tab
+
+A candidate is a control line if its statement begins with an ``if``,
+``else if`` or ``case`` condition, or if it assigns a signal (or drives a port)
+whose name has one of these words between underscores: valid, ready, en,
+enable, push, pop, advance, state, grant, req, ack, done, found, full, empty,
+busy, stall, sleep, wake, retry, hit, err, rst, reset, credit, lock, locked.
+The suffixes ``_q``, ``_d``, ``_n`` and ``_sN`` are dropped first. Every other
+candidate is a data line.
+
+The candidates are listed as ``file:line`` in the order of the share's files
+and shuffled once with ``shuf --random-source=<(yes UNIT)``. The draw takes,
+in shuffled order, the first half of the share from control lines and the
+other half from data lines (an odd share gives control the extra one). The
+draw depends only on the unit's name, its files and these rules, so it can be
+repeated. Rows are numbered on from the highest id in the table.
+
+Each drawn line gets the first fault of this list that applies to it, at its
+leftmost place on the line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - order
+     - fault
+     - example
+   * - 1, 2
+     - ``==`` to ``!=``, ``!=`` to ``==``
+     - ``(count_q != '0)`` becomes ``(count_q == '0)``
+   * - 3, 4
+     - ``&&`` to ``||``, ``||`` to ``&&``
+     - ``in_valid && in_ready`` becomes ``in_valid || in_ready``
+   * - 5, 6
+     - drop a logical ``!`` or a bitwise ``~``
+     - ``if (!rst_n)`` becomes ``if (rst_n)``
+   * - 7
+     - ``<`` to ``<=``, ``<=`` to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+       (never a nonblocking assignment)
+     - ``(syndrome <= LAST_POSITION)`` becomes ``(syndrome < LAST_POSITION)``
+   * - 8
+     - binary ``+`` to ``-`` and back, outside an index
+     - ``count_q + COUNT_W'(1)`` becomes ``count_q - COUNT_W'(1)``
+   * - 9
+     - ``++`` to ``--`` and back
+     - ``seen++`` becomes ``seen--``
+   * - 10
+     - ``<<`` to ``>>`` and back
+     - ``>> check_index`` becomes ``<< check_index``
+   * - 11
+     - binary ``&`` to ``|`` and back
+     - ``req & above_mask_q`` becomes ``req | above_mask_q``
+   * - 12
+     - ``^`` to ``~^``
+     - ``^code`` becomes ``~^code``
+   * - 13
+     - reduction ``|`` to ``&`` and back
+     - ``|vec`` becomes ``&vec``
+   * - 14, 15
+     - ``1'b0`` and ``1'b1`` swapped, ``'0`` and ``'1`` swapped
+     - ``above_mask_q <= '1`` becomes ``above_mask_q <= '0``
+   * - 16
+     - an ``if`` condition negated
+     - ``if (entry_en)`` becomes ``if (!entry_en)``
+   * - 17
+     - a single index plus one, never on the target of an ``assign``
+     - ``word_q[rd_addr]`` becomes ``word_q[rd_addr + 1]``
+
+The table is committed before any run. Later draws only add rows. A row leaves
+the table only when its mutant does not build or its line is gone.
+
+Running
+-------
+
+``make mutants`` runs every row, ``JOBS`` at a time. For each row it copies
+``rtl/`` with its file lists to ``build/mutants/ID/``, points the copied lists
+at the copy, checks that the row's line still reads the old text, replaces it
+with the new text and runs the row's test with its first seed. The test runs
+through the rules of ``make test``, with ``RTL_ROOT`` naming the copy, so it
+is built and judged exactly as in the test suite. Its log stays in the
+mutant's folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - outcome
+     - meaning
+   * - killed
+     - the test failed, a testbench cycle watchdog included
+   * - SURVIVED
+     - the test passed
+   * - SURVIVED (wall-clock time-out)
+     - the test ran past its time limit with no failure of its own, so the
+       testbench lacks a watchdog for this fault
+   * - does not build
+     - the simulator refused the mutated sources
+   * - line gone
+     - the line no longer holds the old text
+   * - not run
+     - no result was left, for example because the copy could not be made
+
+The target prints one line per mutant and a summary. It fails on any outcome
+other than killed, except for a survivor listed in ``mutants/waivers.tsv``
+with its reason. At most two survivors may be waived. A survivor otherwise gets
+a new test, or a proof with eqy or mcy that the mutant is equivalent to the
+design. The design is never changed to kill a mutant.
+
+Results
+-------
+
+Only the library has been drawn. Its rows were run with the simulator and
+again with Verilator (``SIM=verilator``), with the same outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 12 20 30
+
+   * - id
+     - line
+     - class
+     - test
+     - outcome
+   * - m01
+     - ``ihn_fifo.sv`` 83, ``if (entry_en)`` negated
+     - control
+     - ``unit_fifo``
+     - killed
+   * - m02
+     - ``ihn_ram_1r1w.sv`` 30, ``DEPTH + tile_depth`` to
+       ``DEPTH - tile_depth`` in the tiling area
+     - data
+     - ``unit_ram_asap7``
+     - survived
+
+Mutant m02 makes the RAM wrapper pick a larger tiling for three of the four
+macro configurations of the test (128 x 256 on 64x64 tiles instead of
+128x64). Every tiling stores data correctly, and ``unit_ram_asap7`` checks
+only the data, so it passes. The test must also compare the tile size chosen
+for each configuration with the least-area tiling that the architecture's RAM
+table states. No other outcome was seen, and no row has been removed or
+waived.
