@@ -52,3 +52,17 @@ unit_ram_asap7.seeds := 1 2
 unit_ram_asap7.defines := IHN_ASAP7
 unit_ram_asap7.dut := ihn_ram_1r1w
 
+# SNOOP FILTER
+TESTS += unit_sf_smoke
+unit_sf_smoke.build := large
+unit_sf_smoke.top := tb_sf_smoke
+unit_sf_smoke.files := dv/unit/sf/tb_sf_smoke.sv
+unit_sf_smoke.seeds := 1 2 3
+unit_sf_smoke.dut := ihn_sf
+
+TESTS += unit_sf_smoke_small
+unit_sf_smoke_small.build := small
+unit_sf_smoke_small.top := tb_sf_smoke
+unit_sf_smoke_small.files := dv/unit/sf/tb_sf_smoke.sv
+unit_sf_smoke_small.seeds := 1
+unit_sf_smoke_small.dut := ihn_sf

@@ -10,6 +10,7 @@ rtl/lib/ihn_secded_dec.sv
 rtl/lib/ihn_ram_1r1w.sv
 rtl/slice/ihn_arb.sv
 rtl/slice/ihn_hazard.sv
+rtl/slice/ihn_sf_victim.sv
 rtl/slice/ihn_sf.sv
 rtl/slice/ihn_decide.sv
 rtl/slice/ihn_tracker.sv

@@ -30,17 +30,430 @@ module ihn_sf
     output logic         sf_regs_ue_set_state
 );
 
-  assign sf_op_s1 = '0;
-  assign sf_op_s2 = '0;
-  assign sf_op_s3 = '0;
-  assign sf_op_s4 = '0;
-  assign sf_dec_lookup_s3 = '0;
-  assign sf_arb_init_done = 1'b0;
-  assign sf_regs_dbg_rsp = '0;
-  assign sf_regs_ce = 1'b0;
-  assign sf_regs_ue = 1'b0;
-  assign sf_regs_ue_set = '0;
-  assign sf_regs_ue_way = '0;
-  assign sf_regs_ue_set_state = 1'b0;
+  localparam int unsigned ENTRY_W = $bits(sf_entry_t);
+  localparam int unsigned OP_PAYLOAD_W = $bits(pipe_op_t) - 1;
+  localparam int unsigned NUM_STAGES = 4;
+
+  typedef logic [ENTRY_CODE_W-1:0] entry_code_t;
+  typedef logic [ENTRY_DATA_W-1:0] entry_data_t;
+  typedef logic [SETSTATE_CODE_W-1:0] state_code_t;
+  typedef logic [SETSTATE_DATA_W-1:0] state_data_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+  typedef logic [OP_PAYLOAD_W-1:0] op_payload_t;
+
+  // Ops that read the whole set and repair what they find
+  function automatic logic scans_set(pipe_kind_e kind);
+    return (kind == PK_NEW) || (kind == PK_RERUN) || (kind == PK_CLEAR_LOST);
+  endfunction
+
+  // Point every tree node on the way's path at the other half
+  function automatic plru_t plru_touch(plru_t plru, way_t way);
+    plru_t       next;
+    int unsigned node;
+    next = plru;
+    node = 0;
+    for (int unsigned level = 0; level < WAY_W; level++) begin
+      next[node] = !way[WAY_W-1-level];
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+    return next;
+  endfunction
+
+  // INIT ENGINE
+  set_t init_set_q;
+  logic init_done_q;
+  logic init_active;
+  logic init_last;
+
+  assign init_active = !init_done_q;
+  assign init_last   = (init_set_q == set_t'(NUM_SETS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_set_q <= '0;
+    end else if (init_active) begin
+      init_set_q <= init_set_q + set_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (init_active && init_last) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign sf_arb_init_done = init_done_q;
+
+  // PIPELINE REGISTERS
+  // Only the valid bit is reset. The payload loads with a valid op and is ignored
+  // otherwise.
+  pipe_op_t stage_op[NUM_STAGES+1];
+
+  assign stage_op[0] = arb_sf_op_s0;
+
+  for (genvar k = 1; k <= NUM_STAGES; k++) begin : g_stage
+    logic        valid_q;
+    op_payload_t payload_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= stage_op[k-1].valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_op[k-1].valid) begin
+        payload_q <= stage_op[k-1][OP_PAYLOAD_W-1:0];
+      end
+    end
+
+    assign stage_op[k] = {valid_q, payload_q};
+  end
+
+  assign sf_op_s1 = stage_op[1];
+  assign sf_op_s2 = stage_op[2];
+  assign sf_op_s3 = stage_op[3];
+  assign sf_op_s4 = stage_op[4];
+
+  // RAMS
+  entry_code_t [NUM_WAYS-1:0] bank_rd_code;
+  way_vec_t                   bank_wr_en;
+  set_t                       wr_set;
+  sf_entry_t   [NUM_WAYS-1:0] bank_wr_entry;
+  state_code_t                state_rd_code;
+  logic                       state_wr_en;
+  set_state_t                 state_wr_word;
+  state_code_t                state_wr_code;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    entry_data_t wr_data;
+    entry_code_t wr_code;
+
+    assign wr_data = entry_data_t'(bank_wr_entry[w]);
+
+    ihn_secded_enc #(
+        .DATA_W(ENTRY_DATA_W)
+    ) u_enc (
+        .data(wr_data),
+        .code(wr_code)
+    );
+
+    ihn_ram_1r1w #(
+        .DEPTH(NUM_SETS),
+        .WIDTH(ENTRY_CODE_W)
+    ) u_bank (
+        .clk    (clk),
+        .rd_en  (arb_sf_op_s0.valid),
+        .rd_addr(arb_sf_op_s0.set),
+        .rd_data(bank_rd_code[w]),
+        .wr_en  (bank_wr_en[w]),
+        .wr_addr(wr_set),
+        .wr_data(wr_code)
+    );
+  end
+
+  ihn_secded_enc #(
+      .DATA_W(SETSTATE_DATA_W)
+  ) u_state_enc (
+      .data(state_data_t'(state_wr_word)),
+      .code(state_wr_code)
+  );
+
+  ihn_ram_1r1w #(
+      .DEPTH(NUM_SETS),
+      .WIDTH(SETSTATE_CODE_W)
+  ) u_state_ram (
+      .clk    (clk),
+      .rd_en  (arb_sf_op_s0.valid),
+      .rd_addr(arb_sf_op_s0.set),
+      .rd_data(state_rd_code),
+      .wr_en  (state_wr_en),
+      .wr_addr(wr_set),
+      .wr_data(state_wr_code)
+  );
+
+  // S1 TO S2
+  // The RAM read takes all of s1, so the code words are only registered here.
+  entry_code_t [NUM_WAYS-1:0] code_s2_q;
+  state_code_t                state_code_s2_q;
+  way_vec_t                   locked_ways_s2_q;
+  cport_vec_t                 domain_s2_q;
+
+  always_ff @(posedge clk) begin
+    if (sf_op_s1.valid) begin
+      code_s2_q        <= bank_rd_code;
+      state_code_s2_q  <= state_rd_code;
+      locked_ways_s2_q <= trk_sf_locked_ways_s1;
+      domain_s2_q      <= regs_sf_domain;
+    end
+  end
+
+  // S2 CORRECTION
+  sf_entry_t   [NUM_WAYS-1:0] entry_s2;
+  way_vec_t                   ce_ways_s2;
+  way_vec_t                   ue_ways_s2;
+  logic        [NUM_WAYS-1:0] unused_pad_s2;
+  state_data_t                state_data_s2;
+  set_state_t                 set_state_s2;
+  logic                       state_ce_s2;
+  logic                       state_ue_s2;
+  logic                       set_lost_s2;
+  plru_t                      plru_s2;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_check
+    entry_data_t data;
+
+    ihn_secded_dec #(
+        .DATA_W(ENTRY_DATA_W)
+    ) u_dec (
+        .code      (code_s2_q[w]),
+        .data      (data),
+        .single_err(ce_ways_s2[w]),
+        .double_err(ue_ways_s2[w])
+    );
+
+    assign entry_s2[w] = data[ENTRY_W-1:0];
+    assign unused_pad_s2[w] = ^data[ENTRY_DATA_W-1:ENTRY_W];
+  end
+
+  ihn_secded_dec #(
+      .DATA_W(SETSTATE_DATA_W)
+  ) u_state_dec (
+      .code      (state_code_s2_q),
+      .data      (state_data_s2),
+      .single_err(state_ce_s2),
+      .double_err(state_ue_s2)
+  );
+
+  // An unreadable set-state word loses the flag, so the set counts as lost
+  assign set_state_s2 = state_data_s2;
+  assign set_lost_s2 = set_state_s2.lost || state_ue_s2;
+  assign plru_s2 = state_ue_s2 ? '0 : set_state_s2.plru;
+
+  // S2 COMPARE
+  way_vec_t  valid_ways_s2;
+  way_vec_t  hit_ways_s2;
+  way_vec_t  shareless_ways_s2;
+  way_t      hit_way_s2;
+  sf_entry_t hit_entry_s2;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_compare
+    assign valid_ways_s2[w] = !ue_ways_s2[w] && (entry_s2[w].state != ST_I);
+    assign hit_ways_s2[w] = valid_ways_s2[w] && (entry_s2[w].tag == sf_op_s2.tag);
+    assign shareless_ways_s2[w] = ((entry_s2[w].presence & domain_s2_q) == '0);
+  end
+
+  // At most one way hits, so the hit way and entry are ORed together
+  always_comb begin
+    hit_way_s2   = '0;
+    hit_entry_s2 = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (hit_ways_s2[w]) begin
+        hit_way_s2   = hit_way_s2 | way_t'(w);
+        hit_entry_s2 = hit_entry_s2 | entry_s2[w];
+      end
+    end
+  end
+
+  // S2 VICTIM
+  logic       victim_ok_s2;
+  logic       victim_free_s2;
+  way_t       victim_way_s2;
+  way_vec_t   victim_onehot_s2;
+  sf_entry_t  victim_entry_s2;
+  sf_lookup_t lookup_s2;
+
+  ihn_sf_victim u_victim (
+      .valid_ways    (valid_ways_s2),
+      .shareless_ways(shareless_ways_s2),
+      .locked_ways   (locked_ways_s2_q),
+      .plru          (plru_s2),
+      .victim_ok     (victim_ok_s2),
+      .victim_free   (victim_free_s2),
+      .victim_way    (victim_way_s2),
+      .victim_onehot (victim_onehot_s2)
+  );
+
+  always_comb begin
+    victim_entry_s2 = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (victim_onehot_s2[w] && !victim_free_s2) begin
+        victim_entry_s2 = victim_entry_s2 | entry_s2[w];
+      end
+    end
+  end
+
+  assign lookup_s2 = '{
+          hit: |hit_ways_s2,
+          way: hit_way_s2,
+          entry: hit_entry_s2,
+          lost: set_lost_s2 || (|ue_ways_s2),
+          victim_ok: victim_ok_s2,
+          victim_way: victim_way_s2,
+          victim_entry: victim_entry_s2
+      };
+
+  // S2 TO S3
+  sf_lookup_t                lookup_s3_q;
+  sf_entry_t  [NUM_WAYS-1:0] entry_s3_q;
+  way_vec_t                  ce_ways_s3_q;
+  way_vec_t                  ue_ways_s3_q;
+  set_state_t                set_state_s3_q;  // lost and pseudo-LRU after the error rules
+  logic                      state_ce_s3_q;
+  logic                      state_ue_s3_q;
+
+  always_ff @(posedge clk) begin
+    if (sf_op_s2.valid) begin
+      lookup_s3_q    <= lookup_s2;
+      entry_s3_q     <= entry_s2;
+      ce_ways_s3_q   <= ce_ways_s2;
+      ue_ways_s3_q   <= ue_ways_s2;
+      set_state_s3_q <= '{lost: set_lost_s2, plru: plru_s2};
+      state_ce_s3_q  <= state_ce_s2;
+      state_ue_s3_q  <= state_ue_s2;
+    end
+  end
+
+  assign sf_dec_lookup_s3 = lookup_s3_q;
+
+  // DEBUG READ
+  // The raw code words go out one cycle after s2, uncorrected.
+  logic        dbg_valid_s2;
+  logic        dbg_valid_q;
+  entry_code_t dbg_entry_code_q;
+  state_code_t dbg_state_code_q;
+
+  assign dbg_valid_s2 = sf_op_s2.valid && (sf_op_s2.kind == PK_DEBUG);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbg_valid_q <= 1'b0;
+    end else begin
+      dbg_valid_q <= dbg_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dbg_valid_s2) begin
+      dbg_entry_code_q <= code_s2_q[sf_op_s2.way];
+      dbg_state_code_q <= state_code_s2_q;
+    end
+  end
+
+  assign sf_regs_dbg_rsp = '{
+          valid: dbg_valid_q,
+          entry_code: dbg_entry_code_q,
+          state_code: dbg_state_code_q
+      };
+
+  // S3 REPAIR PLAN
+  logic                     scan_s3;
+  logic                     way_ue_any_s3;
+  logic                     lost_next_s3;
+  way_vec_t                 fix_ways_s3;
+  sf_entry_t [NUM_WAYS-1:0] fix_entry_s3;
+  logic                     state_fix_s3;
+  logic                     ce_report_s3;
+  logic                     ue_report_s3;
+  logic                     ue_set_state_s3;
+  logic                     ue_found_s3;
+  way_t                     ue_way_s3;
+  way_vec_t                 unused_ue_onehot_s3;
+
+  assign scan_s3 = sf_op_s3.valid && scans_set(sf_op_s3.kind);
+  assign way_ue_any_s3 = |ue_ways_s3_q;
+
+  // A clear of the flag still keeps an error that the same op finds
+  assign lost_next_s3 = (set_state_s3_q.lost && (sf_op_s3.kind != PK_CLEAR_LOST)) || way_ue_any_s3;
+
+  assign fix_ways_s3 = scan_s3 ? (ce_ways_s3_q | ue_ways_s3_q) : '0;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_fix
+    assign fix_entry_s3[w] = ue_ways_s3_q[w] ? '0 : entry_s3_q[w];
+  end
+
+  assign state_fix_s3 = scan_s3 &&
+      (state_ce_s3_q || state_ue_s3_q || (lost_next_s3 != set_state_s3_q.lost));
+  assign ce_report_s3 = scan_s3 && ((|ce_ways_s3_q) || state_ce_s3_q);
+  assign ue_report_s3 = scan_s3 && (way_ue_any_s3 || state_ue_s3_q);
+  assign ue_set_state_s3 = scan_s3 && state_ue_s3_q;
+
+  ihn_first_set #(
+      .N(NUM_WAYS)
+  ) u_ue_first (
+      .vec   (ue_ways_s3_q),
+      .found (ue_found_s3),
+      .idx   (ue_way_s3),
+      .onehot(unused_ue_onehot_s3)
+  );
+
+  // S3 TO S4
+  way_vec_t                  fix_ways_s4_q;
+  logic                      state_fix_s4_q;
+  logic                      ce_report_s4_q;
+  logic                      ue_report_s4_q;
+  logic                      ue_set_state_s4_q;
+  sf_entry_t  [NUM_WAYS-1:0] fix_entry_s4_q;
+  set_state_t                set_state_s4_q;  // set-state word before the touch
+  way_t                      ue_way_s4_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_ways_s4_q     <= '0;
+      state_fix_s4_q    <= 1'b0;
+      ce_report_s4_q    <= 1'b0;
+      ue_report_s4_q    <= 1'b0;
+      ue_set_state_s4_q <= 1'b0;
+    end else begin
+      fix_ways_s4_q     <= fix_ways_s3;
+      state_fix_s4_q    <= state_fix_s3;
+      ce_report_s4_q    <= ce_report_s3;
+      ue_report_s4_q    <= ue_report_s3;
+      ue_set_state_s4_q <= ue_set_state_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sf_op_s3.valid) begin
+      fix_entry_s4_q <= fix_entry_s3;
+      set_state_s4_q <= '{lost: lost_next_s3, plru: set_state_s3_q.plru};
+      ue_way_s4_q    <= ue_found_s3 ? ue_way_s3 : '0;
+    end
+  end
+
+  // S4 WRITES
+  // Decide's write of a way wins over the repair of that way. The init engine owns
+  // the write ports until it is done, and no op runs before that.
+  way_vec_t dec_ways_s4;
+  logic     touch_s4;
+  plru_t    plru_next_s4;
+
+  assign dec_ways_s4 = dec_sf_write_s4.valid ? (way_vec_t'(1) << dec_sf_write_s4.way) : '0;
+  assign touch_s4 = dec_sf_write_s4.valid && dec_sf_write_s4.touch;
+  assign plru_next_s4 = touch_s4 ? plru_touch(
+      set_state_s4_q.plru, dec_sf_write_s4.way
+  ) : set_state_s4_q.plru;
+
+  assign wr_set = init_active ? init_set_q : sf_op_s4.set;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_write
+    assign bank_wr_en[w] = init_active || dec_ways_s4[w] || fix_ways_s4_q[w];
+    assign bank_wr_entry[w] = init_active ? '0 :
+        dec_ways_s4[w] ? dec_sf_write_s4.entry : fix_entry_s4_q[w];
+  end
+
+  assign state_wr_en = init_active || touch_s4 || state_fix_s4_q;
+  assign state_wr_word = init_active ? '0 : '{lost: set_state_s4_q.lost, plru: plru_next_s4};
+
+  // ERROR REPORTS
+  assign sf_regs_ce = ce_report_s4_q;
+  assign sf_regs_ue = ue_report_s4_q;
+  assign sf_regs_ue_set = sf_op_s4.set;
+  assign sf_regs_ue_way = ue_way_s4_q;
+  assign sf_regs_ue_set_state = ue_set_state_s4_q;
 
 endmodule
