@@ -66,3 +66,16 @@ unit_sf_smoke_small.top := tb_sf_smoke
 unit_sf_smoke_small.files := dv/unit/sf/tb_sf_smoke.sv
 unit_sf_smoke_small.seeds := 1
 unit_sf_smoke_small.dut := ihn_sf
+TESTS += unit_sf
+unit_sf.build := large
+unit_sf.top := tb_sf
+unit_sf.files := dv/unit/sf/sf_model.c dv/unit/sf/tb_sf.sv
+unit_sf.seeds := 1 2 3
+unit_sf.dut := ihn_sf
+
+TESTS += unit_sf_small
+unit_sf_small.build := small
+unit_sf_small.top := tb_sf
+unit_sf_small.files := dv/unit/sf/sf_model.c dv/unit/sf/tb_sf.sv
+unit_sf_small.seeds := 1 2 3
+unit_sf_small.dut := ihn_sf
