@@ -79,3 +79,50 @@ unit_sf_small.top := tb_sf
 unit_sf_small.files := dv/unit/sf/sf_model.c dv/unit/sf/tb_sf.sv
 unit_sf_small.seeds := 1 2 3
 unit_sf_small.dut := ihn_sf
+
+# PORT ADAPTER, CROSSBAR AND REGISTERS
+# The adapter against cluster and crossbar models (link handshake, credits,
+# translation, protocol errors, resets of either side), the crossbar under random
+# traffic with its bound checker, and the register block over APB.
+TESTS += unit_cport
+unit_cport.build := large
+unit_cport.top := tb_cport
+unit_cport.files := dv/unit/cport/tb_cport.sv
+unit_cport.seeds := 1 2 3
+unit_cport.dut := ihn_cport
+
+TESTS += unit_cport_small
+unit_cport_small.build := small
+unit_cport_small.top := tb_cport
+unit_cport_small.files := dv/unit/cport/tb_cport.sv
+unit_cport_small.seeds := 1 2
+unit_cport_small.dut := ihn_cport
+
+TESTS += unit_xbar
+unit_xbar.build := large
+unit_xbar.top := tb_xbar
+unit_xbar.files := dv/unit/xbar/tb_xbar.sv
+unit_xbar.seeds := 1 2
+unit_xbar.dut := ihn_xbar
+
+TESTS += unit_xbar_small
+unit_xbar_small.build := small
+unit_xbar_small.top := tb_xbar
+unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
+unit_xbar_small.seeds := 1
+unit_xbar_small.dut := ihn_xbar
+
+TESTS += unit_regs
+unit_regs.build := large
+unit_regs.top := tb_regs
+unit_regs.files := dv/unit/regs/tb_regs.sv
+unit_regs.seeds := 1 2
+unit_regs.dut := ihn_regs
+
+TESTS += unit_regs_small
+unit_regs_small.build := small
+unit_regs_small.top := tb_regs
+unit_regs_small.files := dv/unit/regs/tb_regs.sv
+unit_regs_small.seeds := 1 2
+unit_regs_small.dut := ihn_regs
+

@@ -18,8 +18,14 @@ rtl/slice/ihn_snoop.sv
 rtl/slice/ihn_datapath.sv
 rtl/slice/ihn_memif.sv
 rtl/slice/ihn_slice.sv
+rtl/port/ihn_cport_rx.sv
+rtl/port/ihn_cport_tx.sv
 rtl/port/ihn_cport.sv
 rtl/port/ihn_iobridge.sv
+rtl/port/ihn_xbar_merge.sv
 rtl/port/ihn_xbar.sv
+rtl/port/ihn_regs_perr.sv
+rtl/port/ihn_regs_port.sv
+rtl/port/ihn_regs_slice.sv
 rtl/port/ihn_regs.sv
 rtl/ihn_top.sv

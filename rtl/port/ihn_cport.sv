@@ -12,15 +12,15 @@ module ihn_cport
     input  logic cl_hn_link_ack,
 
     // Inbound credit links
-    input  logic            cl_hn_req_valid,
-    input  native_req_t     cl_hn_req,
-    output logic            hn_cl_req_credit,
-    input  logic            cl_hn_rsp_valid,
-    input  rsp_in_t         cl_hn_rsp,
-    output logic            hn_cl_rsp_credit,
-    input  logic            cl_hn_dat_valid,
-    input  dat_in_t         cl_hn_dat,
-    output logic            hn_cl_dat_credit,
+    input  logic        cl_hn_req_valid,
+    input  native_req_t cl_hn_req,
+    output logic        hn_cl_req_credit,
+    input  logic        cl_hn_rsp_valid,
+    input  rsp_in_t     cl_hn_rsp,
+    output logic        hn_cl_rsp_credit,
+    input  logic        cl_hn_dat_valid,
+    input  dat_in_t     cl_hn_dat,
+    output logic        hn_cl_dat_credit,
 
     // Outbound credit links
     output logic            hn_cl_snp_valid,
@@ -65,29 +65,499 @@ module ihn_cport
     output logic  cp_xbar_dat_ready
 );
 
-  assign hn_cl_link_req = 1'b0;
-  assign hn_cl_req_credit = 1'b0;
-  assign hn_cl_rsp_credit = 1'b0;
-  assign hn_cl_dat_credit = 1'b0;
-  assign hn_cl_snp_valid = 1'b0;
-  assign hn_cl_snp = '0;
-  assign hn_cl_rsp_valid = 1'b0;
-  assign hn_cl_rsp = '0;
-  assign hn_cl_dat_valid = 1'b0;
-  assign hn_cl_dat = '0;
-  assign cp_regs_link_up = 1'b0;
-  assign cp_regs_err = 1'b0;
-  assign cp_regs_err_kind = PERR_NONE;
-  assign cp_regs_err_info = '0;
-  assign cp_regs_req = 1'b0;
-  assign cp_xbar_req_valid = 1'b0;
-  assign cp_xbar_req = '0;
-  assign cp_xbar_rsp_valid = 1'b0;
-  assign cp_xbar_rsp = '0;
-  assign cp_xbar_dat_valid = 1'b0;
-  assign cp_xbar_dat = '0;
-  assign cp_xbar_snp_ready = 1'b0;
-  assign cp_xbar_rsp_ready = 1'b0;
-  assign cp_xbar_dat_ready = 1'b0;
+  localparam int unsigned REQ_DEPTH = 8;
+  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned DAT_DEPTH = 8;  // beats
+  localparam int unsigned LOCAL_RSP_DEPTH = 2;
+  localparam int unsigned OUT_CREDIT_W = 5;  // a receiver grants at most 31 credits
+  localparam int unsigned LOCAL_COUNT_W = $clog2(LOCAL_RSP_DEPTH + 1);
+
+  // Link state, coded so that the request and up flags are state bits
+  typedef enum logic [1:0] {
+    LINK_DOWN  = 2'b00,
+    LINK_ARMED = 2'b10,
+    LINK_UP    = 2'b11
+  } link_state_e;
+
+  // Error sources, one pending record each
+  typedef enum int unsigned {
+    ES_REQ_CREDIT = 0,
+    ES_RSP_CREDIT = 1,
+    ES_DAT_CREDIT = 2,
+    ES_REQ_MAP    = 3,
+    ES_RSP_CHECK  = 4,
+    ES_DAT_TAG    = 5,
+    ES_RSP_GRANT  = 6,
+    ES_DAT_GRANT  = 7
+  } err_source_e;
+
+  localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned ERR_SOURCE_W = $clog2(NUM_ERR_SOURCES);
+
+  // Register-map kind of a malformed atomic, which ihn_pkg does not name
+  localparam prot_err_e PERR_ATOMIC = prot_err_e'(3'd6);
+
+  link_state_e link_state_q;
+  link_state_e link_state_d;
+  logic        link_state_en;
+  logic        link_req;
+  logic        link_up;
+  logic        link_stay;
+  logic        link_open;  // both handshake signals high, so credit pulses count
+  logic        drained;
+
+  // LINK HANDSHAKE
+  // The request rises only after the acknowledge was sampled low with the request
+  // low, so an acknowledge left high from before a reset cannot bring the link up.
+  always_comb begin
+    link_state_d = link_state_q;
+    case (link_state_q)
+      LINK_DOWN: begin
+        if (regs_cp_init_done && !cl_hn_link_ack && drained) begin
+          link_state_d = LINK_ARMED;
+        end
+      end
+      LINK_ARMED: begin
+        if (cl_hn_link_ack) begin
+          link_state_d = LINK_UP;
+        end
+      end
+      LINK_UP: begin
+        if (!cl_hn_link_ack) begin
+          link_state_d = LINK_DOWN;
+        end
+      end
+      default: begin
+        link_state_d = LINK_DOWN;
+      end
+    endcase
+  end
+
+  assign link_state_en = (link_state_d != link_state_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_state_q <= LINK_DOWN;
+    end else if (link_state_en) begin
+      link_state_q <= link_state_d;
+    end
+  end
+
+  assign link_req        = link_state_q[1];
+  assign link_up         = link_state_q[0];
+  assign link_stay       = link_up && cl_hn_link_ack;
+  assign link_open       = link_req && cl_hn_link_ack;
+  assign hn_cl_link_req  = link_req;
+  assign cp_regs_link_up = link_up;
+
+  // INBOUND LINKS
+  logic        req_rx_valid;
+  native_req_t req_rx;
+  logic        req_rx_ready;
+  logic        req_rx_empty;
+  logic        req_credit_err;
+  logic        rsp_rx_valid;
+  rsp_in_t     rsp_rx;
+  logic        rsp_rx_ready;
+  logic        rsp_rx_empty;
+  logic        rsp_credit_err;
+  logic        dat_rx_valid;
+  dat_in_t     dat_rx;
+  logic        dat_rx_ready;
+  logic        dat_rx_empty;
+  logic        dat_credit_err;
+
+  ihn_cport_rx #(
+      .WIDTH($bits(native_req_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_rx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_up   (link_up),
+      .link_stay (link_stay),
+      .in_valid  (cl_hn_req_valid),
+      .in_data   (cl_hn_req),
+      .credit    (hn_cl_req_credit),
+      .out_valid (req_rx_valid),
+      .out_data  (req_rx),
+      .out_ready (req_rx_ready),
+      .empty     (req_rx_empty),
+      .credit_err(req_credit_err)
+  );
+
+  ihn_cport_rx #(
+      .WIDTH($bits(rsp_in_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_rx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_up   (link_up),
+      .link_stay (link_stay),
+      .in_valid  (cl_hn_rsp_valid),
+      .in_data   (cl_hn_rsp),
+      .credit    (hn_cl_rsp_credit),
+      .out_valid (rsp_rx_valid),
+      .out_data  (rsp_rx),
+      .out_ready (rsp_rx_ready),
+      .empty     (rsp_rx_empty),
+      .credit_err(rsp_credit_err)
+  );
+
+  ihn_cport_rx #(
+      .WIDTH($bits(dat_in_t)),
+      .DEPTH(DAT_DEPTH)
+  ) u_dat_rx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_up   (link_up),
+      .link_stay (link_stay),
+      .in_valid  (cl_hn_dat_valid),
+      .in_data   (cl_hn_dat),
+      .credit    (hn_cl_dat_credit),
+      .out_valid (dat_rx_valid),
+      .out_data  (dat_rx),
+      .out_ready (dat_rx_ready),
+      .empty     (dat_rx_empty),
+      .credit_err(dat_credit_err)
+  );
+
+  // HOME TAG CHECK
+  // A tag naming no slice or tracker of this build is dropped here, since no
+  // slice could match it.
+  localparam logic [SLICE_IDX_W:0] SLICE_LIMIT = (SLICE_IDX_W + 1)'(NUM_SLICES);
+  localparam logic [TRK_IDX_W:0] TRK_LIMIT = (TRK_IDX_W + 1)'(NUM_TRK);
+
+  function automatic logic htag_ok(htag_t htag);
+    return ({1'b0, htag.slice} < SLICE_LIMIT) && ({1'b0, htag.trk} < TRK_LIMIT);
+  endfunction
+
+  logic rsp_kind_ok;
+  logic rsp_tag_ok;
+  logic dat_tag_ok;
+  logic rsp_err;
+  logic dat_tag_err;
+
+  // A response of an unknown kind is dropped as well
+  assign rsp_kind_ok       = (rsp_rx.kind == RSPI_SNP_RESP) || (rsp_rx.kind == RSPI_COMP_ACK);
+  assign rsp_tag_ok        = htag_ok(rsp_rx.htag);
+  assign rsp_err           = rsp_rx_valid && !(rsp_kind_ok && rsp_tag_ok);
+  assign cp_xbar_rsp_valid = rsp_rx_valid && rsp_kind_ok && rsp_tag_ok;
+  assign cp_xbar_rsp       = rsp_rx;
+  assign rsp_rx_ready      = 1'b1;
+
+  assign dat_tag_ok        = htag_ok(dat_rx.htag);
+  assign dat_tag_err       = dat_rx_valid && !dat_tag_ok;
+  assign cp_xbar_dat_valid = dat_rx_valid && dat_tag_ok;
+  assign cp_xbar_dat       = dat_rx;
+  assign dat_rx_ready      = dat_tag_ok ? xbar_cp_dat_ready : 1'b1;
+
+  // REQUEST TRANSLATION
+  reqmap_entry_t   req_map;
+  logic            req_caching;
+  logic            req_unmapped;
+  logic            req_outside;
+  logic            req_bad_atomic;
+  logic            req_aligned;
+  logic            req_silent;
+  logic            req_local;
+  logic            req_take;
+  logic            local_push;
+  logic            local_ready;
+  native_rsp_msg_t local_rsp;
+
+  assign req_map = regs_cp_table.reqmap[req_rx.opcode];
+
+  always_comb begin
+    case (req_map.op)
+      OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT: begin
+        req_caching = 1'b1;
+      end
+      default: begin
+        req_caching = 1'b0;
+      end
+    endcase
+  end
+
+  assign req_unmapped = !req_map.valid;
+  assign req_outside = req_map.valid && req_caching && !regs_cp_in_domain;
+
+  // An atomic works on 4 or 8 aligned bytes with one of the nine operations
+  assign req_aligned = (req_rx.size == 3'd2) ? (req_rx.addr[1:0] == '0) : (req_rx.addr[2:0] == '0);
+  assign req_bad_atomic = req_map.valid && (req_map.op == OP_ATOMIC)
+                          && ((req_rx.size != 3'd2 && req_rx.size != 3'd3) || !req_aligned
+                              || (req_rx.amo > AMO_MAXU));
+
+  assign req_silent   = req_map.valid && !req_outside && (req_map.op == OP_EVICT)
+                        && regs_cp_table.policy.silent_evict;
+  assign req_local = req_unmapped || req_outside || req_bad_atomic || req_silent;
+
+  assign cp_xbar_req_valid = req_rx_valid && !req_local;
+  assign cp_xbar_req.op = req_map.op;
+  assign cp_xbar_req.addr = req_rx.addr;
+  assign cp_xbar_req.src = port_idx_t'(PORT_ID);
+  assign cp_xbar_req.txn = req_rx.txn;
+  assign cp_xbar_req.qos = req_rx.qos;
+  assign cp_xbar_req.granted = req_rx.granted;
+  assign cp_xbar_req.size = req_rx.size;
+  assign cp_xbar_req.amo = req_rx.amo;
+
+  // Refused requests and silent evictions are answered from here
+  assign local_push = req_rx_valid && req_local && local_ready;
+  assign local_rsp.kind = req_silent ? RSPO_COMP : RSPO_ERR;
+  assign local_rsp.txn = req_rx.txn;
+  assign local_rsp.state = '0;
+  assign local_rsp.htag = '0;
+  assign local_rsp.slice = '0;
+  assign local_rsp.qos = '0;
+
+  assign req_rx_ready = !link_up || (req_local ? local_ready : xbar_cp_req_ready);
+  assign req_take = local_push || (cp_xbar_req_valid && xbar_cp_req_ready);
+  assign cp_regs_req = req_take;
+
+  logic                                local_valid;
+  native_rsp_msg_t                     local_head;
+  logic                                local_pop;
+  logic            [LOCAL_COUNT_W-1:0] local_count;
+
+  ihn_fifo #(
+      .WIDTH($bits(native_rsp_msg_t)),
+      .DEPTH(LOCAL_RSP_DEPTH)
+  ) u_local_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (local_push),
+      .in_ready (local_ready),
+      .in_data  (local_rsp),
+      .out_valid(local_valid),
+      .out_ready(local_pop),
+      .out_data (local_head),
+      .count    (local_count)
+  );
+
+  // OUTBOUND SNOOPS
+  native_snp_msg_t snp_native;
+  logic            unused_snp_sent;
+
+  assign snp_native.opcode = regs_cp_table.snpmap[xbar_cp_snp.op];
+  assign snp_native.addr   = {line_of(xbar_cp_snp.addr), LINE_OFFSET_W'(0)};
+  assign snp_native.htag   = xbar_cp_snp.htag;
+
+  ihn_cport_tx #(
+      .N       (1),
+      .WIDTH   ($bits(native_snp_msg_t)),
+      .CREDIT_W(OUT_CREDIT_W)
+  ) u_snp_tx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .link_req (link_req),
+      .link_up  (link_up),
+      .link_stay(link_stay),
+      .credit_in(cl_hn_snp_credit && link_open),
+      .in_valid (xbar_cp_snp_valid),
+      .in_data  (snp_native),
+      .in_ready (cp_xbar_snp_ready),
+      .out_valid(hn_cl_snp_valid),
+      .out_data (hn_cl_snp),
+      .sent     (unused_snp_sent)
+  );
+
+  // OUTBOUND RESPONSES
+  // A grant of a state marked not holdable still goes out with its mapped state,
+  // and is recorded. Fields that the kind does not use are sent as zero.
+  grantmap_entry_t       rsp_grant;
+  logic                  rsp_is_grant;
+  logic                  rsp_has_htag;
+  logic                  rsp_has_credit;
+  native_rsp_msg_t       rsp_native;
+  logic            [1:0] rsp_src_valid;
+  native_rsp_msg_t [1:0] rsp_src;
+  logic            [1:0] rsp_src_ready;
+  logic            [1:0] rsp_sent;  // bit 0 is the local queue
+  logic                  rsp_grant_err;
+  logic                  unused_local_sent;
+
+  assign rsp_grant         = regs_cp_table.grantmap[xbar_cp_rsp.state];
+  assign rsp_is_grant      = (xbar_cp_rsp.kind == RSPO_GRANT);
+
+  assign rsp_has_htag      = rsp_is_grant || (xbar_cp_rsp.kind == RSPO_GO);
+  assign rsp_has_credit    = (xbar_cp_rsp.kind == RSPO_RETRY) || (xbar_cp_rsp.kind == RSPO_CREDIT);
+
+  assign rsp_native.kind   = xbar_cp_rsp.kind;
+  assign rsp_native.txn    = (xbar_cp_rsp.kind == RSPO_CREDIT) ? '0 : xbar_cp_rsp.txn;
+  assign rsp_native.state  = rsp_is_grant ? rsp_grant.state : '0;
+  assign rsp_native.htag   = rsp_has_htag ? xbar_cp_rsp.htag : '0;
+  assign rsp_native.slice  = rsp_has_credit ? xbar_cp_rsp.slice : '0;
+  assign rsp_native.qos    = rsp_has_credit ? xbar_cp_rsp.qos : '0;
+
+  assign rsp_src_valid     = {xbar_cp_rsp_valid, local_valid};
+  assign rsp_src           = {rsp_native, local_head};
+  assign local_pop         = rsp_src_ready[0];
+  assign cp_xbar_rsp_ready = rsp_src_ready[1];
+
+  ihn_cport_tx #(
+      .N       (2),
+      .WIDTH   ($bits(native_rsp_msg_t)),
+      .CREDIT_W(OUT_CREDIT_W)
+  ) u_rsp_tx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .link_req (link_req),
+      .link_up  (link_up),
+      .link_stay(link_stay),
+      .credit_in(cl_hn_rsp_credit && link_open),
+      .in_valid (rsp_src_valid),
+      .in_data  (rsp_src),
+      .in_ready (rsp_src_ready),
+      .out_valid(hn_cl_rsp_valid),
+      .out_data (hn_cl_rsp),
+      .sent     (rsp_sent)
+  );
+
+  assign rsp_grant_err = rsp_sent[1] && rsp_is_grant && !rsp_grant.holdable;
+  assign unused_local_sent = rsp_sent[0];
+
+  // OUTBOUND DATA
+  // Both beats carry the grant, so an error is recorded on beat 0 only.
+  grantmap_entry_t dat_grant;
+  native_dat_msg_t dat_native;
+  logic            dat_sent;
+  logic            dat_grant_err;
+
+  assign dat_grant = regs_cp_table.grantmap[xbar_cp_dat.state];
+
+  assign dat_native.txn = xbar_cp_dat.txn;
+  assign dat_native.htag = xbar_cp_dat.htag;
+  assign dat_native.beat = xbar_cp_dat.beat;
+  assign dat_native.state = dat_grant.state;
+  assign dat_native.err = xbar_cp_dat.err;
+  assign dat_native.data = xbar_cp_dat.data;
+
+  ihn_cport_tx #(
+      .N       (1),
+      .WIDTH   ($bits(native_dat_msg_t)),
+      .CREDIT_W(OUT_CREDIT_W)
+  ) u_dat_tx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .link_req (link_req),
+      .link_up  (link_up),
+      .link_stay(link_stay),
+      .credit_in(cl_hn_dat_credit && link_open),
+      .in_valid (xbar_cp_dat_valid),
+      .in_data  (dat_native),
+      .in_ready (cp_xbar_dat_ready),
+      .out_valid(hn_cl_dat_valid),
+      .out_data (hn_cl_dat),
+      .sent     (dat_sent)
+  );
+
+  assign dat_grant_err = dat_sent && !xbar_cp_dat.beat && !dat_grant.holdable;
+
+  // DRAIN BEFORE A NEW LINK
+  assign drained = req_rx_empty && rsp_rx_empty && dat_rx_empty && (local_count == '0);
+
+  // PROTOCOL ERRORS
+  // Each source keeps its first unreported error, and the sources take turns to
+  // report one error per cycle. A second error of a source whose record is still
+  // waiting is lost.
+  logic      [NUM_ERR_SOURCES-1:0] err_event;
+  prot_err_e [NUM_ERR_SOURCES-1:0] err_event_kind;
+  txn_t      [NUM_ERR_SOURCES-1:0] err_event_info;
+  logic      [NUM_ERR_SOURCES-1:0] err_pend_q;
+  logic      [NUM_ERR_SOURCES-1:0] err_pend_d;
+  logic      [NUM_ERR_SOURCES-1:0] err_pend_en;
+  prot_err_e [NUM_ERR_SOURCES-1:0] err_kind_q;
+  txn_t      [NUM_ERR_SOURCES-1:0] err_info_q;
+  logic      [NUM_ERR_SOURCES-1:0] err_load;
+  logic                            err_found;
+  logic      [   ERR_SOURCE_W-1:0] err_idx;
+  logic      [NUM_ERR_SOURCES-1:0] err_pick;
+  logic                            err_out_q;
+  prot_err_e                       err_out_kind_q;
+  txn_t                            err_out_info_q;
+
+  assign err_event[ES_REQ_CREDIT] = req_credit_err;
+  assign err_event_kind[ES_REQ_CREDIT] = PERR_CREDIT;
+  assign err_event_info[ES_REQ_CREDIT] = cl_hn_req.txn;
+
+  assign err_event[ES_RSP_CREDIT] = rsp_credit_err;
+  assign err_event_kind[ES_RSP_CREDIT] = PERR_CREDIT;
+  assign err_event_info[ES_RSP_CREDIT] = cl_hn_rsp.htag;
+
+  assign err_event[ES_DAT_CREDIT] = dat_credit_err;
+  assign err_event_kind[ES_DAT_CREDIT] = PERR_CREDIT;
+  assign err_event_info[ES_DAT_CREDIT] = cl_hn_dat.htag;
+
+  assign err_event[ES_REQ_MAP] = local_push && !req_silent;
+  assign err_event_kind[ES_REQ_MAP] = req_unmapped ? PERR_OPCODE :
+                                      req_outside ? PERR_DOMAIN : PERR_ATOMIC;
+  assign err_event_info[ES_REQ_MAP] = req_rx.txn;
+
+  assign err_event[ES_RSP_CHECK] = rsp_err;
+  assign err_event_kind[ES_RSP_CHECK] = rsp_kind_ok ? PERR_TAG : PERR_OPCODE;
+  assign err_event_info[ES_RSP_CHECK] = rsp_rx.htag;
+
+  assign err_event[ES_DAT_TAG] = dat_tag_err;
+  assign err_event_kind[ES_DAT_TAG] = PERR_TAG;
+  assign err_event_info[ES_DAT_TAG] = dat_rx.htag;
+
+  assign err_event[ES_RSP_GRANT] = rsp_grant_err;
+  assign err_event_kind[ES_RSP_GRANT] = PERR_GRANT;
+  assign err_event_info[ES_RSP_GRANT] = xbar_cp_rsp.txn;
+
+  assign err_event[ES_DAT_GRANT] = dat_grant_err;
+  assign err_event_kind[ES_DAT_GRANT] = PERR_GRANT;
+  assign err_event_info[ES_DAT_GRANT] = xbar_cp_dat.txn;
+
+  ihn_rr_arb #(
+      .N(NUM_ERR_SOURCES)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (err_pend_q),
+      .advance    (1'b1),
+      .grant      (err_pick),
+      .grant_idx  (err_idx),
+      .grant_valid(err_found)
+  );
+
+  assign err_load    = err_event & (~err_pend_q | err_pick);
+  assign err_pend_d  = (err_pend_q & ~err_pick) | err_event;
+  assign err_pend_en = err_pick | err_event;
+
+  for (genvar source = 0; source < NUM_ERR_SOURCES; source++) begin : g_err
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_pend_q[source] <= 1'b0;
+      end else if (err_pend_en[source]) begin
+        err_pend_q[source] <= err_pend_d[source];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (err_load[source]) begin
+        err_kind_q[source] <= err_event_kind[source];
+        err_info_q[source] <= err_event_info[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_out_q      <= 1'b0;
+      err_out_kind_q <= PERR_NONE;
+      err_out_info_q <= '0;
+    end else begin
+      err_out_q <= err_found;
+      if (err_found) begin
+        err_out_kind_q <= err_kind_q[err_idx];
+        err_out_info_q <= err_info_q[err_idx];
+      end
+    end
+  end
+
+  assign cp_regs_err      = err_out_q;
+  assign cp_regs_err_kind = err_out_kind_q;
+  assign cp_regs_err_info = err_out_info_q;
 
 endmodule

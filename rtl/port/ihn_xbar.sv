@@ -45,22 +45,188 @@ module ihn_xbar
     output logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
 );
 
-  assign xbar_port_req_ready = '0;
-  assign xbar_port_dat_ready = '0;
-  assign xbar_cp_snp_valid = '0;
-  assign xbar_cp_snp = '0;
-  assign xbar_port_rsp_valid = '0;
-  assign xbar_port_rsp = '0;
-  assign xbar_port_dat_valid = '0;
-  assign xbar_port_dat = '0;
-  assign xbar_slc_req_valid = '0;
-  assign xbar_slc_req = '0;
-  assign xbar_slc_rsp_valid = '0;
-  assign xbar_slc_rsp = '0;
-  assign xbar_slc_dat_valid = '0;
-  assign xbar_slc_dat = '0;
-  assign xbar_slc_snp_ready = '0;
-  assign xbar_slc_rsp_ready = '0;
-  assign xbar_slc_dat_ready = '0;
+  localparam int unsigned REQ_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    creq_t              req;
+  } req_entry_t;
+
+  localparam int unsigned REQ_ENTRY_W = $bits(req_entry_t);
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_QUEUE_DEPTH + 1);
+
+  // REQUESTS
+  // Every port has one queue whatever the slice, so requests of a port to one
+  // slice keep their order. The two entries keep the stream at one request per
+  // cycle with registered valid and ready.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
+    req_entry_t                   push_entry;
+    logic       [REQ_ENTRY_W-1:0] head_bits;
+    req_entry_t                   head_entry;
+    logic                         head_valid;
+    logic                         head_ready;
+    logic       [REQ_COUNT_W-1:0] unused_count;
+
+    assign push_entry.slice = SLICE_W'(slice_of(line_of(port_xbar_req[port].addr)));
+    assign push_entry.req   = port_xbar_req[port];
+
+    ihn_fifo #(
+        .WIDTH(REQ_ENTRY_W),
+        .DEPTH(REQ_QUEUE_DEPTH)
+    ) u_req_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (port_xbar_req_valid[port]),
+        .in_ready (xbar_port_req_ready[port]),
+        .in_data  (push_entry),
+        .out_valid(head_valid),
+        .out_ready(head_ready),
+        .out_data (head_bits),
+        .count    (unused_count)
+    );
+
+    assign head_entry = req_entry_t'(head_bits);
+    assign head_ready = head_valid && slc_xbar_req_ready[head_entry.slice][port];
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign xbar_slc_req_valid[slice][port] = head_valid && (head_entry.slice == SLICE_W'(slice));
+      assign xbar_slc_req[slice][port] = head_entry.req;
+    end
+  end
+
+  // INBOUND RESPONSES
+  // Slices sink every response, so one register per port carries them.
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_rsp_in
+    logic    [NUM_SLICES-1:0] valid_d;
+    logic    [NUM_SLICES-1:0] valid_q;
+    rsp_in_t                  rsp_q;
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign valid_d[slice] = cp_xbar_rsp_valid[port] && (cp_xbar_rsp[port].htag.slice == slice_idx_t'(slice));
+      assign xbar_slc_rsp_valid[slice][port] = valid_q[slice];
+      assign xbar_slc_rsp[slice][port] = rsp_q;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= valid_d;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cp_xbar_rsp_valid[port]) begin
+        rsp_q <= cp_xbar_rsp[port];
+      end
+    end
+  end
+
+  // INBOUND DATA
+  // Each slice takes one beat per cycle from the ports addressing it.
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_ready;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
+    logic [NUM_PORTS-1:0] port_valid;
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      assign port_valid[port] = port_xbar_dat_valid[port] && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
+    end
+
+    ihn_xbar_merge #(
+        .N    (NUM_PORTS),
+        .WIDTH($bits(dat_in_t))
+    ) u_merge (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (port_valid),
+        .in_data  (port_xbar_dat),
+        .in_ready (dat_in_ready[slice]),
+        .out_valid(xbar_slc_dat_valid[slice]),
+        .out_data (xbar_slc_dat[slice]),
+        .out_ready(1'b1)
+    );
+  end
+
+  always_comb begin
+    xbar_port_dat_ready = '0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      xbar_port_dat_ready = xbar_port_dat_ready | dat_in_ready[slice];
+    end
+  end
+
+  // OUTBOUND SNOOPS
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp_out
+    logic  [NUM_SLICES-1:0] slice_valid;
+    csnp_t [NUM_SLICES-1:0] slice_snp;
+    logic  [NUM_SLICES-1:0] slice_ready;
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign slice_valid[slice] = slc_xbar_snp_valid[slice][port];
+      assign slice_snp[slice] = slc_xbar_snp[slice][port];
+      assign xbar_slc_snp_ready[slice][port] = slice_ready[slice];
+    end
+
+    ihn_xbar_merge #(
+        .N    (NUM_SLICES),
+        .WIDTH($bits(csnp_t))
+    ) u_merge (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (slice_valid),
+        .in_data  (slice_snp),
+        .in_ready (slice_ready),
+        .out_valid(xbar_cp_snp_valid[port]),
+        .out_data (xbar_cp_snp[port]),
+        .out_ready(cp_xbar_snp_ready[port])
+    );
+  end
+
+  // OUTBOUND RESPONSES AND DATA
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_out
+    logic  [NUM_SLICES-1:0] rsp_valid;
+    crsp_t [NUM_SLICES-1:0] rsp;
+    logic  [NUM_SLICES-1:0] rsp_ready;
+    logic  [NUM_SLICES-1:0] dat_valid;
+    cdat_t [NUM_SLICES-1:0] dat;
+    logic  [NUM_SLICES-1:0] dat_ready;
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign rsp_valid[slice] = slc_xbar_rsp_valid[slice][port];
+      assign rsp[slice] = slc_xbar_rsp[slice][port];
+      assign xbar_slc_rsp_ready[slice][port] = rsp_ready[slice];
+      assign dat_valid[slice] = slc_xbar_dat_valid[slice][port];
+      assign dat[slice] = slc_xbar_dat[slice][port];
+      assign xbar_slc_dat_ready[slice][port] = dat_ready[slice];
+    end
+
+    ihn_xbar_merge #(
+        .N    (NUM_SLICES),
+        .WIDTH($bits(crsp_t))
+    ) u_rsp_merge (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rsp_valid),
+        .in_data  (rsp),
+        .in_ready (rsp_ready),
+        .out_valid(xbar_port_rsp_valid[port]),
+        .out_data (xbar_port_rsp[port]),
+        .out_ready(port_xbar_rsp_ready[port])
+    );
+
+    ihn_xbar_merge #(
+        .N    (NUM_SLICES),
+        .WIDTH($bits(cdat_t))
+    ) u_dat_merge (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (dat_valid),
+        .in_data  (dat),
+        .in_ready (dat_ready),
+        .out_valid(xbar_port_dat_valid[port]),
+        .out_data (xbar_port_dat[port]),
+        .out_ready(port_xbar_dat_ready[port])
+    );
+  end
 
 endmodule

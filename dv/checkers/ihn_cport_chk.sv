@@ -1,0 +1,100 @@
+// Assertions of the caching-port adapter: link handshake, link rules and translation.
+module ihn_cport_chk
+  import ihn_pkg::*;
+#(
+    parameter int unsigned PORT_ID = 0
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  hn_cl_link_req,
+    input logic                  cl_hn_link_ack,
+    input logic                  hn_cl_req_credit,
+    input logic                  hn_cl_rsp_credit,
+    input logic                  hn_cl_dat_credit,
+    input logic                  hn_cl_snp_valid,
+    input native_snp_msg_t       hn_cl_snp,
+    input logic                  hn_cl_rsp_valid,
+    input logic                  hn_cl_dat_valid,
+    input logic                  regs_cp_init_done,
+    input table_t                regs_cp_table,
+    input logic                  regs_cp_in_domain,
+    input logic                  cp_regs_link_up,
+    input logic                  cp_regs_err,
+    input prot_err_e             cp_regs_err_kind,
+    input logic                  cp_xbar_req_valid,
+    input creq_t                 cp_xbar_req,
+    input logic                  xbar_cp_req_ready,
+    input logic                  cp_xbar_rsp_valid,
+    input rsp_in_t               cp_xbar_rsp,
+    input logic                  cp_xbar_dat_valid,
+    input dat_in_t               cp_xbar_dat,
+    input logic                  xbar_cp_dat_ready,
+    input logic                  cp_regs_req,
+    input logic            [1:0] link_state
+);
+
+  localparam logic [1:0] STATE_DOWN = 2'b00;
+  localparam logic [1:0] STATE_ARMED = 2'b10;
+  localparam logic [1:0] STATE_UP = 2'b11;
+
+  logic dat_waiting;
+
+  assign dat_waiting = cp_xbar_dat_valid && !xbar_cp_dat_ready;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // LINK HANDSHAKE
+  a_state_legal :
+  assert property (link_state inside {STATE_DOWN, STATE_ARMED, STATE_UP});
+  a_req_rise :
+  assert property ($rose(hn_cl_link_req) |-> $past(regs_cp_init_done && !cl_hn_link_ack));
+  a_up_rise :
+  assert property ($rose(cp_regs_link_up) |-> $past(hn_cl_link_req && cl_hn_link_ack));
+  a_up_needs_req :
+  assert property (cp_regs_link_up |-> hn_cl_link_req);
+  a_ack_loss :
+  assert property (cp_regs_link_up && !cl_hn_link_ack |=> !hn_cl_link_req && !cp_regs_link_up);
+  a_no_init_no_req :
+  assert property (!regs_cp_init_done && !hn_cl_link_req |=> !hn_cl_link_req);
+
+  // NOTHING MOVES WHILE THE LINK IS DOWN
+  a_quiet_credits :
+  assert property (!cp_regs_link_up |-> !hn_cl_req_credit && !hn_cl_rsp_credit && !hn_cl_dat_credit);
+  a_quiet_sends :
+  assert property (!cp_regs_link_up |-> !hn_cl_snp_valid && !hn_cl_rsp_valid && !hn_cl_dat_valid);
+  a_quiet_xbar :
+  assert property (!cp_regs_link_up |-> !cp_xbar_req_valid && !cp_xbar_rsp_valid && !cp_xbar_dat_valid);
+
+  // TRANSLATION
+  a_req_source :
+  assert property (cp_xbar_req_valid |-> cp_xbar_req.src == port_idx_t'(PORT_ID));
+  a_req_domain :
+  assert property (cp_xbar_req_valid && !regs_cp_in_domain
+                   |-> !(cp_xbar_req.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE,
+                                                OP_WRITE_BACK, OP_EVICT}));
+  a_req_silent :
+  assert property (cp_xbar_req_valid && regs_cp_table.policy.silent_evict |-> cp_xbar_req.op != OP_EVICT);
+  a_req_counted :
+  assert property (cp_xbar_req_valid && xbar_cp_req_ready |-> cp_regs_req);
+  a_snp_aligned :
+  assert property (hn_cl_snp_valid |-> hn_cl_snp.addr[LINE_OFFSET_W-1:0] == '0);
+  a_rsp_tag_range :
+  assert property (cp_xbar_rsp_valid |-> int'(cp_xbar_rsp.htag.slice) < NUM_SLICES);
+  a_dat_tag_range :
+  assert property (cp_xbar_dat_valid |-> int'(cp_xbar_dat.htag.slice) < NUM_SLICES);
+  a_dat_stable :
+  assert property (dat_waiting |=> !cp_regs_link_up || (cp_xbar_dat_valid && $stable(cp_xbar_dat)));
+  a_err_kind :
+  assert property (cp_regs_err |-> cp_regs_err_kind != PERR_NONE);
+
+endmodule
+
+bind ihn_cport ihn_cport_chk #(
+    .PORT_ID(PORT_ID)
+) u_chk (
+    .*,
+    .link_state(link_state_q[1:0])
+);

@@ -1,0 +1,66 @@
+// Assertions of the per-port registers: table protection and the coherence handshake.
+module ihn_regs_port_chk
+  import ihn_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic   [2:0] coh_state,
+    input table_t       table_q,
+    input logic         reg_write,
+    input logic         is_table_offset,
+    input logic         table_writable,
+    input logic         cl_hn_coh_req,
+    input logic         hn_cl_coh_ack,
+    input logic         regs_cp_in_domain,
+    input logic         cp_regs_link_up,
+    input logic         quiet_done
+);
+
+  localparam logic [2:0] STATE_DOWN = 3'd0;
+  localparam logic [2:0] STATE_OUT = 3'd1;
+  localparam logic [2:0] STATE_ENTERING = 3'd2;
+  localparam logic [2:0] STATE_IN = 3'd3;
+  localparam logic [2:0] STATE_EXITING = 3'd4;
+
+  logic engaged;  // entering, in or leaving the domain
+  logic entering;
+
+  assign entering = (coh_state == STATE_ENTERING);
+  assign engaged = (coh_state == STATE_ENTERING) || (coh_state == STATE_IN)
+                   || (coh_state == STATE_EXITING);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // TABLE
+  a_table_frozen :
+  assert property (engaged && $past(engaged) |-> $stable(table_q));
+  a_no_refused_write :
+  assert property (reg_write && is_table_offset |-> table_writable);
+  a_writable_states :
+  assert property (table_writable == ((coh_state == STATE_DOWN) || (coh_state == STATE_OUT)));
+
+  // COHERENCE HANDSHAKE
+  a_state_legal :
+  assert property (coh_state <= STATE_EXITING);
+  a_down_without_link :
+  assert property (!$past(cp_regs_link_up) |-> coh_state == STATE_DOWN);
+  a_ack_rise :
+  assert property ($rose(hn_cl_coh_ack) |-> $past(entering) && regs_cp_in_domain);
+  a_ack_fall :
+  assert property ($fell(hn_cl_coh_ack) |-> $past(!cp_regs_link_up || quiet_done));
+  a_domain_needs_link :
+  assert property (regs_cp_in_domain |-> $past(cp_regs_link_up));
+  a_domain_states :
+  assert property (regs_cp_in_domain == ((coh_state == STATE_ENTERING) || (coh_state == STATE_IN)));
+  a_ack_states :
+  assert property (hn_cl_coh_ack == ((coh_state == STATE_IN) || (coh_state == STATE_EXITING)));
+
+endmodule
+
+bind ihn_regs_port ihn_regs_port_chk u_chk (
+    .*,
+    .coh_state(coh_state_q[2:0])
+);

@@ -1,0 +1,292 @@
+// Assertions of the crossbar: nothing lost, duplicated or reordered on any path.
+module ihn_xbar_chk
+  import ihn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic    [ NUM_PORTS-1:0] port_xbar_req_valid,
+    input creq_t   [ NUM_PORTS-1:0] port_xbar_req,
+    input logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
+    input logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
+    input rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
+    input logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
+    input dat_in_t [ NUM_PORTS-1:0] port_xbar_dat,
+    input logic    [ NUM_PORTS-1:0] xbar_port_dat_ready,
+
+    input logic  [NUM_CPORTS-1:0] xbar_cp_snp_valid,
+    input csnp_t [NUM_CPORTS-1:0] xbar_cp_snp,
+    input logic  [NUM_CPORTS-1:0] cp_xbar_snp_ready,
+    input logic  [ NUM_PORTS-1:0] xbar_port_rsp_valid,
+    input crsp_t [ NUM_PORTS-1:0] xbar_port_rsp,
+    input logic  [ NUM_PORTS-1:0] port_xbar_rsp_ready,
+    input logic  [ NUM_PORTS-1:0] xbar_port_dat_valid,
+    input cdat_t [ NUM_PORTS-1:0] xbar_port_dat,
+    input logic  [ NUM_PORTS-1:0] port_xbar_dat_ready,
+
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid,
+    input creq_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req,
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready,
+    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    input rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
+    input logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
+    input dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat,
+    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
+    input csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
+    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid,
+    input crsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp,
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready,
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid,
+    input cdat_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat,
+    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
+);
+
+  localparam int unsigned REQ_CAPACITY = 2;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // REQUESTS
+  // One queue per port and slice holds what entered and has not left. A request
+  // leaving for a slice must be the oldest of its port for that slice.
+  creq_t                                       req_model    [NUM_PORTS] [NUM_SLICES][$];
+  int unsigned                                 req_in_count [NUM_PORTS];
+  int unsigned                                 req_out_count[NUM_PORTS];
+  logic        [NUM_PORTS-1:0][NUM_SLICES-1:0] req_to_slice;
+
+  always @(posedge clk or negedge rst_n) begin
+    int target;
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          req_model[port][slice].delete();
+        end
+        req_in_count[port]  = 0;
+        req_out_count[port] = 0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (xbar_slc_req_valid[slice][port] && slc_xbar_req_ready[slice][port]) begin
+            req_out_count[port]++;
+            if (req_model[port][slice].size() == 0) begin
+              $error("request from port %0d to slice %0d that never entered", port, slice);
+            end else begin
+              if (xbar_slc_req[slice][port] !== req_model[port][slice][0]) begin
+                $error("request from port %0d to slice %0d out of order or changed", port, slice);
+              end
+              void'(req_model[port][slice].pop_front());
+            end
+          end
+        end
+        if (port_xbar_req_valid[port] && xbar_port_req_ready[port]) begin
+          req_in_count[port]++;
+          target = int'(slice_of(line_of(port_xbar_req[port].addr)));
+          req_model[port][target].push_back(port_xbar_req[port]);
+        end
+        if (req_in_count[port] - req_out_count[port] > REQ_CAPACITY) begin
+          $error("port %0d holds more requests than the crossbar can", port);
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign req_to_slice[port][slice] = xbar_slc_req_valid[slice][port];
+    end
+
+    a_one_slice :
+    assert property ($onehot0(req_to_slice[port]));
+  end
+
+  // INBOUND RESPONSES
+  // A response reaches its slice in the next cycle, and nothing else reaches it.
+  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] rsp_in_sent;
+  rsp_in_t [NUM_CPORTS-1:0]                 rsp_in_last;
+
+  always @(posedge clk) begin
+    rsp_in_last <= cp_xbar_rsp;
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_rsp_in
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign rsp_in_sent[slice][port] = cp_xbar_rsp_valid[port]
+                                        && int'(cp_xbar_rsp[port].htag.slice) == slice;
+
+      a_rsp_routed :
+      assert property (rsp_in_sent[slice][port] |=> xbar_slc_rsp_valid[slice][port]);
+      a_rsp_kept :
+      assert property (rsp_in_sent[slice][port] |=> xbar_slc_rsp[slice][port] == rsp_in_last[port]);
+      a_rsp_only_routed :
+      assert property (xbar_slc_rsp_valid[slice][port] |-> $past(rsp_in_sent[slice][port]));
+    end
+
+    a_rsp_in_range :
+    assert property (cp_xbar_rsp_valid[port] |-> int'(cp_xbar_rsp[port].htag.slice) < NUM_SLICES);
+  end
+
+  // INBOUND DATA
+  // A slice takes at most one beat per cycle and sees it in the next cycle.
+  logic    [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_taken;
+  dat_in_t [NUM_SLICES-1:0]                dat_in_last;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      assign dat_in_taken[slice][port] = port_xbar_dat_valid[port] && xbar_port_dat_ready[port]
+                                         && int'(port_xbar_dat[port].htag.slice) == slice;
+    end
+
+    always @(posedge clk) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (dat_in_taken[slice][port]) dat_in_last[slice] <= port_xbar_dat[port];
+      end
+    end
+
+    a_dat_routed :
+    assert property (dat_in_taken[slice] != '0 |=> xbar_slc_dat_valid[slice]);
+    a_dat_kept :
+    assert property (dat_in_taken[slice] != '0 |=> xbar_slc_dat[slice] == dat_in_last[slice]);
+    a_dat_one_beat :
+    assert property ($onehot0(dat_in_taken[slice]));
+    a_dat_only_routed :
+    assert property (xbar_slc_dat_valid[slice] |-> $past(dat_in_taken[slice] != '0));
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_port
+    a_dat_in_range :
+    assert property (port_xbar_dat_valid[port] |-> int'(port_xbar_dat[port].htag.slice) < NUM_SLICES);
+    a_dat_ready_valid :
+    assert property (xbar_port_dat_ready[port] |-> port_xbar_dat_valid[port]);
+  end
+
+  // OUTBOUND CHANNELS
+  // Each port link holds at most one message, which stays until taken and is the
+  // one the slices handed over last.
+  logic        [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_taken;
+  logic        [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_taken;
+  logic        [ NUM_PORTS-1:0][NUM_SLICES-1:0] dat_taken;
+  csnp_t       [NUM_CPORTS-1:0]                 snp_last;
+  crsp_t       [ NUM_PORTS-1:0]                 rsp_last;
+  cdat_t       [ NUM_PORTS-1:0]                 dat_last;
+  logic        [NUM_CPORTS-1:0]                 snp_waiting;
+  logic        [ NUM_PORTS-1:0]                 rsp_waiting;
+  logic        [ NUM_PORTS-1:0]                 dat_waiting;
+  int unsigned                                  snp_in_count [NUM_CPORTS];
+  int unsigned                                  snp_out_count[NUM_CPORTS];
+  int unsigned                                  rsp_in_count [ NUM_PORTS];
+  int unsigned                                  rsp_out_count[ NUM_PORTS];
+  int unsigned                                  dat_in_count [ NUM_PORTS];
+  int unsigned                                  dat_out_count[ NUM_PORTS];
+
+  // The message each link took last from a slice
+  always @(posedge clk) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        if (port < NUM_CPORTS && snp_taken[port][slice])
+          snp_last[port] <= slc_xbar_snp[slice][port];
+        if (rsp_taken[port][slice]) rsp_last[port] <= slc_xbar_rsp[slice][port];
+        if (dat_taken[port][slice]) dat_last[port] <= slc_xbar_dat[slice][port];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp_out
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign snp_taken[port][slice] = slc_xbar_snp_valid[slice][port]
+                                      && xbar_slc_snp_ready[slice][port];
+    end
+
+    assign snp_waiting[port] = xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port];
+
+    a_snp_valid :
+    assert property (snp_taken[port] != '0 |=> xbar_cp_snp_valid[port]);
+    a_snp_forward :
+    assert property (snp_taken[port] != '0 |=> xbar_cp_snp[port] == snp_last[port]);
+    a_snp_one :
+    assert property ($onehot0(snp_taken[port]));
+    a_snp_hold :
+    assert property (snp_waiting[port] |=> xbar_cp_snp_valid[port]);
+    a_snp_stable :
+    assert property (snp_waiting[port] |=> $stable(xbar_cp_snp[port]));
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_out
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      assign rsp_taken[port][slice] = slc_xbar_rsp_valid[slice][port]
+                                      && xbar_slc_rsp_ready[slice][port];
+      assign dat_taken[port][slice] = slc_xbar_dat_valid[slice][port]
+                                      && xbar_slc_dat_ready[slice][port];
+    end
+
+    assign rsp_waiting[port] = xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port];
+    assign dat_waiting[port] = xbar_port_dat_valid[port] && !port_xbar_dat_ready[port];
+
+    a_rsp_valid :
+    assert property (rsp_taken[port] != '0 |=> xbar_port_rsp_valid[port]);
+    a_dat_valid :
+    assert property (dat_taken[port] != '0 |=> xbar_port_dat_valid[port]);
+    a_rsp_forward :
+    assert property (rsp_taken[port] != '0 |=> xbar_port_rsp[port] == rsp_last[port]);
+    a_dat_forward :
+    assert property (dat_taken[port] != '0 |=> xbar_port_dat[port] == dat_last[port]);
+    a_rsp_one :
+    assert property ($onehot0(rsp_taken[port]));
+    a_dat_one :
+    assert property ($onehot0(dat_taken[port]));
+    a_rsp_hold :
+    assert property (rsp_waiting[port] |=> xbar_port_rsp_valid[port]);
+    a_rsp_stable :
+    assert property (rsp_waiting[port] |=> $stable(xbar_port_rsp[port]));
+    a_dat_hold :
+    assert property (dat_waiting[port] |=> xbar_port_dat_valid[port]);
+    a_dat_stable :
+    assert property (dat_waiting[port] |=> $stable(xbar_port_dat[port]));
+  end
+
+  // Messages in and out of every port link, at most one apart
+  function automatic logic out_of_step(int unsigned taken, int unsigned delivered);
+    return delivered > taken || taken > delivered + 1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        rsp_in_count[port]  = 0;
+        rsp_out_count[port] = 0;
+        dat_in_count[port]  = 0;
+        dat_out_count[port] = 0;
+      end
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        snp_in_count[port]  = 0;
+        snp_out_count[port] = 0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        snp_in_count[port] += int'($countones(snp_taken[port]));
+        snp_out_count[port] += int'(xbar_cp_snp_valid[port] && cp_xbar_snp_ready[port]);
+        if (out_of_step(snp_in_count[port], snp_out_count[port])) begin
+          $error("snoops to port %0d piled up, were lost or were duplicated", port);
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        rsp_in_count[port] += int'($countones(rsp_taken[port]));
+        rsp_out_count[port] += int'(xbar_port_rsp_valid[port] && port_xbar_rsp_ready[port]);
+        dat_in_count[port] += int'($countones(dat_taken[port]));
+        dat_out_count[port] += int'(xbar_port_dat_valid[port] && port_xbar_dat_ready[port]);
+        if (out_of_step(rsp_in_count[port], rsp_out_count[port])) begin
+          $error("responses to port %0d piled up, were lost or were duplicated", port);
+        end
+        if (out_of_step(dat_in_count[port], dat_out_count[port])) begin
+          $error("data to port %0d piled up, was lost or was duplicated", port);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind ihn_xbar ihn_xbar_chk u_chk (.*);

@@ -1,0 +1,1141 @@
+// Unit test of the caching-port adapter: link handshake, credits, translation and errors.
+module tb_cport;
+  import ihn_pkg::*;
+
+  localparam int unsigned PORT_ID = 1;
+  localparam int unsigned REQ_DEPTH = 8;
+  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned DAT_DEPTH = 8;
+  localparam int unsigned RANDOM_CYCLES = 20000;
+  localparam int unsigned DRAIN_LIMIT = 2000;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  typedef struct {
+    prot_err_e kind;
+    txn_t      info;
+  } err_t;
+
+  // DUT SIGNALS
+  logic            clk = 1'b0;
+  logic            rst_n;
+  logic            hn_cl_link_req;
+  logic            cl_hn_link_ack;
+  logic            cl_hn_req_valid;
+  native_req_t     cl_hn_req;
+  logic            hn_cl_req_credit;
+  logic            cl_hn_rsp_valid;
+  rsp_in_t         cl_hn_rsp;
+  logic            hn_cl_rsp_credit;
+  logic            cl_hn_dat_valid;
+  dat_in_t         cl_hn_dat;
+  logic            hn_cl_dat_credit;
+  logic            hn_cl_snp_valid;
+  native_snp_msg_t hn_cl_snp;
+  logic            cl_hn_snp_credit;
+  logic            hn_cl_rsp_valid;
+  native_rsp_msg_t hn_cl_rsp;
+  logic            cl_hn_rsp_credit;
+  logic            hn_cl_dat_valid;
+  native_dat_msg_t hn_cl_dat;
+  logic            cl_hn_dat_credit;
+  logic            regs_cp_init_done;
+  table_t          regs_cp_table;
+  logic            regs_cp_in_domain;
+  logic            cp_regs_link_up;
+  logic            cp_regs_err;
+  prot_err_e       cp_regs_err_kind;
+  txn_t            cp_regs_err_info;
+  logic            cp_regs_req;
+  logic            cp_xbar_req_valid;
+  creq_t           cp_xbar_req;
+  logic            xbar_cp_req_ready;
+  logic            cp_xbar_rsp_valid;
+  rsp_in_t         cp_xbar_rsp;
+  logic            cp_xbar_dat_valid;
+  dat_in_t         cp_xbar_dat;
+  logic            xbar_cp_dat_ready;
+  logic            xbar_cp_snp_valid;
+  csnp_t           xbar_cp_snp;
+  logic            cp_xbar_snp_ready;
+  logic            xbar_cp_rsp_valid;
+  crsp_t           xbar_cp_rsp;
+  logic            cp_xbar_rsp_ready;
+  logic            xbar_cp_dat_valid;
+  cdat_t           xbar_cp_dat;
+  logic            cp_xbar_dat_ready;
+
+  ihn_cport #(
+      .PORT_ID(PORT_ID)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hn_cl_link_req   (hn_cl_link_req),
+      .cl_hn_link_ack   (cl_hn_link_ack),
+      .cl_hn_req_valid  (cl_hn_req_valid),
+      .cl_hn_req        (cl_hn_req),
+      .hn_cl_req_credit (hn_cl_req_credit),
+      .cl_hn_rsp_valid  (cl_hn_rsp_valid),
+      .cl_hn_rsp        (cl_hn_rsp),
+      .hn_cl_rsp_credit (hn_cl_rsp_credit),
+      .cl_hn_dat_valid  (cl_hn_dat_valid),
+      .cl_hn_dat        (cl_hn_dat),
+      .hn_cl_dat_credit (hn_cl_dat_credit),
+      .hn_cl_snp_valid  (hn_cl_snp_valid),
+      .hn_cl_snp        (hn_cl_snp),
+      .cl_hn_snp_credit (cl_hn_snp_credit),
+      .hn_cl_rsp_valid  (hn_cl_rsp_valid),
+      .hn_cl_rsp        (hn_cl_rsp),
+      .cl_hn_rsp_credit (cl_hn_rsp_credit),
+      .hn_cl_dat_valid  (hn_cl_dat_valid),
+      .hn_cl_dat        (hn_cl_dat),
+      .cl_hn_dat_credit (cl_hn_dat_credit),
+      .regs_cp_init_done(regs_cp_init_done),
+      .regs_cp_table    (regs_cp_table),
+      .regs_cp_in_domain(regs_cp_in_domain),
+      .cp_regs_link_up  (cp_regs_link_up),
+      .cp_regs_err      (cp_regs_err),
+      .cp_regs_err_kind (cp_regs_err_kind),
+      .cp_regs_err_info (cp_regs_err_info),
+      .cp_regs_req      (cp_regs_req),
+      .cp_xbar_req_valid(cp_xbar_req_valid),
+      .cp_xbar_req      (cp_xbar_req),
+      .xbar_cp_req_ready(xbar_cp_req_ready),
+      .cp_xbar_rsp_valid(cp_xbar_rsp_valid),
+      .cp_xbar_rsp      (cp_xbar_rsp),
+      .cp_xbar_dat_valid(cp_xbar_dat_valid),
+      .cp_xbar_dat      (cp_xbar_dat),
+      .xbar_cp_dat_ready(xbar_cp_dat_ready),
+      .xbar_cp_snp_valid(xbar_cp_snp_valid),
+      .xbar_cp_snp      (xbar_cp_snp),
+      .cp_xbar_snp_ready(cp_xbar_snp_ready),
+      .xbar_cp_rsp_valid(xbar_cp_rsp_valid),
+      .xbar_cp_rsp      (xbar_cp_rsp),
+      .cp_xbar_rsp_ready(cp_xbar_rsp_ready),
+      .xbar_cp_dat_valid(xbar_cp_dat_valid),
+      .xbar_cp_dat      (xbar_cp_dat),
+      .cp_xbar_dat_ready(cp_xbar_dat_ready)
+  );
+
+  always #5 clk = ~clk;
+
+  // REPORTING
+  int unsigned errors = 0;
+
+  function automatic void report(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $error("%0t: %s", $time, message);
+    end
+  endfunction
+
+  // CLUSTER MODEL
+  // Credits the cluster holds for its own sends, and credits it granted the home.
+  int              cl_req_credits = 0;
+  int              cl_rsp_credits = 0;
+  int              cl_dat_credits = 0;
+  int              snp_granted = 0;
+  int              rsp_granted = 0;
+  int              dat_granted = 0;
+  int              snp_received = 0;
+  int              rsp_received = 0;
+  int              dat_received = 0;
+  int              req_credit_pulses = 0;
+  int              rsp_credit_pulses = 0;
+  int              dat_credit_pulses = 0;
+
+  native_req_t     req_tx_q                                                                     [$];
+  rsp_in_t         rsp_tx_q                                                                     [$];
+  dat_in_t         dat_tx_q                                                                     [$];
+  logic            force_req = 1'b0;  // next request ignores the credit count
+  logic            force_rsp = 1'b0;
+  logic            force_dat = 1'b0;
+
+  int unsigned     send_pct = 100;
+  int unsigned     grant_pct = 0;  // chance per cycle of an outbound credit grant, per channel
+  int unsigned     grant_limit = 4;  // outstanding outbound credits the cluster allows
+  logic            demand_grant = 1'b0;  // grant exactly the credits that waiting messages need
+  logic            ignore_errors = 1'b0;  // error reports of dropped traffic may still come
+
+  // Scoreboards
+  creq_t           exp_req_q                                                                    [$];
+  rsp_in_t         exp_rsp_in_q                                                                 [$];
+  dat_in_t         exp_dat_in_q                                                                 [$];
+  native_snp_msg_t exp_snp_q                                                                    [$];
+  native_rsp_msg_t exp_local_q                                                                  [$];
+  native_rsp_msg_t exp_xrsp_q                                                                   [$];
+  native_dat_msg_t exp_dat_q                                                                    [$];
+  err_t            exp_err_q                                                                    [$];
+  int unsigned     req_taken = 0;
+  int unsigned     req_counted = 0;
+
+  // Canonical messages offered by the crossbar
+  csnp_t           snp_src_q                                                                    [$];
+  crsp_t           rsp_src_q                                                                    [$];
+  cdat_t           dat_src_q                                                                    [$];
+  int unsigned     req_ready_pct = 100;
+  int unsigned     dat_ready_pct = 100;
+
+  logic            link_ok;  // the cluster sees the link up
+
+  assign link_ok = hn_cl_link_req && cl_hn_link_ack;
+
+  function automatic logic roll(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic is_caching(op_e op);
+    return op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT};
+  endfunction
+
+  function automatic logic atomic_ok(native_req_t req);
+    int unsigned bytes;
+    if (req.size != 3'd2 && req.size != 3'd3) return 1'b0;
+    bytes = 1 << req.size;
+    return (req.addr % bytes == 0) && (int'(req.amo) <= 8);
+  endfunction
+
+  // Expected outcome of a request under the table and domain now in force
+  function automatic void expect_request(native_req_t req);
+    reqmap_entry_t   entry;
+    native_rsp_msg_t rsp;
+    creq_t           creq;
+    entry     = regs_cp_table.reqmap[req.opcode];
+    rsp       = '0;
+    rsp.txn   = req.txn;
+    req_taken = req_taken + 1;
+    if (!entry.valid) begin
+      rsp.kind = RSPO_ERR;
+      exp_local_q.push_back(rsp);
+      exp_err_q.push_back('{kind: PERR_OPCODE, info: req.txn});
+    end else if (is_caching(entry.op) && !regs_cp_in_domain) begin
+      rsp.kind = RSPO_ERR;
+      exp_local_q.push_back(rsp);
+      exp_err_q.push_back('{kind: PERR_DOMAIN, info: req.txn});
+    end else if (entry.op == OP_ATOMIC && !atomic_ok(req)) begin
+      rsp.kind = RSPO_ERR;
+      exp_local_q.push_back(rsp);
+      exp_err_q.push_back('{kind: prot_err_e'(3'd6), info: req.txn});
+    end else if (entry.op == OP_EVICT && regs_cp_table.policy.silent_evict) begin
+      rsp.kind = RSPO_COMP;
+      exp_local_q.push_back(rsp);
+    end else begin
+      creq.op      = entry.op;
+      creq.addr    = req.addr;
+      creq.src     = port_idx_t'(PORT_ID);
+      creq.txn     = req.txn;
+      creq.qos     = req.qos;
+      creq.granted = req.granted;
+      creq.size    = req.size;
+      creq.amo     = req.amo;
+      exp_req_q.push_back(creq);
+    end
+  endfunction
+
+  function automatic native_state_t map_state(state_e state, output logic bad);
+    bad = !regs_cp_table.grantmap[state].holdable;
+    return regs_cp_table.grantmap[state].state;
+  endfunction
+
+  // Inbound drivers
+  function automatic logic may_send(int unsigned queued, int credits, logic forced);
+    return link_ok && queued != 0 && (forced || (credits > 0 && roll(send_pct)));
+  endfunction
+
+  always @(negedge clk) begin
+    cl_hn_req_valid <= 1'b0;
+    cl_hn_rsp_valid <= 1'b0;
+    cl_hn_dat_valid <= 1'b0;
+    if (may_send(req_tx_q.size(), cl_req_credits, force_req)) begin
+      cl_hn_req_valid <= 1'b1;
+      cl_hn_req       <= req_tx_q[0];
+      if (force_req) begin
+        force_req = 1'b0;
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: req_tx_q[0].txn});
+      end else begin
+        cl_req_credits = cl_req_credits - 1;
+        expect_request(req_tx_q[0]);
+      end
+      void'(req_tx_q.pop_front());
+    end
+    if (may_send(rsp_tx_q.size(), cl_rsp_credits, force_rsp)) begin
+      cl_hn_rsp_valid <= 1'b1;
+      cl_hn_rsp       <= rsp_tx_q[0];
+      if (force_rsp) begin
+        force_rsp = 1'b0;
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: rsp_tx_q[0].htag});
+      end else begin
+        cl_rsp_credits = cl_rsp_credits - 1;
+        exp_rsp_in_q.push_back(rsp_tx_q[0]);
+      end
+      void'(rsp_tx_q.pop_front());
+    end
+    if (may_send(dat_tx_q.size(), cl_dat_credits, force_dat)) begin
+      cl_hn_dat_valid <= 1'b1;
+      cl_hn_dat       <= dat_tx_q[0];
+      if (force_dat) begin
+        force_dat = 1'b0;
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: dat_tx_q[0].htag});
+      end else begin
+        cl_dat_credits = cl_dat_credits - 1;
+        exp_dat_in_q.push_back(dat_tx_q[0]);
+      end
+      void'(dat_tx_q.pop_front());
+    end
+  end
+
+  // Outbound credit grants: the ones asked for explicitly, the early ones of a link
+  // that is being acknowledged, and then random or on-demand grants
+  int unsigned extra_snp = 0;
+  int unsigned extra_rsp = 0;
+  int unsigned extra_dat = 0;
+  logic        early_grant_now = 1'b0;
+
+  always @(negedge clk) begin
+    cl_hn_snp_credit <= 1'b0;
+    cl_hn_rsp_credit <= 1'b0;
+    cl_hn_dat_credit <= 1'b0;
+    if (early_grant_now) begin
+      early_grant_now = 1'b0;
+      cl_hn_snp_credit <= 1'b1;
+      cl_hn_rsp_credit <= 1'b1;
+      cl_hn_dat_credit <= 1'b1;
+      snp_granted = snp_received + 1;
+      rsp_granted = rsp_received + 1;
+      dat_granted = dat_received + 1;
+    end else if (link_ok && (extra_snp != 0 || extra_rsp != 0 || extra_dat != 0)) begin
+      if (extra_snp != 0) begin
+        cl_hn_snp_credit <= 1'b1;
+        snp_granted = snp_granted + 1;
+        extra_snp--;
+      end
+      if (extra_rsp != 0) begin
+        cl_hn_rsp_credit <= 1'b1;
+        rsp_granted = rsp_granted + 1;
+        extra_rsp--;
+      end
+      if (extra_dat != 0) begin
+        cl_hn_dat_credit <= 1'b1;
+        dat_granted = dat_granted + 1;
+        extra_dat--;
+      end
+    end else begin
+      grant_random();
+    end
+  end
+
+  // Random grants keep at most grant_limit credits outstanding. Grants on demand
+  // cover exactly the messages that wait or are on their way.
+  function automatic logic wants_grant(int granted, int received, int unsigned waiting);
+    if (demand_grant) return granted - received < int'(waiting);
+    return granted - received < int'(grant_limit) && roll(grant_pct);
+  endfunction
+
+  task automatic grant_random();
+    int unsigned snp_waiting;
+    int unsigned rsp_waiting;
+    int unsigned dat_waiting;
+    snp_waiting = exp_snp_q.size() + snp_src_q.size();
+    rsp_waiting = exp_local_q.size() + exp_xrsp_q.size() + rsp_src_q.size();
+    dat_waiting = exp_dat_q.size() + dat_src_q.size();
+    if (link_ok && wants_grant(snp_granted, snp_received, snp_waiting)) begin
+      cl_hn_snp_credit <= 1'b1;
+      snp_granted = snp_granted + 1;
+    end
+    if (link_ok && wants_grant(rsp_granted, rsp_received, rsp_waiting)) begin
+      cl_hn_rsp_credit <= 1'b1;
+      rsp_granted = rsp_granted + 1;
+    end
+    if (link_ok && wants_grant(dat_granted, dat_received, dat_waiting)) begin
+      cl_hn_dat_credit <= 1'b1;
+      dat_granted = dat_granted + 1;
+    end
+  endtask
+
+  task automatic grant_credits(int unsigned snp, int unsigned rsp, int unsigned dat);
+    extra_snp = snp;
+    extra_rsp = rsp;
+    extra_dat = dat;
+    while (extra_snp != 0 || extra_rsp != 0 || extra_dat != 0) @(negedge clk);
+  endtask
+
+  // Cluster side of the link: credits and outstanding work go when the request drops
+  always @(posedge clk) begin
+    if (!hn_cl_link_req) begin
+      cl_req_credits = 0;
+      cl_rsp_credits = 0;
+      cl_dat_credits = 0;
+      snp_granted    = snp_received;
+      rsp_granted    = rsp_received;
+      dat_granted    = dat_received;
+    end else begin
+      cl_req_credits = cl_req_credits + int'(hn_cl_req_credit);
+      cl_rsp_credits = cl_rsp_credits + int'(hn_cl_rsp_credit);
+      cl_dat_credits = cl_dat_credits + int'(hn_cl_dat_credit);
+    end
+    req_credit_pulses = req_credit_pulses + int'(hn_cl_req_credit);
+    rsp_credit_pulses = rsp_credit_pulses + int'(hn_cl_rsp_credit);
+    dat_credit_pulses = dat_credit_pulses + int'(hn_cl_dat_credit);
+    if (cl_req_credits > int'(REQ_DEPTH) || cl_rsp_credits > int'(RSP_DEPTH)
+        || cl_dat_credits > int'(DAT_DEPTH)) begin
+      report($sformatf(
+             "cluster holds too many credits: %0d %0d %0d",
+             cl_req_credits,
+             cl_rsp_credits,
+             cl_dat_credits
+             ));
+    end
+  end
+
+  // Outbound receivers
+  always @(posedge clk) begin
+    if (hn_cl_snp_valid) begin
+      snp_received = snp_received + 1;
+      if (snp_received > snp_granted) begin
+        report("snoop sent without a credit");
+      end
+      if (exp_snp_q.size() == 0) begin
+        report($sformatf("unexpected snoop %p", hn_cl_snp));
+      end else begin
+        if (hn_cl_snp !== exp_snp_q[0]) begin
+          report($sformatf("snoop %p, expected %p", hn_cl_snp, exp_snp_q[0]));
+        end
+        void'(exp_snp_q.pop_front());
+      end
+    end
+    if (hn_cl_rsp_valid) begin
+      rsp_received = rsp_received + 1;
+      if (rsp_received > rsp_granted) begin
+        report("response sent without a credit");
+      end
+      if (exp_local_q.size() != 0 && hn_cl_rsp === exp_local_q[0]) begin
+        void'(exp_local_q.pop_front());
+      end else if (exp_xrsp_q.size() != 0 && hn_cl_rsp === exp_xrsp_q[0]) begin
+        void'(exp_xrsp_q.pop_front());
+      end else begin
+        report($sformatf(
+               "response %p matches neither head: local %p, crossbar %p",
+               hn_cl_rsp,
+               exp_local_q.size() != 0 ? exp_local_q[0] : native_rsp_msg_t'('1),
+               exp_xrsp_q.size() != 0 ? exp_xrsp_q[0] : native_rsp_msg_t'('1)
+               ));
+      end
+    end
+    if (hn_cl_dat_valid) begin
+      dat_received = dat_received + 1;
+      if (dat_received > dat_granted) begin
+        report("data sent without a credit");
+      end
+      if (exp_dat_q.size() == 0) begin
+        report("unexpected data beat");
+      end else begin
+        if (hn_cl_dat !== exp_dat_q[0]) begin
+          report($sformatf(
+                 "data txn %0d beat %0d state %0d, expected txn %0d beat %0d state %0d",
+                 hn_cl_dat.txn,
+                 hn_cl_dat.beat,
+                 hn_cl_dat.state,
+                 exp_dat_q[0].txn,
+                 exp_dat_q[0].beat,
+                 exp_dat_q[0].state
+                 ));
+        end
+        void'(exp_dat_q.pop_front());
+      end
+    end
+  end
+
+  // Errors, in any order between sources
+  always @(posedge clk) begin
+    if (rst_n && cp_regs_err && !ignore_errors) begin
+      int found;
+      found = -1;
+      foreach (exp_err_q[i]) begin
+        if (found < 0 && exp_err_q[i].kind == cp_regs_err_kind
+            && exp_err_q[i].info == cp_regs_err_info) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        report($sformatf("unexpected error %s info %0h", cp_regs_err_kind.name(), cp_regs_err_info
+               ));
+      end else begin
+        exp_err_q.delete(found);
+      end
+    end
+  end
+
+  // CROSSBAR MODEL
+  // Like the crossbar, data is taken only when it is offered.
+  logic dat_ready_roll;
+
+  assign xbar_cp_dat_ready = dat_ready_roll && cp_xbar_dat_valid;
+
+  always @(negedge clk) begin
+    xbar_cp_req_ready <= roll(req_ready_pct);
+    dat_ready_roll    <= roll(dat_ready_pct);
+    xbar_cp_snp_valid <= snp_src_q.size() != 0;
+    xbar_cp_rsp_valid <= rsp_src_q.size() != 0;
+    xbar_cp_dat_valid <= dat_src_q.size() != 0;
+    if (snp_src_q.size() != 0) xbar_cp_snp <= snp_src_q[0];
+    if (rsp_src_q.size() != 0) xbar_cp_rsp <= rsp_src_q[0];
+    if (dat_src_q.size() != 0) xbar_cp_dat <= dat_src_q[0];
+  end
+
+  always @(posedge clk) begin
+    logic sending;
+    logic bad;
+    native_snp_msg_t snp;
+    native_rsp_msg_t rsp;
+    native_dat_msg_t dat;
+    sending = cp_regs_link_up && cl_hn_link_ack;
+    if (rst_n && xbar_cp_snp_valid && cp_xbar_snp_ready) begin
+      if (sending) begin
+        snp.opcode = regs_cp_table.snpmap[xbar_cp_snp.op];
+        snp.addr   = {xbar_cp_snp.addr[ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)};
+        snp.htag   = xbar_cp_snp.htag;
+        exp_snp_q.push_back(snp);
+      end
+      void'(snp_src_q.pop_front());
+    end
+    if (rst_n && xbar_cp_rsp_valid && cp_xbar_rsp_ready) begin
+      if (sending) begin
+        // Fields a kind does not use are zero
+        rsp = '0;
+        rsp.kind = xbar_cp_rsp.kind;
+        if (xbar_cp_rsp.kind != RSPO_CREDIT) rsp.txn = xbar_cp_rsp.txn;
+        if (xbar_cp_rsp.kind inside {RSPO_GRANT, RSPO_GO}) rsp.htag = xbar_cp_rsp.htag;
+        if (xbar_cp_rsp.kind inside {RSPO_RETRY, RSPO_CREDIT}) begin
+          rsp.slice = xbar_cp_rsp.slice;
+          rsp.qos   = xbar_cp_rsp.qos;
+        end
+        if (xbar_cp_rsp.kind == RSPO_GRANT) begin
+          rsp.state = map_state(xbar_cp_rsp.state, bad);
+          if (bad) begin
+            exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_rsp.txn});
+          end
+        end
+        exp_xrsp_q.push_back(rsp);
+      end
+      void'(rsp_src_q.pop_front());
+    end
+    if (rst_n && xbar_cp_dat_valid && cp_xbar_dat_ready) begin
+      if (sending) begin
+        dat.txn   = xbar_cp_dat.txn;
+        dat.htag  = xbar_cp_dat.htag;
+        dat.beat  = xbar_cp_dat.beat;
+        dat.err   = xbar_cp_dat.err;
+        dat.data  = xbar_cp_dat.data;
+        dat.state = map_state(xbar_cp_dat.state, bad);
+        if (bad && !xbar_cp_dat.beat) begin
+          exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_dat.txn});
+        end
+        exp_dat_q.push_back(dat);
+      end
+      void'(dat_src_q.pop_front());
+    end
+  end
+
+  // Requests, responses and data towards the slices
+  always @(posedge clk) begin
+    if (rst_n && cp_xbar_req_valid && xbar_cp_req_ready) begin
+      if (exp_req_q.size() == 0) begin
+        report($sformatf("unexpected request %p", cp_xbar_req));
+      end else begin
+        if (cp_xbar_req !== exp_req_q[0]) begin
+          report($sformatf("request %p, expected %p", cp_xbar_req, exp_req_q[0]));
+        end
+        void'(exp_req_q.pop_front());
+      end
+    end
+    if (rst_n && cp_xbar_rsp_valid) begin
+      if (exp_rsp_in_q.size() == 0) begin
+        report("unexpected response to the slices");
+      end else begin
+        if (cp_xbar_rsp !== exp_rsp_in_q[0]) begin
+          report($sformatf("response %p, expected %p", cp_xbar_rsp, exp_rsp_in_q[0]));
+        end
+        void'(exp_rsp_in_q.pop_front());
+      end
+    end
+    if (rst_n && cp_xbar_dat_valid && xbar_cp_dat_ready) begin
+      if (exp_dat_in_q.size() == 0) begin
+        report("unexpected data to the slices");
+      end else begin
+        if (cp_xbar_dat !== exp_dat_in_q[0]) begin
+          report("data to the slices differs");
+        end
+        void'(exp_dat_in_q.pop_front());
+      end
+    end
+    if (rst_n && cp_regs_req) begin
+      req_counted++;
+    end
+  end
+
+  // STIMULUS HELPERS
+  function automatic native_req_t random_req(int unsigned opcode, logic well_formed = 1'b0);
+    native_req_t req;
+    req              = '0;
+    req.opcode       = native_op_t'(opcode);
+    req.addr         = {$urandom(), $urandom()};
+    req.txn          = txn_t'($urandom());
+    req.qos          = qos_t'($urandom());
+    req.granted      = $urandom_range(1);
+    req.size         = 3'($urandom());
+    req.amo          = amo_e'($urandom_range(9));
+    // Responses the adapter makes stay apart from those of the crossbar
+    req.txn[TXN_W-1] = 1'b0;
+    // Half the atomics are well formed, unless all must be
+    if (well_formed || $urandom_range(1)) begin
+      req.size = $urandom_range(1) ? 3'd2 : 3'd3;
+      req.addr = req.addr & ~addr_t'(7);
+      req.amo  = amo_e'($urandom_range(8));
+    end
+    return req;
+  endfunction
+
+  function automatic htag_t random_htag();
+    htag_t htag;
+    htag.slice = slice_idx_t'($urandom_range(NUM_SLICES - 1));
+    htag.trk   = trk_idx_t'($urandom_range(NUM_TRK - 1));
+    return htag;
+  endfunction
+
+  function automatic rsp_in_t random_rsp_in();
+    rsp_in_t rsp;
+    rsp      = rsp_in_t'({$urandom(), $urandom()});
+    rsp.kind = $urandom_range(1) ? RSPI_SNP_RESP : RSPI_COMP_ACK;
+    rsp.htag = random_htag();
+    return rsp;
+  endfunction
+
+  function automatic dat_in_t random_dat_in();
+    dat_in_t dat;
+    for (int unsigned i = 0; i < $bits(dat_in_t) / 32 + 1; i++) begin
+      dat = {dat, $urandom()};
+    end
+    dat.htag = random_htag();
+    return dat;
+  endfunction
+
+  function automatic csnp_t random_snp();
+    csnp_t snp;
+    snp.op   = snp_e'($urandom_range(3));
+    snp.addr = {$urandom(), $urandom()};
+    snp.htag = random_htag();
+    return snp;
+  endfunction
+
+  function automatic crsp_t random_rsp(rsp_out_e kind);
+    crsp_t rsp;
+    rsp              = crsp_t'({$urandom(), $urandom()});
+    rsp.kind         = kind;
+    rsp.state        = state_e'($urandom_range(3));
+    rsp.txn[TXN_W-1] = 1'b1;
+    return rsp;
+  endfunction
+
+  function automatic cdat_t random_dat(txn_t txn, logic beat, state_e state);
+    cdat_t dat;
+    for (int unsigned i = 0; i < $bits(cdat_t) / 32 + 1; i++) begin
+      dat = {dat, $urandom()};
+    end
+    dat.txn   = txn;
+    dat.beat  = beat;
+    dat.state = state;
+    return dat;
+  endfunction
+
+  function automatic int unsigned outstanding();
+    return exp_req_q.size() + exp_rsp_in_q.size() + exp_dat_in_q.size() + exp_snp_q.size()
+           + exp_local_q.size() + exp_xrsp_q.size() + exp_dat_q.size() + exp_err_q.size()
+           + req_tx_q.size() + rsp_tx_q.size() + dat_tx_q.size()
+           + snp_src_q.size() + rsp_src_q.size() + dat_src_q.size();
+  endfunction
+
+  task automatic drain(string phase);
+    int unsigned waited;
+    waited = 0;
+    while (outstanding() != 0 && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    if (outstanding() != 0) begin
+      report($sformatf(
+             "%s: work left: req %0d rsp_in %0d dat_in %0d snp %0d local %0d rsp %0d dat %0d err %0d",
+             phase,
+             exp_req_q.size(),
+             exp_rsp_in_q.size(),
+             exp_dat_in_q.size(),
+             exp_snp_q.size(),
+             exp_local_q.size(),
+             exp_xrsp_q.size(),
+             exp_dat_q.size(),
+             exp_err_q.size()
+             ));
+    end
+    if (req_counted != req_taken) begin
+      report($sformatf("%s: %0d requests counted, %0d taken", phase, req_counted, req_taken));
+    end
+  endtask
+
+  // Forget everything in flight, for a link that dropped it on purpose
+  task automatic forget();
+    exp_req_q.delete();
+    exp_rsp_in_q.delete();
+    exp_dat_in_q.delete();
+    exp_snp_q.delete();
+    exp_local_q.delete();
+    exp_xrsp_q.delete();
+    exp_dat_q.delete();
+    exp_err_q.delete();
+    req_tx_q.delete();
+    rsp_tx_q.delete();
+    dat_tx_q.delete();
+    snp_src_q.delete();
+    rsp_src_q.delete();
+    dat_src_q.delete();
+    req_taken   = 0;
+    req_counted = 0;
+  endtask
+
+  task automatic expect_level(string what, logic actual, logic expected);
+    if (actual !== expected) begin
+      report($sformatf("%s is %b, expected %b", what, actual, expected));
+    end
+  endtask
+
+  // Raise the acknowledge after the request, and check credits arrive one per cycle
+  task automatic bring_up(string phase, logic early_grant = 1'b0);
+    int unsigned waited;
+    int          req_before;
+    int          rsp_before;
+    int          dat_before;
+    waited = 0;
+    while (!hn_cl_link_req && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!hn_cl_link_req) begin
+      report($sformatf("%s: link request never rose", phase));
+    end
+    repeat ($urandom_range(3)) @(negedge clk);
+    // A cluster may grant its credits from the cycle it acknowledges
+    if (early_grant) begin
+      @(posedge clk);
+      early_grant_now = 1'b1;
+      @(negedge clk);
+    end
+    #1;
+    cl_hn_link_ack = 1'b1;
+    req_before = req_credit_pulses;
+    rsp_before = rsp_credit_pulses;
+    dat_before = dat_credit_pulses;
+    @(negedge clk);
+    expect_level({phase, ": link up"}, cp_regs_link_up, 1'b1);
+    repeat (REQ_DEPTH + 3) @(negedge clk);
+    if (req_credit_pulses - req_before != int'(REQ_DEPTH) || rsp_credit_pulses - rsp_before != int'(RSP_DEPTH)
+        || dat_credit_pulses - dat_before != int'(DAT_DEPTH)) begin
+      report($sformatf(
+             "%s: credits after link up %0d %0d %0d",
+             phase,
+             req_credit_pulses - req_before,
+             rsp_credit_pulses - rsp_before,
+             dat_credit_pulses - dat_before
+             ));
+    end
+  endtask
+
+  // TESTS
+  // Reset with a stale acknowledge: the link must wait for it to be seen low
+  task automatic test_reset_stale_ack();
+    expect_level("link_req in reset", hn_cl_link_req, 1'b0);
+    repeat (20) @(negedge clk);
+    expect_level("link_req before init", hn_cl_link_req, 1'b0);
+    regs_cp_init_done = 1'b1;
+    repeat (30) @(negedge clk);
+    expect_level("link_req with stale ack", hn_cl_link_req, 1'b0);
+    expect_level("link_up with stale ack", cp_regs_link_up, 1'b0);
+    cl_hn_link_ack = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_level("link_req after ack low", hn_cl_link_req, 1'b1);
+    expect_level("link_up before ack", cp_regs_link_up, 1'b0);
+    bring_up("first link");
+  endtask
+
+  // Outbound credits and the snoop map
+  task automatic test_outbound_credits();
+    for (int unsigned op = 0; op < 4; op++) begin
+      csnp_t snp;
+      snp    = random_snp();
+      snp.op = snp_e'(op);
+      snp_src_q.push_back(snp);
+    end
+    repeat (20) @(negedge clk);
+    if (snp_received != 0) begin
+      report("snoops sent before any credit");
+    end
+    grant_credits(2, 0, 0);
+    repeat (10) @(negedge clk);
+    if (snp_received != 2) begin
+      report($sformatf("%0d snoops sent on 2 credits", snp_received));
+    end
+    grant_credits(2, 0, 0);
+    drain("outbound credits");
+  endtask
+
+  // Every opcode in and out of the domain, with and without silent eviction
+  task automatic test_translation(logic in_domain, logic silent, logic mei);
+    regs_cp_table = reset_table(mei, 1'b0);
+    regs_cp_table.policy.silent_evict = silent;
+    regs_cp_table.reqmap[15] = '{valid: 1'b0, op: OP_EVICT};
+    regs_cp_in_domain = in_domain;
+    @(negedge clk);
+    for (int unsigned opcode = 0; opcode < NUM_NATIVE_OPS; opcode++) begin
+      req_tx_q.push_back(random_req(opcode));
+    end
+    demand_grant = 1'b1;
+    drain($sformatf("translation domain %0d silent %0d mei %0d", in_domain, silent, mei));
+  endtask
+
+  // Grants of every state through the grant map, as responses and then as data, so
+  // that the two error sources never wait on each other
+  task automatic test_grant_map(logic mei);
+    regs_cp_table = reset_table(mei, 1'b0);
+    demand_grant  = 1'b1;
+    @(negedge clk);
+    for (int unsigned state = 0; state < 4; state++) begin
+      crsp_t rsp;
+      rsp       = random_rsp(RSPO_GRANT);
+      rsp.state = state_e'(state);
+      rsp_src_q.push_back(rsp);
+      rsp       = random_rsp(RSPO_COMP);
+      rsp.state = state_e'(state);
+      rsp_src_q.push_back(rsp);
+    end
+    drain($sformatf("grant map responses mei %0d", mei));
+    for (int unsigned state = 0; state < 4; state++) begin
+      txn_t txn;
+      txn = txn_t'($urandom());
+      dat_src_q.push_back(random_dat(txn, 1'b0, state_e'(state)));
+      dat_src_q.push_back(random_dat(txn, 1'b1, state_e'(state)));
+    end
+    drain($sformatf("grant map data mei %0d", mei));
+  endtask
+
+  // Tags naming no slice or tracker of the build, and unknown response kinds, are
+  // dropped and recorded
+  task automatic test_tag_errors();
+    rsp_in_t rsp;
+    dat_in_t dat;
+    for (int unsigned kind = 2; kind < 4; kind++) begin
+      rsp = random_rsp_in();
+      rsp.kind = rsp_in_e'(kind);
+      rsp_tx_q.push_back(rsp);
+      exp_err_q.push_back('{kind: PERR_OPCODE, info: rsp.htag});
+      while (rsp_tx_q.size() != 0) @(negedge clk);
+      void'(exp_rsp_in_q.pop_back());
+      repeat (2) @(negedge clk);
+    end
+    if (NUM_SLICES < 4 || NUM_TRK < 64) begin
+      rsp = random_rsp_in();
+      rsp.htag.slice = slice_idx_t'(3);
+      rsp_tx_q.push_back(rsp);
+      exp_err_q.push_back('{kind: PERR_TAG, info: rsp.htag});
+      while (rsp_tx_q.size() != 0) @(negedge clk);
+      void'(exp_rsp_in_q.pop_back());
+      dat = random_dat_in();
+      dat.htag.trk = trk_idx_t'(63);
+      dat_tx_q.push_back(dat);
+      exp_err_q.push_back('{kind: PERR_TAG, info: dat.htag});
+      while (dat_tx_q.size() != 0) @(negedge clk);
+      void'(exp_dat_in_q.pop_back());
+    end
+    rsp_tx_q.push_back(random_rsp_in());
+    dat_tx_q.push_back(random_dat_in());
+    drain("tag errors");
+  endtask
+
+  // A message with no credit is dropped and recorded, on every inbound channel
+  task automatic test_credit_errors();
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+
+    // Fill the request buffer, then send one more
+    req_ready_pct = 0;
+    while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
+    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+      req_tx_q.push_back(random_req(0));
+    end
+    while (req_tx_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    force_req = 1'b1;
+    req_tx_q.push_back(random_req(1));
+    repeat (4) @(negedge clk);
+
+    // Same for data with the crossbar stalled
+    dat_ready_pct = 0;
+    for (int unsigned i = 0; i < DAT_DEPTH; i++) begin
+      dat_tx_q.push_back(random_dat_in());
+    end
+    while (dat_tx_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    force_dat = 1'b1;
+    dat_tx_q.push_back(random_dat_in());
+    repeat (4) @(negedge clk);
+    req_ready_pct = 100;
+    dat_ready_pct = 100;
+    drain("credit errors");
+  endtask
+
+  // Refused requests wait while the local response queue is full, and keep their order
+  task automatic test_local_queue_full();
+    int unsigned taken_start;
+    demand_grant = 1'b0;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    for (int unsigned i = 0; i < 4; i++) begin
+      req_tx_q.push_back(random_req(12 + i));
+    end
+    req_tx_q.push_back(random_req(2));
+    taken_start = req_counted;
+    repeat (30) @(negedge clk);
+    if (req_counted - taken_start != 2) begin
+      report($sformatf("%0d requests taken with the local queue full", req_counted - taken_start));
+    end
+    if (exp_req_q.size() != 1) begin
+      report("request behind a waiting refusal was not held");
+    end
+    demand_grant = 1'b1;
+    drain("local queue full");
+  endtask
+
+  // The cluster resets alone: credits and buffers go both ways, then the link returns
+  task automatic test_cluster_reset();
+    int unsigned waited;
+    int          snoops_start;
+    demand_grant = 1'b0;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    req_ready_pct = 0;
+    grant_credits(5, 5, 5);
+    for (int unsigned i = 0; i < 4; i++) begin
+      req_tx_q.push_back(random_req(0));
+    end
+    while (req_tx_q.size() != 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+
+    cl_hn_link_ack = 1'b0;
+    @(negedge clk);
+    expect_level("link_req after ack loss", hn_cl_link_req, 1'b0);
+    expect_level("link_up after ack loss", cp_regs_link_up, 1'b0);
+    forget();
+    req_ready_pct = 100;
+    waited = 0;
+    while (!hn_cl_link_req && waited < 40) begin
+      @(negedge clk);
+      waited++;
+      if (cp_xbar_req_valid) begin
+        report("request forwarded while the link was down");
+      end
+    end
+    bring_up("cluster reset");
+
+    // No credit survives: snoops wait for new ones, old requests are gone
+    snoops_start = snp_received;
+    snp_src_q.push_back(random_snp());
+    repeat (20) @(negedge clk);
+    if (snp_src_q.size() != 1 || snp_received != snoops_start) begin
+      report("snoop sent on a credit from before the cluster reset");
+    end
+    demand_grant = 1'b1;
+    drain("cluster reset");
+  endtask
+
+  // The home resets in mid-traffic while the cluster keeps its acknowledge high
+  task automatic test_home_reset();
+    demand_grant = 1'b0;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    grant_pct = 50;
+    for (int unsigned i = 0; i < 40; i++) begin
+      req_tx_q.push_back(random_req($urandom_range(11)));
+      rsp_tx_q.push_back(random_rsp_in());
+      snp_src_q.push_back(random_snp());
+    end
+    repeat (15) @(negedge clk);
+    #2 rst_n = 1'b0;
+    regs_cp_init_done = 1'b0;
+    grant_pct = 0;
+    @(negedge clk);
+    forget();
+    rst_n = 1'b1;
+    repeat (10) @(negedge clk);
+    regs_cp_init_done = 1'b1;
+    repeat (40) @(negedge clk);
+    expect_level("link_req with ack left high", hn_cl_link_req, 1'b0);
+    expect_level("link_up with ack left high", cp_regs_link_up, 1'b0);
+    cl_hn_link_ack = 1'b0;
+    bring_up("home reset");
+
+    // A request in the first cycle the credits allow
+    req_tx_q.push_back(random_req(0));
+    drain("home reset");
+  endtask
+
+  // A response in the first cycle of the link, before any credit
+  task automatic test_early_response();
+    cl_hn_link_ack = 1'b0;
+    @(negedge clk);
+    while (!hn_cl_link_req) @(negedge clk);
+    cl_hn_link_ack = 1'b1;
+    @(negedge clk);
+    force_rsp = 1'b1;
+    rsp_tx_q.push_back(random_rsp_in());
+    repeat (REQ_DEPTH + 4) @(negedge clk);
+    drain("early response");
+  endtask
+
+  // One cycle of random traffic on every channel
+  task automatic random_step(logic mei);
+    @(negedge clk);
+    if (req_tx_q.size() < 4 && roll(50)) begin
+      req_tx_q.push_back(mei ? random_req($urandom_range(10), 1'b1) : random_req($urandom_range(15)
+                         ));
+    end
+    if (rsp_tx_q.size() < 4 && roll(40)) begin
+      rsp_tx_q.push_back(random_rsp_in());
+    end
+    if (dat_tx_q.size() < 4 && roll(40)) begin
+      dat_tx_q.push_back(random_dat_in());
+    end
+    if (snp_src_q.size() < 2 && roll(30)) begin
+      snp_src_q.push_back(random_snp());
+    end
+    if (rsp_src_q.size() < 2 && roll(30)) begin
+      rsp_src_q.push_back(random_rsp(rsp_out_e'($urandom_range(5))));
+    end
+    if (dat_src_q.size() < 2 && roll(30)) begin
+      state_e state;
+      state = mei ? ST_UD : state_e'($urandom_range(3));
+      dat_src_q.push_back(random_dat(txn_t'($urandom()), 1'($urandom()), state));
+    end
+  endtask
+
+  task automatic random_traffic(logic mei, int unsigned cycles);
+    regs_cp_table = reset_table(mei, 1'b0);
+    regs_cp_table.policy.silent_evict = 1'b1;
+    regs_cp_in_domain = 1'b1;
+    demand_grant = 1'b0;
+    grant_pct = 60;
+    grant_limit = 3;
+    send_pct = 70;
+    req_ready_pct = 60;
+    dat_ready_pct = 60;
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      random_step(mei);
+    end
+  endtask
+
+  // Random traffic on every channel with random stalls. Only one error source is
+  // active at a time, because a source that errs again before its first error is
+  // reported loses the second one.
+  task automatic test_random(logic mei);
+    random_traffic(mei, RANDOM_CYCLES);
+    drain($sformatf("random mei %0d", mei));
+    grant_pct = 0;
+    send_pct = 100;
+    req_ready_pct = 100;
+    dat_ready_pct = 100;
+  endtask
+
+  // Every credit the cluster granted can be used: offer exactly that many messages
+  task automatic check_held_credits(string phase);
+    demand_grant = 1'b0;
+    grant_pct = 0;
+    for (int i = 0; i < snp_granted - snp_received; i++) snp_src_q.push_back(random_snp());
+    for (int i = 0; i < rsp_granted - rsp_received; i++) rsp_src_q.push_back(random_rsp(RSPO_COMP));
+    for (int i = 0; i < dat_granted - dat_received; i++) begin
+      dat_src_q.push_back(random_dat(txn_t'($urandom()), 1'b1, ST_UC));
+    end
+    repeat (20) @(negedge clk);
+    if (snp_src_q.size() != 0 || rsp_src_q.size() != 0 || dat_src_q.size() != 0) begin
+      report($sformatf(
+             "%s: granted credits unused: %0d %0d %0d",
+             phase,
+             snp_src_q.size(),
+             rsp_src_q.size(),
+             dat_src_q.size()
+             ));
+    end
+    drain(phase);
+  endtask
+
+  // The cluster drops its acknowledge in mid-traffic, again and again. What was in
+  // flight is lost, and errors recorded before the drop may still be reported.
+  task automatic test_link_drops();
+    for (int unsigned drop = 0; drop < 12; drop++) begin
+      random_traffic(drop[0], $urandom_range(20, 200));
+      cl_hn_link_ack = 1'b0;
+      ignore_errors  = 1'b1;
+      @(negedge clk);
+      forget();
+      expect_level("link_up after a drop in traffic", cp_regs_link_up, 1'b0);
+      grant_pct = 0;
+      bring_up($sformatf("drop %0d", drop), 1'b1);
+      forget();
+      ignore_errors = 1'b0;
+      check_held_credits($sformatf("drop %0d", drop));
+    end
+    test_random(1'b0);
+  endtask
+
+  // A wait that never ends fails the test
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    report("watchdog expired");
+    $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    // A falling edge, so that a random start state is reset at once
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cl_hn_link_ack = 1'b1;
+    regs_cp_init_done = 1'b0;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_stale_ack();
+    test_outbound_credits();
+    test_translation(1'b1, 1'b0, 1'b0);
+    test_translation(1'b0, 1'b0, 1'b0);
+    test_translation(1'b1, 1'b1, 1'b0);
+    test_translation(1'b1, 1'b0, 1'b1);
+    test_translation(1'b0, 1'b1, 1'b1);
+    test_grant_map(1'b0);
+    test_grant_map(1'b1);
+    test_tag_errors();
+    test_credit_errors();
+    test_local_queue_full();
+    test_cluster_reset();
+    test_home_reset();
+    test_early_response();
+    test_random(1'b0);
+    test_random(1'b1);
+    test_link_drops();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

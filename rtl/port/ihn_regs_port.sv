@@ -1,0 +1,391 @@
+// Registers of one caching port: translation table, coherence handshake, errors and counters.
+module ihn_regs_port
+  import ihn_pkg::*;
+#(
+    parameter int unsigned PORT_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register access, offsets within the port block
+    input  logic        reg_write,
+    input  logic [ 7:0] reg_offset,
+    input  logic [31:0] reg_wdata,
+    output logic [31:0] reg_rdata,
+    output logic        reg_mapped,
+    output logic        reg_protected, // table write refused in this state
+
+    input logic cnt_enable,
+    input logic cnt_clear,
+    input logic init_done,
+
+    // Coherence handshake
+    input  logic cl_hn_coh_req,
+    output logic hn_cl_coh_ack,
+
+    // Port adapter
+    output table_t    regs_cp_table,
+    output logic      regs_cp_in_domain,
+    input  logic      cp_regs_link_up,
+    input  logic      cp_regs_err,
+    input  prot_err_e cp_regs_err_kind,
+    input  txn_t      cp_regs_err_info,
+    input  logic      cp_regs_req,
+
+    // Slices
+    input logic [NUM_SLICES-1:0] slc_busy,    // a tracker expects a message from the port
+    input logic [NUM_SLICES-1:0] slc_tag_err, // a message of the port matched no tracker
+
+    // Interrupt events
+    output logic perr_event,
+    output logic link_event,
+    output logic coh_event
+);
+
+  localparam int unsigned EXIT_QUIET_CYCLES = 4;
+  localparam int unsigned QUIET_W = $clog2(EXIT_QUIET_CYCLES + 1);
+  localparam int unsigned NUM_ERR_EVENTS = 3 + NUM_SLICES;
+  localparam int unsigned COUNT_W = 32;
+
+  // Register offsets
+  localparam logic [7:0] OFFSET_STATUS = 8'h00;
+  localparam logic [7:0] OFFSET_INFO = 8'h04;
+  localparam logic [7:0] OFFSET_POLICY = 8'h10;
+  localparam logic [7:0] OFFSET_GRANT_MAP = 8'h14;
+  localparam logic [7:0] OFFSET_SNOOP_MAP = 8'h18;
+  localparam logic [7:0] OFFSET_REQ_MAP0 = 8'h20;
+  localparam logic [7:0] OFFSET_REQ_MAP1 = 8'h24;
+  localparam logic [7:0] OFFSET_REQ_MAP2 = 8'h28;
+  localparam logic [7:0] OFFSET_REQ_MAP3 = 8'h2C;
+  localparam logic [7:0] OFFSET_EXERR_INFO = 8'h50;
+  localparam logic [7:0] OFFSET_EXERR_ADDR_LO = 8'h54;
+  localparam logic [7:0] OFFSET_EXERR_ADDR_HI = 8'h58;
+  localparam logic [7:0] OFFSET_CNT_REQ = 8'h80;
+  localparam logic [7:0] OFFSET_CNT_RETRY = 8'h84;
+
+  // Register-map codes of errors, channels and port kinds
+  localparam logic [3:0] ERR_LINK = 4'd10;
+  localparam logic [3:0] ERR_COH = 4'd11;
+  localparam logic [2:0] CHANNEL_REQ = 3'd0;
+  localparam logic [2:0] CHANNEL_LINK = 3'd3;
+  localparam logic [2:0] CHANNEL_COH = 3'd4;
+  localparam logic [1:0] KIND_MESI = 2'd1;
+  localparam logic [1:0] KIND_MEI = 2'd2;
+
+  localparam table_t RESET_TABLE = reset_table(CPORT_IS_MEI[PORT_ID], CPORT_READ_NONALLOC[PORT_ID]);
+
+  typedef enum logic [2:0] {
+    COH_DOWN     = 3'd0,
+    COH_OUT      = 3'd1,
+    COH_ENTERING = 3'd2,
+    COH_IN       = 3'd3,
+    COH_EXITING  = 3'd4
+  } coh_state_e;
+
+  // COHERENCE HANDSHAKE
+  // The port leaves the domain as soon as the request falls. The acknowledge waits
+  // until no slice has reported the port busy for EXIT_QUIET_CYCLES cycles, which
+  // covers the snoops that slices launch from the domain they saw before the exit.
+  coh_state_e               coh_state_q;
+  coh_state_e               coh_state_d;
+  logic                     coh_state_en;
+  logic                     coh_req_q;
+  logic                     link_up_q;
+  logic                     in_domain_q;
+  logic                     coh_ack_q;
+  logic                     busy_any;
+  logic       [QUIET_W-1:0] quiet_q;
+  logic       [QUIET_W-1:0] quiet_d;
+  logic                     quiet_en;
+  logic                     quiet_done;
+  logic                     link_err;
+  logic                     coh_err;
+
+  assign busy_any   = |slc_busy;
+  assign quiet_done = (quiet_q == QUIET_W'(EXIT_QUIET_CYCLES));
+
+  always_comb begin
+    coh_state_d = coh_state_q;
+    if (!cp_regs_link_up) begin
+      coh_state_d = COH_DOWN;
+    end else begin
+      case (coh_state_q)
+        COH_DOWN: begin
+          coh_state_d = COH_OUT;
+        end
+        COH_OUT: begin
+          if (cl_hn_coh_req && init_done) begin
+            coh_state_d = COH_ENTERING;
+          end
+        end
+        COH_ENTERING: begin
+          coh_state_d = COH_IN;
+        end
+        COH_IN: begin
+          if (!cl_hn_coh_req) begin
+            coh_state_d = COH_EXITING;
+          end
+        end
+        COH_EXITING: begin
+          if (quiet_done) begin
+            coh_state_d = COH_OUT;
+          end
+        end
+        default: begin
+          coh_state_d = COH_DOWN;
+        end
+      endcase
+    end
+  end
+
+  assign coh_state_en = (coh_state_d != coh_state_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coh_state_q <= COH_DOWN;
+      in_domain_q <= 1'b0;
+      coh_ack_q   <= 1'b0;
+    end else if (coh_state_en) begin
+      coh_state_q <= coh_state_d;
+      in_domain_q <= (coh_state_d == COH_ENTERING) || (coh_state_d == COH_IN);
+      coh_ack_q   <= (coh_state_d == COH_IN) || (coh_state_d == COH_EXITING);
+    end
+  end
+
+  assign quiet_d  = (coh_state_q != COH_EXITING) || busy_any ? '0 : quiet_q + QUIET_W'(1);
+  assign quiet_en = (coh_state_q != COH_EXITING) || busy_any || !quiet_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (quiet_en) begin
+      quiet_q <= quiet_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coh_req_q <= 1'b0;
+      link_up_q <= 1'b0;
+    end else begin
+      coh_req_q <= cl_hn_coh_req;
+      link_up_q <= cp_regs_link_up;
+    end
+  end
+
+  assign regs_cp_in_domain = in_domain_q;
+  assign hn_cl_coh_ack = coh_ack_q;
+
+  // A link lost while the port is in or leaving the domain, or while a slice still
+  // expects a message from it, is an error. So is a coherence request that rises
+  // before the last exit finished or falls before its entry finished.
+  assign link_err = link_up_q && !cp_regs_link_up
+                    && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)
+                        || (coh_state_q == COH_EXITING) || busy_any);
+  assign coh_err  = cp_regs_link_up
+                    && ((cl_hn_coh_req && !coh_req_q && (coh_state_q == COH_EXITING))
+                        || (!cl_hn_coh_req && (coh_state_q == COH_ENTERING)));
+
+  assign link_event = (link_up_q != cp_regs_link_up);
+  assign coh_event  = ((coh_state_q == COH_ENTERING) && (coh_state_d == COH_IN))
+                      || ((coh_state_q == COH_EXITING) && (coh_state_d == COH_OUT));
+
+  // TRANSLATION TABLE
+  table_t table_q;
+  logic table_writable;
+  logic write_policy;
+  logic write_grant_map;
+  logic write_snoop_map;
+  logic [3:0] write_req_map;
+  logic is_table_offset;
+
+  logic [7:0] unused_reserved_wdata;
+
+  assign unused_reserved_wdata = {reg_wdata[31:29], reg_wdata[23:21], reg_wdata[15], reg_wdata[7]};
+  assign table_writable  = (coh_state_q == COH_DOWN) || (coh_state_q == COH_OUT);
+  assign write_policy    = reg_write && (reg_offset == OFFSET_POLICY);
+  assign write_grant_map = reg_write && (reg_offset == OFFSET_GRANT_MAP);
+  assign write_snoop_map = reg_write && (reg_offset == OFFSET_SNOOP_MAP);
+
+  for (genvar word = 0; word < 4; word++) begin : g_req_map_write
+    assign write_req_map[word] = reg_write && (reg_offset == OFFSET_REQ_MAP0 + 8'(4 * word));
+  end
+
+  assign is_table_offset = (reg_offset >= OFFSET_POLICY) && (reg_offset <= OFFSET_REQ_MAP3)
+                           && (reg_offset != 8'h1C);
+  assign reg_protected = is_table_offset && !table_writable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q.policy <= RESET_TABLE.policy;
+    end else if (write_policy) begin
+      table_q.policy.can_hold_s    <= reg_wdata[0];
+      table_q.policy.read_nonalloc <= reg_wdata[1];
+      table_q.policy.silent_evict  <= reg_wdata[2];
+      table_q.policy.unshared_uc   <= reg_wdata[3];
+    end
+  end
+
+  for (genvar code = 0; code < 4; code++) begin : g_state_map
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_q.grantmap[code] <= RESET_TABLE.grantmap[code];
+      end else if (write_grant_map) begin
+        table_q.grantmap[code].holdable <= reg_wdata[4*code+2];
+        table_q.grantmap[code].state    <= reg_wdata[4*code+:NATIVE_STATE_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_q.snpmap[code] <= RESET_TABLE.snpmap[code];
+      end else if (write_snoop_map) begin
+        table_q.snpmap[code] <= reg_wdata[4*code+:NATIVE_SNP_W];
+      end
+    end
+  end
+
+  for (genvar opcode = 0; opcode < NUM_NATIVE_OPS; opcode++) begin : g_req_map
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_q.reqmap[opcode] <= RESET_TABLE.reqmap[opcode];
+      end else if (write_req_map[opcode/4]) begin
+        table_q.reqmap[opcode].valid <= reg_wdata[8*(opcode%4)+4];
+        table_q.reqmap[opcode].op    <= op_e'(reg_wdata[8*(opcode%4)+:4]);
+      end
+    end
+  end
+
+  // An entry naming no canonical request is unmapped
+  always_comb begin
+    regs_cp_table = table_q;
+    for (int unsigned opcode = 0; opcode < NUM_NATIVE_OPS; opcode++) begin
+      regs_cp_table.reqmap[opcode].valid = table_q.reqmap[opcode].valid
+                                           && (table_q.reqmap[opcode].op <= OP_MAKE_INVALID);
+    end
+  end
+
+  // PROTOCOL ERRORS
+  logic [NUM_ERR_EVENTS-1:0]      err_valid;
+  logic [NUM_ERR_EVENTS-1:0][3:0] err_kind;
+  logic [NUM_ERR_EVENTS-1:0][2:0] err_channel;
+  logic [NUM_ERR_EVENTS-1:0][3:0] err_opcode;
+  logic [NUM_ERR_EVENTS-1:0][7:0] err_tag;
+  logic [              31:0]      perr_rdata;
+  logic                           perr_mapped;
+
+  // The adapter reports kind and tag only, so the channel is known for request errors
+  // and the native opcode is not recorded.
+  assign err_valid[0]   = cp_regs_err;
+  assign err_kind[0]    = 4'(cp_regs_err_kind);
+  assign err_channel[0] = CHANNEL_REQ;
+  assign err_opcode[0]  = '0;
+  assign err_tag[0]     = cp_regs_err_info;
+
+  assign err_valid[1]   = link_err;
+  assign err_kind[1]    = ERR_LINK;
+  assign err_channel[1] = CHANNEL_LINK;
+  assign err_opcode[1]  = '0;
+  assign err_tag[1]     = '0;
+
+  assign err_valid[2]   = coh_err;
+  assign err_kind[2]    = ERR_COH;
+  assign err_channel[2] = CHANNEL_COH;
+  assign err_opcode[2]  = '0;
+  assign err_tag[2]     = '0;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag_err
+    assign err_valid[3+slice]   = slc_tag_err[slice];
+    assign err_kind[3+slice]    = 4'(PERR_TAG);
+    assign err_channel[3+slice] = '0;
+    assign err_opcode[3+slice]  = '0;
+    assign err_tag[3+slice]     = '0;
+  end
+
+  assign perr_event = |err_valid;
+
+  ihn_regs_perr #(
+      .NUM_EVENTS(NUM_ERR_EVENTS)
+  ) u_perr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .event_valid  (err_valid),
+      .event_kind   (err_kind),
+      .event_channel(err_channel),
+      .event_opcode (err_opcode),
+      .event_tag    (err_tag),
+      .reg_write    (reg_write),
+      .reg_offset   (reg_offset),
+      .reg_wdata_lsb(reg_wdata[0]),
+      .reg_rdata    (perr_rdata),
+      .reg_mapped   (perr_mapped)
+  );
+
+  // REQUEST COUNTER
+  logic [COUNT_W-1:0] cnt_req_q;
+  logic               cnt_req_en;
+
+  assign cnt_req_en = cnt_clear || (cnt_enable && cp_regs_req);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_req_q <= '0;
+    end else if (cnt_req_en) begin
+      cnt_req_q <= cnt_clear ? '0 : cnt_req_q + COUNT_W'(1);
+    end
+  end
+
+  // READ
+  // Exit errors come with the exit sweep, and per-port retries have no source yet,
+  // so those registers read as zero.
+  always_comb begin
+    reg_mapped = 1'b1;
+    reg_rdata  = '0;
+    case (reg_offset)
+      OFFSET_STATUS: begin
+        reg_rdata[0]    = cp_regs_link_up;
+        reg_rdata[1]    = in_domain_q;
+        reg_rdata[4]    = cl_hn_coh_req;
+        reg_rdata[5]    = coh_ack_q;
+        reg_rdata[10:8] = coh_state_q;
+      end
+      OFFSET_INFO: begin
+        reg_rdata[1:0] = CPORT_IS_MEI[PORT_ID] ? KIND_MEI : KIND_MESI;
+      end
+      OFFSET_POLICY: begin
+        reg_rdata[0] = table_q.policy.can_hold_s;
+        reg_rdata[1] = table_q.policy.read_nonalloc;
+        reg_rdata[2] = table_q.policy.silent_evict;
+        reg_rdata[3] = table_q.policy.unshared_uc;
+      end
+      OFFSET_GRANT_MAP: begin
+        for (int unsigned code = 0; code < 4; code++) begin
+          reg_rdata[4*code+2] = table_q.grantmap[code].holdable;
+          reg_rdata[4*code+:NATIVE_STATE_W] = table_q.grantmap[code].state;
+        end
+      end
+      OFFSET_SNOOP_MAP: begin
+        for (int unsigned code = 0; code < 4; code++) begin
+          reg_rdata[4*code+:NATIVE_SNP_W] = table_q.snpmap[code];
+        end
+      end
+      OFFSET_REQ_MAP0, OFFSET_REQ_MAP1, OFFSET_REQ_MAP2, OFFSET_REQ_MAP3: begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          reg_rdata[8*k+4]  = table_q.reqmap[4*reg_offset[3:2]+k].valid;
+          reg_rdata[8*k+:4] = table_q.reqmap[4*reg_offset[3:2]+k].op;
+        end
+      end
+      OFFSET_EXERR_INFO, OFFSET_EXERR_ADDR_LO, OFFSET_EXERR_ADDR_HI, OFFSET_CNT_RETRY: begin
+        reg_rdata = '0;
+      end
+      OFFSET_CNT_REQ: begin
+        reg_rdata = cnt_req_q;
+      end
+      default: begin
+        reg_mapped = perr_mapped;
+        reg_rdata  = perr_rdata;
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// Round-robin merge of several valid/ready streams into one output register.
+module ihn_xbar_merge #(
+    parameter int unsigned N = 4,
+    parameter int unsigned WIDTH = 8,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [N-1:0]            in_valid,
+    input  logic [N-1:0][WIDTH-1:0] in_data,
+    output logic [N-1:0]            in_ready,
+
+    output logic             out_valid,
+    output logic [WIDTH-1:0] out_data,
+    input  logic             out_ready
+);
+
+  logic [    N-1:0] grant;
+  logic [IDX_W-1:0] unused_grant_idx;
+  logic             grant_valid;
+  logic             load;
+  logic [WIDTH-1:0] load_data;
+  logic             out_valid_q;
+  logic             out_valid_en;
+  logic [WIDTH-1:0] out_data_q;
+
+  // ARBITRATION
+  // The register takes a new message when it is empty or drained this cycle.
+  assign load = !out_valid_q || out_ready;
+
+  ihn_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (in_valid),
+      .advance    (load),
+      .grant      (grant),
+      .grant_idx  (unused_grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  assign in_ready = load ? grant : '0;
+
+  always_comb begin
+    load_data = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      load_data = load_data | (grant[i] ? in_data[i] : '0);
+    end
+  end
+
+  // OUTPUT REGISTER
+  assign out_valid_en = load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_valid_en) begin
+      out_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && grant_valid) begin
+      out_data_q <= load_data;
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_data  = out_data_q;
+
+endmodule
