@@ -13,6 +13,8 @@ rtl/slice/ihn_hazard.sv
 rtl/slice/ihn_sf_victim.sv
 rtl/slice/ihn_sf.sv
 rtl/slice/ihn_decide.sv
+rtl/slice/ihn_rsp_queue.sv
+rtl/slice/ihn_tracker_entry.sv
 rtl/slice/ihn_tracker.sv
 rtl/slice/ihn_snoop.sv
 rtl/slice/ihn_datapath.sv

@@ -35,15 +35,292 @@ module ihn_snoop
     output logic       snp_regs_snoop
 );
 
-  assign snp_trk_req_ready = 1'b0;
-  assign slc_xbar_snp_valid = '0;
-  assign slc_xbar_snp = '0;
-  assign snp_trk_done_valid = 1'b0;
-  assign snp_trk_done_idx = '0;
-  assign snp_trk_done = '0;
-  assign snp_regs_busy = '0;
-  assign snp_regs_tag_err = 1'b0;
-  assign snp_regs_tag_err_port = '0;
-  assign snp_regs_snoop = 1'b0;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+
+  // SLOT STATE
+  logic [NUM_TRK-1:0] pend_q;  // waiting for room in every target queue
+  snp_req_t [NUM_TRK-1:0] pend_req_q;
+  logic [NUM_TRK-1:0] coll_q;  // issued, collecting answers
+  cport_vec_t [NUM_TRK-1:0] expect_q;
+  cport_vec_t [NUM_TRK-1:0] answered_q;
+  snp_summary_t [NUM_TRK-1:0] summary_q;
+
+  // QUEUE ROOM
+  cport_vec_t room;
+  cport_vec_t push;
+  csnp_t push_msg;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CPORTS-1:0][QUEUE_COUNT_W-1:0] queue_count;  // room is taken from in_ready
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_queue
+
+    ihn_fifo #(
+        .WIDTH($bits(csnp_t)),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push[port]),
+        .in_ready (room[port]),
+        .in_data  (push_msg),
+        .out_valid(slc_xbar_snp_valid[port]),
+        .out_ready(xbar_slc_snp_ready[port]),
+        .out_data (slc_xbar_snp[port]),
+        .count    (queue_count[port])
+    );
+  end
+
+  // ISSUE
+  // A snoop from the decide stage goes out in its own cycle when its queues have
+  // room, which keeps the owned-read latency. Otherwise it waits in its slot and
+  // competes round robin with the other waiting snoops. When a waiting snoop and a
+  // new one could both go, they take turns, so a stream of new snoops cannot hold
+  // back a waiting one.
+  cport_vec_t               dec_targets;
+  logic                     dec_fits;
+  logic                     dec_direct;
+  logic                     pend_turn_q;
+  logic                     dec_park;
+  logic       [NUM_TRK-1:0] pend_fits;
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [NUM_TRK-1:0] pend_grant;  // the slot index is used instead
+  snp_req_t                 issue_req;  // its tracker field is replaced by the slot index
+  // verilator lint_on UNUSEDSIGNAL
+  trk_slot_t                pend_pick;
+  logic                     pend_any;
+  logic                     pend_issue;
+  logic                     issue_valid;
+  trk_slot_t                issue_slot;
+  cport_vec_t               issue_targets;
+
+  assign dec_targets = dec_snp_s3.targets & regs_snp_domain;
+  assign dec_fits = dec_snp_valid_s3 && ((dec_targets & ~room) == '0);
+  assign dec_direct = dec_fits && !(pend_any && pend_turn_q);
+  assign dec_park = dec_snp_valid_s3 && !dec_direct;
+
+  for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_fits
+    assign pend_fits[slot] = pend_q[slot]
+        && ((pend_req_q[slot].targets & regs_snp_domain & ~room) == '0);
+  end
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pend_fits),
+      .advance    (pend_issue),
+      .grant      (pend_grant),
+      .grant_idx  (pend_pick),
+      .grant_valid(pend_any)
+  );
+
+  assign pend_issue = pend_any && !dec_direct;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_turn_q <= 1'b0;
+    end else if (dec_fits && pend_any) begin
+      pend_turn_q <= !pend_turn_q;
+    end
+  end
+  assign issue_valid = dec_direct || pend_issue;
+  assign issue_slot = dec_direct ? trk_slot(dec_snp_s3.trk) : pend_pick;
+  assign issue_req = dec_direct ? dec_snp_s3 : pend_req_q[pend_pick];
+  assign issue_targets = issue_req.targets & regs_snp_domain;
+
+  assign push = issue_valid ? issue_targets : '0;
+  assign push_msg = '{
+          op: issue_req.op,
+          addr: {issue_req.line, LINE_OFFSET_W'(0)},
+          htag: '{slice: slice_idx_t'(SLICE_ID), trk: trk_idx_t'(issue_slot)}
+      };
+
+
+  // Every tracker has its own slot and at most one snoop at a time
+  assign snp_trk_req_ready = 1'b1;
+
+  // RESPONSES
+  logic [NUM_CPORTS-1:0] rsp_snoop;
+  trk_slot_t [NUM_CPORTS-1:0] rsp_slot;
+  logic [NUM_CPORTS-1:0] rsp_expected;
+  logic [NUM_CPORTS-1:0] rsp_bad;
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_rsp
+    logic slot_in_range;
+
+    assign rsp_snoop[port] = xbar_snp_rsp_valid[port] && (xbar_snp_rsp[port].kind == RSPI_SNP_RESP);
+    assign rsp_slot[port] = trk_slot(xbar_snp_rsp[port].htag.trk);
+    assign slot_in_range = (int'(xbar_snp_rsp[port].htag.trk) < NUM_TRK)
+        && (xbar_snp_rsp[port].htag.slice == slice_idx_t'(SLICE_ID));
+    assign rsp_expected[port] = slot_in_range && coll_q[rsp_slot[port]]
+        && expect_q[rsp_slot[port]][port] && !answered_q[rsp_slot[port]][port];
+    assign rsp_bad[port] = rsp_snoop[port] && !rsp_expected[port];
+  end
+
+  // Unexpected answers are reported and dropped
+  logic      bad_any;
+  port_idx_t bad_port;
+
+  always_comb begin
+    bad_any  = 1'b0;
+    bad_port = '0;
+    for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
+      if (rsp_bad[port]) begin
+        bad_any  = 1'b1;
+        bad_port = port_idx_t'(port);
+      end
+    end
+  end
+
+  // STATUS
+  // Reports leave through registers, a cycle after their event.
+  logic snoop_q;
+  logic bad_q;
+  port_idx_t bad_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_q <= 1'b0;
+      bad_q   <= 1'b0;
+    end else begin
+      snoop_q <= issue_valid && |issue_targets;
+      bad_q   <= bad_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bad_any) begin
+      bad_port_q <= bad_port;
+    end
+  end
+
+  assign snp_regs_snoop = snoop_q;
+  assign snp_regs_tag_err = bad_q;
+  assign snp_regs_tag_err_port = bad_port_q;
+
+  // COMPLETION
+  logic      [NUM_TRK-1:0] complete;
+  logic      [NUM_TRK-1:0] done_grant;
+  trk_slot_t               done_pick;
+  logic                    done_any;
+
+  for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_complete
+    assign complete[slot] = coll_q[slot] && ((expect_q[slot] & ~answered_q[slot]) == '0);
+  end
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (complete),
+      .advance    (done_any),
+      .grant      (done_grant),
+      .grant_idx  (done_pick),
+      .grant_valid(done_any)
+  );
+
+  assign snp_trk_done_valid = done_any;
+  assign snp_trk_done_idx = trk_idx_t'(done_pick);
+  assign snp_trk_done = summary_q[done_pick];
+
+  // SLOT UPDATE
+  for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_slot
+    logic       dec_here;
+    logic       trk_here;
+    logic       issue_here;
+    logic       park;
+    cport_vec_t answer;
+    cport_vec_t answer_had;
+    cport_vec_t answer_kept;
+    logic       answer_data;
+    logic       answer_dirty;
+    logic       pend_en;
+    logic       coll_en;
+    logic       answer_en;
+
+    assign dec_here = dec_snp_valid_s3 && (trk_slot(dec_snp_s3.trk) == trk_slot_t'(slot));
+    assign trk_here = trk_snp_req_valid && (trk_slot(trk_snp_req.trk) == trk_slot_t'(slot));
+    assign issue_here = issue_valid && (issue_slot == trk_slot_t'(slot));
+    assign park = (dec_here && dec_park) || trk_here;
+
+    always_comb begin
+      answer = '0;
+      answer_had = '0;
+      answer_kept = '0;
+      answer_data = 1'b0;
+      answer_dirty = 1'b0;
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        if (rsp_snoop[port] && rsp_expected[port] && (rsp_slot[port] == trk_slot_t'(slot))) begin
+          answer[port] = 1'b1;
+          answer_had[port] = xbar_snp_rsp[port].had_line;
+          answer_kept[port] = xbar_snp_rsp[port].keep;
+          answer_data = answer_data | xbar_snp_rsp[port].data;
+          answer_dirty = answer_dirty | xbar_snp_rsp[port].dirty;
+        end
+      end
+    end
+
+    assign pend_en   = park || issue_here;
+    assign coll_en   = issue_here || done_grant[slot];
+    assign answer_en = issue_here || |answer;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pend_q[slot] <= 1'b0;
+      end else if (pend_en) begin
+        pend_q[slot] <= park && !issue_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (park) begin
+        pend_req_q[slot] <= trk_here ? trk_snp_req : dec_snp_s3;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        coll_q[slot] <= 1'b0;
+      end else if (coll_en) begin
+        coll_q[slot] <= issue_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expect_q[slot]   <= '0;
+        answered_q[slot] <= '0;
+        summary_q[slot]  <= '0;
+      end else if (answer_en) begin
+        if (issue_here) begin
+          expect_q[slot]   <= issue_targets;
+          answered_q[slot] <= '0;
+          summary_q[slot]  <= '0;
+        end else begin
+          answered_q[slot]         <= answered_q[slot] | answer;
+          summary_q[slot].had_line <= summary_q[slot].had_line | answer_had;
+          summary_q[slot].kept     <= summary_q[slot].kept | answer_kept;
+          summary_q[slot].data     <= summary_q[slot].data | answer_data;
+          summary_q[slot].dirty    <= summary_q[slot].dirty | answer_dirty;
+        end
+      end
+    end
+  end
+
+  // PORTS AWAITED
+  always_comb begin
+    snp_regs_busy = '0;
+    for (int unsigned slot = 0; slot < NUM_TRK; slot++) begin
+      if (coll_q[slot]) begin
+        snp_regs_busy = snp_regs_busy | (expect_q[slot] & ~answered_q[slot]);
+      end
+    end
+  end
 
 endmodule

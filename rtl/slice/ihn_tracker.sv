@@ -8,7 +8,10 @@ module ihn_tracker
     input logic clk,
     input logic rst_n,
 
+    // The flows need no configuration yet
+    // verilator lint_off UNUSEDSIGNAL
     input slc_cfg_t regs_trk_cfg,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Allocation and reruns
     output trk_vec_t trk_arb_free,
@@ -27,7 +30,9 @@ module ihn_tracker
     output port_vec_t trk_arb_rsp_ready,
 
     // Locked ways for the set in s1
-    input  pipe_op_t sf_op_s1,
+    // verilator lint_off UNUSEDSIGNAL
+    input pipe_op_t sf_op_s1,  // only the set is read
+    // verilator lint_on UNUSEDSIGNAL
     output way_vec_t trk_sf_locked_ways_s1,
 
     // Flow start in s4
@@ -57,7 +62,9 @@ module ihn_tracker
     output mem_req_t  trk_mem_wr,
     input  logic      mem_trk_wr_ready,
     input  logic      mem_trk_wr_done_valid,
-    input  mem_done_t mem_trk_wr_done,
+    // verilator lint_off UNUSEDSIGNAL
+    input  mem_done_t mem_trk_wr_done,        // write errors are reported by the memory interface
+    // verilator lint_on UNUSEDSIGNAL
 
     // Data path
     input  logic          dp_trk_dat_valid,
@@ -82,28 +89,501 @@ module ihn_tracker
     output port_idx_t  trk_regs_tag_err_port
 );
 
-  assign trk_arb_free = '0;
-  assign trk_arb_rerun_valid = 1'b0;
-  assign trk_arb_rerun_idx = '0;
-  assign trk_arb_rerun_req = '0;
-  assign trk_arb_rsp_ready = '0;
-  assign trk_sf_locked_ways_s1 = '0;
-  assign trk_haz_release_valid = 1'b0;
-  assign trk_haz_release_idx = '0;
-  assign trk_haz_victim_done_valid = 1'b0;
-  assign trk_haz_victim_done_idx = '0;
-  assign trk_snp_req_valid = 1'b0;
-  assign trk_snp_req = '0;
-  assign trk_mem_rd_valid = 1'b0;
-  assign trk_mem_rd = '0;
-  assign trk_mem_wr_valid = 1'b0;
-  assign trk_mem_wr = '0;
-  assign trk_dp_send_valid = 1'b0;
-  assign trk_dp_send = '0;
-  assign slc_xbar_rsp_valid = '0;
-  assign slc_xbar_rsp = '0;
-  assign trk_regs_busy = '0;
-  assign trk_regs_tag_err = 1'b0;
-  assign trk_regs_tag_err_port = '0;
+  localparam int unsigned HISTORY = 4;  // cycles from the locked-way read in s1 to the replay check
+
+
+  localparam int unsigned PORT_SEL_W = $clog2(NUM_PORTS);
+
+  function automatic logic port_in_range(port_idx_t port);
+    return int'(port) < NUM_PORTS;
+  endfunction
+
+  // ENTRY OUTPUTS
+  logic       [NUM_TRK-1:0]      entry_valid;
+  creq_t      [NUM_TRK-1:0]      entry_req;
+  set_t       [NUM_TRK-1:0]      entry_set;
+  logic       [NUM_TRK-1:0]      entry_rerun;
+  way_vec_t   [NUM_TRK-1:0]      entry_locked;
+  logic       [NUM_TRK-1:0]      entry_lock;
+  way_t       [NUM_TRK-1:0]      entry_lock_way;
+  logic       [NUM_TRK-1:0]      entry_snp;
+  snp_req_t   [NUM_TRK-1:0]      entry_snp_req;
+  logic       [NUM_TRK-1:0]      entry_rd;
+  logic       [NUM_TRK-1:0]      entry_wr;
+  line_addr_t [NUM_TRK-1:0]      entry_wr_line;
+  logic       [NUM_TRK-1:0]      entry_lb_open_snoop;
+  logic       [NUM_TRK-1:0]      entry_lb_open_write;
+  logic       [NUM_TRK-1:0][1:0] entry_lb_beats;
+  logic       [NUM_TRK-1:0]      entry_send;
+  dp_send_t   [NUM_TRK-1:0]      entry_send_req;
+  logic       [NUM_TRK-1:0]      entry_rsp;
+  crsp_t      [NUM_TRK-1:0]      entry_rsp_req;
+  logic       [NUM_TRK-1:0]      entry_ack_wait;
+  logic       [NUM_TRK-1:0]      entry_release;
+  logic       [NUM_TRK-1:0]      entry_vic_done;
+  cport_vec_t [NUM_TRK-1:0]      entry_busy;
+
+  // Read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [NUM_TRK-1:0]      entry_active;
+  logic       [NUM_TRK-1:0]      entry_own_snp_wait;
+  logic       [NUM_TRK-1:0]      entry_own_xfer;
+  logic       [NUM_TRK-1:0]      entry_vic_xfer;
+  logic       [NUM_TRK-1:0]      entry_pending;
+  state_e     [NUM_TRK-1:0]      entry_grant;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign trk_arb_free = trk_vec_t'(~entry_valid);
+
+  // REQUESTERS WHOSE DESTINATION HAS ROOM
+  port_vec_t               rsp_room;
+  logic      [NUM_TRK-1:0] send_ready;
+  logic      [NUM_TRK-1:0] rsp_ready;
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_room
+    port_idx_t send_port;
+    port_idx_t rsp_port;
+
+    assign send_port = entry_send_req[trk].port;
+    assign rsp_port = entry_req[trk].src;
+    assign send_ready[trk] = entry_send[trk] && port_in_range(
+        send_port
+    ) && dp_trk_send_ready[PORT_SEL_W'(send_port)];
+    assign rsp_ready[trk] = entry_rsp[trk] && port_in_range(
+        rsp_port
+    ) && rsp_room[PORT_SEL_W'(rsp_port)];
+  end
+
+  // ARBITERS
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [NUM_TRK-1:0] rerun_grant;  // the held offer takes precedence, so the index is used
+  logic      [NUM_TRK-1:0] snp_grant;
+  logic      [NUM_TRK-1:0] wr_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  trk_slot_t               rerun_pick;
+  logic                    rerun_any;
+  logic                    rerun_taken;
+  trk_slot_t               snp_pick;
+  logic                    snp_any;
+  logic                    snp_taken;
+  logic      [NUM_TRK-1:0] rd_grant;
+  trk_slot_t               rd_pick;
+  logic                    rd_any;
+  trk_slot_t               wr_pick;
+  logic                    wr_any;
+  logic                    wr_taken;
+  logic      [NUM_TRK-1:0] send_grant;
+  trk_slot_t               send_pick;
+  logic                    send_any;
+  logic      [NUM_TRK-1:0] rsp_grant;
+  trk_slot_t               rsp_pick;
+  logic                    rsp_any;
+  logic      [NUM_TRK-1:0] release_grant;
+  trk_slot_t               release_pick;
+  logic                    release_any;
+  logic      [NUM_TRK-1:0] vic_grant;
+  trk_slot_t               vic_pick;
+  logic                    vic_any;
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_rerun_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_rerun),
+      .advance    (rerun_taken),
+      .grant      (rerun_grant),
+      .grant_idx  (rerun_pick),
+      .grant_valid(rerun_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_snp_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_snp),
+      .advance    (snp_taken),
+      .grant      (snp_grant),
+      .grant_idx  (snp_pick),
+      .grant_valid(snp_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_rd),
+      .advance    (rd_any),
+      .grant      (rd_grant),
+      .grant_idx  (rd_pick),
+      .grant_valid(rd_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_wr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_wr),
+      .advance    (wr_taken),
+      .grant      (wr_grant),
+      .grant_idx  (wr_pick),
+      .grant_valid(wr_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_send_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (send_ready),
+      .advance    (send_any),
+      .grant      (send_grant),
+      .grant_idx  (send_pick),
+      .grant_valid(send_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_rsp_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rsp_ready),
+      .advance    (rsp_any),
+      .grant      (rsp_grant),
+      .grant_idx  (rsp_pick),
+      .grant_valid(rsp_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_release_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_release),
+      .advance    (release_any),
+      .grant      (release_grant),
+      .grant_idx  (release_pick),
+      .grant_valid(release_any)
+  );
+
+  ihn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_vic_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_vic_done),
+      .advance    (vic_any),
+      .grant      (vic_grant),
+      .grant_idx  (vic_pick),
+      .grant_valid(vic_any)
+  );
+
+  // CHANNELS OUT
+  // An offer that is not taken stays the same until it is
+  logic rerun_hold_q;
+  trk_slot_t rerun_hold_idx_q;
+  trk_slot_t rerun_idx;
+  logic snp_hold_q;
+  trk_slot_t snp_hold_idx_q;
+  trk_slot_t snp_idx;
+  logic wr_hold_q;
+  trk_slot_t wr_hold_idx_q;
+  trk_slot_t wr_idx;
+
+  assign rerun_idx = rerun_hold_q ? rerun_hold_idx_q : rerun_pick;
+  assign trk_arb_rerun_valid = rerun_hold_q || rerun_any;
+  assign trk_arb_rerun_idx = trk_idx_t'(rerun_idx);
+  assign trk_arb_rerun_req = entry_req[rerun_idx];
+  assign rerun_taken = trk_arb_rerun_valid && arb_trk_rerun_ready;
+
+  assign snp_idx = snp_hold_q ? snp_hold_idx_q : snp_pick;
+  assign trk_snp_req_valid = snp_hold_q || snp_any;
+  assign trk_snp_req = entry_snp_req[snp_idx];
+  assign snp_taken = trk_snp_req_valid && snp_trk_req_ready;
+
+  assign trk_mem_rd_valid = rd_any;
+  assign trk_mem_rd = '{trk: trk_idx_t'(rd_pick), line: line_of(entry_req[rd_pick].addr)};
+
+  assign wr_idx = wr_hold_q ? wr_hold_idx_q : wr_pick;
+  assign trk_mem_wr_valid = wr_hold_q || wr_any;
+  assign trk_mem_wr = '{trk: trk_idx_t'(wr_idx), line: entry_wr_line[wr_idx]};
+  assign wr_taken = trk_mem_wr_valid && mem_trk_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerun_hold_q <= 1'b0;
+      snp_hold_q   <= 1'b0;
+      wr_hold_q    <= 1'b0;
+    end else begin
+      rerun_hold_q <= trk_arb_rerun_valid && !arb_trk_rerun_ready;
+      snp_hold_q   <= trk_snp_req_valid && !snp_trk_req_ready;
+      wr_hold_q    <= trk_mem_wr_valid && !mem_trk_wr_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_arb_rerun_valid) begin
+      rerun_hold_idx_q <= rerun_idx;
+    end
+    if (trk_snp_req_valid) begin
+      snp_hold_idx_q <= snp_idx;
+    end
+    if (trk_mem_wr_valid) begin
+      wr_hold_idx_q <= wr_idx;
+    end
+  end
+
+  assign trk_dp_send_valid = send_any;
+  assign trk_dp_send = entry_send_req[send_pick];
+
+  assign trk_haz_release_valid = release_any;
+  assign trk_haz_release_idx = trk_idx_t'(release_pick);
+  assign trk_haz_victim_done_valid = vic_any;
+  assign trk_haz_victim_done_idx = trk_idx_t'(vic_pick);
+
+  // RESPONSE QUEUES
+  port_vec_t flow_push;
+  crsp_t     flow_rsp;
+  port_idx_t flow_port;
+
+  assign flow_rsp  = entry_rsp_req[rsp_pick];
+  assign flow_port = entry_req[rsp_pick].src;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp_queue
+    assign flow_push[port] = rsp_any && (flow_port == port_idx_t'(port));
+
+    ihn_rsp_queue u_rsp_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flow_valid(flow_push[port]),
+        .flow_rsp  (flow_rsp),
+        .flow_ready(rsp_room[port]),
+        .arb_valid (arb_trk_rsp_valid && (arb_trk_rsp_port == port_idx_t'(port))),
+        .arb_rsp   (arb_trk_rsp),
+        .arb_ready (trk_arb_rsp_ready[port]),
+        .out_valid (slc_xbar_rsp_valid[port]),
+        .out_rsp   (slc_xbar_rsp[port]),
+        .out_ready (xbar_slc_rsp_ready[port])
+    );
+  end
+
+  // COMPLETION ACKNOWLEDGES
+  logic [NUM_CPORTS-1:0] ack_seen;
+  logic [NUM_CPORTS-1:0] ack_ok;
+  trk_slot_t [NUM_CPORTS-1:0] ack_slot;
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack
+    logic in_range;
+
+    assign ack_seen[port] = xbar_trk_rsp_valid[port] && (xbar_trk_rsp[port].kind == RSPI_COMP_ACK);
+    assign ack_slot[port] = trk_slot(xbar_trk_rsp[port].htag.trk);
+    assign in_range = (int'(xbar_trk_rsp[port].htag.trk) < NUM_TRK)
+        && (xbar_trk_rsp[port].htag.slice == slice_idx_t'(SLICE_ID));
+    assign ack_ok[port] = ack_seen[port] && in_range && entry_ack_wait[ack_slot[port]]
+        && (entry_req[ack_slot[port]].src == port_idx_t'(port));
+  end
+
+  // INBOUND DATA BEATS
+  trk_slot_t dat_slot;
+  logic dat_in_range;
+  logic dat_ok;
+  logic dat_bad;
+
+  assign dat_slot = trk_slot(dp_trk_dat.trk);
+  assign dat_in_range = (int'(dp_trk_dat.trk) < NUM_TRK);
+  assign dat_ok = dp_trk_dat_valid && dat_in_range && !entry_lb_beats[dat_slot][dp_trk_dat.beat]
+      && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[dat_slot]
+                                          : entry_lb_open_write[dat_slot]);
+  assign dat_bad = dp_trk_dat_valid && !dat_ok;
+
+  // TAG ERRORS
+  // A data beat does not name its port, so the error names the port the tracker
+  // would expect it from.
+  always_comb begin
+    trk_regs_tag_err = 1'b0;
+    trk_regs_tag_err_port = '0;
+    if (dat_bad) begin
+      trk_regs_tag_err = 1'b1;
+      trk_regs_tag_err_port = dat_in_range ? entry_req[dat_slot].src : '0;
+    end
+    for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
+      if (ack_seen[port] && !ack_ok[port]) begin
+        trk_regs_tag_err = 1'b1;
+        trk_regs_tag_err_port = port_idx_t'(port);
+      end
+    end
+  end
+
+  // REPLAY WINDOW
+  // A tracker of the set may release between the locked-way read in s1 and the
+  // start in s4. The releases of the last four cycles are kept, and a replay
+  // compares its set with them in the cycle after its start, so it cannot wait for
+  // a release that already happened. Releases from then on reach it directly.
+  logic      [HISTORY-1:0] history_valid_q;
+  set_t      [HISTORY-1:0] history_set_q;
+  set_t                    release_set;
+  logic                    recheck_q;
+  trk_slot_t               recheck_slot_q;
+  set_t                    recheck_set;
+  logic                    recheck_hit;
+
+  assign release_set = entry_set[release_pick];
+  assign recheck_set = entry_set[recheck_slot_q];
+
+  always_comb begin
+    recheck_hit = 1'b0;
+    for (int unsigned age = 0; age < HISTORY; age++) begin
+      if (history_valid_q[age] && (history_set_q[age] == recheck_set)) begin
+        recheck_hit = recheck_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= '0;
+      recheck_q <= 1'b0;
+    end else begin
+      history_valid_q <= {history_valid_q[HISTORY-2:0], release_any};
+      recheck_q <= dec_trk_start_s4.valid && (dec_trk_start_s4.flow == FLOW_REPLAY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_set_q <= {history_set_q[HISTORY-2:0], release_set};
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_trk_start_s4.valid) begin
+      recheck_slot_q <= trk_slot(dec_trk_start_s4.trk);
+    end
+  end
+
+  // LOCK HAND-OVER
+  // A request woken by a release reruns without a pending-line check, so the way
+  // of its line stays locked until its rerun leaves s0. The releasing tracker's
+  // lock is held here for the cycle of the wake-up and then moves to the woken one.
+  logic                     released_q;
+  set_t                     released_set_q;
+  way_t                     released_way_q;
+  line_addr_t               released_line_q;
+  logic       [NUM_TRK-1:0] inherit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= release_any && entry_lock[release_pick];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_any) begin
+      released_set_q  <= entry_set[release_pick];
+      released_way_q  <= entry_lock_way[release_pick];
+      released_line_q <= line_of(entry_req[release_pick].addr);
+    end
+  end
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inherit
+    assign inherit[trk] = haz_trk_wake[trk] && released_q && (line_of(
+        entry_req[trk].addr
+    ) == released_line_q);
+  end
+
+  // ENTRIES
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry
+    logic ack_here;
+
+    always_comb begin
+      ack_here = 1'b0;
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        if (ack_ok[port] && (ack_slot[port] == trk_slot_t'(trk))) begin
+          ack_here = 1'b1;
+        end
+      end
+    end
+
+    ihn_tracker_entry #(
+        .SLICE_ID(SLICE_ID),
+        .INDEX   (trk)
+    ) u_entry (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .alloc_valid    (arb_trk_alloc_valid && (arb_trk_alloc_idx == trk_idx_t'(trk))),
+        .alloc_req      (arb_trk_alloc_req),
+        .start_valid    (dec_trk_start_s4.valid && (dec_trk_start_s4.trk == trk_idx_t'(trk))),
+        .start          (dec_trk_start_s4),
+        .replay_recheck (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
+        .wake           (haz_trk_wake[trk]),
+        .inherit_valid  (inherit[trk]),
+        .inherit_way    (released_way_q),
+        .release_valid  (release_any),
+        .release_set    (release_set),
+        .rerun_taken    (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
+        .valid          (entry_valid[trk]),
+        .req            (entry_req[trk]),
+        .set            (entry_set[trk]),
+        .rerun_req      (entry_rerun[trk]),
+        .s1_set         (sf_op_s1.set),
+        .locked_ways    (entry_locked[trk]),
+        .lock           (entry_lock[trk]),
+        .lock_way       (entry_lock_way[trk]),
+        .snp_done_valid (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
+        .snp_done       (snp_trk_done),
+        .snp_req_valid  (entry_snp[trk]),
+        .snp_req        (entry_snp_req[trk]),
+        .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),
+        .rd_req_valid   (entry_rd[trk]),
+        .rd_taken       (rd_grant[trk]),
+        .rd_done_valid  (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
+        .rd_done_err    (mem_trk_rd_done.err),
+        .wr_req_valid   (entry_wr[trk]),
+        .wr_line        (entry_wr_line[trk]),
+        .wr_taken       (wr_taken && (wr_idx == trk_slot_t'(trk))),
+        .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
+        .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),
+        .dat            (dp_trk_dat),
+        .lb_open_snoop  (entry_lb_open_snoop[trk]),
+        .lb_open_write  (entry_lb_open_write[trk]),
+        .lb_beats       (entry_lb_beats[trk]),
+        .send_req_valid (entry_send[trk]),
+        .send_req       (entry_send_req[trk]),
+        .send_taken     (send_grant[trk]),
+        .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
+        .rsp_req_valid  (entry_rsp[trk]),
+        .rsp_req        (entry_rsp_req[trk]),
+        .rsp_taken      (rsp_grant[trk]),
+        .ack_wait       (entry_ack_wait[trk]),
+        .ack_valid      (ack_here),
+        .release_req    (entry_release[trk]),
+        .release_taken  (release_grant[trk]),
+        .vic_done_req   (entry_vic_done[trk]),
+        .vic_done_taken (vic_grant[trk]),
+        .busy           (entry_busy[trk]),
+        .flow_active    (entry_active[trk]),
+        .own_snp_wait   (entry_own_snp_wait[trk]),
+        .own_xfer_open  (entry_own_xfer[trk]),
+        .vic_xfer_open  (entry_vic_xfer[trk]),
+        .event_pending  (entry_pending[trk]),
+        .grant          (entry_grant[trk])
+    );
+  end
+
+  // LOCKED WAYS AND BUSY PORTS
+  always_comb begin
+    trk_sf_locked_ways_s1 = '0;
+    if (released_q && (released_set_q == sf_op_s1.set)) begin
+      trk_sf_locked_ways_s1[released_way_q] = 1'b1;
+    end
+    trk_regs_busy = '0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      trk_sf_locked_ways_s1 = trk_sf_locked_ways_s1 | entry_locked[trk];
+      trk_regs_busy = trk_regs_busy | entry_busy[trk];
+    end
+  end
 
 endmodule

@@ -3,11 +3,38 @@ package ihn_trk_pkg;
 
   import ihn_pkg::*;
 
+  // FLOWS
+  typedef enum logic [2:0] {
+    FLOW_READ       = 3'd0,  // data grant, or data only when the grant is I
+    FLOW_UPGRADE    = 3'd1,  // dataless unique grant after the invalidations
+    FLOW_WRITE_BACK = 3'd2,
+    FLOW_EVICT      = 3'd3,
+    FLOW_REFUSE     = 3'd4,  // error response, nothing else
+    FLOW_REPLAY     = 3'd5   // every way locked, rerun after a release in the set
+  } flow_e;
+
+  // START RECORD
   typedef struct packed {
-    logic     valid;
-    trk_idx_t trk;
-    logic     holds_way;
-    way_t     way;
+    logic        valid;
+    trk_idx_t    trk;
+    flow_e flow;
+    state_e      grant;
+    logic        holds_way;     // the way is locked until release
+    way_t        way;
+    logic        mem_rd_sent;   // memory read launched from s3
+    logic        snp_sent;      // own snoop launched from s3
+    logic        snp_data;      // that snoop may return data, so the memory read waits for it
+    cport_vec_t  snp_targets;
+    logic        vic_valid;     // live victim with holders in the domain
+    logic        vic_snp_sent;  // victim snoop launched from s3, else issued after the own data
+    snp_e        vic_snp_op;
+    cport_vec_t  vic_targets;
+    tag_t        vic_tag;
   } trk_start_t;
+
+  // Snoops that can bring a line of data back
+  function automatic logic snoop_returns_data(snp_e op);
+    return op != SNP_INVALID;
+  endfunction
 
 endpackage

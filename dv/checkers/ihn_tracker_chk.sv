@@ -1,0 +1,128 @@
+// Assertions of the trackers and their response queues.
+module ihn_tracker_chk
+  import ihn_pkg::*;
+  import ihn_trk_pkg::*;
+#(
+    localparam int unsigned SLOT_W = $clog2(NUM_TRK)
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input trk_start_t               dec_trk_start_s4,
+    input logic                     arb_trk_alloc_valid,
+    input trk_idx_t                 arb_trk_alloc_idx,
+    input logic                     trk_haz_release_valid,
+    input trk_idx_t                 trk_haz_release_idx,
+    input logic                     trk_haz_victim_done_valid,
+    input logic                     trk_dp_send_valid,
+    input dp_send_t                 trk_dp_send,
+    input logic                     trk_mem_rd_valid,
+    input mem_req_t                 trk_mem_rd,
+    input logic                     trk_mem_wr_valid,
+    input logic                     trk_snp_req_valid,
+    input logic                     trk_arb_rerun_valid,
+    input port_vec_t                flow_push,
+    input crsp_t                    flow_rsp,
+    input port_vec_t                rsp_room,
+    input logic       [ SLOT_W-1:0] rsp_pick,
+    input logic                     rsp_any,
+    input logic                     arb_trk_rsp_valid,
+    input port_idx_t                arb_trk_rsp_port,
+    input port_vec_t                trk_arb_rsp_ready,
+    input logic       [NUM_TRK-1:0] entry_valid,
+    input creq_t      [NUM_TRK-1:0] entry_req,
+    input logic       [NUM_TRK-1:0] entry_active,
+    input logic       [NUM_TRK-1:0] entry_own_snp_wait,
+    input logic       [NUM_TRK-1:0] entry_own_xfer,
+    input logic       [NUM_TRK-1:0] entry_vic_xfer,
+    input logic       [NUM_TRK-1:0] entry_lb_open_write,
+    input logic       [NUM_TRK-1:0] entry_pending,
+    input logic       [NUM_TRK-1:0] entry_rerun,
+    input state_e     [NUM_TRK-1:0] entry_grant
+);
+
+  // Two running flows never own one line
+  logic line_shared;
+
+  always_comb begin
+    line_shared = 1'b0;
+    for (int unsigned a = 0; a < NUM_TRK; a++) begin
+      for (int unsigned b = a + 1; b < NUM_TRK; b++) begin
+        if (entry_active[a] && entry_active[b] && (line_of(
+                entry_req[a].addr
+            ) == line_of(
+                entry_req[b].addr
+            ))) begin
+          line_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HANDSHAKES KNOWN
+  a_outputs_known :
+  assert property (!$isunknown(
+      {
+        trk_haz_release_valid,
+        trk_haz_victim_done_valid,
+        trk_dp_send_valid,
+        trk_mem_rd_valid,
+        trk_mem_wr_valid,
+        trk_snp_req_valid,
+        trk_arb_rerun_valid,
+        flow_push
+      }
+  ));
+
+  // ALLOCATION AND START
+  a_alloc_free :
+  assert property (arb_trk_alloc_valid |-> !entry_valid[SLOT_W'(arb_trk_alloc_idx)]);
+  a_start_idle :
+  assert property (dec_trk_start_s4.valid |-> entry_valid[SLOT_W'(dec_trk_start_s4.trk)]
+                   && !entry_active[SLOT_W'(dec_trk_start_s4.trk)]
+                   && !entry_rerun[SLOT_W'(dec_trk_start_s4.trk)]);
+
+  // One data transfer into a line buffer at a time
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry
+    a_one_transfer :
+    assert property ($onehot0(
+        {entry_own_xfer[trk], entry_vic_xfer[trk], entry_lb_open_write[trk]}
+    ));
+  end
+
+  // RELEASE
+  a_release_idle :
+  assert property (trk_haz_release_valid |-> entry_active[SLOT_W'(trk_haz_release_idx)]
+                   && !entry_pending[SLOT_W'(trk_haz_release_idx)]);
+
+  // GRANTS
+  a_send_after_snoops :
+  assert property (trk_dp_send_valid |-> !entry_own_snp_wait[SLOT_W'(trk_dp_send.trk)]);
+  a_grant_after_snoops :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_GRANT) |-> !entry_own_snp_wait[rsp_pick]);
+  a_send_state :
+  assert property (trk_dp_send_valid |-> trk_dp_send.state == entry_grant[SLOT_W'(trk_dp_send.trk)]
+                   && trk_dp_send.state != ST_UD);
+  a_dataless_grant_unique :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_GRANT) |-> flow_rsp.state == ST_UC);
+  a_one_flow_per_line :
+  assert property (!line_shared);
+
+  // Memory is read only after the snoops that may return data have answered
+  a_read_after_snoop :
+  assert property (trk_mem_rd_valid |-> !entry_own_snp_wait[SLOT_W'(trk_mem_rd.trk)]);
+
+  // QUEUES
+  a_flow_rsp_room :
+  assert property ((flow_push & ~rsp_room) == '0);
+  a_arb_rsp_room :
+  assert property (arb_trk_rsp_valid |-> (int'(arb_trk_rsp_port) < NUM_PORTS)
+                   && trk_arb_rsp_ready[arb_trk_rsp_port]);
+
+endmodule
+
+bind ihn_tracker ihn_tracker_chk u_chk (.*);

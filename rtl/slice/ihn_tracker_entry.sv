@@ -1,0 +1,441 @@
+// One tracker: the request, its flow and every event it still waits for.
+module ihn_tracker_entry
+  import ihn_pkg::*;
+  import ihn_trk_pkg::*;
+#(
+    parameter int unsigned SLICE_ID = 0,
+    parameter int unsigned INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation, start and reruns
+    input  logic       alloc_valid,
+    input  creq_t      alloc_req,
+    input  logic       start_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  trk_start_t start,           // decoded into start_valid outside
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       replay_recheck,  // a release in the set between the lookup and the start
+    input  logic       wake,
+    input  logic       inherit_valid,   // woken behind a release that locked this line's way
+    input  way_t       inherit_way,
+    input  logic       release_valid,
+    input  set_t       release_set,
+    input  logic       rerun_taken,
+    output logic       valid,
+    output creq_t      req,
+    output set_t       set,
+    output logic       rerun_req,
+
+    // Locked way for the set in s1
+    input  set_t     s1_set,
+    output way_vec_t locked_ways,
+    output logic     lock,
+    output way_t     lock_way,
+
+    // Snoops
+    input  logic         snp_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  snp_summary_t snp_done,        // the flows need only the data flag
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         snp_req_valid,
+    output snp_req_t     snp_req,
+    input  logic         snp_req_taken,
+
+    // Memory
+    output logic       rd_req_valid,
+    input  logic       rd_taken,
+    input  logic       rd_done_valid,
+    input  logic       rd_done_err,
+    output logic       wr_req_valid,
+    output line_addr_t wr_line,
+    input  logic       wr_taken,
+    input  logic       wr_done_valid,
+
+    // Line buffer data and sends
+    input  logic                dat_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  dp_dat_event_t       dat,             // tracker and kind are checked outside
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                lb_open_snoop,
+    output logic                lb_open_write,
+    output logic          [1:0] lb_beats,
+    output logic                send_req_valid,
+    output dp_send_t            send_req,
+    input  logic                send_taken,
+    input  logic                send_done_valid,
+
+    // Responses and completion acknowledge
+    output logic  rsp_req_valid,
+    output crsp_t rsp_req,
+    input  logic  rsp_taken,
+    output logic  ack_wait,
+    input  logic  ack_valid,
+
+    // Release and victim hand-back
+    output logic release_req,
+    input  logic release_taken,
+    output logic vic_done_req,
+    input  logic vic_done_taken,
+
+    // Status
+    output cport_vec_t busy,
+    output logic       flow_active,
+    output logic       own_snp_wait,
+    output logic       own_xfer_open,
+    output logic       vic_xfer_open,
+    output logic       event_pending,
+    output state_e     grant
+);
+
+  typedef struct packed {
+    logic        valid;
+    logic        active;        // flow started and not yet released
+    flow_e flow;
+    state_e      grant;
+    logic        lock;
+    way_t        way;
+    logic        rerun;         // offered to the arbiter
+    logic        replay;        // waits for a release in its set
+    logic        snp_pend;      // own snoop outstanding
+    logic        snp_data;      // own snoop may return data
+    cport_vec_t  snp_targets;
+    logic        own_data;      // own snoop returned data into the line buffer
+    logic        rd_need;
+    logic        rd_pend;
+    logic        rd_full;       // read buffer holds the line
+    logic        rd_err;
+    logic        send_need;
+    logic        send_pend;
+    logic        ack_pend;
+    logic        rsp_need;
+    rsp_out_e    rsp_kind;
+    logic        wb_wait;       // go-ahead sent, write data expected
+    logic        wr_need;
+    logic        wr_pend;
+    logic        wr_vic;        // the memory write is the victim's line
+    logic        lb_vic;        // line buffer belongs to the victim transfer
+    logic [1:0]  lb_beats;
+    logic        lb_dirty;
+    logic        lb_cancel;
+    logic        vic;           // live victim to back-invalidate
+    logic        vic_snp_need;
+    logic        vic_snp_pend;
+    logic        vic_data;
+    logic        vic_done;      // victim handed back to the hazard unit
+    snp_e        vic_op;
+    cport_vec_t  vic_targets;
+  } ctl_t;
+
+  ctl_t       ctl_q;
+  ctl_t       ctl_d;
+  logic       ctl_en;
+  creq_t      req_q;
+  tag_t       vic_tag_q;
+  line_addr_t own_line;
+  line_addr_t vic_line;
+  cport_vec_t src_vec;
+  logic       beats_done;
+
+  assign own_line = line_of(req_q.addr);
+  assign set = set_of(own_line);
+  assign vic_line = line_from(slice_idx_t'(SLICE_ID), set, vic_tag_q);
+  assign src_vec = (req_q.src < port_idx_t'(NUM_CPORTS)) ? (cport_vec_t'(1) << req_q.src) : '0;
+  assign beats_done = (ctl_q.lb_beats == 2'b11);
+
+  // REQUESTS OUT
+  logic drain_done;
+  logic vic_xfer_done;
+
+  assign lb_open_snoop = ctl_q.active && (ctl_q.lb_vic ? ((ctl_q.vic_snp_pend && snoop_returns_data(
+      ctl_q.vic_op
+  )) || (ctl_q.vic_data && !beats_done)) :
+      ((ctl_q.snp_pend && ctl_q.snp_data) || (ctl_q.own_data && !beats_done)));
+  assign lb_open_write = ctl_q.wb_wait;
+  assign lb_beats = ctl_q.lb_beats;
+
+  // The victim may use the line buffer only when the own data has left it
+  assign drain_done = !ctl_q.snp_pend
+      && (!ctl_q.own_data || (beats_done && !ctl_q.send_need && !ctl_q.send_pend))
+      && !ctl_q.wr_need && !ctl_q.wr_pend;
+  assign vic_xfer_done = ctl_q.lb_vic && !ctl_q.vic_snp_pend && !(ctl_q.vic_data && !beats_done)
+      && !ctl_q.wr_need && !ctl_q.wr_pend;
+
+  assign rerun_req = ctl_q.rerun;
+  assign rd_req_valid = ctl_q.rd_need;
+  assign wr_req_valid = ctl_q.wr_need;
+  assign wr_line = ctl_q.wr_vic ? vic_line : own_line;
+
+  assign snp_req_valid = ctl_q.vic_snp_need && drain_done;
+  assign snp_req = '{
+          trk: trk_idx_t'(INDEX),
+          op: ctl_q.vic_op,
+          targets: ctl_q.vic_targets,
+          line: vic_line
+      };
+
+  assign send_req_valid = ctl_q.send_need && !ctl_q.snp_pend
+      && (ctl_q.own_data ? beats_done : ctl_q.rd_full);
+  assign send_req = '{
+          trk: trk_idx_t'(INDEX),
+          from_lbuf: ctl_q.own_data,
+          port: req_q.src,
+          txn: req_q.txn,
+          state: ctl_q.grant,
+          err: !ctl_q.own_data && ctl_q.rd_err
+      };
+
+  assign rsp_req_valid = ctl_q.rsp_need && !((ctl_q.rsp_kind == RSPO_GRANT) && ctl_q.snp_pend);
+  assign rsp_req = '{
+          kind: ctl_q.rsp_kind,
+          txn: req_q.txn,
+          state: (ctl_q.rsp_kind == RSPO_GRANT) ? ctl_q.grant : ST_I,
+          htag: '{slice: slice_idx_t'(SLICE_ID), trk: trk_idx_t'(INDEX)},
+          slice: slice_idx_t'(SLICE_ID),
+          qos: req_q.qos
+      };
+  assign ack_wait = ctl_q.ack_pend;
+
+  assign vic_done_req = ctl_q.vic && !ctl_q.vic_done && !ctl_q.vic_snp_need && vic_xfer_done;
+
+  assign event_pending = ctl_q.snp_pend || ctl_q.rd_need || ctl_q.rd_pend || ctl_q.send_need
+      || ctl_q.send_pend || ctl_q.ack_pend || ctl_q.rsp_need || ctl_q.wb_wait || ctl_q.wr_need
+      || ctl_q.wr_pend || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done);
+
+  assign release_req = ctl_q.active && !event_pending && !ctl_q.rerun && !ctl_q.replay;
+
+  // STATUS
+  assign valid = ctl_q.valid;
+  assign req = req_q;
+  assign flow_active = ctl_q.active;
+  assign own_snp_wait = ctl_q.snp_pend;
+  assign own_xfer_open = ctl_q.active && !ctl_q.lb_vic && lb_open_snoop;
+  assign vic_xfer_open = ctl_q.active && ctl_q.lb_vic && lb_open_snoop;
+  assign grant = ctl_q.grant;
+
+  always_comb begin
+    busy = '0;
+    if (ctl_q.ack_pend || ctl_q.wb_wait) begin
+      busy = busy | src_vec;
+    end
+    if (!ctl_q.lb_vic && ctl_q.own_data && !beats_done) begin
+      busy = busy | ctl_q.snp_targets;
+    end
+    if (ctl_q.lb_vic && ctl_q.vic_data && !beats_done) begin
+      busy = busy | ctl_q.vic_targets;
+    end
+  end
+
+  assign lock = ctl_q.lock;
+  assign lock_way = ctl_q.way;
+
+  always_comb begin
+    locked_ways = '0;
+    if (ctl_q.lock && (set == s1_set)) begin
+      locked_ways[ctl_q.way] = 1'b1;
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    ctl_d = ctl_q;
+
+    if (alloc_valid) begin
+      ctl_d = '0;
+      ctl_d.valid = 1'b1;
+    end
+
+    if (start_valid) begin
+      ctl_d.active = (start.flow != FLOW_REPLAY);
+      ctl_d.flow = start.flow;
+      ctl_d.grant = start.grant;
+      ctl_d.lock = start.holds_way;
+      ctl_d.way = start.way;
+      ctl_d.replay = (start.flow == FLOW_REPLAY);
+      ctl_d.snp_pend = start.snp_sent;
+      ctl_d.snp_data = start.snp_data;
+      ctl_d.snp_targets = start.snp_targets;
+      ctl_d.own_data = 1'b0;
+      ctl_d.rd_need = 1'b0;
+      ctl_d.rd_pend = start.mem_rd_sent;
+      ctl_d.rd_full = 1'b0;
+      ctl_d.rd_err = 1'b0;
+      ctl_d.send_need = (start.flow == FLOW_READ);
+      ctl_d.send_pend = 1'b0;
+      ctl_d.ack_pend = 1'b0;
+      ctl_d.rsp_need = start.flow inside {FLOW_UPGRADE, FLOW_WRITE_BACK, FLOW_EVICT, FLOW_REFUSE};
+      case (start.flow)
+        FLOW_UPGRADE:    ctl_d.rsp_kind = RSPO_GRANT;
+        FLOW_WRITE_BACK: ctl_d.rsp_kind = RSPO_GO;
+        FLOW_EVICT:      ctl_d.rsp_kind = RSPO_COMP;
+        default:         ctl_d.rsp_kind = RSPO_ERR;
+      endcase
+      ctl_d.wb_wait = 1'b0;
+      ctl_d.wr_need = 1'b0;
+      ctl_d.wr_pend = 1'b0;
+      ctl_d.wr_vic = 1'b0;
+      ctl_d.lb_vic = start.vic_snp_sent;
+      ctl_d.lb_beats = '0;
+      ctl_d.lb_dirty = 1'b0;
+      ctl_d.lb_cancel = 1'b0;
+      ctl_d.vic = start.vic_valid;
+      ctl_d.vic_snp_need = start.vic_valid && !start.vic_snp_sent;
+      ctl_d.vic_snp_pend = start.vic_snp_sent;
+      ctl_d.vic_data = 1'b0;
+      ctl_d.vic_done = 1'b0;
+      ctl_d.vic_op = start.vic_snp_op;
+      ctl_d.vic_targets = start.vic_targets;
+    end
+
+    // Wake-ups and replays
+    if (wake) begin
+      ctl_d.rerun = 1'b1;
+    end
+    if (inherit_valid) begin
+      ctl_d.lock = 1'b1;
+      ctl_d.way  = inherit_way;
+    end
+    if (ctl_q.replay && (replay_recheck || (release_valid && (release_set == set)))) begin
+      ctl_d.replay = 1'b0;
+      ctl_d.rerun  = 1'b1;
+    end
+    // From here the set interlock keeps other lookups of the set away
+    if (rerun_taken) begin
+      ctl_d.rerun = 1'b0;
+      ctl_d.lock  = 1'b0;
+    end
+
+    // Responses leave before the events that queue the next one
+    if (rsp_taken) begin
+      ctl_d.rsp_need = 1'b0;
+      if (ctl_q.rsp_kind == RSPO_GO) begin
+        ctl_d.wb_wait = 1'b1;
+      end
+      if (ctl_q.rsp_kind == RSPO_GRANT) begin
+        ctl_d.ack_pend = 1'b1;
+      end
+    end
+
+    // Snoop answers, taken after the start so an empty snoop may finish at once
+    if (snp_done_valid) begin
+      if (ctl_d.vic_snp_pend) begin
+        ctl_d.vic_snp_pend = 1'b0;
+        ctl_d.vic_data = snp_done.data;
+      end else begin
+        ctl_d.snp_pend = 1'b0;
+        ctl_d.own_data = snp_done.data;
+        if (ctl_d.snp_data && !snp_done.data && (ctl_d.flow == FLOW_READ)) begin
+          ctl_d.rd_need = 1'b1;
+        end
+      end
+    end
+
+    // Memory read
+    if (rd_taken) begin
+      ctl_d.rd_need = 1'b0;
+      ctl_d.rd_pend = 1'b1;
+    end
+    if (rd_done_valid) begin
+      ctl_d.rd_pend = 1'b0;
+      ctl_d.rd_full = 1'b1;
+      ctl_d.rd_err  = rd_done_err;
+    end
+
+    // Line buffer beats
+    if (dat_valid) begin
+      ctl_d.lb_beats[dat.beat] = 1'b1;
+      ctl_d.lb_dirty = ctl_q.lb_dirty | dat.dirty;
+      ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
+      if (ctl_d.lb_beats == 2'b11) begin
+        if (ctl_q.wb_wait) begin
+          // Write-back data goes to memory unless a snoop took it first
+          ctl_d.wb_wait = 1'b0;
+          if (ctl_d.lb_dirty && !ctl_d.lb_cancel) begin
+            ctl_d.wr_need = 1'b1;
+            ctl_d.wr_vic  = 1'b0;
+          end else begin
+            ctl_d.rsp_need = 1'b1;
+            ctl_d.rsp_kind = RSPO_COMP;
+          end
+        end else if (ctl_d.lb_dirty) begin
+          ctl_d.wr_need = 1'b1;
+          ctl_d.wr_vic  = ctl_q.lb_vic;
+        end
+      end
+    end
+
+    // Memory write
+    if (wr_taken) begin
+      ctl_d.wr_need = 1'b0;
+      ctl_d.wr_pend = 1'b1;
+    end
+    if (wr_done_valid) begin
+      ctl_d.wr_pend = 1'b0;
+      if (ctl_q.flow == FLOW_WRITE_BACK) begin
+        ctl_d.rsp_need = 1'b1;
+        ctl_d.rsp_kind = RSPO_COMP;
+      end
+    end
+
+    // Data to the requester
+    if (send_taken) begin
+      ctl_d.send_need = 1'b0;
+      ctl_d.send_pend = 1'b1;
+      if (ctl_q.grant != ST_I) begin
+        ctl_d.ack_pend = 1'b1;
+      end
+    end
+    if (send_done_valid) begin
+      ctl_d.send_pend = 1'b0;
+    end
+
+    if (ack_valid) begin
+      ctl_d.ack_pend = 1'b0;
+    end
+
+    // Victim back-invalidation issued after the own data drained
+    if (snp_req_taken) begin
+      ctl_d.vic_snp_need = 1'b0;
+      ctl_d.vic_snp_pend = 1'b1;
+      ctl_d.lb_vic = 1'b1;
+      ctl_d.lb_beats = '0;
+      ctl_d.lb_dirty = 1'b0;
+      ctl_d.lb_cancel = 1'b0;
+    end
+    if (vic_done_taken) begin
+      ctl_d.vic_done = 1'b1;
+    end
+
+    if (release_taken) begin
+      ctl_d = '0;
+    end
+  end
+
+  assign ctl_en = alloc_valid || start_valid || wake || rerun_taken || rsp_taken || snp_done_valid
+      || rd_taken || rd_done_valid || dat_valid || wr_taken || wr_done_valid || send_taken
+      || send_done_valid || ack_valid || snp_req_taken || vic_done_taken || release_taken
+      || (ctl_q.replay && (release_valid || replay_recheck));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_q <= '0;
+    end else if (ctl_en) begin
+      ctl_q <= ctl_d;
+    end
+  end
+
+  // REQUEST AND VICTIM TAG
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      req_q <= alloc_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      vic_tag_q <= start.vic_tag;
+    end
+  end
+
+endmodule
