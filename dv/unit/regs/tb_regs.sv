@@ -502,6 +502,8 @@ module tb_regs;
   task automatic test_coherence(int unsigned port);
     logic [31:0] data;
 
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+
     // Requests while the link is down are ignored
     cl_hn_coh_req[port] = 1'b1;
     repeat (5) @(negedge clk);
@@ -553,6 +555,7 @@ module tb_regs;
     repeat (6) @(negedge clk);
     check("ack after the quiet time", 32'(hn_cl_coh_ack[port]), 32'h0);
     wait_state(port, COH_OUT, "after exit");
+    expect_reg("PERR_COUNT after a clean entry and exit", port_addr(port, PERR_COUNT), 32'h0);
     write_reg(port_addr(port, POLICY), reset_word(port, 1));
     read_reg(IRQ_STATUS, data);
     check("COH interrupt", 32'(data[IRQ_COH]), 32'h1);
