@@ -126,3 +126,31 @@ unit_regs_small.files := dv/unit/regs/tb_regs.sv
 unit_regs_small.seeds := 1 2
 unit_regs_small.dut := ihn_regs
 
+
+# ARBITER AND HAZARD UNIT
+# Both units of s0 and s1 against models of the pipeline, trackers and ports, with
+# the wait-chain races of the design review and random traffic under retry.
+TESTS += unit_arb_hazard
+unit_arb_hazard.build := large
+unit_arb_hazard.top := tb_arb_hazard
+unit_arb_hazard.files := dv/unit/arb_hazard/tb_arb_hazard.sv
+unit_arb_hazard.seeds := 1 2 3
+unit_arb_hazard.dut := ihn_hazard
+
+TESTS += unit_arb_hazard_small
+unit_arb_hazard_small.build := small
+unit_arb_hazard_small.top := tb_arb_hazard
+unit_arb_hazard_small.files := dv/unit/arb_hazard/tb_arb_hazard.sv
+unit_arb_hazard_small.seeds := 1 2
+unit_arb_hazard_small.dut := ihn_hazard
+
+# SLICE FLOWS
+# Caching flows of one slice against cluster and memory models at its boundary,
+# with the directed races, the lost-set cases and the latency targets.
+TESTS += slice_flows
+slice_flows.build := large
+slice_flows.top := tb_slice
+slice_flows.files := dv/unit/slice/tb_slice.sv
+slice_flows.seeds := 1 2 3 4
+slice_flows.dut := ihn_slice
+

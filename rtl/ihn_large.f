@@ -8,6 +8,7 @@ rtl/lib/ihn_first_set.sv
 rtl/lib/ihn_secded_enc.sv
 rtl/lib/ihn_secded_dec.sv
 rtl/lib/ihn_ram_1r1w.sv
+rtl/slice/ihn_arb_credit.sv
 rtl/slice/ihn_arb.sv
 rtl/slice/ihn_hazard.sv
 rtl/slice/ihn_sf_victim.sv

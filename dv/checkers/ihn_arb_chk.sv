@@ -1,0 +1,334 @@
+// Assertions of the request arbiter.
+module ihn_arb_chk
+  import ihn_pkg::*;
+#(
+    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic  [NUM_PORTS-1:0] xbar_arb_req_valid,
+    input creq_t [NUM_PORTS-1:0] xbar_arb_req,
+    input logic  [NUM_PORTS-1:0] arb_xbar_req_ready,
+
+    input logic         sf_arb_init_done,
+    input slc_dbg_req_t regs_arb_dbg_req,
+    input logic         arb_regs_dbg_ack,
+    input slc_dbg_req_t regs_arb_lost_clr_req,
+    input logic         arb_regs_lost_clr_ack,
+
+    input trk_vec_t trk_arb_free,
+    input logic     arb_trk_alloc_valid,
+    input trk_idx_t arb_trk_alloc_idx,
+    input creq_t    arb_trk_alloc_req,
+
+    input logic     trk_arb_rerun_valid,
+    input trk_idx_t trk_arb_rerun_idx,
+    input creq_t    trk_arb_rerun_req,
+    input logic     arb_trk_rerun_ready,
+
+    input logic      arb_trk_rsp_valid,
+    input port_idx_t arb_trk_rsp_port,
+    input crsp_t     arb_trk_rsp,
+    input port_vec_t trk_arb_rsp_ready,
+
+    input logic       arb_haz_alloc_valid,
+    input trk_idx_t   arb_haz_alloc_idx,
+    input line_addr_t arb_haz_alloc_line,
+
+    input pipe_op_t arb_sf_op_s0,
+    input pipe_op_t sf_op_s1,
+    input pipe_op_t sf_op_s2,
+    input pipe_op_t sf_op_s3,
+    input pipe_op_t sf_op_s4,
+
+    input logic arb_regs_retry,
+
+    // Internal state
+    input logic                              init_done_q,
+    input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
+    input logic [   FREE_W-1:0]              credit_total,
+    input logic                              use_event_q
+);
+
+  int unsigned failures = 0;  // read by testbenches
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // INPUTS
+  a_inputs_known :
+  assert property (!$isunknown(
+      {
+        xbar_arb_req_valid,
+        sf_arb_init_done,
+        regs_arb_dbg_req.valid,
+        regs_arb_lost_clr_req.valid,
+        trk_arb_free,
+        trk_arb_rerun_valid,
+        trk_arb_rsp_ready
+      }
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // Port requests hold until taken
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_req_stable :
+    assert property (xbar_arb_req_valid[port] && !arb_xbar_req_ready[port]
+                     |=> xbar_arb_req_valid[port] && $stable(
+        xbar_arb_req[port]
+    ))
+    else begin
+      failures++;
+      $error;
+    end
+    a_req_known :
+    assert property (xbar_arb_req_valid[port] |-> !$isunknown(xbar_arb_req[port]))
+    else begin
+      failures++;
+      $error;
+    end
+  end
+
+  a_rerun_stable :
+  assert property (trk_arb_rerun_valid && !arb_trk_rerun_ready |=> trk_arb_rerun_valid && $stable(
+      trk_arb_rerun_idx
+  ) && $stable(
+      trk_arb_rerun_req
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_dbg_stable :
+  assert property (regs_arb_dbg_req.valid && !arb_regs_dbg_ack
+                   |=> regs_arb_dbg_req.valid && $stable(
+      regs_arb_dbg_req
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_clr_stable :
+  assert property (regs_arb_lost_clr_req.valid && !arb_regs_lost_clr_ack
+                   |=> regs_arb_lost_clr_req.valid && $stable(
+      regs_arb_lost_clr_req
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // A tracker leaves the free pool only when the arbiter allocates it
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk
+    a_free_falls_on_alloc :
+    assert property ($fell(
+        trk_arb_free[trk]
+    ) |-> $past(
+        arb_trk_alloc_valid && arb_trk_alloc_idx == trk_idx_t'(trk)
+    ))
+    else begin
+      failures++;
+      $error;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKES
+  a_ready_with_valid :
+  assert property ((arb_xbar_req_ready & ~xbar_arb_req_valid) == '0)
+  else begin
+    failures++;
+    $error;
+  end
+  a_one_port :
+  assert property ($onehot0(arb_xbar_req_ready))
+  else begin
+    failures++;
+    $error;
+  end
+  a_rerun_with_valid :
+  assert property (arb_trk_rerun_ready |-> trk_arb_rerun_valid)
+  else begin
+    failures++;
+    $error;
+  end
+  a_dbg_ack_with_valid :
+  assert property (arb_regs_dbg_ack |-> regs_arb_dbg_req.valid)
+  else begin
+    failures++;
+    $error;
+  end
+  a_clr_ack_with_valid :
+  assert property (arb_regs_lost_clr_ack |-> regs_arb_lost_clr_req.valid)
+  else begin
+    failures++;
+    $error;
+  end
+  a_rsp_ready :
+  assert property (arb_trk_rsp_valid |-> trk_arb_rsp_ready[arb_trk_rsp_port])
+  else begin
+    failures++;
+    $error;
+  end
+  a_rsp_kind :
+  assert property (arb_trk_rsp_valid |-> arb_trk_rsp.kind inside {RSPO_RETRY, RSPO_CREDIT})
+  else begin
+    failures++;
+    $error;
+  end
+  a_retry_event :
+  assert property (arb_regs_retry == (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY))
+  else begin
+    failures++;
+    $error;
+  end
+  a_retry_leaves :
+  assert property (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
+                   |-> arb_xbar_req_ready[arb_trk_rsp_port] && !arb_trk_alloc_valid)
+  else begin
+    failures++;
+    $error;
+  end
+
+  a_idle_in_init :
+  assert property (!init_done_q |-> arb_xbar_req_ready == '0 && !arb_trk_rerun_ready
+                   && !arb_regs_dbg_ack && !arb_regs_lost_clr_ack && !arb_trk_rsp_valid
+                   && !arb_sf_op_s0.valid)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PIPE OPS
+  a_one_op :
+  assert property ($onehot0(
+      {arb_trk_alloc_valid, arb_trk_rerun_ready, arb_regs_dbg_ack, arb_regs_lost_clr_ack}
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_op_valid :
+  assert property (arb_sf_op_s0.valid == (arb_trk_alloc_valid || arb_trk_rerun_ready
+                   || arb_regs_dbg_ack || arb_regs_lost_clr_ack))
+  else begin
+    failures++;
+    $error;
+  end
+
+  a_interlock :
+  assert property (arb_sf_op_s0.valid |-> !(sf_op_s1.valid && sf_op_s1.set == arb_sf_op_s0.set)
+                   && !(sf_op_s2.valid && sf_op_s2.set == arb_sf_op_s0.set)
+                   && !(sf_op_s3.valid && sf_op_s3.set == arb_sf_op_s0.set)
+                   && !(sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set))
+  else begin
+    failures++;
+    $error;
+  end
+
+  a_alloc_free :
+  assert property (arb_trk_alloc_valid |-> trk_arb_free[arb_trk_alloc_idx])
+  else begin
+    failures++;
+    $error;
+  end
+  a_alloc_to_hazard :
+  assert property (arb_haz_alloc_valid == arb_trk_alloc_valid)
+  else begin
+    failures++;
+    $error;
+  end
+  a_alloc_line :
+  assert property (arb_trk_alloc_valid |-> arb_haz_alloc_idx == arb_trk_alloc_idx
+                   && arb_haz_alloc_line == line_of(
+      arb_trk_alloc_req.addr
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_alloc_op :
+  assert property (arb_trk_alloc_valid |-> arb_sf_op_s0.kind == PK_NEW
+                   && arb_sf_op_s0.trk == arb_trk_alloc_idx && arb_sf_op_s0.req == arb_trk_alloc_req
+                   && arb_sf_op_s0.set == set_of(
+      line_of(arb_trk_alloc_req.addr)
+  ) && arb_sf_op_s0.tag == tag_of(
+      line_of(arb_trk_alloc_req.addr)
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_alloc_from_port :
+  assert property (arb_trk_alloc_valid |-> $onehot(arb_xbar_req_ready))
+  else begin
+    failures++;
+    $error;
+  end
+  a_rerun_op :
+  assert property (arb_trk_rerun_ready |-> arb_sf_op_s0.kind == PK_RERUN
+                   && arb_sf_op_s0.trk == trk_arb_rerun_idx && arb_sf_op_s0.req == trk_arb_rerun_req
+                   && arb_sf_op_s0.set == set_of(
+      line_of(trk_arb_rerun_req.addr)
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_dbg_op :
+  assert property (arb_regs_dbg_ack |-> arb_sf_op_s0.kind == PK_DEBUG
+                   && arb_sf_op_s0.set == regs_arb_dbg_req.set
+                   && arb_sf_op_s0.way == regs_arb_dbg_req.way)
+  else begin
+    failures++;
+    $error;
+  end
+  a_clr_op :
+  assert property (arb_regs_lost_clr_ack |-> arb_sf_op_s0.kind == PK_CLEAR_LOST
+                   && arb_sf_op_s0.set == regs_arb_lost_clr_req.set)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESERVATIONS
+  int unsigned free_sum;
+
+  always_comb begin
+    free_sum = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      free_sum = free_sum + int'(trk_arb_free[trk]);
+    end
+  end
+
+  a_reserved_are_free :
+  assert property (free_sum + int'(use_event_q) >= int'(credit_total))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // A granted re-send with a reservation is never retried
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_granted
+    a_granted_not_retried :
+    assert property (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
+                     && arb_trk_rsp_port == port_idx_t'(port) && xbar_arb_req[port].granted
+                     |-> !credit_nz[port][xbar_arb_req[port].qos])
+    else begin
+      failures++;
+      $error;
+    end
+  end
+
+endmodule
+
+bind ihn_arb ihn_arb_chk u_chk (.*);

@@ -1,0 +1,1613 @@
+// Unit testbench of the request arbiter and the hazard unit of one slice.
+module tb_arb_hazard;
+  import ihn_pkg::*;
+
+  localparam int unsigned SLICE = 1;
+  localparam int unsigned NUM_TEST_SETS = 8;
+  localparam int unsigned TAGS_PER_SET = 4;
+  localparam int unsigned NUM_LINES = NUM_TEST_SETS * TAGS_PER_SET;
+  localparam int unsigned WAKE_LATENCY_MAX = 2;  // cycles from a hand-over to its wake-up
+  localparam int unsigned REG_WAIT_MAX = 3;  // port grants a register operation may wait
+  localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned DRAIN_LIMIT = 100000;
+  localparam int unsigned NO_TRK = NUM_TRK;  // victim entries are numbered after the trackers
+
+  // ---------------------------------------------------------------------------
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DEVICES UNDER TEST
+  logic         [NUM_PORTS-1:0] xbar_arb_req_valid;
+  creq_t        [NUM_PORTS-1:0] xbar_arb_req;
+  logic         [NUM_PORTS-1:0] arb_xbar_req_ready;
+  slc_cfg_t                     regs_arb_cfg;
+  logic                         sf_arb_init_done;
+  slc_dbg_req_t                 regs_arb_dbg_req;
+  logic                         arb_regs_dbg_ack;
+  slc_dbg_req_t                 regs_arb_lost_clr_req;
+  logic                         arb_regs_lost_clr_ack;
+  trk_vec_t                     trk_arb_free;
+  logic                         arb_trk_alloc_valid;
+  trk_idx_t                     arb_trk_alloc_idx;
+  creq_t                        arb_trk_alloc_req;
+  logic                         trk_arb_rerun_valid;
+  trk_idx_t                     trk_arb_rerun_idx;
+  creq_t                        trk_arb_rerun_req;
+  logic                         arb_trk_rerun_ready;
+  logic                         arb_trk_rsp_valid;
+  port_idx_t                    arb_trk_rsp_port;
+  crsp_t                        arb_trk_rsp;
+  port_vec_t                    trk_arb_rsp_ready;
+  logic                         arb_haz_alloc_valid;
+  trk_idx_t                     arb_haz_alloc_idx;
+  line_addr_t                   arb_haz_alloc_line;
+  pipe_op_t                     arb_sf_op_s0;
+  pipe_op_t                     sf_op_s1;
+  pipe_op_t                     sf_op_s2;
+  pipe_op_t                     sf_op_s3;
+  pipe_op_t                     sf_op_s4;
+  logic                         arb_regs_retry;
+  logic                         haz_dec_sleep_s1;
+  logic                         dec_haz_victim_valid_s4;
+  trk_idx_t                     dec_haz_victim_idx_s4;
+  line_addr_t                   dec_haz_victim_line_s4;
+  logic                         trk_haz_release_valid;
+  trk_idx_t                     trk_haz_release_idx;
+  logic                         trk_haz_victim_done_valid;
+  trk_idx_t                     trk_haz_victim_done_idx;
+  trk_vec_t                     haz_trk_wake;
+
+  ihn_arb #(
+      .SLICE_ID(SLICE)
+  ) u_arb (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .xbar_arb_req_valid   (xbar_arb_req_valid),
+      .xbar_arb_req         (xbar_arb_req),
+      .arb_xbar_req_ready   (arb_xbar_req_ready),
+      .regs_arb_cfg         (regs_arb_cfg),
+      .sf_arb_init_done     (sf_arb_init_done),
+      .regs_arb_dbg_req     (regs_arb_dbg_req),
+      .arb_regs_dbg_ack     (arb_regs_dbg_ack),
+      .regs_arb_lost_clr_req(regs_arb_lost_clr_req),
+      .arb_regs_lost_clr_ack(arb_regs_lost_clr_ack),
+      .trk_arb_free         (trk_arb_free),
+      .arb_trk_alloc_valid  (arb_trk_alloc_valid),
+      .arb_trk_alloc_idx    (arb_trk_alloc_idx),
+      .arb_trk_alloc_req    (arb_trk_alloc_req),
+      .trk_arb_rerun_valid  (trk_arb_rerun_valid),
+      .trk_arb_rerun_idx    (trk_arb_rerun_idx),
+      .trk_arb_rerun_req    (trk_arb_rerun_req),
+      .arb_trk_rerun_ready  (arb_trk_rerun_ready),
+      .arb_trk_rsp_valid    (arb_trk_rsp_valid),
+      .arb_trk_rsp_port     (arb_trk_rsp_port),
+      .arb_trk_rsp          (arb_trk_rsp),
+      .trk_arb_rsp_ready    (trk_arb_rsp_ready),
+      .arb_haz_alloc_valid  (arb_haz_alloc_valid),
+      .arb_haz_alloc_idx    (arb_haz_alloc_idx),
+      .arb_haz_alloc_line   (arb_haz_alloc_line),
+      .arb_sf_op_s0         (arb_sf_op_s0),
+      .sf_op_s1             (sf_op_s1),
+      .sf_op_s2             (sf_op_s2),
+      .sf_op_s3             (sf_op_s3),
+      .sf_op_s4             (sf_op_s4),
+      .arb_regs_retry       (arb_regs_retry)
+  );
+
+  ihn_hazard u_hazard (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .arb_haz_alloc_valid      (arb_haz_alloc_valid),
+      .arb_haz_alloc_idx        (arb_haz_alloc_idx),
+      .arb_haz_alloc_line       (arb_haz_alloc_line),
+      .sf_op_s1                 (sf_op_s1),
+      .haz_dec_sleep_s1         (haz_dec_sleep_s1),
+      .dec_haz_victim_valid_s4  (dec_haz_victim_valid_s4),
+      .dec_haz_victim_idx_s4    (dec_haz_victim_idx_s4),
+      .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
+      .trk_haz_release_valid    (trk_haz_release_valid),
+      .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
+      .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_wake             (haz_trk_wake)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CHECK RESULTS
+  int unsigned errors;
+  int unsigned cycle;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TEST LINES
+  // A few sets and tags of this slice, so that requests meet on lines and sets.
+  line_addr_t lines[NUM_LINES];
+  int unsigned test_set[NUM_TEST_SETS];
+
+  function automatic int line_index(line_addr_t line);
+    for (int unsigned i = 0; i < NUM_LINES; i++) begin
+      if (lines[i] == line) begin
+        return int'(i);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int line_in_set(int unsigned set_idx, int unsigned tag_idx);
+    return int'(set_idx * TAGS_PER_SET + tag_idx);
+  endfunction
+
+  initial begin
+    for (int unsigned s = 0; s < NUM_TEST_SETS; s++) begin
+      test_set[s] = (s * 37 + 5) % NUM_SETS;
+      for (int unsigned t = 0; t < TAGS_PER_SET; t++) begin
+        lines[s*TAGS_PER_SET+t] =
+            line_from(slice_idx_t'(SLICE), set_t'(test_set[s]), tag_t'(t * 3 + s + 1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MODEL STATE
+  // Tracker model
+  typedef enum int {
+    T_FREE,
+    T_NEW,    // first op in the pipeline
+    T_SLEEP,
+    T_WOKEN,  // waiting to rerun
+    T_RERUN,  // rerun op in the pipeline
+    T_RUN,
+    T_REPLAY  // all ways locked, replays later
+  } trk_state_e;
+
+  trk_state_e tstate[NUM_TRK];
+  creq_t tsreq[NUM_TRK];
+  int tline[NUM_TRK];
+  bit twake_early[NUM_TRK];  // woken while its sleeping op was still in the pipeline
+  int ttimer[NUM_TRK];
+  bit thold[NUM_TRK];
+  bit tvictim[NUM_TRK];
+  int tvictim_line[NUM_TRK];
+  int tvictim_at[NUM_TRK];  // timer value at which the victim is done
+  bit toffered[NUM_TRK];
+  int tslept_at_s1[NUM_TRK];  // 1 slept, 0 did not, -1 not seen
+  int twakes[NUM_TRK];
+  int tsleep_since[NUM_TRK];
+
+  // Reference wait chains: per line, entries in the order they reached the CAM
+  int line_q[NUM_LINES][$];
+  bit waiting[NUM_TRK];
+  int wake_due[NUM_TRK];
+  int wake_log[$];
+
+  // Pipeline sideband
+  logic slept_s2;
+  logic slept_s3;
+  logic slept_s4;
+  logic replay_s4;
+
+  // Ports
+  typedef enum int {
+    K_NEW,
+    K_RESEND,     // granted re-send on a credit
+    K_BAD_RESEND  // granted flag without a credit
+  } req_kind_e;
+
+  typedef struct {
+    creq_t     req;
+    req_kind_e kind;
+  } port_item_t;
+
+  bit cur_valid[NUM_PORTS];
+  port_item_t cur_item[NUM_PORTS];
+  int cur_since[NUM_PORTS];
+  port_item_t pend_q[NUM_PORTS][$];
+  creq_t retried_q[NUM_PORTS][NUM_QOS][$];
+  int uncredited[NUM_PORTS][NUM_QOS];
+  int retried_last[NUM_PORTS][NUM_QOS];  // retries of the previous cycle, not counted yet
+  int retried_now[NUM_PORTS][NUM_QOS];
+  int credits[NUM_PORTS][NUM_QOS];
+  int txn_next[NUM_PORTS];
+  int trk_of_txn[NUM_PORTS][256];
+  int reserved;  // credit grants not yet used
+
+  // Register operations
+  int dbg_grants;
+  int clr_grants;
+
+  // Tracker pool history for the admission rule
+  trk_vec_t free_past1;
+  trk_vec_t free_past2;
+
+  // Knobs
+  bit random_on;
+  int gen_pm;  // chance per port and cycle of a new request, per mille
+  int hot_pct;
+  int hot_lines;
+  int run_min;
+  int run_max;
+  int victim_pct;
+  int replay_pct;
+  int rsp_ready_pct;
+  port_vec_t rsp_ready_mask;
+  int reg_pct;
+  int resend_pct;
+  bit hold_new;
+
+  // Directed triggers: when a request to trig_line is allocated, its tracker's
+  // s1 cycle also carries the release (or victim done) of trig_trk.
+  bit trig_armed;
+  int trig_line;
+  int trig_trk;
+  bit trig_victim;
+  int trig_s1_trk;
+  bit force_release;
+  int force_release_trk;
+  bit force_victim_done;
+  int force_victim_done_trk;
+  bit force_victim;
+  int force_victim_line;
+
+  // Statistics
+  int unsigned n_alloc;
+  int unsigned n_retry;
+  int unsigned n_credit;
+  int unsigned n_resend;
+  int unsigned n_sleep;
+  int unsigned n_wake;
+  int unsigned n_direct_wake;
+  int unsigned n_rerun;
+  int unsigned n_victim;
+  int unsigned n_dbg;
+  int unsigned n_clr;
+  int unsigned n_bad;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  function automatic int popcount(trk_vec_t vec);
+    int n;
+    n = 0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      n += int'(vec[i]);
+    end
+    return n;
+  endfunction
+
+  // Trackers held back for the classes above c
+  function automatic int class_floor(int c);
+    int floor;
+    floor = 0;
+    for (int k = c + 1; k < NUM_QOS; k++) begin
+      floor += int'(regs_arb_cfg.reserve[k]);
+    end
+    return floor;
+  endfunction
+
+  function automatic creq_t make_req(int port, int line_idx, int qos);
+    creq_t req;
+    req = '0;
+    req.op = op_e'($urandom_range(11, 0));
+    req.addr = {lines[line_idx], LINE_OFFSET_W'($urandom_range(63, 0))};
+    req.src = port_idx_t'(port);
+    req.txn = txn_t'(txn_next[port]);
+    req.qos = qos_t'(qos);
+    req.size = 3'($urandom_range(6, 0));
+    req.amo = AMO_SWAP;
+    txn_next[port] = (txn_next[port] + 1) % 256;
+    return req;
+  endfunction
+
+  function automatic int random_line();
+    if (int'($urandom_range(99, 0)) < hot_pct) begin
+      return int'($urandom_range(hot_lines - 1, 0));
+    end
+    return int'($urandom_range(NUM_LINES - 1, 0));
+  endfunction
+
+  // A new head that sleeps is owed a wake-up
+  function automatic void head_changed(int li);
+    int head;
+    if (line_q[li].size() == 0) begin
+      return;
+    end
+    head = line_q[li][0];
+    if (head < NO_TRK && waiting[head]) begin
+      waiting[head]  = 1'b0;
+      wake_due[head] = int'(cycle) + WAKE_LATENCY_MAX;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE MODEL
+  // Samples every output of the cycle that ends at this edge, checks it against
+  // the rules and drives the inputs of the next cycle.
+  trk_vec_t free_next;
+  logic next_release_valid;
+  int next_release_trk;
+  logic next_victim_done_valid;
+  int next_victim_done_trk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      model_cycle();
+      cycle <= cycle + 1;
+    end
+  end
+
+  task automatic model_cycle();
+    bit credit_now;
+    int reserved_before;
+    int contfree;
+    int free_now;
+    bit rsp_used;
+
+    // WAKE-UPS
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (haz_trk_wake[i]) begin
+        n_wake++;
+        twakes[i]++;
+        wake_log.push_back(int'(i));
+        if (wake_due[i] < 0) begin
+          fail($sformatf("tracker %0d woken but not the head of its line", i));
+        end
+        wake_due[i] = -1;
+        case (tstate[i])
+          T_SLEEP: tstate[i] = T_WOKEN;
+          T_NEW:   twake_early[i] = 1'b1;
+          default: fail($sformatf("tracker %0d woken in state %s", i, tstate[i].name()));
+        endcase
+      end
+    end
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (wake_due[i] >= 0 && int'(cycle) >= wake_due[i]) begin
+        fail($sformatf("tracker %0d owns its line but was not woken", i));
+        wake_due[i] = -1;
+      end
+      if (waiting[i] && int'(cycle) - tsleep_since[i] == STALL_LIMIT) begin
+        fail($sformatf("tracker %0d sleeps for %0d cycles", i, STALL_LIMIT));
+      end
+    end
+
+    // S1 COMPARE
+    if (sf_op_s1.valid && sf_op_s1.kind == PK_NEW) begin
+      int li;
+      int t;
+      bit expect_sleep;
+      li = line_index(line_of(sf_op_s1.req.addr));
+      t = int'(sf_op_s1.trk);
+      expect_sleep = line_q[li].size() != 0;
+      if (haz_dec_sleep_s1 !== expect_sleep) begin
+        fail($sformatf(
+             "tracker %0d line %0d: sleep %b, %0d requests ahead",
+             t,
+             li,
+             haz_dec_sleep_s1,
+             line_q[li].size()
+             ));
+      end
+      tslept_at_s1[t] = int'(haz_dec_sleep_s1);
+      line_q[li].push_back(t);
+      if (expect_sleep) begin
+        waiting[t] = 1'b1;
+        tsleep_since[t] = int'(cycle);
+        n_sleep++;
+      end
+    end else if (haz_dec_sleep_s1 !== 1'b0) begin
+      fail("sleep raised for an op that is not a new request");
+    end
+
+    // HAND-OVERS
+    if (trk_haz_victim_done_valid) begin
+      int v;
+      int li;
+      v  = int'(trk_haz_victim_done_idx);
+      li = tvictim_line[v];
+      if (line_q[li].size() == 0 || line_q[li][0] != NO_TRK + v) begin
+        fail($sformatf("victim of tracker %0d done while not the head of its line", v));
+      end else begin
+        void'(line_q[li].pop_front());
+        if (line_q[li].size() != 0 && line_q[li][0] == int'(sf_op_s1.trk) && sf_op_s1.valid
+            && haz_dec_sleep_s1) begin
+          n_direct_wake++;
+        end
+        head_changed(li);
+      end
+      tvictim[v] = 1'b0;
+    end
+    if (trk_haz_release_valid) begin
+      int r;
+      int li;
+      r  = int'(trk_haz_release_idx);
+      li = tline[r];
+      if (line_q[li].size() == 0 || line_q[li][0] != r) begin
+        fail($sformatf("tracker %0d released while not the head of its line", r));
+      end else begin
+        void'(line_q[li].pop_front());
+        if (line_q[li].size() != 0 && line_q[li][0] == int'(sf_op_s1.trk) && sf_op_s1.valid
+            && haz_dec_sleep_s1) begin
+          n_direct_wake++;
+        end
+        head_changed(li);
+      end
+      tstate[r] = T_FREE;
+    end
+
+    // VICTIM RECORD
+    if (dec_haz_victim_valid_s4) begin
+      int v;
+      int li;
+      v  = int'(dec_haz_victim_idx_s4);
+      li = line_index(dec_haz_victim_line_s4);
+      if (line_q[li].size() != 0) begin
+        fail("testbench chose a pending line as victim");
+      end
+      line_q[li].push_back(NO_TRK + v);
+      tvictim[v] = 1'b1;
+      tvictim_line[v] = li;
+      n_victim++;
+    end
+
+    // S4: FLOW START
+    if (sf_op_s4.valid && sf_op_s4.kind inside {PK_NEW, PK_RERUN}) begin
+      int t;
+      t = int'(sf_op_s4.trk);
+      if (sf_op_s4.kind == PK_NEW && slept_s4) begin
+        if (tstate[t] != T_NEW) begin
+          fail($sformatf("tracker %0d sleeps in state %s", t, tstate[t].name()));
+        end
+        tstate[t] = twake_early[t] ? T_WOKEN : T_SLEEP;
+        twake_early[t] = 1'b0;
+      end else begin
+        if (twake_early[t]) begin
+          fail($sformatf("tracker %0d woken although it did not sleep", t));
+          twake_early[t] = 1'b0;
+        end
+        if (line_q[tline[t]].size() == 0 || line_q[tline[t]][0] != t) begin
+          fail($sformatf("tracker %0d runs while not the head of line %0d", t, tline[t]));
+        end
+        if (replay_s4) begin
+          tstate[t] = T_REPLAY;
+          ttimer[t] = int'($urandom_range(12, 1));
+        end else begin
+          tstate[t] = T_RUN;
+          ttimer[t] = int'($urandom_range(run_max, run_min));
+          if (tvictim[t]) begin
+            tvictim_at[t] = int'($urandom_range(ttimer[t], 0));
+          end
+        end
+      end
+    end
+
+    // ARBITER OUTPUTS
+    free_now = popcount(trk_arb_free);
+    contfree = popcount(trk_arb_free & free_past1 & free_past2);
+    reserved_before = reserved;
+    credit_now = 1'b0;
+    rsp_used = 1'b0;
+
+    if (arb_sf_op_s0.valid) begin
+      if ((sf_op_s1.valid && sf_op_s1.set == arb_sf_op_s0.set)
+          || (sf_op_s2.valid && sf_op_s2.set == arb_sf_op_s0.set)
+          || (sf_op_s3.valid && sf_op_s3.set == arb_sf_op_s0.set)
+          || (sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set)) begin
+        fail($sformatf("op of set %0d leaves s0 while its set is in flight", arb_sf_op_s0.set));
+      end
+    end
+
+    // Credit grants
+    if (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_CREDIT) begin
+      int p;
+      int c;
+      p = int'(arb_trk_rsp_port);
+      c = int'(arb_trk_rsp.qos);
+      rsp_used = 1'b1;
+      credit_now = 1'b1;
+      n_credit++;
+      if (arb_trk_rsp.slice != slice_idx_t'(SLICE)) begin
+        fail("credit grant with the wrong slice");
+      end
+      if (uncredited[p][c] == 0) begin
+        fail($sformatf("credit grant to port %0d class %0d with no retried request", p, c));
+      end else begin
+        uncredited[p][c]--;
+        credits[p][c]++;
+      end
+      if (free_now - reserved_before <= class_floor(c)) begin
+        fail($sformatf(
+             "credit grant of class %0d with %0d free unreserved trackers",
+             c,
+             free_now - reserved_before
+             ));
+      end
+      if (contfree - reserved_before <= class_floor(c)) begin
+        fail($sformatf("credit grant of class %0d beyond the settled pool", c));
+      end
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        for (int k = c + 1; k < NUM_QOS; k++) begin
+          if (uncredited[q][k] - retried_last[q][k] > 0 && trk_arb_rsp_ready[q]
+              && contfree - reserved_before > class_floor(
+                  k
+              )) begin
+            fail($sformatf("credit grant of class %0d while port %0d class %0d waits", c, q, k));
+          end
+        end
+      end
+      reserved++;
+    end
+
+    // Port requests
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (arb_xbar_req_ready[p]) begin
+        creq_t req;
+        int c;
+        bit retried;
+        req = cur_item[p].req;
+        c   = int'(req.qos);
+        if (!cur_valid[p]) begin
+          fail($sformatf("port %0d taken with no request", p));
+        end
+        if (regs_arb_dbg_req.valid && !arb_regs_dbg_ack) begin
+          dbg_grants++;
+        end
+        if (regs_arb_lost_clr_req.valid && !arb_regs_lost_clr_ack) begin
+          clr_grants++;
+        end
+        retried = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
+            && int'(arb_trk_rsp_port) == int'(p);
+        if (retried) begin
+          rsp_used = 1'b1;
+          n_retry++;
+          if (arb_trk_rsp.txn != req.txn || int'(arb_trk_rsp.qos) != c
+              || arb_trk_rsp.slice != slice_idx_t'(SLICE)) begin
+            fail($sformatf("port %0d: retry response does not match its request", p));
+          end
+          if (!arb_regs_retry) begin
+            fail("retry not counted");
+          end
+          if (cur_item[p].kind == K_RESEND) begin
+            fail($sformatf("port %0d: granted re-send retried", p));
+          end
+          if (cur_item[p].kind == K_NEW && contfree - reserved_before > class_floor(c)) begin
+            fail($sformatf(
+                 "port %0d class %0d retried with %0d settled unreserved trackers",
+                 p,
+                 c,
+                 contfree - reserved_before
+                 ));
+          end
+          req.granted = 1'b0;
+          retried_q[p][c].push_back(req);
+          uncredited[p][c]++;
+          retried_now[p][c]++;
+        end else if (!(arb_trk_alloc_valid && arb_trk_alloc_req == req)) begin
+          fail($sformatf("port %0d taken with neither a tracker nor a retry", p));
+        end else begin
+          int t;
+          t = int'(arb_trk_alloc_idx);
+          n_alloc++;
+          if (cur_item[p].kind == K_BAD_RESEND) begin
+            fail($sformatf("port %0d: granted re-send without a credit accepted", p));
+          end else if (cur_item[p].kind == K_RESEND) begin
+            n_resend++;
+            reserved--;
+          end else begin
+            if (free_now - reserved_before - int'(credit_now) <= class_floor(c)) begin
+              fail($sformatf("class %0d takes a tracker held back for higher classes", c));
+            end
+            if (contfree - reserved_before - int'(credit_now) <= class_floor(c)) begin
+              fail($sformatf("class %0d takes a tracker beyond the settled pool", c));
+            end
+          end
+          if (tstate[t] != T_FREE || !trk_arb_free[t]) begin
+            fail($sformatf("tracker %0d allocated while busy", t));
+          end
+          if (arb_sf_op_s0.kind != PK_NEW || int'(arb_sf_op_s0.trk) != t
+              || arb_sf_op_s0.set != set_of(
+                  line_of(req.addr)
+              ) || arb_sf_op_s0.tag != tag_of(
+                  line_of(req.addr)
+              ) || !arb_haz_alloc_valid || arb_haz_alloc_idx != arb_trk_alloc_idx ||
+                  arb_haz_alloc_line != line_of(
+                  req.addr
+              )) begin
+            fail("new op does not carry its request");
+          end
+          tstate[t] = T_NEW;
+          tsreq[t] = req;
+          tline[t] = line_index(line_of(req.addr));
+          tslept_at_s1[t] = -1;
+          twakes[t] = 0;
+          thold[t] = hold_new;
+          twake_early[t] = 1'b0;
+          trk_of_txn[p][int'(req.txn)] = t;
+          if (trig_armed && tline[t] == trig_line) begin
+            trig_armed  = 1'b0;
+            trig_s1_trk = t;
+            if (trig_victim) begin
+              force_victim_done = 1'b1;
+              force_victim_done_trk = trig_trk;
+            end else begin
+              force_release = 1'b1;
+              force_release_trk = trig_trk;
+            end
+          end
+        end
+        cur_valid[p] = 1'b0;
+      end
+    end
+
+    if (arb_trk_rsp_valid && !rsp_used) begin
+      fail("response that belongs to no port request");
+    end
+    if (arb_trk_rsp_valid && !trk_arb_rsp_ready[arb_trk_rsp_port]) begin
+      fail("response while the port's queue is full");
+    end
+    if (arb_regs_retry && !(arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY)) begin
+      fail("retry counted without a retry response");
+    end
+    if (arb_trk_alloc_valid && arb_xbar_req_ready == '0) begin
+      fail("tracker allocated with no port request taken");
+    end
+    if (!sf_arb_init_done && (arb_xbar_req_ready != '0 || arb_trk_rerun_ready
+        || arb_regs_dbg_ack || arb_regs_lost_clr_ack || arb_sf_op_s0.valid)) begin
+      fail("something accepted before the filter is initialized");
+    end
+
+    // Reruns
+    if (arb_trk_rerun_ready) begin
+      int t;
+      t = int'(trk_arb_rerun_idx);
+      n_rerun++;
+      if (!trk_arb_rerun_valid || tstate[t] != T_WOKEN) begin
+        fail($sformatf("rerun of tracker %0d taken in state %s", t, tstate[t].name()));
+      end
+      if (arb_sf_op_s0.kind != PK_RERUN || int'(arb_sf_op_s0.trk) != t
+          || arb_sf_op_s0.req != tsreq[t]) begin
+        fail("rerun op does not carry its request");
+      end
+      tstate[t]   = T_RERUN;
+      toffered[t] = 1'b0;
+    end
+
+    // Register operations
+    if (arb_regs_dbg_ack) begin
+      n_dbg++;
+      if (arb_sf_op_s0.kind != PK_DEBUG || arb_sf_op_s0.set != regs_arb_dbg_req.set
+          || arb_sf_op_s0.way != regs_arb_dbg_req.way) begin
+        fail("debug op does not carry its request");
+      end
+      dbg_grants = 0;
+    end
+    if (arb_regs_lost_clr_ack) begin
+      n_clr++;
+      if (arb_sf_op_s0.kind != PK_CLEAR_LOST || arb_sf_op_s0.set != regs_arb_lost_clr_req.set) begin
+        fail("lost-flag clear op does not carry its request");
+      end
+      clr_grants = 0;
+    end
+    if (dbg_grants > REG_WAIT_MAX || clr_grants > REG_WAIT_MAX) begin
+      fail("register operation waits for more than three port grants");
+      dbg_grants = 0;
+      clr_grants = 0;
+    end
+
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        retried_last[p][c] = retried_now[p][c];
+        retried_now[p][c]  = 0;
+      end
+    end
+
+    drive_next_cycle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // NEXT CYCLE
+  task automatic drive_next_cycle();
+    pipe_op_t s3;
+    logic victim_valid;
+    int victim_trk;
+    line_addr_t victim_line;
+    logic replay;
+    int rel;
+    int vd;
+    int start;
+
+    // Tracker pool
+    free_next = trk_arb_free;
+    if (arb_trk_alloc_valid) begin
+      free_next[arb_trk_alloc_idx] = 1'b0;
+    end
+    if (trk_haz_release_valid) begin
+      free_next[trk_haz_release_idx] = 1'b1;
+    end
+    free_past2   <= free_past1;
+    free_past1   <= trk_arb_free;
+    trk_arb_free <= free_next;
+
+    // Pipeline
+    s3 = sf_op_s3;
+    sf_op_s1 <= arb_sf_op_s0;
+    sf_op_s2 <= sf_op_s1;
+    sf_op_s3 <= sf_op_s2;
+    sf_op_s4 <= sf_op_s3;
+    slept_s2 <= haz_dec_sleep_s1;
+    slept_s3 <= slept_s2;
+    slept_s4 <= slept_s3;
+
+    // Decide for the op entering s4: a victim, a replay or neither
+    victim_valid = 1'b0;
+    victim_trk = 0;
+    victim_line = '0;
+    replay = 1'b0;
+    if (s3.valid && s3.kind inside {PK_NEW, PK_RERUN} && !(s3.kind == PK_NEW && slept_s3)) begin
+      int t;
+      t = int'(s3.trk);
+      if (force_victim && s3.kind == PK_NEW) begin
+        victim_valid = 1'b1;
+        victim_line  = lines[force_victim_line];
+        force_victim = 1'b0;
+      end else if (!tvictim[t] && int'($urandom_range(99, 0)) < victim_pct) begin
+        int set_idx;
+        int li;
+        set_idx = tline[t] / TAGS_PER_SET;
+        li = line_in_set(set_idx, $urandom_range(TAGS_PER_SET - 1, 0));
+        if (li != tline[t] && line_q[li].size() == 0) begin
+          victim_valid = 1'b1;
+          victim_line  = lines[li];
+        end
+      end else if (int'($urandom_range(99, 0)) < replay_pct) begin
+        replay = 1'b1;
+      end
+      victim_trk = t;
+    end
+    dec_haz_victim_valid_s4 <= victim_valid;
+    dec_haz_victim_idx_s4 <= trk_idx_t'(victim_trk);
+    dec_haz_victim_line_s4 <= victim_line;
+    replay_s4 <= replay;
+
+    // Tracker timers
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (tstate[i] inside {T_RUN, T_REPLAY} && ttimer[i] > 0 && !thold[i]) begin
+        ttimer[i]--;
+      end
+      if (tstate[i] == T_REPLAY && ttimer[i] == 0) begin
+        tstate[i] = T_WOKEN;
+      end
+    end
+
+    // Hand-overs: at most one release and one victim done per cycle
+    rel = -1;
+    vd  = -1;
+    if (force_victim_done) begin
+      vd = force_victim_done_trk;
+      force_victim_done = 1'b0;
+    end
+    if (force_release) begin
+      rel = force_release_trk;
+      force_release = 1'b0;
+    end
+    start = int'($urandom_range(NUM_TRK - 1, 0));
+    for (int unsigned n = 0; n < NUM_TRK; n++) begin
+      int i;
+      i = (start + int'(n)) % NUM_TRK;
+      if (vd < 0 && tstate[i] == T_RUN && tvictim[i] && !thold[i] && ttimer[i] <= tvictim_at[i]
+          && i != rel) begin
+        vd = i;
+      end
+    end
+    for (int unsigned n = 0; n < NUM_TRK; n++) begin
+      int i;
+      i = (start + int'(n)) % NUM_TRK;
+      if (rel < 0 && tstate[i] == T_RUN && ttimer[i] == 0 && !thold[i]
+          && (!tvictim[i] || vd == i)) begin
+        rel = i;
+      end
+    end
+    trk_haz_release_valid <= rel >= 0;
+    trk_haz_release_idx <= trk_idx_t'(rel >= 0 ? rel : 0);
+    trk_haz_victim_done_valid <= vd >= 0;
+    trk_haz_victim_done_idx <= trk_idx_t'(vd >= 0 ? vd : 0);
+
+    // Rerun offer, held until taken
+    if (!(trk_arb_rerun_valid && !arb_trk_rerun_ready)) begin
+      int pick;
+      pick  = -1;
+      start = int'($urandom_range(NUM_TRK - 1, 0));
+      for (int unsigned n = 0; n < NUM_TRK; n++) begin
+        int i;
+        i = (start + int'(n)) % NUM_TRK;
+        if (pick < 0 && tstate[i] == T_WOKEN && !toffered[i]) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        toffered[pick] = 1'b1;
+        trk_arb_rerun_valid <= 1'b1;
+        trk_arb_rerun_idx   <= trk_idx_t'(pick);
+        trk_arb_rerun_req   <= tsreq[pick];
+      end else begin
+        trk_arb_rerun_valid <= 1'b0;
+      end
+    end
+
+    // Response queues of the tracker
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      trk_arb_rsp_ready[p] <= rsp_ready_mask[p] && int'($urandom_range(99, 0)) < rsp_ready_pct;
+    end
+
+    // Ports
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (!cur_valid[p]) begin
+        bit sent;
+        sent = 1'b0;
+        for (int c = NUM_QOS - 1; c >= 0; c--) begin
+          if (!sent && credits[p][c] > 0 && retried_q[p][c].size() != 0 && int'($urandom_range(
+                  99, 0
+              )) < resend_pct) begin
+            cur_item[p].req = retried_q[p][c].pop_front();
+            cur_item[p].req.granted = 1'b1;
+            cur_item[p].kind = K_RESEND;
+            credits[p][c]--;
+            sent = 1'b1;
+          end
+        end
+        if (!sent && pend_q[p].size() != 0) begin
+          cur_item[p] = pend_q[p].pop_front();
+          sent = 1'b1;
+        end
+        if (!sent && random_on && int'($urandom_range(999, 0)) < gen_pm) begin
+          cur_item[p].req = make_req(p, random_line(), int'($urandom_range(NUM_QOS - 1, 0)));
+          cur_item[p].kind = K_NEW;
+          sent = 1'b1;
+        end
+        if (sent) begin
+          cur_valid[p] = 1'b1;
+          cur_since[p] = int'(cycle) + 1;
+        end
+      end else if (int'(cycle) - cur_since[p] == STALL_LIMIT) begin
+        fail($sformatf("port %0d request waits for %0d cycles", p, STALL_LIMIT));
+      end
+      xbar_arb_req_valid[p] <= cur_valid[p];
+      xbar_arb_req[p] <= cur_item[p].req;
+    end
+
+    // Register operations
+    if (arb_regs_dbg_ack || (!regs_arb_dbg_req.valid && random_on && int'($urandom_range(
+            999, 0
+        )) < reg_pct)) begin
+      slc_dbg_req_t dbg;
+      dbg.valid = !arb_regs_dbg_ack && 1'b1;
+      dbg.set   = set_t'(test_set[$urandom_range(NUM_TEST_SETS-1, 0)]);
+      dbg.way   = way_t'($urandom_range(NUM_WAYS - 1, 0));
+      regs_arb_dbg_req <= dbg;
+      dbg_grants = 0;
+    end
+    if (arb_regs_lost_clr_ack || (!regs_arb_lost_clr_req.valid && random_on && int'($urandom_range(
+            999, 0
+        )) < reg_pct)) begin
+      slc_dbg_req_t clr;
+      clr.valid = !arb_regs_lost_clr_ack;
+      clr.set   = set_t'(test_set[$urandom_range(NUM_TEST_SETS-1, 0)]);
+      clr.way   = '0;
+      regs_arb_lost_clr_req <= clr;
+      clr_grants = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED STEPS
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic void inject(int port, int line_idx, int qos, req_kind_e kind = K_NEW);
+    port_item_t item;
+    item.req = make_req(port, line_idx, qos);
+    item.req.granted = kind != K_NEW;
+    item.kind = kind;
+    trk_of_txn[port][int'(item.req.txn)] = -1;
+    pend_q[port].push_back(item);
+  endfunction
+
+  // Tracker of the last request injected on a port, once allocated
+  task automatic wait_tracker(input int port, output int trk);
+    int txn;
+    txn = (txn_next[port] + 255) % 256;
+    for (int n = 0; n < 2000; n++) begin
+      if (trk_of_txn[port][txn] >= 0) begin
+        trk = trk_of_txn[port][txn];
+        return;
+      end
+      @(negedge clk);
+    end
+    fail($sformatf("port %0d request never got a tracker", port));
+    trk = 0;
+  endtask
+
+  task automatic wait_state(int trk, trk_state_e state);
+    for (int n = 0; n < 2000; n++) begin
+      if (tstate[trk] == state) begin
+        return;
+      end
+      @(negedge clk);
+    end
+    fail($sformatf("tracker %0d never reached state %s", trk, state.name()));
+  endtask
+
+  task automatic finish_tracker(int trk);
+    thold[trk] = 1'b0;
+    ttimer[trk] = 0;
+    tvictim_at[trk] = 0;
+  endtask
+
+  function automatic bit quiet();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (cur_valid[p] || pend_q[p].size() != 0) begin
+        return 1'b0;
+      end
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        if (retried_q[p][c].size() != 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (tstate[i] != T_FREE) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned li = 0; li < NUM_LINES; li++) begin
+      if (line_q[li].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return !regs_arb_dbg_req.valid && !regs_arb_lost_clr_req.valid;
+  endfunction
+
+  task automatic drain(string phase);
+    random_on = 1'b0;
+    hold_new  = 1'b0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      thold[i] = 1'b0;
+    end
+    for (int n = 0; n < DRAIN_LIMIT; n++) begin
+      if (quiet()) begin
+        wait_cycles(4);
+        if (reserved != 0) begin
+          fail($sformatf("%s: %0d credit reservations left", phase, reserved));
+        end
+        $display("%s: drained at cycle %0d", phase, cycle);
+        return;
+      end
+      @(negedge clk);
+    end
+    dump_state();
+    fail($sformatf("%s: did not drain", phase));
+  endtask
+
+  function automatic void dump_state();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        if (retried_q[p][c].size() != 0 || credits[p][c] != 0 || uncredited[p][c] != 0) begin
+          $display("port %0d class %0d: %0d retried, %0d uncredited, %0d credits", p, c,
+                   retried_q[p][c].size(), uncredited[p][c], credits[p][c]);
+        end
+      end
+      if (cur_valid[p]) begin
+        $display("port %0d: request of class %0d waiting, kind %s", p, cur_item[p].req.qos,
+                 cur_item[p].kind.name());
+      end
+    end
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (tstate[i] != T_FREE) begin
+        $display("tracker %0d: %s line %0d timer %0d victim %b", i, tstate[i].name(), tline[i],
+                 ttimer[i], tvictim[i]);
+      end
+    end
+    for (int unsigned li = 0; li < NUM_LINES; li++) begin
+      if (line_q[li].size() != 0) begin
+        $display("line %0d: %p", li, line_q[li]);
+      end
+    end
+    $display("reserved %0d, free %0d, dbg %b clr %b, reserves %p", reserved, popcount(trk_arb_free
+             ), regs_arb_dbg_req.valid, regs_arb_lost_clr_req.valid, regs_arb_cfg.reserve);
+  endfunction
+
+  function automatic void set_reserves(int r0, int r1, int r2, int r3);
+    regs_arb_cfg.reserve[0] = trk_count_t'(r0);
+    regs_arb_cfg.reserve[1] = trk_count_t'(r1);
+    regs_arb_cfg.reserve[2] = trk_count_t'(r2);
+    regs_arb_cfg.reserve[3] = trk_count_t'(r3);
+  endfunction
+
+  function automatic int count_state(trk_state_e state);
+    int n;
+    n = 0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      n += int'(tstate[i] == state);
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PHASES
+  // Three requests on one line sleep in order; the woken one reruns without
+  // matching its own chain, and a later request joins the tail.
+  task automatic test_three_chain();
+    int a;
+    int b;
+    int c;
+    int d;
+    int li;
+    li = line_in_set(1, 2);
+    hold_new = 1'b1;
+    wake_log.delete();
+    inject(0, li, 1);
+    wait_tracker(0, a);
+    wait_state(a, T_RUN);
+    inject(1, li, 2);
+    wait_tracker(1, b);
+    wait_state(b, T_SLEEP);
+    inject(2, li, 0);
+    wait_tracker(2, c);
+    wait_state(c, T_SLEEP);
+    finish_tracker(a);
+    wait_state(b, T_RUN);
+    if (tstate[c] != T_SLEEP) begin
+      fail("third requester left its sleep with the first hand-over");
+    end
+    inject(3, li, 3);
+    wait_tracker(3, d);
+    wait_state(d, T_SLEEP);
+    finish_tracker(b);
+    wait_state(c, T_RUN);
+    finish_tracker(c);
+    wait_state(d, T_RUN);
+    finish_tracker(d);
+    wait_cycles(10);
+    if (wake_log.size() != 3 || wake_log[0] != b || wake_log[1] != c || wake_log[2] != d) begin
+      fail("three-requester chain: wake-ups out of order");
+    end
+    if (tslept_at_s1[b] != 1 || tslept_at_s1[c] != 1 || tslept_at_s1[d] != 1) begin
+      fail("three-requester chain: a waiter did not sleep");
+    end
+    hold_new = 1'b0;
+    drain("three-requester chain");
+  endtask
+
+  // The head leaves in the very cycle a new request links behind it
+  task automatic test_link_cycle(bit on_victim);
+    int v;
+    int b;
+    int c;
+    int li;
+    int own;
+    int wakes_before;
+    li = line_in_set(2, 1);
+    own = line_in_set(2, 3);
+    hold_new = 1'b1;
+    if (on_victim) begin
+      force_victim = 1'b1;
+      force_victim_line = li;
+      inject(0, own, 0);
+    end else begin
+      inject(0, li, 0);
+    end
+    wait_tracker(0, v);
+    wait_state(v, T_RUN);
+    if (on_victim && !tvictim[v]) begin
+      wait_cycles(2);
+      if (!tvictim[v]) begin
+        fail("victim was not recorded");
+      end
+    end
+    trig_armed = 1'b1;
+    trig_line = li;
+    trig_trk = v;
+    trig_victim = on_victim;
+    thold[v] = 1'b0;
+    ttimer[v] = 1000000;
+    inject(1, li, 1);
+    wait_tracker(1, b);
+    wake_log.delete();
+    wait_state(b, T_RUN);
+    if (tslept_at_s1[b] != 1) begin
+      fail("link-cycle case: the new request did not sleep");
+    end
+    if (wake_log.size() != 1 || wake_log[0] != b) begin
+      fail("link-cycle case: the new request was not woken exactly once");
+    end
+    wakes_before = int'(n_wake);
+    inject(2, li, 2);
+    wait_tracker(2, c);
+    wait_state(c, T_SLEEP);
+    finish_tracker(b);
+    wait_state(c, T_RUN);
+    finish_tracker(c);
+    finish_tracker(v);
+    wait_cycles(10);
+    if (int'(n_wake) != wakes_before + 1) begin
+      fail("link-cycle case: wrong number of wake-ups after the hand-over");
+    end
+    drain(on_victim ? "link cycle on a victim chain" : "link cycle on a line chain");
+  endtask
+
+  // A victim chain of three: requests wait for the back-invalidation
+  task automatic test_victim_chain();
+    int v;
+    int b;
+    int c;
+    int li;
+    li = line_in_set(3, 0);
+    hold_new = 1'b1;
+    force_victim = 1'b1;
+    force_victim_line = li;
+    inject(0, line_in_set(3, 2), 3);
+    wait_tracker(0, v);
+    wait_state(v, T_RUN);
+    wait_cycles(2);
+    inject(1, li, 0);
+    wait_tracker(1, b);
+    wait_state(b, T_SLEEP);
+    inject(2, li, 0);
+    wait_tracker(2, c);
+    wait_state(c, T_SLEEP);
+    wake_log.delete();
+    thold[v] = 1'b0;
+    ttimer[v] = 50;
+    tvictim_at[v] = 40;
+    wait_state(b, T_RUN);
+    if (tstate[v] != T_RUN || tstate[c] != T_SLEEP) begin
+      fail("victim chain: hand-over at the wrong time");
+    end
+    finish_tracker(b);
+    wait_state(c, T_RUN);
+    finish_tracker(c);
+    drain("victim chain");
+    if (wake_log.size() != 2 || wake_log[0] != b || wake_log[1] != c) begin
+      fail("victim chain: wake-ups out of order");
+    end
+  endtask
+
+  // Before init nothing is taken
+  task automatic test_init();
+    sf_arb_init_done = 1'b0;
+    inject(0, 0, 1);
+    inject(1, 5, 3);
+    regs_arb_dbg_req.valid = 1'b1;
+    regs_arb_dbg_req.set   = set_t'(test_set[0]);
+    regs_arb_dbg_req.way   = 4'd3;
+    wait_cycles(40);
+    sf_arb_init_done = 1'b1;
+    drain("init");
+  endtask
+
+  // Highest class first, round robin within a class
+  task automatic test_priority();
+    int order[$];
+    int top_waits;
+    int sent[4];
+    sent = '{0, 0, 0, 0};
+    hold_new = 1'b0;
+    run_min = 1;
+    run_max = 2;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = 8'hff;
+    wait_cycles(4);
+    top_waits = 0;
+    for (int n = 0; n < 120; n++) begin
+      @(negedge clk);
+      for (int p = 0; p < 3; p++) begin
+        if (arb_xbar_req_ready[p]) begin
+          order.push_back(p);
+        end
+      end
+      if (xbar_arb_req_valid[3] && !arb_xbar_req_ready[3]) begin
+        top_waits++;
+      end
+      for (int p = 0; p < 3; p++) begin
+        if (pend_q[p].size() == 0) begin
+          inject(p, line_in_set(2 * p + (sent[p] % 2), (sent[p] / 2) % TAGS_PER_SET), 1);
+          sent[p]++;
+        end
+      end
+      if (n % 7 == 0 && n < 110 && !cur_valid[3] && pend_q[3].size() == 0) begin
+        inject(3, line_in_set(6 + (sent[3] % 2), (sent[3] / 2) % TAGS_PER_SET), 2);
+        sent[3]++;
+      end
+    end
+    for (int i = 2; i < order.size(); i++) begin
+      if (order[i] == order[i-1] || order[i] == order[i-2]) begin
+        string text;
+        text = "";
+        foreach (order[k]) text = $sformatf("%s %0d", text, order[k]);
+        fail($sformatf("class 1 ports not served round robin:%s", text));
+        break;
+      end
+    end
+    if (order.size() < 60) begin
+      fail("class 1 ports starved");
+    end
+    if (top_waits != 0) begin
+      fail("class 2 request waited behind class 1");
+    end
+    drain("priority");
+  endtask
+
+  // A class that has waited the age limit goes first
+  task automatic test_aging(int limit);
+    int longest;
+    int since;
+    int grants;
+    int sent[4];
+    sent = '{0, 0, 0, 0};
+    run_min = 1;
+    run_max = 2;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = 8'(limit);
+    wait_cycles(4);
+    longest = 0;
+    since   = -1;
+    grants  = 0;
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      if (xbar_arb_req_valid[0]) begin
+        if (since < 0) begin
+          since = n;
+        end
+        if (arb_xbar_req_ready[0]) begin
+          longest = (n - since > longest) ? n - since : longest;
+          since   = -1;
+          grants++;
+        end
+      end
+      for (int p = 1; p < 4; p++) begin
+        if (pend_q[p].size() == 0) begin
+          inject(p, line_in_set(2 * p + (sent[p] % 2), (sent[p] / 2) % TAGS_PER_SET), 3);
+          sent[p]++;
+        end
+      end
+      if (pend_q[0].size() == 0 && n < 190) begin
+        inject(0, line_in_set(sent[0] % 2, (sent[0] / 2) % TAGS_PER_SET), 0);
+        sent[0]++;
+      end
+    end
+    if (limit < 255 && (longest > limit || grants == 0)) begin
+      fail($sformatf("class 0 waited %0d cycles with an age limit of %0d", longest, limit));
+    end
+    if (limit == 255 && grants > 1) begin
+      fail("class 0 served ahead of class 3 without aging");
+    end
+    drain($sformatf("aging %0d", limit));
+  endtask
+
+  // Class reservations, retries, credit grants in class order, protocol error
+  task automatic test_reservations();
+    int per_class[NUM_QOS];
+    int inject_n [NUM_QOS];
+    int allocs;
+    int bad_port;
+    bad_port = NUM_PORTS - 1;
+    inject_n[0] = NUM_TRK - 8 + 3;
+    inject_n[1] = 4;
+    inject_n[2] = 4;
+    inject_n[3] = 7;
+    hold_new = 1'b1;
+    set_reserves(0, 2, 2, 4);
+    regs_arb_cfg.age_limit = 8'hff;
+    wait_cycles(4);
+    for (int c = 0; c < NUM_QOS; c++) begin
+      allocs = int'(n_alloc);
+      for (int n = 0; n < inject_n[c]; n++) begin
+        inject(c, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), c);
+      end
+      for (int n = 0; n < 20000 && (pend_q[c].size() != 0 || cur_valid[c]); n++) begin
+        @(negedge clk);
+      end
+      wait_cycles(4);
+      per_class[c] = int'(n_alloc) - allocs;
+    end
+    if (per_class[0] != NUM_TRK - 8 || per_class[1] != 2 || per_class[2] != 2
+        || per_class[3] != 4) begin
+      fail($sformatf(
+           "class reservations: %0d %0d %0d %0d trackers by class",
+           per_class[0],
+           per_class[1],
+           per_class[2],
+           per_class[3]
+           ));
+    end
+    if (count_state(T_FREE) != 0) begin
+      fail("class reservations: pool not used up");
+    end
+
+    // Protocol error: a granted flag with no credit is retried
+    inject(bad_port, 0, 2, K_BAD_RESEND);
+    n_bad++;
+    for (int n = 0; n < 200 && (pend_q[bad_port].size() != 0 || cur_valid[bad_port]); n++) begin
+      @(negedge clk);
+    end
+    if (uncredited[bad_port][2] != 1) begin
+      fail("granted re-send without a credit was not retried");
+    end
+
+    // Credit grants follow class order as trackers come back, first a batch at once
+    resend_pct = 0;
+    for (int n = 0, freed = 0; n < NUM_TRK && freed < 12; n++) begin
+      if (tstate[n] == T_RUN && thold[n]) begin
+        finish_tracker(n);
+        freed++;
+      end
+    end
+    wait_cycles(30);
+    for (int n = 0; n < NUM_TRK; n++) begin
+      int pick;
+      pick = -1;
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        if (pick < 0 && tstate[i] == T_RUN && thold[i]) begin
+          pick = int'(i);
+        end
+      end
+      if (pick < 0) begin
+        break;
+      end
+      finish_tracker(pick);
+      wait_cycles(6);
+      for (int c = NUM_QOS - 1; c > 0; c--) begin
+        for (int k = 0; k < c; k++) begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            for (int q = 0; q < NUM_PORTS; q++) begin
+              if (credits[p][k] > 0 && uncredited[q][c] > 0) begin
+                fail($sformatf("credit grant of class %0d ahead of class %0d", k, c));
+              end
+            end
+          end
+        end
+      end
+    end
+    resend_pct = 100;
+    drain("reservations");
+  endtask
+
+  // A request that needs a retry waits while its response queue is full
+  task automatic test_rsp_full();
+    hold_new = 1'b1;
+    set_reserves(0, 0, 0, 0);
+    wait_cycles(4);
+    for (int n = 0; n < NUM_TRK; n++) begin
+      inject(NUM_PORTS - 1, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 1);
+    end
+    for (
+        int n = 0; n < 20000 && (pend_q[NUM_PORTS-1].size() != 0 || cur_valid[NUM_PORTS-1]); n++
+    ) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    rsp_ready_mask[0] = 1'b0;
+    inject(0, 0, 3);
+    wait_cycles(50);
+    if (!cur_valid[0] || uncredited[0][3] != 0) begin
+      fail("request retried into a full response queue");
+    end
+    inject(1, 1, 3);
+    wait_cycles(20);
+    if (uncredited[1][3] != 1) begin
+      fail("other port not retried while one response queue is full");
+    end
+    rsp_ready_mask[0] = 1'b1;
+    wait_cycles(20);
+    if (uncredited[0][3] != 1) begin
+      fail("request not retried after its response queue drained");
+    end
+    drain("full response queue");
+  endtask
+
+  // Reset in mid-traffic, with requests waiting from the first cycle after it
+  task automatic test_reset();
+    random_on = 1'b1;
+    hold_new = 1'b0;
+    run_min = 5;
+    run_max = 80;
+    gen_pm = 300 / NUM_PORTS;
+    victim_pct = 25;
+    replay_pct = 5;
+    reg_pct = 20;
+    set_reserves(0, 1, 1, 2);
+    wait_cycles(3000);
+    rst_n = 1'b0;
+    reset_model();
+    set_reserves(0, 1, 1, 2);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      inject(p, line_in_set(p % NUM_TEST_SETS, 0), p % NUM_QOS);
+      cur_item[p] = pend_q[p].pop_front();
+      cur_valid[p] = 1'b1;
+      cur_since[p] = 0;
+      xbar_arb_req_valid[p] = 1'b1;
+      xbar_arb_req[p] = cur_item[p].req;
+    end
+    regs_arb_dbg_req = '{valid: 1'b1, set: set_t'(test_set[1]), way: way_t'(5)};
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(30);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!cur_valid[p]) begin
+        fail("request taken before the filter is initialized");
+      end
+    end
+    sf_arb_init_done = 1'b1;
+    random_on = 1'b1;
+    gen_pm = 300 / NUM_PORTS;
+    run_min = 5;
+    run_max = 80;
+    wait_cycles(2000);
+    drain("reset in mid-traffic");
+  endtask
+
+  // Random traffic
+  // The offered load is given in requests per 1000 cycles over all ports
+  task automatic test_random(string phase, int cycles, int min_run, int max_run, int hot, int hot_n,
+                             int load);
+    set_reserves($urandom_range(2, 0), $urandom_range(3, 0), $urandom_range(3, 0), $urandom_range(
+                 4, 0));
+    regs_arb_cfg.age_limit = 8'($urandom_range(40, 4));
+    wait_cycles(4);
+    random_on = 1'b1;
+    hold_new = 1'b0;
+    run_min = min_run;
+    run_max = max_run;
+    hot_pct = hot;
+    hot_lines = hot_n;
+    gen_pm = load / NUM_PORTS;
+    victim_pct = 25;
+    replay_pct = 5;
+    rsp_ready_pct = 90;
+    reg_pct = 20;
+    wait_cycles(cycles);
+    rsp_ready_pct = 100;
+    drain(phase);
+  endtask
+
+  // Model state and inputs as after a reset of the units
+  task automatic reset_model();
+    regs_arb_cfg = '0;
+    regs_arb_cfg.age_limit = 8'hff;
+    sf_arb_init_done = 1'b0;
+    regs_arb_dbg_req = '0;
+    regs_arb_lost_clr_req = '0;
+    xbar_arb_req_valid = '0;
+    xbar_arb_req = '0;
+    trk_arb_free = '1;
+    free_past1 = '1;
+    free_past2 = '1;
+    trk_arb_rerun_valid = 1'b0;
+    trk_arb_rerun_idx = '0;
+    trk_arb_rerun_req = '0;
+    trk_arb_rsp_ready = '1;
+    sf_op_s1 = '0;
+    sf_op_s2 = '0;
+    sf_op_s3 = '0;
+    sf_op_s4 = '0;
+    slept_s2 = 1'b0;
+    slept_s3 = 1'b0;
+    slept_s4 = 1'b0;
+    replay_s4 = 1'b0;
+    dec_haz_victim_valid_s4 = 1'b0;
+    dec_haz_victim_idx_s4 = '0;
+    dec_haz_victim_line_s4 = '0;
+    trk_haz_release_valid = 1'b0;
+    trk_haz_release_idx = '0;
+    trk_haz_victim_done_valid = 1'b0;
+    trk_haz_victim_done_idx = '0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      tstate[i] = T_FREE;
+      thold[i] = 1'b0;
+      tvictim[i] = 1'b0;
+      toffered[i] = 1'b0;
+      waiting[i] = 1'b0;
+      wake_due[i] = -1;
+      twake_early[i] = 1'b0;
+      tslept_at_s1[i] = -1;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cur_valid[p] = 1'b0;
+      txn_next[p]  = 0;
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        uncredited[p][c] = 0;
+        credits[p][c] = 0;
+        retried_last[p][c] = 0;
+        retried_now[p][c] = 0;
+      end
+      for (int unsigned t = 0; t < 256; t++) begin
+        trk_of_txn[p][t] = -1;
+      end
+    end
+    reserved = 0;
+    random_on = 1'b0;
+    hold_new = 1'b0;
+    gen_pm = 0;
+    hot_pct = 0;
+    hot_lines = 1;
+    run_min = 1;
+    run_max = 8;
+    victim_pct = 0;
+    replay_pct = 0;
+    rsp_ready_pct = 100;
+    rsp_ready_mask = '1;
+    reg_pct = 0;
+    resend_pct = 100;
+    trig_armed = 1'b0;
+    force_release = 1'b0;
+    force_victim_done = 1'b0;
+    force_victim = 1'b0;
+    dbg_grants = 0;
+    clr_grants = 0;
+
+    for (int unsigned li = 0; li < NUM_LINES; li++) begin
+      line_q[li].delete();
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      pend_q[p].delete();
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        retried_q[p][c].delete();
+      end
+    end
+    wake_log.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    reset_model();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_init();
+    test_three_chain();
+    test_link_cycle(1'b0);
+    test_link_cycle(1'b1);
+    test_victim_chain();
+    test_priority();
+    test_aging(255);
+    test_aging(6);
+    test_reservations();
+    test_rsp_full();
+    test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
+    test_random("random, hot lines", 15000, 1, 20, 70, 3, 300);
+    test_random("random, short flows", 10000, 1, 6, 20, 8, 2400);
+    test_reset();
+
+    $display("allocations %0d, retries %0d, credits %0d, re-sends %0d, protocol errors %0d",
+             n_alloc, n_retry, n_credit, n_resend, n_bad);
+    $display("sleeps %0d, wake-ups %0d, link-cycle wake-ups %0d, reruns %0d, victims %0d", n_sleep,
+             n_wake, n_direct_wake, n_rerun, n_victim);
+    $display("debug reads %0d, lost-flag clears %0d", n_dbg, n_clr);
+    if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0) begin
+      fail("a case of interest never happened");
+    end
+    errors += u_arb.u_chk.failures + u_arb.u_credit.u_chk.failures + u_hazard.u_chk.failures;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

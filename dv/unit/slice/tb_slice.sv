@@ -1,0 +1,1602 @@
+// Slice-level test of the caching flows: cluster and memory models around one slice.
+module tb_slice;
+
+  import ihn_pkg::*;
+
+  localparam int unsigned SLICE = 0;
+  localparam int unsigned PERIOD = 10;
+  localparam int unsigned TXNS = 256;
+  localparam int unsigned TIMEOUT_CYCLES = 2000000;
+  localparam int unsigned DEFAULT_RANDOM_CYCLES = 6000;
+
+  typedef longint unsigned key_t;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT SIGNALS
+  logic         [ NUM_PORTS-1:0] req_valid;
+  creq_t        [ NUM_PORTS-1:0] req;
+  logic         [ NUM_PORTS-1:0] req_ready;
+  logic         [NUM_CPORTS-1:0] rsp_in_valid;
+  rsp_in_t      [NUM_CPORTS-1:0] rsp_in;
+  logic                          dat_in_valid;
+  dat_in_t                       dat_in;
+  logic         [NUM_CPORTS-1:0] snp_valid;
+  csnp_t        [NUM_CPORTS-1:0] snp;
+  logic         [NUM_CPORTS-1:0] snp_ready;
+  logic         [ NUM_PORTS-1:0] rsp_valid;
+  crsp_t        [ NUM_PORTS-1:0] rsp;
+  logic         [ NUM_PORTS-1:0] rsp_ready;
+  logic         [ NUM_PORTS-1:0] dat_valid;
+  cdat_t        [ NUM_PORTS-1:0] dat;
+  logic         [ NUM_PORTS-1:0] dat_ready;
+  logic                          aw_valid;
+  mem_ax_t                       aw;
+  logic                          aw_ready;
+  logic                          w_valid;
+  mem_w_t                        w;
+  logic                          w_ready;
+  logic                          b_valid;
+  mem_b_t                        b;
+  logic                          b_ready;
+  logic                          ar_valid;
+  mem_ax_t                       ar;
+  logic                          ar_ready;
+  logic                          r_valid;
+  mem_r_t                        r;
+  logic                          r_ready;
+  slc_cfg_t                      cfg;
+  slc_dbg_req_t                  dbg_req;
+  logic                          dbg_ack;
+  slc_dbg_rsp_t                  dbg_rsp;
+  slc_dbg_req_t                  clr_req;
+  logic                          clr_ack;
+  slc_status_t                   status;
+
+  ihn_slice #(
+      .SLICE_ID(SLICE)
+  ) u_slice (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .xbar_slc_req_valid   (req_valid),
+      .xbar_slc_req         (req),
+      .slc_xbar_req_ready   (req_ready),
+      .xbar_slc_rsp_valid   (rsp_in_valid),
+      .xbar_slc_rsp         (rsp_in),
+      .xbar_slc_dat_valid   (dat_in_valid),
+      .xbar_slc_dat         (dat_in),
+      .slc_xbar_snp_valid   (snp_valid),
+      .slc_xbar_snp         (snp),
+      .xbar_slc_snp_ready   (snp_ready),
+      .slc_xbar_rsp_valid   (rsp_valid),
+      .slc_xbar_rsp         (rsp),
+      .xbar_slc_rsp_ready   (rsp_ready),
+      .slc_xbar_dat_valid   (dat_valid),
+      .slc_xbar_dat         (dat),
+      .xbar_slc_dat_ready   (dat_ready),
+      .hn_mem_aw_valid      (aw_valid),
+      .hn_mem_aw            (aw),
+      .mem_hn_aw_ready      (aw_ready),
+      .hn_mem_w_valid       (w_valid),
+      .hn_mem_w             (w),
+      .mem_hn_w_ready       (w_ready),
+      .mem_hn_b_valid       (b_valid),
+      .mem_hn_b             (b),
+      .hn_mem_b_ready       (b_ready),
+      .hn_mem_ar_valid      (ar_valid),
+      .hn_mem_ar            (ar),
+      .mem_hn_ar_ready      (ar_ready),
+      .mem_hn_r_valid       (r_valid),
+      .mem_hn_r             (r),
+      .hn_mem_r_ready       (r_ready),
+      .regs_slc_cfg         (cfg),
+      .regs_slc_dbg_req     (dbg_req),
+      .slc_regs_dbg_ack     (dbg_ack),
+      .slc_regs_dbg_rsp     (dbg_rsp),
+      .regs_slc_lost_clr_req(clr_req),
+      .slc_regs_lost_clr_ack(clr_ack),
+      .slc_regs_status      (status)
+  );
+
+  // CHECK BOOKKEEPING
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR [cycle %0d] %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  // CONFIGURATION
+  // Reset tables of the large build: MESI ports 0 and 1, MEI ports 2 to 5 with the
+  // non-allocating shared read on 4 and 5.
+  function automatic policy_t port_policy(int port);
+    table_t t;
+    t = reset_table(CPORT_IS_MEI[port], CPORT_READ_NONALLOC[port]);
+    return t.policy;
+  endfunction
+
+  function automatic bit is_mei(int port);
+    return CPORT_IS_MEI[port];
+  endfunction
+
+  initial begin
+    cfg = '0;
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      cfg.policy[port] = port_policy(port);
+    end
+    cfg.domain = '1;
+    cfg.reserve[3] = trk_count_t'(NUM_TRK / 8);
+    cfg.reserve[2] = trk_count_t'(NUM_TRK / 16);
+    cfg.reserve[1] = trk_count_t'(NUM_TRK / 16);
+    cfg.reserve[0] = '0;
+    cfg.age_limit = 8'h40;
+    dbg_req = '0;
+    clr_req = '0;
+  end
+
+  // DATA PATTERN
+  // Every beat names its line, beat and version, so a stale or misplaced beat shows.
+  function automatic data_t make_data(line_addr_t line, logic beat, int unsigned version);
+    data_t d;
+    d = '0;
+    d[255:224] = version;
+    d[223:190] = line;
+    d[189] = beat;
+    d[127:96] = version ^ 32'h5a5a_5a5a;
+    d[63:32] = 32'(line) ^ 32'hc3c3_3c3c;
+    d[31:0] = ~version;
+    return d;
+  endfunction
+
+  function automatic int unsigned data_version(data_t d);
+    return d[255:224];
+  endfunction
+
+  function automatic line_addr_t make_line(int unsigned set, int unsigned tag);
+    return line_from(slice_idx_t'(SLICE), set_t'(set), tag_t'(tag));
+  endfunction
+
+  // GOLDEN STATE
+  int unsigned gold[key_t];  // latest version of each line
+
+  function automatic int unsigned gold_of(line_addr_t line);
+    return gold.exists(key_t'(line)) ? gold[key_t'(line)] : 0;
+  endfunction
+
+  // MEMORY MODEL
+  // Reads return after a latency in any order across IDs. Writes land when both W
+  // beats are in, and B follows after the latency.
+  data_t mem[key_t];
+  int unsigned mem_lat_min = 10;
+  int unsigned mem_lat_max = 10;
+  int unsigned ar_ready_pct = 100;
+  int unsigned mem_reads[key_t];
+  int unsigned mem_writes[key_t];
+  longint last_b_cycle[key_t];
+  longint last_ar_cycle[key_t];
+  longint first_ar_cycle = -1;
+
+  typedef struct {
+    logic [MEM_ID_W-1:0] id;
+    line_addr_t          line;
+    longint              due;
+  } mem_job_t;
+
+  mem_job_t ar_jobs[$];
+  mem_job_t aw_jobs[$];
+  mem_job_t b_jobs[$];
+  logic [MEM_ID_W-1:0] r_id;
+  line_addr_t r_line;
+  logic r_beat;
+  bit r_busy = 0;
+  int unsigned w_beats = 0;
+  data_t w_data[2];
+  byte_en_t w_strb[2];
+
+  function automatic key_t beat_key(line_addr_t line, logic beat);
+    return {key_t'(line), beat};
+  endfunction
+
+  function automatic data_t mem_read(line_addr_t line, logic beat);
+    key_t key;
+    key = beat_key(line, beat);
+    return mem.exists(key) ? mem[key] : make_data(line, beat, 0);
+  endfunction
+
+  function automatic int unsigned mem_latency();
+    return mem_lat_min + ($urandom % (mem_lat_max - mem_lat_min + 1));
+  endfunction
+
+  // CLUSTER MODELS
+  // Line state per port (absent means I), the version each copy holds, and the
+  // write-back buffer of each port.
+  state_e cstate[key_t];
+  int unsigned cver[key_t];
+  bit wb_pending[key_t];
+  int unsigned wb_ver[key_t];
+  bit wb_cancel[key_t];
+  bit line_busy[key_t];  // the port has a request outstanding on the line
+
+  function automatic key_t port_key(int port, line_addr_t line);
+    return (key_t'(port) << 40) | key_t'(line);
+  endfunction
+
+  function automatic state_e state_of(int port, line_addr_t line);
+    key_t key;
+    key = port_key(port, line);
+    return cstate.exists(key) ? cstate[key] : ST_I;
+  endfunction
+
+  function automatic void set_state(int port, line_addr_t line, state_e state,
+                                    int unsigned version);
+    key_t key;
+    key = port_key(port, line);
+    if (state == ST_I) begin
+      cstate.delete(key);
+      cver.delete(key);
+    end else begin
+      cstate[key] = state;
+      cver[key]   = version;
+    end
+  endfunction
+
+  // Outstanding requests
+  typedef struct {
+    bit          valid;
+    op_e         op;
+    line_addr_t  line;
+    qos_t        qos;
+    longint      accepted;
+    int unsigned gold_at_accept;
+    bit          retried;
+    int unsigned beats;
+    htag_t       htag;
+    state_e      state;
+    bit          data_ok;
+    bit          got_grant;
+    bit          got_data;
+  } txn_rec_t;
+
+  txn_rec_t txns[NUM_PORTS][TXNS];
+  int unsigned txn_next[NUM_PORTS];
+  int unsigned outstanding[NUM_PORTS];
+  creq_t req_queue[NUM_PORTS][$];
+  int unsigned retried[NUM_PORTS][$];
+  int unsigned done_count = 0;
+  longint last_progress = 0;
+
+  // Channels into the slice
+  rsp_in_t rsp_queue[NUM_CPORTS][$];
+  dat_in_t dat_queue[$];
+
+  // Snoops waiting for their answer
+  typedef struct {
+    csnp_t  msg;
+    longint due;
+  } snoop_job_t;
+
+  snoop_job_t snoop_jobs[NUM_CPORTS][$];
+  int unsigned snp_delay_min = 1;
+  int unsigned snp_delay_max = 4;
+  int unsigned snoops_seen[NUM_CPORTS];
+  longint last_snoop_cycle[key_t];  // per port and line
+  bit hold_snoops[NUM_CPORTS];
+
+  // Backpressure on the outbound channels, and how often a unique grant is written
+  int unsigned out_ready_pct = 100;
+  int unsigned store_pct = 50;
+
+  // Counters of what the flows did
+  int unsigned grants_dataless[NUM_PORTS];
+  int unsigned grants_data[NUM_PORTS];
+  longint last_data_cycle[key_t];  // per port and line
+  longint accept_cycle[key_t];     // last acceptance per port and line
+  int unsigned wb_cancelled = 0;
+  int unsigned retries = 0;
+  int unsigned refused = 0;
+
+  typedef struct {
+    int         port;
+    line_addr_t line;
+    snp_e       op;
+    longint     cycle;
+  } snoop_log_t;
+
+  snoop_log_t snoop_log[$];
+  bit log_snoops = 0;
+  bit verbose = 0;
+
+  int unsigned random_cycles = DEFAULT_RANDOM_CYCLES;
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    void'($value$plusargs("random_cycles=%d", random_cycles));
+  end
+
+  // REQUEST ISSUE
+  function automatic int unsigned issue(int port, op_e op, line_addr_t line, qos_t qos = 0);
+    int unsigned txn;
+    creq_t request;
+    key_t key;
+    txn = txn_next[port];
+    for (int unsigned tries = 0; tries < TXNS && txns[port][txn].valid; tries++) begin
+      txn = (txn + 1) % TXNS;
+    end
+    if (txns[port][txn].valid) begin
+      fail($sformatf("port %0d has no free transaction ID", port));
+      return 0;
+    end
+    txn_next[port] = (txn + 1) % TXNS;
+    txns[port][txn] = '{
+        valid: 1,
+        op: op,
+        line: line,
+        qos: qos,
+        accepted: -1,
+        gold_at_accept: 0,
+        retried: 0,
+        beats: 0,
+        htag: '0,
+        state: ST_I,
+        data_ok: 1,
+        got_grant: 0,
+        got_data: 0
+    };
+    outstanding[port]++;
+    key = port_key(port, line);
+    if (port < NUM_CPORTS) begin
+      line_busy[key] = 1;
+    end
+
+    // A write-back moves the dirty line into the buffer and an evict drops it
+    if (op == OP_WRITE_BACK) begin
+      wb_pending[key] = 1;
+      wb_ver[key] = cver[key];
+      wb_cancel[key] = 0;
+      set_state(port, line, ST_I, 0);
+    end else if (op == OP_EVICT) begin
+      set_state(port, line, ST_I, 0);
+    end
+
+    request = '0;
+    request.op = op;
+    request.addr = {line, LINE_OFFSET_W'(0)};
+    request.src = port_idx_t'(port);
+    request.txn = txn_t'(txn);
+    request.qos = qos;
+    request.granted = 1'b0;
+    request.size = 3'd6;
+    req_queue[port].push_back(request);
+    return txn;
+  endfunction
+
+  function automatic void finish_txn(int port, int unsigned txn);
+    key_t key;
+    key = port_key(port, txns[port][txn].line);
+    txns[port][txn].valid = 0;
+    outstanding[port]--;
+    line_busy.delete(key);
+    done_count++;
+    last_progress = cycle;
+  endfunction
+
+  function automatic void store(int port, line_addr_t line);
+    int unsigned version;
+    version = gold_of(line) + 1;
+    gold[key_t'(line)] = version;
+    set_state(port, line, ST_UD, version);
+  endfunction
+
+  // SINGLE WRITER, MANY READERS
+  function automatic void check_swmr(line_addr_t line);
+    int unsigned owners;
+    int unsigned sharers;
+    owners  = 0;
+    sharers = 0;
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      case (state_of(
+          port, line
+      ))
+        ST_S: sharers++;
+        ST_UC, ST_UD: owners++;
+        default: ;
+      endcase
+    end
+    check(owners <= 1 && (owners == 0 || sharers == 0), $sformatf(
+          "line %h has %0d owners and %0d sharers", line, owners, sharers));
+  endfunction
+
+  // RESPONSES FROM THE SLICE
+  function automatic void take_rsp(int port, crsp_t msg);
+    int unsigned txn;
+    key_t key;
+    txn = int'(msg.txn);
+    case (msg.kind)
+      RSPO_RETRY: begin
+        check(txns[port][txn].valid, $sformatf("port %0d retry for idle txn %0d", port, txn));
+        txns[port][txn].retried = 1;
+        retried[port].push_back(txn);
+        retries++;
+      end
+      RSPO_CREDIT: begin
+        int found;
+        creq_t request;
+        found = -1;
+        for (int i = 0; i < retried[port].size(); i++) begin
+          if (found < 0 && txns[port][retried[port][i]].qos == msg.qos) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("port %0d credit for class %0d without a retried request", port, msg.qos));
+        end else begin
+          txn = retried[port][found];
+          retried[port].delete(found);
+          request = '0;
+          request.op = txns[port][txn].op;
+          request.addr = {txns[port][txn].line, LINE_OFFSET_W'(0)};
+          request.src = port_idx_t'(port);
+          request.txn = txn_t'(txn);
+          request.qos = txns[port][txn].qos;
+          request.granted = 1'b1;
+          request.size = 3'd6;
+          // A request on the channel stays there until it is taken
+          if (req_valid[port] && !req_ready[port]) begin
+            req_queue[port].insert(1, request);
+          end else begin
+            req_queue[port].push_front(request);
+          end
+        end
+      end
+      RSPO_GRANT: begin
+        line_addr_t line;
+        check(txns[port][txn].valid && txns[port][txn].op == OP_CLEAN_UNIQUE, $sformatf(
+              "port %0d dataless grant for txn %0d", port, txn));
+        line = txns[port][txn].line;
+        key  = port_key(port, line);
+        // A dataless grant is only right while the requester still holds its copy
+        check(
+            state_of(port, line) == ST_S, $sformatf(
+            "port %0d dataless grant on line %h held in %s", port, line, state_of(port, line).name()
+            ));
+        check(msg.state == ST_UC, $sformatf("port %0d dataless grant in %s", port, msg.state.name()
+              ));
+        set_state(port, line, ST_UC, cver.exists(key) ? cver[key] : 0);
+        check_swmr(line);
+        grants_dataless[port]++;
+        rsp_queue[port].push_back('{kind: RSPI_COMP_ACK, htag: msg.htag, had_line: 0, data: 0,
+                                  dirty: 0, keep: 0});
+        if (($urandom % 100) < store_pct) begin
+          store(port, line);
+        end
+        finish_txn(port, txn);
+      end
+      RSPO_GO: begin
+        line_addr_t line;
+        check(txns[port][txn].valid && txns[port][txn].op == OP_WRITE_BACK, $sformatf(
+              "port %0d go-ahead for txn %0d", port, txn));
+        line = txns[port][txn].line;
+        key  = port_key(port, line);
+        if (wb_cancel[key]) begin
+          wb_cancelled++;
+        end
+        for (int beat = 0; beat < BEATS; beat++) begin
+          dat_queue.push_back('{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
+                              cancel: wb_cancel[key], byte_en: '1,
+                              data: make_data(line, beat[0], wb_ver[key])});
+        end
+      end
+      RSPO_COMP: begin
+        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_EVICT}),
+              $sformatf("port %0d completion for txn %0d", port, txn));
+        if (txns[port][txn].op == OP_WRITE_BACK) begin
+          key = port_key(port, txns[port][txn].line);
+          wb_pending.delete(key);
+        end
+        finish_txn(port, txn);
+      end
+      RSPO_ERR: begin
+        check(
+            txns[port][txn].valid && !(txns[port][txn].op inside {OP_READ_SHARED, OP_READ_UNIQUE,
+              OP_READ_ONCE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT}),
+            $sformatf("port %0d refused txn %0d", port, txn));
+        refused++;
+        finish_txn(port, txn);
+      end
+      default: begin
+        fail($sformatf("port %0d unexpected response %s txn %0d", port, msg.kind.name(), txn));
+        if (txns[port][txn].valid) begin
+          finish_txn(port, txn);
+        end
+      end
+    endcase
+  endfunction
+
+  // DATA FROM THE SLICE
+  function automatic void take_dat(int port, cdat_t beat);
+    int unsigned txn;
+    line_addr_t  line;
+    txn = int'(beat.txn);
+    if (!txns[port][txn].valid) begin
+      fail($sformatf("port %0d data for idle txn %0d", port, txn));
+      return;
+    end
+    line = txns[port][txn].line;
+    check(!beat.err, $sformatf("port %0d data error on line %h", port, line));
+    check(beat.beat == txns[port][txn].beats[0], $sformatf(
+          "port %0d beat %0d out of order on line %h", port, beat.beat, line));
+    // A copy that is kept must be the latest. Data without a grant may be overtaken
+    // by a store that follows its snoop, but never be older than the request.
+    if (beat.state == ST_I) begin
+      if (beat.data != make_data(
+              line, beat.beat, data_version(beat.data)
+          ) || data_version(
+              beat.data
+          ) < txns[port][txn].gold_at_accept || data_version(
+              beat.data
+          ) > gold_of(
+              line
+          )) begin
+        txns[port][txn].data_ok = 0;
+        fail($sformatf(
+             "port %0d line %h beat %0d has version %0d, expected %0d to %0d",
+             port,
+             line,
+             beat.beat,
+             data_version(
+                 beat.data
+             ),
+             txns[port][txn].gold_at_accept,
+             gold_of(
+                 line
+             )
+             ));
+      end
+    end else if (beat.data != make_data(line, beat.beat, gold_of(line))) begin
+      txns[port][txn].data_ok = 0;
+      fail($sformatf(
+           "port %0d line %h beat %0d has version %0d, latest is %0d",
+           port,
+           line,
+           beat.beat,
+           data_version(
+               beat.data
+           ),
+           gold_of(
+               line
+           )
+           ));
+    end
+    if (txns[port][txn].beats == 0) begin
+      txns[port][txn].htag  = beat.htag;
+      txns[port][txn].state = beat.state;
+    end else begin
+      check(beat.htag == txns[port][txn].htag && beat.state == txns[port][txn].state, $sformatf(
+            "port %0d beats of line %h disagree", port, line));
+    end
+    txns[port][txn].beats++;
+    if (txns[port][txn].beats == BEATS) begin
+      grant_with_data(port, txn);
+    end
+  endfunction
+
+  function automatic void grant_with_data(int port, int unsigned txn);
+    line_addr_t line;
+    state_e state;
+    op_e op;
+    line = txns[port][txn].line;
+    state = txns[port][txn].state;
+    op = txns[port][txn].op;
+    grants_data[port]++;
+    last_data_cycle[port_key(port, line)] = cycle;
+    case (op)
+      OP_READ_ONCE: check(state == ST_I, $sformatf("read once granted %s", state.name()));
+      OP_READ_UNIQUE, OP_CLEAN_UNIQUE:
+      check(state == ST_UC, $sformatf("port %0d unique read granted %s", port, state.name()));
+      OP_READ_SHARED: begin
+        if (port < NUM_CPORTS && is_mei(port)) begin
+          check(state inside {ST_UC, ST_I}, $sformatf("MEI port %0d granted %s", port, state.name()
+                ));
+          check(state != ST_I || port_policy(port).read_nonalloc, $sformatf(
+                "port %0d granted I without the non-allocating policy", port));
+        end else begin
+          check(state inside {ST_S, ST_UC}, $sformatf("port %0d granted %s", port, state.name()));
+        end
+      end
+      default: fail($sformatf("port %0d data for %s", port, op.name()));
+    endcase
+    if (state != ST_I && port < NUM_CPORTS) begin
+      set_state(port, line, state, gold_of(line));
+      check_swmr(line);
+      rsp_queue[port].push_back('{kind: RSPI_COMP_ACK, htag: txns[port][txn].htag, had_line: 0,
+                                data: 0, dirty: 0, keep: 0});
+      if (state == ST_UC && ($urandom % 100) < store_pct) begin
+        store(port, line);
+      end
+    end
+    txns[port][txn].got_data = 1;
+    finish_txn(port, txn);
+  endfunction
+
+  // SNOOP ANSWERS
+  function automatic void answer_snoop(int port, csnp_t msg);
+    line_addr_t line;
+    key_t key;
+    state_e state;
+    logic had;
+    logic data;
+    logic dirty;
+    logic keep;
+    int unsigned version;
+    state_e next;
+    line = line_of(msg.addr);
+    key = port_key(port, line);
+    state = state_of(port, line);
+    had = 0;
+    data = 0;
+    dirty = 0;
+    keep = 0;
+    version = 0;
+    next = state;
+
+    if (wb_pending.exists(key) && !wb_cancel[key]) begin
+      // Answered from the write-back buffer, which any snoop here cancels
+      had = 1;
+      if (msg.op != SNP_INVALID) begin
+        data = 1;
+        dirty = 1;
+        version = wb_ver[key];
+      end
+      wb_cancel[key] = 1;
+    end else begin
+      case (state)
+        ST_S: begin
+          had = 1;
+          if (msg.op inside {SNP_UNIQUE, SNP_INVALID}) begin
+            next = ST_I;
+          end
+        end
+        ST_UC, ST_UD: begin
+          had = 1;
+          version = cver[key];
+          dirty = (state == ST_UD);
+          if (msg.op == SNP_INVALID) begin
+            check(state != ST_UD, $sformatf(
+                  "port %0d invalidated dirty line %h without data", port, line));
+            next  = ST_I;
+            dirty = 0;
+          end else begin
+            data = 1;
+            if (msg.op == SNP_CLEAN) begin
+              next = ST_UC;
+            end else if (msg.op == SNP_SHARED && !is_mei(port)) begin
+              next = ST_S;
+            end else begin
+              next = ST_I;
+            end
+          end
+        end
+        default: ;
+      endcase
+      if (next != state) begin
+        set_state(port, line, next, version);
+      end
+    end
+
+    if (data) begin
+      check(version == gold_of(line), $sformatf(
+            "port %0d holds line %h at version %0d, latest %0d", port, line, version, gold_of(line)
+            ));
+    end
+    keep = (next != ST_I) && !wb_pending.exists(key);
+    rsp_queue[port].push_back('{kind: RSPI_SNP_RESP, htag: msg.htag, had_line: had, data: data,
+                              dirty: dirty, keep: keep});
+    if (data) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        dat_queue.push_back('{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: dirty,
+                            cancel: 1'b0, byte_en: '1, data: make_data(line, beat[0], version)});
+      end
+    end
+  endfunction
+
+  // CYCLE LOOP
+  // Inputs are driven at the falling edge, and the handshakes are read one step
+  // later, when the slice's combinational outputs have settled.
+  initial begin
+    req_valid = '0;
+    req = '0;
+    rsp_in_valid = '0;
+    rsp_in = '0;
+    dat_in_valid = 1'b0;
+    dat_in = '0;
+    snp_ready = '0;
+    rsp_ready = '0;
+    dat_ready = '0;
+    aw_ready = 1'b0;
+    w_ready = 1'b0;
+    b_valid = 1'b0;
+    b = '0;
+    ar_ready = 1'b0;
+    r_valid = 1'b0;
+    r = '0;
+  end
+
+  always begin
+    @(negedge clk);
+    if (rst_n) begin
+      drive();
+      #1;
+      observe();
+    end
+  end
+
+  function automatic void drive();
+    // Requests
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      req_valid[port] = req_queue[port].size() > 0;
+      req[port] = req_valid[port] ? req_queue[port][0] : '0;
+    end
+
+    // Responses and data into the slice
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      rsp_in_valid[port] = rsp_queue[port].size() > 0;
+      rsp_in[port] = rsp_in_valid[port] ? rsp_queue[port][0] : '0;
+    end
+    dat_in_valid = dat_queue.size() > 0;
+    dat_in = dat_in_valid ? dat_queue[0] : '0;
+
+    // Outbound readiness
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rsp_ready[port] = ($urandom % 100) < out_ready_pct;
+      dat_ready[port] = ($urandom % 100) < out_ready_pct;
+    end
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      snp_ready[port] = ($urandom % 100) < out_ready_pct;
+    end
+
+    // Memory
+    ar_ready = ($urandom % 100) < ar_ready_pct;
+    aw_ready = 1'b1;
+    w_ready  = 1'b1;
+    if (!r_busy) begin
+      int pick;
+      pick = -1;
+      foreach (ar_jobs[i]) begin
+        if (ar_jobs[i].due <= cycle && (pick < 0 || $urandom % 2 == 0)) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        r_busy = 1;
+        r_id   = ar_jobs[pick].id;
+        r_line = ar_jobs[pick].line;
+        r_beat = 0;
+        ar_jobs.delete(pick);
+      end
+    end
+    r_valid = r_busy;
+    r = '0;
+    if (r_busy) begin
+      r.id   = r_id;
+      r.data = mem_read(r_line, r_beat);
+      r.resp = AXI_OKAY;
+      r.last = r_beat;
+    end
+    b_valid = b_jobs.size() > 0 && b_jobs[0].due <= cycle;
+    b = '0;
+    if (b_valid) begin
+      b.id   = b_jobs[0].id;
+      b.resp = AXI_OKAY;
+    end
+  endfunction
+
+  function automatic void observe();
+    // Requests accepted
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (req_valid[port] && req_ready[port]) begin
+        creq_t request;
+        request = req_queue[port].pop_front();
+        txns[port][int'(request.txn)].accepted = cycle;
+        txns[port][int'(request.txn)].gold_at_accept = gold_of(line_of(request.addr));
+        accept_cycle[port_key(port, line_of(request.addr))] = cycle;
+      end
+    end
+
+    // Inbound channels always sink
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      if (rsp_in_valid[port]) begin
+        void'(rsp_queue[port].pop_front());
+      end
+    end
+    if (dat_in_valid) begin
+      void'(dat_queue.pop_front());
+    end
+
+    // Outbound responses and data
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rsp_valid[port] && rsp_ready[port]) begin
+        take_rsp(port, rsp[port]);
+      end
+      if (dat_valid[port] && dat_ready[port]) begin
+        take_dat(port, dat[port]);
+      end
+    end
+
+    // Snoops
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      if (snp_valid[port] && snp_ready[port]) begin
+        int unsigned delay;
+        delay = snp_delay_min + ($urandom % (snp_delay_max - snp_delay_min + 1));
+        check(snp[port].htag.slice == slice_idx_t'(SLICE), "snoop with a foreign slice tag");
+        check(snp[port].addr[LINE_OFFSET_W-1:0] == '0, "snoop address not line aligned");
+        snoop_jobs[port].push_back('{msg: snp[port], due: cycle + delay});
+        snoops_seen[port]++;
+        last_snoop_cycle[port_key(port, line_of(snp[port].addr))] = cycle;
+        if (log_snoops) begin
+          snoop_log.push_back('{port: port, line: line_of(snp[port].addr), op: snp[port].op,
+                              cycle: cycle});
+        end
+      end
+      if (!hold_snoops[port]) begin
+        while (snoop_jobs[port].size() > 0 && snoop_jobs[port][0].due <= cycle) begin
+          answer_snoop(port, snoop_jobs[port][0].msg);
+          void'(snoop_jobs[port].pop_front());
+        end
+      end
+    end
+
+    // Memory
+    if (ar_valid && ar_ready) begin
+      line_addr_t line;
+      line = line_of(ar.addr);
+      check(
+          ar.addr[LINE_OFFSET_W-1:0] == '0 && ar.len == 8'd1 && ar.size == AXI_SIZE_32B
+            && ar.burst == AXI_BURST_INCR,
+          "AR is not a two-beat line burst");
+      ar_jobs.push_back('{id: ar.id, line: line, due: cycle + mem_latency()});
+      mem_reads[key_t'(line)] = mem_reads.exists(key_t'(line)) ? mem_reads[key_t'(line)] + 1 : 1;
+      last_ar_cycle[key_t'(line)] = cycle;
+    end
+    if (r_valid && r_ready) begin
+      if (r_beat) begin
+        r_busy = 0;
+      end
+      r_beat = 1;
+    end
+    if (aw_valid && aw_ready) begin
+      line_addr_t line;
+      line = line_of(aw.addr);
+      check(
+          aw.addr[LINE_OFFSET_W-1:0] == '0 && aw.len == 8'd1 && aw.size == AXI_SIZE_32B
+            && aw.burst == AXI_BURST_INCR,
+          "AW is not a two-beat line burst");
+      aw_jobs.push_back('{id: aw.id, line: line, due: 0});
+    end
+    if (w_valid && w_ready) begin
+      w_data[w_beats] = w.data;
+      w_strb[w_beats] = w.strb;
+      check(w.last == (w_beats == 1), "W last flag misplaced");
+      w_beats++;
+    end
+    if (w_beats == 2 && aw_jobs.size() > 0) begin
+      mem_job_t job;
+      job = aw_jobs.pop_front();
+      for (int beat = 0; beat < BEATS; beat++) begin
+        data_t old;
+        old = mem_read(job.line, beat[0]);
+        for (int i = 0; i < BYTE_EN_W; i++) begin
+          if (w_strb[beat][i]) begin
+            old[8*i+:8] = w_data[beat][8*i+:8];
+          end
+        end
+        mem[beat_key(job.line, beat[0])] = old;
+      end
+      w_beats = 0;
+      mem_writes[key_t'(job.line)] = mem_writes.exists(key_t'(job.line)) ?
+          mem_writes[key_t'(job.line)] + 1 : 1;
+      job.due = cycle + mem_latency();
+      b_jobs.push_back(job);
+    end
+    if (b_valid && b_ready) begin
+      mem_job_t job;
+      job = b_jobs.pop_front();
+      last_b_cycle[key_t'(job.line)] = cycle;
+    end
+    if (ar_valid && first_ar_cycle < 0) begin
+      first_ar_cycle = cycle;
+    end
+  endfunction
+
+  // TEST HELPERS
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every port is idle and every snoop has been answered
+  task automatic quiesce(string what);
+    longint start;
+    bit idle;
+    start = cycle;
+    idle  = 0;
+    while (!idle) begin
+      @(posedge clk);
+      idle = 1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (outstanding[port] != 0 || req_queue[port].size() != 0) begin
+          idle = 0;
+        end
+      end
+      for (int port = 0; port < NUM_CPORTS; port++) begin
+        if (snoop_jobs[port].size() != 0 || rsp_queue[port].size() != 0) begin
+          idle = 0;
+        end
+      end
+      if (dat_queue.size() != 0 || ar_jobs.size() != 0 || b_jobs.size() != 0 || r_busy) begin
+        idle = 0;
+      end
+      if (u_slice.trk_arb_free != '1) begin
+        idle = 0;
+      end
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: no quiet state after 20000 cycles", what));
+        dump_outstanding();
+        return;
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  function automatic void dump_outstanding();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (txns[port][txn].valid) begin
+          $display("  port %0d txn %0d %s line %h accepted %0d retried %0d beats %0d", port, txn,
+                   txns[port][txn].op.name(), txns[port][txn].line, txns[port][txn].accepted,
+                   txns[port][txn].retried, txns[port][txn].beats);
+        end
+      end
+    end
+  endfunction
+
+  // Run one request to completion
+  task automatic run(int port, op_e op, line_addr_t line);
+    int unsigned txn;
+    txn = issue(port, op, line);
+    while (txns[port][txn].valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Hold a line at a port: read it unique and store to it, or read it shared
+  task automatic own(int port, line_addr_t line);
+    run(port, OP_READ_UNIQUE, line);
+    if (state_of(port, line) == ST_UC) begin
+      store(port, line);
+    end
+  endtask
+
+  // FILTER BACKDOOR
+  // Entries are read from the flop arrays of the way banks. Data bits sit in the low
+  // bits of each code word, so the entry is read without decoding.
+  localparam int unsigned ENTRY_W = $bits(sf_entry_t);
+
+  typedef logic [ENTRY_CODE_W-1:0] entry_code_t;
+
+  set_t        peek_set = '0;
+  entry_code_t peek_code      [NUM_WAYS];
+  set_t        poke_set;
+  entry_code_t poke_code;
+  logic        poke_en = 1'b0;
+  way_t        poke_way;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_backdoor
+    assign peek_code[way] = u_slice.u_sf.g_way[way].u_bank.g_flop.word_q[peek_set];
+
+    always @(poke_en) begin
+      if (poke_en && poke_way == way_t'(way)) begin
+        force u_slice.u_sf.g_way[way].u_bank.wr_en = 1'b1;
+        force u_slice.u_sf.g_way[way].u_bank.wr_addr = poke_set;
+        force u_slice.u_sf.g_way[way].u_bank.wr_data = poke_code;
+      end else begin
+        release u_slice.u_sf.g_way[way].u_bank.wr_en;
+        release u_slice.u_sf.g_way[way].u_bank.wr_addr;
+        release u_slice.u_sf.g_way[way].u_bank.wr_data;
+      end
+    end
+  end
+
+  function automatic sf_entry_t entry_at(int unsigned way);
+    return peek_code[way][ENTRY_W-1:0];
+  endfunction
+
+  // Way holding a line, or -1
+  task automatic find_way(line_addr_t line, output int found);
+    peek_set = set_of(line);
+    #1;
+    found = -1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      sf_entry_t entry;
+      entry = entry_at(way);
+      if (entry.state != ST_I && entry.tag == tag_of(line)) begin
+        found = way;
+      end
+    end
+  endtask
+
+  // Flip two bits of a stored way for one idle cycle of its write port
+  task automatic inject_ue(set_t set, way_t way);
+    @(negedge clk);
+    peek_set = set;
+    #1;
+    poke_set  = set;
+    poke_way  = way;
+    poke_code = peek_code[way] ^ entry_code_t'(39'h3);
+    poke_en   = 1'b1;
+    @(negedge clk);
+    poke_en = 1'b0;
+  endtask
+
+  // Every line a cluster holds has its presence bit in the filter
+  task automatic check_inclusion();
+    key_t keys[$];
+    foreach (cstate[key]) begin
+      keys.push_back(key);
+    end
+    foreach (keys[i]) begin
+      int port;
+      line_addr_t line;
+      int way;
+      sf_entry_t entry;
+      port = int'(keys[i] >> 40);
+      line = line_addr_t'(keys[i]);
+      find_way(line, way);
+      if (way < 0) begin
+        // A lost set may have dropped the entry; its lookups broadcast instead
+        peek_set = set_of(line);
+        #1;
+        check(u_slice.u_sf.u_state_ram.g_flop.word_q[set_of(line)][PLRU_W], $sformatf(
+              "port %0d holds line %h with no filter entry", port, line));
+      end else begin
+        entry = entry_at(way);
+        check(entry.presence[port], $sformatf(
+              "port %0d holds line %h without its presence bit", port, line));
+        if (cstate[keys[i]] inside {ST_UC, ST_UD}) begin
+          check(
+              (entry.state inside {ST_UC, ST_UD}) && entry.presence == (cport_vec_t'(1) << port),
+              $sformatf(
+              "owner %0d of line %h but entry %s %b", port, line, entry.state.name(), entry.presence
+              ));
+        end
+      end
+    end
+  endtask
+
+  // Memory holds the latest version of every line that no cluster holds dirty
+  function automatic void check_memory();
+    foreach (gold[key]) begin
+      bit dirty_somewhere;
+      line_addr_t line;
+      line = line_addr_t'(key);
+      dirty_somewhere = 0;
+      for (int port = 0; port < NUM_CPORTS; port++) begin
+        if (state_of(port, line) == ST_UD) begin
+          dirty_somewhere = 1;
+        end
+      end
+      if (!dirty_somewhere) begin
+        check(data_version(mem_read(line, 0)) == gold[key] && mem_read(line, 0) == make_data(
+              line, 0, gold[key]) && mem_read(line, 1) == make_data(line, 1, gold[key]), $sformatf(
+              "memory holds version %0d of line %h, latest is %0d",
+              data_version(
+                  mem_read(line, 0)
+              ),
+              line,
+              gold[key]
+              ));
+      end
+    end
+  endfunction
+
+  // FLOW STATISTICS
+  // Counts of the flow starts, read from the decide stage's record, so a run shows
+  // which paths it has covered.
+  int unsigned flow_count[8];
+  int unsigned lost_lookups = 0;
+  int unsigned victims = 0;
+  int unsigned deferred_victims = 0;
+  int unsigned reruns = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_slice.dec_trk_start_s4.valid) begin
+      flow_count[int'(u_slice.dec_trk_start_s4.flow)]++;
+      if (u_slice.dec_trk_start_s4.vic_valid) begin
+        victims++;
+        if (!u_slice.dec_trk_start_s4.vic_snp_sent) begin
+          deferred_victims++;
+        end
+      end
+    end
+    if (rst_n && u_slice.sf_op_s3.valid && u_slice.sf_dec_lookup_s3.lost
+        && (u_slice.sf_op_s3.kind inside {PK_NEW, PK_RERUN})) begin
+      lost_lookups++;
+    end
+    if (rst_n && u_slice.trk_arb_rerun_valid && u_slice.arb_trk_rerun_ready) begin
+      reruns++;
+    end
+  end
+
+  function automatic void report_flows(string what);
+    $display("%s: reads %0d, upgrades %0d, write-backs %0d, evicts %0d, refused %0d, replays %0d",
+             what, flow_count[0], flow_count[1], flow_count[2], flow_count[3], flow_count[4],
+             flow_count[5]);
+    $display("%s: victims %0d (%0d after a broadcast), lost-set lookups %0d, reruns %0d", what,
+             victims, deferred_victims, lost_lookups, reruns);
+  endfunction
+
+  // TAG AND PROTOCOL ERRORS
+  always @(posedge clk) begin
+    if (rst_n && status.tag_err) begin
+      fail($sformatf("slice reported a tag error from port %0d", status.tag_err_port));
+    end
+    if (rst_n && status.mem_err) begin
+      fail("slice reported a memory error");
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > TIMEOUT_CYCLES) begin
+      fail("timeout");
+      dump_outstanding();
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+
+  // DIRECTED CASES
+
+  // Unloaded miss and owned read, counted from the acceptance cycle at the slice
+  task automatic test_latency();
+    line_addr_t miss_line;
+    line_addr_t owned_line;
+    int unsigned txn;
+    longint miss_cycles;
+    longint owned_cycles;
+    miss_line = make_line(5, 'h100);
+    owned_line = make_line(5, 'h101);
+
+    txn = issue(0, OP_READ_SHARED, miss_line);
+    while (txns[0][txn].valid) @(posedge clk);
+    miss_cycles = last_ar_cycle[key_t'(miss_line)] - accept_cycle[port_key(0, miss_line)];
+
+    own(1, owned_line);
+    quiesce("latency setup");
+    txn = issue(0, OP_READ_SHARED, owned_line);
+    while (txns[0][txn].valid) @(posedge clk);
+    owned_cycles = last_snoop_cycle[port_key(1, owned_line)] -
+        accept_cycle[port_key(0, owned_line)];
+
+    $display("latency: unloaded miss, acceptance to AR valid: %0d cycles (limit 6)", miss_cycles);
+    $display("latency: owned read, acceptance to snoop out of the slice: %0d cycles (limit 4)",
+             owned_cycles);
+    check(miss_cycles <= 6, "unloaded miss misses its latency target");
+    check(owned_cycles <= 4, "owned read misses its latency target");
+    quiesce("latency");
+  endtask
+
+  // Two sharers upgrade at once: the loser has lost its copy and must get data
+  task automatic test_upgrade_race();
+    line_addr_t  line;
+    int unsigned txn0;
+    int unsigned txn1;
+    int unsigned dataless;
+    int unsigned with_data;
+    line = make_line(6, 'h200);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    check(state_of(0, line) == ST_S && state_of(1, line) == ST_S, "upgrade race: no two sharers");
+    dataless = grants_dataless[0] + grants_dataless[1];
+    with_data = grants_data[0] + grants_data[1];
+    store_pct = 100;
+    txn0 = issue(0, OP_CLEAN_UNIQUE, line);
+    txn1 = issue(1, OP_CLEAN_UNIQUE, line);
+    while (txns[0][txn0].valid || txns[1][txn1].valid) @(posedge clk);
+    store_pct = 50;
+    check(grants_dataless[0] + grants_dataless[1] - dataless == 1,
+          "upgrade race: not exactly one dataless grant");
+    check(grants_data[0] + grants_data[1] - with_data == 1,
+          "upgrade race: the upgrade without a copy got no data");
+    check_swmr(line);
+    quiesce("upgrade race");
+  endtask
+
+  // Write-back that crosses a snoop (cancelled), and one that wins the race
+  task automatic test_writeback_race();
+    line_addr_t  line;
+    int unsigned reader;
+    int unsigned writer;
+    int unsigned writes;
+    int unsigned cancelled;
+
+    line = make_line(7, 'h300);
+    own(0, line);
+    writes = mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0;
+    cancelled = wb_cancelled;
+    reader = issue(1, OP_READ_UNIQUE, line);
+    while (txns[1][reader].accepted < 0) @(posedge clk);
+    writer = issue(0, OP_WRITE_BACK, line);
+    while (txns[0][writer].valid || txns[1][reader].valid) @(posedge clk);
+    check(wb_cancelled - cancelled == 1, "crossed write-back: data not sent as cancelled");
+    check(mem_writes[key_t'(line)] - writes == 1,
+          "crossed write-back: expected one memory write (the snoop data) only");
+    check(state_of(1, line) inside {ST_UC, ST_UD}, "crossed write-back: reader holds no copy");
+    quiesce("crossed write-back");
+
+    line = make_line(7, 'h301);
+    own(0, line);
+    writes = mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0;
+    writer = issue(0, OP_WRITE_BACK, line);
+    while (txns[0][writer].accepted < 0) @(posedge clk);
+    reader = issue(1, OP_READ_UNIQUE, line);
+    while (txns[0][writer].valid || txns[1][reader].valid) @(posedge clk);
+    check(mem_writes[key_t'(line)] - writes == 1, "winning write-back: expected one memory write");
+    check(last_ar_cycle[key_t'(line)] > last_b_cycle[key_t'(line)],
+          "winning write-back: the read reached memory before the write was done");
+    quiesce("winning write-back");
+  endtask
+
+  // Fill a set with dirty lines of one port
+  task automatic fill_set(int port, int unsigned set, int unsigned tag_base, int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      own(port, make_line(set, tag_base + i));
+    end
+  endtask
+
+  // Back-invalidation of a dirty MEI victim while a request to the victim waits
+  task automatic test_victim_wait();
+    line_addr_t  line;
+    line_addr_t  victim;
+    int unsigned requester;
+    int unsigned waiter;
+    int unsigned seen;
+
+    fill_set(2, 9, 'h400, NUM_WAYS);
+    quiesce("victim fill");
+    hold_snoops[2] = 1;
+    seen = snoops_seen[2];
+    line = make_line(9, 'h4ff);
+    requester = issue(0, OP_READ_SHARED, line);
+    while (snoops_seen[2] == seen) @(posedge clk);
+    victim = line_of(snoop_jobs[2][0].msg.addr);
+    check(snoop_jobs[2][0].msg.op == SNP_UNIQUE, "victim of an owner not snooped unique");
+    check(state_of(2, victim) == ST_UD, "victim test: the victim is not dirty");
+    waiter = issue(3, OP_READ_SHARED, victim);
+    wait_cycles(60);
+    check(!txns[0][requester].valid, "victim test: the requester waited for its victim");
+    check(txns[3][waiter].valid, "victim test: the request to the victim did not wait");
+    hold_snoops[2] = 0;
+    while (txns[3][waiter].valid) @(posedge clk);
+    check(state_of(2, victim) == ST_I, "victim test: the victim owner kept its copy");
+    check(last_ar_cycle[key_t'(victim)] > last_b_cycle[key_t'(victim)],
+          "victim test: the victim was read before its data reached memory");
+    quiesce("victim wait");
+  endtask
+
+  // Upgrade in a lost set runs as a read unique with data and a broadcast
+  task automatic test_lost_upgrade();
+    line_addr_t line;
+    line_addr_t lost_line;
+    int way;
+    int unsigned txn;
+    int unsigned dataless;
+    int unsigned with_data;
+    int unsigned seen[NUM_CPORTS];
+
+    line = make_line(11, 'h500);
+    lost_line = make_line(11, 'h501);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    own(3, lost_line);
+    quiesce("lost upgrade setup");
+    find_way(lost_line, way);
+    check(way >= 0, "lost upgrade: no entry to corrupt");
+    inject_ue(set_of(lost_line), way_t'(way));
+
+    dataless = grants_dataless[0];
+    with_data = grants_data[0];
+    seen = snoops_seen;
+    txn = issue(0, OP_CLEAN_UNIQUE, line);
+    while (txns[0][txn].valid) @(posedge clk);
+    check(grants_dataless[0] == dataless && grants_data[0] == with_data + 1,
+          "lost upgrade: not answered with data");
+    for (int port = 1; port < NUM_CPORTS; port++) begin
+      check(snoops_seen[port] > seen[port], $sformatf("lost upgrade: port %0d not snooped", port));
+    end
+    check(snoops_seen[0] == seen[0], "lost upgrade: the requester was snooped");
+    check(state_of(1, line) == ST_I, "lost upgrade: the other sharer kept its copy");
+
+    // The lost line is found by the broadcast in its owner
+    run(1, OP_READ_SHARED, lost_line);
+    check(state_of(1, lost_line) == ST_S && state_of(3, lost_line) == ST_I,
+          "lost line: not moved from its MEI owner");
+    quiesce("lost upgrade");
+  endtask
+
+  // Broadcast miss in a full lost set whose victim is dirty
+  task automatic test_lost_victim();
+    line_addr_t lost_line;
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned writes;
+    longint start;
+    int found;
+
+    lost_line = make_line(13, 'h600);
+    own(2, lost_line);
+    fill_set(3, 13, 'h601, NUM_WAYS - 1);
+    quiesce("lost victim setup");
+    find_way(lost_line, way);
+    check(way >= 0, "lost victim: no entry to corrupt");
+    inject_ue(set_of(lost_line), way_t'(way));
+
+    // A miss finds the error, flags the set and takes the corrupted way
+    line = make_line(13, 'h6ff);
+    own(4, line);
+    quiesce("lost victim flag");
+
+    writes = mem_writes.exists(key_t'(lost_line)) ? mem_writes[key_t'(lost_line)] : 0;
+    snoop_log.delete();
+    log_snoops = 1;
+    start = cycle;
+    txn = issue(1, OP_READ_SHARED, lost_line);
+    while (txns[1][txn].valid) @(posedge clk);
+    quiesce("lost victim");
+    log_snoops = 0;
+
+    check(state_of(1, lost_line) == ST_S && state_of(2, lost_line) == ST_I,
+          "lost victim: the dirty lost line was not taken from its owner");
+    check(mem_writes[key_t'(lost_line)] - writes == 1, "lost victim: dirty data not written");
+    found = 0;
+    foreach (snoop_log[i]) begin
+      if (verbose) begin
+        $display("  snoop port %0d line %h %s cycle %0d", snoop_log[i].port, snoop_log[i].line,
+                 snoop_log[i].op.name(), snoop_log[i].cycle);
+      end
+      if (snoop_log[i].line != lost_line) begin
+        found++;
+        check(snoop_log[i].op == SNP_UNIQUE, "lost victim: the victim owner not snooped unique");
+        check(snoop_log[i].cycle > last_b_cycle[key_t'(lost_line)],
+              "lost victim: the victim was snooped before the broadcast data drained");
+        check(state_of(snoop_log[i].port, snoop_log[i].line) == ST_I,
+              "lost victim: the victim owner kept its copy");
+        check(mem_writes.exists(key_t'(snoop_log[i].line)
+              ) && last_b_cycle[key_t'(snoop_log[i].line)] > start,
+              "lost victim: dirty victim data not written");
+      end else begin
+        check(snoop_log[i].op == SNP_SHARED, "lost victim: broadcast is not a shared snoop");
+      end
+    end
+    check(found == 1, $sformatf("lost victim: %0d victim snoops, expected one", found));
+  endtask
+
+  // RANDOM TRAFFIC
+  bit traffic_on = 0;
+  int unsigned pool_set_base = 20;
+  int unsigned pool_sets = 3;
+  int unsigned pool_tags = 22;
+  int unsigned max_outstanding = 4;
+  int unsigned issue_pct = 30;
+  int unsigned refuse_pct = 0;
+  int unsigned ue_pct = 0;  // per mille per cycle
+
+  function automatic line_addr_t pool_line();
+    return make_line(pool_set_base + ($urandom % pool_sets), 'h700 + ($urandom % pool_tags));
+  endfunction
+
+  function automatic void random_step(int port);
+    line_addr_t line;
+    key_t key;
+    int unsigned pick;
+    line = pool_line();
+    key  = port_key(port, line);
+    pick = $urandom % 100;
+    if (port >= NUM_CPORTS) begin
+      if (outstanding[port] < 2) begin
+        void'(issue(port, OP_READ_ONCE, line, qos_t'($urandom)));
+      end
+      return;
+    end
+    if (outstanding[port] >= max_outstanding || line_busy.exists(
+            key
+        ) || wb_pending.exists(
+            key
+        )) begin
+      return;
+    end
+    if (($urandom % 100) < refuse_pct) begin
+      op_e later_ops[5] = '{
+          OP_WRITE_FULL,
+          OP_WRITE_PARTIAL,
+          OP_ATOMIC,
+          OP_CLEAN_SHARED,
+          OP_MAKE_INVALID
+      };
+      void'(issue(port, later_ops[$urandom%5], line, qos_t'($urandom)));
+      return;
+    end
+    case (state_of(
+        port, line
+    ))
+      ST_I: begin
+        if (pick < 45) void'(issue(port, OP_READ_SHARED, line, qos_t'($urandom)));
+        else if (pick < 75) void'(issue(port, OP_READ_UNIQUE, line, qos_t'($urandom)));
+        else if (pick < 85) void'(issue(port, OP_READ_ONCE, line, qos_t'($urandom)));
+      end
+      ST_S: begin
+        if (pick < 40) void'(issue(port, OP_CLEAN_UNIQUE, line, qos_t'($urandom)));
+        else if (pick < 70) void'(issue(port, OP_EVICT, line, qos_t'($urandom)));
+      end
+      ST_UC: begin
+        if (pick < 40) store(port, line);
+        else if (pick < 70) void'(issue(port, OP_EVICT, line, qos_t'($urandom)));
+      end
+      ST_UD: begin
+        if (pick < 30) store(port, line);
+        else if (pick < 70) void'(issue(port, OP_WRITE_BACK, line, qos_t'($urandom)));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (traffic_on) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (($urandom % 100) < issue_pct) begin
+          random_step(port);
+        end
+      end
+    end
+  end
+
+  // Uncorrectable errors in the pool's sets, injected only in a cycle without a
+  // filter write so the forced write port drops no real write
+  int unsigned ue_injected = 0;
+
+  always begin
+    @(negedge clk);
+    if (traffic_on && ue_pct != 0 && ($urandom % 1000) < ue_pct) begin
+      #1;
+      if (!u_slice.sf_op_s4.valid && !u_slice.arb_sf_op_s0.valid && u_slice.sf_arb_init_done) begin
+        int unsigned set;
+        int unsigned way;
+        set = pool_set_base + ($urandom % pool_sets);
+        way = $urandom % NUM_WAYS;
+        peek_set = set_t'(set);
+        #1;
+        poke_set  = set_t'(set);
+        poke_way  = way_t'(way);
+        poke_code = peek_code[way] ^ entry_code_t'(39'h3 << ($urandom % 30));
+        poke_en   = 1'b1;
+        ue_injected++;
+        @(negedge clk);
+        poke_en = 1'b0;
+      end
+    end
+  end
+
+  task automatic test_random(string what, int unsigned cycles);
+    int unsigned done;
+    done = done_count;
+    traffic_on = 1;
+    wait_cycles(cycles);
+    traffic_on = 0;
+    quiesce(what);
+    $display(
+        "%s: %0d requests completed, %0d retries, %0d write-backs cancelled, %0d refused, %0d errors injected",
+        what, done_count - done, retries, wb_cancelled, refused, ue_injected);
+    check(done_count - done > cycles / 20, $sformatf("%s: too few requests completed", what));
+  endtask
+
+  // Refused requests get an error response and free their tracker
+  task automatic test_refused();
+    int unsigned refused_before;
+    refused_before = refused;
+    run(0, OP_ATOMIC, make_line(15, 'h800));
+    run(1, OP_WRITE_FULL, make_line(15, 'h801));
+    run(6, OP_WRITE_PARTIAL, make_line(15, 'h802));
+    run(3, OP_CLEAN_INVALID, make_line(15, 'h803));
+    check(refused - refused_before == 4, "refused requests not answered with an error");
+    quiesce("refused");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    $display("tb_slice: slice %0d, %0d caching ports, %0d trackers", SLICE, NUM_CPORTS, NUM_TRK);
+    rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!status.init_done) @(posedge clk);
+    wait_cycles(4);
+
+    test_latency();
+    test_upgrade_race();
+    test_writeback_race();
+    test_victim_wait();
+    test_lost_upgrade();
+    test_lost_victim();
+    test_refused();
+
+    // Mixed traffic over three sets, with backpressure and slow snoops
+    snp_delay_min = 1;
+    snp_delay_max = 24;
+    mem_lat_min = 5;
+    mem_lat_max = 60;
+    out_ready_pct = 80;
+    ar_ready_pct = 90;
+    refuse_pct = 2;
+    test_random("random traffic", random_cycles);
+
+    // One hot set with many trackers: chains, replays and retries
+    pool_set_base = 30;
+    pool_sets = 1;
+    pool_tags = 64;
+    max_outstanding = 16;
+    issue_pct = 100;
+    mem_lat_min = 80;
+    mem_lat_max = 160;
+    test_random("hot set", random_cycles);
+
+    // More requests than trackers: retries and credit grants
+    pool_set_base = 60;
+    pool_sets = 32;
+    pool_tags = 6;
+    max_outstanding = 16;
+    issue_pct = 100;
+    mem_lat_min = 150;
+    mem_lat_max = 200;
+    test_random("saturation", random_cycles / 2);
+
+    // Lost sets: errors injected while traffic runs
+    pool_set_base = 40;
+    pool_sets = 2;
+    pool_tags = 24;
+    max_outstanding = 4;
+    issue_pct = 30;
+    mem_lat_min = 5;
+    mem_lat_max = 40;
+    ue_pct = 5;
+    test_random("lost sets", random_cycles);
+    ue_pct = 0;
+
+    check_memory();
+    check_inclusion();
+    report_flows("flows");
+    $display("tb_slice: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+endmodule
