@@ -66,6 +66,7 @@ unit_sf_smoke_small.top := tb_sf_smoke
 unit_sf_smoke_small.files := dv/unit/sf/tb_sf_smoke.sv
 unit_sf_smoke_small.seeds := 1
 unit_sf_smoke_small.dut := ihn_sf
+
 TESTS += unit_sf
 unit_sf.build := large
 unit_sf.top := tb_sf
@@ -79,6 +80,33 @@ unit_sf_small.top := tb_sf
 unit_sf_small.files := dv/unit/sf/sf_model.c dv/unit/sf/tb_sf.sv
 unit_sf_small.seeds := 1 2 3
 unit_sf_small.dut := ihn_sf
+
+# ARBITER AND HAZARD UNIT
+# Both units of s0 and s1 against models of the pipeline, trackers and ports, with
+# the wait-chain races of the design review and random traffic under retry.
+TESTS += unit_arb_hazard
+unit_arb_hazard.build := large
+unit_arb_hazard.top := tb_arb_hazard
+unit_arb_hazard.files := dv/unit/arb_hazard/tb_arb_hazard.sv
+unit_arb_hazard.seeds := 1 2 3
+unit_arb_hazard.dut := ihn_hazard
+
+TESTS += unit_arb_hazard_small
+unit_arb_hazard_small.build := small
+unit_arb_hazard_small.top := tb_arb_hazard
+unit_arb_hazard_small.files := dv/unit/arb_hazard/tb_arb_hazard.sv
+unit_arb_hazard_small.seeds := 1 2
+unit_arb_hazard_small.dut := ihn_hazard
+
+# SLICE FLOWS
+# Caching flows of one slice against cluster and memory models at its boundary,
+# with the directed races, the lost-set cases and the latency targets.
+TESTS += slice_flows
+slice_flows.build := large
+slice_flows.top := tb_slice
+slice_flows.files := dv/unit/slice/tb_slice.sv
+slice_flows.seeds := 1 2 3 4
+slice_flows.dut := ihn_slice
 
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
@@ -126,31 +154,129 @@ unit_regs_small.files := dv/unit/regs/tb_regs.sv
 unit_regs_small.seeds := 1 2
 unit_regs_small.dut := ihn_regs
 
+# TOP LEVEL
+# The top-level tests check the ports against the reference model in dv/model. A test
+# marked known fails today and stands in the known-issues list of doc/verification.rst.
+# The self-tests run the same testbench against a behavioural home written from the
+# specification.
+TOP_TB := dv/tb/tb_top.f
+TOP_REFHOME := dv/tb/ihn_tb_refhome.sv
 
-# ARBITER AND HAZARD UNIT
-# Both units of s0 and s1 against models of the pipeline, trackers and ports, with
-# the wait-chain races of the design review and random traffic under retry.
-TESTS += unit_arb_hazard
-unit_arb_hazard.build := large
-unit_arb_hazard.top := tb_arb_hazard
-unit_arb_hazard.files := dv/unit/arb_hazard/tb_arb_hazard.sv
-unit_arb_hazard.seeds := 1 2 3
-unit_arb_hazard.dut := ihn_hazard
+TESTS += tb_top_smoke
+tb_top_smoke.build := large
+tb_top_smoke.top := tb_top_smoke
+tb_top_smoke.files := $(TOP_TB) dv/tests/tb_top_smoke.sv
+tb_top_smoke.seeds := 1 2
 
-TESTS += unit_arb_hazard_small
-unit_arb_hazard_small.build := small
-unit_arb_hazard_small.top := tb_arb_hazard
-unit_arb_hazard_small.files := dv/unit/arb_hazard/tb_arb_hazard.sv
-unit_arb_hazard_small.seeds := 1 2
-unit_arb_hazard_small.dut := ihn_hazard
+TESTS += tb_top_smoke_small
+tb_top_smoke_small.build := small
+tb_top_smoke_small.top := tb_top_smoke
+tb_top_smoke_small.files := $(TOP_TB) dv/tests/tb_top_smoke.sv
+tb_top_smoke_small.seeds := 1
 
-# SLICE FLOWS
-# Caching flows of one slice against cluster and memory models at its boundary,
-# with the directed races, the lost-set cases and the latency targets.
-TESTS += slice_flows
-slice_flows.build := large
-slice_flows.top := tb_slice
-slice_flows.files := dv/unit/slice/tb_slice.sv
-slice_flows.seeds := 1 2 3 4
-slice_flows.dut := ihn_slice
+TESTS += tb_top_random
+tb_top_random.build := large
+tb_top_random.top := tb_top_random
+tb_top_random.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random.seeds := 1 2 3 4
+tb_top_random.dut := ihn_top
+tb_top_random.timeout := 1200
+tb_top_random.known := yes
 
+TESTS += tb_top_random_small
+tb_top_random_small.build := small
+tb_top_random_small.top := tb_top_random
+tb_top_random_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_small.seeds := 1 2
+tb_top_random_small.dut := ihn_top
+tb_top_random_small.timeout := 1200
+tb_top_random_small.known := yes
+
+TESTS += tb_top_reset
+tb_top_reset.build := large
+tb_top_reset.top := tb_top_reset
+tb_top_reset.files := $(TOP_TB) dv/tests/tb_top_reset.sv
+tb_top_reset.seeds := 1 2
+tb_top_reset.dut := ihn_top
+tb_top_reset.known := yes
+
+TESTS += tb_top_reset_small
+tb_top_reset_small.build := small
+tb_top_reset_small.top := tb_top_reset
+tb_top_reset_small.files := $(TOP_TB) dv/tests/tb_top_reset.sv
+tb_top_reset_small.seeds := 1
+tb_top_reset_small.dut := ihn_top
+tb_top_reset_small.known := yes
+
+TESTS += tb_top_latency
+tb_top_latency.build := large
+tb_top_latency.top := tb_top_latency
+tb_top_latency.files := $(TOP_TB) dv/tests/tb_top_latency.sv
+tb_top_latency.seeds := 1
+
+TESTS += tb_top_saturation
+tb_top_saturation.build := large
+tb_top_saturation.top := tb_top_saturation
+tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
+tb_top_saturation.seeds := 1
+tb_top_saturation.timeout := 1200
+tb_top_saturation.known := yes
+
+TESTS += tb_top_streaming
+tb_top_streaming.build := large
+tb_top_streaming.top := tb_top_streaming
+tb_top_streaming.files := $(TOP_TB) dv/tests/tb_top_streaming.sv
+tb_top_streaming.seeds := 1
+tb_top_streaming.known := yes
+
+TESTS += tb_top_wb_race
+tb_top_wb_race.build := large
+tb_top_wb_race.top := tb_top_wb_race
+tb_top_wb_race.files := $(TOP_TB) dv/tests/tb_top_wb_race.sv
+tb_top_wb_race.seeds := 1 2
+tb_top_wb_race.known := yes
+
+TESTS += tb_top_backinv
+tb_top_backinv.build := large
+tb_top_backinv.top := tb_top_backinv
+tb_top_backinv.files := $(TOP_TB) dv/tests/tb_top_backinv.sv
+tb_top_backinv.seeds := 1 2
+
+TESTS += tb_top_backinv_small
+tb_top_backinv_small.build := small
+tb_top_backinv_small.top := tb_top_backinv
+tb_top_backinv_small.files := $(TOP_TB) dv/tests/tb_top_backinv.sv
+tb_top_backinv_small.seeds := 1
+
+TESTS += tb_top_upgrades
+tb_top_upgrades.build := large
+tb_top_upgrades.top := tb_top_upgrades
+tb_top_upgrades.files := $(TOP_TB) dv/tests/tb_top_upgrades.sv
+tb_top_upgrades.seeds := 1 2
+
+TESTS += tb_top_home_reset
+tb_top_home_reset.build := large
+tb_top_home_reset.top := tb_top_home_reset
+tb_top_home_reset.files := $(TOP_TB) dv/tests/tb_top_home_reset.sv
+tb_top_home_reset.seeds := 1
+tb_top_home_reset.dut := ihn_top
+
+TESTS += tb_top_selftest
+tb_top_selftest.build := large
+tb_top_selftest.top := tb_top_random
+tb_top_selftest.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_random.sv
+tb_top_selftest.defines := IHN_TB_REFHOME
+tb_top_selftest.seeds := 1 3
+
+TESTS += tb_top_selftest_small
+tb_top_selftest_small.build := small
+tb_top_selftest_small.top := tb_top_random
+tb_top_selftest_small.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_random.sv
+tb_top_selftest_small.defines := IHN_TB_REFHOME
+tb_top_selftest_small.seeds := 1
+
+TESTS += tb_top_memerr
+tb_top_memerr.build := large
+tb_top_memerr.top := tb_top_memerr
+tb_top_memerr.files := $(TOP_TB) dv/tests/tb_top_memerr.sv
+tb_top_memerr.seeds := 1

@@ -1,0 +1,505 @@
+// Shared state, settings, data patterns and reference-model imports of the top-level testbench.
+package ihn_tb_pkg;
+
+  import ihn_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void ihn_model_init(
+    input int cports,
+    input int slices,
+    input int slice_bits,
+    input int set_bits,
+    input int pool_size
+  );
+  import "DPI-C" function void ihn_model_add_line(
+    input int          index,
+    input longint unsigned line
+  );
+  import "DPI-C" function int ihn_model_reg_write(
+    input int          port,
+    input int          offset,
+    input int unsigned value
+  );
+  import "DPI-C" function int ihn_model_reg_expect(
+    input  int          port,
+    input  int          offset,
+    output int unsigned value
+  );
+  import "DPI-C" function void ihn_model_coh(
+    input int     port,
+    input int     state,
+    input longint cycle
+  );
+  import "DPI-C" function int ihn_model_req(
+    input int     port,
+    input int     txn,
+    input int     native_op,
+    input int     index,
+    input int     qos,
+    input int     granted,
+    input longint cycle
+  );
+  import "DPI-C" function int ihn_model_rsp(
+    input int     port,
+    input int     txn,
+    input int     kind,
+    input int     htag,
+    input int     state,
+    input int     slice,
+    input int     qos,
+    input longint cycle
+  );
+  import "DPI-C" function int ihn_model_data(
+    input int          port,
+    input int          txn,
+    input int          htag,
+    input int          state,
+    input int          err,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function int ihn_model_snoop(
+    input int          port,
+    input int          native_op,
+    input int          index,
+    input int          htag,
+    input int          had_line,
+    input int          data,
+    input int          dirty,
+    input int          keep,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function int ihn_model_wb_data(
+    input int          port,
+    input int          txn,
+    input int          cancel,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function int ihn_model_store(
+    input int          port,
+    input int          index,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function void ihn_model_load(
+    input int          port,
+    input int          index,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function int ihn_model_mem_write(
+    input int          slice,
+    input int          index,
+    input int          valid_pattern,
+    input int unsigned id,
+    input longint      cycle
+  );
+  import "DPI-C" function int ihn_model_link_down(
+    input int     port,
+    input longint cycle
+  );
+  import "DPI-C" function int ihn_model_home_reset(input longint cycle);
+  import "DPI-C" function void ihn_model_epoch_line(
+    input int          index,
+    input int unsigned id
+  );
+  import "DPI-C" function int ihn_model_settle(input longint cycle);
+  import "DPI-C" function int ihn_model_dir(
+    input  int index,
+    output int state,
+    output int presence
+  );
+  import "DPI-C" function int ihn_model_final_line(
+    input int          index,
+    input int unsigned memory_id
+  );
+  import "DPI-C" function int ihn_model_finish();
+  import "DPI-C" function int ihn_model_errors();
+  import "DPI-C" function void ihn_model_verbose(input int level);
+  import "DPI-C" function void ihn_model_error_line(
+    input int index,
+    input int allowed
+  );
+
+  // NATIVE PROTOCOLS OF THE CLUSTER MODELS
+  localparam int unsigned MESI_RD_SHARED = 0;
+  localparam int unsigned MESI_RD_UNIQUE = 1;
+  localparam int unsigned MESI_RD_ONCE = 2;
+  localparam int unsigned MESI_UPGRADE = 3;
+  localparam int unsigned MESI_WB = 4;
+  localparam int unsigned MESI_EVICT = 5;
+  localparam int unsigned MEI_RD = 0;
+  localparam int unsigned MEI_RD_EXCL = 1;
+  localparam int unsigned MEI_RD_NC = 2;
+  localparam int unsigned MEI_WB = 3;
+  localparam int unsigned MEI_EVICT = 4;
+
+  localparam int unsigned MESI_SNP_TO_S = 0;
+  localparam int unsigned MESI_SNP_CLEAN = 1;
+  localparam int unsigned MESI_SNP_INV_DATA = 2;
+  localparam int unsigned MESI_SNP_INV = 3;
+  localparam int unsigned MEI_SNP_INV_DATA = 0;
+  localparam int unsigned MEI_SNP_CLEAN = 1;
+  localparam int unsigned MEI_SNP_INV = 2;
+  localparam int unsigned HOME_CREDITS = 8;  // per channel, granted by the home
+
+  // Request kinds of the cluster models, independent of the native encoding
+  typedef enum logic [2:0] {
+    K_READ_SHARED,
+    K_READ_UNIQUE,
+    K_READ_ONCE,
+    K_UPGRADE,
+    K_WRITE_BACK,
+    K_EVICT
+  } kind_e;
+
+  // Directed operations a test can hand to a cluster model
+  typedef enum logic [3:0] {
+    D_READ_SHARED,
+    D_READ_UNIQUE,
+    D_READ_ONCE,
+    D_UPGRADE,
+    D_WRITE_BACK,
+    D_EVICT,
+    D_SILENT_DROP,
+    D_STORE,
+    D_LOAD
+  } directed_e;
+
+  typedef struct {
+    directed_e op;
+    int        index;
+  } directed_t;
+
+  // Line state of a cluster model; LS_WB is a dirty line held in the write-back buffer
+  typedef enum logic [2:0] {
+    LS_I,
+    LS_S,
+    LS_E,
+    LS_M,
+    LS_WB
+  } line_state_e;
+
+  // Coherence state of a cluster model
+  typedef enum logic [2:0] {
+    CS_OUT,
+    CS_ENTERING,
+    CS_IN,
+    CS_CLEANING,
+    CS_EXITING
+  } coh_state_e;
+
+  localparam int unsigned COH_OUT = 0;
+  localparam int unsigned COH_ENTERING = 1;
+  localparam int unsigned COH_IN = 2;
+  localparam int unsigned COH_EXITING = 3;
+
+  // SETTINGS
+  // Tests set these before they start traffic; every per-port array is indexed by port.
+  int unsigned cfg_issue_percent = 20;
+  int unsigned cfg_max_outstanding [NUM_CPORTS] = '{default: 8};
+  bit          cfg_traffic [NUM_CPORTS] = '{default: 1'b0};
+  bit          cfg_want_link [NUM_CPORTS] = '{default: 1'b1};
+  bit          cfg_want_coh [NUM_CPORTS] = '{default: 1'b1};
+  bit          cfg_silent_evict [NUM_CPORTS] = '{default: 1'b0};
+  int unsigned cfg_silent_percent = 50;
+  int unsigned cfg_capacity = 512;
+  int unsigned cfg_hot_lines = 64;  // the first lines of the pool, shared by every cluster
+  int unsigned cfg_hot_percent = 50;
+  int unsigned cfg_snoop_delay_max = 4;
+  int unsigned cfg_rx_delay_max = 2;
+  int unsigned cfg_credit_delay_max = 3;
+  int unsigned cfg_link_delay_max = 5;
+  int unsigned cfg_coh_delay_min = 0;  // cycles between link up and the coherence request
+  int unsigned cfg_coh_delay_max = 3;
+  int unsigned cfg_snp_depth = 4;
+  int unsigned cfg_rsp_depth = 4;
+  int unsigned cfg_dat_depth = 8;
+  int unsigned cfg_credit_start = 1;
+  bit          cfg_ack_grant_i = 1'b1;
+  bit          cfg_eager_first = 1'b1;
+  int unsigned cfg_qos_percent [NUM_QOS] = '{25, 25, 25, 25};
+  bit          cfg_stream [NUM_CPORTS] = '{default: 1'b0};  // READ_ONCE to consecutive lines
+  int unsigned cfg_stream_base [NUM_CPORTS] = '{default: 0};
+  int unsigned cfg_stream_size [NUM_CPORTS] = '{default: 1};
+
+  // Random mix, in weights, by line state
+  int unsigned w_read_shared = 40;
+  int unsigned w_read_unique = 25;
+  int unsigned w_read_once = 10;
+  int unsigned w_upgrade = 30;
+  int unsigned w_evict = 15;
+  int unsigned w_write_back = 20;
+  int unsigned w_store = 40;
+  int unsigned w_load = 20;
+
+  // Memory models
+  bit          cfg_mem_backpressure = 1'b1;
+  int unsigned cfg_mem_ready_percent = 70;
+  int unsigned cfg_mem_latency = 100;
+  bit          cfg_mem_strict = 1'b1;
+  bit          cfg_mem_interleave = 1'b1;  // beats of reads with different IDs interleave
+
+  // STATE SHARED BY THE MODELS AND CHECKERS
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned max_reports = 40;
+  int unsigned next_id = 1;
+
+  line_addr_t  pool_line [];
+  int          pool_index [line_addr_t];
+  line_state_e line_state [NUM_CPORTS][];
+  int unsigned line_id [NUM_CPORTS][];
+  int          touched [$];
+  bit          touched_mark [];
+
+  directed_t   directed [NUM_CPORTS][$];
+  bit          hold_requests [NUM_CPORTS] = '{default: 1'b0};
+  int unsigned snoop_hold [NUM_CPORTS] = '{default: 0};
+  bit          expect_err [NUM_CPORTS] = '{default: 1'b0};
+
+  // Memory contents behind every slice, and lines whose accesses get SLVERR
+  logic [2*DATA_W-1:0] mem_contents [line_addr_t];
+  bit          mem_error_line [line_addr_t];
+  bit          dump_now = 1'b0;  // set by the watchdog
+  bit          dump_request = 1'b0;  // set by a quiet point that never came
+  bit          home_in_reset = 1'b0;
+
+  // Per-port observations a test can poll
+  int unsigned outstanding [NUM_CPORTS] = '{default: 0};
+  int unsigned valid_lines [NUM_CPORTS] = '{default: 0};
+  coh_state_e  coh_state [NUM_CPORTS] = '{default: CS_OUT};
+  bit          link_up [NUM_CPORTS] = '{default: 1'b0};
+  longint      link_up_cycle [NUM_CPORTS] = '{default: -1};
+  longint      first_credit_cycle [NUM_CPORTS] = '{default: -1};
+  longint      first_send_cycle [NUM_CPORTS] = '{default: -1};
+  longint      coh_in_cycle [NUM_CPORTS] = '{default: -1};
+  int unsigned snoops_seen [NUM_CPORTS] = '{default: 0};
+  int          last_snoop_index [NUM_CPORTS] = '{default: -1};
+  longint      last_snoop_cycle [NUM_CPORTS] = '{default: -1};
+  longint      last_req_cycle [NUM_CPORTS] = '{default: -1};
+  longint      last_grant_cycle [NUM_CPORTS] = '{default: -1};
+  longint      last_activity = 0;
+
+  // Figures
+  int unsigned stat_requests [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_retries [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_grants [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_snoops [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_stores = 0;
+  int unsigned stat_loads = 0;
+  int unsigned stat_silent = 0;
+  int unsigned stat_cancels = 0;
+  int unsigned stat_dataless [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_upgrade_data [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_dat_beats [NUM_CPORTS] = '{default: 0};
+  int unsigned stat_err_data [NUM_CPORTS] = '{default: 0};  // line transfers with err set
+  int unsigned stat_wait_max [NUM_QOS] = '{default: 0};
+  int unsigned stat_wait_count [NUM_QOS] = '{default: 0};
+  longint unsigned stat_wait_sum [NUM_QOS] = '{default: 0};
+  longint unsigned stat_latency_sum = 0;
+  int unsigned stat_latency_count = 0;
+  int unsigned stat_latency_max = 0;
+  int unsigned stat_r_beats [NUM_SLICES] = '{default: 0};
+  int unsigned stat_ar [NUM_SLICES] = '{default: 0};
+  int unsigned stat_aw [NUM_SLICES] = '{default: 0};
+  longint      mem_ar_cycle [NUM_SLICES] = '{default: -1};
+  int unsigned counted_ar [NUM_SLICES] = '{default: 0};  // since the last home reset
+  int unsigned counted_aw [NUM_SLICES] = '{default: 0};
+  int unsigned counted_retries [NUM_CPORTS] = '{default: 0};
+  bit          measure = 1'b0;
+
+  // REPORTING
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= max_reports) begin
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void check_model(int result, string where);
+    if (result != 0) begin
+      fail($sformatf("reference model: %s", where));
+    end
+  endfunction
+
+  // ADDRESS POOL
+  function automatic void pool_build(line_addr_t lines[$]);
+    pool_line = new[lines.size()];
+    pool_index.delete();
+    for (int i = 0; i < lines.size(); i++) begin
+      pool_line[i] = lines[i];
+      pool_index[lines[i]] = i;
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      line_state[p] = new[lines.size()];
+      line_id[p] = new[lines.size()];
+      for (int i = 0; i < lines.size(); i++) begin
+        line_state[p][i] = LS_I;
+        line_id[p][i] = 0;
+      end
+    end
+    touched_mark = new[lines.size()];
+    touched.delete();
+    ihn_model_init(NUM_CPORTS, NUM_SLICES, SLICE_W, SET_W, lines.size());
+    for (int i = 0; i < lines.size(); i++) begin
+      ihn_model_add_line(i, longint'(lines[i]));
+    end
+  endfunction
+
+  // Random distinct lines; with num_groups > 0 they fall into that many (slice, set) pairs
+  function automatic void pool_random(int unsigned size, int unsigned num_groups);
+    line_addr_t lines[$];
+    bit         seen[line_addr_t];
+    slice_idx_t group_slice[$];
+    set_t       group_set[$];
+    for (int g = 0; g < num_groups; g++) begin
+      group_slice.push_back(slice_idx_t'($urandom_range(NUM_SLICES - 1)));
+      group_set.push_back(set_t'($urandom()));
+    end
+    while (lines.size() < size) begin
+      line_addr_t line;
+      if (num_groups == 0) begin
+        // Lines in the low 1 GiB keep tags small
+        line = line_addr_t'({$urandom(), $urandom()}) & line_addr_t'(34'h0_00FF_FFFF);
+      end else begin
+        int   g;
+        tag_t tag;
+        g   = $urandom_range(num_groups - 1);
+        tag = tag_t'($urandom_range(4095));
+        line = line_from(group_slice[g], group_set[g], tag);
+      end
+      if (!seen.exists(line)) begin
+        seen[line] = 1'b1;
+        lines.push_back(line);
+      end
+    end
+    pool_build(lines);
+  endfunction
+
+  // Lines of one slice and one set
+  function automatic void pool_one_set(int unsigned size, slice_idx_t slice, set_t set);
+    line_addr_t lines[$];
+    for (int i = 0; i < size; i++) begin
+      lines.push_back(line_from(slice, set, tag_t'(i + 1)));
+    end
+    pool_build(lines);
+  endfunction
+
+  // DATA PATTERNS
+  // Every 64-bit word of a line carries the value's id, its own word index and the line.
+  function automatic data_t pattern_beat(line_addr_t line, int unsigned id, int beat);
+    data_t data;
+    for (int word = 0; word < 4; word++) begin
+      data[word*64+:64] = {id, 3'(beat * 4 + word), line[28:0]};
+    end
+    return data;
+  endfunction
+
+  function automatic bit pattern_decode(line_addr_t line, data_t beat0, data_t beat1,
+                                        output int unsigned id);
+    data_t beats[2];
+    bit    ok;
+    beats[0] = beat0;
+    beats[1] = beat1;
+    id = beat0[63:32];
+    ok = 1'b1;
+    for (int beat = 0; beat < 2; beat++) begin
+      for (int word = 0; word < 4; word++) begin
+        if (beats[beat][word*64+:64] !== {id, 3'(beat * 4 + word), line[28:0]}) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [2*DATA_W-1:0] mem_read_line(line_addr_t line);
+    if (mem_contents.exists(line)) begin
+      return mem_contents[line];
+    end
+    return {pattern_beat(line, 0, 1), pattern_beat(line, 0, 0)};
+  endfunction
+
+  function automatic int unsigned mem_line_value(line_addr_t line, output bit ok);
+    logic [2*DATA_W-1:0] value;
+    int unsigned         id;
+    value = mem_read_line(line);
+    ok = pattern_decode(line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W], id);
+    return id;
+  endfunction
+
+  function automatic int unsigned new_id();
+    new_id = next_id;
+    next_id++;
+  endfunction
+
+  // SWMR BOOKKEEPING
+  function automatic void set_line(int port, int index, line_state_e state);
+    if (line_state[port][index] == state) begin
+      return;
+    end
+    if ((line_state[port][index] == LS_I) != (state == LS_I)) begin
+      if (state == LS_I) begin
+        valid_lines[port]--;
+      end else begin
+        valid_lines[port]++;
+      end
+    end
+    line_state[port][index] = state;
+    if (!touched_mark[index]) begin
+      touched_mark[index] = 1'b1;
+      touched.push_back(index);
+    end
+  endfunction
+
+  // One writer or any number of readers, over every line touched this cycle
+  function automatic void check_swmr();
+    while (touched.size() != 0) begin
+      int index;
+      int readers;
+      int owners;
+      string holders;
+      index = touched.pop_front();
+      touched_mark[index] = 1'b0;
+      readers = 0;
+      owners = 0;
+      holders = "";
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        case (line_state[p][index])
+          LS_S: readers++;
+          LS_E, LS_M, LS_WB: owners++;
+          default: ;
+        endcase
+        if (line_state[p][index] != LS_I) begin
+          holders = {holders, $sformatf(" p%0d:%s", p, line_state[p][index].name())};
+        end
+      end
+      if (owners > 1 || (owners == 1 && readers != 0)) begin
+        fail($sformatf("SWMR violated on line 0x%0h:%s", pool_line[index], holders));
+      end
+    end
+  endfunction
+
+  function automatic int pick_index();
+    if (cfg_hot_lines != 0 && $urandom_range(99) < cfg_hot_percent) begin
+      return $urandom_range((cfg_hot_lines < pool_line.size() ? cfg_hot_lines : pool_line.size()) - 1);
+    end
+    return $urandom_range(pool_line.size() - 1);
+  endfunction
+
+  function automatic int pick_qos();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    for (int q = 0; q < NUM_QOS; q++) begin
+      if (roll < cfg_qos_percent[q]) begin
+        return q;
+      end
+      roll -= cfg_qos_percent[q];
+    end
+    return 0;
+  endfunction
+
+endpackage

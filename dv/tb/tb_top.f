@@ -1,0 +1,5 @@
+dv/tb/ihn_tb_pkg.sv
+dv/tb/ihn_tb_cluster.sv
+dv/tb/ihn_tb_mem.sv
+dv/tb/tb_top.sv
+dv/model/ihn_tb_model.c

@@ -1,0 +1,672 @@
+// Top-level testbench harness: the home node between cluster models, memory models and an APB driver.
+module tb_top
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+();
+
+  localparam int unsigned REG_PORT_BASE = 16'h1000;
+  localparam int unsigned REG_SLICE_BASE = 16'h2000;
+  localparam int unsigned REG_STRIDE = 16'h100;
+  localparam int unsigned REG_STATUS = 16'h000C;
+  localparam int unsigned REG_DBG_CTRL = 16'h0040;
+  localparam int unsigned REG_DBG_ENTRY = 16'h0044;
+  localparam int unsigned REG_PORT_STATUS = 16'h00;
+  localparam int unsigned REG_POLICY = 16'h10;
+  localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned APB_TIMEOUT = 64;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;  // falls at the first reset, so that the reset edge is seen
+  longint reset_release_cycle = -1;
+  longint deadline = 0;
+
+  always #5 clk = ~clk;
+
+  initial begin
+    if ($test$plusargs("model_verbose")) ihn_model_verbose(1);
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT PORTS
+  cport_vec_t                        hn_cl_link_req;
+  cport_vec_t                        cl_hn_link_ack;
+  cport_vec_t                        cl_hn_coh_req;
+  cport_vec_t                        hn_cl_coh_ack;
+  cport_vec_t                        cl_hn_req_valid;
+  native_req_t     [NUM_CPORTS-1:0] cl_hn_req;
+  cport_vec_t                        hn_cl_req_credit;
+  cport_vec_t                        cl_hn_rsp_valid;
+  rsp_in_t         [NUM_CPORTS-1:0] cl_hn_rsp;
+  cport_vec_t                        hn_cl_rsp_credit;
+  cport_vec_t                        cl_hn_dat_valid;
+  dat_in_t         [NUM_CPORTS-1:0] cl_hn_dat;
+  cport_vec_t                        hn_cl_dat_credit;
+  cport_vec_t                        hn_cl_snp_valid;
+  native_snp_msg_t [NUM_CPORTS-1:0] hn_cl_snp;
+  cport_vec_t                        cl_hn_snp_credit;
+  cport_vec_t                        hn_cl_rsp_valid;
+  native_rsp_msg_t [NUM_CPORTS-1:0] hn_cl_rsp;
+  cport_vec_t                        cl_hn_rsp_credit;
+  cport_vec_t                        hn_cl_dat_valid;
+  native_dat_msg_t [NUM_CPORTS-1:0] hn_cl_dat;
+  cport_vec_t                        cl_hn_dat_credit;
+
+  logic   [NUM_IOPORTS-1:0] io_hn_aw_valid;
+  io_ax_t [NUM_IOPORTS-1:0] io_hn_aw;
+  logic   [NUM_IOPORTS-1:0] hn_io_aw_ready;
+  logic   [NUM_IOPORTS-1:0] io_hn_w_valid;
+  io_w_t  [NUM_IOPORTS-1:0] io_hn_w;
+  logic   [NUM_IOPORTS-1:0] hn_io_w_ready;
+  logic   [NUM_IOPORTS-1:0] hn_io_b_valid;
+  io_b_t  [NUM_IOPORTS-1:0] hn_io_b;
+  logic   [NUM_IOPORTS-1:0] io_hn_b_ready;
+  logic   [NUM_IOPORTS-1:0] io_hn_ar_valid;
+  io_ax_t [NUM_IOPORTS-1:0] io_hn_ar;
+  logic   [NUM_IOPORTS-1:0] hn_io_ar_ready;
+  logic   [NUM_IOPORTS-1:0] hn_io_r_valid;
+  io_r_t  [NUM_IOPORTS-1:0] hn_io_r;
+  logic   [NUM_IOPORTS-1:0] io_hn_r_ready;
+
+  logic    [NUM_SLICES-1:0] hn_mem_aw_valid;
+  mem_ax_t [NUM_SLICES-1:0] hn_mem_aw;
+  logic    [NUM_SLICES-1:0] mem_hn_aw_ready;
+  logic    [NUM_SLICES-1:0] hn_mem_w_valid;
+  mem_w_t  [NUM_SLICES-1:0] hn_mem_w;
+  logic    [NUM_SLICES-1:0] mem_hn_w_ready;
+  logic    [NUM_SLICES-1:0] mem_hn_b_valid;
+  mem_b_t  [NUM_SLICES-1:0] mem_hn_b;
+  logic    [NUM_SLICES-1:0] hn_mem_b_ready;
+  logic    [NUM_SLICES-1:0] hn_mem_ar_valid;
+  mem_ax_t [NUM_SLICES-1:0] hn_mem_ar;
+  logic    [NUM_SLICES-1:0] mem_hn_ar_ready;
+  logic    [NUM_SLICES-1:0] mem_hn_r_valid;
+  mem_r_t  [NUM_SLICES-1:0] mem_hn_r;
+  logic    [NUM_SLICES-1:0] hn_mem_r_ready;
+
+  logic        apb_hn_psel = 1'b0;
+  logic        apb_hn_penable = 1'b0;
+  logic        apb_hn_pwrite = 1'b0;
+  logic [15:0] apb_hn_paddr = '0;
+  logic [31:0] apb_hn_pwdata = '0;
+  logic [ 3:0] apb_hn_pstrb = '0;
+  logic [ 2:0] apb_hn_pprot = '0;
+  logic        hn_apb_pready;
+  logic [31:0] hn_apb_prdata;
+  logic        hn_apb_pslverr;
+  logic        hn_irq;
+
+  // I/O PORTS HELD IDLE
+  assign io_hn_aw_valid = '0;
+  assign io_hn_aw = '0;
+  assign io_hn_w_valid = '0;
+  assign io_hn_w = '0;
+  assign io_hn_b_ready = '1;
+  assign io_hn_ar_valid = '0;
+  assign io_hn_ar = '0;
+  assign io_hn_r_ready = '1;
+
+`ifdef IHN_TB_REFHOME
+  ihn_tb_refhome u_dut (
+`else
+  ihn_top u_dut (
+`endif
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hn_cl_link_req  (hn_cl_link_req),
+      .cl_hn_link_ack  (cl_hn_link_ack),
+      .cl_hn_coh_req   (cl_hn_coh_req),
+      .hn_cl_coh_ack   (hn_cl_coh_ack),
+      .cl_hn_req_valid (cl_hn_req_valid),
+      .cl_hn_req       (cl_hn_req),
+      .hn_cl_req_credit(hn_cl_req_credit),
+      .cl_hn_rsp_valid (cl_hn_rsp_valid),
+      .cl_hn_rsp       (cl_hn_rsp),
+      .hn_cl_rsp_credit(hn_cl_rsp_credit),
+      .cl_hn_dat_valid (cl_hn_dat_valid),
+      .cl_hn_dat       (cl_hn_dat),
+      .hn_cl_dat_credit(hn_cl_dat_credit),
+      .hn_cl_snp_valid (hn_cl_snp_valid),
+      .hn_cl_snp       (hn_cl_snp),
+      .cl_hn_snp_credit(cl_hn_snp_credit),
+      .hn_cl_rsp_valid (hn_cl_rsp_valid),
+      .hn_cl_rsp       (hn_cl_rsp),
+      .cl_hn_rsp_credit(cl_hn_rsp_credit),
+      .hn_cl_dat_valid (hn_cl_dat_valid),
+      .hn_cl_dat       (hn_cl_dat),
+      .cl_hn_dat_credit(cl_hn_dat_credit),
+      .io_hn_aw_valid  (io_hn_aw_valid),
+      .io_hn_aw        (io_hn_aw),
+      .hn_io_aw_ready  (hn_io_aw_ready),
+      .io_hn_w_valid   (io_hn_w_valid),
+      .io_hn_w         (io_hn_w),
+      .hn_io_w_ready   (hn_io_w_ready),
+      .hn_io_b_valid   (hn_io_b_valid),
+      .hn_io_b         (hn_io_b),
+      .io_hn_b_ready   (io_hn_b_ready),
+      .io_hn_ar_valid  (io_hn_ar_valid),
+      .io_hn_ar        (io_hn_ar),
+      .hn_io_ar_ready  (hn_io_ar_ready),
+      .hn_io_r_valid   (hn_io_r_valid),
+      .hn_io_r         (hn_io_r),
+      .io_hn_r_ready   (io_hn_r_ready),
+      .hn_mem_aw_valid (hn_mem_aw_valid),
+      .hn_mem_aw       (hn_mem_aw),
+      .mem_hn_aw_ready (mem_hn_aw_ready),
+      .hn_mem_w_valid  (hn_mem_w_valid),
+      .hn_mem_w        (hn_mem_w),
+      .mem_hn_w_ready  (mem_hn_w_ready),
+      .mem_hn_b_valid  (mem_hn_b_valid),
+      .mem_hn_b        (mem_hn_b),
+      .hn_mem_b_ready  (hn_mem_b_ready),
+      .hn_mem_ar_valid (hn_mem_ar_valid),
+      .hn_mem_ar       (hn_mem_ar),
+      .mem_hn_ar_ready (mem_hn_ar_ready),
+      .mem_hn_r_valid  (mem_hn_r_valid),
+      .mem_hn_r        (mem_hn_r),
+      .hn_mem_r_ready  (hn_mem_r_ready),
+      .apb_hn_psel     (apb_hn_psel),
+      .apb_hn_penable  (apb_hn_penable),
+      .apb_hn_pwrite   (apb_hn_pwrite),
+      .apb_hn_paddr    (apb_hn_paddr),
+      .apb_hn_pwdata   (apb_hn_pwdata),
+      .apb_hn_pstrb    (apb_hn_pstrb),
+      .apb_hn_pprot    (apb_hn_pprot),
+      .hn_apb_pready   (hn_apb_pready),
+      .hn_apb_prdata   (hn_apb_prdata),
+      .hn_apb_pslverr  (hn_apb_pslverr),
+      .hn_irq          (hn_irq)
+  );
+
+  // CLUSTER MODELS
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cluster
+    ihn_tb_cluster #(
+        .PORT(port)
+    ) u_cluster (
+        .clk             (clk),
+        .hn_cl_link_req  (hn_cl_link_req[port]),
+        .cl_hn_link_ack  (cl_hn_link_ack[port]),
+        .cl_hn_coh_req   (cl_hn_coh_req[port]),
+        .hn_cl_coh_ack   (hn_cl_coh_ack[port]),
+        .cl_hn_req_valid (cl_hn_req_valid[port]),
+        .cl_hn_req       (cl_hn_req[port]),
+        .hn_cl_req_credit(hn_cl_req_credit[port]),
+        .cl_hn_rsp_valid (cl_hn_rsp_valid[port]),
+        .cl_hn_rsp       (cl_hn_rsp[port]),
+        .hn_cl_rsp_credit(hn_cl_rsp_credit[port]),
+        .cl_hn_dat_valid (cl_hn_dat_valid[port]),
+        .cl_hn_dat       (cl_hn_dat[port]),
+        .hn_cl_dat_credit(hn_cl_dat_credit[port]),
+        .hn_cl_snp_valid (hn_cl_snp_valid[port]),
+        .hn_cl_snp       (hn_cl_snp[port]),
+        .cl_hn_snp_credit(cl_hn_snp_credit[port]),
+        .hn_cl_rsp_valid (hn_cl_rsp_valid[port]),
+        .hn_cl_rsp       (hn_cl_rsp[port]),
+        .cl_hn_rsp_credit(cl_hn_rsp_credit[port]),
+        .hn_cl_dat_valid (hn_cl_dat_valid[port]),
+        .hn_cl_dat       (hn_cl_dat[port]),
+        .cl_hn_dat_credit(cl_hn_dat_credit[port])
+    );
+
+    always @(posedge clk) begin
+      if (dump_now || dump_request) begin
+        u_cluster.dump();
+      end
+    end
+  end
+
+  // MEMORY MODELS
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_mem
+    ihn_tb_mem #(
+        .SLICE(slice)
+    ) u_mem (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .hn_mem_aw_valid(hn_mem_aw_valid[slice]),
+        .hn_mem_aw      (hn_mem_aw[slice]),
+        .mem_hn_aw_ready(mem_hn_aw_ready[slice]),
+        .hn_mem_w_valid (hn_mem_w_valid[slice]),
+        .hn_mem_w       (hn_mem_w[slice]),
+        .mem_hn_w_ready (mem_hn_w_ready[slice]),
+        .mem_hn_b_valid (mem_hn_b_valid[slice]),
+        .mem_hn_b       (mem_hn_b[slice]),
+        .hn_mem_b_ready (hn_mem_b_ready[slice]),
+        .hn_mem_ar_valid(hn_mem_ar_valid[slice]),
+        .hn_mem_ar      (hn_mem_ar[slice]),
+        .mem_hn_ar_ready(mem_hn_ar_ready[slice]),
+        .mem_hn_r_valid (mem_hn_r_valid[slice]),
+        .mem_hn_r       (mem_hn_r[slice]),
+        .hn_mem_r_ready (hn_mem_r_ready[slice])
+    );
+  end
+
+  // CHECKERS
+  // One writer or many readers, over the cluster models, at every cycle
+  always @(negedge clk) begin
+    check_swmr();
+  end
+
+  // No port moves while the block is in reset, and the I/O bridges hold ready low
+  int unsigned io_ready_cycles = 0;
+  int unsigned mem_ready_cycles = 0;
+  longint      link_req_rise [NUM_CPORTS];
+  cport_vec_t  link_req_prev = '0;
+
+  initial begin
+    foreach (link_req_rise[p]) link_req_rise[p] = -1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if (hn_cl_link_req !== '0 || hn_cl_coh_ack !== '0 || hn_cl_req_credit !== '0 ||
+          hn_cl_rsp_credit !== '0 || hn_cl_dat_credit !== '0 || hn_cl_snp_valid !== '0 ||
+          hn_cl_rsp_valid !== '0 || hn_cl_dat_valid !== '0) begin
+        fail("caching port active while the block is in reset");
+      end
+      if (hn_mem_aw_valid !== '0 || hn_mem_w_valid !== '0 || hn_mem_ar_valid !== '0) begin
+        fail("memory port active while the block is in reset");
+      end
+      if (hn_apb_pready !== 1'b0) begin
+        fail("PREADY high while the block is in reset");
+      end
+    end
+    if (hn_io_aw_ready !== '0 || hn_io_w_ready !== '0 || hn_io_ar_ready !== '0 ||
+        hn_io_b_valid !== '0 || hn_io_r_valid !== '0) begin
+      io_ready_cycles++;
+      if (io_ready_cycles == 1) begin
+        fail($sformatf("I/O port not idle: aw_ready %b w_ready %b ar_ready %b b_valid %b r_valid %b",
+                       hn_io_aw_ready, hn_io_w_ready, hn_io_ar_ready, hn_io_b_valid,
+                       hn_io_r_valid));
+      end
+    end
+    // Read data and write responses always have a place once reset is over
+    if (rst_n === 1'b1 && reset_release_cycle >= 0 && longint'(cycle) > reset_release_cycle + 2 &&
+        (hn_mem_r_ready !== '1 || hn_mem_b_ready !== '1) && mem_ready_cycles++ == 0) begin
+      fail($sformatf("memory RREADY %b BREADY %b not high after reset", hn_mem_r_ready,
+                     hn_mem_b_ready));
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      if (hn_cl_link_req[p] === 1'b1 && !link_req_prev[p]) begin
+        link_req_rise[p] = longint'(cycle);
+        if (reset_release_cycle >= 0 &&
+            longint'(cycle) - reset_release_cycle < longint'(INIT_CYCLES)) begin
+          fail($sformatf("port %0d link request rose %0d cycles after reset, before init can end",
+                         p, longint'(cycle) - reset_release_cycle));
+        end
+      end
+    end
+    link_req_prev = hn_cl_link_req;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (deadline != 0 && longint'(cycle) > deadline) begin
+      deadline = 0;
+      dump_now <= 1'b1;
+      fail("watchdog: the test did not finish in time; outstanding work follows");
+    end else if (dump_now) begin
+      dump_now <= 1'b0;
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // SEQUENCING TASKS
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic set_timeout(longint unsigned cycles);
+    deadline = longint'(cycle + cycles);
+  endtask
+
+  // Reset asserted and released away from the clock edge, as an asynchronous reset may be
+  task automatic reset_home(int unsigned low_cycles);
+    #2;
+    rst_n = 1'b0;
+    home_in_reset = 1'b1;
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      counted_ar[sl] = 0;
+      counted_aw[sl] = 0;
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) counted_retries[p] = 0;
+    if (reset_release_cycle >= 0) begin
+      check_model(ihn_model_home_reset(longint'(cycle)), "home reset");
+      foreach (pool_line[i]) begin
+        bit ok;
+        int unsigned id;
+        id = mem_line_value(pool_line[i], ok);
+        if (!ok) fail($sformatf("memory line 0x%0h corrupt at reset", pool_line[i]));
+        ihn_model_epoch_line(i, id);
+      end
+    end
+    repeat (low_cycles) @(posedge clk);
+    #3;
+    rst_n = 1'b1;
+    reset_release_cycle = longint'(cycle);
+    @(posedge clk);
+    home_in_reset = 1'b0;
+  endtask
+
+  task automatic wait_links(longint unsigned timeout);
+    longint unsigned limit;
+    limit = cycle + timeout;
+    while (cycle < limit) begin
+      bit all;
+      all = 1'b1;
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (cfg_want_link[p] && !link_up[p]) all = 1'b0;
+        if (cfg_want_link[p] && cfg_want_coh[p] && coh_state[p] != CS_IN) all = 1'b0;
+      end
+      if (all) return;
+      @(posedge clk);
+    end
+    fail($sformatf("links or coherence entry not complete after %0d cycles", timeout));
+  endtask
+
+  // APB DRIVER
+  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit slverr);
+    int unsigned waited;
+    @(posedge clk);
+    apb_hn_psel    <= 1'b1;
+    apb_hn_penable <= 1'b0;
+    apb_hn_pwrite  <= write;
+    apb_hn_paddr   <= addr;
+    apb_hn_pwdata  <= wdata;
+    apb_hn_pstrb   <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    apb_hn_penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (hn_apb_pready !== 1'b1 && waited < APB_TIMEOUT);
+    if (hn_apb_pready !== 1'b1) begin
+      fail($sformatf("APB %s of 0x%04h: no PREADY in %0d cycles", write ? "write" : "read", addr,
+                     APB_TIMEOUT));
+    end
+    rdata  = hn_apb_prdata;
+    slverr = (hn_apb_pslverr === 1'b1);
+    apb_hn_psel    <= 1'b0;
+    apb_hn_penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, data, unused, slverr);
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data, output bit slverr);
+    apb_access(1'b0, addr, '0, data, slverr);
+  endtask
+
+  // Table write of a port outside the domain, mirrored into the reference model
+  task automatic write_table(int port, int offset, logic [31:0] value);
+    bit slverr;
+    apb_write(16'(REG_PORT_BASE + REG_STRIDE * port + offset), value, slverr);
+    if (slverr) begin
+      fail($sformatf("table write port %0d offset 0x%02h refused", port, offset));
+    end else begin
+      check_model(ihn_model_reg_write(port, offset, value), "table write");
+    end
+  endtask
+
+  // Policy bits of a port outside the domain; the cluster model follows the eviction setting
+  task automatic set_policy(int port, bit read_nonalloc, bit silent_evict);
+    bit mei;
+    mei = CPORT_IS_MEI[port];
+    write_table(port, REG_POLICY, {28'b0, 1'b1, silent_evict, mei ? read_nonalloc : 1'b0, !mei});
+    cfg_silent_evict[port] = silent_evict;
+  endtask
+
+  // Every cluster enters the domain
+  task automatic enter_all(longint unsigned timeout);
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_want_coh[p] = 1'b1;
+    wait_links(timeout);
+  endtask
+
+  // Every table register against the reference model
+  task automatic check_tables();
+    int offsets[$] = '{'h04, 'h10, 'h14, 'h18, 'h20, 'h24, 'h28, 'h2C};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      foreach (offsets[i]) begin
+        logic [31:0] value;
+        int unsigned expected;
+        bit slverr;
+        if (ihn_model_reg_expect(p, offsets[i], expected) != 0) begin
+          apb_read(16'(REG_PORT_BASE + REG_STRIDE * p + offsets[i]), value, slverr);
+          if (slverr || value !== expected) begin
+            fail($sformatf("port %0d register 0x%02h reads 0x%08h%s, expected 0x%08h", p,
+                           offsets[i], value, slverr ? " with PSLVERR" : "", expected));
+          end
+        end
+      end
+    end
+  endtask
+
+  // No protocol error was recorded at any caching port
+  task automatic check_protocol_errors();
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      logic [31:0] value;
+      bit slverr;
+      apb_read(16'(REG_PORT_BASE + REG_STRIDE * p + REG_PERR_INFO), value, slverr);
+      if (slverr || value[0] !== 1'b0) begin
+        logic [31:0] message;
+        logic [31:0] count;
+        apb_read(16'(REG_PORT_BASE + REG_STRIDE * p + REG_PERR_INFO + 4), message, slverr);
+        apb_read(16'(REG_PORT_BASE + REG_STRIDE * p + REG_PERR_INFO + 8), count, slverr);
+        fail($sformatf("port %0d recorded %0d protocol errors, the first of kind %0d on channel %0d (opcode %0d, tag 0x%02h)",
+                       p, count, value[7:4], message[14:12], message[11:8], message[7:0]));
+      end
+    end
+  endtask
+
+  // Counters that the ports can see exactly: AR and AW handshakes per slice, retries per port
+  task automatic check_counters();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      logic [31:0] reads;
+      logic [31:0] writes;
+      bit slverr;
+      apb_read(16'(REG_SLICE_BASE + REG_STRIDE * s + 'h50), reads, slverr);
+      apb_read(16'(REG_SLICE_BASE + REG_STRIDE * s + 'h54), writes, slverr);
+      if (reads !== counted_ar[s] || writes !== counted_aw[s]) begin
+        fail($sformatf("slice %0d counts %0d reads and %0d writes, the memory port saw %0d and %0d", s,
+                       reads, writes, counted_ar[s], counted_aw[s]));
+      end
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      logic [31:0] retries;
+      bit slverr;
+      apb_read(16'(REG_PORT_BASE + REG_STRIDE * p + 'h84), retries, slverr);
+      if (retries !== counted_retries[p]) begin
+        fail($sformatf("port %0d counts %0d retries, the port saw %0d", p, retries, counted_retries[p]));
+      end
+    end
+  endtask
+
+  // QUIET POINTS
+  task automatic quiesce(int unsigned idle_cycles, longint unsigned timeout);
+    longint unsigned limit;
+    bit              busy;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b0;
+    limit = cycle + timeout;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (outstanding[p] != 0 || directed[p].size() != 0) busy = 1'b1;
+      end
+      if (longint'(cycle) - last_activity < longint'(idle_cycles)) busy = 1'b1;
+    end while (busy && cycle < limit);
+    if (busy) begin
+      fail($sformatf("no quiet point within %0d cycles", timeout));
+      dump_request = 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      dump_request = 1'b0;
+    end
+    check_model(ihn_model_settle(longint'(cycle)), "quiet point");
+  endtask
+
+  // Every cluster cleans its cache and leaves the domain
+  task automatic exit_all(longint unsigned timeout);
+    longint unsigned limit;
+    bit              busy;
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      cfg_traffic[p]  = 1'b0;
+      cfg_want_coh[p] = 1'b0;
+    end
+    limit = cycle + timeout;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (link_up[p] && coh_state[p] != CS_OUT) busy = 1'b1;
+      end
+    end while (busy && cycle < limit);
+    if (busy) begin
+      fail($sformatf("clusters did not leave the domain within %0d cycles", timeout));
+    end
+  endtask
+
+  // Memory against the last write of every line, after every cache was cleaned
+  task automatic check_final_memory();
+    foreach (pool_line[i]) begin
+      bit ok;
+      int unsigned id;
+      id = mem_line_value(pool_line[i], ok);
+      if (!ok) begin
+        fail($sformatf("memory line 0x%0h holds a mixed or corrupt value", pool_line[i]));
+      end else begin
+        check_model(ihn_model_final_line(i, id), $sformatf("final memory line 0x%0h", pool_line[i]));
+      end
+    end
+  endtask
+
+  // FILTER THROUGH THE DEBUG READ
+  task automatic read_filter_way(int slice, int set, int way, output logic [31:0] entry,
+                                 output bit ok);
+    logic [31:0] value;
+    bit slverr;
+    int unsigned polls;
+    ok = 1'b0;
+    apb_write(REG_DBG_CTRL, {1'b0, 5'b0, 2'(slice), 4'b0, 4'(way), 6'b0, 10'(set)}, slverr);
+    if (slverr) begin
+      fail($sformatf("debug read of slice %0d set %0d way %0d refused", slice, set, way));
+      return;
+    end
+    polls = 0;
+    do begin
+      apb_read(REG_DBG_CTRL, value, slverr);
+      polls++;
+    end while (value[31] && polls < 64);
+    if (value[31]) begin
+      fail($sformatf("debug read of slice %0d set %0d stays busy", slice, set));
+      return;
+    end
+    apb_read(REG_DBG_ENTRY, entry, slverr);
+    ok = !slverr;
+  endtask
+
+  // Presence of every holder, and the entry against the reference model, for sampled lines
+  task automatic check_filter(int unsigned samples);
+    int picked[$];
+    for (int i = 0; i < samples && pool_line.size() != 0; i++) begin
+      int index;
+      int state;
+      int presence;
+      // Prefer lines that some cluster holds or the filter tracks
+      for (int tries = 0; tries < 8; tries++) begin
+        bit held;
+        index = $urandom_range(pool_line.size() - 1);
+        void'(ihn_model_dir(index, state, presence));
+        held = (state != 0);
+        for (int p = 0; p < NUM_CPORTS; p++) begin
+          if (line_state[p][index] != LS_I) held = 1'b1;
+        end
+        if (held) break;
+      end
+      picked.push_back(index);
+    end
+    foreach (picked[i]) begin
+      int          index;
+      line_addr_t  line;
+      int          model_state;
+      int          model_presence;
+      int          found;
+      logic [31:0] found_entry;
+      cport_vec_t  holders;
+      index = picked[i];
+      line  = pool_line[index];
+      void'(ihn_model_dir(index, model_state, model_presence));
+      if (model_presence == 0) model_state = 0;
+      holders = '0;
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (line_state[p][index] != LS_I) holders[p] = 1'b1;
+      end
+      found = 0;
+      found_entry = '0;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        logic [31:0] entry;
+        bit ok;
+        read_filter_way(int'(slice_of(line)), int'(set_of(line)), way, entry, ok);
+        // An entry left with no presence bit, as the exit sweep leaves one, counts as invalid
+        if (ok && entry[NUM_CPORTS+:2] != ST_I && entry[NUM_CPORTS-1:0] != '0 &&
+            entry[NUM_CPORTS+2+:TAG_W] == tag_of(line)) begin
+          found++;
+          found_entry = entry;
+        end
+      end
+      if (found > 1) begin
+        fail($sformatf("line 0x%0h has %0d valid filter entries", line, found));
+      end
+      if ((holders & ~found_entry[NUM_CPORTS-1:0]) != '0) begin
+        fail($sformatf("line 0x%0h held by ports %b, filter presence %b (entry 0x%08h)", line,
+                       holders, found_entry[NUM_CPORTS-1:0], found_entry));
+      end
+      if (found == 0 && model_state != 0) begin
+        fail($sformatf("line 0x%0h: filter has no entry, model has state %0d presence %b", line,
+                       model_state, model_presence));
+      end else if (found != 0 && (int'(found_entry[NUM_CPORTS+:2]) != model_state ||
+                                  int'(found_entry[NUM_CPORTS-1:0]) != model_presence)) begin
+        fail($sformatf("line 0x%0h: filter state %0d presence %b, model state %0d presence %b",
+                       line, found_entry[NUM_CPORTS+:2], found_entry[NUM_CPORTS-1:0],
+                       model_state, model_presence));
+      end
+    end
+  endtask
+
+  // REPORT
+  task automatic report_figures(string name);
+    $display("%s: figures", name);
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      $display("  port %0d: %0d requests, %0d retries, %0d grants, %0d snoops answered", p,
+               stat_requests[p], stat_retries[p], stat_grants[p], stat_snoops[p]);
+    end
+    $display("  %0d stores, %0d loads, %0d silent drops, %0d write-backs cancelled by snoops",
+             stat_stores, stat_loads, stat_silent, stat_cancels);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      $display("  slice %0d: %0d AR, %0d AW, %0d R beats", s, stat_ar[s], stat_aw[s],
+               stat_r_beats[s]);
+    end
+  endtask
+
+  task automatic finish_test(string name);
+    int model_errors;
+    model_errors = ihn_model_finish();
+    if (model_errors != 0) begin
+      errors += model_errors;
+      $error("%s: the reference model found %0d errors", name, model_errors);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%s: %0d errors", name, errors);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,67 @@
+// Random MESI and MEI traffic over 4,096 lines, under both shared-read policies and both eviction settings.
+module tb_top_random;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam int unsigned NUM_PHASES = 4;
+  localparam int unsigned PHASE_CYCLES = 6000;
+  localparam int unsigned FILTER_SAMPLES = 24;
+
+  tb_top u_tb ();
+
+  initial begin
+    int unsigned groups;
+
+    // Half the seeds crowd the pool into few sets, so that victims are frequent
+    groups = ($urandom_range(1) == 0) ? 0 : 64;
+    pool_random(4096, groups);
+    cfg_issue_percent = 40;
+    cfg_capacity = 384;
+    cfg_snoop_delay_max = 12;
+    cfg_rx_delay_max = 6;
+    cfg_credit_delay_max = 8;
+    cfg_snp_depth = 2;
+    cfg_rsp_depth = 2;
+    cfg_dat_depth = 4;
+    cfg_mem_backpressure = 1'b1;
+    cfg_mem_ready_percent = 60;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;
+    $display("tb_top_random: %0d lines in %s", pool_line.size(),
+             groups == 0 ? "random sets" : $sformatf("%0d sets", groups));
+    u_tb.set_timeout(INIT_CYCLES + NUM_PHASES * (PHASE_CYCLES + 40000) + 40000);
+    u_tb.reset_home(7);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    u_tb.check_tables();
+
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      // Tables change only outside the domain
+      if (phase != 0) begin
+        u_tb.exit_all(40000);
+        for (int p = 0; p < NUM_CPORTS; p++) begin
+          bit nonalloc;
+          bit silent;
+          nonalloc = (phase % 2 == 1) ? !CPORT_READ_NONALLOC[p] : CPORT_READ_NONALLOC[p];
+          silent = (phase == 1) || (phase == 2 && p % 2 == 1);
+          u_tb.set_policy(p, nonalloc, silent);
+        end
+        u_tb.check_tables();
+        u_tb.enter_all(5000);
+      end
+      $display("tb_top_random: phase %0d from cycle %0d", phase, cycle);
+      for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+      u_tb.wait_cycles(PHASE_CYCLES);
+      u_tb.quiesce(300, 40000);
+      u_tb.check_filter(FILTER_SAMPLES);
+    end
+
+    u_tb.check_protocol_errors();
+    u_tb.check_counters();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_random");
+    u_tb.finish_test("tb_top_random");
+  end
+
+endmodule
