@@ -52,7 +52,7 @@ ci: lint test elab mutants
 
 # Every command that lint, test and elab call (the simulator builds DPI C with cc)
 CI_COMMANDS = $(VERILATOR) $(SLANG) $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)) $(CC) \
-	timeout awk grep python3 shuf
+	timeout awk grep python3 shuf eqy yosys
 
 tools-check:
 	@missing=0; for command in $(CI_COMMANDS); do \

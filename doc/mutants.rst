@@ -120,7 +120,10 @@ leftmost place on the line:
      - ``word_q[rd_addr]`` becomes ``word_q[rd_addr + 1]``
 
 The table is committed before any run. Later draws only add rows. A row leaves
-the table only when its mutant does not build or its line is gone.
+the table only when its mutant does not build or its line is gone, and it is
+then moved to ``mutants/removed.tsv`` with the reason. ``mutants/draw --top-up
+UNIT TEST`` replaces such rows: it draws as many lines of each class as left,
+from lines never drawn, with the random source ``UNIT/top-up/N``.
 
 Running
 -------
@@ -131,7 +134,9 @@ at the copy, checks that the row's line still reads the old text, replaces it
 with the new text and runs the row's test with its first seed. The test runs
 through the rules of ``make test``, with ``RTL_ROOT`` naming the copy, so it
 is built and judged exactly as in the test suite. Its log stays in the
-mutant's folder.
+mutant's folder. An edit above a row's line moves the line, so a line that no
+longer stands at its number is looked up by its text, and it is used when that
+text occurs exactly once in the file.
 
 .. list-table::
    :header-rows: 1
@@ -155,9 +160,13 @@ mutant's folder.
 
 The target prints one line per mutant and a summary. It fails on any outcome
 other than killed, except for a survivor listed in ``mutants/waivers.tsv``
-with its reason. At most two survivors may be waived. A survivor otherwise gets
-a new test, or a proof with eqy or mcy that the mutant is equivalent to the
-design. The design is never changed to kill a mutant.
+with its reason, or one proved equivalent. At most two survivors may be
+waived. A survivor otherwise gets a new test, or a proof with eqy that the
+mutant is equivalent to the design. A row of ``mutants/proofs.tsv`` names the
+module to compare: when its test passes, the target writes an eqy job that
+reads that module from ``rtl/`` and from the mutant's copy and compares them,
+and the row counts as proved equivalent when eqy passes. The design is never
+changed to kill a mutant.
 
 Results
 -------

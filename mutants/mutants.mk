@@ -6,6 +6,8 @@ MUTANT_TABLE := mutants/table.tsv
 MUTANT_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 "@" $$7}' $(MUTANT_TABLE))
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(firstword $(subst @, ,$(r))))
+MUTANT_PROOFS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' mutants/proofs.tsv)
+EQY ?= eqy
 
 .PHONY: mutants mutant-runs
 
@@ -28,6 +30,11 @@ $(MUTANT_DIR)/$(1)/done: FORCE
 			RTL_ROOT=$(MUTANT_DIR)/$(1)/rtl TEST_DIR=$(MUTANT_DIR)/$(1)/test \
 			$(MUTANT_DIR)/$(1)/test/$(2)_$(firstword $($(2).seeds)).result \
 			> $(MUTANT_DIR)/$(1)/test.log 2>&1; \
+		$(if $(filter $(1),$(MUTANT_PROOFS)),\
+		if grep -qx pass $(MUTANT_DIR)/$(1)/test/$(2)_$(firstword $($(2).seeds)).result \
+			&& mutants/run prove $(1) $(MUTANT_DIR)/$(1) \
+			&& (cd $(MUTANT_DIR)/$(1) && timeout 900 $(EQY) -f equiv.eqy > equiv.log 2>&1); then \
+			touch $(MUTANT_DIR)/$(1)/proved; fi;) \
 	fi; touch $$@
 endef
 
