@@ -27,3 +27,8 @@ lint_off -rule PINCONNECTEMPTY
 // only some bits of their arguments.
 lint_off -rule UNUSEDPARAM -file "*rtl/ihn_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ihn_pkg.sv"
+
+// The I/O bridge is not built yet (a listed known issue). Its placeholder holds
+// every ready low and reads none of its inputs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_iobridge.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/port/ihn_iobridge.sv"
