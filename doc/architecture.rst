@@ -1,0 +1,289 @@
+Isonoe-HN architecture
+======================
+
+Isonoe-HN is built as port adapters in front of a crossbar and a row of
+identical slices. A caching-port adapter or an I/O bridge turns what its port
+receives into canonical line requests. The crossbar sends each request to the
+slice that owns its line, by the address hash of the interface specification,
+and brings snoops, responses and data back to the ports. Each slice owns the
+snoop filter for its lines, serializes the work on each line in its trackers
+and reads and writes memory through its own AXI4 master. The register block
+holds the translation tables and everything software sees.
+
+The design takes three ideas from the directory controller described in
+"BlackParrot Deep Dive", page 18: requests, snoops and responses travel as
+separate message classes, pending bits allow one transaction per line, and the
+controller follows a table loaded at boot rather than a fixed protocol. The
+same source notes that sharding the directory makes its tag SRAMs too wide and
+answers it with sequential tag readout ("BlackParrot Deep Dive", page 17). We
+keep the 16 ways in separate banks that are read in parallel instead, because
+sequential readout would cost the lookup latency that the block is built for.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - module
+     - instances
+     - job
+   * - ``ihn_cport``
+     - per caching port
+     - credit links, link handshake, request, grant and snoop maps of the
+       translation table, protocol checks, completion of silent evictions
+   * - ``ihn_iobridge``
+     - per I/O port
+     - AXI4 slave, bursts split into line requests, write data gathered per
+       line, retry inside the block, read reorder buffer (not built yet)
+   * - ``ihn_xbar``
+     - one
+     - requests to slices by address hash, responses and data to slices by
+       home tag, outbound channels of each port served from the slices in
+       round robin
+   * - ``ihn_arb``
+     - per slice
+     - pipeline stage s0: arbitration, tracker allocation and class
+       reservations, retry and credit grants, set interlock, RAM read address
+   * - ``ihn_hazard``
+     - per slice
+     - pending-line CAM and wait chains, the one place where line releases
+       and new links are decided
+   * - ``ihn_sf``
+     - per slice
+     - way banks and set-state RAM, stages s1 and s2, SECDED, tag compare,
+       victim choice, init, the s4 write
+   * - ``ihn_decide``
+     - per slice
+     - stage s3: the canonical action, grant state, memory read and snoop
+       launch, the filter write of s4
+   * - ``ihn_tracker``
+     - per slice
+     - one entry per tracker running one flow, victim slot, outbound response
+       queues
+   * - ``ihn_snoop``
+     - per slice
+     - snoop multicast, response collection per tracker
+   * - ``ihn_datapath``
+     - per slice
+     - line buffers, read buffers, byte merge, outbound data queues, far-atomic
+       ALU (the ALU is not built yet)
+   * - ``ihn_memif``
+     - per slice
+     - AXI4 master, reads into the read buffer, writes from the line buffer
+   * - ``ihn_regs``
+     - one
+     - APB, tables, slice configuration, coherence handshakes, error records,
+       counters, interrupt
+   * - ``ihn_slice``, ``ihn_top``
+     - per slice, one
+     - instantiate and connect only
+
+The library units in ``rtl/lib`` are the RAM wrapper ``ihn_ram_1r1w``, the
+reset synchronizer, FIFOs, round-robin arbiters, a first-set finder and the
+SECDED encoder and decoder.
+
+Slice pipeline
+--------------
+
+Every filter access passes one five-stage pipeline, which takes one operation
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - stage
+     - unit
+     - work
+   * - s0
+     - ``ihn_arb``
+     - pick a woken request, an internal operation or a port request, allocate
+       or reserve its tracker or answer RETRY, record the line in the CAM,
+       check the set interlock, present the set to the RAM read ports
+   * - s1
+     - ``ihn_sf``, ``ihn_hazard``, ``ihn_tracker``
+     - RAM read data, CAM compare of the line against every allocated tracker,
+       mask of the ways locked by running trackers
+   * - s2
+     - ``ihn_sf``
+     - SECDED correction of 16 entries and the set-state word, 16-way tag
+       compare, hit way and state, victim choice among the unlocked ways
+   * - s3
+     - ``ihn_decide``
+     - decision and grant state from the lookup and the policy bits, memory
+       read and snoop launch into inputs that always accept
+   * - s4
+     - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
+     - ECC encode, the one entry write and set-state write, corrected and
+       invalidated ways written back, victim recorded in the CAM, tracker start
+
+The rules that keep it coherent:
+
+* **Set interlock.** An operation leaves s0 only if no operation to the same
+  set is in s1 to s4. There is no bypass, so every lookup reads what the
+  previous lookup of its set wrote.
+* **One write per request.** The entry is written once, in s4, with a state
+  that covers every outcome the snoop responses can bring. The presence vector
+  may be a superset of the final holders, and an outcome that may be UC or UD
+  is written as UD. No response ever sends a request back through the
+  pipeline.
+* **Pending lines.** The tracker is allocated in s0 and its line recorded at
+  once. In s1 the CAM compares the line with the line and victim of every
+  allocated tracker, running, sleeping or woken. On a hit the request writes
+  nothing and sleeps at the tail of the line's wait chain. When the head
+  finishes, ``ihn_hazard`` hands the line to the next request, which looks up
+  again without a CAM check because it already owns the line. Releases and
+  links are decided in the same unit, so a head that finishes in the cycle a
+  request links behind it wakes that request directly. A victim leaves the CAM
+  in the cycle its chain is handed on.
+* **Locked ways.** A way that holds the line or victim of an active tracker is
+  never chosen as a victim. When all 16 ways are locked the request replays
+  after a tracker of that set finishes. A replay also counts the releases of
+  its set in the four cycles before it starts waiting, so it cannot wait for
+  a release that has already happened.
+* **Lock hand-over.** A woken request reruns without a CAM check, so between
+  its wake-up and its rerun another request of the set could pick its line as
+  a victim. The releasing tracker's way lock therefore passes to the woken
+  request until its rerun leaves s0.
+
+A woken or replayed request wins s0 over a new one, and internal operations
+(debug read, lost-flag clear, exit sweep) get at least one slot in four. After
+reset the filter is written invalid one set per cycle, all ways in parallel,
+before the first request is taken.
+
+The victim always shares its requester's set, so the tracker keeps only its
+tag, state and presence. The back-invalidation snoops every holder of the
+victim, the requester included when it holds the victim line, because
+otherwise the filter would lose a line that a cluster still holds. The tracker back-invalidates it in parallel with its
+own memory read and writes dirty victim data from its line buffer, which is
+free because memory read data lands in the separate read buffer.
+
+Errors in the filter are handled without a second pass. A correctable error is
+corrected in s2 and written back by the s4 write, since each way bank has its
+own write port. An uncorrectable entry invalidates its way and sets the set's
+sticky lost flag in the set-state word, which has its own check bits. An
+uncorrectable set-state word sets the flag and resets the pseudo-LRU bits.
+Hardware never clears the flag. Software does, over APB, after it has cleaned
+and invalidated the caches.
+
+Trackers and snoops
+-------------------
+
+Each tracker runs one flow from s3 until its line is released, and every event
+it waits for (memory read data, memory write response, snoop responses, write
+data, comp-ack) is a bit in its entry. The tracker never has two data
+transfers into its line buffer at once, so a broadcast miss in a lost set
+drains its snoop data before it back-invalidates its victim.
+
+The snoop engine takes a tracker index, a canonical snoop and a target vector,
+registers the snoops to every target in one cycle and collects the answers
+against the expected vector. It hands the tracker a summary (ports that had
+the line, ports that kept it, data, dirty) when the last answer is in. Snoop
+data goes to the tracker's line buffer and is forwarded from there.
+
+Data path and memory interface
+------------------------------
+
+Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
+line buffer, written only by inbound data (snoop data and write data), and the
+read buffer, written only by memory read data. Byte-valid masks of the line
+buffer are flops, and partial writes are merged beat by beat (read, merge,
+write) because the macros have no write mask. Because memory data always has
+a place in the read buffer, ``hn_mem_r_ready`` never falls after reset and a
+slow port never holds R for the other ports.
+
+Each slice has an outbound data queue of four beats per port, fed by tracker
+send commands from either RAM. The crossbar serves each port's outbound DAT
+link from the heads of the slices' queues.
+
+The memory interface issues reads straight from s3 and takes writes from the
+trackers. The tracker index is the AXI ID, so reads of different trackers may
+return in any order.
+
+RAMs
+----
+
+Every RAM sits behind ``ihn_ram_1r1w``, one read and one write port. In the
+ASAP7 flow an array larger than 4,096 bits is tiled from the platform's
+register-file macros, with the tiling of least area. The tile counts below
+follow from that rule. They are not a layout result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - RAM, per slice
+     - large build
+     - macros
+     - small build
+     - macros
+   * - filter way bank (16 per slice), 32 data and 7 check bits
+     - 1,024 x 39
+     - 8 x 128x64
+     - 512 x 39
+     - 4 x 128x64
+   * - set state, 15 pseudo-LRU bits, lost flag, 6 check bits
+     - 1,024 x 22
+     - 8 x 128x64
+     - 512 x 22
+     - 4 x 128x64
+   * - line buffer
+     - 128 x 256
+     - 4 x 128x64
+     - 64 x 256
+     - 4 x 64x64
+   * - read buffer
+     - 128 x 256
+     - 4 x 128x64
+     - 64 x 256
+     - 4 x 64x64
+
+That is 144 macros per slice and 576 in the large build, 76 per slice and 152
+in the small build. The way banks use 39 of every 64 macro bits. The large
+build's entry is a 22-bit tag, two state bits and six presence bits, padded to
+32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
+and the tables are flops.
+
+Budgets
+-------
+
+The clock target is 575 MHz (1.739 ns) on ASAP7. The paths below are the
+design's cycle counts. The results have not been measured, because the tests
+that measure them have not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - target
+     - path
+     - result
+   * - unloaded miss, slice accept to AR valid, at most 6 cycles
+     - accept and s0 (cycle 0), s1 (1), s2 (2), s3 launch (3), memory
+       interface register, AR valid (4)
+     - not run
+   * - owned read, slice accept to snoop, at most 6 cycles
+     - s0 (0) to s3 launch (3), snoop engine register (4), crossbar (5),
+       adapter output, SNP valid (6)
+     - not run
+   * - streaming reads from four ports at 90% of AXI read bandwidth
+     - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
+       cycles give 0.53, and one lookup per cycle per slice
+     - not run
+   * - highest class waits at most 32 cycles for a tracker, every request at
+       most 128
+     - class reservations, aging, round robin within a class, load held at 256
+       transactions in flight
+     - not run
+   * - 575 MHz at the slow and fast corners
+     - tag RAM read alone in s1, SECDED and compare in s2
+     - not run
+
+"Accepted at the slice" is the handshake at the slice's request input. Both
+load tests hold
+the block at its 256 transactions in flight. By Little's law no arbitration
+can keep every request under 128 cycles once the ports keep far more than 256
+requests outstanding, because the mean wait is the excess over 256 divided by
+about 2.1 tracker releases per cycle.

@@ -1,0 +1,187 @@
+Isonoe-HN design review
+=======================
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan, and a second time, on paper, after the first fixes.
+Each row is a fault they showed with a concrete case, the fix we took, and the
+test or run that covers it. Test names are those of the verification plan. A
+test marked "planned" does not exist yet, and no test in this table has been
+run.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR1
+     - Three reads of one line: the first wakes the second, whose new lookup
+       hits the third in the CAM, and the two sleep behind each other. A head
+       that finishes in the cycle a new request links behind it never wakes
+       that request.
+     - high
+     - A new request matches every allocated tracker on its line and joins the
+       tail. A woken request owns the line and looks up without a CAM check.
+       Releases and links are decided in one place, and a head finishing in
+       the link cycle wakes the new request directly. A victim leaves the CAM
+       when its chain is handed on.
+     - ``top_dr01_wait_chain``, ``top_dr01_head_done_at_link``,
+       ``top_dr01_victim_chain``, ``unit_hazard``, pipeline model (all
+       planned)
+   * - DR2
+     - The home resets while a cluster holds credits, dirty lines and an
+       outstanding read. The cluster overflows the home's buffers, keeps a
+       dirty line with no filter entry, and an old memory response reaches a
+       new request with the same AXI ID.
+     - high
+     - Memory and I/O ports are reset with the block. Each caching port has a
+       link handshake: the home holds its request low in reset and init, the
+       cluster discards credits and transactions, invalidates its cache and
+       leaves coherence, and credits restart from zero.
+     - ``top_dr02_home_reset_traffic``, ``top_reset_first_cycle`` (planned)
+   * - DR3
+     - A per-set count of lost entries returns to zero through a set-state
+       upset, a fourth lost way, or a decrement before the broadcast's answers
+       are in. A later miss reads stale memory while a cluster holds the line
+       dirty.
+     - high
+     - A sticky lost flag per set, in a set-state word with its own check
+       bits. An uncorrectable set-state word also sets the flag. Only software
+       clears it, after cleaning and invalidating the caches.
+     - ``top_dr03_lost_flag`` (planned)
+   * - DR4
+     - A broadcast miss in a full lost set needs the owner's dirty line and the
+       dirty victim in one line buffer, and forwards memory data before the
+       owner's dirty copy arrives.
+     - high
+     - Memory is read only after every snoop that may return data has
+       answered without data. A tracker never has two data transfers into its
+       buffer at once, so the broadcast drains before the victim is
+       back-invalidated, with the victim kept locked.
+     - ``top_dr04_lost_broadcast_victim`` (planned)
+   * - DR5
+     - Two slices hold read data for one port at the head of R while other
+       ports idle. The crossbar behaves as a head-of-line blocked switch, at
+       about two thirds of the read bandwidth.
+     - high
+     - An outbound data queue per slice and destination port. Memory data
+       lands in a per-tracker read buffer, so R is never held for a port.
+     - ``top_stream_bw`` (planned)
+   * - DR6
+     - With 64 requests outstanding per port, 512 requests compete for 256
+       trackers, and by Little's law the mean wait already exceeds the
+       128-cycle bound under any policy.
+     - high
+     - The saturation test holds the block at its 256 transactions in flight,
+       32 outstanding per port, and the architecture states why a larger
+       excess cannot meet the bound.
+     - ``top_saturation`` (planned)
+   * - DR7
+     - Two sharers upgrade. The first invalidates the second and writes the
+       line. The second's upgrade then gets ownership without data, and the
+       first one's write is lost.
+     - high
+     - An upgrade whose requester is not present in an S entry runs as a read
+       unique, so an upgrade can be answered with data.
+     - ``top_dr07_upgrade_race``, ``top_dr07_upgrade_vs_backinval``,
+       ``top_dr07_upgrade_vs_mei_read``, ``top_dr07_upgrade_vs_io_write``
+       (planned, the last needs the I/O bridge)
+   * - DR8
+     - Two I/O bridges send write requests to two slices in opposite orders.
+       Each slice gives the go-ahead to a different bridge, and neither AXI
+       write stream can be reordered to supply it.
+     - high
+     - A bridge sends a write line request only when all of that line's write
+       beats are in its own buffer.
+     - ``top_dr08_io_crossed_writes`` (planned, needs the I/O bridge)
+   * - DR9
+     - A port exits holding a dirty line. A read reaches the line before the
+       sweep, gets stale memory and rewrites the entry, so no error is raised.
+       A silent-evicting port with conservative entries is reported although
+       it did nothing wrong.
+     - medium
+     - The decide stage checks every hit and victim as the sweep does. An entry
+       still naming an exited port is an exit error only for a port whose clean
+       evictions reach the filter. Silent ports are cleared without an error.
+     - ``top_dr09_exit_left_line``, ``top_dr09_exit_silent`` (planned, need the
+       exit sweep)
+   * - DR10
+     - 64 trackers with two 34-bit line addresses give 4,352 CAM bits, over the
+       4,096-bit limit for flop arrays.
+     - none
+     - Not a fault. The limit is for arrays read by address, and the CAM is
+       compared in parallel. The victim is stored as a tag, since it shares
+       its requester's set.
+     - none needed
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R2-1
+     - In a lost set, presence cannot tell a valid write-back from a stale
+       one. If the write-back of the only dirty copy is dropped, the data is
+       lost. If it is accepted, an earlier write-back re-sent after a retry can
+       overwrite a newer value written back by another port.
+     - high
+     - The cluster marks write-back data cancelled when a snoop has
+       invalidated the line or taken its dirty data since the request. The
+       home writes write-back data by that mark alone, in every set.
+     - ``top_r2c1_lost_writeback`` (planned)
+   * - R2-2
+     - Two sharers upgrade a line whose entry was lost. The first runs as a
+       broadcast read unique and the allocation records every port, so the
+       second finds its bit set and is granted ownership without data.
+     - high
+     - While the set's lost flag is set, every upgrade runs as a read unique
+       that snoops every other port in the domain and returns data. A dataless
+       grant also needs an S entry with the requester present.
+     - ``top_r2c2_lost_upgrade`` (planned)
+   * - R2-3
+     - A cluster is powered off or reset alone after leaving coherence. Its
+       credit counters restart at zero while the home still counts the old
+       credits, so the port can never send again.
+     - high
+     - When a link acknowledge falls, the home lowers that port's link request,
+       clears its credits both ways and repeats the handshake. The acknowledge
+       may fall only outside coherence with nothing outstanding, and doing
+       otherwise is a recorded protocol error with forced completion.
+     - ``top_r2c3_cluster_reset`` (planned)
+   * - R2-4
+     - After a home reset, a big cluster still invalidates its cache with its
+       acknowledge high when init ends. The home takes the old acknowledge as
+       the new one and grants credits the cluster discards.
+     - high
+     - The home keeps each link request low until init is done and it has
+       sampled that port's acknowledge low. Only a later rise brings the link
+       up.
+     - ``top_r2c4_slow_link_ack`` (planned)
+   * - R2-5
+     - Two same-ID I/O reads of one line: the first is retried, the second
+       gets a tracker and reads the old value, a cluster then writes, and the
+       re-sent first read returns the new value ahead of the old one.
+     - high
+     - The bridge holds back a read line request while an earlier read with
+       the same ID to the same line is outstanding.
+     - ``top_r2c5_io_same_id_reads`` (planned, needs the I/O bridge)
+   * - R2-6
+     - A slow port's full outbound queue holds the shared R channel, so every
+       other port's read data waits behind it.
+     - medium
+     - Memory read data always lands in a per-tracker read buffer, separate
+       from the line buffer, and R is never held for a port.
+     - ``top_r2c6_slow_port_stream`` (planned)
