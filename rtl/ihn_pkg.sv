@@ -397,6 +397,7 @@ package ihn_pkg;
     addr_t                     mem_err_addr;
     logic                      tag_err;  // response or data with a tag no tracker expects
     port_idx_t                 tag_err_port;
+    logic                      tag_err_dat;  // the message was a data beat, else a response
   } slc_status_t;
 
   typedef struct packed {

@@ -73,6 +73,8 @@ module ihn_regs
   };
   localparam logic [31:0] BUILD1_VALUE = {8'd0, 8'(TAG_W), 16'(NUM_SETS)};
   localparam logic [1:0] KIND_IO = 2'd3;
+  localparam logic [2:0] CHANNEL_RSP = 3'd1;
+  localparam logic [2:0] CHANNEL_DAT = 3'd2;
 
   localparam int unsigned NUM_IRQ = 7;
   localparam int unsigned IRQ_CE = 0;
@@ -358,12 +360,14 @@ module ihn_regs
 
   // Tag errors of the slices, by port
   logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err;
+  logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_dat;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] busy;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
       assign tag_err[port][slice] = slc_regs_status[slice].tag_err
                                     && (slc_regs_status[slice].tag_err_port == port_idx_t'(port));
+      assign tag_err_dat[port][slice] = slc_regs_status[slice].tag_err_dat;
     end
   end
 
@@ -403,6 +407,7 @@ module ihn_regs
         .cp_regs_req      (cp_regs_req[port]),
         .slc_busy         (busy[port]),
         .slc_tag_err      (tag_err[port]),
+        .slc_tag_err_dat  (tag_err_dat[port]),
         .perr_event       (port_perr_event[port]),
         .link_event       (port_link_event[port]),
         .coh_event        (port_coh_event[port])
@@ -421,10 +426,14 @@ module ihn_regs
     logic [          31:0]      perr_rdata;
     logic                       perr_mapped;
 
-    assign err_kind    = {NUM_SLICES{4'(PERR_TAG)}};
-    assign err_channel = '0;
-    assign err_opcode  = '0;
-    assign err_tag     = '0;
+    assign err_kind = {NUM_SLICES{4'(PERR_TAG)}};
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_channel
+      assign err_channel[slice] = tag_err_dat[Port][slice] ? CHANNEL_DAT : CHANNEL_RSP;
+    end
+
+    assign err_opcode = '0;
+    assign err_tag    = '0;
 
     ihn_regs_perr #(
         .NUM_EVENTS(NUM_SLICES)

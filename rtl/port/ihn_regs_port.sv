@@ -34,7 +34,8 @@ module ihn_regs_port
 
     // Slices
     input logic [NUM_SLICES-1:0] slc_busy,    // a tracker expects a message from the port
-    input logic [NUM_SLICES-1:0] slc_tag_err, // a message of the port matched no tracker
+    input logic [NUM_SLICES-1:0] slc_tag_err,     // a message of the port matched no tracker
+    input logic [NUM_SLICES-1:0] slc_tag_err_dat, // that message was a data beat
 
     // Interrupt events
     output logic perr_event,
@@ -67,6 +68,8 @@ module ihn_regs_port
   localparam logic [3:0] ERR_LINK = 4'd10;
   localparam logic [3:0] ERR_COH = 4'd11;
   localparam logic [2:0] CHANNEL_REQ = 3'd0;
+  localparam logic [2:0] CHANNEL_RSP = 3'd1;
+  localparam logic [2:0] CHANNEL_DAT = 3'd2;
   localparam logic [2:0] CHANNEL_LINK = 3'd3;
   localparam logic [2:0] CHANNEL_COH = 3'd4;
   localparam logic [1:0] KIND_MESI = 2'd1;
@@ -297,7 +300,7 @@ module ihn_regs_port
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag_err
     assign err_valid[3+slice]   = slc_tag_err[slice];
     assign err_kind[3+slice]    = 4'(PERR_TAG);
-    assign err_channel[3+slice] = '0;
+    assign err_channel[3+slice] = slc_tag_err_dat[slice] ? CHANNEL_DAT : CHANNEL_RSP;
     assign err_opcode[3+slice]  = '0;
     assign err_tag[3+slice]     = '0;
   end

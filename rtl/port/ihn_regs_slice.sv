@@ -36,10 +36,12 @@ module ihn_regs_slice
   localparam logic [7:0] OFFSET_MERR_ADDR_HI = 8'h28;
   localparam logic [7:0] OFFSET_CNT_FIRST = 8'h40;
 
-  logic [PORT_IDX_W:0] unused_tag_err;
+  logic [PORT_IDX_W+1:0] unused_tag_err;
 
   // Tag errors are recorded per port, outside this block
-  assign unused_tag_err = {slc_regs_status.tag_err, slc_regs_status.tag_err_port};
+  assign unused_tag_err = {
+    slc_regs_status.tag_err, slc_regs_status.tag_err_port, slc_regs_status.tag_err_dat
+  };
 
   assign ce_event = slc_regs_status.ce;
   assign ue_event = slc_regs_status.ue;

@@ -93,6 +93,7 @@ module ihn_decide
   logic       src_present;
   logic       lost_miss;
   cport_vec_t broadcast;
+  logic       lost_others;  // lost lookup with a possible holder other than the requester
   logic       owner_other;
   logic       sharer_other;
   cport_vec_t removed;
@@ -104,6 +105,7 @@ module ihn_decide
   assign src_present = lookup.hit && |(lookup.entry.presence & src_vec);
   assign lost_miss = lookup.lost && !lookup.hit;
   assign broadcast = domain & ~src_vec;
+  assign lost_others = lost_miss && |broadcast;
   assign owner_other = hit_owned && |hit_others;
   assign sharer_other = hit_shared && |hit_others;
   assign removed = lookup.entry.presence & ~src_vec;
@@ -138,7 +140,7 @@ module ihn_decide
         if (caching_ok) begin
           flow = FLOW_READ;
           needs_data = 1'b1;
-          if (lost_miss) begin
+          if (lost_others) begin
             // Every port in the domain may hold the line dirty
             if (src_policy.can_hold_s) begin
               snp_op = SNP_SHARED;
@@ -175,13 +177,13 @@ module ihn_decide
             end else begin
               snp_op = SNP_CLEAN;
             end
-          end else if (hit_shared && src_policy.can_hold_s) begin
-            grant = ST_S;
-            write_hit = 1'b1;
-            write_state = ST_S;
-            write_presence = lookup.entry.presence | src_vec;
           end else if (sharer_other) begin
-            if (!src_policy.read_nonalloc) begin
+            if (src_policy.can_hold_s) begin
+              grant = ST_S;
+              write_hit = 1'b1;
+              write_state = ST_S;
+              write_presence = lookup.entry.presence | src_vec;
+            end else if (!src_policy.read_nonalloc) begin
               snp_op = SNP_INVALID;
               snp_targets = hit_others;
               grant = ST_UC;

@@ -159,6 +159,7 @@ module ihn_slice
   cport_vec_t trk_regs_busy;
   logic       trk_regs_tag_err;
   port_idx_t  trk_regs_tag_err_port;
+  logic       trk_regs_tag_err_dat;
 
   ihn_arb #(
       .SLICE_ID(SLICE_ID)
@@ -311,7 +312,8 @@ module ihn_slice
       .xbar_slc_rsp_ready       (xbar_slc_rsp_ready),
       .trk_regs_busy            (trk_regs_busy),
       .trk_regs_tag_err         (trk_regs_tag_err),
-      .trk_regs_tag_err_port    (trk_regs_tag_err_port)
+      .trk_regs_tag_err_port    (trk_regs_tag_err_port),
+      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat)
   );
 
   ihn_snoop #(
@@ -437,6 +439,7 @@ module ihn_slice
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
+    slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
   end
 
 endmodule

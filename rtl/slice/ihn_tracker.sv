@@ -86,7 +86,8 @@ module ihn_tracker
 
     output cport_vec_t trk_regs_busy,
     output logic       trk_regs_tag_err,
-    output port_idx_t  trk_regs_tag_err_port
+    output port_idx_t  trk_regs_tag_err_port,
+    output logic       trk_regs_tag_err_dat
 );
 
   localparam int unsigned HISTORY = 4;  // cycles from the locked-way read in s1 to the replay check
@@ -405,14 +406,17 @@ module ihn_tracker
   always_comb begin
     trk_regs_tag_err = 1'b0;
     trk_regs_tag_err_port = '0;
+    trk_regs_tag_err_dat = 1'b0;
     if (dat_bad) begin
       trk_regs_tag_err = 1'b1;
       trk_regs_tag_err_port = dat_in_range ? entry_req[dat_slot].src : '0;
+      trk_regs_tag_err_dat = 1'b1;
     end
     for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
       if (ack_seen[port] && !ack_ok[port]) begin
         trk_regs_tag_err = 1'b1;
         trk_regs_tag_err_port = port_idx_t'(port);
+        trk_regs_tag_err_dat = 1'b0;
       end
     end
   end

@@ -382,7 +382,8 @@ module ihn_tracker_entry
     if (send_taken) begin
       ctl_d.send_need = 1'b0;
       ctl_d.send_pend = 1'b1;
-      if (ctl_q.grant != ST_I) begin
+      // Every data response to a caching port is acknowledged, grant I included
+      if (|src_vec) begin
         ctl_d.ack_pend = 1'b1;
       end
     end

@@ -298,6 +298,7 @@ module tb_slice;
   int unsigned snoops_seen[NUM_CPORTS];
   longint last_snoop_cycle[key_t];  // per port and line
   bit hold_snoops[NUM_CPORTS];
+  bit hold_rsp[NUM_CPORTS];  // responses of the port wait in its channel
 
   // Backpressure on the outbound channels, and how often a unique grant is written
   int unsigned out_ready_pct = 100;
@@ -622,9 +623,12 @@ module tb_slice;
       end
       default: fail($sformatf("port %0d data for %s", port, op.name()));
     endcase
-    if (state != ST_I && port < NUM_CPORTS) begin
-      set_state(port, line, state, gold_of(line));
-      check_swmr(line);
+    // A caching port acknowledges every data response, grant I included
+    if (port < NUM_CPORTS) begin
+      if (state != ST_I) begin
+        set_state(port, line, state, gold_of(line));
+        check_swmr(line);
+      end
       rsp_queue[port].push_back('{kind: RSPI_COMP_ACK, htag: txns[port][txn].htag, had_line: 0,
                                 data: 0, dirty: 0, keep: 0});
       if (state == ST_UC && ($urandom % 100) < store_pct) begin
@@ -756,7 +760,7 @@ module tb_slice;
 
     // Responses and data into the slice
     for (int port = 0; port < NUM_CPORTS; port++) begin
-      rsp_in_valid[port] = rsp_queue[port].size() > 0;
+      rsp_in_valid[port] = !hold_rsp[port] && rsp_queue[port].size() > 0;
       rsp_in[port] = rsp_in_valid[port] ? rsp_queue[port][0] : '0;
     end
     dat_in_valid = dat_queue.size() > 0;
@@ -1151,9 +1155,22 @@ module tb_slice;
   endfunction
 
   // TAG AND PROTOCOL ERRORS
+  // A directed test that sends stray messages collects the reports instead.
+  typedef struct {
+    port_idx_t port;
+    logic      dat;
+  } tag_err_rec_t;
+
+  bit           expect_tag_errors = 0;
+  tag_err_rec_t tag_errors            [$];
+
   always @(posedge clk) begin
     if (rst_n && status.tag_err) begin
-      fail($sformatf("slice reported a tag error from port %0d", status.tag_err_port));
+      if (expect_tag_errors) begin
+        tag_errors.push_back('{port: status.tag_err_port, dat: status.tag_err_dat});
+      end else begin
+        fail($sformatf("slice reported a tag error from port %0d", status.tag_err_port));
+      end
     end
     if (rst_n && status.mem_err) begin
       fail("slice reported a memory error");
@@ -1397,6 +1414,131 @@ module tb_slice;
     check(found == 1, $sformatf("lost victim: %0d victim snoops, expected one", found));
   endtask
 
+  // A non-allocating read keeps its line pending until its acknowledge, so a later
+  // snoop of the line cannot overtake the data
+  task automatic test_nonalloc_ack();
+    line_addr_t  line;
+    int unsigned reader;
+    int unsigned second;
+    int unsigned seen;
+
+    line = make_line(18, 'ha00);
+    own(0, line);
+    quiesce("non-allocating read setup");
+    check(port_policy(4).read_nonalloc && port_policy(5).read_nonalloc,
+          "non-allocating read: ports 4 and 5 lack the policy");
+    hold_rsp[4] = 1;
+    seen = snoops_seen[0];
+    reader = issue(4, OP_READ_SHARED, line);
+    while (txns[4][reader].valid) @(posedge clk);
+    check(txns[4][reader].state == ST_I, "non-allocating read: not granted I");
+    check(snoops_seen[0] == seen + 1, "non-allocating read: the owner was not snooped once");
+    second = issue(5, OP_READ_SHARED, line);
+    wait_cycles(100);
+    check(snoops_seen[0] == seen + 1,
+          "non-allocating read: a later snoop went out before the acknowledge");
+    check(txns[5][second].valid, "non-allocating read: the next read did not wait");
+    hold_rsp[4] = 0;
+    while (txns[5][second].valid) @(posedge clk);
+    check(snoops_seen[0] == seen + 2, "non-allocating read: the next read did not snoop the owner");
+    quiesce("non-allocating read");
+  endtask
+
+  // A shared read that finds no other holder in the domain runs as a miss: a hit on
+  // the requester's own stale S entry, and a miss in a lost set whose domain holds
+  // only the requester
+  task automatic test_unshared_read();
+    line_addr_t  line;
+    line_addr_t  other;
+    int unsigned txn;
+    int unsigned seen  [NUM_CPORTS];
+    int          way;
+    sf_entry_t   entry;
+
+    store_pct = 0;
+    line = make_line(16, 'h900);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    run(1, OP_EVICT, line);
+    check(state_of(0, line) == ST_S, "unshared read: the requester does not share the line");
+    // The requester drops its copy as a silent-evicting port would
+    set_state(0, line, ST_I, 0);
+    seen = snoops_seen;
+    txn  = issue(0, OP_READ_SHARED, line);
+    while (txns[0][txn].valid) @(posedge clk);
+    check(
+        txns[0][txn].state == ST_UC, $sformatf(
+        "unshared read: a hit on the requester's own S entry granted %s", txns[0][txn].state.name()
+        ));
+    check(snoops_seen == seen, "unshared read: a hit with no other holder snooped");
+    find_way(line, way);
+    check(way >= 0, "unshared read: no entry");
+    if (way >= 0) begin
+      entry = entry_at(way);
+      check(entry.state == ST_UC && entry.presence == cport_vec_t'(1), $sformatf(
+            "unshared read: entry %s %b", entry.state.name(), entry.presence));
+    end
+    quiesce("unshared hit");
+
+    // Lost set with the requester alone in the domain
+    line  = make_line(17, 'h910);
+    other = make_line(17, 'h911);
+    run(3, OP_READ_UNIQUE, other);
+    quiesce("unshared lost setup");
+    find_way(other, way);
+    check(way >= 0, "unshared lost read: no entry to corrupt");
+    inject_ue(set_of(other), way_t'(way));
+    // Port 3 leaves the domain with its clean copy dropped
+    set_state(3, other, ST_I, 0);
+    cfg.domain = cport_vec_t'(1);
+    seen = snoops_seen;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].state == ST_UC, $sformatf(
+          "unshared lost read: a lost miss with no other port in the domain granted %s",
+          txns[0][txn].state.name()
+          ));
+    check(snoops_seen == seen, "unshared lost read: snooped with no other port in the domain");
+    find_way(line, way);
+    check(way >= 0, "unshared lost read: not allocated");
+    if (way >= 0) begin
+      entry = entry_at(way);
+      check(entry.state == ST_UC && entry.presence == cport_vec_t'(1), $sformatf(
+            "unshared lost read: entry %s %b", entry.state.name(), entry.presence));
+    end
+    quiesce("unshared lost read");
+    cfg.domain = '1;
+    store_pct  = 50;
+  endtask
+
+  // Stray messages are dropped and reported with their port and channel
+  task automatic test_tag_errors();
+    htag_t stray;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    stray = '{slice: slice_idx_t'(SLICE), trk: trk_idx_t'(NUM_TRK - 1)};
+    rsp_queue[2].push_back('{kind: RSPI_COMP_ACK, htag: stray, had_line: 0, data: 0, dirty: 0,
+                           keep: 0});
+    wait_cycles(4);
+    rsp_queue[1].push_back('{kind: RSPI_SNP_RESP, htag: stray, had_line: 1, data: 0, dirty: 0,
+                           keep: 0});
+    wait_cycles(4);
+    dat_queue.push_back('{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
+                        byte_en: '1, data: '0});
+    wait_cycles(4);
+    expect_tag_errors = 0;
+    check(tag_errors.size() == 3, $sformatf(
+          "tag errors: %0d reported, expected 3", tag_errors.size()));
+    if (tag_errors.size() == 3) begin
+      check(tag_errors[0].port == 2 && !tag_errors[0].dat,
+            "tag errors: stray acknowledge not reported on port 2, response channel");
+      check(tag_errors[1].port == 1 && !tag_errors[1].dat,
+            "tag errors: stray snoop response not reported on port 1, response channel");
+      check(tag_errors[2].dat, "tag errors: stray data beat not reported on the data channel");
+    end
+    quiesce("tag errors");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -1544,6 +1686,9 @@ module tb_slice;
     test_lost_upgrade();
     test_lost_victim();
     test_refused();
+    test_nonalloc_ack();
+    test_unshared_read();
+    test_tag_errors();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
