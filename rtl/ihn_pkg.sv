@@ -398,6 +398,7 @@ package ihn_pkg;
     logic                      tag_err;  // response or data with a tag no tracker expects
     port_idx_t                 tag_err_port;
     logic                      tag_err_dat;  // the message was a data beat, else a response
+    port_vec_t                 retry_port;   // ports sent a RETRY in this cycle
   } slc_status_t;
 
   typedef struct packed {

@@ -362,12 +362,19 @@ module ihn_regs
   logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err;
   logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_dat;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] busy;
+  logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] retry;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
       assign tag_err[port][slice] = slc_regs_status[slice].tag_err
                                     && (slc_regs_status[slice].tag_err_port == port_idx_t'(port));
       assign tag_err_dat[port][slice] = slc_regs_status[slice].tag_err_dat;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_retry
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
+      assign retry[port][slice] = slc_regs_status[slice].retry_port[port];
     end
   end
 
@@ -408,6 +415,7 @@ module ihn_regs
         .slc_busy         (busy[port]),
         .slc_tag_err      (tag_err[port]),
         .slc_tag_err_dat  (tag_err_dat[port]),
+        .slc_retry        (retry[port]),
         .perr_event       (port_perr_event[port]),
         .link_event       (port_link_event[port]),
         .coh_event        (port_coh_event[port])

@@ -33,9 +33,10 @@ module ihn_regs_port
     input  logic      cp_regs_req,
 
     // Slices
-    input logic [NUM_SLICES-1:0] slc_busy,    // a tracker expects a message from the port
-    input logic [NUM_SLICES-1:0] slc_tag_err,     // a message of the port matched no tracker
-    input logic [NUM_SLICES-1:0] slc_tag_err_dat, // that message was a data beat
+    input logic [NUM_SLICES-1:0] slc_busy,         // a tracker expects a message from the port
+    input logic [NUM_SLICES-1:0] slc_tag_err,      // a message of the port matched no tracker
+    input logic [NUM_SLICES-1:0] slc_tag_err_dat,  // that message was a data beat
+    input logic [NUM_SLICES-1:0] slc_retry,        // a RETRY was sent to the port
 
     // Interrupt events
     output logic perr_event,
@@ -338,9 +339,31 @@ module ihn_regs_port
     end
   end
 
+  // RETRY COUNTER
+  // Several slices can retry the port in one cycle, so the counter adds them all
+  logic [COUNT_W-1:0] cnt_retry_q;
+  logic [COUNT_W-1:0] retry_sum;
+  logic               cnt_retry_en;
+
+  always_comb begin
+    retry_sum = '0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      retry_sum = retry_sum + COUNT_W'(slc_retry[slice]);
+    end
+  end
+
+  assign cnt_retry_en = cnt_clear || (cnt_enable && (slc_retry != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_retry_q <= '0;
+    end else if (cnt_retry_en) begin
+      cnt_retry_q <= cnt_clear ? '0 : cnt_retry_q + retry_sum;
+    end
+  end
+
   // READ
-  // Exit errors come with the exit sweep, and per-port retries have no source yet,
-  // so those registers read as zero.
+  // Exit errors come with the exit sweep, so those registers read as zero.
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
@@ -378,8 +401,11 @@ module ihn_regs_port
           reg_rdata[8*k+:4] = table_q.reqmap[4*reg_offset[3:2]+k].op;
         end
       end
-      OFFSET_EXERR_INFO, OFFSET_EXERR_ADDR_LO, OFFSET_EXERR_ADDR_HI, OFFSET_CNT_RETRY: begin
+      OFFSET_EXERR_INFO, OFFSET_EXERR_ADDR_LO, OFFSET_EXERR_ADDR_HI: begin
         reg_rdata = '0;
+      end
+      OFFSET_CNT_RETRY: begin
+        reg_rdata = cnt_retry_q;
       end
       OFFSET_CNT_REQ: begin
         reg_rdata = cnt_req_q;

@@ -36,11 +36,14 @@ module ihn_regs_slice
   localparam logic [7:0] OFFSET_MERR_ADDR_HI = 8'h28;
   localparam logic [7:0] OFFSET_CNT_FIRST = 8'h40;
 
-  logic [PORT_IDX_W+1:0] unused_tag_err;
+  logic [PORT_IDX_W+NUM_PORTS+1:0] unused_port_events;
 
-  // Tag errors are recorded per port, outside this block
-  assign unused_tag_err = {
-    slc_regs_status.tag_err, slc_regs_status.tag_err_port, slc_regs_status.tag_err_dat
+  // Tag errors and retries are recorded per port, outside this block
+  assign unused_port_events = {
+    slc_regs_status.tag_err,
+    slc_regs_status.tag_err_port,
+    slc_regs_status.tag_err_dat,
+    slc_regs_status.retry_port
   };
 
   assign ce_event = slc_regs_status.ce;

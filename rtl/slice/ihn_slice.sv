@@ -58,68 +58,68 @@ module ihn_slice
 );
 
   // PIPELINE STAGES
-  pipe_op_t arb_sf_op_s0;
-  pipe_op_t sf_op_s1;
-  pipe_op_t sf_op_s2;
-  pipe_op_t sf_op_s3;
-  pipe_op_t sf_op_s4;
+  pipe_op_t      arb_sf_op_s0;
+  pipe_op_t      sf_op_s1;
+  pipe_op_t      sf_op_s2;
+  pipe_op_t      sf_op_s3;
+  pipe_op_t      sf_op_s4;
 
   // ARBITER AND TRACKERS
-  trk_vec_t  trk_arb_free;
-  logic      arb_trk_alloc_valid;
-  trk_idx_t  arb_trk_alloc_idx;
-  creq_t     arb_trk_alloc_req;
-  logic      trk_arb_rerun_valid;
-  trk_idx_t  trk_arb_rerun_idx;
-  creq_t     trk_arb_rerun_req;
-  logic      arb_trk_rerun_ready;
-  logic      arb_trk_rsp_valid;
-  port_idx_t arb_trk_rsp_port;
-  crsp_t     arb_trk_rsp;
-  port_vec_t trk_arb_rsp_ready;
-  logic      sf_arb_init_done;
-  logic      arb_regs_retry;
+  trk_vec_t      trk_arb_free;
+  logic          arb_trk_alloc_valid;
+  trk_idx_t      arb_trk_alloc_idx;
+  creq_t         arb_trk_alloc_req;
+  logic          trk_arb_rerun_valid;
+  trk_idx_t      trk_arb_rerun_idx;
+  creq_t         trk_arb_rerun_req;
+  logic          arb_trk_rerun_ready;
+  logic          arb_trk_rsp_valid;
+  port_idx_t     arb_trk_rsp_port;
+  crsp_t         arb_trk_rsp;
+  port_vec_t     trk_arb_rsp_ready;
+  logic          sf_arb_init_done;
+  logic          arb_regs_retry;
 
   // HAZARD UNIT
-  logic       arb_haz_alloc_valid;
-  trk_idx_t   arb_haz_alloc_idx;
-  line_addr_t arb_haz_alloc_line;
-  logic       haz_dec_sleep_s1;
-  logic       dec_haz_victim_valid_s4;
-  trk_idx_t   dec_haz_victim_idx_s4;
-  line_addr_t dec_haz_victim_line_s4;
-  logic       trk_haz_release_valid;
-  trk_idx_t   trk_haz_release_idx;
-  logic       trk_haz_victim_done_valid;
-  trk_idx_t   trk_haz_victim_done_idx;
-  trk_vec_t   haz_trk_wake;
+  logic          arb_haz_alloc_valid;
+  trk_idx_t      arb_haz_alloc_idx;
+  line_addr_t    arb_haz_alloc_line;
+  logic          haz_dec_sleep_s1;
+  logic          dec_haz_victim_valid_s4;
+  trk_idx_t      dec_haz_victim_idx_s4;
+  line_addr_t    dec_haz_victim_line_s4;
+  logic          trk_haz_release_valid;
+  trk_idx_t      trk_haz_release_idx;
+  logic          trk_haz_victim_done_valid;
+  trk_idx_t      trk_haz_victim_done_idx;
+  trk_vec_t      haz_trk_wake;
 
   // FILTER AND DECIDE
-  way_vec_t   trk_sf_locked_ways_s1;
-  sf_lookup_t sf_dec_lookup_s3;
-  sf_write_t  dec_sf_write_s4;
-  trk_start_t dec_trk_start_s4;
-  logic       dec_mem_rd_valid_s3;
-  mem_req_t   dec_mem_rd_s3;
-  logic       dec_snp_valid_s3;
-  snp_req_t   dec_snp_s3;
-  logic       sf_regs_ce;
-  logic       sf_regs_ue;
-  set_t       sf_regs_ue_set;
-  way_t       sf_regs_ue_way;
-  logic       sf_regs_ue_set_state;
+  way_vec_t      trk_sf_locked_ways_s1;
+  sf_lookup_t    sf_dec_lookup_s3;
+  sf_write_t     dec_sf_write_s4;
+  trk_start_t    dec_trk_start_s4;
+  logic          dec_mem_rd_valid_s3;
+  mem_req_t      dec_mem_rd_s3;
+  logic          dec_snp_valid_s3;
+  snp_req_t      dec_snp_s3;
+  logic          sf_regs_ce;
+  logic          sf_regs_ue;
+  set_t          sf_regs_ue_set;
+  way_t          sf_regs_ue_way;
+  logic          sf_regs_ue_set_state;
 
   // SNOOP ENGINE
-  logic         trk_snp_req_valid;
-  snp_req_t     trk_snp_req;
-  logic         snp_trk_req_ready;
-  logic         snp_trk_done_valid;
-  trk_idx_t     snp_trk_done_idx;
-  snp_summary_t snp_trk_done;
-  cport_vec_t   snp_regs_busy;
-  logic         snp_regs_tag_err;
-  port_idx_t    snp_regs_tag_err_port;
-  logic         snp_regs_snoop;
+  logic          trk_snp_req_valid;
+  snp_req_t      trk_snp_req;
+  logic          snp_trk_req_ready;
+  logic          snp_trk_done_valid;
+  trk_idx_t      snp_trk_done_idx;
+  snp_summary_t  snp_trk_done;
+  cport_vec_t    snp_regs_busy;
+  logic          snp_regs_tag_err;
+  port_idx_t     snp_regs_tag_err_port;
+  logic          snp_regs_snoop;
 
   // MEMORY AND DATA PATH
   logic          trk_mem_rd_valid;
@@ -156,10 +156,10 @@ module ihn_slice
   logic          mem_regs_write;
 
   // STATUS
-  cport_vec_t trk_regs_busy;
-  logic       trk_regs_tag_err;
-  port_idx_t  trk_regs_tag_err_port;
-  logic       trk_regs_tag_err_dat;
+  cport_vec_t    trk_regs_busy;
+  logic          trk_regs_tag_err;
+  port_idx_t     trk_regs_tag_err_port;
+  logic          trk_regs_tag_err_dat;
 
   ihn_arb #(
       .SLICE_ID(SLICE_ID)
@@ -440,6 +440,10 @@ module ihn_slice
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      slc_regs_status.retry_port[port] = arb_trk_rsp_valid && (arb_trk_rsp.kind == RSPO_RETRY)
+          && (arb_trk_rsp_port == port_idx_t'(port));
+    end
   end
 
 endmodule
