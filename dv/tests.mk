@@ -198,7 +198,6 @@ tb_top_reset.top := tb_top_reset
 tb_top_reset.files := $(TOP_TB) dv/tests/tb_top_reset.sv
 tb_top_reset.seeds := 1 2
 tb_top_reset.dut := ihn_top
-tb_top_reset.known := yes
 
 TESTS += tb_top_reset_small
 tb_top_reset_small.build := small
@@ -206,7 +205,6 @@ tb_top_reset_small.top := tb_top_reset
 tb_top_reset_small.files := $(TOP_TB) dv/tests/tb_top_reset.sv
 tb_top_reset_small.seeds := 1
 tb_top_reset_small.dut := ihn_top
-tb_top_reset_small.known := yes
 
 TESTS += tb_top_latency
 tb_top_latency.build := large
@@ -234,7 +232,6 @@ tb_top_wb_race.build := large
 tb_top_wb_race.top := tb_top_wb_race
 tb_top_wb_race.files := $(TOP_TB) dv/tests/tb_top_wb_race.sv
 tb_top_wb_race.seeds := 1 2
-tb_top_wb_race.known := yes
 
 TESTS += tb_top_backinv
 tb_top_backinv.build := large
@@ -280,3 +277,46 @@ tb_top_memerr.build := large
 tb_top_memerr.top := tb_top_memerr
 tb_top_memerr.files := $(TOP_TB) dv/tests/tb_top_memerr.sv
 tb_top_memerr.seeds := 1
+
+TESTS += tb_top_lost_writeback
+tb_top_lost_writeback.build := large
+tb_top_lost_writeback.top := tb_top_lost_writeback
+tb_top_lost_writeback.files := $(TOP_TB) dv/tests/tb_top_lost_writeback.sv
+tb_top_lost_writeback.seeds := 1 2
+
+TESTS += tb_top_lost_writeback_small
+tb_top_lost_writeback_small.build := small
+tb_top_lost_writeback_small.top := tb_top_lost_writeback
+tb_top_lost_writeback_small.files := $(TOP_TB) dv/tests/tb_top_lost_writeback.sv
+tb_top_lost_writeback_small.seeds := 1
+
+# Two MESI upgraders are needed, and the small build has one MESI port
+TESTS += tb_top_lost_upgrade
+tb_top_lost_upgrade.build := large
+tb_top_lost_upgrade.top := tb_top_lost_upgrade
+tb_top_lost_upgrade.files := $(TOP_TB) dv/tests/tb_top_lost_upgrade.sv
+tb_top_lost_upgrade.seeds := 1 2
+
+TESTS += tb_top_lost_owner
+tb_top_lost_owner.build := large
+tb_top_lost_owner.top := tb_top_lost_owner
+tb_top_lost_owner.files := $(TOP_TB) dv/tests/tb_top_lost_owner.sv
+tb_top_lost_owner.seeds := 1 2
+
+TESTS += tb_top_lost_owner_small
+tb_top_lost_owner_small.build := small
+tb_top_lost_owner_small.top := tb_top_lost_owner
+tb_top_lost_owner_small.files := $(TOP_TB) dv/tests/tb_top_lost_owner.sv
+tb_top_lost_owner_small.seeds := 1
+
+TESTS += tb_top_slow_port
+tb_top_slow_port.build := large
+tb_top_slow_port.top := tb_top_slow_port
+tb_top_slow_port.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
+tb_top_slow_port.seeds := 1
+
+TESTS += tb_top_slow_port_small
+tb_top_slow_port_small.build := small
+tb_top_slow_port_small.top := tb_top_slow_port
+tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
+tb_top_slow_port_small.seeds := 1

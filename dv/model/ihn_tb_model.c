@@ -115,6 +115,11 @@ static int snoops_len, snoops_cap;
 static int htag_line[256];
 static int htag_epoch[256];
 
+/* SETS WHOSE LOST FLAG IS SET */
+#define MAX_LOST 256
+static int lost_slice[MAX_LOST], lost_set[MAX_LOST];
+static int lost_len;
+
 /* BUILD AND COUNTS */
 static int num_cports, num_slices, slice_bits, set_bits;
 static int errors;
@@ -144,6 +149,13 @@ static int slice_of(uint64_t line) {
 }
 
 static int set_of(uint64_t line) { return (int)((line >> slice_bits) & ((1u << set_bits) - 1)); }
+
+static int set_lost(uint64_t line) {
+  int i;
+  for (i = 0; i < lost_len; i++)
+    if (lost_slice[i] == slice_of(line) && lost_set[i] == set_of(line)) return 1;
+  return 0;
+}
 
 static void history_push(line_t *l, unsigned id) {
   if (l->history_len == l->history_cap) {
@@ -228,6 +240,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
     memset(reqs[p], 0, sizeof(reqs[p]));
   }
   snoops_len = 0;
+  lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
@@ -239,6 +252,30 @@ void ihn_model_add_line(int index, unsigned long long line) { lines[index].line 
 void ihn_model_verbose(int level) { verbose = level; }
 
 void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed = allowed; }
+
+/* LOST FLAGS: set by an uncorrectable filter error, cleared by software */
+void ihn_model_set_lost(int slice, int set, int lost) {
+  int i;
+  for (i = 0; i < lost_len; i++)
+    if (lost_slice[i] == slice && lost_set[i] == set) break;
+  if (lost && i == lost_len) {
+    if (lost_len == MAX_LOST) {
+      report("more than %d lost sets", MAX_LOST);
+      return;
+    }
+    lost_slice[lost_len] = slice;
+    lost_set[lost_len++] = set;
+  } else if (!lost && i < lost_len) {
+    lost_slice[i] = lost_slice[--lost_len];
+    lost_set[i] = lost_set[lost_len];
+  }
+}
+
+/* The filter way of a line was invalidated by an uncorrectable error */
+void ihn_model_lose_line(int index) {
+  lines[index].state = ST_I;
+  lines[index].presence = 0;
+}
 
 /* REGISTERS */
 int ihn_model_reg_write(int port, int offset, unsigned value) {
@@ -342,13 +379,16 @@ static void remove_holder(int *state, unsigned *presence, int port, int *lost) {
   }
 }
 
-/* The flow tables of the specification, for domain d */
-static void predict(int op, int r, int state, unsigned presence, unsigned d, prediction_t *pr) {
+/* The flow tables of the specification, for domain d; lost_set is the set's lost flag */
+static void predict(int op, int r, int state, unsigned presence, unsigned d, int lost_set,
+                    prediction_t *pr) {
   unsigned self = 1u << r;
-  unsigned h = state == ST_I ? 0 : presence & d & ~self;
+  int miss_lost = lost_set && state == ST_I;
+  unsigned h = state == ST_I ? (miss_lost ? d & ~self : 0) : presence & d & ~self;
   int none = h == 0;
-  int shared = !none && state == ST_S;
-  int owned = !none && (state == ST_UC || state == ST_UD);
+  int lost = miss_lost && !none;
+  int shared = !none && !lost && state == ST_S;
+  int owned = !none && !lost && (state == ST_UC || state == ST_UD);
   int p;
   clear_snoops(pr);
   pr->answer = ANS_DATA;
@@ -391,9 +431,32 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, pre
           add_snoops(pr, h, SNP_CLEAN);
           pr->grant = ST_I;
         }
+      } else if (lost) {
+        if (can_hold_s(r)) {
+          add_snoops(pr, h, SNP_SHARED);
+          pr->grant = ST_S;
+          pr->state = ST_S;
+          pr->presence = d | self;
+        } else if (!read_nonalloc(r)) {
+          add_snoops(pr, h, SNP_UNIQUE);
+          pr->grant = ST_UC;
+          pr->state = ST_UD;
+          pr->presence = self;
+        } else {
+          add_snoops(pr, h, SNP_CLEAN);
+          pr->grant = ST_I;
+        }
       }
       break;
     case OP_CLEAN_UNIQUE:
+      /* in a lost set every upgrade is a read unique that snoops the whole domain */
+      if (lost_set) {
+        add_snoops(pr, d & ~self, SNP_UNIQUE);
+        pr->grant = ST_UC;
+        pr->state = ST_UD;
+        pr->presence = self;
+        break;
+      }
       if (state == ST_S && (presence & self)) {
         add_snoops(pr, h, SNP_INVALID);
         pr->answer = ANS_DATALESS;
@@ -405,18 +468,20 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, pre
       /* fall through - an upgrade that lost its copy runs as a read unique */
     case OP_READ_UNIQUE:
       if (shared) add_snoops(pr, h, SNP_INVALID);
-      if (owned) add_snoops(pr, h, SNP_UNIQUE);
+      if (owned || lost) add_snoops(pr, h, SNP_UNIQUE);
       pr->grant = ST_UC;
       pr->state = ST_UD;
       pr->presence = self;
       break;
     case OP_READ_ONCE:
-      if (owned) add_snoops(pr, h, SNP_CLEAN);
+      if (owned || lost) add_snoops(pr, h, SNP_CLEAN);
       pr->grant = ST_I;
       break;
     case OP_WRITE_BACK:
       pr->answer = ANS_GO;
       remove_holder(&pr->state, &pr->presence, r, &pr->lost_race);
+      /* a miss in a lost set may be the only dirty copy: cancel alone decides */
+      if (miss_lost) pr->lost_race = 0;
       break;
     case OP_EVICT:
       pr->answer = ANS_COMP;
@@ -525,8 +590,9 @@ static void finish_victim(int index, int htag) {
 /* Tries every placement of uncertain EVICTs and domain changes; returns 1 on a match */
 static int match_request(int port, req_t *q, line_t *l, const int *seen, int answer,
                          int native_state, prediction_t *chosen, unsigned *evicts_first) {
+  int lost_set = set_lost(l->line);
   unsigned pending = l->evict_pending & ~(1u << port);
-  unsigned maybe = domain_maybe() & l->presence & ~(1u << port);
+  unsigned maybe = domain_maybe() & (lost_set ? ~0u : l->presence) & ~(1u << port);
   int bits[MAX_PORTS], nbits = 0, i, p;
   char why[512];
   for (p = 0; p < num_cports; p++)
@@ -549,7 +615,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
         d |= 1u << bits[b];
       }
     }
-    predict(q->op, port, st, pr_presence, d, &pr);
+    predict(q->op, port, st, pr_presence, d, lost_set, &pr);
     ok = pr.answer == answer && !compare_snoops(&pr, seen, why);
     if (ok && (answer == ANS_DATA || answer == ANS_DATALESS))
       ok = native_state == grant_native(port, pr.grant);
@@ -639,7 +705,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
     htag_epoch[htag]++;
   }
   if (!matched) {
-    predict(q->op, port, l->state, l->presence, domain_sure(), &chosen);
+    predict(q->op, port, l->state, l->presence, domain_sure(), set_lost(l->line), &chosen);
     compare_snoops(&chosen, seen, why);
     describe_presence(l->presence, pres);
     report("port %d txn %d %s line 0x%llx htag 0x%x, entry %s {%s}: expected %s grant %s "
@@ -839,7 +905,9 @@ int ihn_model_store(int port, int index, unsigned id, long long cycle) {
   line_t *l = &lines[index];
   int before = errors;
   now = cycle;
-  if (!((l->state == ST_UC || l->state == ST_UD) && l->presence == (1u << port))) {
+  /* a line whose entry was lost has no entry to check against */
+  if (!((l->state == ST_UC || l->state == ST_UD) && l->presence == (1u << port)) &&
+      !(l->state == ST_I && set_lost(l->line))) {
     char pres[64];
     describe_presence(l->presence, pres);
     report("port %d writes line 0x%llx, whose entry is %s {%s}", port, (unsigned long long)l->line,
@@ -1039,6 +1107,7 @@ int ihn_model_home_reset(long long cycle) {
     coh[p] = COH_OUT;
   }
   snoops_len = 0;
+  lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;

@@ -99,6 +99,7 @@ module ihn_tb_cluster
   int unsigned tx_credit_dat = 0;
   int unsigned rx_granted [3] = '{default: 0};  // credits held by the home
   longint      owed [3][$];  // cycles at which a credit may be returned
+  longint      last_dat_credit = 0;
 
   // REQUESTS
   req_t        reqs [NUM_TXN];
@@ -885,7 +886,9 @@ module ihn_tb_cluster
         dat_buf.push_back('{msg: hn_cl_dat, ready: longint'(cycle) + $urandom_range(cfg_rx_delay_max)});
         last_activity = longint'(cycle);
       end
-    end else if (link_state != LK_UP) begin
+    end else if (link_state != LK_UP && cycle != 0) begin
+      // Cycle 0 is the first edge of the first reset, where a random start state of the
+      // home is not yet reset in simulation (see the reset check in tb_top)
       if (hn_cl_snp_valid === 1'b1 || hn_cl_rsp_valid === 1'b1 || hn_cl_dat_valid === 1'b1) begin
         fail($sformatf("port %0d: message from the home while the link is down", PORT));
       end
@@ -897,7 +900,7 @@ module ihn_tb_cluster
     end
 
     // Coherence handshake
-    if (coh_ack && !coh_ack_prev && !cl_hn_coh_req) begin
+    if (coh_ack && !coh_ack_prev && !cl_hn_coh_req && cycle != 0) begin
       fail($sformatf("port %0d: coherence acknowledge rose without a request", PORT));
     end
     if (!coh_ack && coh_ack_prev && cl_hn_coh_req && link_req && !home_in_reset) begin
@@ -1031,8 +1034,10 @@ module ihn_tb_cluster
 
       // Credit returns, one per channel and cycle
       for (int ch = 0; ch < 3; ch++) begin
-        if (owed[ch].size() != 0 && owed[ch][0] <= longint'(cycle)) begin
+        if (owed[ch].size() != 0 && owed[ch][0] <= longint'(cycle) &&
+            (ch != CH_DAT || longint'(cycle) >= last_dat_credit + cfg_dat_credit_gap[PORT])) begin
           void'(owed[ch].pop_front());
+          if (ch == CH_DAT) last_dat_credit = longint'(cycle);
           rx_granted[ch]++;
           case (ch)
             CH_SNP: cl_hn_snp_credit <= 1'b1;

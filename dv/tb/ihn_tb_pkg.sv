@@ -122,6 +122,12 @@ package ihn_tb_pkg;
     input int index,
     input int allowed
   );
+  import "DPI-C" function void ihn_model_set_lost(
+    input int slice,
+    input int set,
+    input int lost
+  );
+  import "DPI-C" function void ihn_model_lose_line(input int index);
 
   // NATIVE PROTOCOLS OF THE CLUSTER MODELS
   localparam int unsigned MESI_RD_SHARED = 0;
@@ -211,6 +217,7 @@ package ihn_tb_pkg;
   int unsigned cfg_snoop_delay_max = 4;
   int unsigned cfg_rx_delay_max = 2;
   int unsigned cfg_credit_delay_max = 3;
+  int unsigned cfg_dat_credit_gap [NUM_CPORTS] = '{default: 0};  // least cycles between DAT credits
   int unsigned cfg_link_delay_max = 5;
   int unsigned cfg_coh_delay_min = 0;  // cycles between link up and the coherence request
   int unsigned cfg_coh_delay_max = 3;
@@ -310,6 +317,7 @@ package ihn_tb_pkg;
   int unsigned counted_aw [NUM_SLICES] = '{default: 0};
   int unsigned counted_retries [NUM_CPORTS] = '{default: 0};
   bit          measure = 1'b0;
+  bit          cfg_check_read_order = 1'b0;  // no memory read while a data snoop to its line is open
 
   // REPORTING
   function automatic void fail(string message);

@@ -13,6 +13,9 @@ module tb_top
   localparam int unsigned REG_PORT_STATUS = 16'h00;
   localparam int unsigned REG_POLICY = 16'h10;
   localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned REG_DBG_SETSTATE = 16'h004C;
+  localparam int unsigned REG_LOST_CLEAR = 16'h0050;
+  localparam int unsigned REG_UE_INFO = 16'h14;
   localparam int unsigned APB_TIMEOUT = 64;
 
   // CLOCK AND RESET
@@ -259,8 +262,16 @@ module tb_top
     foreach (link_req_rise[p]) link_req_rise[p] = -1;
   end
 
+  // With a random start state the synchronized reset can be low from time 0, and
+  // with no falling edge the flops behind it take their reset only at the first clock
+  // edge. Real flops reset on the level, so that first edge of the first reset is not
+  // checked. Later resets are checked from their first edge.
+  bit first_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n === 1'b0) begin
+    if (rst_n === 1'b0 && !first_edge_seen) begin
+      first_edge_seen <= 1'b1;
+    end else if (rst_n === 1'b0) begin
       if (hn_cl_link_req !== '0 || hn_cl_coh_ack !== '0 || hn_cl_req_credit !== '0 ||
           hn_cl_rsp_credit !== '0 || hn_cl_dat_credit !== '0 || hn_cl_snp_valid !== '0 ||
           hn_cl_rsp_valid !== '0 || hn_cl_dat_valid !== '0) begin
@@ -300,6 +311,75 @@ module tb_top
     end
     link_req_prev = hn_cl_link_req;
   end
+
+  // Memory is read only once every snoop to the line that may return data has answered
+  typedef struct {
+    int         port;
+    line_addr_t line;
+    int         htag;
+    bit         may_data;
+  } open_snoop_t;
+
+  open_snoop_t open_snoops [$];
+  int unsigned read_order_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || !cfg_check_read_order) begin
+      open_snoops.delete();
+    end else begin
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (hn_cl_snp_valid[p] === 1'b1) begin
+          int invalidate_only;
+          invalidate_only = CPORT_IS_MEI[p] ? MEI_SNP_INV : MESI_SNP_INV;
+          open_snoops.push_back('{
+              port: p,
+              line: line_of(hn_cl_snp[p].addr),
+              htag: int'(hn_cl_snp[p].htag),
+              may_data: int'(hn_cl_snp[p].opcode) != invalidate_only
+          });
+        end
+      end
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        if (hn_mem_ar_valid[sl] === 1'b1) begin
+          foreach (open_snoops[i]) begin
+            if (open_snoops[i].may_data && open_snoops[i].line == line_of(hn_mem_ar[sl].addr) &&
+                read_order_errors++ < 4) begin
+              fail($sformatf("slice %0d reads line 0x%0h while port %0d has not answered its snoop (htag 0x%02h) that may return data",
+                             sl, open_snoops[i].line, open_snoops[i].port, open_snoops[i].htag));
+            end
+          end
+        end
+      end
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        if (cl_hn_rsp_valid[p] === 1'b1 && cl_hn_rsp[p].kind == RSPI_SNP_RESP) begin
+          foreach (open_snoops[i]) begin
+            if (open_snoops[i].port == p && open_snoops[i].htag == int'(cl_hn_rsp[p].htag)) begin
+              open_snoops.delete(i);
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Memory reads per line, for tests that expect a read or none
+  int unsigned line_reads [line_addr_t];
+
+  always @(posedge clk) begin
+    for (int sl = 0; sl < NUM_SLICES; sl++) begin
+      if (rst_n === 1'b1 && hn_mem_ar_valid[sl] === 1'b1 && mem_hn_ar_ready[sl] === 1'b1) begin
+        line_addr_t line;
+        line = line_of(hn_mem_ar[sl].addr);
+        if (line_reads.exists(line)) line_reads[line]++;
+        else line_reads[line] = 1;
+      end
+    end
+  end
+
+  function automatic int unsigned reads_of(line_addr_t line);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
 
   // Watchdog
   always @(posedge clk) begin
@@ -591,6 +671,11 @@ module tb_top
       end
       picked.push_back(index);
     end
+    check_filter_lines(picked);
+  endtask
+
+  // Presence of every holder, and the entry against the reference model, for the given lines
+  task automatic check_filter_lines(int picked[$]);
     foreach (picked[i]) begin
       int          index;
       line_addr_t  line;
@@ -637,6 +722,206 @@ module tb_top
                        model_state, model_presence));
       end
     end
+  endtask
+
+  // WAITING FOR ONE PORT
+  task automatic wait_port_idle(int port, int unsigned idle_cycles, longint unsigned timeout);
+    longint unsigned limit;
+    longint          quiet_since;
+    limit = cycle + timeout;
+    quiet_since = longint'(cycle);
+    while (cycle < limit) begin
+      @(posedge clk);
+      if (outstanding[port] != 0 || directed[port].size() != 0) quiet_since = longint'(cycle);
+      if (longint'(cycle) - quiet_since >= longint'(idle_cycles)) return;
+    end
+    fail($sformatf("port %0d still busy after %0d cycles", port, timeout));
+  endtask
+
+  // SET STATE AND LOST FLAG THROUGH THE REGISTERS
+  task automatic read_set_state(int slice, int set, output logic [31:0] value, output bit ok);
+    logic [31:0] entry;
+    bit slverr;
+    read_filter_way(slice, set, 0, entry, ok);
+    if (!ok) return;
+    apb_read(REG_DBG_SETSTATE, value, slverr);
+    ok = !slverr;
+  endtask
+
+  task automatic clear_lost_flag(int slice, int set);
+    logic [31:0] value;
+    bit slverr;
+    int unsigned polls;
+    apb_write(REG_LOST_CLEAR, {6'b0, 2'(slice), 14'b0, 10'(set)}, slverr);
+    if (slverr) begin
+      fail($sformatf("LOST_CLEAR of slice %0d set %0d refused", slice, set));
+      return;
+    end
+    polls = 0;
+    do begin
+      apb_read(REG_LOST_CLEAR, value, slverr);
+      polls++;
+    end while (value[31] && polls < 64);
+    if (value[31]) begin
+      fail($sformatf("LOST_CLEAR of slice %0d set %0d stays busy", slice, set));
+      return;
+    end
+    ihn_model_set_lost(slice, set, 0);
+  endtask
+
+  // FILTER BACKDOOR
+  // Stored words are read from the flop RAMs of the filter and written by forcing a RAM's
+  // write port from one falling edge to the next. A test injects only at a quiet point,
+  // when no operation of the slice can be in s4.
+  set_t                       backdoor_set = '0;
+  int                         poke_slice = 0;
+  int                         poke_way = 0;
+  set_t                       poke_set = '0;
+  logic [ENTRY_CODE_W-1:0]    poke_entry_code = '0;
+  logic [SETSTATE_CODE_W-1:0] poke_state_code = '0;
+  bit                         poke_entry_go = 1'b0;
+  bit                         poke_state_go = 1'b0;
+`ifndef IHN_TB_REFHOME
+  logic [ENTRY_CODE_W-1:0]    backdoor_entry [NUM_SLICES][NUM_WAYS];
+  logic [SETSTATE_CODE_W-1:0] backdoor_state [NUM_SLICES];
+
+  for (genvar sl = 0; sl < NUM_SLICES; sl++) begin : g_backdoor
+    assign backdoor_state[sl] = u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.g_flop.word_q[backdoor_set];
+
+    always @(negedge clk) begin
+      if (poke_state_go && poke_slice == sl) begin
+        force u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_en = 1'b1;
+        force u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_addr = poke_set;
+        force u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_data = poke_state_code;
+        @(negedge clk);
+        release u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_en;
+        release u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_addr;
+        release u_dut.g_slice[sl].u_slice.u_sf.u_state_ram.wr_data;
+        poke_state_go = 1'b0;
+      end
+    end
+
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+      assign backdoor_entry[sl][w] = u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.g_flop.word_q[backdoor_set];
+
+      always @(negedge clk) begin
+        if (poke_entry_go && poke_slice == sl && poke_way == w) begin
+          force u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_en = 1'b1;
+          force u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_addr = poke_set;
+          force u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_data = poke_entry_code;
+          @(negedge clk);
+          release u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_en;
+          release u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_addr;
+          release u_dut.g_slice[sl].u_slice.u_sf.g_way[w].u_bank.wr_data;
+          poke_entry_go = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stored code words of one set: every way, and the set-state word
+  task automatic peek_set(int slice, int set, output logic [ENTRY_CODE_W-1:0] ways[NUM_WAYS],
+                          output logic [SETSTATE_CODE_W-1:0] state);
+    backdoor_set = set_t'(set);
+    #1;
+    for (int w = 0; w < NUM_WAYS; w++) ways[w] = backdoor_entry[slice][w];
+    state = backdoor_state[slice];
+  endtask
+`else
+  task automatic peek_set(int slice, int set, output logic [ENTRY_CODE_W-1:0] ways[NUM_WAYS],
+                          output logic [SETSTATE_CODE_W-1:0] state);
+    fail("the behavioural home has no filter RAMs to read");
+    foreach (ways[w]) ways[w] = '0;
+    state = '0;
+  endtask
+`endif
+
+  // Way whose stored entry holds a valid entry for the line, or -1
+  task automatic find_way(line_addr_t line, output int way);
+    logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];
+    logic [SETSTATE_CODE_W-1:0] state;
+    peek_set(int'(slice_of(line)), int'(set_of(line)), ways, state);
+    way = -1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (ways[w][NUM_CPORTS+:2] != ST_I && ways[w][NUM_CPORTS+2+:TAG_W] == tag_of(line)) way = w;
+    end
+  endtask
+
+  // Ways of a set that hold a valid entry
+  task automatic valid_ways(int slice, int set, output int count);
+    logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];
+    logic [SETSTATE_CODE_W-1:0] state;
+    peek_set(slice, set, ways, state);
+    count = 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (ways[w][NUM_CPORTS+:2] != ST_I) count++;
+    end
+  endtask
+
+  // Two distinct bits of a code word, drawn at random
+  function automatic void pick_two_bits(int width, output int first, output int second);
+    first = $urandom_range(width - 1);
+    second = (first + 1 + $urandom_range(width - 2)) % width;
+  endfunction
+
+  // Flips bits of one stored entry: one gives a correctable error, two an uncorrectable one
+  task automatic inject_entry_error(int slice, int set, int way, int flips);
+    logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];
+    logic [SETSTATE_CODE_W-1:0] state;
+    int first;
+    int second;
+    peek_set(slice, set, ways, state);
+    pick_two_bits(ENTRY_CODE_W, first, second);
+    poke_slice = slice;
+    poke_way = way;
+    poke_set = set_t'(set);
+    poke_entry_code = ways[way] ^ (ENTRY_CODE_W'(1) << first);
+    if (flips > 1) poke_entry_code ^= ENTRY_CODE_W'(1) << second;
+    $display("cycle %0d: slice %0d set %0d way %0d: entry 0x%010h stored as 0x%010h", cycle, slice,
+             set, way, ways[way], poke_entry_code);
+    poke_entry_go = 1'b1;
+    wait (!poke_entry_go);
+    @(posedge clk);
+    peek_set(slice, set, ways, state);
+    if (ways[way] !== poke_entry_code) begin
+      fail($sformatf("slice %0d set %0d way %0d: injected word not stored", slice, set, way));
+    end
+  endtask
+
+  task automatic inject_state_error(int slice, int set, int flips);
+    logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];
+    logic [SETSTATE_CODE_W-1:0] state;
+    int first;
+    int second;
+    peek_set(slice, set, ways, state);
+    pick_two_bits(SETSTATE_CODE_W, first, second);
+    poke_slice = slice;
+    poke_set = set_t'(set);
+    poke_state_code = state ^ (SETSTATE_CODE_W'(1) << first);
+    if (flips > 1) poke_state_code ^= SETSTATE_CODE_W'(1) << second;
+    $display("cycle %0d: slice %0d set %0d: set state 0x%06h stored as 0x%06h", cycle, slice, set,
+             state, poke_state_code);
+    poke_state_go = 1'b1;
+    wait (!poke_state_go);
+    @(posedge clk);
+    peek_set(slice, set, ways, state);
+    if (state !== poke_state_code) begin
+      fail($sformatf("slice %0d set %0d: injected set state not stored", slice, set));
+    end
+  endtask
+
+  // Uncorrectable error in the way that holds a line; the model loses the entry with the set
+  task automatic lose_line(int index, output int way);
+    line_addr_t line;
+    line = pool_line[index];
+    find_way(line, way);
+    if (way < 0) begin
+      fail($sformatf("line 0x%0h has no valid filter entry to corrupt", line));
+      return;
+    end
+    inject_entry_error(int'(slice_of(line)), int'(set_of(line)), way, 2);
+    ihn_model_lose_line(index);
+    ihn_model_set_lost(int'(slice_of(line)), int'(set_of(line)), 1);
   endtask
 
   // REPORT
