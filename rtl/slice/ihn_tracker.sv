@@ -90,7 +90,7 @@ module ihn_tracker
     output logic       trk_regs_tag_err_dat
 );
 
-  localparam int unsigned HISTORY = 4;  // cycles from the locked-way read in s1 to the replay check
+  localparam int unsigned HISTORY = 5;  // cycles from the replay's s0 to its check
 
 
   localparam int unsigned PORT_SEL_W = $clog2(NUM_PORTS);
@@ -423,9 +423,11 @@ module ihn_tracker
 
   // REPLAY WINDOW
   // A tracker of the set may release between the locked-way read in s1 and the
-  // start in s4. The releases of the last four cycles are kept, and a replay
-  // compares its set with them in the cycle after its start, so it cannot wait for
-  // a release that already happened. Releases from then on reach it directly.
+  // start in s4, and a way released in the op's s0 cycle still reads locked in s1,
+  // because a released way is held for one more cycle. The releases of the last
+  // five cycles are kept, and a replay compares its set with them in the cycle
+  // after its start, so it cannot wait for a release that already happened.
+  // Releases from then on reach it directly.
   logic      [HISTORY-1:0] history_valid_q;
   set_t      [HISTORY-1:0] history_set_q;
   set_t                    release_set;
