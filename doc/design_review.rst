@@ -4,9 +4,10 @@ Isonoe-HN design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and a second time, on paper, after the first fixes.
 Each row is a fault they showed with a concrete case, the fix we took, and the
-test or run that covers it. Test names are those of the verification plan. A
-test marked "planned" does not exist yet, and no test in this table has been
-run.
+test or run that covers it. The tests are those of ``dv/tests.mk``, described
+in the verification plan, and "passes" means that every seed of the test
+passes in ``make test``. A row marked "planned" has no test yet and names what
+the test needs.
 
 First review
 ------------
@@ -31,9 +32,10 @@ First review
        Releases and links are decided in one place, and a head finishing in
        the link cycle wakes the new request directly. A victim leaves the CAM
        when its chain is handed on.
-     - ``top_dr01_wait_chain``, ``top_dr01_head_done_at_link``,
-       ``top_dr01_victim_chain``, ``unit_hazard``, pipeline model (all
-       planned)
+     - ``unit_arb_hazard`` (directed three-requester chain, a head finishing
+       in the link cycle on a line chain and on a victim chain, a woken request
+       that does not match its own chain) and ``slice_flows``, both pass. The
+       pipeline model ``model/ihn_pipe.m`` of ``make model``, outside CI
    * - DR2
      - The home resets while a cluster holds credits, dirty lines and an
        outstanding read. The cluster overflows the home's buffers, keeps a
@@ -44,7 +46,7 @@ First review
        link handshake: the home holds its request low in reset and init, the
        cluster discards credits and transactions, invalidates its cache and
        leaves coherence, and credits restart from zero.
-     - ``top_dr02_home_reset_traffic``, ``top_reset_first_cycle`` (planned)
+     - ``tb_top_home_reset`` and ``tb_top_reset``, both pass
    * - DR3
      - A per-set count of lost entries returns to zero through a set-state
        upset, a fourth lost way, or a decrement before the broadcast's answers
@@ -54,7 +56,8 @@ First review
      - A sticky lost flag per set, in a set-state word with its own check
        bits. An uncorrectable set-state word also sets the flag. Only software
        clears it, after cleaning and invalidating the caches.
-     - ``top_dr03_lost_flag`` (planned)
+     - ``unit_sf`` (an uncorrectable error in a UD way and in the set-state
+       word, lookups, clear) and ``tb_top_lost_owner``, both pass
    * - DR4
      - A broadcast miss in a full lost set needs the owner's dirty line and the
        dirty victim in one line buffer, and forwards memory data before the
@@ -64,7 +67,8 @@ First review
        answered without data. A tracker never has two data transfers into its
        buffer at once, so the broadcast drains before the victim is
        back-invalidated, with the victim kept locked.
-     - ``top_dr04_lost_broadcast_victim`` (planned)
+     - ``slice_flows`` (a lost-set broadcast miss in a full set with a dirty
+       victim) and ``tb_top_lost_owner``, both pass
    * - DR5
      - Two slices hold read data for one port at the head of R while other
        ports idle. The crossbar behaves as a head-of-line blocked switch, at
@@ -72,7 +76,8 @@ First review
      - high
      - An outbound data queue per slice and destination port. Memory data
        lands in a per-tracker read buffer, so R is never held for a port.
-     - ``top_stream_bw`` (planned)
+     - ``tb_top_streaming`` fails its bandwidth target (a known issue of the
+       verification plan). ``tb_top_slow_port`` passes
    * - DR6
      - With 64 requests outstanding per port, 512 requests compete for 256
        trackers, and by Little's law the mean wait already exceeds the
@@ -81,7 +86,8 @@ First review
      - The saturation test holds the block at its 256 transactions in flight,
        32 outstanding per port, and the architecture states why a larger
        excess cannot meet the bound.
-     - ``top_saturation`` (planned)
+     - ``tb_top_saturation`` fails its target (a known issue of the
+       verification plan)
    * - DR7
      - Two sharers upgrade. The first invalidates the second and writes the
        line. The second's upgrade then gets ownership without data, and the
@@ -89,9 +95,9 @@ First review
      - high
      - An upgrade whose requester is not present in an S entry runs as a read
        unique, so an upgrade can be answered with data.
-     - ``top_dr07_upgrade_race``, ``top_dr07_upgrade_vs_backinval``,
-       ``top_dr07_upgrade_vs_mei_read``, ``top_dr07_upgrade_vs_io_write``
-       (planned, the last needs the I/O bridge)
+     - ``tb_top_upgrades`` and ``slice_flows`` (two racing upgrades), both
+       pass. The races with a back-invalidation, a MEI read and an I/O write
+       are planned, the last needs the I/O bridge
    * - DR8
      - Two I/O bridges send write requests to two slices in opposite orders.
        Each slice gives the go-ahead to a different bridge, and neither AXI
@@ -99,7 +105,7 @@ First review
      - high
      - A bridge sends a write line request only when all of that line's write
        beats are in its own buffer.
-     - ``top_dr08_io_crossed_writes`` (planned, needs the I/O bridge)
+     - planned, needs the I/O bridge
    * - DR9
      - A port exits holding a dirty line. A read reaches the line before the
        sweep, gets stale memory and rewrites the entry, so no error is raised.
@@ -109,8 +115,7 @@ First review
      - The decide stage checks every hit and victim as the sweep does. An entry
        still naming an exited port is an exit error only for a port whose clean
        evictions reach the filter. Silent ports are cleared without an error.
-     - ``top_dr09_exit_left_line``, ``top_dr09_exit_silent`` (planned, need the
-       exit sweep)
+     - planned, needs the exit sweep
    * - DR10
      - 64 trackers with two 34-bit line addresses give 4,352 CAM bits, over the
        4,096-bit limit for flop arrays.
@@ -141,7 +146,8 @@ Second review
      - The cluster marks write-back data cancelled when a snoop has
        invalidated the line or taken its dirty data since the request. The
        home writes write-back data by that mark alone, in every set.
-     - ``top_r2c1_lost_writeback`` (planned)
+     - ``tb_top_lost_writeback``, ``slice_flows`` (a write-back crossing a
+       snoop) and ``tb_top_wb_race``, all pass
    * - R2-2
      - Two sharers upgrade a line whose entry was lost. The first runs as a
        broadcast read unique and the allocation records every port, so the
@@ -150,7 +156,8 @@ Second review
      - While the set's lost flag is set, every upgrade runs as a read unique
        that snoops every other port in the domain and returns data. A dataless
        grant also needs an S entry with the requester present.
-     - ``top_r2c2_lost_upgrade`` (planned)
+     - ``tb_top_lost_upgrade`` and ``slice_flows`` (a lost-set upgrade), both
+       pass
    * - R2-3
      - A cluster is powered off or reset alone after leaving coherence. Its
        credit counters restart at zero while the home still counts the old
@@ -160,7 +167,9 @@ Second review
        clears its credits both ways and repeats the handshake. The acknowledge
        may fall only outside coherence with nothing outstanding, and doing
        otherwise is a recorded protocol error with forced completion.
-     - ``top_r2c3_cluster_reset`` (planned)
+     - ``unit_cport`` (a cluster reset alone, repeated in mid-traffic) and
+       ``tb_top_reset``, both pass. The forced completion is not built yet
+       (a known issue of the verification plan)
    * - R2-4
      - After a home reset, a big cluster still invalidates its cache with its
        acknowledge high when init ends. The home takes the old acknowledge as
@@ -169,7 +178,8 @@ Second review
      - The home keeps each link request low until init is done and it has
        sampled that port's acknowledge low. Only a later rise brings the link
        up.
-     - ``top_r2c4_slow_link_ack`` (planned)
+     - ``unit_cport`` (a stale high link acknowledge after a home reset),
+       passes
    * - R2-5
      - Two same-ID I/O reads of one line: the first is retried, the second
        gets a tracker and reads the old value, a cluster then writes, and the
@@ -177,11 +187,11 @@ Second review
      - high
      - The bridge holds back a read line request while an earlier read with
        the same ID to the same line is outstanding.
-     - ``top_r2c5_io_same_id_reads`` (planned, needs the I/O bridge)
+     - planned, needs the I/O bridge (the rule is in the specification)
    * - R2-6
      - A slow port's full outbound queue holds the shared R channel, so every
        other port's read data waits behind it.
      - medium
      - Memory read data always lands in a per-tracker read buffer, separate
        from the line buffer, and R is never held for a port.
-     - ``top_r2c6_slow_port_stream`` (planned)
+     - ``tb_top_slow_port``, passes. The read buffer rules it out by design

@@ -1,97 +1,230 @@
 Isonoe-HN verification plan
 ===========================
 
-We verify the block against the interface specification, at the top level
-with every port driven by a model, and unit by unit only where a unit is hard
-enough to need its own bench. Expected values come from a reference model
-written from the specification by someone who has not read the RTL, never
-from the design. Where the model and the RTL disagree, the specification
-decides which one is fixed.
+We verify the block against the interface specification at the top level, with
+every caching port driven by a cluster model and every memory port by a memory
+model, and unit by unit where a unit is hard enough to need its own bench.
+Expected values come from the C reference model, from the models of the unit
+benches or from a behavioural home, never from the design. Where a model and
+the RTL disagree, the specification decides which one is fixed.
+
+Every test is listed in ``dv/tests.mk`` with its build, top module, sources and
+seeds, and ``make test`` runs every seed of every test. A run passes when the
+simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
+bound checkers of ``dv/checkers`` are compiled into every test. A test that
+names a module in ``NAME.dut`` starts that module from a random state drawn
+from the seed. A test marked ``NAME.known`` is reported as a known issue and
+does not fail ``make test``. ``SIM=verilator`` runs the same tests in
+Verilator, from a random start state of the whole design.
 
 Testbench
 ---------
 
-The top-level testbench ``tb_top`` instantiates ``ihn_top`` of one build and
-these components:
+The top-level harness is the module ``tb_top`` (``dv/tb/tb_top.sv``, sources
+in ``dv/tb/tb_top.f``). Each top-level test is a module in ``dv/tests`` that
+instantiates ``tb_top``, sets the knobs of ``ihn_tb_pkg`` and runs the tasks of
+the harness (reset, link wait, APB access, quiet points, filter checks, exit
+and the final memory check). The harness holds these components:
 
-* **Reference model**, in C over DPI. It holds the canonical directory, the
-  port tables (loaded from the reset values or from the APB writes it sees), a
-  golden memory and the lost flags. Requests to one line are served in the
-  order in which they reach the filter, which the ports do not show, so the
-  model orders them by the first message the home emits for each (AR, SNP, or
-  a message to the requester other than RETRY, CREDIT and ERR). A later request to a pending line cannot emit
-  anything before the earlier one is released, so that order is the filter
-  order. From it the model predicts every grant state, the set of snoops and
-  their kinds, every memory write and the final data of every line. Where the
-  specification leaves a choice (victim way, arbitration), the model accepts
-  any outcome the specification allows.
-* **Cluster models**, SystemVerilog classes for a MESI and a MEI cache, one
-  per caching port with the type of its reset table. They keep the cluster
-  rules of the specification, issue random requests over a configurable line
-  pool, evict at random (silently where the port's policy allows), answer
-  snoops after a random delay, grant random credit counts from 1 to 31, hold
-  ``cl_hn_link_ack`` high for a random time after the link request falls, and
-  can be reset or powered off alone.
-* **AXI memory model**, one per memory port. It has a fixed-latency mode (100
-  cycles, used by the target tests) and a random mode that reorders reads
-  across IDs, interleaves their beats, stalls every ready at random and
-  injects SLVERR and DECERR on chosen addresses. It checks the AXI rules and
-  the memory-port rules of the specification, among them that one line never
-  has a read and a write, or two writes, outstanding at once.
-* **AXI I/O master models**, one per I/O port, with every burst type, narrow
-  sizes, random strobes, exclusives and illegal bursts (planned with the
-  bridge).
-* **APB driver**, with a register model built from ``include/ihn_regs.h``.
-* **Error injection**, through a testbench-only task of the RAM simulation
-  models that flips chosen bits of a stored word.
+* **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
+  the canonical entry of every line of the test's pool, the port tables (the
+  reset values, and the APB writes that the tests mirror into it), the domain,
+  the lost flags and the history of values written to each line. It serializes
+  a request at the first answer to its requester (data, dataless grant,
+  go-ahead or completion). The snoops that carry that request's home tag are
+  its own, and snoops of a home tag to another line are back-invalidations,
+  checked against that line's entry. From the flow tables of the specification
+  it predicts the answer, the grant state through the grant map, the snoop of
+  every target through the snoop map and the new entry. Where the order is
+  open (an EVICT that has completed but is not yet placed, a port entering or
+  leaving the domain), it tries every placement and accepts one that matches.
+  Victim choice and arbitration are not predicted. The model does not see
+  memory reads.
+* **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching
+  port, MESI or MEI as the port's reset table gives. Each keeps a line state
+  (I, S, E, M, or dirty in the write-back buffer) per pool line and follows the
+  cluster rules of the specification. It answers snoops from its present state
+  after a random delay, whatever its own requests are doing, and cancels a
+  pending write-back whose line a snoop takes. It issues random requests over
+  the pool, with a share of hot lines that every cluster uses, a random QoS
+  class and a per-port limit on requests outstanding. It stores to and loads
+  from the lines it holds and evicts at random, silently where the port's
+  policy and the test allow it. Tests also queue directed operations, hold a
+  port's requests back, or stream READ_ONCE reads over a range of pool lines
+  in turn. A retried request is kept and re-sent with ``granted`` set on its
+  CREDIT. The model grants the home its buffer depths in credits (4 snoop, 4
+  response and 8 data by default) and returns each credit after a random
+  delay, with an optional least gap between data credits. It raises ``cl_hn_link_ack`` 0 to 5
+  cycles after the link request, drops all it holds when the request falls,
+  and powers off alone when a test asks, outside the domain with nothing
+  outstanding. To leave the domain it cleans its cache before it lowers its
+  coherence request.
+* **AXI memory models**, the module ``ihn_tb_mem``, one per slice, with one
+  memory image shared by all. Every read returns after a fixed latency (100
+  cycles unless a test sets another). Among the reads whose latency is over,
+  the model picks one at random, keeping the order of one ID, and interleaves
+  the beats of different IDs. AR, AW and W ready are random (70 % by default,
+  always high in the target tests). Lines that a test names are answered with
+  SLVERR on R and B. The model is reset with the block and drops what is in
+  flight.
+* **APB driver**, tasks of ``tb_top`` with the register offsets as local
+  parameters. It is not built from ``include/ihn_regs.h``.
+* **Filter access**. The inclusion and entry checks read the filter through
+  the APB debug read (``DBG_CTRL``, ``DBG_ENTRY``, ``DBG_SETSTATE``) at quiet
+  points. Error injection and the way lookups of the lost-set tests use a RAM
+  backdoor. Stored words are read from the flop arrays of the RAM wrappers,
+  and a word is written by forcing a RAM's write port for one cycle at a quiet
+  point. The backdoor exists only with the RAMs in flops.
+* **Behavioural home**, the module ``ihn_tb_refhome``, written from the
+  specification with 6 trackers per slice and 4 ways per set. It replaces
+  ``ihn_top`` in the self-tests, which run the random test against it, so the
+  testbench is checked against a second home written from the specification.
+
+There are no I/O master models yet. The harness holds every I/O port idle and
+checks that the block keeps its I/O ready and valid signals low.
+
+Data carries its own identity. Every 64-bit word of a line holds the value's id,
+its word index and the line, so a mixed, stale or misplaced line is seen by the
+cluster model that receives it and by the memory model that stores it.
+
+Checks of the harness
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - check
+     - when
+     - what
+   * - one writer or many readers
+     - every cycle
+     - over the cluster models, on every line whose state changed in the
+       cycle: at most one holds it in E, M or the write-back buffer, and then
+       no other holds it
+   * - reference model
+     - at every event
+     - every answer, grant state, snoop set and snoop kind against the
+       prediction, and the data value (the latest write for a grant that keeps
+       the line, a value written since the request for grant I). Dirty snoop
+       data and uncancelled write-back data must reach memory, and every memory
+       write must be one of them
+   * - quiet point
+     - when a test calls ``quiesce``
+     - every pending dirty value has reached memory and no request is
+       outstanding in the model, within the test's time limit
+   * - inclusion and entry
+     - at quiet points, on lines the test names or samples
+     - all 16 ways of the line's set read by APB debug read. At most one valid
+       entry, every cluster that holds the line has its presence bit, and
+       state and presence equal the model's
+   * - write order
+     - at the final memory check and at each home reset
+     - for each line, a C checker finds one order of its writes that explains
+       every read on the recorded trace and the final memory value, as the
+       consistency tests in "BlackParrot Deep Dive", page 29 do
+   * - final memory
+     - after every cluster has left the domain
+     - every pool line holds an intact value, and it is the last write
+   * - reset and port rules
+     - every cycle
+     - no caching or memory port moves and ``hn_apb_pready`` stays low while
+       the block is in reset, I/O ports stay idle, ``hn_mem_r_ready`` and
+       ``hn_mem_b_ready`` are high from the third cycle after reset, and no
+       link request rises before init can have ended
+   * - cluster side
+     - every cycle
+     - no message without a credit or while the link is down, no more than 8
+       credits granted on a channel, link and coherence handshakes in order,
+       dataless grants only to upgrades of S lines, go-aheads only to
+       write-backs, RETRY never for a re-send or twice, with the right class
+       and slice, both beats with one state and home tag
+   * - memory side
+     - every handshake
+     - one-line INCR bursts of two 32-byte beats to the line's own slice,
+       payload stable while valid waits, WLAST on the second beat, no read of
+       a line whose write awaits B, no second write before B, no write while
+       a read of the line is in flight
+   * - read after snoops
+     - every cycle, where the test enables it
+     - no memory read of a line while a snoop to it that may return data is
+       unanswered (the lost-set tests)
+   * - registers
+     - where the test calls them
+     - table registers against the model, no protocol error recorded, and the
+       slice AR and AW counters and port retry counters against the counts
+       seen at the ports
+   * - watchdog
+     - every cycle
+     - the test ends within its cycle limit, or its outstanding work is
+       printed and it fails
 
 Checkers
 ~~~~~~~~
 
+The bound checkers hold the concurrent assertions of every unit built so far.
+They are compiled into every test, top level and unit alike.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 72
 
    * - checker
      - what it checks
-   * - one writer or many readers
-     - every cycle, for every line, at most one cluster model holds it in E or
-       M, and then no other holds it valid
-   * - inclusion
-     - every cycle, every valid line of a cluster model has its port's
-       presence bit in the filter, read from the way-bank RAM models, except in
-       a set whose lost flag is set
-   * - write order
-     - after the run, a C checker finds for each line one order of its writes
-       that explains every read in the recorded trace, as the consistency
-       tests in "BlackParrot Deep Dive", page 29 do
-   * - reference model
-     - every outbound message and memory access against the model's
-       prediction, and the final memory image
-   * - protocol monitors
-     - credits never exceeded on any channel, link and coherence handshakes in
-       sequence, every snoop answered once, every data response acknowledged,
-       AXI rules at every AXI port, APB rules
-   * - bound SVA checkers
-     - handshakes, FIFOs and unit invariants in ``dv/checkers``, bound into the
-       RTL in every test, among them one filter write per request, the set
-       interlock, at most one lookup per cycle per slice, and
-       ``hn_mem_r_ready`` and ``hn_mem_b_ready`` high after reset
-   * - progress
-     - every request finishes within a bound set per test, and the run ends with
-       no tracker busy
+   * - ``ihn_arb_chk``
+     - stable port requests, one pipe operation per cycle per slice (one
+       filter lookup), the set interlock against s1 to s4, allocation of free
+       trackers only, RETRY and reservations, a granted re-send never retried
+   * - ``ihn_arb_credit_chk``
+     - retry and credit counts, credit grants
+   * - ``ihn_hazard_chk``
+     - allocation and release of allocated entries only, victim ownership and
+       sets, one tail per line, every waiting entry in a chain, at most one
+       tail at a link, wake-ups of allocated entries only
+   * - ``ihn_sf_chk``
+     - init, a consistent corrected view of the set, no duplicate tag, one hit
+       at most, victim choice among unlocked ways, a hit writes its own way and
+       a miss the victim, one filter write per transaction, error reports only
+       with an operation in s4
+   * - ``ihn_decide_chk``
+     - known outputs, snoop targets exclude the requester and stay in the
+       domain, no memory read beside a snoop that may return data, entries
+       written as granted into the hit way or the victim, unique grants
+       invalidate every other holder (all of the domain in a lost-set miss),
+       shared grants downgrade an owner
+   * - ``ihn_tracker_chk``
+     - two running flows never own one line, one data transfer into a line
+       buffer at a time, grants and sends only after their snoops, memory read
+       only after the snoops that may return data, response queue room
+   * - ``ihn_snoop_chk``
+     - one snoop per tracker, targets in the domain, multicast sent whole,
+       queues never overflow, completion after every answer
+   * - ``ihn_datapath_chk``
+     - sends accepted, outbound queue room, the two beats of a line queued in
+       order with nothing between them, stable data while valid waits
+   * - ``ihn_memif_chk``
+     - AR, AW and W stable while waiting, one read per tracker, read data
+       expected, one-line bursts, write queue room
+   * - ``ihn_cport_chk``, ``ihn_cport_rx_chk``, ``ihn_cport_tx_chk``
+     - link handshake, nothing moves while the link is down, translation,
+       every receive buffer slot accounted for, send credits never exceeded
+   * - ``ihn_xbar_chk``
+     - nothing lost, duplicated or reordered on any path, each port link
+       holds one message at most until taken
+   * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
+     - APB protocol, interrupt, slice handshakes, tables frozen and never
+       written in the domain, coherence handshake states
+   * - ``ihn_fifo_chk``, ``ihn_rr_arb_chk``, ``ihn_ram_1r1w_chk``
+     - FIFO handshakes, flags and count, a one-hot grant of a requester only,
+       RAM addresses in range
 
 Tests
 -----
 
-Every test is self-checking, runs with the assertions on, on fixed seeds, and
-ends with the testbench's pass line. Top-level tests run on both builds, as
-``NAME`` (large build) and ``NAME_small`` in ``dv/tests.mk``. Random tests use
-backpressure on every channel, random snoop delay and memory reordering unless
-a target test needs fixed latency.
-
 Unit tests
 ~~~~~~~~~~
+
+A name with ``(_small)`` runs on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -99,247 +232,344 @@ Unit tests
 
    * - test
      - content
-   * - ``unit_secded``, ``unit_fifo``, ``unit_first_set``, ``unit_rr_arb``,
-       ``unit_reset_sync``, ``unit_ram``, ``unit_ram_asap7``
-     - library units, the RAM wrapper in flops and on the macro models
-   * - ``unit_hazard``
-     - CAM and wait chains: chains of three and more, head finishing in the
-       link cycle, victim chains, every tracker busy (planned)
-   * - ``unit_sf``
-     - init, SECDED on every bit of an entry and set-state word, double errors,
-       tag compare, victim candidates (planned)
-   * - ``unit_arb``
-     - reservations, aging, retry and credit grants per class, set interlock
-       (planned)
-   * - ``unit_cport``
-     - credits, link handshake in every order, table maps, protocol checks,
-       silent evict (planned)
+   * - ``unit_secded``
+     - encoder and decoder at 16 and 32 data bits against a textbook Hamming
+       reference, clean words, every single and double flip, triple flips
+   * - ``unit_fifo``
+     - flop FIFO at depths 1 to 5, random handshakes, reset in mid-traffic
+   * - ``unit_first_set``
+     - priority encoder at widths 1, 2, 7, 8 and 33
+   * - ``unit_rr_arb``
+     - round-robin arbiter at 1, 2, 3, 5 and 8 requesters against a pointer
+       model
+   * - ``unit_reset_sync``
+     - immediate assertion and release on the second edge, 200 pulses
+   * - ``unit_ram``
+     - RAM wrapper at six sizes, in flops
+   * - ``unit_ram_asap7``
+     - the same sizes on the macro models, where the tiling chosen must also
+       be the least-area one
+   * - ``unit_sf_smoke(_small)``
+     - snoop filter pipeline: init, allocation into invalid ways, hits,
+       pseudo-LRU, locked ways, ways with no sharer in the domain,
+       back-to-back operations, correctable and uncorrectable errors in a way
+       and in the set-state word, lost-flag clear, debug read, sweep
+   * - ``unit_sf(_small)``
+     - snoop filter pipeline against its C model with a RAM backdoor: init of
+       every set, pseudo-LRU order, victim classes with chosen domains and
+       locked ways, an uncorrectable error in a UD way and in the set-state
+       word with lookups of the lost line and others and the clear, single
+       errors in every entry and set-state bit, double errors in every pair,
+       random operations under the set interlock, reset in mid-traffic
+   * - ``unit_arb_hazard(_small)``
+     - arbiter and hazard unit of one slice against models of the pipeline,
+       trackers and ports: a directed three-requester chain (a woken request
+       does not match its own chain), a head finishing in the link cycle on a
+       line chain and on a victim chain, a victim chain of three, nothing taken
+       before init, class priority with round robin, aging, reservations,
+       retries and credit grants in class order, a re-send without a credit
+       grant (RESEND), retried requests aging into credit grants, a full
+       response queue, three random mixes, reset in mid-traffic
+   * - ``slice_flows``
+     - the caching flows of one slice between cluster and memory models: the
+       latency of a miss and an owned read, two racing upgrades, a write-back
+       crossing a snoop and one winning the race, back-invalidation of a dirty
+       MEI victim while a request to it waits, a lost-set upgrade, a lost-set
+       broadcast miss in a full set with a dirty victim, refused requests
+       (atomic, write unique, maintenance), a non-allocating read held until
+       its acknowledge, a shared read with no other holder, stray messages.
+       Then random traffic over three sets, one hot set, more requests than
+       trackers, and lost sets with errors injected. It ends with the memory
+       and inclusion checks, read by backdoor
+   * - ``unit_cport(_small)``
+     - port adapter against cluster and crossbar models: a stale high link
+       acknowledge after reset, outbound credits and the snoop map, every
+       opcode in and out of the domain, the grant map, tag errors, messages
+       without credit on every channel, a full local response queue, a cluster
+       reset alone, a home reset with the acknowledge left high, a response in
+       the first cycle of the link, random traffic, the acknowledge dropped in
+       mid-traffic again and again
+   * - ``unit_xbar(_small)``
+     - crossbar: one message per cycle on a free path, fair sharing of one
+       slice, both beats of a line back to back with slices sharing a port by
+       line, light and heavy random traffic, reset in mid-traffic
+   * - ``unit_regs(_small)``
+     - register block over APB: reset values, unmapped, misaligned and partial
+       accesses, table protection, init slice by slice, entry and exit on every
+       port, a table write meeting the coherence request, handshake errors,
+       protocol and slice error records, interrupt and clear rules, counters,
+       QoS registers, debug read and lost-flag clear, reset in mid-operation
+       with an access in the first cycle after it
 
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-All are planned.
+``tb_top_upgrades`` and ``tb_top_lost_upgrade`` need two MESI ports and run on
+the large build only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 70
 
    * - test
      - content
-   * - ``top_smoke_read_wb``
-     - reads and write-backs through one slice, from the real adapters to the
-       memory model
-   * - ``top_link_up``
-     - link handshake and credit grants on every port, slow and fast
-       acknowledges
-   * - ``top_flow_read_shared``
-     - every row of the READ_SHARED table, on MESI and MEI requesters
-   * - ``top_flow_read_unique``
-     - every row of the READ_UNIQUE table
-   * - ``top_flow_read_once``
-     - READ_ONCE on every lookup kind
-   * - ``top_flow_read_nonalloc``
-     - shared reads from MEI ports under both ``read_nonalloc`` values
-   * - ``top_flow_upgrade``
-     - upgrades granted without data and answered with data
-   * - ``top_flow_write_back``
-     - write-backs, including one lost to a snoop and one cancelled
-   * - ``top_flow_evict``
-     - evicts, including one that lost a race, and silent evictions
-   * - ``top_flow_backinval``
-     - victims of every kind (invalid way, no sharer, pseudo-LRU), dirty and
-       clean, MESI and MEI holders, all ways locked
-   * - ``top_corner_backinval_mei_dirty``
-     - back-invalidation of a line dirty in a MEI cluster while a new request
-       to it waits
-   * - ``top_flow_write_unique``
-     - WRITE_FULL and WRITE_PARTIAL from caching ports, on every lookup kind
-   * - ``top_flow_atomic``
-     - every AMO on 32 and 64 bits, signed and unsigned limits, every lookup
-       kind
-   * - ``top_flow_maintenance``
-     - CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID on every lookup kind
-   * - ``top_flow_io_read``, ``top_flow_io_write``
-     - INCR, WRAP and FIXED bursts, every size, random strobes, ID order
-   * - ``top_io_axi_rules``
-     - exclusives, illegal bursts, memory errors at an I/O port
-   * - ``top_corner_io_partial_dirty``
-     - a partial I/O write to a line dirty in a cluster
-   * - ``top_retry_credit``
-     - every class retried and granted, re-sends never retried, RESEND errors
-   * - ``top_qos_reserve_aging``
-     - reservations and aging under load, ``QOS_RESERVE`` written under traffic
-   * - ``top_coh_entry_exit``
-     - entry and exit on every port, exit with snoops in flight, table writes
-       refused in the domain
-   * - ``top_exit_sweep``
-     - presence bits cleared on exit, exit errors and silent ports
-   * - ``top_reset_home_mid_traffic``
-     - reset of the home in mid-traffic, with credits held and dirty lines in
-       every cluster
-   * - ``top_reset_cluster_alone``
-     - reset and power-off of one cluster while the others run
-   * - ``top_reset_first_cycle``
-     - an access in the first cycle allowed after each reset ends, on every
-       kind of port
-   * - ``top_err_ce``, ``top_err_ue``, ``top_err_mem``
-     - injected filter errors in ways and set-state words, memory error
-       responses, the records and interrupts
-   * - ``top_err_protocol``
-     - every protocol error kind and its outcome
-   * - ``top_regs_access``
-     - reset values, every register and field, every PSLVERR cause, counters,
-       interrupt
-   * - ``top_regs_debug_read``
-     - debug read of entries and set-state words, lost-flag clear
-   * - ``top_rand_mixed``
-     - random traffic from every port over 4,096 lines, both table policies,
-       silent evictions on and off
-   * - ``top_rand_lost``
-     - random traffic with uncorrectable errors injected, and rebuild by
-       software
-   * - ``top_rand_reset``
-     - random traffic with resets of the home and of single clusters
-   * - ``top_lat_miss``, ``top_lat_owned``, ``top_saturation``,
-       ``top_stream_bw``
-     - the targets, see below
-   * - ``top_dr01_wait_chain``, ``top_dr01_head_done_at_link``,
-       ``top_dr01_victim_chain``, ``top_dr02_home_reset_traffic``,
-       ``top_dr03_lost_flag``, ``top_dr04_lost_broadcast_victim``,
-       ``top_dr07_upgrade_race``, ``top_dr07_upgrade_vs_backinval``,
-       ``top_dr07_upgrade_vs_mei_read``, ``top_dr07_upgrade_vs_io_write``,
-       ``top_dr08_io_crossed_writes``, ``top_dr09_exit_left_line``,
-       ``top_dr09_exit_silent``
-     - the failing cases of the design review, one each
-   * - ``top_r2c1_lost_writeback``, ``top_r2c2_lost_upgrade``,
-       ``top_r2c3_cluster_reset``, ``top_r2c4_slow_link_ack``,
-       ``top_r2c5_io_same_id_reads``, ``top_r2c6_slow_port_stream``
-     - the failing cases of the second review, one each
+   * - ``tb_top_smoke(_small)``
+     - registers read during init, refused accesses, link and coherence entry
+       on every port with the first request in the first cycle allowed,
+       interrupt causes, a table write refused in the domain, a miss, unique
+       read, store, write-back and a read by the next port on every port,
+       filter, counter and final memory checks
+   * - ``tb_top_random(_small)``
+     - random traffic from every caching port over 4,096 lines (crowded into
+       64 sets on half the seeds) in four phases, with exit and re-entry
+       between phases, both shared-read policies and silent eviction on and
+       off. Known issue
+   * - ``tb_top_selftest(_small)``
+     - ``tb_top_random`` against the behavioural home
+   * - ``tb_top_reset(_small)``
+     - reset of the home in mid-traffic with credits held and dirty lines,
+       the first request after each reset in the first cycle allowed, then
+       power-off and relink of one cluster alone
+   * - ``tb_top_home_reset``
+     - reset of the home with a dirty line, unused request credits and memory
+       reads in flight. The clusters come back empty and the line reads
+       memory's value
+   * - ``tb_top_latency``
+     - unloaded miss and owned read, one at a time, measured at the ports
+   * - ``tb_top_saturation``
+     - the tracker-wait target, see below. Known issue
+   * - ``tb_top_streaming``
+     - the streaming target, see below. Known issue
+   * - ``tb_top_slow_port(_small)``
+     - one port returns a data credit every 4 cycles with twice the reads
+       outstanding, and every other port must keep 90 % of its read rate
+       alone
+   * - ``tb_top_wb_race``
+     - 24 rounds of a write-back held or sent while another port's read
+       snoops the line, from MESI and MEI owners
+   * - ``tb_top_backinv(_small)``
+     - 12 rounds in one full set: lines dirty in a MEI cluster are
+       back-invalidated while it answers slowly and a new request to the
+       victim waits
+   * - ``tb_top_upgrades``
+     - two MESI sharers upgrade one line at once, 20 rounds. One gets a
+       dataless grant and the other the line with data
+   * - ``tb_top_memerr``
+     - SLVERR on a read (data delivered with ``err`` on both beats) and on a
+       write-back (completed), the memory error records, overflow and clear
+   * - ``tb_top_lost_writeback(_small)``
+     - write-backs in a lost set: the only dirty copy is written, and a
+       cancelled write-back never overwrites a newer value, whether it
+       arrives before or after it
+   * - ``tb_top_lost_upgrade``
+     - upgrades in a lost set run as broadcast read uniques with data, racing
+       and in turn, and are granted without data again after the rebuild
+   * - ``tb_top_lost_owner(_small)``
+     - uncorrectable errors in a full set with dirty MESI and MEI owners and in
+       its set-state word, the error record and interrupt, broadcast misses
+       each with one victim (some dirty), the rebuild by software and traffic
+       after it
 
-Every counterexample found by ``make model`` becomes a directed test named
-``top_model_`` and the property it broke.
+Planned tests
+~~~~~~~~~~~~~
+
+These tests are planned and have no implementation yet.
+
+* I/O reads and writes of every burst type, size and strobe with ID order,
+  AXI rules at the I/O ports, a partial I/O write to a line dirty in a
+  cluster, crossed I/O writes and same-ID I/O reads. They need the I/O bridge
+  and the I/O master models.
+* Atomics on 32 and 64 bits on every lookup kind, which need the atomic flow.
+* WRITE_FULL and WRITE_PARTIAL from caching ports, which need the write unique
+  flow.
+* CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
+  flows.
+* The exit sweep and exit errors: presence cleared on exit, an exit with
+  snoops in flight, EXERR for a port whose clean evictions reach the filter
+  and no error for a silent port.
+* Protocol-error injection at the top level, every kind and its outcome. The
+  kinds are tested today in ``unit_cport``, ``unit_regs`` and
+  ``slice_flows``.
+* Table remapping at the top level, with request, grant and snoop maps other
+  than the reset ones. Only the policy bits are changed today.
+* Upgrade races with a back-invalidation and with a MEI read, and with an I/O
+  write once the bridge exists.
 
 Cover points
-~~~~~~~~~~~~
+------------
 
-* every row of every flow table, for a MESI and a MEI requester
-* every canonical snoop sent to a MESI and a MEI port, with every answer
-  (no line, clean data, dirty data, kept)
-* upgrade answered by GRANT and by data
-* write-back with ``cancel`` 0 and 1, as owner, after a lost race and in a lost
-  set
-* victim taken as an invalid way, as a way with no sharer in the domain, and
-  by pseudo-LRU, and all 16 ways locked
-* wait chains of length 1, 2 and 3 or more, a head finishing in the link cycle
-* RETRY and CREDIT for every class on every slice, aging promotion, a
-  reservation reached
-* every protocol error kind, CE and UE in a way and in a set-state word
-* lost set hit, lost set miss with and without a dirty owner, lost flag
-  cleared
-* link brought down and up on every port, coherence entry and exit, an exit
-  with snoops in flight
-* read data of two IDs reordered and interleaved at a memory port, memory
-  error on R and on B
-* an outbound data queue full while R data for that port arrives
-* every PSLVERR cause of the register block
+No coverage is measured yet, because the coverage target is not built. What
+exists today:
 
-Targets and how they are measured
----------------------------------
+* Two SVA cover statements in ``ihn_datapath_chk``: both send engines start in
+  one cycle (``c_both_engines``), and the line buffer read slot goes to a
+  memory write (``c_memory_slot``). No target collects their hits.
+* Counters that the tests print. Every top-level test prints the model's
+  count of requests serialized, snoops, back-invalidations and memory writes.
+  The smoke, random, reset, saturation and three lost-set tests also print
+  requests, retries, grants and snoops per port, stores, loads, silent drops,
+  cancelled write-backs, and AR, AW and R beats per slice. ``slice_flows`` prints the flow starts, victims, lost-set lookups
+  and reruns, and ``unit_sf`` the lookups, injected errors and lookups with
+  every way locked.
+* Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
+  link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
+  lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
+  ``tb_top_lost_owner`` with no dirty victim.
 
-The targets are measured by tests in ``make test``. Each prints its figure in
-its log, and fails if the target is missed.
+Targets
+-------
+
+The latency figures count from acceptance at the slice, the handshake at the
+slice's request input, as the requirement does. Measured at the ports they
+include the adapter and crossbar stages in front of the slice, which add 2
+cycles. All figures below are from ``make test``, on the large build unless
+stated.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 40 15
+   :widths: 22 44 34
 
    * - target
-     - test
      - measurement
      - result
-   * - unloaded miss: slice accept to AR valid at most 6 cycles
-     - ``top_lat_miss``
-     - one read at a time to lines no cache holds, cycles from the handshake
-       at the slice's request input to ``hn_mem_ar_valid``
-     - not run
-   * - owned read: slice accept to snoop at most 6 cycles
-     - ``top_lat_owned``
-     - one read at a time to lines owned by another cluster, cycles from the
-       same handshake to ``hn_cl_snp_valid`` at the owner
-     - not run
-   * - highest class waits at most 32 cycles for a tracker, any request at
+   * - unloaded miss, at most 6 cycles from acceptance to AR valid
+     - ``slice_flows``: one read to a line no cluster holds, from acceptance
+       to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
+       at a time from every port, from request valid at the port to AR valid
+       at the memory port, printed only
+     - met. 4 cycles in ``slice_flows``, 6 cycles at the ports in
+       ``tb_top_latency`` seed 1
+   * - owned read, at most 6 cycles from acceptance to the snoop
+     - ``slice_flows``: a read of a line another cluster holds dirty, from
+       acceptance to the snoop leaving the slice, failing above 4 (the
+       crossbar and adapter add 2 cycles on the way to the owner).
+       ``tb_top_latency``: from request valid at the port to snoop valid at
+       the owner's port, printed only
+     - met. 4 cycles in ``slice_flows``, so 6 at the owner's port, and 8
+       cycles port to port in ``tb_top_latency`` seed 1
+   * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
-     - ``top_saturation``
-     - all ports, random traffic over 4,096 lines, memory latency fixed at 100
-       cycles, 32 requests outstanding per port, so the block holds its 256
-       transactions. The wait of a request runs from its first arrival at the
-       slice, retries included, to its tracker allocation. The test reports the
-       maximum per class
-     - not run
-   * - streaming reads at 90% of the slices' AXI read bandwidth
-     - ``top_stream_bw``
-     - four caching ports each read distinct lines with up to 64 outstanding,
-       memory latency 100 cycles. R beats per cycle per slice over a window
-       after warm-up, against 1.0. An assertion checks one filter lookup per
-       cycle per slice at most
-     - not run
+     - ``tb_top_saturation``: every caching port keeps 32 requests
+       outstanding, random traffic over 4,096 lines, memory latency fixed at
+       100 cycles, no memory backpressure. After 2,000 cycles of warm-up, the
+       wait of each request answered in the next 10,000 cycles is taken from
+       its first send at the port to its last re-send, and the maximum is
+       reported per class
+     - missed. Seed 1: the highest class stays within 32, the overall
+       maximum is 483 cycles
+   * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
+       per cycle per slice
+     - ``tb_top_streaming``: four caching ports each read their own quarter
+       of 4,096 lines in turn with READ_ONCE, up to 64 outstanding each,
+       memory latency 100 cycles, no memory backpressure. R beats per slice
+       over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
+       per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
+       slice
+     - missed. Seed 1: 74.9 %
+   * - read data of other ports not held by a slow port (second review)
+     - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
+       beside a port held to one data credit every 4 cycles. Each port must
+       keep 90 %
+     - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
+       (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
    * - 575 MHz at the slow and fast corners
-     - ``make synth``, ``make pnr``
-     - worst setup and hold slack
-     - not run
+     - worst setup and hold slack after place and route
+     - not run, ``make synth`` and ``make pnr`` are not written
 
-Other targets
--------------
+Other make targets
+------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 14 56 30
 
-   * - make target
+   * - target
      - what it does
      - status
    * - ``lint``
-     - Verilator ``-Wall`` and slang on each build, every waiver with a reason
+     - Verilator ``-Wall`` and slang on both builds, with the RAMs in flops
+       and on the macro models, every waiver with a reason. The checkers are
+       linted by slang only
      - in CI
    * - ``test``
-     - every test above
-     - in CI, top-level tests not written yet
+     - every seed of every test in ``dv/tests.mk``
+     - in CI, four tests are known issues
    * - ``elab``
-     - synthesis lint with chip rules: no latch, combinational loop, undriven
-       or multiply driven net
+     - synthesis lint with chip rules on both builds: no latch,
+       combinational loop, undriven or multiply driven net
      - in CI
+   * - ``mutants``
+     - one-line RTL faults of ``mutants/table.tsv``, each run against its
+       test (see ``doc/mutants.rst``)
+     - in CI. 28 rows drawn (the I/O bridge's 2 are not), 25 killed, 2
+       proved equivalent by eqy, 1 waived
    * - ``model``
-     - the Murphi message model and pipeline model, with rumur, outside CI
-     - not run for this plan
+     - the message model and the pipeline model with rumur
+     - outside CI
    * - ``coverage``
-     - Verilator line and branch coverage of the tests, 90% with every
-       exclusion reasoned, and the cover points above
+     - line and branch coverage and the cover points
      - not built
    * - ``formal``
-     - SymbiYosys proofs at small sizes: one writer or many readers, nothing
-       lost or duplicated in the credit links and FIFOs, order of one line's
-       requests, progress within a bound. Each property also runs as
-       concurrent SVA in the simulator
-     - not built
-   * - ``mutants``
-     - 30 one-line RTL faults drawn once across the units, each run against the
-       test that should catch it
+     - SymbiYosys proofs at small sizes
      - not built
    * - ``synth``, ``pnr``
-     - full-size synthesis and timing, place and route at the ASAP7 corners,
-       equivalence of the routed netlist, gate-level test
-     - not built
+     - synthesis, timing, place and route
+     - not written
+   * - ``ci``
+     - ``lint``, ``test``, ``elab`` and ``mutants``
+     - about 16 minutes on 8 cores
 
 Known issues
 ------------
 
-* The I/O bridge is not built. Every I/O port holds its ready signals low.
-* Atomics are not built (the far-atomic ALU and the atomic flow).
+Failing tests and missed targets:
+
+* ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
+  not built. After an exit with silent eviction the presence bits of the
+  exited port stay set, and the re-entered port is snooped for lines it
+  dropped, which the model does not predict.
+* ``tb_top_saturation`` fails because the tracker-wait target is missed. The
+  highest class stays within 32 cycles, but a request waits up to 483 cycles
+  against 128.
+* ``tb_top_streaming`` fails because the streaming target is missed, at
+  74.9 % of the AXI read bandwidth against 90 %.
+* The 575 MHz target has not been measured, because no synthesis, timing or
+  place-and-route run has been made.
+
+Features not built yet:
+
+* The I/O bridge is not built, so every I/O port holds its ready signals low,
+  and there are no I/O master models.
+* Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
+  refuses them with ERR.
+* Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
+  it with ERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
-  built.
+  built, and the slice refuses them with ERR.
 * The exit sweep is not built. Exit only masks the port out of the domain and
-  waits for its trackers. The forced completion after a link lost in the
-  domain waits for the same work.
-* The coverage, formal and mutant targets are not built.
-* Place and route (``make pnr``) has not been set up.
-* No top-level test has been written yet, so no target has been measured.
+  waits for its trackers.
+* The forced completion is not built, so a cluster that drops its link with
+  work outstanding leaves its lines pending.
+* ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
+  the bridge and the sweep that feed them are not built.
+* The coverage and formal targets are not built, and ``make synth`` and
+  ``make pnr`` are not written.
+
+Weaknesses:
+
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
+  beat can be charged to the wrong port, because data carries no source port.
+* A stray data beat is written into the line buffer it names before it is
+  judged.
+* A slice reports one tag error per cycle, so the error count can undercount.
+* The request store of the trackers is 4,160 flop bits read by index, over the
+  4,096-bit limit for flop arrays.
+* The saturation test takes a request's wait from its first send at the port
+  to its last re-send, so the time a request waits at the slice input before
+  it is taken or retried is not counted.
+* With a random start state the synchronized reset can be low from time 0, so
+  the flops behind it take their reset only at the first clock edge. The
+  first edge of the first reset is therefore not checked.
+* The inclusion check reads sampled lines at quiet points, not every line at
+  every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
+  memory check.
