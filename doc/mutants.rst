@@ -22,15 +22,17 @@ the old line, the new line and the test that must catch it.
      - drawn
    * - ``ihn_regs``, ``ihn_tracker``
      - 4 each
-     - no
-   * - ``ihn_cport``, ``ihn_iobridge``, ``ihn_xbar``, ``ihn_arb``,
-       ``ihn_hazard``, ``ihn_sf``, ``ihn_decide``, ``ihn_snoop``,
-       ``ihn_datapath``, ``ihn_memif``
+     - yes
+   * - ``ihn_cport``, ``ihn_xbar``, ``ihn_arb``, ``ihn_hazard``, ``ihn_sf``,
+       ``ihn_decide``, ``ihn_snoop``, ``ihn_datapath``, ``ihn_memif``
      - 2 each
-     - no
+     - yes
    * - library (``rtl/lib``)
      - 2
-     - yes, m01 and m02
+     - yes
+   * - ``ihn_iobridge``
+     - 2
+     - no, the bridge is not built
 
 Drawing a unit
 --------------
@@ -171,34 +173,29 @@ changed to kill a mutant.
 Results
 -------
 
-Only the library has been drawn. Its rows were run with the simulator and
-again with Verilator (``SIM=verilator``), with the same outcome.
+Every drawn row (m01 to m28) was run with ``make mutants`` on the committed
+design, in the team simulator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 30 12 20 30
+   :widths: 30 70
 
-   * - id
-     - line
-     - class
-     - test
-     - outcome
-   * - m01
-     - ``ihn_fifo.sv`` 83, ``if (entry_en)`` negated
-     - control
-     - ``unit_fifo``
-     - killed
-   * - m02
-     - ``ihn_ram_1r1w.sv`` 30, ``DEPTH + tile_depth`` to
-       ``DEPTH - tile_depth`` in the tiling area
-     - data
-     - ``unit_ram_asap7``
-     - survived
+   * - outcome
+     - rows
+   * - killed
+     - 25: m01 to m13, m15, m17, m19 to m28
+   * - proved equivalent by eqy
+     - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
+       default of the decide stage's filter write that is overwritten field by
+       field in the same block)
+   * - waived
+     - m14 (the reset value of the arbiter's allocation index, which is read
+       only while its valid flop is set; that flop resets to zero, and an
+       equivalence proof cannot show it because the reset states differ)
 
-Mutant m02 makes the RAM wrapper pick a larger tiling for three of the four
-macro configurations of the test (128 x 256 on 64x64 tiles instead of
-128x64). Every tiling stores data correctly, and ``unit_ram_asap7`` checks
-only the data, so it passes. The test must also compare the tile size chosen
-for each configuration with the least-area tiling that the architecture's RAM
-table states. No other outcome was seen, and no row has been removed or
-waived.
+Two survivors gained tests before these results. Mutant m02 made the RAM
+wrapper pick a larger tiling, which stores data correctly, so
+``unit_ram_asap7`` now also compares the chosen tiling with the least-area
+one. Mutant m11 flagged a normal coherence entry as an error, so ``unit_regs``
+now checks that a clean entry and exit record no protocol error. No row has
+left the table.
