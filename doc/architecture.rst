@@ -129,8 +129,10 @@ The rules that keep it coherent:
   may be a superset of the final holders, and an outcome that may be UC or UD
   is written as UD. No response ever sends a request back through the
   pipeline.
-* **Pending lines.** The tracker is allocated in s0 and its line recorded at
-  once. In s1 the CAM compares the line with the line and victim of every
+* **Pending lines.** The tracker is allocated when its operation leaves s0,
+  past the interlock, and its line is recorded in the CAM in that cycle, so no
+  younger request of the set is in the CAM while an older one is in s1 to
+  s4. In s1 the CAM compares the line with the line and victim of every
   allocated tracker, running, sleeping or woken. On a hit the request writes
   nothing and sleeps at the tail of the line's wait chain. When the head
   finishes, ``ihn_hazard`` hands the line to the next request, which looks up

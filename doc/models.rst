@@ -1,0 +1,322 @@
+Isonoe-HN protocol models
+=========================
+
+We check the coherence protocol and the slice pipeline with two Murphi models
+before their RTL is written. ``model/ihn_msg.m`` is the protocol at the level
+of messages, and ``model/ihn_pipe.m`` is one slice's lookup pipeline cycle by
+cycle. Both are as small as they can be while requests still collide, and
+both follow the interface specification (sections "Flows", "Victims and
+back-invalidation", "Retry, credit grants and quality of service" and "Rules
+a cluster must keep") and the architecture (section "Slice pipeline").
+``make model`` runs them with rumur outside CI. A model passes when rumur
+reports no error, which includes every invariant, every cover point and
+deadlock detection.
+
+Message model
+-------------
+
+The model has two MESI ports (0 and 1), one MEI port (2) and an I/O writer,
+two lines and a snoop filter of one entry, so that the second line always
+takes the first as a victim. The home has one tracker. Ports use the reset
+tables. Port 0 drops clean lines silently, while ports 1 and 2 send EVICT.
+The MEI shared-read policy (unique grant with invalidations, or
+non-allocating read) is a parameter of the start state, so one run covers
+both.
+
+* **Ports.** Each cluster cache holds one line and has one request
+  outstanding. It reads shared or unique from I, upgrades from S, evicts a
+  clean line, writes back from M and stores from E. It answers snoops as the
+  cluster rules say, from its write-back buffer while the write-back waits
+  for GO. Any message that a port does not expect is an error.
+* **Home.** The lookup and the single filter write follow the flow tables
+  for READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE, WRITE_BACK, EVICT and
+  WRITE_FULL, with lookups none, shared, owned and lost. A victim is
+  back-invalidated in parallel with the requester's memory read, and after
+  the broadcast has drained in a lost set. Memory reads in parallel with the
+  snoops only where no snoop can return data.
+* **Retry.** A request that finds the tracker busy, or a credit owed to
+  another port, is retried. The port keeps it until a credit grant, and the
+  re-sent request always gets the reserved tracker.
+* **Lost set.** An uncorrectable error can strike once, at any time. It sets
+  the lost flag and drops the entry, even when the line is held dirty.
+* **Channels.** Requests and snoops travel on their own channels and may be
+  delivered in any order. The write-back COMP is also delivered late, so a
+  port can wait for it while other transactions run.
+
+Data is one bit per copy (memory, caches, write-back buffers, the line buffer
+and the read buffer), which is set while the copy holds the last written
+value. Every write clears it on all other copies.
+
+Checks:
+
+* one writer or many readers, over the cluster states of each line
+* every valid copy holds the last written value, and so does the data of
+  every grant that lets the requester hold the line
+* every memory read returns the last written value
+* memory is stale only while a dirty copy exists, or while a full-line write
+  to the line is in progress
+* every valid copy has its presence bit in the filter, in the victim slot or
+  in an outstanding snoop, unless the set is lost
+* an owner entry names one port, and every outstanding request is accounted
+  for (in the tracker, in a completion in flight, or counted as retried)
+* deadlock, by rumur's default detection. With one tracker, a transaction
+  that cannot finish blocks every later request, so a stuck transaction ends
+  in a state with no enabled rule.
+
+Eight cover points show that the run reaches the cases the model is for: a
+retried request served on a credit, a write-back cancelled by a snoop, an
+upgrade that lost its copy, a line dirty in the MEI port back-invalidated
+while a request to it waits, a dirty line left untracked by a lost set, a
+lost-set broadcast holding its victim, a non-allocating read snooping the
+owner and an I/O write meeting a dirty owner.
+
+The model leaves out several things:
+
+* More than one tracker. Wait chains and replays are in the pipeline model.
+* Atomics, READ_ONCE, WRITE_PARTIAL, the maintenance requests and the port
+  tables with ``unshared_uc`` clear.
+* Coherence entry and exit, link resets, QoS classes and more than one slice.
+* Caches of more than one line, and a cluster with a read and a write-back
+  outstanding at once.
+* Beats, byte enables and the order of RSP and DAT within one snoop answer.
+
+Pipeline model
+--------------
+
+The model runs s0 to s4 of one slice on one set of two ways, with four lines
+and three trackers. Each cycle it may take one port request (a read that
+allocates, or an evict that frees its way) and one completion of a main flow
+and one of a victim. The choices of victim way and of woken request are
+free. It holds the mechanisms of the architecture and no other stall or
+bypass:
+
+* the set interlock, with no bypass
+* the pending-line CAM over the line and victim line of every tracker whose
+  request has passed s1 (see F4 below), wait chains in arrival order, woken
+  requests that look up again without a CAM check, and the direct wake of a
+  request that links to a tail leaving in the same cycle
+* the victim chain, woken when the victim completes
+* locked ways with the lock hand-over to a woken request until its rerun
+  leaves s0
+* the all-locked replay, which counts the releases of its set from its s1
+  cycle to its s4 cycle
+* the single filter write in s4 and the victim hand-off to the tracker
+
+Every stage decides from the state at the start of the cycle. The lock mask
+is sampled in s1, hit and victim are decided in s3, and the filter write,
+tracker start and replay wait begin in s4.
+
+Checks:
+
+* the filter never holds a line twice
+* at most one lookup of a set in s1 to s4
+* one transaction per line, and no transaction on a line whose
+  back-invalidation is in flight
+* a victim line is not in the filter, and is not allocated again while its
+  back-invalidation is in flight
+* requests to one line start in the order in which they reached s1
+* a sleeping request has a live predecessor, and a replaying request has a
+  tracker to wait for
+* every request completes (rumur ``liveness``: from every state a state with
+  every tracker free can be reached)
+
+Six cover points show two sleepers on one line, a sleeper on a victim chain,
+the direct wake, the all-locked replay, a replay that sees a release after
+its lock sample, and a victim taken while another line has a chain.
+
+The model leaves out the flows themselves, retry (a port request arrives only
+when a tracker is free), internal operations, SECDED and more than one set.
+With one set, every lookup waits on the interlock, so lookups of different
+sets never overlap in the pipeline.
+
+Results
+-------
+
+The figures were measured by running the models with rumur 2025.02.02 as
+``make model`` does (C compiled by gcc 12 with ``-O2 -mcx16``, eight
+threads), on a shared eight-core machine. The last column repeats the run on
+two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 14 14 22
+
+   * - model
+     - states
+     - rules fired
+     - time
+     - two cores
+     - result
+   * - ``ihn_msg``
+     - 2,986,812
+     - 11,592,280
+     - 22 s
+     - 86 s
+     - no error, 8 covers hit
+   * - ``ihn_pipe``
+     - 10,227
+     - 1,224,166
+     - 30 s
+     - 46 s
+     - no error, 6 covers hit, liveness proved
+
+Times vary with the load of the machine by up to a factor of two. Most of the
+pipeline model's time goes to the liveness proof.
+
+Decisions
+---------
+
+* **One tracker in the message model.** A version with two trackers did not
+  finish within five minutes. With one tracker no other transaction can reach
+  a pending line, so we merged steps whose timing nothing can observe. A
+  grant reaches its requester in the step it is sent, and its comp-ack comes
+  back at once. The go-ahead and its write data take one step, and so do the
+  snoop answer, its data and their arrival at the home. A read from an empty
+  cache reaches the home in the step it is sent, and so does a credit grant
+  with the re-sent request. An I/O write is issued only when a tracker can
+  take it, because the bridge retries inside the block. Upgrades, write-backs
+  and evicts keep their time in flight, because the races depend on it, and
+  so does the write-back COMP.
+* **Channel order.** The model delivers requests and snoops in any order. The
+  only order it relies on is that a CREDIT follows its RETRY on the response
+  channel, which the specification states.
+* **Data.** A fresh bit per copy replaces data values. It finds every stale
+  read that values would find and does not multiply the states.
+* **Non-allocating reads.** The owner keeps a writable copy after SNP_CLEAN
+  and may write the line before the requester has the data. Such a read is
+  ordered at the snoop or memory read that produced its data, not at its
+  arrival. We check it there, and the consistency checker must order it the
+  same way.
+* **Silent eviction.** It is on for port 0 only, so one run covers both
+  settings and their mix, including a hit on an owner entry that names the
+  requester, which the flows treat as lookup none.
+* **Sizes of the pipeline model.** Three lines are too few. With them a
+  replay can never lose its last lock to a victim completion in its s4
+  cycle. Four lines reach that case.
+
+Findings
+--------
+
+Each finding is a counterexample that a model produced while a rule was
+missing. The last column names the rule that removes it and the directed test
+that must reproduce the sequence on the RTL. F1 to F3 are removed by rules
+that the specification and the architecture now state, and the RTL keeps
+them. F4 is a fault in the architecture's text that the RTL does not have: the
+arbiter records a line in the CAM only when its operation leaves s0, past the
+interlock, so no younger request of the set is in the CAM while an older one
+is in s1 to s4. The ``top_model_`` tests are planned and not written yet.
+Their sequences are covered in part by ``unit_arb_hazard``, ``slice_flows`` and
+the bound assertions of the hazard unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - id
+     - failing sequence
+     - rule, test
+   * - F1
+     - Port 2 (MEI) reads line A unique, writes it and sends WRITE_BACK. The
+       home sends GO, the port sends WRITE_DATA with ``cancel`` 0, memory is
+       written and COMP to port 2 is delayed. An I/O WRITE_FULL of A finds no
+       entry and writes memory. An uncorrectable error marks A's set lost.
+       Port 0 reads A shared. The lookup is lost and snoops ports 1 and 2. Port
+       2, still waiting for COMP, answers from its write-back buffer with the
+       data from before the I/O write, and the home forwards it to port 0 and
+       writes it to memory.
+     - Once the write data has been sent, the port answers snoops to the line
+       as I (cluster rule 4). Port 0 then gets the I/O data from memory.
+       ``top_model_read_value_wb_after_data``
+   * - F2
+     - Reads A to line X and B to line Y fill both ways and run. Read C to
+       line Z finds both ways locked in s1. B finishes in the cycle C spends
+       in s3, and A in the cycle C spends in s4. C starts waiting for a
+       release in s4, and none is left.
+     - A replay counts the releases of its set from its s1 cycle to its s4
+       cycle, and a counted release replays it at once. On the RTL, 16
+       running reads fill the set.
+       ``top_model_progress_replay_release``
+   * - F3
+     - Read A of line X runs in way 0, and an evict B of X sleeps behind it.
+       Read C of line Y fills way 1 and finishes. Read D of line Z moves to s1
+       in the cycle A finishes and B is woken. D samples no lock on way 0,
+       takes X as its victim and starts its back-invalidation. B reruns
+       without a CAM check, misses X and starts a transaction on X while the
+       back-invalidation is in flight. A read in B's place would allocate X
+       again.
+     - A release hands its way lock to the woken request until its rerun
+       leaves s0. D then takes way 1 and B hits X.
+       ``top_model_victim_reuse_woken_line``
+   * - F4
+     - Read A of line X enters s0 in cycle 0 and s1 in cycle 1, when request
+       B to X is allocated in s0 and its line recorded in the CAM. A's CAM
+       compare matches B and A sleeps behind B. B waits in s0 behind A on the
+       interlock, reaches s1 in cycle 6 and matches A, which is now the tail of
+       X's chain. A and B wait on each other and neither runs. With a third
+       read of X in s0 the CAM finds two tails.
+     - The s1 compare must skip a request that has not yet passed s1. Because
+       the interlock keeps every other request of the set out of s1 to s4,
+       that is the request held in s0. The architecture says that s1
+       compares against every allocated tracker, and must be changed.
+       ``top_model_progress_same_line_back_to_back``
+
+A wider variant of the pipeline model (one set of three lines, two ways,
+three trackers and three requesters, with a cache-inclusion check), run while
+the RTL existed and not kept in the repository, found one more case in the
+RTL rather than in the plan:
+
+* F5. The RTL holds a released way locked for one more cycle. A way released in
+  the s0 cycle of a request C therefore still reads locked in C's s1, C
+  replays, and the release is older than the four cycles of releases that a
+  replay checks, so C waits for a release that already happened. With 16 ways
+  it cannot hang, since the other locked ways belong to trackers that release
+  later, but it costs a needless wait. The replay now checks five cycles of
+  releases, from its own s0 cycle. The directed test (15 ways locked, the
+  16th released in C's s0 cycle) is planned.
+
+Two more points came out of the runs. Neither is a fault:
+
+* A CLEAN_UNIQUE that hits its entry in a lost set sends SNP_UNIQUE to every
+  port of the domain. With the broadcast limited to the entry's holders the
+  message model still passes every check. A hit is exact even in a lost set,
+  because a line has one entry. What matters is that the upgrade gets data
+  and never a GRANT.
+* The direct wake of a request whose tail leaves in its link cycle is needed.
+  Without it a request sleeps behind a freed tracker 8 cycles after reset
+  (evict A of X runs, read B of X reaches s1 in the cycle A finishes). The
+  test is ``top_dr01_head_done_at_link``.
+
+Rules the models depend on
+--------------------------
+
+We removed one rule at a time from a copy of a model to confirm that the
+model notices. Each row gives the first property that failed. The tests of the
+design review cover these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - rule removed
+     - first failure
+   * - write-back data is written only when ``cancel`` is 0
+     - a non-cancelled write-back carries a stale value
+   * - an upgrade in a lost set runs as a read unique
+     - dataless grant to a port that lost its copy
+   * - an upgrade without its presence bit runs as a read unique
+     - dataless grant to a port that lost its copy
+   * - a victim owner gets SNP_UNIQUE (SNP_INVALID instead)
+     - memory stale with no dirty copy left
+   * - a lost-set miss reads memory only after the snoops
+     - a memory read returns a stale value
+   * - a lost-set miss drains its buffer before the victim
+     - two snoops to one port at once
+   * - a MEI shared read under the unique policy invalidates the sharers
+     - two writers of one line
+   * - an owner that can hold S stays in the entry after SNP_SHARED
+     - a valid copy without its presence bit
+   * - the set interlock
+     - two transactions on one line, once the invariant that states the
+       interlock is removed as well
+   * - the CAM compares victim lines
+     - a victim line allocated during its back-invalidation
