@@ -141,6 +141,7 @@ module ihn_xbar
         .rst_n    (rst_n),
         .in_valid (port_valid),
         .in_data  (port_xbar_dat),
+        .in_more  ('0),
         .in_ready (dat_in_ready[slice]),
         .out_valid(xbar_slc_dat_valid[slice]),
         .out_data (xbar_slc_dat[slice]),
@@ -175,6 +176,7 @@ module ihn_xbar
         .rst_n    (rst_n),
         .in_valid (slice_valid),
         .in_data  (slice_snp),
+        .in_more  ('0),
         .in_ready (slice_ready),
         .out_valid(xbar_cp_snp_valid[port]),
         .out_data (xbar_cp_snp[port]),
@@ -189,6 +191,7 @@ module ihn_xbar
     logic  [NUM_SLICES-1:0] rsp_ready;
     logic  [NUM_SLICES-1:0] dat_valid;
     cdat_t [NUM_SLICES-1:0] dat;
+    logic  [NUM_SLICES-1:0] dat_more;
     logic  [NUM_SLICES-1:0] dat_ready;
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
@@ -197,6 +200,7 @@ module ihn_xbar
       assign xbar_slc_rsp_ready[slice][port] = rsp_ready[slice];
       assign dat_valid[slice] = slc_xbar_dat_valid[slice][port];
       assign dat[slice] = slc_xbar_dat[slice][port];
+      assign dat_more[slice] = !slc_xbar_dat[slice][port].beat;
       assign xbar_slc_dat_ready[slice][port] = dat_ready[slice];
     end
 
@@ -208,6 +212,7 @@ module ihn_xbar
         .rst_n    (rst_n),
         .in_valid (rsp_valid),
         .in_data  (rsp),
+        .in_more  ('0),
         .in_ready (rsp_ready),
         .out_valid(xbar_port_rsp_valid[port]),
         .out_data (xbar_port_rsp[port]),
@@ -222,6 +227,7 @@ module ihn_xbar
         .rst_n    (rst_n),
         .in_valid (dat_valid),
         .in_data  (dat),
+        .in_more  (dat_more),
         .in_ready (dat_ready),
         .out_valid(xbar_port_dat_valid[port]),
         .out_data (xbar_port_dat[port]),

@@ -9,6 +9,7 @@ module ihn_xbar_merge #(
 
     input  logic [N-1:0]            in_valid,
     input  logic [N-1:0][WIDTH-1:0] in_data,
+    input  logic [N-1:0]            in_more,   // another message of the same group follows
     output logic [N-1:0]            in_ready,
 
     output logic             out_valid,
@@ -26,8 +27,13 @@ module ihn_xbar_merge #(
   logic [WIDTH-1:0] out_data_q;
 
   // ARBITRATION
-  // The register takes a new message when it is empty or drained this cycle.
+  // The register takes a new message when it is empty or drained this cycle. The
+  // turn moves on only after the last message of a group, so a source whose next
+  // message is already waiting keeps the output for it.
+  logic             advance;
+
   assign load = !out_valid_q || out_ready;
+  assign advance = load && ((grant & in_more) == '0);
 
   ihn_rr_arb #(
       .N(N)
@@ -35,7 +41,7 @@ module ihn_xbar_merge #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (in_valid),
-      .advance    (load),
+      .advance    (advance),
       .grant      (grant),
       .grant_idx  (unused_grant_idx),
       .grant_valid(grant_valid)

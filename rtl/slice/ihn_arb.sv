@@ -188,6 +188,7 @@ module ihn_arb
   logic use_event_q;
   logic [PORT_W-1:0] event_port_q;
   class_t event_class_q;
+  logic [WAIT_W-1:0] event_wait_q;
   trk_slot_t alloc_idx_q;
   trk_slot_t alloc_pick;
 
@@ -428,17 +429,31 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
+  // An aged class takes credit grants by the rule of the class below the top, so
+  // the top class keeps its own reservation.
+  class_vec_t class_aged;
+  class_vec_t credit_admit;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_QOS; c++) begin
+      credit_admit[c] = class_admit[c] || (class_aged[c] && class_admit[NUM_QOS-2]);
+    end
+  end
+
   ihn_arb_credit #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_QOS),
       .RETRY_W    (RETRY_W),
       .CREDIT_W   (CREDIT_W),
-      .TOTAL_W    (FREE_W)
+      .TOTAL_W    (FREE_W),
+      .AGE_W      (WAIT_W)
   ) u_credit (
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (init_done_q),
-      .class_admit (class_admit),
+      .age_limit   (regs_arb_cfg.age_limit),
+      .class_aged  (class_aged),
+      .class_admit (credit_admit),
       .rsp_ready   (trk_arb_rsp_ready),
       .credit_fire (credit_fire),
       .credit_port (credit_port),
@@ -447,6 +462,7 @@ module ihn_arb
       .last_use    (use_event_q),
       .last_port   (event_port_q),
       .last_class  (event_class_q),
+      .last_wait   (event_wait_q),
       .use_valid   (granted_alloc_go),
       .use_port    (port_win),
       .use_class   (port_win_class),
@@ -588,9 +604,11 @@ module ihn_arb
     if (!rst_n) begin
       event_port_q  <= '0;
       event_class_q <= '0;
+      event_wait_q  <= '0;
     end else if (port_go) begin
       event_port_q  <= port_win;
       event_class_q <= port_win_class;
+      event_wait_q  <= port_wait_q[port_win];
     end
   end
 

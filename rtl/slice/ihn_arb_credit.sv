@@ -5,6 +5,7 @@ module ihn_arb_credit #(
     parameter int unsigned RETRY_W = 9,
     parameter int unsigned CREDIT_W = 7,
     parameter int unsigned TOTAL_W = 7,
+    parameter int unsigned AGE_W = 8,
     localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned CLASS_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
 ) (
@@ -12,18 +13,21 @@ module ihn_arb_credit #(
     input logic rst_n,
 
     // Credit grant of this cycle
-    input  logic                   enable,
-    input  logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
-    input  logic [  NUM_PORTS-1:0] rsp_ready,
-    output logic                   credit_fire,
-    output logic [     PORT_W-1:0] credit_port,
-    output logic [    CLASS_W-1:0] credit_class,
+    input logic enable,
+    input logic [AGE_W-1:0] age_limit,  // 0 turns aging off
+    output logic [NUM_CLASSES-1:0] class_aged,  // some port's retried requests of the class are old
+    input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
+    input logic [NUM_PORTS-1:0] rsp_ready,
+    output logic credit_fire,
+    output logic [PORT_W-1:0] credit_port,
+    output logic [CLASS_W-1:0] credit_class,
 
     // Port grant of the previous cycle
     input logic               last_retry,
     input logic               last_use,    // a reservation was used
     input logic [ PORT_W-1:0] last_port,
     input logic [CLASS_W-1:0] last_class,
+    input logic [  AGE_W-1:0] last_wait,   // cycles the request waited at the slice input
 
     // Reservation used in this cycle
     input logic               use_valid,
@@ -39,13 +43,18 @@ module ihn_arb_credit #(
 
   // ---------------------------------------------------------------------------
   // CREDIT CHOICE
-  // Highest class first, round robin between the ports of a class
+  // The oldest aged port and class first, else the highest class with round robin
+  // between the ports of a class
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] retry_nz_q;  // retried requests left
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_req;
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_rr_grant;
   logic [NUM_CLASSES-1:0][PORT_W-1:0] credit_rr_idx;
   logic [NUM_CLASSES-1:0] credit_rr_valid;
   logic [NUM_CLASSES-1:0] credit_rr_advance;
+  logic oldest_valid_q;
+  logic [PORT_W-1:0] oldest_port_q;
+  logic [CLASS_W-1:0] oldest_class_q;
+  logic oldest_go;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -69,22 +78,28 @@ module ihn_arb_credit #(
     );
   end
 
+  assign oldest_go   = oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
+  assign credit_fire = credit_rr_valid != '0;
+
   always_comb begin
-    credit_fire  = 1'b0;
     credit_class = '0;
     credit_port  = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (credit_rr_valid[c]) begin
-        credit_fire  = 1'b1;
         credit_class = CLASS_W'(c);
         credit_port  = credit_rr_idx[c];
       end
     end
+    if (oldest_go) begin
+      credit_class = oldest_class_q;
+      credit_port  = oldest_port_q;
+    end
   end
 
+  // A grant to the oldest leaves the round robin of its class where it was
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      credit_rr_advance[c] = credit_fire && credit_class == CLASS_W'(c);
+      credit_rr_advance[c] = credit_fire && !oldest_go && credit_class == CLASS_W'(c);
     end
   end
 
@@ -201,6 +216,127 @@ module ihn_arb_credit #(
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AGING
+  // The age of a port and class starts with the input wait of the retried request
+  // that opened it, and restarts only when every retried request of it has a
+  // credit grant, so it never understates the wait of its oldest request.
+  localparam int unsigned TYPE_W = CLASS_W + PORT_W;
+  localparam int unsigned NUM_TYPES = 2 ** TYPE_W;  // tree leaves, some unused
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  typedef struct packed {
+    logic              valid;
+    age_t              age;
+    logic [TYPE_W-1:0] index;  // {class, port}
+  } oldest_t;
+
+  age_t    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] age_q;
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] age_over_q;  // aging on and age_q at the limit
+  logic    [NUM_CLASSES-1:0]                  class_aged_d;
+  logic    [NUM_CLASSES-1:0]                  class_aged_q;
+  oldest_t [  NUM_TYPES-1:0]                  leaf;
+  logic                                       aging_on;
+  age_t                                       age_seed;
+
+  assign aging_on   = age_limit != '0;
+  assign age_seed   = (last_wait == '1) ? last_wait : last_wait + AGE_W'(1);
+  assign class_aged = class_aged_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_age_port
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_age_class
+      logic opens;
+      logic age_en;
+      age_t age_d;
+
+      assign opens = last_retry && !retry_nz_q[port][c] && last_port == PORT_W'(port)
+          && last_class == CLASS_W'(c);
+      assign age_en = opens || (retry_nz_q[port][c] ? age_q[port][c] != '1 : age_q[port][c] != '0);
+
+      always_comb begin
+        if (opens) begin
+          age_d = age_seed;
+        end else if (retry_nz_q[port][c]) begin
+          age_d = age_q[port][c] + AGE_W'(1);
+        end else begin
+          age_d = '0;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q[port][c] <= '0;
+        end else if (age_en) begin
+          age_q[port][c] <= age_d;
+        end
+      end
+
+      // The compare with the limit is made on the next age, to keep it off the tree
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_over_q[port][c] <= 1'b0;
+        end else begin
+          age_over_q[port][c] <= aging_on && (age_en ? age_d : age_q[port][c]) >= age_limit;
+        end
+      end
+    end
+  end
+
+  // Aged ports and classes, the tree's leaves
+  always_comb begin
+    class_aged_d = '0;
+    leaf = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        leaf[c*(2**PORT_W)+port] = '{
+            valid: retry_nz_q[port][c] && age_over_q[port][c],
+            age: age_q[port][c],
+            index: TYPE_W'(c * (2 ** PORT_W) + port)
+        };
+        class_aged_d[c] = class_aged_d[c] | leaf[c*(2**PORT_W)+port].valid;
+      end
+    end
+  end
+
+  // Oldest aged port and class, a tree of pairwise compares that ends in a register
+  function automatic oldest_t older(oldest_t left, oldest_t right);
+    return (right.valid && (!left.valid || right.age > left.age)) ? right : left;
+  endfunction
+
+  oldest_t [TYPE_W:0][NUM_TYPES-1:0] level;
+  oldest_t oldest;
+
+  always_comb begin
+    level = '0;
+    level[0] = leaf;
+    for (int unsigned l = 1; l <= TYPE_W; l++) begin
+      for (int unsigned n = 0; n < (NUM_TYPES >> l); n++) begin
+        level[l][n] = older(level[l-1][2*n], level[l-1][2*n+1]);
+      end
+    end
+    oldest = level[TYPE_W][0];
+  end
+
+  // The root's age has served its purpose in the compares
+  logic unused_oldest_age;
+
+  assign unused_oldest_age = ^oldest.age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_aged_q   <= '0;
+      oldest_valid_q <= 1'b0;
+      oldest_port_q  <= '0;
+      oldest_class_q <= '0;
+    end else begin
+      class_aged_q   <= class_aged_d;
+      oldest_valid_q <= oldest.valid;
+      oldest_port_q  <= oldest.index[PORT_W-1:0];
+      oldest_class_q <= oldest.index[TYPE_W-1:PORT_W];
     end
   end
 

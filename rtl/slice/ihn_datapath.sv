@@ -189,45 +189,45 @@ module ihn_datapath
 
   // STREAMING ENGINES
   // The read-buffer engine and the line-buffer engine each move one line at a
-  // time, one beat per cycle, into ports that no other engine is filling.
+  // time, one beat per cycle, into ports that no other engine is filling. An engine
+  // reads the first beat in the cycle it starts and the second beat in the next.
   typedef struct packed {
-    logic                  active;
-    logic                  beat;    // beat read in this cycle
+    logic                  active;  // the second beat is read in this cycle
     logic [PORT_SEL_W-1:0] port;
     dp_send_t              send;
   } engine_t;
 
-  engine_t                  rbuf_eng_q;
-  engine_t                  lbuf_eng_q;
-  logic                     rbuf_data_valid_q;
-  logic                     lbuf_data_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
-  engine_t                  rbuf_out_q;  // the beat whose data is on the RAM output
-  engine_t                  lbuf_out_q;
-  // verilator lint_on UNUSEDSIGNAL
+  typedef struct packed {
+    logic                  beat;
+    logic [PORT_SEL_W-1:0] port;
+    dp_send_t              send;
+  } ram_beat_t;
 
-  logic    [ NUM_PORTS-1:0] rbuf_cand;
-  logic    [ NUM_PORTS-1:0] lbuf_cand;
-  logic                     rbuf_start;
-  logic                     lbuf_start;
-  logic    [PORT_SEL_W-1:0] rbuf_pick;
-  logic    [PORT_SEL_W-1:0] lbuf_pick;
-  logic                     rbuf_pick_valid;
-  logic                     lbuf_pick_valid;
-  logic    [ NUM_PORTS-1:0] rbuf_grant;
-  logic    [ NUM_PORTS-1:0] lbuf_grant;
-  logic                     rbuf_free;
-  logic                     lbuf_free;
-  logic                     lbuf_slot_mem;
+  engine_t                    rbuf_eng_q;
+  engine_t                    lbuf_eng_q;
+  logic                       rbuf_data_valid_q;
+  logic                       lbuf_data_valid_q;
+  ram_beat_t                  rbuf_read;  // the beat read in this cycle
+  ram_beat_t                  lbuf_read;
+  ram_beat_t                  rbuf_out_q;  // the beat whose data is on the RAM output
+  ram_beat_t                  lbuf_out_q;
+
+  logic      [ NUM_PORTS-1:0] rbuf_cand;
+  logic      [ NUM_PORTS-1:0] lbuf_cand;
+  logic                       rbuf_start;
+  logic                       lbuf_start;
+  logic      [PORT_SEL_W-1:0] rbuf_pick;
+  logic      [PORT_SEL_W-1:0] lbuf_pick;
+  logic                       rbuf_pick_valid;
+  logic                       lbuf_pick_valid;
+  logic      [ NUM_PORTS-1:0] rbuf_grant;
+  logic      [ NUM_PORTS-1:0] lbuf_grant;
+  logic                       lbuf_slot_mem;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_cand
     assign rbuf_cand[port] = send_head_valid[port] && !send_head[port].from_lbuf && port_room[port];
     assign lbuf_cand[port] = send_head_valid[port] && send_head[port].from_lbuf && port_room[port];
   end
-
-  // An engine is free for a new line when it is idle or reads its second beat now
-  assign rbuf_free = !rbuf_eng_q.active || rbuf_eng_q.beat;
-  assign lbuf_free = !lbuf_eng_q.active || lbuf_eng_q.beat;
 
   ihn_rr_arb #(
       .N(NUM_PORTS)
@@ -257,11 +257,10 @@ module ihn_datapath
   // After each send a waiting memory write gets the port before the next send.
   logic lbuf_prefer_mem_q;
 
-  assign lbuf_slot_mem = mem_dp_wdata_req_valid && !lbuf_eng_q.active;
-
-  assign rbuf_start = rbuf_free && rbuf_pick_valid;
-  assign lbuf_start = lbuf_free && lbuf_pick_valid
+  assign rbuf_start = !rbuf_eng_q.active && rbuf_pick_valid;
+  assign lbuf_start = !lbuf_eng_q.active && lbuf_pick_valid
       && !(lbuf_prefer_mem_q && mem_dp_wdata_req_valid);
+  assign lbuf_slot_mem = mem_dp_wdata_req_valid && !lbuf_eng_q.active && !lbuf_start;
 
   assign dp_mem_wdata_req_ready = lbuf_slot_mem;
 
@@ -278,32 +277,39 @@ module ihn_datapath
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rbuf_eng_q <= '0;
-    end else if (rbuf_start) begin
-      rbuf_eng_q <= '{active: 1'b1, beat: 1'b0, port: rbuf_pick, send: send_head[rbuf_pick]};
-    end else if (rbuf_eng_q.active) begin
-      rbuf_eng_q.active <= !rbuf_eng_q.beat;
-      rbuf_eng_q.beat   <= 1'b1;
+    end else if (rbuf_start || rbuf_eng_q.active) begin
+      rbuf_eng_q <= '{active: rbuf_start, port: rbuf_pick, send: send_head[rbuf_pick]};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lbuf_eng_q <= '0;
-    end else if (lbuf_start) begin
-      lbuf_eng_q <= '{active: 1'b1, beat: 1'b0, port: lbuf_pick, send: send_head[lbuf_pick]};
-    end else if (lbuf_eng_q.active) begin
-      lbuf_eng_q.active <= !lbuf_eng_q.beat;
-      lbuf_eng_q.beat   <= 1'b1;
+    end else if (lbuf_start || lbuf_eng_q.active) begin
+      lbuf_eng_q <= '{active: lbuf_start, port: lbuf_pick, send: send_head[lbuf_pick]};
     end
   end
 
   // RAM reads
-  assign rbuf_rd_en = rbuf_eng_q.active;
-  assign rbuf_rd_addr = buf_addr(rbuf_eng_q.send.trk, rbuf_eng_q.beat);
-  assign lbuf_rd_en = lbuf_eng_q.active || lbuf_slot_mem;
+  always_comb begin
+    if (rbuf_eng_q.active) begin
+      rbuf_read = '{beat: 1'b1, port: rbuf_eng_q.port, send: rbuf_eng_q.send};
+    end else begin
+      rbuf_read = '{beat: 1'b0, port: rbuf_pick, send: send_head[rbuf_pick]};
+    end
+    if (lbuf_eng_q.active) begin
+      lbuf_read = '{beat: 1'b1, port: lbuf_eng_q.port, send: lbuf_eng_q.send};
+    end else begin
+      lbuf_read = '{beat: 1'b0, port: lbuf_pick, send: send_head[lbuf_pick]};
+    end
+  end
 
-  assign lbuf_rd_addr = lbuf_eng_q.active ? buf_addr(
-      lbuf_eng_q.send.trk, lbuf_eng_q.beat
+  assign rbuf_rd_en = rbuf_start || rbuf_eng_q.active;
+  assign rbuf_rd_addr = buf_addr(rbuf_read.send.trk, rbuf_read.beat);
+  assign lbuf_rd_en = lbuf_start || lbuf_eng_q.active || lbuf_slot_mem;
+
+  assign lbuf_rd_addr = (lbuf_start || lbuf_eng_q.active) ? buf_addr(
+      lbuf_read.send.trk, lbuf_read.beat
   ) : buf_addr(
       mem_dp_wdata_req_trk, mem_dp_wdata_req_beat
   );
@@ -314,18 +320,18 @@ module ihn_datapath
       lbuf_data_valid_q  <= 1'b0;
       dp_mem_wdata_valid <= 1'b0;
     end else begin
-      rbuf_data_valid_q  <= rbuf_eng_q.active;
-      lbuf_data_valid_q  <= lbuf_eng_q.active;
+      rbuf_data_valid_q  <= rbuf_start || rbuf_eng_q.active;
+      lbuf_data_valid_q  <= lbuf_start || lbuf_eng_q.active;
       dp_mem_wdata_valid <= lbuf_slot_mem;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rbuf_eng_q.active) begin
-      rbuf_out_q <= rbuf_eng_q;
+    if (rbuf_start || rbuf_eng_q.active) begin
+      rbuf_out_q <= rbuf_read;
     end
-    if (lbuf_eng_q.active) begin
-      lbuf_out_q <= lbuf_eng_q;
+    if (lbuf_start || lbuf_eng_q.active) begin
+      lbuf_out_q <= lbuf_read;
     end
   end
 

@@ -222,6 +222,16 @@ module tb_arb_hazard;
   int trk_of_txn[NUM_PORTS][256];
   int reserved;  // credit grants not yet used
 
+  // Credit aging. For each port and class, the input cycle of the request that
+  // opened it, and the retries that the arbiter counts in this cycle and counted in
+  // the one before, when its aging registers were loaded.
+  int type_start[NUM_PORTS][NUM_QOS];  // -1 while nothing waits
+  int counted_cur[NUM_PORTS][NUM_QOS];
+  int start_cur[NUM_PORTS][NUM_QOS];
+  int counted_prev[NUM_PORTS][NUM_QOS];
+  int start_prev[NUM_PORTS][NUM_QOS];
+  int unsigned n_aged_credit;
+
   // Register operations
   int dbg_grants;
   int clr_grants;
@@ -292,6 +302,56 @@ module tb_arb_hazard;
       floor += int'(regs_arb_cfg.reserve[k]);
     end
     return floor;
+  endfunction
+
+  // Age of a port and class in the previous cycle, which the aging registers hold in
+  // this one. The count starts in the second cycle after the retry, with the wait at
+  // the input plus one.
+  function automatic int age_prev(int p, int c);
+    int age;
+    if (counted_prev[p][c] <= 0 || start_prev[p][c] < 0) begin
+      return -1;
+    end
+    age = int'(cycle) - 2 - start_prev[p][c];
+    return (age > 255) ? 255 : age;
+  endfunction
+
+  function automatic bit type_aged(int p, int c);
+    return regs_arb_cfg.age_limit != '0 && age_prev(p, c) >= int'(regs_arb_cfg.age_limit);
+  endfunction
+
+  function automatic bit class_aged(int c);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (type_aged(p, c)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An aged class takes credit grants by the rule of the class below the top
+  function automatic int credit_floor(int c);
+    if (class_aged(c) && class_floor(NUM_QOS - 2) < class_floor(c)) begin
+      return class_floor(NUM_QOS - 2);
+    end
+    return class_floor(c);
+  endfunction
+
+  // The oldest aged port and class, lowest class and port on a tie; -1 if none
+  function automatic int oldest_type();
+    int best;
+    int best_age;
+    best = -1;
+    best_age = -1;
+    for (int c = 0; c < NUM_QOS; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (type_aged(p, c) && age_prev(p, c) > best_age) begin
+          best = c * NUM_PORTS + p;
+          best_age = age_prev(p, c);
+        end
+      end
+    end
+    return best;
   endfunction
 
   function automatic creq_t make_req(int port, int line_idx, int qos);
@@ -497,6 +557,14 @@ module tb_arb_hazard;
     reserved_before = reserved;
     credit_now = 1'b0;
     rsp_used = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        counted_prev[p][c] = counted_cur[p][c];
+        start_prev[p][c]   = start_cur[p][c];
+        counted_cur[p][c]  = uncredited[p][c] - retried_last[p][c];
+        start_cur[p][c]    = type_start[p][c];
+      end
+    end
 
     if (arb_sf_op_s0.valid) begin
       if ((sf_op_s1.valid && sf_op_s1.set == arb_sf_op_s0.set)
@@ -524,28 +592,53 @@ module tb_arb_hazard;
       end else begin
         uncredited[p][c]--;
         credits[p][c]++;
+        if (uncredited[p][c] == 0) begin
+          type_start[p][c] = -1;
+        end
       end
-      if (free_now - reserved_before <= class_floor(c)) begin
+      if (free_now - reserved_before <= credit_floor(c)) begin
         fail($sformatf(
              "credit grant of class %0d with %0d free unreserved trackers",
              c,
              free_now - reserved_before
              ));
       end
-      if (contfree - reserved_before <= class_floor(c)) begin
+      if (contfree - reserved_before <= credit_floor(c)) begin
         fail($sformatf("credit grant of class %0d beyond the settled pool", c));
       end
+      if (credit_floor(c) != class_floor(c)) begin
+        n_aged_credit++;
+      end
+      // A lower class goes first only as the oldest aged port and class
       for (int q = 0; q < NUM_PORTS; q++) begin
         for (int k = c + 1; k < NUM_QOS; k++) begin
           if (uncredited[q][k] - retried_last[q][k] > 0 && trk_arb_rsp_ready[q]
               && contfree - reserved_before > class_floor(
                   k
-              )) begin
+              ) && oldest_type() != c * NUM_PORTS + p) begin
             fail($sformatf("credit grant of class %0d while port %0d class %0d waits", c, q, k));
           end
         end
       end
       reserved++;
+    end
+
+    // The oldest aged port and class takes the credit grant whenever it surely can,
+    // with a margin for the arbiter's late view of the pool
+    begin
+      int oldest;
+      int q;
+      int k;
+      bit admitted;
+      bit granted;
+      oldest = oldest_type();
+      q = (oldest < 0) ? 0 : oldest % NUM_PORTS;
+      k = (oldest < 0) ? 0 : oldest / NUM_PORTS;
+      admitted = oldest >= 0 && contfree - reserved_before > credit_floor(k) + 4;
+      granted = credit_now && int'(arb_trk_rsp_port) == q && int'(arb_trk_rsp.qos) == k;
+      if (admitted && counted_cur[q][k] > 0 && trk_arb_rsp_ready[q] && !granted) begin
+        fail($sformatf("port %0d class %0d aged %0d cycles and passed over", q, k, age_prev(q, k)));
+      end
     end
 
     // Port requests
@@ -590,6 +683,9 @@ module tb_arb_hazard;
           end
           req.granted = 1'b0;
           retried_q[p][c].push_back(req);
+          if (uncredited[p][c] == 0) begin
+            type_start[p][c] = cur_since[p];
+          end
           uncredited[p][c]++;
           retried_now[p][c]++;
         end else if (!(arb_trk_alloc_valid && arb_trk_alloc_req == req)) begin
@@ -1308,7 +1404,7 @@ module tb_arb_hazard;
     inject_n[3] = 7;
     hold_new = 1'b1;
     set_reserves(0, 2, 2, 4);
-    regs_arb_cfg.age_limit = 8'hff;
+    regs_arb_cfg.age_limit = '0;
     wait_cycles(4);
     for (int c = 0; c < NUM_QOS; c++) begin
       allocs = int'(n_alloc);
@@ -1381,6 +1477,120 @@ module tb_arb_hazard;
     end
     resend_pct = 100;
     drain("reservations");
+  endtask
+
+  // Retried requests age into the credit grants. Class 0 is retried before class 1
+  // while the pool is down to the top class's reservation. Once both are aged, the
+  // first tracker to free goes to class 0, the older, and the next to class 1.
+  // Without aging class 1 goes first, and only once its own rule admits it. Last, a
+  // class 0 request retried with one tracker above that reservation is promoted at
+  // its age limit, neither earlier nor much later.
+  function automatic int free_one_held();
+    for (int n = 0; n < NUM_TRK; n++) begin
+      if (tstate[n] == T_RUN && thold[n]) begin
+        finish_tracker(n);
+        return n;
+      end
+    end
+    fail("credit aging: no held tracker left to free");
+    return -1;
+  endfunction
+
+  task automatic credit_wait(input int cycles, output int port, output int qos, output int at);
+    port = -1;
+    qos  = -1;
+    at   = -1;
+    for (int k = 0; k < cycles && port < 0; k++) begin
+      @(negedge clk);
+      if (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_CREDIT) begin
+        port = int'(arb_trk_rsp_port);
+        qos  = int'(arb_trk_rsp.qos);
+        at   = int'(cycle);
+      end
+    end
+  endtask
+
+  task automatic retry_one(input int port, input int qos, output int start);
+    inject(port, line_in_set(port, 0), qos);
+    for (int n = 0; n < 200 && uncredited[port][qos] == 0; n++) begin
+      @(negedge clk);
+    end
+    if (uncredited[port][qos] != 1) begin
+      fail($sformatf("credit aging: class %0d request was not retried", qos));
+    end
+    start = type_start[port][qos];
+  endtask
+
+  task automatic test_credit_aging(int limit);
+    int start0;
+    int start1;
+    int port;
+    int qos;
+    int at;
+    int freed;
+    int unaged_freed;  // trackers that class 1 needs without aging
+    hold_new = 1'b1;
+    set_reserves(0, 4, 4, 8);
+    unaged_freed = class_floor(1) - class_floor(NUM_QOS - 2) + 1;
+    regs_arb_cfg.age_limit = 8'(limit);
+    wait_cycles(4);
+    for (int n = 0; n < NUM_TRK - class_floor(NUM_QOS - 2); n++) begin
+      inject(2, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), NUM_QOS - 1);
+    end
+    for (int n = 0; n < 20000 && (pend_q[2].size() != 0 || cur_valid[2]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    retry_one(0, 0, start0);
+    wait_cycles(20);
+    retry_one(1, 1, start1);
+    credit_wait((limit == 0) ? 300 : limit + 30, port, qos, at);
+    if (port >= 0) begin
+      fail("credit aging: credit grant while only the top class's reservation is free");
+    end
+
+    // Free held trackers one at a time until a credit grant answers
+    freed = 0;
+    while (port < 0 && freed < NUM_TRK) begin
+      void'(free_one_held());
+      freed++;
+      credit_wait(12, port, qos, at);
+    end
+    if (limit != 0 && !(port == 0 && qos == 0 && freed == 1)) begin
+      fail($sformatf(
+           "credit aging: first grant to port %0d class %0d after %0d trackers freed",
+           port,
+           qos,
+           freed
+           ));
+    end
+    if (limit == 0 && !(port == 1 && qos == 1 && freed == unaged_freed)) begin
+      fail($sformatf(
+           "no credit aging: first grant to port %0d class %0d after %0d trackers freed",
+           port,
+           qos,
+           freed
+           ));
+    end
+    if (limit != 0) begin
+      void'(free_one_held());
+      credit_wait(12, port, qos, at);
+      if (!(port == 1 && qos == 1)) begin
+        fail($sformatf("credit aging: second grant to port %0d class %0d", port, qos));
+      end
+
+      // Promotion time, with one tracker above the reservation free
+      void'(free_one_held());
+      wait_cycles(10);
+      retry_one(0, 0, start0);
+      credit_wait(limit + 20, port, qos, at);
+      if (!(port == 0 && qos == 0) || at < start0 + limit + 1 || at > start0 + limit + 6) begin
+        fail($sformatf(
+             "credit aging: class 0 retried at %0d for limit %0d, grant at %0d", start0, limit, at
+             ));
+      end
+    end
+    drain($sformatf("credit aging %0d", limit));
   endtask
 
   // A request that needs a retry waits while its response queue is full
@@ -1530,6 +1740,11 @@ module tb_arb_hazard;
         credits[p][c] = 0;
         retried_last[p][c] = 0;
         retried_now[p][c] = 0;
+        type_start[p][c] = -1;
+        counted_cur[p][c] = 0;
+        start_cur[p][c] = -1;
+        counted_prev[p][c] = 0;
+        start_prev[p][c] = -1;
       end
       for (int unsigned t = 0; t < 256; t++) begin
         trk_of_txn[p][t] = -1;
@@ -1587,6 +1802,8 @@ module tb_arb_hazard;
     test_aging(255);
     test_aging(6);
     test_reservations();
+    test_credit_aging(0);
+    test_credit_aging(40);
     test_rsp_full();
     test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
     test_random("random, hot lines", 15000, 1, 20, 70, 3, 300);
@@ -1597,8 +1814,10 @@ module tb_arb_hazard;
              n_alloc, n_retry, n_credit, n_resend, n_bad);
     $display("sleeps %0d, wake-ups %0d, link-cycle wake-ups %0d, reruns %0d, victims %0d", n_sleep,
              n_wake, n_direct_wake, n_rerun, n_victim);
-    $display("debug reads %0d, lost-flag clears %0d", n_dbg, n_clr);
-    if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0) begin
+    $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,
+             n_aged_credit);
+    if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0
+        || n_aged_credit == 0) begin
       fail("a case of interest never happened");
     end
     errors += u_arb.u_chk.failures + u_arb.u_credit.u_chk.failures + u_hazard.u_chk.failures;

@@ -102,6 +102,10 @@ module tb_xbar;
   logic        [ NUM_PORTS-1:0] active_ports = '1;
   logic        [NUM_SLICES-1:0] active_slices = '1;
 
+  // Whole lines from the slices, beat 0 then beat 1, and the next line of each path
+  bit                           line_mode = 1'b0;
+  txn_t                         line_next          [NUM_SLICES] [NUM_PORTS] = '{default: '0};
+
   // Message counts per path, each compared at the end
   int unsigned                  req_sent           [ NUM_PORTS];
   int unsigned                  req_got            [ NUM_PORTS];
@@ -193,6 +197,18 @@ module tb_xbar;
             cdat_t dat;
             for (int unsigned i = 0; i <= $bits(cdat_t) / 32; i++) begin
               dat = {dat, $urandom()};
+            end
+            if (line_mode) begin
+              // The beat after a beat 0 is its beat 1, the beat after a beat 1 a new line
+              dat.htag.slice = slice_idx_t'(slice);
+              if (slc_xbar_dat_valid[slice][port] && !slc_xbar_dat[slice][port].beat) begin
+                dat.txn  = slc_xbar_dat[slice][port].txn;
+                dat.beat = 1'b1;
+              end else begin
+                dat.txn = line_next[slice][port];
+                dat.beat = 1'b0;
+                line_next[slice][port] = line_next[slice][port] + txn_t'(1);
+              end
             end
             slc_xbar_dat_valid[slice][port] <= active_slices[slice] && roll(offer_pct);
             slc_xbar_dat[slice][port] <= dat;
@@ -359,6 +375,61 @@ module tb_xbar;
     drain("fairness");
   endtask
 
+  // Every slice streams whole lines to one port. A slice whose beat 1 is waiting keeps
+  // the port for it, so both beats of a line leave back to back and the slices share
+  // the port line by line.
+  int unsigned lines_out   [NUM_SLICES];
+  int unsigned split_lines;
+  bit          beat1_due;
+  cdat_t       beat0_out;
+
+  always @(posedge clk) begin
+    cdat_t out;
+    out = xbar_port_dat[0];
+    if (!rst_n || !line_mode) begin
+      beat1_due = 1'b0;
+    end else if (xbar_port_dat_valid[0] && port_xbar_dat_ready[0]) begin
+      if (beat1_due && !(out.beat && out.htag.slice == beat0_out.htag.slice
+                         && out.txn == beat0_out.txn)) begin
+        split_lines++;
+      end
+      beat1_due = !out.beat;
+      beat0_out = out;
+      if (out.beat) begin
+        lines_out[int'(out.htag.slice)]++;
+      end
+    end
+  end
+
+  task automatic test_line_grants();
+    int unsigned least;
+    int unsigned most;
+    clear_counts();
+    active_ports = '0;
+    active_ports[0] = 1'b1;
+    active_slices = '1;
+    pinned_slice = -1;
+    offer_pct = 100;
+    ready_pct = 100;
+    split_lines = 0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      lines_out[slice] = 0;
+    end
+    line_mode = 1'b1;
+    repeat (STREAM_CYCLES) @(negedge clk);
+    least = lines_out[0];
+    most  = lines_out[0];
+    for (int unsigned slice = 1; slice < NUM_SLICES; slice++) begin
+      least = lines_out[slice] < least ? lines_out[slice] : least;
+      most  = lines_out[slice] > most ? lines_out[slice] : most;
+    end
+    if (split_lines != 0 || least * NUM_SLICES * 2 < STREAM_CYCLES - 16 || most - least > 1) begin
+      report($sformatf("lines: %0d split, slices sent %0d to %0d lines", split_lines, least, most));
+    end
+    line_mode = 1'b0;
+    drain("lines");
+  endtask
+
   task automatic test_random(string phase, int unsigned offer, int unsigned ready);
     clear_counts();
     active_ports = '1;
@@ -379,6 +450,7 @@ module tb_xbar;
     rst_n = 1'b1;
     test_stream();
     test_fairness();
+    test_line_grants();
     test_random("random light", 30, 80);
     test_random("random heavy", 90, 40);
 
