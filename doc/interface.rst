@@ -1043,9 +1043,18 @@ lost-flag clear, exit sweep) get at least one slot in four. Among new requests
 at the slice input the highest class wins, with round robin between the ports
 of one class. A request that has waited at the slice input for
 ``QOS_AGING.LIMIT`` cycles or more promotes its class: promoted classes are
-served first, the highest of them first. A credit grant goes to the highest
-class with retried requests that the reservation rule admits, with round robin
-between ports. The order between requests beyond these rules is free.
+served first, the highest of them first.
+
+Credit grants age too. A port and class with retried requests ages from the
+slice-input cycle of its oldest waiting request, and starts again only when
+every retried request of it has a credit grant. Once it has aged
+``QOS_AGING.LIMIT`` cycles, its class takes credit grants by the reservation
+rule of class 2 (only the reservation of class 3 is held back from it), and
+the oldest aged port and class gets the next credit grant ahead of every
+class, the lowest class and port first on a tie. Otherwise a credit grant goes
+to the highest class with retried requests that the reservation rule admits,
+with round robin between ports. A limit of 0 turns aging off for both. The
+order between requests beyond these rules is free.
 
 The targets for the waiting time are measured by the saturation test and are
 given in the verification plan.
@@ -1287,7 +1296,9 @@ QOS_RESERVE       0x020   6:0 CLASS0         RW    no effect, kept for regularit
 \                         22:16 CLASS2       RW    same from classes 0 and 1
 \                         30:24 CLASS3       RW    same from classes 0 to 2
 QOS_AGING         0x024   7:0 LIMIT          RW    wait in cycles before promotion,
-                                                   0 turns aging off
+                                                   at the slice input and for
+                                                   credit grants, 0 turns
+                                                   aging off
 DBG_CTRL          0x040   9:0 SET            RW    set to read
 \                         19:16 WAY          RW    way to read
 \                         25:24 SLICE        RW    slice to read
