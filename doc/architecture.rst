@@ -252,8 +252,8 @@ Budgets
 -------
 
 The clock target is 575 MHz (1.739 ns) on ASAP7. The paths below are the
-design's cycle counts. The results have not been measured, because the tests
-that measure them have not been run.
+design's cycle counts, and the results are those of ``make test`` (the tests
+are named in the verification plan).
 
 .. list-table::
    :header-rows: 1
@@ -265,27 +265,28 @@ that measure them have not been run.
    * - unloaded miss, slice accept to AR valid, at most 6 cycles
      - accept and s0 (cycle 0), s1 (1), s2 (2), s3 launch (3), memory
        interface register, AR valid (4)
-     - not run
+     - 4 cycles (``slice_flows``)
    * - owned read, slice accept to snoop, at most 6 cycles
      - s0 (0) to s3 launch (3), snoop engine register (4), crossbar (5),
        adapter output, SNP valid (6)
-     - not run
+     - 4 cycles to the slice output (``slice_flows``), 6 at the port
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - not run
+     - missed, 76.7 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - not run
+     - highest class 0 cycles, overall 101 and 135 cycles on two seeds, so
+       missed (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
-     - not run
+     - not run, no synthesis or layout has been made
 
-"Accepted at the slice" is the handshake at the slice's request input. Both
-load tests hold
-the block at its 256 transactions in flight. By Little's law no arbitration
-can keep every request under 128 cycles once the ports keep far more than 256
+"Accepted at the slice" is the handshake at the slice's request input. The
+saturation test keeps 32 requests outstanding on each of the six caching
+ports (192 in flight), because the I/O bridges are not built yet. By Little's
+law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
 requests outstanding, because the mean wait is the excess over 256 divided by
 about 2.1 tracker releases per cycle.

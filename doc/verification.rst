@@ -455,8 +455,9 @@ stated.
        wait of each request answered in the next 10,000 cycles is taken from
        its first send at the port to its last re-send, and the maximum is
        reported per class
-     - missed. Seed 1: the highest class stays within 32, the overall
-       maximum is 483 cycles
+     - highest class met, overall missed. The highest class waits at most
+       0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
+       and 135 cycles on seed 2
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -465,7 +466,7 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 74.9 %
+     - missed. Seed 1: 76.7 %
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -528,11 +529,24 @@ Failing tests and missed targets:
   not built. After an exit with silent eviction the presence bits of the
   exited port stay set, and the re-entered port is snooped for lines it
   dropped, which the model does not predict.
-* ``tb_top_saturation`` fails because the tracker-wait target is missed. The
-  highest class stays within 32 cycles, but a request waits up to 483 cycles
-  against 128.
+* ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
+  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
+  The highest class waits 0 cycles on both seeds. Part of the wait is spent
+  between the port and the crossbar, behind a request for a busy slice, where
+  no slice can see it and aging starts late. Two changes were tried: credit
+  grants now age, which brought seed 1 from 483 to 101, and a per-slice
+  request queue in the crossbar, which was not kept (mixed tails, four times
+  the queue flops).
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  74.9 % of the AXI read bandwidth against 90 %.
+  76.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  requests outstanding, so 90 % needs a mean read latency of at most 142
+  cycles. About a fifth of the requests, almost all of class 0, are retried,
+  because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
+  0 and the test sends a quarter of its traffic in each class, and the
+  comp-ack of every data response holds a tracker about 7 cycles longer than
+  the budget allowed. With every request in class 3 a trial reached about 81
+  %. Two attempts were made (credit aging, whole-line grants in the crossbar
+  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -556,6 +570,17 @@ Features not built yet:
   ``make pnr`` are not written.
 
 Weaknesses:
+
+* The directed tests of the model counterexamples F1 to F5 in
+  ``doc/models.rst`` are planned and not written. The message model runs a
+  single tracker, so it has no concurrent transactions at the home.
+* The crossbar keeps one request queue per port, so a request waiting for a
+  busy slice holds back that port's requests to other slices.
+* Under sustained overload an aged class may use every tracker except the
+  reservation of class 3, so the reservations of classes 1 and 2 stop
+  protecting them.
+* ``tb_top_latency`` prints its figures and fails on no limit. The latency
+  limits are checked by ``slice_flows``.
 
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
   beat can be charged to the wrong port, because data carries no source port.

@@ -46,15 +46,52 @@ The file lists are `rtl/ihn_large.f` and `rtl/ihn_small.f`, with top `ihn_top`.
 
 ## Features
 
-See `doc/verification.rst` for the known-issues list, which names every feature
-that is not built yet.
+Built and running end to end, from the port adapters to the AXI memory models:
+
+- caching ports with six credit links, the link handshake (restarted when a
+  cluster drops its acknowledge alone, and never taken from a stale
+  acknowledge after a home reset) and the coherence entry and exit handshake
+- per-port translation tables (request, grant and snoop maps and policy bits),
+  reset to the MESI or MEI table of the port's cluster type and written over
+  APB only while the port is outside the domain
+- the caching flows: read shared, read unique, read once, the non-allocating
+  read under the MEI policy, upgrade (answered with data when the copy was
+  lost, and always in a lost set), write-back (written only when no snoop
+  cancelled it), evict, and silent clean eviction completed in the adapter
+- an inclusive 16-way snoop filter per slice with (39,32) SECDED, a protected
+  set-state word, pseudo-LRU replacement that prefers lines with no holder in
+  the domain, back-invalidation of victims, the sticky lost flag with
+  broadcast on a miss, init and debug read
+- per-line serialization with the pending-line CAM and wait chains, the set
+  interlock, locked ways and the all-locked replay
+- QoS classes with tracker reservations, aging, retry with a credit type and
+  credit grants on a reserved tracker
+- multicast snoops with direct cache-to-cache forwarding, and read data that
+  never holds the AXI R channel for a busy port
+- the APB register map with error records, counters and the interrupt, and
+  the register header `include/ihn_regs.h`
+
+Not built yet: the I/O bridges (their ports hold ready low), write unique,
+atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
+the known-issues list.
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test` and `make elab`
-on both builds. `make model` runs the protocol models (outside CI). Which tool
-runs each step, and the tool versions, are given in `tools/README.rst`.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
+and `make mutants` on both builds. `make model` runs the protocol models
+(outside CI). Which tool runs each step, and the tool versions, are given in
+`tools/README.rst`.
 
 ## Measured results
 
-No figure has been measured yet.
+| target | required | measured | measured by |
+|---|---|---|---|
+| unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 4 cycles | `slice_flows` (`make test`) |
+| owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 76.7 % (missed) | `tb_top_streaming` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 101 cycles on seed 1, 135 on seed 2 (missed) | `tb_top_saturation` (`make test`) |
+| a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
+| mutants | 30 drawn, killed or proved | 28 drawn: 25 killed, 2 proved equivalent, 1 waived | `make mutants` |
+
+Timing, area and layout have not been run.
