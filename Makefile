@@ -46,7 +46,9 @@ MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
 all: ci
 
-# The test summary is repeated last, so that it closes the output of a passing run
+# The test summary is repeated last, so that it closes the output of a passing run.
+# Its closing line counts as failed only the runs that fail CI; runs of listed
+# known issues are counted on the line before it.
 ci: lint test elab mutants
 	@cat $(TEST_DIR)/summary.txt
 
@@ -181,9 +183,11 @@ test:
 		fi; \
 	done; \
 	skipped=$(words $(SKIPPED_RUNS)); \
-	line="$$passed passed, $$failed failed"; \
+	known=$$((failed - broken)); \
+	line="$$passed passed, $$broken failed"; \
 	[ "$$skipped" -gt 0 ] && line="$$line, $$skipped skipped"; \
-	echo "$$line" | tee $(TEST_DIR)/summary.txt; \
+	{ echo "$$known runs of listed known issues failed (doc/verification.rst)"; \
+	  echo "$$line"; } | tee $(TEST_DIR)/summary.txt; \
 	[ "$$broken" -eq 0 ]
 
 KNOWN_TESTS := $(foreach t,$(TESTS),$(if $($(t).known),$(t)))
