@@ -64,6 +64,19 @@ module ihn_memif
   localparam int unsigned W_QUEUE_DEPTH = 4;
   localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
 
+  // Every access is one line: two 32-byte beats of INCR from the line base
+  function automatic mem_ax_t line_burst(mem_req_t req);
+    return
+    '{
+        id: req.trk,
+        addr: {req.line, LINE_OFFSET_W'(0)},
+        len: 8'd1,
+        size: AXI_SIZE_32B,
+        burst: AXI_BURST_INCR
+    }
+    ;
+  endfunction
+
   // READ ADDRESS
   // A read goes straight into the AR register when nothing waits; otherwise it
   // parks as a pending bit of its tracker, since every tracker has at most one read.
@@ -165,13 +178,7 @@ module ihn_memif
   end
 
   assign hn_mem_ar_valid = ar_valid_q;
-  assign hn_mem_ar = '{
-          id: ar_req_q.trk,
-          addr: {ar_req_q.line, LINE_OFFSET_W'(0)},
-          len: 8'd1,
-          size: AXI_SIZE_32B,
-          burst: AXI_BURST_INCR
-      };
+  assign hn_mem_ar = line_burst(ar_req_q);
   assign mem_regs_read = ar_valid_q && mem_hn_ar_ready;
 
   // READ DATA
@@ -224,12 +231,10 @@ module ihn_memif
   logic     wr_req_pop;
   logic     aw_push;
   logic     aw_ready;
-  logic     job_push;
   logic     job_ready;
 
   assign mem_trk_wr_ready = aw_ready && job_ready;
   assign aw_push = trk_mem_wr_valid && mem_trk_wr_ready;
-  assign job_push = aw_push;
 
   // Address channel
   mem_req_t aw_req;
@@ -249,13 +254,7 @@ module ihn_memif
       .count    ()
   );
 
-  assign hn_mem_aw = '{
-          id: aw_req.trk,
-          addr: {aw_req.line, LINE_OFFSET_W'(0)},
-          len: 8'd1,
-          size: AXI_SIZE_32B,
-          burst: AXI_BURST_INCR
-      };
+  assign hn_mem_aw = line_burst(aw_req);
   assign mem_regs_write = hn_mem_aw_valid && mem_hn_aw_ready;
 
   // Data fetch jobs, one per line, two line-buffer reads each
@@ -265,7 +264,7 @@ module ihn_memif
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (job_push),
+      .in_valid (aw_push),
       .in_ready (job_ready),
       .in_data  (trk_mem_wr.trk),
       .out_valid(wr_req_valid),
