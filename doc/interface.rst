@@ -536,7 +536,8 @@ decides the whole flow. We use these names:
 Rules common to every flow:
 
 * Snoops go to the ports of ``H`` only. They never go to ``r`` or to a port
-  outside ``D``.
+  outside ``D``, with one exception: a READ_ONCE from a port of ``D`` that is
+  itself the owner of the line (see READ_ONCE).
 * Memory is read in parallel with the snoops when no snoop can return data
   (lookup none or shared). Otherwise it is read only after every snoop has
   answered without data.
@@ -681,6 +682,17 @@ READ_ONCE never allocates and never writes the filter:
      - read if no data came
      - data, I
      - none
+   * - entry UC or UD naming ``r`` alone, ``r`` in ``D``
+     - SNP_CLEAN to r
+     - read if no data came
+     - data, I
+     - none
+
+A cluster should not read a line it holds with READ_ONCE. When it does while
+it owns the line, the home snoops the requester itself, so the data it returns
+is never older than the requester's own dirty copy. The requester answers that
+snoop from its present state (rule 6 of the cluster rules), and its copy is
+left as SNP_CLEAN leaves it.
 
 WRITE_BACK always gets GO, and its data is always taken. Whatever the lookup
 found, the data is written to memory if and only if ``cancel`` is 0 and
@@ -726,11 +738,13 @@ every snoop has been answered, and COMP after the memory write response.
 ATOMIC. The requester must not hold the line. The home gathers the old line
 (SNP_INVALID to ``H`` with a parallel memory read for none or shared,
 SNP_UNIQUE to ``H`` and a memory read only if no data came for owned or lost),
-then sends GO. The operand arrives as WRITE_DATA, the arithmetic is done in the
-home, and the old line goes back to ``r`` as data with grant I. The new value
-is written to memory with the operand's byte strobes, or as the full merged
-line when the old line came dirty from a snoop. The filter write is I if an
-entry matched, none if lost.
+sends the old line to ``r`` as data with grant I, and sends GO once both beats
+of it have left the home. The operand arrives as WRITE_DATA and the arithmetic
+is done in the home. The new value is written to memory with the operand's
+byte strobes, or as the full merged line when the old line came dirty from a
+snoop. COMP follows the memory write response. The filter write is I if an
+entry matched, none if lost. The old line goes out before GO because the home
+computes the new value in place in its line buffer.
 
 Maintenance requests come from any port, inside or outside the domain. The
 requester must first clean or invalidate its own copy as the request needs,
@@ -942,12 +956,13 @@ Atomic::
         H  SNP  SNP_INVALID or SNP_UNIQUE to H
         H  AR   line (in parallel only if no snoop can return data)
     ... old line in the home
-    H  RSP  GO htag
-    r  DAT  two beats WRITE_DATA, operand at its address
     H  DAT  two beats to r, the old line, state I
+    H  RSP  GO htag
+        r  RSP  COMP_ACK
+        r  DAT  two beats WRITE_DATA, operand at its address
     H  AW, W  new value
-    r  RSP  COMP_ACK
-    M  B      the line is released after COMP_ACK and B
+    M  B
+    H  RSP  COMP      the line is released after COMP_ACK and COMP
 
 The operand is ``2^size`` bytes at ``addr``, little-endian, in beat
 ``addr[5]`` at byte offset ``addr[4:0]``. ``addr`` must be aligned to the
@@ -1081,6 +1096,12 @@ port's presence bits in every set (the exit sweep), waits until no tracker
 expects a message from the port, and lowers ``hn_cl_coh_ack`` (state OUT). The
 cluster must answer every snoop that reaches it until then.
 
+The sweep of a slice visits every set once, through the pipeline and its set
+interlock, and takes at most 8 cycles per set (8,192 cycles in the large
+build, 4,096 in the small build). ``hn_cl_coh_ack`` falls at most 16 cycles
+after the later of two events: the end of every slice's sweep, and the finish
+of the last tracker that expects a message from the port.
+
 An entry that still names the port after its exit is an exit error when the
 port's clean evictions reach the filter: it is recorded in the port's
 ``EXERR`` record and the sweep clears the bit. For a port with
@@ -1212,8 +1233,12 @@ Each slice has an AXI4 master port with 256-bit data and 6-bit IDs.
 An error response (SLVERR or DECERR) on R or B is recorded in the slice's
 ``MERR`` record and raises the MERR interrupt. Read data with an error is still
 delivered, with ``err`` set on every outbound DAT beat whose R beat had an
-error (SLVERR on an I/O port), and the flow goes on as usual. A write that gets an error completes as
-usual. Poison propagation and containment are not part of this version.
+error (SLVERR on an I/O port), and the flow goes on as usual. A write that
+gets an error completes as usual, and its line is released. The home keeps no
+copy of the data, so the line's content in memory is then whatever the memory
+controller left, and software learns of it from the ``MERR`` record, which
+holds the line address of reads and writes alike. Poison propagation and
+containment are not part of this version.
 
 Register map
 ------------
@@ -1509,6 +1534,7 @@ MERR_INFO         0x20    0 VALID            W1C   a memory error was recorded, 
                                                    1 clears the record
 \                         1 OVERFLOW         RO    another one came while VALID was set
 \                         5:4 RESP           RO    AXI response of the first error
+\                         2 WRITE            RO    the first error was on B, else on R
 MERR_ADDR_LO      0x24    31:6 ADDR          RO    address bits 31:6 of its line
 MERR_ADDR_HI      0x28    7:0 ADDR           RO    address bits 39:32 of its line
 CNT_LOOKUP        0x40    31:0               RO    request lookups in the filter

@@ -160,6 +160,12 @@ package ihn_pkg;
     htag_t       htag;
   } native_snp_msg_t;
 
+  // Inbound data beat with the port it came from, crossbar to slice
+  typedef struct packed {
+    port_idx_t src;
+    dat_in_t   msg;
+  } slc_dat_t;
+
   typedef enum logic [2:0] {
     RSPO_GRANT  = 3'd0,
     RSPO_GO     = 3'd1,
@@ -354,6 +360,30 @@ package ihn_pkg;
     logic     cancel;
   } dp_dat_event_t;
 
+  // Inbound beat offered to the trackers in the cycle before it is written
+  typedef struct packed {
+    trk_idx_t  trk;
+    dat_in_e   kind;
+    port_idx_t src;
+  } dp_dat_check_t;
+
+  // How the data path writes the write data of one tracker
+  typedef enum logic [1:0] {
+    DPW_PLAIN  = 2'd0,  // written as it comes, byte enables kept as strobes
+    DPW_MERGE  = 2'd1,  // merged over the dirty line in the line buffer, full-line strobes
+    DPW_ATOMIC = 2'd2   // operand applied to the old line by the atomic ALU
+  } dp_wr_mode_e;
+
+  typedef struct packed {
+    trk_idx_t    trk;
+    dp_wr_mode_e mode;
+    logic        old_rbuf;   // atomic: the old line is in the read buffer, else the line buffer
+    logic        full_line;  // atomic: write the whole line, else the operand bytes only
+    amo_e        amo;
+    logic [2:0]  size;
+    logic [LINE_OFFSET_W-1:0] offset;  // atomic: operand byte in the line
+  } dp_wr_cfg_t;
+
   // PROTOCOL ERRORS AT THE PORTS
   typedef enum logic [2:0] {
     PERR_NONE   = 3'd0,
@@ -372,6 +402,8 @@ package ihn_pkg;
     cport_vec_t                domain;
     trk_count_t [NUM_QOS-1:0]  reserve;    // trackers held back for each class
     logic [7:0]                age_limit;  // cycles before a waiting class is promoted
+    cport_vec_t                link_up;    // a port whose link is down answers nothing
+    cport_vec_t                sweep;      // ports whose presence bits are being swept
   } slc_cfg_t;
 
   typedef struct packed {
@@ -395,10 +427,20 @@ package ihn_pkg;
     logic                      mem_err;
     axi_resp_e                 mem_err_resp;
     addr_t                     mem_err_addr;
+    logic                      mem_err_write;  // the error was on B
     logic                      tag_err;  // response or data with a tag no tracker expects
     port_idx_t                 tag_err_port;
     logic                      tag_err_dat;  // the message was a data beat, else a response
+    htag_t                     tag_err_htag;
+    logic [3:0]                tag_err_opcode;  // message kind
+    port_vec_t                 tag_err_ports;   // every port with a tag error in this cycle
     port_vec_t                 retry_port;   // ports sent a RETRY in this cycle
+    logic [WAY_W:0]            ce_ways;      // corrected ways in this lookup
+    logic                      ue_more;      // more than one uncorrectable error in this lookup
+    cport_vec_t                sweep_done;   // the sweep of these ports has passed every set
+    logic                      exerr;        // entries still naming an exited port
+    logic [NUM_CPORTS-1:0][WAY_W:0] exerr_count;  // such entries per port in this cycle
+    line_addr_t                exerr_line;   // line of the first of them
   } slc_status_t;
 
   typedef struct packed {
@@ -472,6 +514,15 @@ package ihn_pkg;
     axi_resp_e          resp;
     logic               last;
   } io_r_t;
+
+  // I/O bridge events for the register block
+  typedef struct packed {
+    logic               ar_taken;
+    logic               aw_taken;
+    logic               axi_err;        // a burst broke the AXI rules
+    logic               axi_err_write;
+    logic [IO_ID_W-1:0] axi_err_id;
+  } io_status_t;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;

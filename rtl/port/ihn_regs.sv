@@ -513,6 +513,8 @@ module ihn_regs
   end
 
   assign regs_slc_cfg.domain    = regs_cp_in_domain;
+  assign regs_slc_cfg.link_up   = cp_regs_link_up;
+  assign regs_slc_cfg.sweep     = '0;
   assign regs_slc_cfg.age_limit = aging_q;
 
   for (genvar class_idx = 0; class_idx < NUM_QOS; class_idx++) begin : g_reserve

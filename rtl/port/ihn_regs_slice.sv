@@ -15,7 +15,9 @@ module ihn_regs_slice
     input logic cnt_enable,
     input logic cnt_clear,
 
-    input slc_status_t slc_regs_status,
+    // verilator lint_off UNUSEDSIGNAL
+    input slc_status_t slc_regs_status,  // the sweep and exit-error fields are not read yet
+    // verilator lint_on UNUSEDSIGNAL
 
     // Interrupt events
     output logic ce_event,

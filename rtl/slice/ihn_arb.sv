@@ -13,7 +13,9 @@ module ihn_arb
     output logic  [NUM_PORTS-1:0] arb_xbar_req_ready,
 
     // Configuration and start-up
-    input slc_cfg_t regs_arb_cfg,
+    // verilator lint_off UNUSEDSIGNAL
+    input slc_cfg_t regs_arb_cfg,  // the sweep and link fields are not read yet
+    // verilator lint_on UNUSEDSIGNAL
     input logic     sf_arb_init_done,
 
     // Debug read and lost-flag clear from the registers
