@@ -542,7 +542,9 @@ Rules common to every flow:
   (lookup none or shared). Otherwise it is read only after every snoop has
   answered without data.
 * Snoop data is forwarded to the requester from the line buffer. Dirty snoop
-  data is always written to memory as well.
+  data is always written to memory as well. For a WRITE_PARTIAL or an ATOMIC
+  it reaches memory inside the merged line, in one write, and is never
+  written on its own.
 * A response with data, or a dataless grant, is sent only after every snoop of
   the request has been answered.
 * COMP is sent after the AXI write response of the request's last memory
