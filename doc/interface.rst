@@ -1189,7 +1189,9 @@ cache. An I/O port is never a holder and is never snooped.
   values go backwards. Reads and writes are not ordered against each other: a
   master that needs a read to see its write waits for the write response.
 * **Completion.** The write response is sent when every line of the burst has
-  completed.
+  completed. It is OKAY even when a memory write of the burst got an error
+  response, because COMP carries no error. That error is reported in the
+  slice's ``MERR`` record and interrupt only.
 * **QoS.** The class of every line request is ``AxQOS[3:2]``. ``AxCACHE`` and
   ``AxPROT`` are ignored.
 * **Exclusives.** A read with ``AxLOCK`` set is performed as a normal read and
