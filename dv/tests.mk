@@ -320,3 +320,27 @@ tb_top_slow_port_small.build := small
 tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
+
+# I/O PORTS
+# AXI4 master models on every I/O port, with byte-level data checks in the reference model.
+TESTS += tb_top_io_smoke
+tb_top_io_smoke.build := large
+tb_top_io_smoke.top := tb_top_io_smoke
+tb_top_io_smoke.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
+tb_top_io_smoke.seeds := 1 2
+tb_top_io_smoke.known := yes
+
+TESTS += tb_top_io_smoke_small
+tb_top_io_smoke_small.build := small
+tb_top_io_smoke_small.top := tb_top_io_smoke
+tb_top_io_smoke_small.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
+tb_top_io_smoke_small.seeds := 1
+tb_top_io_smoke_small.known := yes
+
+# The I/O master models and their checks against a behavioural slave on the memory image
+TESTS += tb_top_io_selftest
+tb_top_io_selftest.build := large
+tb_top_io_selftest.top := tb_top_io_smoke
+tb_top_io_selftest.files := $(TOP_TB) dv/tb/ihn_tb_io_slave.sv dv/tests/tb_top_io_smoke.sv
+tb_top_io_selftest.defines := IHN_TB_IO_SELFTEST
+tb_top_io_selftest.seeds := 1 2

@@ -129,6 +129,15 @@ static long long count_checked, count_snoops, count_victims, count_mem_writes, c
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 
+/* I/O ACCESSES, kept byte by byte in their own file */
+extern void ihn_io_hook_init(int pool_size);
+extern void ihn_io_hook_clear(int index, unsigned initial);
+extern void ihn_io_hook_access(int index, int agent, int write, unsigned id);
+extern int ihn_io_hook_touched(int index);
+extern int ihn_io_hook_value_has(int index, unsigned value, unsigned id);
+extern int ihn_io_hook_order_check(int index, int final_valid, unsigned final_id);
+extern void ihn_io_figures(void);
+
 static void report(const char *fmt, ...) {
   va_list args;
   errors++;
@@ -174,6 +183,7 @@ static void log_push(line_t *l, int agent, int write, unsigned id) {
   l->log[l->log_len].write = write;
   l->log[l->log_len].id = id;
   l->log_len++;
+  ihn_io_hook_access((int)(l - lines), agent, write, id);
 }
 
 static unsigned latest(const line_t *l) { return l->history[l->history_len - 1]; }
@@ -218,6 +228,7 @@ static void clear_line(line_t *l, unsigned initial) {
   l->evict_pending = 0;
   l->log_len = 0;
   log_push(l, -1, 1, initial);
+  ihn_io_hook_clear((int)(l - lines), initial);
 }
 
 void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_size) {
@@ -233,6 +244,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   set_bits = set_w;
   num_lines = pool_size;
   lines = (line_t *)calloc((size_t)pool_size, sizeof(line_t));
+  ihn_io_hook_init(pool_size);
   for (i = 0; i < pool_size; i++) clear_line(&lines[i], 0);
   for (p = 0; p < MAX_PORTS; p++) {
     reset_table(p);
@@ -247,7 +259,14 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   }
 }
 
-void ihn_model_add_line(int index, unsigned long long line) { lines[index].line = line; }
+void ihn_model_add_line(int index, unsigned long long line) {
+  lines[index].line = line;
+  ihn_io_hook_clear(index, latest(&lines[index]));
+}
+
+uint64_t ihn_model_line_addr(int index) { return lines[index].line; }
+
+void ihn_model_fail(const char *message) { report("%s", message); }
 
 void ihn_model_verbose(int level) { verbose = level; }
 
@@ -728,7 +747,10 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
            state_name[chosen.grant]);
 
   /* data */
-  if (answer == ANS_DATA && data_ok) {
+  if (answer == ANS_DATA && data_ok && ihn_io_hook_touched(q->index)) {
+    /* merged I/O values have no place in the history, so the order check judges them */
+    log_push(l, port, 0, data_id);
+  } else if (answer == ANS_DATA && data_ok) {
     if (chosen.grant != ST_I) {
       if (data_id != latest(l))
         report("port %d txn %d %s line 0x%llx: data holds value %u, the latest is %u", port, txn,
@@ -938,6 +960,12 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
       l->expect[i] = l->expect[--l->expect_len];
       return errors - before;
     }
+  if (ihn_io_hook_touched(index)) {
+    /* an I/O write merged over memory or over a dirty value, which it carries */
+    for (i = 0; i < l->expect_len; i++)
+      if (ihn_io_hook_value_has(index, id, l->expect[i])) l->expect[i--] = l->expect[--l->expect_len];
+    return errors - before;
+  }
   report("slice %d: memory write of value %u to line 0x%llx, which no dirty data or write-back "
          "asked for (%d pending)",
          slice, id, (unsigned long long)l->line, l->expect_len);
@@ -1101,7 +1129,10 @@ int ihn_model_dir(int index, int *state, int *presence) {
 int ihn_model_home_reset(long long cycle) {
   int before = errors, i, p;
   now = cycle;
-  for (i = 0; i < num_lines; i++) order_check(&lines[i], 0, 0);
+  for (i = 0; i < num_lines; i++) {
+    if (ihn_io_hook_touched(i)) ihn_io_hook_order_check(i, 0, 0);
+    else order_check(&lines[i], 0, 0);
+  }
   for (p = 0; p < MAX_PORTS; p++) {
     memset(reqs[p], 0, sizeof(reqs[p]));
     coh[p] = COH_OUT;
@@ -1120,6 +1151,10 @@ void ihn_model_epoch_line(int index, unsigned id) { clear_line(&lines[index], id
 int ihn_model_final_line(int index, unsigned memory_id) {
   line_t *l = &lines[index];
   int before = errors;
+  if (ihn_io_hook_touched(index)) {
+    ihn_io_hook_order_check(index, 1, memory_id);
+    return errors - before;
+  }
   if (memory_id != latest(l))
     report("line 0x%llx: memory ends with value %u, the last write was %u",
            (unsigned long long)l->line, memory_id, latest(l));
@@ -1132,6 +1167,7 @@ int ihn_model_finish(void) {
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
   fflush(stdout);
+  ihn_io_figures();
   return errors;
 }
 

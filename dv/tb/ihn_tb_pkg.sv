@@ -400,6 +400,7 @@ package ihn_tb_pkg;
   // Every 64-bit word of a line carries the value's id, its own word index and the line.
   function automatic data_t pattern_beat(line_addr_t line, int unsigned id, int beat);
     data_t data;
+    if (id[31]) return io_value_beat(id, beat);
     for (int word = 0; word < 4; word++) begin
       data[word*64+:64] = {id, 3'(beat * 4 + word), line[28:0]};
     end
@@ -421,6 +422,7 @@ package ihn_tb_pkg;
         end
       end
     end
+    if (!ok) ok = io_value_decode(line, beat0, beat1, id);
     return ok;
   endfunction
 
@@ -508,6 +510,183 @@ package ihn_tb_pkg;
       roll -= cfg_qos_percent[q];
     end
     return 0;
+  endfunction
+
+  // I/O PORTS
+  // Values merged from I/O writes have ids with bit 31 set, and the reference model holds
+  // their bytes.
+  import "DPI-C" function int ihn_io_write_byte(
+    input int          index,
+    input int unsigned id,
+    input int          offset
+  );
+  import "DPI-C" function void ihn_io_write(
+    input int              agent,
+    input int              index,
+    input int unsigned     id,
+    input longint unsigned mask
+  );
+  import "DPI-C" function int ihn_io_read(
+    input int              agent,
+    input int              index,
+    input longint unsigned mask,
+    input bit [DATA_W-1:0] beat0,
+    input bit [DATA_W-1:0] beat1
+  );
+  import "DPI-C" function int ihn_io_value_id(
+    input  int              index,
+    input  bit [DATA_W-1:0] beat0,
+    input  bit [DATA_W-1:0] beat1,
+    output int unsigned     id
+  );
+  import "DPI-C" function void ihn_io_value_beat(
+    input  int unsigned     id,
+    input  int              beat,
+    output bit [DATA_W-1:0] data
+  );
+
+  localparam int unsigned IO_AGENT_WRITE = 'h10;  // plus the I/O port
+  localparam int unsigned IO_AGENT_READ = 'h1000;  // plus 256 times the I/O port, plus the ID
+  localparam logic [1:0] IO_FIXED = 2'b00;
+  localparam logic [1:0] IO_INCR = 2'b01;
+  localparam logic [1:0] IO_WRAP = 2'b10;
+
+  typedef struct {
+    bit          write;
+    int unsigned id;
+    addr_t       addr;
+    int unsigned len;          // AxLEN, beats minus one
+    int unsigned size;
+    logic [1:0]  burst;
+    bit          lock;
+    int unsigned qos;
+    int unsigned strb_percent; // chance of each lane's strobe, 100 for every lane
+  } io_burst_t;
+
+  // Settings, per I/O port where indexed
+  bit          cfg_io_traffic [NUM_IOPORTS] = '{default: 1'b0};
+  bit          cfg_io_with_random = 1'b0;  // tb_top_random adds I/O traffic beside the clusters
+  int unsigned cfg_io_issue_percent = 10;
+  int unsigned cfg_io_max_reads = 6;
+  int unsigned cfg_io_max_writes = 6;
+  int unsigned cfg_io_ids = 4;
+  int unsigned cfg_io_max_len = 15;
+  int unsigned cfg_io_write_percent = 50;
+  int unsigned cfg_io_full_strobe_percent = 50;
+  int unsigned cfg_io_delay_max = 3;  // cycles before each AW, W and AR valid
+  int unsigned cfg_io_ready_percent = 70;  // RREADY and BREADY
+  int unsigned cfg_io_illegal_percent = 0;
+  int unsigned cfg_io_lock_percent = 0;
+  int unsigned cfg_io_qos_percent [NUM_QOS] = '{25, 25, 25, 25};
+
+  // Observations
+  io_burst_t   io_directed [NUM_IOPORTS][$];
+  int unsigned io_outstanding [NUM_IOPORTS] = '{default: 0};
+  int unsigned io_counted_req [NUM_IOPORTS] = '{default: 0};  // AR and AW handshakes since reset
+  int unsigned stat_io_reads [NUM_IOPORTS] = '{default: 0};
+  int unsigned stat_io_writes [NUM_IOPORTS] = '{default: 0};
+  int unsigned stat_io_illegal [NUM_IOPORTS] = '{default: 0};
+  int unsigned stat_io_slverr [NUM_IOPORTS] = '{default: 0};
+  int unsigned stat_io_lines [NUM_IOPORTS] = '{default: 0};
+
+  function automatic bit io_value_decode(line_addr_t line, data_t beat0, data_t beat1,
+                                         output int unsigned id);
+    id = 32'hFFFF_FFFF;
+    if (!pool_index.exists(line)) return 1'b0;
+    return ihn_io_value_id(pool_index[line], beat0, beat1, id) != 0;
+  endfunction
+
+  function automatic data_t io_value_beat(int unsigned id, int beat);
+    bit [DATA_W-1:0] data;
+    ihn_io_value_beat(id, beat, data);
+    return data_t'(data);
+  endfunction
+
+  // A burst that breaks the AXI rules of the I/O ports
+  function automatic bit io_burst_illegal(io_burst_t b);
+    int unsigned bytes;
+    if (b.size > 5) return 1'b1;
+    bytes = 1 << b.size;
+    case (b.burst)
+      IO_INCR: return (b.addr & 40'hFFF) + (b.len + 1) * bytes - (b.addr & (bytes - 1)) > 4096;
+      IO_WRAP: return !(b.len inside {1, 3, 7, 15}) || (b.addr & (bytes - 1)) != 0;
+      IO_FIXED: return b.len > 15;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Address of beat i as AXI gives it
+  function automatic addr_t io_beat_addr(io_burst_t b, int unsigned i);
+    addr_t bytes;
+    addr_t aligned;
+    addr_t wrap;
+    addr_t lower;
+    bytes = addr_t'(1) << (b.size > 5 ? 5 : b.size);
+    aligned = b.addr & ~(bytes - 1);
+    case (b.burst)
+      IO_FIXED: return b.addr;
+      IO_WRAP: begin
+        wrap = bytes * (b.len + 1);
+        lower = b.addr & ~(wrap - 1);
+        return lower + ((b.addr - lower + i * bytes) % wrap);
+      end
+      default: return i == 0 ? b.addr : aligned + i * bytes;
+    endcase
+  endfunction
+
+  // Byte lanes of beat i
+  function automatic byte_en_t io_beat_lanes(io_burst_t b, int unsigned i);
+    addr_t       address;
+    int unsigned bytes;
+    int unsigned low;
+    int unsigned high;
+    byte_en_t    lanes;
+    bytes = 1 << (b.size > 5 ? 5 : b.size);
+    address = io_beat_addr(b, i);
+    low = address % 32;
+    high = ((address & ~addr_t'(bytes - 1)) % 32) + bytes - 1;
+    lanes = '0;
+    for (int k = low; k <= high; k++) lanes[k] = 1'b1;
+    return lanes;
+  endfunction
+
+  function automatic int pick_io_qos();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    for (int q = 0; q < NUM_QOS; q++) begin
+      if (roll < cfg_io_qos_percent[q]) return q;
+      roll -= cfg_io_qos_percent[q];
+    end
+    return 0;
+  endfunction
+
+  // Directed burst for an I/O port
+  function automatic void io_push(int ioport, bit write, int unsigned id, addr_t addr,
+                                  int unsigned len, int unsigned size, logic [1:0] burst,
+                                  bit lock = 1'b0, int unsigned strb_percent = 100,
+                                  int unsigned qos = 0);
+    io_directed[ioport].push_back('{
+        write: write,
+        id: id,
+        addr: addr,
+        len: len,
+        size: size,
+        burst: burst,
+        lock: lock,
+        qos: qos,
+        strb_percent: strb_percent
+    });
+  endfunction
+
+  // Pool of whole 4 KiB pages, so that bursts run over consecutive lines and slices
+  function automatic void pool_pages(int unsigned pages);
+    line_addr_t lines[$];
+    for (int page = 0; page < pages; page++) begin
+      line_addr_t base;
+      base = line_addr_t'(34'h40 * (1 + page * 3 + $urandom_range(15) * 64));
+      for (int i = 0; i < 64; i++) lines.push_back(base + i);
+    end
+    pool_build(lines);
   endfunction
 
 endpackage

@@ -102,15 +102,6 @@ module tb_top
   logic        hn_apb_pslverr;
   logic        hn_irq;
 
-  // I/O PORTS HELD IDLE
-  assign io_hn_aw_valid = '0;
-  assign io_hn_aw = '0;
-  assign io_hn_w_valid = '0;
-  assign io_hn_w = '0;
-  assign io_hn_b_ready = '1;
-  assign io_hn_ar_valid = '0;
-  assign io_hn_ar = '0;
-  assign io_hn_r_ready = '1;
 
 `ifdef IHN_TB_REFHOME
   ihn_tb_refhome u_dut (
@@ -221,6 +212,102 @@ module tb_top
     end
   end
 
+  // I/O MASTER MODELS
+  // The self-test of the masters answers them from a behavioural slave on the memory image,
+  // and holds the home's I/O ports idle.
+  for (genvar ioport = 0; ioport < NUM_IOPORTS; ioport++) begin : g_io
+    logic   aw_valid;
+    io_ax_t aw;
+    logic   aw_ready;
+    logic   w_valid;
+    io_w_t  w;
+    logic   w_ready;
+    logic   b_valid;
+    io_b_t  b;
+    logic   b_ready;
+    logic   ar_valid;
+    io_ax_t ar;
+    logic   ar_ready;
+    logic   r_valid;
+    io_r_t  r;
+    logic   r_ready;
+
+    ihn_tb_io #(
+        .IOPORT(ioport)
+    ) u_io (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .io_hn_aw_valid(aw_valid),
+        .io_hn_aw      (aw),
+        .hn_io_aw_ready(aw_ready),
+        .io_hn_w_valid (w_valid),
+        .io_hn_w       (w),
+        .hn_io_w_ready (w_ready),
+        .hn_io_b_valid (b_valid),
+        .hn_io_b       (b),
+        .io_hn_b_ready (b_ready),
+        .io_hn_ar_valid(ar_valid),
+        .io_hn_ar      (ar),
+        .hn_io_ar_ready(ar_ready),
+        .hn_io_r_valid (r_valid),
+        .hn_io_r       (r),
+        .io_hn_r_ready (r_ready)
+    );
+
+`ifdef IHN_TB_IO_SELFTEST
+    ihn_tb_io_slave u_slave (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .io_hn_aw_valid(aw_valid),
+        .io_hn_aw      (aw),
+        .hn_io_aw_ready(aw_ready),
+        .io_hn_w_valid (w_valid),
+        .io_hn_w       (w),
+        .hn_io_w_ready (w_ready),
+        .hn_io_b_valid (b_valid),
+        .hn_io_b       (b),
+        .io_hn_b_ready (b_ready),
+        .io_hn_ar_valid(ar_valid),
+        .io_hn_ar      (ar),
+        .hn_io_ar_ready(ar_ready),
+        .hn_io_r_valid (r_valid),
+        .hn_io_r       (r),
+        .io_hn_r_ready (r_ready)
+    );
+
+    assign io_hn_aw_valid[ioport] = 1'b0;
+    assign io_hn_aw[ioport] = '0;
+    assign io_hn_w_valid[ioport] = 1'b0;
+    assign io_hn_w[ioport] = '0;
+    assign io_hn_b_ready[ioport] = 1'b1;
+    assign io_hn_ar_valid[ioport] = 1'b0;
+    assign io_hn_ar[ioport] = '0;
+    assign io_hn_r_ready[ioport] = 1'b1;
+`else
+    assign io_hn_aw_valid[ioport] = aw_valid;
+    assign io_hn_aw[ioport] = aw;
+    assign aw_ready = hn_io_aw_ready[ioport];
+    assign io_hn_w_valid[ioport] = w_valid;
+    assign io_hn_w[ioport] = w;
+    assign w_ready = hn_io_w_ready[ioport];
+    assign b_valid = hn_io_b_valid[ioport];
+    assign b = hn_io_b[ioport];
+    assign io_hn_b_ready[ioport] = b_ready;
+    assign io_hn_ar_valid[ioport] = ar_valid;
+    assign io_hn_ar[ioport] = ar;
+    assign ar_ready = hn_io_ar_ready[ioport];
+    assign r_valid = hn_io_r_valid[ioport];
+    assign r = hn_io_r[ioport];
+    assign io_hn_r_ready[ioport] = r_ready;
+`endif
+
+    always @(posedge clk) begin
+      if (dump_now || dump_request) begin
+        u_io.dump();
+      end
+    end
+  end
+
   // MEMORY MODELS
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_mem
     ihn_tb_mem #(
@@ -252,8 +339,8 @@ module tb_top
     check_swmr();
   end
 
-  // No port moves while the block is in reset, and the I/O bridges hold ready low
-  int unsigned io_ready_cycles = 0;
+  // No caching or memory port moves while the block is in reset (the I/O ports are
+  // checked by their master models)
   int unsigned mem_ready_cycles = 0;
   longint      link_req_rise [NUM_CPORTS];
   cport_vec_t  link_req_prev = '0;
@@ -282,15 +369,6 @@ module tb_top
       end
       if (hn_apb_pready !== 1'b0) begin
         fail("PREADY high while the block is in reset");
-      end
-    end
-    if (hn_io_aw_ready !== '0 || hn_io_w_ready !== '0 || hn_io_ar_ready !== '0 ||
-        hn_io_b_valid !== '0 || hn_io_r_valid !== '0) begin
-      io_ready_cycles++;
-      if (io_ready_cycles == 1) begin
-        fail($sformatf("I/O port not idle: aw_ready %b w_ready %b ar_ready %b b_valid %b r_valid %b",
-                       hn_io_aw_ready, hn_io_w_ready, hn_io_ar_ready, hn_io_b_valid,
-                       hn_io_r_valid));
       end
     end
     // Read data and write responses always have a place once reset is over
@@ -572,6 +650,7 @@ module tb_top
     longint unsigned limit;
     bit              busy;
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b0;
+    for (int p = 0; p < NUM_IOPORTS; p++) cfg_io_traffic[p] = 1'b0;
     limit = cycle + timeout;
     do begin
       @(posedge clk);
@@ -579,6 +658,7 @@ module tb_top
       for (int p = 0; p < NUM_CPORTS; p++) begin
         if (outstanding[p] != 0 || directed[p].size() != 0) busy = 1'b1;
       end
+      if (io_busy()) busy = 1'b1;
       if (longint'(cycle) - last_activity < longint'(idle_cycles)) busy = 1'b1;
     end while (busy && cycle < limit);
     if (busy) begin
@@ -924,6 +1004,62 @@ module tb_top
     ihn_model_set_lost(int'(slice_of(line)), int'(set_of(line)), 1);
   endtask
 
+  // I/O PORTS
+  function automatic bit io_busy();
+    for (int p = 0; p < NUM_IOPORTS; p++) begin
+      if (io_outstanding[p] != 0 || io_directed[p].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_io_idle(longint unsigned timeout);
+    longint unsigned limit;
+    limit = cycle + timeout;
+    while (io_busy() && cycle < limit) @(posedge clk);
+    if (io_busy()) begin
+      fail($sformatf("I/O ports still busy after %0d cycles", timeout));
+      dump_request = 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      dump_request = 1'b0;
+    end
+  endtask
+
+  // CNT_REQ of every I/O port against the AR and AW handshakes seen at the port
+  task automatic check_io_counters();
+    for (int p = 0; p < NUM_IOPORTS; p++) begin
+      logic [31:0] requests;
+      bit slverr;
+      apb_read(16'(REG_PORT_BASE + REG_STRIDE * (NUM_CPORTS + p) + 'h80), requests, slverr);
+      if (slverr || requests !== io_counted_req[p]) begin
+        fail($sformatf("I/O port %0d counts %0d requests, the port saw %0d AR and AW handshakes",
+                       p, requests, io_counted_req[p]));
+      end
+    end
+  endtask
+
+  // PERR record of an I/O port: none, or an AXI error on the given channel and ID first
+  task automatic check_io_perr(int ioport, bit expected, int channel, int id, bit clear);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    bit slverr;
+    int unsigned base;
+    base = REG_PORT_BASE + REG_STRIDE * (NUM_CPORTS + ioport);
+    apb_read(16'(base + REG_PERR_INFO), info, slverr);
+    apb_read(16'(base + REG_PERR_INFO + 4), message, slverr);
+    apb_read(16'(base + REG_PERR_INFO + 8), count, slverr);
+    if (!expected && info[0] !== 1'b0) begin
+      fail($sformatf("I/O port %0d recorded %0d protocol errors, the first of kind %0d on channel %0d (tag 0x%02h)",
+                     ioport, count, info[7:4], message[14:12], message[7:0]));
+    end else if (expected && (info[0] !== 1'b1 || info[7:4] !== 4'd11 ||
+                              message[14:12] !== 3'(channel) || message[7:0] !== 8'(id))) begin
+      fail($sformatf("I/O port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h, expected kind AXI (11) on channel %0d with tag 0x%02h",
+                     ioport, info, message, channel, id));
+    end
+    if (clear) apb_write(16'(base + REG_PERR_INFO), 32'h1, slverr);
+  endtask
+
   // REPORT
   task automatic report_figures(string name);
     $display("%s: figures", name);
@@ -936,6 +1072,11 @@ module tb_top
     for (int s = 0; s < NUM_SLICES; s++) begin
       $display("  slice %0d: %0d AR, %0d AW, %0d R beats", s, stat_ar[s], stat_aw[s],
                stat_r_beats[s]);
+    end
+    for (int p = 0; p < NUM_IOPORTS; p++) begin
+      $display("  I/O port %0d: %0d reads, %0d writes (%0d line writes), %0d illegal, %0d SLVERR beats",
+               p, stat_io_reads[p], stat_io_writes[p], stat_io_lines[p], stat_io_illegal[p],
+               stat_io_slverr[p]);
     end
   endtask
 
