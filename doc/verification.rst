@@ -80,8 +80,25 @@ and the final memory check). The harness holds these components:
   ``ihn_top`` in the self-tests, which run the random test against it, so the
   testbench is checked against a second home written from the specification.
 
-There are no I/O master models yet. The harness holds every I/O port idle and
-checks that the block keeps its I/O ready and valid signals low.
+* **I/O master models**, the module ``ihn_tb_io``, one per I/O port. Each
+  issues random INCR, WRAP and FIXED bursts of every legal length and size,
+  narrow and unaligned, with random strobes, several IDs, QoS classes and
+  random delays before every AW, W and AR valid and on RREADY and BREADY. W
+  beats go out in AW order and may run ahead of their AW. Optional knobs add
+  illegal bursts (``AxSIZE`` above 5, INCR over 4 KiB, bad WRAP, FIXED over 16
+  beats) and exclusive accesses. Tests also queue directed bursts. The master
+  shares the home's reset and drops what it has in flight.
+* **I/O data**. Each line request of an I/O write writes its own value, whose
+  bytes are a hash of a fresh id, the line and the byte offset. The reference
+  model (``dv/model/ihn_tb_io_model.c``) keeps every write of a line with its
+  byte mask and resolves each byte that a read returns to the write that made
+  it. A line value that merges several writes gets an id of its own (bit 31
+  set), so the cluster and memory models carry it like any other value. Such
+  merged values are accepted only on lines that an I/O port wrote.
+* **I/O self-test slave**, the module ``ihn_tb_io_slave``, a behavioural AXI4
+  slave on the memory image that replaces the home's I/O ports in
+  ``tb_top_io_selftest``, so the masters and the byte-level checks are tried
+  without the bridge.
 
 Data carries its own identity. Every 64-bit word of a line holds the value's id,
 its word index and the line, so a mixed, stale or misplaced line is seen by the
@@ -122,14 +139,31 @@ Checks of the harness
      - at the final memory check and at each home reset
      - for each line, a C checker finds one order of its writes that explains
        every read on the recorded trace and the final memory value, as the
-       consistency tests in "BlackParrot Deep Dive", page 29 do
+       consistency tests in "BlackParrot Deep Dive", page 29 do. On a
+       line that an I/O port read or wrote the order is found byte by byte: a
+       write seen at one byte of a read comes before the write seen at each
+       other byte it covers, every agent's view of a byte never goes back (an
+       agent is a cluster, the writes of one I/O port, or the reads of one I/O
+       port and ID), and memory ends with the last write of each byte
+   * - I/O read data
+     - at the last beat of every I/O read
+     - each line request's bytes come from writes to that line, byte lanes as
+       AXI assigns them to the beat addresses
+   * - I/O ports
+     - every cycle
+     - nothing moves in reset, ready and valid low until init can have ended,
+       R and B payload stable while valid waits, RLAST on the last beat only,
+       no R or B for an ID with nothing outstanding, no B before the last W
+       beat, beats of one read burst never interleaved, RRESP and BRESP as
+       predicted (SLVERR for an illegal burst and on the beats of a line that
+       memory answers with SLVERR, OKAY for exclusives and everything else)
    * - final memory
      - after every cluster has left the domain
      - every pool line holds an intact value, and it is the last write
    * - reset and port rules
      - every cycle
      - no caching or memory port moves and ``hn_apb_pready`` stays low while
-       the block is in reset, I/O ports stay idle, ``hn_mem_r_ready`` and
+       the block is in reset, ``hn_mem_r_ready`` and
        ``hn_mem_b_ready`` are high from the third cycle after reset, and no
        link request rises before init can have ended
    * - cluster side
@@ -321,7 +355,8 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with exit and re-entry
+       64 sets on half the seeds) in four phases, with I/O traffic beside it
+       (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
        off. Known issue
    * - ``tb_top_selftest(_small)``
@@ -364,6 +399,28 @@ the large build only.
    * - ``tb_top_lost_upgrade``
      - upgrades in a lost set run as broadcast read uniques with data, racing
        and in turn, and are granted without data again after the rebuild
+   * - ``tb_top_io_smoke(_small)``
+     - single reads and writes of each burst kind and size on every I/O port,
+       then random I/O traffic alone, counter, error-record and final memory
+       checks. Known issue
+   * - ``tb_top_io_selftest``
+     - ``tb_top_io_smoke`` against the behavioural slave, with illegal and
+       exclusive bursts added
+   * - ``tb_top_io_coherent(_small)``
+     - partial I/O writes to a line dirty in a MESI and in a MEI cluster, then
+       an I/O read and a cluster read, unaligned and wrapping bursts over line
+       and slice boundaries, crossed write bursts from both I/O ports (large
+       build), same-ID reads of one line beside writes while class 0 is
+       retried (``QOS_RESERVE`` holds half the trackers for class 3). Known
+       issue
+   * - ``tb_top_io_errors(_small)``
+     - SLVERR from memory inside a three-line read, every kind of illegal
+       burst with its PERR AXI record and nothing written, an exclusive read
+       answered OKAY and an exclusive write not performed. Known issue
+   * - ``tb_top_io_reset(_small)``
+     - two resets of the home with I/O and caching traffic in flight, each
+       followed by an I/O read and write presented from the first cycle after
+       reset. Known issue
    * - ``tb_top_lost_owner(_small)``
      - uncorrectable errors in a full set with dirty MESI and MEI owners and in
        its set-state word, the error record and interrupt, broadcast misses
@@ -375,10 +432,6 @@ Planned tests
 
 These tests are planned and have no implementation yet.
 
-* I/O reads and writes of every burst type, size and strobe with ID order,
-  AXI rules at the I/O ports, a partial I/O write to a line dirty in a
-  cluster, crossed I/O writes and same-ID I/O reads. They need the I/O bridge
-  and the I/O master models.
 * Atomics on 32 and 64 bits on every lookup kind, which need the atomic flow.
 * WRITE_FULL and WRITE_PARTIAL from caching ports, which need the write unique
   flow.
@@ -550,6 +603,12 @@ Failing tests and missed targets:
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
+* The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
+  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail because the
+  I/O bridge is not built: the I/O ports hold their ready signals low, so the
+  first burst never completes. They have run only against the behavioural
+  slave (``tb_top_io_selftest``).
+
 Features not built yet:
 
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
@@ -595,6 +654,25 @@ Weaknesses:
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
+* A byte of an I/O read that two writes of its line could have made (an 8-bit
+  hash collision, or the low half of a word that every whole-line value
+  shares) is left out of the byte-level order check. The model prints the
+  count of such bytes.
+* On a line that an I/O port read or wrote, the reference model no longer
+  checks a caching read against the latest value or a memory write against
+  the dirty values it expects, because the order of the I/O line requests is
+  not seen at any port. The byte-level order check judges those lines
+  instead, and a memory write of a merged value clears the dirty values it
+  carries.
+* The byte-level order check is necessary, not sufficient: it does not rule
+  out a write placed between a read's source and the read.
+* The I/O master checks read order within one ID through the data only (R
+  carries no address). A same-ID read returned out of order is caught when its
+  bytes do not belong to the expected line, as the planted fault in the
+  self-test slave showed.
+* I/O writes to a line that memory answers with SLVERR are expected to get
+  OKAY, because the specification gives SLVERR only for reads. No test writes
+  such a line.
 * The inclusion check reads sampled lines at quiet points, not every line at
   every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
   memory check.

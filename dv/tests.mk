@@ -344,3 +344,47 @@ tb_top_io_selftest.top := tb_top_io_smoke
 tb_top_io_selftest.files := $(TOP_TB) dv/tb/ihn_tb_io_slave.sv dv/tests/tb_top_io_smoke.sv
 tb_top_io_selftest.defines := IHN_TB_IO_SELFTEST
 tb_top_io_selftest.seeds := 1 2
+
+TESTS += tb_top_io_coherent
+tb_top_io_coherent.build := large
+tb_top_io_coherent.top := tb_top_io_coherent
+tb_top_io_coherent.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
+tb_top_io_coherent.seeds := 1
+tb_top_io_coherent.known := yes
+
+TESTS += tb_top_io_coherent_small
+tb_top_io_coherent_small.build := small
+tb_top_io_coherent_small.top := tb_top_io_coherent
+tb_top_io_coherent_small.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
+tb_top_io_coherent_small.seeds := 1
+tb_top_io_coherent_small.known := yes
+
+TESTS += tb_top_io_errors
+tb_top_io_errors.build := large
+tb_top_io_errors.top := tb_top_io_errors
+tb_top_io_errors.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
+tb_top_io_errors.seeds := 1
+tb_top_io_errors.known := yes
+
+TESTS += tb_top_io_errors_small
+tb_top_io_errors_small.build := small
+tb_top_io_errors_small.top := tb_top_io_errors
+tb_top_io_errors_small.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
+tb_top_io_errors_small.seeds := 1
+tb_top_io_errors_small.known := yes
+
+TESTS += tb_top_io_reset
+tb_top_io_reset.build := large
+tb_top_io_reset.top := tb_top_io_reset
+tb_top_io_reset.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
+tb_top_io_reset.seeds := 1 2
+tb_top_io_reset.dut := ihn_top
+tb_top_io_reset.known := yes
+
+TESTS += tb_top_io_reset_small
+tb_top_io_reset_small.build := small
+tb_top_io_reset_small.top := tb_top_io_reset
+tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
+tb_top_io_reset_small.seeds := 1
+tb_top_io_reset_small.dut := ihn_top
+tb_top_io_reset_small.known := yes

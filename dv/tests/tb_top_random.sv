@@ -15,6 +15,10 @@ module tb_top_random;
 
     // Half the seeds crowd the pool into few sets, so that victims are frequent
     groups = ($urandom_range(1) == 0) ? 0 : 64;
+    // I/O traffic beside the clusters; the behavioural home has no I/O ports
+`ifndef IHN_TB_REFHOME
+    cfg_io_with_random = 1'b1;
+`endif
     pool_random(4096, groups);
     cfg_issue_percent = 40;
     cfg_capacity = 384;
@@ -50,6 +54,7 @@ module tb_top_random;
       end
       $display("tb_top_random: phase %0d from cycle %0d", phase, cycle);
       for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+      for (int p = 0; p < NUM_IOPORTS; p++) cfg_io_traffic[p] = cfg_io_with_random;
       u_tb.wait_cycles(PHASE_CYCLES);
       u_tb.quiesce(300, 40000);
       u_tb.check_filter(FILTER_SAMPLES);
@@ -57,6 +62,7 @@ module tb_top_random;
 
     u_tb.check_protocol_errors();
     u_tb.check_counters();
+    if (cfg_io_with_random) u_tb.check_io_counters();
     u_tb.exit_all(40000);
     u_tb.quiesce(300, 40000);
     u_tb.check_final_memory();
