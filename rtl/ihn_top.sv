@@ -123,7 +123,8 @@ module ihn_top
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid;
   rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp;
   logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid;
-  dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat;
+  slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat;
+  dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat_msg;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid;
   csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready;
@@ -261,7 +262,7 @@ module ihn_top
       .xbar_slc_rsp_valid (xbar_slc_rsp_valid),
       .xbar_slc_rsp       (xbar_slc_rsp),
       .xbar_slc_dat_valid (xbar_slc_dat_valid),
-      .xbar_slc_dat       (xbar_slc_dat),
+      .xbar_slc_dat       (xbar_slc_dat_msg),
       .slc_xbar_snp_valid (slc_xbar_snp_valid),
       .slc_xbar_snp       (slc_xbar_snp),
       .xbar_slc_snp_ready (xbar_slc_snp_ready),
@@ -272,6 +273,12 @@ module ihn_top
       .slc_xbar_dat       (slc_xbar_dat),
       .xbar_slc_dat_ready (xbar_slc_dat_ready)
   );
+
+  // The crossbar does not yet name the source port of a data beat, and the
+  // slices do not yet check it.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_dat
+    assign xbar_slc_dat[slice] = '{src: '0, msg: xbar_slc_dat_msg[slice]};
+  end
 
   // SLICES
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice

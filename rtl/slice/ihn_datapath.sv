@@ -9,9 +9,16 @@ module ihn_datapath
 
     // Inbound data into the line buffer, one beat per cycle
     input  logic          xbar_slc_dat_valid,
-    input  dat_in_t       xbar_slc_dat,
+    input  slc_dat_t      xbar_slc_dat,
+    output logic          dp_trk_dat_check_valid,
+    output dp_dat_check_t dp_trk_dat_check,
+    input  logic          trk_dp_dat_ok,
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
+
+    // Write mode of each tracker's write data
+    input logic       trk_dp_wr_cfg_valid,
+    input dp_wr_cfg_t trk_dp_wr_cfg,
 
     // Memory read data into the read buffer
     input logic     mem_dp_rd_valid,
@@ -55,23 +62,40 @@ module ihn_datapath
   endfunction
 
   // INBOUND DATA
+  // A beat is offered to the trackers on arrival and written in the next cycle.
   logic     dat_valid_q;
   dat_in_t  dat_q;
   byte_en_t lbuf_mask_q [BUF_DEPTH];
+
+  assign dp_trk_dat_check_valid = xbar_slc_dat_valid;
+  assign dp_trk_dat_check = '{
+          trk: xbar_slc_dat.msg.htag.trk,
+          kind: xbar_slc_dat.msg.kind,
+          src: xbar_slc_dat.src
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dat_valid_q <= 1'b0;
     end else begin
-      dat_valid_q <= xbar_slc_dat_valid;
+      dat_valid_q <= xbar_slc_dat_valid && trk_dp_dat_ok;
     end
   end
 
   always_ff @(posedge clk) begin
     if (xbar_slc_dat_valid) begin
-      dat_q <= xbar_slc_dat;
+      dat_q <= xbar_slc_dat.msg;
     end
   end
+
+  // WRITE MODES
+  // verilator lint_off UNUSEDSIGNAL
+  logic       wr_cfg_valid_unused;  // modes other than plain are not taken yet
+  dp_wr_cfg_t wr_cfg_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign wr_cfg_valid_unused = trk_dp_wr_cfg_valid;
+  assign wr_cfg_unused = trk_dp_wr_cfg;
 
   assign dp_trk_dat_valid = dat_valid_q;
   assign dp_trk_dat = '{

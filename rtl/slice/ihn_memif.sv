@@ -57,7 +57,8 @@ module ihn_memif
     output axi_resp_e mem_regs_err_resp,
     output addr_t     mem_regs_err_addr,
     output logic      mem_regs_read,
-    output logic      mem_regs_write
+    output logic      mem_regs_write,
+    output logic      mem_regs_err_write
 );
 
   localparam int unsigned WR_QUEUE_DEPTH = 4;
@@ -360,6 +361,7 @@ module ihn_memif
 
   always_comb begin
     mem_regs_err = rd_err_report || wr_err_report;
+    mem_regs_err_write = !rd_err_report && wr_err_report;
     mem_regs_err_resp = AXI_OKAY;
     mem_regs_err_addr = '0;
     if (rd_err_report) begin

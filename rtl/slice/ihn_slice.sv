@@ -17,7 +17,7 @@ module ihn_slice
     input logic    [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
     input rsp_in_t [NUM_CPORTS-1:0] xbar_slc_rsp,
     input logic                     xbar_slc_dat_valid,
-    input dat_in_t                  xbar_slc_dat,
+    input slc_dat_t                 xbar_slc_dat,
 
     // Outbound snoops, responses and data
     output logic  [NUM_CPORTS-1:0] slc_xbar_snp_valid,
@@ -144,6 +144,11 @@ module ihn_slice
   byte_en_t      dp_mem_wdata_strb;
   logic          dp_trk_dat_valid;
   dp_dat_event_t dp_trk_dat;
+  logic          dp_trk_dat_check_valid;
+  dp_dat_check_t dp_trk_dat_check;
+  logic          trk_dp_dat_ok;
+  logic          trk_dp_wr_cfg_valid;
+  dp_wr_cfg_t    trk_dp_wr_cfg;
   logic          trk_dp_send_valid;
   dp_send_t      trk_dp_send;
   port_vec_t     dp_trk_send_ready;
@@ -154,6 +159,7 @@ module ihn_slice
   addr_t         mem_regs_err_addr;
   logic          mem_regs_read;
   logic          mem_regs_write;
+  logic          mem_regs_err_write;
 
   // STATUS
   cport_vec_t    trk_regs_busy;
@@ -348,8 +354,13 @@ module ihn_slice
       .rst_n                 (rst_n),
       .xbar_slc_dat_valid    (xbar_slc_dat_valid),
       .xbar_slc_dat          (xbar_slc_dat),
+      .dp_trk_dat_check_valid(dp_trk_dat_check_valid),
+      .dp_trk_dat_check      (dp_trk_dat_check),
+      .trk_dp_dat_ok         (trk_dp_dat_ok),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg         (trk_dp_wr_cfg),
       .mem_dp_rd_valid       (mem_dp_rd_valid),
       .mem_dp_rd_trk         (mem_dp_rd_trk),
       .mem_dp_rd_beat        (mem_dp_rd_beat),
@@ -415,8 +426,22 @@ module ihn_slice
       .mem_regs_err_resp     (mem_regs_err_resp),
       .mem_regs_err_addr     (mem_regs_err_addr),
       .mem_regs_read         (mem_regs_read),
-      .mem_regs_write        (mem_regs_write)
+      .mem_regs_write        (mem_regs_write),
+      .mem_regs_err_write    (mem_regs_err_write)
   );
+
+  // Every beat is taken and written plain until the trackers check beats and
+  // send write modes.
+  // verilator lint_off UNUSEDSIGNAL
+  logic          dat_check_valid_unused;
+  dp_dat_check_t dat_check_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dat_check_valid_unused = dp_trk_dat_check_valid;
+  assign dat_check_unused = dp_trk_dat_check;
+  assign trk_dp_dat_ok = 1'b1;
+  assign trk_dp_wr_cfg_valid = 1'b0;
+  assign trk_dp_wr_cfg = '0;
 
   // STATUS TO THE REGISTER BLOCK
   always_comb begin
@@ -437,6 +462,7 @@ module ihn_slice
     slc_regs_status.mem_err = mem_regs_err;
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
+    slc_regs_status.mem_err_write = mem_regs_err_write;
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;

@@ -30,6 +30,7 @@ module tb_slice;
   rsp_in_t      [NUM_CPORTS-1:0] rsp_in;
   logic                          dat_in_valid;
   dat_in_t                       dat_in;
+  slc_dat_t                      dat_in_beat;
   logic         [NUM_CPORTS-1:0] snp_valid;
   csnp_t        [NUM_CPORTS-1:0] snp;
   logic         [NUM_CPORTS-1:0] snp_ready;
@@ -73,7 +74,7 @@ module tb_slice;
       .xbar_slc_rsp_valid   (rsp_in_valid),
       .xbar_slc_rsp         (rsp_in),
       .xbar_slc_dat_valid   (dat_in_valid),
-      .xbar_slc_dat         (dat_in),
+      .xbar_slc_dat         (dat_in_beat),
       .slc_xbar_snp_valid   (snp_valid),
       .slc_xbar_snp         (snp),
       .xbar_slc_snp_ready   (snp_ready),
@@ -719,6 +720,9 @@ module tb_slice;
       end
     end
   endfunction
+
+  // The source port is not modelled yet, so every beat names port 0
+  assign dat_in_beat = '{src: port_idx_t'(0), msg: dat_in};
 
   // CYCLE LOOP
   // Inputs are driven at the falling edge, and the handshakes are read one step
