@@ -108,6 +108,23 @@ slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
 slice_flows.dut := ihn_slice
 
+# FAR-ATOMIC ALU
+# Every operation at both widths and every legal offset against a C model of the
+# atomic table, with edge values and random operands streamed one per cycle.
+TESTS += unit_amo
+unit_amo.build := large
+unit_amo.top := tb_amo_alu
+unit_amo.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo.seeds := 1 2
+unit_amo.dut := ihn_amo_alu
+
+TESTS += unit_amo_small
+unit_amo_small.build := small
+unit_amo_small.top := tb_amo_alu
+unit_amo_small.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo_small.seeds := 1
+unit_amo_small.dut := ihn_amo_alu
+
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random

@@ -18,6 +18,7 @@ rtl/slice/ihn_rsp_queue.sv
 rtl/slice/ihn_tracker_entry.sv
 rtl/slice/ihn_tracker.sv
 rtl/slice/ihn_snoop.sv
+rtl/slice/ihn_amo_alu.sv
 rtl/slice/ihn_datapath.sv
 rtl/slice/ihn_memif.sv
 rtl/slice/ihn_slice.sv
