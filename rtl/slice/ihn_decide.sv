@@ -13,6 +13,11 @@ module ihn_decide
     input slc_cfg_t regs_dec_cfg,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Entries still naming ports that left the domain
+    output logic                                 dec_regs_exerr,
+    output logic       [NUM_CPORTS-1:0][WAY_W:0] dec_regs_exerr_count,
+    output line_addr_t                           dec_regs_exerr_line,
+
     input logic haz_dec_sleep_s1,
     // verilator lint_off UNUSEDSIGNAL
     input pipe_op_t sf_op_s3,  // the way field serves debug reads only
@@ -69,6 +74,7 @@ module ihn_decide
   // verilator lint_on UNUSEDSIGNAL
   logic       src_in_domain;
   cport_vec_t can_hold_s_vec;
+  cport_vec_t loud_vec;  // clean evictions reach the filter
 
   assign domain = regs_dec_cfg.domain;
   assign src_cport = (req.src < port_idx_t'(NUM_CPORTS));
@@ -79,6 +85,7 @@ module ihn_decide
     src_policy = '0;
     for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
       can_hold_s_vec[port] = regs_dec_cfg.policy[port].can_hold_s;
+      loud_vec[port] = !regs_dec_cfg.policy[port].silent_evict;
       if (src_vec[port]) begin
         src_policy = regs_dec_cfg.policy[port];
       end
@@ -96,6 +103,7 @@ module ihn_decide
   logic       lost_others;  // lost lookup with a possible holder other than the requester
   logic       owner_other;
   logic       sharer_other;
+  logic       self_owned;  // the requester alone owns the line
   cport_vec_t removed;
 
   assign lookup = sf_dec_lookup_s3;
@@ -108,7 +116,8 @@ module ihn_decide
   assign lost_others = lost_miss && |broadcast;
   assign owner_other = hit_owned && |hit_others;
   assign sharer_other = hit_shared && |hit_others;
-  assign removed = lookup.entry.presence & ~src_vec;
+  assign self_owned = hit_owned && src_in_domain && ((lookup.entry.presence & domain) == src_vec);
+  assign removed = lookup.entry.presence & domain & ~src_vec;
 
   // DECISION TABLE
   flow_e      flow;
@@ -237,6 +246,10 @@ module ihn_decide
         end else if (owner_other) begin
           snp_op = SNP_CLEAN;
           snp_targets = hit_others;
+        end else if (self_owned) begin
+          // The requester's own dirty copy may be newer than memory
+          snp_op = SNP_CLEAN;
+          snp_targets = src_vec;
         end
       end
 
@@ -254,7 +267,40 @@ module ihn_decide
         end
       end
 
-      // Write unique, atomics and maintenance are refused until their flows exist
+      OP_WRITE_FULL, OP_WRITE_PARTIAL: begin
+        flow = FLOW_WRITE;
+        write_hit = lookup.hit;
+        snp_targets = lost_miss ? broadcast : hit_others;
+        if ((req.op == OP_WRITE_PARTIAL) && (lost_miss || owner_other)) begin
+          snp_op = SNP_UNIQUE;
+        end
+      end
+
+      OP_ATOMIC: begin
+        flow = FLOW_ATOMIC;
+        needs_data = 1'b1;
+        write_hit = lookup.hit;
+        snp_targets = lost_miss ? broadcast : hit_others;
+        if (lost_miss || owner_other) begin
+          snp_op = SNP_UNIQUE;
+        end
+      end
+
+      OP_CLEAN_SHARED: begin
+        flow = FLOW_MAINT;
+        if (lost_miss || owner_other) begin
+          snp_op = SNP_CLEAN;
+          snp_targets = lost_miss ? broadcast : hit_others;
+        end
+      end
+
+      OP_CLEAN_INVALID, OP_MAKE_INVALID: begin
+        flow = FLOW_MAINT;
+        write_hit = lookup.hit;
+        snp_op = (req.op == OP_CLEAN_INVALID) ? SNP_UNIQUE : SNP_INVALID;
+        snp_targets = lost_miss ? broadcast : hit_others;
+      end
+
       default: begin
         flow = FLOW_REFUSE;
       end
@@ -305,6 +351,48 @@ module ihn_decide
     end
   end
 
+  // EXIT ERRORS
+  // A hit or a victim that still names a port outside the domain is counted for
+  // that port, unless the port evicts clean lines silently.
+  cport_vec_t                           hit_exited;
+  cport_vec_t                           vic_exited;
+  logic                                 exerr_d;
+  logic       [NUM_CPORTS-1:0][WAY_W:0] exerr_count_d;
+  line_addr_t                           exerr_line_d;
+  logic                                 exerr_q;
+  logic       [NUM_CPORTS-1:0][WAY_W:0] exerr_count_q;
+  line_addr_t                           exerr_line_q;
+
+  assign hit_exited = (active_s3 && lookup.hit) ? (lookup.entry.presence & ~domain & loud_vec) : '0;
+  assign vic_exited = (go_s3 && vic_live) ? (lookup.victim_entry.presence & ~domain & loud_vec) : '0;
+  assign exerr_d = |{hit_exited, vic_exited};
+  assign exerr_line_d = |hit_exited ? line_s3 : vic_line;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      exerr_count_d[port] = (WAY_W + 1)'(hit_exited[port]) + (WAY_W + 1)'(vic_exited[port]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exerr_q <= 1'b0;
+    end else begin
+      exerr_q <= exerr_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exerr_d) begin
+      exerr_count_q <= exerr_count_d;
+      exerr_line_q  <= exerr_line_d;
+    end
+  end
+
+  assign dec_regs_exerr = exerr_q;
+  assign dec_regs_exerr_count = exerr_q ? exerr_count_q : '0;
+  assign dec_regs_exerr_line = exerr_line_q;
+
   // S4 RECORDS
   sf_write_t  write_d;
   trk_start_t start_d;
@@ -320,7 +408,8 @@ module ihn_decide
     write_d = '0;
     write_d.valid = go_s3 && (write_hit || alloc_go);
     write_d.way = write_hit ? lookup.way : lookup.victim_way;
-    write_d.entry = '{tag: sf_op_s3.tag, state: write_state, presence: write_presence};
+    // Bits of ports outside the domain are dropped by every write
+    write_d.entry = '{tag: sf_op_s3.tag, state: write_state, presence: write_presence & domain};
     write_d.touch = (write_state != ST_I);
   end
 

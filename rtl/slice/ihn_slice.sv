@@ -57,6 +57,9 @@ module ihn_slice
     output slc_status_t  slc_regs_status
 );
 
+  typedef logic [3:0] tag_opcode_t;
+  typedef logic [NUM_CPORTS-1:0][WAY_W:0] exerr_count_t;
+
   // PIPELINE STAGES
   pipe_op_t      arb_sf_op_s0;
   pipe_op_t      sf_op_s1;
@@ -160,6 +163,22 @@ module ihn_slice
   logic          trk_regs_tag_err;
   port_idx_t     trk_regs_tag_err_port;
   logic          trk_regs_tag_err_dat;
+  htag_t         trk_regs_tag_err_htag;
+  port_vec_t     trk_regs_tag_err_ports;
+  htag_t         snp_regs_err_htag;
+  cport_vec_t    snp_regs_err_ports;
+  cport_vec_t    snp_trk_data_ports;
+
+  // TRACKER CHECKS AND EXIT ERRORS
+  logic          dp_trk_dat_check_valid;
+  dp_dat_check_t dp_trk_dat_check;
+  logic          trk_dp_dat_ok;
+  logic          trk_dp_wr_cfg_valid;
+  dp_wr_cfg_t    trk_dp_wr_cfg;
+  logic          dec_regs_exerr;
+  line_addr_t    dec_regs_exerr_line;
+  tag_opcode_t   trk_regs_tag_err_opcode;
+  exerr_count_t  dec_regs_exerr_count;
 
   ihn_arb #(
       .SLICE_ID(SLICE_ID)
@@ -243,6 +262,9 @@ module ihn_slice
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_dec_cfg           (regs_slc_cfg),
+      .dec_regs_exerr         (dec_regs_exerr),
+      .dec_regs_exerr_count   (dec_regs_exerr_count),
+      .dec_regs_exerr_line    (dec_regs_exerr_line),
       .haz_dec_sleep_s1       (haz_dec_sleep_s1),
       .sf_op_s3               (sf_op_s3),
       .sf_dec_lookup_s3       (sf_dec_lookup_s3),
@@ -289,6 +311,7 @@ module ihn_slice
       .snp_trk_done_valid       (snp_trk_done_valid),
       .snp_trk_done_idx         (snp_trk_done_idx),
       .snp_trk_done             (snp_trk_done),
+      .snp_trk_data_ports       (snp_trk_data_ports),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -298,8 +321,13 @@ module ihn_slice
       .mem_trk_wr_ready         (mem_trk_wr_ready),
       .mem_trk_wr_done_valid    (mem_trk_wr_done_valid),
       .mem_trk_wr_done          (mem_trk_wr_done),
+      .dp_trk_dat_check_valid   (dp_trk_dat_check_valid),
+      .dp_trk_dat_check         (dp_trk_dat_check),
+      .trk_dp_dat_ok            (trk_dp_dat_ok),
       .dp_trk_dat_valid         (dp_trk_dat_valid),
       .dp_trk_dat               (dp_trk_dat),
+      .trk_dp_wr_cfg_valid      (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg            (trk_dp_wr_cfg),
       .trk_dp_send_valid        (trk_dp_send_valid),
       .trk_dp_send              (trk_dp_send),
       .dp_trk_send_ready        (dp_trk_send_ready),
@@ -313,7 +341,10 @@ module ihn_slice
       .trk_regs_busy            (trk_regs_busy),
       .trk_regs_tag_err         (trk_regs_tag_err),
       .trk_regs_tag_err_port    (trk_regs_tag_err_port),
-      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat)
+      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat),
+      .trk_regs_tag_err_htag    (trk_regs_tag_err_htag),
+      .trk_regs_tag_err_opcode  (trk_regs_tag_err_opcode),
+      .trk_regs_tag_err_ports   (trk_regs_tag_err_ports)
   );
 
   ihn_snoop #(
@@ -322,6 +353,7 @@ module ihn_slice
       .clk                  (clk),
       .rst_n                (rst_n),
       .regs_snp_domain      (regs_slc_cfg.domain),
+      .regs_snp_link_up     (regs_slc_cfg.link_up),
       .dec_snp_valid_s3     (dec_snp_valid_s3),
       .dec_snp_s3           (dec_snp_s3),
       .trk_snp_req_valid    (trk_snp_req_valid),
@@ -335,9 +367,12 @@ module ihn_slice
       .snp_trk_done_valid   (snp_trk_done_valid),
       .snp_trk_done_idx     (snp_trk_done_idx),
       .snp_trk_done         (snp_trk_done),
+      .snp_trk_data_ports   (snp_trk_data_ports),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
+      .snp_regs_err_htag    (snp_regs_err_htag),
+      .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 
@@ -418,6 +453,21 @@ module ihn_slice
       .mem_regs_write        (mem_regs_write)
   );
 
+  // DATA PATH STAND-IN
+  // The data path does not yet offer inbound beats for checking, nor take write
+  // modes, so the trackers judge beats when they land.
+  // verilator lint_off UNUSEDSIGNAL
+  logic       dat_ok_unused;
+  logic       wr_cfg_valid_unused;
+  dp_wr_cfg_t wr_cfg_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dp_trk_dat_check_valid = 1'b0;
+  assign dp_trk_dat_check = '0;
+  assign dat_ok_unused = trk_dp_dat_ok;
+  assign wr_cfg_valid_unused = trk_dp_wr_cfg_valid;
+  assign wr_cfg_unused = trk_dp_wr_cfg;
+
   // STATUS TO THE REGISTER BLOCK
   always_comb begin
     slc_regs_status = '0;
@@ -440,6 +490,12 @@ module ihn_slice
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
+    slc_regs_status.tag_err_htag = trk_regs_tag_err ? trk_regs_tag_err_htag : snp_regs_err_htag;
+    slc_regs_status.tag_err_opcode = trk_regs_tag_err ? trk_regs_tag_err_opcode : 4'(RSPI_SNP_RESP);
+    slc_regs_status.tag_err_ports = trk_regs_tag_err_ports | port_vec_t'(snp_regs_err_ports);
+    slc_regs_status.exerr = dec_regs_exerr;
+    slc_regs_status.exerr_count = dec_regs_exerr_count;
+    slc_regs_status.exerr_line = dec_regs_exerr_line;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       slc_regs_status.retry_port[port] = arb_trk_rsp_valid && (arb_trk_rsp.kind == RSPO_RETRY)
           && (arb_trk_rsp_port == port_idx_t'(port));

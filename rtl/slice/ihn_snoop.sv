@@ -8,6 +8,7 @@ module ihn_snoop
     input logic rst_n,
 
     input cport_vec_t regs_snp_domain,
+    input cport_vec_t regs_snp_link_up, // a port whose link is down answers nothing
 
     // Snoops from the decide stage and from running flows
     input  logic     dec_snp_valid_s3,
@@ -28,10 +29,13 @@ module ihn_snoop
     output logic         snp_trk_done_valid,
     output trk_idx_t     snp_trk_done_idx,
     output snp_summary_t snp_trk_done,
+    output cport_vec_t   snp_trk_data_ports,  // ports that answered with data
 
     output cport_vec_t snp_regs_busy,
     output logic       snp_regs_tag_err,
     output port_idx_t  snp_regs_tag_err_port,
+    output htag_t      snp_regs_err_htag,
+    output cport_vec_t snp_regs_err_ports,
     output logic       snp_regs_snoop
 );
 
@@ -46,6 +50,7 @@ module ihn_snoop
   cport_vec_t [NUM_TRK-1:0] expect_q;
   cport_vec_t [NUM_TRK-1:0] answered_q;
   snp_summary_t [NUM_TRK-1:0] summary_q;
+  cport_vec_t [NUM_TRK-1:0] data_ports_q;
 
   // QUEUE ROOM
   cport_vec_t room;
@@ -165,14 +170,17 @@ module ihn_snoop
   // Unexpected answers are reported and dropped
   logic      bad_any;
   port_idx_t bad_port;
+  htag_t     bad_htag;
 
   always_comb begin
     bad_any  = 1'b0;
     bad_port = '0;
+    bad_htag = '0;
     for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
       if (rsp_bad[port]) begin
         bad_any  = 1'b1;
         bad_port = port_idx_t'(port);
+        bad_htag = xbar_snp_rsp[port].htag;
       end
     end
   end
@@ -182,26 +190,33 @@ module ihn_snoop
   logic snoop_q;
   logic bad_q;
   port_idx_t bad_port_q;
+  htag_t bad_htag_q;
+  cport_vec_t bad_ports_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_q <= 1'b0;
-      bad_q   <= 1'b0;
+      bad_q <= 1'b0;
+      bad_ports_q <= '0;
     end else begin
       snoop_q <= issue_valid && |issue_targets;
-      bad_q   <= bad_any;
+      bad_q <= bad_any;
+      bad_ports_q <= rsp_bad;
     end
   end
 
   always_ff @(posedge clk) begin
     if (bad_any) begin
       bad_port_q <= bad_port;
+      bad_htag_q <= bad_htag;
     end
   end
 
   assign snp_regs_snoop = snoop_q;
   assign snp_regs_tag_err = bad_q;
   assign snp_regs_tag_err_port = bad_port_q;
+  assign snp_regs_err_htag = bad_htag_q;
+  assign snp_regs_err_ports = bad_ports_q;
 
   // COMPLETION
   logic      [NUM_TRK-1:0] complete;
@@ -228,6 +243,7 @@ module ihn_snoop
   assign snp_trk_done_valid = done_any;
   assign snp_trk_done_idx = trk_idx_t'(done_pick);
   assign snp_trk_done = summary_q[done_pick];
+  assign snp_trk_data_ports = data_ports_q[done_pick];
 
   // SLOT UPDATE
   for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_slot
@@ -236,6 +252,8 @@ module ihn_snoop
     logic       issue_here;
     logic       park;
     cport_vec_t answer;
+    cport_vec_t forced;
+    cport_vec_t answer_data_ports;
     cport_vec_t answer_had;
     cport_vec_t answer_kept;
     logic       answer_data;
@@ -251,6 +269,7 @@ module ihn_snoop
 
     always_comb begin
       answer = '0;
+      answer_data_ports = '0;
       answer_had = '0;
       answer_kept = '0;
       answer_data = 1'b0;
@@ -258,6 +277,7 @@ module ihn_snoop
       for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
         if (rsp_snoop[port] && rsp_expected[port] && (rsp_slot[port] == trk_slot_t'(slot))) begin
           answer[port] = 1'b1;
+          answer_data_ports[port] = xbar_snp_rsp[port].data;
           answer_had[port] = xbar_snp_rsp[port].had_line;
           answer_kept[port] = xbar_snp_rsp[port].keep;
           answer_data = answer_data | xbar_snp_rsp[port].data;
@@ -266,9 +286,12 @@ module ihn_snoop
       end
     end
 
-    assign pend_en   = park || issue_here;
-    assign coll_en   = issue_here || done_grant[slot];
-    assign answer_en = issue_here || |answer;
+    // A port whose link went down counts as answered without data
+    assign forced = coll_q[slot] ? (expect_q[slot] & ~answered_q[slot] & ~regs_snp_link_up) : '0;
+
+    assign pend_en = park || issue_here;
+    assign coll_en = issue_here || done_grant[slot];
+    assign answer_en = issue_here || |answer || |forced;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -294,16 +317,19 @@ module ihn_snoop
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        expect_q[slot]   <= '0;
-        answered_q[slot] <= '0;
-        summary_q[slot]  <= '0;
+        expect_q[slot]     <= '0;
+        answered_q[slot]   <= '0;
+        summary_q[slot]    <= '0;
+        data_ports_q[slot] <= '0;
       end else if (answer_en) begin
         if (issue_here) begin
-          expect_q[slot]   <= issue_targets;
-          answered_q[slot] <= '0;
-          summary_q[slot]  <= '0;
+          expect_q[slot]     <= issue_targets;
+          answered_q[slot]   <= '0;
+          summary_q[slot]    <= '0;
+          data_ports_q[slot] <= '0;
         end else begin
-          answered_q[slot]         <= answered_q[slot] | answer;
+          answered_q[slot]         <= answered_q[slot] | answer | forced;
+          data_ports_q[slot]       <= data_ports_q[slot] | answer_data_ports;
           summary_q[slot].had_line <= summary_q[slot].had_line | answer_had;
           summary_q[slot].kept     <= summary_q[slot].kept | answer_kept;
           summary_q[slot].data     <= summary_q[slot].data | answer_data;
@@ -318,7 +344,8 @@ module ihn_snoop
     snp_regs_busy = '0;
     for (int unsigned slot = 0; slot < NUM_TRK; slot++) begin
       if (coll_q[slot]) begin
-        snp_regs_busy = snp_regs_busy | (expect_q[slot] & ~answered_q[slot]);
+        // A port that answered with data stays busy until the tracker takes over
+        snp_regs_busy = snp_regs_busy | (expect_q[slot] & ~answered_q[slot]) | data_ports_q[slot];
       end
     end
   end

@@ -8,7 +8,7 @@ module ihn_tracker
     input logic clk,
     input logic rst_n,
 
-    // The flows need no configuration yet
+    // Only the link state is read
     // verilator lint_off UNUSEDSIGNAL
     input slc_cfg_t regs_trk_cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -52,6 +52,7 @@ module ihn_tracker
     input  logic         snp_trk_done_valid,
     input  trk_idx_t     snp_trk_done_idx,
     input  snp_summary_t snp_trk_done,
+    input  cport_vec_t   snp_trk_data_ports,
 
     // Memory interface
     output logic      trk_mem_rd_valid,
@@ -67,8 +68,13 @@ module ihn_tracker
     // verilator lint_on UNUSEDSIGNAL
 
     // Data path
+    input  logic          dp_trk_dat_check_valid,
+    input  dp_dat_check_t dp_trk_dat_check,
+    output logic          trk_dp_dat_ok,
     input  logic          dp_trk_dat_valid,
     input  dp_dat_event_t dp_trk_dat,
+    output logic          trk_dp_wr_cfg_valid,
+    output dp_wr_cfg_t    trk_dp_wr_cfg,
     output logic          trk_dp_send_valid,
     output dp_send_t      trk_dp_send,
     input  port_vec_t     dp_trk_send_ready,
@@ -84,10 +90,13 @@ module ihn_tracker
     output crsp_t [NUM_PORTS-1:0] slc_xbar_rsp,
     input  logic  [NUM_PORTS-1:0] xbar_slc_rsp_ready,
 
-    output cport_vec_t trk_regs_busy,
-    output logic       trk_regs_tag_err,
-    output port_idx_t  trk_regs_tag_err_port,
-    output logic       trk_regs_tag_err_dat
+    output cport_vec_t       trk_regs_busy,
+    output logic             trk_regs_tag_err,
+    output port_idx_t        trk_regs_tag_err_port,
+    output logic             trk_regs_tag_err_dat,
+    output htag_t            trk_regs_tag_err_htag,
+    output logic       [3:0] trk_regs_tag_err_opcode,
+    output port_vec_t        trk_regs_tag_err_ports
 );
 
   localparam int unsigned HISTORY = 5;  // cycles from the replay's s0 to its check
@@ -115,6 +124,9 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_lb_open_snoop;
   logic       [NUM_TRK-1:0]      entry_lb_open_write;
   logic       [NUM_TRK-1:0][1:0] entry_lb_beats;
+  cport_vec_t [NUM_TRK-1:0]      entry_snoop_due;
+  logic       [NUM_TRK-1:0]      entry_write_due;
+  dp_wr_cfg_t [NUM_TRK-1:0]      entry_wr_cfg;
   logic       [NUM_TRK-1:0]      entry_send;
   dp_send_t   [NUM_TRK-1:0]      entry_send_req;
   logic       [NUM_TRK-1:0]      entry_rsp;
@@ -128,6 +140,8 @@ module ihn_tracker
   // verilator lint_off UNUSEDSIGNAL
   logic       [NUM_TRK-1:0]      entry_active;
   logic       [NUM_TRK-1:0]      entry_own_snp_wait;
+  logic       [NUM_TRK-1:0]      entry_go_wait;
+  logic       [NUM_TRK-1:0]      entry_write_open;
   logic       [NUM_TRK-1:0]      entry_own_xfer;
   logic       [NUM_TRK-1:0]      entry_vic_xfer;
   logic       [NUM_TRK-1:0]      entry_pending;
@@ -350,8 +364,12 @@ module ihn_tracker
   crsp_t     flow_rsp;
   port_idx_t flow_port;
 
-  assign flow_rsp  = entry_rsp_req[rsp_pick];
+  assign flow_rsp = entry_rsp_req[rsp_pick];
   assign flow_port = entry_req[rsp_pick].src;
+
+  // The write mode leaves with the GO
+  assign trk_dp_wr_cfg_valid = rsp_any && (flow_rsp.kind == RSPO_GO);
+  assign trk_dp_wr_cfg = entry_wr_cfg[rsp_pick];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp_queue
     assign flow_push[port] = rsp_any && (flow_port == port_idx_t'(port));
@@ -387,7 +405,28 @@ module ihn_tracker
         && (entry_req[ack_slot[port]].src == port_idx_t'(port));
   end
 
+  // INBOUND BEAT CHECK
+  // A beat is taken only from a port that still owes this tracker snoop data, or
+  // from the requester after GO. The data path drops every other beat.
+  trk_slot_t  check_slot;
+  logic       check_in_range;
+  cport_vec_t check_src_vec;
+  logic       check_ok;
+  logic       check_bad;
+
+  assign check_slot = trk_slot(dp_trk_dat_check.trk);
+  assign check_in_range = (int'(dp_trk_dat_check.trk) < NUM_TRK);
+  assign check_src_vec = (dp_trk_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
+      (cport_vec_t'(1) << dp_trk_dat_check.src) : '0;
+  assign check_ok = dp_trk_dat_check_valid && check_in_range
+      && ((dp_trk_dat_check.kind == DATI_SNOOP) ? |(entry_snoop_due[check_slot] & check_src_vec)
+          : (entry_write_due[check_slot] && (entry_req[check_slot].src == dp_trk_dat_check.src)));
+  assign check_bad = dp_trk_dat_check_valid && !check_ok;
+  assign trk_dp_dat_ok = check_ok;
+
   // INBOUND DATA BEATS
+  // Beats that passed the check are gated again here, so a beat the data path
+  // could not drop never moves a flow it does not belong to.
   trk_slot_t dat_slot;
   logic dat_in_range;
   logic dat_ok;
@@ -400,23 +439,52 @@ module ihn_tracker
                                           : entry_lb_open_write[dat_slot]);
   assign dat_bad = dp_trk_dat_valid && !dat_ok;
 
+  // Once the data path offers its beats for checking, every error is reported
+  // by the check, and a beat dropped here is one the check passed.
+  logic checks_offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_offered_q <= 1'b0;
+    end else if (dp_trk_dat_check_valid) begin
+      checks_offered_q <= 1'b1;
+    end
+  end
+
   // TAG ERRORS
-  // A data beat does not name its port, so the error names the port the tracker
-  // would expect it from.
+  // A beat offered to the check names its port. A beat the check never saw is
+  // judged when it lands, with the port the tracker expects it from.
   always_comb begin
     trk_regs_tag_err = 1'b0;
     trk_regs_tag_err_port = '0;
     trk_regs_tag_err_dat = 1'b0;
-    if (dat_bad) begin
+    trk_regs_tag_err_htag = '0;
+    trk_regs_tag_err_opcode = '0;
+    trk_regs_tag_err_ports = '0;
+    if (dat_bad && !checks_offered_q) begin
       trk_regs_tag_err = 1'b1;
       trk_regs_tag_err_port = dat_in_range ? entry_req[dat_slot].src : '0;
       trk_regs_tag_err_dat = 1'b1;
+      trk_regs_tag_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat.trk};
+      trk_regs_tag_err_opcode = 4'(dp_trk_dat.kind);
+      trk_regs_tag_err_ports[PORT_SEL_W'(trk_regs_tag_err_port)] = 1'b1;
+    end
+    if (check_bad) begin
+      trk_regs_tag_err = 1'b1;
+      trk_regs_tag_err_port = dp_trk_dat_check.src;
+      trk_regs_tag_err_dat = 1'b1;
+      trk_regs_tag_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat_check.trk};
+      trk_regs_tag_err_opcode = 4'(dp_trk_dat_check.kind);
+      trk_regs_tag_err_ports[PORT_SEL_W'(dp_trk_dat_check.src)] = 1'b1;
     end
     for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
       if (ack_seen[port] && !ack_ok[port]) begin
         trk_regs_tag_err = 1'b1;
         trk_regs_tag_err_port = port_idx_t'(port);
         trk_regs_tag_err_dat = 1'b0;
+        trk_regs_tag_err_htag = xbar_trk_rsp[port].htag;
+        trk_regs_tag_err_opcode = 4'(xbar_trk_rsp[port].kind);
+        trk_regs_tag_err_ports[port] = 1'b1;
       end
     end
   end
@@ -517,65 +585,73 @@ module ihn_tracker
         .SLICE_ID(SLICE_ID),
         .INDEX   (trk)
     ) u_entry (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .alloc_valid    (arb_trk_alloc_valid && (arb_trk_alloc_idx == trk_idx_t'(trk))),
-        .alloc_req      (arb_trk_alloc_req),
-        .start_valid    (dec_trk_start_s4.valid && (dec_trk_start_s4.trk == trk_idx_t'(trk))),
-        .start          (dec_trk_start_s4),
-        .replay_recheck (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
-        .wake           (haz_trk_wake[trk]),
-        .inherit_valid  (inherit[trk]),
-        .inherit_way    (released_way_q),
-        .release_valid  (release_any),
-        .release_set    (release_set),
-        .rerun_taken    (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
-        .valid          (entry_valid[trk]),
-        .req            (entry_req[trk]),
-        .set            (entry_set[trk]),
-        .rerun_req      (entry_rerun[trk]),
-        .s1_set         (sf_op_s1.set),
-        .locked_ways    (entry_locked[trk]),
-        .lock           (entry_lock[trk]),
-        .lock_way       (entry_lock_way[trk]),
-        .snp_done_valid (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
-        .snp_done       (snp_trk_done),
-        .snp_req_valid  (entry_snp[trk]),
-        .snp_req        (entry_snp_req[trk]),
-        .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),
-        .rd_req_valid   (entry_rd[trk]),
-        .rd_taken       (rd_grant[trk]),
-        .rd_done_valid  (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
-        .rd_done_err    (mem_trk_rd_done.err),
-        .wr_req_valid   (entry_wr[trk]),
-        .wr_line        (entry_wr_line[trk]),
-        .wr_taken       (wr_taken && (wr_idx == trk_slot_t'(trk))),
-        .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
-        .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),
-        .dat            (dp_trk_dat),
-        .lb_open_snoop  (entry_lb_open_snoop[trk]),
-        .lb_open_write  (entry_lb_open_write[trk]),
-        .lb_beats       (entry_lb_beats[trk]),
-        .send_req_valid (entry_send[trk]),
-        .send_req       (entry_send_req[trk]),
-        .send_taken     (send_grant[trk]),
-        .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
-        .rsp_req_valid  (entry_rsp[trk]),
-        .rsp_req        (entry_rsp_req[trk]),
-        .rsp_taken      (rsp_grant[trk]),
-        .ack_wait       (entry_ack_wait[trk]),
-        .ack_valid      (ack_here),
-        .release_req    (entry_release[trk]),
-        .release_taken  (release_grant[trk]),
-        .vic_done_req   (entry_vic_done[trk]),
-        .vic_done_taken (vic_grant[trk]),
-        .busy           (entry_busy[trk]),
-        .flow_active    (entry_active[trk]),
-        .own_snp_wait   (entry_own_snp_wait[trk]),
-        .own_xfer_open  (entry_own_xfer[trk]),
-        .vic_xfer_open  (entry_vic_xfer[trk]),
-        .event_pending  (entry_pending[trk]),
-        .grant          (entry_grant[trk])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .alloc_valid        (arb_trk_alloc_valid && (arb_trk_alloc_idx == trk_idx_t'(trk))),
+        .alloc_req          (arb_trk_alloc_req),
+        .start_valid        (dec_trk_start_s4.valid && (dec_trk_start_s4.trk == trk_idx_t'(trk))),
+        .start              (dec_trk_start_s4),
+        .replay_recheck     (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
+        .wake               (haz_trk_wake[trk]),
+        .inherit_valid      (inherit[trk]),
+        .inherit_way        (released_way_q),
+        .release_valid      (release_any),
+        .release_set        (release_set),
+        .rerun_taken        (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
+        .link_up            (regs_trk_cfg.link_up),
+        .valid              (entry_valid[trk]),
+        .req                (entry_req[trk]),
+        .set                (entry_set[trk]),
+        .rerun_req          (entry_rerun[trk]),
+        .s1_set             (sf_op_s1.set),
+        .locked_ways        (entry_locked[trk]),
+        .lock               (entry_lock[trk]),
+        .lock_way           (entry_lock_way[trk]),
+        .snp_done_valid     (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
+        .snp_done           (snp_trk_done),
+        .snp_done_data_ports(snp_trk_data_ports),
+        .snp_req_valid      (entry_snp[trk]),
+        .snp_req            (entry_snp_req[trk]),
+        .snp_req_taken      (snp_taken && (snp_idx == trk_slot_t'(trk))),
+        .rd_req_valid       (entry_rd[trk]),
+        .rd_taken           (rd_grant[trk]),
+        .rd_done_valid      (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
+        .rd_done_err        (mem_trk_rd_done.err),
+        .wr_req_valid       (entry_wr[trk]),
+        .wr_line            (entry_wr_line[trk]),
+        .wr_taken           (wr_taken && (wr_idx == trk_slot_t'(trk))),
+        .wr_done_valid      (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
+        .dat_valid          (dat_ok && (dat_slot == trk_slot_t'(trk))),
+        .dat                (dp_trk_dat),
+        .lb_open_snoop      (entry_lb_open_snoop[trk]),
+        .lb_open_write      (entry_lb_open_write[trk]),
+        .lb_beats           (entry_lb_beats[trk]),
+        .snoop_due          (entry_snoop_due[trk]),
+        .write_due          (entry_write_due[trk]),
+        .dat_claim          (check_ok && (check_slot == trk_slot_t'(trk))),
+        .wr_cfg             (entry_wr_cfg[trk]),
+        .send_req_valid     (entry_send[trk]),
+        .send_req           (entry_send_req[trk]),
+        .send_taken         (send_grant[trk]),
+        .send_done_valid    (dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
+        .rsp_req_valid      (entry_rsp[trk]),
+        .rsp_req            (entry_rsp_req[trk]),
+        .rsp_taken          (rsp_grant[trk]),
+        .ack_wait           (entry_ack_wait[trk]),
+        .ack_valid          (ack_here),
+        .release_req        (entry_release[trk]),
+        .release_taken      (release_grant[trk]),
+        .vic_done_req       (entry_vic_done[trk]),
+        .vic_done_taken     (vic_grant[trk]),
+        .busy               (entry_busy[trk]),
+        .flow_active        (entry_active[trk]),
+        .own_snp_wait       (entry_own_snp_wait[trk]),
+        .go_wait            (entry_go_wait[trk]),
+        .write_open         (entry_write_open[trk]),
+        .own_xfer_open      (entry_own_xfer[trk]),
+        .vic_xfer_open      (entry_vic_xfer[trk]),
+        .event_pending      (entry_pending[trk]),
+        .grant              (entry_grant[trk])
     );
   end
 

@@ -23,6 +23,7 @@ module ihn_tracker_entry
     input  logic       release_valid,
     input  set_t       release_set,
     input  logic       rerun_taken,
+    input  cport_vec_t link_up,         // a port whose link is down is answered for
     output logic       valid,
     output creq_t      req,
     output set_t       set,
@@ -37,8 +38,9 @@ module ihn_tracker_entry
     // Snoops
     input  logic         snp_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  snp_summary_t snp_done,        // the flows need only the data flag
+    input  snp_summary_t snp_done,             // the flows need only the data flag
     // verilator lint_on UNUSEDSIGNAL
+    input  cport_vec_t   snp_done_data_ports,
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -61,6 +63,10 @@ module ihn_tracker_entry
     output logic                lb_open_snoop,
     output logic                lb_open_write,
     output logic          [1:0] lb_beats,
+    output cport_vec_t          snoop_due,       // ports whose snoop data may still come
+    output logic                write_due,       // write data of the requester after GO
+    input  logic                dat_claim,       // a beat passed the check in this cycle
+    output dp_wr_cfg_t          wr_cfg,
     output logic                send_req_valid,
     output dp_send_t            send_req,
     input  logic                send_taken,
@@ -83,6 +89,8 @@ module ihn_tracker_entry
     output cport_vec_t busy,
     output logic       flow_active,
     output logic       own_snp_wait,
+    output logic       go_wait,
+    output logic       write_open,
     output logic       own_xfer_open,
     output logic       vic_xfer_open,
     output logic       event_pending,
@@ -112,6 +120,11 @@ module ihn_tracker_entry
     logic        rsp_need;
     rsp_out_e    rsp_kind;
     logic        wb_wait;       // go-ahead sent, write data expected
+    logic        go_need;       // write or atomic GO still to send
+    logic        comp_need;     // COMP sent when every event is done
+    logic        old_dirty;     // dirty snoop data under the write data
+    cport_vec_t  data_ports;    // ports that answered the current snoop with data
+    logic [1:0]  lb_claims;     // beats passed by the check
     logic        wr_need;
     logic        wr_pend;
     logic        wr_vic;        // the memory write is the victim's line
@@ -144,9 +157,27 @@ module ihn_tracker_entry
   assign src_vec = (req_q.src < port_idx_t'(NUM_CPORTS)) ? (cport_vec_t'(1) << req_q.src) : '0;
   assign beats_done = (ctl_q.lb_beats == 2'b11);
 
+  // FORCED COMPLETION
+  // A port whose link went down answers nothing more. Its acknowledge counts as
+  // received, its write data as cancelled, and snoop data it still owed is given up.
+  logic src_down;
+  logic own_data_lost;
+  logic vic_data_lost;
+  logic write_flow;
+
+  assign src_down = |(src_vec & ~link_up);
+  assign own_data_lost = !ctl_q.lb_vic && ctl_q.own_data && !beats_done
+      && ((ctl_q.data_ports & link_up) == '0);
+  assign vic_data_lost = ctl_q.lb_vic && ctl_q.vic_data && !beats_done
+      && ((ctl_q.data_ports & link_up) == '0);
+  assign write_flow = ctl_q.flow inside {FLOW_WRITE, FLOW_ATOMIC};
+
   // REQUESTS OUT
   logic drain_done;
   logic vic_xfer_done;
+  logic go_ready;
+  logic comp_ready;
+  logic quiet;  // nothing outstanding but acknowledges and responses
 
   assign lb_open_snoop = ctl_q.active && (ctl_q.lb_vic ? ((ctl_q.vic_snp_pend && snoop_returns_data(
       ctl_q.vic_op
@@ -154,6 +185,47 @@ module ihn_tracker_entry
       ((ctl_q.snp_pend && ctl_q.snp_data) || (ctl_q.own_data && !beats_done)));
   assign lb_open_write = ctl_q.wb_wait;
   assign lb_beats = ctl_q.lb_beats;
+
+  // Beats the check may still pass
+  always_comb begin
+    snoop_due = '0;
+    if (ctl_q.active && (ctl_q.lb_claims != 2'd2)) begin
+      if (ctl_q.lb_vic) begin
+        if (ctl_q.vic_snp_pend && snoop_returns_data(ctl_q.vic_op)) begin
+          snoop_due = snoop_due | ctl_q.vic_targets;
+        end
+        if (ctl_q.vic_data && !beats_done) begin
+          snoop_due = snoop_due | ctl_q.data_ports;
+        end
+      end else begin
+        if (ctl_q.snp_pend && ctl_q.snp_data) begin
+          snoop_due = snoop_due | ctl_q.snp_targets;
+        end
+        if (ctl_q.own_data && !beats_done) begin
+          snoop_due = snoop_due | ctl_q.data_ports;
+        end
+      end
+    end
+  end
+
+  assign write_due = ctl_q.wb_wait && (ctl_q.lb_claims != 2'd2);
+
+  // Write mode sent with GO
+  always_comb begin
+    wr_cfg = '0;
+    wr_cfg.trk = trk_idx_t'(INDEX);
+    wr_cfg.mode = DPW_PLAIN;
+    if (ctl_q.flow == FLOW_ATOMIC) begin
+      wr_cfg.mode = DPW_ATOMIC;
+    end else if ((ctl_q.flow == FLOW_WRITE) && ctl_q.own_data && ctl_q.lb_dirty) begin
+      wr_cfg.mode = DPW_MERGE;
+    end
+    wr_cfg.old_rbuf = !ctl_q.own_data;
+    wr_cfg.full_line = ctl_q.own_data && ctl_q.lb_dirty;
+    wr_cfg.amo = req_q.amo;
+    wr_cfg.size = req_q.size;
+    wr_cfg.offset = req_q.addr[LINE_OFFSET_W-1:0];
+  end
 
   // The victim may use the line buffer only when the own data has left it
   assign drain_done = !ctl_q.snp_pend
@@ -186,9 +258,20 @@ module ihn_tracker_entry
           err: !ctl_q.own_data && ctl_q.rd_err
       };
 
-  assign rsp_req_valid = ctl_q.rsp_need && !((ctl_q.rsp_kind == RSPO_GRANT) && ctl_q.snp_pend);
+  // GO waits for every snoop, for snoop data in the buffer and, for an atomic,
+  // for the old line to have left
+  assign quiet = !ctl_q.snp_pend && !lb_open_snoop && !ctl_q.send_need && !ctl_q.send_pend
+      && !ctl_q.rd_need && !ctl_q.rd_pend;
+  assign go_ready = ctl_q.go_need && quiet;
+  assign comp_ready = ctl_q.comp_need && !ctl_q.go_need && !ctl_q.wb_wait && quiet
+      && !ctl_q.wr_need && !ctl_q.wr_pend;
+  assign go_wait = ctl_q.go_need;
+  assign write_open = ctl_q.wb_wait;
+
+  assign rsp_req_valid = (ctl_q.rsp_need && !((ctl_q.rsp_kind == RSPO_GRANT) && ctl_q.snp_pend))
+      || go_ready || comp_ready;
   assign rsp_req = '{
-          kind: ctl_q.rsp_kind,
+          kind: ctl_q.rsp_need ? ctl_q.rsp_kind : (ctl_q.go_need ? RSPO_GO : RSPO_COMP),
           txn: req_q.txn,
           state: (ctl_q.rsp_kind == RSPO_GRANT) ? ctl_q.grant : ST_I,
           htag: '{slice: slice_idx_t'(SLICE_ID), trk: trk_idx_t'(INDEX)},
@@ -201,7 +284,8 @@ module ihn_tracker_entry
 
   assign event_pending = ctl_q.snp_pend || ctl_q.rd_need || ctl_q.rd_pend || ctl_q.send_need
       || ctl_q.send_pend || ctl_q.ack_pend || ctl_q.rsp_need || ctl_q.wb_wait || ctl_q.wr_need
-      || ctl_q.wr_pend || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done);
+      || ctl_q.wr_pend || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done) || ctl_q.go_need
+      || ctl_q.comp_need;
 
   assign release_req = ctl_q.active && !event_pending && !ctl_q.rerun && !ctl_q.replay;
 
@@ -216,14 +300,16 @@ module ihn_tracker_entry
 
   always_comb begin
     busy = '0;
-    if (ctl_q.ack_pend || ctl_q.wb_wait) begin
+    // Write data and acknowledges still to come from the requester
+    if (ctl_q.ack_pend || ctl_q.wb_wait || ctl_q.go_need || ctl_q.send_need || ctl_q.send_pend
+        || (ctl_q.rsp_need && (ctl_q.rsp_kind inside {RSPO_GO, RSPO_GRANT}))) begin
       busy = busy | src_vec;
     end
     if (!ctl_q.lb_vic && ctl_q.own_data && !beats_done) begin
-      busy = busy | ctl_q.snp_targets;
+      busy = busy | ctl_q.data_ports;
     end
     if (ctl_q.lb_vic && ctl_q.vic_data && !beats_done) begin
-      busy = busy | ctl_q.vic_targets;
+      busy = busy | ctl_q.data_ports;
     end
   end
 
@@ -262,9 +348,12 @@ module ihn_tracker_entry
       ctl_d.rd_full = 1'b0;
       ctl_d.rd_err = 1'b0;
       ctl_d.send_need = (start.flow == FLOW_READ);
+      if (start.flow == FLOW_ATOMIC) begin
+        ctl_d.send_need = 1'b1;
+      end
       ctl_d.send_pend = 1'b0;
-      ctl_d.ack_pend = 1'b0;
-      ctl_d.rsp_need = start.flow inside {FLOW_UPGRADE, FLOW_WRITE_BACK, FLOW_EVICT, FLOW_REFUSE};
+      ctl_d.ack_pend  = 1'b0;
+      ctl_d.rsp_need  = start.flow inside {FLOW_UPGRADE, FLOW_WRITE_BACK, FLOW_EVICT, FLOW_REFUSE};
       case (start.flow)
         FLOW_UPGRADE:    ctl_d.rsp_kind = RSPO_GRANT;
         FLOW_WRITE_BACK: ctl_d.rsp_kind = RSPO_GO;
@@ -272,6 +361,11 @@ module ihn_tracker_entry
         default:         ctl_d.rsp_kind = RSPO_ERR;
       endcase
       ctl_d.wb_wait = 1'b0;
+      ctl_d.go_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC};
+      ctl_d.comp_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC, FLOW_MAINT};
+      ctl_d.old_dirty = 1'b0;
+      ctl_d.data_ports = '0;
+      ctl_d.lb_claims = '0;
       ctl_d.wr_need = 1'b0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
@@ -307,7 +401,7 @@ module ihn_tracker_entry
     end
 
     // Responses leave before the events that queue the next one
-    if (rsp_taken) begin
+    if (rsp_taken && ctl_q.rsp_need) begin
       ctl_d.rsp_need = 1'b0;
       if (ctl_q.rsp_kind == RSPO_GO) begin
         ctl_d.wb_wait = 1'b1;
@@ -315,20 +409,62 @@ module ihn_tracker_entry
       if (ctl_q.rsp_kind == RSPO_GRANT) begin
         ctl_d.ack_pend = 1'b1;
       end
+    end else if (rsp_taken && ctl_q.go_need) begin
+      // The buffer now takes the write data, merged over any old line in it
+      ctl_d.go_need   = 1'b0;
+      ctl_d.wb_wait   = 1'b1;
+      ctl_d.old_dirty = ctl_q.own_data && ctl_q.lb_dirty;
+      ctl_d.own_data  = 1'b0;
+      ctl_d.lb_beats  = '0;
+      ctl_d.lb_claims = '0;
+      ctl_d.lb_dirty  = 1'b0;
+      ctl_d.lb_cancel = 1'b0;
+    end else if (rsp_taken) begin
+      ctl_d.comp_need = 1'b0;
     end
 
     // Snoop answers, taken after the start so an empty snoop may finish at once
     if (snp_done_valid) begin
+      ctl_d.data_ports = snp_done_data_ports;
       if (ctl_d.vic_snp_pend) begin
         ctl_d.vic_snp_pend = 1'b0;
         ctl_d.vic_data = snp_done.data;
       end else begin
         ctl_d.snp_pend = 1'b0;
         ctl_d.own_data = snp_done.data;
-        if (ctl_d.snp_data && !snp_done.data && (ctl_d.flow == FLOW_READ)) begin
+        if (ctl_d.snp_data && !snp_done.data && (ctl_d.flow inside {FLOW_READ, FLOW_ATOMIC})) begin
           ctl_d.rd_need = 1'b1;
         end
       end
+      // Beats taken before an answer without data were never owed
+      if (!snp_done.data) begin
+        ctl_d.lb_beats  = '0;
+        ctl_d.lb_claims = '0;
+        ctl_d.lb_dirty  = 1'b0;
+      end
+    end
+
+    // Snoop data given up when its port went down
+    if (own_data_lost) begin
+      ctl_d.own_data   = 1'b0;
+      ctl_d.data_ports = '0;
+      ctl_d.lb_beats   = '0;
+      ctl_d.lb_claims  = '0;
+      ctl_d.lb_dirty   = 1'b0;
+      if ((ctl_q.flow inside {FLOW_READ, FLOW_ATOMIC}) && !ctl_q.rd_pend && !ctl_q.rd_full) begin
+        ctl_d.rd_need = 1'b1;
+      end
+    end
+    if (vic_data_lost) begin
+      ctl_d.vic_data   = 1'b0;
+      ctl_d.data_ports = '0;
+      ctl_d.lb_beats   = '0;
+      ctl_d.lb_claims  = '0;
+      ctl_d.lb_dirty   = 1'b0;
+    end
+
+    if (dat_claim && (ctl_q.lb_claims != 2'd2)) begin
+      ctl_d.lb_claims = ctl_q.lb_claims + 2'd1;
     end
 
     // Memory read
@@ -348,7 +484,12 @@ module ihn_tracker_entry
       ctl_d.lb_dirty = ctl_q.lb_dirty | dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
       if (ctl_d.lb_beats == 2'b11) begin
-        if (ctl_q.wb_wait) begin
+        if (ctl_q.wb_wait && write_flow) begin
+          // Write unique and atomic data always goes to memory
+          ctl_d.wb_wait = 1'b0;
+          ctl_d.wr_need = 1'b1;
+          ctl_d.wr_vic  = 1'b0;
+        end else if (ctl_q.wb_wait) begin
           // Write-back data goes to memory unless a snoop took it first
           ctl_d.wb_wait = 1'b0;
           if (ctl_d.lb_dirty && !ctl_d.lb_cancel) begin
@@ -358,7 +499,8 @@ module ihn_tracker_entry
             ctl_d.rsp_need = 1'b1;
             ctl_d.rsp_kind = RSPO_COMP;
           end
-        end else if (ctl_d.lb_dirty) begin
+        end else if (ctl_d.lb_dirty && !write_flow) begin
+          // Dirty data under a write or an atomic goes out with the new bytes
           ctl_d.wr_need = 1'b1;
           ctl_d.wr_vic  = ctl_q.lb_vic;
         end
@@ -395,6 +537,24 @@ module ihn_tracker_entry
       ctl_d.ack_pend = 1'b0;
     end
 
+    // Requester gone: its acknowledge counts as received and its write data as
+    // cancelled, and dirty snoop data in the buffer still goes to memory
+    if (src_down && ctl_q.ack_pend) begin
+      ctl_d.ack_pend = 1'b0;
+    end
+    if (src_down && ctl_q.wb_wait) begin
+      ctl_d.wb_wait   = 1'b0;
+      ctl_d.lb_beats  = '0;
+      ctl_d.lb_claims = '0;
+      if (!write_flow) begin
+        ctl_d.rsp_need = 1'b1;
+        ctl_d.rsp_kind = RSPO_COMP;
+      end else if (ctl_q.old_dirty) begin
+        ctl_d.wr_need = 1'b1;
+        ctl_d.wr_vic  = 1'b0;
+      end
+    end
+
     // Victim back-invalidation issued after the own data drained
     if (snp_req_taken) begin
       ctl_d.vic_snp_need = 1'b0;
@@ -416,7 +576,8 @@ module ihn_tracker_entry
   assign ctl_en = alloc_valid || start_valid || wake || rerun_taken || rsp_taken || snp_done_valid
       || rd_taken || rd_done_valid || dat_valid || wr_taken || wr_done_valid || send_taken
       || send_done_valid || ack_valid || snp_req_taken || vic_done_taken || release_taken
-      || (ctl_q.replay && (release_valid || replay_recheck));
+      || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || own_data_lost
+      || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

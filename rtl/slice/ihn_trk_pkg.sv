@@ -4,13 +4,16 @@ package ihn_trk_pkg;
   import ihn_pkg::*;
 
   // FLOWS
-  typedef enum logic [2:0] {
-    FLOW_READ       = 3'd0,  // data grant, or data only when the grant is I
-    FLOW_UPGRADE    = 3'd1,  // dataless unique grant after the invalidations
-    FLOW_WRITE_BACK = 3'd2,
-    FLOW_EVICT      = 3'd3,
-    FLOW_REFUSE     = 3'd4,  // error response, nothing else
-    FLOW_REPLAY     = 3'd5   // every way locked, rerun after a release in the set
+  typedef enum logic [3:0] {
+    FLOW_READ       = 4'd0,  // data grant, or data only when the grant is I
+    FLOW_UPGRADE    = 4'd1,  // dataless unique grant after the invalidations
+    FLOW_WRITE_BACK = 4'd2,
+    FLOW_EVICT      = 4'd3,
+    FLOW_REFUSE     = 4'd4,  // error response, nothing else
+    FLOW_REPLAY     = 4'd5,  // every way locked, rerun after a release in the set
+    FLOW_WRITE      = 4'd6,  // write unique: GO after the snoops, COMP after B
+    FLOW_ATOMIC     = 4'd7,  // old line to the requester, then GO, operand and write
+    FLOW_MAINT      = 4'd8   // clean or invalidate: snoops, dirty data written, COMP
   } flow_e;
 
   // START RECORD

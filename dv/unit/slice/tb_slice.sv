@@ -142,6 +142,7 @@ module tb_slice;
       cfg.policy[port] = port_policy(port);
     end
     cfg.domain = '1;
+    cfg.link_up = '1;
     cfg.reserve[3] = trk_count_t'(NUM_TRK / 8);
     cfg.reserve[2] = trk_count_t'(NUM_TRK / 16);
     cfg.reserve[1] = trk_count_t'(NUM_TRK / 16);
@@ -272,6 +273,13 @@ module tb_slice;
     bit          data_ok;
     bit          got_grant;
     bit          got_data;
+    bit          got_go;
+    longint      go_cycle;
+    longint      data_cycle;
+    amo_e        amo;
+    logic [2:0]  size;
+    logic [5:0]  offset;
+    byte_en_t    wr_en[2];  // byte enables of a partial write
   } txn_rec_t;
 
   txn_rec_t txns[NUM_PORTS][TXNS];
@@ -285,6 +293,12 @@ module tb_slice;
   // Channels into the slice
   rsp_in_t rsp_queue[NUM_CPORTS][$];
   dat_in_t dat_queue[$];
+  int unsigned dat_src_queue[$];  // source port of each queued beat
+  bit hold_write[NUM_PORTS];  // write data of the port is held back
+
+  // Operand of atomics and bytes of partial writes
+  data_t operand_data = {8{32'h0123_4567}};
+  longint comp_cycle[key_t];  // last COMP per port and line
 
   // Snoops waiting for their answer
   typedef struct {
@@ -331,6 +345,28 @@ module tb_slice;
     void'($value$plusargs("random_cycles=%d", random_cycles));
   end
 
+  dat_in_t held_dat[NUM_PORTS][$];
+
+  function automatic void push_dat(int src, dat_in_t beat);
+    if (beat.kind == DATI_WRITE && hold_write[src]) begin
+      held_dat[src].push_back(beat);
+      return;
+    end
+    dat_queue.push_back(beat);
+    dat_src_queue.push_back(src);
+  endfunction
+
+  function automatic void release_writes(int src, bit drop);
+    hold_write[src] = 0;
+    while (held_dat[src].size() > 0) begin
+      dat_in_t beat;
+      beat = held_dat[src].pop_front();
+      if (!drop) begin
+        push_dat(src, beat);
+      end
+    end
+  endfunction
+
   // REQUEST ISSUE
   function automatic int unsigned issue(int port, op_e op, line_addr_t line, qos_t qos = 0);
     int unsigned txn;
@@ -358,7 +394,14 @@ module tb_slice;
         state: ST_I,
         data_ok: 1,
         got_grant: 0,
-        got_data: 0
+        got_data: 0,
+        got_go: 0,
+        go_cycle: -1,
+        data_cycle: -1,
+        amo: AMO_SWAP,
+        size: 3'd3,
+        offset: '0,
+        wr_en: '{default: '1}
     };
     outstanding[port]++;
     key = port_key(port, line);
@@ -385,6 +428,19 @@ module tb_slice;
     request.granted = 1'b0;
     request.size = 3'd6;
     req_queue[port].push_back(request);
+    return txn;
+  endfunction
+
+  function automatic int unsigned issue_amo(int port, line_addr_t line, logic [5:0] offset,
+                                            logic [2:0] size, amo_e amo);
+    int unsigned txn;
+    txn = issue(port, OP_ATOMIC, line);
+    txns[port][txn].amo = amo;
+    txns[port][txn].size = size;
+    txns[port][txn].offset = offset;
+    req_queue[port][$].addr = {line, offset};
+    req_queue[port][$].size = size;
+    req_queue[port][$].amo = amo;
     return txn;
   endfunction
 
@@ -491,22 +547,37 @@ module tb_slice;
       end
       RSPO_GO: begin
         line_addr_t line;
-        check(txns[port][txn].valid && txns[port][txn].op == OP_WRITE_BACK, $sformatf(
-              "port %0d go-ahead for txn %0d", port, txn));
+        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_WRITE_FULL,
+              OP_WRITE_PARTIAL, OP_ATOMIC}), $sformatf("port %0d go-ahead for txn %0d", port, txn));
         line = txns[port][txn].line;
         key  = port_key(port, line);
+        txns[port][txn].got_go = 1;
+        txns[port][txn].go_cycle = cycle;
+        if (txns[port][txn].op != OP_WRITE_BACK) begin
+          write_data(port, txn, msg.htag);
+          return;
+        end
         if (wb_cancel[key]) begin
           wb_cancelled++;
         end
         for (int beat = 0; beat < BEATS; beat++) begin
-          dat_queue.push_back('{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
-                              cancel: wb_cancel[key], byte_en: '1,
-                              data: make_data(line, beat[0], wb_ver[key])});
+          push_dat(port, '{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
+                           cancel: wb_cancel[key], byte_en: '1,
+                           data: make_data(line, beat[0], wb_ver[key])});
         end
       end
       RSPO_COMP: begin
-        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_EVICT}),
-              $sformatf("port %0d completion for txn %0d", port, txn));
+        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_EVICT,
+              OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_SHARED, OP_CLEAN_INVALID,
+              OP_MAKE_INVALID}), $sformatf("port %0d completion for txn %0d", port, txn));
+        comp_cycle[port_key(port, txns[port][txn].line)] = cycle;
+        if (txns[port][txn].op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL}) begin
+          check(txns[port][txn].got_go, $sformatf("port %0d write completed without GO", port));
+        end
+        if (txns[port][txn].op == OP_ATOMIC) begin
+          check(txns[port][txn].got_go && txns[port][txn].got_data, $sformatf(
+                "port %0d atomic completed without its old line and GO", port));
+        end
         if (txns[port][txn].op == OP_WRITE_BACK) begin
           key = port_key(port, txns[port][txn].line);
           wb_pending.delete(key);
@@ -514,9 +585,10 @@ module tb_slice;
         finish_txn(port, txn);
       end
       RSPO_ERR: begin
+        // Only a caching request from outside the domain is refused
         check(
-            txns[port][txn].valid && !(txns[port][txn].op inside {OP_READ_SHARED, OP_READ_UNIQUE,
-              OP_READ_ONCE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT}),
+            txns[port][txn].valid && (txns[port][txn].op inside {OP_READ_SHARED, OP_READ_UNIQUE,
+              OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT}) && (port >= NUM_CPORTS || !cfg.domain[port]),
             $sformatf("port %0d refused txn %0d", port, txn));
         refused++;
         finish_txn(port, txn);
@@ -609,6 +681,10 @@ module tb_slice;
     last_data_cycle[port_key(port, line)] = cycle;
     case (op)
       OP_READ_ONCE: check(state == ST_I, $sformatf("read once granted %s", state.name()));
+      OP_ATOMIC: begin
+        check(state == ST_I, $sformatf("atomic old line granted %s", state.name()));
+        check(!txns[port][txn].got_go, $sformatf("port %0d atomic GO before its old line", port));
+      end
       OP_READ_UNIQUE, OP_CLEAN_UNIQUE:
       check(state == ST_UC, $sformatf("port %0d unique read granted %s", port, state.name()));
       OP_READ_SHARED: begin
@@ -636,7 +712,56 @@ module tb_slice;
       end
     end
     txns[port][txn].got_data = 1;
-    finish_txn(port, txn);
+    txns[port][txn].data_cycle = cycle;
+    // An atomic finishes with its COMP
+    if (op != OP_ATOMIC) begin
+      finish_txn(port, txn);
+    end
+  endfunction
+
+  // Write data after GO: a whole new version for a full write, the marked bytes of
+  // a new version for a partial write, the operand for an atomic
+  function automatic void write_data(int port, int unsigned txn, htag_t htag);
+    line_addr_t line;
+    int unsigned version;
+    line = txns[port][txn].line;
+    if (txns[port][txn].op == OP_ATOMIC) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        push_dat(port, '{kind: DATI_WRITE, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                         byte_en: operand_enables(txns[port][txn].offset, txns[port][txn].size,
+                                                  beat[0]), data: operand_data});
+      end
+      return;
+    end
+    version = gold_of(line) + 1;
+    gold[key_t'(line)] = version;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      push_dat(port, '{kind: DATI_WRITE, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                       byte_en: txns[port][txn].wr_en[beat], data: make_data(line, beat[0], version)});
+    end
+  endfunction
+
+  function automatic byte_en_t operand_enables(logic [5:0] offset, logic [2:0] size, logic beat);
+    byte_en_t enables;
+    enables = '0;
+    if (offset[5] == beat) begin
+      for (int i = 0; i < (1 << size); i++) begin
+        enables[int'(offset[4:0])+i] = 1'b1;
+      end
+    end
+    return enables;
+  endfunction
+
+  function automatic bit discard_ok(line_addr_t line);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (txns[port][txn].valid && txns[port][txn].line == line
+            && (txns[port][txn].op inside {OP_WRITE_FULL, OP_MAKE_INVALID})) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   // SNOOP ANSWERS
@@ -682,7 +807,8 @@ module tb_slice;
           version = cver[key];
           dirty = (state == ST_UD);
           if (msg.op == SNP_INVALID) begin
-            check(state != ST_UD, $sformatf(
+            // Only a full write or a make-invalid may discard dirty data
+            check(state != ST_UD || discard_ok(line), $sformatf(
                   "port %0d invalidated dirty line %h without data", port, line));
             next  = ST_I;
             dirty = 0;
@@ -714,8 +840,8 @@ module tb_slice;
                               dirty: dirty, keep: keep});
     if (data) begin
       for (int beat = 0; beat < BEATS; beat++) begin
-        dat_queue.push_back('{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: dirty,
-                            cancel: 1'b0, byte_en: '1, data: make_data(line, beat[0], version)});
+        push_dat(port, '{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: dirty,
+                         cancel: 1'b0, byte_en: '1, data: make_data(line, beat[0], version)});
       end
     end
   endfunction
@@ -831,6 +957,7 @@ module tb_slice;
     end
     if (dat_in_valid) begin
       void'(dat_queue.pop_front());
+      void'(dat_src_queue.pop_front());
     end
 
     // Outbound responses and data
@@ -1121,7 +1248,7 @@ module tb_slice;
   // FLOW STATISTICS
   // Counts of the flow starts, read from the decide stage's record, so a run shows
   // which paths it has covered.
-  int unsigned flow_count[8];
+  int unsigned flow_count[16];
   int unsigned lost_lookups = 0;
   int unsigned victims = 0;
   int unsigned deferred_victims = 0;
@@ -1150,6 +1277,8 @@ module tb_slice;
     $display("%s: reads %0d, upgrades %0d, write-backs %0d, evicts %0d, refused %0d, replays %0d",
              what, flow_count[0], flow_count[1], flow_count[2], flow_count[3], flow_count[4],
              flow_count[5]);
+    $display("%s: writes %0d, atomics %0d, maintenance %0d", what, flow_count[6], flow_count[7],
+             flow_count[8]);
     $display("%s: victims %0d (%0d after a broadcast), lost-set lookups %0d, reruns %0d", what,
              victims, deferred_victims, lost_lookups, reruns);
   endfunction
@@ -1523,8 +1652,8 @@ module tb_slice;
     rsp_queue[1].push_back('{kind: RSPI_SNP_RESP, htag: stray, had_line: 1, data: 0, dirty: 0,
                            keep: 0});
     wait_cycles(4);
-    dat_queue.push_back('{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
-                        byte_en: '1, data: '0});
+    push_dat(3, '{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
+                  byte_en: '1, data: '0});
     wait_cycles(4);
     expect_tag_errors = 0;
     check(tag_errors.size() == 3, $sformatf(
@@ -1546,7 +1675,7 @@ module tb_slice;
   int unsigned pool_tags = 22;
   int unsigned max_outstanding = 4;
   int unsigned issue_pct = 30;
-  int unsigned refuse_pct = 0;
+  int unsigned noncaching_pct = 0;
   int unsigned ue_pct = 0;  // per mille per cycle
 
   function automatic line_addr_t pool_line();
@@ -1562,7 +1691,7 @@ module tb_slice;
     pick = $urandom % 100;
     if (port >= NUM_CPORTS) begin
       if (outstanding[port] < 2) begin
-        void'(issue(port, OP_READ_ONCE, line, qos_t'($urandom)));
+        void'(issue(port, (pick < 70) ? OP_READ_ONCE : OP_WRITE_FULL, line, qos_t'($urandom)));
       end
       return;
     end
@@ -1573,15 +1702,10 @@ module tb_slice;
         )) begin
       return;
     end
-    if (($urandom % 100) < refuse_pct) begin
-      op_e later_ops[5] = '{
-          OP_WRITE_FULL,
-          OP_WRITE_PARTIAL,
-          OP_ATOMIC,
-          OP_CLEAN_SHARED,
-          OP_MAKE_INVALID
-      };
-      void'(issue(port, later_ops[$urandom%5], line, qos_t'($urandom)));
+    // Non-caching writes and maintenance for lines the port does not hold
+    if ((($urandom % 100) < noncaching_pct) && state_of(port, line) == ST_I) begin
+      op_e noncaching_ops[3] = '{OP_WRITE_FULL, OP_CLEAN_SHARED, OP_CLEAN_INVALID};
+      void'(issue(port, noncaching_ops[$urandom%3], line, qos_t'($urandom)));
       return;
     end
     case (state_of(
@@ -1657,14 +1781,17 @@ module tb_slice;
     check(done_count - done > cycles / 20, $sformatf("%s: too few requests completed", what));
   endtask
 
-  // Refused requests get an error response and free their tracker
+  // Caching requests from an I/O port or from outside the domain get an error
+  // response and free their tracker
   task automatic test_refused();
     int unsigned refused_before;
     refused_before = refused;
-    run(0, OP_ATOMIC, make_line(15, 'h800));
-    run(1, OP_WRITE_FULL, make_line(15, 'h801));
-    run(6, OP_WRITE_PARTIAL, make_line(15, 'h802));
-    run(3, OP_CLEAN_INVALID, make_line(15, 'h803));
+    run(6, OP_READ_SHARED, make_line(15, 'h800));
+    run(7, OP_READ_UNIQUE, make_line(15, 'h801));
+    cfg.domain[3] = 1'b0;
+    run(3, OP_READ_SHARED, make_line(15, 'h802));
+    run(3, OP_READ_UNIQUE, make_line(15, 'h803));
+    cfg.domain[3] = 1'b1;
     check(refused - refused_before == 4, "refused requests not answered with an error");
     quiesce("refused");
   endtask
@@ -1697,7 +1824,7 @@ module tb_slice;
     mem_lat_max = 60;
     out_ready_pct = 80;
     ar_ready_pct = 90;
-    refuse_pct = 2;
+    noncaching_pct = 4;
     test_random("random traffic", random_cycles);
 
     // One hot set with many trackers: chains, replays and retries
