@@ -57,6 +57,9 @@ module ihn_slice
     output slc_status_t  slc_regs_status
 );
 
+  typedef logic [3:0] tag_opcode_t;
+  typedef logic [NUM_CPORTS-1:0][WAY_W:0] exerr_count_t;
+
   // PIPELINE STAGES
   pipe_op_t      arb_sf_op_s0;
   pipe_op_t      sf_op_s1;
@@ -166,6 +169,17 @@ module ihn_slice
   logic          trk_regs_tag_err;
   port_idx_t     trk_regs_tag_err_port;
   logic          trk_regs_tag_err_dat;
+  htag_t         trk_regs_tag_err_htag;
+  port_vec_t     trk_regs_tag_err_ports;
+  htag_t         snp_regs_err_htag;
+  cport_vec_t    snp_regs_err_ports;
+  cport_vec_t    snp_trk_data_ports;
+
+  // TRACKER CHECKS AND EXIT ERRORS
+  logic          dec_regs_exerr;
+  line_addr_t    dec_regs_exerr_line;
+  tag_opcode_t   trk_regs_tag_err_opcode;
+  exerr_count_t  dec_regs_exerr_count;
 
   ihn_arb #(
       .SLICE_ID(SLICE_ID)
@@ -249,6 +263,9 @@ module ihn_slice
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_dec_cfg           (regs_slc_cfg),
+      .dec_regs_exerr         (dec_regs_exerr),
+      .dec_regs_exerr_count   (dec_regs_exerr_count),
+      .dec_regs_exerr_line    (dec_regs_exerr_line),
       .haz_dec_sleep_s1       (haz_dec_sleep_s1),
       .sf_op_s3               (sf_op_s3),
       .sf_dec_lookup_s3       (sf_dec_lookup_s3),
@@ -295,6 +312,7 @@ module ihn_slice
       .snp_trk_done_valid       (snp_trk_done_valid),
       .snp_trk_done_idx         (snp_trk_done_idx),
       .snp_trk_done             (snp_trk_done),
+      .snp_trk_data_ports       (snp_trk_data_ports),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -304,8 +322,13 @@ module ihn_slice
       .mem_trk_wr_ready         (mem_trk_wr_ready),
       .mem_trk_wr_done_valid    (mem_trk_wr_done_valid),
       .mem_trk_wr_done          (mem_trk_wr_done),
+      .dp_trk_dat_check_valid   (dp_trk_dat_check_valid),
+      .dp_trk_dat_check         (dp_trk_dat_check),
+      .trk_dp_dat_ok            (trk_dp_dat_ok),
       .dp_trk_dat_valid         (dp_trk_dat_valid),
       .dp_trk_dat               (dp_trk_dat),
+      .trk_dp_wr_cfg_valid      (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg            (trk_dp_wr_cfg),
       .trk_dp_send_valid        (trk_dp_send_valid),
       .trk_dp_send              (trk_dp_send),
       .dp_trk_send_ready        (dp_trk_send_ready),
@@ -319,7 +342,10 @@ module ihn_slice
       .trk_regs_busy            (trk_regs_busy),
       .trk_regs_tag_err         (trk_regs_tag_err),
       .trk_regs_tag_err_port    (trk_regs_tag_err_port),
-      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat)
+      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat),
+      .trk_regs_tag_err_htag    (trk_regs_tag_err_htag),
+      .trk_regs_tag_err_opcode  (trk_regs_tag_err_opcode),
+      .trk_regs_tag_err_ports   (trk_regs_tag_err_ports)
   );
 
   ihn_snoop #(
@@ -328,6 +354,7 @@ module ihn_slice
       .clk                  (clk),
       .rst_n                (rst_n),
       .regs_snp_domain      (regs_slc_cfg.domain),
+      .regs_snp_link_up     (regs_slc_cfg.link_up),
       .dec_snp_valid_s3     (dec_snp_valid_s3),
       .dec_snp_s3           (dec_snp_s3),
       .trk_snp_req_valid    (trk_snp_req_valid),
@@ -341,9 +368,12 @@ module ihn_slice
       .snp_trk_done_valid   (snp_trk_done_valid),
       .snp_trk_done_idx     (snp_trk_done_idx),
       .snp_trk_done         (snp_trk_done),
+      .snp_trk_data_ports   (snp_trk_data_ports),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
+      .snp_regs_err_htag    (snp_regs_err_htag),
+      .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 
@@ -430,18 +460,6 @@ module ihn_slice
       .mem_regs_err_write    (mem_regs_err_write)
   );
 
-  // Every beat is taken and written plain until the trackers check beats and
-  // send write modes.
-  // verilator lint_off UNUSEDSIGNAL
-  logic          dat_check_valid_unused;
-  dp_dat_check_t dat_check_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign dat_check_valid_unused = dp_trk_dat_check_valid;
-  assign dat_check_unused = dp_trk_dat_check;
-  assign trk_dp_dat_ok = 1'b1;
-  assign trk_dp_wr_cfg_valid = 1'b0;
-  assign trk_dp_wr_cfg = '0;
 
   // STATUS TO THE REGISTER BLOCK
   always_comb begin
@@ -466,6 +484,12 @@ module ihn_slice
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
+    slc_regs_status.tag_err_htag = trk_regs_tag_err ? trk_regs_tag_err_htag : snp_regs_err_htag;
+    slc_regs_status.tag_err_opcode = trk_regs_tag_err ? trk_regs_tag_err_opcode : 4'(RSPI_SNP_RESP);
+    slc_regs_status.tag_err_ports = trk_regs_tag_err_ports | port_vec_t'(snp_regs_err_ports);
+    slc_regs_status.exerr = dec_regs_exerr;
+    slc_regs_status.exerr_count = dec_regs_exerr_count;
+    slc_regs_status.exerr_line = dec_regs_exerr_line;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       slc_regs_status.retry_port[port] = arb_trk_rsp_valid && (arb_trk_rsp.kind == RSPO_RETRY)
           && (arb_trk_rsp_port == port_idx_t'(port));
