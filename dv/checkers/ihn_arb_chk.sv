@@ -48,7 +48,12 @@ module ihn_arb_chk
     input logic                              init_done_q,
     input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
     input logic [   FREE_W-1:0]              credit_total,
-    input logic                              use_event_q
+    input logic                              use_event_q,
+    input logic                              sweep_go,
+    input logic                              sweep_pending,
+    input logic                              sweep_urgent,
+    input logic                              sweep_clear,
+    input set_t [3:0]                        sweep_window_q
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -210,7 +215,7 @@ module ihn_arb_chk
   // PIPE OPS
   a_one_op :
   assert property ($onehot0(
-      {arb_trk_alloc_valid, arb_trk_rerun_ready, arb_regs_dbg_ack, arb_regs_lost_clr_ack}
+      {arb_trk_alloc_valid, arb_trk_rerun_ready, arb_regs_dbg_ack, arb_regs_lost_clr_ack, sweep_go}
   ))
   else begin
     failures++;
@@ -218,7 +223,7 @@ module ihn_arb_chk
   end
   a_op_valid :
   assert property (arb_sf_op_s0.valid == (arb_trk_alloc_valid || arb_trk_rerun_ready
-                   || arb_regs_dbg_ack || arb_regs_lost_clr_ack))
+                   || arb_regs_dbg_ack || arb_regs_lost_clr_ack || sweep_go))
   else begin
     failures++;
     $error;
@@ -294,6 +299,34 @@ module ihn_arb_chk
   a_clr_op :
   assert property (arb_regs_lost_clr_ack |-> arb_sf_op_s0.kind == PK_CLEAR_LOST
                    && arb_sf_op_s0.set == regs_arb_lost_clr_req.set)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // EXIT SWEEP
+  a_sweep_op :
+  assert property (sweep_go |-> arb_sf_op_s0.kind == PK_SWEEP
+                   && arb_sf_op_s0.set == sweep_window_q[0] && sweep_pending)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // An overdue sweep step whose set is free takes the slot
+  a_sweep_share :
+  assert property (sweep_urgent && sweep_clear |-> sweep_go)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // Requests and reruns keep out of the sets just ahead of the sweep
+  a_sweep_window :
+  assert property ((arb_trk_alloc_valid || arb_trk_rerun_ready) && sweep_pending
+                   |-> !(arb_sf_op_s0.set inside {sweep_window_q[0], sweep_window_q[1],
+                                                 sweep_window_q[2], sweep_window_q[3]}))
   else begin
     failures++;
     $error;

@@ -13,9 +13,7 @@ module ihn_arb
     output logic  [NUM_PORTS-1:0] arb_xbar_req_ready,
 
     // Configuration and start-up
-    // verilator lint_off UNUSEDSIGNAL
-    input slc_cfg_t regs_arb_cfg,  // the sweep and link fields are not read yet
-    // verilator lint_on UNUSEDSIGNAL
+    input slc_cfg_t regs_arb_cfg,
     input logic     sf_arb_init_done,
 
     // Debug read and lost-flag clear from the registers
@@ -54,7 +52,8 @@ module ihn_arb
     input  pipe_op_t sf_op_s3,
     input  pipe_op_t sf_op_s4,
 
-    output logic arb_regs_retry
+    output logic       arb_regs_retry,
+    output cport_vec_t arb_regs_sweep_done
 );
 
   localparam int unsigned NUM_STAGES = 4;  // s1 to s4 behind the interlock
@@ -69,6 +68,8 @@ module ihn_arb
   localparam int unsigned WAIT_W = 8;  // same width as the age limit
   localparam int unsigned REG_WAIT_W = 2;
   localparam logic [REG_WAIT_W-1:0] REG_WAIT_MAX = '1;  // port or rerun grants a register op waits
+  localparam int unsigned SWEEP_WINDOW = 4;  // sets ahead of the sweep closed to other ops
+  localparam int unsigned SWEEP_LEFT_W = SET_W + 1;
 
   typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [CLASS_W-1:0] class_t;
@@ -85,6 +86,30 @@ module ihn_arb
       init_done_q <= sf_arb_init_done;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // LINK LOSS
+  // A caching port whose link falls is dropped until its link is up again. Its
+  // retried requests are forgotten, its reservations go back to the pool and its
+  // requests are not taken.
+  cport_vec_t link_up_q;
+  cport_vec_t link_lost_q;
+  cport_vec_t link_lost;
+  port_vec_t  port_drop;
+
+  assign link_lost = link_lost_q | (link_up_q & ~regs_arb_cfg.link_up);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q   <= '0;
+      link_lost_q <= '0;
+    end else begin
+      link_up_q   <= regs_arb_cfg.link_up;
+      link_lost_q <= link_lost & ~regs_arb_cfg.link_up;
+    end
+  end
+
+  assign port_drop = port_vec_t'(link_lost);
 
   // ---------------------------------------------------------------------------
   // INTERLOCK
@@ -104,6 +129,20 @@ module ihn_arb
     return busy;
   endfunction
 
+  // Sets the sweep is about to visit
+  logic                   sweep_pending;
+  set_t [SWEEP_WINDOW-1:0] sweep_window_q;
+
+  function automatic logic set_ahead_of_sweep(set_t set, logic pending,
+                                              set_t [SWEEP_WINDOW-1:0] window);
+    logic ahead;
+    ahead = 1'b0;
+    for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
+      ahead = ahead | (pending && window[k] == set);
+    end
+    return ahead;
+  endfunction
+
   // Port requests
   set_t      [NUM_PORTS-1:0] port_set;
   class_t    [NUM_PORTS-1:0] port_class;
@@ -114,8 +153,9 @@ module ihn_arb
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_set[port]   = set_of(line_of(xbar_arb_req[port].addr));
       port_class[port] = xbar_arb_req[port].qos;
-      port_valid[port] = xbar_arb_req_valid[port] && init_done_q;
-      port_clear[port] = !set_in_flight(port_set[port], stage_valid, stage_set);
+      port_valid[port] = xbar_arb_req_valid[port] && init_done_q && !port_drop[port];
+      port_clear[port] = !set_in_flight(port_set[port], stage_valid, stage_set)
+          && !set_ahead_of_sweep(port_set[port], sweep_pending, sweep_window_q);
     end
   end
 
@@ -128,7 +168,8 @@ module ihn_arb
 
   assign rerun_set   = set_of(line_of(trk_arb_rerun_req.addr));
   assign rerun_tag   = tag_of(line_of(trk_arb_rerun_req.addr));
-  assign rerun_clear = !set_in_flight(rerun_set, stage_valid, stage_set);
+  assign rerun_clear = !set_in_flight(rerun_set, stage_valid, stage_set)
+      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window_q);
   assign dbg_clear   = !set_in_flight(regs_arb_dbg_req.set, stage_valid, stage_set);
   assign clr_clear   = !set_in_flight(regs_arb_lost_clr_req.set, stage_valid, stage_set);
 
@@ -345,11 +386,14 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // SLOT SELECTION
-  // Reruns come first, then the register operations, then the ports. A register
-  // operation that has watched REG_WAIT_MAX grants go by stops every other op
-  // until it issues, which may take until its set leaves the pipeline.
+  // Reruns come first, then the register operations, then the ports, and the
+  // sweep takes the slots that are left. A register operation or sweep step that
+  // has watched REG_WAIT_MAX grants go by stops every other op until it issues,
+  // which may take until its set leaves the pipeline. A sweep step and a register
+  // operation that are both overdue issue in that order.
   logic [REG_WAIT_W-1:0] dbg_wait_q;
   logic [REG_WAIT_W-1:0] clr_wait_q;
+  logic [REG_WAIT_W-1:0] sweep_wait_q;
   logic clr_first_q;  // the lost-flag clear goes first when both are ready
   logic dbg_pending;
   logic clr_pending;
@@ -359,6 +403,11 @@ module ihn_arb
   logic dbg_ready;
   logic clr_ready;
   logic pick_clr;
+  logic sweep_clear;
+  logic sweep_ready;
+  logic sweep_urgent;
+  logic sweep_first;
+  logic sweep_go;
   logic rerun_go;
   logic reg_go;
   logic dbg_go;
@@ -394,12 +443,20 @@ module ihn_arb
     end
   end
 
-  assign rerun_go = init_done_q && trk_arb_rerun_valid && rerun_clear && !reg_urgent;
-  assign reg_go = (dbg_ready || clr_ready) && !rerun_go;
+  assign sweep_clear = !set_in_flight(sweep_window_q[0], stage_valid, stage_set);
+  assign sweep_ready = sweep_pending && sweep_clear;
+  assign sweep_urgent = sweep_pending && sweep_wait_q == REG_WAIT_MAX;
+  assign sweep_first = sweep_urgent && sweep_ready;
+
+  assign rerun_go = init_done_q && trk_arb_rerun_valid && rerun_clear && !reg_urgent
+      && !sweep_urgent;
+  assign reg_go = (dbg_ready || clr_ready) && !rerun_go && !sweep_first;
   assign dbg_go = reg_go && !pick_clr;
   assign clr_go = reg_go && pick_clr;
-  assign port_slot = !reg_urgent && !rerun_go && !reg_go;
+  assign port_slot = !reg_urgent && !sweep_urgent && !rerun_go && !reg_go;
   assign port_go = port_slot && port_win_valid && !port_win_blocked;
+  assign sweep_go = sweep_first || (sweep_ready && !sweep_urgent && !reg_urgent && !rerun_go
+      && !reg_go && !port_alloc_go);
 
   always_comb begin
     port_win_req = '0;
@@ -457,6 +514,7 @@ module ihn_arb
       .class_aged  (class_aged),
       .class_admit (credit_admit),
       .rsp_ready   (trk_arb_rsp_ready),
+      .port_drop   (port_drop),
       .credit_fire (credit_fire),
       .credit_port (credit_port),
       .credit_class(credit_class),
@@ -477,6 +535,7 @@ module ihn_arb
   pipe_op_t   port_op;
   pipe_op_t   rerun_op;
   pipe_op_t   reg_op;
+  pipe_op_t   sweep_op;
   line_addr_t port_win_line;
 
   assign port_win_line = line_of(port_win_req.addr);
@@ -498,6 +557,11 @@ module ihn_arb
     rerun_op.set = rerun_set;
     rerun_op.tag = rerun_tag;
 
+    sweep_op = '0;
+    sweep_op.valid = 1'b1;
+    sweep_op.kind = PK_SWEEP;
+    sweep_op.set = sweep_window_q[0];
+
     reg_op = '0;
     reg_op.valid = 1'b1;
     if (pick_clr) begin
@@ -511,7 +575,9 @@ module ihn_arb
   end
 
   always_comb begin
-    if (rerun_go) begin
+    if (sweep_go) begin
+      arb_sf_op_s0 = sweep_op;
+    end else if (rerun_go) begin
       arb_sf_op_s0 = rerun_op;
     end else if (reg_go) begin
       arb_sf_op_s0 = reg_op;
@@ -563,7 +629,6 @@ module ihn_arb
     sf_op_s3,
     sf_op_s4,
     regs_arb_cfg.policy,
-    regs_arb_cfg.domain,
     regs_arb_lost_clr_req.way
   };
 
@@ -636,7 +701,7 @@ module ihn_arb
   logic clr_wait_en;
   logic clr_first_en;
 
-  assign other_go = rerun_go || port_go;
+  assign other_go = rerun_go || port_go || sweep_go;
   assign dbg_wait_en = dbg_go || (dbg_pending && other_go && dbg_wait_q != REG_WAIT_MAX);
   assign clr_wait_en = clr_go || (clr_pending && other_go && clr_wait_q != REG_WAIT_MAX);
   assign clr_first_en = reg_go;
@@ -662,6 +727,115 @@ module ihn_arb
       clr_first_q <= 1'b0;
     end else if (clr_first_en) begin
       clr_first_q <= dbg_go;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EXIT SWEEP
+  // A port joins the sweep one cycle after the register block raises its sweep
+  // bit with the port already out of the domain, so decide has the mask in s3
+  // before the first step. Each joined port then counts NUM_SETS steps of the
+  // shared set pointer, which is a full pass from wherever the pointer stands.
+  cport_vec_t sweep_request;
+  cport_vec_t sweep_request_q;
+  cport_vec_t sweep_joined_q;
+  cport_vec_t sweep_last;  // the step issued now is the last of these ports
+  cport_vec_t [NUM_STAGES-1:0] sweep_last_q;  // last steps in s1 to s4
+  cport_vec_t sweep_done_q;
+  logic [NUM_CPORTS-1:0][SWEEP_LEFT_W-1:0] sweep_left_q;
+  logic sweep_wait_en;
+
+  assign sweep_request = regs_arb_cfg.sweep & ~regs_arb_cfg.domain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_request_q <= '0;
+    end else begin
+      sweep_request_q <= sweep_request;
+    end
+  end
+
+  always_comb begin
+    sweep_pending = 1'b0;
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      sweep_pending = sweep_pending | (sweep_left_q[port] != '0);
+      sweep_last[port] = sweep_go && sweep_left_q[port] == SWEEP_LEFT_W'(1);
+    end
+    sweep_pending = sweep_pending && init_done_q;
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sweep_port
+    logic join_now;
+    logic left_en;
+
+    assign join_now = sweep_request_q[port] && !sweep_joined_q[port];
+    assign left_en = !sweep_request_q[port] || join_now
+        || (sweep_go && sweep_left_q[port] != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_joined_q[port] <= 1'b0;
+      end else begin
+        sweep_joined_q[port] <= sweep_request_q[port];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_left_q[port] <= '0;
+      end else if (left_en) begin
+        if (!sweep_request_q[port]) begin
+          sweep_left_q[port] <= '0;
+        end else if (join_now) begin
+          sweep_left_q[port] <= SWEEP_LEFT_W'(NUM_SETS);
+        end else begin
+          sweep_left_q[port] <= sweep_left_q[port] - SWEEP_LEFT_W'(1);
+        end
+      end
+    end
+
+    // Done once the last step has written its set in s4
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_done_q[port] <= 1'b0;
+      end else if (!sweep_request_q[port] || sweep_last_q[NUM_STAGES-1][port]) begin
+        sweep_done_q[port] <= sweep_request_q[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_last_q <= '0;
+    end else begin
+      sweep_last_q <= {sweep_last_q[NUM_STAGES-2:0], sweep_last};
+    end
+  end
+
+  assign arb_regs_sweep_done = sweep_done_q & sweep_request_q;
+
+  // Set pointer and the window of sets ahead of it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
+        sweep_window_q[k] <= set_t'(k);
+      end
+    end else if (sweep_go) begin
+      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
+        sweep_window_q[k] <= sweep_window_q[k] + set_t'(1);
+      end
+    end
+  end
+
+  // Slot share
+  assign sweep_wait_en = sweep_go || (sweep_pending && (rerun_go || reg_go || port_alloc_go)
+      && sweep_wait_q != REG_WAIT_MAX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_wait_q <= '0;
+    end else if (sweep_wait_en) begin
+      sweep_wait_q <= sweep_go ? '0 : sweep_wait_q + REG_WAIT_W'(1);
     end
   end
 

@@ -18,6 +18,7 @@ module ihn_arb_credit #(
     output logic [NUM_CLASSES-1:0] class_aged,  // some port's retried requests of the class are old
     input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
     input logic [NUM_PORTS-1:0] rsp_ready,
+    input logic [NUM_PORTS-1:0] port_drop,  // link down: retried requests and reservations go
     output logic credit_fire,
     output logic [PORT_W-1:0] credit_port,
     output logic [CLASS_W-1:0] credit_class,
@@ -59,7 +60,8 @@ module ihn_arb_credit #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        credit_req[c][port] = enable && retry_nz_q[port][c] && rsp_ready[port] && class_admit[c];
+        credit_req[c][port] = enable && retry_nz_q[port][c] && rsp_ready[port] && class_admit[c]
+            && !port_drop[port];
       end
     end
   end
@@ -141,6 +143,40 @@ module ihn_arb_credit #(
     end
   end
 
+  // Reservations of one dropped port are given back per cycle
+  logic [NUM_PORTS-1:0] cancel_want;
+  logic [NUM_PORTS-1:0] cancel_onehot;
+  logic [PORT_W-1:0] unused_cancel_idx;
+  logic cancel_any;
+  credit_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_next;
+  logic [TOTAL_W-1:0] cancel_total;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      cancel_want[port] = port_drop[port] && (credit_nz_q[port] != '0);
+    end
+  end
+
+  ihn_first_set #(
+      .N(NUM_PORTS)
+  ) u_cancel_first (
+      .vec   (cancel_want),
+      .found (cancel_any),
+      .idx   (unused_cancel_idx),
+      .onehot(cancel_onehot)
+  );
+
+  always_comb begin
+    cancel_total = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (cancel_onehot[port]) begin
+          cancel_total = cancel_total + TOTAL_W'(credit_next[port][c]);
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       logic last_here;
@@ -166,10 +202,12 @@ module ihn_arb_credit #(
       assign use_now = use_valid && use_port == PORT_W'(port) && use_class == CLASS_W'(c);
 
       // Retried requests waiting for a credit grant
+      // A dropped port's retried requests are forgotten
       assign retry_add = last_retry && last_here;
       assign retry_sub = credit_event_q && credit_event_here;
-      assign retry_en = retry_add != retry_sub;
-      assign retry_left = retry_cnt_q[port][c] + RETRY_W'(retry_add) - RETRY_W'(retry_sub);
+      assign retry_en = (retry_add != retry_sub) || port_drop[port];
+      assign retry_left = port_drop[port] ? '0
+          : retry_cnt_q[port][c] + RETRY_W'(retry_add) - RETRY_W'(retry_sub);
       assign retry_nz_en = retry_en || credit_now;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -189,10 +227,13 @@ module ihn_arb_credit #(
       end
 
       // Trackers reserved by credit grants
+      // A cancelled reservation leaves the count and the total together
       assign credit_add = retry_sub;
       assign credit_sub = last_use && last_here;
-      assign credit_en = credit_add != credit_sub;
-      assign credit_left = credit_cnt_q[port][c] + CREDIT_W'(credit_add) - CREDIT_W'(credit_sub);
+      assign credit_next[port][c] = credit_cnt_q[port][c] + CREDIT_W'(credit_add)
+          - CREDIT_W'(credit_sub);
+      assign credit_left = cancel_onehot[port] ? '0 : credit_next[port][c];
+      assign credit_en = (credit_add != credit_sub) || cancel_onehot[port];
       assign credit_nz_en = credit_en || credit_now || use_now;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -207,7 +248,9 @@ module ihn_arb_credit #(
         if (!rst_n) begin
           credit_nz_q[port][c] <= 1'b0;
         end else if (credit_nz_en) begin
-          if (credit_now == use_now) begin
+          if (cancel_onehot[port]) begin
+            credit_nz_q[port][c] <= 1'b0;
+          end else if (credit_now == use_now) begin
             credit_nz_q[port][c] <= credit_left != '0;
           end else if (credit_now) begin
             credit_nz_q[port][c] <= 1'b1;
@@ -348,13 +391,13 @@ module ihn_arb_credit #(
   logic credit_total_en;
 
   assign credit_total = credit_total_q;
-  assign credit_total_en = credit_fire != last_use;
+  assign credit_total_en = (credit_fire != last_use) || cancel_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_total_q <= '0;
     end else if (credit_total_en) begin
-      credit_total_q <= credit_fire ? credit_total_q + TOTAL_W'(1) : credit_total_q - TOTAL_W'(1);
+      credit_total_q <= credit_total_q + TOTAL_W'(credit_fire) - TOTAL_W'(last_use) - cancel_total;
     end
   end
 

@@ -1,7 +1,9 @@
 // Snoop filter pipeline of one slice: way banks, set state, s1 to s4.
 module ihn_sf
   import ihn_pkg::*;
-(
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,8 +16,10 @@ module ihn_sf
     // Ways held by active trackers, for the set in s1
     input way_vec_t trk_sf_locked_ways_s1,
 
-    // Ports in the coherence domain, for the victim choice
+    // Ports in the coherence domain, for the victim choice and the sweep
     input cport_vec_t regs_sf_domain,
+    input cport_vec_t regs_sf_sweep,   // ports whose presence bits are being swept
+    input cport_vec_t regs_sf_silent,  // ports that evict clean lines silently
 
     output sf_lookup_t sf_dec_lookup_s3,
     input  sf_write_t  dec_sf_write_s4,
@@ -27,12 +31,20 @@ module ihn_sf
     output logic         sf_regs_ue,
     output set_t         sf_regs_ue_set,
     output way_t         sf_regs_ue_way,
-    output logic         sf_regs_ue_set_state
+    output logic         sf_regs_ue_set_state,
+    output logic [WAY_W:0] sf_regs_ce_ways,
+    output logic           sf_regs_ue_more,
+
+    // Entries that still named a swept port
+    output logic                           sf_regs_exerr,
+    output logic [NUM_CPORTS-1:0][WAY_W:0] sf_regs_exerr_count,
+    output line_addr_t                     sf_regs_exerr_line
 );
 
   localparam int unsigned ENTRY_W = $bits(sf_entry_t);
   localparam int unsigned OP_PAYLOAD_W = $bits(pipe_op_t) - 1;
   localparam int unsigned NUM_STAGES = 4;
+  localparam int unsigned COUNT_W = WAY_W + 1;
 
   typedef logic [ENTRY_CODE_W-1:0] entry_code_t;
   typedef logic [ENTRY_DATA_W-1:0] entry_data_t;
@@ -43,7 +55,7 @@ module ihn_sf
 
   // Ops that read the whole set and repair what they find
   function automatic logic scans_set(pipe_kind_e kind);
-    return (kind == PK_NEW) || (kind == PK_RERUN) || (kind == PK_CLEAR_LOST);
+    return (kind == PK_NEW) || (kind == PK_RERUN) || (kind == PK_CLEAR_LOST) || (kind == PK_SWEEP);
   endfunction
 
   // Point every tree node on the way's path at the other half
@@ -350,6 +362,80 @@ module ihn_sf
           state_code: dbg_state_code_q
       };
 
+  // S3 SWEEP
+  // Every way that names a swept port loses those bits, and an entry left with no
+  // presence becomes I. In a lost set presence is a superset of the holders by
+  // design, so naming a port there is no exit error.
+  logic                                 sweep_s3;
+  cport_vec_t                           sweep_mask_s3;
+  cport_vec_t                           exerr_mask_s3;
+  way_vec_t                             sweep_ways_s3;
+  way_vec_t                             exerr_ways_s3;
+  sf_entry_t [NUM_WAYS-1:0]             swept_entry_s3;
+  logic      [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s3;
+  logic                                 exerr_found_s3;
+  way_t                                 exerr_way_s3;
+  way_vec_t                             unused_exerr_onehot_s3;
+  line_addr_t                           exerr_line_s3;
+
+  assign sweep_s3 = sf_op_s3.valid && (sf_op_s3.kind == PK_SWEEP);
+  assign sweep_mask_s3 = regs_sf_sweep & ~regs_sf_domain;
+  assign exerr_mask_s3 = set_state_s3_q.lost ? '0 : (sweep_mask_s3 & ~regs_sf_silent);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_sweep
+    logic       named;
+    cport_vec_t left;
+
+    assign named = !ue_ways_s3_q[w] && (entry_s3_q[w].state != ST_I)
+        && ((entry_s3_q[w].presence & sweep_mask_s3) != '0);
+    assign left = entry_s3_q[w].presence & ~sweep_mask_s3;
+    assign sweep_ways_s3[w] = sweep_s3 && named;
+    assign exerr_ways_s3[w] = sweep_ways_s3[w] && ((entry_s3_q[w].presence & exerr_mask_s3) != '0);
+
+    always_comb begin
+      swept_entry_s3[w] = entry_s3_q[w];
+      swept_entry_s3[w].presence = left;
+      if (left == '0) begin
+        swept_entry_s3[w].state = ST_I;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      exerr_count_s3[port] = '0;
+      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+        exerr_count_s3[port] = exerr_count_s3[port]
+            + COUNT_W'(exerr_ways_s3[w] && entry_s3_q[w].presence[port] && exerr_mask_s3[port]);
+      end
+    end
+  end
+
+  ihn_first_set #(
+      .N(NUM_WAYS)
+  ) u_exerr_first (
+      .vec   (exerr_ways_s3),
+      .found (exerr_found_s3),
+      .idx   (exerr_way_s3),
+      .onehot(unused_exerr_onehot_s3)
+  );
+
+  assign exerr_line_s3 = line_from(slice_idx_t'(SLICE_ID), sf_op_s3.set,
+                                   entry_s3_q[exerr_way_s3].tag);
+
+  // Error counts of this op
+  logic [COUNT_W-1:0] ce_ways_s3;
+  logic [COUNT_W-1:0] ue_ways_count_s3;
+
+  always_comb begin
+    ce_ways_s3 = COUNT_W'(state_ce_s3_q);
+    ue_ways_count_s3 = COUNT_W'(state_ue_s3_q);
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      ce_ways_s3 = ce_ways_s3 + COUNT_W'(ce_ways_s3_q[w]);
+      ue_ways_count_s3 = ue_ways_count_s3 + COUNT_W'(ue_ways_s3_q[w]);
+    end
+  end
+
   // S3 REPAIR PLAN
   logic                     scan_s3;
   logic                     way_ue_any_s3;
@@ -370,10 +456,11 @@ module ihn_sf
   // A clear of the flag still keeps an error that the same op finds
   assign lost_next_s3 = (set_state_s3_q.lost && (sf_op_s3.kind != PK_CLEAR_LOST)) || way_ue_any_s3;
 
-  assign fix_ways_s3 = scan_s3 ? (ce_ways_s3_q | ue_ways_s3_q) : '0;
+  assign fix_ways_s3 = scan_s3 ? (ce_ways_s3_q | ue_ways_s3_q | sweep_ways_s3) : '0;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_fix
-    assign fix_entry_s3[w] = ue_ways_s3_q[w] ? '0 : entry_s3_q[w];
+    assign fix_entry_s3[w] = ue_ways_s3_q[w] ? '0 : sweep_ways_s3[w] ? swept_entry_s3[w]
+        : entry_s3_q[w];
   end
 
   assign state_fix_s3 = scan_s3 &&
@@ -400,6 +487,11 @@ module ihn_sf
   sf_entry_t  [NUM_WAYS-1:0] fix_entry_s4_q;
   set_state_t                set_state_s4_q;  // set-state word before the touch
   way_t                      ue_way_s4_q;
+  logic [COUNT_W-1:0]        ce_ways_s4_q;
+  logic                      ue_more_s4_q;
+  logic                      exerr_s4_q;
+  logic [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s4_q;
+  line_addr_t                exerr_line_s4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,12 +500,14 @@ module ihn_sf
       ce_report_s4_q    <= 1'b0;
       ue_report_s4_q    <= 1'b0;
       ue_set_state_s4_q <= 1'b0;
+      exerr_s4_q        <= 1'b0;
     end else begin
       fix_ways_s4_q     <= fix_ways_s3;
       state_fix_s4_q    <= state_fix_s3;
       ce_report_s4_q    <= ce_report_s3;
       ue_report_s4_q    <= ue_report_s3;
       ue_set_state_s4_q <= ue_set_state_s3;
+      exerr_s4_q        <= exerr_found_s3;
     end
   end
 
@@ -422,6 +516,10 @@ module ihn_sf
       fix_entry_s4_q <= fix_entry_s3;
       set_state_s4_q <= '{lost: lost_next_s3, plru: set_state_s3_q.plru};
       ue_way_s4_q    <= ue_found_s3 ? ue_way_s3 : '0;
+      ce_ways_s4_q   <= scan_s3 ? ce_ways_s3 : '0;
+      ue_more_s4_q   <= scan_s3 && (ue_ways_count_s3 > COUNT_W'(1));
+      exerr_count_s4_q <= exerr_count_s3;
+      exerr_line_s4_q  <= exerr_line_s3;
     end
   end
 
@@ -455,5 +553,10 @@ module ihn_sf
   assign sf_regs_ue_set = sf_op_s4.set;
   assign sf_regs_ue_way = ue_way_s4_q;
   assign sf_regs_ue_set_state = ue_set_state_s4_q;
+  assign sf_regs_ce_ways = ce_report_s4_q ? ce_ways_s4_q : '0;
+  assign sf_regs_ue_more = ue_report_s4_q && ue_more_s4_q;
+  assign sf_regs_exerr = exerr_s4_q;
+  assign sf_regs_exerr_count = exerr_s4_q ? exerr_count_s4_q : '0;
+  assign sf_regs_exerr_line = exerr_line_s4_q;
 
 endmodule

@@ -79,6 +79,7 @@ module ihn_slice
   port_vec_t     trk_arb_rsp_ready;
   logic          sf_arb_init_done;
   logic          arb_regs_retry;
+  cport_vec_t    arb_regs_sweep_done;
 
   // HAZARD UNIT
   logic          arb_haz_alloc_valid;
@@ -108,6 +109,12 @@ module ihn_slice
   set_t          sf_regs_ue_set;
   way_t          sf_regs_ue_way;
   logic          sf_regs_ue_set_state;
+  logic [WAY_W:0] sf_regs_ce_ways;
+  logic          sf_regs_ue_more;
+  logic          sf_regs_exerr;
+  logic [NUM_CPORTS-1:0][WAY_W:0] sf_regs_exerr_count;
+  line_addr_t    sf_regs_exerr_line;
+  cport_vec_t    regs_sf_silent;
 
   // SNOOP ENGINE
   logic          trk_snp_req_valid;
@@ -195,7 +202,8 @@ module ihn_slice
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
-      .arb_regs_retry       (arb_regs_retry)
+      .arb_regs_retry       (arb_regs_retry),
+      .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
   ihn_hazard u_hazard (
@@ -216,7 +224,15 @@ module ihn_slice
       .haz_trk_wake             (haz_trk_wake)
   );
 
-  ihn_sf u_sf (
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      regs_sf_silent[port] = regs_slc_cfg.policy[port].silent_evict;
+    end
+  end
+
+  ihn_sf #(
+      .SLICE_ID(SLICE_ID)
+  ) u_sf (
       .clk                  (clk),
       .rst_n                (rst_n),
       .arb_sf_op_s0         (arb_sf_op_s0),
@@ -226,6 +242,8 @@ module ihn_slice
       .sf_op_s4             (sf_op_s4),
       .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
       .regs_sf_domain       (regs_slc_cfg.domain),
+      .regs_sf_sweep        (regs_slc_cfg.sweep),
+      .regs_sf_silent       (regs_sf_silent),
       .sf_dec_lookup_s3     (sf_dec_lookup_s3),
       .dec_sf_write_s4      (dec_sf_write_s4),
       .sf_arb_init_done     (sf_arb_init_done),
@@ -234,7 +252,12 @@ module ihn_slice
       .sf_regs_ue           (sf_regs_ue),
       .sf_regs_ue_set       (sf_regs_ue_set),
       .sf_regs_ue_way       (sf_regs_ue_way),
-      .sf_regs_ue_set_state (sf_regs_ue_set_state)
+      .sf_regs_ue_set_state (sf_regs_ue_set_state),
+      .sf_regs_ce_ways      (sf_regs_ce_ways),
+      .sf_regs_ue_more      (sf_regs_ue_more),
+      .sf_regs_exerr        (sf_regs_exerr),
+      .sf_regs_exerr_count  (sf_regs_exerr_count),
+      .sf_regs_exerr_line   (sf_regs_exerr_line)
   );
 
   ihn_decide #(
@@ -424,7 +447,7 @@ module ihn_slice
     slc_regs_status.init_done = sf_arb_init_done;
     slc_regs_status.busy = trk_regs_busy | snp_regs_busy;
     slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
-    slc_regs_status.events.hit = sf_op_s3.valid && sf_dec_lookup_s3.hit;
+    slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s3.hit;
     slc_regs_status.events.snoop = snp_regs_snoop;
     slc_regs_status.events.retry = arb_regs_retry;
     slc_regs_status.events.mem_read = mem_regs_read;
@@ -434,6 +457,12 @@ module ihn_slice
     slc_regs_status.ue_set = sf_regs_ue_set;
     slc_regs_status.ue_way = sf_regs_ue_way;
     slc_regs_status.ue_set_state = sf_regs_ue_set_state;
+    slc_regs_status.ce_ways = sf_regs_ce_ways;
+    slc_regs_status.ue_more = sf_regs_ue_more;
+    slc_regs_status.sweep_done = arb_regs_sweep_done;
+    slc_regs_status.exerr = sf_regs_exerr;
+    slc_regs_status.exerr_count = sf_regs_exerr_count;
+    slc_regs_status.exerr_line = sf_regs_exerr_line;
     slc_regs_status.mem_err = mem_regs_err;
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;

@@ -54,6 +54,7 @@ module tb_arb_hazard;
   pipe_op_t                     sf_op_s3;
   pipe_op_t                     sf_op_s4;
   logic                         arb_regs_retry;
+  cport_vec_t                   arb_regs_sweep_done;
   logic                         haz_dec_sleep_s1;
   logic                         dec_haz_victim_valid_s4;
   trk_idx_t                     dec_haz_victim_idx_s4;
@@ -98,7 +99,8 @@ module tb_arb_hazard;
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
-      .arb_regs_retry       (arb_regs_retry)
+      .arb_regs_retry       (arb_regs_retry),
+      .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
   ihn_hazard u_hazard (

@@ -509,6 +509,56 @@ void sfm_clear_lost(int set_index, int repairs) {
   }
 }
 
+/* The exit sweep of one set, after the same repairs as a lookup. Every valid way
+   drops the bits of the swept ports, and a way left without presence becomes I.
+   An entry that named a swept port whose clean evictions reach the filter is an
+   exit error, except in a set whose flag was already set, where presence is a
+   superset by design. Returns the errors per port, five bits each from bit 0,
+   and the lowest way with an error (-1 for none). */
+int sfm_sweep(int set_index, int mask, int silent, int *first_way) {
+  set_model_t *set = &sets[set_index];
+  int lost_before = set->lost || weight(set->state_flips) == 2;
+  unsigned report = lost_before ? 0u : ((unsigned)mask & ~(unsigned)silent);
+  int counts = 0;
+  int way;
+  int port;
+  *first_way = -1;
+  for (way = 0; way < WAYS; way++) {
+    uint32_t data = set->data[way];
+    uint32_t presence = presence_of(data);
+    int bad = weight(set->flips[way]);
+    if (bad >= 2 || state_of(data) == STATE_I || (presence & (unsigned)mask) == 0) {
+      continue;
+    }
+    if (presence & report) {
+      if (*first_way < 0) {
+        *first_way = way;
+      }
+      for (port = 0; port < num_cports; port++) {
+        if ((presence & report) >> port & 1u) {
+          counts += 1 << (5 * port);
+        }
+      }
+    }
+    presence &= ~(unsigned)mask;
+    data = (data & ~((1u << num_cports) - 1u)) | presence;
+    if (presence == 0) {
+      data &= ~(3u << num_cports);
+    }
+    set->data[way] = data;
+  }
+  {
+    int ce, state_ce, ue, state_ue;
+    sfm_errors(set_index, &ce, &state_ce, &ue, &state_ue);
+    set->ce_ways = (unsigned)ce;
+    set->ue_ways = (unsigned)ue;
+    set->state_ce = state_ce;
+    set->state_ue = state_ue;
+  }
+  sfm_commit(set_index, 0, 0, 0, 0);
+  return counts;
+}
+
 /* Check the raw codes of a debug read. The data lies below the check bits. */
 int sfm_debug(int set_index, int way, long long entry_code, int state_code) {
   set_model_t *set = &sets[set_index];

@@ -106,6 +106,12 @@ module tb_sf;
     input longint entry_code,
     input int state_code
   );
+  import "DPI-C" function int sfm_sweep(
+    input  int set,
+    input  int mask,
+    input  int silent,
+    output int first_way
+  );
   import "DPI-C" function string sfm_message();
   import "DPI-C" function string sfm_summary();
   import "DPI-C" function int sfm_ram_count();
@@ -142,6 +148,10 @@ module tb_sf;
   localparam int unsigned STATE_LOST_SET = 6;
   localparam int unsigned TIER_SET = 7;
   localparam int unsigned PAIRS_SET = 9;
+  localparam int unsigned SWEEP_SET = 11;
+  localparam int unsigned SWEEP_LOST_SET = 12;
+  localparam int unsigned SWEEP_FIRST = 16;  // sets swept in a row with a mask change
+  localparam int unsigned SWEEP_COUNT = 24;
 
   // DUT
   logic         clk;
@@ -162,6 +172,13 @@ module tb_sf;
   set_t         sf_regs_ue_set;
   way_t         sf_regs_ue_way;
   logic         sf_regs_ue_set_state;
+  cport_vec_t   regs_sf_sweep;
+  cport_vec_t   regs_sf_silent;
+  logic [WAY_W:0] sf_regs_ce_ways;
+  logic         sf_regs_ue_more;
+  logic         sf_regs_exerr;
+  logic [NUM_CPORTS-1:0][WAY_W:0] sf_regs_exerr_count;
+  line_addr_t   sf_regs_exerr_line;
 
   ihn_sf u_dut (
       .clk                  (clk),
@@ -181,7 +198,14 @@ module tb_sf;
       .sf_regs_ue           (sf_regs_ue),
       .sf_regs_ue_set       (sf_regs_ue_set),
       .sf_regs_ue_way       (sf_regs_ue_way),
-      .sf_regs_ue_set_state (sf_regs_ue_set_state)
+      .sf_regs_ue_set_state (sf_regs_ue_set_state),
+      .regs_sf_sweep        (regs_sf_sweep),
+      .regs_sf_silent       (regs_sf_silent),
+      .sf_regs_ce_ways      (sf_regs_ce_ways),
+      .sf_regs_ue_more      (sf_regs_ue_more),
+      .sf_regs_exerr        (sf_regs_exerr),
+      .sf_regs_exerr_count  (sf_regs_exerr_count),
+      .sf_regs_exerr_line   (sf_regs_exerr_line)
   );
 
   initial begin
@@ -196,6 +220,8 @@ module tb_sf;
     ACT_CLEAR,
     ACT_INJECT,
     ACT_DOMAIN,
+    ACT_SWEEP,
+    ACT_SWEEP_PORTS,
     ACT_DRAIN,
     ACT_PHASE,
     ACT_RANDOM
@@ -241,6 +267,8 @@ module tb_sf;
     logic [63:0] stored_before[NUM_WAYS+1];  // stored words at issue, by word
     logic [63:0] raw_before[NUM_WAYS];       // entry RAMs at issue, by RAM
     bit          snapshot;
+    cport_vec_t  sweep_mask;  // swept ports seen in s3
+    way_vec_t    swept;       // ways whose entries named a swept port
     int          ce_ways;
     int          state_ce;
     int          ue_ways;
@@ -284,6 +312,8 @@ module tb_sf;
   int unsigned errors = 0;
   string phase = "reset";
   cport_vec_t domain_now;
+  int unsigned sweeps_checked = 0;
+  int unsigned exit_errors_seen = 0;
   int random_left = 0;
   int random_sets[RANDOM_SETS];
   tag_t random_tags[RANDOM_SETS][TAGS_PER_SET];
@@ -338,6 +368,7 @@ module tb_sf;
       );
       ACT_DEBUG:
       return $sformatf("debug read set %0d way %0d issued cycle %0d", s.op.set, s.op.way, s.issued);
+      ACT_SWEEP: return $sformatf("sweep of set %0d issued cycle %0d", s.op.set, s.issued);
       default: return $sformatf("lost-flag clear set %0d issued cycle %0d", s.op.set, s.issued);
     endcase
   endfunction
@@ -464,6 +495,18 @@ module tb_sf;
   function automatic void add_domain(cport_vec_t domain);
     action_t a = blank(ACT_DOMAIN, 0);
     a.domain = domain;
+    actions.push_back(a);
+  endfunction
+
+  function automatic void add_sweep(int set);
+    actions.push_back(blank(ACT_SWEEP, set));
+  endfunction
+
+  // Swept and silent ports change in the cycle the action is taken, with no drain
+  function automatic void add_sweep_ports(cport_vec_t sweep, cport_vec_t silent);
+    action_t a = blank(ACT_SWEEP_PORTS, 0);
+    a.presence = sweep;
+    a.domain = silent;
     actions.push_back(a);
   endfunction
 
@@ -606,6 +649,18 @@ module tb_sf;
       return 1'b1;
     end
 
+    if (pick < 255) begin
+      a = blank(ACT_SWEEP, set);
+      return 1'b1;
+    end
+
+    if (pick < 260) begin
+      a = blank(ACT_SWEEP_PORTS, set);
+      a.presence = ($urandom_range(99) < 50) ? '0 : cport_vec_t'($urandom());
+      a.domain = cport_vec_t'($urandom());
+      return 1'b1;
+    end
+
     a = blank(ACT_LOOKUP, set);
     a.pipe_kind = ($urandom_range(99) < 60) ? PK_NEW : PK_RERUN;
     a.decide = DECIDE_RANDOM;
@@ -675,6 +730,7 @@ module tb_sf;
     case (a.kind)
       ACT_LOOKUP: op.kind = a.pipe_kind;
       ACT_DEBUG: op.kind = PK_DEBUG;
+      ACT_SWEEP: op.kind = PK_SWEEP;
       default: op.kind = PK_CLEAR_LOST;
     endcase
     op.trk = trk_idx_t'(pick_tracker(op.kind));
@@ -744,7 +800,7 @@ module tb_sf;
     s.lost_before = sfm_lost(a.set);
     sfm_errors(a.set, s.ce_ways, s.state_ce, s.ue_ways, s.state_ue);
     snapshot(s);
-    open_window(s, a.kind == ACT_LOOKUP);
+    open_window(s, a.kind inside {ACT_LOOKUP, ACT_SWEEP});
 
     if (a.kind == ACT_DEBUG) begin
       debug_t d;
@@ -812,7 +868,7 @@ module tb_sf;
         if (random_left == 0 || !random_action(a)) begin
           return;
         end
-        if (a.kind inside {ACT_LOOKUP, ACT_DEBUG, ACT_CLEAR}) begin
+        if (a.kind inside {ACT_LOOKUP, ACT_DEBUG, ACT_CLEAR, ACT_SWEEP}) begin
           random_left--;
         end
         actions.push_front(a);
@@ -840,6 +896,11 @@ module tb_sf;
           end
           domain_now = a.domain;
           regs_sf_domain = a.domain;
+          void'(actions.pop_front());
+        end
+        ACT_SWEEP_PORTS: begin
+          regs_sf_sweep  = a.presence;
+          regs_sf_silent = a.domain;
           void'(actions.pop_front());
         end
         ACT_INJECT: begin
@@ -1050,6 +1111,12 @@ module tb_sf;
         may_change[STATE_WORD] = s.state_ce || s.state_ue || (s.write.valid && s.write.touch)
             || (s.ue_ways != 0 && !s.lost_before);
       end
+      ACT_SWEEP: begin
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          may_change[way] = s.ue_ways[way] || s.swept[way];
+        end
+        may_change[STATE_WORD] = s.state_ce || s.state_ue || (s.ue_ways != 0 && !s.lost_before);
+      end
       ACT_CLEAR: begin
         may_change[STATE_WORD] = 1'b1;
         for (int way = 0; way < NUM_WAYS; way++) begin
@@ -1061,7 +1128,7 @@ module tb_sf;
     for (int word = 0; word <= NUM_WAYS; word++) begin
       now = stored(s.act.set, word);
       if (word < NUM_WAYS && s.ce_ways[word] && !may_change[word]
-          && (s.act.kind == ACT_LOOKUP || s.act.kind == ACT_CLEAR && clear_may_repair)) begin
+          && (s.act.kind inside {ACT_LOOKUP, ACT_SWEEP} || s.act.kind == ACT_CLEAR && clear_may_repair)) begin
         longint key = s.act.set * (NUM_WAYS + 1) + word;
         if (!clean_code.exists(key) || now !== clean_code[key]) begin
           fail($sformatf(
@@ -1076,7 +1143,7 @@ module tb_sf;
                ) ? clean_code[key] : 'x
                ));
         end
-      end else if (word == STATE_WORD && s.act.kind == ACT_LOOKUP && s.state_ce
+      end else if (word == STATE_WORD && s.act.kind inside {ACT_LOOKUP, ACT_SWEEP} && s.state_ce
                    && !(s.write.valid && s.write.touch) && !(s.ue_ways != 0 && !s.lost_before))
           begin
         longint key = s.act.set * (NUM_WAYS + 1) + word;
@@ -1271,6 +1338,98 @@ module tb_sf;
     end
   endfunction
 
+  // SWEEP CHECKS
+  // The model applies the sweep in s4, where the report of the same op is due.
+  logic [NUM_CPORTS-1:0][WAY_W:0] sweep_expected_count;
+  int sweep_expected_way;
+  int sweep_expected_set;
+  bit sweep_expected_valid = 1'b0;
+
+  function automatic void sweep_model(ref stage_t s);
+    int counts;
+    int first;
+    sf_entry_t entry[NUM_WAYS];
+    int valid = sfm_valid_ways(s.act.set);
+    s.swept = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      entry[way] = sf_entry_t'(sfm_entry(s.act.set, way));
+      s.swept[way] = valid[way] && ((entry[way].presence & s.sweep_mask) != '0);
+    end
+    counts = sfm_sweep(s.act.set, int'(s.sweep_mask), int'(regs_sf_silent), first);
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      sweep_expected_count[port] = (WAY_W + 1)'(counts >> (5 * port));
+    end
+    sweep_expected_way = first;
+    sweep_expected_set = s.act.set;
+    sweep_expected_valid = 1'b1;
+    sweeps_checked++;
+    if (first >= 0) begin
+      sweep_first_tag = entry[first].tag;
+    end
+  endfunction
+
+  tag_t sweep_first_tag;
+
+  function automatic void check_sweep_report();
+    logic [NUM_CPORTS-1:0][WAY_W:0] none;
+    none = '0;
+    if (!(stage[4].valid && stage[4].act.kind == ACT_SWEEP)) begin
+      if (sf_regs_exerr !== 1'b0 || sf_regs_exerr_count !== none) begin
+        fail($sformatf("exit error reported with no sweep in s4: exerr %b, counts %p",
+                       sf_regs_exerr, sf_regs_exerr_count));
+      end
+    end
+  endfunction
+
+  // Checked after sweep_model has run for the sweep in s4
+  function automatic void check_sweep_result();
+    line_addr_t line;
+    if (!sweep_expected_valid) begin
+      return;
+    end
+    sweep_expected_valid = 1'b0;
+    if (sf_regs_exerr !== (sweep_expected_way >= 0)) begin
+      fail($sformatf("sweep of set %0d: exerr expected %0d, seen %b", sweep_expected_set,
+                     sweep_expected_way >= 0, sf_regs_exerr));
+    end
+    if (sf_regs_exerr_count !== sweep_expected_count) begin
+      fail($sformatf("sweep of set %0d: exit errors per port expected %p, seen %p",
+                     sweep_expected_set, sweep_expected_count, sf_regs_exerr_count));
+    end
+    if (sweep_expected_way >= 0) begin
+      exit_errors_seen++;
+      if (stage[4].snapshot) begin
+        line = line_from('0, set_t'(sweep_expected_set), sweep_first_tag);
+        if (sf_regs_exerr_line !== line) begin
+          fail($sformatf("sweep of set %0d: first line expected 0x%0x (way %0d), seen 0x%0x",
+                         sweep_expected_set, line, sweep_expected_way, sf_regs_exerr_line));
+        end
+      end
+    end
+  endfunction
+
+  // The corrected words and the second uncorrectable word of the op in s4
+  function automatic void check_error_counts();
+    int ce_count;
+    int ue_count;
+    if (!(stage[4].valid && stage[4].act.kind inside {ACT_LOOKUP, ACT_SWEEP, ACT_CLEAR})) begin
+      return;
+    end
+    if (stage[4].act.kind == ACT_CLEAR && !clear_may_repair) begin
+      return;
+    end
+    ce_count = $countones(stage[4].ce_ways) + stage[4].state_ce;
+    ue_count = $countones(stage[4].ue_ways) + stage[4].state_ue;
+    if (sf_regs_ce === 1'b1 && int'(sf_regs_ce_ways) != ce_count) begin
+      fail($sformatf("%s: sf_regs_ce_ways expected %0d, seen %0d", describe_op(stage[4]),
+                     ce_count, sf_regs_ce_ways));
+    end
+    if (sf_regs_ue === 1'b1 && sf_regs_ue_more !== (ue_count > 1)) begin
+      fail($sformatf("%s: sf_regs_ue_more expected %0d, seen %b", describe_op(stage[4]),
+                     ue_count > 1, sf_regs_ue_more));
+    end
+  endfunction
+
   // CYCLE
   // Inputs change at the falling edge and outputs are sampled one step later.
   task automatic step();
@@ -1299,14 +1458,22 @@ module tb_sf;
     if (stage[3].valid && stage[3].act.kind == ACT_LOOKUP) begin
       stage[3].write = check_lookup(stage[3]);
     end
+    if (stage[3].valid && stage[3].act.kind == ACT_SWEEP) begin
+      stage[3].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
+    end
+    check_error_counts();
+    check_sweep_report();
     if (stage[4].valid) begin
-      if (stage[4].act.kind == ACT_LOOKUP) begin
+      if (stage[4].act.kind == ACT_SWEEP) begin
+        sweep_model(stage[4]);
+      end else if (stage[4].act.kind == ACT_LOOKUP) begin
         sfm_commit(stage[4].act.set, stage[4].write.valid, int'(stage[4].write.way),
                    int'(stage[4].write.entry), stage[4].write.touch);
       end else if (stage[4].act.kind == ACT_CLEAR) begin
         sfm_clear_lost(stage[4].act.set, clear_may_repair);
       end
     end
+    check_sweep_result();
     check_pulses();
     check_debug();
     if (sf_arb_init_done !== 1'b1) begin
@@ -1610,6 +1777,106 @@ module tb_sf;
     add_drain();
   endfunction
 
+  // Exit sweep: owner and sharer entries of swept ports, a silent port, errors in
+  // the swept set, a lost set, a port added in the middle of a run of sweeps, and
+  // lookups to the swept set on both sides of its sweep.
+  function automatic void plan_sweep();
+    cport_vec_t a = cport_vec_t'(1 << 1);
+    cport_vec_t b = cport_vec_t'(1 << (NUM_CPORTS - 1));
+    cport_vec_t other = cport_vec_t'(1);
+    add_phase("sweep: owner and sharer entries of swept ports");
+    add_domain('1);
+    add_sweep_ports('0, '0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb00), DECIDE_ALLOCATE, ST_UD, a, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb01), DECIDE_ALLOCATE, ST_UC, other, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb02), DECIDE_ALLOCATE, ST_S, a | other, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb03), DECIDE_ALLOCATE, ST_S, a, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb04), DECIDE_ALLOCATE, ST_UD, b, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb05), DECIDE_ALLOCATE, ST_S, a | b, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb06), DECIDE_ALLOCATE, ST_UC, a, 0, 0);
+    add_domain(~(a | b));
+    add_sweep_ports(a | b, b);
+    add_sweep(SWEEP_SET);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      add_debug(SWEEP_SET, way);
+    end
+    // a second pass finds nothing
+    add_sweep(SWEEP_SET);
+    add_lookup(SWEEP_SET, tag_t'(16'hb00), DECIDE_NONE, ST_UD, '1, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb02), DECIDE_NONE, ST_UD, '1, 1, 0);
+
+    add_phase("sweep: errors in the swept set");
+    add_domain('1);
+    add_sweep_ports('0, '0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb10), DECIDE_ALLOCATE, ST_UD, a, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb11), DECIDE_ALLOCATE, ST_S, a | other, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb12), DECIDE_ALLOCATE, ST_S, other, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb13), DECIDE_ALLOCATE, ST_UD, a, 0, 0);
+    add_inject_tag(SWEEP_SET, tag_t'(16'hb10), longint'(1) << 3);
+    add_inject_tag(SWEEP_SET, tag_t'(16'hb12), longint'(1) << 20);
+    add_inject_tag(SWEEP_SET, tag_t'(16'hb13), bit_mask(ENTRY_CODE_W, 2));
+    add_inject(SWEEP_SET, STATE_WORD, longint'(1) << 2);
+    add_domain(~a);
+    add_sweep_ports(a, '0);
+    add_sweep(SWEEP_SET);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      add_debug(SWEEP_SET, way);
+    end
+    add_clear(SWEEP_SET);
+
+    add_phase("sweep: a lost set reports no exit error");
+    add_domain('1);
+    add_sweep_ports('0, '0);
+    add_lookup(SWEEP_LOST_SET, tag_t'(16'hc00), DECIDE_ALLOCATE, ST_UD, a, 0, 0);
+    add_lookup(SWEEP_LOST_SET, tag_t'(16'hc01), DECIDE_ALLOCATE, ST_S, a | other, 0, 0);
+    add_lookup(SWEEP_LOST_SET, tag_t'(16'hc02), DECIDE_ALLOCATE, ST_UD, other, 0, 0);
+    add_inject_tag(SWEEP_LOST_SET, tag_t'(16'hc02), bit_mask(ENTRY_CODE_W, 2));
+    add_lookup(SWEEP_LOST_SET, tag_t'(16'hc02), DECIDE_NONE, ST_UD, '1, 0, 1);
+    add_domain(~a);
+    add_sweep_ports(a, '0);
+    add_sweep(SWEEP_LOST_SET);
+    add_debug(SWEEP_LOST_SET, 0);
+    add_debug(SWEEP_LOST_SET, 1);
+    add_clear(SWEEP_LOST_SET);
+
+    // sweeps of a run of sets go back to back while a second port joins
+    add_phase("sweep: a second port joins a run of sweeps");
+    add_domain('1);
+    add_sweep_ports('0, '0);
+    for (int set = SWEEP_FIRST; set < SWEEP_FIRST + SWEEP_COUNT; set++) begin
+      add_lookup(set, tag_t'(16'hd00 + set), DECIDE_ALLOCATE, ST_S, a | b | other, 0, 0);
+      add_lookup(set, tag_t'(16'he00 + set), DECIDE_ALLOCATE, ST_UD, b, 0, 0);
+    end
+    add_domain(~(a | b));
+    add_sweep_ports(a, '0);
+    for (int set = SWEEP_FIRST; set < SWEEP_FIRST + SWEEP_COUNT; set++) begin
+      if (set == SWEEP_FIRST + SWEEP_COUNT / 2) begin
+        add_sweep_ports(a | b, '0);
+      end
+      add_sweep(set);
+    end
+    for (int set = SWEEP_FIRST; set < SWEEP_FIRST + SWEEP_COUNT; set++) begin
+      add_debug(set, $urandom_range(NUM_WAYS - 1));
+    end
+
+    add_phase("sweep: lookups before and after the sweep of their set");
+    add_domain('1);
+    add_sweep_ports('0, '0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb20), DECIDE_ALLOCATE, ST_UD, a, 0, 0);
+    add_domain(~a);
+    add_sweep_ports(a, '0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb20), DECIDE_TOUCH_HIT, ST_UD, '1, 1, 0);
+    add_sweep(SWEEP_SET);
+    add_lookup(SWEEP_SET, tag_t'(16'hb20), DECIDE_NONE, ST_UD, '1, 0, 0);
+    add_lookup(SWEEP_SET, tag_t'(16'hb21), DECIDE_ALLOCATE, ST_S, a | other, 0, 0);
+    add_sweep(SWEEP_SET);
+    add_lookup(SWEEP_SET, tag_t'(16'hb21), DECIDE_NONE, ST_UD, '1, 1, 0);
+    add_debug(SWEEP_SET, 0);
+    add_sweep_ports('0, '0);
+    add_domain('1);
+    add_drain();
+  endfunction
+
   function automatic void plan_random(int unsigned count);
     action_t a = blank(ACT_RANDOM, 0);
     a.count = count;
@@ -1654,6 +1921,9 @@ module tb_sf;
     report_latency[ACT_LOOKUP] = -1;
     report_latency[ACT_DEBUG]  = -1;
     report_latency[ACT_CLEAR]  = -1;
+    report_latency[ACT_SWEEP]  = -1;
+    regs_sf_sweep = '0;
+    regs_sf_silent = '0;
     sfm_config(NUM_SETS, NUM_CPORTS, TAG_W);
     $display(
         "snoop filter unit test: %0d sets, %0d caching ports, %0d tag bits, %0d random operations",
@@ -1678,6 +1948,7 @@ module tb_sf;
     plan_victim_classes();
     plan_lost_flag();
     plan_secded();
+    plan_sweep();
     run_until_empty();
 
     // random traffic, a reset in the middle of it, then more random traffic
@@ -1713,6 +1984,7 @@ module tb_sf;
         "%0d operations, %0d lookups checked, %0d single and %0d double errors injected, %0d CE and %0d UE pulses, %0d lookups with every way locked, %0d resets",
         ops_issued, lookups_checked, injected_single, injected_double, ce_pulses, ue_pulses,
         victims_unavailable, resets);
+    $display("%0d sweeps checked, %0d with exit errors", sweeps_checked, exit_errors_seen);
     $display(
         "debug responses %0d to %0d cycles after s0, error reports by %0d debug reads and %0d lost-flag clears",
         debug_latency_min, debug_latency_max, debug_reports, clear_reports);

@@ -48,7 +48,14 @@ module tb_sf_smoke;
       .sf_regs_ue           (ue),
       .sf_regs_ue_set       (ue_set),
       .sf_regs_ue_way       (ue_way),
-      .sf_regs_ue_set_state (ue_set_state)
+      .sf_regs_ue_set_state (ue_set_state),
+      .regs_sf_sweep        ('0),
+      .regs_sf_silent       ('0),
+      .sf_regs_ce_ways      (),
+      .sf_regs_ue_more      (),
+      .sf_regs_exerr        (),
+      .sf_regs_exerr_count  (),
+      .sf_regs_exerr_line   ()
   );
 
   always #5 clk = ~clk;
@@ -551,13 +558,19 @@ module tb_sf_smoke;
     expect_counts("debug read", ce_expected, ue_expected);
 
     // SWEEP
+    // With no port swept, a sweep repairs the set like a lookup and writes nothing else.
     run_op(PK_SWEEP, SET_A, '0, '0, '0, WR_NONE, '0, 1'b0, result);
+    ce_expected++;
     expect_counts("sweep", ce_expected, ue_expected);
     peek(SET_A, codes_after, state_after);
-    if (codes_after != codes || state_after != state) report("debug read or sweep wrote the set");
-    lookup("corrected after debug", SET_A, TAG_BASE + tag_t'(2), WR_NONE, '0, 1'b0, -1, result);
-    ce_expected++;
-    expect_counts("corrected after debug", ce_expected, ue_expected);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if ((w == 2) == (codes_after[w] == codes[w])) begin
+        report($sformatf("sweep: way %0d %s", w, (w == 2) ? "not repaired" : "written"));
+      end
+    end
+    if (state_after != state) report("sweep wrote the set-state word");
+    lookup("clean after the sweep", SET_A, TAG_BASE + tag_t'(2), WR_NONE, '0, 1'b0, -1, result);
+    expect_counts("clean after the sweep", ce_expected, ue_expected);
 
     if (dbg_count != 1) report($sformatf("%0d debug responses, expected 1", dbg_count));
 
