@@ -107,7 +107,9 @@ module ihn_top
   prot_err_e    [NUM_CPORTS-1:0] cp_regs_err_kind;
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
   cport_vec_t                   cp_regs_req;
+  cport_vec_t                   regs_cp_link_hold;
   logic                         regs_io_init_done;
+  io_status_t   [NUM_IOPORTS-1:0] io_regs_status;
   slc_cfg_t                     regs_slc_cfg;
   slc_dbg_req_t [NUM_SLICES-1:0] regs_slc_dbg_req;
   logic         [NUM_SLICES-1:0] slc_regs_dbg_ack;
@@ -175,6 +177,7 @@ module ihn_top
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
         .cp_regs_req      (cp_regs_req[port]),
+        .regs_cp_link_hold(regs_cp_link_hold[port]),
         .cp_xbar_req_valid(port_xbar_req_valid[port]),
         .cp_xbar_req      (port_xbar_req[port]),
         .xbar_cp_req_ready(xbar_port_req_ready[port]),
@@ -321,6 +324,9 @@ module ihn_top
     );
   end
 
+  // The bridges hold their ready signals low, so they report no event yet
+  assign io_regs_status = '0;
+
   ihn_regs u_regs (
       .clk                  (clk),
       .rst_n                (rst_n_sync),
@@ -345,7 +351,9 @@ module ihn_top
       .cp_regs_err_kind     (cp_regs_err_kind),
       .cp_regs_err_info     (cp_regs_err_info),
       .cp_regs_req          (cp_regs_req),
+      .regs_cp_link_hold    (regs_cp_link_hold),
       .regs_io_init_done    (regs_io_init_done),
+      .io_regs_status       (io_regs_status),
       .regs_slc_cfg         (regs_slc_cfg),
       .regs_slc_dbg_req     (regs_slc_dbg_req),
       .slc_regs_dbg_ack     (slc_regs_dbg_ack),

@@ -42,6 +42,7 @@ module ihn_cport
     output prot_err_e cp_regs_err_kind,
     output txn_t      cp_regs_err_info,
     output logic      cp_regs_req,
+    input  logic      regs_cp_link_hold,  // trackers still expect messages from the port
 
     // Crossbar, towards the slices
     output logic    cp_xbar_req_valid,
@@ -113,7 +114,7 @@ module ihn_cport
     link_state_d = link_state_q;
     case (link_state_q)
       LINK_DOWN: begin
-        if (regs_cp_init_done && !cl_hn_link_ack && drained) begin
+        if (regs_cp_init_done && !cl_hn_link_ack && drained && !regs_cp_link_hold) begin
           link_state_d = LINK_ARMED;
         end
       end

@@ -32,9 +32,11 @@ module ihn_regs
     input  prot_err_e  [NUM_CPORTS-1:0] cp_regs_err_kind,
     input  txn_t       [NUM_CPORTS-1:0] cp_regs_err_info,
     input  cport_vec_t                  cp_regs_req,
+    output cport_vec_t                  regs_cp_link_hold,
 
     // I/O bridges
-    output logic regs_io_init_done,
+    output logic                         regs_io_init_done,
+    input  io_status_t [NUM_IOPORTS-1:0] io_regs_status,
 
     // Slices
     output slc_cfg_t                      regs_slc_cfg,
@@ -75,6 +77,12 @@ module ihn_regs
   localparam logic [1:0] KIND_IO = 2'd3;
   localparam logic [2:0] CHANNEL_RSP = 3'd1;
   localparam logic [2:0] CHANNEL_DAT = 3'd2;
+  localparam logic [2:0] CHANNEL_AXI_READ = 3'd5;
+  localparam logic [2:0] CHANNEL_AXI_WRITE = 3'd6;
+  localparam logic [3:0] ERR_AXI = 4'd11;
+  localparam logic [7:0] OFFSET_PORT_STATUS = 8'h00;
+  localparam logic [7:0] OFFSET_CNT_REQ = 8'h80;
+  localparam logic [7:0] OFFSET_CNT_RETRY = 8'h84;
 
   localparam int unsigned NUM_IRQ = 7;
   localparam int unsigned IRQ_CE = 0;
@@ -356,19 +364,45 @@ module ihn_regs
   logic [ NUM_CPORTS-1:0]                 port_perr_event;
   logic [ NUM_CPORTS-1:0]                 port_link_event;
   logic [ NUM_CPORTS-1:0]                 port_coh_event;
+  logic [ NUM_CPORTS-1:0]                 port_exerr_event;
+  cport_vec_t                             port_sweep;
   logic [NUM_IOPORTS-1:0]                 io_perr_event;
 
-  // Tag errors of the slices, by port
+  // Tag errors of the slices, by port. The home tag and message kind belong to
+  // the port named by tag_err_port, and every other port in tag_err_ports is
+  // counted without them.
   logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err;
+  logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_detail;
   logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_dat;
+  htag_t [NUM_SLICES-1:0]                 tag_err_htag;
+  logic [NUM_SLICES-1:0][3:0]             tag_err_opcode;
+  logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] sweep_done;
+  logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0][WAY_W:0] exerr_count;
+  line_addr_t [NUM_SLICES-1:0]            exerr_line;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] busy;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] retry;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      assign tag_err[port][slice] = slc_regs_status[slice].tag_err
-                                    && (slc_regs_status[slice].tag_err_port == port_idx_t'(port));
-      assign tag_err_dat[port][slice] = slc_regs_status[slice].tag_err_dat;
+      assign tag_err_detail[port][slice] = slc_regs_status[slice].tag_err
+          && (slc_regs_status[slice].tag_err_port == port_idx_t'(port));
+      assign tag_err[port][slice] = tag_err_detail[port][slice]
+          || slc_regs_status[slice].tag_err_ports[port];
+      assign tag_err_dat[port][slice] = tag_err_detail[port][slice]
+          && slc_regs_status[slice].tag_err_dat;
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_err
+    assign tag_err_htag[slice] = slc_regs_status[slice].tag_err_htag;
+    assign tag_err_opcode[slice] = slc_regs_status[slice].tag_err_opcode;
+    assign exerr_line[slice] = slc_regs_status[slice].exerr_line;
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sweep
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
+      assign sweep_done[port][slice] = slc_regs_status[slice].sweep_done[port];
+      assign exerr_count[port][slice] = slc_regs_status[slice].exerr_count[port];
     end
   end
 
@@ -412,43 +446,67 @@ module ihn_regs
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
         .cp_regs_req      (cp_regs_req[port]),
+        .regs_cp_link_hold(regs_cp_link_hold[port]),
         .slc_busy         (busy[port]),
         .slc_tag_err      (tag_err[port]),
         .slc_tag_err_dat  (tag_err_dat[port]),
         .slc_retry        (retry[port]),
+        .slc_tag_err_htag (tag_err_htag),
+        .slc_tag_err_opcode(tag_err_opcode),
+        .slc_tag_err_detail(tag_err_detail[port]),
+        .slc_sweep_done   (sweep_done[port]),
+        .slc_exerr_count  (exerr_count[port]),
+        .slc_exerr_line   (exerr_line),
+        .regs_slc_sweep   (port_sweep[port]),
         .perr_event       (port_perr_event[port]),
         .link_event       (port_link_event[port]),
-        .coh_event        (port_coh_event[port])
+        .coh_event        (port_coh_event[port]),
+        .exerr_event      (port_exerr_event[port])
     );
   end
 
   // I/O PORTS
-  // Only the kind and the protocol error record have content so far.
+  // Tag errors of the slices and AXI rule breaks of the bridge share one record.
   for (genvar io = 0; io < NUM_IOPORTS; io++) begin : g_ioport
     localparam int unsigned Port = NUM_CPORTS + io;
+    localparam int unsigned NumEvents = NUM_SLICES + 1;
 
-    logic [NUM_SLICES-1:0][3:0] err_kind;
-    logic [NUM_SLICES-1:0][2:0] err_channel;
-    logic [NUM_SLICES-1:0][3:0] err_opcode;
-    logic [NUM_SLICES-1:0][7:0] err_tag;
-    logic [          31:0]      perr_rdata;
-    logic                       perr_mapped;
+    logic [NumEvents-1:0]      err_valid;
+    logic [NumEvents-1:0][3:0] err_kind;
+    logic [NumEvents-1:0][2:0] err_channel;
+    logic [NumEvents-1:0][3:0] err_opcode;
+    logic [NumEvents-1:0][7:0] err_tag;
+    logic [         31:0]      perr_rdata;
+    logic                      perr_mapped;
+    logic [         31:0]      cnt_req_q;
+    logic [         31:0]      cnt_retry_q;
+    logic [          1:0]      req_taken;
+    logic                      cnt_req_en;
+    logic                      cnt_retry_en;
+    logic [NUM_SLICES-1:0]     retry_any;
+    logic [         31:0]      retry_sum;
 
-    assign err_kind = {NUM_SLICES{4'(PERR_TAG)}};
+    assign err_valid[0] = io_regs_status[io].axi_err;
+    assign err_kind[0] = ERR_AXI;
+    assign err_channel[0] = io_regs_status[io].axi_err_write ? CHANNEL_AXI_WRITE : CHANNEL_AXI_READ;
+    assign err_opcode[0] = '0;
+    assign err_tag[0] = 8'(io_regs_status[io].axi_err_id);
 
-    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_channel
-      assign err_channel[slice] = tag_err_dat[Port][slice] ? CHANNEL_DAT : CHANNEL_RSP;
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag
+      assign err_valid[1+slice] = tag_err[Port][slice];
+      assign err_kind[1+slice] = 4'(PERR_TAG);
+      assign err_channel[1+slice] = tag_err_dat[Port][slice] ? CHANNEL_DAT : CHANNEL_RSP;
+      assign err_opcode[1+slice] = tag_err_detail[Port][slice] ? tag_err_opcode[slice] : '0;
+      assign err_tag[1+slice] = tag_err_detail[Port][slice] ? 8'(tag_err_htag[slice]) : '0;
+      assign retry_any[slice] = slc_regs_status[slice].retry_port[Port];
     end
 
-    assign err_opcode = '0;
-    assign err_tag    = '0;
-
     ihn_regs_perr #(
-        .NUM_EVENTS(NUM_SLICES)
+        .NUM_EVENTS(NumEvents)
     ) u_perr (
         .clk          (clk),
         .rst_n        (rst_n),
-        .event_valid  (tag_err[Port]),
+        .event_valid  (err_valid),
         .event_kind   (err_kind),
         .event_channel(err_channel),
         .event_opcode (err_opcode),
@@ -460,14 +518,49 @@ module ihn_regs
         .reg_mapped   (perr_mapped)
     );
 
-    assign io_perr_event[io] = |tag_err[Port];
+    assign io_perr_event[io] = |err_valid;
+
+    // Requests taken are the AR and AW handshakes of the bridge
+    assign req_taken = 2'(io_regs_status[io].ar_taken) + 2'(io_regs_status[io].aw_taken);
+    assign cnt_req_en = cnt_clear || (cnt_enable_q && (req_taken != '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cnt_req_q <= '0;
+      end else if (cnt_req_en) begin
+        cnt_req_q <= cnt_clear ? '0 : cnt_req_q + 32'(req_taken);
+      end
+    end
+
+    always_comb begin
+      retry_sum = '0;
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        retry_sum = retry_sum + 32'(retry_any[slice]);
+      end
+    end
+
+    assign cnt_retry_en = cnt_clear || (cnt_enable_q && (retry_any != '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cnt_retry_q <= '0;
+      end else if (cnt_retry_en) begin
+        cnt_retry_q <= cnt_clear ? '0 : cnt_retry_q + retry_sum;
+      end
+    end
 
     always_comb begin
       port_mapped[Port] = 1'b1;
       port_rdata[Port]  = '0;
       case (addr_offset)
-        8'h00, 8'h80, 8'h84: begin
+        OFFSET_PORT_STATUS: begin
           port_rdata[Port] = '0;
+        end
+        OFFSET_CNT_REQ: begin
+          port_rdata[Port] = cnt_req_q;
+        end
+        OFFSET_CNT_RETRY: begin
+          port_rdata[Port] = cnt_retry_q;
         end
         OFFSET_PORT_INFO: begin
           port_rdata[Port][1:0] = KIND_IO;
@@ -514,7 +607,7 @@ module ihn_regs
 
   assign regs_slc_cfg.domain    = regs_cp_in_domain;
   assign regs_slc_cfg.link_up   = cp_regs_link_up;
-  assign regs_slc_cfg.sweep     = '0;
+  assign regs_slc_cfg.sweep     = port_sweep;
   assign regs_slc_cfg.age_limit = aging_q;
 
   for (genvar class_idx = 0; class_idx < NUM_QOS; class_idx++) begin : g_reserve
@@ -534,7 +627,7 @@ module ihn_regs
   assign irq_event[IRQ_UE] = |slice_ue_event;
   assign irq_event[IRQ_PERR] = (|port_perr_event) || (|io_perr_event);
   assign irq_event[IRQ_MERR] = |slice_merr_event;
-  assign irq_event[IRQ_EXERR] = 1'b0;
+  assign irq_event[IRQ_EXERR] = |port_exerr_event;
   assign irq_event[IRQ_LINK] = |port_link_event;
   assign irq_event[IRQ_COH] = |port_coh_event;
 

@@ -31,17 +31,26 @@ module ihn_regs_port
     input  prot_err_e cp_regs_err_kind,
     input  txn_t      cp_regs_err_info,
     input  logic      cp_regs_req,
+    output logic      regs_cp_link_hold,  // the link may not come up again yet
 
     // Slices
     input logic [NUM_SLICES-1:0] slc_busy,         // a tracker expects a message from the port
     input logic [NUM_SLICES-1:0] slc_tag_err,      // a message of the port matched no tracker
     input logic [NUM_SLICES-1:0] slc_tag_err_dat,  // that message was a data beat
     input logic [NUM_SLICES-1:0] slc_retry,        // a RETRY was sent to the port
+    input htag_t [NUM_SLICES-1:0] slc_tag_err_htag,
+    input logic [NUM_SLICES-1:0][3:0] slc_tag_err_opcode,
+    input logic [NUM_SLICES-1:0] slc_tag_err_detail,  // the htag and opcode are this port's
+    input logic [NUM_SLICES-1:0] slc_sweep_done,
+    input logic [NUM_SLICES-1:0][WAY_W:0] slc_exerr_count,
+    input line_addr_t [NUM_SLICES-1:0] slc_exerr_line,
+    output logic regs_slc_sweep,
 
     // Interrupt events
     output logic perr_event,
     output logic link_event,
-    output logic coh_event
+    output logic coh_event,
+    output logic exerr_event
 );
 
   localparam int unsigned EXIT_QUIET_CYCLES = 4;
@@ -64,10 +73,13 @@ module ihn_regs_port
   localparam logic [7:0] OFFSET_EXERR_ADDR_HI = 8'h58;
   localparam logic [7:0] OFFSET_CNT_REQ = 8'h80;
   localparam logic [7:0] OFFSET_CNT_RETRY = 8'h84;
+  localparam int unsigned EXERR_COUNT_W = 16;
+  localparam logic [EXERR_COUNT_W-1:0] EXERR_COUNT_MAX = '1;
+  localparam int unsigned EXERR_SUM_W = WAY_W + 1 + $clog2(NUM_SLICES + 1);
 
   // Register-map codes of errors, channels and port kinds
-  localparam logic [3:0] ERR_LINK = 4'd10;
-  localparam logic [3:0] ERR_COH = 4'd11;
+  localparam logic [3:0] ERR_LINK = 4'd9;
+  localparam logic [3:0] ERR_COH = 4'd10;
   localparam logic [2:0] CHANNEL_REQ = 3'd0;
   localparam logic [2:0] CHANNEL_RSP = 3'd1;
   localparam logic [2:0] CHANNEL_DAT = 3'd2;
@@ -87,9 +99,11 @@ module ihn_regs_port
   } coh_state_e;
 
   // COHERENCE HANDSHAKE
-  // The port leaves the domain as soon as the request falls. The acknowledge waits
-  // until no slice has reported the port busy for EXIT_QUIET_CYCLES cycles, which
-  // covers the snoops that slices launch from the domain they saw before the exit.
+  // The port leaves the domain as soon as the request falls, and the slices sweep
+  // its presence bits. The acknowledge waits until every slice has swept and no
+  // slice has reported the port busy for EXIT_QUIET_CYCLES cycles, which covers
+  // the snoops that slices launch from the domain they saw before the exit. A link
+  // lost in the domain runs the same cleanup in the DOWN state.
   coh_state_e               coh_state_q;
   coh_state_e               coh_state_d;
   logic                     coh_state_en;
@@ -104,9 +118,17 @@ module ihn_regs_port
   logic                     quiet_done;
   logic                     link_err;
   logic                     coh_err;
+  logic                     sweep_all;
+  logic                     cleanup_q;  // link lost in the domain, sweep still running
+  logic                     cleanup_start;
+  logic                     cleanup_en;
+  logic                     sweep_q;
+  logic                     settling;
 
   assign busy_any   = |slc_busy;
+  assign sweep_all  = &slc_sweep_done;
   assign quiet_done = (quiet_q == QUIET_W'(EXIT_QUIET_CYCLES));
+  assign settling   = (coh_state_q == COH_EXITING) || cleanup_q;
 
   always_comb begin
     coh_state_d = coh_state_q;
@@ -115,7 +137,9 @@ module ihn_regs_port
     end else begin
       case (coh_state_q)
         COH_DOWN: begin
-          coh_state_d = COH_OUT;
+          if (!cleanup_q) begin
+            coh_state_d = COH_OUT;
+          end
         end
         COH_OUT: begin
           if (cl_hn_coh_req && init_done) begin
@@ -156,8 +180,8 @@ module ihn_regs_port
     end
   end
 
-  assign quiet_d  = (coh_state_q != COH_EXITING) || busy_any ? '0 : quiet_q + QUIET_W'(1);
-  assign quiet_en = (coh_state_q != COH_EXITING) || busy_any || !quiet_done;
+  assign quiet_d  = !settling || busy_any || !sweep_all ? '0 : quiet_q + QUIET_W'(1);
+  assign quiet_en = !settling || busy_any || !sweep_all || !quiet_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,6 +203,34 @@ module ihn_regs_port
 
   assign regs_cp_in_domain = in_domain_q;
   assign hn_cl_coh_ack = coh_ack_q;
+
+  // Cleanup after a link lost in the domain
+  assign cleanup_start = link_up_q && !cp_regs_link_up
+                         && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)
+                             || (coh_state_q == COH_EXITING));
+  assign cleanup_en = cleanup_start || (cleanup_q && quiet_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleanup_q <= 1'b0;
+    end else if (cleanup_en) begin
+      cleanup_q <= cleanup_start;
+    end
+  end
+
+  // The sweep bit rises with the domain bit already clear and falls when the
+  // acknowledge falls or the cleanup ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b0;
+    end else begin
+      sweep_q <= ((coh_state_q == COH_EXITING) && (coh_state_d == COH_EXITING))
+                 || cleanup_start || (cleanup_q && !quiet_done);
+    end
+  end
+
+  assign regs_slc_sweep = sweep_q;
+  assign regs_cp_link_hold = cleanup_q || busy_any;
 
   // A link lost while the port is in or leaving the domain, or while a slice still
   // expects a message from it, is an error. So is a coherence request that rises
@@ -302,8 +354,8 @@ module ihn_regs_port
     assign err_valid[3+slice]   = slc_tag_err[slice];
     assign err_kind[3+slice]    = 4'(PERR_TAG);
     assign err_channel[3+slice] = slc_tag_err_dat[slice] ? CHANNEL_DAT : CHANNEL_RSP;
-    assign err_opcode[3+slice]  = '0;
-    assign err_tag[3+slice]     = '0;
+    assign err_opcode[3+slice]  = slc_tag_err_detail[slice] ? slc_tag_err_opcode[slice] : '0;
+    assign err_tag[3+slice]     = slc_tag_err_detail[slice] ? 8'(slc_tag_err_htag[slice]) : '0;
   end
 
   assign perr_event = |err_valid;
@@ -362,8 +414,58 @@ module ihn_regs_port
     end
   end
 
+  // EXIT ERRORS
+  // Counts of every slice add up in one cycle. The first line comes from the
+  // lowest slice that reports one.
+  logic [EXERR_SUM_W-1:0]   exerr_sum;
+  logic                     exerr_any;
+  line_addr_t               exerr_first_line;
+  logic                     exerr_clear;
+  logic                     exerr_load;
+  logic                     exerr_valid_q;
+  logic [EXERR_COUNT_W-1:0] exerr_count_q;
+  logic [EXERR_COUNT_W:0]   exerr_count_sum;
+  logic [EXERR_COUNT_W-1:0] exerr_count_base;
+  line_addr_t               exerr_line_q;
+
+  always_comb begin
+    exerr_sum = '0;
+    exerr_first_line = '0;
+    for (int slice = NUM_SLICES - 1; slice >= 0; slice--) begin
+      exerr_sum = exerr_sum + EXERR_SUM_W'(slc_exerr_count[slice]);
+      if (slc_exerr_count[slice] != '0) begin
+        exerr_first_line = slc_exerr_line[slice];
+      end
+    end
+  end
+
+  assign exerr_any = exerr_sum != '0;
+  assign exerr_clear = reg_write && (reg_offset == OFFSET_EXERR_INFO) && reg_wdata[0];
+  assign exerr_load = exerr_any && (!exerr_valid_q || exerr_clear);
+  assign exerr_event = exerr_any;
+  assign exerr_count_base = exerr_clear ? '0 : exerr_count_q;
+  assign exerr_count_sum = {1'b0, exerr_count_base} + (EXERR_COUNT_W + 1)'(exerr_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exerr_valid_q <= 1'b0;
+      exerr_count_q <= '0;
+    end else if (exerr_clear || exerr_any) begin
+      exerr_valid_q <= exerr_any;
+      exerr_count_q <= exerr_count_sum[EXERR_COUNT_W] ? EXERR_COUNT_MAX
+          : exerr_count_sum[EXERR_COUNT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exerr_line_q <= '0;
+    end else if (exerr_load || exerr_clear) begin
+      exerr_line_q <= exerr_load ? exerr_first_line : '0;
+    end
+  end
+
   // READ
-  // Exit errors come with the exit sweep, so those registers read as zero.
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
@@ -401,8 +503,15 @@ module ihn_regs_port
           reg_rdata[8*k+:4] = table_q.reqmap[4*reg_offset[3:2]+k].op;
         end
       end
-      OFFSET_EXERR_INFO, OFFSET_EXERR_ADDR_LO, OFFSET_EXERR_ADDR_HI: begin
-        reg_rdata = '0;
+      OFFSET_EXERR_INFO: begin
+        reg_rdata[0] = exerr_valid_q;
+        reg_rdata[31:16] = exerr_count_q;
+      end
+      OFFSET_EXERR_ADDR_LO: begin
+        reg_rdata[31:LINE_OFFSET_W] = exerr_line_q[31-LINE_OFFSET_W:0];
+      end
+      OFFSET_EXERR_ADDR_HI: begin
+        reg_rdata[ADDR_W-33:0] = exerr_line_q[LINE_ADDR_W-1:32-LINE_OFFSET_W];
       end
       OFFSET_CNT_RETRY: begin
         reg_rdata = cnt_retry_q;

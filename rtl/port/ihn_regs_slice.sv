@@ -15,9 +15,7 @@ module ihn_regs_slice
     input logic cnt_enable,
     input logic cnt_clear,
 
-    // verilator lint_off UNUSEDSIGNAL
-    input slc_status_t slc_regs_status,  // the sweep and exit-error fields are not read yet
-    // verilator lint_on UNUSEDSIGNAL
+    input slc_status_t slc_regs_status,
 
     // Interrupt events
     output logic ce_event,
@@ -38,14 +36,21 @@ module ihn_regs_slice
   localparam logic [7:0] OFFSET_MERR_ADDR_HI = 8'h28;
   localparam logic [7:0] OFFSET_CNT_FIRST = 8'h40;
 
-  logic [PORT_IDX_W+NUM_PORTS+1:0] unused_port_events;
+  logic unused_port_events;
 
-  // Tag errors and retries are recorded per port, outside this block
-  assign unused_port_events = {
+  // Tag errors, retries, sweeps and exit errors are recorded per port, outside this block
+  assign unused_port_events = ^{
     slc_regs_status.tag_err,
     slc_regs_status.tag_err_port,
     slc_regs_status.tag_err_dat,
-    slc_regs_status.retry_port
+    slc_regs_status.tag_err_htag,
+    slc_regs_status.tag_err_opcode,
+    slc_regs_status.tag_err_ports,
+    slc_regs_status.retry_port,
+    slc_regs_status.sweep_done,
+    slc_regs_status.exerr,
+    slc_regs_status.exerr_count,
+    slc_regs_status.exerr_line
   };
 
   assign ce_event = slc_regs_status.ce;
@@ -53,14 +58,21 @@ module ihn_regs_slice
   assign merr_event = slc_regs_status.mem_err;
 
   // CORRECTED ERRORS
+  // Every corrected word of a lookup counts. A report without a count is one.
   logic [COUNT_W-1:0] ce_count_q;
   logic               ce_clear;
+  logic [COUNT_W-1:0] ce_count_base;
+  logic [COUNT_W-1:0] ce_added;
+  logic [  COUNT_W:0] ce_count_sum;
   logic [COUNT_W-1:0] ce_count_d;
   logic               ce_count_en;
 
   assign ce_clear = reg_write && (reg_offset == OFFSET_CE_COUNT);
-  assign ce_count_d  = ce_clear ? COUNT_W'(slc_regs_status.ce) :
-                       (ce_count_q == COUNT_MAX) ? ce_count_q : ce_count_q + COUNT_W'(1);
+  assign ce_added = !slc_regs_status.ce ? '0 : (slc_regs_status.ce_ways == '0) ? COUNT_W'(1)
+      : COUNT_W'(slc_regs_status.ce_ways);
+  assign ce_count_base = ce_clear ? '0 : ce_count_q;
+  assign ce_count_sum = {1'b0, ce_count_base} + {1'b0, ce_added};
+  assign ce_count_d = ce_count_sum[COUNT_W] ? COUNT_MAX : ce_count_sum[COUNT_W-1:0];
   assign ce_count_en = ce_clear || slc_regs_status.ce;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,7 +103,7 @@ module ihn_regs_slice
       ue_overflow_q <= 1'b0;
     end else if (ue_clear || slc_regs_status.ue) begin
       ue_valid_q    <= slc_regs_status.ue;
-      ue_overflow_q <= slc_regs_status.ue && !ue_load;
+      ue_overflow_q <= slc_regs_status.ue && (!ue_load || slc_regs_status.ue_more);
     end
   end
 
@@ -113,6 +125,7 @@ module ihn_regs_slice
   logic       merr_valid_q;
   logic       merr_overflow_q;
   axi_resp_e  merr_resp_q;
+  logic       merr_write_q;
   line_addr_t merr_line_q;
 
   assign merr_clear = reg_write && (reg_offset == OFFSET_MERR_INFO) && reg_wdata_lsb;
@@ -130,10 +143,12 @@ module ihn_regs_slice
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merr_resp_q <= AXI_OKAY;
-      merr_line_q <= '0;
+      merr_resp_q  <= AXI_OKAY;
+      merr_write_q <= 1'b0;
+      merr_line_q  <= '0;
     end else if (merr_load || merr_clear) begin
-      merr_resp_q <= merr_load ? slc_regs_status.mem_err_resp : AXI_OKAY;
+      merr_resp_q  <= merr_load ? slc_regs_status.mem_err_resp : AXI_OKAY;
+      merr_write_q <= merr_load && slc_regs_status.mem_err_write;
       merr_line_q <= merr_load ? line_of(slc_regs_status.mem_err_addr) : '0;
     end
   end
@@ -195,6 +210,7 @@ module ihn_regs_slice
       OFFSET_MERR_INFO: begin
         reg_rdata[0]   = merr_valid_q;
         reg_rdata[1]   = merr_overflow_q;
+        reg_rdata[2]   = merr_write_q;
         reg_rdata[5:4] = merr_resp_q;
       end
       OFFSET_MERR_ADDR_LO: begin

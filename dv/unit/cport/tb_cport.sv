@@ -98,6 +98,7 @@ module tb_cport;
       .cp_regs_err_kind (cp_regs_err_kind),
       .cp_regs_err_info (cp_regs_err_info),
       .cp_regs_req      (cp_regs_req),
+      .regs_cp_link_hold(1'b0),
       .cp_xbar_req_valid(cp_xbar_req_valid),
       .cp_xbar_req      (cp_xbar_req),
       .xbar_cp_req_ready(xbar_cp_req_ready),

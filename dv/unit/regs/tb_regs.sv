@@ -32,6 +32,8 @@ module tb_regs;
   localparam logic [7:0] PERR_MSG = 8'h44;
   localparam logic [7:0] PERR_COUNT = 8'h48;
   localparam logic [7:0] EXERR_INFO = 8'h50;
+  localparam logic [7:0] EXERR_ADDR_LO = 8'h54;
+  localparam logic [7:0] EXERR_ADDR_HI = 8'h58;
   localparam logic [7:0] CNT_REQ = 8'h80;
   localparam logic [7:0] CNT_RETRY = 8'h84;
 
@@ -47,6 +49,7 @@ module tb_regs;
   localparam int unsigned IRQ_UE = 1;
   localparam int unsigned IRQ_PERR = 2;
   localparam int unsigned IRQ_MERR = 3;
+  localparam int unsigned IRQ_EXERR = 4;
   localparam int unsigned IRQ_LINK = 5;
   localparam int unsigned IRQ_COH = 6;
 
@@ -56,6 +59,7 @@ module tb_regs;
 
   localparam logic [2:0] COH_DOWN = 3'd0;
   localparam logic [2:0] COH_OUT = 3'd1;
+  localparam logic [2:0] COH_ENTERING = 3'd2;
   localparam logic [2:0] COH_IN = 3'd3;
   localparam logic [2:0] COH_EXITING = 3'd4;
 
@@ -106,7 +110,9 @@ module tb_regs;
   prot_err_e    [NUM_CPORTS-1:0] cp_regs_err_kind;
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
   cport_vec_t                    cp_regs_req;
+  cport_vec_t                    regs_cp_link_hold;
   logic                          regs_io_init_done;
+  io_status_t   [NUM_IOPORTS-1:0] io_regs_status;
   slc_cfg_t                      regs_slc_cfg;
   slc_dbg_req_t [NUM_SLICES-1:0] regs_slc_dbg_req;
   logic         [NUM_SLICES-1:0] slc_regs_dbg_ack;
@@ -139,7 +145,9 @@ module tb_regs;
       .cp_regs_err_kind     (cp_regs_err_kind),
       .cp_regs_err_info     (cp_regs_err_info),
       .cp_regs_req          (cp_regs_req),
+      .regs_cp_link_hold    (regs_cp_link_hold),
       .regs_io_init_done    (regs_io_init_done),
+      .io_regs_status       (io_regs_status),
       .regs_slc_cfg         (regs_slc_cfg),
       .regs_slc_dbg_req     (regs_slc_dbg_req),
       .slc_regs_dbg_ack     (slc_regs_dbg_ack),
@@ -304,16 +312,50 @@ module tb_regs;
     end
   end
 
+  // SLICE SWEEPS
+  // Each slice answers a raised sweep bit with sweep_done after its own number of
+  // cycles, unless the test holds the sweeps. The sweep bit must never rise while
+  // the port is still in the domain.
+  int unsigned sweep_cycles[NUM_SLICES];
+  int unsigned sweep_age[NUM_SLICES][NUM_CPORTS];
+  bit sweep_stall = 1'b0;
+
+  always @(negedge clk) begin
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        if (rst_n && regs_slc_cfg.sweep[port] && regs_slc_cfg.domain[port]) begin
+          report($sformatf("port %0d swept while in the domain", port));
+        end
+        if (!regs_slc_cfg.sweep[port]) begin
+          sweep_age[slice][port] = 0;
+        end else if (!sweep_stall) begin
+          sweep_age[slice][port]++;
+        end
+        slc_regs_status[slice].sweep_done[port] = regs_slc_cfg.sweep[port]
+            && (sweep_age[slice][port] > sweep_cycles[slice]);
+      end
+    end
+  end
+
   // STATUS DRIVERS
   task automatic idle_inputs();
     cp_regs_err = '0;
     cp_regs_req = '0;
+    io_regs_status = '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       slc_regs_status[slice].events = '0;
       slc_regs_status[slice].ce = 1'b0;
+      slc_regs_status[slice].ce_ways = '0;
       slc_regs_status[slice].ue = 1'b0;
+      slc_regs_status[slice].ue_more = 1'b0;
       slc_regs_status[slice].mem_err = 1'b0;
+      slc_regs_status[slice].mem_err_write = 1'b0;
       slc_regs_status[slice].tag_err = 1'b0;
+      slc_regs_status[slice].tag_err_ports = '0;
+      slc_regs_status[slice].tag_err_htag = '0;
+      slc_regs_status[slice].tag_err_opcode = '0;
+      slc_regs_status[slice].exerr = 1'b0;
+      slc_regs_status[slice].exerr_count = '0;
     end
   endtask
 
@@ -596,7 +638,7 @@ module tb_regs;
     cl_hn_coh_req[port] = 1'b0;
     repeat (12) @(negedge clk);
     wait_state(port, COH_OUT, "after a short request");
-    expect_reg("PERR_INFO after a short request", port_addr(port, PERR_INFO), 32'h0000_00B1);
+    expect_reg("PERR_INFO after a short request", port_addr(port, PERR_INFO), 32'h0000_00A1);
     expect_reg("PERR_MSG after a short request", port_addr(port, PERR_MSG), 32'h0000_4000);
 
     // A request that rises again during EXITING
@@ -621,7 +663,7 @@ module tb_regs;
     @(negedge clk);
     cp_regs_link_up[port] = 1'b1;
     cl_hn_coh_req[port]   = 1'b1;
-    expect_reg("PERR_INFO after link loss in exit", port_addr(port, PERR_INFO), 32'h0000_00A1);
+    expect_reg("PERR_INFO after link loss in exit", port_addr(port, PERR_INFO), 32'h0000_0091);
     wait_state(port, COH_IN, "entry after link loss");
 
     // The link falls in the domain
@@ -630,12 +672,229 @@ module tb_regs;
     repeat (2) @(negedge clk);
     check("domain after link loss", 32'(regs_cp_in_domain[port]), 32'h0);
     check("ack after link loss", 32'(hn_cl_coh_ack[port]), 32'h0);
-    expect_reg("PERR_INFO after link loss", port_addr(port, PERR_INFO), 32'h0000_00A1);
+    expect_reg("PERR_INFO after link loss", port_addr(port, PERR_INFO), 32'h0000_0091);
     expect_reg("PERR_MSG after link loss", port_addr(port, PERR_MSG), 32'h0000_3000);
     read_reg(port_addr(port, PORT_STATUS), data);
     check("PORT_STATUS after link loss", data & ~LINK_LEVELS, 32'h0000_0010);
     cl_hn_coh_req[port] = 1'b0;
     write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Exit waits for every slice's sweep and for busy to clear, then lowers the
+  // acknowledge within 16 cycles of the later of the two, and drops the sweep bit.
+  task automatic test_exit_sweep(int unsigned port, bit busy_last);
+    int unsigned waited;
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up before the sweep");
+    cl_hn_coh_req[port] = 1'b1;
+    wait_state(port, COH_IN, "entry before the sweep");
+    sweep_stall = 1'b1;
+    slc_regs_status[0].busy[port] = 1'b1;
+    @(negedge clk);
+    cl_hn_coh_req[port] = 1'b0;
+    wait_state(port, COH_EXITING, "exit with the sweep held");
+    check("sweep bit in EXITING", 32'(regs_slc_cfg.sweep[port]), 32'h1);
+    check("domain in EXITING", 32'(regs_slc_cfg.domain[port]), 32'h0);
+    if (busy_last) begin
+      sweep_stall = 1'b0;
+      wait (slc_regs_status[0].sweep_done[port] && slc_regs_status[NUM_SLICES-1].sweep_done[port]);
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        wait (slc_regs_status[slice].sweep_done[port]);
+      end
+      repeat (40) @(negedge clk);
+      check("ack while busy after the sweep", 32'(hn_cl_coh_ack[port]), 32'h1);
+      slc_regs_status[0].busy[port] = 1'b0;
+    end else begin
+      slc_regs_status[0].busy[port] = 1'b0;
+      repeat (40) @(negedge clk);
+      check("ack while the sweep runs", 32'(hn_cl_coh_ack[port]), 32'h1);
+      check("sweep bit while the sweep runs", 32'(regs_slc_cfg.sweep[port]), 32'h1);
+      sweep_stall = 1'b0;
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        wait (slc_regs_status[slice].sweep_done[port]);
+      end
+    end
+    waited = 0;
+    while (hn_cl_coh_ack[port] && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited > 16) begin
+      report($sformatf("port %0d: acknowledge fell %0d cycles after the %s, limit 16", port,
+                       waited, busy_last ? "last busy" : "last sweep"));
+    end
+    @(negedge clk);
+    check("sweep bit after exit", 32'(regs_slc_cfg.sweep[port]), 32'h0);
+    wait_state(port, COH_OUT, "after the sweep");
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // A link lost in the domain leaves it as an exit does, sweeps, records LINK and
+  // holds the link down until the sweep is done and no tracker expects a message.
+  task automatic test_link_loss_cleanup(int unsigned port);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up before link loss");
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    cl_hn_coh_req[port] = 1'b1;
+    wait_state(port, COH_IN, "entry before link loss");
+    sweep_stall = 1'b1;
+    slc_regs_status[NUM_SLICES-1].busy[port] = 1'b1;
+    @(negedge clk);
+    cp_regs_link_up[port] = 1'b0;
+    cl_hn_coh_req[port] = 1'b0;
+    repeat (3) @(negedge clk);
+    check("domain after link loss", 32'(regs_slc_cfg.domain[port]), 32'h0);
+    check("sweep after link loss", 32'(regs_slc_cfg.sweep[port]), 32'h1);
+    check("ack after link loss", 32'(hn_cl_coh_ack[port]), 32'h0);
+    check("link held after link loss", 32'(regs_cp_link_hold[port]), 32'h1);
+    expect_reg("PERR_INFO LINK", port_addr(port, PERR_INFO), 32'h0000_0091);
+    sweep_stall = 1'b0;
+    repeat (40) @(negedge clk);
+    check("link held while busy", 32'(regs_cp_link_hold[port]), 32'h1);
+    slc_regs_status[NUM_SLICES-1].busy[port] = 1'b0;
+    repeat (16) @(negedge clk);
+    check("link free after the cleanup", 32'(regs_cp_link_hold[port]), 32'h0);
+    check("sweep bit after the cleanup", 32'(regs_slc_cfg.sweep[port]), 32'h0);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up after the cleanup");
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Exit errors: counts of all slices add up and saturate, the first line is kept
+  task automatic test_exit_errors();
+    int unsigned port;
+    line_addr_t line;
+    logic [31:0] data;
+    port = $urandom_range(NUM_CPORTS - 1);
+    line = line_addr_t'({$urandom(), $urandom()});
+    write_reg(IRQ_STATUS, 32'h7F);
+    @(negedge clk);
+    slc_regs_status[NUM_SLICES-1].exerr = 1'b1;
+    slc_regs_status[NUM_SLICES-1].exerr_count[port] = 5'd3;
+    slc_regs_status[NUM_SLICES-1].exerr_line = line + 1;
+    slc_regs_status[0].exerr = 1'b1;
+    slc_regs_status[0].exerr_count[port] = 5'd2;
+    slc_regs_status[0].exerr_line = line;
+    pulse_cycle();
+    slc_regs_status[0].exerr = 1'b1;
+    slc_regs_status[0].exerr_count[port] = 5'd16;
+    slc_regs_status[0].exerr_line = line + 2;
+    pulse_cycle();
+    expect_reg("EXERR_INFO", port_addr(port, EXERR_INFO), (32'd21 << 16) | 32'h1);
+    expect_reg("EXERR_ADDR_LO", port_addr(port, EXERR_ADDR_LO), 32'(line[25:0]) << 6);
+    expect_reg("EXERR_ADDR_HI", port_addr(port, EXERR_ADDR_HI), 32'(line[33:26]));
+    expect_reg("EXERR_INFO of another port", port_addr((port + 1) % NUM_CPORTS, EXERR_INFO), 32'h0);
+    read_reg(IRQ_STATUS, data);
+    check("EXERR interrupt", 32'(data[IRQ_EXERR]), 32'h1);
+    for (int unsigned i = 0; i < 4200; i++) begin
+      @(negedge clk);
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        slc_regs_status[slice].exerr = 1'b1;
+        slc_regs_status[slice].exerr_count[port] = 5'd16;
+      end
+    end
+    pulse_cycle();
+    expect_reg("EXERR_INFO saturated", port_addr(port, EXERR_INFO), 32'hFFFF_0001);
+    write_reg(port_addr(port, EXERR_INFO), 32'h1);
+    expect_reg("EXERR_INFO cleared", port_addr(port, EXERR_INFO), 32'h0);
+    expect_reg("EXERR_ADDR_LO cleared", port_addr(port, EXERR_ADDR_LO), 32'h0);
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Records fed by the newer status fields
+  task automatic test_more_records();
+    int unsigned port;
+    int unsigned other;
+    int unsigned io;
+    int unsigned slice;
+    int unsigned requests;
+    addr_t addr;
+    port = $urandom_range(NUM_CPORTS - 1);
+    other = (port + 1) % NUM_CPORTS;
+    io = $urandom_range(NUM_IOPORTS - 1);
+    slice = $urandom_range(NUM_SLICES - 1);
+    addr = {$urandom(), $urandom()};
+
+    // Tag error with its home tag and message kind, and a second port counted
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(port_addr(other, PERR_INFO), 32'h1);
+    @(negedge clk);
+    slc_regs_status[slice].tag_err = 1'b1;
+    slc_regs_status[slice].tag_err_port = port_idx_t'(port);
+    slc_regs_status[slice].tag_err_dat = 1'b1;
+    slc_regs_status[slice].tag_err_htag = htag_t'(8'hC5);
+    slc_regs_status[slice].tag_err_opcode = 4'd1;
+    slc_regs_status[slice].tag_err_ports = port_vec_t'((1 << port) | (1 << other));
+    pulse_cycle();
+    expect_reg("PERR_INFO TAG", port_addr(port, PERR_INFO), 32'h0000_0031);
+    expect_reg("PERR_MSG TAG", port_addr(port, PERR_MSG), 32'h0000_21C5);
+    expect_reg("PERR_COUNT TAG", port_addr(port, PERR_COUNT), 32'h1);
+    expect_reg("PERR_COUNT of the other port", port_addr(other, PERR_COUNT), 32'h1);
+    expect_reg("PERR_INFO of the other port", port_addr(other, PERR_INFO), 32'h0000_0031);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(port_addr(other, PERR_INFO), 32'h1);
+
+    // Memory error on B
+    write_reg(slice_addr(slice, MERR_INFO), 32'h1);
+    @(negedge clk);
+    slc_regs_status[slice].mem_err = 1'b1;
+    slc_regs_status[slice].mem_err_write = 1'b1;
+    slc_regs_status[slice].mem_err_resp = AXI_SLVERR;
+    slc_regs_status[slice].mem_err_addr = addr;
+    pulse_cycle();
+    expect_reg("MERR_INFO WRITE", slice_addr(slice, MERR_INFO), 32'h25);
+    expect_reg("MERR_ADDR_LO of a write", slice_addr(slice, MERR_ADDR_LO), {addr[31:6], 6'd0});
+    write_reg(slice_addr(slice, MERR_INFO), 32'h1);
+
+    // Corrected words add up, and a second uncorrectable word sets OVERFLOW
+    write_reg(slice_addr(slice, CE_COUNT), 32'h0);
+    @(negedge clk);
+    slc_regs_status[slice].ce = 1'b1;
+    slc_regs_status[slice].ce_ways = 5'd5;
+    pulse_cycle();
+    slc_regs_status[slice].ce = 1'b1;
+    slc_regs_status[slice].ce_ways = 5'd17;
+    pulse_cycle();
+    expect_reg("CE_COUNT by words", slice_addr(slice, CE_COUNT), 32'd22);
+    write_reg(slice_addr(slice, CE_COUNT), 32'h0);
+    write_reg(slice_addr(slice, UE_INFO), 32'h1);
+    @(negedge clk);
+    slc_regs_status[slice].ue = 1'b1;
+    slc_regs_status[slice].ue_more = 1'b1;
+    slc_regs_status[slice].ue_set = set_t'(7);
+    slc_regs_status[slice].ue_way = way_t'(3);
+    slc_regs_status[slice].ue_set_state = 1'b0;
+    pulse_cycle();
+    expect_reg("UE_INFO with two words", slice_addr(slice, UE_INFO), (32'd7 << 16) | 32'h33);
+    write_reg(slice_addr(slice, UE_INFO), 32'h1);
+
+    // I/O port requests and AXI errors
+    write_reg(CNT_CTRL, 32'h3);
+    requests = 0;
+    for (int unsigned i = 0; i < 50; i++) begin
+      @(negedge clk);
+      io_regs_status[io].ar_taken = $urandom_range(1);
+      io_regs_status[io].aw_taken = $urandom_range(1);
+      requests += int'(io_regs_status[io].ar_taken) + int'(io_regs_status[io].aw_taken);
+    end
+    pulse_cycle();
+    expect_reg("I/O CNT_REQ", port_addr(NUM_CPORTS + io, CNT_REQ), requests);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+    @(negedge clk);
+    io_regs_status[io].axi_err = 1'b1;
+    io_regs_status[io].axi_err_write = 1'b1;
+    io_regs_status[io].axi_err_id = 8'h3C;
+    pulse_cycle();
+    io_regs_status[io].axi_err = 1'b1;
+    io_regs_status[io].axi_err_write = 1'b0;
+    io_regs_status[io].axi_err_id = 8'h01;
+    pulse_cycle();
+    expect_reg("I/O PERR_INFO AXI", port_addr(NUM_CPORTS + io, PERR_INFO), 32'h0000_00B1);
+    expect_reg("I/O PERR_MSG AXI", port_addr(NUM_CPORTS + io, PERR_MSG), 32'h0000_603C);
+    expect_reg("I/O PERR_COUNT AXI", port_addr(NUM_CPORTS + io, PERR_COUNT), 32'h2);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
     write_reg(IRQ_STATUS, 32'h7F);
   endtask
 
@@ -941,6 +1200,9 @@ module tb_regs;
     cp_regs_err_info = '0;
     dbg_pending = '0;
     slc_regs_status = '0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      sweep_cycles[slice] = 2 + 3 * slice;
+    end
     idle_inputs();
     repeat (3) @(negedge clk);
     check("pready in reset", 32'(hn_apb_pready), 32'h0);
@@ -971,6 +1233,11 @@ module tb_regs;
     end
     test_write_at_entry($urandom_range(NUM_CPORTS - 1));
     test_coherence_errors($urandom_range(NUM_CPORTS - 1));
+    test_exit_sweep($urandom_range(NUM_CPORTS - 1), 1'b0);
+    test_exit_sweep($urandom_range(NUM_CPORTS - 1), 1'b1);
+    test_link_loss_cleanup($urandom_range(NUM_CPORTS - 1));
+    test_exit_errors();
+    test_more_records();
     test_protocol_errors();
     test_slice_records();
     test_counters();
