@@ -32,3 +32,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ihn_pkg.sv"
 // every ready low and reads none of its inputs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_iobridge.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/port/ihn_iobridge.sv"
+
+// The I/O bridges report their AXI handshakes and rule breaks on io_regs_status,
+// which the I/O counters and the AXI protocol error record read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_regs.sv" -match "*'io_regs_status'*"
+
+// The burst helpers of the I/O package take whole AXI address words and read only
+// the fields their rule needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_io_pkg.sv"

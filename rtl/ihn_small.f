@@ -24,6 +24,9 @@ rtl/slice/ihn_slice.sv
 rtl/port/ihn_cport_rx.sv
 rtl/port/ihn_cport_tx.sv
 rtl/port/ihn_cport.sv
+rtl/port/ihn_io_pkg.sv
+rtl/port/ihn_iobridge_rd.sv
+rtl/port/ihn_iobridge_wr.sv
 rtl/port/ihn_iobridge.sv
 rtl/port/ihn_xbar_merge.sv
 rtl/port/ihn_xbar.sv

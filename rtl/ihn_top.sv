@@ -108,6 +108,7 @@ module ihn_top
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
   cport_vec_t                   cp_regs_req;
   logic                         regs_io_init_done;
+  io_status_t   [NUM_IOPORTS-1:0] io_regs_status;
   slc_cfg_t                     regs_slc_cfg;
   slc_dbg_req_t [NUM_SLICES-1:0] regs_slc_dbg_req;
   logic         [NUM_SLICES-1:0] slc_regs_dbg_ack;
@@ -123,7 +124,7 @@ module ihn_top
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid;
   rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp;
   logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid;
-  dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat;
+  slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid;
   csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready;
@@ -205,6 +206,7 @@ module ihn_top
         .clk              (clk),
         .rst_n            (rst_n_sync),
         .regs_io_init_done(regs_io_init_done),
+        .io_regs_status   (io_regs_status[io]),
         .io_hn_aw_valid   (io_hn_aw_valid[io]),
         .io_hn_aw         (io_hn_aw[io]),
         .hn_io_aw_ready   (hn_io_aw_ready[io]),
@@ -286,7 +288,7 @@ module ihn_top
         .xbar_slc_rsp_valid   (xbar_slc_rsp_valid[slice]),
         .xbar_slc_rsp         (xbar_slc_rsp[slice]),
         .xbar_slc_dat_valid   (xbar_slc_dat_valid[slice]),
-        .xbar_slc_dat         (xbar_slc_dat[slice]),
+        .xbar_slc_dat         (xbar_slc_dat[slice].msg),
         .slc_xbar_snp_valid   (slc_xbar_snp_valid[slice]),
         .slc_xbar_snp         (slc_xbar_snp[slice]),
         .xbar_slc_snp_ready   (xbar_slc_snp_ready[slice]),
@@ -346,6 +348,7 @@ module ihn_top
       .cp_regs_err_info     (cp_regs_err_info),
       .cp_regs_req          (cp_regs_req),
       .regs_io_init_done    (regs_io_init_done),
+      .io_regs_status       (io_regs_status),
       .regs_slc_cfg         (regs_slc_cfg),
       .regs_slc_dbg_req     (regs_slc_dbg_req),
       .slc_regs_dbg_ack     (slc_regs_dbg_ack),

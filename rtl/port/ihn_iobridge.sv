@@ -1,13 +1,15 @@
 // AXI4 I/O-coherent bridge: bursts split into read-once and write-unique line requests.
 module ihn_iobridge
   import ihn_pkg::*;
+  import ihn_io_pkg::*;
 #(
     parameter int unsigned PORT_ID = 0
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic regs_io_init_done,
+    input  logic       regs_io_init_done,
+    output io_status_t io_regs_status,
 
     // AXI4 slave
     input  logic   io_hn_aw_valid,
@@ -41,19 +43,296 @@ module ihn_iobridge
     output logic    io_xbar_dat_ready
 );
 
-  // Not built yet: every channel holds ready low and nothing is issued
-  assign hn_io_aw_ready = 1'b0;
-  assign hn_io_w_ready = 1'b0;
-  assign hn_io_b_valid = 1'b0;
-  assign hn_io_b = '0;
-  assign hn_io_ar_ready = 1'b0;
-  assign hn_io_r_valid = 1'b0;
-  assign hn_io_r = '0;
-  assign io_xbar_req_valid = 1'b0;
-  assign io_xbar_req = '0;
-  assign io_xbar_dat_valid = 1'b0;
-  assign io_xbar_dat = '0;
+  localparam int unsigned CREDIT_COUNT_W = TXN_IDX_W + 2;
+  localparam int unsigned REQ_QUEUE_DEPTH = 2;
+
+  typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
+
+  // READ SIDE
+  logic                         rd_req_valid;
+  line_addr_t                   rd_req_line;
+  qos_t                         rd_req_qos;
+  logic       [RD_SLOT_W-1:0]   rd_req_slot;
+  logic                         rd_req_ready;
+  line_addr_t [RD_SLOTS-1:0]    rd_slot_line;
+  qos_t       [RD_SLOTS-1:0]    rd_slot_qos;
+  logic                         rd_rsp_err_valid;
+  logic                         rd_ar_taken;
+  logic                         rd_axi_err;
+  logic       [IO_ID_W-1:0]     rd_axi_err_id;
+
+  // WRITE SIDE
+  logic                         wr_req_valid;
+  line_addr_t                   wr_req_line;
+  qos_t                         wr_req_qos;
+  op_e                          wr_req_op;
+  logic       [WR_ENTRY_W-1:0]  wr_req_entry;
+  logic                         wr_req_ready;
+  line_addr_t [WR_ENTRIES-1:0]  wr_entry_line;
+  qos_t       [WR_ENTRIES-1:0]  wr_entry_qos;
+  op_e        [WR_ENTRIES-1:0]  wr_entry_op;
+  logic                         wr_rsp_valid;
+  logic                         wr_aw_taken;
+  logic                         wr_axi_err;
+  logic       [IO_ID_W-1:0]     wr_axi_err_id;
+  logic                         wr_err_wait_q;
+  logic       [IO_ID_W-1:0]     wr_err_wait_id_q;
+  logic                         aw_valid;
+  logic                         aw_ready;
+
+  // RESPONSES FROM THE SLICES
+  // Every response and data beat is taken at once: read data has its slot, and GO,
+  // COMP and ERR only update entries.
+  logic rsp_write;
+  logic rsp_retry;
+  logic rsp_credit;
+
   assign io_xbar_rsp_ready = 1'b1;
   assign io_xbar_dat_ready = 1'b1;
+  assign rsp_write  = xbar_io_rsp.txn[TXN_W-1];
+  assign rsp_retry  = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_RETRY);
+  assign rsp_credit = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_CREDIT);
+  assign rd_rsp_err_valid = xbar_io_rsp_valid && !rsp_write && (xbar_io_rsp.kind == RSPO_ERR);
+  assign wr_rsp_valid = xbar_io_rsp_valid && rsp_write;
+
+  // A write rule break in the cycle of a read one is reported next, and AW waits for it
+  assign aw_valid = io_hn_aw_valid && !wr_err_wait_q;
+  assign hn_io_aw_ready = aw_ready && !wr_err_wait_q;
+
+  ihn_iobridge_rd u_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_io_init_done(regs_io_init_done),
+      .io_hn_ar_valid   (io_hn_ar_valid),
+      .io_hn_ar         (io_hn_ar),
+      .hn_io_ar_ready   (hn_io_ar_ready),
+      .hn_io_r_valid    (hn_io_r_valid),
+      .hn_io_r          (hn_io_r),
+      .io_hn_r_ready    (io_hn_r_ready),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_line      (rd_req_line),
+      .rd_req_qos       (rd_req_qos),
+      .rd_req_slot      (rd_req_slot),
+      .rd_req_ready     (rd_req_ready),
+      .rd_slot_line     (rd_slot_line),
+      .rd_slot_qos      (rd_slot_qos),
+      .rsp_err_valid    (rd_rsp_err_valid),
+      .rsp_err_slot     (xbar_io_rsp.txn[RD_SLOT_W-1:0]),
+      .dat_valid        (xbar_io_dat_valid),
+      .dat              (xbar_io_dat),
+      .rd_ar_taken      (rd_ar_taken),
+      .rd_axi_err       (rd_axi_err),
+      .rd_axi_err_id    (rd_axi_err_id)
+  );
+
+  ihn_iobridge_wr u_wr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_io_init_done(regs_io_init_done),
+      .io_hn_aw_valid   (aw_valid),
+      .io_hn_aw         (io_hn_aw),
+      .hn_io_aw_ready   (aw_ready),
+      .io_hn_w_valid    (io_hn_w_valid),
+      .io_hn_w          (io_hn_w),
+      .hn_io_w_ready    (hn_io_w_ready),
+      .hn_io_b_valid    (hn_io_b_valid),
+      .hn_io_b          (hn_io_b),
+      .io_hn_b_ready    (io_hn_b_ready),
+      .wr_req_valid     (wr_req_valid),
+      .wr_req_line      (wr_req_line),
+      .wr_req_qos       (wr_req_qos),
+      .wr_req_op        (wr_req_op),
+      .wr_req_entry     (wr_req_entry),
+      .wr_req_ready     (wr_req_ready),
+      .wr_entry_line    (wr_entry_line),
+      .wr_entry_qos     (wr_entry_qos),
+      .wr_entry_op      (wr_entry_op),
+      .rsp_valid        (wr_rsp_valid),
+      .rsp_kind         (xbar_io_rsp.kind),
+      .rsp_entry        (xbar_io_rsp.txn[WR_ENTRY_W-1:0]),
+      .rsp_htag         (xbar_io_rsp.htag),
+      .wr_dat_valid     (io_xbar_dat_valid),
+      .wr_dat           (io_xbar_dat),
+      .wr_dat_ready     (xbar_io_dat_ready),
+      .wr_aw_taken      (wr_aw_taken),
+      .wr_axi_err       (wr_axi_err),
+      .wr_axi_err_id    (wr_axi_err_id)
+  );
+
+  // RETRIED REQUESTS
+  // A retried line request keeps its transaction ID and waits for a CREDIT of its
+  // slice and class, then goes out again with granted set.
+  logic          [NUM_TXN_IDX-1:0]      retried_q;
+  credit_type_t  [NUM_TXN_IDX-1:0]      retried_type_q;
+  credit_count_t [NUM_CREDIT_TYPES-1:0] credit_count_q;
+  logic          [NUM_TXN_IDX-1:0]      resend_eligible;
+  logic                                 resend_found;
+  txn_idx_t                             resend_idx;
+  logic          [NUM_TXN_IDX-1:0]      resend_onehot;
+  credit_type_t                         resend_type;
+  logic                                 resend_take;
+  txn_idx_t                             retry_idx;
+  credit_type_t                         credit_in_type;
+
+  assign retry_idx = txn_idx(xbar_io_rsp.txn);
+  assign credit_in_type = credit_type(xbar_io_rsp.slice, xbar_io_rsp.qos);
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
+      resend_eligible[idx] = retried_q[idx] && (credit_count_q[retried_type_q[idx]] != '0);
+    end
+  end
+
+  ihn_first_set #(
+      .N(NUM_TXN_IDX)
+  ) u_resend (
+      .vec   (resend_eligible),
+      .found (resend_found),
+      .idx   (resend_idx),
+      .onehot(resend_onehot)
+  );
+
+  assign resend_type = retried_type_q[resend_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retried_q <= '0;
+    end else begin
+      for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
+        if (rsp_retry && retry_idx == txn_idx_t'(idx)) begin
+          retried_q[idx] <= 1'b1;
+        end else if (resend_take && resend_onehot[idx]) begin
+          retried_q[idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_retry) begin
+      retried_type_q[retry_idx] <= credit_type(xbar_io_rsp.slice, xbar_io_rsp.qos);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_CREDIT_TYPES; t++) begin
+        credit_count_q[t] <= credit_count_q[t]
+            + credit_count_t'(rsp_credit && credit_in_type == credit_type_t'(t))
+            - credit_count_t'(resend_take && resend_type == credit_type_t'(t));
+      end
+    end
+  end
+
+  // REQUEST ARBITRATION
+  // Re-sends go first, then new reads and writes take turns.
+  logic  req_in_valid;
+  logic  req_in_ready;
+  creq_t req_in;
+  logic  rd_turn_q;
+  logic  pick_rd;
+  logic  pick_wr;
+  logic  [$bits(creq_t)-1:0] req_out_bits;
+  logic  [REQ_QUEUE_DEPTH == 1 ? 0 : $clog2(REQ_QUEUE_DEPTH):0] unused_req_count;
+
+  assign pick_rd = !resend_found && rd_req_valid && (rd_turn_q || !wr_req_valid);
+  assign pick_wr = !resend_found && wr_req_valid && !pick_rd;
+  assign req_in_valid = resend_found || rd_req_valid || wr_req_valid;
+  assign resend_take = resend_found && req_in_ready;
+  assign rd_req_ready = pick_rd && req_in_ready;
+  assign wr_req_ready = pick_wr && req_in_ready;
+
+  always_comb begin
+    req_in = '0;
+    req_in.src = port_idx_t'(PORT_ID);
+    req_in.amo = AMO_SWAP;
+    if (resend_found) begin
+      req_in.granted = 1'b1;
+      if (resend_idx[TXN_IDX_W]) begin
+        req_in.op   = wr_entry_op[resend_idx[WR_ENTRY_W-1:0]];
+        req_in.addr = {wr_entry_line[resend_idx[WR_ENTRY_W-1:0]], LINE_OFFSET_W'(0)};
+        req_in.qos  = wr_entry_qos[resend_idx[WR_ENTRY_W-1:0]];
+        req_in.txn  = {1'b1, (TXN_W - 1)'(resend_idx[WR_ENTRY_W-1:0])};
+      end else begin
+        req_in.op   = OP_READ_ONCE;
+        req_in.addr = {rd_slot_line[resend_idx[RD_SLOT_W-1:0]], LINE_OFFSET_W'(0)};
+        req_in.qos  = rd_slot_qos[resend_idx[RD_SLOT_W-1:0]];
+        req_in.txn  = {1'b0, (TXN_W - 1)'(resend_idx[RD_SLOT_W-1:0])};
+      end
+    end else if (pick_rd) begin
+      req_in.op   = OP_READ_ONCE;
+      req_in.addr = {rd_req_line, LINE_OFFSET_W'(0)};
+      req_in.qos  = rd_req_qos;
+      req_in.txn  = {1'b0, (TXN_W - 1)'(rd_req_slot)};
+    end else begin
+      req_in.op   = wr_req_op;
+      req_in.addr = {wr_req_line, LINE_OFFSET_W'(0)};
+      req_in.qos  = wr_req_qos;
+      req_in.txn  = {1'b1, (TXN_W - 1)'(wr_req_entry)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_turn_q <= 1'b0;
+    end else if (rd_req_ready || wr_req_ready) begin
+      rd_turn_q <= wr_req_ready;
+    end
+  end
+
+  ihn_fifo #(
+      .WIDTH($bits(creq_t)),
+      .DEPTH(REQ_QUEUE_DEPTH)
+  ) u_req_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_in_valid),
+      .in_ready (req_in_ready),
+      .in_data  (req_in),
+      .out_valid(io_xbar_req_valid),
+      .out_ready(xbar_io_req_ready),
+      .out_data (req_out_bits),
+      .count    (unused_req_count)
+  );
+
+  assign io_xbar_req = creq_t'(req_out_bits);
+
+  // EVENTS FOR THE REGISTER BLOCK
+  io_status_t status_d;
+  io_status_t status_q;
+
+  always_comb begin
+    status_d = '0;
+    status_d.ar_taken = rd_ar_taken;
+    status_d.aw_taken = wr_aw_taken;
+    if (rd_axi_err) begin
+      status_d.axi_err = 1'b1;
+      status_d.axi_err_id = rd_axi_err_id;
+    end else if (wr_axi_err || wr_err_wait_q) begin
+      status_d.axi_err = 1'b1;
+      status_d.axi_err_write = 1'b1;
+      status_d.axi_err_id = wr_err_wait_q ? wr_err_wait_id_q : wr_axi_err_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_err_wait_q <= 1'b0;
+      status_q      <= '0;
+    end else begin
+      wr_err_wait_q <= rd_axi_err && wr_axi_err;
+      status_q      <= status_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_axi_err) begin
+      wr_err_wait_id_q <= wr_axi_err_id;
+    end
+  end
+
+  assign io_regs_status = status_q;
 
 endmodule

@@ -33,7 +33,7 @@ module ihn_xbar
     output logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
     output rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
     output logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
-    output dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat,
+    output slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat,
     input  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
     input  csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
     output logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
@@ -124,7 +124,13 @@ module ihn_xbar
 
   // INBOUND DATA
   // Each slice takes one beat per cycle from the ports addressing it.
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_ready;
+  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_ready;
+  slc_dat_t [ NUM_PORTS-1:0]                dat_in_tagged;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_tag
+    assign dat_in_tagged[port].src = port_idx_t'(port);
+    assign dat_in_tagged[port].msg = port_xbar_dat[port];
+  end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
     logic [NUM_PORTS-1:0] port_valid;
@@ -135,12 +141,12 @@ module ihn_xbar
 
     ihn_xbar_merge #(
         .N    (NUM_PORTS),
-        .WIDTH($bits(dat_in_t))
+        .WIDTH($bits(slc_dat_t))
     ) u_merge (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (port_valid),
-        .in_data  (port_xbar_dat),
+        .in_data  (dat_in_tagged),
         .in_more  ('0),
         .in_ready (dat_in_ready[slice]),
         .out_valid(xbar_slc_dat_valid[slice]),

@@ -1,0 +1,497 @@
+// Read side of the I/O bridge: AR bursts split into READ_ONCE lines, reorder buffer and R.
+module ihn_iobridge_rd
+  import ihn_pkg::*;
+  import ihn_io_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic regs_io_init_done,
+
+    // AXI4 read channels
+    input  logic   io_hn_ar_valid,
+    input  io_ax_t io_hn_ar,
+    output logic   hn_io_ar_ready,
+    output logic   hn_io_r_valid,
+    output io_r_t  hn_io_r,
+    input  logic   io_hn_r_ready,
+
+    // New line requests
+    output logic                     rd_req_valid,
+    output line_addr_t               rd_req_line,
+    output qos_t                     rd_req_qos,
+    output logic       [RD_SLOT_W-1:0] rd_req_slot,
+    input  logic                     rd_req_ready,
+
+    // Line request of every slot, for re-sends
+    output line_addr_t [RD_SLOTS-1:0] rd_slot_line,
+    output qos_t       [RD_SLOTS-1:0] rd_slot_qos,
+
+    // ERR answer and read data of a slot
+    input logic                 rsp_err_valid,
+    input logic [RD_SLOT_W-1:0] rsp_err_slot,
+    input logic                 dat_valid,
+    input cdat_t                dat,
+
+    // Events
+    output logic                 rd_ar_taken,
+    output logic                 rd_axi_err,
+    output logic [IO_ID_W-1:0]   rd_axi_err_id
+);
+
+  localparam int unsigned R_OUT_DEPTH = 3;
+  localparam int unsigned R_OUT_COUNT_W = $clog2(R_OUT_DEPTH + 1);
+  localparam int unsigned RAM_DEPTH = 2 * RD_SLOTS;
+
+  typedef logic [RD_SLOT_W-1:0] slot_t;
+  typedef logic [RD_BURST_W-1:0] burst_t;
+
+  // BURST TABLE
+  logic   [RD_BURSTS-1:0]                burst_valid_q;
+  io_ax_t [RD_BURSTS-1:0]                burst_ax_q;
+  logic   [RD_BURSTS-1:0]                burst_err_q;
+  logic   [RD_BURSTS-1:0]                burst_split_done_q;
+  logic   [RD_BURSTS-1:0]                burst_first_valid_q;
+  slot_t  [RD_BURSTS-1:0]                burst_first_slot_q;
+  logic   [RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
+
+  // REORDER SLOTS
+  logic       [RD_SLOTS-1:0]       slot_alloc_q;
+  logic       [RD_SLOTS-1:0][1:0]  slot_got_q;
+  logic       [RD_SLOTS-1:0]       slot_err_q;
+  logic       [RD_SLOTS-1:0]       slot_next_valid_q;
+  slot_t      [RD_SLOTS-1:0]       slot_next_q;
+  line_addr_t [RD_SLOTS-1:0]       slot_line_q;
+  qos_t       [RD_SLOTS-1:0]       slot_qos_q;
+  logic       [RD_SLOTS-1:0][IO_ID_W-1:0] slot_id_q;
+
+  // AR ACCEPT
+  logic                  burst_free_found;
+  burst_t                burst_free_idx;
+  logic   [RD_BURSTS-1:0] burst_free_onehot;
+  logic                  ar_take;
+  logic                  ar_err;
+  logic                  split_push;
+  logic                  split_in_ready;
+  logic                  split_head_valid;
+  logic   [RD_BURST_W-1:0] split_head_bits;
+  burst_t                split_head;
+  logic                  split_pop;
+
+  ihn_first_set #(
+      .N(RD_BURSTS)
+  ) u_burst_free (
+      .vec   (~burst_valid_q),
+      .found (burst_free_found),
+      .idx   (burst_free_idx),
+      .onehot(burst_free_onehot)
+  );
+
+  assign hn_io_ar_ready = regs_io_init_done && burst_free_found && split_in_ready;
+  assign ar_take = io_hn_ar_valid && hn_io_ar_ready;
+  assign ar_err = axi_rule_error(io_hn_ar);
+  assign split_push = ar_take && !ar_err;
+
+  assign rd_ar_taken = ar_take;
+  assign rd_axi_err = ar_take && ar_err;
+  assign rd_axi_err_id = io_hn_ar.id;
+
+  // Bursts are split in AR order, one at a time
+  ihn_fifo #(
+      .WIDTH(RD_BURST_W),
+      .DEPTH(RD_BURSTS)
+  ) u_split_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (split_push),
+      .in_ready (split_in_ready),
+      .in_data  (burst_free_idx),
+      .out_valid(split_head_valid),
+      .out_ready(split_pop),
+      .out_data (split_head_bits),
+      .count    ()
+  );
+
+  assign split_head = burst_t'(split_head_bits);
+
+  // SPLITTER
+  logic       split_started_q;
+  logic       split_started_en;
+  line_addr_t split_line_q;
+  logic [8:0] split_left_q;
+  slot_t      split_prev_q;
+  io_ax_t     split_ax;
+  line_addr_t split_line;
+  logic [8:0] split_left;
+  logic       split_last;
+  logic       split_hold;
+  logic       slot_free_found;
+  slot_t      slot_free_idx;
+  logic [RD_SLOTS-1:0] slot_free_onehot;
+  logic       split_take;
+  slot_t      split_first_slot;
+
+  assign split_ax   = burst_ax_q[split_head];
+  assign split_line = split_started_q ? split_line_q : line_of(split_ax.addr);
+  assign split_left = split_started_q ? split_left_q : burst_lines(split_ax);
+  assign split_last = (split_left == 9'd1);
+  assign split_first_slot = split_started_q ? burst_first_slot_q[split_head] : slot_free_idx;
+
+  ihn_first_set #(
+      .N(RD_SLOTS)
+  ) u_slot_free (
+      .vec   (~slot_alloc_q),
+      .found (slot_free_found),
+      .idx   (slot_free_idx),
+      .onehot(slot_free_onehot)
+  );
+
+  // Same-ID reads of one line: the later one waits for the earlier one's data
+  always_comb begin
+    split_hold = 1'b0;
+    for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
+      if (slot_alloc_q[slot] && slot_got_q[slot] != 2'b11 && slot_id_q[slot] == split_ax.id
+          && slot_line_q[slot] == split_line) begin
+        split_hold = 1'b1;
+      end
+    end
+  end
+
+  assign rd_req_valid = split_head_valid && slot_free_found && !split_hold;
+  assign rd_req_line  = split_line;
+  assign rd_req_qos   = split_ax.qos[3:2];
+  assign rd_req_slot  = slot_free_idx;
+  assign split_take   = rd_req_valid && rd_req_ready;
+  assign split_pop    = split_take && split_last;
+  assign split_started_en = split_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_started_q <= 1'b0;
+    end else if (split_started_en) begin
+      split_started_q <= !split_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split_take) begin
+      split_line_q <= next_burst_line(split_line, split_ax);
+      split_left_q <= split_left - 9'd1;
+      split_prev_q <= slot_free_idx;
+    end
+  end
+
+  // R ENGINE
+  logic                 r_active_q;
+  burst_t               r_burst_q;
+  logic [IO_ID_W-1:0]   r_id_q;
+  logic [7:0]           r_len_q;
+  logic [2:0]           r_size_q;
+  logic [1:0]           r_burst_type_q;
+  logic                 r_err_q;
+  addr_t                r_addr_q;
+  logic [7:0]           r_left_q;
+  slot_t                r_slot_q;
+  slot_t                r_first_q;
+  logic                 r_half;
+  logic                 r_ready;
+  logic                 r_space;
+  logic                 r_fire;
+  logic                 r_last;
+  addr_t                r_next_addr;
+  logic                 r_line_change;
+  logic                 r_free_cur;
+  logic                 r_free_first;
+  logic [RD_SLOTS-1:0]  slot_free_mask;
+  logic [RD_BURSTS-1:0] r_finish_onehot;
+  logic [RD_BURSTS-1:0] r_eligible;
+  logic                 r_start_found;
+  burst_t               r_start_idx;
+  logic                 r_start;
+  logic                 stage_valid_q;
+  io_r_t                stage_q;
+  logic                 stage_zero_q;
+  logic                 unused_out_in_ready;
+  logic [R_OUT_COUNT_W-1:0] out_count;
+  io_r_t                out_entry;
+  logic [DATA_W-1:0]    ram_rd_data;
+  logic [$bits(io_r_t)-1:0] out_bits;
+
+  assign r_half  = r_addr_q[LINE_OFFSET_W-1];
+  assign r_last  = (r_left_q == '0);
+  assign r_space = (32'(out_count) + 32'(stage_valid_q)) < R_OUT_DEPTH;
+  assign r_next_addr = next_beat_addr(r_addr_q, r_size_q, r_len_q, r_burst_type_q);
+  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED)
+      || (line_of(r_next_addr) != line_of(r_addr_q));
+
+  // A line is answered only once both of its beats are in, because an error on
+  // either beat makes every beat of the line SLVERR. The next line's slot must be
+  // known before the beat that leaves this line.
+  assign r_ready = r_err_q || ((slot_got_q[r_slot_q] == 2'b11)
+      && (r_last || !r_line_change || slot_next_valid_q[r_slot_q]));
+  assign r_fire = r_active_q && r_ready && r_space;
+
+  always_comb begin
+    r_free_cur = 1'b0;
+    r_free_first = 1'b0;
+    if (r_fire && !r_err_q) begin
+      if (r_burst_type_q == AXI_BURST_WRAP) begin
+        // The first line can come back at the end of a wrap, so it is kept until the last beat
+        r_free_cur   = r_last || (r_line_change && r_slot_q != r_first_q);
+        r_free_first = r_last;
+      end else begin
+        r_free_cur = r_last || r_line_change;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_free_mask = '0;
+    if (r_free_cur) begin
+      slot_free_mask[r_slot_q] = 1'b1;
+    end
+    if (r_free_first) begin
+      slot_free_mask[r_first_q] = 1'b1;
+    end
+  end
+
+  assign r_finish_onehot = (r_fire && r_last) ? (RD_BURSTS'(1) << r_burst_q) : '0;
+
+  // A burst starts when it is the oldest of its ID and its first beat is in. A burst
+  // still being split starts only when no older burst is left, because its later
+  // lines may need slots that older bursts hold.
+  always_comb begin
+    for (int unsigned j = 0; j < RD_BURSTS; j++) begin
+      logic       older_any;
+      logic       older_same_id;
+      logic       first_in;
+      older_any = 1'b0;
+      older_same_id = 1'b0;
+      for (int unsigned i = 0; i < RD_BURSTS; i++) begin
+        if (burst_valid_q[i] && !r_finish_onehot[i] && burst_older_q[i][j]) begin
+          older_any = 1'b1;
+          if (burst_ax_q[i].id == burst_ax_q[j].id) begin
+            older_same_id = 1'b1;
+          end
+        end
+      end
+      first_in = burst_first_valid_q[j] && (slot_got_q[burst_first_slot_q[j]] == 2'b11);
+      r_eligible[j] = burst_valid_q[j] && !(r_active_q && r_burst_q == burst_t'(j))
+          && !older_same_id && (burst_split_done_q[j] || !older_any)
+          && (burst_err_q[j] || first_in);
+    end
+  end
+
+  ihn_first_set #(
+      .N(RD_BURSTS)
+  ) u_r_start (
+      .vec   (r_eligible),
+      .found (r_start_found),
+      .idx   (r_start_idx),
+      .onehot()
+  );
+
+  assign r_start = r_start_found && (!r_active_q || (r_fire && r_last));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_active_q <= 1'b0;
+    end else if (r_start || (r_fire && r_last)) begin
+      r_active_q <= r_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_start) begin
+      r_burst_q <= r_start_idx;
+      r_id_q    <= burst_ax_q[r_start_idx].id;
+      r_len_q   <= burst_ax_q[r_start_idx].len;
+      r_size_q  <= burst_ax_q[r_start_idx].size;
+      r_burst_type_q <= burst_ax_q[r_start_idx].burst;
+      r_err_q   <= burst_err_q[r_start_idx];
+      r_addr_q  <= burst_ax_q[r_start_idx].addr;
+      r_left_q  <= burst_ax_q[r_start_idx].len;
+      r_slot_q  <= burst_first_slot_q[r_start_idx];
+      r_first_q <= burst_first_slot_q[r_start_idx];
+    end else if (r_fire) begin
+      r_addr_q <= r_next_addr;
+      r_left_q <= r_left_q - 8'd1;
+      if (r_line_change) begin
+        r_slot_q <= slot_next_q[r_slot_q];
+      end
+    end
+  end
+
+  // DATA STORE
+  // Two entries per slot, one per beat. Every line request has its slot before it is
+  // sent, so data from the slices always has a place.
+  ihn_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .clk    (clk),
+      .rd_en  (r_fire && !r_err_q),
+      .rd_addr({r_slot_q, r_half}),
+      .rd_data(ram_rd_data),
+      .wr_en  (dat_valid),
+      .wr_addr({dat.txn[RD_SLOT_W-1:0], dat.beat}),
+      .wr_data(dat.data)
+  );
+
+  // Only the slot index of the transaction ID is read back
+  logic unused_dat_fields;
+
+  assign unused_dat_fields = ^{dat.txn[TXN_W-1:RD_SLOT_W], dat.htag, dat.state};
+
+  // R OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      stage_q.id   <= r_id_q;
+      stage_q.data <= '0;
+      stage_q.resp <= (r_err_q || slot_err_q[r_slot_q]) ? AXI_SLVERR : AXI_OKAY;
+      stage_q.last <= r_last;
+      stage_zero_q <= r_err_q;
+    end
+  end
+
+  always_comb begin
+    out_entry = stage_q;
+    out_entry.data = stage_zero_q ? '0 : ram_rd_data;
+  end
+
+  ihn_fifo #(
+      .WIDTH($bits(io_r_t)),
+      .DEPTH(R_OUT_DEPTH)
+  ) u_r_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid_q),
+      .in_ready (unused_out_in_ready),
+      .in_data  (out_entry),
+      .out_valid(hn_io_r_valid),
+      .out_ready(io_hn_r_ready),
+      .out_data (out_bits),
+      .count    (out_count)
+  );
+
+  assign hn_io_r = io_r_t'(out_bits);
+
+  // BURST TABLE UPDATE
+  logic [RD_BURSTS-1:0] split_head_onehot;
+
+  assign split_head_onehot = split_take ? (RD_BURSTS'(1) << split_head) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_valid_q       <= '0;
+      burst_split_done_q  <= '0;
+      burst_first_valid_q <= '0;
+      burst_older_q       <= '0;
+    end else begin
+      for (int unsigned j = 0; j < RD_BURSTS; j++) begin
+        if (ar_take && burst_free_onehot[j]) begin
+          burst_valid_q[j]       <= 1'b1;
+          burst_split_done_q[j]  <= ar_err;
+          burst_first_valid_q[j] <= 1'b0;
+          for (int unsigned i = 0; i < RD_BURSTS; i++) begin
+            burst_older_q[i][j] <= burst_valid_q[i] && !r_finish_onehot[i];
+            burst_older_q[j][i] <= 1'b0;
+          end
+        end else begin
+          if (r_finish_onehot[j]) begin
+            burst_valid_q[j] <= 1'b0;
+          end
+          if (split_head_onehot[j]) begin
+            burst_first_valid_q[j] <= 1'b1;
+            if (split_last) begin
+              burst_split_done_q[j] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < RD_BURSTS; j++) begin
+      if (ar_take && burst_free_onehot[j]) begin
+        burst_ax_q[j]  <= io_hn_ar;
+        burst_err_q[j] <= ar_err;
+      end
+      if (split_head_onehot[j] && !split_started_q) begin
+        burst_first_slot_q[j] <= slot_free_idx;
+      end
+    end
+  end
+
+  // SLOT UPDATE
+  logic [RD_SLOTS-1:0] slot_take_onehot;
+
+  assign slot_take_onehot = split_take ? slot_free_onehot : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_alloc_q      <= '0;
+      slot_got_q        <= '0;
+      slot_err_q        <= '0;
+      slot_next_valid_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
+        if (slot_take_onehot[slot]) begin
+          slot_alloc_q[slot]      <= 1'b1;
+          slot_got_q[slot]        <= 2'b00;
+          slot_err_q[slot]        <= 1'b0;
+          slot_next_valid_q[slot] <= 1'b0;
+        end else begin
+          if (slot_free_mask[slot]) begin
+            slot_alloc_q[slot] <= 1'b0;
+          end
+          if (dat_valid && dat.txn[RD_SLOT_W-1:0] == slot_t'(slot)) begin
+            slot_got_q[slot][dat.beat] <= 1'b1;
+            slot_err_q[slot] <= slot_err_q[slot] | dat.err;
+          end
+          if (rsp_err_valid && rsp_err_slot == slot_t'(slot)) begin
+            slot_got_q[slot] <= 2'b11;
+            slot_err_q[slot] <= 1'b1;
+          end
+          // Lines of one burst are chained in split order, a wrap back to its first line
+          if (split_take && split_started_q && split_prev_q == slot_t'(slot)) begin
+            slot_next_valid_q[slot] <= 1'b1;
+          end
+        end
+        if (split_take && split_last && split_ax.burst == AXI_BURST_WRAP
+            && split_started_q && slot_free_onehot[slot]) begin
+          slot_next_valid_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
+      if (slot_take_onehot[slot]) begin
+        slot_line_q[slot] <= split_line;
+        slot_qos_q[slot]  <= split_ax.qos[3:2];
+        slot_id_q[slot]   <= split_ax.id;
+        if (split_last && split_ax.burst == AXI_BURST_WRAP) begin
+          slot_next_q[slot] <= split_first_slot;
+        end
+      end
+      if (split_take && split_started_q && split_prev_q == slot_t'(slot)) begin
+        slot_next_q[slot] <= slot_free_idx;
+      end
+    end
+  end
+
+  assign rd_slot_line = slot_line_q;
+  assign rd_slot_qos  = slot_qos_q;
+
+endmodule

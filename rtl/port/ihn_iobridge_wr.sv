@@ -1,0 +1,588 @@
+// Write side of the I/O bridge: W beats gathered per line, write line requests, data and B.
+module ihn_iobridge_wr
+  import ihn_pkg::*;
+  import ihn_io_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic regs_io_init_done,
+
+    // AXI4 write channels
+    input  logic   io_hn_aw_valid,
+    input  io_ax_t io_hn_aw,
+    output logic   hn_io_aw_ready,
+    input  logic   io_hn_w_valid,
+    input  io_w_t  io_hn_w,
+    output logic   hn_io_w_ready,
+    output logic   hn_io_b_valid,
+    output io_b_t  hn_io_b,
+    input  logic   io_hn_b_ready,
+
+    // New line requests
+    output logic                  wr_req_valid,
+    output line_addr_t            wr_req_line,
+    output qos_t                  wr_req_qos,
+    output op_e                   wr_req_op,
+    output logic [WR_ENTRY_W-1:0] wr_req_entry,
+    input  logic                  wr_req_ready,
+
+    // Line request of every entry, for re-sends
+    output line_addr_t [WR_ENTRIES-1:0] wr_entry_line,
+    output qos_t       [WR_ENTRIES-1:0] wr_entry_qos,
+    output op_e        [WR_ENTRIES-1:0] wr_entry_op,
+
+    // GO, COMP and ERR of an entry
+    input logic                  rsp_valid,
+    input rsp_out_e              rsp_kind,
+    input logic [WR_ENTRY_W-1:0] rsp_entry,
+    input htag_t                 rsp_htag,
+
+    // Write data towards the slices
+    output logic    wr_dat_valid,
+    output dat_in_t wr_dat,
+    input  logic    wr_dat_ready,
+
+    // Events
+    output logic               wr_aw_taken,
+    output logic               wr_axi_err,
+    output logic [IO_ID_W-1:0] wr_axi_err_id
+);
+
+  localparam int unsigned DAT_OUT_DEPTH = 3;
+  localparam int unsigned DAT_OUT_COUNT_W = $clog2(DAT_OUT_DEPTH + 1);
+  localparam int unsigned LINE_COUNT_W = WR_ENTRY_W + 1;
+
+  typedef logic [WR_ENTRY_W-1:0] entry_t;
+  typedef logic [WR_SLOT_W-1:0] slot_t;
+  typedef logic [WR_BURST_W-1:0] burst_t;
+  typedef logic [LINE_COUNT_W-1:0] line_count_t;
+
+  // BURST RING
+  // Bursts are answered in AW order, so B of one ID keeps its order.
+  logic        [WR_BURSTS-1:0] burst_valid_q;
+  logic        [WR_BURSTS-1:0] burst_open_q;     // write beats still to come
+  logic        [WR_BURSTS-1:0] burst_slverr_q;
+  line_count_t [WR_BURSTS-1:0] burst_lines_q;    // line requests not yet completed
+  logic        [WR_BURSTS-1:0][IO_ID_W-1:0] burst_id_q;
+  burst_t                      burst_tail_q;     // next to allocate
+  burst_t                      burst_walk_q;     // burst whose beats arrive on W
+  burst_t                      burst_head_q;     // next B
+
+  // AW QUEUE
+  // The walker keeps the fields of the burst it gathers
+  typedef struct packed {
+    io_ax_t ax;
+    logic   drop;  // rule break or exclusive, data taken and dropped
+  } aw_entry_t;
+
+  logic      aw_take;
+  logic      aw_err;
+  aw_entry_t aw_push;
+  logic      aw_in_ready;
+  logic      aw_head_valid;
+  logic [$bits(aw_entry_t)-1:0] aw_head_bits;
+  aw_entry_t aw_head;
+  logic      aw_pop;
+
+  assign aw_err = axi_rule_error(io_hn_aw);
+  assign hn_io_aw_ready = regs_io_init_done && aw_in_ready && !burst_valid_q[burst_tail_q];
+  assign aw_take = io_hn_aw_valid && hn_io_aw_ready;
+  assign aw_push.ax = io_hn_aw;
+  assign aw_push.drop = aw_err || io_hn_aw.lock;
+
+  assign wr_aw_taken = aw_take;
+  assign wr_axi_err = aw_take && aw_err;
+  assign wr_axi_err_id = io_hn_aw.id;
+
+  ihn_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(2)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_take),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_push),
+      .out_valid(aw_head_valid),
+      .out_ready(aw_pop),
+      .out_data (aw_head_bits),
+      .count    ()
+  );
+
+  assign aw_head = aw_entry_t'(aw_head_bits);
+
+  // W WALKER
+  logic       walk_started_q;
+  addr_t      walk_addr_q;
+  logic [7:0] walk_left_q;
+  addr_t      beat_addr;
+  logic [7:0] beat_left;
+  logic       beat_last;
+  addr_t      beat_next_addr;
+  logic       beat_close;
+  byte_en_t   beat_strb;
+  logic       w_take;
+  logic       slot_free_found;
+  slot_t      slot_free_idx;
+  logic [WR_SLOTS-1:0] slot_free_onehot;
+  logic       entry_free_found;
+  entry_t     entry_free_idx;
+  logic [WR_ENTRIES-1:0] entry_free_onehot;
+  logic       issue_in_ready;
+
+  // LINE ASSEMBLY
+  logic       asm_valid_q;
+  data_t [1:0] asm_data_q;
+  line_be_t   asm_be_q;
+  data_t [1:0] merge_data;
+  line_be_t   merge_be;
+  logic       close_line;
+  logic       close_full;
+
+  assign beat_addr = walk_started_q ? walk_addr_q : aw_head.ax.addr;
+  assign beat_left = walk_started_q ? walk_left_q : aw_head.ax.len;
+  assign beat_last = (beat_left == '0);
+  assign beat_next_addr = next_beat_addr(beat_addr, aw_head.ax.size, aw_head.ax.len,
+                                         aw_head.ax.burst);
+  assign beat_close = beat_last || (aw_head.ax.burst == AXI_BURST_FIXED)
+      || (line_of(beat_next_addr) != line_of(beat_addr));
+  assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
+
+  // Every beat waits for a free slot and entry, so a closing beat always has both
+  assign hn_io_w_ready = aw_head_valid && (aw_head.drop
+      || (slot_free_found && entry_free_found && issue_in_ready));
+  assign w_take = io_hn_w_valid && hn_io_w_ready;
+
+  // The burst ends on its AWLEN count, so WLAST is not needed
+  logic unused_w_last;
+
+  assign unused_w_last = io_hn_w.last;
+  assign aw_pop = w_take && beat_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_started_q <= 1'b0;
+    end else if (w_take) begin
+      walk_started_q <= !beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take) begin
+      walk_addr_q <= beat_next_addr;
+      walk_left_q <= beat_left - 8'd1;
+    end
+  end
+
+  // A wrap that starts inside a line comes back to that line with its last beats.
+  // The first line is held aside until then, so it makes one line request.
+  logic       hold_burst;
+  logic       walk_in_first_q;
+  logic       in_first_line;
+  logic       to_hold;
+  logic       hold_valid_q;
+  line_addr_t hold_line_q;
+  data_t [1:0] hold_data_q;
+  line_be_t   hold_be_q;
+  logic       hold_base;
+
+  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && (burst_lines(aw_head.ax) > 9'd1)
+      && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
+  assign in_first_line = !walk_started_q || walk_in_first_q;
+  assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
+      && hold_burst;
+  assign hold_base = !asm_valid_q && hold_valid_q && (hold_line_q == line_of(beat_addr));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_in_first_q <= 1'b0;
+      hold_valid_q    <= 1'b0;
+    end else if (w_take) begin
+      walk_in_first_q <= in_first_line && !beat_close;
+      hold_valid_q    <= to_hold || (hold_valid_q && !beat_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (to_hold) begin
+      hold_line_q <= line_of(beat_addr);
+      hold_data_q <= merge_data;
+      hold_be_q   <= merge_be;
+    end
+  end
+
+  always_comb begin
+    merge_data = asm_valid_q ? asm_data_q : hold_base ? hold_data_q : '0;
+    merge_be = asm_valid_q ? asm_be_q : hold_base ? hold_be_q : '0;
+    for (int unsigned lane = 0; lane < BYTE_EN_W; lane++) begin
+      if (beat_strb[lane]) begin
+        merge_data[beat_addr[LINE_OFFSET_W-1]][8*lane+:8] = io_hn_w.data[8*lane+:8];
+        merge_be[{beat_addr[LINE_OFFSET_W-1], 5'(lane)}] = 1'b1;
+      end
+    end
+  end
+
+  assign close_line = w_take && !aw_head.drop && beat_close && !to_hold && (merge_be != '0);
+  assign close_full = (merge_be == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_valid_q <= 1'b0;
+    end else if (w_take && !aw_head.drop) begin
+      asm_valid_q <= !beat_close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take && !aw_head.drop && !beat_close) begin
+      asm_data_q <= merge_data;
+      asm_be_q   <= merge_be;
+    end
+  end
+
+  // DATA SLOTS
+  logic [WR_SLOTS-1:0] slot_busy_q;
+  line_be_t [WR_SLOTS-1:0] slot_be_q;
+  logic [WR_SLOTS-1:0] slot_release;
+
+  ihn_first_set #(
+      .N(WR_SLOTS)
+  ) u_slot_free (
+      .vec   (~slot_busy_q),
+      .found (slot_free_found),
+      .idx   (slot_free_idx),
+      .onehot(slot_free_onehot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+    end else begin
+      slot_busy_q <= (slot_busy_q & ~slot_release) | (close_line ? slot_free_onehot : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < WR_SLOTS; slot++) begin
+      if (close_line && slot_free_onehot[slot]) begin
+        slot_be_q[slot] <= merge_be;
+      end
+    end
+  end
+
+  // ENTRIES
+  logic [WR_ENTRIES-1:0] entry_busy_q;
+  logic [WR_ENTRIES-1:0] entry_issued_q;
+  line_addr_t [WR_ENTRIES-1:0] entry_line_q;
+  qos_t [WR_ENTRIES-1:0] entry_qos_q;
+  op_e [WR_ENTRIES-1:0] entry_op_q;
+  slot_t [WR_ENTRIES-1:0] entry_slot_q;
+  burst_t [WR_ENTRIES-1:0] entry_burst_q;
+  logic [WR_ENTRIES-1:0] entry_done;
+  logic [WR_ENTRIES-1:0] entry_issue_onehot;
+
+  ihn_first_set #(
+      .N(WR_ENTRIES)
+  ) u_entry_free (
+      .vec   (~entry_busy_q),
+      .found (entry_free_found),
+      .idx   (entry_free_idx),
+      .onehot(entry_free_onehot)
+  );
+
+  // ISSUE QUEUE
+  // Lines are requested in the order they closed. The head waits while another
+  // write to its line is in flight, so writes to one line keep AW order.
+  logic                  issue_head_valid;
+  logic [WR_ENTRY_W-1:0] issue_head_bits;
+  entry_t                issue_head;
+  logic                  issue_hold;
+  logic                  issue_take;
+
+  ihn_fifo #(
+      .WIDTH(WR_ENTRY_W),
+      .DEPTH(WR_ENTRIES)
+  ) u_issue_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (close_line),
+      .in_ready (issue_in_ready),
+      .in_data  (entry_free_idx),
+      .out_valid(issue_head_valid),
+      .out_ready(issue_take),
+      .out_data (issue_head_bits),
+      .count    ()
+  );
+
+  assign issue_head = entry_t'(issue_head_bits);
+
+  always_comb begin
+    issue_hold = 1'b0;
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (entry_issued_q[entry] && entry_line_q[entry] == entry_line_q[issue_head]) begin
+        issue_hold = 1'b1;
+      end
+    end
+  end
+
+  assign wr_req_valid = issue_head_valid && !issue_hold;
+  assign wr_req_line  = entry_line_q[issue_head];
+  assign wr_req_qos   = entry_qos_q[issue_head];
+  assign wr_req_op    = entry_op_q[issue_head];
+  assign wr_req_entry = issue_head;
+  assign issue_take   = wr_req_valid && wr_req_ready;
+  assign entry_issue_onehot = issue_take ? (WR_ENTRIES'(1) << issue_head) : '0;
+
+  // COMP and ERR end an entry. ERR comes instead of GO, so its slot is released too.
+  logic rsp_go;
+  logic rsp_comp;
+  logic rsp_err;
+
+  assign rsp_go   = rsp_valid && (rsp_kind == RSPO_GO);
+  assign rsp_comp = rsp_valid && (rsp_kind == RSPO_COMP);
+  assign rsp_err  = rsp_valid && (rsp_kind == RSPO_ERR);
+  assign entry_done = (rsp_comp || rsp_err) ? (WR_ENTRIES'(1) << rsp_entry) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_busy_q   <= '0;
+      entry_issued_q <= '0;
+    end else begin
+      entry_busy_q   <= (entry_busy_q & ~entry_done) | (close_line ? entry_free_onehot : '0);
+      entry_issued_q <= (entry_issued_q & ~entry_done) | entry_issue_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
+      if (close_line && entry_free_onehot[entry]) begin
+        entry_line_q[entry]  <= line_of(beat_addr);
+        entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
+        entry_op_q[entry]    <= close_full ? OP_WRITE_FULL : OP_WRITE_PARTIAL;
+        entry_slot_q[entry]  <= slot_free_idx;
+        entry_burst_q[entry] <= burst_walk_q;
+      end
+    end
+  end
+
+  assign wr_entry_line = entry_line_q;
+  assign wr_entry_qos  = entry_qos_q;
+  assign wr_entry_op   = entry_op_q;
+
+  // DATA STORE
+  // One RAM per beat, so a closing line is written whole in one cycle
+  logic [1:0] ram_rd_en;
+  slot_t      ram_rd_addr;
+  data_t [1:0] ram_rd_data;
+  logic       ram_wr_en;
+
+  assign ram_wr_en = close_line;
+
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_ram
+    ihn_ram_1r1w #(
+        .DEPTH(WR_SLOTS),
+        .WIDTH(DATA_W)
+    ) u_data (
+        .clk    (clk),
+        .rd_en  (ram_rd_en[beat]),
+        .rd_addr(ram_rd_addr),
+        .rd_data(ram_rd_data[beat]),
+        .wr_en  (ram_wr_en),
+        .wr_addr(slot_free_idx),
+        .wr_data(merge_data[beat])
+    );
+  end
+
+  // DATA SEND
+  // GO queues its entry. Each entry sends beat 0 then beat 1, with the home tag of its GO.
+  logic                  go_head_valid;
+  logic [WR_ENTRY_W+HTAG_W-1:0] go_head_bits;
+  entry_t                go_entry;
+  htag_t                 go_htag;
+  logic                  send_beat_q;
+  logic                  send_fire;
+  logic                  send_space;
+  logic                  go_pop;
+  logic                  send_stage_valid_q;
+  dat_in_t               send_stage_q;
+  logic                  send_stage_beat_q;
+  dat_in_t               send_out;
+  logic [DAT_OUT_COUNT_W-1:0] send_count;
+  logic                  unused_send_in_ready;
+  logic                  unused_go_in_ready;
+  logic [$bits(dat_in_t)-1:0] send_bits;
+
+  ihn_fifo #(
+      .WIDTH(WR_ENTRY_W + HTAG_W),
+      .DEPTH(WR_ENTRIES)
+  ) u_go_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_go),
+      .in_ready (unused_go_in_ready),
+      .in_data  ({rsp_entry, rsp_htag}),
+      .out_valid(go_head_valid),
+      .out_ready(go_pop),
+      .out_data (go_head_bits),
+      .count    ()
+  );
+
+  assign {go_entry, go_htag} = go_head_bits;
+  assign send_space = (32'(send_count) + 32'(send_stage_valid_q)) < DAT_OUT_DEPTH;
+  assign send_fire = go_head_valid && send_space;
+  assign go_pop = send_fire && send_beat_q;
+  assign ram_rd_addr = entry_slot_q[go_entry];
+  assign ram_rd_en = send_fire ? (send_beat_q ? 2'b10 : 2'b01) : 2'b00;
+
+  always_comb begin
+    slot_release = '0;
+    if (go_pop) begin
+      slot_release[entry_slot_q[go_entry]] = 1'b1;
+    end
+    if (rsp_err) begin
+      slot_release[entry_slot_q[rsp_entry]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_beat_q <= 1'b0;
+    end else if (send_fire) begin
+      send_beat_q <= !send_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_stage_valid_q <= 1'b0;
+    end else begin
+      send_stage_valid_q <= send_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_fire) begin
+      send_stage_q.kind    <= DATI_WRITE;
+      send_stage_q.htag    <= go_htag;
+      send_stage_q.beat    <= send_beat_q;
+      send_stage_q.dirty   <= 1'b1;
+      send_stage_q.cancel  <= 1'b0;
+      send_stage_q.byte_en <= send_beat_q ? slot_be_q[ram_rd_addr][2*BYTE_EN_W-1:BYTE_EN_W]
+                                          : slot_be_q[ram_rd_addr][BYTE_EN_W-1:0];
+      send_stage_q.data    <= '0;
+      send_stage_beat_q    <= send_beat_q;
+    end
+  end
+
+  always_comb begin
+    send_out = send_stage_q;
+    send_out.data = ram_rd_data[send_stage_beat_q];
+  end
+
+  ihn_fifo #(
+      .WIDTH($bits(dat_in_t)),
+      .DEPTH(DAT_OUT_DEPTH)
+  ) u_dat_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (send_stage_valid_q),
+      .in_ready (unused_send_in_ready),
+      .in_data  (send_out),
+      .out_valid(wr_dat_valid),
+      .out_ready(wr_dat_ready),
+      .out_data (send_bits),
+      .count    (send_count)
+  );
+
+  assign wr_dat = dat_in_t'(send_bits);
+
+  // BURST RING UPDATE
+  logic [WR_BURSTS-1:0] burst_line_inc;
+  logic [WR_BURSTS-1:0] burst_line_dec;
+  logic [WR_BURSTS-1:0] burst_slverr_set;
+  logic                 b_fire;
+  logic                 b_ready_head;
+
+  assign burst_line_inc = close_line ? (WR_BURSTS'(1) << burst_walk_q) : '0;
+  assign burst_line_dec = (rsp_comp || rsp_err) ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
+  assign burst_slverr_set = rsp_err ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_valid_q <= '0;
+      burst_open_q  <= '0;
+      burst_lines_q <= '0;
+      burst_tail_q  <= '0;
+      burst_walk_q  <= '0;
+      burst_head_q  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < WR_BURSTS; b++) begin
+        if (aw_take && burst_tail_q == burst_t'(b)) begin
+          burst_valid_q[b] <= 1'b1;
+          burst_open_q[b]  <= 1'b1;
+          burst_lines_q[b] <= '0;
+        end else begin
+          if (b_fire && burst_head_q == burst_t'(b)) begin
+            burst_valid_q[b] <= 1'b0;
+          end
+          if (aw_pop && burst_walk_q == burst_t'(b)) begin
+            burst_open_q[b] <= 1'b0;
+          end
+          burst_lines_q[b] <= burst_lines_q[b] + line_count_t'(burst_line_inc[b])
+              - line_count_t'(burst_line_dec[b]);
+        end
+      end
+      if (aw_take) begin
+        burst_tail_q <= burst_tail_q + burst_t'(1);
+      end
+      if (aw_pop) begin
+        burst_walk_q <= burst_walk_q + burst_t'(1);
+      end
+      if (b_fire) begin
+        burst_head_q <= burst_head_q + burst_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < WR_BURSTS; b++) begin
+      if (aw_take && burst_tail_q == burst_t'(b)) begin
+        burst_id_q[b]     <= io_hn_aw.id;
+        burst_slverr_q[b] <= aw_err;
+      end else if (burst_slverr_set[b]) begin
+        burst_slverr_q[b] <= 1'b1;
+      end
+    end
+  end
+
+  // B
+  logic  b_out_valid_q;
+  io_b_t b_out_q;
+  logic  b_load;
+
+  assign b_ready_head = burst_valid_q[burst_head_q] && !burst_open_q[burst_head_q]
+      && (burst_lines_q[burst_head_q] == '0) && !burst_slverr_set[burst_head_q]
+      && !burst_line_inc[burst_head_q];
+  assign b_load = !b_out_valid_q || io_hn_b_ready;
+  assign b_fire = b_ready_head && b_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_out_valid_q <= 1'b0;
+    end else if (b_load) begin
+      b_out_valid_q <= b_ready_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fire) begin
+      b_out_q.id   <= burst_id_q[burst_head_q];
+      b_out_q.resp <= burst_slverr_q[burst_head_q] ? AXI_SLVERR : AXI_OKAY;
+    end
+  end
+
+  assign hn_io_b_valid = b_out_valid_q;
+  assign hn_io_b = b_out_q;
+
+endmodule
