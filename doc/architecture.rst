@@ -36,7 +36,7 @@ Units
    * - ``ihn_iobridge``
      - per I/O port
      - AXI4 slave, bursts split into line requests, write data gathered per
-       line, retry inside the block, read reorder buffer (not built yet)
+       line, retry inside the block, read reorder buffer
    * - ``ihn_xbar``
      - one
      - requests to slices by address hash, responses and data to slices by
@@ -204,6 +204,61 @@ The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order.
 
+I/O bridge
+----------
+
+Each I/O port has an ``ihn_iobridge``, which holds a read side
+(``ihn_iobridge_rd``), a write side (``ihn_iobridge_wr``), the store of
+retried line requests and the request queue to the crossbar. The burst
+arithmetic is in ``ihn_io_pkg``. A line request carries the bridge's port as
+``src`` and a transaction ID that names its buffer entry: bit 7 clear and a
+reorder slot for reads, bit 7 set and a write entry for writes. Every response
+and data beat from the slices is taken in the cycle it arrives.
+
+Read side:
+
+* An accepted AR takes one of 16 burst entries and joins the split queue.
+  Bursts that break the AXI rules skip the queue and are answered with SLVERR
+  beats only.
+* The splitter takes the head burst one line per cycle. Each line takes one of
+  64 reorder slots (two RAM entries, one per beat) and goes out as READ_ONCE.
+  The slots of one burst are chained in split order, and the last line of a
+  wrap points back at the first. A line waits while a slot of the same ID and
+  line has not yet got both beats.
+* The R engine picks a burst that is the oldest of its ID and whose first line
+  is in. A burst still being split starts only when no older burst is left,
+  because its later lines may need the slots that older bursts hold. It
+  returns one beat per cycle through a three-entry output queue, each beat
+  once both beats of its line are in, and frees a slot when its beats leave
+  the line. The first slot of a wrap is kept to the last beat.
+
+Write side:
+
+* An accepted AW joins a two-entry queue and takes a place in an eight-entry
+  ring that returns B in AW order. Bursts that break the rules and exclusive
+  writes have their beats taken and dropped.
+* The walker follows the head burst beat by beat and merges each beat's
+  strobed bytes into a line register. The line closes on the beat that leaves
+  it, on the last beat or on every beat of a FIXED burst. A closed line with a
+  strobe set takes one of 16 data slots (one RAM per beat, written whole in
+  one cycle) and one of 32 entries, and queues for issue. A wrap that starts
+  inside a line holds that line aside until its last beat. WREADY needs a free
+  slot and entry on every beat.
+* The issue queue sends lines in close order. Its head waits while an issued
+  entry has the same line, so the bridge never has two writes to one line in
+  flight and writes of one line keep AW order.
+* GO queues the entry with its home tag. The sender reads beat 0 and beat 1
+  from the data RAMs on consecutive cycles and frees the slot after beat 1.
+  The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
+  enables. COMP or ERR frees the entry and counts down the burst's lines. B
+  goes out when the head burst has all its beats and no line outstanding.
+
+RETRY marks the transaction and records its slice and class. Each CREDIT
+counts up its slice and class, and a marked transaction whose count is not
+zero is re-sent with ``granted`` set, ahead of new lines. New reads and writes
+take turns. The bridge reports AR and AW handshakes and rule breaks on
+``io_regs_status`` one cycle later.
+
 RAMs
 ----
 
@@ -243,7 +298,8 @@ follow from that rule. They are not a layout result.
      - 4 x 64x64
 
 That is 144 macros per slice and 576 in the large build, 76 per slice and 152
-in the small build. The way banks use 39 of every 64 macro bits. The large
+in the small build. Each I/O bridge adds a read data RAM of 128 x 256 (4
+macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.

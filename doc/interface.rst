@@ -1183,7 +1183,8 @@ cache. An I/O port is never a holder and is never snooped.
   of one ID in request order. Different IDs complete in any order. The beats of
   one read burst are returned together, never interleaved with another burst.
   A read line request is held back while an earlier read with the same ID to
-  the same line is outstanding, so same-ID reads of one location never see
+  the same line is outstanding (until both beats of that earlier line have
+  reached the bridge), so same-ID reads of one location never see
   values go backwards. Reads and writes are not ordered against each other: a
   master that needs a read to see its write waits for the write response.
 * **Completion.** The write response is sent when every line of the burst has
@@ -1195,14 +1196,31 @@ cache. An I/O port is never a holder and is never snooped.
   OKAY. The master sees that every exclusive access fails.
 * **Retry** is handled inside the block. The master sees only latency.
 * **Flow control.** The bridge holds ``AWREADY``, ``WREADY`` and ``ARREADY``
-  low while its buffers are full, and during reset and init.
+  low while its buffers are full, and during reset and init. ``RVALID`` and
+  ``BVALID`` are low in reset.
+* **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
+  it has accepted and not yet answered, 64 read line requests whose data has
+  not yet gone out on R, and 32 write line requests without their completion.
+  ``ARREADY`` or ``AWREADY`` and ``WREADY`` stay low while the limit that a new
+  burst or beat needs is reached. A read burst of more than 64 lines is taken,
+  and its later lines are requested as its earlier ones go out on R.
+* **Write beats.** A write burst ends after ``AWLEN + 1`` beats. ``WLAST`` is
+  not checked. A wrapping write that starts inside a line and comes back to it
+  makes one line request for that line, sent after the burst's last beat.
 
 A burst that breaks the AXI rules is not performed and is answered SLVERR, and
 a protocol error (AXI) is recorded: ``AxSIZE`` above 5, an INCR burst that
 crosses a 4 KiB boundary, a WRAP burst of another length or with an unaligned
 address, or a FIXED burst of more than 16 beats. Its write data is taken and
-dropped. A read whose line came back from memory with an error is answered
-SLVERR on the beats of that line.
+dropped. A read whose line came back from memory with an error on either beat
+is answered SLVERR on every beat of that line, so the bridge returns the beats
+of a line only once both of its memory beats are in. A line request that a
+slice refuses with ERR (a request type that the slices do not serve) is
+answered like a memory error: SLVERR on the beats of its line for a read, and
+a SLVERR write response for the burst of a write.
+
+When a read and a write burst both break the rules in one cycle, the read
+error is recorded first and the write error in the next cycle.
 
 Memory ports
 ------------

@@ -211,6 +211,12 @@ They are compiled into every test, top level and unit alike.
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken
+   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
+     - R, B, line requests and write data stable while waiting, ready low in
+       init, RLAST on the burst's own length and R bursts of one ID in AR
+       order and never interleaved, never two writes to one line in flight, a
+       write request only with its line closed in a data slot, data only into
+       allocated read slots, R only from a complete line
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
        written in the domain, coherence handshake states
@@ -293,6 +299,16 @@ A name with ``(_small)`` runs on both builds.
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
        line, light and heavy random traffic, reset in mid-traffic
+   * - ``unit_iobridge(_small)``
+     - I/O bridge against an AXI master and a model of the slices' line
+       request interface with random RETRY and CREDIT, GO, data, COMP and ERR
+       delays and backpressure on every channel. Random INCR, WRAP and FIXED
+       bursts of every size, narrow, unaligned and strobed, exclusives and
+       rule breaks, over 96 lines and four IDs. The bench predicts every line
+       request, its byte enables and data, R data and responses per ID and B
+       per ID from the specification, and checks the same-ID line hold and one
+       write per line. Then a reset in mid-traffic, and streaming reads and
+       writes that must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
      - register block over APB: reset values, unmapped, misaligned and partial
        accesses, table protection, init slice by slice, entry and exit on every
@@ -552,8 +568,8 @@ Failing tests and missed targets:
 
 Features not built yet:
 
-* The I/O bridge is not built, so every I/O port holds its ready signals low,
-  and there are no I/O master models.
+* There are no I/O master models at the top level, so the I/O bridge is
+  tested only by its own bench.
 * Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
   refuses them with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
@@ -565,11 +581,21 @@ Features not built yet:
 * The forced completion is not built, so a cluster that drops its link with
   work outstanding leaves its lines pending.
 * ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
-  the bridge and the sweep that feed them are not built.
+  the register block does not yet read ``io_regs_status`` and the sweep is not
+  built.
 * The coverage and formal targets are not built, and ``make synth`` and
   ``make pnr`` are not written.
 
 Weaknesses:
+
+* The I/O bridge splits reads and issues writes in order. A read line held for
+  an earlier same-ID read of its line, or a write held for an earlier write of
+  its line, holds back every later line of that side of the bridge. A FIXED
+  read burst therefore runs one line request at a time.
+* The I/O bridge returns B in AW order for every ID, so a slow write delays the
+  write responses of other IDs.
+* The I/O bridge needs a free data slot and write entry for every write beat,
+  not only for the beat that closes a line.
 
 * The directed tests of the model counterexamples F1 to F5 in
   ``doc/models.rst`` are planned and not written. The message model runs a

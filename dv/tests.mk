@@ -140,6 +140,20 @@ unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
 
+TESTS += unit_iobridge
+unit_iobridge.build := large
+unit_iobridge.top := tb_iobridge
+unit_iobridge.files := dv/unit/iobridge/tb_iobridge.sv
+unit_iobridge.seeds := 1 2 3
+unit_iobridge.dut := ihn_iobridge
+
+TESTS += unit_iobridge_small
+unit_iobridge_small.build := small
+unit_iobridge_small.top := tb_iobridge
+unit_iobridge_small.files := dv/unit/iobridge/tb_iobridge.sv
+unit_iobridge_small.seeds := 1
+unit_iobridge_small.dut := ihn_iobridge
+
 TESTS += unit_regs
 unit_regs.build := large
 unit_regs.top := tb_regs

@@ -30,7 +30,7 @@ module ihn_xbar_chk
     input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
     input rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
     input logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
-    input dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat,
+    input slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat,
     input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
     input csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
     input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
@@ -131,8 +131,8 @@ module ihn_xbar_chk
 
   // INBOUND DATA
   // A slice takes at most one beat per cycle and sees it in the next cycle.
-  logic    [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_taken;
-  dat_in_t [NUM_SLICES-1:0]                dat_in_last;
+  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_taken;
+  slc_dat_t [NUM_SLICES-1:0]                dat_in_last;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -142,7 +142,9 @@ module ihn_xbar_chk
 
     always @(posedge clk) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (dat_in_taken[slice][port]) dat_in_last[slice] <= port_xbar_dat[port];
+        if (dat_in_taken[slice][port]) begin
+          dat_in_last[slice] <= '{src: port_idx_t'(port), msg: port_xbar_dat[port]};
+        end
       end
     end
 

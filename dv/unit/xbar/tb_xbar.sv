@@ -33,7 +33,7 @@ module tb_xbar;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid;
   rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp;
   logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid;
-  dat_in_t [NUM_SLICES-1:0]                 xbar_slc_dat;
+  slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid;
   csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp;
   logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready;

@@ -1,0 +1,68 @@
+// Assertions of the bridge's write side: one write per line, and data buffered before its request.
+module ihn_iobridge_wr_chk
+  import ihn_pkg::*;
+  import ihn_io_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                   issue_take,
+    input logic            [    WR_ENTRY_W-1:0]   issue_head,
+    input logic            [    WR_ENTRIES-1:0]   entry_busy_q,
+    input logic            [    WR_ENTRIES-1:0]   entry_issued_q,
+    input line_addr_t      [    WR_ENTRIES-1:0]   entry_line_q,
+    input logic            [    WR_ENTRIES-1:0][WR_SLOT_W-1:0] entry_slot_q,
+    input logic            [      WR_SLOTS-1:0]   slot_busy_q,
+    input logic                                   rsp_valid,
+    input rsp_out_e                               rsp_kind,
+    input logic            [    WR_ENTRY_W-1:0]   rsp_entry,
+    input logic                                   send_fire,
+    input logic            [    WR_ENTRY_W-1:0]   go_entry,
+    input logic                                   send_stage_valid_q,
+    input logic                                   unused_send_in_ready,
+    input logic                                   close_line,
+    input logic                                   beat_close
+);
+
+  logic two_writes_one_line;
+
+  always_comb begin
+    two_writes_one_line = 1'b0;
+    for (int unsigned i = 0; i < WR_ENTRIES; i++) begin
+      for (int unsigned j = i + 1; j < WR_ENTRIES; j++) begin
+        if (entry_issued_q[i] && entry_issued_q[j] && entry_line_q[i] == entry_line_q[j]) begin
+          two_writes_one_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ONE WRITE PER LINE
+  a_one_write_per_line :
+  assert property (!two_writes_one_line);
+
+  // DATA BEFORE THE REQUEST
+  // A line closes only on its last beat, and its request leaves with the line in a slot.
+  a_close_on_last_beat :
+  assert property (close_line |-> beat_close);
+  a_request_buffered :
+  assert property (issue_take |-> entry_busy_q[issue_head] && !entry_issued_q[issue_head]
+                   && slot_busy_q[entry_slot_q[issue_head]]);
+
+  // RESPONSES AND DATA
+  a_rsp_issued :
+  assert property (rsp_valid && rsp_kind inside {RSPO_GO, RSPO_COMP, RSPO_ERR}
+                   |-> entry_issued_q[rsp_entry]);
+  a_send_issued :
+  assert property (send_fire |-> entry_issued_q[go_entry] && slot_busy_q[entry_slot_q[go_entry]]);
+  a_send_room :
+  assert property (send_stage_valid_q |-> unused_send_in_ready);
+
+endmodule
+
+bind ihn_iobridge_wr ihn_iobridge_wr_chk u_ihn_iobridge_wr_chk (.*);
