@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/synth.mk
 include dv/tests.mk
 
 # BUILDS AND SOURCES
@@ -41,7 +42,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
-.PHONY: all ci tools-check lint elab test test-runs model clean FORCE
+.PHONY: all ci tools-check lint elab test test-runs model synth clean FORCE
 .DELETE_ON_ERROR:
 
 all: ci
@@ -208,6 +209,21 @@ $(MODEL_DIR)/%.checked: $(MODEL_SRC_DIR)/%.m FORCE
 	if [ $$rc != 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$*.log; then \
 		echo "$*: failed, see $(MODEL_DIR)/$*.log"; exit 1; fi
 	@touch $@
+
+# SYNTHESIS
+# Outside CI. Each build is synthesized for ASAP7 with the register-file macros
+# and timed at the slow corner against syn/ihn_top.sdc. The report check fails
+# on a missing or unreadable report and on negative setup slack.
+SYNTH_BUILD ?= large
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_SDC := syn/ihn_top.sdc
+SYNTH_THREADS ?= 4
+
+synth: $(addprefix synth-,$(SYNTH_BUILD))
+
+synth-%: FORCE
+	$(call synthesize,$*)
+	python3 syn/check_synth.py $(SYNTH_DIR)/$*/summary.rpt
 
 clean:
 	rm -rf $(BUILD_DIR)
