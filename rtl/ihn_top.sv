@@ -325,9 +325,6 @@ module ihn_top
     );
   end
 
-  // The bridges hold their ready signals low, so they report no event yet
-  assign io_regs_status = '0;
-
   ihn_regs u_regs (
       .clk                  (clk),
       .rst_n                (rst_n_sync),
