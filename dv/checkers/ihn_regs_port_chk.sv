@@ -13,7 +13,12 @@ module ihn_regs_port_chk
     input logic         hn_cl_coh_ack,
     input logic         regs_cp_in_domain,
     input logic         cp_regs_link_up,
-    input logic         quiet_done
+    input logic         quiet_done,
+    input logic                  regs_slc_sweep,
+    input logic [NUM_SLICES-1:0] slc_sweep_done,
+    input logic [NUM_SLICES-1:0] slc_busy,
+    input logic                  regs_cp_link_hold,
+    input logic                  cleanup_q
 );
 
   localparam logic [2:0] STATE_DOWN = 3'd0;
@@ -57,6 +62,22 @@ module ihn_regs_port_chk
   assert property (regs_cp_in_domain == ((coh_state == STATE_ENTERING) || (coh_state == STATE_IN)));
   a_ack_states :
   assert property (hn_cl_coh_ack == ((coh_state == STATE_IN) || (coh_state == STATE_EXITING)));
+
+  // EXIT SWEEP AND CLEANUP
+  // The sweep bit never meets the domain bit, and an exit ends only after every
+  // slice has swept and none reports the port busy.
+  a_sweep_out_of_domain :
+  assert property (regs_slc_sweep |-> !regs_cp_in_domain);
+  a_exit_after_sweep :
+  assert property ($past(coh_state == STATE_EXITING) && coh_state == STATE_OUT
+                   |-> $past(&slc_sweep_done && slc_busy == '0));
+  a_sweep_while_exiting :
+  assert property (coh_state == STATE_EXITING && $past(coh_state == STATE_EXITING)
+                   |-> regs_slc_sweep);
+  a_cleanup_holds_link :
+  assert property (cleanup_q || slc_busy != '0 |-> regs_cp_link_hold);
+  a_cleanup_ends_swept :
+  assert property ($fell(cleanup_q) |-> $past(&slc_sweep_done && slc_busy == '0));
 
 endmodule
 

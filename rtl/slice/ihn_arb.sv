@@ -390,7 +390,10 @@ module ihn_arb
   // sweep takes the slots that are left. A register operation or sweep step that
   // has watched REG_WAIT_MAX grants go by stops every other op until it issues,
   // which may take until its set leaves the pipeline. A sweep step and a register
-  // operation that are both overdue issue in that order.
+  // operation that are both overdue issue in that order. A register operation
+  // waits while its set is the sweep's next one, so that it never holds the
+  // sweep back, and the sweep may take a slot that an overdue register
+  // operation cannot use.
   logic [REG_WAIT_W-1:0] dbg_wait_q;
   logic [REG_WAIT_W-1:0] clr_wait_q;
   logic [REG_WAIT_W-1:0] sweep_wait_q;
@@ -428,8 +431,10 @@ module ihn_arb
   assign dbg_urgent  = dbg_pending && dbg_wait_q == REG_WAIT_MAX;
   assign clr_urgent  = clr_pending && clr_wait_q == REG_WAIT_MAX;
   assign reg_urgent  = dbg_urgent || clr_urgent;
-  assign dbg_ready   = dbg_pending && dbg_clear;
-  assign clr_ready   = clr_pending && clr_clear;
+  assign dbg_ready   = dbg_pending && dbg_clear
+      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window_q[0]);
+  assign clr_ready   = clr_pending && clr_clear
+      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window_q[0]);
 
   always_comb begin
     if (dbg_ready && clr_ready) begin
@@ -455,8 +460,8 @@ module ihn_arb
   assign clr_go = reg_go && pick_clr;
   assign port_slot = !reg_urgent && !sweep_urgent && !rerun_go && !reg_go;
   assign port_go = port_slot && port_win_valid && !port_win_blocked;
-  assign sweep_go = sweep_first || (sweep_ready && !sweep_urgent && !reg_urgent && !rerun_go
-      && !reg_go && !port_alloc_go);
+  assign sweep_go = sweep_first || (sweep_ready && !sweep_urgent && !rerun_go && !reg_go
+      && !port_alloc_go);
 
   always_comb begin
     port_win_req = '0;

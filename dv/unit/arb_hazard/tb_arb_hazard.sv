@@ -1007,6 +1007,109 @@ module tb_arb_hazard;
   endtask
 
   // ---------------------------------------------------------------------------
+  // EXIT SWEEP MONITOR
+  // A port's pass covers the sets whose sweep op left s0 after the port was seen
+  // swept and out of the domain. Its done flag may rise only once every set of
+  // the pass has been written in s4, and consecutive sweep ops of a running pass
+  // are at most SWEEP_SET_MAX cycles apart.
+  localparam int unsigned SWEEP_SET_MAX = 8;  // the specification's bound per set
+  localparam int unsigned SWEEP_DONE_AFTER = 5;  // cycles from the last op in s0 to done
+  int sweep_join[NUM_CPORTS];
+  bit sweep_cover[NUM_CPORTS][NUM_SETS];
+  int sweep_covered[NUM_CPORTS];
+  int sweep_last_cover[NUM_CPORTS];
+  int sweep_next_set;
+  int sweep_last_op;
+  int sweep_max_gap;
+  int n_sweep_ops;
+  int n_sweep_passes;
+  cport_vec_t sweep_done_prev;
+  bit sweep_asked_q;  // some port was swept in the previous cycle
+
+  function automatic bit sweep_running();
+    for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+      if (sweep_join[p] >= 0 && sweep_covered[p] < NUM_SETS) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void reset_sweep_monitor();
+    for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+      sweep_join[p] = -1;
+      sweep_covered[p] = 0;
+      sweep_last_cover[p] = 0;
+    end
+    sweep_next_set = 0;
+    sweep_last_op = -1;
+    sweep_done_prev = '0;
+    sweep_asked_q = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit running;
+      running = sweep_running() || sweep_asked_q;
+      sweep_asked_q = (regs_arb_cfg.sweep & ~regs_arb_cfg.domain) != '0;
+      if (arb_sf_op_s0.valid && arb_sf_op_s0.kind == PK_SWEEP) begin
+        int set;
+        set = int'(arb_sf_op_s0.set);
+        n_sweep_ops++;
+        if (!running) begin
+          fail($sformatf("sweep op of set %0d with no pass running", set));
+        end
+        if (set != sweep_next_set) begin
+          fail($sformatf("sweep op of set %0d, expected set %0d", set, sweep_next_set));
+        end
+        sweep_next_set = (set + 1) % NUM_SETS;
+        if (running && sweep_last_op >= 0) begin
+          if (int'(cycle) - sweep_last_op > sweep_max_gap) begin
+            sweep_max_gap = int'(cycle) - sweep_last_op;
+          end
+          if (int'(cycle) - sweep_last_op > SWEEP_SET_MAX) begin
+            fail($sformatf("sweep op of set %0d came %0d cycles after the last, limit %0d", set,
+                           int'(cycle) - sweep_last_op, SWEEP_SET_MAX));
+          end
+        end
+        sweep_last_op = int'(cycle);
+        for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+          if (sweep_join[p] >= 0 && sweep_join[p] < int'(cycle) && !sweep_cover[p][set]) begin
+            sweep_cover[p][set] = 1'b1;
+            sweep_covered[p]++;
+            sweep_last_cover[p] = int'(cycle);
+          end
+        end
+      end else if (!running) begin
+        sweep_last_op = -1;
+      end
+      for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+        if (arb_regs_sweep_done[p] && !sweep_done_prev[p]) begin
+          n_sweep_passes++;
+          if (sweep_join[p] < 0 || sweep_covered[p] != NUM_SETS) begin
+            fail($sformatf("port %0d sweep done with %0d of %0d sets swept", p,
+                           sweep_join[p] < 0 ? 0 : sweep_covered[p], NUM_SETS));
+          end else if (int'(cycle) - sweep_last_cover[p] < SWEEP_DONE_AFTER) begin
+            fail($sformatf("port %0d sweep done before its last set was written", p));
+          end
+        end
+        if (regs_arb_cfg.sweep[p] && !regs_arb_cfg.domain[p]) begin
+          if (sweep_join[p] < 0) begin
+            sweep_join[p] = int'(cycle);
+            sweep_covered[p] = 0;
+            for (int set = 0; set < NUM_SETS; set++) begin
+              sweep_cover[p][set] = 1'b0;
+            end
+          end
+        end else begin
+          sweep_join[p] = -1;
+        end
+      end
+      sweep_done_prev = arb_regs_sweep_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DIRECTED STEPS
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
@@ -1669,6 +1772,158 @@ module tb_arb_hazard;
     drain("reset in mid-traffic");
   endtask
 
+  // A caching port whose link falls loses its retried requests and the trackers
+  // reserved by its credit grants, and none of its requests is taken until the
+  // link is up again.
+  task automatic test_link_loss();
+    int port;
+    int filler;
+    int held;
+    port = 0;
+    filler = NUM_PORTS - 1;
+    hold_new = 1'b1;
+    resend_pct = 0;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = '0;
+    regs_arb_cfg.link_up = '1;
+    wait_cycles(4);
+    for (int n = 0; n < NUM_TRK; n++) begin
+      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
+    end
+    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    for (int n = 0; n < 6; n++) begin
+      inject(port, line_in_set(n % NUM_TEST_SETS, 3), 1);
+    end
+    for (int n = 0; n < 2000 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
+      @(negedge clk);
+    end
+    if (uncredited[port][1] != 6) begin
+      fail($sformatf("link loss: %0d requests retried, expected 6", uncredited[port][1]));
+    end
+    for (int n = 0; n < 3; n++) begin
+      void'(free_one_held());
+      wait_cycles(8);
+    end
+    wait_cycles(20);
+    if (credits[port][1] != 3 || reserved != 3) begin
+      fail($sformatf("link loss: %0d credit grants held, %0d reserved, expected 3", credits[port][1],
+                     reserved));
+    end
+
+    // The cluster forgets everything with the link
+    regs_arb_cfg.link_up[port] = 1'b0;
+    for (int c = 0; c < NUM_QOS; c++) begin
+      reserved -= credits[port][c];
+      credits[port][c] = 0;
+      uncredited[port][c] = 0;
+      retried_q[port][c].delete();
+      type_start[port][c] = -1;
+    end
+    wait_cycles(10);
+    if (u_arb.u_credit.credit_total != 0) begin
+      fail($sformatf("link loss: %0d trackers still reserved", u_arb.u_credit.credit_total));
+    end
+    held = count_state(T_FREE);
+    inject(port, line_in_set(0, 2), 3);
+    wait_cycles(40);
+    if (!cur_valid[port]) begin
+      fail("link loss: a request taken while the link is down");
+    end
+    regs_arb_cfg.link_up[port] = 1'b1;
+    wait_cycles(10);
+    if (cur_valid[port] || count_state(T_FREE) != held - 1) begin
+      fail("link loss: request not taken after the link came up");
+    end
+    resend_pct = 100;
+    drain("link loss");
+  endtask
+
+  // Exit sweeps under random traffic and register operations: a second port
+  // joins in the middle of the first one's pass, and a third pass runs alone.
+  task automatic test_sweep();
+    int first;
+    int second;
+    int start;
+    first = $urandom_range(NUM_CPORTS - 1);
+    second = (first + 1 + $urandom_range(NUM_CPORTS - 2)) % NUM_CPORTS;
+    set_reserves(0, 1, 1, 2);
+    regs_arb_cfg.age_limit = 8'd20;
+    regs_arb_cfg.domain = '1;
+    wait_cycles(4);
+    random_on = 1'b1;
+    run_min = 1;
+    run_max = 30;
+    hot_pct = 30;
+    hot_lines = 4;
+    gen_pm = 900 / NUM_PORTS;
+    victim_pct = 25;
+    replay_pct = 5;
+    rsp_ready_pct = 90;
+    reg_pct = 40;
+    wait_cycles(200);
+
+    // The domain bit falls first, the sweep bit one cycle later
+    regs_arb_cfg.domain[first] = 1'b0;
+    wait_cycles(1);
+    regs_arb_cfg.sweep[first] = 1'b1;
+    start = int'(cycle);
+    wait_cycles(NUM_SETS);
+    regs_arb_cfg.domain[second] = 1'b0;
+    wait_cycles(1);
+    regs_arb_cfg.sweep[second] = 1'b1;
+    for (int n = 0; n < SWEEP_SET_MAX * NUM_SETS * 2 && !arb_regs_sweep_done[first]; n++) begin
+      @(negedge clk);
+    end
+    if (!arb_regs_sweep_done[first]) begin
+      fail("first sweep never done");
+    end
+    $display("first sweep done %0d cycles after its start, %0d sets", int'(cycle) - start, NUM_SETS);
+    if (int'(cycle) - start > SWEEP_SET_MAX * NUM_SETS + 16) begin
+      fail($sformatf("first sweep took %0d cycles", int'(cycle) - start));
+    end
+    if (arb_regs_sweep_done[second]) begin
+      fail("second sweep done with the first");
+    end
+    regs_arb_cfg.sweep[first] = 1'b0;
+    regs_arb_cfg.domain[first] = 1'b1;
+    for (int n = 0; n < SWEEP_SET_MAX * NUM_SETS * 2 && !arb_regs_sweep_done[second]; n++) begin
+      @(negedge clk);
+    end
+    if (!arb_regs_sweep_done[second]) begin
+      fail("second sweep never done");
+    end
+    wait_cycles(3);
+    if (arb_regs_sweep_done[first]) begin
+      fail("sweep done still high after the sweep bit fell");
+    end
+    regs_arb_cfg.sweep[second] = 1'b0;
+    regs_arb_cfg.domain[second] = 1'b1;
+
+    // A pass of its own, started at the set where the pointer stands
+    wait_cycles(50);
+    regs_arb_cfg.domain[first] = 1'b0;
+    wait_cycles(1);
+    regs_arb_cfg.sweep[first] = 1'b1;
+    for (int n = 0; n < SWEEP_SET_MAX * NUM_SETS * 2 && !arb_regs_sweep_done[first]; n++) begin
+      @(negedge clk);
+    end
+    if (!arb_regs_sweep_done[first]) begin
+      fail("third sweep never done");
+    end
+    regs_arb_cfg.sweep[first] = 1'b0;
+    regs_arb_cfg.domain[first] = 1'b1;
+    rsp_ready_pct = 100;
+    drain("exit sweep");
+    $display("exit sweep: %0d ops, %0d passes, longest gap %0d cycles", n_sweep_ops,
+             n_sweep_passes, sweep_max_gap);
+    if (n_sweep_passes != 3) begin
+      fail($sformatf("%0d sweep passes done, expected 3", n_sweep_passes));
+    end
+  endtask
+
   // Random traffic
   // The offered load is given in requests per 1000 cycles over all ports
   task automatic test_random(string phase, int cycles, int min_run, int max_run, int hot, int hot_n,
@@ -1772,6 +2027,7 @@ module tb_arb_hazard;
     force_victim = 1'b0;
     dbg_grants = 0;
     clr_grants = 0;
+    reset_sweep_monitor();
 
     for (int unsigned li = 0; li < NUM_LINES; li++) begin
       line_q[li].delete();
@@ -1790,6 +2046,9 @@ module tb_arb_hazard;
   initial begin
     errors = 0;
     rst_n  = 1'b0;
+    n_sweep_ops = 0;
+    n_sweep_passes = 0;
+    sweep_max_gap = 0;
     reset_model();
 
     repeat (5) @(negedge clk);
@@ -1807,6 +2066,8 @@ module tb_arb_hazard;
     test_credit_aging(0);
     test_credit_aging(40);
     test_rsp_full();
+    test_link_loss();
+    test_sweep();
     test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
     test_random("random, hot lines", 15000, 1, 20, 70, 3, 300);
     test_random("random, short flows", 10000, 1, 6, 20, 8, 2400);

@@ -20,6 +20,7 @@ module tb_cport;
   logic            clk = 1'b0;
   logic            rst_n;
   logic            hn_cl_link_req;
+  logic            regs_cp_link_hold = 1'b0;
   logic            cl_hn_link_ack;
   logic            cl_hn_req_valid;
   native_req_t     cl_hn_req;
@@ -98,7 +99,7 @@ module tb_cport;
       .cp_regs_err_kind (cp_regs_err_kind),
       .cp_regs_err_info (cp_regs_err_info),
       .cp_regs_req      (cp_regs_req),
-      .regs_cp_link_hold(1'b0),
+      .regs_cp_link_hold(regs_cp_link_hold),
       .cp_xbar_req_valid(cp_xbar_req_valid),
       .cp_xbar_req      (cp_xbar_req),
       .xbar_cp_req_ready(xbar_cp_req_ready),
@@ -929,11 +930,19 @@ module tb_cport;
     repeat (3) @(negedge clk);
 
     cl_hn_link_ack = 1'b0;
+    regs_cp_link_hold = 1'b1;
     @(negedge clk);
     expect_level("link_req after ack loss", hn_cl_link_req, 1'b0);
     expect_level("link_up after ack loss", cp_regs_link_up, 1'b0);
     forget();
     req_ready_pct = 100;
+
+    // The link request stays low while the register block holds it
+    repeat (30) begin
+      @(negedge clk);
+      expect_level("link_req while held", hn_cl_link_req, 1'b0);
+    end
+    regs_cp_link_hold = 1'b0;
     waited = 0;
     while (!hn_cl_link_req && waited < 40) begin
       @(negedge clk);

@@ -720,6 +720,8 @@ module tb_regs;
       @(negedge clk);
       waited++;
     end
+    $display("port %0d: acknowledge fell %0d cycles after the %s", port, waited,
+             busy_last ? "last busy" : "last sweep done");
     if (waited > 16) begin
       report($sformatf("port %0d: acknowledge fell %0d cycles after the %s, limit 16", port,
                        waited, busy_last ? "last busy" : "last sweep"));
