@@ -151,9 +151,48 @@ The rules that keep it coherent:
   request until its rerun leaves s0.
 
 A woken or replayed request wins s0 over a new one, and internal operations
-(debug read, lost-flag clear, exit sweep) get at least one slot in four. After
-reset the filter is written invalid one set per cycle, all ways in parallel,
-before the first request is taken.
+(debug read, lost-flag clear, exit sweep) get at least one slot in four. An
+internal operation that has seen three other operations leave s0 while it
+waited stops every other operation until it leaves itself. After reset the
+filter is written invalid one set per cycle, all ways in parallel, before the
+first request is taken.
+
+Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
+through every set and sends one ``PK_SWEEP`` operation per set through s0 to
+s4 under the set interlock. A port joins the sweep one cycle after the
+register block raises its sweep bit with the port already masked out of the
+domain, so the mask is in force in s3 before the first sweep operation gets
+there. From then on the port counts ``NUM_SETS`` sweep operations, which is a
+full pass from wherever the pointer stands. A second port that joins during a
+pass runs its own count, so the two passes overlap and the second one ends
+later. A port's done flag rises the cycle after the last operation of its
+pass has written its set in s4.
+
+The sweep uses the slots that nothing else wants and takes at least one slot
+in four. Two rules keep it from being held up by the set interlock:
+
+* New requests and reruns wait while their set is one of the four sets ahead
+  of the pointer.
+* A debug read or lost-flag clear waits while its set is the pointer's set,
+  and the sweep may take a slot that such an operation, once overdue, cannot
+  use.
+
+With these rules, consecutive sweep operations are at most four cycles apart
+under any load, and the first one of a pass is at most eight cycles after the
+port joins, so a pass takes about 4,100 cycles in the large build and 2,060
+in the small build against the specification's 8 cycles per set. The unit
+testbench measured 4 cycles as the longest gap under random traffic with
+register operations.
+
+In s3 the filter takes the swept ports (``sweep & ~domain`` of the slice
+configuration) and, in every valid way, clears their presence bits. A way
+left with no presence becomes I. Every way bank has its own write port, so
+the swept ways, the corrected ways and the invalidated ways are all written in
+the one s4 write, together with the set-state word when the lookup found an
+error there. An entry that still named a swept port whose ``silent_evict``
+policy bit is clear is an exit error, unless the set's lost flag was already
+set. The filter reports the errors per port and the line of the first of them
+in s4.
 
 The victim always shares its requester's set, so the tracker keeps only its
 tag, state and presence. The back-invalidation snoops every holder of the
@@ -169,6 +208,29 @@ sticky lost flag in the set-state word, which has its own check bits. An
 uncorrectable set-state word sets the flag and resets the pseudo-LRU bits.
 Hardware never clears the flag. Software does, over APB, after it has cleaned
 and invalidated the caches.
+
+Registers and power
+-------------------
+
+A port's coherence handshake lives in ``ihn_regs_port``. When the cluster
+lowers its request the port leaves the domain at once, and the sweep bit rises
+in the next cycle and stays up through EXITING. The acknowledge falls after
+every slice has reported the sweep done and no slice has reported the port
+busy for four cycles. That is 6 cycles after the last set of the sweep is
+written, or 5 cycles after the last busy tracker finishes, whichever is later,
+against the specification's 16.
+A link lost while the port is entering, in or leaving the domain runs the same
+cleanup in the DOWN state, records PERR LINK and holds the adapter's link
+request low until the sweep is done and no tracker expects a message from the
+port. In the slices a fallen link also forgets the port's retried requests and
+gives its credit reservations back to the pool.
+
+The error records add up what the slices report each cycle. Exit errors of
+all slices add into the port's saturating ``EXERR`` count, and the line of the
+lowest slice that reported one is kept as the first. A TAG error carries the
+home tag and message kind of the one port that the slice names, and every
+other port in the slice's vector counts it without them. I/O ports count their
+AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
 
 Trackers and snoops
 -------------------

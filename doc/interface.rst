@@ -267,9 +267,10 @@ are high after the sequence below.
    ``hn_cl_link_req`` in the next cycle, clears its credit counters in both
    directions, drops any message of the port still in its buffers, cancels
    every credit grant held for the port and forgets the port's retried
-   requests. Its request stays low for at least one cycle and until no tracker
-   expects a message from the port, and then the sequence starts again at
-   step 1.
+   requests. Its request stays low for at least one cycle, until no tracker
+   expects a message from the port and, when the loss took the port out of
+   the domain, until the exit sweep that the loss started has passed every
+   set. Then the sequence starts again at step 1.
 
 A cluster that sees ``hn_cl_link_req`` low discards its credits and every
 outstanding transaction, invalidates its cache, leaves coherence and then
@@ -1098,9 +1099,20 @@ cluster must answer every snoop that reaches it until then.
 
 The sweep of a slice visits every set once, through the pipeline and its set
 interlock, and takes at most 8 cycles per set (8,192 cycles in the large
-build, 4,096 in the small build). ``hn_cl_coh_ack`` falls at most 16 cycles
-after the later of two events: the end of every slice's sweep, and the finish
-of the last tracker that expects a message from the port.
+build, 4,096 in the small build). It starts only after the mask is in force
+for every lookup that has not yet decided, so no lookup can give the port a
+presence bit in a set the sweep has already passed. When a second port starts
+to exit while a sweep is running, that port gets a full pass of its own, which
+may start at any set. ``hn_cl_coh_ack`` falls at most 16 cycles after the
+later of two events: the end of every slice's sweep, and the finish of the
+last tracker that expects a message from the port.
+
+The sweep clears the bit of the exiting port in every way of a set at once.
+An entry left with no presence bit becomes I, so an owner entry of the port
+becomes I and so does a shared entry that it alone held. An entry that also
+names other ports keeps its state and their bits. Errors found in the swept
+set are handled as for a lookup: corrected words are written back, and an
+uncorrectable way is invalidated, sets the lost flag and is recorded.
 
 An entry that still names the port after its exit is an exit error when the
 port's clean evictions reach the filter: it is recorded in the port's
@@ -1109,7 +1121,10 @@ port's clean evictions reach the filter: it is recorded in the port's
 on every lookup that hits such an entry, and on every victim, so a line is
 reported even when traffic reaches it before the sweep. Such a lookup drops
 the bit in its filter write if it has one, and a line met again before the
-sweep is counted again. Any data the port still held is lost.
+sweep is counted again. Any data the port still held is lost. In a set whose
+lost flag was already set when the sweep or lookup read it, presence bits name
+every port of the domain by design, so an entry there that names the port is
+cleared without an error.
 
 Outside the domain a port may send only non-caching requests (READ_ONCE,
 WRITE_FULL, WRITE_PARTIAL, ATOMIC and the three maintenance requests). A
@@ -1438,12 +1453,15 @@ PERR_MSG          0x44    7:0 TAG            RO    txn, home tag or AXI ID of th
 \                         14:12 CHANNEL      RO    channel of the first error
 PERR_COUNT        0x48    31:0 COUNT         RO    protocol errors since the record was
                                                    cleared, saturating
-EXERR_INFO        0x50    0 VALID            W1C   an exit error was recorded
+EXERR_INFO        0x50    0 VALID            W1C   an exit error was recorded,
+                                                   writing 1 also clears COUNT and
+                                                   EXERR_ADDR
 \                         31:16 COUNT        RO    exit errors since the record was
                                                    cleared, saturating
 EXERR_ADDR_LO     0x54    31:6 ADDR          RO    address bits 31:6 of the first line
 EXERR_ADDR_HI     0x58    7:0 ADDR           RO    address bits 39:32 of the first line
-CNT_REQ           0x80    31:0               RO    requests taken from the port
+CNT_REQ           0x80    31:0               RO    requests taken from the port, AR
+                                                   and AW handshakes on an I/O port
 CNT_RETRY         0x84    31:0               RO    retries sent to the port
 ================  ======  =================  ====  ======================================
 
@@ -1489,7 +1507,12 @@ kind  name       error
 
 ``PERR_MSG.CHANNEL`` is 0 REQ, 1 RSP, 2 DAT, 3 link handshake, 4 coherence
 handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the native opcode of a
-request, the kind of a response or data message, and 0 otherwise.
+request, the kind of a response or data message, and 0 otherwise. ``TAG``
+holds the home tag of a TAG error and the AXI ID of an AXI error. A slice that
+finds TAG errors of several ports in one cycle reports the message of one of
+them. Every one of those ports counts the error, and a port whose record
+starts with such an error without its message reads 0 in ``TAG`` and
+``OPCODE``.
 
 Reset values of the per-port registers are 0 except those below. ``PORT_INFO``
 and the tables reset to the port's cluster type. In the large build ports 0
@@ -1523,10 +1546,12 @@ register          offset  field              type  meaning
 SLICE_STATUS      0x00    0 INIT_DONE        RO    the slice has finished init
 \                         15:8 BUSY          RO    bit 8+p: a tracker expects a message
                                                    from caching port p
-CE_COUNT          0x10    31:0 COUNT         WC    corrected filter errors, saturating
+CE_COUNT          0x10    31:0 COUNT         WC    corrected filter words (ways and
+                                                   set-state words), saturating
 UE_INFO           0x14    0 VALID            W1C   an uncorrectable error was recorded,
                                                    writing 1 clears the record
-\                         1 OVERFLOW         RO    another one came while VALID was set
+\                         1 OVERFLOW         RO    another one came while VALID was set,
+                                                   or in the same operation
 \                         2 SET_STATE        RO    the error was in the set-state word
 \                         7:4 WAY            RO    way of an entry error
 \                         25:16 SET          RO    set of the first error

@@ -260,7 +260,12 @@ A name with ``(_small)`` runs on both builds.
        locked ways, an uncorrectable error in a UD way and in the set-state
        word with lookups of the lost line and others and the clear, single
        errors in every entry and set-state bit, double errors in every pair,
-       random operations under the set interlock, reset in mid-traffic
+       the exit sweep (owner and sharer entries of swept ports, a silent port,
+       correctable and uncorrectable errors in the swept set, a lost set, a
+       second port joining a run of sweeps, lookups on both sides of a sweep
+       of their set) with the exit-error counts and first line checked
+       against the model, random operations and sweeps under the set
+       interlock, reset in mid-traffic
    * - ``unit_arb_hazard(_small)``
      - arbiter and hazard unit of one slice against models of the pipeline,
        trackers and ports: a directed three-requester chain (a woken request
@@ -269,7 +274,13 @@ A name with ``(_small)`` runs on both builds.
        before init, class priority with round robin, aging, reservations,
        retries and credit grants in class order, a re-send without a credit
        grant (RESEND), retried requests aging into credit grants, a full
-       response queue, three random mixes, reset in mid-traffic
+       response queue, a link lost with retried requests and credit grants
+       held (reservations returned, no request taken until the link is up),
+       exit sweeps under random traffic with register
+       operations (every set swept once per port after its mask, a second
+       port joining a pass and getting a full pass of its own, the done flag
+       only after the last set is written, at most 8 cycles between sweep
+       operations, the interlock), three random mixes, reset in mid-traffic
    * - ``slice_flows``
      - the caching flows of one slice between cluster and memory models: the
        latency of a miss and an owned read, two racing upgrades, a write-back
@@ -286,7 +297,8 @@ A name with ``(_small)`` runs on both builds.
        acknowledge after reset, outbound credits and the snoop map, every
        opcode in and out of the domain, the grant map, tag errors, messages
        without credit on every channel, a full local response queue, a cluster
-       reset alone, a home reset with the acknowledge left high, a response in
+       reset alone with the link held down by the register block, a home
+       reset with the acknowledge left high, a response in
        the first cycle of the link, random traffic, the acknowledge dropped in
        mid-traffic again and again
    * - ``unit_xbar(_small)``
@@ -298,8 +310,14 @@ A name with ``(_small)`` runs on both builds.
        accesses, table protection, init slice by slice, entry and exit on every
        port, a table write meeting the coherence request, handshake errors,
        protocol and slice error records, interrupt and clear rules, counters,
-       QoS registers, debug read and lost-flag clear, reset in mid-operation
-       with an access in the first cycle after it
+       an exit that waits for the sweep of every slice and for busy to clear
+       with the acknowledge bound of 16 cycles, a link lost in the domain
+       (sweep, PERR LINK, link held down until swept and idle), EXERR counts
+       and first line, tag errors with home tag and message kind for several
+       ports, MERR WRITE, CE_COUNT by words, UE OVERFLOW within one operation,
+       I/O CNT_REQ and PERR AXI, QoS registers, debug read and lost-flag
+       clear, reset in mid-operation with an access in the first cycle after
+       it
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -323,7 +341,7 @@ the large build only.
      - random traffic from every caching port over 4,096 lines (crowded into
        64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
-       off. Known issue
+       off
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
@@ -384,9 +402,10 @@ These tests are planned and have no implementation yet.
   flow.
 * CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
   flows.
-* The exit sweep and exit errors: presence cleared on exit, an exit with
-  snoops in flight, EXERR for a port whose clean evictions reach the filter
-  and no error for a silent port.
+* The exit sweep and exit errors at the top level: an exit with snoops in
+  flight, EXERR for a port whose clean evictions reach the filter and no
+  error for a silent port, a link lost in the domain. They are tested today
+  in ``unit_sf``, ``unit_arb_hazard`` and ``unit_regs``.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -525,10 +544,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
-  not built. After an exit with silent eviction the presence bits of the
-  exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict.
 * ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
   missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
   The highest class waits 0 cycles on both seeds. Part of the wait is spent
@@ -560,12 +575,12 @@ Features not built yet:
   it with ERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
   built, and the slice refuses them with ERR.
-* The exit sweep is not built. Exit only masks the port out of the domain and
-  waits for its trackers.
+* Only the sweep reports exit errors. Lookups and victims that meet an entry
+  naming an exited port do not report them yet.
 * The forced completion is not built, so a cluster that drops its link with
   work outstanding leaves its lines pending.
-* ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
-  the bridge and the sweep that feed them are not built.
+* ``CNT_REQ`` and PERR AXI of the I/O ports stay at zero, because the bridge
+  that reports AR and AW handshakes and AXI rule breaks is not built.
 * The coverage and formal targets are not built, and ``make synth`` and
   ``make pnr`` are not written.
 
@@ -582,11 +597,16 @@ Weaknesses:
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
-  beat can be charged to the wrong port, because data carries no source port.
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error until the slices
+  report the home tag and message kind, and a stray data beat can be charged
+  to the wrong port, because data carries no source port.
 * A stray data beat is written into the line buffer it names before it is
   judged.
-* A slice reports one tag error per cycle, so the error count can undercount.
+* A slice reports one tag error per cycle until it reports the vector of
+  ports, so the error count can undercount.
+* A request of a caching port whose link falls is held at the slice input
+  until the link is up again. One that was already in the crossbar when the
+  link fell would then be taken after the new link session starts.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
 * The saturation test takes a request's wait from its first send at the port

@@ -181,7 +181,6 @@ tb_top_random.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random.seeds := 1 2 3 4
 tb_top_random.dut := ihn_top
 tb_top_random.timeout := 1200
-tb_top_random.known := yes
 
 TESTS += tb_top_random_small
 tb_top_random_small.build := small
@@ -190,7 +189,6 @@ tb_top_random_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random_small.seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
-tb_top_random_small.known := yes
 
 TESTS += tb_top_reset
 tb_top_reset.build := large

@@ -213,8 +213,19 @@
 #define IHN_UE_WAY_MASK           0xFu
 #define IHN_UE_SET_SHIFT          16
 #define IHN_UE_SET_MASK           0x3FFu
+#define IHN_MERR_WRITE            (1u << 2)  /* the first error was on B, else on R */
 #define IHN_MERR_RESP_SHIFT       4
 #define IHN_MERR_RESP_MASK        0x3u
+
+/* EXERR_ADDR_LO, EXERR_ADDR_HI, MERR_ADDR_LO and MERR_ADDR_HI: line address bits */
+#define IHN_ADDR_LO_MASK          0xFFFFFFC0u
+#define IHN_ADDR_HI_MASK          0xFFu
+
+/* PERR_MSG.TAG of a TAG error: the home tag, slice above the tracker */
+#define IHN_HTAG_SLICE_SHIFT      6
+#define IHN_HTAG_SLICE_MASK       0x3u
+#define IHN_HTAG_TRACKER_SHIFT    0
+#define IHN_HTAG_TRACKER_MASK     0x3Fu
 
 /* SLICE_STATUS */
 #define IHN_SLICE_INIT_DONE       (1u << 0)

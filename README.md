@@ -68,11 +68,13 @@ Built and running end to end, from the port adapters to the AXI memory models:
   credit grants on a reserved tracker
 - multicast snoops with direct cache-to-cache forwarding, and read data that
   never holds the AXI R channel for a busy port
+- the exit sweep of every slice, interleaved with traffic, with exit errors
+  recorded per port, and the cleanup after a link lost in the domain
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
 
 Not built yet: the I/O bridges (their ports hold ready low), write unique,
-atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
+atomics and the maintenance flows. `doc/verification.rst` keeps
 the known-issues list.
 
 ## Running
