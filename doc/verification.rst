@@ -652,7 +652,12 @@ Weaknesses:
   busy slice holds back that port's requests to other slices.
 * Under sustained overload an aged class may use every tracker except the
   reservation of class 3, so the reservations of classes 1 and 2 stop
-  protecting them.
+  protecting them. Two fixes were built and measured with
+  ``tb_top_saturation`` and not kept, because both moved the 128-cycle target
+  further away. Holding the reservation of class 1 or 2 back from an aged
+  lower class while that class had a request waiting raised the longest wait
+  from 101 to 322 cycles on seed 1 and from 135 to 195 on seed 2. Holding it
+  back only while that class was itself aged gave 185 and 196.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 
