@@ -475,6 +475,9 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, int
       break;
     case OP_READ_ONCE:
       if (owned || lost) add_snoops(pr, h, SNP_CLEAN);
+      /* an owner reading its own line is snooped itself, so its dirty copy is never bypassed */
+      if ((state == ST_UC || state == ST_UD) && presence == self && (d & self))
+        add_snoops(pr, self, SNP_CLEAN);
       pr->grant = ST_I;
       break;
     case OP_WRITE_BACK:

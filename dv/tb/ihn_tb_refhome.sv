@@ -313,6 +313,11 @@ module ihn_tb_refhome
       OP_READ_ONCE: begin
         any_snoop = owned;
         snoop = SNP_CLEAN;
+        // An owner reading its own line is snooped itself
+        if (!owned && (state == ST_UC || state == ST_UD) && pres == self && domain[t.port]) begin
+          any_snoop = 1'b1;
+          holders = self;
+        end
       end
       OP_WRITE_BACK, OP_EVICT: begin
         if (state != ST_I && pres[t.port]) begin
