@@ -320,3 +320,25 @@ tb_top_slow_port_small.build := small
 tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
+
+# EXIT, LINK LOSS, STRAY BEATS AND SELF-OWNED READ ONCE
+TESTS += tb_top_read_once_owner
+tb_top_read_once_owner.build := large
+tb_top_read_once_owner.top := tb_top_read_once_owner
+tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner.seeds := 1 2
+tb_top_read_once_owner.known := yes
+
+TESTS += tb_top_read_once_owner_small
+tb_top_read_once_owner_small.build := small
+tb_top_read_once_owner_small.top := tb_top_read_once_owner
+tb_top_read_once_owner_small.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner_small.seeds := 1
+tb_top_read_once_owner_small.known := yes
+
+TESTS += tb_top_selftest_read_once_owner
+tb_top_selftest_read_once_owner.build := large
+tb_top_selftest_read_once_owner.top := tb_top_read_once_owner
+tb_top_selftest_read_once_owner.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_read_once_owner.sv
+tb_top_selftest_read_once_owner.defines := IHN_TB_REFHOME
+tb_top_selftest_read_once_owner.seeds := 1

@@ -78,6 +78,7 @@ typedef struct {
   int expect_len;
   unsigned evict_pending; /* ports whose EVICT is not yet placed in the line's order */
   int error_allowed;      /* memory answers this line with an error */
+  int dropped;            /* a dirty copy was lost with its port's link: any written value */
   access_t *log;
   int log_len, log_cap;
 } line_t;
@@ -217,7 +218,15 @@ static void clear_line(line_t *l, unsigned initial) {
   l->expect_len = 0;
   l->evict_pending = 0;
   l->log_len = 0;
+  l->dropped = 0;
   log_push(l, -1, 1, initial);
+}
+
+static int in_history(const line_t *l, unsigned id) {
+  int i;
+  for (i = 0; i < l->history_len; i++)
+    if (l->history[i] == id) return 1;
+  return 0;
 }
 
 void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_size) {
@@ -252,6 +261,21 @@ void ihn_model_add_line(int index, unsigned long long line) { lines[index].line 
 void ihn_model_verbose(int level) { verbose = level; }
 
 void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed = allowed; }
+
+/* LINK LOSS: a port dropped its link holding this line dirty. Until the line's next epoch its
+   readers and memory may see any value written so far. */
+void ihn_model_drop_line(int index) { lines[index].dropped = 1; }
+
+/* A new epoch of a dropped line from the value it now holds, keeping its filter entry */
+void ihn_model_restart_line(int index, unsigned id) {
+  line_t *l = &lines[index];
+  l->history_len = 0;
+  history_push(l, id);
+  l->expect_len = 0;
+  l->log_len = 0;
+  l->dropped = 0;
+  log_push(l, -1, 1, id);
+}
 
 /* LOST FLAGS: set by an uncorrectable filter error, cleared by software */
 void ihn_model_set_lost(int slice, int set, int lost) {
@@ -732,7 +756,11 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
 
   /* data */
   if (answer == ANS_DATA && data_ok) {
-    if (chosen.grant != ST_I) {
+    if (l->dropped) {
+      if (!in_history(l, data_id))
+        report("port %d txn %d %s line 0x%llx: data holds value %u, never written to the line",
+               port, txn, op_name[q->op], (unsigned long long)l->line, data_id);
+    } else if (chosen.grant != ST_I) {
       if (data_id != latest(l))
         report("port %d txn %d %s line 0x%llx: data holds value %u, the latest is %u", port, txn,
                op_name[q->op], (unsigned long long)l->line, data_id, latest(l));
@@ -941,6 +969,7 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
       l->expect[i] = l->expect[--l->expect_len];
       return errors - before;
     }
+  if (l->dropped && in_history(l, id)) return errors - before;
   report("slice %d: memory write of value %u to line 0x%llx, which no dirty data or write-back "
          "asked for (%d pending)",
          slice, id, (unsigned long long)l->line, l->expect_len);
@@ -1081,7 +1110,7 @@ int ihn_model_settle(long long cycle) {
         lines[i].evict_pending &= ~(1u << p);
       }
   for (i = 0; i < num_lines; i++) {
-    if (lines[i].expect_len)
+    if (lines[i].expect_len && !lines[i].dropped)
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;

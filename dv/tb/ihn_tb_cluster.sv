@@ -92,6 +92,7 @@ module ihn_tb_cluster
   int unsigned stream_next = 0;
   longint      coh_allowed = 0;
   bit          seeded = 1'b0;  // our acknowledge fell first; wait for the request to fall
+  bit          forced_drop = 1'b0;  // link dropped with work outstanding, until it is up again
 
   // CREDITS
   int unsigned tx_credit_req = 0;
@@ -220,11 +221,42 @@ module ihn_tb_cluster
     end
     if (coh != CS_OUT) begin
       coh = CS_OUT;
-      ihn_model_coh(PORT, COH_OUT, longint'(cycle));
+      // After a forced drop the home may still hold answers of ours, so the model keeps the
+      // port as leaving until the link is up again
+      ihn_model_coh(PORT, forced_drop ? COH_EXITING : COH_OUT, longint'(cycle));
     end
     coh_state[PORT] = CS_OUT;
     cl_hn_coh_req <= 1'b0;
     check_model(ihn_model_link_down(PORT, longint'(cycle)), $sformatf("link down port %0d", PORT));
+  endfunction
+
+  // LINK LOSS
+  // The acknowledge falls with work outstanding. Dirty lines are lost with it, so the model
+  // accepts any written value for them until the test starts their next epoch.
+  function automatic void drop_link();
+    for (int i = 0; i < pool_line.size(); i++) begin
+      if (line_state[PORT][i] == LS_M || line_state[PORT][i] == LS_WB ||
+          (busy[i] >= 0 && reqs[busy[i]].kind == K_WRITE_BACK)) begin
+        ihn_model_drop_line(i);
+      end
+    end
+    forced_drop = 1'b1;
+    discard();
+    need_req_low = 1'b1;
+    cl_hn_link_ack <= 1'b0;
+    link_state = LK_DOWN;
+    link_up[PORT] = 1'b0;
+    cfg_drop_link[PORT] = 1'b0;
+    link_drop_cycle[PORT] = longint'(cycle) + 1;
+  endfunction
+
+  // STRAY DATA BEATS
+  // A home tag is owed while a snoop of it waits here or its answer or data waits to be sent
+  function automatic bit htag_owed(int htag);
+    foreach (snp_buf[i]) if (int'(snp_buf[i].msg.htag) == htag) return 1'b1;
+    foreach (out_rsp[i]) if (int'(out_rsp[i].htag) == htag) return 1'b1;
+    foreach (out_dat[i]) if (int'(out_dat[i].htag) == htag) return 1'b1;
+    return 1'b0;
   endfunction
 
   // REQUEST CREATION
@@ -816,6 +848,10 @@ module ihn_tb_cluster
           end
           link_up[PORT] = 1'b1;
           link_up_cycle[PORT] = longint'(cycle) + 1;
+          if (forced_drop) begin
+            forced_drop = 1'b0;
+            ihn_model_coh(PORT, COH_OUT, longint'(cycle));
+          end
           coh_allowed = longint'(cycle) + 1 + $urandom_range(cfg_coh_delay_max, cfg_coh_delay_min);
           first_credit_cycle[PORT] = -1;
           first_send_cycle[PORT] = -1;
@@ -825,7 +861,9 @@ module ihn_tb_cluster
         end
       end
       LK_UP: begin
-        if (!link_req) begin
+        if (cfg_drop_link[PORT]) begin
+          drop_link();
+        end else if (!link_req) begin
           discard();
           cl_hn_link_ack <= 1'b0;
           link_state = LK_DOWN;
@@ -932,12 +970,14 @@ module ihn_tb_cluster
         CS_CLEANING: begin
           if (outstanding[PORT] == 0 && valid_lines[PORT] == 0 && send_q.size() == 0) begin
             cl_hn_coh_req <= 1'b0;
+            coh_req_fall_cycle[PORT] = longint'(cycle) + 1;
             coh = CS_EXITING;
             ihn_model_coh(PORT, COH_EXITING, longint'(cycle));
           end
         end
         CS_EXITING: begin
           if (!coh_ack) begin
+            coh_ack_fall_cycle[PORT] = longint'(cycle);
             coh = CS_OUT;
             ihn_model_coh(PORT, COH_OUT, longint'(cycle));
           end
@@ -946,11 +986,13 @@ module ihn_tb_cluster
       endcase
     end
     coh_state[PORT] = coh;
+    pending_snoop_htag[PORT] = (snp_buf.size() != 0) ? int'(snp_buf[0].msg.htag) : -1;
 
     if (link_state == LK_UP) begin
       // Snoops are answered whatever the cluster's own requests are doing
       if (snp_buf.size() != 0 && snp_buf[0].ready <= longint'(cycle)) begin
         answer_snoop(snp_buf.pop_front().msg);
+        last_snoop_answer_cycle[PORT] = longint'(cycle) + 1;
         owed[CH_SNP].push_back(longint'(cycle) + $urandom_range(cfg_credit_delay_max));
       end
       if (rsp_buf.size() != 0 && rsp_buf[0].ready <= longint'(cycle)) begin
@@ -1030,6 +1072,27 @@ module ihn_tb_cluster
         cl_hn_dat_valid <= 1'b1;
         cl_hn_dat <= out_dat.pop_front();
         tx_credit_dat--;
+      end else if (tx_credit_dat != 0 && stray_queue[PORT].size() != 0 &&
+                   !htag_owed(stray_queue[PORT][0].htag)) begin
+        stray_t stray;
+        stray = stray_queue[PORT].pop_front();
+        cl_hn_dat_valid <= 1'b1;
+        cl_hn_dat <= '{
+            kind: stray.write ? DATI_WRITE : DATI_SNOOP,
+            htag: htag_t'(stray.htag),
+            beat: 1'(stray_sent[PORT]),
+            dirty: 1'b1,
+            cancel: 1'b0,
+            byte_en: '1,
+            data: pattern_beat(pool_line[stray.index], 32'hBAD0_0000 + stray_sent[PORT], 0)
+        };
+        tx_credit_dat--;
+        if (stray_sent[PORT] == 0) begin
+          stray_first_htag[PORT] = stray.htag;
+          stray_first_kind[PORT] = stray.write ? int'(DATI_WRITE) : int'(DATI_SNOOP);
+        end
+        stray_sent[PORT]++;
+        last_activity = longint'(cycle);
       end
 
       // Credit returns, one per channel and cycle

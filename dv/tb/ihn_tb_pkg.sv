@@ -128,6 +128,11 @@ package ihn_tb_pkg;
     input int lost
   );
   import "DPI-C" function void ihn_model_lose_line(input int index);
+  import "DPI-C" function void ihn_model_drop_line(input int index);
+  import "DPI-C" function void ihn_model_restart_line(
+    input int          index,
+    input int unsigned id
+  );
 
   // NATIVE PROTOCOLS OF THE CLUSTER MODELS
   localparam int unsigned MESI_RD_SHARED = 0;
@@ -319,6 +324,29 @@ package ihn_tb_pkg;
   bit          measure = 1'b0;
   bit          cfg_check_read_order = 1'b0;  // no memory read while a data snoop to its line is open
 
+  // LINK LOSS AND STRAY BEATS
+  // A test sets cfg_drop_link to make a cluster drop its link acknowledge at once, whatever
+  // it has outstanding, and queues home tags for data beats that no tracker expects.
+  typedef struct {
+    int index;
+    int htag;
+    bit write;  // DATI_WRITE, else DATI_SNOOP
+  } stray_t;
+
+  bit          cfg_drop_link [NUM_CPORTS] = '{default: 1'b0};
+  longint      link_drop_cycle [NUM_CPORTS] = '{default: -1};
+  stray_t      stray_queue [NUM_CPORTS][$];
+  int unsigned stray_sent [NUM_CPORTS] = '{default: 0};
+  int          stray_first_htag [NUM_CPORTS] = '{default: -1};
+  int          stray_first_kind [NUM_CPORTS] = '{default: -1};
+  longint      last_snoop_answer_cycle [NUM_CPORTS] = '{default: -1};
+  int          pending_snoop_htag [NUM_CPORTS] = '{default: -1};  // oldest snoop a cluster holds
+  longint      coh_req_fall_cycle [NUM_CPORTS] = '{default: -1};
+  longint      coh_ack_fall_cycle [NUM_CPORTS] = '{default: -1};
+
+  // Acceptance at the slice request input, per line, from the slice monitor
+  longint      slice_accept_cycle [line_addr_t];
+
   // REPORTING
   function automatic void fail(string message);
     errors++;
@@ -437,6 +465,18 @@ package ihn_tb_pkg;
     value = mem_read_line(line);
     ok = pattern_decode(line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W], id);
     return id;
+  endfunction
+
+  // Lines that a cluster dropped dirty with its link start a new epoch from the value they hold
+  // now: a dirty copy's, else memory's. Called at a quiet point.
+  function automatic void restart_dropped_line(int index);
+    int unsigned id;
+    bit          ok;
+    id = mem_line_value(pool_line[index], ok);
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      if (line_state[p][index] == LS_M || line_state[p][index] == LS_WB) id = line_id[p][index];
+    end
+    ihn_model_restart_line(index, id);
   endfunction
 
   function automatic int unsigned new_id();

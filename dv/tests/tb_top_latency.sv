@@ -1,10 +1,18 @@
-// Unloaded miss and owned-read latency, measured at the ports.
+// Unloaded miss and owned-read latency from acceptance at the slice, against the specification's limits.
 module tb_top_latency;
 
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
+  localparam int unsigned LIMIT_CYCLES = 6;
+
   tb_top u_tb ();
+
+  // Cycles from the line's acceptance at its slice to a later event, or -1
+  function automatic longint since_accept(int index, longint event_cycle);
+    if (!slice_accept_cycle.exists(pool_line[index]) || event_cycle < 0) return -1;
+    return event_cycle - slice_accept_cycle[pool_line[index]];
+  endfunction
 
   task automatic wait_idle();
     u_tb.quiesce(50, 5000);
@@ -14,6 +22,8 @@ module tb_top_latency;
     int unsigned miss_max;
     int unsigned snoop_max;
     int unsigned owned_max;
+    longint      accept_miss_max;
+    longint      accept_snoop_max;
     int          owner;
     int          reader;
 
@@ -30,6 +40,7 @@ module tb_top_latency;
 
     // Unloaded miss: REQ valid at the port to AR valid at the line's memory port
     miss_max = 0;
+    accept_miss_max = 0;
     for (int i = 0; i < 2 * NUM_CPORTS; i++) begin
       int port;
       int index;
@@ -47,10 +58,22 @@ module tb_top_latency;
                last_grant_cycle[port] - sent);
       if (mem_ar_cycle[slice] < 0) fail($sformatf("miss of port %0d reached no AR", port));
       else if (mem_ar_cycle[slice] - sent > miss_max) miss_max = int'(mem_ar_cycle[slice] - sent);
+      if (since_accept(index, mem_ar_cycle[slice]) < 0) begin
+        fail($sformatf("miss of port %0d: no acceptance at slice %0d recorded", port, slice));
+      end else begin
+        if (since_accept(index, mem_ar_cycle[slice]) > accept_miss_max) begin
+          accept_miss_max = since_accept(index, mem_ar_cycle[slice]);
+        end
+        if (since_accept(index, mem_ar_cycle[slice]) > LIMIT_CYCLES) begin
+          fail($sformatf("unloaded miss of port %0d line 0x%0h: %0d cycles from acceptance at the slice to AR valid, the limit is %0d",
+                         port, pool_line[index], since_accept(index, mem_ar_cycle[slice]), LIMIT_CYCLES));
+        end
+      end
     end
 
     // Owned read: the owner holds the line dirty, a reader of another port asks for it
     snoop_max = 0;
+    accept_snoop_max = 0;
     owned_max = 0;
     for (int i = 0; i < 2 * NUM_CPORTS; i++) begin
       int index;
@@ -73,13 +96,28 @@ module tb_top_latency;
       if (last_snoop_cycle[owner] < 0) fail($sformatf("owned read of port %0d snooped no owner", reader));
       else if (last_snoop_cycle[owner] - sent > snoop_max) snoop_max = int'(last_snoop_cycle[owner] - sent);
       if (last_grant_cycle[reader] - sent > owned_max) owned_max = int'(last_grant_cycle[reader] - sent);
+      if (since_accept(index, last_snoop_cycle[owner]) < 0) begin
+        fail($sformatf("owned read of port %0d: no acceptance or snoop recorded", reader));
+      end else begin
+        if (since_accept(index, last_snoop_cycle[owner]) > accept_snoop_max) begin
+          accept_snoop_max = since_accept(index, last_snoop_cycle[owner]);
+        end
+        if (since_accept(index, last_snoop_cycle[owner]) > LIMIT_CYCLES) begin
+          fail($sformatf("owned read of port %0d line 0x%0h: %0d cycles from acceptance at the slice to the snoop at port %0d, the limit is %0d",
+                         reader, pool_line[index], since_accept(index, last_snoop_cycle[owner]), owner,
+                         LIMIT_CYCLES));
+        end
+      end
     end
 
     $display("tb_top_latency: port REQ valid to memory AR valid, unloaded miss: max %0d cycles", miss_max);
     $display("tb_top_latency: port REQ valid to SNP valid at the owner, owned read: max %0d cycles", snoop_max);
     $display("tb_top_latency: port REQ valid to the second data beat at the reader, owned read: max %0d cycles",
              owned_max);
-    $display("tb_top_latency: the targets count from acceptance at the slice (6 cycles each); these figures add the port adapter and crossbar");
+    $display("tb_top_latency: acceptance at the slice to AR valid, unloaded miss: max %0d cycles (limit %0d)",
+             accept_miss_max, LIMIT_CYCLES);
+    $display("tb_top_latency: acceptance at the slice to snoop valid at the owner's port, owned read: max %0d cycles (limit %0d)",
+             accept_snoop_max, LIMIT_CYCLES);
 
     u_tb.exit_all(10000);
     u_tb.quiesce(100, 10000);
