@@ -342,3 +342,65 @@ tb_top_selftest_read_once_owner.top := tb_top_read_once_owner
 tb_top_selftest_read_once_owner.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_read_once_owner.sv
 tb_top_selftest_read_once_owner.defines := IHN_TB_REFHOME
 tb_top_selftest_read_once_owner.seeds := 1
+
+TESTS += tb_top_exit
+tb_top_exit.build := large
+tb_top_exit.top := tb_top_exit
+tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit.seeds := 1 2
+
+TESTS += tb_top_exit_small
+tb_top_exit_small.build := small
+tb_top_exit_small.top := tb_top_exit
+tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit_small.seeds := 1
+
+TESTS += tb_top_exit_snoops
+tb_top_exit_snoops.build := large
+tb_top_exit_snoops.top := tb_top_exit_snoops
+tb_top_exit_snoops.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops.seeds := 1 2
+
+TESTS += tb_top_exit_snoops_small
+tb_top_exit_snoops_small.build := small
+tb_top_exit_snoops_small.top := tb_top_exit_snoops
+tb_top_exit_snoops_small.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops_small.seeds := 1
+
+TESTS += tb_top_link_loss
+tb_top_link_loss.build := large
+tb_top_link_loss.top := tb_top_link_loss
+tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss.seeds := 1 2
+
+TESTS += tb_top_link_loss_small
+tb_top_link_loss_small.build := small
+tb_top_link_loss_small.top := tb_top_link_loss
+tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss_small.seeds := 1
+
+TESTS += tb_top_stray
+tb_top_stray.build := large
+tb_top_stray.top := tb_top_stray
+tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray.seeds := 1 2
+
+TESTS += tb_top_stray_small
+tb_top_stray_small.build := small
+tb_top_stray_small.top := tb_top_stray
+tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray_small.seeds := 1
+
+TESTS += tb_top_selftest_exit
+tb_top_selftest_exit.build := large
+tb_top_selftest_exit.top := tb_top_exit
+tb_top_selftest_exit.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit.sv
+tb_top_selftest_exit.defines := IHN_TB_REFHOME
+tb_top_selftest_exit.seeds := 1
+
+TESTS += tb_top_selftest_exit_snoops
+tb_top_selftest_exit_snoops.build := large
+tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
+tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
+tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
+tb_top_selftest_exit_snoops.seeds := 1

@@ -79,6 +79,8 @@ typedef struct {
   unsigned evict_pending; /* ports whose EVICT is not yet placed in the line's order */
   int error_allowed;      /* memory answers this line with an error */
   int dropped;            /* a dirty copy was lost with its port's link: any written value */
+  unsigned late_exit;     /* ports that left after answering a snoop of a transaction not yet
+                             placed, which was looked up while they were in the domain */
   access_t *log;
   int log_len, log_cap;
 } line_t;
@@ -219,6 +221,7 @@ static void clear_line(line_t *l, unsigned initial) {
   l->evict_pending = 0;
   l->log_len = 0;
   l->dropped = 0;
+  l->late_exit = 0;
   log_push(l, -1, 1, initial);
 }
 
@@ -346,9 +349,25 @@ void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
   coh[port] = state;
-  /* the exit sweep has cleared the port from every entry once the acknowledge falls */
-  if (state == COH_OUT)
+  /* The exit sweep has cleared the port from every entry once the acknowledge falls. A line
+     whose snoop answer from the port is not yet tied to its transaction keeps the bit until
+     that transaction is placed, because its lookup saw the port in the domain. */
+  if (state == COH_OUT) {
     for (i = 0; i < num_lines; i++) lines[i].presence &= ~(1u << port);
+    for (i = 0; i < snoops_len; i++)
+      if (snoops[i].port == port && lines[snoops[i].index].state != ST_I) {
+        lines[snoops[i].index].presence |= 1u << port;
+        lines[snoops[i].index].late_exit |= 1u << port;
+      }
+  }
+}
+
+/* A transaction of the line is placed: ports that left after its snoops are swept from it */
+static void sweep_late_exit(line_t *l) {
+  if (!l->late_exit) return;
+  l->presence &= ~l->late_exit;
+  l->late_exit = 0;
+  if (l->presence == 0) l->state = ST_I;
 }
 
 /* DOMAIN: ports in it for sure, and ports entering or leaving, which may or may not be snooped */
@@ -581,7 +600,7 @@ static void finish_victim(int index, int htag) {
     report("line 0x%llx snooped by htag 0x%x as a victim, but the filter has no entry for it",
            (unsigned long long)l->line, htag);
   } else {
-    add_snoops(&pr, l->presence & (domain_sure() | domain_maybe()),
+    add_snoops(&pr, l->presence & (domain_sure() | domain_maybe() | l->late_exit),
                l->state == ST_S ? SNP_INVALID : SNP_UNIQUE);
     pr.optional = (l->presence & domain_maybe()) | l->evict_pending;
     if (compare_snoops(&pr, seen, why)) {
@@ -606,6 +625,7 @@ static void finish_victim(int index, int htag) {
   l->state = ST_I;
   l->presence = 0;
   l->evict_pending = 0;
+  l->late_exit = 0;
   /* drop the finished snoops */
   for (i = 0, p = 0; i < snoops_len; i++)
     if (!(snoops[i].index == index && snoops[i].htag == htag)) snoops[p++] = snoops[i];
@@ -626,7 +646,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
     if (((pending | maybe) >> p) & 1) bits[nbits++] = p;
   for (i = 0; i < (1 << nbits); i++) {
     int st = l->state, b, lost = 0, ok;
-    unsigned pr_presence = l->presence, d = domain_sure(), first = 0;
+    unsigned pr_presence = l->presence, d = domain_sure() | l->late_exit, first = 0;
     prediction_t pr;
     if ((l->evict_pending >> port) & 1) {
       /* the requester's own earlier EVICT completed before it sent this request */
@@ -662,7 +682,7 @@ static int looks_like_victim(const line_t *l, const int *seen) {
   char why[512];
   if (l->state == ST_I) return 0;
   clear_snoops(&pr);
-  add_snoops(&pr, l->presence & (domain_sure() | domain_maybe()),
+  add_snoops(&pr, l->presence & (domain_sure() | domain_maybe() | l->late_exit),
              l->state == ST_S ? SNP_INVALID : SNP_UNIQUE);
   pr.optional = (l->presence & domain_maybe()) | l->evict_pending;
   return !compare_snoops(&pr, seen, why);
@@ -778,6 +798,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
 
   l->state = chosen.state;
   l->presence = chosen.presence;
+  sweep_late_exit(l);
   q->lost_race = chosen.lost_race;
   if (verbose) {
     describe_presence(l->presence, pres);

@@ -238,6 +238,7 @@ module ihn_tb_cluster
       if (line_state[PORT][i] == LS_M || line_state[PORT][i] == LS_WB ||
           (busy[i] >= 0 && reqs[busy[i]].kind == K_WRITE_BACK)) begin
         ihn_model_drop_line(i);
+        dropped_lines.push_back(i);
       end
     end
     forced_drop = 1'b1;

@@ -335,6 +335,7 @@ package ihn_tb_pkg;
 
   bit          cfg_drop_link [NUM_CPORTS] = '{default: 1'b0};
   longint      link_drop_cycle [NUM_CPORTS] = '{default: -1};
+  int          dropped_lines [$];  // lines a cluster held dirty when it dropped its link
   stray_t      stray_queue [NUM_CPORTS][$];
   int unsigned stray_sent [NUM_CPORTS] = '{default: 0};
   int          stray_first_htag [NUM_CPORTS] = '{default: -1};

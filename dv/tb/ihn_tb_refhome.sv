@@ -162,6 +162,8 @@ module ihn_tb_refhome
   int unsigned cnt_aw [NUM_SLICES];
   int unsigned cnt_retry [NUM_CPORTS];
   logic [31:0] merr_info [NUM_SLICES];
+  int unsigned exerr_count [NUM_CPORTS];
+  line_addr_t  exerr_line [NUM_CPORTS];
   line_addr_t  merr_line [NUM_SLICES];
 
   function automatic void memory_error(int slice, line_addr_t line, axi_resp_e resp);
@@ -172,6 +174,13 @@ module ihn_tb_refhome
       merr_info[slice] = {26'b0, resp, 4'b0001};
       merr_line[slice] = line;
     end
+  endfunction
+
+  // An entry still names a port that has left and whose clean evictions reach the filter
+  function automatic void exit_error(int port, line_addr_t line);
+    irq_status[4] = 1'b1;
+    if (exerr_count[port] == 0) exerr_line[port] = line;
+    if (exerr_count[port] != 16'hFFFF) exerr_count[port]++;
   endfunction
 
   function automatic int policy(int port, int bit_index);
@@ -482,6 +491,12 @@ module ihn_tb_refhome
               'h18: hn_apb_prdata <= reg_snoop[port];
               'h20, 'h24, 'h28, 'h2C: hn_apb_prdata <= reg_reqmap[port][(offset-'h20)/4];
               'h40, 'h44, 'h48: ;
+              'h50: begin
+                hn_apb_prdata <= {16'(exerr_count[port]), 15'b0, exerr_count[port] != 0};
+                if (apb_hn_pwrite && apb_hn_pwdata[0]) exerr_count[port] = 0;
+              end
+              'h54: hn_apb_prdata <= {exerr_line[port][25:0], 6'b0};
+              'h58: hn_apb_prdata <= {24'b0, exerr_line[port][33:26]};
               'h84: hn_apb_prdata <= cnt_retry[port];
               default: mapped = 1'b0;
             endcase
@@ -539,7 +554,11 @@ module ihn_tb_refhome
         merr_info[sl] = '0;
         merr_line[sl] = '0;
       end
-      for (int p = 0; p < NUM_CPORTS; p++) cnt_retry[p] = 0;
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        cnt_retry[p] = 0;
+        exerr_count[p] = 0;
+        exerr_line[p] = '0;
+      end
       domain = '0;
       reset_tables();
       dir_state.delete();
@@ -646,6 +665,12 @@ module ihn_tb_refhome
             irq_status[6] = 1'b1;
           end else if (!cl_hn_coh_req[p] && hn_cl_coh_ack[p]) begin
             bit waiting;
+            // The sweep runs at once here, so every entry it finds is reported by it
+            if (domain[p]) begin
+              foreach (dir_pres[line]) begin
+                if (dir_pres[line][p] && dir_state[line] != ST_I && !policy(p, 2)) exit_error(p, line);
+              end
+            end
             domain[p] = 1'b0;
             foreach (dir_pres[line]) dir_pres[line][p] = 1'b0;
             waiting = 1'b0;

@@ -1,0 +1,102 @@
+// A cluster drops its link acknowledge with requests, snoops and a write-back outstanding.
+module tb_top_link_loss;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam int unsigned REG_IRQ_STATUS = 16'h0010;
+  localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned PERR_LINK = 9;
+  localparam int unsigned CHANNEL_LINK = 3;
+  localparam int unsigned IRQ_PERR = 2;
+  localparam int unsigned DROPPER = 1;
+  localparam int unsigned READER = 0;
+  localparam int unsigned WB_LINE = 300;  // outside the hot lines
+
+  tb_top u_tb ();
+
+  initial begin
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    bit          slverr;
+    longint      limit;
+    int          others_before [NUM_CPORTS];
+
+    pool_random(512, 0);
+    cfg_issue_percent = 30;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 8;
+    u_tb.set_timeout(INIT_CYCLES + 200000);
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_cycles(1500);
+
+    // A dirty line whose write-back will wait for its go-ahead behind another port's read
+    directed[DROPPER].push_back('{op: D_READ_UNIQUE, index: WB_LINE});
+    directed[DROPPER].push_back('{op: D_STORE, index: WB_LINE});
+    limit = longint'(cycle) + 20000;
+    while (line_state[DROPPER][WB_LINE] != LS_M && longint'(cycle) < limit) @(posedge u_tb.clk);
+    snoop_hold[DROPPER] = 1000000;
+    directed[READER].push_back('{op: D_READ_SHARED, index: WB_LINE});
+    while (!(last_snoop_index[DROPPER] == WB_LINE && pending_snoop_htag[DROPPER] >= 0) &&
+           longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    directed[DROPPER].push_back('{op: D_WRITE_BACK, index: WB_LINE});
+    u_tb.wait_cycles(60);
+    if (line_state[DROPPER][WB_LINE] != LS_WB || outstanding[DROPPER] == 0 ||
+        pending_snoop_htag[DROPPER] < 0) begin
+      fail($sformatf("setup: port %0d holds line 0x%0h in %s with %0d requests outstanding and snoop %0d held",
+                     DROPPER, pool_line[WB_LINE], line_state[DROPPER][WB_LINE].name(),
+                     outstanding[DROPPER], pending_snoop_htag[DROPPER]));
+    end
+    $display("cycle %0d: port %0d drops its link with %0d requests outstanding", cycle, DROPPER,
+             outstanding[DROPPER]);
+    foreach (others_before[p]) others_before[p] = stat_grants[p];
+    cfg_drop_link[DROPPER] = 1'b1;
+    @(posedge u_tb.clk);
+    @(posedge u_tb.clk);
+    snoop_hold[DROPPER] = 0;
+
+    // Every other port goes on working, and the dropper relinks and re-enters
+    u_tb.wait_cycles(3000);
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      if (p != DROPPER && stat_grants[p] == others_before[p]) begin
+        fail($sformatf("port %0d made no progress after port %0d dropped its link", p, DROPPER));
+      end
+    end
+    u_tb.quiesce(300, 40000);
+    foreach (dropped_lines[i]) restart_dropped_line(dropped_lines[i]);
+    u_tb.wait_links(20000);
+    if (link_up_cycle[DROPPER] <= link_drop_cycle[DROPPER]) begin
+      fail($sformatf("port %0d did not relink after its drop", DROPPER));
+    end
+
+    // The drop is recorded as a LINK protocol error of the port
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), info, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 4), message, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 8), count, slverr);
+    u_tb.apb_read(REG_IRQ_STATUS, irq, slverr);
+    if (info[0] !== 1'b1 || info[7:4] !== 4'(PERR_LINK) || message[14:12] !== 3'(CHANNEL_LINK) ||
+        count !== 32'd1 || irq[IRQ_PERR] !== 1'b1) begin
+      fail($sformatf("port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected one LINK error on the link channel",
+                     DROPPER, info, message, count, irq));
+    end
+    u_tb.apb_write(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), 32'h1, slverr);
+
+    // Traffic from every port again, the dropper included
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_cycles(3000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_filter(24);
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_link_loss");
+    u_tb.finish_test("tb_top_link_loss");
+  end
+
+endmodule
