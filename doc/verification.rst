@@ -58,7 +58,12 @@ and the final memory check). The harness holds these components:
   cycles after the link request, drops all it holds when the request falls,
   and powers off alone when a test asks, outside the domain with nothing
   outstanding. To leave the domain it cleans its cache before it lowers its
-  coherence request.
+  coherence request. A test can also make it drop its acknowledge at once with
+  work outstanding (link loss), and queue single data beats with home tags
+  that expect nothing from it (stray beats). A port that drops its link
+  holding dirty lines hands them to the reference model as lost, so their
+  readers may see any value written so far until the next quiet point starts
+  a new epoch of the line.
 * **AXI memory models**, the module ``ihn_tb_mem``, one per slice, with one
   memory image shared by all. Every read returns after a fixed latency (100
   cycles unless a test sets another). Among the reads whose latency is over,
@@ -77,8 +82,17 @@ and the final memory check). The harness holds these components:
   point. The backdoor exists only with the RAMs in flops.
 * **Behavioural home**, the module ``ihn_tb_refhome``, written from the
   specification with 6 trackers per slice and 4 ways per set. It replaces
-  ``ihn_top`` in the self-tests, which run the random test against it, so the
-  testbench is checked against a second home written from the specification.
+  ``ihn_top`` in the self-tests, which run the random, exit and self-owned
+  READ_ONCE tests against it, so the testbench is checked against a second
+  home written from the specification. Its exit sweep runs in the cycle of the
+  exit request and records exit errors. It has no forced completion and no
+  check of stray beats, so the link-loss and stray-beat tests have no
+  self-test.
+* **Slice monitors**, bound into every slice. ``ihn_tb_slice_mon`` records the
+  cycle in which each line request is accepted at the slice's request input,
+  for the latency limits and the exit tests. ``ihn_tb_incl_mon`` sits on the
+  filter's write port and checks inclusion at every filter write (see
+  below).
 
 There are no I/O master models yet. The harness holds every I/O port idle and
 checks that the block keeps its I/O ready and valid signals low.
@@ -118,6 +132,18 @@ Checks of the harness
      - all 16 ways of the line's set read by APB debug read. At most one valid
        entry, every cluster that holds the line has its presence bit, and
        state and presence equal the model's
+   * - inclusion at filter writes
+     - every filter write of a request's own line
+     - every cluster that holds the line has its presence bit, or lets the
+       line go (to I) within ``cfg_inclusion_limit`` cycles (4,000 by
+       default), as a holder does that the write's snoops or its own
+       write-back remove
+   * - inclusion of every held line
+     - at the quiet points of ``tb_top_random``, where a test calls
+       ``check_inclusion_all``
+     - every line that a cluster holds has a valid entry with the holder's bit
+       (read from the filter RAMs, or from the behavioural home's directory),
+       except in a lost set
    * - write order
      - at the final memory check and at each home reset
      - for each line, a C checker finds one order of its writes that explains
@@ -335,7 +361,8 @@ the large build only.
        reads in flight. The clusters come back empty and the line reads
        memory's value
    * - ``tb_top_latency``
-     - unloaded miss and owned read, one at a time, measured at the ports
+     - unloaded miss and owned read, one at a time, from acceptance at the
+       slice, failing above 6 cycles
    * - ``tb_top_saturation``
      - the tracker-wait target, see below. Known issue
    * - ``tb_top_streaming``
@@ -357,6 +384,36 @@ the large build only.
    * - ``tb_top_memerr``
      - SLVERR on a read (data delivered with ``err`` on both beats) and on a
        write-back (completed), the memory error records, overflow and clear
+   * - ``tb_top_memerr_write``
+     - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
+       address, the MERR cause and the interrupt output. Known issue
+   * - ``tb_top_read_once_owner(_small)``
+     - a READ_ONCE from the port that holds the line, dirty and clean, on
+       every port: one SNP_CLEAN to the requester, its own latest value in the
+       data, the line left in E. Known issue
+   * - ``tb_top_exit(_small)``
+     - presence of a silent port cleared by its exit with no exit error, a
+       port whose clean evictions reach the filter leaving one line behind
+       (``EXERR`` count, first line, the EXERR cause and the clear), two lines
+       left in the first and last set of a slice and read by another port as
+       soon as the exit starts, every exit time against the bound of 8 cycles
+       per set plus 16. Known issue
+   * - ``tb_top_exit_snoops(_small)``
+     - a snoop to the leaving port answered from 8 cycles before to 8 cycles
+       after its exit request, one held past the end of the sweep, and an exit
+       started while a back-invalidation of its dirty line is unanswered. The
+       acknowledge never falls before the answer, and within 16 cycles of the
+       later of sweep end and the requester's finish
+   * - ``tb_top_link_loss(_small)``
+     - a port drops its link acknowledge with requests in flight, snoops held
+       and a write-back waiting for GO. Every other port keeps making
+       progress, nothing hangs, PERR LINK is recorded, and the port relinks
+       and re-enters. Known issue
+   * - ``tb_top_stray(_small)``
+     - 24 single data beats under traffic from a port that holds no line, half
+       with the home tag of a tracker that is snooping another port, of both
+       kinds. No data changes, and ``PERR_INFO``, ``PERR_MSG`` and
+       ``PERR_COUNT`` name every one. Known issue
    * - ``tb_top_lost_writeback(_small)``
      - write-backs in a lost set: the only dirty copy is written, and a
        cancelled write-back never overwrites a newer value, whether it
@@ -368,7 +425,8 @@ the large build only.
      - uncorrectable errors in a full set with dirty MESI and MEI owners and in
        its set-state word, the error record and interrupt, broadcast misses
        each with one victim (some dirty), the rebuild by software and traffic
-       after it
+       after it, and a correctable and an uncorrectable error in two ways met
+       by one lookup, both recorded
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -384,9 +442,8 @@ These tests are planned and have no implementation yet.
   flow.
 * CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
   flows.
-* The exit sweep and exit errors: presence cleared on exit, an exit with
-  snoops in flight, EXERR for a port whose clean evictions reach the filter
-  and no error for a silent port.
+* The directed tests of the model counterexamples F1 to F5 in the protocol
+  models (``top_model_*``). F1 needs the I/O write.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -435,18 +492,18 @@ stated.
    * - unloaded miss, at most 6 cycles from acceptance to AR valid
      - ``slice_flows``: one read to a line no cluster holds, from acceptance
        to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
-       at a time from every port, from request valid at the port to AR valid
-       at the memory port, printed only
-     - met. 4 cycles in ``slice_flows``, 6 cycles at the ports in
-       ``tb_top_latency`` seed 1
+       at a time from every port, from acceptance at the slice's request
+       input to AR valid, failing above 6
+     - met. 4 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
+       (6 from request valid at the port)
    * - owned read, at most 6 cycles from acceptance to the snoop
      - ``slice_flows``: a read of a line another cluster holds dirty, from
        acceptance to the snoop leaving the slice, failing above 4 (the
        crossbar and adapter add 2 cycles on the way to the owner).
-       ``tb_top_latency``: from request valid at the port to snoop valid at
-       the owner's port, printed only
-     - met. 4 cycles in ``slice_flows``, so 6 at the owner's port, and 8
-       cycles port to port in ``tb_top_latency`` seed 1
+       ``tb_top_latency``: from acceptance at the slice to snoop valid at the
+       owner's port, failing above 6
+     - met. 4 cycles in ``slice_flows``, 6 at the owner's port in
+       ``tb_top_latency`` seed 1 (8 from request valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - ``tb_top_saturation``: every caching port keeps 32 requests
@@ -457,7 +514,7 @@ stated.
        reported per class
      - highest class met, overall missed. The highest class waits at most
        0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2
+       and 135 cycles on seed 2. Seed 3 not yet measured
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -528,7 +585,21 @@ Failing tests and missed targets:
 * ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
   not built. After an exit with silent eviction the presence bits of the
   exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict.
+  dropped, which the model does not predict. They also meet the self-owned
+  READ_ONCE row, which is not built either.
+* ``tb_top_read_once_owner`` and ``_small`` fail because a READ_ONCE from the
+  owner of a line does not snoop the owner. The requester gets memory's stale
+  value instead of its own dirty copy (seed 1, cycle 1321, port 0).
+* ``tb_top_exit`` and ``_small`` fail because the exit sweep is not built.
+  Presence bits of the exited port survive and ``EXERR`` stays zero.
+* ``tb_top_link_loss`` and ``_small`` fail because the forced completion is
+  not built. The home raises its link request again at once and then sends
+  the port data for requests from before the drop (seed 1, cycle 2768).
+* ``tb_top_stray`` and ``_small`` fail because a stray data beat is written
+  into the line buffer it names. Readers get the stray data and memory is
+  written with it (seed 1, from cycle 2059).
+* ``tb_top_memerr_write`` fails because ``MERR_INFO.WRITE`` is not built. A
+  write error reads 0x00000021 where 0x00000025 is expected (seed 1).
 * ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
   missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
   The highest class waits 0 cycles on both seeds. Part of the wait is spent
@@ -579,9 +650,6 @@ Weaknesses:
 * Under sustained overload an aged class may use every tracker except the
   reservation of class 3, so the reservations of classes 1 and 2 stop
   protecting them.
-* ``tb_top_latency`` prints its figures and fails on no limit. The latency
-  limits are checked by ``slice_flows``.
-
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
   beat can be charged to the wrong port, because data carries no source port.
 * A stray data beat is written into the line buffer it names before it is
@@ -595,6 +663,17 @@ Weaknesses:
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
-* The inclusion check reads sampled lines at quiet points, not every line at
-  every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
-  memory check.
+* The inclusion monitor checks the written line only. A victim's holders are
+  checked when their back-invalidation takes the line or the limit expires,
+  and a line whose entry an uncorrectable error removes is not checked until
+  its set is rebuilt.
+* ``tb_top_streaming`` and ``tb_top_slow_port`` make no final memory check.
+* The exit-time checks take the later of sweep end and tracker finish from
+  the ports: the sweep end as the exit request plus 8 cycles per set, and the
+  tracker finish as the requester's data plus 8 cycles for its comp-ack. Each
+  side allows 2 cycles for the port registers.
+* Against the present RTL, which does not sweep, ``tb_top_exit_snoops``
+  passes because its exits end long before the bound. It has not yet run
+  against a home that sweeps.
+* The reference model accepts any written value for a line whose dirty copy
+  was lost with a link, from the drop to the next quiet point.

@@ -216,7 +216,7 @@ TESTS += tb_top_saturation
 tb_top_saturation.build := large
 tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
-tb_top_saturation.seeds := 1 2
+tb_top_saturation.seeds := 1 2 3
 tb_top_saturation.timeout := 1200
 tb_top_saturation.known := yes
 
@@ -348,12 +348,14 @@ tb_top_exit.build := large
 tb_top_exit.top := tb_top_exit
 tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
 tb_top_exit.seeds := 1 2
+tb_top_exit.known := yes
 
 TESTS += tb_top_exit_small
 tb_top_exit_small.build := small
 tb_top_exit_small.top := tb_top_exit
 tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
 tb_top_exit_small.seeds := 1
+tb_top_exit_small.known := yes
 
 TESTS += tb_top_exit_snoops
 tb_top_exit_snoops.build := large
@@ -372,24 +374,28 @@ tb_top_link_loss.build := large
 tb_top_link_loss.top := tb_top_link_loss
 tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss.seeds := 1 2
+tb_top_link_loss.known := yes
 
 TESTS += tb_top_link_loss_small
 tb_top_link_loss_small.build := small
 tb_top_link_loss_small.top := tb_top_link_loss
 tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss_small.seeds := 1
+tb_top_link_loss_small.known := yes
 
 TESTS += tb_top_stray
 tb_top_stray.build := large
 tb_top_stray.top := tb_top_stray
 tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray.seeds := 1 2
+tb_top_stray.known := yes
 
 TESTS += tb_top_stray_small
 tb_top_stray_small.build := small
 tb_top_stray_small.top := tb_top_stray
 tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray_small.seeds := 1
+tb_top_stray_small.known := yes
 
 TESTS += tb_top_selftest_exit
 tb_top_selftest_exit.build := large
@@ -404,3 +410,10 @@ tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
 tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
 tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
 tb_top_selftest_exit_snoops.seeds := 1
+
+TESTS += tb_top_memerr_write
+tb_top_memerr_write.build := large
+tb_top_memerr_write.top := tb_top_memerr_write
+tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
+tb_top_memerr_write.seeds := 1
+tb_top_memerr_write.known := yes

@@ -269,6 +269,9 @@ void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed =
    readers and memory may see any value written so far. */
 void ihn_model_drop_line(int index) { lines[index].dropped = 1; }
 
+/* The line's set has its lost flag set, so its entry may be gone */
+int ihn_model_line_lost(int index) { return set_lost(lines[index].line); }
+
 /* A new epoch of a dropped line from the value it now holds, keeping its filter entry */
 void ihn_model_restart_line(int index, unsigned id) {
   line_t *l = &lines[index];

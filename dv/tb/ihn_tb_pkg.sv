@@ -129,6 +129,7 @@ package ihn_tb_pkg;
   );
   import "DPI-C" function void ihn_model_lose_line(input int index);
   import "DPI-C" function void ihn_model_drop_line(input int index);
+  import "DPI-C" function int ihn_model_line_lost(input int index);
   import "DPI-C" function void ihn_model_restart_line(
     input int          index,
     input int unsigned id
@@ -347,6 +348,10 @@ package ihn_tb_pkg;
 
   // Acceptance at the slice request input, per line, from the slice monitor
   longint      slice_accept_cycle [line_addr_t];
+
+  // Inclusion monitor at the filter writes: cycles a left-out holder may keep its line, 0 off
+  int unsigned cfg_inclusion_limit = 4000;
+  int unsigned incl_writes = 0;  // filter writes of pool lines checked
 
   // REPORTING
   function automatic void fail(string message);

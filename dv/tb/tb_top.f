@@ -2,5 +2,6 @@ dv/tb/ihn_tb_pkg.sv
 dv/tb/ihn_tb_cluster.sv
 dv/tb/ihn_tb_mem.sv
 dv/tb/ihn_tb_slice_mon.sv
+dv/tb/ihn_tb_incl_mon.sv
 dv/tb/tb_top.sv
 dv/model/ihn_tb_model.c

@@ -836,6 +836,45 @@ module tb_top
   endtask
 `endif
 
+  // INCLUSION OF EVERY HELD LINE
+  // At a quiet point every line that a cluster holds has a valid entry with the holder's
+  // presence bit, unless its set is lost
+  task automatic check_inclusion_all();
+    int unsigned held;
+    held = 0;
+    foreach (pool_line[i]) begin
+      cport_vec_t holders;
+      cport_vec_t presence;
+      holders = '0;
+      for (int p = 0; p < NUM_CPORTS; p++) if (line_state[p][i] != LS_I) holders[p] = 1'b1;
+      if (holders == '0 || ihn_model_line_lost(i) != 0) continue;
+      held++;
+      presence = '0;
+`ifdef IHN_TB_REFHOME
+      if (u_dut.dir_pres.exists(pool_line[i]) && u_dut.dir_state[pool_line[i]] != ST_I) begin
+        presence = u_dut.dir_pres[pool_line[i]];
+      end
+`else
+      begin
+        logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];
+        logic [SETSTATE_CODE_W-1:0] state;
+        peek_set(int'(slice_of(pool_line[i])), int'(set_of(pool_line[i])), ways, state);
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if (ways[w][NUM_CPORTS+:2] != ST_I && ways[w][NUM_CPORTS+2+:TAG_W] == tag_of(pool_line[i])) begin
+            presence |= ways[w][NUM_CPORTS-1:0];
+          end
+        end
+      end
+`endif
+      if ((holders & ~presence) != '0) begin
+        fail($sformatf("inclusion: line 0x%0h held by ports %b, filter presence %b", pool_line[i],
+                       holders, presence));
+      end
+    end
+    $display("cycle %0d: inclusion of %0d held lines checked, %0d filter writes checked so far", cycle,
+             held, incl_writes);
+  endtask
+
   // Way whose stored entry holds a valid entry for the line, or -1
   task automatic find_way(line_addr_t line, output int way);
     logic [ENTRY_CODE_W-1:0]    ways[NUM_WAYS];

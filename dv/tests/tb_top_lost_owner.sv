@@ -354,6 +354,58 @@ module tb_top_lost_owner;
       u_tb.check_filter_lines(all_lines);
     end
 
+    // CORRECTABLE AND UNCORRECTABLE ERRORS MET BY ONE LOOKUP
+    // One way gets a single flip and another a double flip, and one read in the set meets both
+    begin
+      int          found[$];
+      int          ways[$];
+      int          reader;
+      int          lost_way;
+      logic [31:0] ce_before;
+      logic [31:0] ce_after;
+      logic [31:0] irq;
+      for (int i = 0; i < SET_LINES && found.size() < 3; i++) begin
+        int way;
+        u_tb.find_way(pool_line[i], way);
+        if (way >= 0 && (found.size() < 2 || not_holding(i, 1) >= 0)) begin
+          found.push_back(i);
+          ways.push_back(way);
+        end
+      end
+      reader = (found.size() == 3) ? not_holding(found[2], 1) : -1;
+      if (reader < 0) begin
+        fail("no three tracked lines and a reader for the combined error lookup");
+      end else begin
+        u_tb.apb_write(REG_IRQ_STATUS, 32'h3, slverr);
+        u_tb.apb_read(16'(16'h2000 + 16'h100 * the_slice + 16'h10), ce_before, slverr);
+        u_tb.inject_entry_error(int'(the_slice), int'(the_set), ways[0], 1);
+        u_tb.lose_line(found[1], lost_way);
+        directed[reader].push_back('{op: D_READ_SHARED, index: found[2]});
+        settle();
+        u_tb.apb_read(16'(16'h2000 + 16'h100 * the_slice + 16'h10), ce_after, slverr);
+        u_tb.apb_read(REG_IRQ_STATUS, irq, slverr);
+        if (ce_after != ce_before + 1) begin
+          fail($sformatf("combined errors: CE_COUNT went from %0d to %0d, expected one correction",
+                         ce_before, ce_after));
+        end
+        expect_ue_info(1'b0, ways[1], 1'b0, "combined errors");
+        if (irq[1:0] !== 2'b11) begin
+          fail($sformatf("combined errors: IRQ_STATUS 0x%02h, expected CE and UE", irq));
+        end
+        expect_lost_flag(1'b1, "combined errors");
+        clear_ue_info();
+      end
+
+      // Rebuilt again, as before
+      for (int p = 0; p < NUM_CPORTS; p++) begin
+        for (int i = 0; i < SET_LINES; i++) begin
+          if (line_state[p][i] != LS_I) directed[p].push_back('{op: D_EVICT, index: i});
+        end
+      end
+      settle();
+      u_tb.clear_lost_flag(int'(the_slice), int'(the_set));
+    end
+
     // Random traffic over the set and other lines
     cfg_hot_lines = SET_LINES;
     cfg_hot_percent = 50;

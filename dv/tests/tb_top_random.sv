@@ -53,6 +53,7 @@ module tb_top_random;
       u_tb.wait_cycles(PHASE_CYCLES);
       u_tb.quiesce(300, 40000);
       u_tb.check_filter(FILTER_SAMPLES);
+      u_tb.check_inclusion_all();
     end
 
     u_tb.check_protocol_errors();
