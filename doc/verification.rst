@@ -514,7 +514,7 @@ stated.
        reported per class
      - highest class met, overall missed. The highest class waits at most
        0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2. Seed 3 not yet measured
+       and 135 cycles on seed 2. On seed 3 the highest class waits 0 cycles and the overall maximum is 113 cycles
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter

@@ -417,3 +417,28 @@ tb_top_memerr_write.top := tb_top_memerr_write
 tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
 tb_top_memerr_write.seeds := 1
 tb_top_memerr_write.known := yes
+
+# DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
+TESTS += tb_top_f2
+tb_top_f2.build := large
+tb_top_f2.top := tb_top_f2
+tb_top_f2.files := $(TOP_TB) dv/tests/tb_top_f2.sv
+tb_top_f2.seeds := 1 2
+
+TESTS += tb_top_f4
+tb_top_f4.build := large
+tb_top_f4.top := tb_top_f4
+tb_top_f4.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4.seeds := 1 2
+
+TESTS += tb_top_f4_small
+tb_top_f4_small.build := small
+tb_top_f4_small.top := tb_top_f4
+tb_top_f4_small.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4_small.seeds := 1
+
+TESTS += tb_top_f3
+tb_top_f3.build := large
+tb_top_f3.top := tb_top_f3
+tb_top_f3.files := $(TOP_TB) dv/tests/tb_top_f3.sv
+tb_top_f3.seeds := 1 2
