@@ -601,7 +601,8 @@ Failing tests and missed targets:
 * ``tb_top_memerr_write`` fails because ``MERR_INFO.WRITE`` is not built. A
   write error reads 0x00000021 where 0x00000025 is expected (seed 1).
 * ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
-  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
+  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101,
+  seed 3: 113).
   The highest class waits 0 cycles on both seeds. Part of the wait is spent
   between the port and the crossbar, behind a request for a busy slice, where
   no slice can see it and aging starts late. Two changes were tried: credit
