@@ -204,9 +204,10 @@ that the specification and the architecture now state, and the RTL keeps
 them. F4 is a fault in the architecture's text that the RTL does not have: the
 arbiter records a line in the CAM only when its operation leaves s0, past the
 interlock, so no younger request of the set is in the CAM while an older one
-is in s1 to s4. The ``top_model_`` tests are planned and not written yet.
-Their sequences are covered in part by ``unit_arb_hazard``, ``slice_flows`` and
-the bound assertions of the hazard unit.
+is in s1 to s4. The directed tests run at the top level, where the cluster
+and memory models set the timing, so each one walks its critical request
+across the cycles in which the race can happen and counts the rounds that
+met it. F1 is planned and not written, because it needs the I/O write.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +227,7 @@ the bound assertions of the hazard unit.
        writes it to memory.
      - Once the write data has been sent, the port answers snoops to the line
        as I (cluster rule 4). Port 0 then gets the I/O data from memory.
-       ``top_model_read_value_wb_after_data``
+       Planned: it needs an I/O WRITE_FULL and a lost set.
    * - F2
      - Reads A to line X and B to line Y fill both ways and run. Read C to
        line Z finds both ways locked in s1. B finishes in the cycle C spends
@@ -235,7 +236,10 @@ the bound assertions of the hazard unit.
      - A replay counts the releases of its set from its s1 cycle to its s4
        cycle, and a counted release replays it at once. On the RTL, 16
        running reads fill the set.
-       ``top_model_progress_replay_release``
+       ``tb_top_f2``: 16 reads fill the set, and the read of a 17th line
+       is sent 90 to 130 cycles later, so its lookup meets the finishing
+       reads in every stage. The test fails if no round had the whole set
+       running.
    * - F3
      - Read A of line X runs in way 0, and an evict B of X sleeps behind it.
        Read C of line Y fills way 1 and finishes. Read D of line Z moves to s1
@@ -246,7 +250,9 @@ the bound assertions of the hazard unit.
        again.
      - A release hands its way lock to the woken request until its rerun
        leaves s0. D then takes way 1 and B hits X.
-       ``top_model_victim_reuse_woken_line``
+       ``tb_top_f3``: a full set of idle lines, a read of a shared line X
+       with an EVICT of X behind it, and a read of a new line of the set
+       sent at 31 offsets around the read's finish.
    * - F4
      - Read A of line X enters s0 in cycle 0 and s1 in cycle 1, when request
        B to X is allocated in s0 and its line recorded in the CAM. A's CAM
@@ -258,7 +264,9 @@ the bound assertions of the hazard unit.
        the interlock keeps every other request of the set out of s1 to s4,
        that is the request held in s0. The architecture says that s1
        compares against every allocated tracker, and must be changed.
-       ``top_model_progress_same_line_back_to_back``
+       ``tb_top_f4`` (both builds): two or three ports send requests for
+       one line in the same cycle, so the slice takes them in consecutive
+       cycles, 60 rounds.
 
 A wider variant of the pipeline model (one set of three lines, two ways,
 three trackers and three requesters, with a cache-inclusion check), run while
@@ -271,8 +279,9 @@ RTL rather than in the plan:
   replay checks, so C waits for a release that already happened. With 16 ways
   it cannot hang, since the other locked ways belong to trackers that release
   later, but it costs a needless wait. The replay now checks five cycles of
-  releases, from its own s0 cycle. The directed test (15 ways locked, the
-  16th released in C's s0 cycle) is planned.
+  releases, from its own s0 cycle. ``tb_top_f2`` covers it: its offsets put
+  a release in the late read's s0 cycle, and it fails if no round had
+  exactly one of the 16 reads finished.
 
 Two more points came out of the runs. Neither is a fault:
 

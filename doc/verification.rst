@@ -426,6 +426,11 @@ the large build only.
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
        data, the line left in E. Known issue
+   * - ``tb_top_f2``, ``tb_top_f3``, ``tb_top_f4(_small)``
+     - the model counterexamples F2 to F5 at the top level (see the protocol
+       models): a read that finds its set locked while its reads finish, a
+       victim chosen as a line's head finishes and wakes an evict, and
+       requests of several ports to one line taken in consecutive cycles
    * - ``tb_top_exit(_small)``
      - presence of a silent port cleared by its exit with no exit error, a
        port whose clean evictions reach the filter leaving one line behind
@@ -495,8 +500,9 @@ These tests are planned and have no implementation yet.
   flow.
 * CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
   flows.
-* The directed tests of the model counterexamples F1 to F5 in the protocol
-  models (``top_model_*``). F1 needs the I/O write.
+* The directed test of the model counterexample F1 (a write-back whose data
+  was sent, an I/O write and a lost set), which needs the I/O write at the top
+  level.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -702,9 +708,11 @@ Features not built yet:
 
 Weaknesses:
 
-* The directed tests of the model counterexamples F1 to F5 in
-  ``doc/models.rst`` are planned and not written. The message model runs a
-  single tracker, so it has no concurrent transactions at the home.
+* The directed test of the model counterexample F1 is planned and not
+  written. The tests of F2 to F5 set their timing through the cluster and
+  memory models, so they walk the race window and count the rounds that met
+  it rather than force one cycle. The message model runs a single tracker,
+  so it has no concurrent transactions at the home.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
 * Under sustained overload an aged class may use every tracker except the

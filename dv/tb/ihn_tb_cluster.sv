@@ -793,6 +793,7 @@ module ihn_tb_cluster
       stat_latency_count++;
       if (latency > stat_latency_max) stat_latency_max = latency;
     end
+    line_grant_cycle[reqs[txn].index] = longint'(cycle);
     if (reqs[txn].kind == K_UPGRADE) stat_upgrade_data[PORT]++;
     if (reqs[txn].err) stat_err_data[PORT]++;
     stat_grants[PORT]++;

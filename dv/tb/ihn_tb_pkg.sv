@@ -348,6 +348,7 @@ package ihn_tb_pkg;
 
   // Acceptance at the slice request input, per line, from the slice monitor
   longint      slice_accept_cycle [line_addr_t];
+  longint      line_grant_cycle [int];  // last data or grant received for each pool line
 
   // Inclusion monitor at the filter writes: cycles a left-out holder may keep its line, 0 off
   int unsigned cfg_inclusion_limit = 4000;

@@ -12,6 +12,7 @@ module tb_top_f2;
 
   initial begin
     int          all_lines[$];
+    int unsigned running_rounds [NUM_WAYS+1];
 
     // One set: a line per way and one more
     pool_one_set(NUM_WAYS + 1, '0, set_t'($urandom_range(NUM_SETS - 1)));
@@ -40,6 +41,17 @@ module tb_top_f2;
       directed[late_port].push_back('{op: D_READ_UNIQUE, index: NUM_WAYS});
       u_tb.quiesce(20, 3000);
 
+      // Reads of the set still waiting for their data when the late read was accepted
+      if (slice_accept_cycle.exists(pool_line[NUM_WAYS])) begin
+        int running;
+        running = 0;
+        for (int i = 0; i < NUM_WAYS; i++) begin
+          if (line_grant_cycle.exists(i) &&
+              line_grant_cycle[i] >= slice_accept_cycle[pool_line[NUM_WAYS]]) running++;
+        end
+        running_rounds[running]++;
+      end
+
       // Every cluster lets go of the set again
       for (int p = 0; p < NUM_CPORTS; p++) begin
         for (int i = 0; i <= NUM_WAYS; i++) begin
@@ -50,6 +62,12 @@ module tb_top_f2;
       if (offset % 10 == 0) u_tb.check_filter_lines(all_lines);
     end
 
+    for (int k = 0; k <= NUM_WAYS; k++) begin
+      if (running_rounds[k] != 0) $display("tb_top_f2: %0d rounds with %0d reads of the set running", running_rounds[k], k);
+    end
+    if (running_rounds[NUM_WAYS] == 0 || running_rounds[NUM_WAYS-1] == 0) begin
+      fail("no round met a full set of running reads, or one with a single read finished");
+    end
     u_tb.check_inclusion_all();
     u_tb.check_protocol_errors();
     u_tb.exit_all(20000);

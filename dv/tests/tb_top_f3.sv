@@ -16,6 +16,7 @@ module tb_top_f3;
     int owner;
     int reader;
     int newcomer;
+    int near_rounds = 0;
 
     pool_one_set(NUM_WAYS + 1, '0, set_t'($urandom_range(NUM_SETS - 1)));
     for (int i = 0; i <= NUM_WAYS; i++) all_lines.push_back(i);
@@ -52,6 +53,12 @@ module tb_top_f3;
       repeat (offset) @(negedge u_tb.clk);
       directed[newcomer].push_back('{op: D_READ_SHARED, index: LINE_Z});
       u_tb.quiesce(20, 3000);
+      // The new line's acceptance against the data of A
+      if (slice_accept_cycle.exists(pool_line[LINE_Z]) && line_grant_cycle.exists(LINE_X)) begin
+        longint gap;
+        gap = slice_accept_cycle[pool_line[LINE_Z]] - line_grant_cycle[LINE_X];
+        if (gap >= -6 && gap <= 6) near_rounds++;
+      end
       if (offset % 5 == 0) u_tb.check_filter_lines(all_lines);
 
       for (int p = 0; p < NUM_CPORTS; p++) begin
@@ -62,6 +69,8 @@ module tb_top_f3;
       u_tb.quiesce(20, 3000);
     end
 
+    $display("tb_top_f3: %0d rounds with the new line accepted within 6 cycles of A's data", near_rounds);
+    if (near_rounds == 0) fail("no round met the finish of A");
     u_tb.check_inclusion_all();
     u_tb.check_protocol_errors();
     u_tb.exit_all(20000);
