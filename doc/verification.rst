@@ -156,8 +156,7 @@ Checks of the harness
        default), as a holder does that the write's snoops or its own
        write-back remove
    * - inclusion of every held line
-     - at the quiet points of ``tb_top_random``, where a test calls
-       ``check_inclusion_all``
+     - at every quiet point
      - every line that a cluster holds has a valid entry with the holder's bit
        (read from the filter RAMs, or from the behavioural home's directory),
        except in a lost set

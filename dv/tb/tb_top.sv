@@ -669,6 +669,7 @@ module tb_top
       dump_request = 1'b0;
     end
     check_model(ihn_model_settle(longint'(cycle)), "quiet point");
+    check_inclusion_all(1'b0);
   endtask
 
   // Every cluster cleans its cache and leaves the domain
@@ -919,7 +920,7 @@ module tb_top
   // INCLUSION OF EVERY HELD LINE
   // At a quiet point every line that a cluster holds has a valid entry with the holder's
   // presence bit, unless its set is lost
-  task automatic check_inclusion_all();
+  task automatic check_inclusion_all(bit report = 1'b1);
     int unsigned held;
     held = 0;
     foreach (pool_line[i]) begin
@@ -951,8 +952,10 @@ module tb_top
                        holders, presence));
       end
     end
-    $display("cycle %0d: inclusion of %0d held lines checked, %0d filter writes checked so far", cycle,
-             held, incl_writes);
+    if (report) begin
+      $display("cycle %0d: inclusion of %0d held lines checked, %0d filter writes checked so far", cycle,
+               held, incl_writes);
+    end
   endtask
 
   // Way whose stored entry holds a valid entry for the line, or -1

@@ -112,8 +112,9 @@ module tb_top_exit_snoops;
     u_tb.enter_all(5000);
 
     foreach (offsets[i]) snoop_round(offsets[i], HOLD);
-    // An answer held past the end of the sweep: the acknowledge waits for it
-    snoop_round(-HOLD, 8 * NUM_SETS + 300);
+    // An exit requested just after the snoop arrives, with the answer held past the end of the
+    // sweep: the acknowledge waits for it
+    snoop_round(8 - (8 * NUM_SETS + 300), 8 * NUM_SETS + 300);
 
     // Back-invalidation: the leaver holds a full set dirty, a new line of the set takes one
     // of them as victim, and the leaver starts its exit while that snoop is unanswered
