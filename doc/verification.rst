@@ -609,7 +609,7 @@ Other make targets
      - in CI
    * - ``test``
      - every seed of every test in ``dv/tests.mk``
-     - in CI, four tests are known issues
+     - in CI, with the known issues listed below
    * - ``elab``
      - synthesis lint with chip rules on both builds: no latch,
        combinational loop, undriven or multiply driven net
