@@ -245,7 +245,7 @@ TESTS += tb_top_saturation
 tb_top_saturation.build := large
 tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
-tb_top_saturation.seeds := 1 2
+tb_top_saturation.seeds := 1 2 3
 tb_top_saturation.timeout := 1200
 tb_top_saturation.known := yes
 
@@ -349,6 +349,128 @@ tb_top_slow_port_small.build := small
 tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
+
+# EXIT, LINK LOSS, STRAY BEATS AND SELF-OWNED READ ONCE
+TESTS += tb_top_read_once_owner
+tb_top_read_once_owner.build := large
+tb_top_read_once_owner.top := tb_top_read_once_owner
+tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner.seeds := 1 2
+tb_top_read_once_owner.known := yes
+
+TESTS += tb_top_read_once_owner_small
+tb_top_read_once_owner_small.build := small
+tb_top_read_once_owner_small.top := tb_top_read_once_owner
+tb_top_read_once_owner_small.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner_small.seeds := 1
+tb_top_read_once_owner_small.known := yes
+
+TESTS += tb_top_selftest_read_once_owner
+tb_top_selftest_read_once_owner.build := large
+tb_top_selftest_read_once_owner.top := tb_top_read_once_owner
+tb_top_selftest_read_once_owner.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_read_once_owner.sv
+tb_top_selftest_read_once_owner.defines := IHN_TB_REFHOME
+tb_top_selftest_read_once_owner.seeds := 1
+
+TESTS += tb_top_exit
+tb_top_exit.build := large
+tb_top_exit.top := tb_top_exit
+tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit.seeds := 1 2
+tb_top_exit.known := yes
+
+TESTS += tb_top_exit_small
+tb_top_exit_small.build := small
+tb_top_exit_small.top := tb_top_exit
+tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit_small.seeds := 1
+tb_top_exit_small.known := yes
+
+TESTS += tb_top_exit_snoops
+tb_top_exit_snoops.build := large
+tb_top_exit_snoops.top := tb_top_exit_snoops
+tb_top_exit_snoops.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops.seeds := 1 2
+
+TESTS += tb_top_exit_snoops_small
+tb_top_exit_snoops_small.build := small
+tb_top_exit_snoops_small.top := tb_top_exit_snoops
+tb_top_exit_snoops_small.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops_small.seeds := 1
+
+TESTS += tb_top_link_loss
+tb_top_link_loss.build := large
+tb_top_link_loss.top := tb_top_link_loss
+tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss.seeds := 1 2
+tb_top_link_loss.known := yes
+
+TESTS += tb_top_link_loss_small
+tb_top_link_loss_small.build := small
+tb_top_link_loss_small.top := tb_top_link_loss
+tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss_small.seeds := 1
+tb_top_link_loss_small.known := yes
+
+TESTS += tb_top_stray
+tb_top_stray.build := large
+tb_top_stray.top := tb_top_stray
+tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray.seeds := 1 2
+tb_top_stray.known := yes
+
+TESTS += tb_top_stray_small
+tb_top_stray_small.build := small
+tb_top_stray_small.top := tb_top_stray
+tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray_small.seeds := 1
+tb_top_stray_small.known := yes
+
+TESTS += tb_top_selftest_exit
+tb_top_selftest_exit.build := large
+tb_top_selftest_exit.top := tb_top_exit
+tb_top_selftest_exit.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit.sv
+tb_top_selftest_exit.defines := IHN_TB_REFHOME
+tb_top_selftest_exit.seeds := 1
+
+TESTS += tb_top_selftest_exit_snoops
+tb_top_selftest_exit_snoops.build := large
+tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
+tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
+tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
+tb_top_selftest_exit_snoops.seeds := 1
+
+TESTS += tb_top_memerr_write
+tb_top_memerr_write.build := large
+tb_top_memerr_write.top := tb_top_memerr_write
+tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
+tb_top_memerr_write.seeds := 1
+tb_top_memerr_write.known := yes
+
+# DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
+TESTS += tb_top_f2
+tb_top_f2.build := large
+tb_top_f2.top := tb_top_f2
+tb_top_f2.files := $(TOP_TB) dv/tests/tb_top_f2.sv
+tb_top_f2.seeds := 1 2
+
+TESTS += tb_top_f4
+tb_top_f4.build := large
+tb_top_f4.top := tb_top_f4
+tb_top_f4.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4.seeds := 1 2
+
+TESTS += tb_top_f4_small
+tb_top_f4_small.build := small
+tb_top_f4_small.top := tb_top_f4
+tb_top_f4_small.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4_small.seeds := 1
+
+TESTS += tb_top_f3
+tb_top_f3.build := large
+tb_top_f3.top := tb_top_f3
+tb_top_f3.files := $(TOP_TB) dv/tests/tb_top_f3.sv
+tb_top_f3.seeds := 1 2
 
 # I/O PORTS
 # AXI4 master models on every I/O port, with byte-level data checks in the reference model.

@@ -1,6 +1,8 @@
 dv/tb/ihn_tb_pkg.sv
 dv/tb/ihn_tb_cluster.sv
 dv/tb/ihn_tb_mem.sv
+dv/tb/ihn_tb_slice_mon.sv
+dv/tb/ihn_tb_incl_mon.sv
 dv/tb/ihn_tb_io.sv
 dv/tb/tb_top.sv
 dv/model/ihn_tb_model.c
