@@ -190,11 +190,62 @@ Data path and memory interface
 
 Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
 line buffer, written only by inbound data (snoop data and write data), and the
-read buffer, written only by memory read data. Byte-valid masks of the line
-buffer are flops, and partial writes are merged beat by beat (read, merge,
-write) because the macros have no write mask. Because memory data always has
-a place in the read buffer, ``hn_mem_r_ready`` never falls after reset and a
-slow port never holds R for the other ports.
+read buffer, written only by memory read data. Each line-buffer beat has a
+byte mask in flops, which becomes the strobes of its memory write. Because
+memory data always has a place in the read buffer, ``hn_mem_r_ready`` never
+falls after reset and a slow port never holds R for the other ports.
+
+Inbound beats cannot be stalled, so every beat takes the same five-stage
+pipeline and is written in its last stage. That keeps the line buffer's one
+write port free of conflicts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - i0
+     - beat registered from the crossbar, the tracker's write mode looked up,
+       the old beat of a merge or an atomic read from the line or read buffer
+   * - i1
+     - merge by byte enables, or the operand and old beat handed to the ALU
+   * - i2, i3
+     - ALU stages. In i3 the beat is offered to the trackers
+       (``dp_trk_dat_check``), which answer in the same cycle
+   * - i4
+     - line-buffer write and byte mask, then the ``dp_trk_dat`` event
+       (nothing of this for a refused beat)
+
+Inbound reads win the RAM read ports, so a send or a memory write waits a
+cycle when they collide. A read in i0 cannot see the writes of the four beats
+ahead of it. A merge therefore takes the write of i4 and the write just done
+in i1, and the later ones in i2 and i3 (only the bytes not in its write data
+are replaced). An atomic takes its old word in i1, so only the i4 and
+just-done writes are forwarded to it. Writes by the one or two beats ahead
+would need a duplicate beat, and a checker asserts that none happens.
+
+The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
+
+- Plain. Beats are written as they come, and their byte enables become the
+  strobes. Snoop data is always plain.
+- Merge. The write data is merged over the dirty line already in the line
+  buffer, and the strobes are all ones.
+- Atomic. The operand beat is run through the ALU with the old line from the
+  read buffer or the line buffer, and the result is written into the line
+  buffer. The other beat of the write data is never written. With a full-line
+  write both beats are strobed whole, which needs the old line in the line
+  buffer. Otherwise only the operand's bytes are strobed. Both beats report
+  their event from i4, so a memory write started after both events reads the
+  result.
+
+The ALU takes one operation per cycle, with its result three cycles after its
+operands. Stage 1 selects the operand's 64-bit word and, for a 32-bit operand,
+its half, moved to the low half with the sign extended for MIN and MAX. Stage
+2 forms the low 32-bit sum and the upper sums for both carries in, with 32-bit
+compares of each half. Stage 3 picks the upper sum by the low carry, combines
+the compares and selects the result, so no stage holds more than one 32-bit
+add (about 1.1 ns of the 1.739 ns period at the slow corner).
 
 Each slice has an outbound data queue of four beats per port, fed by tracker
 send commands from either RAM. The crossbar serves each port's outbound DAT
@@ -202,7 +253,10 @@ link from the heads of the slices' queues.
 
 The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
-return in any order.
+return in any order. A tracker has at most two writes out, answered in order,
+so the interface keeps two line addresses per tracker and reports an error on
+B with its line. An error on R and one on B in the same cycle report the read
+only.
 
 RAMs
 ----

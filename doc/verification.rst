@@ -281,6 +281,20 @@ A name with ``(_small)`` runs on both builds.
        Then random traffic over three sets, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
+   * - ``unit_amo(_small)``
+     - far-atomic ALU against a C model of the atomic table: every operation
+       at both widths, at every legal offset in the beat, with every pair of
+       ten edge values (0, 1, 0x7fffffff, 0x80000000, all ones and their
+       64-bit counterparts among them), then 40,000 random operations streamed
+       one per cycle with a few gaps. The result must come exactly three
+       cycles after its operands
+   * - ``unit_datapath(_small)``
+     - data path against a model of its buffers: plain writes, merges after
+       the snoop data and right behind it (forwarding from every later
+       stage), atomics with the old line in either buffer and with or without
+       the full-line write, refused beats that must change nothing, and line
+       sends from both buffers under outbound backpressure, all checked
+       through the memory write data and strobes and the outbound beats
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
@@ -554,8 +568,8 @@ Features not built yet:
 
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
   and there are no I/O master models.
-* Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
-  refuses them with ERR.
+* The atomic flow is not built (the data path's atomic mode and the far-atomic
+  ALU are), and the slice refuses atomics with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
   it with ERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
@@ -584,8 +598,15 @@ Weaknesses:
 
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
   beat can be charged to the wrong port, because data carries no source port.
-* A stray data beat is written into the line buffer it names before it is
-  judged.
+* A stray data beat is still written into the line buffer it names, because
+  the trackers do not answer the data path's beat check yet and the slice
+  accepts every beat.
+* An error on R and one on B in the same cycle record the read only, so
+  ``OVERFLOW`` can miss the second.
+* An atomic takes its old word from the line buffer in stage i1, so a write to
+  the same buffer entry by one of the two beats ahead of it is missed. Only a
+  duplicate beat that the tracker accepts can do that, and the data-path
+  checker asserts that it never happens.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.

@@ -125,6 +125,23 @@ unit_amo_small.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
 unit_amo_small.seeds := 1
 unit_amo_small.dut := ihn_amo_alu
 
+# DATA PATH
+# The write modes, beat checks, sends and memory write data of the data path
+# against a model of its buffers, with merges close behind the line they merge over.
+TESTS += unit_datapath
+unit_datapath.build := large
+unit_datapath.top := tb_datapath
+unit_datapath.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath.seeds := 1 2 3
+unit_datapath.dut := ihn_datapath
+
+TESTS += unit_datapath_small
+unit_datapath_small.build := small
+unit_datapath_small.top := tb_datapath
+unit_datapath_small.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath_small.seeds := 1
+unit_datapath_small.dut := ihn_datapath
+
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random

@@ -20,7 +20,16 @@ module ihn_memif_chk
     input logic     mem_hn_r_valid,
     input mem_r_t   mem_hn_r,
     input logic     dp_mem_wdata_valid,
-    input logic     w_ready
+    input logic     w_ready,
+    input logic     trk_mem_wr_valid,
+    input mem_req_t trk_mem_wr,
+    input logic     mem_trk_wr_ready,
+    input logic     mem_hn_b_valid,
+    input mem_b_t   mem_hn_b,
+    input trk_vec_t wr_head_q,
+    input trk_vec_t wr_tail_q,
+    input logic     mem_regs_err,
+    input logic     mem_regs_err_write
 );
 
   // Reads in flight per tracker, from launch to the last beat
@@ -64,6 +73,39 @@ module ihn_memif_chk
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       hn_mem_ar_valid |-> hn_mem_ar.len == 8'd1 && hn_mem_ar.addr[LINE_OFFSET_W-1:0] == '0);
+
+  // WRITES IN FLIGHT
+  // At most two per tracker, from the request to the write response
+  logic [NUM_TRK-1:0][1:0] writing_q;
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_writing
+    logic write_start;
+    logic write_end;
+
+    assign write_start = trk_mem_wr_valid && mem_trk_wr_ready
+        && (trk_slot(trk_mem_wr.trk) == trk_slot_t'(t));
+    assign write_end = mem_hn_b_valid && (trk_slot(mem_hn_b.id) == trk_slot_t'(t));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) writing_q[t] <= '0;
+      else writing_q[t] <= writing_q[t] + 2'(write_start) - 2'(write_end);
+    end
+
+    a_two_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_start |-> (writing_q[t] < 2'd2) || write_end);
+    a_response_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_end |-> writing_q[t] != 2'd0);
+    a_slots_in_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wr_head_q[t] ^ wr_tail_q[t]) == writing_q[t][0]);
+  end
+
+  a_write_error_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_regs_err_write |-> mem_regs_err);
+  c_two_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) |(writing_q & {NUM_TRK{2'b10}}));
 
   // WRITE DATA
   a_w_queue_room :

@@ -61,73 +61,344 @@ module ihn_datapath
     return {trk_slot(trk), beat};
   endfunction
 
-  // INBOUND DATA
-  // A beat is offered to the trackers on arrival and written in the next cycle.
-  logic     dat_valid_q;
-  dat_in_t  dat_q;
-  byte_en_t lbuf_mask_q [BUF_DEPTH];
+  // WRITE MODES PER TRACKER
+  typedef struct packed {
+    dp_wr_mode_e mode;
+    logic        old_rbuf;
+    logic        full_line;
+    amo_e        amo;
+    logic        wide;
+    logic [LINE_OFFSET_W-1:0] offset;
+  } wr_cfg_t;
 
-  assign dp_trk_dat_check_valid = xbar_slc_dat_valid;
-  assign dp_trk_dat_check = '{
-          trk: xbar_slc_dat.msg.htag.trk,
-          kind: xbar_slc_dat.msg.kind,
-          src: xbar_slc_dat.src
-      };
+  wr_cfg_t wr_cfg_q[NUM_TRK];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dat_valid_q <= 1'b0;
-    end else begin
-      dat_valid_q <= xbar_slc_dat_valid && trk_dp_dat_ok;
-    end
-  end
+  typedef struct packed {
+    amo_e                     amo;
+    logic                     wide;
+    logic [LINE_OFFSET_W-2:0] offset;  // operand byte in its beat
+  } amo_cfg_t;
 
-  always_ff @(posedge clk) begin
-    if (xbar_slc_dat_valid) begin
-      dat_q <= xbar_slc_dat.msg;
-    end
-  end
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_wr_cfg
+    logic wr_cfg_en;
 
-  // WRITE MODES
-  // verilator lint_off UNUSEDSIGNAL
-  logic       wr_cfg_valid_unused;  // modes other than plain are not taken yet
-  dp_wr_cfg_t wr_cfg_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign wr_cfg_valid_unused = trk_dp_wr_cfg_valid;
-  assign wr_cfg_unused = trk_dp_wr_cfg;
-
-  assign dp_trk_dat_valid = dat_valid_q;
-  assign dp_trk_dat = '{
-          trk: dat_q.htag.trk,
-          kind: dat_q.kind,
-          beat: dat_q.beat,
-          dirty: dat_q.dirty,
-          cancel: dat_q.cancel
-      };
-
-  // Each beat keeps the byte enables of its last write, used as write strobes
-  for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_mask
-    logic mask_en;
-
-    assign mask_en = dat_valid_q && (buf_addr(dat_q.htag.trk, dat_q.beat) == buf_addr_t'(entry));
+    assign wr_cfg_en = trk_dp_wr_cfg_valid && (trk_slot(trk_dp_wr_cfg.trk) == trk_slot_t'(t));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        lbuf_mask_q[entry] <= '0;
-      end else if (mask_en) begin
-        lbuf_mask_q[entry] <= dat_q.byte_en;
+        wr_cfg_q[t] <= '{mode: DPW_PLAIN, amo: AMO_SWAP, default: '0};
+      end else if (wr_cfg_en) begin
+        wr_cfg_q[t] <= '{
+            mode: trk_dp_wr_cfg.mode,
+            old_rbuf: trk_dp_wr_cfg.old_rbuf,
+            full_line: trk_dp_wr_cfg.full_line,
+            amo: trk_dp_wr_cfg.amo,
+            wide: trk_dp_wr_cfg.size[0],
+            offset: trk_dp_wr_cfg.offset
+        };
       end
     end
   end
 
-  // BUFFER RAMS
+  // INBOUND PIPELINE
+  // Every beat spends five cycles in stages i0 to i4 and is written in i4, so the
+  // line buffer's one write port never sees two writes at once. i0 reads the old
+  // beat of a merge or an atomic, i1 merges or hands the operand to the ALU, i3
+  // offers the beat to the trackers, and i4 writes it and reports it.
+  typedef struct packed {
+    trk_idx_t    trk;
+    dat_in_e     kind;
+    logic        beat;
+    logic        dirty;
+    logic        cancel;
+    port_idx_t   src;
+    dp_wr_mode_e mode;
+    logic        operand;    // the beat that holds the atomic's operand
+    logic        full_line;
+    byte_en_t    keep;       // byte enables of the write data
+    data_t       data;
+  } in_beat_t;
+
   logic      lbuf_rd_en;
   buf_addr_t lbuf_rd_addr;
   data_t     lbuf_rd_data;
   logic      rbuf_rd_en;
   buf_addr_t rbuf_rd_addr;
   data_t     rbuf_rd_data;
+  buf_addr_t in_addr_i0;
+  logic     in_valid_i0_q;
+  slc_dat_t in_dat_i0_q;
+  wr_cfg_t  in_cfg_i0;
+  in_beat_t in_beat_i0;
+  logic     lbuf_in_read;
+  logic     rbuf_in_read;
+  logic     in_valid_i1_q;
+  in_beat_t in_beat_i1_q;
+  logic     in_rbuf_i1_q;
+  amo_cfg_t in_amo_i1_q;
+  logic     in_valid_i2_q;
+  in_beat_t in_beat_i2_q;
+  logic     in_valid_i3_q;
+  in_beat_t in_beat_i3_q;
+  logic     in_valid_i4_q;
+  // verilator lint_off UNUSEDSIGNAL
+  in_beat_t in_beat_i4_q;  // the source port is used by the check in i3 only
+  // verilator lint_on UNUSEDSIGNAL
+  byte_en_t lbuf_mask_q   [BUF_DEPTH];
+
+  // Stage i0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_i0_q <= 1'b0;
+    end else begin
+      in_valid_i0_q <= xbar_slc_dat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xbar_slc_dat_valid) begin
+      in_dat_i0_q <= xbar_slc_dat;
+    end
+  end
+
+  assign in_cfg_i0 = wr_cfg_q[trk_slot(in_dat_i0_q.msg.htag.trk)];
+
+  always_comb begin
+    in_beat_i0 = '{
+        trk: in_dat_i0_q.msg.htag.trk,
+        kind: in_dat_i0_q.msg.kind,
+        beat: in_dat_i0_q.msg.beat,
+        dirty: in_dat_i0_q.msg.dirty,
+        cancel: in_dat_i0_q.msg.cancel,
+        src: in_dat_i0_q.src,
+        mode: DPW_PLAIN,
+        operand: 1'b0,
+        full_line: 1'b0,
+        keep: in_dat_i0_q.msg.byte_en,
+        data: in_dat_i0_q.msg.data
+    };
+    if (in_dat_i0_q.msg.kind == DATI_WRITE) begin
+      in_beat_i0.mode = in_cfg_i0.mode;
+      in_beat_i0.operand = (in_cfg_i0.mode == DPW_ATOMIC)
+          && (in_dat_i0_q.msg.beat == in_cfg_i0.offset[LINE_OFFSET_W-1]);
+      in_beat_i0.full_line = in_cfg_i0.full_line;
+    end
+  end
+
+  assign lbuf_in_read = in_valid_i0_q && ((in_beat_i0.mode == DPW_MERGE)
+      || (in_beat_i0.operand && !in_cfg_i0.old_rbuf));
+  assign rbuf_in_read = in_valid_i0_q && in_beat_i0.operand && in_cfg_i0.old_rbuf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_i1_q <= 1'b0;
+    end else begin
+      in_valid_i1_q <= in_valid_i0_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i0_q) begin
+      in_beat_i1_q <= in_beat_i0;
+      in_rbuf_i1_q <= rbuf_in_read;
+      in_amo_i1_q  <= '{
+          amo: in_cfg_i0.amo,
+          wide: in_cfg_i0.wide,
+          offset: in_cfg_i0.offset[LINE_OFFSET_W-2:0]
+      };
+    end
+  end
+
+  // Stage i1
+  // The RAM read in i0 misses the writes of the four beats ahead of this one.
+  // The write in i4 and the one just done (i5) are taken here, and the later two
+  // in i2 and i3, since a merge keeps the old bytes apart from the write data.
+  buf_addr_t in_addr_i1;
+  buf_addr_t in_addr_i2;
+  buf_addr_t in_addr_i3;
+  buf_addr_t in_addr_i4;
+  logic      lbuf_wr_en;
+  data_t     lbuf_wr_data;
+  logic      last_wr_valid_q;
+  buf_addr_t last_wr_addr_q;
+  data_t     last_wr_data_q;
+  data_t     old_i1;
+  in_beat_t  in_beat_i1;
+
+  assign in_addr_i1 = buf_addr(in_beat_i1_q.trk, in_beat_i1_q.beat);
+  assign in_addr_i2 = buf_addr(in_beat_i2_q.trk, in_beat_i2_q.beat);
+  assign in_addr_i3 = buf_addr(in_beat_i3_q.trk, in_beat_i3_q.beat);
+  assign in_addr_i4 = buf_addr(in_beat_i4_q.trk, in_beat_i4_q.beat);
+
+  always_comb begin
+    if (in_rbuf_i1_q) begin
+      old_i1 = rbuf_rd_data;
+    end else if (lbuf_wr_en && (in_addr_i4 == in_addr_i1)) begin
+      old_i1 = lbuf_wr_data;
+    end else if (last_wr_valid_q && (last_wr_addr_q == in_addr_i1)) begin
+      old_i1 = last_wr_data_q;
+    end else begin
+      old_i1 = lbuf_rd_data;
+    end
+  end
+
+  function automatic data_t merge_bytes(byte_en_t take, data_t new_data, data_t old_data);
+    data_t merged;
+    for (int unsigned i = 0; i < BYTE_EN_W; i++) begin
+      merged[8*i+:8] = take[i] ? new_data[8*i+:8] : old_data[8*i+:8];
+    end
+    return merged;
+  endfunction
+
+  always_comb begin
+    in_beat_i1 = in_beat_i1_q;
+    case (in_beat_i1_q.mode)
+      DPW_MERGE: begin
+        in_beat_i1.data = merge_bytes(in_beat_i1_q.keep, in_beat_i1_q.data, old_i1);
+      end
+      DPW_ATOMIC: begin
+        in_beat_i1.data = old_i1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Far-atomic ALU, its result lines up with stage i4
+  // verilator lint_off UNUSEDSIGNAL
+  logic     alu_dp_valid_a3;  // high with every operand beat in i4, checked by assertion
+  // verilator lint_on UNUSEDSIGNAL
+  data_t    alu_dp_data_a3;
+  byte_en_t alu_dp_byte_en_a3;
+
+  ihn_amo_alu u_amo_alu (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dp_alu_valid_a0  (in_valid_i1_q && in_beat_i1_q.operand),
+      .dp_alu_amo_a0    (in_amo_i1_q.amo),
+      .dp_alu_wide_a0   (in_amo_i1_q.wide),
+      .dp_alu_offset_a0 (in_amo_i1_q.offset),
+      .dp_alu_old_a0    (old_i1),
+      .dp_alu_operand_a0(in_beat_i1_q.data),
+      .alu_dp_valid_a3  (alu_dp_valid_a3),
+      .alu_dp_data_a3   (alu_dp_data_a3),
+      .alu_dp_byte_en_a3(alu_dp_byte_en_a3)
+  );
+
+  // Stages i2 and i3
+  function automatic in_beat_t take_write(in_beat_t in_beat, buf_addr_t addr, logic wr_en,
+                                          buf_addr_t wr_addr, data_t wr_data);
+    in_beat_t updated;
+    updated = in_beat;
+    if (wr_en && (wr_addr == addr) && (in_beat.mode == DPW_MERGE)) begin
+      updated.data = merge_bytes(in_beat.keep, in_beat.data, wr_data);
+    end
+    return updated;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_i2_q <= 1'b0;
+      in_valid_i3_q <= 1'b0;
+    end else begin
+      in_valid_i2_q <= in_valid_i1_q;
+      in_valid_i3_q <= in_valid_i2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i1_q) begin
+      in_beat_i2_q <= in_beat_i1;
+    end
+    if (in_valid_i2_q) begin
+      in_beat_i3_q <= take_write(in_beat_i2_q, in_addr_i2, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+    end
+  end
+
+  // Beat check
+  assign dp_trk_dat_check_valid = in_valid_i3_q;
+  assign dp_trk_dat_check = '{trk: in_beat_i3_q.trk, kind: in_beat_i3_q.kind, src: in_beat_i3_q.src};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_i4_q <= 1'b0;
+    end else begin
+      in_valid_i4_q <= in_valid_i3_q && trk_dp_dat_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i3_q) begin
+      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+    end
+  end
+
+  // Stage i4
+  // The atomic's other beat is not written, only its strobes are set.
+  byte_en_t in_mask_i4;
+
+  assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
+  assign lbuf_wr_data = in_beat_i4_q.operand
+      ? merge_bytes(alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data) : in_beat_i4_q.data;
+
+  always_comb begin
+    case (in_beat_i4_q.mode)
+      DPW_MERGE: in_mask_i4 = '1;
+      DPW_ATOMIC: begin
+        if (in_beat_i4_q.full_line) begin
+          in_mask_i4 = '1;
+        end else if (in_beat_i4_q.operand) begin
+          in_mask_i4 = alu_dp_byte_en_a3;
+        end else begin
+          in_mask_i4 = '0;
+        end
+      end
+      default: in_mask_i4 = in_beat_i4_q.keep;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_wr_valid_q <= 1'b0;
+    end else begin
+      last_wr_valid_q <= lbuf_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lbuf_wr_en) begin
+      last_wr_addr_q <= in_addr_i4;
+      last_wr_data_q <= lbuf_wr_data;
+    end
+  end
+
+  assign dp_trk_dat_valid = in_valid_i4_q;
+  assign dp_trk_dat = '{
+          trk: in_beat_i4_q.trk,
+          kind: in_beat_i4_q.kind,
+          beat: in_beat_i4_q.beat,
+          dirty: in_beat_i4_q.dirty,
+          cancel: in_beat_i4_q.cancel
+      };
+
+  // Each beat keeps the byte mask of its last write, used as write strobes
+  for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_mask
+    logic mask_en;
+
+    assign mask_en = in_valid_i4_q && (in_addr_i4 == buf_addr_t'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lbuf_mask_q[entry] <= '0;
+      end else if (mask_en) begin
+        lbuf_mask_q[entry] <= in_mask_i4;
+      end
+    end
+  end
+
+  // BUFFER RAMS
+  // Inbound reads take the read ports first, and sends and memory writes wait.
+  assign in_addr_i0 = buf_addr(in_beat_i0.trk, in_beat_i0.beat);
 
   ihn_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
@@ -137,9 +408,9 @@ module ihn_datapath
       .rd_en  (lbuf_rd_en),
       .rd_addr(lbuf_rd_addr),
       .rd_data(lbuf_rd_data),
-      .wr_en  (dat_valid_q),
-      .wr_addr(buf_addr(dat_q.htag.trk, dat_q.beat)),
-      .wr_data(dat_q.data)
+      .wr_en  (lbuf_wr_en),
+      .wr_addr(in_addr_i4),
+      .wr_data(lbuf_wr_data)
   );
 
   ihn_ram_1r1w #(
@@ -213,10 +484,11 @@ module ihn_datapath
 
   // STREAMING ENGINES
   // The read-buffer engine and the line-buffer engine each move one line at a
-  // time, one beat per cycle, into ports that no other engine is filling. An engine
-  // reads the first beat in the cycle it starts and the second beat in the next.
+  // time into ports that no other engine is filling. An engine reads the first
+  // beat in the cycle it starts and the second beat in the next cycle in which
+  // no inbound beat reads its RAM.
   typedef struct packed {
-    logic                  active;  // the second beat is read in this cycle
+    logic                  active;  // the second beat is still to be read
     logic [PORT_SEL_W-1:0] port;
     dp_send_t              send;
   } engine_t;
@@ -247,6 +519,8 @@ module ihn_datapath
   logic      [ NUM_PORTS-1:0] rbuf_grant;
   logic      [ NUM_PORTS-1:0] lbuf_grant;
   logic                       lbuf_slot_mem;
+  logic                       rbuf_second;
+  logic                       lbuf_second;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_cand
     assign rbuf_cand[port] = send_head_valid[port] && !send_head[port].from_lbuf && port_room[port];
@@ -281,10 +555,13 @@ module ihn_datapath
   // After each send a waiting memory write gets the port before the next send.
   logic lbuf_prefer_mem_q;
 
-  assign rbuf_start = !rbuf_eng_q.active && rbuf_pick_valid;
-  assign lbuf_start = !lbuf_eng_q.active && lbuf_pick_valid
+  assign rbuf_start = !rbuf_eng_q.active && rbuf_pick_valid && !rbuf_in_read;
+  assign rbuf_second = rbuf_eng_q.active && !rbuf_in_read;
+  assign lbuf_start = !lbuf_eng_q.active && lbuf_pick_valid && !lbuf_in_read
       && !(lbuf_prefer_mem_q && mem_dp_wdata_req_valid);
-  assign lbuf_slot_mem = mem_dp_wdata_req_valid && !lbuf_eng_q.active && !lbuf_start;
+  assign lbuf_second = lbuf_eng_q.active && !lbuf_in_read;
+  assign lbuf_slot_mem = mem_dp_wdata_req_valid && !lbuf_eng_q.active && !lbuf_start
+      && !lbuf_in_read;
 
   assign dp_mem_wdata_req_ready = lbuf_slot_mem;
 
@@ -301,7 +578,7 @@ module ihn_datapath
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rbuf_eng_q <= '0;
-    end else if (rbuf_start || rbuf_eng_q.active) begin
+    end else if (rbuf_start || rbuf_second) begin
       rbuf_eng_q <= '{active: rbuf_start, port: rbuf_pick, send: send_head[rbuf_pick]};
     end
   end
@@ -309,7 +586,7 @@ module ihn_datapath
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lbuf_eng_q <= '0;
-    end else if (lbuf_start || lbuf_eng_q.active) begin
+    end else if (lbuf_start || lbuf_second) begin
       lbuf_eng_q <= '{active: lbuf_start, port: lbuf_pick, send: send_head[lbuf_pick]};
     end
   end
@@ -328,15 +605,19 @@ module ihn_datapath
     end
   end
 
-  assign rbuf_rd_en = rbuf_start || rbuf_eng_q.active;
-  assign rbuf_rd_addr = buf_addr(rbuf_read.send.trk, rbuf_read.beat);
-  assign lbuf_rd_en = lbuf_start || lbuf_eng_q.active || lbuf_slot_mem;
+  assign rbuf_rd_en = rbuf_in_read || rbuf_start || rbuf_second;
+  assign rbuf_rd_addr = rbuf_in_read ? in_addr_i0 : buf_addr(rbuf_read.send.trk, rbuf_read.beat);
+  assign lbuf_rd_en = lbuf_in_read || lbuf_start || lbuf_second || lbuf_slot_mem;
 
-  assign lbuf_rd_addr = (lbuf_start || lbuf_eng_q.active) ? buf_addr(
-      lbuf_read.send.trk, lbuf_read.beat
-  ) : buf_addr(
-      mem_dp_wdata_req_trk, mem_dp_wdata_req_beat
-  );
+  always_comb begin
+    if (lbuf_in_read) begin
+      lbuf_rd_addr = in_addr_i0;
+    end else if (lbuf_start || lbuf_second) begin
+      lbuf_rd_addr = buf_addr(lbuf_read.send.trk, lbuf_read.beat);
+    end else begin
+      lbuf_rd_addr = buf_addr(mem_dp_wdata_req_trk, mem_dp_wdata_req_beat);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,17 +625,17 @@ module ihn_datapath
       lbuf_data_valid_q  <= 1'b0;
       dp_mem_wdata_valid <= 1'b0;
     end else begin
-      rbuf_data_valid_q  <= rbuf_start || rbuf_eng_q.active;
-      lbuf_data_valid_q  <= lbuf_start || lbuf_eng_q.active;
+      rbuf_data_valid_q  <= rbuf_start || rbuf_second;
+      lbuf_data_valid_q  <= lbuf_start || lbuf_second;
       dp_mem_wdata_valid <= lbuf_slot_mem;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rbuf_start || rbuf_eng_q.active) begin
+    if (rbuf_start || rbuf_second) begin
       rbuf_out_q <= rbuf_read;
     end
-    if (lbuf_start || lbuf_eng_q.active) begin
+    if (lbuf_start || lbuf_second) begin
       lbuf_out_q <= lbuf_read;
     end
   end

@@ -274,20 +274,58 @@ module ihn_memif
       .count    ()
   );
 
-  // Line addresses of the writes in flight, for the error record
-  line_addr_t wr_line_q[NUM_TRK];
+  // Line addresses of the writes in flight, for the error record. A tracker has
+  // at most two writes out, and AXI answers one ID in order, so each tracker keeps
+  // two slots used in turn.
+  line_addr_t wr_line_even_q[NUM_TRK];
+  line_addr_t wr_line_odd_q [NUM_TRK];
+  trk_vec_t   wr_tail_q;  // slot of the tracker's next write
+  trk_vec_t   wr_head_q;  // slot of its oldest write
+  trk_vec_t   wr_tail_flip;
+  trk_vec_t   wr_head_flip;
+
+  always_comb begin
+    wr_tail_flip = '0;
+    wr_head_flip = '0;
+    if (aw_push) begin
+      wr_tail_flip[trk_slot(trk_mem_wr.trk)] = 1'b1;
+    end
+    if (mem_hn_b_valid) begin
+      wr_head_flip[trk_slot(mem_hn_b.id)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_tail_q <= '0;
+      wr_head_q <= '0;
+    end else if (|wr_tail_flip || |wr_head_flip) begin
+      wr_tail_q <= wr_tail_q ^ wr_tail_flip;
+      wr_head_q <= wr_head_q ^ wr_head_flip;
+    end
+  end
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_wr_line
-    logic wr_line_en;
+    logic wr_line_even_en;
+    logic wr_line_odd_en;
 
-    assign wr_line_en = aw_push && (trk_mem_wr.trk == trk_idx_t'(t));
+    assign wr_line_even_en = wr_tail_flip[t] && !wr_tail_q[t];
+    assign wr_line_odd_en = wr_tail_flip[t] && wr_tail_q[t];
 
     always_ff @(posedge clk) begin
-      if (wr_line_en) begin
-        wr_line_q[t] <= trk_mem_wr.line;
+      if (wr_line_even_en) begin
+        wr_line_even_q[t] <= trk_mem_wr.line;
+      end
+      if (wr_line_odd_en) begin
+        wr_line_odd_q[t] <= trk_mem_wr.line;
       end
     end
   end
+
+  line_addr_t b_line;
+
+  assign b_line = wr_head_q[trk_slot(mem_hn_b.id)] ? wr_line_odd_q[trk_slot(mem_hn_b.id)]
+      : wr_line_even_q[trk_slot(mem_hn_b.id)];
 
   // WRITE DATA
   // A beat is requested only when the W queue has room for it and every beat in flight.
@@ -353,6 +391,7 @@ module ihn_memif
   assign mem_trk_wr_done = '{trk: mem_hn_b.id, err: b_err};
 
   // ERROR RECORD
+  // An error on R and one on B in the same cycle report the read only.
   logic rd_err_report;
   logic wr_err_report;
 
@@ -369,7 +408,7 @@ module ihn_memif
       mem_regs_err_addr = {rd_line_q[trk_slot(r_q.id)], LINE_OFFSET_W'(0)};
     end else if (wr_err_report) begin
       mem_regs_err_resp = mem_hn_b.resp;
-      mem_regs_err_addr = {wr_line_q[trk_slot(mem_hn_b.id)], LINE_OFFSET_W'(0)};
+      mem_regs_err_addr = {b_line, LINE_OFFSET_W'(0)};
     end
   end
 

@@ -1529,7 +1529,7 @@ module tb_slice;
     wait_cycles(4);
     dat_queue.push_back('{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
                         byte_en: '1, data: '0});
-    wait_cycles(4);
+    wait_cycles(8);  // a data beat takes five cycles through the data path
     expect_tag_errors = 0;
     check(tag_errors.size() == 3, $sformatf(
           "tag errors: %0d reported, expected 3", tag_errors.size()));
