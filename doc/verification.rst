@@ -295,6 +295,12 @@ A name with ``(_small)`` runs on both builds.
        the full-line write, refused beats that must change nothing, and line
        sends from both buffers under outbound backpressure, all checked
        through the memory write data and strobes and the outbound beats
+   * - ``unit_memif(_small)``
+     - memory interface against an AXI memory model that answers IDs out of
+       order after random delays with 15 % error responses: AW and W in
+       request order with the right line data, up to two writes per tracker,
+       and the line, response and ``WRITE`` flag of every error record,
+       errors on R and B in the same cycle included
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every

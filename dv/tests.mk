@@ -142,6 +142,23 @@ unit_datapath_small.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.
 unit_datapath_small.seeds := 1
 unit_datapath_small.dut := ihn_datapath
 
+# MEMORY INTERFACE
+# Writes against an AXI memory model that answers IDs out of order and with
+# errors, checking write order and data and the line of every error record.
+TESTS += unit_memif
+unit_memif.build := large
+unit_memif.top := tb_memif
+unit_memif.files := dv/unit/memif/tb_memif.sv
+unit_memif.seeds := 1 2
+unit_memif.dut := ihn_memif
+
+TESTS += unit_memif_small
+unit_memif_small.build := small
+unit_memif_small.top := tb_memif
+unit_memif_small.files := dv/unit/memif/tb_memif.sv
+unit_memif_small.seeds := 1
+unit_memif_small.dut := ihn_memif
+
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random

@@ -8,15 +8,15 @@ module ihn_amo_alu
     input logic rst_n,
 
     // Old beat and write data beat that hold the operand
-    input logic                     dp_alu_valid_a0,
-    input amo_e                     dp_alu_amo_a0,
-    input logic                     dp_alu_wide_a0,    // 64-bit operand, else 32-bit
+    input logic                      dp_alu_valid_a0,
+    input amo_e                      dp_alu_amo_a0,
+    input logic                      dp_alu_wide_a0,    // 64-bit operand, else 32-bit
     // The low two bits are zero for a legal operand, and the checker asserts it
     // verilator lint_off UNUSEDSIGNAL
-    input logic [BEAT_OFFSET_W-1:0] dp_alu_offset_a0,  // operand byte in the beat
+    input logic  [BEAT_OFFSET_W-1:0] dp_alu_offset_a0,  // operand byte in the beat
     // verilator lint_on UNUSEDSIGNAL
-    input data_t                    dp_alu_old_a0,
-    input data_t                    dp_alu_operand_a0,
+    input data_t                     dp_alu_old_a0,
+    input data_t                     dp_alu_operand_a0,
 
     // New value in the operand's bytes
     output logic     alu_dp_valid_a3,
@@ -103,16 +103,16 @@ module ihn_amo_alu
 
   // STAGE A1: HALF-WIDTH ADDS AND COMPARES
   // The upper sum is formed for both carries in, so the next stage only selects.
-  word_t           old_ext;
-  word_t           operand_ext;
-  half_t           old_high;
-  half_t           operand_high;
-  logic [HALF_W:0] sum_low;
-  half_t           sum_high_carry0;
-  half_t           sum_high_carry1;
-  logic            low_less;
-  logic            high_less;
-  logic            high_equal;
+  word_t            old_ext;
+  word_t            operand_ext;
+  half_t            old_high;
+  half_t            operand_high;
+  logic  [HALF_W:0] sum_low;
+  half_t            sum_high_carry0;
+  half_t            sum_high_carry1;
+  logic             low_less;
+  logic             high_less;
+  logic             high_equal;
 
   assign old_ext = stage_a1_q.old_ext;
   assign operand_ext = stage_a1_q.operand_ext;
@@ -123,8 +123,11 @@ module ihn_amo_alu
   assign sum_high_carry1 = old_high + operand_high + half_t'(1);
   assign low_less = old_ext[HALF_W-1:0] < operand_ext[HALF_W-1:0];
   assign high_equal = old_high == operand_high;
-  assign high_less = stage_a1_q.extend_sign ? ($signed(old_high) < $signed(operand_high))
-      : (old_high < operand_high);
+  assign high_less = stage_a1_q.extend_sign ? ($signed(
+      old_high
+  ) < $signed(
+      operand_high
+  )) : (old_high < operand_high);
 
   typedef struct packed {
     amo_e      amo;

@@ -63,11 +63,11 @@ module ihn_datapath
 
   // WRITE MODES PER TRACKER
   typedef struct packed {
-    dp_wr_mode_e mode;
-    logic        old_rbuf;
-    logic        full_line;
-    amo_e        amo;
-    logic        wide;
+    dp_wr_mode_e              mode;
+    logic                     old_rbuf;
+    logic                     full_line;
+    amo_e                     amo;
+    logic                     wide;
     logic [LINE_OFFSET_W-1:0] offset;
   } wr_cfg_t;
 
@@ -115,7 +115,7 @@ module ihn_datapath
     dp_wr_mode_e mode;
     logic        operand;    // the beat that holds the atomic's operand
     logic        full_line;
-    byte_en_t    keep;       // byte enables of the write data
+    byte_en_t    byte_en;
     data_t       data;
   } in_beat_t;
 
@@ -126,25 +126,25 @@ module ihn_datapath
   buf_addr_t rbuf_rd_addr;
   data_t     rbuf_rd_data;
   buf_addr_t in_addr_i0;
-  logic     in_valid_i0_q;
-  slc_dat_t in_dat_i0_q;
-  wr_cfg_t  in_cfg_i0;
-  in_beat_t in_beat_i0;
-  logic     lbuf_in_read;
-  logic     rbuf_in_read;
-  logic     in_valid_i1_q;
-  in_beat_t in_beat_i1_q;
-  logic     in_rbuf_i1_q;
-  amo_cfg_t in_amo_i1_q;
-  logic     in_valid_i2_q;
-  in_beat_t in_beat_i2_q;
-  logic     in_valid_i3_q;
-  in_beat_t in_beat_i3_q;
-  logic     in_valid_i4_q;
+  logic      in_valid_i0_q;
+  slc_dat_t  in_dat_i0_q;
+  wr_cfg_t   in_cfg_i0;
+  in_beat_t  in_beat_i0;
+  logic      lbuf_in_read;
+  logic      rbuf_in_read;
+  logic      in_valid_i1_q;
+  in_beat_t  in_beat_i1_q;
+  logic      in_rbuf_i1_q;
+  amo_cfg_t  in_amo_i1_q;
+  logic      in_valid_i2_q;
+  in_beat_t  in_beat_i2_q;
+  logic      in_valid_i3_q;
+  in_beat_t  in_beat_i3_q;
+  logic      in_valid_i4_q;
   // verilator lint_off UNUSEDSIGNAL
-  in_beat_t in_beat_i4_q;  // the source port is used by the check in i3 only
+  in_beat_t  in_beat_i4_q;  // the source port is used by the check in i3 only
   // verilator lint_on UNUSEDSIGNAL
-  byte_en_t lbuf_mask_q   [BUF_DEPTH];
+  byte_en_t  lbuf_mask_q                                                      [BUF_DEPTH];
 
   // Stage i0
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +174,7 @@ module ihn_datapath
         mode: DPW_PLAIN,
         operand: 1'b0,
         full_line: 1'b0,
-        keep: in_dat_i0_q.msg.byte_en,
+        byte_en: in_dat_i0_q.msg.byte_en,
         data: in_dat_i0_q.msg.data
     };
     if (in_dat_i0_q.msg.kind == DATI_WRITE) begin
@@ -201,7 +201,7 @@ module ihn_datapath
     if (in_valid_i0_q) begin
       in_beat_i1_q <= in_beat_i0;
       in_rbuf_i1_q <= rbuf_in_read;
-      in_amo_i1_q  <= '{
+      in_amo_i1_q <= '{
           amo: in_cfg_i0.amo,
           wide: in_cfg_i0.wide,
           offset: in_cfg_i0.offset[LINE_OFFSET_W-2:0]
@@ -254,7 +254,7 @@ module ihn_datapath
     in_beat_i1 = in_beat_i1_q;
     case (in_beat_i1_q.mode)
       DPW_MERGE: begin
-        in_beat_i1.data = merge_bytes(in_beat_i1_q.keep, in_beat_i1_q.data, old_i1);
+        in_beat_i1.data = merge_bytes(in_beat_i1_q.byte_en, in_beat_i1_q.data, old_i1);
       end
       DPW_ATOMIC: begin
         in_beat_i1.data = old_i1;
@@ -291,7 +291,7 @@ module ihn_datapath
     in_beat_t updated;
     updated = in_beat;
     if (wr_en && (wr_addr == addr) && (in_beat.mode == DPW_MERGE)) begin
-      updated.data = merge_bytes(in_beat.keep, in_beat.data, wr_data);
+      updated.data = merge_bytes(in_beat.byte_en, in_beat.data, wr_data);
     end
     return updated;
   endfunction
@@ -317,7 +317,11 @@ module ihn_datapath
 
   // Beat check
   assign dp_trk_dat_check_valid = in_valid_i3_q;
-  assign dp_trk_dat_check = '{trk: in_beat_i3_q.trk, kind: in_beat_i3_q.kind, src: in_beat_i3_q.src};
+  assign dp_trk_dat_check = '{
+          trk: in_beat_i3_q.trk,
+          kind: in_beat_i3_q.kind,
+          src: in_beat_i3_q.src
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,8 +342,9 @@ module ihn_datapath
   byte_en_t in_mask_i4;
 
   assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
-  assign lbuf_wr_data = in_beat_i4_q.operand
-      ? merge_bytes(alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data) : in_beat_i4_q.data;
+  assign lbuf_wr_data = in_beat_i4_q.operand ? merge_bytes(
+      alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data
+  ) : in_beat_i4_q.data;
 
   always_comb begin
     case (in_beat_i4_q.mode)
@@ -353,7 +358,7 @@ module ihn_datapath
           in_mask_i4 = '0;
         end
       end
-      default: in_mask_i4 = in_beat_i4_q.keep;
+      default:   in_mask_i4 = in_beat_i4_q.byte_en;
     endcase
   end
 
@@ -605,9 +610,9 @@ module ihn_datapath
     end
   end
 
-  assign rbuf_rd_en = rbuf_in_read || rbuf_start || rbuf_second;
+  assign rbuf_rd_en   = rbuf_in_read || rbuf_start || rbuf_second;
   assign rbuf_rd_addr = rbuf_in_read ? in_addr_i0 : buf_addr(rbuf_read.send.trk, rbuf_read.beat);
-  assign lbuf_rd_en = lbuf_in_read || lbuf_start || lbuf_second || lbuf_slot_mem;
+  assign lbuf_rd_en   = lbuf_in_read || lbuf_start || lbuf_second || lbuf_slot_mem;
 
   always_comb begin
     if (lbuf_in_read) begin

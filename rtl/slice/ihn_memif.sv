@@ -278,11 +278,11 @@ module ihn_memif
   // at most two writes out, and AXI answers one ID in order, so each tracker keeps
   // two slots used in turn.
   line_addr_t wr_line_even_q[NUM_TRK];
-  line_addr_t wr_line_odd_q [NUM_TRK];
-  trk_vec_t   wr_tail_q;  // slot of the tracker's next write
-  trk_vec_t   wr_head_q;  // slot of its oldest write
-  trk_vec_t   wr_tail_flip;
-  trk_vec_t   wr_head_flip;
+  line_addr_t wr_line_odd_q[NUM_TRK];
+  trk_vec_t wr_tail_q;  // slot of the tracker's next write
+  trk_vec_t wr_head_q;  // slot of its oldest write
+  trk_vec_t wr_tail_flip;
+  trk_vec_t wr_head_flip;
 
   always_comb begin
     wr_tail_flip = '0;
@@ -310,7 +310,7 @@ module ihn_memif
     logic wr_line_odd_en;
 
     assign wr_line_even_en = wr_tail_flip[t] && !wr_tail_q[t];
-    assign wr_line_odd_en = wr_tail_flip[t] && wr_tail_q[t];
+    assign wr_line_odd_en  = wr_tail_flip[t] && wr_tail_q[t];
 
     always_ff @(posedge clk) begin
       if (wr_line_even_en) begin
@@ -324,8 +324,13 @@ module ihn_memif
 
   line_addr_t b_line;
 
-  assign b_line = wr_head_q[trk_slot(mem_hn_b.id)] ? wr_line_odd_q[trk_slot(mem_hn_b.id)]
-      : wr_line_even_q[trk_slot(mem_hn_b.id)];
+  assign b_line = wr_head_q[trk_slot(
+      mem_hn_b.id
+  )] ? wr_line_odd_q[trk_slot(
+      mem_hn_b.id
+  )] : wr_line_even_q[trk_slot(
+      mem_hn_b.id
+  )];
 
   // WRITE DATA
   // A beat is requested only when the W queue has room for it and every beat in flight.

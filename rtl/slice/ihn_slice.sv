@@ -14,10 +14,10 @@ module ihn_slice
     output logic  [NUM_PORTS-1:0] slc_xbar_req_ready,
 
     // Inbound responses and data, always sunk
-    input logic    [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
-    input rsp_in_t [NUM_CPORTS-1:0] xbar_slc_rsp,
-    input logic                     xbar_slc_dat_valid,
-    input slc_dat_t                 xbar_slc_dat,
+    input logic     [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    input rsp_in_t  [NUM_CPORTS-1:0] xbar_slc_rsp,
+    input logic                      xbar_slc_dat_valid,
+    input slc_dat_t                  xbar_slc_dat,
 
     // Outbound snoops, responses and data
     output logic  [NUM_CPORTS-1:0] slc_xbar_snp_valid,

@@ -68,11 +68,11 @@ module tb_amo_alu;
     string    text;
   } expect_t;
 
-  expect_t     expected[$];
-  logic        valid_history[LATENCY];
+  expect_t     expected     [       $];
+  logic        valid_history[ LATENCY];
   int unsigned errors = 0;
   int unsigned checked = 0;
-  int unsigned per_amo[NUM_AMOS][2];
+  int unsigned per_amo      [NUM_AMOS] [2];
 
   function automatic void report(string message);
     errors++;
@@ -104,8 +104,15 @@ module tb_amo_alu;
       result.byte_en[offset+i] = 1'b1;
       result.data[8*(offset+i)+:8] = new_value[8*i+:8];
     end
-    result.text = $sformatf("amo %0d size %0d offset %0d old %h operand %h new %h", amo, size,
-                            offset, old_value, operand_value, new_value);
+    result.text = $sformatf(
+        "amo %0d size %0d offset %0d old %h operand %h new %h",
+        amo,
+        size,
+        offset,
+        old_value,
+        operand_value,
+        new_value
+    );
     return result;
   endfunction
 
@@ -172,8 +179,12 @@ module tb_amo_alu;
   always @(posedge clk) begin
     if (rst_n) begin
       if (out_valid !== valid_history[LATENCY-1]) begin
-        report($sformatf("result valid %b, operands valid %0d cycles earlier %b", out_valid,
-                         LATENCY, valid_history[LATENCY-1]));
+        report($sformatf(
+               "result valid %b, operands valid %0d cycles earlier %b",
+               out_valid,
+               LATENCY,
+               valid_history[LATENCY-1]
+               ));
       end
       if (out_valid === 1'b1) begin
         if (expected.size() == 0) begin
@@ -182,13 +193,18 @@ module tb_amo_alu;
           automatic expect_t want = expected.pop_front();
           checked++;
           if (out_byte_en !== want.byte_en) begin
-            report($sformatf("%s: byte enables %h, expected %h", want.text, out_byte_en,
-                             want.byte_en));
+            report($sformatf(
+                   "%s: byte enables %h, expected %h", want.text, out_byte_en, want.byte_en));
           end else begin
             for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
               if (want.byte_en[i] && out_data[8*i+:8] !== want.data[8*i+:8]) begin
-                report($sformatf("%s: byte %0d is %h, expected %h", want.text, i,
-                                 out_data[8*i+:8], want.data[8*i+:8]));
+                report($sformatf(
+                       "%s: byte %0d is %h, expected %h",
+                       want.text,
+                       i,
+                       out_data[8*i+:8],
+                       want.data[8*i+:8]
+                       ));
                 break;
               end
             end

@@ -35,34 +35,34 @@ module tb_datapath;
   end
 
   // DUT
-  logic                         dat_valid;
-  slc_dat_t                     dat;
-  logic                         check_valid;
-  dp_dat_check_t                check;
-  logic                         check_ok;
-  logic                         event_valid;
-  dp_dat_event_t                event_msg;
-  logic                         cfg_valid;
-  dp_wr_cfg_t                   cfg;
-  logic                         rd_valid;
-  trk_idx_t                     rd_trk;
-  logic                         rd_beat;
-  data_t                        rd_data;
-  logic                         fetch_valid;
-  trk_idx_t                     fetch_trk;
-  logic                         fetch_beat;
-  logic                         fetch_ready;
-  logic                         wdata_valid;
-  data_t                        wdata;
-  byte_en_t                     wdata_strb;
-  logic                         send_valid;
-  dp_send_t                     send;
-  port_vec_t                    send_ready;
-  logic                         send_done_valid;
-  trk_idx_t                     send_done_idx;
-  logic         [NUM_PORTS-1:0] out_valid;
-  cdat_t        [NUM_PORTS-1:0] out_dat;
-  logic         [NUM_PORTS-1:0] out_ready;
+  logic                          dat_valid;
+  slc_dat_t                      dat;
+  logic                          check_valid;
+  dp_dat_check_t                 check;
+  logic                          check_ok;
+  logic                          event_valid;
+  dp_dat_event_t                 event_msg;
+  logic                          cfg_valid;
+  dp_wr_cfg_t                    cfg;
+  logic                          rd_valid;
+  trk_idx_t                      rd_trk;
+  logic                          rd_beat;
+  data_t                         rd_data;
+  logic                          fetch_valid;
+  trk_idx_t                      fetch_trk;
+  logic                          fetch_beat;
+  logic                          fetch_ready;
+  logic                          wdata_valid;
+  data_t                         wdata;
+  byte_en_t                      wdata_strb;
+  logic                          send_valid;
+  dp_send_t                      send;
+  port_vec_t                     send_ready;
+  logic                          send_done_valid;
+  trk_idx_t                      send_done_idx;
+  logic          [NUM_PORTS-1:0] out_valid;
+  cdat_t         [NUM_PORTS-1:0] out_dat;
+  logic          [NUM_PORTS-1:0] out_ready;
 
   ihn_datapath #(
       .SLICE_ID(0)
@@ -128,32 +128,32 @@ module tb_datapath;
     int unsigned offset;
   } mode_t;
 
-  data_t       lbuf      [NUM_TRK][BEATS];
-  byte_en_t    mask      [NUM_TRK][BEATS];
-  data_t       rbuf      [NUM_TRK][BEATS];
-  logic        lbuf_known[NUM_TRK][BEATS];  // every byte of the beat is modelled
-  mode_t       modes     [NUM_TRK];
-  int unsigned events    [NUM_TRK];
-  int unsigned cfg_sent  [NUM_TRK];
-  int unsigned rd_sent   [NUM_TRK];
+  data_t lbuf[NUM_TRK][BEATS];
+  byte_en_t mask[NUM_TRK][BEATS];
+  data_t rbuf[NUM_TRK][BEATS];
+  logic lbuf_known[NUM_TRK][BEATS];  // every byte of the beat is modelled
+  mode_t modes[NUM_TRK];
+  int unsigned events[NUM_TRK];
+  int unsigned cfg_sent[NUM_TRK];
+  int unsigned rd_sent[NUM_TRK];
   int unsigned sends_done[NUM_TRK];
 
-  in_job_t     in_queue      [$];
-  in_job_t     in_flight     [$];  // beats inside the data path, in order
-  in_job_t     event_queue   [$];  // accepted beats awaiting their event
-  dp_wr_cfg_t  cfg_queue     [$];
-  int unsigned rd_queue      [$];  // slot and beat, slot*2+beat
-  data_t       rd_data_queue [$];
-  int unsigned fetch_queue   [$];
-  int unsigned fetch_pending [$];
-  data_t       fetched       [NUM_TRK][BEATS];
-  byte_en_t    fetched_strb  [NUM_TRK][BEATS];
-  int unsigned fetch_count   [NUM_TRK];
-  dp_send_t    send_queue    [$];
-  cdat_t       expect_out    [NUM_PORTS][$];
+  in_job_t in_queue[$];
+  in_job_t in_flight[$];  // beats inside the data path, in order
+  in_job_t event_queue[$];  // accepted beats awaiting their event
+  dp_wr_cfg_t cfg_queue[$];
+  int unsigned rd_queue[$];  // slot and beat, slot*2+beat
+  data_t rd_data_queue[$];
+  int unsigned fetch_queue[$];
+  int unsigned fetch_pending[$];
+  data_t fetched[NUM_TRK][BEATS];
+  byte_en_t fetched_strb[NUM_TRK][BEATS];
+  int unsigned fetch_count[NUM_TRK];
+  dp_send_t send_queue[$];
+  cdat_t expect_out[NUM_PORTS][$];
   int unsigned stray_refused = 0;
   int unsigned sends_checked = 0;
-  int unsigned per_scenario  [5];
+  int unsigned per_scenario[5];
 
   function automatic data_t random_beat();
     data_t beat;
@@ -246,7 +246,10 @@ module tb_datapath;
     if (cfg_queue.size() > 0) begin
       cfg_valid = 1'b1;
       cfg = cfg_queue.pop_front();
-      modes[trk_slot(cfg.trk)] = '{
+      modes[trk_slot(
+          cfg.trk
+      )] =
+      '{
           mode: cfg.mode,
           old_rbuf: cfg.old_rbuf,
           full_line: cfg.full_line,
@@ -258,9 +261,9 @@ module tb_datapath;
     end
 
     rd_valid = 1'b0;
-    rd_trk = '0;
-    rd_beat = 1'b0;
-    rd_data = '0;
+    rd_trk   = '0;
+    rd_beat  = 1'b0;
+    rd_data  = '0;
     if (rd_queue.size() > 0) begin
       int unsigned code = rd_queue.pop_front();
       rd_valid = 1'b1;
@@ -295,9 +298,15 @@ module tb_datapath;
         in_job_t job = in_flight.pop_front();
         if (check.trk !== job.msg.htag.trk || check.kind !== job.msg.kind
             || check.src !== job.src) begin
-          report($sformatf("check of tracker %0d kind %0d port %0d, expected %0d %0d %0d",
-                           check.trk, check.kind, check.src, job.msg.htag.trk, job.msg.kind,
-                           job.src));
+          report($sformatf(
+                 "check of tracker %0d kind %0d port %0d, expected %0d %0d %0d",
+                 check.trk,
+                 check.kind,
+                 check.src,
+                 job.msg.htag.trk,
+                 job.msg.kind,
+                 job.src
+                 ));
         end
         check_ok = !job.stray;
         if (job.stray) begin
@@ -338,9 +347,15 @@ module tb_datapath;
         if (event_msg.trk !== job.msg.htag.trk || event_msg.beat !== job.msg.beat
             || event_msg.kind !== job.msg.kind || event_msg.dirty !== job.msg.dirty
             || event_msg.cancel !== job.msg.cancel) begin
-          report($sformatf("event tracker %0d beat %0d kind %0d, expected %0d %0d %0d",
-                           event_msg.trk, event_msg.beat, event_msg.kind, job.msg.htag.trk,
-                           job.msg.beat, job.msg.kind));
+          report($sformatf(
+                 "event tracker %0d beat %0d kind %0d, expected %0d %0d %0d",
+                 event_msg.trk,
+                 event_msg.beat,
+                 event_msg.kind,
+                 job.msg.htag.trk,
+                 job.msg.beat,
+                 job.msg.kind
+                 ));
         end
         model_event(job);
       end
@@ -355,8 +370,12 @@ module tb_datapath;
           sends_checked++;
           if (out_dat[port].htag.trk !== want.htag.trk || out_dat[port].beat !== want.beat
               || out_dat[port].data !== want.data) begin
-            report($sformatf("port %0d: tracker %0d beat %0d data differs from the model",
-                             port, want.htag.trk, want.beat));
+            report($sformatf(
+                   "port %0d: tracker %0d beat %0d data differs from the model",
+                   port,
+                   want.htag.trk,
+                   want.beat
+                   ));
           end
         end
       end
@@ -382,49 +401,39 @@ module tb_datapath;
     for (int unsigned n = 0; n < BEATS; n++) begin
       int unsigned beat = swap_order ? BEATS - 1 - n : n;
       in_queue.push_back('{
-          msg: '{
-              kind: kind,
-              htag: '{slice: '0, trk: trk_idx_t'(slot)},
-              beat: beat[0],
-              dirty: $urandom_range(1),
-              cancel: 1'b0,
-              byte_en: byte_en[beat],
-              data: data[beat]
-          },
-          src: port_idx_t'($urandom_range(NUM_PORTS - 1)),
-          stray: 1'b0
-      });
+                         msg: '{
+                             kind: kind,
+                             htag: '{slice: '0, trk: trk_idx_t'(slot)},
+                             beat: beat[0],
+                             dirty: 1'($urandom_range(1)),
+                             cancel: 1'b0,
+                             byte_en: byte_en[beat],
+                             data: data[beat]
+                         },
+                         src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b0});
     end
   endtask
 
   task automatic push_stray(int unsigned slot, dat_in_e kind);
     in_queue.push_back('{
-        msg: '{
-            kind: kind,
-            htag: '{slice: '0, trk: trk_idx_t'(slot)},
-            beat: $urandom_range(1),
-            dirty: 1'b1,
-            cancel: 1'b0,
-            byte_en: '1,
-            data: random_beat()
-        },
-        src: port_idx_t'($urandom_range(NUM_PORTS - 1)),
-        stray: 1'b1
-    });
+                       msg: '{
+                           kind: kind,
+                           htag: '{slice: '0, trk: trk_idx_t'(slot)},
+                           beat: 1'($urandom_range(1)),
+                           dirty: 1'b1,
+                           cancel: 1'b0,
+                           byte_en: '1,
+                           data: random_beat()
+                       },
+                       src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b1});
   endtask
 
   task automatic send_cfg(int unsigned slot, dp_wr_mode_e mode, logic old_rbuf, logic full_line,
                           int unsigned amo, int unsigned size, int unsigned offset);
     int unsigned target = cfg_sent[slot] + 1;
-    cfg_queue.push_back('{
-        trk: trk_idx_t'(slot),
-        mode: mode,
-        old_rbuf: old_rbuf,
-        full_line: full_line,
-        amo: amo_e'(amo),
-        size: 3'(size),
-        offset: LINE_OFFSET_W'(offset)
-    });
+    cfg_queue.push_back('{trk: trk_idx_t'(slot), mode: mode, old_rbuf: old_rbuf,
+                        full_line: full_line, amo: amo_e'(amo), size: 3'(size),
+                        offset: LINE_OFFSET_W'(offset)});
     wait (cfg_sent[slot] >= target);
   endtask
 
@@ -438,12 +447,21 @@ module tb_datapath;
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       checks++;
       if (fetched_strb[slot][beat] !== mask[slot][beat]) begin
-        report($sformatf("%s tracker %0d beat %0d: strobes %h, expected %h", name, slot, beat,
-                         fetched_strb[slot][beat], mask[slot][beat]));
-      end else if (merge(mask[slot][beat], fetched[slot][beat], '0)
-                   !== merge(mask[slot][beat], lbuf[slot][beat], '0)) begin
-        report($sformatf("%s tracker %0d beat %0d: strobed bytes differ from the model", name,
-                         slot, beat));
+        report($sformatf(
+               "%s tracker %0d beat %0d: strobes %h, expected %h",
+               name,
+               slot,
+               beat,
+               fetched_strb[slot][beat],
+               mask[slot][beat]
+               ));
+      end else if (merge(
+              mask[slot][beat], fetched[slot][beat], '0
+          ) !== merge(
+              mask[slot][beat], lbuf[slot][beat], '0
+          )) begin
+        report($sformatf(
+               "%s tracker %0d beat %0d: strobed bytes differ from the model", name, slot, beat));
       end
     end
   endtask
@@ -474,10 +492,10 @@ module tb_datapath;
 
   task automatic run_txn(int unsigned slot);
     scenario_e   scenario = scenario_e'($urandom_range(4));
-    data_t       data[BEATS];
-    byte_en_t    byte_en[BEATS];
-    byte_en_t    ones[BEATS];
-    logic        swap = $urandom_range(1);
+    data_t       data                                      [BEATS];
+    byte_en_t    byte_en                                   [BEATS];
+    byte_en_t    ones                                      [BEATS];
+    logic        swap = 1'($urandom_range(1));
     int unsigned base = events[slot];
     string       name = scenario.name();
 
@@ -514,8 +532,8 @@ module tb_datapath;
         int unsigned offset = $urandom_range(2 * BEAT_BYTES / (1 << size) - 1) << size;
         int unsigned amo = $urandom_range(8);
         logic        from_rbuf = (scenario == SC_ATOMIC_RBUF);
-        logic        full_line = !from_rbuf && $urandom_range(1);
-        data_t       old[BEATS];
+        logic        full_line = !from_rbuf && ($urandom_range(1) == 1);
+        data_t       old                                                               [BEATS];
         for (int unsigned beat = 0; beat < BEATS; beat++) old[beat] = random_beat();
         if (from_rbuf) begin
           int unsigned target = rd_sent[slot] + BEATS;
@@ -611,8 +629,7 @@ module tb_datapath;
       if (per_scenario[s] == 0) report($sformatf("scenario %0d never ran", s));
     end
     if (stray_refused == 0) report("no beat was refused");
-    $display("%0d checks, %0d refused beats, %0d beats sent", checks, stray_refused,
-             sends_checked);
+    $display("%0d checks, %0d refused beats, %0d beats sent", checks, stray_refused, sends_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
