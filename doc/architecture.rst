@@ -217,6 +217,10 @@ write port free of conflicts.
      - line-buffer write and byte mask, then the ``dp_trk_dat`` event
        (nothing of this for a refused beat)
 
+A beat is checked in the cycle in which the beat ahead of it reports its
+event, so the tracker's answer must already count that event. Otherwise a
+duplicate beat right behind its first copy would be taken.
+
 Inbound reads win the RAM read ports, so a send or a memory write waits a
 cycle when they collide. A read in i0 cannot see the writes of the four beats
 ahead of it. A merge therefore takes the write of i4 and the write just done
@@ -255,8 +259,8 @@ The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
-B with its line. An error on R and one on B in the same cycle report the read
-only.
+B with its line. The register block takes one error per cycle, so an error
+on B that meets one on R is held for a cycle.
 
 RAMs
 ----

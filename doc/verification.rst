@@ -607,8 +607,9 @@ Weaknesses:
 * A stray data beat is still written into the line buffer it names, because
   the trackers do not answer the data path's beat check yet and the slice
   accepts every beat.
-* An error on R and one on B in the same cycle record the read only, so
-  ``OVERFLOW`` can miss the second.
+* When errors on R and B keep meeting, the memory interface holds one error on
+  B and drops later ones until a cycle without a read error. The record keeps
+  its first error and ``OVERFLOW`` is still set, but the drops are not counted.
 * An atomic takes its old word from the line buffer in stage i1, so a write to
   the same buffer entry by one of the two beats ahead of it is missed. Only a
   duplicate beat that the tracker accepts can do that, and the data-path

@@ -29,7 +29,9 @@ module ihn_memif_chk
     input trk_vec_t wr_head_q,
     input trk_vec_t wr_tail_q,
     input logic     mem_regs_err,
-    input logic     mem_regs_err_write
+    input logic     mem_regs_err_write,
+    input logic     b_hold_valid_q,
+    input logic     rd_err_report
 );
 
   // Reads in flight per tracker, from launch to the last beat
@@ -102,6 +104,9 @@ module ihn_memif_chk
         (wr_head_q[t] ^ wr_tail_q[t]) == writing_q[t][0]);
   end
 
+  a_held_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_hold_valid_q && !rd_err_report |-> mem_regs_err_write);
   a_write_error_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) mem_regs_err_write |-> mem_regs_err);
   c_two_writes :

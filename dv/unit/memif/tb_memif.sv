@@ -137,14 +137,14 @@ module tb_memif;
     int unsigned sent;
   } resp_job_t;
 
-  resp_job_t   b_jobs           [      $];
-  resp_job_t   r_jobs           [      $];
+  resp_job_t   b_jobs            [      $];
+  resp_job_t   r_jobs            [      $];
   int unsigned w_lines_done = 0;
   int unsigned aw_seen = 0;
   logic        wr_taken = 1'b0;
-  int unsigned b_order          [      $];  // tracker of each write, in request order
+  int unsigned b_order           [      $];  // tracker of each write, in request order
   int unsigned b_ordered = 0;
-  int unsigned b_sent           [NUM_TRK];
+  int unsigned b_sent            [NUM_TRK];
 
   // Error reports due: one in the cycle of an error on B, one a cycle after an error on R
   logic        read_err_due;
@@ -155,6 +155,9 @@ module tb_memif;
   int unsigned read_errors = 0;
   int unsigned two_writes = 0;
   int unsigned collisions = 0;
+  int unsigned held_reported = 0;
+  logic        hold_valid = 1'b0;
+  line_addr_t  hold_line;
 
   function automatic data_t beat_data(int unsigned trk, int unsigned beat);
     return data_t'({trk[15:0], beat[7:0], 8'ha5});
@@ -268,10 +271,11 @@ module tb_memif;
         report($sformatf("write done of tracker %0d not passed on", trk));
       end
     end
+    // An error on B that meets a read error is held and reported in the next
+    // cycle without one. With the hold full, a further one is dropped.
     if (read_err_due) begin
       read_errors++;
-      if (write_err_now) collisions++;
-      if (!err || err_write || err_resp !== read_err_resp
+      if (err !== 1'b1 || err_write !== 1'b0 || err_resp !== read_err_resp
           || err_addr !== {read_err_line, LINE_OFFSET_W'(0)}) begin
         report($sformatf(
                "read error: err %b write %b address %h, expected the line %h",
@@ -281,19 +285,30 @@ module tb_memif;
                read_err_line
                ));
       end
-    end else if (write_err_now) begin
+      if (write_err_now) begin
+        collisions++;
+        if (!hold_valid) begin
+          hold_valid = 1'b1;
+          hold_line  = write_err_line;
+        end
+      end
+    end else if (hold_valid || write_err_now) begin
+      line_addr_t want = hold_valid ? hold_line : write_err_line;
       write_errors++;
-      if (!err || !err_write || err_resp !== AXI_SLVERR
-          || err_addr !== {write_err_line, LINE_OFFSET_W'(0)}) begin
+      if (hold_valid) held_reported++;
+      if (err !== 1'b1 || err_write !== 1'b1 || err_resp !== AXI_SLVERR
+          || err_addr !== {want, LINE_OFFSET_W'(0)}) begin
         report($sformatf(
                "write error: err %b write %b address %h, expected the line %h",
                err,
                err_write,
                err_addr,
-               write_err_line
+               want
                ));
       end
-    end else if (err || err_write) begin
+      hold_valid = hold_valid && write_err_now;
+      hold_line  = write_err_line;
+    end else if (err !== 1'b0 || err_write !== 1'b0) begin
       report("memory error reported with none due");
     end
 
@@ -414,17 +429,19 @@ module tb_memif;
     rst_n = 1'b1;
 
     repeat (CYCLES) @(negedge clk);
-    if (write_errors == 0 || read_errors == 0 || two_writes == 0) begin
+    if (write_errors == 0 || read_errors == 0 || two_writes == 0 || held_reported == 0) begin
       report($sformatf(
-             "too little seen: %0d write errors, %0d read errors, %0d second writes",
+             "too little seen: %0d write errors, %0d read errors, %0d second writes, %0d held",
              write_errors,
              read_errors,
-             two_writes
+             two_writes,
+             held_reported
              ));
     end
-    $display(
-        "%0d writes, %0d with a second write out, %0d write errors, %0d read errors, %0d in the cycle of an error on B",
-        aw_seen, two_writes, write_errors, read_errors, collisions);
+    $display("%0d writes, %0d with a second write out, %0d write errors, %0d read errors", aw_seen,
+             two_writes, write_errors, read_errors);
+    $display("%0d write errors in the cycle of a read error, %0d reported a cycle late",
+             collisions, held_reported);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
