@@ -542,7 +542,9 @@ Rules common to every flow:
   (lookup none or shared). Otherwise it is read only after every snoop has
   answered without data.
 * Snoop data is forwarded to the requester from the line buffer. Dirty snoop
-  data is always written to memory as well.
+  data is always written to memory as well. For a WRITE_PARTIAL or an ATOMIC
+  it reaches memory inside the merged line, in one write, and is never
+  written on its own.
 * A response with data, or a dataless grant, is sent only after every snoop of
   the request has been answered.
 * COMP is sent after the AXI write response of the request's last memory
@@ -1187,7 +1189,9 @@ cache. An I/O port is never a holder and is never snooped.
   values go backwards. Reads and writes are not ordered against each other: a
   master that needs a read to see its write waits for the write response.
 * **Completion.** The write response is sent when every line of the burst has
-  completed.
+  completed. It is OKAY even when a memory write of the burst got an error
+  response, because COMP carries no error. That error is reported in the
+  slice's ``MERR`` record and interrupt only.
 * **QoS.** The class of every line request is ``AxQOS[3:2]``. ``AxCACHE`` and
   ``AxPROT`` are ignored.
 * **Exclusives.** A read with ``AxLOCK`` set is performed as a normal read and
