@@ -108,6 +108,16 @@ slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
 slice_flows.dut := ihn_slice
 
+# The slice cases that need the data path's beat check, merge and atomic ALU
+TESTS += slice_flows_datapath
+slice_flows_datapath.build := large
+slice_flows_datapath.top := tb_slice
+slice_flows_datapath.files := dv/unit/slice/tb_slice.sv
+slice_flows_datapath.seeds := 1
+slice_flows_datapath.defines := IHN_SLICE_DATAPATH_CASES
+slice_flows_datapath.dut := ihn_slice
+slice_flows_datapath.known := yes
+
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random

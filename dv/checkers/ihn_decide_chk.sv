@@ -14,6 +14,8 @@ module ihn_decide_chk
     input cport_vec_t src_vec,
     input cport_vec_t hit_others,
     input logic       owner_other,
+    input logic       self_owned,
+    input creq_t      req,
     input logic       lost_miss,
     input flow_e      flow,
     input state_e     grant,
@@ -60,7 +62,12 @@ module ihn_decide_chk
 
   // SNOOP TARGETS
   a_own_targets_exclude_requester :
-  assert property (go_s3 && own_snp |-> (snp_targets & src_vec) == '0);
+  assert property (go_s3 && own_snp && !((req.op == OP_READ_ONCE) && self_owned)
+                   |-> (snp_targets & src_vec) == '0);
+  // The one snoop of the requester: a read once of a line it owns alone
+  a_self_snoop_clean :
+  assert property (go_s3 && own_snp && ((snp_targets & src_vec) != '0)
+                   |-> (req.op == OP_READ_ONCE) && (snp_op == SNP_CLEAN) && (snp_targets == src_vec));
   a_own_targets_in_domain :
   assert property (go_s3 && own_snp |-> (snp_targets & ~domain) == '0);
   a_victim_targets_in_domain :

@@ -176,6 +176,7 @@ module tb_slice;
 
   // GOLDEN STATE
   int unsigned gold[key_t];  // latest version of each line
+  bit unmodelled[key_t];  // lines whose content left the version model
 
   function automatic int unsigned gold_of(line_addr_t line);
     return gold.exists(key_t'(line)) ? gold[key_t'(line)] : 0;
@@ -617,7 +618,9 @@ module tb_slice;
           "port %0d beat %0d out of order on line %h", port, beat.beat, line));
     // A copy that is kept must be the latest. Data without a grant may be overtaken
     // by a store that follows its snoop, but never be older than the request.
-    if (beat.state == ST_I) begin
+    if (unmodelled.exists(key_t'(line))) begin
+      // Content written by a partial write or an atomic is checked in memory
+    end else if (beat.state == ST_I) begin
       if (beat.data != make_data(
               line, beat.beat, data_version(beat.data)
           ) || data_version(
@@ -937,6 +940,10 @@ module tb_slice;
     end
   endfunction
 
+  function automatic bit link_ok(int port);
+    return port >= NUM_CPORTS || cfg.link_up[port];
+  endfunction
+
   function automatic void observe();
     // Requests accepted
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -962,17 +969,18 @@ module tb_slice;
 
     // Outbound responses and data
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (rsp_valid[port] && rsp_ready[port]) begin
+      // A port whose link is down drops what reaches it
+      if (rsp_valid[port] && rsp_ready[port] && link_ok(port)) begin
         take_rsp(port, rsp[port]);
       end
-      if (dat_valid[port] && dat_ready[port]) begin
+      if (dat_valid[port] && dat_ready[port] && link_ok(port)) begin
         take_dat(port, dat[port]);
       end
     end
 
     // Snoops
     for (int port = 0; port < NUM_CPORTS; port++) begin
-      if (snp_valid[port] && snp_ready[port]) begin
+      if (snp_valid[port] && snp_ready[port] && link_ok(port)) begin
         int unsigned delay;
         delay = snp_delay_min + ($urandom % (snp_delay_max - snp_delay_min + 1));
         check(snp[port].htag.slice == slice_idx_t'(SLICE), "snoop with a foreign slice tag");
@@ -1668,6 +1676,642 @@ module tb_slice;
     quiesce("tag errors");
   endtask
 
+  // NEW FLOW HELPERS
+  // Exit errors reported by the slice, and the filter entry of a line
+  typedef struct {
+    line_addr_t line;
+    logic [NUM_CPORTS-1:0][WAY_W:0] count;
+  } exerr_rec_t;
+
+  exerr_rec_t exerrs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && status.exerr) begin
+      exerrs.push_back('{line: status.exerr_line, count: status.exerr_count});
+    end
+  end
+
+  task automatic entry_of(line_addr_t line, output bit found, output sf_entry_t entry);
+    int way;
+    find_way(line, way);
+    found = (way >= 0);
+    entry = '0;
+    if (found) begin
+      entry = entry_at(way);
+    end
+  endtask
+
+  function automatic data_t merge_bytes(data_t old, data_t value, byte_en_t enables);
+    for (int i = 0; i < BYTE_EN_W; i++) begin
+      if (enables[i]) begin
+        old[8*i+:8] = value[8*i+:8];
+      end
+    end
+    return old;
+  endfunction
+
+  // The atomic's new value from the old line, per the operation table
+  function automatic data_t amo_result(data_t old, logic [5:0] offset, logic [2:0] size,
+                                       amo_e amo);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] r;
+    int unsigned bytes;
+    int unsigned base;
+    bytes = 1 << size;
+    base = 8 * int'(offset[4:0]);
+    a = '0;
+    b = '0;
+    for (int i = 0; i < 8 * bytes; i++) begin
+      a[i] = old[base+i];
+      b[i] = operand_data[base+i];
+    end
+    if (size == 3'd2) begin
+      case (amo)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = 64'(a[31:0] + b[31:0]);
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = ($signed(a[31:0]) < $signed(b[31:0])) ? a : b;
+        AMO_MAX:  r = ($signed(a[31:0]) > $signed(b[31:0])) ? a : b;
+        AMO_MINU: r = (a[31:0] < b[31:0]) ? a : b;
+        default:  r = (a[31:0] > b[31:0]) ? a : b;
+      endcase
+    end else begin
+      case (amo)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = a + b;
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = ($signed(a) < $signed(b)) ? a : b;
+        AMO_MAX:  r = ($signed(a) > $signed(b)) ? a : b;
+        AMO_MINU: r = (a < b) ? a : b;
+        default:  r = (a > b) ? a : b;
+      endcase
+    end
+    for (int i = 0; i < 8 * bytes; i++) begin
+      old[base+i] = r[i];
+    end
+    return old;
+  endfunction
+
+  function automatic int unsigned count_of(int unsigned counts[key_t], line_addr_t line);
+    return counts.exists(key_t'(line)) ? counts[key_t'(line)] : 0;
+  endfunction
+
+  // A line's content outside the version model, after a partial write or an atomic
+  function automatic void forget_line(line_addr_t line);
+    gold.delete(key_t'(line));
+    unmodelled[key_t'(line)] = 1;
+  endfunction
+
+  // Run a non-caching write and check the ordering the flows promise
+  task automatic run_write(int port, op_e op, line_addr_t line, byte_en_t enables[2],
+                           string what);
+    int unsigned txn;
+    txn = issue(port, op, line);
+    txns[port][txn].wr_en = enables;
+    while (txns[port][txn].valid) @(posedge clk);
+    check(last_b_cycle.exists(key_t'(line)) && comp_cycle[port_key(port, line)] > last_b_cycle[
+          key_t'(line)], $sformatf("%s: COMP before the write response", what));
+  endtask
+
+  // WRITE UNIQUE
+  task automatic test_write_unique();
+    line_addr_t line;
+    byte_en_t full[2];
+    byte_en_t partial[2];
+    data_t prior[2];
+    int unsigned seen[NUM_CPORTS];
+    int unsigned reads;
+    int unsigned txn;
+    bit found;
+    sf_entry_t entry;
+
+    full = '{default: '1};
+    partial[0] = 32'h0f0f_00ff;
+    partial[1] = 32'h0000_8001;
+
+    // None: an I/O port writes a line no cache holds
+    line = make_line(19, 'hb00);
+    seen = snoops_seen;
+    reads = count_of(mem_reads, line);
+    run_write(6, OP_WRITE_FULL, line, full, "write none");
+    check(snoops_seen == seen, "write none: snooped");
+    check(count_of(mem_reads, line) == reads, "write none: memory was read");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)) && mem_read(line, 1) == make_data(
+          line, 1, gold_of(line)), "write none: memory does not hold the written line");
+
+    // Partial write with no holder: strobes only, no read
+    line = make_line(19, 'hb01);
+    prior[0] = mem_read(line, 0);
+    prior[1] = mem_read(line, 1);
+    run_write(7, OP_WRITE_PARTIAL, line, partial, "partial none");
+    check(count_of(mem_reads, line) == 0, "partial none: memory was read");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(prior[beat], make_data(line, beat[0], gold_of(
+            line)), partial[beat]), $sformatf("partial none: beat %0d holds the wrong bytes", beat));
+    end
+    forget_line(line);
+
+    // Shared: both sharers are invalidated before GO
+    line = make_line(19, 'hb02);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    quiesce("write shared setup");
+    prior[0] = mem_read(line, 0);
+    prior[1] = mem_read(line, 1);
+    hold_snoops[1] = 1;
+    seen = snoops_seen;
+    txn = issue(6, OP_WRITE_PARTIAL, line);
+    txns[6][txn].wr_en = partial;
+    while (snoops_seen[1] == seen[1]) @(posedge clk);
+    wait_cycles(40);
+    check(!txns[6][txn].got_go, "write shared: GO before every snoop was answered");
+    hold_snoops[1] = 0;
+    while (txns[6][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen[0] + 1 && snoops_seen[1] == seen[1] + 1,
+          "write shared: the sharers were not each snooped once");
+    check(state_of(0, line) == ST_I && state_of(1, line) == ST_I,
+          "write shared: a sharer kept its copy");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(prior[beat], make_data(line, beat[0], gold_of(
+            line)), partial[beat]), $sformatf("write shared: beat %0d holds the wrong bytes", beat));
+    end
+    entry_of(line, found, entry);
+    check(!found, "write shared: the entry was not written I");
+    forget_line(line);
+    quiesce("write shared");
+
+    // Owned, full line from a caching port outside the domain: the dirty copy is
+    // invalidated and the new line written whole
+    line = make_line(19, 'hb03);
+    own(3, line);
+    quiesce("write owned setup");
+    cfg.domain[5] = 1'b0;
+    seen = snoops_seen;
+    run_write(5, OP_WRITE_FULL, line, full, "write owned");
+    cfg.domain[5] = 1'b1;
+    check(snoops_seen[3] == seen[3] + 1 && snoops_seen[5] == seen[5],
+          "write owned: not the owner alone snooped");
+    check(state_of(3, line) == ST_I, "write owned: the owner kept its copy");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)) && mem_read(line, 1) == make_data(
+          line, 1, gold_of(line)), "write owned: memory does not hold the written line");
+    quiesce("write owned");
+
+    // Lost: the owner of a corrupted entry is found by the broadcast
+    line = make_line(19, 'hb04);
+    own(2, line);
+    quiesce("write lost setup");
+    begin
+      int way;
+      find_way(line, way);
+      check(way >= 0, "write lost: no entry to corrupt");
+      inject_ue(set_of(line), way_t'(way));
+    end
+    seen = snoops_seen;
+    run_write(6, OP_WRITE_FULL, line, full, "write lost");
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      check(snoops_seen[port] == seen[port] + 1, $sformatf(
+            "write lost: port %0d not snooped once", port));
+    end
+    check(state_of(2, line) == ST_I, "write lost: the owner kept its copy");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)), "write lost: memory is stale");
+    quiesce("write lost");
+  endtask
+
+  // Partial write over a dirty owner: the write data is merged over the dirty line
+  task automatic test_write_merge();
+    line_addr_t line;
+    byte_en_t partial[2];
+    int unsigned dirty_version;
+    int unsigned writes;
+    line = make_line(19, 'hb10);
+    partial[0] = 32'hff00_0001;
+    partial[1] = 32'h0000_0000;
+    own(2, line);
+    quiesce("merge setup");
+    dirty_version = gold_of(line);
+    writes = count_of(mem_writes, line);
+    run_write(7, OP_WRITE_PARTIAL, line, partial, "merge");
+    check(count_of(mem_writes, line) == writes + 1, "merge: not one memory write");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(make_data(line, beat[0], dirty_version),
+            make_data(line, beat[0], gold_of(line)), partial[beat]), $sformatf(
+            "merge: beat %0d is not the write merged over the dirty line", beat));
+    end
+    forget_line(line);
+    quiesce("merge");
+  endtask
+
+  // ATOMICS
+  task automatic run_amo(int port, line_addr_t line, logic [5:0] offset, logic [2:0] size,
+                         amo_e amo, string what);
+    int unsigned txn;
+    txn = issue_amo(port, line, offset, size, amo);
+    while (txns[port][txn].valid) @(posedge clk);
+    check(txns[port][txn].got_data && txns[port][txn].data_cycle < txns[port][txn].go_cycle,
+          $sformatf("%s: GO before the old line", what));
+    check(comp_cycle[port_key(port, line)] > last_b_cycle[key_t'(line)], $sformatf(
+          "%s: COMP before the write response", what));
+  endtask
+
+  // Atomics whose result is taken from the operand alone
+  task automatic test_atomic_swap();
+    line_addr_t line;
+    data_t old[2];
+    line = make_line(22, 'hc00);
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    run_amo(6, line, 6'd40, 3'd3, AMO_SWAP, "swap none");
+    check(mem_read(line, 0) == old[0], "swap none: the other beat changed");
+    check(mem_read(line, 1) == amo_result(old[1], 6'd40, 3'd3, AMO_SWAP),
+          "swap none: memory does not hold the operand");
+    forget_line(line);
+    quiesce("swap none");
+  endtask
+
+  // Atomics that need the old value: none, owned dirty, and two on one line
+  task automatic test_atomic_alu();
+    line_addr_t line;
+    data_t old[2];
+    int unsigned seen[NUM_CPORTS];
+    int unsigned txn0;
+    int unsigned txn1;
+
+    line = make_line(23, 'hc01);
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    run_amo(7, line, 6'd8, 3'd3, AMO_ADD, "add none");
+    check(mem_read(line, 0) == amo_result(old[0], 6'd8, 3'd3, AMO_ADD) && mem_read(line, 1) == old[
+          1], "add none: memory does not hold old + operand");
+    forget_line(line);
+
+    line = make_line(23, 'hc02);
+    own(2, line);
+    quiesce("atomic owned setup");
+    old[0] = make_data(line, 0, gold_of(line));
+    old[1] = make_data(line, 1, gold_of(line));
+    seen = snoops_seen;
+    run_amo(0, line, 6'd36, 3'd2, AMO_MAXU, "maxu owned");
+    check(snoops_seen[2] == seen[2] + 1, "maxu owned: the owner was not snooped");
+    check(state_of(2, line) == ST_I, "maxu owned: the owner kept its copy");
+    check(mem_read(line, 0) == old[0] && mem_read(line, 1) == amo_result(old[1], 6'd36, 3'd2,
+          AMO_MAXU), "maxu owned: memory is not the dirty line with the result");
+    forget_line(line);
+    quiesce("atomic owned");
+
+    line = make_line(23, 'hc03);
+    old[0] = mem_read(line, 0);
+    forget_line(line);
+    txn0 = issue_amo(6, line, 6'd0, 3'd3, AMO_ADD);
+    txn1 = issue_amo(7, line, 6'd0, 3'd3, AMO_ADD);
+    while (txns[6][txn0].valid || txns[7][txn1].valid) @(posedge clk);
+    check(mem_read(line, 0) == amo_result(amo_result(old[0], 6'd0, 3'd3, AMO_ADD), 6'd0, 3'd3,
+          AMO_ADD), "two atomics: the second did not see the first");
+    forget_line(line);
+    quiesce("two atomics");
+  endtask
+
+  // MAINTENANCE
+  task automatic test_maintenance();
+    line_addr_t line;
+    int unsigned seen[NUM_CPORTS];
+    int unsigned writes;
+    int unsigned txn;
+    bit found;
+    sf_entry_t entry;
+
+    // Clean shared of a dirty MESI owner from an I/O port: the owner keeps a clean copy
+    line = make_line(24, 'hd00);
+    own(0, line);
+    quiesce("clean shared setup");
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    hold_snoops[0] = 1;
+    txn = issue(6, OP_CLEAN_SHARED, line);
+    wait_cycles(40);
+    check(txns[6][txn].valid, "clean shared: COMP before the owner answered");
+    hold_snoops[0] = 0;
+    while (txns[6][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen[0] + 1, "clean shared: the owner was not snooped");
+    check(count_of(mem_writes, line) == writes + 1, "clean shared: dirty data not written");
+    check(comp_cycle[port_key(6, line)] > last_b_cycle[key_t'(line)],
+          "clean shared: COMP before the write response");
+    check(state_of(0, line) == ST_UC, "clean shared: the owner did not keep a clean copy");
+    entry_of(line, found, entry);
+    check(found && entry.presence == cport_vec_t'(1), "clean shared: the entry changed");
+    quiesce("clean shared");
+
+    // Clean invalid of a dirty MEI owner from a caching port
+    line = make_line(24, 'hd01);
+    own(2, line);
+    quiesce("clean invalid setup");
+    writes = count_of(mem_writes, line);
+    run(1, OP_CLEAN_INVALID, line);
+    check(state_of(2, line) == ST_I, "clean invalid: the owner kept its copy");
+    check(count_of(mem_writes, line) == writes + 1, "clean invalid: dirty data not written");
+    check(comp_cycle[port_key(1, line)] > last_b_cycle[key_t'(line)],
+          "clean invalid: COMP before the write response");
+    entry_of(line, found, entry);
+    check(!found, "clean invalid: the entry was not written I");
+    quiesce("clean invalid");
+
+    // Make invalid of two sharers from an I/O port: nothing reaches memory
+    line = make_line(24, 'hd02);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    quiesce("make invalid setup");
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    run(7, OP_MAKE_INVALID, line);
+    check(snoops_seen[0] == seen[0] + 1 && snoops_seen[1] == seen[1] + 1,
+          "make invalid: the sharers were not snooped");
+    check(state_of(0, line) == ST_I && state_of(1, line) == ST_I,
+          "make invalid: a sharer kept its copy");
+    check(count_of(mem_writes, line) == writes, "make invalid: memory was written");
+    entry_of(line, found, entry);
+    check(!found, "make invalid: the entry was not written I");
+    quiesce("make invalid");
+
+    // None, from a caching port outside the domain
+    line = make_line(24, 'hd03);
+    cfg.domain[3] = 1'b0;
+    seen = snoops_seen;
+    run(3, OP_CLEAN_SHARED, line);
+    run(3, OP_CLEAN_INVALID, line);
+    run(3, OP_MAKE_INVALID, line);
+    cfg.domain[3] = 1'b1;
+    check(snoops_seen == seen, "maintenance none: snooped");
+    check(count_of(mem_writes, line) == 0 && count_of(mem_reads, line) == 0,
+          "maintenance none: memory accessed");
+    quiesce("maintenance none");
+
+    // Lost: clean invalid broadcasts and writes the dirty copy it finds
+    line = make_line(24, 'hd04);
+    own(4, line);
+    quiesce("clean invalid lost setup");
+    begin
+      int way;
+      find_way(line, way);
+      inject_ue(set_of(line), way_t'(way));
+    end
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    run(6, OP_CLEAN_INVALID, line);
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      check(snoops_seen[port] == seen[port] + 1, $sformatf(
+            "clean invalid lost: port %0d not snooped once", port));
+    end
+    check(state_of(4, line) == ST_I && count_of(mem_writes, line) == writes + 1,
+          "clean invalid lost: the dirty copy was not taken and written");
+    quiesce("clean invalid lost");
+  endtask
+
+  // READ_ONCE from the line's own dirty owner snoops the owner itself
+  task automatic test_read_once_self();
+    line_addr_t line;
+    int unsigned seen;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned txn;
+    line = make_line(25, 'he00);
+    own(0, line);
+    quiesce("self read once setup");
+    check(state_of(0, line) == ST_UD, "self read once: the owner is not dirty");
+    seen = snoops_seen[0];
+    reads = count_of(mem_reads, line);
+    writes = count_of(mem_writes, line);
+    txn = issue(0, OP_READ_ONCE, line);
+    while (txns[0][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen + 1, "self read once: the requester was not snooped");
+    check(txns[0][txn].data_ok && txns[0][txn].state == ST_I,
+          "self read once: not the latest data with grant I");
+    quiesce("self read once");
+    check(count_of(mem_reads, line) == reads, "self read once: memory read though data came");
+    check(count_of(mem_writes, line) == writes + 1, "self read once: dirty data not written");
+    check(state_of(0, line) == ST_UC, "self read once: the owner's copy not left clean");
+  endtask
+
+  // EXIT ERRORS
+  task automatic test_exit_errors();
+    line_addr_t line;
+    bit found;
+    sf_entry_t entry;
+    int unsigned seen;
+
+    // A loud port leaves the domain still holding a line
+    line = make_line(26, 'hf00);
+    own(3, line);
+    quiesce("exit error setup");
+    cfg.domain[3] = 1'b0;
+    set_state(3, line, ST_I, 0);
+    gold[key_t'(line)] = data_version(mem_read(line, 0));
+    exerrs.delete();
+    run(1, OP_READ_SHARED, line);
+    check(exerrs.size() == 1, $sformatf("exit error: %0d reports, expected 1", exerrs.size()));
+    if (exerrs.size() == 1) begin
+      check(exerrs[0].line == line && exerrs[0].count[3] == 1 && exerrs[0].count[1] == 0,
+            "exit error: wrong line or count");
+    end
+    entry_of(line, found, entry);
+    check(found && !entry.presence[3] && entry.presence[1], "exit error: the bit was not dropped");
+    quiesce("exit error");
+
+    // A silent port leaves its bit without an error
+    line = make_line(26, 'hf01);
+    cfg.policy[3].silent_evict = 1'b1;
+    cfg.domain[3] = 1'b1;
+    store_pct = 0;
+    run(3, OP_READ_SHARED, line);
+    store_pct = 50;
+    quiesce("silent exit setup");
+    cfg.domain[3] = 1'b0;
+    set_state(3, line, ST_I, 0);
+    exerrs.delete();
+    run(1, OP_READ_UNIQUE, line);
+    check(exerrs.size() == 0, "silent exit: reported as an error");
+    entry_of(line, found, entry);
+    check(found && entry.presence == cport_vec_t'(2), "silent exit: the bit was not dropped");
+    cfg.policy[3].silent_evict = 1'b0;
+    quiesce("silent exit");
+
+    // A victim naming the exited port is reported and never back-invalidated
+    cfg.domain[3] = 1'b1;
+    fill_set(3, 27, 'hf10, NUM_WAYS);
+    quiesce("exit victim setup");
+    cfg.domain[3] = 1'b0;
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      set_state(3, make_line(27, 'hf10 + i), ST_I, 0);
+      gold[key_t'(make_line(27, 'hf10 + i))] = data_version(mem_read(make_line(27, 'hf10 + i), 0));
+    end
+    exerrs.delete();
+    seen = snoops_seen[3];
+    run(0, OP_READ_SHARED, make_line(27, 'hf20));
+    check(exerrs.size() == 1 && exerrs[0].count[3] == 1, "exit victim: not reported once");
+    check(snoops_seen[3] == seen, "exit victim: the exited port was snooped");
+    cfg.domain[3] = 1'b1;
+    quiesce("exit victim");
+  endtask
+
+  // FORCED COMPLETION
+  // The cluster behind a port that loses its link drops everything it had
+  function automatic void link_lost(int port);
+    key_t keys[$];
+    cfg.link_up[port] = 1'b0;
+    cfg.domain[port] = 1'b0;
+    snoop_jobs[port].delete();
+    rsp_queue[port].delete();
+    foreach (cstate[key]) begin
+      if (int'(key >> 40) == port) begin
+        keys.push_back(key);
+      end
+    end
+    foreach (keys[i]) begin
+      line_addr_t line;
+      line = line_addr_t'(keys[i]);
+      if (cstate[keys[i]] == ST_UD) begin
+        gold[key_t'(line)] = data_version(mem_read(line, 0));
+      end
+      cstate.delete(keys[i]);
+      cver.delete(keys[i]);
+    end
+    for (int txn = 0; txn < TXNS; txn++) begin
+      if (txns[port][txn].valid) begin
+        finish_txn(port, txn);
+      end
+    end
+    req_queue[port].delete();
+    retried[port].delete();
+  endfunction
+
+  task automatic wait_not_busy(int port, string what);
+    longint start;
+    start = cycle;
+    while (status.busy[port] && cycle - start < 2000) @(posedge clk);
+    check(!status.busy[port], $sformatf("%s: port %0d still busy", what, port));
+  endtask
+
+  task automatic link_back(int port);
+    wait_not_busy(port, "link back");
+    cfg.link_up[port] = 1'b1;
+    cfg.domain[port] = 1'b1;
+  endtask
+
+  task automatic test_forced_completion();
+    line_addr_t line;
+    int unsigned txn;
+
+    // A snoop the port never answers
+    line = make_line(28, 'h1000);
+    own(2, line);
+    quiesce("forced snoop setup");
+    hold_snoops[2] = 1;
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    wait_cycles(30);
+    check(txns[0][txn].valid && status.busy[2], "forced snoop: the read did not wait on port 2");
+    link_lost(2);
+    while (txns[0][txn].valid) @(posedge clk);
+    hold_snoops[2] = 0;
+    wait_not_busy(2, "forced snoop");
+    quiesce("forced snoop");
+
+    // An acknowledge that never comes
+    line = make_line(28, 'h1001);
+    hold_rsp[1] = 1;
+    txn = issue(1, OP_READ_SHARED, line);
+    while (txns[1][txn].valid) @(posedge clk);
+    wait_cycles(20);
+    check(status.busy[1], "forced acknowledge: port 1 not busy while its acknowledge is due");
+    link_lost(1);
+    hold_rsp[1] = 0;
+    wait_not_busy(1, "forced acknowledge");
+    run(0, OP_READ_SHARED, line);
+    quiesce("forced acknowledge");
+
+    // Write data that never comes
+    line = make_line(28, 'h1002);
+    hold_write[3] = 1;
+    txn = issue(3, OP_WRITE_FULL, line);
+    while (!txns[3][txn].got_go) @(posedge clk);
+    wait_cycles(20);
+    check(status.busy[3], "forced write: port 3 not busy while its write data is due");
+    link_lost(3);
+    release_writes(3, 1);
+    wait_not_busy(3, "forced write");
+    check(count_of(mem_writes, line) == 0, "forced write: cancelled data reached memory");
+    gold.delete(key_t'(line));
+    run(0, OP_READ_SHARED, line);
+    quiesce("forced write");
+
+    link_back(1);
+    link_back(2);
+    link_back(3);
+    expect_tag_errors = 0;
+    tag_errors.delete();
+    // Entries that still name the ports are cleared by lookups as exit errors
+    exerrs.delete();
+  endtask
+
+  // A write beat naming a tracker that waits for snoop data is dropped
+  task automatic test_stray_beats();
+    line_addr_t line;
+    int unsigned txn;
+    htag_t htag;
+    line = make_line(29, 'h1100);
+    own(2, line);
+    quiesce("stray setup");
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_UNIQUE, line);
+    while (snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    push_dat(5, '{kind: DATI_WRITE, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    push_dat(5, '{kind: DATI_WRITE, htag: htag, beat: 1'b1, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "stray beats: the read got the stray data");
+    check(tag_errors.size() == 2, $sformatf("stray beats: %0d tag errors, expected 2",
+                                            tag_errors.size()));
+    expect_tag_errors = 0;
+    quiesce("stray beats");
+  endtask
+
+  // Snoop data from a port that was not snooped, seen only by the beat check
+  task automatic test_stray_port();
+    line_addr_t line;
+    int unsigned txn;
+    htag_t htag;
+    line = make_line(29, 'h1101);
+    own(2, line);
+    quiesce("stray port setup");
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_UNIQUE, line);
+    while (snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      push_dat(4, '{kind: DATI_SNOOP, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                    byte_en: '1, data: '1});
+    end
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "stray port: the read got the stray data");
+    check(tag_errors.size() == 2 && tag_errors[0].port == 4 && tag_errors[0].dat,
+          "stray port: beats from port 4 not reported as data tag errors of port 4");
+    expect_tag_errors = 0;
+    quiesce("stray port");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -1816,6 +2460,20 @@ module tb_slice;
     test_nonalloc_ack();
     test_unshared_read();
     test_tag_errors();
+    test_write_unique();
+    test_atomic_swap();
+    test_maintenance();
+    test_read_once_self();
+    test_exit_errors();
+    test_forced_completion();
+    test_stray_beats();
+
+    // Cases that need the data path's beat check, merge and atomic ALU
+`ifdef IHN_SLICE_DATAPATH_CASES
+    test_write_merge();
+    test_atomic_alu();
+    test_stray_port();
+`endif
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
