@@ -7,6 +7,10 @@ module ihn_snoop_chk
     input logic                        clk,
     input logic                        rst_n,
     input cport_vec_t                  regs_snp_domain,
+    input cport_vec_t                  regs_snp_link_up,
+    input cport_vec_t [   NUM_TRK-1:0] expect_q,
+    input cport_vec_t [   NUM_TRK-1:0] answered_q,
+    input cport_vec_t [   NUM_TRK-1:0] data_ports_q,
     input logic                        dec_snp_valid_s3,
     input snp_req_t                    dec_snp_s3,
     input logic                        trk_snp_req_valid,
@@ -66,6 +70,17 @@ module ihn_snoop_chk
   assert property (snp_trk_done_valid |-> complete[SLOT_W'(snp_trk_done_idx)]);
   a_tag_err :
   assert property (##1 snp_regs_tag_err == $past((rsp_snoop & ~rsp_expected) != '0));
+
+  // FORCED COMPLETION
+  // A port whose link is down is answered for within a cycle, and only a port
+  // that answered can owe data
+  for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_slot
+    a_down_port_answered :
+    assert property (coll_q[slot] && $past(coll_q[slot])
+                     |-> (expect_q[slot] & ~answered_q[slot] & ~$past(regs_snp_link_up)) == '0);
+    a_data_from_answered :
+    assert property (coll_q[slot] |-> (data_ports_q[slot] & ~answered_q[slot]) == '0);
+  end
 
 endmodule
 

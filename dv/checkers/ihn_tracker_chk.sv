@@ -18,6 +18,11 @@ module ihn_tracker_chk
     input logic                     trk_mem_rd_valid,
     input mem_req_t                 trk_mem_rd,
     input logic                     trk_mem_wr_valid,
+    input mem_req_t                 trk_mem_wr,
+    input logic                     trk_dp_wr_cfg_valid,
+    input dp_wr_cfg_t               trk_dp_wr_cfg,
+    input logic                     dp_trk_dat_check_valid,
+    input logic                     trk_dp_dat_ok,
     input logic                     trk_snp_req_valid,
     input logic                     trk_arb_rerun_valid,
     input port_vec_t                flow_push,
@@ -32,6 +37,11 @@ module ihn_tracker_chk
     input creq_t      [NUM_TRK-1:0] entry_req,
     input logic       [NUM_TRK-1:0] entry_active,
     input logic       [NUM_TRK-1:0] entry_own_snp_wait,
+    input logic       [NUM_TRK-1:0] entry_write_open,
+    input logic       [NUM_TRK-1:0] entry_send_open,
+    input logic       [NUM_TRK-1:0] entry_wr_open,
+    input flow_e      [NUM_TRK-1:0] entry_flow,
+    input cport_vec_t [NUM_TRK-1:0] entry_busy,
     input logic       [NUM_TRK-1:0] entry_own_xfer,
     input logic       [NUM_TRK-1:0] entry_vic_xfer,
     input logic       [NUM_TRK-1:0] entry_lb_open_write,
@@ -115,6 +125,36 @@ module ihn_tracker_chk
   // Memory is read only after the snoops that may return data have answered
   a_read_after_snoop :
   assert property (trk_mem_rd_valid |-> !entry_own_snp_wait[SLOT_W'(trk_mem_rd.trk)]);
+
+  // WRITES, ATOMICS AND MAINTENANCE
+  // GO only after every snoop, and for an atomic only after its old line has left
+  a_go_after_snoops :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_GO) |-> !entry_own_snp_wait[rsp_pick]);
+  a_atomic_go_after_send :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_GO) && (entry_flow[rsp_pick] == FLOW_ATOMIC)
+                   |-> !entry_send_open[rsp_pick]);
+  // The write mode leaves with its GO, for the same tracker
+  a_wr_cfg_with_go :
+  assert property (trk_dp_wr_cfg_valid == (rsp_any && (flow_rsp.kind == RSPO_GO)));
+  a_wr_cfg_tracker :
+  assert property (trk_dp_wr_cfg_valid |-> SLOT_W'(trk_dp_wr_cfg.trk) == rsp_pick);
+  a_wr_cfg_mode :
+  assert property (trk_dp_wr_cfg_valid |-> (trk_dp_wr_cfg.mode == DPW_ATOMIC)
+                   == (entry_flow[rsp_pick] == FLOW_ATOMIC));
+  // No memory write while write data is still due, so both beats are in first
+  a_write_after_beats :
+  assert property (trk_mem_wr_valid |-> !entry_write_open[SLOT_W'(trk_mem_wr.trk)]);
+  // COMP only once the last memory write has its response
+  a_comp_after_write :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_COMP) |-> !entry_wr_open[rsp_pick]);
+  // Write data still due keeps a caching requester busy
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_busy
+    a_write_busy :
+    assert property (entry_write_open[trk] && (entry_req[trk].src < port_idx_t'(NUM_CPORTS))
+                     |-> entry_busy[trk][entry_req[trk].src]);
+  end
+  a_dat_ok_offered :
+  assert property (trk_dp_dat_ok |-> dp_trk_dat_check_valid);
 
   // QUEUES
   a_flow_rsp_room :

@@ -142,6 +142,9 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_own_snp_wait;
   logic       [NUM_TRK-1:0]      entry_go_wait;
   logic       [NUM_TRK-1:0]      entry_write_open;
+  logic       [NUM_TRK-1:0]      entry_send_open;
+  logic       [NUM_TRK-1:0]      entry_wr_open;
+  flow_e      [NUM_TRK-1:0]      entry_flow;
   logic       [NUM_TRK-1:0]      entry_own_xfer;
   logic       [NUM_TRK-1:0]      entry_vic_xfer;
   logic       [NUM_TRK-1:0]      entry_pending;
@@ -648,6 +651,9 @@ module ihn_tracker
         .own_snp_wait       (entry_own_snp_wait[trk]),
         .go_wait            (entry_go_wait[trk]),
         .write_open         (entry_write_open[trk]),
+        .send_open          (entry_send_open[trk]),
+        .wr_open            (entry_wr_open[trk]),
+        .flow               (entry_flow[trk]),
         .own_xfer_open      (entry_own_xfer[trk]),
         .vic_xfer_open      (entry_vic_xfer[trk]),
         .event_pending      (entry_pending[trk]),

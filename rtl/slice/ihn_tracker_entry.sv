@@ -91,6 +91,9 @@ module ihn_tracker_entry
     output logic       own_snp_wait,
     output logic       go_wait,
     output logic       write_open,
+    output logic       send_open,
+    output logic       wr_open,
+    output flow_e      flow,
     output logic       own_xfer_open,
     output logic       vic_xfer_open,
     output logic       event_pending,
@@ -267,6 +270,9 @@ module ihn_tracker_entry
       && !ctl_q.wr_need && !ctl_q.wr_pend;
   assign go_wait = ctl_q.go_need;
   assign write_open = ctl_q.wb_wait;
+  assign send_open = ctl_q.send_need || ctl_q.send_pend;
+  assign wr_open = ctl_q.wr_need || ctl_q.wr_pend;
+  assign flow = ctl_q.flow;
 
   assign rsp_req_valid = (ctl_q.rsp_need && !((ctl_q.rsp_kind == RSPO_GRANT) && ctl_q.snp_pend))
       || go_ready || comp_ready;
