@@ -182,8 +182,60 @@ drains its snoop data before it back-invalidates its victim.
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
 against the expected vector. It hands the tracker a summary (ports that had
-the line, ports that kept it, data, dirty) when the last answer is in. Snoop
-data goes to the tracker's line buffer and is forwarded from there.
+the line, ports that kept it, data, dirty) when the last answer is in, with
+the ports that answered with data. Snoop data goes to the tracker's line
+buffer and is forwarded from there.
+
+Write unique (``FLOW_WRITE``). The decide stage sends SNP_INVALID to the other
+holders, or SNP_UNIQUE for a partial write to an owned or lost line, and
+writes the entry I on a hit. The tracker queues GO once every snoop has
+answered and any snoop data is in the line buffer, and the write mode leaves
+for the data path in the same cycle: merge when dirty snoop data is in the
+buffer, plain otherwise. The memory write starts after both write beats are in
+the buffer, and COMP follows its write response. Dirty snoop data is never
+written on its own here, because the merged line carries it.
+
+Atomic (``FLOW_ATOMIC``). The old line is gathered as for a read (SNP_INVALID
+with a parallel memory read, or SNP_UNIQUE and a read only if no data came)
+and sent to the requester with grant I. GO waits until both beats of that send
+have left, because the data path then computes the new value in place in the
+line buffer. The write mode names the source of the old line (read buffer or
+line buffer) and asks for a full-line write when the old line came dirty from
+a snoop. The memory write, COMP and the release follow as for a write, and
+the line is released only after COMP_ACK as well.
+
+Maintenance (``FLOW_MAINT``). CLEAN_SHARED snoops an owner with SNP_CLEAN and
+writes nothing to the filter. CLEAN_INVALID and MAKE_INVALID snoop every other
+holder with SNP_UNIQUE or SNP_INVALID and write the entry I. Dirty snoop data
+is written to memory, and COMP waits for its write response, or, without a
+write, for the last snoop answer and any clean data beats.
+
+Self-owned read once. A READ_ONCE whose entry is UC or UD and names the
+requester alone among the ports of the domain sends SNP_CLEAN to the requester
+itself, and the read flow then reads memory only if no data came. It is the
+one case where the requester is snooped.
+
+Exit errors on lookups. The decide stage compares every hit entry and every
+victim with the domain. A bit of a port outside the domain whose clean
+evictions reach the filter is counted in the slice status with the line, one
+per entry and port. Every filter write is masked with the domain, so the bit
+is dropped whether or not the port is silent.
+
+Forced completion. When a port's link goes down, the snoop engine marks every
+answer it still expects from that port as received without data. A tracker
+whose snoop data was owed by ports that are all down gives it up, and a read
+or atomic then reads memory. A tracker whose requester is down takes its
+acknowledge as received and its write data as cancelled. A write-back then
+completes without a write, and a write or atomic writes only the dirty snoop
+data already in its buffer. Messages to the port are still sent, and the port
+adapter drops them. ``busy`` covers snoop answers, snoop data owed by a port,
+and write data and acknowledges still due from the requester.
+
+Inbound beat check. Before the data path writes a beat into the line buffer,
+the trackers judge it from its tracker, kind and source port. Snoop data is
+taken only from a port that was snooped and may still owe data, write data
+only from the requester after GO, and at most two beats per transfer. Other
+beats are dropped and reported as tag errors.
 
 Data path and memory interface
 ------------------------------

@@ -282,8 +282,13 @@ outside the coherence domain with no request outstanding and no snoop
 unanswered. If it drops it in the domain, or with work outstanding, the home
 records a protocol error (LINK) and finishes every tracker that waits on the
 port as if the port had answered: a snoop counts as answered without data, a
-comp-ack as received and write data as cancelled. Responses and data for the
-port's own requests are dropped. The port leaves the domain as on an exit,
+comp-ack as received and write data as cancelled. Snoop data that the port
+still owes after an answer with data is given up as well, and a read or an
+atomic that waited for it reads memory instead. A write-back whose data is
+cancelled completes without a memory write. A write unique or an atomic
+whose data is cancelled writes none of its own bytes, but dirty data that a
+snoop already brought into the home is still written to memory. Responses and
+data for the port's own requests are dropped. The port leaves the domain as on an exit,
 and entries that still name it are handled as exit errors. Dirty lines the
 cluster held are lost.
 
@@ -707,7 +712,8 @@ state becomes I when no port is left. If ``r`` is not present (the evict lost
 a race), nothing is written.
 
 Non-caching writes. The requester must not hold the line. GO is sent after
-every snoop has been answered, and COMP after the memory write response.
+every snoop has been answered and, when a snoop answered with data, after both
+beats of that data have arrived. COMP is sent after the memory write response.
 
 .. list-table::
    :header-rows: 1
@@ -792,7 +798,8 @@ because the home never snoops ``r``.
 
 Each maintenance request ends with COMP. A CLEAN_SHARED or CLEAN_INVALID that
 wrote dirty data sends it after the write response, so the data is in memory
-when the requester sees COMP.
+when the requester sees COMP. Without a memory write, COMP follows the last
+snoop answer and both beats of any clean data a snoop returned.
 
 Victims and back-invalidation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

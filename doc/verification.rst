@@ -187,18 +187,25 @@ They are compiled into every test, top level and unit alike.
        a miss the victim, one filter write per transaction, error reports only
        with an operation in s4
    * - ``ihn_decide_chk``
-     - known outputs, snoop targets exclude the requester and stay in the
-       domain, no memory read beside a snoop that may return data, entries
+     - known outputs, snoop targets exclude the requester (but for the
+       self-owned read once, which snoops the requester alone with SNP_CLEAN)
+       and stay in the domain, no memory read beside a snoop that may return data, entries
        written as granted into the hit way or the victim, unique grants
        invalidate every other holder (all of the domain in a lost-set miss),
        shared grants downgrade an owner
    * - ``ihn_tracker_chk``
      - two running flows never own one line, one data transfer into a line
        buffer at a time, grants and sends only after their snoops, memory read
-       only after the snoops that may return data, response queue room
+       only after the snoops that may return data, response queue room, GO
+       only after every snoop and for an atomic only after its old line has
+       left, the write mode with its GO, no memory write while write data is
+       due, COMP only after the last write response, write data due keeps its
+       requester busy, a beat passed only when offered
    * - ``ihn_snoop_chk``
      - one snoop per tracker, targets in the domain, multicast sent whole,
-       queues never overflow, completion after every answer
+       queues never overflow, completion after every answer, a port whose
+       link is down answered for within a cycle, data owed only by a port
+       that answered
    * - ``ihn_datapath_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
        order with nothing between them, stable data while valid waits
@@ -276,11 +283,23 @@ A name with ``(_small)`` runs on both builds.
        crossing a snoop and one winning the race, back-invalidation of a dirty
        MEI victim while a request to it waits, a lost-set upgrade, a lost-set
        broadcast miss in a full set with a dirty victim, refused requests
-       (atomic, write unique, maintenance), a non-allocating read held until
-       its acknowledge, a shared read with no other holder, stray messages.
-       Then random traffic over three sets, one hot set, more requests than
+       (caching requests from an I/O port or from outside the domain), a
+       non-allocating read held until its acknowledge, a shared read with no
+       other holder, stray messages. Write unique on each lookup kind (none
+       from an I/O port, partial with no holder, shared with GO held until
+       the last answer, owned from a port outside the domain, lost), an atomic
+       swap, the three maintenance requests on each lookup kind with COMP
+       after B, the self-owned read once, exit errors on a hit, on a silent
+       port and on a victim, forced completion of a snoop, an acknowledge and
+       write data, and stray write beats. Then random traffic over three sets
+       with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
+   * - ``slice_flows_datapath``
+     - the slice cases that need the data path's merge, atomic ALU and beat
+       check: a partial write merged over a dirty owner, an atomic add with no
+       holder, an atomic on a dirty owner's line, two atomics on one line, and
+       snoop data from a port that was not snooped. Known issue
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
@@ -379,14 +398,14 @@ These tests are planned and have no implementation yet.
   AXI rules at the I/O ports, a partial I/O write to a line dirty in a
   cluster, crossed I/O writes and same-ID I/O reads. They need the I/O bridge
   and the I/O master models.
-* Atomics on 32 and 64 bits on every lookup kind, which need the atomic flow.
-* WRITE_FULL and WRITE_PARTIAL from caching ports, which need the write unique
-  flow.
-* CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
-  flows.
-* The exit sweep and exit errors: presence cleared on exit, an exit with
-  snoops in flight, EXERR for a port whose clean evictions reach the filter
-  and no error for a silent port.
+* Atomics, write unique and the maintenance requests at the top level, with
+  the model predicting their data. They are tested in the slice bench only.
+* The exit sweep and exit errors at the top level: presence cleared on exit,
+  an exit with snoops in flight, EXERR for a port whose clean evictions reach
+  the filter and no error for a silent port. Exit errors found by lookups are
+  tested in the slice bench.
+* Forced completion at the top level, with a cluster that drops its link
+  acknowledge with work outstanding.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -494,7 +513,7 @@ Other make targets
      - in CI
    * - ``test``
      - every seed of every test in ``dv/tests.mk``
-     - in CI, four tests are known issues
+     - in CI, five tests are known issues
    * - ``elab``
      - synthesis lint with chip rules on both builds: no latch,
        combinational loop, undriven or multiply driven net
@@ -547,6 +566,12 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Two attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+* ``slice_flows_datapath`` fails because the data path does not yet merge
+  write data over dirty snoop data, has no atomic ALU, and does not offer
+  inbound beats to the trackers' check. The partial write over a dirty owner
+  loses the owner's other bytes, the atomic add and maxu write the operand
+  instead of the result, and snoop data from a port that was not snooped is
+  taken.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -554,16 +579,13 @@ Features not built yet:
 
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
   and there are no I/O master models.
-* Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
-  refuses them with ERR.
-* Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR.
-* The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
-  built, and the slice refuses them with ERR.
+* The far-atomic ALU and the merge of partial writes over dirty snoop data
+  are not built in the data path. The trackers send the write mode with every
+  GO, and the data path does not read it yet.
 * The exit sweep is not built. Exit only masks the port out of the domain and
   waits for its trackers.
-* The forced completion is not built, so a cluster that drops its link with
-  work outstanding leaves its lines pending.
+* Forced completion is built in the slices (snoop engine and trackers) and
+  tested in the slice bench only.
 * ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
   the bridge and the sweep that feed them are not built.
 * The coverage and formal targets are not built, and ``make synth`` and
@@ -582,10 +604,19 @@ Weaknesses:
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
-  beat can be charged to the wrong port, because data carries no source port.
-* A stray data beat is written into the line buffer it names before it is
-  judged.
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
+  slice status now carries them. Until the data path offers inbound beats to
+  the trackers' check, a stray data beat is judged when it lands, is charged
+  to the port the tracker expects, and is written into the line buffer it
+  names first.
+* While a snoop is outstanding, snoop data is taken from any of its targets,
+  also from one that has already answered without data.
+* A write unique or an atomic whose write data is cancelled by a link loss
+  after one beat was merged over dirty snoop data writes that beat to memory
+  with the snoop data.
+* Data after SNP_INVALID, and other snoop answers out of rule, are used as
+  they come. The slice does not drop such data and records no SNOOPRSP
+  error.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
