@@ -287,19 +287,37 @@ A name with ``(_small)`` runs on both builds.
        non-allocating read held until its acknowledge, a shared read with no
        other holder, stray messages. Write unique on each lookup kind (none
        from an I/O port, partial with no holder, shared with GO held until
-       the last answer, owned from a port outside the domain, lost), an atomic
-       swap, the three maintenance requests on each lookup kind with COMP
-       after B, the self-owned read once, exit errors on a hit, on a silent
-       port and on a victim, forced completion of a snoop, an acknowledge and
-       write data, and stray write beats. Then random traffic over three sets
+       the last answer, owned from a port outside the domain, lost, and a
+       partial write merged over a dirty owner), atomics (swap and add with no
+       holder, maxu on a dirty owner's line with the full-line write, two adds
+       on one line), the three maintenance requests on each lookup kind with
+       COMP after B, the self-owned read once, exit errors on a hit, on a
+       silent port and on a victim, forced completion of a snoop, an
+       acknowledge and write data, stray write beats and snoop data from a
+       port that was not snooped. Then random traffic over three sets
        with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
-   * - ``slice_flows_datapath``
-     - the slice cases that need the data path's merge, atomic ALU and beat
-       check: a partial write merged over a dirty owner, an atomic add with no
-       holder, an atomic on a dirty owner's line, two atomics on one line, and
-       snoop data from a port that was not snooped. Known issue
+   * - ``unit_amo(_small)``
+     - far-atomic ALU against a C model of the atomic table: every operation
+       at both widths, at every legal offset in the beat, with every pair of
+       ten edge values (0, 1, 0x7fffffff, 0x80000000, all ones and their
+       64-bit counterparts among them), then 40,000 random operations streamed
+       one per cycle with a few gaps. The result must come exactly three
+       cycles after its operands
+   * - ``unit_datapath(_small)``
+     - data path against a model of its buffers: plain writes, merges after
+       the snoop data and right behind it (forwarding from every later
+       stage), atomics with the old line in either buffer and with or without
+       the full-line write, refused beats that must change nothing, and line
+       sends from both buffers under outbound backpressure, all checked
+       through the memory write data and strobes and the outbound beats
+   * - ``unit_memif(_small)``
+     - memory interface against an AXI memory model that answers IDs out of
+       order after random delays with 15 % error responses: AW and W in
+       request order with the right line data, up to two writes per tracker,
+       and the line, response and ``WRITE`` flag of every error record,
+       errors on R and B in the same cycle included
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
@@ -513,7 +531,7 @@ Other make targets
      - in CI
    * - ``test``
      - every seed of every test in ``dv/tests.mk``
-     - in CI, five tests are known issues
+     - in CI, four tests are known issues
    * - ``elab``
      - synthesis lint with chip rules on both builds: no latch,
        combinational loop, undriven or multiply driven net
@@ -566,12 +584,6 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Two attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
-* ``slice_flows_datapath`` fails because the data path does not yet merge
-  write data over dirty snoop data, has no atomic ALU, and does not offer
-  inbound beats to the trackers' check. The partial write over a dirty owner
-  loses the owner's other bytes, the atomic add and maxu write the operand
-  instead of the result, and snoop data from a port that was not snooped is
-  taken.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -579,9 +591,6 @@ Features not built yet:
 
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
   and there are no I/O master models.
-* The far-atomic ALU and the merge of partial writes over dirty snoop data
-  are not built in the data path. The trackers send the write mode with every
-  GO, and the data path does not read it yet.
 * The exit sweep is not built. Exit only masks the port out of the domain and
   waits for its trackers.
 * Forced completion is built in the slices (snoop engine and trackers) and
@@ -605,10 +614,7 @@ Weaknesses:
   limits are checked by ``slice_flows``.
 
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
-  slice status now carries them. Until the data path offers inbound beats to
-  the trackers' check, a stray data beat is judged when it lands, is charged
-  to the port the tracker expects, and is written into the line buffer it
-  names first.
+  slice status now carries them.
 * While a snoop is outstanding, snoop data is taken from any of its targets,
   also from one that has already answered without data.
 * A write unique or an atomic whose write data is cancelled by a link loss
@@ -617,6 +623,12 @@ Weaknesses:
 * Data after SNP_INVALID, and other snoop answers out of rule, are used as
   they come. The slice does not drop such data and records no SNOOPRSP
   error.
+* An error on R and one on B in the same cycle record the read only, so
+  ``OVERFLOW`` can miss the second.
+* An atomic takes its old word from the line buffer in stage i1, so a write to
+  the same buffer entry by one of the two beats ahead of it is missed. Only a
+  duplicate beat that the tracker accepts can do that, and the data-path
+  checker asserts that it never happens.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.

@@ -108,15 +108,39 @@ slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
 slice_flows.dut := ihn_slice
 
-# The slice cases that need the data path's beat check, merge and atomic ALU
-TESTS += slice_flows_datapath
-slice_flows_datapath.build := large
-slice_flows_datapath.top := tb_slice
-slice_flows_datapath.files := dv/unit/slice/tb_slice.sv
-slice_flows_datapath.seeds := 1
-slice_flows_datapath.defines := IHN_SLICE_DATAPATH_CASES
-slice_flows_datapath.dut := ihn_slice
-slice_flows_datapath.known := yes
+# FAR-ATOMIC ALU
+# Every operation at both widths and every legal offset against a C model of the
+# atomic table, with edge values and random operands streamed one per cycle.
+TESTS += unit_amo
+unit_amo.build := large
+unit_amo.top := tb_amo_alu
+unit_amo.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo.seeds := 1 2
+unit_amo.dut := ihn_amo_alu
+
+TESTS += unit_amo_small
+unit_amo_small.build := small
+unit_amo_small.top := tb_amo_alu
+unit_amo_small.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo_small.seeds := 1
+unit_amo_small.dut := ihn_amo_alu
+
+# DATA PATH
+# The write modes, beat checks, sends and memory write data of the data path
+# against a model of its buffers, with merges close behind the line they merge over.
+TESTS += unit_datapath
+unit_datapath.build := large
+unit_datapath.top := tb_datapath
+unit_datapath.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath.seeds := 1 2 3
+unit_datapath.dut := ihn_datapath
+
+TESTS += unit_datapath_small
+unit_datapath_small.build := small
+unit_datapath_small.top := tb_datapath
+unit_datapath_small.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath_small.seeds := 1
+unit_datapath_small.dut := ihn_datapath
 
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,

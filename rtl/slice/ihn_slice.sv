@@ -17,7 +17,7 @@ module ihn_slice
     input logic    [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
     input rsp_in_t [NUM_CPORTS-1:0] xbar_slc_rsp,
     input logic                     xbar_slc_dat_valid,
-    input dat_in_t                  xbar_slc_dat,
+    input slc_dat_t                 xbar_slc_dat,
 
     // Outbound snoops, responses and data
     output logic  [NUM_CPORTS-1:0] slc_xbar_snp_valid,
@@ -147,6 +147,11 @@ module ihn_slice
   byte_en_t      dp_mem_wdata_strb;
   logic          dp_trk_dat_valid;
   dp_dat_event_t dp_trk_dat;
+  logic          dp_trk_dat_check_valid;
+  dp_dat_check_t dp_trk_dat_check;
+  logic          trk_dp_dat_ok;
+  logic          trk_dp_wr_cfg_valid;
+  dp_wr_cfg_t    trk_dp_wr_cfg;
   logic          trk_dp_send_valid;
   dp_send_t      trk_dp_send;
   port_vec_t     dp_trk_send_ready;
@@ -157,6 +162,7 @@ module ihn_slice
   addr_t         mem_regs_err_addr;
   logic          mem_regs_read;
   logic          mem_regs_write;
+  logic          mem_regs_err_write;
 
   // STATUS
   cport_vec_t    trk_regs_busy;
@@ -169,12 +175,7 @@ module ihn_slice
   cport_vec_t    snp_regs_err_ports;
   cport_vec_t    snp_trk_data_ports;
 
-  // TRACKER CHECKS AND EXIT ERRORS
-  logic          dp_trk_dat_check_valid;
-  dp_dat_check_t dp_trk_dat_check;
-  logic          trk_dp_dat_ok;
-  logic          trk_dp_wr_cfg_valid;
-  dp_wr_cfg_t    trk_dp_wr_cfg;
+  // EXIT ERRORS
   logic          dec_regs_exerr;
   line_addr_t    dec_regs_exerr_line;
   tag_opcode_t   trk_regs_tag_err_opcode;
@@ -383,8 +384,13 @@ module ihn_slice
       .rst_n                 (rst_n),
       .xbar_slc_dat_valid    (xbar_slc_dat_valid),
       .xbar_slc_dat          (xbar_slc_dat),
+      .dp_trk_dat_check_valid(dp_trk_dat_check_valid),
+      .dp_trk_dat_check      (dp_trk_dat_check),
+      .trk_dp_dat_ok         (trk_dp_dat_ok),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg         (trk_dp_wr_cfg),
       .mem_dp_rd_valid       (mem_dp_rd_valid),
       .mem_dp_rd_trk         (mem_dp_rd_trk),
       .mem_dp_rd_beat        (mem_dp_rd_beat),
@@ -450,23 +456,10 @@ module ihn_slice
       .mem_regs_err_resp     (mem_regs_err_resp),
       .mem_regs_err_addr     (mem_regs_err_addr),
       .mem_regs_read         (mem_regs_read),
-      .mem_regs_write        (mem_regs_write)
+      .mem_regs_write        (mem_regs_write),
+      .mem_regs_err_write    (mem_regs_err_write)
   );
 
-  // DATA PATH STAND-IN
-  // The data path does not yet offer inbound beats for checking, nor take write
-  // modes, so the trackers judge beats when they land.
-  // verilator lint_off UNUSEDSIGNAL
-  logic       dat_ok_unused;
-  logic       wr_cfg_valid_unused;
-  dp_wr_cfg_t wr_cfg_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign dp_trk_dat_check_valid = 1'b0;
-  assign dp_trk_dat_check = '0;
-  assign dat_ok_unused = trk_dp_dat_ok;
-  assign wr_cfg_valid_unused = trk_dp_wr_cfg_valid;
-  assign wr_cfg_unused = trk_dp_wr_cfg;
 
   // STATUS TO THE REGISTER BLOCK
   always_comb begin
@@ -487,6 +480,7 @@ module ihn_slice
     slc_regs_status.mem_err = mem_regs_err;
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
+    slc_regs_status.mem_err_write = mem_regs_err_write;
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;

@@ -428,35 +428,19 @@ module ihn_tracker
   assign trk_dp_dat_ok = check_ok;
 
   // INBOUND DATA BEATS
-  // Beats that passed the check are gated again here, so a beat the data path
-  // could not drop never moves a flow it does not belong to.
+  // Beats that passed the check are gated again when they land, because a link
+  // loss may close their transfer in between.
   trk_slot_t dat_slot;
   logic dat_in_range;
   logic dat_ok;
-  logic dat_bad;
 
   assign dat_slot = trk_slot(dp_trk_dat.trk);
   assign dat_in_range = (int'(dp_trk_dat.trk) < NUM_TRK);
   assign dat_ok = dp_trk_dat_valid && dat_in_range && !entry_lb_beats[dat_slot][dp_trk_dat.beat]
       && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[dat_slot]
                                           : entry_lb_open_write[dat_slot]);
-  assign dat_bad = dp_trk_dat_valid && !dat_ok;
-
-  // Once the data path offers its beats for checking, every error is reported
-  // by the check, and a beat dropped here is one the check passed.
-  logic checks_offered_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checks_offered_q <= 1'b0;
-    end else if (dp_trk_dat_check_valid) begin
-      checks_offered_q <= 1'b1;
-    end
-  end
 
   // TAG ERRORS
-  // A beat offered to the check names its port. A beat the check never saw is
-  // judged when it lands, with the port the tracker expects it from.
   always_comb begin
     trk_regs_tag_err = 1'b0;
     trk_regs_tag_err_port = '0;
@@ -464,14 +448,6 @@ module ihn_tracker
     trk_regs_tag_err_htag = '0;
     trk_regs_tag_err_opcode = '0;
     trk_regs_tag_err_ports = '0;
-    if (dat_bad && !checks_offered_q) begin
-      trk_regs_tag_err = 1'b1;
-      trk_regs_tag_err_port = dat_in_range ? entry_req[dat_slot].src : '0;
-      trk_regs_tag_err_dat = 1'b1;
-      trk_regs_tag_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat.trk};
-      trk_regs_tag_err_opcode = 4'(dp_trk_dat.kind);
-      trk_regs_tag_err_ports[PORT_SEL_W'(trk_regs_tag_err_port)] = 1'b1;
-    end
     if (check_bad) begin
       trk_regs_tag_err = 1'b1;
       trk_regs_tag_err_port = dp_trk_dat_check.src;

@@ -567,6 +567,7 @@ module ihn_tracker_entry
       ctl_d.vic_snp_pend = 1'b1;
       ctl_d.lb_vic = 1'b1;
       ctl_d.lb_beats = '0;
+      ctl_d.lb_claims = '0;
       ctl_d.lb_dirty = 1'b0;
       ctl_d.lb_cancel = 1'b0;
     end

@@ -30,6 +30,7 @@ module tb_slice;
   rsp_in_t      [NUM_CPORTS-1:0] rsp_in;
   logic                          dat_in_valid;
   dat_in_t                       dat_in;
+  slc_dat_t                      dat_in_beat;
   logic         [NUM_CPORTS-1:0] snp_valid;
   csnp_t        [NUM_CPORTS-1:0] snp;
   logic         [NUM_CPORTS-1:0] snp_ready;
@@ -73,7 +74,7 @@ module tb_slice;
       .xbar_slc_rsp_valid   (rsp_in_valid),
       .xbar_slc_rsp         (rsp_in),
       .xbar_slc_dat_valid   (dat_in_valid),
-      .xbar_slc_dat         (dat_in),
+      .xbar_slc_dat         (dat_in_beat),
       .slc_xbar_snp_valid   (snp_valid),
       .slc_xbar_snp         (snp),
       .xbar_slc_snp_ready   (snp_ready),
@@ -849,6 +850,11 @@ module tb_slice;
     end
   endfunction
 
+  // Every beat names the port that sent it
+  port_idx_t dat_in_src = '0;
+
+  assign dat_in_beat = '{src: dat_in_src, msg: dat_in};
+
   // CYCLE LOOP
   // Inputs are driven at the falling edge, and the handshakes are read one step
   // later, when the slice's combinational outputs have settled.
@@ -894,6 +900,7 @@ module tb_slice;
     end
     dat_in_valid = dat_queue.size() > 0;
     dat_in = dat_in_valid ? dat_queue[0] : '0;
+    dat_in_src = dat_in_valid ? port_idx_t'(dat_src_queue[0]) : '0;
 
     // Outbound readiness
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1662,7 +1669,7 @@ module tb_slice;
     wait_cycles(4);
     push_dat(3, '{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
                   byte_en: '1, data: '0});
-    wait_cycles(4);
+    wait_cycles(8);  // a data beat takes five cycles through the data path
     expect_tag_errors = 0;
     check(tag_errors.size() == 3, $sformatf(
           "tag errors: %0d reported, expected 3", tag_errors.size()));
@@ -2468,12 +2475,9 @@ module tb_slice;
     test_forced_completion();
     test_stray_beats();
 
-    // Cases that need the data path's beat check, merge and atomic ALU
-`ifdef IHN_SLICE_DATAPATH_CASES
     test_write_merge();
     test_atomic_alu();
     test_stray_port();
-`endif
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
