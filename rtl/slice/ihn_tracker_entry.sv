@@ -38,9 +38,9 @@ module ihn_tracker_entry
     // Snoops
     input  logic         snp_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  snp_summary_t snp_done,             // the flows need only the data flag
+    input  snp_summary_t snp_done,        // the flows need only the data flag
     // verilator lint_on UNUSEDSIGNAL
-    input  cport_vec_t   snp_done_data_ports,
+    input  cport_vec_t   snp_done_ports,
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -372,7 +372,7 @@ module ihn_tracker_entry
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_claims = '0;
-      ctl_d.wr_need = 1'b0;
+      ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
       ctl_d.lb_vic = start.vic_snp_sent;
@@ -431,7 +431,7 @@ module ihn_tracker_entry
 
     // Snoop answers, taken after the start so an empty snoop may finish at once
     if (snp_done_valid) begin
-      ctl_d.data_ports = snp_done_data_ports;
+      ctl_d.data_ports = snp_done_ports;
       if (ctl_d.vic_snp_pend) begin
         ctl_d.vic_snp_pend = 1'b0;
         ctl_d.vic_data = snp_done.data;
