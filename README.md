@@ -71,9 +71,13 @@ Built and running end to end, from the port adapters to the AXI memory models:
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
 
-Not built yet: the I/O bridges (their ports hold ready low), write unique,
-atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
-the known-issues list.
+Built in the slices and tested in the slice bench only: write unique (full
+and partial, merged over dirty snoop data), far atomics, the maintenance
+requests, the self-owned read once, exit errors found by lookups and forced
+completion when a link goes down.
+
+Not built yet: the I/O bridges (their ports hold ready low) and the exit sweep.
+`doc/verification.rst` keeps the known-issues list.
 
 ## Running
 
