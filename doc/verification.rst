@@ -224,8 +224,7 @@ They are compiled into every test, top level and unit alike.
      - known outputs, snoop targets exclude the requester (but for the
        self-owned read once, which snoops the requester alone with SNP_CLEAN)
        and stay in the domain, no memory read beside a snoop that may return
-       data, entries
-       written as granted into the hit way or the victim, unique grants
+       data, entries written as granted into the hit way or the victim, unique grants
        invalidate every other holder (all of the domain in a lost-set miss),
        shared grants downgrade an owner
    * - ``ihn_tracker_chk``
