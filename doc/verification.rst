@@ -246,18 +246,25 @@ They are compiled into every test, top level and unit alike.
        a miss the victim, one filter write per transaction, error reports only
        with an operation in s4
    * - ``ihn_decide_chk``
-     - known outputs, snoop targets exclude the requester and stay in the
-       domain, no memory read beside a snoop that may return data, entries
-       written as granted into the hit way or the victim, unique grants
+     - known outputs, snoop targets exclude the requester (but for the
+       self-owned read once, which snoops the requester alone with SNP_CLEAN)
+       and stay in the domain, no memory read beside a snoop that may return
+       data, entries written as granted into the hit way or the victim, unique grants
        invalidate every other holder (all of the domain in a lost-set miss),
        shared grants downgrade an owner
    * - ``ihn_tracker_chk``
      - two running flows never own one line, one data transfer into a line
        buffer at a time, grants and sends only after their snoops, memory read
-       only after the snoops that may return data, response queue room
+       only after the snoops that may return data, response queue room, GO
+       only after every snoop and for an atomic only after its old line has
+       left, the write mode with its GO, no memory write while write data is
+       due, COMP only after the last write response, write data due keeps its
+       requester busy, a beat passed only when offered
    * - ``ihn_snoop_chk``
      - one snoop per tracker, targets in the domain, multicast sent whole,
-       queues never overflow, completion after every answer
+       queues never overflow, completion after every answer, a port whose
+       link is down answered for within a cycle, data owed only by a port
+       that answered
    * - ``ihn_datapath_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
        order with nothing between them, stable data while valid waits
@@ -352,9 +359,19 @@ A name with ``(_small)`` runs on both builds.
        crossing a snoop and one winning the race, back-invalidation of a dirty
        MEI victim while a request to it waits, a lost-set upgrade, a lost-set
        broadcast miss in a full set with a dirty victim, refused requests
-       (atomic, write unique, maintenance), a non-allocating read held until
-       its acknowledge, a shared read with no other holder, stray messages.
-       Then random traffic over three sets, one hot set, more requests than
+       (caching requests from an I/O port or from outside the domain), a
+       non-allocating read held until its acknowledge, a shared read with no
+       other holder, stray messages. Write unique on each lookup kind (none
+       from an I/O port, partial with no holder, shared with GO held until
+       the last answer, owned from a port outside the domain, lost, and a
+       partial write merged over a dirty owner), atomics (swap and add with no
+       holder, maxu on a dirty owner's line with the full-line write, two adds
+       on one line), the three maintenance requests on each lookup kind with
+       COMP after B, the self-owned read once, exit errors on a hit, on a
+       silent port and on a victim, forced completion of a snoop, an
+       acknowledge and write data, stray write beats and snoop data from a
+       port that was not snooped. Then random traffic over three sets
+       with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
    * - ``unit_amo(_small)``
@@ -560,6 +577,14 @@ These tests are planned and have no implementation yet.
 * The directed test of the model counterexample F1 (a write-back whose data
   was sent, an I/O write and a lost set), which needs the I/O write at the top
   level.
+* Atomics, write unique and the maintenance requests at the top level, with
+  the model predicting their data. They are tested in the slice bench only.
+* The exit sweep and exit errors at the top level: presence cleared on exit,
+  an exit with snoops in flight, EXERR for a port whose clean evictions reach
+  the filter and no error for a silent port. Exit errors found by lookups are
+  tested in the slice bench.
+* Forced completion at the top level, with a cluster that drops its link
+  acknowledge with work outstanding.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -762,6 +787,12 @@ Features not built yet:
   naming an exited port do not report them yet.
 * The forced completion is not built, so a cluster that drops its link with
   work outstanding leaves its lines pending.
+* The exit sweep is not built. Exit only masks the port out of the domain and
+  waits for its trackers.
+* Forced completion is built in the slices (snoop engine and trackers) and
+  tested in the slice bench only.
+* ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
+  the bridge and the sweep that feed them are not built.
 * The coverage and formal targets are not built, and ``make synth`` and
   ``make pnr`` are not written.
 
@@ -816,6 +847,18 @@ Weaknesses:
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
+  slice status now carries them.
+* While a snoop is outstanding, snoop data is taken from any of its targets,
+  also from one that has already answered without data.
+* A write unique or an atomic whose write data is cancelled by a link loss
+  after one beat was merged over dirty snoop data writes that beat to memory
+  with the snoop data.
+* Data after SNP_INVALID, and other snoop answers out of rule, are used as
+  they come. The slice does not drop such data and records no SNOOPRSP
+  error.
+* An error on R and one on B in the same cycle record the read only, so
+  ``OVERFLOW`` can miss the second.
 * An atomic takes its old word from the line buffer in stage i1, so a write to
   the same buffer entry by one of the two beats ahead of it is missed. Only a
   duplicate beat that the tracker accepts can do that, and the data-path

@@ -182,7 +182,7 @@ module ihn_slice
   cport_vec_t    snp_regs_err_ports;
   cport_vec_t    snp_trk_data_ports;
 
-  // TRACKER CHECKS AND EXIT ERRORS
+  // EXIT ERRORS
   logic          dec_regs_exerr;
   line_addr_t    dec_regs_exerr_line;
   tag_opcode_t   trk_regs_tag_err_opcode;
@@ -503,9 +503,6 @@ module ihn_slice
     slc_regs_status.ce_ways = sf_regs_ce_ways;
     slc_regs_status.ue_more = sf_regs_ue_more;
     slc_regs_status.sweep_done = arb_regs_sweep_done;
-    slc_regs_status.exerr = sf_regs_exerr;
-    slc_regs_status.exerr_count = sf_regs_exerr_count;
-    slc_regs_status.exerr_line = sf_regs_exerr_line;
     slc_regs_status.mem_err = mem_regs_err;
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
@@ -516,9 +513,12 @@ module ihn_slice
     slc_regs_status.tag_err_htag = trk_regs_tag_err ? trk_regs_tag_err_htag : snp_regs_err_htag;
     slc_regs_status.tag_err_opcode = trk_regs_tag_err ? trk_regs_tag_err_opcode : 4'(RSPI_SNP_RESP);
     slc_regs_status.tag_err_ports = trk_regs_tag_err_ports | port_vec_t'(snp_regs_err_ports);
-    slc_regs_status.exerr = dec_regs_exerr;
-    slc_regs_status.exerr_count = dec_regs_exerr_count;
-    slc_regs_status.exerr_line = dec_regs_exerr_line;
+    // A sweep in s4 and a lookup in s3 can both find exit errors in one cycle
+    slc_regs_status.exerr = sf_regs_exerr || dec_regs_exerr;
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      slc_regs_status.exerr_count[port] = sf_regs_exerr_count[port] + dec_regs_exerr_count[port];
+    end
+    slc_regs_status.exerr_line = sf_regs_exerr ? sf_regs_exerr_line : dec_regs_exerr_line;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       slc_regs_status.retry_port[port] = arb_trk_rsp_valid && (arb_trk_rsp.kind == RSPO_RETRY)
           && (arb_trk_rsp_port == port_idx_t'(port));

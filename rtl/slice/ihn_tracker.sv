@@ -142,6 +142,9 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_own_snp_wait;
   logic       [NUM_TRK-1:0]      entry_go_wait;
   logic       [NUM_TRK-1:0]      entry_write_open;
+  logic       [NUM_TRK-1:0]      entry_send_open;
+  logic       [NUM_TRK-1:0]      entry_wr_open;
+  flow_e      [NUM_TRK-1:0]      entry_flow;
   logic       [NUM_TRK-1:0]      entry_own_xfer;
   logic       [NUM_TRK-1:0]      entry_vic_xfer;
   logic       [NUM_TRK-1:0]      entry_pending;
@@ -425,35 +428,19 @@ module ihn_tracker
   assign trk_dp_dat_ok = check_ok;
 
   // INBOUND DATA BEATS
-  // Beats that passed the check are gated again here, so a beat the data path
-  // could not drop never moves a flow it does not belong to.
+  // Beats that passed the check are gated again when they land, because a link
+  // loss may close their transfer in between.
   trk_slot_t dat_slot;
   logic dat_in_range;
   logic dat_ok;
-  logic dat_bad;
 
   assign dat_slot = trk_slot(dp_trk_dat.trk);
   assign dat_in_range = (int'(dp_trk_dat.trk) < NUM_TRK);
   assign dat_ok = dp_trk_dat_valid && dat_in_range && !entry_lb_beats[dat_slot][dp_trk_dat.beat]
       && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[dat_slot]
                                           : entry_lb_open_write[dat_slot]);
-  assign dat_bad = dp_trk_dat_valid && !dat_ok;
-
-  // Once the data path offers its beats for checking, every error is reported
-  // by the check, and a beat dropped here is one the check passed.
-  logic checks_offered_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checks_offered_q <= 1'b0;
-    end else if (dp_trk_dat_check_valid) begin
-      checks_offered_q <= 1'b1;
-    end
-  end
 
   // TAG ERRORS
-  // A beat offered to the check names its port. A beat the check never saw is
-  // judged when it lands, with the port the tracker expects it from.
   always_comb begin
     trk_regs_tag_err = 1'b0;
     trk_regs_tag_err_port = '0;
@@ -461,14 +448,6 @@ module ihn_tracker
     trk_regs_tag_err_htag = '0;
     trk_regs_tag_err_opcode = '0;
     trk_regs_tag_err_ports = '0;
-    if (dat_bad && !checks_offered_q) begin
-      trk_regs_tag_err = 1'b1;
-      trk_regs_tag_err_port = dat_in_range ? entry_req[dat_slot].src : '0;
-      trk_regs_tag_err_dat = 1'b1;
-      trk_regs_tag_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat.trk};
-      trk_regs_tag_err_opcode = 4'(dp_trk_dat.kind);
-      trk_regs_tag_err_ports[PORT_SEL_W'(trk_regs_tag_err_port)] = 1'b1;
-    end
     if (check_bad) begin
       trk_regs_tag_err = 1'b1;
       trk_regs_tag_err_port = dp_trk_dat_check.src;
@@ -585,73 +564,76 @@ module ihn_tracker
         .SLICE_ID(SLICE_ID),
         .INDEX   (trk)
     ) u_entry (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .alloc_valid        (arb_trk_alloc_valid && (arb_trk_alloc_idx == trk_idx_t'(trk))),
-        .alloc_req          (arb_trk_alloc_req),
-        .start_valid        (dec_trk_start_s4.valid && (dec_trk_start_s4.trk == trk_idx_t'(trk))),
-        .start              (dec_trk_start_s4),
-        .replay_recheck     (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
-        .wake               (haz_trk_wake[trk]),
-        .inherit_valid      (inherit[trk]),
-        .inherit_way        (released_way_q),
-        .release_valid      (release_any),
-        .release_set        (release_set),
-        .rerun_taken        (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
-        .link_up            (regs_trk_cfg.link_up),
-        .valid              (entry_valid[trk]),
-        .req                (entry_req[trk]),
-        .set                (entry_set[trk]),
-        .rerun_req          (entry_rerun[trk]),
-        .s1_set             (sf_op_s1.set),
-        .locked_ways        (entry_locked[trk]),
-        .lock               (entry_lock[trk]),
-        .lock_way           (entry_lock_way[trk]),
-        .snp_done_valid     (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
-        .snp_done           (snp_trk_done),
-        .snp_done_data_ports(snp_trk_data_ports),
-        .snp_req_valid      (entry_snp[trk]),
-        .snp_req            (entry_snp_req[trk]),
-        .snp_req_taken      (snp_taken && (snp_idx == trk_slot_t'(trk))),
-        .rd_req_valid       (entry_rd[trk]),
-        .rd_taken           (rd_grant[trk]),
-        .rd_done_valid      (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
-        .rd_done_err        (mem_trk_rd_done.err),
-        .wr_req_valid       (entry_wr[trk]),
-        .wr_line            (entry_wr_line[trk]),
-        .wr_taken           (wr_taken && (wr_idx == trk_slot_t'(trk))),
-        .wr_done_valid      (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
-        .dat_valid          (dat_ok && (dat_slot == trk_slot_t'(trk))),
-        .dat                (dp_trk_dat),
-        .lb_open_snoop      (entry_lb_open_snoop[trk]),
-        .lb_open_write      (entry_lb_open_write[trk]),
-        .lb_beats           (entry_lb_beats[trk]),
-        .snoop_due          (entry_snoop_due[trk]),
-        .write_due          (entry_write_due[trk]),
-        .dat_claim          (check_ok && (check_slot == trk_slot_t'(trk))),
-        .wr_cfg             (entry_wr_cfg[trk]),
-        .send_req_valid     (entry_send[trk]),
-        .send_req           (entry_send_req[trk]),
-        .send_taken         (send_grant[trk]),
-        .send_done_valid    (dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
-        .rsp_req_valid      (entry_rsp[trk]),
-        .rsp_req            (entry_rsp_req[trk]),
-        .rsp_taken          (rsp_grant[trk]),
-        .ack_wait           (entry_ack_wait[trk]),
-        .ack_valid          (ack_here),
-        .release_req        (entry_release[trk]),
-        .release_taken      (release_grant[trk]),
-        .vic_done_req       (entry_vic_done[trk]),
-        .vic_done_taken     (vic_grant[trk]),
-        .busy               (entry_busy[trk]),
-        .flow_active        (entry_active[trk]),
-        .own_snp_wait       (entry_own_snp_wait[trk]),
-        .go_wait            (entry_go_wait[trk]),
-        .write_open         (entry_write_open[trk]),
-        .own_xfer_open      (entry_own_xfer[trk]),
-        .vic_xfer_open      (entry_vic_xfer[trk]),
-        .event_pending      (entry_pending[trk]),
-        .grant              (entry_grant[trk])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .alloc_valid    (arb_trk_alloc_valid && (arb_trk_alloc_idx == trk_idx_t'(trk))),
+        .alloc_req      (arb_trk_alloc_req),
+        .start_valid    (dec_trk_start_s4.valid && (dec_trk_start_s4.trk == trk_idx_t'(trk))),
+        .start          (dec_trk_start_s4),
+        .replay_recheck (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
+        .wake           (haz_trk_wake[trk]),
+        .inherit_valid  (inherit[trk]),
+        .inherit_way    (released_way_q),
+        .release_valid  (release_any),
+        .release_set    (release_set),
+        .rerun_taken    (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
+        .link_up        (regs_trk_cfg.link_up),
+        .valid          (entry_valid[trk]),
+        .req            (entry_req[trk]),
+        .set            (entry_set[trk]),
+        .rerun_req      (entry_rerun[trk]),
+        .s1_set         (sf_op_s1.set),
+        .locked_ways    (entry_locked[trk]),
+        .lock           (entry_lock[trk]),
+        .lock_way       (entry_lock_way[trk]),
+        .snp_done_valid (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
+        .snp_done       (snp_trk_done),
+        .snp_done_ports (snp_trk_data_ports),
+        .snp_req_valid  (entry_snp[trk]),
+        .snp_req        (entry_snp_req[trk]),
+        .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),
+        .rd_req_valid   (entry_rd[trk]),
+        .rd_taken       (rd_grant[trk]),
+        .rd_done_valid  (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
+        .rd_done_err    (mem_trk_rd_done.err),
+        .wr_req_valid   (entry_wr[trk]),
+        .wr_line        (entry_wr_line[trk]),
+        .wr_taken       (wr_taken && (wr_idx == trk_slot_t'(trk))),
+        .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
+        .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),
+        .dat            (dp_trk_dat),
+        .lb_open_snoop  (entry_lb_open_snoop[trk]),
+        .lb_open_write  (entry_lb_open_write[trk]),
+        .lb_beats       (entry_lb_beats[trk]),
+        .snoop_due      (entry_snoop_due[trk]),
+        .write_due      (entry_write_due[trk]),
+        .dat_claim      (check_ok && (check_slot == trk_slot_t'(trk))),
+        .wr_cfg         (entry_wr_cfg[trk]),
+        .send_req_valid (entry_send[trk]),
+        .send_req       (entry_send_req[trk]),
+        .send_taken     (send_grant[trk]),
+        .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
+        .rsp_req_valid  (entry_rsp[trk]),
+        .rsp_req        (entry_rsp_req[trk]),
+        .rsp_taken      (rsp_grant[trk]),
+        .ack_wait       (entry_ack_wait[trk]),
+        .ack_valid      (ack_here),
+        .release_req    (entry_release[trk]),
+        .release_taken  (release_grant[trk]),
+        .vic_done_req   (entry_vic_done[trk]),
+        .vic_done_taken (vic_grant[trk]),
+        .busy           (entry_busy[trk]),
+        .flow_active    (entry_active[trk]),
+        .own_snp_wait   (entry_own_snp_wait[trk]),
+        .go_wait        (entry_go_wait[trk]),
+        .write_open     (entry_write_open[trk]),
+        .send_open      (entry_send_open[trk]),
+        .wr_open        (entry_wr_open[trk]),
+        .flow           (entry_flow[trk]),
+        .own_xfer_open  (entry_own_xfer[trk]),
+        .vic_xfer_open  (entry_vic_xfer[trk]),
+        .event_pending  (entry_pending[trk]),
+        .grant          (entry_grant[trk])
     );
   end
 

@@ -38,9 +38,9 @@ module ihn_tracker_entry
     // Snoops
     input  logic         snp_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  snp_summary_t snp_done,             // the flows need only the data flag
+    input  snp_summary_t snp_done,        // the flows need only the data flag
     // verilator lint_on UNUSEDSIGNAL
-    input  cport_vec_t   snp_done_data_ports,
+    input  cport_vec_t   snp_done_ports,
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -91,6 +91,9 @@ module ihn_tracker_entry
     output logic       own_snp_wait,
     output logic       go_wait,
     output logic       write_open,
+    output logic       send_open,
+    output logic       wr_open,
+    output flow_e      flow,
     output logic       own_xfer_open,
     output logic       vic_xfer_open,
     output logic       event_pending,
@@ -267,6 +270,9 @@ module ihn_tracker_entry
       && !ctl_q.wr_need && !ctl_q.wr_pend;
   assign go_wait = ctl_q.go_need;
   assign write_open = ctl_q.wb_wait;
+  assign send_open = ctl_q.send_need || ctl_q.send_pend;
+  assign wr_open = ctl_q.wr_need || ctl_q.wr_pend;
+  assign flow = ctl_q.flow;
 
   assign rsp_req_valid = (ctl_q.rsp_need && !((ctl_q.rsp_kind == RSPO_GRANT) && ctl_q.snp_pend))
       || go_ready || comp_ready;
@@ -366,7 +372,7 @@ module ihn_tracker_entry
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_claims = '0;
-      ctl_d.wr_need = 1'b0;
+      ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
       ctl_d.lb_vic = start.vic_snp_sent;
@@ -425,7 +431,7 @@ module ihn_tracker_entry
 
     // Snoop answers, taken after the start so an empty snoop may finish at once
     if (snp_done_valid) begin
-      ctl_d.data_ports = snp_done_data_ports;
+      ctl_d.data_ports = snp_done_ports;
       if (ctl_d.vic_snp_pend) begin
         ctl_d.vic_snp_pend = 1'b0;
         ctl_d.vic_data = snp_done.data;
@@ -561,6 +567,7 @@ module ihn_tracker_entry
       ctl_d.vic_snp_pend = 1'b1;
       ctl_d.lb_vic = 1'b1;
       ctl_d.lb_beats = '0;
+      ctl_d.lb_claims = '0;
       ctl_d.lb_dirty = 1'b0;
       ctl_d.lb_cancel = 1'b0;
     end
