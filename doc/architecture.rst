@@ -204,6 +204,23 @@ The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order.
 
+Crossbar
+--------
+
+Each port has one request queue per slice, two entries deep, and a request
+enters the queue of the slice that its address hash names. The head of every
+queue is offered to its slice from the cycle after it enters, so a request
+that waits for a busy slice never holds back the same port's requests to the
+other slices. Requests of one port to one slice keep their order, and the
+order between slices is free. The port sees ready when the queue of its
+request's slice has room.
+
+Inbound responses go to the slice named in their home tag through one
+register per port. Inbound data beats are merged per slice in round robin and
+carry the port they came from. Outbound snoops, responses and data of each
+port are merged from the slices in round robin, and the two beats of a line
+from one slice go out back to back.
+
 I/O bridge
 ----------
 
