@@ -346,20 +346,20 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 76.7 % (``tb_top_streaming``)
+     - missed, 78.4 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 101 and 135 cycles on two seeds, so
-       missed (``tb_top_saturation``)
+     - highest class 0 cycles, overall 117 and 127 cycles on two seeds
+       (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
 "Accepted at the slice" is the handshake at the slice's request input. The
 saturation test keeps 32 requests outstanding on each of the six caching
-ports (192 in flight), because the I/O bridges are not built yet. By Little's
+ports (192 in flight), and no I/O port. By Little's
 law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
 requests outstanding, because the mean wait is the excess over 256 divided by
 about 2.1 tracker releases per cycle.

@@ -210,7 +210,8 @@ They are compiled into every test, top level and unit alike.
        every receive buffer slot accounted for, send credits never exceeded
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
-       holds one message at most until taken
+       holds one message at most until taken, two requests at most per port
+       and slice, each offered to its slice while it waits
    * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
      - R, B, line requests and write data stable while waiting, ready low in
        init, RLAST on the burst's own length and R bursts of one ID in AR
@@ -298,7 +299,8 @@ A name with ``(_small)`` runs on both builds.
    * - ``unit_xbar(_small)``
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
-       line, light and heavy random traffic, reset in mid-traffic
+       line, requests that pass one waiting for a slice that takes nothing,
+       light and heavy random traffic, reset in mid-traffic
    * - ``unit_iobridge(_small)``
      - I/O bridge against an AXI master and a model of the slices' line
        request interface with random RETRY and CREDIT, GO, data, COMP and ERR
@@ -471,9 +473,8 @@ stated.
        wait of each request answered in the next 10,000 cycles is taken from
        its first send at the port to its last re-send, and the maximum is
        reported per class
-     - highest class met, overall missed. The highest class waits at most
-       0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2
+     - met. The highest class waits at most 0 cycles on seeds 1 and 2. The
+       overall maximum is 117 cycles on seed 1 and 127 cycles on seed 2
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -482,7 +483,7 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 76.7 %
+     - missed. Seed 1: 78.4 %
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -545,24 +546,20 @@ Failing tests and missed targets:
   not built. After an exit with silent eviction the presence bits of the
   exited port stay set, and the re-entered port is snooped for lines it
   dropped, which the model does not predict.
-* ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
-  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
-  The highest class waits 0 cycles on both seeds. Part of the wait is spent
-  between the port and the crossbar, behind a request for a busy slice, where
-  no slice can see it and aging starts late. Two changes were tried: credit
-  grants now age, which brought seed 1 from 483 to 101, and a per-slice
-  request queue in the crossbar, which was not kept (mixed tails, four times
-  the queue flops).
+* ``tb_top_saturation`` meets the tracker-wait target with little margin on
+  seed 2 (127 cycles against 128). The per-slice request queues of the
+  crossbar brought it there from 135, and seed 1 from 101 to 117.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  76.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
   comp-ack of every data response holds a tracker about 7 cycles longer than
   the budget allowed. With every request in class 3 a trial reached about 81
-  %. Two attempts were made (credit aging, whole-line grants in the crossbar
-  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+  %. Three attempts were made (credit aging, whole-line grants in the crossbar
+  and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
+  queues in the crossbar, 78.4 %), and the miss stands.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -600,8 +597,9 @@ Weaknesses:
 * The directed tests of the model counterexamples F1 to F5 in
   ``doc/models.rst`` are planned and not written. The message model runs a
   single tracker, so it has no concurrent transactions at the home.
-* The crossbar keeps one request queue per port, so a request waiting for a
-  busy slice holds back that port's requests to other slices.
+* The crossbar queues two requests per port and slice. A third request for a
+  busy slice still waits at the port and holds back the requests behind it in
+  the port's own queue.
 * Under sustained overload an aged class may use every tracker except the
   reservation of class 3, so the reservations of classes 1 and 2 stop
   protecting them.

@@ -232,7 +232,6 @@ tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
 tb_top_saturation.seeds := 1 2
 tb_top_saturation.timeout := 1200
-tb_top_saturation.known := yes
 
 TESTS += tb_top_streaming
 tb_top_streaming.build := large

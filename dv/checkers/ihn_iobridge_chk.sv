@@ -53,11 +53,13 @@ module ihn_iobridge_chk
 
   // CROSSBAR LINKS
   a_req_held :
-  assert property (io_xbar_req_valid && !xbar_io_req_ready
-                   |=> io_xbar_req_valid && $stable(io_xbar_req));
+  assert property (io_xbar_req_valid && !xbar_io_req_ready |=> io_xbar_req_valid && $stable(
+      io_xbar_req
+  ));
   a_dat_held :
-  assert property (io_xbar_dat_valid && !xbar_io_dat_ready
-                   |=> io_xbar_dat_valid && $stable(io_xbar_dat));
+  assert property (io_xbar_dat_valid && !xbar_io_dat_ready |=> io_xbar_dat_valid && $stable(
+      io_xbar_dat
+  ));
   a_req_kind :
   assert property (io_xbar_req_valid |-> io_xbar_req.op inside {OP_READ_ONCE, OP_WRITE_FULL,
                                                                  OP_WRITE_PARTIAL});
@@ -71,12 +73,12 @@ module ihn_iobridge_chk
   // ORDER PER ID
   // R beats of one ID finish the bursts of that ID in AR order, RLAST on the
   // burst's own length, and one burst's beats are never interleaved with another's.
-  int unsigned ar_len  [NUM_IDS][$];
+  int unsigned ar_len    [NUM_IDS] [$];
   int unsigned r_count;
   logic        r_open;
   int unsigned r_open_id;
-  int unsigned aw_count[NUM_IDS];
-  int unsigned b_count [NUM_IDS];
+  int unsigned aw_count  [NUM_IDS];
+  int unsigned b_count   [NUM_IDS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,24 +88,21 @@ module ihn_iobridge_chk
         b_count[id]  = 0;
       end
       r_count = 0;
-      r_open = 1'b0;
+      r_open  = 1'b0;
     end else begin
       if (io_hn_ar_valid && hn_io_ar_ready) ar_len[io_hn_ar.id].push_back(io_hn_ar.len);
       if (io_hn_aw_valid && hn_io_aw_ready) aw_count[io_hn_aw.id]++;
       if (hn_io_r_valid && io_hn_r_ready) begin
-        a_r_not_interleaved :
-        assert (!r_open || r_open_id == hn_io_r.id);
-        a_r_outstanding :
-        assert (ar_len[hn_io_r.id].size() != 0);
+        a_r_not_interleaved : assert (!r_open || r_open_id == hn_io_r.id);
+        a_r_outstanding : assert (ar_len[hn_io_r.id].size() != 0);
         if (ar_len[hn_io_r.id].size() != 0) begin
-          a_r_last :
-          assert (hn_io_r.last == (r_count == ar_len[hn_io_r.id][0]));
+          a_r_last : assert (hn_io_r.last == (r_count == ar_len[hn_io_r.id][0]));
         end
         r_open_id = hn_io_r.id;
         if (hn_io_r.last) begin
           if (ar_len[hn_io_r.id].size() != 0) void'(ar_len[hn_io_r.id].pop_front());
           r_count = 0;
-          r_open = 1'b0;
+          r_open  = 1'b0;
         end else begin
           r_count++;
           r_open = 1'b1;
@@ -111,8 +110,7 @@ module ihn_iobridge_chk
       end
       if (hn_io_b_valid && io_hn_b_ready) begin
         b_count[hn_io_b.id]++;
-        a_b_outstanding :
-        assert (b_count[hn_io_b.id] <= aw_count[hn_io_b.id]);
+        a_b_outstanding : assert (b_count[hn_io_b.id] <= aw_count[hn_io_b.id]);
       end
     end
   end

@@ -6,19 +6,19 @@ module ihn_iobridge_rd_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                  dat_valid,
-    input cdat_t                                 dat,
-    input logic                                  rsp_err_valid,
-    input logic       [     RD_SLOT_W-1:0]       rsp_err_slot,
-    input logic       [      RD_SLOTS-1:0]       slot_alloc_q,
-    input logic       [      RD_SLOTS-1:0][1:0]  slot_got_q,
-    input logic                                  r_fire,
-    input logic                                  r_err_q,
-    input logic       [     RD_SLOT_W-1:0]       r_slot_q,
-    input logic                                  stage_valid_q,
-    input logic                                  unused_out_in_ready,
-    input logic                                  split_take,
-    input logic                                  split_hold
+    input logic                       dat_valid,
+    input cdat_t                      dat,
+    input logic                       rsp_err_valid,
+    input logic  [RD_SLOT_W-1:0]      rsp_err_slot,
+    input logic  [ RD_SLOTS-1:0]      slot_alloc_q,
+    input logic  [ RD_SLOTS-1:0][1:0] slot_got_q,
+    input logic                       r_fire,
+    input logic                       r_err_q,
+    input logic  [RD_SLOT_W-1:0]      r_slot_q,
+    input logic                       stage_valid_q,
+    input logic                       unused_out_in_ready,
+    input logic                       split_take,
+    input logic                       split_hold
 );
 
   default clocking @(posedge clk);

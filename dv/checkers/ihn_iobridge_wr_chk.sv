@@ -6,22 +6,22 @@ module ihn_iobridge_wr_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                   issue_take,
-    input logic            [    WR_ENTRY_W-1:0]   issue_head,
-    input logic            [    WR_ENTRIES-1:0]   entry_busy_q,
-    input logic            [    WR_ENTRIES-1:0]   entry_issued_q,
-    input line_addr_t      [    WR_ENTRIES-1:0]   entry_line_q,
-    input logic            [    WR_ENTRIES-1:0][WR_SLOT_W-1:0] entry_slot_q,
-    input logic            [      WR_SLOTS-1:0]   slot_busy_q,
-    input logic                                   rsp_valid,
-    input rsp_out_e                               rsp_kind,
-    input logic            [    WR_ENTRY_W-1:0]   rsp_entry,
-    input logic                                   send_fire,
-    input logic            [    WR_ENTRY_W-1:0]   go_entry,
-    input logic                                   send_stage_valid_q,
-    input logic                                   unused_send_in_ready,
-    input logic                                   close_line,
-    input logic                                   beat_close
+    input logic                                       issue_take,
+    input logic       [WR_ENTRY_W-1:0]                issue_head,
+    input logic       [WR_ENTRIES-1:0]                entry_busy_q,
+    input logic       [WR_ENTRIES-1:0]                entry_issued_q,
+    input line_addr_t [WR_ENTRIES-1:0]                entry_line_q,
+    input logic       [WR_ENTRIES-1:0][WR_SLOT_W-1:0] entry_slot_q,
+    input logic       [  WR_SLOTS-1:0]                slot_busy_q,
+    input logic                                       rsp_valid,
+    input rsp_out_e                                   rsp_kind,
+    input logic       [WR_ENTRY_W-1:0]                rsp_entry,
+    input logic                                       send_fire,
+    input logic       [WR_ENTRY_W-1:0]                go_entry,
+    input logic                                       send_stage_valid_q,
+    input logic                                       unused_send_in_ready,
+    input logic                                       close_line,
+    input logic                                       beat_close
 );
 
   logic two_writes_one_line;

@@ -24,25 +24,25 @@ module ihn_xbar_chk
     input cdat_t [ NUM_PORTS-1:0] xbar_port_dat,
     input logic  [ NUM_PORTS-1:0] port_xbar_dat_ready,
 
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid,
-    input creq_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req,
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready,
-    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
-    input rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
-    input logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
-    input slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat,
-    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
-    input csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
-    input logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid,
-    input crsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp,
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready,
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid,
-    input cdat_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat,
-    input logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid,
+    input creq_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req,
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready,
+    input logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    input rsp_in_t  [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
+    input logic     [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
+    input slc_dat_t [NUM_SLICES-1:0]                 xbar_slc_dat,
+    input logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
+    input csnp_t    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
+    input logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid,
+    input crsp_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp,
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready,
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid,
+    input cdat_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat,
+    input logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
 );
 
-  localparam int unsigned REQ_CAPACITY = 2;
+  localparam int unsigned REQ_CAPACITY = 2;  // per port and slice
 
   default clocking @(posedge clk);
   endclocking
@@ -51,11 +51,9 @@ module ihn_xbar_chk
 
   // REQUESTS
   // One queue per port and slice holds what entered and has not left. A request
-  // leaving for a slice must be the oldest of its port for that slice.
-  creq_t                                       req_model    [NUM_PORTS] [NUM_SLICES][$];
-  int unsigned                                 req_in_count [NUM_PORTS];
-  int unsigned                                 req_out_count[NUM_PORTS];
-  logic        [NUM_PORTS-1:0][NUM_SLICES-1:0] req_to_slice;
+  // leaving for a slice must be the oldest of its port for that slice, and at most
+  // two wait for one slice.
+  creq_t req_model[NUM_PORTS][NUM_SLICES][$];
 
   always @(posedge clk or negedge rst_n) begin
     int target;
@@ -64,14 +62,15 @@ module ihn_xbar_chk
         for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
           req_model[port][slice].delete();
         end
-        req_in_count[port]  = 0;
-        req_out_count[port] = 0;
       end
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          // A waiting request is offered to its slice whatever the port's other slices do
+          if (req_model[port][slice].size() != 0 && !xbar_slc_req_valid[slice][port]) begin
+            $error("request from port %0d to slice %0d waits and is not offered", port, slice);
+          end
           if (xbar_slc_req_valid[slice][port] && slc_xbar_req_ready[slice][port]) begin
-            req_out_count[port]++;
             if (req_model[port][slice].size() == 0) begin
               $error("request from port %0d to slice %0d that never entered", port, slice);
             end else begin
@@ -83,24 +82,16 @@ module ihn_xbar_chk
           end
         end
         if (port_xbar_req_valid[port] && xbar_port_req_ready[port]) begin
-          req_in_count[port]++;
           target = int'(slice_of(line_of(port_xbar_req[port].addr)));
           req_model[port][target].push_back(port_xbar_req[port]);
         end
-        if (req_in_count[port] - req_out_count[port] > REQ_CAPACITY) begin
-          $error("port %0d holds more requests than the crossbar can", port);
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (req_model[port][slice].size() > REQ_CAPACITY) begin
+            $error("port %0d holds more requests for slice %0d than the crossbar can", port, slice);
+          end
         end
       end
     end
-  end
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
-    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-      assign req_to_slice[port][slice] = xbar_slc_req_valid[slice][port];
-    end
-
-    a_one_slice :
-    assert property ($onehot0(req_to_slice[port]));
   end
 
   // INBOUND RESPONSES

@@ -45,7 +45,7 @@ package ihn_io_pkg;
     logic        error;
     beats = 9'(ax.len) + 9'd1;
     span = 14'(ax.len) << ax.size;
-    end_offset = {2'b00, ax.addr[11:0] & ~size_mask(ax.size)[11:0]} + span;
+    end_offset = {2'b00, ax.addr[11:0] & ~size_mask(ax.size) [11:0]} + span;
     error = 1'b0;
     if (ax.size > AXI_SIZE_32B) begin
       error = 1'b1;
@@ -99,9 +99,9 @@ package ihn_io_pkg;
   function automatic byte_en_t beat_lanes(addr_t addr, logic [2:0] size);
     logic [5:0] low;
     logic [5:0] high;
-    byte_en_t   lanes;
-    low = {1'b0, addr[4:0]};
-    high = {1'b0, addr[4:0] & ~size_mask(size)[4:0]} + (6'(1) << size) - 6'd1;
+    byte_en_t lanes;
+    low  = {1'b0, addr[4:0]};
+    high = {1'b0, addr[4:0] & ~size_mask(size) [4:0]} + (6'(1) << size) - 6'd1;
     for (int unsigned lane = 0; lane < BYTE_EN_W; lane++) begin
       lanes[lane] = (6'(lane) >= low) && (6'(lane) <= high);
     end
@@ -111,13 +111,14 @@ package ihn_io_pkg;
   // LINES OF A BURST
   // Lines a burst touches, in the order its beats first reach them.
   function automatic logic [8:0] burst_lines(io_ax_t ax);
-    addr_t      last_addr;
-    logic [9:0] wrap_bytes;
+    addr_t       last_addr;
+    logic  [9:0] wrap_bytes;
     wrap_bytes = 10'(ax.len + 8'd1) << ax.size;
-    last_addr = (ax.addr & ~size_mask(ax.size)) + (addr_t'(ax.len) << ax.size);
+    last_addr  = (ax.addr & ~size_mask(ax.size)) + (addr_t'(ax.len) << ax.size);
     case (ax.burst)
       AXI_BURST_FIXED: return 9'(ax.len) + 9'd1;
-      AXI_BURST_WRAP: return (wrap_bytes > 10'(LINE_BYTES)) ? 9'(wrap_bytes >> LINE_OFFSET_W) : 9'd1;
+      AXI_BURST_WRAP:
+      return (wrap_bytes > 10'(LINE_BYTES)) ? 9'(wrap_bytes >> LINE_OFFSET_W) : 9'd1;
       default: return 9'(line_of(last_addr) - line_of(ax.addr)) + 9'd1;
     endcase
   endfunction

@@ -49,48 +49,48 @@ module ihn_iobridge
   typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
 
   // READ SIDE
-  logic                         rd_req_valid;
-  line_addr_t                   rd_req_line;
-  qos_t                         rd_req_qos;
-  logic       [RD_SLOT_W-1:0]   rd_req_slot;
-  logic                         rd_req_ready;
-  line_addr_t [RD_SLOTS-1:0]    rd_slot_line;
-  qos_t       [RD_SLOTS-1:0]    rd_slot_qos;
-  logic                         rd_rsp_err_valid;
-  logic                         rd_ar_taken;
-  logic                         rd_axi_err;
-  logic       [IO_ID_W-1:0]     rd_axi_err_id;
+  logic                        rd_req_valid;
+  line_addr_t                  rd_req_line;
+  qos_t                        rd_req_qos;
+  logic       [ RD_SLOT_W-1:0] rd_req_slot;
+  logic                        rd_req_ready;
+  line_addr_t [  RD_SLOTS-1:0] rd_slot_line;
+  qos_t       [  RD_SLOTS-1:0] rd_slot_qos;
+  logic                        rd_rsp_err_valid;
+  logic                        rd_ar_taken;
+  logic                        rd_axi_err;
+  logic       [   IO_ID_W-1:0] rd_axi_err_id;
 
   // WRITE SIDE
-  logic                         wr_req_valid;
-  line_addr_t                   wr_req_line;
-  qos_t                         wr_req_qos;
-  op_e                          wr_req_op;
-  logic       [WR_ENTRY_W-1:0]  wr_req_entry;
-  logic                         wr_req_ready;
-  line_addr_t [WR_ENTRIES-1:0]  wr_entry_line;
-  qos_t       [WR_ENTRIES-1:0]  wr_entry_qos;
-  op_e        [WR_ENTRIES-1:0]  wr_entry_op;
-  logic                         wr_rsp_valid;
-  logic                         wr_aw_taken;
-  logic                         wr_axi_err;
-  logic       [IO_ID_W-1:0]     wr_axi_err_id;
-  logic                         wr_err_wait_q;
-  logic       [IO_ID_W-1:0]     wr_err_wait_id_q;
-  logic                         aw_valid;
-  logic                         aw_ready;
+  logic                        wr_req_valid;
+  line_addr_t                  wr_req_line;
+  qos_t                        wr_req_qos;
+  op_e                         wr_req_op;
+  logic       [WR_ENTRY_W-1:0] wr_req_entry;
+  logic                        wr_req_ready;
+  line_addr_t [WR_ENTRIES-1:0] wr_entry_line;
+  qos_t       [WR_ENTRIES-1:0] wr_entry_qos;
+  op_e        [WR_ENTRIES-1:0] wr_entry_op;
+  logic                        wr_rsp_valid;
+  logic                        wr_aw_taken;
+  logic                        wr_axi_err;
+  logic       [   IO_ID_W-1:0] wr_axi_err_id;
+  logic                        wr_err_wait_q;
+  logic       [   IO_ID_W-1:0] wr_err_wait_id_q;
+  logic                        aw_valid;
+  logic                        aw_ready;
 
   // RESPONSES FROM THE SLICES
   // Every response and data beat is taken at once: read data has its slot, and GO,
   // COMP and ERR only update entries.
-  logic rsp_write;
-  logic rsp_retry;
-  logic rsp_credit;
+  logic                        rsp_write;
+  logic                        rsp_retry;
+  logic                        rsp_credit;
 
   assign io_xbar_rsp_ready = 1'b1;
   assign io_xbar_dat_ready = 1'b1;
-  assign rsp_write  = xbar_io_rsp.txn[TXN_W-1];
-  assign rsp_retry  = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_RETRY);
+  assign rsp_write = xbar_io_rsp.txn[TXN_W-1];
+  assign rsp_retry = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_RETRY);
   assign rsp_credit = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_CREDIT);
   assign rd_rsp_err_valid = xbar_io_rsp_valid && !rsp_write && (xbar_io_rsp.kind == RSPO_ERR);
   assign wr_rsp_valid = xbar_io_rsp_valid && rsp_write;
@@ -162,13 +162,13 @@ module ihn_iobridge
   // RETRIED REQUESTS
   // A retried line request keeps its transaction ID and waits for a CREDIT of its
   // slice and class, then goes out again with granted set.
-  logic          [NUM_TXN_IDX-1:0]      retried_q;
-  credit_type_t  [NUM_TXN_IDX-1:0]      retried_type_q;
+  logic          [     NUM_TXN_IDX-1:0] retried_q;
+  credit_type_t  [     NUM_TXN_IDX-1:0] retried_type_q;
   credit_count_t [NUM_CREDIT_TYPES-1:0] credit_count_q;
-  logic          [NUM_TXN_IDX-1:0]      resend_eligible;
+  logic          [     NUM_TXN_IDX-1:0] resend_eligible;
   logic                                 resend_found;
   txn_idx_t                             resend_idx;
-  logic          [NUM_TXN_IDX-1:0]      resend_onehot;
+  logic          [     NUM_TXN_IDX-1:0] resend_onehot;
   credit_type_t                         resend_type;
   logic                                 resend_take;
   txn_idx_t                             retry_idx;
@@ -228,14 +228,14 @@ module ihn_iobridge
 
   // REQUEST ARBITRATION
   // Re-sends go first, then new reads and writes take turns.
-  logic  req_in_valid;
-  logic  req_in_ready;
+  logic req_in_valid;
+  logic req_in_ready;
   creq_t req_in;
-  logic  rd_turn_q;
-  logic  pick_rd;
-  logic  pick_wr;
-  logic  [$bits(creq_t)-1:0] req_out_bits;
-  logic  [REQ_QUEUE_DEPTH == 1 ? 0 : $clog2(REQ_QUEUE_DEPTH):0] unused_req_count;
+  logic rd_turn_q;
+  logic pick_rd;
+  logic pick_wr;
+  logic [$bits(creq_t)-1:0] req_out_bits;
+  logic [REQ_QUEUE_DEPTH == 1 ? 0 : $clog2(REQ_QUEUE_DEPTH):0] unused_req_count;
 
   assign pick_rd = !resend_found && rd_req_valid && (rd_turn_q || !wr_req_valid);
   assign pick_wr = !resend_found && wr_req_valid && !pick_rd;

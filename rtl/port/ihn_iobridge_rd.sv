@@ -17,26 +17,26 @@ module ihn_iobridge_rd
     input  logic   io_hn_r_ready,
 
     // New line requests
-    output logic                     rd_req_valid,
-    output line_addr_t               rd_req_line,
-    output qos_t                     rd_req_qos,
+    output logic                       rd_req_valid,
+    output line_addr_t                 rd_req_line,
+    output qos_t                       rd_req_qos,
     output logic       [RD_SLOT_W-1:0] rd_req_slot,
-    input  logic                     rd_req_ready,
+    input  logic                       rd_req_ready,
 
     // Line request of every slot, for re-sends
     output line_addr_t [RD_SLOTS-1:0] rd_slot_line,
     output qos_t       [RD_SLOTS-1:0] rd_slot_qos,
 
     // ERR answer and read data of a slot
-    input logic                 rsp_err_valid,
-    input logic [RD_SLOT_W-1:0] rsp_err_slot,
-    input logic                 dat_valid,
-    input cdat_t                dat,
+    input logic                  rsp_err_valid,
+    input logic  [RD_SLOT_W-1:0] rsp_err_slot,
+    input logic                  dat_valid,
+    input cdat_t                 dat,
 
     // Events
-    output logic                 rd_ar_taken,
-    output logic                 rd_axi_err,
-    output logic [IO_ID_W-1:0]   rd_axi_err_id
+    output logic               rd_ar_taken,
+    output logic               rd_axi_err,
+    output logic [IO_ID_W-1:0] rd_axi_err_id
 );
 
   localparam int unsigned R_OUT_DEPTH = 3;
@@ -47,36 +47,36 @@ module ihn_iobridge_rd
   typedef logic [RD_BURST_W-1:0] burst_t;
 
   // BURST TABLE
-  logic   [RD_BURSTS-1:0]                burst_valid_q;
-  io_ax_t [RD_BURSTS-1:0]                burst_ax_q;
-  logic   [RD_BURSTS-1:0]                burst_err_q;
-  logic   [RD_BURSTS-1:0]                burst_split_done_q;
-  logic   [RD_BURSTS-1:0]                burst_first_valid_q;
-  slot_t  [RD_BURSTS-1:0]                burst_first_slot_q;
-  logic   [RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
+  logic       [ RD_BURSTS-1:0]                burst_valid_q;
+  io_ax_t     [ RD_BURSTS-1:0]                burst_ax_q;
+  logic       [ RD_BURSTS-1:0]                burst_err_q;
+  logic       [ RD_BURSTS-1:0]                burst_split_done_q;
+  logic       [ RD_BURSTS-1:0]                burst_first_valid_q;
+  slot_t      [ RD_BURSTS-1:0]                burst_first_slot_q;
+  logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
 
   // REORDER SLOTS
-  logic       [RD_SLOTS-1:0]       slot_alloc_q;
-  logic       [RD_SLOTS-1:0][1:0]  slot_got_q;
-  logic       [RD_SLOTS-1:0]       slot_err_q;
-  logic       [RD_SLOTS-1:0]       slot_next_valid_q;
-  slot_t      [RD_SLOTS-1:0]       slot_next_q;
-  line_addr_t [RD_SLOTS-1:0]       slot_line_q;
-  qos_t       [RD_SLOTS-1:0]       slot_qos_q;
-  logic       [RD_SLOTS-1:0][IO_ID_W-1:0] slot_id_q;
+  logic       [  RD_SLOTS-1:0]                slot_alloc_q;
+  logic       [  RD_SLOTS-1:0][          1:0] slot_got_q;
+  logic       [  RD_SLOTS-1:0]                slot_err_q;
+  logic       [  RD_SLOTS-1:0]                slot_next_valid_q;
+  slot_t      [  RD_SLOTS-1:0]                slot_next_q;
+  line_addr_t [  RD_SLOTS-1:0]                slot_line_q;
+  qos_t       [  RD_SLOTS-1:0]                slot_qos_q;
+  logic       [  RD_SLOTS-1:0][  IO_ID_W-1:0] slot_id_q;
 
   // AR ACCEPT
-  logic                  burst_free_found;
-  burst_t                burst_free_idx;
-  logic   [RD_BURSTS-1:0] burst_free_onehot;
-  logic                  ar_take;
-  logic                  ar_err;
-  logic                  split_push;
-  logic                  split_in_ready;
-  logic                  split_head_valid;
-  logic   [RD_BURST_W-1:0] split_head_bits;
-  burst_t                split_head;
-  logic                  split_pop;
+  logic                                       burst_free_found;
+  burst_t                                     burst_free_idx;
+  logic       [ RD_BURSTS-1:0]                burst_free_onehot;
+  logic                                       ar_take;
+  logic                                       ar_err;
+  logic                                       split_push;
+  logic                                       split_in_ready;
+  logic                                       split_head_valid;
+  logic       [RD_BURST_W-1:0]                split_head_bits;
+  burst_t                                     split_head;
+  logic                                       split_pop;
 
   ihn_first_set #(
       .N(RD_BURSTS)
@@ -115,23 +115,23 @@ module ihn_iobridge_rd
   assign split_head = burst_t'(split_head_bits);
 
   // SPLITTER
-  logic       split_started_q;
-  logic       split_started_en;
-  line_addr_t split_line_q;
-  logic [8:0] split_left_q;
-  slot_t      split_prev_q;
-  io_ax_t     split_ax;
-  line_addr_t split_line;
-  logic [8:0] split_left;
-  logic       split_last;
-  logic       split_hold;
-  logic       slot_free_found;
-  slot_t      slot_free_idx;
-  logic [RD_SLOTS-1:0] slot_free_onehot;
-  logic       split_take;
-  slot_t      split_first_slot;
+  logic                      split_started_q;
+  logic                      split_started_en;
+  line_addr_t                split_line_q;
+  logic       [         8:0] split_left_q;
+  slot_t                     split_prev_q;
+  io_ax_t                    split_ax;
+  line_addr_t                split_line;
+  logic       [         8:0] split_left;
+  logic                      split_last;
+  logic                      split_hold;
+  logic                      slot_free_found;
+  slot_t                     slot_free_idx;
+  logic       [RD_SLOTS-1:0] slot_free_onehot;
+  logic                      split_take;
+  slot_t                     split_first_slot;
 
-  assign split_ax   = burst_ax_q[split_head];
+  assign split_ax = burst_ax_q[split_head];
   assign split_line = split_started_q ? split_line_q : line_of(split_ax.addr);
   assign split_left = split_started_q ? split_left_q : burst_lines(split_ax);
   assign split_last = (split_left == 9'd1);
@@ -182,47 +182,50 @@ module ihn_iobridge_rd
   end
 
   // R ENGINE
-  logic                 r_active_q;
-  burst_t               r_burst_q;
-  logic [IO_ID_W-1:0]   r_id_q;
-  logic [7:0]           r_len_q;
-  logic [2:0]           r_size_q;
-  logic [1:0]           r_burst_type_q;
-  logic                 r_err_q;
-  addr_t                r_addr_q;
-  logic [7:0]           r_left_q;
-  slot_t                r_slot_q;
-  slot_t                r_first_q;
-  logic                 r_half;
-  logic                 r_ready;
-  logic                 r_space;
-  logic                 r_fire;
-  logic                 r_last;
-  addr_t                r_next_addr;
-  logic                 r_line_change;
-  logic                 r_free_cur;
-  logic                 r_free_first;
-  logic [RD_SLOTS-1:0]  slot_free_mask;
-  logic [RD_BURSTS-1:0] r_finish_onehot;
-  logic [RD_BURSTS-1:0] r_eligible;
-  logic                 r_start_found;
-  burst_t               r_start_idx;
-  logic                 r_start;
-  logic                 stage_valid_q;
-  io_r_t                stage_q;
-  logic                 stage_zero_q;
-  logic                 unused_out_in_ready;
-  logic [R_OUT_COUNT_W-1:0] out_count;
-  io_r_t                out_entry;
-  logic [DATA_W-1:0]    ram_rd_data;
-  logic [$bits(io_r_t)-1:0] out_bits;
+  logic                       r_active_q;
+  burst_t                     r_burst_q;
+  logic   [      IO_ID_W-1:0] r_id_q;
+  logic   [              7:0] r_len_q;
+  logic   [              2:0] r_size_q;
+  logic   [              1:0] r_burst_type_q;
+  logic                       r_err_q;
+  addr_t                      r_addr_q;
+  logic   [              7:0] r_left_q;
+  slot_t                      r_slot_q;
+  slot_t                      r_first_q;
+  logic                       r_half;
+  logic                       r_ready;
+  logic                       r_space;
+  logic                       r_fire;
+  logic                       r_last;
+  addr_t                      r_next_addr;
+  logic                       r_line_change;
+  logic                       r_free_cur;
+  logic                       r_free_first;
+  logic   [     RD_SLOTS-1:0] slot_free_mask;
+  logic   [    RD_BURSTS-1:0] r_finish_onehot;
+  logic   [    RD_BURSTS-1:0] r_eligible;
+  logic                       r_start_found;
+  burst_t                     r_start_idx;
+  logic                       r_start;
+  logic                       stage_valid_q;
+  io_r_t                      stage_q;
+  logic                       stage_zero_q;
+  logic                       unused_out_in_ready;
+  logic   [R_OUT_COUNT_W-1:0] out_count;
+  io_r_t                      out_entry;
+  logic   [       DATA_W-1:0] ram_rd_data;
+  logic   [$bits(io_r_t)-1:0] out_bits;
 
-  assign r_half  = r_addr_q[LINE_OFFSET_W-1];
-  assign r_last  = (r_left_q == '0);
+  assign r_half = r_addr_q[LINE_OFFSET_W-1];
+  assign r_last = (r_left_q == '0);
   assign r_space = (32'(out_count) + 32'(stage_valid_q)) < R_OUT_DEPTH;
   assign r_next_addr = next_beat_addr(r_addr_q, r_size_q, r_len_q, r_burst_type_q);
-  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED)
-      || (line_of(r_next_addr) != line_of(r_addr_q));
+  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED) || (line_of(
+      r_next_addr
+  ) != line_of(
+      r_addr_q
+  ));
 
   // A line is answered only once both of its beats are in, because an error on
   // either beat makes every beat of the line SLVERR. The next line's slot must be
@@ -232,7 +235,7 @@ module ihn_iobridge_rd
   assign r_fire = r_active_q && r_ready && r_space;
 
   always_comb begin
-    r_free_cur = 1'b0;
+    r_free_cur   = 1'b0;
     r_free_first = 1'b0;
     if (r_fire && !r_err_q) begin
       if (r_burst_type_q == AXI_BURST_WRAP) begin
@@ -262,9 +265,9 @@ module ihn_iobridge_rd
   // lines may need slots that older bursts hold.
   always_comb begin
     for (int unsigned j = 0; j < RD_BURSTS; j++) begin
-      logic       older_any;
-      logic       older_same_id;
-      logic       first_in;
+      logic older_any;
+      logic older_same_id;
+      logic first_in;
       older_any = 1'b0;
       older_same_id = 1'b0;
       for (int unsigned i = 0; i < RD_BURSTS; i++) begin
@@ -338,6 +341,7 @@ module ihn_iobridge_rd
       .wr_data(dat.data)
   );
 
+  // SLVERR beats carry zero data, because a line refused with ERR was never written.
   // Only the slot index of the transaction ID is read back
   logic unused_dat_fields;
 
@@ -358,7 +362,7 @@ module ihn_iobridge_rd
       stage_q.data <= '0;
       stage_q.resp <= (r_err_q || slot_err_q[r_slot_q]) ? AXI_SLVERR : AXI_OKAY;
       stage_q.last <= r_last;
-      stage_zero_q <= r_err_q;
+      stage_zero_q <= r_err_q || slot_err_q[r_slot_q];
     end
   end
 

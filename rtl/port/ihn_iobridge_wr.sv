@@ -20,12 +20,12 @@ module ihn_iobridge_wr
     input  logic   io_hn_b_ready,
 
     // New line requests
-    output logic                  wr_req_valid,
-    output line_addr_t            wr_req_line,
-    output qos_t                  wr_req_qos,
-    output op_e                   wr_req_op,
-    output logic [WR_ENTRY_W-1:0] wr_req_entry,
-    input  logic                  wr_req_ready,
+    output logic                        wr_req_valid,
+    output line_addr_t                  wr_req_line,
+    output qos_t                        wr_req_qos,
+    output op_e                         wr_req_op,
+    output logic       [WR_ENTRY_W-1:0] wr_req_entry,
+    input  logic                        wr_req_ready,
 
     // Line request of every entry, for re-sends
     output line_addr_t [WR_ENTRIES-1:0] wr_entry_line,
@@ -33,10 +33,10 @@ module ihn_iobridge_wr
     output op_e        [WR_ENTRIES-1:0] wr_entry_op,
 
     // GO, COMP and ERR of an entry
-    input logic                  rsp_valid,
-    input rsp_out_e              rsp_kind,
-    input logic [WR_ENTRY_W-1:0] rsp_entry,
-    input htag_t                 rsp_htag,
+    input logic                      rsp_valid,
+    input rsp_out_e                  rsp_kind,
+    input logic     [WR_ENTRY_W-1:0] rsp_entry,
+    input htag_t                     rsp_htag,
 
     // Write data towards the slices
     output logic    wr_dat_valid,
@@ -60,14 +60,14 @@ module ihn_iobridge_wr
 
   // BURST RING
   // Bursts are answered in AW order, so B of one ID keeps its order.
-  logic        [WR_BURSTS-1:0] burst_valid_q;
-  logic        [WR_BURSTS-1:0] burst_open_q;     // write beats still to come
-  logic        [WR_BURSTS-1:0] burst_slverr_q;
-  line_count_t [WR_BURSTS-1:0] burst_lines_q;    // line requests not yet completed
+  logic        [WR_BURSTS-1:0]              burst_valid_q;
+  logic        [WR_BURSTS-1:0]              burst_open_q;  // write beats still to come
+  logic        [WR_BURSTS-1:0]              burst_slverr_q;
+  line_count_t [WR_BURSTS-1:0]              burst_lines_q;  // line requests not yet completed
   logic        [WR_BURSTS-1:0][IO_ID_W-1:0] burst_id_q;
-  burst_t                      burst_tail_q;     // next to allocate
-  burst_t                      burst_walk_q;     // burst whose beats arrive on W
-  burst_t                      burst_head_q;     // next B
+  burst_t                                   burst_tail_q;  // next to allocate
+  burst_t                                   burst_walk_q;  // burst whose beats arrive on W
+  burst_t                                   burst_head_q;  // next B
 
   // AW QUEUE
   // The walker keeps the fields of the burst it gathers
@@ -76,14 +76,14 @@ module ihn_iobridge_wr
     logic   drop;  // rule break or exclusive, data taken and dropped
   } aw_entry_t;
 
-  logic      aw_take;
-  logic      aw_err;
-  aw_entry_t aw_push;
-  logic      aw_in_ready;
-  logic      aw_head_valid;
-  logic [$bits(aw_entry_t)-1:0] aw_head_bits;
-  aw_entry_t aw_head;
-  logic      aw_pop;
+  logic                              aw_take;
+  logic                              aw_err;
+  aw_entry_t                         aw_push;
+  logic                              aw_in_ready;
+  logic                              aw_head_valid;
+  logic      [$bits(aw_entry_t)-1:0] aw_head_bits;
+  aw_entry_t                         aw_head;
+  logic                              aw_pop;
 
   assign aw_err = axi_rule_error(io_hn_aw);
   assign hn_io_aw_ready = regs_io_init_done && aw_in_ready && !burst_valid_q[burst_tail_q];
@@ -113,40 +113,44 @@ module ihn_iobridge_wr
   assign aw_head = aw_entry_t'(aw_head_bits);
 
   // W WALKER
-  logic       walk_started_q;
-  addr_t      walk_addr_q;
-  logic [7:0] walk_left_q;
-  addr_t      beat_addr;
-  logic [7:0] beat_left;
-  logic       beat_last;
-  addr_t      beat_next_addr;
-  logic       beat_close;
-  byte_en_t   beat_strb;
-  logic       w_take;
-  logic       slot_free_found;
-  slot_t      slot_free_idx;
-  logic [WR_SLOTS-1:0] slot_free_onehot;
-  logic       entry_free_found;
-  entry_t     entry_free_idx;
-  logic [WR_ENTRIES-1:0] entry_free_onehot;
-  logic       issue_in_ready;
+  logic                      walk_started_q;
+  addr_t                     walk_addr_q;
+  logic     [           7:0] walk_left_q;
+  addr_t                     beat_addr;
+  logic     [           7:0] beat_left;
+  logic                      beat_last;
+  addr_t                     beat_next_addr;
+  logic                      beat_close;
+  byte_en_t                  beat_strb;
+  logic                      w_take;
+  logic                      slot_free_found;
+  slot_t                     slot_free_idx;
+  logic     [  WR_SLOTS-1:0] slot_free_onehot;
+  logic                      entry_free_found;
+  entry_t                    entry_free_idx;
+  logic     [WR_ENTRIES-1:0] entry_free_onehot;
+  logic                      issue_in_ready;
 
   // LINE ASSEMBLY
-  logic       asm_valid_q;
-  data_t [1:0] asm_data_q;
-  line_be_t   asm_be_q;
-  data_t [1:0] merge_data;
-  line_be_t   merge_be;
-  logic       close_line;
-  logic       close_full;
+  logic                      asm_valid_q;
+  data_t    [           1:0] asm_data_q;
+  line_be_t                  asm_be_q;
+  data_t    [           1:0] merge_data;
+  line_be_t                  merge_be;
+  logic                      close_line;
+  logic                      close_full;
 
   assign beat_addr = walk_started_q ? walk_addr_q : aw_head.ax.addr;
   assign beat_left = walk_started_q ? walk_left_q : aw_head.ax.len;
   assign beat_last = (beat_left == '0);
-  assign beat_next_addr = next_beat_addr(beat_addr, aw_head.ax.size, aw_head.ax.len,
-                                         aw_head.ax.burst);
-  assign beat_close = beat_last || (aw_head.ax.burst == AXI_BURST_FIXED)
-      || (line_of(beat_next_addr) != line_of(beat_addr));
+  assign beat_next_addr = next_beat_addr(
+      beat_addr, aw_head.ax.size, aw_head.ax.len, aw_head.ax.burst
+  );
+  assign beat_close = beat_last || (aw_head.ax.burst == AXI_BURST_FIXED) || (line_of(
+      beat_next_addr
+  ) != line_of(
+      beat_addr
+  ));
   assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
 
   // Every beat waits for a free slot and entry, so a closing beat always has both
@@ -177,18 +181,19 @@ module ihn_iobridge_wr
 
   // A wrap that starts inside a line comes back to that line with its last beats.
   // The first line is held aside until then, so it makes one line request.
-  logic       hold_burst;
-  logic       walk_in_first_q;
-  logic       in_first_line;
-  logic       to_hold;
-  logic       hold_valid_q;
-  line_addr_t hold_line_q;
-  data_t [1:0] hold_data_q;
-  line_be_t   hold_be_q;
-  logic       hold_base;
+  logic             hold_burst;
+  logic             walk_in_first_q;
+  logic             in_first_line;
+  logic             to_hold;
+  logic             hold_valid_q;
+  line_addr_t       hold_line_q;
+  data_t      [1:0] hold_data_q;
+  line_be_t         hold_be_q;
+  logic             hold_base;
 
-  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && (burst_lines(aw_head.ax) > 9'd1)
-      && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
+  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && (burst_lines(
+      aw_head.ax
+  ) > 9'd1) && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
   assign in_first_line = !walk_started_q || walk_in_first_q;
   assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
       && hold_burst;
@@ -214,11 +219,11 @@ module ihn_iobridge_wr
 
   always_comb begin
     merge_data = asm_valid_q ? asm_data_q : hold_base ? hold_data_q : '0;
-    merge_be = asm_valid_q ? asm_be_q : hold_base ? hold_be_q : '0;
+    merge_be   = asm_valid_q ? asm_be_q : hold_base ? hold_be_q : '0;
     for (int unsigned lane = 0; lane < BYTE_EN_W; lane++) begin
       if (beat_strb[lane]) begin
         merge_data[beat_addr[LINE_OFFSET_W-1]][8*lane+:8] = io_hn_w.data[8*lane+:8];
-        merge_be[{beat_addr[LINE_OFFSET_W-1], 5'(lane)}] = 1'b1;
+        merge_be[{beat_addr[LINE_OFFSET_W-1], 5'(lane)}]  = 1'b1;
       end
     end
   end
@@ -294,11 +299,11 @@ module ihn_iobridge_wr
   // ISSUE QUEUE
   // Lines are requested in the order they closed. The head waits while another
   // write to its line is in flight, so writes to one line keep AW order.
-  logic                  issue_head_valid;
-  logic [WR_ENTRY_W-1:0] issue_head_bits;
-  entry_t                issue_head;
-  logic                  issue_hold;
-  logic                  issue_take;
+  logic                    issue_head_valid;
+  logic   [WR_ENTRY_W-1:0] issue_head_bits;
+  entry_t                  issue_head;
+  logic                    issue_hold;
+  logic                    issue_take;
 
   ihn_fifo #(
       .WIDTH(WR_ENTRY_W),
@@ -339,9 +344,9 @@ module ihn_iobridge_wr
   logic rsp_comp;
   logic rsp_err;
 
-  assign rsp_go   = rsp_valid && (rsp_kind == RSPO_GO);
+  assign rsp_go = rsp_valid && (rsp_kind == RSPO_GO);
   assign rsp_comp = rsp_valid && (rsp_kind == RSPO_COMP);
-  assign rsp_err  = rsp_valid && (rsp_kind == RSPO_ERR);
+  assign rsp_err = rsp_valid && (rsp_kind == RSPO_ERR);
   assign entry_done = (rsp_comp || rsp_err) ? (WR_ENTRIES'(1) << rsp_entry) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -372,10 +377,10 @@ module ihn_iobridge_wr
 
   // DATA STORE
   // One RAM per beat, so a closing line is written whole in one cycle
-  logic [1:0] ram_rd_en;
-  slot_t      ram_rd_addr;
+  logic  [1:0] ram_rd_en;
+  slot_t       ram_rd_addr;
   data_t [1:0] ram_rd_data;
-  logic       ram_wr_en;
+  logic        ram_wr_en;
 
   assign ram_wr_en = close_line;
 
@@ -396,22 +401,22 @@ module ihn_iobridge_wr
 
   // DATA SEND
   // GO queues its entry. Each entry sends beat 0 then beat 1, with the home tag of its GO.
-  logic                  go_head_valid;
-  logic [WR_ENTRY_W+HTAG_W-1:0] go_head_bits;
-  entry_t                go_entry;
-  htag_t                 go_htag;
-  logic                  send_beat_q;
-  logic                  send_fire;
-  logic                  send_space;
-  logic                  go_pop;
-  logic                  send_stage_valid_q;
-  dat_in_t               send_stage_q;
-  logic                  send_stage_beat_q;
-  dat_in_t               send_out;
-  logic [DAT_OUT_COUNT_W-1:0] send_count;
-  logic                  unused_send_in_ready;
-  logic                  unused_go_in_ready;
-  logic [$bits(dat_in_t)-1:0] send_bits;
+  logic                            go_head_valid;
+  logic    [WR_ENTRY_W+HTAG_W-1:0] go_head_bits;
+  entry_t                          go_entry;
+  htag_t                           go_htag;
+  logic                            send_beat_q;
+  logic                            send_fire;
+  logic                            send_space;
+  logic                            go_pop;
+  logic                            send_stage_valid_q;
+  dat_in_t                         send_stage_q;
+  logic                            send_stage_beat_q;
+  dat_in_t                         send_out;
+  logic    [  DAT_OUT_COUNT_W-1:0] send_count;
+  logic                            unused_send_in_ready;
+  logic                            unused_go_in_ready;
+  logic    [  $bits(dat_in_t)-1:0] send_bits;
 
   ihn_fifo #(
       .WIDTH(WR_ENTRY_W + HTAG_W),
@@ -463,15 +468,15 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (send_fire) begin
-      send_stage_q.kind    <= DATI_WRITE;
-      send_stage_q.htag    <= go_htag;
-      send_stage_q.beat    <= send_beat_q;
-      send_stage_q.dirty   <= 1'b1;
-      send_stage_q.cancel  <= 1'b0;
+      send_stage_q.kind <= DATI_WRITE;
+      send_stage_q.htag <= go_htag;
+      send_stage_q.beat <= send_beat_q;
+      send_stage_q.dirty <= 1'b1;
+      send_stage_q.cancel <= 1'b0;
       send_stage_q.byte_en <= send_beat_q ? slot_be_q[ram_rd_addr][2*BYTE_EN_W-1:BYTE_EN_W]
                                           : slot_be_q[ram_rd_addr][BYTE_EN_W-1:0];
-      send_stage_q.data    <= '0;
-      send_stage_beat_q    <= send_beat_q;
+      send_stage_q.data <= '0;
+      send_stage_beat_q <= send_beat_q;
     end
   end
 

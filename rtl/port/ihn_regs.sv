@@ -34,7 +34,7 @@ module ihn_regs
     input  cport_vec_t                  cp_regs_req,
 
     // I/O bridges
-    output logic                          regs_io_init_done,
+    output logic                         regs_io_init_done,
     input  io_status_t [NUM_IOPORTS-1:0] io_regs_status,
 
     // Slices

@@ -27,70 +27,64 @@ module ihn_xbar
     input  logic  [ NUM_PORTS-1:0] port_xbar_dat_ready,
 
     // Slice side
-    output logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid,
-    output creq_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req,
-    input  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready,
-    output logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
-    output rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
-    output logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
-    output slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat,
-    input  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
-    input  csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
-    output logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
-    input  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid,
-    input  crsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp,
-    output logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready,
-    input  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid,
-    input  cdat_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat,
-    output logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
+    output logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid,
+    output creq_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req,
+    input  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready,
+    output logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    output rsp_in_t  [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp,
+    output logic     [NUM_SLICES-1:0]                 xbar_slc_dat_valid,
+    output slc_dat_t [NUM_SLICES-1:0]                 xbar_slc_dat,
+    input  logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid,
+    input  csnp_t    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp,
+    output logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready,
+    input  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid,
+    input  crsp_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp,
+    output logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready,
+    input  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid,
+    input  cdat_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat,
+    output logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready
 );
 
   localparam int unsigned REQ_QUEUE_DEPTH = 2;
-
-  typedef struct packed {
-    logic [SLICE_W-1:0] slice;
-    creq_t              req;
-  } req_entry_t;
-
-  localparam int unsigned REQ_ENTRY_W = $bits(req_entry_t);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_QUEUE_DEPTH + 1);
 
   // REQUESTS
-  // Every port has one queue whatever the slice, so requests of a port to one
-  // slice keep their order. The two entries keep the stream at one request per
-  // cycle with registered valid and ready.
+  // Every port has one queue per slice, so a request waiting for a busy slice
+  // does not hold back the port's requests to other slices, and requests of a
+  // port to one slice keep their order. The two entries keep the stream at one
+  // request per cycle with registered valid and ready.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
-    req_entry_t                   push_entry;
-    logic       [REQ_ENTRY_W-1:0] head_bits;
-    req_entry_t                   head_entry;
-    logic                         head_valid;
-    logic                         head_ready;
-    logic       [REQ_COUNT_W-1:0] unused_count;
+    slice_idx_t                  req_slice;
+    logic       [NUM_SLICES-1:0] queue_ready;
 
-    assign push_entry.slice = SLICE_W'(slice_of(line_of(port_xbar_req[port].addr)));
-    assign push_entry.req   = port_xbar_req[port];
-
-    ihn_fifo #(
-        .WIDTH(REQ_ENTRY_W),
-        .DEPTH(REQ_QUEUE_DEPTH)
-    ) u_req_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (port_xbar_req_valid[port]),
-        .in_ready (xbar_port_req_ready[port]),
-        .in_data  (push_entry),
-        .out_valid(head_valid),
-        .out_ready(head_ready),
-        .out_data (head_bits),
-        .count    (unused_count)
-    );
-
-    assign head_entry = req_entry_t'(head_bits);
-    assign head_ready = head_valid && slc_xbar_req_ready[head_entry.slice][port];
+    // Ready follows the request's own slice, so it is only defined with valid
+    assign req_slice = slice_of(line_of(port_xbar_req[port].addr));
+    assign xbar_port_req_ready[port] = port_xbar_req_valid[port]
+        && queue_ready[req_slice[SLICE_W-1:0]];
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-      assign xbar_slc_req_valid[slice][port] = head_valid && (head_entry.slice == SLICE_W'(slice));
-      assign xbar_slc_req[slice][port] = head_entry.req;
+      logic                     push;
+      logic [$bits(creq_t)-1:0] head_bits;
+      logic [  REQ_COUNT_W-1:0] unused_count;
+
+      assign push = port_xbar_req_valid[port] && (req_slice == slice_idx_t'(slice));
+
+      ihn_fifo #(
+          .WIDTH($bits(creq_t)),
+          .DEPTH(REQ_QUEUE_DEPTH)
+      ) u_req_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (push),
+          .in_ready (queue_ready[slice]),
+          .in_data  (port_xbar_req[port]),
+          .out_valid(xbar_slc_req_valid[slice][port]),
+          .out_ready(slc_xbar_req_ready[slice][port]),
+          .out_data (head_bits),
+          .count    (unused_count)
+      );
+
+      assign xbar_slc_req[slice][port] = creq_t'(head_bits);
     end
   end
 

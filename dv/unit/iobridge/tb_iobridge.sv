@@ -112,14 +112,14 @@ module tb_iobridge;
   } line_rec_t;
 
   typedef struct {
-    logic        write;
-    io_ax_t      ax;
-    logic        rule_err;
-    int unsigned recs[$];       // record per line, or per beat of a FIXED burst
+    logic            write;
+    io_ax_t          ax;
+    logic            rule_err;
+    int unsigned     recs[$];       // record per line, or per beat of a FIXED burst
     longint unsigned beat_addr[$];
-    int unsigned beat_rec[$];
-    logic [255:0] wdata[$];
-    logic [31:0]  wstrb[$];
+    int unsigned     beat_rec[$];
+    logic [255:0]    wdata[$];
+    logic [31:0]     wstrb[$];
   } burst_t;
 
   line_rec_t recs[$];
@@ -181,7 +181,8 @@ module tb_iobridge;
     number_bytes = 64'd1 << ax.size;
     total = number_bytes * (ax.len + 1);
     case (ax.burst)
-      2'b01: return ((ax.addr / number_bytes) * number_bytes + number_bytes * ax.len) / 4096
+      2'b01:
+      return ((ax.addr / number_bytes) * number_bytes + number_bytes * ax.len) / 4096
           != ax.addr / 4096;
       2'b10: return !(ax.len inside {1, 3, 7, 15}) || (ax.addr % number_bytes != 0);
       2'b00: return ax.len > 15;
@@ -234,8 +235,8 @@ module tb_iobridge;
         if (write) begin
           logic [31:0] lanes;
           // A FIXED burst repeats the lanes of its first beat
-          lanes = lanes_of(b.beat_addr[n], ax.size, n == 0 || ax.burst == 2'b00, aligned_first)
-              & wstrb[n];
+          lanes = lanes_of(b.beat_addr[n], ax.size, n == 0 || ax.burst == 2'b00, aligned_first) &
+              wstrb[n];
           for (int unsigned lane = 0; lane < 32; lane++) begin
             if (lanes[lane]) begin
               int unsigned byte_idx;
@@ -288,11 +289,11 @@ module tb_iobridge;
     kind = $urandom_range(99);
     ax.addr = addr_t'(REGION_BASE + $urandom_range(REGION_LINES * 64 - 1));
     if (stream_mode) begin
-      ax.lock = 1'b0;
-      ax.size = 3'd5;
+      ax.lock  = 1'b0;
+      ax.size  = 3'd5;
       ax.burst = AXI_BURST_INCR;
-      ax.len = 8'd127;
-      ax.addr = addr_t'(REGION_BASE + 64'h1000 * $urandom_range(3));
+      ax.len   = 8'd127;
+      ax.addr  = addr_t'(REGION_BASE + 64'h1000 * $urandom_range(3));
     end else if (kind < 60) begin
       int unsigned room;
       ax.burst = AXI_BURST_INCR;
@@ -302,35 +303,37 @@ module tb_iobridge;
       if (ax.len >= room) ax.len = 8'(room - 1);
     end else if (kind < 80) begin
       ax.burst = 2'b10;
-      ax.len = 8'((2 << $urandom_range(3)) - 1);
-      ax.addr = addr_t'((ax.addr / number_bytes) * number_bytes);
+      ax.len   = 8'((2 << $urandom_range(3)) - 1);
+      ax.addr  = addr_t'((ax.addr / number_bytes) * number_bytes);
     end else begin
       ax.burst = 2'b00;
-      ax.len = 8'($urandom_range(15));
+      ax.len   = 8'($urandom_range(15));
     end
     // Some bursts break the AXI rules
     if (!stream_mode && $urandom_range(99) < rule_err_rate) begin
-      case ($urandom_range(4))
+      case ($urandom_range(
+          4
+      ))
         0: ax.size = 3'd6 + 3'($urandom_range(1));
         1: begin
           ax.burst = AXI_BURST_INCR;
-          ax.size = 3'd5;
-          ax.addr = addr_t'(REGION_BASE + 64'h1000 - 64);
-          ax.len = 8'd4;
+          ax.size  = 3'd5;
+          ax.addr  = addr_t'(REGION_BASE + 64'h1000 - 64);
+          ax.len   = 8'd4;
         end
         2: begin
           ax.burst = 2'b10;
-          ax.len = 8'd5;
+          ax.len   = 8'd5;
         end
         3: begin
           ax.burst = 2'b10;
-          ax.size = 3'd5;
-          ax.len = 8'd3;
-          ax.addr = addr_t'(REGION_BASE + 8);
+          ax.size  = 3'd5;
+          ax.len   = 8'd3;
+          ax.addr  = addr_t'(REGION_BASE + 8);
         end
         default: begin
           ax.burst = 2'b00;
-          ax.len = 8'd16 + 8'($urandom_range(30));
+          ax.len   = 8'd16 + 8'($urandom_range(30));
         end
       endcase
     end
@@ -338,9 +341,11 @@ module tb_iobridge;
     if (write) begin
       for (int unsigned n = 0; n <= ax.len; n++) begin
         logic [255:0] data;
-        logic [31:0] strb;
+        logic [ 31:0] strb;
         for (int unsigned w = 0; w < 8; w++) data[32*w+:32] = $urandom;
-        case ($urandom_range(9))
+        case ($urandom_range(
+            9
+        ))
           0: strb = $urandom;
           1: strb = '0;
           default: strb = '1;
@@ -352,9 +357,9 @@ module tb_iobridge;
     return g;
   endfunction
 
-  gen_t aw_queue[$];
-  gen_t w_queue[$];
-  gen_t ar_queue[$];
+  gen_t        aw_queue          [$];
+  gen_t        w_queue           [$];
+  gen_t        ar_queue          [$];
   int unsigned w_beat = 0;
   int unsigned bursts_sent = 0;
   int unsigned burst_budget = 0;
@@ -406,20 +411,24 @@ module tb_iobridge;
 
       // Drive the channels
       if (aw_queue.size() != 0 && (!io_hn_aw_valid || hn_io_aw_ready)
-          && (stream_mode || $urandom_range(99) < 70)) begin
+          && (stream_mode || $urandom_range(
+              99
+          ) < 70)) begin
         io_hn_aw_valid <= 1'b1;
         io_hn_aw <= aw_queue[0].ax;
       end
       if (ar_queue.size() != 0 && (!io_hn_ar_valid || hn_io_ar_ready)
-          && (stream_mode || $urandom_range(99) < 70)) begin
+          && (stream_mode || $urandom_range(
+              99
+          ) < 70)) begin
         io_hn_ar_valid <= 1'b1;
         io_hn_ar <= ar_queue[0].ax;
       end
       if (w_queue.size() != 0 && (stream_mode || $urandom_range(99) < 85)) begin
         io_hn_w_valid <= 1'b1;
-        io_hn_w.data <= w_queue[0].wdata[w_beat];
-        io_hn_w.strb <= w_queue[0].wstrb[w_beat];
-        io_hn_w.last <= (w_beat == w_queue[0].ax.len);
+        io_hn_w.data  <= w_queue[0].wdata[w_beat];
+        io_hn_w.strb  <= w_queue[0].wstrb[w_beat];
+        io_hn_w.last  <= (w_beat == w_queue[0].ax.len);
       end
       io_hn_b_ready <= stream_mode || ($urandom_range(99) < ready_rate);
       io_hn_r_ready <= stream_mode || ($urandom_range(99) < ready_rate);
@@ -439,14 +448,14 @@ module tb_iobridge;
     cdat_t       dat;
   } dat_event_t;
 
-  rsp_event_t rsp_events[$];
-  dat_event_t dat_events[$];
-  int         txn_rec[int unsigned];       // txn to record
-  int         htag_txn[int unsigned];      // htag of a GO to txn
-  int unsigned htag_beats[int unsigned];
-  int unsigned credits_sent[16];
-  int unsigned retried_count[16];
-  int unsigned write_line_busy[longint unsigned];
+  rsp_event_t  rsp_events      [ $];
+  dat_event_t  dat_events      [ $];
+  int          txn_rec         [int unsigned];  // txn to record
+  int          htag_txn        [int unsigned];  // htag of a GO to txn
+  int unsigned htag_beats      [int unsigned];
+  int unsigned credits_sent    [16];
+  int unsigned retried_count   [16];
+  int unsigned write_line_busy [longint unsigned];
   int unsigned next_htag = 0;
   int unsigned retry_rate = 15;
   int unsigned err_rate = 3;
@@ -461,7 +470,7 @@ module tb_iobridge;
     logic write;
     longint unsigned line;
     write = (req.op != OP_READ_ONCE);
-    line = longint'(req.addr) >> 6;
+    line  = longint'(req.addr) >> 6;
     foreach (recs[i]) begin
       if (!recs[i].sent && recs[i].write == write && recs[i].line == line) return i;
     end
@@ -488,7 +497,8 @@ module tb_iobridge;
         report($sformatf("re-send of txn %0h that was never retried", req.txn));
         return;
       end
-      if (credits_sent[type_idx] == 0) report($sformatf("re-send of txn %0h without a credit", req.txn));
+      if (credits_sent[type_idx] == 0)
+        report($sformatf("re-send of txn %0h without a credit", req.txn));
       else credits_sent[type_idx]--;
       retried_count[type_idx]--;
       rec = txn_rec[req.txn];
@@ -503,10 +513,10 @@ module tb_iobridge;
       end
       if (txn_rec.exists(req.txn)) report($sformatf("txn %0h reused while outstanding", req.txn));
       txn_rec[req.txn] = rec;
-      recs[rec].sent = 1'b1;
+      recs[rec].sent   = 1'b1;
       if (req.op != recs[rec].op) begin
-        report($sformatf("line %0h: op %s, expected %s", recs[rec].line, req.op.name(),
-                         recs[rec].op.name()));
+        report($sformatf(
+               "line %0h: op %s, expected %s", recs[rec].line, req.op.name(), recs[rec].op.name()));
       end
       if (req.qos != bursts[recs[rec].burst].ax.qos[3:2]) report("request class is not AxQOS[3:2]");
       // Reads of one ID and line wait for the earlier one's data
@@ -514,8 +524,10 @@ module tb_iobridge;
         for (int i = 0; i < rec; i++) begin
           if (!recs[i].write && recs[i].sent && !recs[i].done && recs[i].id == recs[rec].id
               && recs[i].line == recs[rec].line) begin
-            report($sformatf("read of line %0h sent while an earlier same-ID read is outstanding",
-                             recs[rec].line));
+            report(
+                $sformatf(
+                "read of line %0h sent while an earlier same-ID read is outstanding", recs[rec].line
+                ));
           end
         end
       end else begin
@@ -537,9 +549,9 @@ module tb_iobridge;
     rsp = '0;
     rsp.txn = req.txn;
     if (!stream_mode && !req.granted && $urandom_range(99) < retry_rate) begin
-      rsp.kind = RSPO_RETRY;
+      rsp.kind  = RSPO_RETRY;
       rsp.slice = slice_of(line_of(req.addr));
-      rsp.qos = req.qos;
+      rsp.qos   = req.qos;
       push_rsp(cycle + delay(), rsp);
       retried_count[type_idx]++;
       return;
@@ -577,7 +589,9 @@ module tb_iobridge;
       do begin
         htag.trk = trk_idx_t'(next_htag);
         next_htag++;
-      end while (htag_txn.exists(htag));
+      end while (htag_txn.exists(
+          htag
+      ));
       rsp.kind = RSPO_GO;
       rsp.htag = htag;
       htag_txn[htag] = req.txn;
@@ -596,16 +610,27 @@ module tb_iobridge;
     txn = htag_txn[dat.htag];
     rec = txn_rec[txn];
     if (dat.kind != DATI_WRITE || dat.cancel) report("write data with wrong kind or cancel");
-    if (recs[rec].op == OP_WRITE_FULL && dat.byte_en != '1) report("WRITE_FULL beat without every byte enable");
+    if (recs[rec].op == OP_WRITE_FULL && dat.byte_en != '1)
+      report("WRITE_FULL beat without every byte enable");
     if (dat.byte_en != recs[rec].be[32*dat.beat+:32]) begin
-      report($sformatf("line %0h beat %0d: byte enables %h, expected %h (burst %p)", recs[rec].line,
-                       dat.beat, dat.byte_en, recs[rec].be[32*dat.beat+:32],
-                       bursts[recs[rec].burst].ax));
+      report($sformatf(
+             "line %0h beat %0d: byte enables %h, expected %h (burst %p)",
+             recs[rec].line,
+             dat.beat,
+             dat.byte_en,
+             recs[rec].be[32*dat.beat+:32],
+             bursts[recs[rec].burst].ax
+             ));
     end
     for (int unsigned i = 0; i < 32; i++) begin
       if (dat.byte_en[i] && dat.data[8*i+:8] != recs[rec].data[32*dat.beat+i]) begin
-        report($sformatf("line %0h byte %0d: data %h, expected %h", recs[rec].line,
-                         32 * dat.beat + i, dat.data[8*i+:8], recs[rec].data[32*dat.beat+i]));
+        report($sformatf(
+               "line %0h byte %0d: data %h, expected %h",
+               recs[rec].line,
+               32 * dat.beat + i,
+               dat.data[8*i+:8],
+               recs[rec].data[32*dat.beat+i]
+               ));
         break;
       end
     end
@@ -649,7 +674,8 @@ module tb_iobridge;
           credit.qos = xbar_io_rsp.qos;
           push_rsp(cycle + 1 + delay(), credit);
         end
-        if (xbar_io_rsp.kind == RSPO_CREDIT) credits_sent[{2'(xbar_io_rsp.slice), xbar_io_rsp.qos}]++;
+        if (xbar_io_rsp.kind == RSPO_CREDIT)
+          credits_sent[{2'(xbar_io_rsp.slice), xbar_io_rsp.qos}]++;
       end
       if (xbar_io_dat_valid) begin
         int rec;
@@ -699,7 +725,7 @@ module tb_iobridge;
   end
 
   // R AND B CHECKS
-  int  r_burst = -1;
+  int r_burst = -1;
   int unsigned r_beat = 0;
   int unsigned r_beats_total = 0;
   int unsigned w_beats_total = 0;
@@ -719,37 +745,48 @@ module tb_iobridge;
           report($sformatf("R beat with ID %0d and no burst outstanding", id));
         end else begin
           r_burst = rd_order[id][0];
-          r_beat = 0;
+          r_beat  = 0;
         end
       end else if (bursts[r_burst].ax.id != id) begin
         report($sformatf("R beat of ID %0d inside a burst of ID %0d", id, bursts[r_burst].ax.id));
       end
       if (r_burst >= 0) begin
         burst_t b;
-        logic last;
+        logic   last;
         b = bursts[r_burst];
         last = (r_beat == b.ax.len);
-        if (hn_io_r.last != last) report($sformatf("RLAST %0d on beat %0d of %0d", hn_io_r.last, r_beat, b.ax.len + 1));
+        if (hn_io_r.last != last)
+          report($sformatf("RLAST %0d on beat %0d of %0d", hn_io_r.last, r_beat, b.ax.len + 1));
         if (b.rule_err) begin
-          if (hn_io_r.resp != AXI_SLVERR) report("burst that breaks the AXI rules not answered SLVERR");
+          if (hn_io_r.resp != AXI_SLVERR)
+            report("burst that breaks the AXI rules not answered SLVERR");
         end else begin
           int unsigned rec;
           logic [31:0] lanes;
           rec = b.beat_rec[r_beat];
           if (!recs[rec].done) begin
-            report($sformatf("R beat %0d before line %0h data arrived (burst %p)", r_beat,
-                             recs[rec].line, b.ax));
+            report(
+                $sformatf(
+                "R beat %0d before line %0h data arrived (burst %p)", r_beat, recs[rec].line, b.ax
+                ));
           end
           if (hn_io_r.resp != (recs[rec].err ? AXI_SLVERR : AXI_OKAY)) begin
-            report($sformatf("line %0h: RRESP %0d, error %0d", recs[rec].line, hn_io_r.resp, recs[rec].err));
+            report($sformatf(
+                   "line %0h: RRESP %0d, error %0d", recs[rec].line, hn_io_r.resp, recs[rec].err));
           end
-          lanes = lanes_of(b.beat_addr[r_beat], b.ax.size, r_beat == 0 || b.ax.burst == 2'b00,
-                           (longint'(b.ax.addr) >> b.ax.size) << b.ax.size);
+          lanes = lanes_of(
+            b.beat_addr[r_beat],
+            b.ax.size,
+            r_beat == 0 || b.ax.burst == 2'b00,
+            (longint'(b.ax.addr) >> b.ax.size) << b.ax.size
+          );
           if (!recs[rec].err) begin
             for (int unsigned lane = 0; lane < 32; lane++) begin
               int unsigned byte_idx;
               byte_idx = (b.beat_addr[r_beat][5] ? 32 : 0) + lane;
-              if (lanes[lane] && hn_io_r.data[8*lane+:8] != memory_byte(recs[rec].line, byte_idx)) begin
+              if (lanes[lane] && hn_io_r.data[8*lane+:8] != memory_byte(
+                      recs[rec].line, byte_idx
+                  )) begin
                 report($sformatf("R data of line %0h byte %0d wrong", recs[rec].line, byte_idx));
                 break;
               end
@@ -780,11 +817,12 @@ module tb_iobridge;
         report($sformatf("B with ID %0d and no burst outstanding", id));
       end else begin
         burst_t b;
-        logic slverr;
+        logic   slverr;
         b = bursts[wr_order[id][0]];
         slverr = b.rule_err;
         foreach (b.recs[i]) begin
-          if (!recs[b.recs[i]].done) report($sformatf("B before line %0h completed", recs[b.recs[i]].line));
+          if (!recs[b.recs[i]].done)
+            report($sformatf("B before line %0h completed", recs[b.recs[i]].line));
           if (recs[b.recs[i]].err && !b.ax.lock) slverr = 1'b1;
         end
         if (hn_io_b.resp != (slverr ? AXI_SLVERR : AXI_OKAY)) begin
@@ -852,7 +890,7 @@ module tb_iobridge;
     htag_beats.delete();
     write_line_busy.delete();
     foreach (credits_sent[t]) begin
-      credits_sent[t] = 0;
+      credits_sent[t]  = 0;
       retried_count[t] = 0;
     end
     r_burst = -1;
@@ -890,16 +928,16 @@ module tb_iobridge;
     run_bursts(RANDOM_BURSTS);
     check_complete();
     if (rule_errs_seen != rule_errs_expected) begin
-      report($sformatf("%0d AXI rule errors reported, %0d expected", rule_errs_seen,
-                       rule_errs_expected));
+      report($sformatf(
+             "%0d AXI rule errors reported, %0d expected", rule_errs_seen, rule_errs_expected));
     end
     $display("random: %0d bursts, %0d line records, %0d R beats, %0d W beats, %0d B",
              bursts.size(), recs.size(), r_beats_total, w_beats_total, b_count);
 
     // Reset in mid-traffic, then an access in the first cycle after init
-    bursts_sent = 0;
+    bursts_sent  = 0;
     burst_budget = RESET_BURSTS;
-    generating = 1'b1;
+    generating   = 1'b1;
     repeat (300) @(posedge clk);
     generating = 1'b0;
     reset_dut(10);

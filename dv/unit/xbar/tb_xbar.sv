@@ -7,42 +7,42 @@ module tb_xbar;
   localparam int unsigned DRAIN_LIMIT = 1000;
   localparam int unsigned MAX_REPORTS = 20;
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
 
-  logic    [ NUM_PORTS-1:0]                 port_xbar_req_valid;
-  creq_t   [ NUM_PORTS-1:0]                 port_xbar_req;
-  logic    [ NUM_PORTS-1:0]                 xbar_port_req_ready;
-  logic    [NUM_CPORTS-1:0]                 cp_xbar_rsp_valid;
-  rsp_in_t [NUM_CPORTS-1:0]                 cp_xbar_rsp;
-  logic    [ NUM_PORTS-1:0]                 port_xbar_dat_valid;
-  dat_in_t [ NUM_PORTS-1:0]                 port_xbar_dat;
-  logic    [ NUM_PORTS-1:0]                 xbar_port_dat_ready;
-  logic    [NUM_CPORTS-1:0]                 xbar_cp_snp_valid;
-  csnp_t   [NUM_CPORTS-1:0]                 xbar_cp_snp;
-  logic    [NUM_CPORTS-1:0]                 cp_xbar_snp_ready;
-  logic    [ NUM_PORTS-1:0]                 xbar_port_rsp_valid;
-  crsp_t   [ NUM_PORTS-1:0]                 xbar_port_rsp;
-  logic    [ NUM_PORTS-1:0]                 port_xbar_rsp_ready;
-  logic    [ NUM_PORTS-1:0]                 xbar_port_dat_valid;
-  cdat_t   [ NUM_PORTS-1:0]                 xbar_port_dat;
-  logic    [ NUM_PORTS-1:0]                 port_xbar_dat_ready;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid;
-  creq_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready;
-  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid;
-  rsp_in_t [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp;
-  logic    [NUM_SLICES-1:0]                 xbar_slc_dat_valid;
-  slc_dat_t [NUM_SLICES-1:0]                xbar_slc_dat;
-  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid;
-  csnp_t   [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp;
-  logic    [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid;
-  crsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid;
-  cdat_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat;
-  logic    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready;
+  logic     [ NUM_PORTS-1:0]                 port_xbar_req_valid;
+  creq_t    [ NUM_PORTS-1:0]                 port_xbar_req;
+  logic     [ NUM_PORTS-1:0]                 xbar_port_req_ready;
+  logic     [NUM_CPORTS-1:0]                 cp_xbar_rsp_valid;
+  rsp_in_t  [NUM_CPORTS-1:0]                 cp_xbar_rsp;
+  logic     [ NUM_PORTS-1:0]                 port_xbar_dat_valid;
+  dat_in_t  [ NUM_PORTS-1:0]                 port_xbar_dat;
+  logic     [ NUM_PORTS-1:0]                 xbar_port_dat_ready;
+  logic     [NUM_CPORTS-1:0]                 xbar_cp_snp_valid;
+  csnp_t    [NUM_CPORTS-1:0]                 xbar_cp_snp;
+  logic     [NUM_CPORTS-1:0]                 cp_xbar_snp_ready;
+  logic     [ NUM_PORTS-1:0]                 xbar_port_rsp_valid;
+  crsp_t    [ NUM_PORTS-1:0]                 xbar_port_rsp;
+  logic     [ NUM_PORTS-1:0]                 port_xbar_rsp_ready;
+  logic     [ NUM_PORTS-1:0]                 xbar_port_dat_valid;
+  cdat_t    [ NUM_PORTS-1:0]                 xbar_port_dat;
+  logic     [ NUM_PORTS-1:0]                 port_xbar_dat_ready;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req_valid;
+  creq_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_req;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_req_ready;
+  logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp_valid;
+  rsp_in_t  [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_rsp;
+  logic     [NUM_SLICES-1:0]                 xbar_slc_dat_valid;
+  slc_dat_t [NUM_SLICES-1:0]                 xbar_slc_dat;
+  logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp_valid;
+  csnp_t    [NUM_SLICES-1:0][NUM_CPORTS-1:0] slc_xbar_snp;
+  logic     [NUM_SLICES-1:0][NUM_CPORTS-1:0] xbar_slc_snp_ready;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp_valid;
+  crsp_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_rsp;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid;
+  cdat_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready;
 
   ihn_xbar u_dut (
       .clk                (clk),
@@ -96,31 +96,32 @@ module tb_xbar;
   // TRAFFIC SETTINGS
   // Offer and ready rates in percent, and the slice every generated address hashes
   // to when a stream is pinned (-1: any slice).
-  int unsigned                  offer_pct = 50;
-  int unsigned                  ready_pct = 70;
-  int                           pinned_slice = -1;
-  logic        [ NUM_PORTS-1:0] active_ports = '1;
-  logic        [NUM_SLICES-1:0] active_slices = '1;
+  int unsigned offer_pct = 50;
+  int unsigned ready_pct = 70;
+  int pinned_slice = -1;
+  int held_slice = -1;  // takes no request while set
+  logic [NUM_PORTS-1:0] active_ports = '1;
+  logic [NUM_SLICES-1:0] active_slices = '1;
 
   // Whole lines from the slices, beat 0 then beat 1, and the next line of each path
-  bit                           line_mode = 1'b0;
-  txn_t                         line_next          [NUM_SLICES] [NUM_PORTS] = '{default: '0};
+  bit line_mode = 1'b0;
+  txn_t line_next[NUM_SLICES][NUM_PORTS] = '{default: '0};
 
   // Message counts per path, each compared at the end
-  int unsigned                  req_sent           [ NUM_PORTS];
-  int unsigned                  req_got            [ NUM_PORTS];
-  int unsigned                  rsp_in_sent        [NUM_SLICES];
-  int unsigned                  rsp_in_got         [NUM_SLICES];
-  int unsigned                  dat_in_sent        [ NUM_PORTS];
-  int unsigned                  dat_in_got         [NUM_SLICES];
-  int unsigned                  dat_in_sent_total;
-  int unsigned                  dat_in_got_total;
-  int unsigned                  snp_sent           [NUM_CPORTS];
-  int unsigned                  snp_got            [NUM_CPORTS];
-  int unsigned                  rsp_sent           [ NUM_PORTS];
-  int unsigned                  rsp_got            [ NUM_PORTS];
-  int unsigned                  dat_sent           [ NUM_PORTS];
-  int unsigned                  dat_got            [ NUM_PORTS];
+  int unsigned req_sent[NUM_PORTS];
+  int unsigned req_got[NUM_PORTS];
+  int unsigned rsp_in_sent[NUM_SLICES];
+  int unsigned rsp_in_got[NUM_SLICES];
+  int unsigned dat_in_sent[NUM_PORTS];
+  int unsigned dat_in_got[NUM_SLICES];
+  int unsigned dat_in_sent_total;
+  int unsigned dat_in_got_total;
+  int unsigned snp_sent[NUM_CPORTS];
+  int unsigned snp_got[NUM_CPORTS];
+  int unsigned rsp_sent[NUM_PORTS];
+  int unsigned rsp_got[NUM_PORTS];
+  int unsigned dat_sent[NUM_PORTS];
+  int unsigned dat_got[NUM_PORTS];
 
   function automatic addr_t random_addr();
     addr_t addr;
@@ -188,7 +189,7 @@ module tb_xbar;
           slc_xbar_rsp_valid[slice][port] <= 1'b0;
           slc_xbar_dat_valid[slice][port] <= 1'b0;
         end else begin
-          slc_xbar_req_ready[slice][port] <= roll(ready_pct);
+          slc_xbar_req_ready[slice][port] <= (int'(slice) != held_slice) && roll(ready_pct);
           if (!slc_xbar_rsp_valid[slice][port] || xbar_slc_rsp_ready[slice][port]) begin
             slc_xbar_rsp_valid[slice][port] <= active_slices[slice] && roll(offer_pct);
             slc_xbar_rsp[slice][port] <= crsp_t'({$urandom(), $urandom()});
@@ -430,6 +431,31 @@ module tb_xbar;
     drain("lines");
   endtask
 
+  // Every port queues one request for a slice that takes nothing, then streams
+  // requests to another slice, which must reach it past the waiting one.
+  task automatic test_held_slice();
+    clear_counts();
+    active_ports = '1;
+    active_slices = '1;
+    ready_pct = 100;
+    @(posedge clk);
+    held_slice = 0;
+    pinned_slice = 0;
+    offer_pct = 100;
+    @(posedge clk);
+    pinned_slice = 1;
+    repeat (50) @(posedge clk);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (req_got[port] < 40) begin
+        report($sformatf(
+               "held slice: port %0d got %0d requests past its waiting one", port, req_got[port]));
+      end
+    end
+    held_slice   = -1;
+    pinned_slice = -1;
+    drain("held slice");
+  endtask
+
   task automatic test_random(string phase, int unsigned offer, int unsigned ready);
     clear_counts();
     active_ports = '1;
@@ -451,6 +477,7 @@ module tb_xbar;
     test_stream();
     test_fairness();
     test_line_grants();
+    test_held_slice();
     test_random("random light", 30, 80);
     test_random("random heavy", 90, 40);
 
