@@ -1213,11 +1213,12 @@ a protocol error (AXI) is recorded: ``AxSIZE`` above 5, an INCR burst that
 crosses a 4 KiB boundary, a WRAP burst of another length or with an unaligned
 address, or a FIXED burst of more than 16 beats. Its write data is taken and
 dropped. A read whose line came back from memory with an error on either beat
-is answered SLVERR on every beat of that line, so the bridge returns the beats
-of a line only once both of its memory beats are in. A line request that a
+is answered SLVERR on every beat of that line, with the data that memory
+returned, so the bridge returns the beats of a line only once both of its
+memory beats are in. A line request that a
 slice refuses with ERR (a request type that the slices do not serve) is
-answered like a memory error: SLVERR on the beats of its line for a read, and
-a SLVERR write response for the burst of a write.
+answered like a memory error: SLVERR with zero data on the beats of its line
+for a read, and a SLVERR write response for the burst of a write.
 
 When a read and a write burst both break the rules in one cycle, the read
 error is recorded first and the write error in the next cycle.

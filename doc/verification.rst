@@ -570,7 +570,8 @@ Features not built yet:
 * Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
   refuses them with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR.
+  it with ERR, so every I/O write that makes a line request is answered
+  SLVERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
   built, and the slice refuses them with ERR.
 * The exit sweep is not built. Exit only masks the port out of the domain and

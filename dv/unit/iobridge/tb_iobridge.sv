@@ -107,6 +107,7 @@ module tb_iobridge;
     logic [7:0]      data[64];
     logic            sent;
     logic            err;       // answered with an error
+    logic            refused;   // answered ERR, no data
     logic            done;      // data delivered, or COMP sent
     int unsigned     id;
   } line_rec_t;
@@ -223,6 +224,7 @@ module tb_iobridge;
           foreach (r.data[i]) r.data[i] = '0;
           r.sent = 1'b0;
           r.err = 1'b0;
+          r.refused = 1'b0;
           r.done = 1'b0;
           r.id = ax.id;
           rec = recs.size();
@@ -559,6 +561,7 @@ module tb_iobridge;
     if (!stream_mode && $urandom_range(99) < err_rate) begin
       rsp.kind = RSPO_ERR;
       recs[rec].err = 1'b1;
+      recs[rec].refused = 1'b1;
       push_rsp(cycle + delay(), rsp);
       return;
     end
@@ -780,7 +783,7 @@ module tb_iobridge;
             r_beat == 0 || b.ax.burst == 2'b00,
             (longint'(b.ax.addr) >> b.ax.size) << b.ax.size
           );
-          if (!recs[rec].err) begin
+          if (!recs[rec].refused) begin
             for (int unsigned lane = 0; lane < 32; lane++) begin
               int unsigned byte_idx;
               byte_idx = (b.beat_addr[r_beat][5] ? 32 : 0) + lane;

@@ -70,9 +70,13 @@ Built and running end to end, from the port adapters to the AXI memory models:
   never holds the AXI R channel for a busy port
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
+- AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
+  read-once and write-unique line requests, write data gathered per line
+  before its request, a read reorder buffer that keeps AXI ID order, and retry
+  handled inside the block
 
-Not built yet: the I/O bridges (their ports hold ready low), write unique,
-atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
+Not built yet: write unique in the slices (I/O writes are answered SLVERR
+until it is), atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
 the known-issues list.
 
 ## Running
