@@ -7,7 +7,7 @@ package ihn_io_pkg;
   localparam int unsigned RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int unsigned RD_BURSTS = 16;  // read bursts accepted and not yet answered
   localparam int unsigned RD_BURST_W = $clog2(RD_BURSTS);
-  localparam int unsigned WR_ENTRIES = 32;  // write lines between close and COMP
+  localparam int unsigned WR_ENTRIES = 64;  // write lines between close and COMP
   localparam int unsigned WR_ENTRY_W = $clog2(WR_ENTRIES);
   localparam int unsigned WR_SLOTS = 16;  // write lines buffered until their data is sent
   localparam int unsigned WR_SLOT_W = $clog2(WR_SLOTS);

@@ -59,6 +59,7 @@ module ihn_iobridge_rd
   logic       [  RD_SLOTS-1:0]                slot_alloc_q;
   logic       [  RD_SLOTS-1:0][          1:0] slot_got_q;
   logic       [  RD_SLOTS-1:0]                slot_err_q;
+  logic       [  RD_SLOTS-1:0]                slot_refused_q;  // answered ERR, no data
   logic       [  RD_SLOTS-1:0]                slot_next_valid_q;
   slot_t      [  RD_SLOTS-1:0]                slot_next_q;
   line_addr_t [  RD_SLOTS-1:0]                slot_line_q;
@@ -341,7 +342,8 @@ module ihn_iobridge_rd
       .wr_data(dat.data)
   );
 
-  // SLVERR beats carry zero data, because a line refused with ERR was never written.
+  // A line refused with ERR was never written, so its beats carry zero data. A line
+  // with a memory error carries the data that memory returned.
   // Only the slot index of the transaction ID is read back
   logic unused_dat_fields;
 
@@ -362,7 +364,7 @@ module ihn_iobridge_rd
       stage_q.data <= '0;
       stage_q.resp <= (r_err_q || slot_err_q[r_slot_q]) ? AXI_SLVERR : AXI_OKAY;
       stage_q.last <= r_last;
-      stage_zero_q <= r_err_q || slot_err_q[r_slot_q];
+      stage_zero_q <= r_err_q || slot_refused_q[r_slot_q];
     end
   end
 
@@ -446,6 +448,7 @@ module ihn_iobridge_rd
       slot_alloc_q      <= '0;
       slot_got_q        <= '0;
       slot_err_q        <= '0;
+      slot_refused_q    <= '0;
       slot_next_valid_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
@@ -453,6 +456,7 @@ module ihn_iobridge_rd
           slot_alloc_q[slot]      <= 1'b1;
           slot_got_q[slot]        <= 2'b00;
           slot_err_q[slot]        <= 1'b0;
+          slot_refused_q[slot]    <= 1'b0;
           slot_next_valid_q[slot] <= 1'b0;
         end else begin
           if (slot_free_mask[slot]) begin
@@ -463,8 +467,9 @@ module ihn_iobridge_rd
             slot_err_q[slot] <= slot_err_q[slot] | dat.err;
           end
           if (rsp_err_valid && rsp_err_slot == slot_t'(slot)) begin
-            slot_got_q[slot] <= 2'b11;
-            slot_err_q[slot] <= 1'b1;
+            slot_got_q[slot]     <= 2'b11;
+            slot_err_q[slot]     <= 1'b1;
+            slot_refused_q[slot] <= 1'b1;
           end
           // Lines of one burst are chained in split order, a wrap back to its first line
           if (split_take && split_started_q && split_prev_q == slot_t'(slot)) begin
