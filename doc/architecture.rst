@@ -258,7 +258,7 @@ Write side:
   strobed bytes into a line register. The line closes on the beat that leaves
   it, on the last beat or on every beat of a FIXED burst. A closed line with a
   strobe set takes one of 16 data slots (one RAM per beat, written whole in
-  one cycle) and one of 32 entries, and queues for issue. A wrap that starts
+  one cycle) and one of 64 entries, and queues for issue. A wrap that starts
   inside a line holds that line aside until its last beat. WREADY needs a free
   slot and entry on every beat.
 * The issue queue sends lines in close order. Its head waits while an issued
@@ -269,6 +269,11 @@ Write side:
   The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
   enables. COMP or ERR frees the entry and counts down the burst's lines. B
   goes out when the head burst has all its beats and no line outstanding.
+
+The 64 reorder slots and the 64 write entries each hold a line for about
+130 cycles at a memory latency of 100 cycles, so either direction keeps one
+32-byte beat per cycle (one line every two cycles). The 16 write data slots
+are held only from the line's last beat until GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
 counts up its slice and class, and a marked transaction whose count is not

@@ -1200,7 +1200,7 @@ cache. An I/O port is never a holder and is never snooped.
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
   it has accepted and not yet answered, 64 read line requests whose data has
-  not yet gone out on R, and 32 write line requests without their completion.
+  not yet gone out on R, and 64 write line requests without their completion.
   ``ARREADY`` or ``AWREADY`` and ``WREADY`` stay low while the limit that a new
   burst or beat needs is reached. A read burst of more than 64 lines is taken,
   and its later lines are requested as its earlier ones go out on R.

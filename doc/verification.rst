@@ -310,7 +310,8 @@ A name with ``(_small)`` runs on both builds.
        request, its byte enables and data, R data and responses per ID and B
        per ID from the specification, and checks the same-ID line hold and one
        write per line. Then a reset in mid-traffic, and streaming reads and
-       writes that must reach 0.9 beats per cycle
+       writes with read data and COMP 100 cycles after the request, which
+       must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
      - register block over APB: reset values, unmapped, misaligned and partial
        accesses, table protection, init slice by slice, entry and exit on every

@@ -12,6 +12,7 @@ module tb_iobridge;
   localparam int unsigned REGION_LINES = 96;
   localparam longint unsigned REGION_BASE = 64'h12_3456_7000;
   localparam real STREAM_MIN_RATE = 0.9;
+  localparam int unsigned MEMORY_LATENCY = 100;
 
   // DUT SIGNALS
   logic       clk = 1'b0;
@@ -276,6 +277,7 @@ module tb_iobridge;
   int unsigned lock_rate = 4;
   int unsigned ready_rate = 80;
   logic        stream_mode = 1'b0;
+  int unsigned stream_page = 0;
 
   function automatic gen_t gen_burst(logic write);
     gen_t g;
@@ -295,7 +297,7 @@ module tb_iobridge;
       ax.size  = 3'd5;
       ax.burst = AXI_BURST_INCR;
       ax.len   = 8'd127;
-      ax.addr  = addr_t'(REGION_BASE + 64'h1000 * $urandom_range(3));
+      ax.addr  = addr_t'(REGION_BASE + 64'h1000 * (8 + stream_page++ % 8));
     end else if (kind < 60) begin
       int unsigned room;
       ax.burst = AXI_BURST_INCR;
@@ -468,6 +470,11 @@ module tb_iobridge;
     return stream_mode ? 2 : $urandom_range(max_delay);
   endfunction
 
+  // Read data and COMP wait for memory, which streaming holds at its fixed latency
+  function automatic int unsigned memory_delay();
+    return stream_mode ? MEMORY_LATENCY : $urandom_range(max_delay);
+  endfunction
+
   function automatic int find_rec(creq_t req);
     logic write;
     longint unsigned line;
@@ -572,7 +579,7 @@ module tb_iobridge;
       err = !stream_mode && ($urandom_range(99) < err_rate);
       err_beats = err ? 2'($urandom_range(1, 3)) : 2'b00;
       recs[rec].err = err;
-      due = cycle + delay();
+      due = cycle + memory_delay();
       for (int unsigned beat = 0; beat < 2; beat++) begin
         dat_event_t e;
         e.due = due + $urandom_range(stream_mode ? 0 : 3);
@@ -644,7 +651,7 @@ module tb_iobridge;
       rsp = '0;
       rsp.kind = RSPO_COMP;
       rsp.txn = txn;
-      push_rsp(cycle + delay(), rsp);
+      push_rsp(cycle + memory_delay(), rsp);
       htag_txn.delete(dat.htag);
     end
   endfunction
