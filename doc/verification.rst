@@ -618,15 +618,17 @@ Failing tests and missed targets:
   place-and-route run has been made.
 
 * The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
-  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail because the
-  I/O bridge is not built: the I/O ports hold their ready signals low, so the
-  first burst never completes. They have run only against the behavioural
-  slave (``tb_top_io_selftest``).
+  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
+  refuse WRITE_FULL and WRITE_PARTIAL with ERR, so every I/O write is answered
+  SLVERR and not performed, and the model finds no write order for the lines
+  that I/O masters wrote. The register block does not yet read
+  ``io_regs_status``, so the AXI protocol errors and ``CNT_REQ`` of the I/O
+  ports are missing. The model also takes the SNP_CLEAN of an I/O READ_ONCE
+  to an owned line for a back-invalidation. I/O reads return the expected
+  data and responses in these runs.
 
 Features not built yet:
 
-* There are no I/O master models at the top level, so the I/O bridge is
-  tested only by its own bench.
 * Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
   refuses them with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
