@@ -376,6 +376,23 @@ so the interface keeps two line addresses per tracker and reports an error on
 B with its line. The register block takes one error per cycle, so an error
 on B that meets one on R is held for a cycle.
 
+Crossbar
+--------
+
+Each port has one request queue per slice, two entries deep, and a request
+enters the queue of the slice that its address hash names. The head of every
+queue is offered to its slice from the cycle after it enters, so a request
+that waits for a busy slice never holds back the same port's requests to the
+other slices. Requests of one port to one slice keep their order, and the
+order between slices is free. The port sees ready when the queue of its
+request's slice has room.
+
+Inbound responses go to the slice named in their home tag through one
+register per port. Inbound data beats are merged per slice in round robin and
+carry the port they came from. Outbound snoops, responses and data of each
+port are merged from the slices in round robin, and the two beats of a line
+from one slice go out back to back.
+
 I/O bridge
 ----------
 
@@ -413,7 +430,7 @@ Write side:
   strobed bytes into a line register. The line closes on the beat that leaves
   it, on the last beat or on every beat of a FIXED burst. A closed line with a
   strobe set takes one of 16 data slots (one RAM per beat, written whole in
-  one cycle) and one of 32 entries, and queues for issue. A wrap that starts
+  one cycle) and one of 64 entries, and queues for issue. A wrap that starts
   inside a line holds that line aside until its last beat. WREADY needs a free
   slot and entry on every beat.
 * The issue queue sends lines in close order. Its head waits while an issued
@@ -424,6 +441,11 @@ Write side:
   The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
   enables. COMP or ERR frees the entry and counts down the burst's lines. B
   goes out when the head burst has all its beats and no line outstanding.
+
+The 64 reorder slots and the 64 write entries each hold a line for about
+130 cycles at a memory latency of 100 cycles, so either direction keeps one
+32-byte beat per cycle (one line every two cycles). The 16 write data slots
+are held only from the line's last beat until GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
 counts up its slice and class, and a marked transaction whose count is not
@@ -501,20 +523,20 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 76.7 % (``tb_top_streaming``)
+     - missed, 78.4 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 101 and 135 cycles on two seeds, so
-       missed (``tb_top_saturation``)
+     - highest class 0 cycles, overall 117 and 127 cycles on two seeds
+       (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
 "Accepted at the slice" is the handshake at the slice's request input. The
 saturation test keeps 32 requests outstanding on each of the six caching
-ports (192 in flight), because the I/O bridges are not built yet. By Little's
+ports (192 in flight), and no I/O port. By Little's
 law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
 requests outstanding, because the mean wait is the excess over 256 divided by
 about 2.1 tracker releases per cycle.

@@ -276,7 +276,8 @@ They are compiled into every test, top level and unit alike.
        every receive buffer slot accounted for, send credits never exceeded
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
-       holds one message at most until taken
+       holds one message at most until taken, two requests at most per port
+       and slice, each offered to its slice while it waits
    * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
      - R, B, line requests and write data stable while waiting, ready low in
        init, RLAST on the burst's own length and R bursts of one ID in AR
@@ -406,7 +407,8 @@ A name with ``(_small)`` runs on both builds.
    * - ``unit_xbar(_small)``
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
-       line, light and heavy random traffic, reset in mid-traffic
+       line, requests that pass one waiting for a slice that takes nothing,
+       light and heavy random traffic, reset in mid-traffic
    * - ``unit_iobridge(_small)``
      - I/O bridge against an AXI master and a model of the slices' line
        request interface with random RETRY and CREDIT, GO, data, COMP and ERR
@@ -416,7 +418,8 @@ A name with ``(_small)`` runs on both builds.
        request, its byte enables and data, R data and responses per ID and B
        per ID from the specification, and checks the same-ID line hold and one
        write per line. Then a reset in mid-traffic, and streaming reads and
-       writes that must reach 0.9 beats per cycle
+       writes with read data and COMP 100 cycles after the request, which
+       must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
      - register block over APB: reset values, unmapped, misaligned and partial
        accesses, table protection, init slice by slice, entry and exit on every
@@ -656,6 +659,8 @@ stated.
      - highest class met, overall missed. The highest class waits at most
        0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
        and 135 cycles on seed 2. On seed 3 the highest class waits 0 cycles and the overall maximum is 113 cycles
+     - met. The highest class waits at most 0 cycles on seeds 1 and 2. The
+       overall maximum is 117 cycles on seed 1 and 127 cycles on seed 2
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -664,7 +669,7 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 76.7 %
+     - missed. Seed 1: 78.4 %
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -750,29 +755,36 @@ Failing tests and missed targets:
   grants now age, which brought seed 1 from 483 to 101, and a per-slice
   request queue in the crossbar, which was not kept (mixed tails, four times
   the queue flops).
+  dropped, which the model does not predict.
+* ``tb_top_saturation`` meets the tracker-wait target with little margin on
+  seed 2 (127 cycles against 128). The per-slice request queues of the
+  crossbar brought it there from 135, and seed 1 from 101 to 117.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  76.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
   comp-ack of every data response holds a tracker about 7 cycles longer than
   the budget allowed. With every request in class 3 a trial reached about 81
-  %. Two attempts were made (credit aging, whole-line grants in the crossbar
-  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+  %. Three attempts were made (credit aging, whole-line grants in the crossbar
+  and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
+  queues in the crossbar, 78.4 %), and the miss stands.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
 * The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
-  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail because the
-  I/O bridge is not built: the I/O ports hold their ready signals low, so the
-  first burst never completes. They have run only against the behavioural
-  slave (``tb_top_io_selftest``).
+  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
+  refuse WRITE_FULL and WRITE_PARTIAL with ERR, so every I/O write is answered
+  SLVERR and not performed, and the model finds no write order for the lines
+  that I/O masters wrote. The register block does not yet read
+  ``io_regs_status``, so the AXI protocol errors and ``CNT_REQ`` of the I/O
+  ports are missing. The model also takes the SNP_CLEAN of an I/O READ_ONCE
+  to an owned line for a back-invalidation. I/O reads return the expected
+  data and responses in these runs.
 
 Features not built yet:
 
-* There are no I/O master models at the top level, so the I/O bridge is
-  tested only by its own bench.
 * Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
   refuses them with ERR.
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
@@ -780,7 +792,8 @@ Features not built yet:
 * The atomic flow is not built (the data path's atomic mode and the far-atomic
   ALU are), and the slice refuses atomics with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR.
+  it with ERR, so every I/O write that makes a line request is answered
+  SLVERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
   built, and the slice refuses them with ERR.
 * Only the sweep reports exit errors. Lookups and victims that meet an entry
@@ -817,6 +830,9 @@ Weaknesses:
   so it has no concurrent transactions at the home.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
+* The crossbar queues two requests per port and slice. A third request for a
+  busy slice still waits at the port and holds back the requests behind it in
+  the port's own queue.
 * Under sustained overload an aged class may use every tracker except the
   reservation of class 3, so the reservations of classes 1 and 2 stop
   protecting them. Two fixes were built and measured with
