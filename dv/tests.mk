@@ -255,6 +255,27 @@ tb_top_random_small.seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
 
+# The random traffic with the I/O ports beside the clusters
+TESTS += tb_top_random_io
+tb_top_random_io.build := large
+tb_top_random_io.top := tb_top_random
+tb_top_random_io.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_io.defines := IHN_TB_RANDOM_IO
+tb_top_random_io.seeds := 1 2 3 4
+tb_top_random_io.dut := ihn_top
+tb_top_random_io.timeout := 1200
+tb_top_random_io.known := yes
+
+TESTS += tb_top_random_io_small
+tb_top_random_io_small.build := small
+tb_top_random_io_small.top := tb_top_random
+tb_top_random_io_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_io_small.defines := IHN_TB_RANDOM_IO
+tb_top_random_io_small.seeds := 1 2
+tb_top_random_io_small.dut := ihn_top
+tb_top_random_io_small.timeout := 1200
+tb_top_random_io_small.known := yes
+
 TESTS += tb_top_reset
 tb_top_reset.build := large
 tb_top_reset.top := tb_top_reset

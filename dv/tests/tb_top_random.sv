@@ -15,8 +15,8 @@ module tb_top_random;
 
     // Half the seeds crowd the pool into few sets, so that victims are frequent
     groups = ($urandom_range(1) == 0) ? 0 : 64;
-    // I/O traffic beside the clusters; the behavioural home has no I/O ports
-`ifndef IHN_TB_REFHOME
+    // I/O traffic beside the clusters, in the runs that define IHN_TB_RANDOM_IO
+`ifdef IHN_TB_RANDOM_IO
     cfg_io_with_random = 1'b1;
 `endif
     pool_random(4096, groups);
