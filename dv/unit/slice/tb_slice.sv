@@ -315,6 +315,8 @@ module tb_slice;
   longint last_snoop_cycle[key_t];  // per port and line
   bit hold_snoops[NUM_CPORTS];
   bit hold_rsp[NUM_CPORTS];  // responses of the port wait in its channel
+  bit hold_dat_out[NUM_PORTS];  // outbound data to the port waits in the slice
+  int unsigned rsps_seen[NUM_PORTS];  // responses taken by each port
 
   // Backpressure on the outbound channels, and how often a unique grant is written
   int unsigned out_ready_pct = 100;
@@ -905,7 +907,7 @@ module tb_slice;
     // Outbound readiness
     for (int port = 0; port < NUM_PORTS; port++) begin
       rsp_ready[port] = ($urandom % 100) < out_ready_pct;
-      dat_ready[port] = ($urandom % 100) < out_ready_pct;
+      dat_ready[port] = !hold_dat_out[port] && (($urandom % 100) < out_ready_pct);
     end
     for (int port = 0; port < NUM_CPORTS; port++) begin
       snp_ready[port] = ($urandom % 100) < out_ready_pct;
@@ -978,6 +980,7 @@ module tb_slice;
     for (int port = 0; port < NUM_PORTS; port++) begin
       // A port whose link is down drops what reaches it
       if (rsp_valid[port] && rsp_ready[port] && link_ok(port)) begin
+        rsps_seen[port]++;
         take_rsp(port, rsp[port]);
       end
       if (dat_valid[port] && dat_ready[port] && link_ok(port)) begin
@@ -2447,6 +2450,65 @@ module tb_slice;
     quiesce("refused");
   endtask
 
+  // DESIGN REVIEW CASES
+  // Each one runs alone in a test of its own and expects what the specification says.
+
+  // A COMP still owed when the requester's link is lost must not reach the port
+  // in its next link session. The link comes back as soon as the slice no longer
+  // reports the port busy, as the register block does.
+  task automatic review_comp_after_relink();
+    line_addr_t line;
+    int unsigned txn;
+    int unsigned seen;
+    int unsigned rsps_before;
+    line = make_line(31, 'h1200);
+    own(2, line);
+    quiesce("relink setup");
+    seen = snoops_seen[2];
+    hold_snoops[2] = 1;
+    txn = issue(1, OP_CLEAN_INVALID, line);
+    while (snoops_seen[2] == seen) @(posedge clk);
+    wait_cycles(20);
+    check(txns[1][txn].valid, "relink: CLEAN_INVALID completed before the owner answered");
+    link_lost(1);
+    link_back(1);
+    rsps_before = rsps_seen[1];
+    hold_snoops[2] = 0;
+    wait_cycles(300);
+    check(rsps_seen[1] == rsps_before, $sformatf(
+          "relink: %0d response(s) of the lost session reached port 1 after its link came up again",
+          rsps_seen[1] - rsps_before));
+  endtask
+
+  // An atomic's GO must wait until both beats of the old line have left
+  task automatic review_atomic_go_order();
+    line_addr_t line;
+    int unsigned txn;
+    longint start;
+    line = make_line(31, 'h1201);
+    hold_dat_out[6] = 1;
+    txn = issue_amo(6, line, 6'd8, 3'd3, AMO_ADD);
+    start = cycle;
+    while (!txns[6][txn].got_go && cycle - start < 400) @(posedge clk);
+    check(!txns[6][txn].got_go, $sformatf(
+          "atomic GO: GO reached port 6 at cycle %0d while the old line was still held in the slice",
+          txns[6][txn].go_cycle));
+    hold_dat_out[6] = 0;
+    start = cycle;
+    while (txns[6][txn].valid && cycle - start < 2000) @(posedge clk);
+    check(!txns[6][txn].valid, "atomic GO: the atomic did not complete");
+  endtask
+
+  task automatic finish_review(string what);
+    $display("tb_slice %s: %0d checks, %0d errors", what, checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     $display("tb_slice: slice %0d, %0d caching ports, %0d trackers", SLICE, NUM_CPORTS, NUM_TRK);
@@ -2456,6 +2518,14 @@ module tb_slice;
     rst_n = 1'b1;
     while (!status.init_done) @(posedge clk);
     wait_cycles(4);
+
+`ifdef IHN_REVIEW_COMP_RELINK
+    review_comp_after_relink();
+    finish_review("review, COMP after relink");
+`elsif IHN_REVIEW_ATOMIC_GO
+    review_atomic_go_order();
+    finish_review("review, atomic GO order");
+`endif
 
     test_latency();
     test_upgrade_race();
