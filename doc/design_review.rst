@@ -195,3 +195,65 @@ Second review
      - Memory read data always lands in a per-tracker read buffer, separate
        from the line buffer, and R is never held for a port.
      - ``tb_top_slow_port``, passes. The read buffer rules it out by design
+
+Review of the exit sweep, write unique, atomics and the I/O bridge
+-----------------------------------------------------------------
+
+This review covered the exit sweep and its register side, forced completion
+after a lost link, exit errors on lookups, write unique, far atomics, the
+maintenance requests, the self-owned READ_ONCE, the data path's inbound
+pipeline and beat check, the I/O bridge and the crossbar's per-slice request
+queues. Cases were worked against the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R3-1
+     - Port 1 sends CLEAN_INVALID for a line that port 2 owns, and port 2
+       holds its snoop answer. Port 1 then drops its link acknowledge. No
+       tracker expects a message from port 1, so no slice reports it busy,
+       the home raises the link request again after one cycle and records no
+       LINK error. When port 2 answers, the COMP of the lost session reaches
+       port 1 in its new session, where a new request may carry the same
+       ``txn``. A WRITE_FULL, a WRITE_PARTIAL or an atomic whose memory write
+       is outstanding does the same. The specification says such responses
+       are dropped, but it releases the link on messages expected from the
+       port only.
+     - high
+     - Not fixed yet. A tracker whose requester's link falls should send none
+       of its remaining responses or data, or the slice should report the
+       port busy while a response is still owed to it. The specification
+       should state which, and count a request waiting for its COMP as work
+       outstanding for the LINK error.
+     - ``slice_review_relink`` fails (a known issue of the verification
+       plan)
+   * - R3-2
+     - An I/O port sends an atomic to a line no cache holds while its
+       outbound data channel is stalled. The old line's two beats enter the
+       slice's outbound queue, the send counts as done, and GO leaves on the
+       response channel and reaches the port before the old line. The
+       specification sends GO only once both beats have left the home.
+     - low
+     - Not fixed yet. Either GO waits until the second beat has left the
+       outbound queue, or the specification ties GO to the beats being read
+       from the line buffer and leaves the order at the port free.
+     - ``slice_review_atomic_go`` fails (a known issue of the verification
+       plan)
+   * - R3-3
+     - Every port saturates, as the saturation target asks. The caching
+       ports keep 32 requests each, but each I/O bridge takes up to 64 read
+       and 64 write line requests, so 448 requests compete for 256 trackers.
+       With about 2.1 releases per cycle the mean wait alone is
+       (448 - 256) / 2.1, about 91 cycles, so no request can be kept under
+       128. The saturation test has no I/O port and does not see it.
+     - high
+     - Not fixed yet. Either each bridge keeps at most 32 line requests
+       outstanding, reads and writes together, at the cost of I/O bandwidth,
+       or the target states the I/O load it holds for.
+     - planned, ``tb_top_saturation`` with both I/O ports saturating

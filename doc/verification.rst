@@ -375,6 +375,15 @@ A name with ``(_small)`` runs on both builds.
        with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
+   * - ``slice_review_relink``
+     - design review case on the slice bench: a CLEAN_INVALID whose owner
+       holds its snoop answer, the requester's link lost and brought back as
+       soon as the slice no longer reports the port busy, then no response of
+       the lost session may reach the port
+   * - ``slice_review_atomic_go``
+     - design review case on the slice bench: an atomic from an I/O port
+       whose outbound data is held, and no GO before both beats of the old
+       line have left the slice
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -770,6 +779,22 @@ Failing tests and missed targets:
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
   queues in the crossbar, 78.4 %), and the miss stands.
+* ``slice_review_relink`` fails because a response still owed to a port keeps
+  no link down. A CLEAN_INVALID from port 1 waits for the owner's snoop
+  answer when port 1 loses its link. The slice never reports port 1 busy, so
+  the link comes back at once, and the COMP of the lost session reaches the
+  port in its new session (seed 1, cycle 1116). A WRITE_FULL or an atomic
+  with its memory write outstanding does the same, and the register block
+  records no LINK error for such a loss.
+* ``slice_review_atomic_go`` fails because an atomic's GO leaves once both
+  beats of the old line are in the slice's outbound queue, not once they have
+  left the home. With port 6's outbound data held, GO reaches the port first
+  (seed 1, cycle 1056).
+* The saturation target is not measured with the I/O ports saturating. Each
+  bridge can hold 64 read and 64 write line requests, so saturating ports
+  can keep 448 requests outstanding against 256 trackers, and by the
+  architecture's own rule the mean wait alone is about 91 cycles. The
+  128-cycle bound then cannot hold.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
