@@ -7,7 +7,8 @@ one RTL file with one operator changed. Every mutant is applied to a copy of
 catch it. These faults are deliberate, exist only in those copies and are never
 part of the product.
 
-The block carries 30 mutants, half of them in control logic. Each unit holds a
+The block carries 30 mutants, half of them in control logic, and the atomic
+ALU, a unit added after the shares were set, carries 2 more. Each unit holds a
 share, listed with its files in ``mutants/shares.tsv``. A unit's share is drawn
 once, in the landing where the unit's own tests first pass, so mutants do not
 wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
@@ -30,9 +31,9 @@ the old line, the new line and the test that must catch it.
    * - library (``rtl/lib``)
      - 2
      - yes
-   * - ``ihn_iobridge``
-     - 2
-     - no, the bridge is not built
+   * - ``ihn_iobridge``, ``ihn_amo_alu``
+     - 2 each
+     - yes
 
 Drawing a unit
 --------------
@@ -173,8 +174,12 @@ changed to kill a mutant.
 Results
 -------
 
-Every drawn row (m01 to m28) was run with ``make mutants`` on the committed
-design, in the team simulator.
+Every row of the table (m01 to m33, without m07) is run by ``make mutants``
+on the committed design, in the team simulator. Row m07 left the table
+because the crossbar's per-slice request queues removed its line, and m29 is
+its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
+the sweep was added, and its text is no longer unique, so its line number was
+set to where the same statement now stands.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +188,7 @@ design, in the team simulator.
    * - outcome
      - rows
    * - killed
-     - 25: m01 to m13, m15, m17, m19 to m28
+     - 30: m01 to m06, m08 to m13, m15, m17, m19 to m33
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by
@@ -197,5 +202,4 @@ Two survivors gained tests before these results. Mutant m02 made the RAM
 wrapper pick a larger tiling, which stores data correctly, so
 ``unit_ram_asap7`` now also compares the chosen tiling with the least-area
 one. Mutant m11 flagged a normal coherence entry as an error, so ``unit_regs``
-now checks that a clean entry and exit record no protocol error. No row has
-left the table.
+now checks that a clean entry and exit record no protocol error.
