@@ -320,3 +320,25 @@ tb_top_slow_port_small.build := small
 tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
+
+# ATOMICS, MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
+# Ports inside and outside the domain against every lookup; the lost lookups use the
+# filter backdoor, so they run against the block only.
+TESTS += tb_top_amo
+tb_top_amo.build := large
+tb_top_amo.top := tb_top_amo
+tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo.seeds := 1 2
+
+TESTS += tb_top_amo_small
+tb_top_amo_small.build := small
+tb_top_amo_small.top := tb_top_amo
+tb_top_amo_small.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo_small.seeds := 1
+
+TESTS += tb_top_amo_ref
+tb_top_amo_ref.build := large
+tb_top_amo_ref.top := tb_top_amo
+tb_top_amo_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_amo.sv
+tb_top_amo_ref.defines := IHN_TB_REFHOME
+tb_top_amo_ref.seeds := 1

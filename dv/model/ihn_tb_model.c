@@ -18,6 +18,12 @@ enum {
   OP_CLEAN_UNIQUE = 3,
   OP_WRITE_BACK = 4,
   OP_EVICT = 5,
+  OP_WRITE_FULL = 6,
+  OP_WRITE_PARTIAL = 7,
+  OP_ATOMIC = 8,
+  OP_CLEAN_SHARED = 9,
+  OP_CLEAN_INVALID = 10,
+  OP_MAKE_INVALID = 11,
   OP_UNMAPPED = 15
 };
 enum { SNP_SHARED = 0, SNP_CLEAN = 1, SNP_UNIQUE = 2, SNP_INVALID = 3 };
@@ -80,6 +86,12 @@ typedef struct {
   int error_allowed;      /* memory answers this line with an error */
   access_t *log;
   int log_len, log_cap;
+  unsigned mem_id;                /* value last written to memory */
+  unsigned optional[MAX_EXPECT];  /* dirty values that a merged write may cover */
+  int optional_len;
+  unsigned *image_ids;            /* line images that are no data pattern */
+  unsigned char (*images)[64];
+  int images_len, images_cap;
 } line_t;
 
 static line_t *lines;
@@ -95,6 +107,15 @@ typedef struct {
   int serialized;
   int lost_race;
   long long issue;
+  unsigned write_id;       /* pattern of a non-caching write */
+  uint64_t write_mask;     /* its byte enables, bit i for byte i of the line */
+  int amo, amo_size, amo_offset;
+  uint64_t operand;
+  int snoop_data;          /* an own snoop returned data */
+  int snoop_dirty;
+  unsigned snoop_id;
+  int got_data, got_go;
+  unsigned amo_before;     /* line value the atomic must return */
 } req_t;
 
 static req_t reqs[MAX_PORTS][NUM_TXN];
@@ -218,6 +239,8 @@ static void clear_line(line_t *l, unsigned initial) {
   l->evict_pending = 0;
   l->log_len = 0;
   log_push(l, -1, 1, initial);
+  l->mem_id = initial;
+  l->optional_len = 0;
 }
 
 void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_size) {
@@ -225,6 +248,8 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   for (i = 0; i < num_lines; i++) {
     free(lines[i].history);
     free(lines[i].log);
+    free(lines[i].image_ids);
+    free(lines[i].images);
   }
   free(lines);
   num_cports = cports;
@@ -379,6 +404,9 @@ static void remove_holder(int *state, unsigned *presence, int port, int *lost) {
   }
 }
 
+static int predict_noncaching(int op, int none, int shared, int owned, int lost, unsigned h,
+                              prediction_t *pr);
+
 /* The flow tables of the specification, for domain d; lost_set is the set's lost flag */
 static void predict(int op, int r, int state, unsigned presence, unsigned d, int lost_set,
                     prediction_t *pr) {
@@ -488,7 +516,8 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, int
       if (!silent_evict(r)) remove_holder(&pr->state, &pr->presence, r, &pr->lost_race);
       break;
     default:
-      report("no flow for %s from port %d", op_name[op & 15], r);
+      if (!predict_noncaching(op, none, shared, owned, lost, h, pr))
+        report("no flow for %s from port %d", op_name[op & 15], r);
       break;
   }
 }
@@ -583,6 +612,372 @@ static void finish_victim(int index, int htag) {
   for (i = 0, p = 0; i < snoops_len; i++)
     if (!(snoops[i].index == index && snoops[i].htag == htag)) snoops[p++] = snoops[i];
   snoops_len = p;
+}
+
+/* NON-CACHING WRITES, ATOMICS AND MAINTENANCE */
+static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
+                     int data_ok);
+static int order_check(line_t *l, int final_valid, unsigned final_id);
+
+/* Values that are no data pattern (merged and atomic results) get ids from here up */
+#define DERIVED_ID_BASE 0x40000000u
+#define NONE_ID 0xFFFFFFFFu
+static unsigned next_derived = DERIVED_ID_BASE;
+
+static void pattern_image(uint64_t line, unsigned id, unsigned char *image) {
+  int word, byte;
+  for (word = 0; word < 8; word++) {
+    uint64_t value = ((uint64_t)id << 32) | ((uint64_t)word << 29) | (line & 0x1FFFFFFFu);
+    for (byte = 0; byte < 8; byte++) image[8 * word + byte] = (unsigned char)(value >> (8 * byte));
+  }
+}
+
+static int pattern_id(uint64_t line, const unsigned char *image, unsigned *id) {
+  unsigned char expected[64];
+  unsigned value = 0;
+  int byte;
+  for (byte = 0; byte < 4; byte++) value |= (unsigned)image[4 + byte] << (8 * byte);
+  pattern_image(line, value, expected);
+  if (memcmp(expected, image, 64)) return 0;
+  *id = value;
+  return 1;
+}
+
+static int image_of(const line_t *l, unsigned id, unsigned char *image) {
+  int i;
+  if (id < DERIVED_ID_BASE) {
+    pattern_image(l->line, id, image);
+    return 1;
+  }
+  for (i = 0; i < l->images_len; i++)
+    if (l->image_ids[i] == id) {
+      memcpy(image, l->images[i], 64);
+      return 1;
+    }
+  return 0;
+}
+
+/* Newest value with this image, so that an image written twice names its latest write */
+static unsigned image_lookup(const line_t *l, const unsigned char *image) {
+  unsigned id;
+  int i;
+  for (i = l->images_len - 1; i >= 0; i--)
+    if (!memcmp(l->images[i], image, 64)) return l->image_ids[i];
+  if (pattern_id(l->line, image, &id)) return id;
+  return NONE_ID;
+}
+
+static int in_history(const line_t *l, unsigned id) {
+  int i;
+  for (i = 0; i < l->history_len; i++)
+    if (l->history[i] == id) return 1;
+  return 0;
+}
+
+/* A value that comes back (an atomic that restores the old bytes) gets an id of its own,
+   because the write-order check needs one id per write */
+static unsigned image_register(line_t *l, const unsigned char *image) {
+  unsigned id;
+  if (pattern_id(l->line, image, &id) && !in_history(l, id)) return id;
+  if (l->images_len == l->images_cap) {
+    l->images_cap = l->images_cap ? 2 * l->images_cap : 8;
+    l->image_ids = (unsigned *)realloc(l->image_ids, sizeof(unsigned) * l->images_cap);
+    l->images = (unsigned char(*)[64])realloc(l->images, 64 * (size_t)l->images_cap);
+  }
+  id = next_derived++;
+  l->image_ids[l->images_len] = id;
+  memcpy(l->images[l->images_len++], image, 64);
+  return id;
+}
+
+/* ALU of the atomic table: signed compares at the operand width */
+static uint64_t amo_result(int amo, int size, uint64_t old, uint64_t operand) {
+  uint64_t mask = size == 3 ? ~0ull : 0xFFFFFFFFull;
+  int64_t old_signed, operand_signed;
+  old &= mask;
+  operand &= mask;
+  if (size == 3) {
+    old_signed = (int64_t)old;
+    operand_signed = (int64_t)operand;
+  } else {
+    old_signed = (int32_t)(uint32_t)old;
+    operand_signed = (int32_t)(uint32_t)operand;
+  }
+  switch (amo) {
+    case 0: return operand;
+    case 1: return (old + operand) & mask;
+    case 2: return old & operand;
+    case 3: return old | operand;
+    case 4: return old ^ operand;
+    case 5: return old_signed < operand_signed ? old : operand;
+    case 6: return old_signed > operand_signed ? old : operand;
+    case 7: return old < operand ? old : operand;
+    case 8: return old > operand ? old : operand;
+    default:
+      report("atomic operation %d is not in the table", amo);
+      return old;
+  }
+}
+
+/* The written value becomes the line's latest and must reach memory */
+static void write_value(line_t *l, int port, unsigned id) {
+  history_push(l, id);
+  log_push(l, port, 1, id);
+  expect_memory(l, id);
+}
+
+/* Dirty snoop data that the request's own merged write covers need not be written alone */
+static void cover_snoop_data(line_t *l, const req_t *q) {
+  int i;
+  if (!q->snoop_data || !q->snoop_dirty) return;
+  for (i = 0; i < l->expect_len; i++)
+    if (l->expect[i] == q->snoop_id) {
+      l->expect[i] = l->expect[--l->expect_len];
+      if (l->optional_len < MAX_EXPECT) l->optional[l->optional_len++] = q->snoop_id;
+      return;
+    }
+}
+
+static int predict_noncaching(int op, int none, int shared, int owned, int lost, unsigned h,
+                              prediction_t *pr) {
+  switch (op) {
+    case OP_WRITE_FULL:
+      if (!none) add_snoops(pr, h, SNP_INVALID);
+      pr->answer = ANS_GO;
+      break;
+    case OP_WRITE_PARTIAL:
+      add_snoops(pr, h, owned || lost ? SNP_UNIQUE : SNP_INVALID);
+      pr->answer = ANS_GO;
+      break;
+    case OP_ATOMIC:
+      add_snoops(pr, h, owned || lost ? SNP_UNIQUE : SNP_INVALID);
+      pr->answer = ANS_DATA;
+      pr->grant = ST_I;
+      break;
+    case OP_CLEAN_SHARED:
+      if (owned || lost) add_snoops(pr, h, SNP_CLEAN);
+      pr->answer = ANS_COMP;
+      return 1;
+    case OP_CLEAN_INVALID:
+      if (shared || owned || lost) add_snoops(pr, h, SNP_UNIQUE);
+      pr->answer = ANS_COMP;
+      break;
+    case OP_MAKE_INVALID:
+      if (shared || owned || lost) add_snoops(pr, h, SNP_INVALID);
+      pr->answer = ANS_COMP;
+      break;
+    default:
+      return 0;
+  }
+  /* every other row writes I where an entry matched, and nothing in a lost set */
+  pr->state = ST_I;
+  pr->presence = 0;
+  return 1;
+}
+
+/* New value of a write unique or an atomic, once the request is serialized */
+static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int answer,
+                                  unsigned data_id, int data_ok) {
+  unsigned char image[64], written[64];
+  uint64_t old = 0, result;
+  int width, byte;
+  if (q->op == OP_WRITE_FULL || q->op == OP_WRITE_PARTIAL) {
+    if (answer != ANS_GO) return;
+    if (!image_of(l, latest(l), image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
+      return;
+    }
+    pattern_image(l->line, q->write_id, written);
+    for (byte = 0; byte < 64; byte++)
+      if ((q->write_mask >> byte) & 1) image[byte] = written[byte];
+    if (q->op == OP_WRITE_PARTIAL && q->write_mask != ~0ull) log_push(l, port, 0, latest(l));
+    cover_snoop_data(l, q);
+    write_value(l, port, image_register(l, image));
+  } else if (q->op == OP_ATOMIC) {
+    if (answer != ANS_DATA) return;
+    /* serialized at its GO when that came first: the old line is checked when it arrives */
+    if (!data_ok) log_push(l, port, 0, latest(l));
+    else if (data_id != latest(l)) {
+      report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
+             "the atomic is %u",
+             port, txn, (unsigned long long)l->line, data_id, latest(l));
+      return;
+    }
+    if (!image_of(l, latest(l), image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
+      return;
+    }
+    width = q->amo_size == 3 ? 8 : 4;
+    for (byte = 0; byte < width; byte++) old |= (uint64_t)image[q->amo_offset + byte] << (8 * byte);
+    result = amo_result(q->amo, q->amo_size, old, q->operand);
+    for (byte = 0; byte < width; byte++) image[q->amo_offset + byte] = (unsigned char)(result >> (8 * byte));
+    if (verbose)
+      printf("model %lld: port %d txn %d atomic %d size %d offset %d: old 0x%llx operand 0x%llx new "
+             "0x%llx\n",
+             now, port, txn, q->amo, q->amo_size, q->amo_offset, (unsigned long long)old,
+             (unsigned long long)q->operand, (unsigned long long)result);
+    cover_snoop_data(l, q);
+    q->amo_before = latest(l);
+    write_value(l, port, image_register(l, image));
+  }
+}
+
+/* Two values with one image cannot be told apart on the wires */
+static int same_value(const line_t *l, unsigned a, unsigned b) {
+  unsigned char image_a[64], image_b[64];
+  if (a == b) return 1;
+  return image_of(l, a, image_a) && image_of(l, b, image_b) && !memcmp(image_a, image_b, 64);
+}
+
+/* Old line of an atomic that was serialized at its GO */
+static void atomic_late_data(int port, int txn, req_t *q, int state, unsigned data_id) {
+  if (state != grant_native(port, ST_I))
+    report("port %d txn %d ATOMIC: old line with native state %d, expected %d (I)", port, txn, state,
+           grant_native(port, ST_I));
+  if (!same_value(&lines[q->index], data_id, q->amo_before))
+    report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
+           "the atomic is %u",
+           port, txn, (unsigned long long)lines[q->index].line, data_id, q->amo_before);
+}
+
+/* The home tag of a COMP-only request is not in the COMP: take the one that snooped the line last */
+static int last_snoop_htag(int index) {
+  int i, htag = -1;
+  long long newest = -1;
+  for (i = 0; i < snoops_len; i++)
+    if (snoops[i].index == index && snoops[i].htag >= 0 && snoops[i].cycle >= newest) {
+      newest = snoops[i].cycle;
+      htag = snoops[i].htag;
+    }
+  return htag;
+}
+
+static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsigned memory_id) {
+  line_t *l = &lines[q->index];
+  int t;
+  serialize(port, txn, last_snoop_htag(q->index), ANS_COMP, 0, 0, 0);
+  if (q->op == OP_MAKE_INVALID && latest(l) != l->mem_id) {
+    /* dirty data was discarded: the line starts again from the memory value */
+    unsigned evicts = l->evict_pending;
+    order_check(l, 0, 0);
+    clear_line(l, l->mem_id);
+    l->evict_pending = evicts;
+    for (t = 0; t < MAX_PORTS * NUM_TXN; t++) {
+      req_t *other = &reqs[t / NUM_TXN][t % NUM_TXN];
+      if (other->valid && other->index == q->index) other->history_at_issue = 0;
+    }
+  }
+  if (memory_known) {
+    unsigned expected = q->op == OP_MAKE_INVALID ? l->mem_id
+                        : q->snoop_data          ? q->snoop_id
+                                                 : latest(l);
+    if (memory_id != expected)
+      report("port %d txn %d %s line 0x%llx: memory holds value %u at COMP, expected %u%s", port,
+             txn, op_name[q->op], (unsigned long long)l->line, memory_id, expected,
+             q->snoop_data && q->snoop_dirty ? " (the dirty snoop data)" : "");
+  }
+  q->valid = 0;
+}
+
+/* GO and COMP of the non-caching flows; returns 1 when the request is one of them */
+static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
+  switch (q->op) {
+    case OP_WRITE_FULL:
+    case OP_WRITE_PARTIAL:
+      if (kind == RSPO_GO) {
+        if (q->got_go) report("port %d txn %d: second go-ahead", port, txn);
+        q->got_go = 1;
+        serialize(port, txn, htag, ANS_GO, 0, 0, 0);
+      } else {
+        if (!q->got_go) report("port %d txn %d %s: completion before its go-ahead", port, txn, op_name[q->op]);
+        q->valid = 0;
+      }
+      return 1;
+    case OP_ATOMIC:
+      if (kind == RSPO_GO) {
+        if (q->got_go) report("port %d txn %d: second go-ahead", port, txn);
+        q->got_go = 1;
+        if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
+      } else {
+        if (!q->got_go || !q->got_data)
+          report("port %d txn %d ATOMIC: completion before its %s", port, txn,
+                 q->got_data ? "go-ahead" : "old line");
+        q->valid = 0;
+      }
+      return 1;
+    case OP_CLEAN_SHARED:
+    case OP_CLEAN_INVALID:
+    case OP_MAKE_INVALID:
+      if (kind == RSPO_GO) report("port %d txn %d: go-ahead for %s", port, txn, op_name[q->op]);
+      else maintenance_comp(port, txn, q, 0, 0);
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static void noncaching_reset(req_t *q) {
+  q->write_id = 0;
+  q->write_mask = 0;
+  q->amo = q->amo_size = q->amo_offset = 0;
+  q->operand = 0;
+  q->snoop_data = q->snoop_dirty = 0;
+  q->snoop_id = 0;
+  q->got_data = q->got_go = 0;
+}
+
+void ihn_model_write_args(int port, int txn, unsigned id, unsigned long long mask) {
+  reqs[port][txn].write_id = id;
+  reqs[port][txn].write_mask = mask;
+}
+
+void ihn_model_amo_args(int port, int txn, int amo, int size, int offset, unsigned long long operand) {
+  req_t *q = &reqs[port][txn];
+  q->amo = amo;
+  q->amo_size = size;
+  q->amo_offset = offset;
+  q->operand = operand;
+  if ((size != 2 && size != 3) || offset < 0 || offset > 63 || offset % (1 << size))
+    report("port %d txn %d: atomic of size %d at offset %d", port, txn, size, offset);
+}
+
+/* COMP of a maintenance request, with the memory value seen at that moment */
+int ihn_model_comp(int port, int txn, unsigned memory_id, long long cycle) {
+  req_t *q = &reqs[port][txn];
+  int before = errors;
+  now = cycle;
+  if (!q->valid) {
+    report("port %d: completion for txn %d, which is not outstanding", port, txn);
+    return errors - before;
+  }
+  if (q->op != OP_CLEAN_SHARED && q->op != OP_CLEAN_INVALID && q->op != OP_MAKE_INVALID) {
+    report("port %d txn %d: memory check of a %s", port, txn, op_name[q->op]);
+    return errors - before;
+  }
+  maintenance_comp(port, txn, q, 1, memory_id);
+  return errors - before;
+}
+
+/* Value id of a line image: its data pattern or a merged value the model computed. The
+   image comes in as eight 64-bit words, because wide vectors do not pass over DPI alike in
+   every simulator. */
+static unsigned char staged_image[64];
+
+void ihn_model_image_word(int word, unsigned long long value) {
+  int byte;
+  for (byte = 0; byte < 8; byte++) staged_image[8 * (word & 7) + byte] = (unsigned char)(value >> (8 * byte));
+}
+
+unsigned ihn_model_line_id(int index) { return image_lookup(&lines[index], staged_image); }
+
+/* Operand bytes of a line value, for tests that print or check one */
+unsigned long long ihn_model_operand(int index, unsigned id, int size, int offset) {
+  unsigned char image[64];
+  uint64_t value = 0;
+  int byte;
+  if (!image_of(&lines[index], id, image)) return 0;
+  for (byte = 0; byte < (size == 3 ? 8 : 4); byte++) value |= (uint64_t)image[offset + byte] << (8 * byte);
+  return value;
 }
 
 /* SERIALIZATION OF ONE REQUEST, at the first message that answers it */
@@ -683,6 +1078,11 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
       if (s->htag != htag || s->index != q->index || seen[s->port] >= 0) continue;
       seen[s->port] = s->native;
       s->htag = -1 - s->htag; /* marked as taken */
+      if (s->data) {
+        q->snoop_data = 1;
+        q->snoop_dirty |= s->dirty;
+        q->snoop_id = s->id;
+      }
     }
   }
 
@@ -748,6 +1148,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
   l->state = chosen.state;
   l->presence = chosen.presence;
   q->lost_race = chosen.lost_race;
+  noncaching_serialized(port, txn, q, l, answer, data_id, data_ok);
   if (verbose) {
     describe_presence(l->presence, pres);
     printf("model %lld: port %d txn %d %s line 0x%llx htag 0x%x -> grant %s, entry %s {%s}\n", now,
@@ -773,6 +1174,7 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->serialized = 0;
   q->lost_race = 0;
   q->history_at_issue = lines[index].history_len - 1;
+  noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
   if (q->op == OP_EVICT && !silent_evict(port)) lines[index].evict_pending |= 1u << port;
   return errors - before;
@@ -789,6 +1191,8 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
     report("port %d: response kind %d for txn %d, which is not outstanding", port, kind, txn);
     return errors - before;
   }
+  if ((kind == RSPO_GO || kind == RSPO_COMP) && noncaching_rsp(port, txn, q, kind, htag))
+    return errors - before;
   switch (kind) {
     case RSPO_GRANT:
       if (q->serialized) report("port %d txn %d: second answer", port, txn);
@@ -840,8 +1244,10 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   if (err && !lines[q->index].error_allowed)
     report("port %d txn %d: data with the error flag set", port, txn);
   if (id == 0xFFFFFFFFu) report("port %d txn %d: data does not hold a line value", port, txn);
-  serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
-  q->valid = 0;
+  if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
+  else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
+  if (q->op == OP_ATOMIC) q->got_data = 1;
+  else q->valid = 0;
   return errors - before;
 }
 
@@ -936,6 +1342,13 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
   for (i = 0; i < l->expect_len; i++)
     if (l->expect[i] == id) {
       l->expect[i] = l->expect[--l->expect_len];
+      l->mem_id = id;
+      return errors - before;
+    }
+  for (i = 0; i < l->optional_len; i++)
+    if (l->optional[i] == id) {
+      l->optional[i] = l->optional[--l->optional_len];
+      l->mem_id = id;
       return errors - before;
     }
   report("slice %d: memory write of value %u to line 0x%llx, which no dirty data or write-back "
@@ -1082,6 +1495,7 @@ int ihn_model_settle(long long cycle) {
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;
+    lines[i].optional_len = 0;
   }
   for (p = 0; p < num_cports; p++)
     for (t = 0; t < NUM_TXN; t++)

@@ -53,6 +53,10 @@ module ihn_tb_cluster
     int          retry_slice;
     bit          answered;
     bit          got_go;
+    bit          got_data;
+    amo_args_t   amo;
+    int unsigned write_id;
+    longint unsigned write_mask;
     bit          cancel;
     bit          err;      // a data beat came with the error flag
     int unsigned wb_id;
@@ -124,6 +128,12 @@ module ihn_tb_cluster
         K_READ_ONCE: return MEI_RD_NC;
         K_WRITE_BACK: return MEI_WB;
         K_EVICT: return MEI_EVICT;
+        K_WRITE_FULL: return MEI_WR_FULL;
+        K_WRITE_PARTIAL: return MEI_WR_PARTIAL;
+        K_ATOMIC: return MEI_AMO;
+        K_CLEAN_SHARED: return MEI_CLEAN;
+        K_CLEAN_INVALID: return MEI_FLUSH;
+        K_MAKE_INVALID: return MEI_INVAL;
         default: return 15;
       endcase
     end
@@ -134,6 +144,12 @@ module ihn_tb_cluster
       K_UPGRADE: return MESI_UPGRADE;
       K_WRITE_BACK: return MESI_WB;
       K_EVICT: return MESI_EVICT;
+      K_WRITE_FULL: return MESI_WR_FULL;
+      K_WRITE_PARTIAL: return MESI_WR_PARTIAL;
+      K_ATOMIC: return MESI_AMO;
+      K_CLEAN_SHARED: return MESI_CLEAN;
+      K_CLEAN_INVALID: return MESI_FLUSH;
+      K_MAKE_INVALID: return MESI_INVAL;
       default: return 15;
     endcase
   endfunction
@@ -246,6 +262,10 @@ module ihn_tb_cluster
         retry_slice: 0,
         answered: 1'b0,
         got_go: 1'b0,
+        got_data: 1'b0,
+        amo: '{amo: AMO_SWAP, size: 3, offset: 0, operand: 0},
+        write_id: 0,
+        write_mask: 0,
         cancel: 1'b0,
         err: 1'b0,
         wb_id: 0,
@@ -342,6 +362,12 @@ module ihn_tb_cluster
           do_load(command.index);
         end
       end
+      D_WRITE_FULL: void'(new_noncaching(K_WRITE_FULL, command.index));
+      D_WRITE_PARTIAL: void'(new_noncaching(K_WRITE_PARTIAL, command.index));
+      D_ATOMIC: void'(new_noncaching(K_ATOMIC, command.index));
+      D_CLEAN_SHARED: void'(new_noncaching(K_CLEAN_SHARED, command.index));
+      D_CLEAN_INVALID: void'(new_noncaching(K_CLEAN_INVALID, command.index));
+      D_MAKE_INVALID: void'(new_noncaching(K_MAKE_INVALID, command.index));
       default: ;
     endcase
     return 1'b1;
@@ -379,11 +405,23 @@ module ihn_tb_cluster
         if (valid_lines[PORT] >= cfg_capacity) begin
           return;
         end
-        choice = pick_weighted('{w_read_shared, w_read_unique, w_read_once});
+        if (cfg_noncaching) begin
+          choice = pick_weighted('{w_read_shared, w_read_unique, w_read_once, w_write_full,
+                                   w_write_partial, w_atomic, w_clean_shared, w_clean_invalid,
+                                   w_make_invalid});
+        end else begin
+          choice = pick_weighted('{w_read_shared, w_read_unique, w_read_once});
+        end
         case (choice)
           0: void'(new_request(K_READ_SHARED, index));
           1: void'(new_request(K_READ_UNIQUE, index));
           2: void'(new_request(K_READ_ONCE, index));
+          3: void'(new_noncaching(K_WRITE_FULL, index));
+          4: void'(new_noncaching(K_WRITE_PARTIAL, index));
+          5: void'(new_noncaching(K_ATOMIC, index));
+          6: void'(new_noncaching(K_CLEAN_SHARED, index));
+          7: void'(new_noncaching(K_CLEAN_INVALID, index));
+          8: void'(new_noncaching(K_MAKE_INVALID, index));
           default: ;
         endcase
       end
@@ -422,6 +460,148 @@ module ihn_tb_cluster
         evict_line(index, 1'b0);
       end
     end
+  endfunction
+
+  // NON-CACHING WRITES, ATOMICS AND MAINTENANCE
+  function automatic longint unsigned random_operand();
+    case ($urandom_range(7))
+      0: return 64'h8000_0000_0000_0000;
+      1: return 64'h7FFF_FFFF_FFFF_FFFF;
+      2: return '1;
+      3: return 64'h0000_0000_8000_0000;
+      4: return 64'h0000_0000_7FFF_FFFF;
+      5: return 64'(1);
+      default: return {$urandom(), $urandom()};
+    endcase
+  endfunction
+
+  function automatic longint unsigned random_mask();
+    longint unsigned mask;
+    mask = {$urandom(), $urandom()};
+    case ($urandom_range(3))
+      0: mask[63:32] = '0;  // second beat with no byte enable
+      1: mask[31:0] = '0;
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  // Writes and atomics only to lines the port does not hold; maintenance only after its
+  // own copy is clean (CLEAN_SHARED) or gone (the others)
+  function automatic int new_noncaching(kind_e kind, int index);
+    int txn;
+    line_state_e state;
+    state = line_state[PORT][index];
+    if (state != LS_I && !(kind == K_CLEAN_SHARED && state inside {LS_S, LS_E})) begin
+      fail($sformatf("port %0d: %s to line 0x%0h held in %s", PORT, kind.name(), pool_line[index],
+                     state.name()));
+      return -1;
+    end
+    txn = new_request(kind, index);
+    if (txn < 0) return txn;
+    case (kind)
+      K_WRITE_FULL, K_WRITE_PARTIAL: begin
+        reqs[txn].write_id = new_id();
+        if (kind == K_WRITE_FULL) reqs[txn].write_mask = '1;
+        else if (write_masks[PORT].size() != 0) reqs[txn].write_mask = write_masks[PORT].pop_front();
+        else reqs[txn].write_mask = random_mask();
+        ihn_model_write_args(PORT, txn, reqs[txn].write_id, reqs[txn].write_mask);
+      end
+      K_ATOMIC: begin
+        if (amo_args[PORT].size() != 0) begin
+          reqs[txn].amo = amo_args[PORT].pop_front();
+        end else begin
+          reqs[txn].amo.amo = amo_e'($urandom_range(8));
+          reqs[txn].amo.size = $urandom_range(3, 2);
+          reqs[txn].amo.offset = $urandom_range(63) & ~((1 << reqs[txn].amo.size) - 1);
+          reqs[txn].amo.operand = random_operand();
+        end
+        ihn_model_amo_args(PORT, txn, int'(reqs[txn].amo.amo), reqs[txn].amo.size,
+                           reqs[txn].amo.offset, reqs[txn].amo.operand);
+      end
+      default: ;
+    endcase
+    return txn;
+  endfunction
+
+  function automatic void take_atomic_data(int txn, native_dat_msg_t msg, int unsigned id);
+    if (reqs[txn].got_data) fail($sformatf("second old line for an atomic, %s", where(txn)));
+    reqs[txn].got_data = 1'b1;
+    amo_old[PORT] = ihn_model_operand(reqs[txn].index, id, reqs[txn].amo.size, reqs[txn].amo.offset);
+    out_rsp.push_back('{
+        kind: RSPI_COMP_ACK,
+        htag: msg.htag,
+        had_line: 1'b0,
+        data: 1'b0,
+        dirty: 1'b0,
+        keep: 1'b0
+    });
+    stat_grants[PORT]++;
+    last_grant_cycle[PORT] = longint'(cycle);
+  endfunction
+
+  // Write data after GO; bytes without an enable carry noise, which the home must ignore
+  function automatic void take_noncaching_go(int txn, native_rsp_msg_t msg);
+    logic [2*DATA_W-1:0] line_data;
+    logic [2*BYTE_EN_W-1:0] enables;
+    if (reqs[txn].got_go) begin
+      fail($sformatf("second go-ahead, %s", where(txn)));
+      return;
+    end
+    check_model(ihn_model_rsp(PORT, txn, int'(msg.kind), int'(msg.htag), 0, 0, 0, longint'(cycle)),
+                $sformatf("go-ahead %s", where(txn)));
+    reqs[txn].got_go = 1'b1;
+    line_data = {{$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                  $urandom()},
+                 {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                  $urandom()}};
+    if (reqs[txn].kind == K_ATOMIC) begin
+      int width;
+      width = 1 << reqs[txn].amo.size;
+      enables = '0;
+      for (int b = 0; b < width; b++) begin
+        line_data[(reqs[txn].amo.offset + b)*8+:8] = reqs[txn].amo.operand[b*8+:8];
+        enables[reqs[txn].amo.offset+b] = 1'b1;
+      end
+    end else begin
+      logic [2*DATA_W-1:0] written;
+      written = {pattern_beat(pool_line[reqs[txn].index], reqs[txn].write_id, 1),
+                 pattern_beat(pool_line[reqs[txn].index], reqs[txn].write_id, 0)};
+      enables = reqs[txn].write_mask;
+      for (int b = 0; b < 2 * BYTE_EN_W; b++) begin
+        if (enables[b]) line_data[b*8+:8] = written[b*8+:8];
+      end
+    end
+    for (int beat = 0; beat < 2; beat++) begin
+      out_dat.push_back('{
+          kind: DATI_WRITE,
+          htag: msg.htag,
+          beat: beat[0],
+          dirty: 1'b1,
+          cancel: 1'b0,
+          byte_en: enables[beat*BYTE_EN_W+:BYTE_EN_W],
+          data: line_data[beat*DATA_W+:DATA_W]
+      });
+    end
+  endfunction
+
+  function automatic void take_noncaching_comp(int txn, native_rsp_msg_t msg);
+    if (reqs[txn].kind inside {K_CLEAN_SHARED, K_CLEAN_INVALID, K_MAKE_INVALID}) begin
+      bit ok;
+      int unsigned memory_id;
+      memory_id = mem_line_value(pool_line[reqs[txn].index], ok);
+      check_model(ihn_model_comp(PORT, txn, ok ? memory_id : 32'hFFFF_FFFF, longint'(cycle)),
+                  $sformatf("completion %s", where(txn)));
+    end else begin
+      if (!reqs[txn].got_go || (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data)) begin
+        fail($sformatf("completion of a %s before its %s, %s", reqs[txn].kind.name(),
+                       reqs[txn].got_go ? "old line" : "go-ahead", where(txn)));
+      end
+      check_model(ihn_model_rsp(PORT, txn, int'(msg.kind), int'(msg.htag), 0, 0, 0,
+                                longint'(cycle)), $sformatf("completion %s", where(txn)));
+    end
+    last_grant_cycle[PORT] = longint'(cycle);
+    finish_request(txn);
   endfunction
 
   // SNOOPS
@@ -596,6 +776,10 @@ module ihn_tb_cluster
       RSPO_GO: begin
         if (!known_txn(txn, "write go-ahead")) return;
         record_wait(txn);
+        if (reqs[txn].kind inside {K_WRITE_FULL, K_WRITE_PARTIAL, K_ATOMIC}) begin
+          take_noncaching_go(txn, msg);
+          return;
+        end
         if (reqs[txn].kind != K_WRITE_BACK || reqs[txn].got_go) begin
           fail($sformatf("go-ahead for a %s request, %s", reqs[txn].kind.name(), where(txn)));
           return;
@@ -623,6 +807,10 @@ module ihn_tb_cluster
       RSPO_COMP: begin
         if (!known_txn(txn, "completion")) return;
         record_wait(txn);
+        if (reqs[txn].kind >= K_WRITE_FULL) begin
+          take_noncaching_comp(txn, msg);
+          return;
+        end
         if (!(reqs[txn].kind == K_EVICT || (reqs[txn].kind == K_WRITE_BACK && reqs[txn].got_go))) begin
           fail($sformatf("completion for a %s request%s, %s", reqs[txn].kind.name(),
                          reqs[txn].kind == K_WRITE_BACK ? " before its go-ahead" : "", where(txn)));
@@ -701,7 +889,7 @@ module ihn_tb_cluster
     txn  = int'(msg.txn);
     beat = int'(msg.beat);
     if (!known_txn(txn, "data")) return;
-    if (!(reqs[txn].kind inside {K_READ_SHARED, K_READ_UNIQUE, K_READ_ONCE, K_UPGRADE})) begin
+    if (!(reqs[txn].kind inside {K_READ_SHARED, K_READ_UNIQUE, K_READ_ONCE, K_UPGRADE, K_ATOMIC})) begin
       fail($sformatf("data for a %s request, %s", reqs[txn].kind.name(), where(txn)));
       return;
     end
@@ -727,13 +915,18 @@ module ihn_tb_cluster
     end
 
     line = pool_line[reqs[txn].index];
-    pattern_ok = pattern_decode(line, reqs[txn].beat_data[0], reqs[txn].beat_data[1], id);
+    id = line_value_id(line, reqs[txn].beat_data[0], reqs[txn].beat_data[1]);
+    pattern_ok = (id != 32'hFFFF_FFFF);
     if (!pattern_ok) begin
       fail($sformatf("corrupt line data, %s: beat0 %h", where(txn), reqs[txn].beat_data[0]));
     end
     check_model(ihn_model_data(PORT, txn, int'(msg.htag), int'(msg.state), int'(reqs[txn].err),
                                pattern_ok ? id : 32'hFFFF_FFFF, longint'(cycle)),
                 $sformatf("read data %s", where(txn)));
+    if (reqs[txn].kind == K_ATOMIC) begin
+      take_atomic_data(txn, msg, id);
+      return;
+    end
     next = native_to_line(int'(msg.state), ok);
     if (!ok) begin
       fail($sformatf("native grant state %0d unknown, %s", msg.state, where(txn)));
@@ -1005,12 +1198,13 @@ module ihn_tb_cluster
           cl_hn_req_valid <= 1'b1;
           cl_hn_req <= '{
               opcode: native_op_t'(native_op(reqs[txn].kind)),
-              addr: addr_t'({pool_line[reqs[txn].index], 6'b0}),
+              addr: addr_t'({pool_line[reqs[txn].index],
+                             reqs[txn].kind == K_ATOMIC ? 6'(reqs[txn].amo.offset) : 6'b0}),
               txn: txn_t'(txn),
               qos: qos_t'(reqs[txn].qos),
               granted: reqs[txn].granted,
-              size: 3'd6,
-              amo: AMO_SWAP
+              size: reqs[txn].kind == K_ATOMIC ? 3'(reqs[txn].amo.size) : 3'd6,
+              amo: reqs[txn].kind == K_ATOMIC ? reqs[txn].amo.amo : AMO_SWAP
           };
           tx_credit_req--;
           reqs[txn].sent = 1'b1;

@@ -105,7 +105,8 @@ module ihn_tb_mem
       end
     end
     mem_contents[aw.line] = value;
-    ok = pattern_decode(aw.line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W], id);
+    id = line_value_id(aw.line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W]);
+    ok = (id != 32'hFFFF_FFFF);
     index = pool_index.exists(aw.line) ? pool_index[aw.line] : -1;
     if (index < 0) begin
       fail($sformatf("slice %0d: write to line 0x%0h outside the address pool", SLICE, aw.line));

@@ -129,6 +129,39 @@ package ihn_tb_pkg;
   );
   import "DPI-C" function void ihn_model_lose_line(input int index);
 
+  // Non-caching writes, atomics and maintenance
+  import "DPI-C" function void ihn_model_write_args(
+    input int              port,
+    input int              txn,
+    input int unsigned     id,
+    input longint unsigned mask
+  );
+  import "DPI-C" function void ihn_model_amo_args(
+    input int              port,
+    input int              txn,
+    input int              amo,
+    input int              size,
+    input int              offset,
+    input longint unsigned operand
+  );
+  import "DPI-C" function int ihn_model_comp(
+    input int          port,
+    input int          txn,
+    input int unsigned memory_id,
+    input longint      cycle
+  );
+  import "DPI-C" function void ihn_model_image_word(
+    input int              word,
+    input longint unsigned value
+  );
+  import "DPI-C" function int unsigned ihn_model_line_id(input int index);
+  import "DPI-C" function longint unsigned ihn_model_operand(
+    input int          index,
+    input int unsigned id,
+    input int          size,
+    input int          offset
+  );
+
   // NATIVE PROTOCOLS OF THE CLUSTER MODELS
   localparam int unsigned MESI_RD_SHARED = 0;
   localparam int unsigned MESI_RD_UNIQUE = 1;
@@ -141,6 +174,18 @@ package ihn_tb_pkg;
   localparam int unsigned MEI_RD_NC = 2;
   localparam int unsigned MEI_WB = 3;
   localparam int unsigned MEI_EVICT = 4;
+  localparam int unsigned MESI_WR_FULL = 6;
+  localparam int unsigned MESI_WR_PARTIAL = 7;
+  localparam int unsigned MESI_AMO = 8;
+  localparam int unsigned MESI_CLEAN = 9;
+  localparam int unsigned MESI_FLUSH = 10;
+  localparam int unsigned MESI_INVAL = 11;
+  localparam int unsigned MEI_WR_FULL = 5;
+  localparam int unsigned MEI_WR_PARTIAL = 6;
+  localparam int unsigned MEI_AMO = 7;
+  localparam int unsigned MEI_CLEAN = 8;
+  localparam int unsigned MEI_FLUSH = 9;
+  localparam int unsigned MEI_INVAL = 10;
 
   localparam int unsigned MESI_SNP_TO_S = 0;
   localparam int unsigned MESI_SNP_CLEAN = 1;
@@ -152,13 +197,19 @@ package ihn_tb_pkg;
   localparam int unsigned HOME_CREDITS = 8;  // per channel, granted by the home
 
   // Request kinds of the cluster models, independent of the native encoding
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     K_READ_SHARED,
     K_READ_UNIQUE,
     K_READ_ONCE,
     K_UPGRADE,
     K_WRITE_BACK,
-    K_EVICT
+    K_EVICT,
+    K_WRITE_FULL,
+    K_WRITE_PARTIAL,
+    K_ATOMIC,
+    K_CLEAN_SHARED,
+    K_CLEAN_INVALID,
+    K_MAKE_INVALID
   } kind_e;
 
   // Directed operations a test can hand to a cluster model
@@ -171,7 +222,13 @@ package ihn_tb_pkg;
     D_EVICT,
     D_SILENT_DROP,
     D_STORE,
-    D_LOAD
+    D_LOAD,
+    D_WRITE_FULL,
+    D_WRITE_PARTIAL,
+    D_ATOMIC,
+    D_CLEAN_SHARED,
+    D_CLEAN_INVALID,
+    D_MAKE_INVALID
   } directed_e;
 
   typedef struct {
@@ -241,6 +298,29 @@ package ihn_tb_pkg;
   int unsigned w_write_back = 20;
   int unsigned w_store = 40;
   int unsigned w_load = 20;
+
+  // Non-caching requests of the caching ports: writes and atomics go to lines the port
+  // does not hold, maintenance requests too, so no own copy needs cleaning first
+  bit          cfg_noncaching = 1'b0;
+  int unsigned w_write_full = 4;
+  int unsigned w_write_partial = 4;
+  int unsigned w_atomic = 6;
+  int unsigned w_clean_shared = 3;
+  int unsigned w_clean_invalid = 3;
+  int unsigned w_make_invalid = 1;
+
+  // Arguments of directed writes and atomics, taken in order; a random one when empty
+  typedef struct {
+    amo_e            amo;
+    int              size;
+    int              offset;
+    longint unsigned operand;
+  } amo_args_t;
+
+  amo_args_t       amo_args [NUM_CPORTS][$];
+  longint unsigned write_masks [NUM_CPORTS][$];
+  // Old operand each port's last atomic returned, for tests that check it by hand
+  longint unsigned amo_old [NUM_CPORTS];
 
   // Memory models
   bit          cfg_mem_backpressure = 1'b1;
@@ -424,6 +504,19 @@ package ihn_tb_pkg;
     return ok;
   endfunction
 
+  // Value id of a line: its data pattern, or a merged or atomic value the model computed,
+  // or all ones. The model is asked first, because an atomic can restore an earlier pattern
+  // and is then a write of its own.
+  function automatic int unsigned line_value_id(line_addr_t line, data_t beat0, data_t beat1);
+    int unsigned value;
+    if (!pool_index.exists(line)) return pattern_decode(line, beat0, beat1, value) ? value : '1;
+    for (int word = 0; word < 4; word++) begin
+      ihn_model_image_word(word, beat0[word*64+:64]);
+      ihn_model_image_word(4 + word, beat1[word*64+:64]);
+    end
+    return ihn_model_line_id(pool_index[line]);
+  endfunction
+
   function automatic logic [2*DATA_W-1:0] mem_read_line(line_addr_t line);
     if (mem_contents.exists(line)) begin
       return mem_contents[line];
@@ -435,7 +528,8 @@ package ihn_tb_pkg;
     logic [2*DATA_W-1:0] value;
     int unsigned         id;
     value = mem_read_line(line);
-    ok = pattern_decode(line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W], id);
+    id = line_value_id(line, value[DATA_W-1:0], value[2*DATA_W-1:DATA_W]);
+    ok = (id != 32'hFFFF_FFFF);
     return id;
   endfunction
 

@@ -84,7 +84,9 @@ module ihn_tb_refhome
     T_ACK,
     T_GO,
     T_WDATA,
-    T_DRAIN
+    T_DRAIN,
+    T_AMO_GO,
+    T_NCDATA
   } phase_e;
 
   typedef struct {
@@ -112,6 +114,13 @@ module ihn_tb_refhome
     bit         dirty;
     bit         mem_err;
     line_addr_t wline;  // line of the last memory write
+    bit         acked;
+    line_data_t wdata;  // write data of a write unique or an atomic
+    logic [2*BYTE_EN_W-1:0] wmask;
+    int         wbeats;
+    amo_e       amo;
+    int         amo_size;
+    int         amo_offset;
   } trk_t;
 
   typedef struct {
@@ -243,6 +252,103 @@ module ihn_tb_refhome
     trk[slice][index].wline = line;
   endfunction
 
+  // NON-CACHING WRITES, ATOMICS AND MAINTENANCE
+  function automatic void mem_write_strobed(int slice, int index, line_addr_t line, line_data_t data,
+                                            logic [2*BYTE_EN_W-1:0] mask);
+    aw_q[slice].push_back('{id: MEM_ID_W'(index), line: line, data: data});
+    w_q[slice].push_back('{data: data[0+:DATA_W], strb: mask[0+:BYTE_EN_W], last: 1'b0});
+    w_q[slice].push_back('{data: data[DATA_W+:DATA_W], strb: mask[BYTE_EN_W+:BYTE_EN_W], last: 1'b1});
+    trk[slice][index].writes++;
+    trk[slice][index].wline = line;
+  endfunction
+
+  function automatic bit noncaching(op_e op);
+    return op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_SHARED, OP_CLEAN_INVALID,
+                      OP_MAKE_INVALID};
+  endfunction
+
+  function automatic logic [63:0] amo_alu(amo_e amo, int size, logic [63:0] old,
+                                          logic [63:0] operand);
+    logic [63:0]        mask;
+    logic signed [63:0] old_signed;
+    logic signed [63:0] operand_signed;
+    mask = (size == 3) ? '1 : 64'hFFFF_FFFF;
+    old &= mask;
+    operand &= mask;
+    old_signed = (size == 3) ? old : {{32{old[31]}}, old[31:0]};
+    operand_signed = (size == 3) ? operand : {{32{operand[31]}}, operand[31:0]};
+    case (amo)
+      AMO_SWAP: return operand;
+      AMO_ADD: return (old + operand) & mask;
+      AMO_AND: return old & operand;
+      AMO_OR: return old | operand;
+      AMO_XOR: return old ^ operand;
+      AMO_MIN: return (old_signed < operand_signed) ? old : operand;
+      AMO_MAX: return (old_signed > operand_signed) ? old : operand;
+      AMO_MINU: return (old < operand) ? old : operand;
+      default: return (old > operand) ? old : operand;
+    endcase
+  endfunction
+
+  // Snoops done: GO for a write, the write for a maintenance request
+  function automatic void noncaching_snooped(int slice, int index);
+    trk_t t;
+    t = trk[slice][index];
+    if (t.waiting != '0 || t.beats != t.beats_due) return;
+    t.have_data = (t.beats_due != 0);
+    if (t.op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL}) begin
+      send_rsp(t.port, RSPO_GO, t.txn, 0, slice, index, 0);
+      t.wbeats = 0;
+      t.wmask = '0;
+      t.phase = T_NCDATA;
+    end else begin
+      trk[slice][index] = t;
+      if (t.have_data && t.data_dirty && t.op != OP_MAKE_INVALID) begin
+        mem_write(slice, index, t.line, t.data);
+      end
+      t = trk[slice][index];
+      t.phase = T_GO;
+    end
+    trk[slice][index] = t;
+  endfunction
+
+  // Write data in: merge over a dirty snoop copy, or write with the strobes
+  function automatic void noncaching_write(int slice, int index);
+    trk_t t;
+    t = trk[slice][index];
+    if (t.wbeats < 2 || (t.op == OP_ATOMIC && !t.acked)) return;
+    if (t.op == OP_ATOMIC) begin
+      logic [63:0] old;
+      logic [63:0] operand;
+      logic [63:0] result;
+      logic [2*BYTE_EN_W-1:0] mask;
+      int width;
+      width = 1 << t.amo_size;
+      old = '0;
+      operand = '0;
+      mask = '0;
+      for (int b = 0; b < width; b++) begin
+        old[b*8+:8] = t.data[(t.amo_offset+b)*8+:8];
+        operand[b*8+:8] = t.wdata[(t.amo_offset+b)*8+:8];
+        mask[t.amo_offset+b] = 1'b1;
+      end
+      result = amo_alu(t.amo, t.amo_size, old, operand);
+      for (int b = 0; b < width; b++) t.data[(t.amo_offset+b)*8+:8] = result[b*8+:8];
+      trk[slice][index] = t;
+      if (t.have_data && t.data_dirty) mem_write(slice, index, t.line, t.data);
+      else mem_write_strobed(slice, index, t.line, t.data, mask);
+    end else if (t.have_data && t.data_dirty) begin
+      for (int b = 0; b < 2 * BYTE_EN_W; b++) begin
+        if (t.wmask[b]) t.data[b*8+:8] = t.wdata[b*8+:8];
+      end
+      trk[slice][index] = t;
+      mem_write(slice, index, t.line, t.data);
+    end else begin
+      mem_write_strobed(slice, index, t.line, t.wdata, t.wmask);
+    end
+    trk[slice][index].phase = T_GO;
+  endfunction
+
   // Lookup of a request that owns its line: the flow tables
   function automatic void lookup(int slice, int index);
     trk_t       t;
@@ -314,6 +420,23 @@ module ihn_tb_refhome
         any_snoop = owned;
         snoop = SNP_CLEAN;
       end
+      OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_SHARED, OP_CLEAN_INVALID,
+      OP_MAKE_INVALID: begin
+        any_snoop = !none;
+        case (t.op)
+          OP_WRITE_FULL, OP_MAKE_INVALID: snoop = SNP_INVALID;
+          OP_WRITE_PARTIAL, OP_ATOMIC: snoop = owned ? SNP_UNIQUE : SNP_INVALID;
+          OP_CLEAN_INVALID: snoop = SNP_UNIQUE;
+          default: begin
+            snoop = SNP_CLEAN;
+            any_snoop = owned;
+          end
+        endcase
+        if (t.op != OP_CLEAN_SHARED) begin
+          state = ST_I;
+          pres  = '0;
+        end
+      end
       OP_WRITE_BACK, OP_EVICT: begin
         if (state != ST_I && pres[t.port]) begin
           pres[t.port] = 1'b0;
@@ -384,7 +507,8 @@ module ihn_tb_refhome
           end
         end
       end
-      if (!t.dataless && (!any_snoop || snoop == SNP_INVALID)) begin
+      if (!t.dataless && (!noncaching(t.op) || t.op == OP_ATOMIC) &&
+          (!any_snoop || snoop == SNP_INVALID)) begin
         ar_q[slice].push_back('{id: MEM_ID_W'(index), line: t.line, data: '0});
         t.mem_read = 1'b1;
       end
@@ -677,6 +801,7 @@ module ihn_tb_refhome
                 if (m.data) trk[s][i].beats_due += 2;
               end
             end else begin
+              trk[s][i].acked = 1'b1;
               if (trk[s][i].phase == T_ACK) trk[s][i].phase = T_DRAIN;
             end
           end
@@ -688,7 +813,11 @@ module ihn_tb_refhome
             s = int'(m.htag.slice);
             i = int'(m.htag.trk);
             credits_out[p][2]++;
-            if (m.kind == DATI_WRITE) begin
+            if (m.kind == DATI_WRITE && noncaching(trk[s][i].op)) begin
+              trk[s][i].wdata[int'(m.beat)*DATA_W+:DATA_W] = m.data;
+              trk[s][i].wmask[int'(m.beat)*BYTE_EN_W+:BYTE_EN_W] = m.byte_en;
+              trk[s][i].wbeats++;
+            end else if (m.kind == DATI_WRITE) begin
               trk[s][i].data[int'(m.beat)*DATA_W+:DATA_W] = m.data;
               trk[s][i].beats++;
               trk[s][i].cancel = m.cancel;
@@ -783,6 +912,11 @@ module ihn_tb_refhome
             trk[s][chosen].writes = 0;
             trk[s][chosen].mem_read = 1'b0;
             trk[s][chosen].mem_err = 1'b0;
+            trk[s][chosen].acked = 1'b0;
+            trk[s][chosen].wbeats = 0;
+            trk[s][chosen].amo = r.amo;
+            trk[s][chosen].amo_size = int'(r.size);
+            trk[s][chosen].amo_offset = int'(r.addr[LINE_OFFSET_W-1:0]);
             busy[line] = 1'b1;
           end
           rr = p + 1;
@@ -795,11 +929,15 @@ module ihn_tb_refhome
         for (int i = 0; i < TRACKERS; i++) begin
           case (trk[s][i].phase)
             T_LOOKUP: lookup(s, i);
-            T_SNOOP: begin
+            T_SNOOP: if (noncaching(trk[s][i].op) && trk[s][i].op != OP_ATOMIC) begin
+              noncaching_snooped(s, i);
+            end else begin
               if (trk[s][i].waiting == '0 && trk[s][i].beats == trk[s][i].beats_due) begin
                 if (trk[s][i].beats_due != 0) begin
                   trk[s][i].have_data = 1'b1;
-                  if (trk[s][i].data_dirty) mem_write(s, i, trk[s][i].line, trk[s][i].data);
+                  if (trk[s][i].data_dirty && trk[s][i].op != OP_ATOMIC) begin
+                    mem_write(s, i, trk[s][i].line, trk[s][i].data);
+                  end
                   trk[s][i].phase = T_GRANT;
                 end else if (trk[s][i].have_data) begin
                   trk[s][i].phase = T_GRANT;
@@ -830,9 +968,23 @@ module ihn_tb_refhome
                     });
                   end
                 end
-                trk[s][i].phase = T_ACK;
+                trk[s][i].phase = (trk[s][i].op == OP_ATOMIC) ? T_AMO_GO : T_ACK;
               end
             end
+            // GO only once both beats of the old line have left
+            T_AMO_GO: begin
+              bit queued;
+              queued = 1'b0;
+              foreach (dat_q[trk[s][i].port][k]) begin
+                if (dat_q[trk[s][i].port][k].htag == htag_t'({slice_idx_t'(s), trk_idx_t'(i)})) queued = 1'b1;
+              end
+              if (!queued) begin
+                send_rsp(trk[s][i].port, RSPO_GO, trk[s][i].txn, 0, s, i, 0);
+                trk[s][i].wbeats = 0;
+                trk[s][i].phase = T_NCDATA;
+              end
+            end
+            T_NCDATA: noncaching_write(s, i);
             T_WDATA: begin
               if (trk[s][i].beats == 2) begin
                 if (!trk[s][i].cancel && trk[s][i].dirty) mem_write(s, i, trk[s][i].line, trk[s][i].data);
