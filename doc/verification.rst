@@ -369,6 +369,26 @@ the large build only.
        its set-state word, the error record and interrupt, broadcast misses
        each with one victim (some dirty), the rebuild by software and traffic
        after it
+   * - ``tb_top_amo(_small, _ref)``
+     - the nine atomic operations at both widths and at six (32-bit) or five
+       (64-bit) offsets in both beats and both halves of a word, each after a
+       SWAP of a signed limit, from a MESI port, a MEI port and a port outside
+       the domain. Then atomics to lines dirty or clean in a MEI or MESI owner
+       and to shared lines, atomics racing a write-back and reads of one
+       line, and two atomics to one line whose old values must show one order.
+       ``_ref`` runs against the behavioural home
+
+The model computes every atomic's result with an ALU of its own and every
+merged write over its own copy of the line, and registers each new line image
+under a value id, so that data, memory writes and the write-order check
+treat an atomic as a read of the line's latest value and a write of the
+result, and a write unique as a write. An atomic is serialized at its old
+line or at its GO, whichever the cluster sees first. The write data of an
+atomic or a partial write carries random bytes where its byte enables are low,
+which the home must ignore. A maintenance request is checked at its COMP
+against the memory model's image at that moment: the dirty snoop data after a
+clean, the line's latest value when no data came, and after MAKE_INVALID the
+memory value, from which the line's history starts again.
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -379,11 +399,16 @@ These tests are planned and have no implementation yet.
   AXI rules at the I/O ports, a partial I/O write to a line dirty in a
   cluster, crossed I/O writes and same-ID I/O reads. They need the I/O bridge
   and the I/O master models.
-* Atomics on 32 and 64 bits on every lookup kind, which need the atomic flow.
-* WRITE_FULL and WRITE_PARTIAL from caching ports, which need the write unique
-  flow.
-* CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
-  flows.
+* Atomics against a lost lookup, which need the atomic flow in the block for
+  the filter backdoor.
+* WRITE_FULL and WRITE_PARTIAL from caching ports against every lookup
+  (``tb_top_wu``), and CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID against
+  every lookup with the dirty data checked in memory at COMP
+  (``tb_top_maint``). The cluster model issues both kinds and the model
+  predicts them, but the directed tests are not written.
+* Atomics, maintenance requests and write unique mixed into the random tests.
+  The knob ``cfg_noncaching`` of ``ihn_tb_pkg`` turns the mix on, and
+  ``tb_top_random`` does not set it yet (see the known issues).
 * The exit sweep and exit errors: presence cleared on exit, an exit with
   snoops in flight, EXERR for a port whose clean evictions reach the filter
   and no error for a silent port.
@@ -547,6 +572,9 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Two attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+* ``tb_top_amo`` and ``tb_top_amo_small`` fail because atomics are not built,
+  and the slice answers every ATOMIC with ERR. ``tb_top_amo_ref`` runs the
+  same test against the behavioural home and passes.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -595,6 +623,17 @@ Weaknesses:
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
+* The model serializes a maintenance request at its COMP, which carries no
+  home tag, and takes the tracker that last snooped the line as its own. A
+  later request to the line can be answered before the requester sees that
+  COMP, and the model then takes the maintenance snoops for a
+  back-invalidation. With ``cfg_noncaching`` set, the self-test also reports
+  memory writes of merged lines that the model does not know. Both are faults
+  of the model, and the random mix stays off until they are fixed.
+* Line values that are no data pattern (merged and atomic results) are known
+  to the model by their whole image. Two writes that leave the same image
+  cannot be told apart, and a read of that image is taken as a read of the
+  later one.
 * The inclusion check reads sampled lines at quiet points, not every line at
   every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
   memory check.

@@ -321,20 +321,22 @@ tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
 
-# ATOMICS, MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
-# Ports inside and outside the domain against every lookup; the lost lookups use the
-# filter backdoor, so they run against the block only.
+# ATOMICS FROM CACHING PORTS
+# Ports inside and outside the domain against every lookup, and the same test run
+# against the behavioural home.
 TESTS += tb_top_amo
 tb_top_amo.build := large
 tb_top_amo.top := tb_top_amo
 tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
 tb_top_amo.seeds := 1 2
+tb_top_amo.known := yes
 
 TESTS += tb_top_amo_small
 tb_top_amo_small.build := small
 tb_top_amo_small.top := tb_top_amo
 tb_top_amo_small.files := $(TOP_TB) dv/tests/tb_top_amo.sv
 tb_top_amo_small.seeds := 1
+tb_top_amo_small.known := yes
 
 TESTS += tb_top_amo_ref
 tb_top_amo_ref.build := large
