@@ -38,6 +38,11 @@ and the final memory check). The harness holds these components:
   every target through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
+  A maintenance request ends with COMP, which carries no home tag, so its
+  snoops are tied to it by home tag and line. It is placed in the line's order
+  with the snoops of one home tag to its line that match it, answered after it
+  was last sent, as soon as a later request to the line is answered, or else
+  at its COMP.
   Victim choice and arbitration are not predicted. The model does not see
   memory reads.
 * **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching
@@ -85,7 +90,9 @@ checks that the block keeps its I/O ready and valid signals low.
 
 Data carries its own identity. Every 64-bit word of a line holds the value's id,
 its word index and the line, so a mixed, stale or misplaced line is seen by the
-cluster model that receives it and by the memory model that stores it.
+cluster model that receives it and by the memory model that stores it. A merged
+or atomic result is no such pattern. The model keeps its image, and a cluster
+that holds one sends that image in its snoop and write-back data.
 
 Checks of the harness
 ~~~~~~~~~~~~~~~~~~~~~
@@ -108,7 +115,8 @@ Checks of the harness
        prediction, and the data value (the latest write for a grant that keeps
        the line, a value written since the request for grant I). Dirty snoop
        data and uncancelled write-back data must reach memory, and every memory
-       write must be one of them
+       write must be one of them. Dirty snoop data of a WRITE_PARTIAL or an
+       ATOMIC must reach memory inside the merged line and never on its own
    * - quiet point
      - when a test calls ``quiesce``
      - every pending dirty value has reached memory and no request is
@@ -323,7 +331,8 @@ the large build only.
      - random traffic from every caching port over 4,096 lines (crowded into
        64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
-       off. Known issue
+       off. Write unique, atomics and maintenance requests are mixed in
+       (``cfg_noncaching``). Known issue
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
@@ -406,9 +415,6 @@ These tests are planned and have no implementation yet.
   every lookup with the dirty data checked in memory at COMP
   (``tb_top_maint``). The cluster model issues both kinds and the model
   predicts them, but the directed tests are not written.
-* Atomics, maintenance requests and write unique mixed into the random tests.
-  The knob ``cfg_noncaching`` of ``ihn_tb_pkg`` turns the mix on, and
-  ``tb_top_random`` does not set it yet (see the known issues).
 * The exit sweep and exit errors: presence cleared on exit, an exit with
   snoops in flight, EXERR for a port whose clean evictions reach the filter
   and no error for a silent port.
@@ -553,7 +559,9 @@ Failing tests and missed targets:
 * ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
   not built. After an exit with silent eviction the presence bits of the
   exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict.
+  dropped, which the model does not predict. They also fail because write
+  unique, atomics and maintenance are not built and the slice refuses the
+  mixed-in requests with ERR.
 * ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
   missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
   The highest class waits 0 cycles on both seeds. Part of the wait is spent
@@ -623,13 +631,15 @@ Weaknesses:
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
-* The model serializes a maintenance request at its COMP, which carries no
-  home tag, and takes the tracker that last snooped the line as its own. A
-  later request to the line can be answered before the requester sees that
-  COMP, and the model then takes the maintenance snoops for a
-  back-invalidation. With ``cfg_noncaching`` set, the self-test also reports
-  memory writes of merged lines that the model does not know. Both are faults
-  of the model, and the random mix stays off until they are fixed.
+* The COMP of a maintenance request carries no home tag, so the model ties
+  its snoops to it by home tag and line. Snoops that a back-invalidation of
+  the line would also explain (SNP_UNIQUE to an owner for CLEAN_INVALID,
+  SNP_INVALID to sharers for MAKE_INVALID) are taken as a back-invalidation,
+  whose effect on the entry and memory is the same, and the set of such a
+  back-invalidation is not checked. A maintenance request placed only at its
+  COMP may come after later writes, so memory at that COMP may hold any value
+  written since the request was sent (since its snoop data, where it had
+  some).
 * Line values that are no data pattern (merged and atomic results) are known
   to the model by their whole image. Two writes that leave the same image
   cannot be told apart, and a read of that image is taken as a read of the

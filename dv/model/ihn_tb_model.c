@@ -87,8 +87,8 @@ typedef struct {
   access_t *log;
   int log_len, log_cap;
   unsigned mem_id;                /* value last written to memory */
-  unsigned optional[MAX_EXPECT];  /* dirty values that a merged write may cover */
-  int optional_len;
+  unsigned merged[MAX_EXPECT];    /* dirty snoop data that only a merged write may carry */
+  int merged_len;
   unsigned *image_ids;            /* line images that are no data pattern */
   unsigned char (*images)[64];
   int images_len, images_cap;
@@ -116,6 +116,10 @@ typedef struct {
   unsigned snoop_id;
   int got_data, got_go;
   unsigned amo_before;     /* line value the atomic must return */
+  unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
+  int memory_mark;         /* history from which a later write may already be in memory */
+  long long last_send;     /* last send at the port, -1 before the first */
+  int retry_wait;          /* retried and not yet sent again */
 } req_t;
 
 static req_t reqs[MAX_PORTS][NUM_TXN];
@@ -129,6 +133,7 @@ typedef struct {
   int line_before; /* line of the transaction last serialized on this home tag */
   int line_after;  /* line of the next one, once seen */
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
+  int taken;       /* token of the request that took it, while it is being serialized */
 } snoop_t;
 
 static snoop_t *snoops;
@@ -240,7 +245,7 @@ static void clear_line(line_t *l, unsigned initial) {
   l->log_len = 0;
   log_push(l, -1, 1, initial);
   l->mem_id = initial;
-  l->optional_len = 0;
+  l->merged_len = 0;
 }
 
 void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_size) {
@@ -554,7 +559,9 @@ static void expect_memory(line_t *l, unsigned id) {
 }
 
 /* BACK-INVALIDATION: snoops of one home tag to a line that is not its request's line */
-static void finish_victim(int index, int htag) {
+/* set_check is 0 where the snoops may also be a maintenance request's own, which has the same
+   effect, so that the set of the tracker's request says nothing */
+static void finish_victim(int index, int htag, int set_check) {
   line_t *l = &lines[index];
   int seen[MAX_PORTS], i, p, n = 0, first = -1;
   prediction_t pr;
@@ -562,7 +569,7 @@ static void finish_victim(int index, int htag) {
   for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
   for (i = 0; i < snoops_len; i++) {
     snoop_t *s = &snoops[i];
-    if (s->index != index || s->htag != htag) continue;
+    if (s->taken || s->index != index || s->htag != htag) continue;
     if (first < 0) first = i;
     if (seen[s->port] >= 0)
       report("line 0x%llx: port %d snooped twice by back-invalidation from htag 0x%x",
@@ -595,7 +602,7 @@ static void finish_victim(int index, int htag) {
   if ((htag >> 6) != slice_of(l->line))
     report("victim line 0x%llx belongs to slice %d, snooped by slice %d", (unsigned long long)l->line,
            slice_of(l->line), htag >> 6);
-  {
+  if (set_check) {
     snoop_t *s = &snoops[first];
     int ok = 0;
     if (s->line_before >= 0 && set_of(lines[s->line_before].line) == set_of(l->line)) ok = 1;
@@ -610,14 +617,20 @@ static void finish_victim(int index, int htag) {
   l->evict_pending = 0;
   /* drop the finished snoops */
   for (i = 0, p = 0; i < snoops_len; i++)
-    if (!(snoops[i].index == index && snoops[i].htag == htag)) snoops[p++] = snoops[i];
+    if (snoops[i].taken || snoops[i].index != index || snoops[i].htag != htag) snoops[p++] = snoops[i];
   snoops_len = p;
 }
 
 /* NON-CACHING WRITES, ATOMICS AND MAINTENANCE */
+static int order_check(line_t *l, int final_valid, unsigned final_id);
 static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
                      int data_ok);
-static int order_check(line_t *l, int final_valid, unsigned final_id);
+static void place_maintenance(int port, int txn, int htag, int token);
+static void claim_group(int index, int htag, int set_check);
+static int group_seen(int index, int htag, int *seen);
+static int group_fits(const req_t *m, int index, int htag);
+static int looks_like_victim(const line_t *l, const int *seen);
+static int next_token = 1;
 
 /* Values that are no data pattern (merged and atomic results) get ids from here up */
 #define DERIVED_ID_BASE 0x40000000u
@@ -726,16 +739,24 @@ static void write_value(line_t *l, int port, unsigned id) {
   expect_memory(l, id);
 }
 
-/* Dirty snoop data that the request's own merged write covers need not be written alone */
-static void cover_snoop_data(line_t *l, const req_t *q) {
+/* Dirty snoop data of a partial write or an atomic reaches memory only inside the merged
+   line, so it is no longer expected alone, and a write of it alone is an error */
+static void cover_snoop_data(int port, int txn, line_t *l, const req_t *q) {
   int i;
   if (!q->snoop_data || !q->snoop_dirty) return;
   for (i = 0; i < l->expect_len; i++)
     if (l->expect[i] == q->snoop_id) {
       l->expect[i] = l->expect[--l->expect_len];
-      if (l->optional_len < MAX_EXPECT) l->optional[l->optional_len++] = q->snoop_id;
+      if (l->merged_len == MAX_EXPECT) {
+        memmove(l->merged, l->merged + 1, sizeof(unsigned) * (MAX_EXPECT - 1));
+        l->merged_len--;
+      }
+      l->merged[l->merged_len++] = q->snoop_id;
       return;
     }
+  report("port %d txn %d %s line 0x%llx: its dirty snoop data (value %u) was written to memory "
+         "on its own, not inside the merged line",
+         port, txn, op_name[q->op], (unsigned long long)l->line, q->snoop_id);
 }
 
 static int predict_noncaching(int op, int none, int shared, int owned, int lost, unsigned h,
@@ -791,7 +812,7 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
     for (byte = 0; byte < 64; byte++)
       if ((q->write_mask >> byte) & 1) image[byte] = written[byte];
     if (q->op == OP_WRITE_PARTIAL && q->write_mask != ~0ull) log_push(l, port, 0, latest(l));
-    cover_snoop_data(l, q);
+    cover_snoop_data(port, txn, l, q);
     write_value(l, port, image_register(l, image));
   } else if (q->op == OP_ATOMIC) {
     if (answer != ANS_DATA) return;
@@ -816,7 +837,7 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
              "0x%llx\n",
              now, port, txn, q->amo, q->amo_size, q->amo_offset, (unsigned long long)old,
              (unsigned long long)q->operand, (unsigned long long)result);
-    cover_snoop_data(l, q);
+    cover_snoop_data(port, txn, l, q);
     q->amo_before = latest(l);
     write_value(l, port, image_register(l, image));
   }
@@ -840,40 +861,47 @@ static void atomic_late_data(int port, int txn, req_t *q, int state, unsigned da
            port, txn, (unsigned long long)lines[q->index].line, data_id, q->amo_before);
 }
 
-/* The home tag of a COMP-only request is not in the COMP: take the one that snooped the line last */
-static int last_snoop_htag(int index) {
-  int i, htag = -1;
-  long long newest = -1;
-  for (i = 0; i < snoops_len; i++)
-    if (snoops[i].index == index && snoops[i].htag >= 0 && snoops[i].cycle >= newest) {
-      newest = snoops[i].cycle;
-      htag = snoops[i].htag;
-    }
-  return htag;
-}
+static int match_request(int port, req_t *q, line_t *l, const int *seen, int answer,
+                         int native_state, prediction_t *chosen, unsigned *evicts_first);
 
+/* COMP of a maintenance request. It carries no home tag, so a request not yet placed takes the
+   group of snoops to its line that matches it, or none. */
 static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsigned memory_id) {
   line_t *l = &lines[q->index];
-  int t;
-  serialize(port, txn, last_snoop_htag(q->index), ANS_COMP, 0, 0, 0);
-  if (q->op == OP_MAKE_INVALID && latest(l) != l->mem_id) {
-    /* dirty data was discarded: the line starts again from the memory value */
-    unsigned evicts = l->evict_pending;
-    order_check(l, 0, 0);
-    clear_line(l, l->mem_id);
-    l->evict_pending = evicts;
-    for (t = 0; t < MAX_PORTS * NUM_TXN; t++) {
-      req_t *other = &reqs[t / NUM_TXN][t % NUM_TXN];
-      if (other->valid && other->index == q->index) other->history_at_issue = 0;
+  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0;
+  unsigned evicts;
+  prediction_t pr;
+  if (!q->serialized) {
+    for (i = 0; i < snoops_len && ngroups < 64; i++) {
+      int k, known = 0;
+      if (snoops[i].taken || snoops[i].index != q->index) continue;
+      for (k = 0; k < ngroups; k++)
+        if (groups[k] == snoops[i].htag) known = 1;
+      if (!known) groups[ngroups++] = snoops[i].htag;
     }
+    for (g = 0; g < ngroups && !placed; g++) {
+      group_seen(q->index, groups[g], seen);
+      if (group_fits(q, q->index, groups[g]) &&
+          match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
+        place_maintenance(port, txn, groups[g], next_token++);
+        placed = 1;
+      }
+    }
+    /* none of its own: a back-invalidation of the line came first */
+    for (g = 0; g < ngroups && !placed; g++) {
+      for (i = 0; i < MAX_PORTS; i++) seen[i] = -1;
+      if (!match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts) &&
+          group_seen(q->index, groups[g], seen) && looks_like_victim(l, seen))
+        finish_victim(q->index, groups[g], 0);
+    }
+    if (!placed) place_maintenance(port, txn, -1, next_token++);
   }
-  if (memory_known) {
-    unsigned expected = q->op == OP_MAKE_INVALID ? l->mem_id
-                        : q->snoop_data          ? q->snoop_id
-                                                 : latest(l);
-    if (memory_id != expected)
+  if (memory_known && memory_id != q->memory_expect) {
+    for (i = q->memory_mark; i < l->history_len; i++)
+      if (l->history[i] == memory_id) later = 1;
+    if (!later)
       report("port %d txn %d %s line 0x%llx: memory holds value %u at COMP, expected %u%s", port,
-             txn, op_name[q->op], (unsigned long long)l->line, memory_id, expected,
+             txn, op_name[q->op], (unsigned long long)l->line, memory_id, q->memory_expect,
              q->snoop_data && q->snoop_dirty ? " (the dirty snoop data)" : "");
   }
   q->valid = 0;
@@ -970,6 +998,20 @@ void ihn_model_image_word(int word, unsigned long long value) {
 
 unsigned ihn_model_line_id(int index) { return image_lookup(&lines[index], staged_image); }
 
+/* One 64-bit word of a line value, for a cluster model that holds a merged or atomic result */
+unsigned long long ihn_model_value_word(int index, unsigned id, int word) {
+  unsigned char image[64];
+  uint64_t value = 0;
+  int byte;
+  if (!image_of(&lines[index], id, image)) {
+    report("line 0x%llx: a cluster holds value %u, whose image the model does not know",
+           (unsigned long long)lines[index].line, id);
+    return 0;
+  }
+  for (byte = 0; byte < 8; byte++) value |= (uint64_t)image[8 * (word & 7) + byte] << (8 * byte);
+  return value;
+}
+
 /* Operand bytes of a line value, for tests that print or check one */
 unsigned long long ihn_model_operand(int index, unsigned id, int size, int offset) {
   unsigned char image[64];
@@ -1036,8 +1078,226 @@ static int looks_like_victim(const line_t *l, const int *seen) {
   return !compare_snoops(&pr, seen, why);
 }
 
+/* Snoops of one home tag to one line that no request has taken, the first at each port */
+static int group_seen(int index, int htag, int *seen) {
+  int i, p, n = 0;
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+  for (i = 0; i < snoops_len; i++) {
+    snoop_t *s = &snoops[i];
+    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    seen[s->port] = s->native;
+    n++;
+  }
+  return n;
+}
+
+/* Marks that group as taken by the request under the token, and notes its snoop data */
+static void take_group(req_t *q, int index, int htag, int token, int *seen) {
+  int i, p;
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+  q->snoop_data = q->snoop_dirty = 0;
+  q->snoop_id = 0;
+  if (htag < 0) return;
+  for (i = 0; i < snoops_len; i++) {
+    snoop_t *s = &snoops[i];
+    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    seen[s->port] = s->native;
+    s->taken = token;
+    if (s->data) {
+      q->snoop_data = 1;
+      q->snoop_dirty |= s->dirty;
+      q->snoop_id = s->id;
+    }
+  }
+}
+
+static void untake(int token) {
+  int i;
+  for (i = 0; i < snoops_len; i++)
+    if (snoops[i].taken == token) snoops[i].taken = 0;
+}
+
+static void drop_taken(void) {
+  int i, p;
+  for (i = 0, p = 0; i < snoops_len; i++)
+    if (!snoops[i].taken) snoops[p++] = snoops[i];
+  snoops_len = p;
+}
+
+/* Snoops that a request can own: answered after it was last sent, with no retry pending */
+static int group_fits(const req_t *m, int index, int htag) {
+  int i;
+  if (m->last_send < 0 || m->retry_wait) return 0;
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].index == index && snoops[i].htag == htag &&
+        snoops[i].cycle < m->last_send)
+      return 0;
+  return 1;
+}
+
+static int is_maintenance(int op) {
+  return op == OP_CLEAN_SHARED || op == OP_CLEAN_INVALID || op == OP_MAKE_INVALID;
+}
+
+/* Oldest maintenance request to the line that is outstanding and not yet placed, after skip */
+static req_t *open_maintenance(int index, const req_t *skip, int *port, int *txn) {
+  req_t *best = NULL;
+  int p, t;
+  for (p = 0; p < MAX_PORTS; p++)
+    for (t = 0; t < NUM_TXN; t++) {
+      req_t *m = &reqs[p][t];
+      if (!m->valid || m->serialized || !is_maintenance(m->op) || m->index != index) continue;
+      if (skip && m == skip) continue;
+      if (skip && (m->issue < skip->issue || (m->issue == skip->issue && m < skip))) continue;
+      if (!best || m->issue < best->issue || (m->issue == best->issue && m < best)) {
+        best = m;
+        *port = p;
+        *txn = t;
+      }
+    }
+  return best;
+}
+
+/* Places a maintenance request in its line's order, with the snoops of home tag htag (or none).
+   Its COMP carries no home tag, so the snoops are tied to it by home tag and line when a later
+   request to the line is answered or when the COMP arrives, whichever comes first. */
+static void place_maintenance(int port, int txn, int htag, int token);
+
+/* Snoops of an earlier request of the line: a maintenance request that they match is placed
+   with them. Snoops that a back-invalidation would also explain are taken as one, because the
+   two leave the same entry and memory, and the maintenance request then finds no entry. */
+static void claim_group(int index, int htag, int set_check) {
+  int seen[MAX_PORTS], port = 0, txn = 0, victim;
+  unsigned evicts;
+  prediction_t pr;
+  req_t *m = NULL;
+  group_seen(index, htag, seen);
+  victim = looks_like_victim(&lines[index], seen);
+  while ((m = open_maintenance(index, m, &port, &txn)) != NULL) {
+    if (!group_fits(m, index, htag) ||
+        !match_request(port, m, &lines[index], seen, ANS_COMP, 0, &pr, &evicts))
+      continue;
+    if (!victim) {
+      place_maintenance(port, txn, htag, next_token++);
+      return;
+    }
+    finish_victim(index, htag, 0);
+    return;
+  }
+  finish_victim(index, htag, set_check);
+}
+
+static int serialize_core(int port, int txn, int htag, int answer, int native_state,
+                          unsigned data_id, int data_ok, int placing, int token);
+
 static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
                      int data_ok) {
+  return serialize_core(port, txn, htag, answer, native_state, data_id, data_ok, 0, next_token++);
+}
+
+static void place_maintenance(int port, int txn, int htag, int token) {
+  req_t *q = &reqs[port][txn];
+  line_t *l = &lines[q->index];
+  int t, i;
+
+  /* snoops to the line answered before it was sent belong to requests served before it */
+  for (;;) {
+    int earlier = -1;
+    for (i = 0; i < snoops_len && earlier < 0; i++)
+      if (!snoops[i].taken && snoops[i].index == q->index && snoops[i].htag != htag &&
+          snoops[i].cycle < q->last_send)
+        earlier = i;
+    if (earlier < 0) break;
+    claim_group(q->index, snoops[earlier].htag, 0);
+  }
+  serialize_core(port, txn, htag, ANS_COMP, 0, 0, 0, 1, token);
+
+  /* dirty data that its own snoops discarded: the line starts again from the memory value */
+  if (q->op == OP_MAKE_INVALID && htag >= 0 && latest(l) != l->mem_id) {
+    unsigned evicts = l->evict_pending;
+    order_check(l, 0, 0);
+    clear_line(l, l->mem_id);
+    l->evict_pending = evicts;
+    for (t = 0; t < MAX_PORTS * NUM_TXN; t++) {
+      req_t *other = &reqs[t / NUM_TXN][t % NUM_TXN];
+      if (other->valid && other->index == q->index) other->history_at_issue = 0;
+    }
+  }
+
+  /* Memory at COMP holds the snoop data after a clean, else the latest value. A request
+     placed only at its COMP may come after writes of later requests, which memory may
+     already hold, so any value written since then is taken too. */
+  q->memory_mark = q->history_at_issue < l->history_len ? q->history_at_issue : 0;
+  if (q->op == OP_MAKE_INVALID) {
+    q->memory_expect = l->mem_id;
+  } else if (q->snoop_data) {
+    q->memory_expect = q->snoop_id;
+    for (i = l->history_len - 1; i >= 0; i--)
+      if (l->history[i] == q->snoop_id) break;
+    if (i >= 0) q->memory_mark = i;
+  } else {
+    q->memory_expect = latest(l);
+  }
+}
+
+/* Tries a maintenance request of the line ahead of request q, which did not match alone:
+   with each group of snoops to the line or with none. Commits the first order that lets q
+   match, and returns 1 then. */
+static int maintenance_first(int port, req_t *q, int htag, int answer, int native_state,
+                             int token, int *seen, prediction_t *chosen, unsigned *evicts_first) {
+  line_t *l = &lines[q->index];
+  int mport = 0, mtxn = 0, groups[64], ngroups, g, i, mseen[MAX_PORTS];
+  req_t *m = NULL;
+  untake(token);
+  while ((m = open_maintenance(q->index, m, &mport, &mtxn)) != NULL) {
+    ngroups = 0;
+    for (i = 0; i < snoops_len && ngroups < 63; i++) {
+      int k, known = 0;
+      if (snoops[i].taken || snoops[i].index != q->index) continue;
+      for (k = 0; k < ngroups; k++)
+        if (groups[k] == snoops[i].htag) known = 1;
+      if (!known) groups[ngroups++] = snoops[i].htag;
+    }
+    groups[ngroups++] = -1;
+    for (g = 0; g < ngroups; g++) {
+      int st = l->state, ok, mtoken = next_token++;
+      unsigned presence = l->presence, pending = l->evict_pending, mevicts;
+      prediction_t mpr;
+      if (groups[g] >= 0 && !group_fits(m, q->index, groups[g])) continue;
+      if (groups[g] >= 0) group_seen(q->index, groups[g], mseen);
+      else for (i = 0; i < MAX_PORTS; i++) mseen[i] = -1;
+      if (!match_request(mport, m, l, mseen, ANS_COMP, 0, &mpr, &mevicts)) continue;
+
+      /* trial: the maintenance request's entry, then q with what is left of its own group */
+      for (i = 0; i < snoops_len; i++)
+        if (!snoops[i].taken && snoops[i].index == q->index && snoops[i].htag == groups[g] &&
+            groups[g] >= 0 && mseen[snoops[i].port] >= 0) {
+          snoops[i].taken = mtoken;
+          mseen[snoops[i].port] = -1;
+        }
+      l->state = mpr.state;
+      l->presence = mpr.presence;
+      l->evict_pending &= ~mevicts;
+      take_group(q, q->index, htag, token, seen);
+      ok = match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
+      l->state = st;
+      l->presence = presence;
+      l->evict_pending = pending;
+      untake(token);
+      untake(mtoken);
+      if (!ok) continue;
+
+      place_maintenance(mport, mtxn, groups[g], next_token++);
+      take_group(q, q->index, htag, token, seen);
+      return match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
+    }
+  }
+  take_group(q, q->index, htag, token, seen);
+  return 0;
+}
+
+static int serialize_core(int port, int txn, int htag, int answer, int native_state,
+                          unsigned data_id, int data_ok, int placing, int token) {
   req_t *q = &reqs[port][txn];
   line_t *l = &lines[q->index];
   int seen[MAX_PORTS], p, i, matched;
@@ -1049,58 +1309,47 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
   count_checked++;
   q->serialized = 1;
   for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
-  if (htag >= 0) {
-    if ((htag >> 6) != slice_of(l->line))
-      report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
-             port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
-
-    /* Snoops of this tracker answered before its previous grant belong to earlier requests:
-       they are back-invalidations, and so is any snoop of this line by another tracker */
+  if (htag >= 0 && (htag >> 6) != slice_of(l->line))
+    report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
+           port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
+  if (htag >= 0 && !placing) {
+    /* Snoops of this tracker answered before its previous grant belong to earlier requests,
+       and so does any snoop of this line by another tracker: each is a maintenance request
+       not yet placed, or else a back-invalidation */
     for (;;) {
       int victim = -1;
       for (i = 0; i < snoops_len; i++)
-        if ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
-            (snoops[i].index == q->index && snoops[i].htag != htag)) {
+        if (!snoops[i].taken &&
+            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
+             (snoops[i].index == q->index && snoops[i].htag != htag))) {
           victim = i;
           break;
         }
       if (victim < 0) break;
-      finish_victim(snoops[victim].index, snoops[victim].htag);
+      claim_group(snoops[victim].index, snoops[victim].htag, 1);
     }
     for (i = 0; i < snoops_len; i++)
-      if (snoops[i].htag == htag && snoops[i].line_after < 0 && snoops[i].index != q->index)
+      if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
+          snoops[i].index != q->index)
         snoops[i].line_after = q->index;
-
-    /* own snoops: the first of this tracker at each port; a later one is left for the next
-       request of the tracker, which a home that frees trackers early may already have sent */
-    for (i = 0; i < snoops_len; i++) {
-      snoop_t *s = &snoops[i];
-      if (s->htag != htag || s->index != q->index || seen[s->port] >= 0) continue;
-      seen[s->port] = s->native;
-      s->htag = -1 - s->htag; /* marked as taken */
-      if (s->data) {
-        q->snoop_data = 1;
-        q->snoop_dirty |= s->dirty;
-        q->snoop_id = s->id;
-      }
-    }
   }
 
+  /* own snoops: the first of this tracker at each port; a later one is left for the next
+     request of the tracker, which a home that frees trackers early may already have sent */
+  take_group(q, q->index, htag, token, seen);
   matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
-  if (!matched && htag >= 0 && looks_like_victim(l, seen)) {
+  if (!matched && !placing)
+    matched = maintenance_first(port, q, htag, answer, native_state, token, seen, &chosen,
+                                &evicts_first);
+  if (!matched && !placing && htag >= 0 && looks_like_victim(l, seen)) {
     /* the previous request of this tracker back-invalidated this very line, after its grant */
-    int none[MAX_PORTS];
-    for (p = 0; p < MAX_PORTS; p++) none[p] = -1;
-    for (i = 0; i < snoops_len; i++)
-      if (snoops[i].htag == -1 - htag && snoops[i].index == q->index) snoops[i].htag = htag;
-    finish_victim(q->index, htag);
-    for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
-    matched = match_request(port, q, l, none, answer, native_state, &chosen, &evicts_first);
+    untake(token);
+    finish_victim(q->index, htag, 1);
+    take_group(q, q->index, -1, token, seen);
+    matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   }
-  if (htag >= 0) {
-    for (i = 0, p = 0; i < snoops_len; i++)
-      if (snoops[i].htag >= 0) snoops[p++] = snoops[i];
-    snoops_len = p;
+  drop_taken();
+  if (htag >= 0 && !placing) {
     htag_line[htag] = q->index;
     htag_epoch[htag]++;
   }
@@ -1174,10 +1423,18 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->serialized = 0;
   q->lost_race = 0;
   q->history_at_issue = lines[index].history_len - 1;
+  q->last_send = -1;
+  q->retry_wait = 0;
   noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
   if (q->op == OP_EVICT && !silent_evict(port)) lines[index].evict_pending |= 1u << port;
   return errors - before;
+}
+
+/* A request leaves the port, first or again after a retry */
+void ihn_model_send(int port, int txn, long long cycle) {
+  reqs[port][txn].last_send = cycle;
+  reqs[port][txn].retry_wait = 0;
 }
 
 int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, int qos,
@@ -1221,6 +1478,7 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
       break;
     case RSPO_RETRY:
       if (q->serialized) report("port %d txn %d: retry after the request was served", port, txn);
+      q->retry_wait = 1;
       break;
     case RSPO_ERR:
       report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
@@ -1266,8 +1524,9 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   }
   s = &snoops[snoops_len++];
   if (verbose)
-    printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d\n",
-           cycle, port, native_op, (unsigned long long)lines[index].line, htag, had, data);
+    printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d "
+           "dirty %d value %u\n",
+           cycle, port, native_op, (unsigned long long)lines[index].line, htag, had, data, dirty, id);
   s->port = port;
   s->native = native_op;
   s->index = index;
@@ -1281,6 +1540,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->line_before = htag_line[htag & 0xFF];
   s->line_after = -1;
   s->epoch = htag_epoch[htag & 0xFF];
+  s->taken = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   return errors - before;
@@ -1345,10 +1605,11 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
       l->mem_id = id;
       return errors - before;
     }
-  for (i = 0; i < l->optional_len; i++)
-    if (l->optional[i] == id) {
-      l->optional[i] = l->optional[--l->optional_len];
-      l->mem_id = id;
+  for (i = 0; i < l->merged_len; i++)
+    if (l->merged[i] == id) {
+      report("slice %d: memory write of value %u to line 0x%llx, the dirty snoop data of a "
+             "partial write or atomic, written on its own and not inside the merged line",
+             slice, id, (unsigned long long)l->line);
       return errors - before;
     }
   report("slice %d: memory write of value %u to line 0x%llx, which no dirty data or write-back "
@@ -1482,7 +1743,7 @@ static int order_check(line_t *l, int final_valid, unsigned final_id) {
 int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
-  while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag);
+  while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag, 1);
   for (i = 0; i < num_lines; i++)
     for (p = 0; p < num_cports; p++)
       if ((lines[i].evict_pending >> p) & 1) {
@@ -1495,7 +1756,7 @@ int ihn_model_settle(long long cycle) {
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;
-    lines[i].optional_len = 0;
+    lines[i].merged_len = 0;
   }
   for (p = 0; p < num_cports; p++)
     for (t = 0; t < NUM_TXN; t++)

@@ -701,7 +701,7 @@ module ihn_tb_cluster
             dirty: dirty,
             cancel: 1'b0,
             byte_en: '1,
-            data: pattern_beat(line, id, beat)
+            data: value_beat(line, id, beat)
         });
       end
     end
@@ -795,7 +795,7 @@ module ihn_tb_cluster
               dirty: 1'b1,
               cancel: reqs[txn].cancel,
               byte_en: '1,
-              data: pattern_beat(pool_line[reqs[txn].index], reqs[txn].wb_id, beat)
+              data: value_beat(pool_line[reqs[txn].index], reqs[txn].wb_id, beat)
           });
         end
         check_model(ihn_model_wb_data(PORT, txn, reqs[txn].cancel, reqs[txn].wb_id,
@@ -1210,6 +1210,7 @@ module ihn_tb_cluster
           reqs[txn].sent = 1'b1;
           if (reqs[txn].first_send < 0) reqs[txn].first_send = longint'(cycle) + 1;
           reqs[txn].last_send = longint'(cycle) + 1;
+          ihn_model_send(PORT, txn, longint'(cycle) + 1);
           if (first_send_cycle[PORT] < 0) first_send_cycle[PORT] = longint'(cycle) + 1;
           last_req_cycle[PORT] = longint'(cycle) + 1;
           last_activity = longint'(cycle);

@@ -155,6 +155,16 @@ package ihn_tb_pkg;
     input longint unsigned value
   );
   import "DPI-C" function int unsigned ihn_model_line_id(input int index);
+  import "DPI-C" function void ihn_model_send(
+    input int     port,
+    input int     txn,
+    input longint cycle
+  );
+  import "DPI-C" function longint unsigned ihn_model_value_word(
+    input int          index,
+    input int unsigned id,
+    input int          word
+  );
   import "DPI-C" function longint unsigned ihn_model_operand(
     input int          index,
     input int unsigned id,
@@ -502,6 +512,19 @@ package ihn_tb_pkg;
       end
     end
     return ok;
+  endfunction
+
+  // Bytes of a value a cluster holds. Merged and atomic results are no data pattern,
+  // so their image comes from the model, which computed them.
+  localparam int unsigned DERIVED_ID_BASE = 32'h4000_0000;
+
+  function automatic data_t value_beat(line_addr_t line, int unsigned id, int beat);
+    data_t data;
+    if (id < DERIVED_ID_BASE || !pool_index.exists(line)) return pattern_beat(line, id, beat);
+    for (int word = 0; word < 4; word++) begin
+      data[word*64+:64] = ihn_model_value_word(pool_index[line], id, beat * 4 + word);
+    end
+    return data;
   endfunction
 
   // Value id of a line: its data pattern, or a merged or atomic value the model computed,
