@@ -17,6 +17,7 @@ extern "C" {
 /* Provided by the reference model */
 extern uint64_t ihn_model_line_addr(int index);
 extern void ihn_model_fail(const char *message);
+extern int ihn_model_value_image(int index, unsigned id, unsigned char *out);
 
 /* WRITES, READS AND VALUES OF ONE LINE */
 typedef struct {
@@ -92,6 +93,7 @@ static void value_bytes(int index, unsigned id, unsigned char *out) {
     memset(out, 0, LINE_BYTES);
     return;
   }
+  if (ihn_model_value_image(index, id, out)) return;
   for (b = 0; b < LINE_BYTES; b++) out[b] = pattern_byte(ihn_model_line_addr(index), id, b);
 }
 
@@ -416,6 +418,16 @@ void ihn_io_write(int agent, int index, unsigned id, unsigned long long mask) {
   io_writes_seen++;
   for (b = 0; b < LINE_BYTES; b++) bytes[b] = io_byte(ihn_model_line_addr(index), id, b);
   l->touched = 1;
+  l->written = 1;
+  a = access_push(l, agent);
+  a->node = node_push(l, id, agent, mask, bytes);
+}
+
+/* A write unique or an atomic of a caching port, with the bytes it writes */
+void ihn_io_hook_write_bytes(int index, int agent, unsigned id, uint64_t mask,
+                             const unsigned char *bytes) {
+  io_line_t *l = &io_lines[index];
+  io_access_t *a;
   l->written = 1;
   a = access_push(l, agent);
   a->node = node_push(l, id, agent, mask, bytes);

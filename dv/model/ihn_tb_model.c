@@ -116,6 +116,7 @@ typedef struct {
   unsigned snoop_id;
   int got_data, got_go;
   unsigned amo_before;     /* line value the atomic must return */
+  int amo_deferred;        /* on an I/O line, its result waits for the old line */
   unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
   int memory_mark;         /* history from which a later write may already be in memory */
   long long last_send;     /* last send at the port, -1 before the first */
@@ -163,6 +164,9 @@ extern int ihn_io_hook_touched(int index);
 extern int ihn_io_hook_value_has(int index, unsigned value, unsigned id);
 extern int ihn_io_hook_order_check(int index, int final_valid, unsigned final_id);
 extern void ihn_io_figures(void);
+extern void ihn_io_value_beat(unsigned id, int beat, uint32_t *data);
+extern void ihn_io_hook_write_bytes(int index, int agent, unsigned id, uint64_t mask,
+                                    const unsigned char *bytes);
 
 static void report(const char *fmt, ...) {
   va_list args;
@@ -653,6 +657,7 @@ static int next_token = 1;
 
 /* Values that are no data pattern (merged and atomic results) get ids from here up */
 #define DERIVED_ID_BASE 0x40000000u
+#define IO_VALUE_BIT 0x80000000u
 #define NONE_ID 0xFFFFFFFFu
 static unsigned next_derived = DERIVED_ID_BASE;
 
@@ -676,9 +681,17 @@ static int pattern_id(uint64_t line, const unsigned char *image, unsigned *id) {
 }
 
 static int image_of(const line_t *l, unsigned id, unsigned char *image) {
-  int i;
+  uint32_t beat[8];
+  int i, b;
   if (id < DERIVED_ID_BASE) {
     pattern_image(l->line, id, image);
+    return 1;
+  }
+  if (id & IO_VALUE_BIT) {
+    for (b = 0; b < 64; b++) {
+      if (b % 32 == 0) ihn_io_value_beat(id, b / 32, beat);
+      image[b] = (unsigned char)(beat[(b % 32) / 4] >> (8 * (b % 4)));
+    }
     return 1;
   }
   for (i = 0; i < l->images_len; i++)
@@ -815,12 +828,60 @@ static int predict_noncaching(int op, int none, int shared, int owned, int lost,
   return 1;
 }
 
+/* Atomic result over the old line image; returns the operand bytes as a mask */
+static uint64_t amo_apply(int port, int txn, const req_t *q, unsigned char *image) {
+  uint64_t old = 0, result, mask = 0;
+  int width = q->amo_size == 3 ? 8 : 4, byte;
+  for (byte = 0; byte < width; byte++) old |= (uint64_t)image[q->amo_offset + byte] << (8 * byte);
+  result = amo_result(q->amo, q->amo_size, old, q->operand);
+  for (byte = 0; byte < width; byte++) {
+    image[q->amo_offset + byte] = (unsigned char)(result >> (8 * byte));
+    mask |= 1ull << (q->amo_offset + byte);
+  }
+  if (verbose)
+    printf("model %lld: port %d txn %d atomic %d size %d offset %d: old 0x%llx operand 0x%llx new "
+           "0x%llx\n",
+           now, port, txn, q->amo, q->amo_size, q->amo_offset, (unsigned long long)old,
+           (unsigned long long)q->operand, (unsigned long long)result);
+  return mask;
+}
+
+/* On a line that an I/O port read or wrote, the line's value is not kept whole, so a write
+   unique or an atomic goes to the byte-level check as the bytes it writes */
+static void noncaching_io_line(int port, req_t *q, line_t *l, int answer, unsigned data_id,
+                               int data_ok) {
+  unsigned char image[64];
+  uint64_t mask;
+  if (q->op == OP_WRITE_FULL || q->op == OP_WRITE_PARTIAL) {
+    if (answer != ANS_GO) return;
+    pattern_image(l->line, q->write_id, image);
+    cover_snoop_data(port, (int)(q - reqs[port]), l, q);
+    ihn_io_hook_write_bytes((int)(l - lines), port, next_derived++, q->write_mask, image);
+  } else if (q->op == OP_ATOMIC && answer == ANS_DATA) {
+    /* the result needs the old line, which may come after the GO */
+    if (!data_ok) {
+      q->amo_deferred = 1;
+      return;
+    }
+    if (!image_of(l, data_id, image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, data_id);
+      return;
+    }
+    mask = amo_apply(port, (int)(q - reqs[port]), q, image);
+    cover_snoop_data(port, (int)(q - reqs[port]), l, q);
+    ihn_io_hook_write_bytes((int)(l - lines), port, next_derived++, mask, image);
+  }
+}
+
 /* New value of a write unique or an atomic, once the request is serialized */
 static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int answer,
                                   unsigned data_id, int data_ok) {
   unsigned char image[64], written[64];
-  uint64_t old = 0, result;
-  int width, byte;
+  int byte;
+  if (ihn_io_hook_touched((int)(l - lines))) {
+    noncaching_io_line(port, q, l, answer, data_id, data_ok);
+    return;
+  }
   if (q->op == OP_WRITE_FULL || q->op == OP_WRITE_PARTIAL) {
     if (answer != ANS_GO) return;
     if (!image_of(l, latest(l), image)) {
@@ -847,15 +908,7 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
       report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
       return;
     }
-    width = q->amo_size == 3 ? 8 : 4;
-    for (byte = 0; byte < width; byte++) old |= (uint64_t)image[q->amo_offset + byte] << (8 * byte);
-    result = amo_result(q->amo, q->amo_size, old, q->operand);
-    for (byte = 0; byte < width; byte++) image[q->amo_offset + byte] = (unsigned char)(result >> (8 * byte));
-    if (verbose)
-      printf("model %lld: port %d txn %d atomic %d size %d offset %d: old 0x%llx operand 0x%llx new "
-             "0x%llx\n",
-             now, port, txn, q->amo, q->amo_size, q->amo_offset, (unsigned long long)old,
-             (unsigned long long)q->operand, (unsigned long long)result);
+    amo_apply(port, txn, q, image);
     cover_snoop_data(port, txn, l, q);
     q->amo_before = latest(l);
     write_value(l, port, image_register(l, image));
@@ -874,7 +927,11 @@ static void atomic_late_data(int port, int txn, req_t *q, int state, unsigned da
   if (state != grant_native(port, ST_I))
     report("port %d txn %d ATOMIC: old line with native state %d, expected %d (I)", port, txn, state,
            grant_native(port, ST_I));
-  if (!same_value(&lines[q->index], data_id, q->amo_before))
+  if (q->amo_deferred) {
+    q->amo_deferred = 0;
+    log_push(&lines[q->index], port, 0, data_id);
+    noncaching_io_line(port, q, &lines[q->index], ANS_DATA, data_id, 1);
+  } else if (!ihn_io_hook_touched(q->index) && !same_value(&lines[q->index], data_id, q->amo_before))
     report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
            "the atomic is %u",
            port, txn, (unsigned long long)lines[q->index].line, data_id, q->amo_before);
@@ -971,6 +1028,7 @@ static void noncaching_reset(req_t *q) {
   q->snoop_data = q->snoop_dirty = 0;
   q->snoop_id = 0;
   q->got_data = q->got_go = 0;
+  q->amo_deferred = 0;
 }
 
 void ihn_model_write_args(int port, int txn, unsigned id, unsigned long long mask) {
@@ -1016,6 +1074,12 @@ void ihn_model_image_word(int word, unsigned long long value) {
 }
 
 unsigned ihn_model_line_id(int index) { return image_lookup(&lines[index], staged_image); }
+
+/* Image of a merged or atomic value of the caching ports, for the byte-level check */
+int ihn_model_value_image(int index, unsigned id, unsigned char *out) {
+  if (id < DERIVED_ID_BASE || (id & IO_VALUE_BIT)) return 0;
+  return image_of(&lines[index], id, out);
+}
 
 /* One 64-bit word of a line value, for a cluster model that holds a merged or atomic result */
 unsigned long long ihn_model_value_word(int index, unsigned id, int word) {
@@ -1636,6 +1700,7 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
     }
   if (ihn_io_hook_touched(index)) {
     /* an I/O write merged over memory or over a dirty value, which it carries */
+    l->mem_id = id;
     for (i = 0; i < l->expect_len; i++)
       if (ihn_io_hook_value_has(index, id, l->expect[i])) l->expect[i--] = l->expect[--l->expect_len];
     return errors - before;

@@ -516,13 +516,14 @@ package ihn_tb_pkg;
     return ok;
   endfunction
 
-  // Bytes of a value a cluster holds. Merged and atomic results are no data pattern,
-  // so their image comes from the model, which computed them.
+  // Bytes of a value a cluster holds. Merged and atomic results of the caching ports are
+  // no data pattern, so their image comes from the model, which computed them. Ids with
+  // the top bit set are values merged by I/O writes.
   localparam int unsigned DERIVED_ID_BASE = 32'h4000_0000;
 
   function automatic data_t value_beat(line_addr_t line, int unsigned id, int beat);
     data_t data;
-    if (id < DERIVED_ID_BASE || !pool_index.exists(line)) return pattern_beat(line, id, beat);
+    if (id < DERIVED_ID_BASE || id[31] || !pool_index.exists(line)) return pattern_beat(line, id, beat);
     for (int word = 0; word < 4; word++) begin
       data[word*64+:64] = ihn_model_value_word(pool_index[line], id, beat * 4 + word);
     end
@@ -539,7 +540,9 @@ package ihn_tb_pkg;
       ihn_model_image_word(word, beat0[word*64+:64]);
       ihn_model_image_word(4 + word, beat1[word*64+:64]);
     end
-    return ihn_model_line_id(pool_index[line]);
+    value = ihn_model_line_id(pool_index[line]);
+    if (value == '1 && !io_value_decode(line, beat0, beat1, value)) value = '1;
+    return value;
   endfunction
 
   function automatic logic [2*DATA_W-1:0] mem_read_line(line_addr_t line);
