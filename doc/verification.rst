@@ -439,10 +439,31 @@ the large build only.
      - the nine atomic operations at both widths and at six (32-bit) or five
        (64-bit) offsets in both beats and both halves of a word, each after a
        SWAP of a signed limit, from a MESI port, a MEI port and a port outside
-       the domain. Then atomics to lines dirty or clean in a MEI or MESI owner
-       and to shared lines, atomics racing a write-back and reads of one
-       line, and two atomics to one line whose old values must show one order.
-       ``_ref`` runs against the behavioural home
+       the domain. Then atomics to lines dirty or clean in a MEI or MESI owner,
+       to shared lines and in lost sets (dirty owner and no holder), atomics
+       racing a write-back and reads of one line, and two atomics to one line
+       whose old values must show one order. ``_ref`` runs against the
+       behavioural home and leaves out the lost sets
+   * - ``tb_top_maint(_small, _ref)``
+     - CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID against every lookup
+       (none, the requester's own clean copy for CLEAN_SHARED, shared, a MESI
+       owner clean and dirty, a MEI owner dirty, a lost set with a dirty owner
+       and with no holder), each from a port in the domain and from one
+       outside it. The memory image is checked at COMP, and again at the quiet
+       point after it: the dirty value after a clean, never after
+       MAKE_INVALID. Then the holders' states, a read from outside the domain
+       and the line's filter entry. ``_ref`` runs against the behavioural home
+       and leaves out the lost sets, because that home has no filter RAMs
+   * - ``tb_top_wu(_small, _ref)``
+     - WRITE_FULL and WRITE_PARTIAL against every lookup (none, shared, a
+       MESI or MEI owner clean and dirty, a lost set with a dirty owner and
+       with no holder), from a MESI port, a MEI port and a port outside the
+       domain, then six byte-enable masks (one beat only, scattered bytes,
+       all but one, all) over lines dirty in a MESI cluster, in a MEI cluster
+       and in a lost set. Every holder must be invalid after the write, the
+       memory write must be the merged line the model computes, and a read
+       from outside the domain and the filter entry follow. ``_ref`` as for
+       ``tb_top_maint``
 
 The model computes every atomic's result with an ALU of its own and every
 merged write over its own copy of the line, and registers each new line image
@@ -452,17 +473,17 @@ result, and a write unique as a write. An atomic is serialized at its old
 line or at its GO, whichever the cluster sees first. The write data of an
 atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
-against the memory model's image at that moment: the dirty snoop data after a
+against the memory model's image at that moment: the snoop data after a
 clean, the line's latest value when no data came, and after MAKE_INVALID the
-memory value, from which the line's history starts again.
+memory value, from which the line's history starts again. On a line that an
+I/O port read or wrote, a write unique or an atomic goes to the byte-level
+order check as the bytes it writes.
 
 Planned tests
 ~~~~~~~~~~~~~
 
 These tests are planned and have no implementation yet.
 
-* Atomics against a lost lookup, which need the atomic flow in the block for
-  the filter backdoor.
 * The exit sweep and exit errors: presence cleared on exit, an exit with
   snoops in flight, EXERR for a port whose clean evictions reach the filter
   and no error for a silent port.
@@ -573,7 +594,7 @@ Other make targets
      - in CI
    * - ``test``
      - every seed of every test in ``dv/tests.mk``
-     - in CI, four tests are known issues
+     - in CI, with the known issues listed below
    * - ``elab``
      - synthesis lint with chip rules on both builds: no latch,
        combinational loop, undriven or multiply driven net
@@ -631,6 +652,12 @@ Failing tests and missed targets:
 * ``tb_top_amo`` and ``tb_top_amo_small`` fail because atomics are not built,
   and the slice answers every ATOMIC with ERR. ``tb_top_amo_ref`` runs the
   same test against the behavioural home and passes.
+* ``tb_top_maint`` and ``tb_top_maint_small`` fail because the maintenance
+  flows are not built, and the slice answers CLEAN_SHARED, CLEAN_INVALID and
+  MAKE_INVALID with ERR. ``tb_top_maint_ref`` passes.
+* ``tb_top_wu`` and ``tb_top_wu_small`` fail because write unique is not
+  built, and the slice answers WRITE_FULL and WRITE_PARTIAL with ERR.
+  ``tb_top_wu_ref`` passes.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -717,6 +744,13 @@ Weaknesses:
 * I/O writes to a line that memory answers with SLVERR are expected to get
   OKAY, because the specification gives SLVERR only for reads. No test writes
   such a line.
+* The behavioural home has no lost sets, so the lost-set rows of the write
+  unique, atomic and maintenance flows have been run against the reference
+  model alone and are first tried against a second implementation when the
+  block runs ``tb_top_maint`` and ``tb_top_wu``.
+* On a line that an I/O port read or wrote, a write unique or an atomic is
+  checked byte by byte only, like the I/O writes, and an atomic's result there
+  is computed from the old line it returned, not from the model's own copy.
 * The inclusion check reads sampled lines at quiet points, not every line at
   every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
   memory check.

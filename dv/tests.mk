@@ -412,3 +412,48 @@ tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
 tb_top_io_reset_small.known := yes
+
+# CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
+# Every request against every lookup from ports inside and outside the domain, lost sets
+# included, and the same tests against the behavioural home, which has no lost sets.
+TESTS += tb_top_maint
+tb_top_maint.build := large
+tb_top_maint.top := tb_top_maint
+tb_top_maint.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint.seeds := 1 2
+tb_top_maint.known := yes
+
+TESTS += tb_top_maint_small
+tb_top_maint_small.build := small
+tb_top_maint_small.top := tb_top_maint
+tb_top_maint_small.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint_small.seeds := 1
+tb_top_maint_small.known := yes
+
+TESTS += tb_top_maint_ref
+tb_top_maint_ref.build := large
+tb_top_maint_ref.top := tb_top_maint
+tb_top_maint_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_maint.sv
+tb_top_maint_ref.defines := IHN_TB_REFHOME
+tb_top_maint_ref.seeds := 1
+
+TESTS += tb_top_wu
+tb_top_wu.build := large
+tb_top_wu.top := tb_top_wu
+tb_top_wu.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu.seeds := 1 2
+tb_top_wu.known := yes
+
+TESTS += tb_top_wu_small
+tb_top_wu_small.build := small
+tb_top_wu_small.top := tb_top_wu
+tb_top_wu_small.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu_small.seeds := 1
+tb_top_wu_small.known := yes
+
+TESTS += tb_top_wu_ref
+tb_top_wu_ref.build := large
+tb_top_wu_ref.top := tb_top_wu
+tb_top_wu_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_wu.sv
+tb_top_wu_ref.defines := IHN_TB_REFHOME
+tb_top_wu_ref.seeds := 1

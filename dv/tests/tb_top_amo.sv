@@ -106,6 +106,32 @@ module tb_top_amo;
       settle();
     end
 
+`ifndef IHN_TB_REFHOME
+    // IN A LOST SET, with a dirty owner and with no holder (the behavioural home has no lost sets)
+    for (int round = 0; round < 6; round++) begin
+      int index;
+      int owner;
+      int requester;
+      int way;
+      index = 148 + round;
+      owner = (round % 2 == 0) ? mesi[0] : mei[0];
+      requester = (round < 2) ? outside : (owner == mei[0] ? mesi[0] : mei[0]);
+      directed[owner].push_back('{op: D_READ_UNIQUE, index: index});
+      settle();
+      if (round < 4) directed[owner].push_back('{op: D_STORE, index: index});
+      settle();
+      u_tb.lose_line(index, way);
+      if (round >= 4) directed[owner].push_back('{op: D_EVICT, index: index});
+      settle();
+      atomic(requester, index, amo_e'(round + 3), 3 - round % 2, 16, LIMIT[round + 1]);
+      settle();
+      if (line_state[owner][index] != LS_I) begin
+        fail($sformatf("owner %0d still holds line 0x%0h after an atomic in a lost set", owner,
+                       pool_line[index]));
+      end
+    end
+`endif
+
     // RACES WITH READS AND A WRITE-BACK
     for (int round = 0; round < 8; round++) begin
       int index;
