@@ -42,7 +42,8 @@ and the final memory check). The harness holds these components:
   snoops are tied to it by home tag and line. It is placed in the line's order
   with the snoops of one home tag to its line that match it, answered after it
   was last sent, as soon as a later request to the line is answered, or else
-  at its COMP.
+  at its COMP. A back-invalidation that is found before its tracker's request
+  is answered is checked against that request's set when it is.
   Victim choice and arbitration are not predicted. The model does not see
   memory reads.
 * **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching

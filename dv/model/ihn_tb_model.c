@@ -142,6 +142,11 @@ static int snoops_len, snoops_cap;
 static int htag_line[256];
 static int htag_epoch[256];
 
+/* Victims finished before the request of their tracker was answered, waiting for its set */
+#define MAX_DEFERRED 64
+static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED];
+static int deferred_len;
+
 /* SETS WHOSE LOST FLAG IS SET */
 #define MAX_LOST 256
 static int lost_slice[MAX_LOST], lost_set[MAX_LOST];
@@ -286,6 +291,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
     memset(reqs[p], 0, sizeof(reqs[p]));
   }
   snoops_len = 0;
+  deferred_len = 0;
   lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
@@ -582,8 +588,26 @@ static void expect_memory(line_t *l, unsigned id) {
 }
 
 /* BACK-INVALIDATION: snoops of one home tag to a line that is not its request's line */
+
+/* A deferred victim of the tracker against the line of its next request, or none */
+static void check_deferred(int htag, int index) {
+  int i, p;
+  for (i = 0, p = 0; i < deferred_len; i++) {
+    if (deferred_htag[i] != htag) {
+      deferred_htag[p] = deferred_htag[i];
+      deferred_index[p++] = deferred_index[i];
+      continue;
+    }
+    if (index < 0 || index == deferred_index[i] ||
+        set_of(lines[index].line) != set_of(lines[deferred_index[i]].line))
+      report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
+             (unsigned long long)lines[deferred_index[i]].line, htag);
+  }
+  deferred_len = p;
+}
 /* set_check is 0 where the snoops may also be a maintenance request's own, which has the same
-   effect, so that the set of the tracker's request says nothing */
+   effect, so that the set of the tracker's request says nothing, and 2 where that request may
+   not be answered yet */
 static void finish_victim(int index, int htag, int set_check) {
   line_t *l = &lines[index];
   int seen[MAX_PORTS], i, p, n = 0, first = -1;
@@ -628,9 +652,20 @@ static void finish_victim(int index, int htag, int set_check) {
   if (set_check) {
     snoop_t *s = &snoops[first];
     int ok = 0;
-    if (s->line_before >= 0 && set_of(lines[s->line_before].line) == set_of(l->line)) ok = 1;
-    if (s->line_after >= 0 && set_of(lines[s->line_after].line) == set_of(l->line)) ok = 1;
-    if (s->line_after < 0 && s->line_before < 0) ok = 1;
+    /* a victim is never its requester's own line */
+    if (s->line_before >= 0 && s->line_before != index &&
+        set_of(lines[s->line_before].line) == set_of(l->line))
+      ok = 1;
+    if (s->line_after >= 0 && s->line_after != index &&
+        set_of(lines[s->line_after].line) == set_of(l->line))
+      ok = 1;
+    if (s->line_after < 0 && s->line_before < 0 && set_check == 1) ok = 1;
+    if (!ok && s->line_after < 0 && set_check == 2 && deferred_len < MAX_DEFERRED) {
+      /* the tracker's request is not answered yet: its next request decides */
+      deferred_htag[deferred_len] = htag;
+      deferred_index[deferred_len++] = index;
+      ok = 1;
+    }
     if (!ok)
       report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
              (unsigned long long)l->line, htag);
@@ -963,12 +998,12 @@ static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsi
         placed = 1;
       }
     }
-    /* none of its own: a back-invalidation of the line came first */
+    /* none of its own: another maintenance request or a back-invalidation came first */
     for (g = 0; g < ngroups && !placed; g++) {
       for (i = 0; i < MAX_PORTS; i++) seen[i] = -1;
       if (!match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts) &&
-          group_seen(q->index, groups[g], seen) && looks_like_victim(l, seen))
-        finish_victim(q->index, groups[g], 0);
+          group_seen(q->index, groups[g], seen))
+        claim_group(q->index, groups[g], 2);
     }
     if (!placed) place_maintenance(port, txn, -1, next_token++);
   }
@@ -1291,7 +1326,7 @@ static void place_maintenance(int port, int txn, int htag, int token) {
           snoops[i].cycle < q->last_send)
         earlier = i;
     if (earlier < 0) break;
-    claim_group(q->index, snoops[earlier].htag, 0);
+    claim_group(q->index, snoops[earlier].htag, 2);
   }
   serialize_core(port, txn, htag, ANS_COMP, 0, 0, 0, 1, token);
 
@@ -1433,6 +1468,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
   }
   drop_taken();
   if (htag >= 0 && !placing) {
+    check_deferred(htag, q->index);
     htag_line[htag] = q->index;
     htag_epoch[htag]++;
   }
@@ -1837,6 +1873,7 @@ int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
   while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag, 1);
+  while (deferred_len) check_deferred(deferred_htag[0], -1);
   for (i = 0; i < num_lines; i++)
     for (p = 0; p < num_cports; p++)
       if ((lines[i].evict_pending >> p) & 1) {
@@ -1878,6 +1915,7 @@ int ihn_model_home_reset(long long cycle) {
     coh[p] = COH_OUT;
   }
   snoops_len = 0;
+  deferred_len = 0;
   lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
