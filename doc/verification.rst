@@ -53,7 +53,10 @@ and the final memory check). The harness holds these components:
   after a random delay, whatever its own requests are doing, and cancels a
   pending write-back whose line a snoop takes. It issues random requests over
   the pool, with a share of hot lines that every cluster uses, a random QoS
-  class and a per-port limit on requests outstanding. It stores to and loads
+  class and a per-port limit on requests outstanding. With
+  ``cfg_noncaching`` set it also sends WRITE_FULL, WRITE_PARTIAL (random byte
+  enables), ATOMIC (random operation, width, offset and operand) and the three
+  maintenance requests to lines it does not hold. It stores to and loads
   from the lines it holds and evicts at random, silently where the port's
   policy and the test allow it. Tests also queue directed operations, hold a
   port's requests back, or stream READ_ONCE reads over a range of pool lines
