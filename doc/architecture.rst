@@ -36,7 +36,7 @@ Units
    * - ``ihn_iobridge``
      - per I/O port
      - AXI4 slave, bursts split into line requests, write data gathered per
-       line, retry inside the block, read reorder buffer (not built yet)
+       line, retry inside the block, read reorder buffer
    * - ``ihn_xbar``
      - one
      - requests to slices by address hash, responses and data to slices by
@@ -151,9 +151,48 @@ The rules that keep it coherent:
   request until its rerun leaves s0.
 
 A woken or replayed request wins s0 over a new one, and internal operations
-(debug read, lost-flag clear, exit sweep) get at least one slot in four. After
-reset the filter is written invalid one set per cycle, all ways in parallel,
-before the first request is taken.
+(debug read, lost-flag clear, exit sweep) get at least one slot in four. An
+internal operation that has seen three other operations leave s0 while it
+waited stops every other operation until it leaves itself. After reset the
+filter is written invalid one set per cycle, all ways in parallel, before the
+first request is taken.
+
+Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
+through every set and sends one ``PK_SWEEP`` operation per set through s0 to
+s4 under the set interlock. A port joins the sweep one cycle after the
+register block raises its sweep bit with the port already masked out of the
+domain, so the mask is in force in s3 before the first sweep operation gets
+there. From then on the port counts ``NUM_SETS`` sweep operations, which is a
+full pass from wherever the pointer stands. A second port that joins during a
+pass runs its own count, so the two passes overlap and the second one ends
+later. A port's done flag rises the cycle after the last operation of its
+pass has written its set in s4.
+
+The sweep uses the slots that nothing else wants and takes at least one slot
+in four. Two rules keep it from being held up by the set interlock:
+
+* New requests and reruns wait while their set is one of the four sets ahead
+  of the pointer.
+* A debug read or lost-flag clear waits while its set is the pointer's set,
+  and the sweep may take a slot that such an operation, once overdue, cannot
+  use.
+
+With these rules, consecutive sweep operations are at most four cycles apart
+under any load, and the first one of a pass is at most eight cycles after the
+port joins, so a pass takes about 4,100 cycles in the large build and 2,060
+in the small build against the specification's 8 cycles per set. The unit
+testbench measured 4 cycles as the longest gap under random traffic with
+register operations.
+
+In s3 the filter takes the swept ports (``sweep & ~domain`` of the slice
+configuration) and, in every valid way, clears their presence bits. A way
+left with no presence becomes I. Every way bank has its own write port, so
+the swept ways, the corrected ways and the invalidated ways are all written in
+the one s4 write, together with the set-state word when the lookup found an
+error there. An entry that still named a swept port whose ``silent_evict``
+policy bit is clear is an exit error, unless the set's lost flag was already
+set. The filter reports the errors per port and the line of the first of them
+in s4.
 
 The victim always shares its requester's set, so the tracker keeps only its
 tag, state and presence. The back-invalidation snoops every holder of the
@@ -170,6 +209,29 @@ uncorrectable set-state word sets the flag and resets the pseudo-LRU bits.
 Hardware never clears the flag. Software does, over APB, after it has cleaned
 and invalidated the caches.
 
+Registers and power
+-------------------
+
+A port's coherence handshake lives in ``ihn_regs_port``. When the cluster
+lowers its request the port leaves the domain at once, and the sweep bit rises
+in the next cycle and stays up through EXITING. The acknowledge falls after
+every slice has reported the sweep done and no slice has reported the port
+busy for four cycles. That is 6 cycles after the last set of the sweep is
+written, or 5 cycles after the last busy tracker finishes, whichever is later,
+against the specification's 16.
+A link lost while the port is entering, in or leaving the domain runs the same
+cleanup in the DOWN state, records PERR LINK and holds the adapter's link
+request low until the sweep is done and no tracker expects a message from the
+port. In the slices a fallen link also forgets the port's retried requests and
+gives its credit reservations back to the pool.
+
+The error records add up what the slices report each cycle. Exit errors of
+all slices add into the port's saturating ``EXERR`` count, and the line of the
+lowest slice that reported one is kept as the first. A TAG error carries the
+home tag and message kind of the one port that the slice names, and every
+other port in the slice's vector counts it without them. I/O ports count their
+AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
+
 Trackers and snoops
 -------------------
 
@@ -182,19 +244,126 @@ drains its snoop data before it back-invalidates its victim.
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
 against the expected vector. It hands the tracker a summary (ports that had
-the line, ports that kept it, data, dirty) when the last answer is in. Snoop
-data goes to the tracker's line buffer and is forwarded from there.
+the line, ports that kept it, data, dirty) when the last answer is in, with
+the ports that answered with data. Snoop data goes to the tracker's line
+buffer and is forwarded from there.
+
+Write unique (``FLOW_WRITE``). The decide stage sends SNP_INVALID to the other
+holders, or SNP_UNIQUE for a partial write to an owned or lost line, and
+writes the entry I on a hit. The tracker queues GO once every snoop has
+answered and any snoop data is in the line buffer, and the write mode leaves
+for the data path in the same cycle: merge when dirty snoop data is in the
+buffer, plain otherwise. The memory write starts after both write beats are in
+the buffer, and COMP follows its write response. Dirty snoop data is never
+written on its own here, because the merged line carries it.
+
+Atomic (``FLOW_ATOMIC``). The old line is gathered as for a read (SNP_INVALID
+with a parallel memory read, or SNP_UNIQUE and a read only if no data came)
+and sent to the requester with grant I. GO waits until both beats of that send
+have left, because the data path then computes the new value in place in the
+line buffer. The write mode names the source of the old line (read buffer or
+line buffer) and asks for a full-line write when the old line came dirty from
+a snoop. The memory write, COMP and the release follow as for a write, and
+the line is released only after COMP_ACK as well.
+
+Maintenance (``FLOW_MAINT``). CLEAN_SHARED snoops an owner with SNP_CLEAN and
+writes nothing to the filter. CLEAN_INVALID and MAKE_INVALID snoop every other
+holder with SNP_UNIQUE or SNP_INVALID and write the entry I. Dirty snoop data
+is written to memory, and COMP waits for its write response, or, without a
+write, for the last snoop answer and any clean data beats.
+
+Self-owned read once. A READ_ONCE whose entry is UC or UD and names the
+requester alone among the ports of the domain sends SNP_CLEAN to the requester
+itself, and the read flow then reads memory only if no data came. It is the
+one case where the requester is snooped.
+
+Exit errors on lookups. The decide stage compares every hit entry and every
+victim with the domain. A bit of a port outside the domain whose clean
+evictions reach the filter is counted in the slice status with the line, one
+per entry and port. Every filter write is masked with the domain, so the bit
+is dropped whether or not the port is silent.
+
+Forced completion. When a port's link goes down, the snoop engine marks every
+answer it still expects from that port as received without data. A tracker
+whose snoop data was owed by ports that are all down gives it up, and a read
+or atomic then reads memory. A tracker whose requester is down takes its
+acknowledge as received and its write data as cancelled. A write-back then
+completes without a write, and a write or atomic writes only the dirty snoop
+data already in its buffer. Messages to the port are still sent, and the port
+adapter drops them. ``busy`` covers snoop answers, snoop data owed by a port,
+and write data and acknowledges still due from the requester.
+
+Inbound beat check. Before the data path writes a beat into the line buffer,
+the trackers judge it from its tracker, kind and source port. Snoop data is
+taken only from a port that was snooped and may still owe data, write data
+only from the requester after GO, and at most two beats per transfer. Other
+beats are dropped and reported as tag errors.
 
 Data path and memory interface
 ------------------------------
 
 Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
 line buffer, written only by inbound data (snoop data and write data), and the
-read buffer, written only by memory read data. Byte-valid masks of the line
-buffer are flops, and partial writes are merged beat by beat (read, merge,
-write) because the macros have no write mask. Because memory data always has
-a place in the read buffer, ``hn_mem_r_ready`` never falls after reset and a
-slow port never holds R for the other ports.
+read buffer, written only by memory read data. Each line-buffer beat has a
+byte mask in flops, which becomes the strobes of its memory write. Because
+memory data always has a place in the read buffer, ``hn_mem_r_ready`` never
+falls after reset and a slow port never holds R for the other ports.
+
+Inbound beats cannot be stalled, so every beat takes the same five-stage
+pipeline and is written in its last stage. That keeps the line buffer's one
+write port free of conflicts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - i0
+     - beat registered from the crossbar, the tracker's write mode looked up,
+       the old beat of a merge or an atomic read from the line or read buffer
+   * - i1
+     - merge by byte enables, or the operand and old beat handed to the ALU
+   * - i2, i3
+     - ALU stages. In i3 the beat is offered to the trackers
+       (``dp_trk_dat_check``), which answer in the same cycle
+   * - i4
+     - line-buffer write and byte mask, then the ``dp_trk_dat`` event
+       (nothing of this for a refused beat)
+
+A beat is checked in the cycle in which the beat ahead of it reports its
+event, so the tracker's answer must already count that event. Otherwise a
+duplicate beat right behind its first copy would be taken.
+
+Inbound reads win the RAM read ports, so a send or a memory write waits a
+cycle when they collide. A read in i0 cannot see the writes of the four beats
+ahead of it. A merge therefore takes the write of i4 and the write just done
+in i1, and the later ones in i2 and i3 (only the bytes not in its write data
+are replaced). An atomic takes its old word in i1, so only the i4 and
+just-done writes are forwarded to it. Writes by the one or two beats ahead
+would need a duplicate beat, and a checker asserts that none happens.
+
+The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
+
+- Plain. Beats are written as they come, and their byte enables become the
+  strobes. Snoop data is always plain.
+- Merge. The write data is merged over the dirty line already in the line
+  buffer, and the strobes are all ones.
+- Atomic. The operand beat is run through the ALU with the old line from the
+  read buffer or the line buffer, and the result is written into the line
+  buffer. The other beat of the write data is never written. With a full-line
+  write both beats are strobed whole, which needs the old line in the line
+  buffer. Otherwise only the operand's bytes are strobed. Both beats report
+  their event from i4, so a memory write started after both events reads the
+  result.
+
+The ALU takes one operation per cycle, with its result three cycles after its
+operands. Stage 1 selects the operand's 64-bit word and, for a 32-bit operand,
+its half, moved to the low half with the sign extended for MIN and MAX. Stage
+2 forms the low 32-bit sum and the upper sums for both carries in, with 32-bit
+compares of each half. Stage 3 picks the upper sum by the low carry, combines
+the compares and selects the result, so no stage holds more than one 32-bit
+add (about 1.1 ns of the 1.739 ns period at the slow corner).
 
 Each slice has an outbound data queue of four beats per port, fed by tracker
 send commands from either RAM. The crossbar serves each port's outbound DAT
@@ -202,7 +371,87 @@ link from the heads of the slices' queues.
 
 The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
-return in any order.
+return in any order. A tracker has at most two writes out, answered in order,
+so the interface keeps two line addresses per tracker and reports an error on
+B with its line. The register block takes one error per cycle, so an error
+on B that meets one on R is held for a cycle.
+
+Crossbar
+--------
+
+Each port has one request queue per slice, two entries deep, and a request
+enters the queue of the slice that its address hash names. The head of every
+queue is offered to its slice from the cycle after it enters, so a request
+that waits for a busy slice never holds back the same port's requests to the
+other slices. Requests of one port to one slice keep their order, and the
+order between slices is free. The port sees ready when the queue of its
+request's slice has room.
+
+Inbound responses go to the slice named in their home tag through one
+register per port. Inbound data beats are merged per slice in round robin and
+carry the port they came from. Outbound snoops, responses and data of each
+port are merged from the slices in round robin, and the two beats of a line
+from one slice go out back to back.
+
+I/O bridge
+----------
+
+Each I/O port has an ``ihn_iobridge``, which holds a read side
+(``ihn_iobridge_rd``), a write side (``ihn_iobridge_wr``), the store of
+retried line requests and the request queue to the crossbar. The burst
+arithmetic is in ``ihn_io_pkg``. A line request carries the bridge's port as
+``src`` and a transaction ID that names its buffer entry: bit 7 clear and a
+reorder slot for reads, bit 7 set and a write entry for writes. Every response
+and data beat from the slices is taken in the cycle it arrives.
+
+Read side:
+
+* An accepted AR takes one of 16 burst entries and joins the split queue.
+  Bursts that break the AXI rules skip the queue and are answered with SLVERR
+  beats only.
+* The splitter takes the head burst one line per cycle. Each line takes one of
+  64 reorder slots (two RAM entries, one per beat) and goes out as READ_ONCE.
+  The slots of one burst are chained in split order, and the last line of a
+  wrap points back at the first. A line waits while a slot of the same ID and
+  line has not yet got both beats.
+* The R engine picks a burst that is the oldest of its ID and whose first line
+  is in. A burst still being split starts only when no older burst is left,
+  because its later lines may need the slots that older bursts hold. It
+  returns one beat per cycle through a three-entry output queue, each beat
+  once both beats of its line are in, and frees a slot when its beats leave
+  the line. The first slot of a wrap is kept to the last beat.
+
+Write side:
+
+* An accepted AW joins a two-entry queue and takes a place in an eight-entry
+  ring that returns B in AW order. Bursts that break the rules and exclusive
+  writes have their beats taken and dropped.
+* The walker follows the head burst beat by beat and merges each beat's
+  strobed bytes into a line register. The line closes on the beat that leaves
+  it, on the last beat or on every beat of a FIXED burst. A closed line with a
+  strobe set takes one of 16 data slots (one RAM per beat, written whole in
+  one cycle) and one of 64 entries, and queues for issue. A wrap that starts
+  inside a line holds that line aside until its last beat. WREADY needs a free
+  slot and entry on every beat.
+* The issue queue sends lines in close order. Its head waits while an issued
+  entry has the same line, so the bridge never has two writes to one line in
+  flight and writes of one line keep AW order.
+* GO queues the entry with its home tag. The sender reads beat 0 and beat 1
+  from the data RAMs on consecutive cycles and frees the slot after beat 1.
+  The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
+  enables. COMP or ERR frees the entry and counts down the burst's lines. B
+  goes out when the head burst has all its beats and no line outstanding.
+
+The 64 reorder slots and the 64 write entries each hold a line for about
+130 cycles at a memory latency of 100 cycles, so either direction keeps one
+32-byte beat per cycle (one line every two cycles). The 16 write data slots
+are held only from the line's last beat until GO.
+
+RETRY marks the transaction and records its slice and class. Each CREDIT
+counts up its slice and class, and a marked transaction whose count is not
+zero is re-sent with ``granted`` set, ahead of new lines. New reads and writes
+take turns. The bridge reports AR and AW handshakes and rule breaks on
+``io_regs_status`` one cycle later.
 
 RAMs
 ----
@@ -243,7 +492,8 @@ follow from that rule. They are not a layout result.
      - 4 x 64x64
 
 That is 144 macros per slice and 576 in the large build, 76 per slice and 152
-in the small build. The way banks use 39 of every 64 macro bits. The large
+in the small build. Each I/O bridge adds a read data RAM of 128 x 256 (4
+macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.
@@ -273,20 +523,20 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 76.7 % (``tb_top_streaming``)
+     - missed, 78.4 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 101 and 135 cycles on two seeds, so
-       missed (``tb_top_saturation``)
+     - highest class 0 cycles, overall 117 and 127 cycles on two seeds
+       (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
 "Accepted at the slice" is the handshake at the slice's request input. The
 saturation test keeps 32 requests outstanding on each of the six caching
-ports (192 in flight), because the I/O bridges are not built yet. By Little's
+ports (192 in flight), and no I/O port. By Little's
 law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
 requests outstanding, because the mean wait is the excess over 256 divided by
 about 2.1 tracker releases per cycle.

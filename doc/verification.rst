@@ -67,7 +67,12 @@ and the final memory check). The harness holds these components:
   cycles after the link request, drops all it holds when the request falls,
   and powers off alone when a test asks, outside the domain with nothing
   outstanding. To leave the domain it cleans its cache before it lowers its
-  coherence request.
+  coherence request. A test can also make it drop its acknowledge at once with
+  work outstanding (link loss), and queue single data beats with home tags
+  that expect nothing from it (stray beats). A port that drops its link
+  holding dirty lines hands them to the reference model as lost, so their
+  readers may see any value written so far until the next quiet point starts
+  a new epoch of the line.
 * **AXI memory models**, the module ``ihn_tb_mem``, one per slice, with one
   memory image shared by all. Every read returns after a fixed latency (100
   cycles unless a test sets another). Among the reads whose latency is over,
@@ -86,8 +91,17 @@ and the final memory check). The harness holds these components:
   point. The backdoor exists only with the RAMs in flops.
 * **Behavioural home**, the module ``ihn_tb_refhome``, written from the
   specification with 6 trackers per slice and 4 ways per set. It replaces
-  ``ihn_top`` in the self-tests, which run the random test against it, so the
-  testbench is checked against a second home written from the specification.
+  ``ihn_top`` in the self-tests, which run the random, exit and self-owned
+  READ_ONCE tests against it, so the testbench is checked against a second
+  home written from the specification. Its exit sweep runs in the cycle of the
+  exit request and records exit errors. It has no forced completion and no
+  check of stray beats, so the link-loss and stray-beat tests have no
+  self-test.
+* **Slice monitors**, bound into every slice. ``ihn_tb_slice_mon`` records the
+  cycle in which each line request is accepted at the slice's request input,
+  for the latency limits and the exit tests. ``ihn_tb_incl_mon`` sits on the
+  filter's write port and checks inclusion at every filter write (see
+  below).
 
 * **I/O master models**, the module ``ihn_tb_io``, one per I/O port. Each
   issues random INCR, WRAP and FIXED bursts of every legal length and size,
@@ -147,6 +161,17 @@ Checks of the harness
      - all 16 ways of the line's set read by APB debug read. At most one valid
        entry, every cluster that holds the line has its presence bit, and
        state and presence equal the model's
+   * - inclusion at filter writes
+     - every filter write of a request's own line
+     - every cluster that holds the line has its presence bit, or lets the
+       line go (to I) within ``cfg_inclusion_limit`` cycles (4,000 by
+       default), as a holder does that the write's snoops or its own
+       write-back remove
+   * - inclusion of every held line
+     - at every quiet point
+     - every line that a cluster holds has a valid entry with the holder's bit
+       (read from the filter RAMs, or from the behavioural home's directory),
+       except in a lost set
    * - write order
      - at the final memory check and at each home reset
      - for each line, a C checker finds one order of its writes that explains
@@ -233,18 +258,25 @@ They are compiled into every test, top level and unit alike.
        a miss the victim, one filter write per transaction, error reports only
        with an operation in s4
    * - ``ihn_decide_chk``
-     - known outputs, snoop targets exclude the requester and stay in the
-       domain, no memory read beside a snoop that may return data, entries
-       written as granted into the hit way or the victim, unique grants
+     - known outputs, snoop targets exclude the requester (but for the
+       self-owned read once, which snoops the requester alone with SNP_CLEAN)
+       and stay in the domain, no memory read beside a snoop that may return
+       data, entries written as granted into the hit way or the victim, unique grants
        invalidate every other holder (all of the domain in a lost-set miss),
        shared grants downgrade an owner
    * - ``ihn_tracker_chk``
      - two running flows never own one line, one data transfer into a line
        buffer at a time, grants and sends only after their snoops, memory read
-       only after the snoops that may return data, response queue room
+       only after the snoops that may return data, response queue room, GO
+       only after every snoop and for an atomic only after its old line has
+       left, the write mode with its GO, no memory write while write data is
+       due, COMP only after the last write response, write data due keeps its
+       requester busy, a beat passed only when offered
    * - ``ihn_snoop_chk``
      - one snoop per tracker, targets in the domain, multicast sent whole,
-       queues never overflow, completion after every answer
+       queues never overflow, completion after every answer, a port whose
+       link is down answered for within a cycle, data owed only by a port
+       that answered
    * - ``ihn_datapath_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
        order with nothing between them, stable data while valid waits
@@ -256,7 +288,14 @@ They are compiled into every test, top level and unit alike.
        every receive buffer slot accounted for, send credits never exceeded
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
-       holds one message at most until taken
+       holds one message at most until taken, two requests at most per port
+       and slice, each offered to its slice while it waits
+   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
+     - R, B, line requests and write data stable while waiting, ready low in
+       init, RLAST on the burst's own length and R bursts of one ID in AR
+       order and never interleaved, never two writes to one line in flight, a
+       write request only with its line closed in a data slot, data only into
+       allocated read slots, R only from a complete line
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
        written in the domain, coherence handshake states
@@ -306,7 +345,12 @@ A name with ``(_small)`` runs on both builds.
        locked ways, an uncorrectable error in a UD way and in the set-state
        word with lookups of the lost line and others and the clear, single
        errors in every entry and set-state bit, double errors in every pair,
-       random operations under the set interlock, reset in mid-traffic
+       the exit sweep (owner and sharer entries of swept ports, a silent port,
+       correctable and uncorrectable errors in the swept set, a lost set, a
+       second port joining a run of sweeps, lookups on both sides of a sweep
+       of their set) with the exit-error counts and first line checked
+       against the model, random operations and sweeps under the set
+       interlock, reset in mid-traffic
    * - ``unit_arb_hazard(_small)``
      - arbiter and hazard unit of one slice against models of the pipeline,
        trackers and ports: a directed three-requester chain (a woken request
@@ -315,37 +359,101 @@ A name with ``(_small)`` runs on both builds.
        before init, class priority with round robin, aging, reservations,
        retries and credit grants in class order, a re-send without a credit
        grant (RESEND), retried requests aging into credit grants, a full
-       response queue, three random mixes, reset in mid-traffic
+       response queue, a link lost with retried requests and credit grants
+       held (reservations returned, no request taken until the link is up),
+       exit sweeps under random traffic with register
+       operations (every set swept once per port after its mask, a second
+       port joining a pass and getting a full pass of its own, the done flag
+       only after the last set is written, at most 8 cycles between sweep
+       operations, the interlock), three random mixes, reset in mid-traffic
    * - ``slice_flows``
      - the caching flows of one slice between cluster and memory models: the
        latency of a miss and an owned read, two racing upgrades, a write-back
        crossing a snoop and one winning the race, back-invalidation of a dirty
        MEI victim while a request to it waits, a lost-set upgrade, a lost-set
        broadcast miss in a full set with a dirty victim, refused requests
-       (atomic, write unique, maintenance), a non-allocating read held until
-       its acknowledge, a shared read with no other holder, stray messages.
-       Then random traffic over three sets, one hot set, more requests than
+       (caching requests from an I/O port or from outside the domain), a
+       non-allocating read held until its acknowledge, a shared read with no
+       other holder, stray messages. Write unique on each lookup kind (none
+       from an I/O port, partial with no holder, shared with GO held until
+       the last answer, owned from a port outside the domain, lost, and a
+       partial write merged over a dirty owner), atomics (swap and add with no
+       holder, maxu on a dirty owner's line with the full-line write, two adds
+       on one line), the three maintenance requests on each lookup kind with
+       COMP after B, the self-owned read once, exit errors on a hit, on a
+       silent port and on a victim, forced completion of a snoop, an
+       acknowledge and write data, stray write beats and snoop data from a
+       port that was not snooped. Then random traffic over three sets
+       with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
+   * - ``slice_review_relink``
+     - design review case on the slice bench: a CLEAN_INVALID whose owner
+       holds its snoop answer, the requester's link lost and brought back as
+       soon as the slice no longer reports the port busy, then no response of
+       the lost session may reach the port
+   * - ``slice_review_atomic_go``
+     - design review case on the slice bench: an atomic from an I/O port
+       whose outbound data is held, and no GO before both beats of the old
+       line have left the slice
+   * - ``unit_amo(_small)``
+     - far-atomic ALU against a C model of the atomic table: every operation
+       at both widths, at every legal offset in the beat, with every pair of
+       ten edge values (0, 1, 0x7fffffff, 0x80000000, all ones and their
+       64-bit counterparts among them), then 40,000 random operations streamed
+       one per cycle with a few gaps. The result must come exactly three
+       cycles after its operands
+   * - ``unit_datapath(_small)``
+     - data path against a model of its buffers: plain writes, merges after
+       the snoop data and right behind it (forwarding from every later
+       stage), atomics with the old line in either buffer and with or without
+       the full-line write, refused beats that must change nothing, and line
+       sends from both buffers under outbound backpressure, all checked
+       through the memory write data and strobes and the outbound beats
+   * - ``unit_memif(_small)``
+     - memory interface against an AXI memory model that answers IDs out of
+       order after random delays with 15 % error responses: AW and W in
+       request order with the right line data, up to two writes per tracker,
+       and the line, response and ``WRITE`` flag of every error record,
+       errors on R and B in the same cycle included
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
        opcode in and out of the domain, the grant map, tag errors, messages
        without credit on every channel, a full local response queue, a cluster
-       reset alone, a home reset with the acknowledge left high, a response in
+       reset alone with the link held down by the register block, a home
+       reset with the acknowledge left high, a response in
        the first cycle of the link, random traffic, the acknowledge dropped in
        mid-traffic again and again
    * - ``unit_xbar(_small)``
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
-       line, light and heavy random traffic, reset in mid-traffic
+       line, requests that pass one waiting for a slice that takes nothing,
+       light and heavy random traffic, reset in mid-traffic
+   * - ``unit_iobridge(_small)``
+     - I/O bridge against an AXI master and a model of the slices' line
+       request interface with random RETRY and CREDIT, GO, data, COMP and ERR
+       delays and backpressure on every channel. Random INCR, WRAP and FIXED
+       bursts of every size, narrow, unaligned and strobed, exclusives and
+       rule breaks, over 96 lines and four IDs. The bench predicts every line
+       request, its byte enables and data, R data and responses per ID and B
+       per ID from the specification, and checks the same-ID line hold and one
+       write per line. Then a reset in mid-traffic, and streaming reads and
+       writes with read data and COMP 100 cycles after the request, which
+       must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
      - register block over APB: reset values, unmapped, misaligned and partial
        accesses, table protection, init slice by slice, entry and exit on every
        port, a table write meeting the coherence request, handshake errors,
        protocol and slice error records, interrupt and clear rules, counters,
-       QoS registers, debug read and lost-flag clear, reset in mid-operation
-       with an access in the first cycle after it
+       an exit that waits for the sweep of every slice and for busy to clear
+       with the acknowledge bound of 16 cycles, a link lost in the domain
+       (sweep, PERR LINK, link held down until swept and idle), EXERR counts
+       and first line, tag errors with home tag and message kind for several
+       ports, MERR WRITE, CE_COUNT by words, UE OVERFLOW within one operation,
+       I/O CNT_REQ and PERR AXI, QoS registers, debug read and lost-flag
+       clear, reset in mid-operation with an access in the first cycle after
+       it
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -371,7 +479,7 @@ the large build only.
        (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
        off. Write unique, atomics and maintenance requests are mixed in
-       (``cfg_noncaching``). Known issue
+       (``cfg_noncaching``)
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
@@ -383,7 +491,8 @@ the large build only.
        reads in flight. The clusters come back empty and the line reads
        memory's value
    * - ``tb_top_latency``
-     - unloaded miss and owned read, one at a time, measured at the ports
+     - unloaded miss and owned read, one at a time, from acceptance at the
+       slice, failing above 6 cycles
    * - ``tb_top_saturation``
      - the tracker-wait target, see below. Known issue
    * - ``tb_top_streaming``
@@ -405,6 +514,41 @@ the large build only.
    * - ``tb_top_memerr``
      - SLVERR on a read (data delivered with ``err`` on both beats) and on a
        write-back (completed), the memory error records, overflow and clear
+   * - ``tb_top_memerr_write``
+     - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
+       address, the MERR cause and the interrupt output. Known issue
+   * - ``tb_top_read_once_owner(_small)``
+     - a READ_ONCE from the port that holds the line, dirty and clean, on
+       every port: one SNP_CLEAN to the requester, its own latest value in the
+       data, the line left in E. Known issue
+   * - ``tb_top_f2``, ``tb_top_f3``, ``tb_top_f4(_small)``
+     - the model counterexamples F2 to F5 at the top level (see the protocol
+       models): a read that finds its set locked while its reads finish, a
+       victim chosen as a line's head finishes and wakes an evict, and
+       requests of several ports to one line taken in consecutive cycles
+   * - ``tb_top_exit(_small)``
+     - presence of a silent port cleared by its exit with no exit error, a
+       port whose clean evictions reach the filter leaving one line behind
+       (``EXERR`` count, first line, the EXERR cause and the clear), two lines
+       left in the first and last set of a slice and read by another port as
+       soon as the exit starts, every exit time against the bound of 8 cycles
+       per set plus 16. Known issue
+   * - ``tb_top_exit_snoops(_small)``
+     - a snoop to the leaving port answered from 8 cycles before to 8 cycles
+       after its exit request, one held past the end of the sweep, and an exit
+       started while a back-invalidation of its dirty line is unanswered. The
+       acknowledge never falls before the answer, and within 16 cycles of the
+       later of sweep end and the requester's finish
+   * - ``tb_top_link_loss(_small)``
+     - a port drops its link acknowledge with requests in flight, snoops held
+       and a write-back waiting for GO. Every other port keeps making
+       progress, nothing hangs, PERR LINK is recorded, and the port relinks
+       and re-enters. Known issue
+   * - ``tb_top_stray(_small)``
+     - 24 single data beats under traffic from a port that holds no line, half
+       with the home tag of a tracker that is snooping another port, of both
+       kinds. No data changes, and ``PERR_INFO``, ``PERR_MSG`` and
+       ``PERR_COUNT`` name every one. Known issue
    * - ``tb_top_lost_writeback(_small)``
      - write-backs in a lost set: the only dirty copy is written, and a
        cancelled write-back never overwrites a newer value, whether it
@@ -438,7 +582,8 @@ the large build only.
      - uncorrectable errors in a full set with dirty MESI and MEI owners and in
        its set-state word, the error record and interrupt, broadcast misses
        each with one victim (some dirty), the rebuild by software and traffic
-       after it
+       after it, and a correctable and an uncorrectable error in two ways met
+       by one lookup, both recorded
    * - ``tb_top_amo(_small, _ref)``
      - the nine atomic operations at both widths and at six (32-bit) or five
        (64-bit) offsets in both beats and both halves of a word, each after a
@@ -488,9 +633,19 @@ Planned tests
 
 These tests are planned and have no implementation yet.
 
-* The exit sweep and exit errors: presence cleared on exit, an exit with
-  snoops in flight, EXERR for a port whose clean evictions reach the filter
-  and no error for a silent port.
+* The exit sweep and exit errors at the top level: an exit with snoops in
+  flight, EXERR for a port whose clean evictions reach the filter and no
+  error for a silent port, a link lost in the domain. They are tested today
+  in ``unit_sf``, ``unit_arb_hazard`` and ``unit_regs``.
+* The directed test of the model counterexample F1 (a write-back whose data
+  was sent, an I/O write and a lost set), which needs the I/O write at the top
+  level.
+* The exit sweep and exit errors at the top level: presence cleared on exit,
+  an exit with snoops in flight, EXERR for a port whose clean evictions reach
+  the filter and no error for a silent port. Exit errors found by lookups are
+  tested in the slice bench.
+* Forced completion at the top level, with a cluster that drops its link
+  acknowledge with work outstanding.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -539,18 +694,18 @@ stated.
    * - unloaded miss, at most 6 cycles from acceptance to AR valid
      - ``slice_flows``: one read to a line no cluster holds, from acceptance
        to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
-       at a time from every port, from request valid at the port to AR valid
-       at the memory port, printed only
-     - met. 4 cycles in ``slice_flows``, 6 cycles at the ports in
-       ``tb_top_latency`` seed 1
+       at a time from every port, from acceptance at the slice's request
+       input to AR valid, failing above 6
+     - met. 4 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
+       (6 from request valid at the port)
    * - owned read, at most 6 cycles from acceptance to the snoop
      - ``slice_flows``: a read of a line another cluster holds dirty, from
        acceptance to the snoop leaving the slice, failing above 4 (the
        crossbar and adapter add 2 cycles on the way to the owner).
-       ``tb_top_latency``: from request valid at the port to snoop valid at
-       the owner's port, printed only
-     - met. 4 cycles in ``slice_flows``, so 6 at the owner's port, and 8
-       cycles port to port in ``tb_top_latency`` seed 1
+       ``tb_top_latency``: from acceptance at the slice to snoop valid at the
+       owner's port, failing above 6
+     - met. 4 cycles in ``slice_flows``, 6 at the owner's port in
+       ``tb_top_latency`` seed 1 (8 from request valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - ``tb_top_saturation``: every caching port keeps 32 requests
@@ -561,7 +716,9 @@ stated.
        reported per class
      - highest class met, overall missed. The highest class waits at most
        0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2
+       and 135 cycles on seed 2. On seed 3 the highest class waits 0 cycles and the overall maximum is 113 cycles
+     - met. The highest class waits at most 0 cycles on seeds 1 and 2. The
+       overall maximum is 117 cycles on seed 1 and 127 cycles on seed 2
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -570,7 +727,7 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 76.7 %
+     - missed. Seed 1: 78.4 %
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -632,27 +789,61 @@ Failing tests and missed targets:
 * ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
   not built. After an exit with silent eviction the presence bits of the
   exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict. They also fail because write
-  unique, atomics and maintenance are not built and the slice refuses the
-  mixed-in requests with ERR.
+  dropped, which the model does not predict. They also meet the self-owned
+  READ_ONCE row, which is not built either.
+* ``tb_top_read_once_owner`` and ``_small`` fail because a READ_ONCE from the
+  owner of a line does not snoop the owner. The requester gets memory's stale
+  value instead of its own dirty copy (seed 1, cycle 1321, port 0).
+* ``tb_top_exit`` and ``_small`` fail because the exit sweep is not built.
+  Presence bits of the exited port survive and ``EXERR`` stays zero.
+* ``tb_top_link_loss`` and ``_small`` fail because the forced completion is
+  not built. The home raises its link request again at once and then sends
+  the port data for requests from before the drop (seed 1, cycle 2768).
+* ``tb_top_stray`` and ``_small`` fail because a stray data beat is written
+  into the line buffer it names. Readers get the stray data and memory is
+  written with it (seed 1, from cycle 2059).
+* ``tb_top_memerr_write`` fails because ``MERR_INFO.WRITE`` is not built. A
+  write error reads 0x00000021 where 0x00000025 is expected (seed 1).
 * ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
-  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101).
+  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101,
+  seed 3: 113).
   The highest class waits 0 cycles on both seeds. Part of the wait is spent
   between the port and the crossbar, behind a request for a busy slice, where
   no slice can see it and aging starts late. Two changes were tried: credit
   grants now age, which brought seed 1 from 483 to 101, and a per-slice
   request queue in the crossbar, which was not kept (mixed tails, four times
   the queue flops).
+  dropped, which the model does not predict.
+* ``tb_top_saturation`` meets the tracker-wait target with little margin on
+  seed 2 (127 cycles against 128). The per-slice request queues of the
+  crossbar brought it there from 135, and seed 1 from 101 to 117.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  76.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
   comp-ack of every data response holds a tracker about 7 cycles longer than
   the budget allowed. With every request in class 3 a trial reached about 81
-  %. Two attempts were made (credit aging, whole-line grants in the crossbar
-  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+  %. Three attempts were made (credit aging, whole-line grants in the crossbar
+  and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
+  queues in the crossbar, 78.4 %), and the miss stands.
+* ``slice_review_relink`` fails because a response still owed to a port keeps
+  no link down. A CLEAN_INVALID from port 1 waits for the owner's snoop
+  answer when port 1 loses its link. The slice never reports port 1 busy, so
+  the link comes back at once, and the COMP of the lost session reaches the
+  port in its new session (seed 1, cycle 1116). A WRITE_FULL or an atomic
+  with its memory write outstanding does the same, and the register block
+  records no LINK error for such a loss.
+* ``slice_review_atomic_go`` fails because an atomic's GO leaves once both
+  beats of the old line are in the slice's outbound queue, not once they have
+  left the home. With port 6's outbound data held, GO reaches the port first
+  (seed 1, cycle 1056).
+* The saturation target is not measured with the I/O ports saturating. Each
+  bridge can hold 64 read and 64 write line requests, so saturating ports
+  can keep 448 requests outstanding against 256 trackers, and by the
+  architecture's own rule the mean wait alone is about 91 cycles. The
+  128-cycle bound then cannot hold.
 * ``tb_top_amo`` and ``tb_top_amo_small`` fail because atomics are not built,
   and the slice answers every ATOMIC with ERR. ``tb_top_amo_ref`` runs the
   same test against the behavioural home and passes.
@@ -666,25 +857,36 @@ Failing tests and missed targets:
   place-and-route run has been made.
 
 * The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
-  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail because the
-  I/O bridge is not built: the I/O ports hold their ready signals low, so the
-  first burst never completes. They have run only against the behavioural
-  slave (``tb_top_io_selftest``).
+  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
+  refuse WRITE_FULL and WRITE_PARTIAL with ERR, so every I/O write is answered
+  SLVERR and not performed, and the model finds no write order for the lines
+  that I/O masters wrote. The register block does not yet read
+  ``io_regs_status``, so the AXI protocol errors and ``CNT_REQ`` of the I/O
+  ports are missing. The model also takes the SNP_CLEAN of an I/O READ_ONCE
+  to an owned line for a back-invalidation. I/O reads return the expected
+  data and responses in these runs.
 
 Features not built yet:
 
-* The I/O bridge is not built, so every I/O port holds its ready signals low,
-  and there are no I/O master models.
 * Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
   refuses them with ERR.
+* The I/O bridge is not built, so every I/O port holds its ready signals low,
+  and there are no I/O master models.
+* The atomic flow is not built (the data path's atomic mode and the far-atomic
+  ALU are), and the slice refuses atomics with ERR.
 * Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR.
+  it with ERR, so every I/O write that makes a line request is answered
+  SLVERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
   built, and the slice refuses them with ERR.
-* The exit sweep is not built. Exit only masks the port out of the domain and
-  waits for its trackers.
+* Only the sweep reports exit errors. Lookups and victims that meet an entry
+  naming an exited port do not report them yet.
 * The forced completion is not built, so a cluster that drops its link with
   work outstanding leaves its lines pending.
+* The exit sweep is not built. Exit only masks the port out of the domain and
+  waits for its trackers.
+* Forced completion is built in the slices (snoop engine and trackers) and
+  tested in the slice bench only.
 * ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
   the bridge and the sweep that feed them are not built.
 * The coverage and formal targets are not built, and ``make synth`` and
@@ -692,21 +894,74 @@ Features not built yet:
 
 Weaknesses:
 
+* The I/O bridge splits reads and issues writes in order. A read line held for
+  an earlier same-ID read of its line, or a write held for an earlier write of
+  its line, holds back every later line of that side of the bridge. A FIXED
+  read burst therefore runs one line request at a time.
+* The I/O bridge returns B in AW order for every ID, so a slow write delays the
+  write responses of other IDs.
+* The I/O bridge needs a free data slot and write entry for every write beat,
+  not only for the beat that closes a line.
+
 * The directed tests of the model counterexamples F1 to F5 in
   ``doc/models.rst`` are planned and not written. The message model runs a
   single tracker, so it has no concurrent transactions at the home.
+* The directed test of the model counterexample F1 is planned and not
+  written. The tests of F2 to F5 set their timing through the cluster and
+  memory models, so they walk the race window and count the rounds that met
+  it rather than force one cycle. The message model runs a single tracker,
+  so it has no concurrent transactions at the home.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
+* The crossbar queues two requests per port and slice. A third request for a
+  busy slice still waits at the port and holds back the requests behind it in
+  the port's own queue.
 * Under sustained overload an aged class may use every tracker except the
   reservation of class 3, so the reservations of classes 1 and 2 stop
-  protecting them.
+  protecting them. Two fixes were built and measured with
+  ``tb_top_saturation`` and not kept, because both moved the 128-cycle target
+  further away. Holding the reservation of class 1 or 2 back from an aged
+  lower class while that class had a request waiting raised the longest wait
+  from 101 to 322 cycles on seed 1 and from 135 to 195 on seed 2. Holding it
+  back only while that class was itself aged gave 185 and 196.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error until the slices
+  report the home tag and message kind, and a stray data beat can be charged
+  to the wrong port, because data carries no source port.
+  protecting them.
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
   beat can be charged to the wrong port, because data carries no source port.
 * A stray data beat is written into the line buffer it names before it is
   judged.
+* A slice reports one tag error per cycle until it reports the vector of
+  ports, so the error count can undercount.
+* A request of a caching port whose link falls is held at the slice input
+  until the link is up again. One that was already in the crossbar when the
+  link fell would then be taken after the new link session starts.
+* A stray data beat is still written into the line buffer it names, because
+  the trackers do not answer the data path's beat check yet and the slice
+  accepts every beat.
+* When errors on R and B keep meeting, the memory interface holds one error on
+  B and drops later ones until a cycle without a read error. The record keeps
+  its first error and ``OVERFLOW`` is still set, but the drops are not counted.
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
+  slice status now carries them.
+* While a snoop is outstanding, snoop data is taken from any of its targets,
+  also from one that has already answered without data.
+* A write unique or an atomic whose write data is cancelled by a link loss
+  after one beat was merged over dirty snoop data writes that beat to memory
+  with the snoop data.
+* Data after SNP_INVALID, and other snoop answers out of rule, are used as
+  they come. The slice does not drop such data and records no SNOOPRSP
+  error.
+* An error on R and one on B in the same cycle record the read only, so
+  ``OVERFLOW`` can miss the second.
+* An atomic takes its old word from the line buffer in stage i1, so a write to
+  the same buffer entry by one of the two beats ahead of it is missed. Only a
+  duplicate beat that the tracker accepts can do that, and the data-path
+  checker asserts that it never happens.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
@@ -755,6 +1010,17 @@ Weaknesses:
 * On a line that an I/O port read or wrote, a write unique or an atomic is
   checked byte by byte only, like the I/O writes, and an atomic's result there
   is computed from the old line it returned, not from the model's own copy.
-* The inclusion check reads sampled lines at quiet points, not every line at
-  every cycle, and ``tb_top_streaming`` and ``tb_top_slow_port`` make no final
-  memory check.
+* The inclusion monitor checks the written line only. A victim's holders are
+  checked when their back-invalidation takes the line or the limit expires,
+  and a line whose entry an uncorrectable error removes is not checked until
+  its set is rebuilt.
+* ``tb_top_streaming`` and ``tb_top_slow_port`` make no final memory check.
+* The exit-time checks take the later of sweep end and tracker finish from
+  the ports: the sweep end as the exit request plus 8 cycles per set, and the
+  tracker finish as the requester's data plus 8 cycles for its comp-ack. Each
+  side allows 2 cycles for the port registers.
+* Against the present RTL, which does not sweep, ``tb_top_exit_snoops``
+  passes because its exits end long before the bound. It has not yet run
+  against a home that sweeps.
+* The reference model accepts any written value for a line whose dirty copy
+  was lost with a link, from the drop to the next quiet point.

@@ -108,6 +108,76 @@ slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
 slice_flows.dut := ihn_slice
 
+# Cases of the design review, each alone on the slice bench
+TESTS += slice_review_relink
+slice_review_relink.build := large
+slice_review_relink.top := tb_slice
+slice_review_relink.files := dv/unit/slice/tb_slice.sv
+slice_review_relink.seeds := 1
+slice_review_relink.dut := ihn_slice
+slice_review_relink.defines := IHN_REVIEW_COMP_RELINK
+slice_review_relink.known := yes
+
+TESTS += slice_review_atomic_go
+slice_review_atomic_go.build := large
+slice_review_atomic_go.top := tb_slice
+slice_review_atomic_go.files := dv/unit/slice/tb_slice.sv
+slice_review_atomic_go.seeds := 1
+slice_review_atomic_go.dut := ihn_slice
+slice_review_atomic_go.defines := IHN_REVIEW_ATOMIC_GO
+slice_review_atomic_go.known := yes
+
+# FAR-ATOMIC ALU
+# Every operation at both widths and every legal offset against a C model of the
+# atomic table, with edge values and random operands streamed one per cycle.
+TESTS += unit_amo
+unit_amo.build := large
+unit_amo.top := tb_amo_alu
+unit_amo.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo.seeds := 1 2
+unit_amo.dut := ihn_amo_alu
+
+TESTS += unit_amo_small
+unit_amo_small.build := small
+unit_amo_small.top := tb_amo_alu
+unit_amo_small.files := dv/unit/amo/amo_ref.c dv/unit/amo/tb_amo_alu.sv
+unit_amo_small.seeds := 1
+unit_amo_small.dut := ihn_amo_alu
+
+# DATA PATH
+# The write modes, beat checks, sends and memory write data of the data path
+# against a model of its buffers, with merges close behind the line they merge over.
+TESTS += unit_datapath
+unit_datapath.build := large
+unit_datapath.top := tb_datapath
+unit_datapath.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath.seeds := 1 2 3
+unit_datapath.dut := ihn_datapath
+
+TESTS += unit_datapath_small
+unit_datapath_small.build := small
+unit_datapath_small.top := tb_datapath
+unit_datapath_small.files := dv/unit/amo/amo_ref.c dv/unit/datapath/tb_datapath.sv
+unit_datapath_small.seeds := 1
+unit_datapath_small.dut := ihn_datapath
+
+# MEMORY INTERFACE
+# Writes against an AXI memory model that answers IDs out of order and with
+# errors, checking write order and data and the line of every error record.
+TESTS += unit_memif
+unit_memif.build := large
+unit_memif.top := tb_memif
+unit_memif.files := dv/unit/memif/tb_memif.sv
+unit_memif.seeds := 1 2
+unit_memif.dut := ihn_memif
+
+TESTS += unit_memif_small
+unit_memif_small.build := small
+unit_memif_small.top := tb_memif
+unit_memif_small.files := dv/unit/memif/tb_memif.sv
+unit_memif_small.seeds := 1
+unit_memif_small.dut := ihn_memif
+
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random
@@ -139,6 +209,20 @@ unit_xbar_small.top := tb_xbar
 unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
+
+TESTS += unit_iobridge
+unit_iobridge.build := large
+unit_iobridge.top := tb_iobridge
+unit_iobridge.files := dv/unit/iobridge/tb_iobridge.sv
+unit_iobridge.seeds := 1 2 3
+unit_iobridge.dut := ihn_iobridge
+
+TESTS += unit_iobridge_small
+unit_iobridge_small.build := small
+unit_iobridge_small.top := tb_iobridge
+unit_iobridge_small.files := dv/unit/iobridge/tb_iobridge.sv
+unit_iobridge_small.seeds := 1
+unit_iobridge_small.dut := ihn_iobridge
 
 TESTS += unit_regs
 unit_regs.build := large
@@ -181,7 +265,6 @@ tb_top_random.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random.seeds := 1 2 3 4
 tb_top_random.dut := ihn_top
 tb_top_random.timeout := 1200
-tb_top_random.known := yes
 
 TESTS += tb_top_random_small
 tb_top_random_small.build := small
@@ -190,7 +273,27 @@ tb_top_random_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random_small.seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
-tb_top_random_small.known := yes
+
+# The random traffic with the I/O ports beside the clusters
+TESTS += tb_top_random_io
+tb_top_random_io.build := large
+tb_top_random_io.top := tb_top_random
+tb_top_random_io.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_io.defines := IHN_TB_RANDOM_IO
+tb_top_random_io.seeds := 1 2 3 4
+tb_top_random_io.dut := ihn_top
+tb_top_random_io.timeout := 1200
+tb_top_random_io.known := yes
+
+TESTS += tb_top_random_io_small
+tb_top_random_io_small.build := small
+tb_top_random_io_small.top := tb_top_random
+tb_top_random_io_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_io_small.defines := IHN_TB_RANDOM_IO
+tb_top_random_io_small.seeds := 1 2
+tb_top_random_io_small.dut := ihn_top
+tb_top_random_io_small.timeout := 1200
+tb_top_random_io_small.known := yes
 
 TESTS += tb_top_reset
 tb_top_reset.build := large
@@ -216,9 +319,8 @@ TESTS += tb_top_saturation
 tb_top_saturation.build := large
 tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
-tb_top_saturation.seeds := 1 2
+tb_top_saturation.seeds := 1 2 3
 tb_top_saturation.timeout := 1200
-tb_top_saturation.known := yes
 
 TESTS += tb_top_streaming
 tb_top_streaming.build := large
@@ -344,6 +446,128 @@ tb_top_amo_ref.top := tb_top_amo
 tb_top_amo_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_amo.sv
 tb_top_amo_ref.defines := IHN_TB_REFHOME
 tb_top_amo_ref.seeds := 1
+
+# EXIT, LINK LOSS, STRAY BEATS AND SELF-OWNED READ ONCE
+TESTS += tb_top_read_once_owner
+tb_top_read_once_owner.build := large
+tb_top_read_once_owner.top := tb_top_read_once_owner
+tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner.seeds := 1 2
+tb_top_read_once_owner.known := yes
+
+TESTS += tb_top_read_once_owner_small
+tb_top_read_once_owner_small.build := small
+tb_top_read_once_owner_small.top := tb_top_read_once_owner
+tb_top_read_once_owner_small.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner_small.seeds := 1
+tb_top_read_once_owner_small.known := yes
+
+TESTS += tb_top_selftest_read_once_owner
+tb_top_selftest_read_once_owner.build := large
+tb_top_selftest_read_once_owner.top := tb_top_read_once_owner
+tb_top_selftest_read_once_owner.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_read_once_owner.sv
+tb_top_selftest_read_once_owner.defines := IHN_TB_REFHOME
+tb_top_selftest_read_once_owner.seeds := 1
+
+TESTS += tb_top_exit
+tb_top_exit.build := large
+tb_top_exit.top := tb_top_exit
+tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit.seeds := 1 2
+tb_top_exit.known := yes
+
+TESTS += tb_top_exit_small
+tb_top_exit_small.build := small
+tb_top_exit_small.top := tb_top_exit
+tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit_small.seeds := 1
+tb_top_exit_small.known := yes
+
+TESTS += tb_top_exit_snoops
+tb_top_exit_snoops.build := large
+tb_top_exit_snoops.top := tb_top_exit_snoops
+tb_top_exit_snoops.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops.seeds := 1 2
+
+TESTS += tb_top_exit_snoops_small
+tb_top_exit_snoops_small.build := small
+tb_top_exit_snoops_small.top := tb_top_exit_snoops
+tb_top_exit_snoops_small.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops_small.seeds := 1
+
+TESTS += tb_top_link_loss
+tb_top_link_loss.build := large
+tb_top_link_loss.top := tb_top_link_loss
+tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss.seeds := 1 2
+tb_top_link_loss.known := yes
+
+TESTS += tb_top_link_loss_small
+tb_top_link_loss_small.build := small
+tb_top_link_loss_small.top := tb_top_link_loss
+tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss_small.seeds := 1
+tb_top_link_loss_small.known := yes
+
+TESTS += tb_top_stray
+tb_top_stray.build := large
+tb_top_stray.top := tb_top_stray
+tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray.seeds := 1 2
+tb_top_stray.known := yes
+
+TESTS += tb_top_stray_small
+tb_top_stray_small.build := small
+tb_top_stray_small.top := tb_top_stray
+tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray_small.seeds := 1
+tb_top_stray_small.known := yes
+
+TESTS += tb_top_selftest_exit
+tb_top_selftest_exit.build := large
+tb_top_selftest_exit.top := tb_top_exit
+tb_top_selftest_exit.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit.sv
+tb_top_selftest_exit.defines := IHN_TB_REFHOME
+tb_top_selftest_exit.seeds := 1
+
+TESTS += tb_top_selftest_exit_snoops
+tb_top_selftest_exit_snoops.build := large
+tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
+tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
+tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
+tb_top_selftest_exit_snoops.seeds := 1
+
+TESTS += tb_top_memerr_write
+tb_top_memerr_write.build := large
+tb_top_memerr_write.top := tb_top_memerr_write
+tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
+tb_top_memerr_write.seeds := 1
+tb_top_memerr_write.known := yes
+
+# DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
+TESTS += tb_top_f2
+tb_top_f2.build := large
+tb_top_f2.top := tb_top_f2
+tb_top_f2.files := $(TOP_TB) dv/tests/tb_top_f2.sv
+tb_top_f2.seeds := 1 2
+
+TESTS += tb_top_f4
+tb_top_f4.build := large
+tb_top_f4.top := tb_top_f4
+tb_top_f4.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4.seeds := 1 2
+
+TESTS += tb_top_f4_small
+tb_top_f4_small.build := small
+tb_top_f4_small.top := tb_top_f4
+tb_top_f4_small.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4_small.seeds := 1
+
+TESTS += tb_top_f3
+tb_top_f3.build := large
+tb_top_f3.top := tb_top_f3
+tb_top_f3.files := $(TOP_TB) dv/tests/tb_top_f3.sv
+tb_top_f3.seeds := 1 2
 
 # I/O PORTS
 # AXI4 master models on every I/O port, with byte-level data checks in the reference model.

@@ -18,12 +18,16 @@ rtl/slice/ihn_rsp_queue.sv
 rtl/slice/ihn_tracker_entry.sv
 rtl/slice/ihn_tracker.sv
 rtl/slice/ihn_snoop.sv
+rtl/slice/ihn_amo_alu.sv
 rtl/slice/ihn_datapath.sv
 rtl/slice/ihn_memif.sv
 rtl/slice/ihn_slice.sv
 rtl/port/ihn_cport_rx.sv
 rtl/port/ihn_cport_tx.sv
 rtl/port/ihn_cport.sv
+rtl/port/ihn_io_pkg.sv
+rtl/port/ihn_iobridge_rd.sv
+rtl/port/ihn_iobridge_wr.sv
 rtl/port/ihn_iobridge.sv
 rtl/port/ihn_xbar_merge.sv
 rtl/port/ihn_xbar.sv

@@ -84,6 +84,9 @@ typedef struct {
   int expect_len;
   unsigned evict_pending; /* ports whose EVICT is not yet placed in the line's order */
   int error_allowed;      /* memory answers this line with an error */
+  int dropped;            /* a dirty copy was lost with its port's link: any written value */
+  unsigned late_exit;     /* ports that left after answering a snoop of a transaction not yet
+                             placed, which was looked up while they were in the domain */
   access_t *log;
   int log_len, log_cap;
   unsigned mem_id;                /* value last written to memory */
@@ -262,10 +265,19 @@ static void clear_line(line_t *l, unsigned initial) {
   l->expect_len = 0;
   l->evict_pending = 0;
   l->log_len = 0;
+  l->dropped = 0;
+  l->late_exit = 0;
   log_push(l, -1, 1, initial);
   l->mem_id = initial;
   l->merged_len = 0;
   ihn_io_hook_clear((int)(l - lines), initial);
+}
+
+static int in_history(const line_t *l, unsigned id) {
+  int i;
+  for (i = 0; i < l->history_len; i++)
+    if (l->history[i] == id) return 1;
+  return 0;
 }
 
 void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_size) {
@@ -311,6 +323,24 @@ void ihn_model_fail(const char *message) { report("%s", message); }
 void ihn_model_verbose(int level) { verbose = level; }
 
 void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed = allowed; }
+
+/* LINK LOSS: a port dropped its link holding this line dirty. Until the line's next epoch its
+   readers and memory may see any value written so far. */
+void ihn_model_drop_line(int index) { lines[index].dropped = 1; }
+
+/* The line's set has its lost flag set, so its entry may be gone */
+int ihn_model_line_lost(int index) { return set_lost(lines[index].line); }
+
+/* A new epoch of a dropped line from the value it now holds, keeping its filter entry */
+void ihn_model_restart_line(int index, unsigned id) {
+  line_t *l = &lines[index];
+  l->history_len = 0;
+  history_push(l, id);
+  l->expect_len = 0;
+  l->log_len = 0;
+  l->dropped = 0;
+  log_push(l, -1, 1, id);
+}
 
 /* LOST FLAGS: set by an uncorrectable filter error, cleared by software */
 void ihn_model_set_lost(int slice, int set, int lost) {
@@ -381,9 +411,25 @@ void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
   coh[port] = state;
-  /* the exit sweep has cleared the port from every entry once the acknowledge falls */
-  if (state == COH_OUT)
+  /* The exit sweep has cleared the port from every entry once the acknowledge falls. A line
+     whose snoop answer from the port is not yet tied to its transaction keeps the bit until
+     that transaction is placed, because its lookup saw the port in the domain. */
+  if (state == COH_OUT) {
     for (i = 0; i < num_lines; i++) lines[i].presence &= ~(1u << port);
+    for (i = 0; i < snoops_len; i++)
+      if (snoops[i].port == port && lines[snoops[i].index].state != ST_I) {
+        lines[snoops[i].index].presence |= 1u << port;
+        lines[snoops[i].index].late_exit |= 1u << port;
+      }
+  }
+}
+
+/* A transaction of the line is placed: ports that left after its snoops are swept from it */
+static void sweep_late_exit(line_t *l) {
+  if (!l->late_exit) return;
+  l->presence &= ~l->late_exit;
+  l->late_exit = 0;
+  if (l->presence == 0) l->state = ST_I;
 }
 
 /* DOMAIN: ports in it for sure, and ports entering or leaving, which may or may not be snooped */
@@ -537,6 +583,9 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, int
       break;
     case OP_READ_ONCE:
       if (owned || lost) add_snoops(pr, h, SNP_CLEAN);
+      /* an owner reading its own line is snooped itself, so its dirty copy is never bypassed */
+      if ((state == ST_UC || state == ST_UD) && presence == self && (d & self))
+        add_snoops(pr, self, SNP_CLEAN);
       pr->grant = ST_I;
       break;
     case OP_WRITE_BACK:
@@ -637,7 +686,7 @@ static void finish_victim(int index, int htag, int set_check) {
     report("line 0x%llx snooped by htag 0x%x as a victim, but the filter has no entry for it",
            (unsigned long long)l->line, htag);
   } else {
-    add_snoops(&pr, l->presence & (domain_sure() | domain_maybe()),
+    add_snoops(&pr, l->presence & (domain_sure() | domain_maybe() | l->late_exit),
                l->state == ST_S ? SNP_INVALID : SNP_UNIQUE);
     pr.optional = (l->presence & domain_maybe()) | l->evict_pending;
     if (compare_snoops(&pr, seen, why)) {
@@ -673,6 +722,7 @@ static void finish_victim(int index, int htag, int set_check) {
   l->state = ST_I;
   l->presence = 0;
   l->evict_pending = 0;
+  l->late_exit = 0;
   /* drop the finished snoops */
   for (i = 0, p = 0; i < snoops_len; i++)
     if (snoops[i].taken || snoops[i].index != index || snoops[i].htag != htag) snoops[p++] = snoops[i];
@@ -745,13 +795,6 @@ static unsigned image_lookup(const line_t *l, const unsigned char *image) {
     if (!memcmp(l->images[i], image, 64)) return l->image_ids[i];
   if (pattern_id(l->line, image, &id)) return id;
   return NONE_ID;
-}
-
-static int in_history(const line_t *l, unsigned id) {
-  int i;
-  for (i = 0; i < l->history_len; i++)
-    if (l->history[i] == id) return 1;
-  return 0;
 }
 
 /* A value that comes back (an atomic that restores the old bytes) gets an id of its own,
@@ -1154,7 +1197,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
     if (((pending | maybe) >> p) & 1) bits[nbits++] = p;
   for (i = 0; i < (1 << nbits); i++) {
     int st = l->state, b, lost = 0, ok;
-    unsigned pr_presence = l->presence, d = domain_sure(), first = 0;
+    unsigned pr_presence = l->presence, d = domain_sure() | l->late_exit, first = 0;
     prediction_t pr;
     if ((l->evict_pending >> port) & 1) {
       /* the requester's own earlier EVICT completed before it sent this request */
@@ -1190,7 +1233,7 @@ static int looks_like_victim(const line_t *l, const int *seen) {
   char why[512];
   if (l->state == ST_I) return 0;
   clear_snoops(&pr);
-  add_snoops(&pr, l->presence & (domain_sure() | domain_maybe()),
+  add_snoops(&pr, l->presence & (domain_sure() | domain_maybe() | l->late_exit),
              l->state == ST_S ? SNP_INVALID : SNP_UNIQUE);
   pr.optional = (l->presence & domain_maybe()) | l->evict_pending;
   return !compare_snoops(&pr, seen, why);
@@ -1500,7 +1543,11 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     /* merged I/O values have no place in the history, so the order check judges them */
     log_push(l, port, 0, data_id);
   } else if (answer == ANS_DATA && data_ok) {
-    if (chosen.grant != ST_I) {
+    if (l->dropped) {
+      if (!in_history(l, data_id))
+        report("port %d txn %d %s line 0x%llx: data holds value %u, never written to the line",
+               port, txn, op_name[q->op], (unsigned long long)l->line, data_id);
+    } else if (chosen.grant != ST_I) {
       if (data_id != latest(l))
         report("port %d txn %d %s line 0x%llx: data holds value %u, the latest is %u", port, txn,
                op_name[q->op], (unsigned long long)l->line, data_id, latest(l));
@@ -1518,6 +1565,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
 
   l->state = chosen.state;
   l->presence = chosen.presence;
+  sweep_late_exit(l);
   q->lost_race = chosen.lost_race;
   noncaching_serialized(port, txn, q, l, answer, data_id, data_ok);
   if (verbose) {
@@ -1734,6 +1782,7 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
              slice, id, (unsigned long long)l->line);
       return errors - before;
     }
+  if (l->dropped && in_history(l, id)) return errors - before;
   if (ihn_io_hook_touched(index)) {
     /* an I/O write merged over memory or over a dirty value, which it carries */
     l->mem_id = id;
@@ -1882,7 +1931,7 @@ int ihn_model_settle(long long cycle) {
         lines[i].evict_pending &= ~(1u << p);
       }
   for (i = 0; i < num_lines; i++) {
-    if (lines[i].expect_len)
+    if (lines[i].expect_len && !lines[i].dropped)
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;

@@ -57,7 +57,8 @@ module ihn_memif
     output axi_resp_e mem_regs_err_resp,
     output addr_t     mem_regs_err_addr,
     output logic      mem_regs_read,
-    output logic      mem_regs_write
+    output logic      mem_regs_write,
+    output logic      mem_regs_err_write
 );
 
   localparam int unsigned WR_QUEUE_DEPTH = 4;
@@ -273,20 +274,63 @@ module ihn_memif
       .count    ()
   );
 
-  // Line addresses of the writes in flight, for the error record
-  line_addr_t wr_line_q[NUM_TRK];
+  // Line addresses of the writes in flight, for the error record. A tracker has
+  // at most two writes out, and AXI answers one ID in order, so each tracker keeps
+  // two slots used in turn.
+  line_addr_t wr_line_even_q[NUM_TRK];
+  line_addr_t wr_line_odd_q[NUM_TRK];
+  trk_vec_t wr_tail_q;  // slot of the tracker's next write
+  trk_vec_t wr_head_q;  // slot of its oldest write
+  trk_vec_t wr_tail_flip;
+  trk_vec_t wr_head_flip;
+
+  always_comb begin
+    wr_tail_flip = '0;
+    wr_head_flip = '0;
+    if (aw_push) begin
+      wr_tail_flip[trk_slot(trk_mem_wr.trk)] = 1'b1;
+    end
+    if (mem_hn_b_valid) begin
+      wr_head_flip[trk_slot(mem_hn_b.id)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_tail_q <= '0;
+      wr_head_q <= '0;
+    end else if (|wr_tail_flip || |wr_head_flip) begin
+      wr_tail_q <= wr_tail_q ^ wr_tail_flip;
+      wr_head_q <= wr_head_q ^ wr_head_flip;
+    end
+  end
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_wr_line
-    logic wr_line_en;
+    logic wr_line_even_en;
+    logic wr_line_odd_en;
 
-    assign wr_line_en = aw_push && (trk_mem_wr.trk == trk_idx_t'(t));
+    assign wr_line_even_en = wr_tail_flip[t] && !wr_tail_q[t];
+    assign wr_line_odd_en  = wr_tail_flip[t] && wr_tail_q[t];
 
     always_ff @(posedge clk) begin
-      if (wr_line_en) begin
-        wr_line_q[t] <= trk_mem_wr.line;
+      if (wr_line_even_en) begin
+        wr_line_even_q[t] <= trk_mem_wr.line;
+      end
+      if (wr_line_odd_en) begin
+        wr_line_odd_q[t] <= trk_mem_wr.line;
       end
     end
   end
+
+  line_addr_t b_line;
+
+  assign b_line = wr_head_q[trk_slot(
+      mem_hn_b.id
+  )] ? wr_line_odd_q[trk_slot(
+      mem_hn_b.id
+  )] : wr_line_even_q[trk_slot(
+      mem_hn_b.id
+  )];
 
   // WRITE DATA
   // A beat is requested only when the W queue has room for it and every beat in flight.
@@ -352,22 +396,58 @@ module ihn_memif
   assign mem_trk_wr_done = '{trk: mem_hn_b.id, err: b_err};
 
   // ERROR RECORD
-  logic rd_err_report;
-  logic wr_err_report;
+  // The register block takes one error a cycle. An error on B that meets one on
+  // R waits in a one-entry hold and goes out in the next cycle with no read
+  // error, so both are counted. A third error while the hold is full keeps the
+  // older one, since the record already has its first error by then.
+  typedef struct packed {
+    axi_resp_e  resp;
+    line_addr_t line;
+  } b_err_t;
+
+  logic   rd_err_report;
+  logic   wr_err_new;
+  b_err_t wr_err_new_info;
+  logic   b_hold_valid_q;
+  b_err_t b_hold_q;
+  logic   wr_err_report;
+  b_err_t wr_err_info;
+  logic   b_hold_set;
+  logic   b_hold_clr;
 
   assign rd_err_report = r_valid_q && r_err;
-  assign wr_err_report = mem_hn_b_valid && b_err;
+  assign wr_err_new = mem_hn_b_valid && b_err;
+  assign wr_err_new_info = '{resp: mem_hn_b.resp, line: b_line};
+  assign wr_err_report = !rd_err_report && (b_hold_valid_q || wr_err_new);
+  assign wr_err_info = b_hold_valid_q ? b_hold_q : wr_err_new_info;
+  assign b_hold_clr = b_hold_valid_q && wr_err_report;
+  assign b_hold_set = wr_err_new && (rd_err_report || b_hold_valid_q) && !(b_hold_valid_q && !b_hold_clr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_hold_valid_q <= 1'b0;
+    end else if (b_hold_set || b_hold_clr) begin
+      b_hold_valid_q <= b_hold_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_hold_set) begin
+      b_hold_q <= wr_err_new_info;
+    end
+  end
 
   always_comb begin
     mem_regs_err = rd_err_report || wr_err_report;
+    mem_regs_err_write = wr_err_report;
     mem_regs_err_resp = AXI_OKAY;
     mem_regs_err_addr = '0;
     if (rd_err_report) begin
       mem_regs_err_resp = r_q.resp;
       mem_regs_err_addr = {rd_line_q[trk_slot(r_q.id)], LINE_OFFSET_W'(0)};
     end else if (wr_err_report) begin
-      mem_regs_err_resp = mem_hn_b.resp;
-      mem_regs_err_addr = {wr_line_q[trk_slot(mem_hn_b.id)], LINE_OFFSET_W'(0)};
+      mem_regs_err_resp = wr_err_info.resp;
+      mem_regs_err_addr = {wr_err_info.line, LINE_OFFSET_W'(0)};
     end
   end
 

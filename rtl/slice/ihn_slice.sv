@@ -14,10 +14,10 @@ module ihn_slice
     output logic  [NUM_PORTS-1:0] slc_xbar_req_ready,
 
     // Inbound responses and data, always sunk
-    input logic    [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
-    input rsp_in_t [NUM_CPORTS-1:0] xbar_slc_rsp,
-    input logic                     xbar_slc_dat_valid,
-    input dat_in_t                  xbar_slc_dat,
+    input logic     [NUM_CPORTS-1:0] xbar_slc_rsp_valid,
+    input rsp_in_t  [NUM_CPORTS-1:0] xbar_slc_rsp,
+    input logic                      xbar_slc_dat_valid,
+    input slc_dat_t                  xbar_slc_dat,
 
     // Outbound snoops, responses and data
     output logic  [NUM_CPORTS-1:0] slc_xbar_snp_valid,
@@ -57,6 +57,9 @@ module ihn_slice
     output slc_status_t  slc_regs_status
 );
 
+  typedef logic [3:0] tag_opcode_t;
+  typedef logic [NUM_CPORTS-1:0][WAY_W:0] exerr_count_t;
+
   // PIPELINE STAGES
   pipe_op_t      arb_sf_op_s0;
   pipe_op_t      sf_op_s1;
@@ -79,6 +82,7 @@ module ihn_slice
   port_vec_t     trk_arb_rsp_ready;
   logic          sf_arb_init_done;
   logic          arb_regs_retry;
+  cport_vec_t    arb_regs_sweep_done;
 
   // HAZARD UNIT
   logic          arb_haz_alloc_valid;
@@ -108,6 +112,12 @@ module ihn_slice
   set_t          sf_regs_ue_set;
   way_t          sf_regs_ue_way;
   logic          sf_regs_ue_set_state;
+  logic [WAY_W:0] sf_regs_ce_ways;
+  logic          sf_regs_ue_more;
+  logic          sf_regs_exerr;
+  logic [NUM_CPORTS-1:0][WAY_W:0] sf_regs_exerr_count;
+  line_addr_t    sf_regs_exerr_line;
+  cport_vec_t    regs_sf_silent;
 
   // SNOOP ENGINE
   logic          trk_snp_req_valid;
@@ -144,6 +154,11 @@ module ihn_slice
   byte_en_t      dp_mem_wdata_strb;
   logic          dp_trk_dat_valid;
   dp_dat_event_t dp_trk_dat;
+  logic          dp_trk_dat_check_valid;
+  dp_dat_check_t dp_trk_dat_check;
+  logic          trk_dp_dat_ok;
+  logic          trk_dp_wr_cfg_valid;
+  dp_wr_cfg_t    trk_dp_wr_cfg;
   logic          trk_dp_send_valid;
   dp_send_t      trk_dp_send;
   port_vec_t     dp_trk_send_ready;
@@ -154,12 +169,24 @@ module ihn_slice
   addr_t         mem_regs_err_addr;
   logic          mem_regs_read;
   logic          mem_regs_write;
+  logic          mem_regs_err_write;
 
   // STATUS
   cport_vec_t    trk_regs_busy;
   logic          trk_regs_tag_err;
   port_idx_t     trk_regs_tag_err_port;
   logic          trk_regs_tag_err_dat;
+  htag_t         trk_regs_tag_err_htag;
+  port_vec_t     trk_regs_tag_err_ports;
+  htag_t         snp_regs_err_htag;
+  cport_vec_t    snp_regs_err_ports;
+  cport_vec_t    snp_trk_data_ports;
+
+  // EXIT ERRORS
+  logic          dec_regs_exerr;
+  line_addr_t    dec_regs_exerr_line;
+  tag_opcode_t   trk_regs_tag_err_opcode;
+  exerr_count_t  dec_regs_exerr_count;
 
   ihn_arb #(
       .SLICE_ID(SLICE_ID)
@@ -195,7 +222,8 @@ module ihn_slice
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
-      .arb_regs_retry       (arb_regs_retry)
+      .arb_regs_retry       (arb_regs_retry),
+      .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
   ihn_hazard u_hazard (
@@ -216,7 +244,15 @@ module ihn_slice
       .haz_trk_wake             (haz_trk_wake)
   );
 
-  ihn_sf u_sf (
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      regs_sf_silent[port] = regs_slc_cfg.policy[port].silent_evict;
+    end
+  end
+
+  ihn_sf #(
+      .SLICE_ID(SLICE_ID)
+  ) u_sf (
       .clk                  (clk),
       .rst_n                (rst_n),
       .arb_sf_op_s0         (arb_sf_op_s0),
@@ -226,6 +262,8 @@ module ihn_slice
       .sf_op_s4             (sf_op_s4),
       .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
       .regs_sf_domain       (regs_slc_cfg.domain),
+      .regs_sf_sweep        (regs_slc_cfg.sweep),
+      .regs_sf_silent       (regs_sf_silent),
       .sf_dec_lookup_s3     (sf_dec_lookup_s3),
       .dec_sf_write_s4      (dec_sf_write_s4),
       .sf_arb_init_done     (sf_arb_init_done),
@@ -234,7 +272,12 @@ module ihn_slice
       .sf_regs_ue           (sf_regs_ue),
       .sf_regs_ue_set       (sf_regs_ue_set),
       .sf_regs_ue_way       (sf_regs_ue_way),
-      .sf_regs_ue_set_state (sf_regs_ue_set_state)
+      .sf_regs_ue_set_state (sf_regs_ue_set_state),
+      .sf_regs_ce_ways      (sf_regs_ce_ways),
+      .sf_regs_ue_more      (sf_regs_ue_more),
+      .sf_regs_exerr        (sf_regs_exerr),
+      .sf_regs_exerr_count  (sf_regs_exerr_count),
+      .sf_regs_exerr_line   (sf_regs_exerr_line)
   );
 
   ihn_decide #(
@@ -243,6 +286,9 @@ module ihn_slice
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_dec_cfg           (regs_slc_cfg),
+      .dec_regs_exerr         (dec_regs_exerr),
+      .dec_regs_exerr_count   (dec_regs_exerr_count),
+      .dec_regs_exerr_line    (dec_regs_exerr_line),
       .haz_dec_sleep_s1       (haz_dec_sleep_s1),
       .sf_op_s3               (sf_op_s3),
       .sf_dec_lookup_s3       (sf_dec_lookup_s3),
@@ -289,6 +335,7 @@ module ihn_slice
       .snp_trk_done_valid       (snp_trk_done_valid),
       .snp_trk_done_idx         (snp_trk_done_idx),
       .snp_trk_done             (snp_trk_done),
+      .snp_trk_data_ports       (snp_trk_data_ports),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -298,8 +345,13 @@ module ihn_slice
       .mem_trk_wr_ready         (mem_trk_wr_ready),
       .mem_trk_wr_done_valid    (mem_trk_wr_done_valid),
       .mem_trk_wr_done          (mem_trk_wr_done),
+      .dp_trk_dat_check_valid   (dp_trk_dat_check_valid),
+      .dp_trk_dat_check         (dp_trk_dat_check),
+      .trk_dp_dat_ok            (trk_dp_dat_ok),
       .dp_trk_dat_valid         (dp_trk_dat_valid),
       .dp_trk_dat               (dp_trk_dat),
+      .trk_dp_wr_cfg_valid      (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg            (trk_dp_wr_cfg),
       .trk_dp_send_valid        (trk_dp_send_valid),
       .trk_dp_send              (trk_dp_send),
       .dp_trk_send_ready        (dp_trk_send_ready),
@@ -313,7 +365,10 @@ module ihn_slice
       .trk_regs_busy            (trk_regs_busy),
       .trk_regs_tag_err         (trk_regs_tag_err),
       .trk_regs_tag_err_port    (trk_regs_tag_err_port),
-      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat)
+      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat),
+      .trk_regs_tag_err_htag    (trk_regs_tag_err_htag),
+      .trk_regs_tag_err_opcode  (trk_regs_tag_err_opcode),
+      .trk_regs_tag_err_ports   (trk_regs_tag_err_ports)
   );
 
   ihn_snoop #(
@@ -322,6 +377,7 @@ module ihn_slice
       .clk                  (clk),
       .rst_n                (rst_n),
       .regs_snp_domain      (regs_slc_cfg.domain),
+      .regs_snp_link_up     (regs_slc_cfg.link_up),
       .dec_snp_valid_s3     (dec_snp_valid_s3),
       .dec_snp_s3           (dec_snp_s3),
       .trk_snp_req_valid    (trk_snp_req_valid),
@@ -335,9 +391,12 @@ module ihn_slice
       .snp_trk_done_valid   (snp_trk_done_valid),
       .snp_trk_done_idx     (snp_trk_done_idx),
       .snp_trk_done         (snp_trk_done),
+      .snp_trk_data_ports   (snp_trk_data_ports),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
+      .snp_regs_err_htag    (snp_regs_err_htag),
+      .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 
@@ -348,8 +407,13 @@ module ihn_slice
       .rst_n                 (rst_n),
       .xbar_slc_dat_valid    (xbar_slc_dat_valid),
       .xbar_slc_dat          (xbar_slc_dat),
+      .dp_trk_dat_check_valid(dp_trk_dat_check_valid),
+      .dp_trk_dat_check      (dp_trk_dat_check),
+      .trk_dp_dat_ok         (trk_dp_dat_ok),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),
+      .trk_dp_wr_cfg         (trk_dp_wr_cfg),
       .mem_dp_rd_valid       (mem_dp_rd_valid),
       .mem_dp_rd_trk         (mem_dp_rd_trk),
       .mem_dp_rd_beat        (mem_dp_rd_beat),
@@ -415,8 +479,10 @@ module ihn_slice
       .mem_regs_err_resp     (mem_regs_err_resp),
       .mem_regs_err_addr     (mem_regs_err_addr),
       .mem_regs_read         (mem_regs_read),
-      .mem_regs_write        (mem_regs_write)
+      .mem_regs_write        (mem_regs_write),
+      .mem_regs_err_write    (mem_regs_err_write)
   );
+
 
   // STATUS TO THE REGISTER BLOCK
   always_comb begin
@@ -424,7 +490,7 @@ module ihn_slice
     slc_regs_status.init_done = sf_arb_init_done;
     slc_regs_status.busy = trk_regs_busy | snp_regs_busy;
     slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
-    slc_regs_status.events.hit = sf_op_s3.valid && sf_dec_lookup_s3.hit;
+    slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s3.hit;
     slc_regs_status.events.snoop = snp_regs_snoop;
     slc_regs_status.events.retry = arb_regs_retry;
     slc_regs_status.events.mem_read = mem_regs_read;
@@ -434,12 +500,25 @@ module ihn_slice
     slc_regs_status.ue_set = sf_regs_ue_set;
     slc_regs_status.ue_way = sf_regs_ue_way;
     slc_regs_status.ue_set_state = sf_regs_ue_set_state;
+    slc_regs_status.ce_ways = sf_regs_ce_ways;
+    slc_regs_status.ue_more = sf_regs_ue_more;
+    slc_regs_status.sweep_done = arb_regs_sweep_done;
     slc_regs_status.mem_err = mem_regs_err;
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
+    slc_regs_status.mem_err_write = mem_regs_err_write;
     slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
     slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
     slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
+    slc_regs_status.tag_err_htag = trk_regs_tag_err ? trk_regs_tag_err_htag : snp_regs_err_htag;
+    slc_regs_status.tag_err_opcode = trk_regs_tag_err ? trk_regs_tag_err_opcode : 4'(RSPI_SNP_RESP);
+    slc_regs_status.tag_err_ports = trk_regs_tag_err_ports | port_vec_t'(snp_regs_err_ports);
+    // A sweep in s4 and a lookup in s3 can both find exit errors in one cycle
+    slc_regs_status.exerr = sf_regs_exerr || dec_regs_exerr;
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      slc_regs_status.exerr_count[port] = sf_regs_exerr_count[port] + dec_regs_exerr_count[port];
+    end
+    slc_regs_status.exerr_line = sf_regs_exerr ? sf_regs_exerr_line : dec_regs_exerr_line;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       slc_regs_status.retry_port[port] = arb_trk_rsp_valid && (arb_trk_rsp.kind == RSPO_RETRY)
           && (arb_trk_rsp_port == port_idx_t'(port));

@@ -30,6 +30,7 @@ module tb_slice;
   rsp_in_t      [NUM_CPORTS-1:0] rsp_in;
   logic                          dat_in_valid;
   dat_in_t                       dat_in;
+  slc_dat_t                      dat_in_beat;
   logic         [NUM_CPORTS-1:0] snp_valid;
   csnp_t        [NUM_CPORTS-1:0] snp;
   logic         [NUM_CPORTS-1:0] snp_ready;
@@ -73,7 +74,7 @@ module tb_slice;
       .xbar_slc_rsp_valid   (rsp_in_valid),
       .xbar_slc_rsp         (rsp_in),
       .xbar_slc_dat_valid   (dat_in_valid),
-      .xbar_slc_dat         (dat_in),
+      .xbar_slc_dat         (dat_in_beat),
       .slc_xbar_snp_valid   (snp_valid),
       .slc_xbar_snp         (snp),
       .xbar_slc_snp_ready   (snp_ready),
@@ -142,6 +143,7 @@ module tb_slice;
       cfg.policy[port] = port_policy(port);
     end
     cfg.domain = '1;
+    cfg.link_up = '1;
     cfg.reserve[3] = trk_count_t'(NUM_TRK / 8);
     cfg.reserve[2] = trk_count_t'(NUM_TRK / 16);
     cfg.reserve[1] = trk_count_t'(NUM_TRK / 16);
@@ -175,6 +177,7 @@ module tb_slice;
 
   // GOLDEN STATE
   int unsigned gold[key_t];  // latest version of each line
+  bit unmodelled[key_t];  // lines whose content left the version model
 
   function automatic int unsigned gold_of(line_addr_t line);
     return gold.exists(key_t'(line)) ? gold[key_t'(line)] : 0;
@@ -272,6 +275,13 @@ module tb_slice;
     bit          data_ok;
     bit          got_grant;
     bit          got_data;
+    bit          got_go;
+    longint      go_cycle;
+    longint      data_cycle;
+    amo_e        amo;
+    logic [2:0]  size;
+    logic [5:0]  offset;
+    byte_en_t    wr_en[2];  // byte enables of a partial write
   } txn_rec_t;
 
   txn_rec_t txns[NUM_PORTS][TXNS];
@@ -285,6 +295,12 @@ module tb_slice;
   // Channels into the slice
   rsp_in_t rsp_queue[NUM_CPORTS][$];
   dat_in_t dat_queue[$];
+  int unsigned dat_src_queue[$];  // source port of each queued beat
+  bit hold_write[NUM_PORTS];  // write data of the port is held back
+
+  // Operand of atomics and bytes of partial writes
+  data_t operand_data = {8{32'h0123_4567}};
+  longint comp_cycle[key_t];  // last COMP per port and line
 
   // Snoops waiting for their answer
   typedef struct {
@@ -299,6 +315,8 @@ module tb_slice;
   longint last_snoop_cycle[key_t];  // per port and line
   bit hold_snoops[NUM_CPORTS];
   bit hold_rsp[NUM_CPORTS];  // responses of the port wait in its channel
+  bit hold_dat_out[NUM_PORTS];  // outbound data to the port waits in the slice
+  int unsigned rsps_seen[NUM_PORTS];  // responses taken by each port
 
   // Backpressure on the outbound channels, and how often a unique grant is written
   int unsigned out_ready_pct = 100;
@@ -331,6 +349,28 @@ module tb_slice;
     void'($value$plusargs("random_cycles=%d", random_cycles));
   end
 
+  dat_in_t held_dat[NUM_PORTS][$];
+
+  function automatic void push_dat(int src, dat_in_t beat);
+    if (beat.kind == DATI_WRITE && hold_write[src]) begin
+      held_dat[src].push_back(beat);
+      return;
+    end
+    dat_queue.push_back(beat);
+    dat_src_queue.push_back(src);
+  endfunction
+
+  function automatic void release_writes(int src, bit drop);
+    hold_write[src] = 0;
+    while (held_dat[src].size() > 0) begin
+      dat_in_t beat;
+      beat = held_dat[src].pop_front();
+      if (!drop) begin
+        push_dat(src, beat);
+      end
+    end
+  endfunction
+
   // REQUEST ISSUE
   function automatic int unsigned issue(int port, op_e op, line_addr_t line, qos_t qos = 0);
     int unsigned txn;
@@ -358,7 +398,14 @@ module tb_slice;
         state: ST_I,
         data_ok: 1,
         got_grant: 0,
-        got_data: 0
+        got_data: 0,
+        got_go: 0,
+        go_cycle: -1,
+        data_cycle: -1,
+        amo: AMO_SWAP,
+        size: 3'd3,
+        offset: '0,
+        wr_en: '{default: '1}
     };
     outstanding[port]++;
     key = port_key(port, line);
@@ -385,6 +432,19 @@ module tb_slice;
     request.granted = 1'b0;
     request.size = 3'd6;
     req_queue[port].push_back(request);
+    return txn;
+  endfunction
+
+  function automatic int unsigned issue_amo(int port, line_addr_t line, logic [5:0] offset,
+                                            logic [2:0] size, amo_e amo);
+    int unsigned txn;
+    txn = issue(port, OP_ATOMIC, line);
+    txns[port][txn].amo = amo;
+    txns[port][txn].size = size;
+    txns[port][txn].offset = offset;
+    req_queue[port][$].addr = {line, offset};
+    req_queue[port][$].size = size;
+    req_queue[port][$].amo = amo;
     return txn;
   endfunction
 
@@ -491,22 +551,37 @@ module tb_slice;
       end
       RSPO_GO: begin
         line_addr_t line;
-        check(txns[port][txn].valid && txns[port][txn].op == OP_WRITE_BACK, $sformatf(
-              "port %0d go-ahead for txn %0d", port, txn));
+        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_WRITE_FULL,
+              OP_WRITE_PARTIAL, OP_ATOMIC}), $sformatf("port %0d go-ahead for txn %0d", port, txn));
         line = txns[port][txn].line;
         key  = port_key(port, line);
+        txns[port][txn].got_go = 1;
+        txns[port][txn].go_cycle = cycle;
+        if (txns[port][txn].op != OP_WRITE_BACK) begin
+          write_data(port, txn, msg.htag);
+          return;
+        end
         if (wb_cancel[key]) begin
           wb_cancelled++;
         end
         for (int beat = 0; beat < BEATS; beat++) begin
-          dat_queue.push_back('{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
-                              cancel: wb_cancel[key], byte_en: '1,
-                              data: make_data(line, beat[0], wb_ver[key])});
+          push_dat(port, '{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
+                           cancel: wb_cancel[key], byte_en: '1,
+                           data: make_data(line, beat[0], wb_ver[key])});
         end
       end
       RSPO_COMP: begin
-        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_EVICT}),
-              $sformatf("port %0d completion for txn %0d", port, txn));
+        check(txns[port][txn].valid && (txns[port][txn].op inside {OP_WRITE_BACK, OP_EVICT,
+              OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_SHARED, OP_CLEAN_INVALID,
+              OP_MAKE_INVALID}), $sformatf("port %0d completion for txn %0d", port, txn));
+        comp_cycle[port_key(port, txns[port][txn].line)] = cycle;
+        if (txns[port][txn].op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL}) begin
+          check(txns[port][txn].got_go, $sformatf("port %0d write completed without GO", port));
+        end
+        if (txns[port][txn].op == OP_ATOMIC) begin
+          check(txns[port][txn].got_go && txns[port][txn].got_data, $sformatf(
+                "port %0d atomic completed without its old line and GO", port));
+        end
         if (txns[port][txn].op == OP_WRITE_BACK) begin
           key = port_key(port, txns[port][txn].line);
           wb_pending.delete(key);
@@ -514,9 +589,10 @@ module tb_slice;
         finish_txn(port, txn);
       end
       RSPO_ERR: begin
+        // Only a caching request from outside the domain is refused
         check(
-            txns[port][txn].valid && !(txns[port][txn].op inside {OP_READ_SHARED, OP_READ_UNIQUE,
-              OP_READ_ONCE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT}),
+            txns[port][txn].valid && (txns[port][txn].op inside {OP_READ_SHARED, OP_READ_UNIQUE,
+              OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT}) && (port >= NUM_CPORTS || !cfg.domain[port]),
             $sformatf("port %0d refused txn %0d", port, txn));
         refused++;
         finish_txn(port, txn);
@@ -545,7 +621,9 @@ module tb_slice;
           "port %0d beat %0d out of order on line %h", port, beat.beat, line));
     // A copy that is kept must be the latest. Data without a grant may be overtaken
     // by a store that follows its snoop, but never be older than the request.
-    if (beat.state == ST_I) begin
+    if (unmodelled.exists(key_t'(line))) begin
+      // Content written by a partial write or an atomic is checked in memory
+    end else if (beat.state == ST_I) begin
       if (beat.data != make_data(
               line, beat.beat, data_version(beat.data)
           ) || data_version(
@@ -609,6 +687,10 @@ module tb_slice;
     last_data_cycle[port_key(port, line)] = cycle;
     case (op)
       OP_READ_ONCE: check(state == ST_I, $sformatf("read once granted %s", state.name()));
+      OP_ATOMIC: begin
+        check(state == ST_I, $sformatf("atomic old line granted %s", state.name()));
+        check(!txns[port][txn].got_go, $sformatf("port %0d atomic GO before its old line", port));
+      end
       OP_READ_UNIQUE, OP_CLEAN_UNIQUE:
       check(state == ST_UC, $sformatf("port %0d unique read granted %s", port, state.name()));
       OP_READ_SHARED: begin
@@ -636,7 +718,56 @@ module tb_slice;
       end
     end
     txns[port][txn].got_data = 1;
-    finish_txn(port, txn);
+    txns[port][txn].data_cycle = cycle;
+    // An atomic finishes with its COMP
+    if (op != OP_ATOMIC) begin
+      finish_txn(port, txn);
+    end
+  endfunction
+
+  // Write data after GO: a whole new version for a full write, the marked bytes of
+  // a new version for a partial write, the operand for an atomic
+  function automatic void write_data(int port, int unsigned txn, htag_t htag);
+    line_addr_t line;
+    int unsigned version;
+    line = txns[port][txn].line;
+    if (txns[port][txn].op == OP_ATOMIC) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        push_dat(port, '{kind: DATI_WRITE, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                         byte_en: operand_enables(txns[port][txn].offset, txns[port][txn].size,
+                                                  beat[0]), data: operand_data});
+      end
+      return;
+    end
+    version = gold_of(line) + 1;
+    gold[key_t'(line)] = version;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      push_dat(port, '{kind: DATI_WRITE, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                       byte_en: txns[port][txn].wr_en[beat], data: make_data(line, beat[0], version)});
+    end
+  endfunction
+
+  function automatic byte_en_t operand_enables(logic [5:0] offset, logic [2:0] size, logic beat);
+    byte_en_t enables;
+    enables = '0;
+    if (offset[5] == beat) begin
+      for (int i = 0; i < (1 << size); i++) begin
+        enables[int'(offset[4:0])+i] = 1'b1;
+      end
+    end
+    return enables;
+  endfunction
+
+  function automatic bit discard_ok(line_addr_t line);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (txns[port][txn].valid && txns[port][txn].line == line
+            && (txns[port][txn].op inside {OP_WRITE_FULL, OP_MAKE_INVALID})) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   // SNOOP ANSWERS
@@ -682,7 +813,8 @@ module tb_slice;
           version = cver[key];
           dirty = (state == ST_UD);
           if (msg.op == SNP_INVALID) begin
-            check(state != ST_UD, $sformatf(
+            // Only a full write or a make-invalid may discard dirty data
+            check(state != ST_UD || discard_ok(line), $sformatf(
                   "port %0d invalidated dirty line %h without data", port, line));
             next  = ST_I;
             dirty = 0;
@@ -714,11 +846,16 @@ module tb_slice;
                               dirty: dirty, keep: keep});
     if (data) begin
       for (int beat = 0; beat < BEATS; beat++) begin
-        dat_queue.push_back('{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: dirty,
-                            cancel: 1'b0, byte_en: '1, data: make_data(line, beat[0], version)});
+        push_dat(port, '{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: dirty,
+                         cancel: 1'b0, byte_en: '1, data: make_data(line, beat[0], version)});
       end
     end
   endfunction
+
+  // Every beat names the port that sent it
+  port_idx_t dat_in_src = '0;
+
+  assign dat_in_beat = '{src: dat_in_src, msg: dat_in};
 
   // CYCLE LOOP
   // Inputs are driven at the falling edge, and the handshakes are read one step
@@ -765,11 +902,12 @@ module tb_slice;
     end
     dat_in_valid = dat_queue.size() > 0;
     dat_in = dat_in_valid ? dat_queue[0] : '0;
+    dat_in_src = dat_in_valid ? port_idx_t'(dat_src_queue[0]) : '0;
 
     // Outbound readiness
     for (int port = 0; port < NUM_PORTS; port++) begin
       rsp_ready[port] = ($urandom % 100) < out_ready_pct;
-      dat_ready[port] = ($urandom % 100) < out_ready_pct;
+      dat_ready[port] = !hold_dat_out[port] && (($urandom % 100) < out_ready_pct);
     end
     for (int port = 0; port < NUM_CPORTS; port++) begin
       snp_ready[port] = ($urandom % 100) < out_ready_pct;
@@ -811,6 +949,10 @@ module tb_slice;
     end
   endfunction
 
+  function automatic bit link_ok(int port);
+    return port >= NUM_CPORTS || cfg.link_up[port];
+  endfunction
+
   function automatic void observe();
     // Requests accepted
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -831,21 +973,24 @@ module tb_slice;
     end
     if (dat_in_valid) begin
       void'(dat_queue.pop_front());
+      void'(dat_src_queue.pop_front());
     end
 
     // Outbound responses and data
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (rsp_valid[port] && rsp_ready[port]) begin
+      // A port whose link is down drops what reaches it
+      if (rsp_valid[port] && rsp_ready[port] && link_ok(port)) begin
+        rsps_seen[port]++;
         take_rsp(port, rsp[port]);
       end
-      if (dat_valid[port] && dat_ready[port]) begin
+      if (dat_valid[port] && dat_ready[port] && link_ok(port)) begin
         take_dat(port, dat[port]);
       end
     end
 
     // Snoops
     for (int port = 0; port < NUM_CPORTS; port++) begin
-      if (snp_valid[port] && snp_ready[port]) begin
+      if (snp_valid[port] && snp_ready[port] && link_ok(port)) begin
         int unsigned delay;
         delay = snp_delay_min + ($urandom % (snp_delay_max - snp_delay_min + 1));
         check(snp[port].htag.slice == slice_idx_t'(SLICE), "snoop with a foreign slice tag");
@@ -1121,7 +1266,7 @@ module tb_slice;
   // FLOW STATISTICS
   // Counts of the flow starts, read from the decide stage's record, so a run shows
   // which paths it has covered.
-  int unsigned flow_count[8];
+  int unsigned flow_count[16];
   int unsigned lost_lookups = 0;
   int unsigned victims = 0;
   int unsigned deferred_victims = 0;
@@ -1150,6 +1295,8 @@ module tb_slice;
     $display("%s: reads %0d, upgrades %0d, write-backs %0d, evicts %0d, refused %0d, replays %0d",
              what, flow_count[0], flow_count[1], flow_count[2], flow_count[3], flow_count[4],
              flow_count[5]);
+    $display("%s: writes %0d, atomics %0d, maintenance %0d", what, flow_count[6], flow_count[7],
+             flow_count[8]);
     $display("%s: victims %0d (%0d after a broadcast), lost-set lookups %0d, reruns %0d", what,
              victims, deferred_victims, lost_lookups, reruns);
   endfunction
@@ -1523,9 +1670,9 @@ module tb_slice;
     rsp_queue[1].push_back('{kind: RSPI_SNP_RESP, htag: stray, had_line: 1, data: 0, dirty: 0,
                            keep: 0});
     wait_cycles(4);
-    dat_queue.push_back('{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
-                        byte_en: '1, data: '0});
-    wait_cycles(4);
+    push_dat(3, '{kind: DATI_SNOOP, htag: stray, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
+                  byte_en: '1, data: '0});
+    wait_cycles(8);  // a data beat takes five cycles through the data path
     expect_tag_errors = 0;
     check(tag_errors.size() == 3, $sformatf(
           "tag errors: %0d reported, expected 3", tag_errors.size()));
@@ -1539,6 +1686,642 @@ module tb_slice;
     quiesce("tag errors");
   endtask
 
+  // NEW FLOW HELPERS
+  // Exit errors reported by the slice, and the filter entry of a line
+  typedef struct {
+    line_addr_t line;
+    logic [NUM_CPORTS-1:0][WAY_W:0] count;
+  } exerr_rec_t;
+
+  exerr_rec_t exerrs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && status.exerr) begin
+      exerrs.push_back('{line: status.exerr_line, count: status.exerr_count});
+    end
+  end
+
+  task automatic entry_of(line_addr_t line, output bit found, output sf_entry_t entry);
+    int way;
+    find_way(line, way);
+    found = (way >= 0);
+    entry = '0;
+    if (found) begin
+      entry = entry_at(way);
+    end
+  endtask
+
+  function automatic data_t merge_bytes(data_t old, data_t value, byte_en_t enables);
+    for (int i = 0; i < BYTE_EN_W; i++) begin
+      if (enables[i]) begin
+        old[8*i+:8] = value[8*i+:8];
+      end
+    end
+    return old;
+  endfunction
+
+  // The atomic's new value from the old line, per the operation table
+  function automatic data_t amo_result(data_t old, logic [5:0] offset, logic [2:0] size,
+                                       amo_e amo);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] r;
+    int unsigned bytes;
+    int unsigned base;
+    bytes = 1 << size;
+    base = 8 * int'(offset[4:0]);
+    a = '0;
+    b = '0;
+    for (int i = 0; i < 8 * bytes; i++) begin
+      a[i] = old[base+i];
+      b[i] = operand_data[base+i];
+    end
+    if (size == 3'd2) begin
+      case (amo)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = 64'(a[31:0] + b[31:0]);
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = ($signed(a[31:0]) < $signed(b[31:0])) ? a : b;
+        AMO_MAX:  r = ($signed(a[31:0]) > $signed(b[31:0])) ? a : b;
+        AMO_MINU: r = (a[31:0] < b[31:0]) ? a : b;
+        default:  r = (a[31:0] > b[31:0]) ? a : b;
+      endcase
+    end else begin
+      case (amo)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = a + b;
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = ($signed(a) < $signed(b)) ? a : b;
+        AMO_MAX:  r = ($signed(a) > $signed(b)) ? a : b;
+        AMO_MINU: r = (a < b) ? a : b;
+        default:  r = (a > b) ? a : b;
+      endcase
+    end
+    for (int i = 0; i < 8 * bytes; i++) begin
+      old[base+i] = r[i];
+    end
+    return old;
+  endfunction
+
+  function automatic int unsigned count_of(int unsigned counts[key_t], line_addr_t line);
+    return counts.exists(key_t'(line)) ? counts[key_t'(line)] : 0;
+  endfunction
+
+  // A line's content outside the version model, after a partial write or an atomic
+  function automatic void forget_line(line_addr_t line);
+    gold.delete(key_t'(line));
+    unmodelled[key_t'(line)] = 1;
+  endfunction
+
+  // Run a non-caching write and check the ordering the flows promise
+  task automatic run_write(int port, op_e op, line_addr_t line, byte_en_t enables[2],
+                           string what);
+    int unsigned txn;
+    txn = issue(port, op, line);
+    txns[port][txn].wr_en = enables;
+    while (txns[port][txn].valid) @(posedge clk);
+    check(last_b_cycle.exists(key_t'(line)) && comp_cycle[port_key(port, line)] > last_b_cycle[
+          key_t'(line)], $sformatf("%s: COMP before the write response", what));
+  endtask
+
+  // WRITE UNIQUE
+  task automatic test_write_unique();
+    line_addr_t line;
+    byte_en_t full[2];
+    byte_en_t partial[2];
+    data_t prior[2];
+    int unsigned seen[NUM_CPORTS];
+    int unsigned reads;
+    int unsigned txn;
+    bit found;
+    sf_entry_t entry;
+
+    full = '{default: '1};
+    partial[0] = 32'h0f0f_00ff;
+    partial[1] = 32'h0000_8001;
+
+    // None: an I/O port writes a line no cache holds
+    line = make_line(19, 'hb00);
+    seen = snoops_seen;
+    reads = count_of(mem_reads, line);
+    run_write(6, OP_WRITE_FULL, line, full, "write none");
+    check(snoops_seen == seen, "write none: snooped");
+    check(count_of(mem_reads, line) == reads, "write none: memory was read");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)) && mem_read(line, 1) == make_data(
+          line, 1, gold_of(line)), "write none: memory does not hold the written line");
+
+    // Partial write with no holder: strobes only, no read
+    line = make_line(19, 'hb01);
+    prior[0] = mem_read(line, 0);
+    prior[1] = mem_read(line, 1);
+    run_write(7, OP_WRITE_PARTIAL, line, partial, "partial none");
+    check(count_of(mem_reads, line) == 0, "partial none: memory was read");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(prior[beat], make_data(line, beat[0], gold_of(
+            line)), partial[beat]), $sformatf("partial none: beat %0d holds the wrong bytes", beat));
+    end
+    forget_line(line);
+
+    // Shared: both sharers are invalidated before GO
+    line = make_line(19, 'hb02);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    quiesce("write shared setup");
+    prior[0] = mem_read(line, 0);
+    prior[1] = mem_read(line, 1);
+    hold_snoops[1] = 1;
+    seen = snoops_seen;
+    txn = issue(6, OP_WRITE_PARTIAL, line);
+    txns[6][txn].wr_en = partial;
+    while (snoops_seen[1] == seen[1]) @(posedge clk);
+    wait_cycles(40);
+    check(!txns[6][txn].got_go, "write shared: GO before every snoop was answered");
+    hold_snoops[1] = 0;
+    while (txns[6][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen[0] + 1 && snoops_seen[1] == seen[1] + 1,
+          "write shared: the sharers were not each snooped once");
+    check(state_of(0, line) == ST_I && state_of(1, line) == ST_I,
+          "write shared: a sharer kept its copy");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(prior[beat], make_data(line, beat[0], gold_of(
+            line)), partial[beat]), $sformatf("write shared: beat %0d holds the wrong bytes", beat));
+    end
+    entry_of(line, found, entry);
+    check(!found, "write shared: the entry was not written I");
+    forget_line(line);
+    quiesce("write shared");
+
+    // Owned, full line from a caching port outside the domain: the dirty copy is
+    // invalidated and the new line written whole
+    line = make_line(19, 'hb03);
+    own(3, line);
+    quiesce("write owned setup");
+    cfg.domain[5] = 1'b0;
+    seen = snoops_seen;
+    run_write(5, OP_WRITE_FULL, line, full, "write owned");
+    cfg.domain[5] = 1'b1;
+    check(snoops_seen[3] == seen[3] + 1 && snoops_seen[5] == seen[5],
+          "write owned: not the owner alone snooped");
+    check(state_of(3, line) == ST_I, "write owned: the owner kept its copy");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)) && mem_read(line, 1) == make_data(
+          line, 1, gold_of(line)), "write owned: memory does not hold the written line");
+    quiesce("write owned");
+
+    // Lost: the owner of a corrupted entry is found by the broadcast
+    line = make_line(19, 'hb04);
+    own(2, line);
+    quiesce("write lost setup");
+    begin
+      int way;
+      find_way(line, way);
+      check(way >= 0, "write lost: no entry to corrupt");
+      inject_ue(set_of(line), way_t'(way));
+    end
+    seen = snoops_seen;
+    run_write(6, OP_WRITE_FULL, line, full, "write lost");
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      check(snoops_seen[port] == seen[port] + 1, $sformatf(
+            "write lost: port %0d not snooped once", port));
+    end
+    check(state_of(2, line) == ST_I, "write lost: the owner kept its copy");
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)), "write lost: memory is stale");
+    quiesce("write lost");
+  endtask
+
+  // Partial write over a dirty owner: the write data is merged over the dirty line
+  task automatic test_write_merge();
+    line_addr_t line;
+    byte_en_t partial[2];
+    int unsigned dirty_version;
+    int unsigned writes;
+    line = make_line(19, 'hb10);
+    partial[0] = 32'hff00_0001;
+    partial[1] = 32'h0000_0000;
+    own(2, line);
+    quiesce("merge setup");
+    dirty_version = gold_of(line);
+    writes = count_of(mem_writes, line);
+    run_write(7, OP_WRITE_PARTIAL, line, partial, "merge");
+    check(count_of(mem_writes, line) == writes + 1, "merge: not one memory write");
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == merge_bytes(make_data(line, beat[0], dirty_version),
+            make_data(line, beat[0], gold_of(line)), partial[beat]), $sformatf(
+            "merge: beat %0d is not the write merged over the dirty line", beat));
+    end
+    forget_line(line);
+    quiesce("merge");
+  endtask
+
+  // ATOMICS
+  task automatic run_amo(int port, line_addr_t line, logic [5:0] offset, logic [2:0] size,
+                         amo_e amo, string what);
+    int unsigned txn;
+    txn = issue_amo(port, line, offset, size, amo);
+    while (txns[port][txn].valid) @(posedge clk);
+    check(txns[port][txn].got_data && txns[port][txn].data_cycle < txns[port][txn].go_cycle,
+          $sformatf("%s: GO before the old line", what));
+    check(comp_cycle[port_key(port, line)] > last_b_cycle[key_t'(line)], $sformatf(
+          "%s: COMP before the write response", what));
+  endtask
+
+  // Atomics whose result is taken from the operand alone
+  task automatic test_atomic_swap();
+    line_addr_t line;
+    data_t old[2];
+    line = make_line(22, 'hc00);
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    run_amo(6, line, 6'd40, 3'd3, AMO_SWAP, "swap none");
+    check(mem_read(line, 0) == old[0], "swap none: the other beat changed");
+    check(mem_read(line, 1) == amo_result(old[1], 6'd40, 3'd3, AMO_SWAP),
+          "swap none: memory does not hold the operand");
+    forget_line(line);
+    quiesce("swap none");
+  endtask
+
+  // Atomics that need the old value: none, owned dirty, and two on one line
+  task automatic test_atomic_alu();
+    line_addr_t line;
+    data_t old[2];
+    int unsigned seen[NUM_CPORTS];
+    int unsigned txn0;
+    int unsigned txn1;
+
+    line = make_line(23, 'hc01);
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    run_amo(7, line, 6'd8, 3'd3, AMO_ADD, "add none");
+    check(mem_read(line, 0) == amo_result(old[0], 6'd8, 3'd3, AMO_ADD) && mem_read(line, 1) == old[
+          1], "add none: memory does not hold old + operand");
+    forget_line(line);
+
+    line = make_line(23, 'hc02);
+    own(2, line);
+    quiesce("atomic owned setup");
+    old[0] = make_data(line, 0, gold_of(line));
+    old[1] = make_data(line, 1, gold_of(line));
+    seen = snoops_seen;
+    run_amo(0, line, 6'd36, 3'd2, AMO_MAXU, "maxu owned");
+    check(snoops_seen[2] == seen[2] + 1, "maxu owned: the owner was not snooped");
+    check(state_of(2, line) == ST_I, "maxu owned: the owner kept its copy");
+    check(mem_read(line, 0) == old[0] && mem_read(line, 1) == amo_result(old[1], 6'd36, 3'd2,
+          AMO_MAXU), "maxu owned: memory is not the dirty line with the result");
+    forget_line(line);
+    quiesce("atomic owned");
+
+    line = make_line(23, 'hc03);
+    old[0] = mem_read(line, 0);
+    forget_line(line);
+    txn0 = issue_amo(6, line, 6'd0, 3'd3, AMO_ADD);
+    txn1 = issue_amo(7, line, 6'd0, 3'd3, AMO_ADD);
+    while (txns[6][txn0].valid || txns[7][txn1].valid) @(posedge clk);
+    check(mem_read(line, 0) == amo_result(amo_result(old[0], 6'd0, 3'd3, AMO_ADD), 6'd0, 3'd3,
+          AMO_ADD), "two atomics: the second did not see the first");
+    forget_line(line);
+    quiesce("two atomics");
+  endtask
+
+  // MAINTENANCE
+  task automatic test_maintenance();
+    line_addr_t line;
+    int unsigned seen[NUM_CPORTS];
+    int unsigned writes;
+    int unsigned txn;
+    bit found;
+    sf_entry_t entry;
+
+    // Clean shared of a dirty MESI owner from an I/O port: the owner keeps a clean copy
+    line = make_line(24, 'hd00);
+    own(0, line);
+    quiesce("clean shared setup");
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    hold_snoops[0] = 1;
+    txn = issue(6, OP_CLEAN_SHARED, line);
+    wait_cycles(40);
+    check(txns[6][txn].valid, "clean shared: COMP before the owner answered");
+    hold_snoops[0] = 0;
+    while (txns[6][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen[0] + 1, "clean shared: the owner was not snooped");
+    check(count_of(mem_writes, line) == writes + 1, "clean shared: dirty data not written");
+    check(comp_cycle[port_key(6, line)] > last_b_cycle[key_t'(line)],
+          "clean shared: COMP before the write response");
+    check(state_of(0, line) == ST_UC, "clean shared: the owner did not keep a clean copy");
+    entry_of(line, found, entry);
+    check(found && entry.presence == cport_vec_t'(1), "clean shared: the entry changed");
+    quiesce("clean shared");
+
+    // Clean invalid of a dirty MEI owner from a caching port
+    line = make_line(24, 'hd01);
+    own(2, line);
+    quiesce("clean invalid setup");
+    writes = count_of(mem_writes, line);
+    run(1, OP_CLEAN_INVALID, line);
+    check(state_of(2, line) == ST_I, "clean invalid: the owner kept its copy");
+    check(count_of(mem_writes, line) == writes + 1, "clean invalid: dirty data not written");
+    check(comp_cycle[port_key(1, line)] > last_b_cycle[key_t'(line)],
+          "clean invalid: COMP before the write response");
+    entry_of(line, found, entry);
+    check(!found, "clean invalid: the entry was not written I");
+    quiesce("clean invalid");
+
+    // Make invalid of two sharers from an I/O port: nothing reaches memory
+    line = make_line(24, 'hd02);
+    run(0, OP_READ_SHARED, line);
+    run(1, OP_READ_SHARED, line);
+    quiesce("make invalid setup");
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    run(7, OP_MAKE_INVALID, line);
+    check(snoops_seen[0] == seen[0] + 1 && snoops_seen[1] == seen[1] + 1,
+          "make invalid: the sharers were not snooped");
+    check(state_of(0, line) == ST_I && state_of(1, line) == ST_I,
+          "make invalid: a sharer kept its copy");
+    check(count_of(mem_writes, line) == writes, "make invalid: memory was written");
+    entry_of(line, found, entry);
+    check(!found, "make invalid: the entry was not written I");
+    quiesce("make invalid");
+
+    // None, from a caching port outside the domain
+    line = make_line(24, 'hd03);
+    cfg.domain[3] = 1'b0;
+    seen = snoops_seen;
+    run(3, OP_CLEAN_SHARED, line);
+    run(3, OP_CLEAN_INVALID, line);
+    run(3, OP_MAKE_INVALID, line);
+    cfg.domain[3] = 1'b1;
+    check(snoops_seen == seen, "maintenance none: snooped");
+    check(count_of(mem_writes, line) == 0 && count_of(mem_reads, line) == 0,
+          "maintenance none: memory accessed");
+    quiesce("maintenance none");
+
+    // Lost: clean invalid broadcasts and writes the dirty copy it finds
+    line = make_line(24, 'hd04);
+    own(4, line);
+    quiesce("clean invalid lost setup");
+    begin
+      int way;
+      find_way(line, way);
+      inject_ue(set_of(line), way_t'(way));
+    end
+    writes = count_of(mem_writes, line);
+    seen = snoops_seen;
+    run(6, OP_CLEAN_INVALID, line);
+    for (int port = 0; port < NUM_CPORTS; port++) begin
+      check(snoops_seen[port] == seen[port] + 1, $sformatf(
+            "clean invalid lost: port %0d not snooped once", port));
+    end
+    check(state_of(4, line) == ST_I && count_of(mem_writes, line) == writes + 1,
+          "clean invalid lost: the dirty copy was not taken and written");
+    quiesce("clean invalid lost");
+  endtask
+
+  // READ_ONCE from the line's own dirty owner snoops the owner itself
+  task automatic test_read_once_self();
+    line_addr_t line;
+    int unsigned seen;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned txn;
+    line = make_line(25, 'he00);
+    own(0, line);
+    quiesce("self read once setup");
+    check(state_of(0, line) == ST_UD, "self read once: the owner is not dirty");
+    seen = snoops_seen[0];
+    reads = count_of(mem_reads, line);
+    writes = count_of(mem_writes, line);
+    txn = issue(0, OP_READ_ONCE, line);
+    while (txns[0][txn].valid) @(posedge clk);
+    check(snoops_seen[0] == seen + 1, "self read once: the requester was not snooped");
+    check(txns[0][txn].data_ok && txns[0][txn].state == ST_I,
+          "self read once: not the latest data with grant I");
+    quiesce("self read once");
+    check(count_of(mem_reads, line) == reads, "self read once: memory read though data came");
+    check(count_of(mem_writes, line) == writes + 1, "self read once: dirty data not written");
+    check(state_of(0, line) == ST_UC, "self read once: the owner's copy not left clean");
+  endtask
+
+  // EXIT ERRORS
+  task automatic test_exit_errors();
+    line_addr_t line;
+    bit found;
+    sf_entry_t entry;
+    int unsigned seen;
+
+    // A loud port leaves the domain still holding a line
+    line = make_line(26, 'hf00);
+    own(3, line);
+    quiesce("exit error setup");
+    cfg.domain[3] = 1'b0;
+    set_state(3, line, ST_I, 0);
+    gold[key_t'(line)] = data_version(mem_read(line, 0));
+    exerrs.delete();
+    run(1, OP_READ_SHARED, line);
+    check(exerrs.size() == 1, $sformatf("exit error: %0d reports, expected 1", exerrs.size()));
+    if (exerrs.size() == 1) begin
+      check(exerrs[0].line == line && exerrs[0].count[3] == 1 && exerrs[0].count[1] == 0,
+            "exit error: wrong line or count");
+    end
+    entry_of(line, found, entry);
+    check(found && !entry.presence[3] && entry.presence[1], "exit error: the bit was not dropped");
+    quiesce("exit error");
+
+    // A silent port leaves its bit without an error
+    line = make_line(26, 'hf01);
+    cfg.policy[3].silent_evict = 1'b1;
+    cfg.domain[3] = 1'b1;
+    store_pct = 0;
+    run(3, OP_READ_SHARED, line);
+    store_pct = 50;
+    quiesce("silent exit setup");
+    cfg.domain[3] = 1'b0;
+    set_state(3, line, ST_I, 0);
+    exerrs.delete();
+    run(1, OP_READ_UNIQUE, line);
+    check(exerrs.size() == 0, "silent exit: reported as an error");
+    entry_of(line, found, entry);
+    check(found && entry.presence == cport_vec_t'(2), "silent exit: the bit was not dropped");
+    cfg.policy[3].silent_evict = 1'b0;
+    quiesce("silent exit");
+
+    // A victim naming the exited port is reported and never back-invalidated
+    cfg.domain[3] = 1'b1;
+    fill_set(3, 27, 'hf10, NUM_WAYS);
+    quiesce("exit victim setup");
+    cfg.domain[3] = 1'b0;
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      set_state(3, make_line(27, 'hf10 + i), ST_I, 0);
+      gold[key_t'(make_line(27, 'hf10 + i))] = data_version(mem_read(make_line(27, 'hf10 + i), 0));
+    end
+    exerrs.delete();
+    seen = snoops_seen[3];
+    run(0, OP_READ_SHARED, make_line(27, 'hf20));
+    check(exerrs.size() == 1 && exerrs[0].count[3] == 1, "exit victim: not reported once");
+    check(snoops_seen[3] == seen, "exit victim: the exited port was snooped");
+    cfg.domain[3] = 1'b1;
+    quiesce("exit victim");
+  endtask
+
+  // FORCED COMPLETION
+  // The cluster behind a port that loses its link drops everything it had
+  function automatic void link_lost(int port);
+    key_t keys[$];
+    cfg.link_up[port] = 1'b0;
+    cfg.domain[port] = 1'b0;
+    snoop_jobs[port].delete();
+    rsp_queue[port].delete();
+    foreach (cstate[key]) begin
+      if (int'(key >> 40) == port) begin
+        keys.push_back(key);
+      end
+    end
+    foreach (keys[i]) begin
+      line_addr_t line;
+      line = line_addr_t'(keys[i]);
+      if (cstate[keys[i]] == ST_UD) begin
+        gold[key_t'(line)] = data_version(mem_read(line, 0));
+      end
+      cstate.delete(keys[i]);
+      cver.delete(keys[i]);
+    end
+    for (int txn = 0; txn < TXNS; txn++) begin
+      if (txns[port][txn].valid) begin
+        finish_txn(port, txn);
+      end
+    end
+    req_queue[port].delete();
+    retried[port].delete();
+  endfunction
+
+  task automatic wait_not_busy(int port, string what);
+    longint start;
+    start = cycle;
+    while (status.busy[port] && cycle - start < 2000) @(posedge clk);
+    check(!status.busy[port], $sformatf("%s: port %0d still busy", what, port));
+  endtask
+
+  task automatic link_back(int port);
+    wait_not_busy(port, "link back");
+    cfg.link_up[port] = 1'b1;
+    cfg.domain[port] = 1'b1;
+  endtask
+
+  task automatic test_forced_completion();
+    line_addr_t line;
+    int unsigned txn;
+
+    // A snoop the port never answers
+    line = make_line(28, 'h1000);
+    own(2, line);
+    quiesce("forced snoop setup");
+    hold_snoops[2] = 1;
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    wait_cycles(30);
+    check(txns[0][txn].valid && status.busy[2], "forced snoop: the read did not wait on port 2");
+    link_lost(2);
+    while (txns[0][txn].valid) @(posedge clk);
+    hold_snoops[2] = 0;
+    wait_not_busy(2, "forced snoop");
+    quiesce("forced snoop");
+
+    // An acknowledge that never comes
+    line = make_line(28, 'h1001);
+    hold_rsp[1] = 1;
+    txn = issue(1, OP_READ_SHARED, line);
+    while (txns[1][txn].valid) @(posedge clk);
+    wait_cycles(20);
+    check(status.busy[1], "forced acknowledge: port 1 not busy while its acknowledge is due");
+    link_lost(1);
+    hold_rsp[1] = 0;
+    wait_not_busy(1, "forced acknowledge");
+    run(0, OP_READ_SHARED, line);
+    quiesce("forced acknowledge");
+
+    // Write data that never comes
+    line = make_line(28, 'h1002);
+    hold_write[3] = 1;
+    txn = issue(3, OP_WRITE_FULL, line);
+    while (!txns[3][txn].got_go) @(posedge clk);
+    wait_cycles(20);
+    check(status.busy[3], "forced write: port 3 not busy while its write data is due");
+    link_lost(3);
+    release_writes(3, 1);
+    wait_not_busy(3, "forced write");
+    check(count_of(mem_writes, line) == 0, "forced write: cancelled data reached memory");
+    gold.delete(key_t'(line));
+    run(0, OP_READ_SHARED, line);
+    quiesce("forced write");
+
+    link_back(1);
+    link_back(2);
+    link_back(3);
+    expect_tag_errors = 0;
+    tag_errors.delete();
+    // Entries that still name the ports are cleared by lookups as exit errors
+    exerrs.delete();
+  endtask
+
+  // A write beat naming a tracker that waits for snoop data is dropped
+  task automatic test_stray_beats();
+    line_addr_t line;
+    int unsigned txn;
+    htag_t htag;
+    line = make_line(29, 'h1100);
+    own(2, line);
+    quiesce("stray setup");
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_UNIQUE, line);
+    while (snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    push_dat(5, '{kind: DATI_WRITE, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    push_dat(5, '{kind: DATI_WRITE, htag: htag, beat: 1'b1, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "stray beats: the read got the stray data");
+    check(tag_errors.size() == 2, $sformatf("stray beats: %0d tag errors, expected 2",
+                                            tag_errors.size()));
+    expect_tag_errors = 0;
+    quiesce("stray beats");
+  endtask
+
+  // Snoop data from a port that was not snooped, seen only by the beat check
+  task automatic test_stray_port();
+    line_addr_t line;
+    int unsigned txn;
+    htag_t htag;
+    line = make_line(29, 'h1101);
+    own(2, line);
+    quiesce("stray port setup");
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_UNIQUE, line);
+    while (snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      push_dat(4, '{kind: DATI_SNOOP, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                    byte_en: '1, data: '1});
+    end
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "stray port: the read got the stray data");
+    check(tag_errors.size() == 2 && tag_errors[0].port == 4 && tag_errors[0].dat,
+          "stray port: beats from port 4 not reported as data tag errors of port 4");
+    expect_tag_errors = 0;
+    quiesce("stray port");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -1546,7 +2329,7 @@ module tb_slice;
   int unsigned pool_tags = 22;
   int unsigned max_outstanding = 4;
   int unsigned issue_pct = 30;
-  int unsigned refuse_pct = 0;
+  int unsigned noncaching_pct = 0;
   int unsigned ue_pct = 0;  // per mille per cycle
 
   function automatic line_addr_t pool_line();
@@ -1562,7 +2345,7 @@ module tb_slice;
     pick = $urandom % 100;
     if (port >= NUM_CPORTS) begin
       if (outstanding[port] < 2) begin
-        void'(issue(port, OP_READ_ONCE, line, qos_t'($urandom)));
+        void'(issue(port, (pick < 70) ? OP_READ_ONCE : OP_WRITE_FULL, line, qos_t'($urandom)));
       end
       return;
     end
@@ -1573,15 +2356,10 @@ module tb_slice;
         )) begin
       return;
     end
-    if (($urandom % 100) < refuse_pct) begin
-      op_e later_ops[5] = '{
-          OP_WRITE_FULL,
-          OP_WRITE_PARTIAL,
-          OP_ATOMIC,
-          OP_CLEAN_SHARED,
-          OP_MAKE_INVALID
-      };
-      void'(issue(port, later_ops[$urandom%5], line, qos_t'($urandom)));
+    // Non-caching writes and maintenance for lines the port does not hold
+    if ((($urandom % 100) < noncaching_pct) && state_of(port, line) == ST_I) begin
+      op_e noncaching_ops[3] = '{OP_WRITE_FULL, OP_CLEAN_SHARED, OP_CLEAN_INVALID};
+      void'(issue(port, noncaching_ops[$urandom%3], line, qos_t'($urandom)));
       return;
     end
     case (state_of(
@@ -1657,16 +2435,78 @@ module tb_slice;
     check(done_count - done > cycles / 20, $sformatf("%s: too few requests completed", what));
   endtask
 
-  // Refused requests get an error response and free their tracker
+  // Caching requests from an I/O port or from outside the domain get an error
+  // response and free their tracker
   task automatic test_refused();
     int unsigned refused_before;
     refused_before = refused;
-    run(0, OP_ATOMIC, make_line(15, 'h800));
-    run(1, OP_WRITE_FULL, make_line(15, 'h801));
-    run(6, OP_WRITE_PARTIAL, make_line(15, 'h802));
-    run(3, OP_CLEAN_INVALID, make_line(15, 'h803));
+    run(6, OP_READ_SHARED, make_line(15, 'h800));
+    run(7, OP_READ_UNIQUE, make_line(15, 'h801));
+    cfg.domain[3] = 1'b0;
+    run(3, OP_READ_SHARED, make_line(15, 'h802));
+    run(3, OP_READ_UNIQUE, make_line(15, 'h803));
+    cfg.domain[3] = 1'b1;
     check(refused - refused_before == 4, "refused requests not answered with an error");
     quiesce("refused");
+  endtask
+
+  // DESIGN REVIEW CASES
+  // Each one runs alone in a test of its own and expects what the specification says.
+
+  // A COMP still owed when the requester's link is lost must not reach the port
+  // in its next link session. The link comes back as soon as the slice no longer
+  // reports the port busy, as the register block does.
+  task automatic review_comp_after_relink();
+    line_addr_t line;
+    int unsigned txn;
+    int unsigned seen;
+    int unsigned rsps_before;
+    line = make_line(31, 'h1200);
+    own(2, line);
+    quiesce("relink setup");
+    seen = snoops_seen[2];
+    hold_snoops[2] = 1;
+    txn = issue(1, OP_CLEAN_INVALID, line);
+    while (snoops_seen[2] == seen) @(posedge clk);
+    wait_cycles(20);
+    check(txns[1][txn].valid, "relink: CLEAN_INVALID completed before the owner answered");
+    link_lost(1);
+    link_back(1);
+    rsps_before = rsps_seen[1];
+    hold_snoops[2] = 0;
+    wait_cycles(300);
+    check(rsps_seen[1] == rsps_before, $sformatf(
+          "relink: %0d response(s) of the lost session reached port 1 after its link came up again",
+          rsps_seen[1] - rsps_before));
+  endtask
+
+  // An atomic's GO must wait until both beats of the old line have left
+  task automatic review_atomic_go_order();
+    line_addr_t line;
+    int unsigned txn;
+    longint start;
+    line = make_line(31, 'h1201);
+    hold_dat_out[6] = 1;
+    txn = issue_amo(6, line, 6'd8, 3'd3, AMO_ADD);
+    start = cycle;
+    while (!txns[6][txn].got_go && cycle - start < 400) @(posedge clk);
+    check(!txns[6][txn].got_go, $sformatf(
+          "atomic GO: GO reached port 6 at cycle %0d while the old line was still held in the slice",
+          txns[6][txn].go_cycle));
+    hold_dat_out[6] = 0;
+    start = cycle;
+    while (txns[6][txn].valid && cycle - start < 2000) @(posedge clk);
+    check(!txns[6][txn].valid, "atomic GO: the atomic did not complete");
+  endtask
+
+  task automatic finish_review(string what);
+    $display("tb_slice %s: %0d checks, %0d errors", what, checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
   endtask
 
   // SEQUENCE
@@ -1679,6 +2519,14 @@ module tb_slice;
     while (!status.init_done) @(posedge clk);
     wait_cycles(4);
 
+`ifdef IHN_REVIEW_COMP_RELINK
+    review_comp_after_relink();
+    finish_review("review, COMP after relink");
+`elsif IHN_REVIEW_ATOMIC_GO
+    review_atomic_go_order();
+    finish_review("review, atomic GO order");
+`endif
+
     test_latency();
     test_upgrade_race();
     test_writeback_race();
@@ -1689,6 +2537,17 @@ module tb_slice;
     test_nonalloc_ack();
     test_unshared_read();
     test_tag_errors();
+    test_write_unique();
+    test_atomic_swap();
+    test_maintenance();
+    test_read_once_self();
+    test_exit_errors();
+    test_forced_completion();
+    test_stray_beats();
+
+    test_write_merge();
+    test_atomic_alu();
+    test_stray_port();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
@@ -1697,7 +2556,7 @@ module tb_slice;
     mem_lat_max = 60;
     out_ready_pct = 80;
     ar_ready_pct = 90;
-    refuse_pct = 2;
+    noncaching_pct = 4;
     test_random("random traffic", random_cycles);
 
     // One hot set with many trackers: chains, replays and retries

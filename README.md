@@ -68,12 +68,27 @@ Built and running end to end, from the port adapters to the AXI memory models:
   credit grants on a reserved tracker
 - multicast snoops with direct cache-to-cache forwarding, and read data that
   never holds the AXI R channel for a busy port
+- the exit sweep of every slice, interleaved with traffic, with exit errors
+  recorded per port, and the cleanup after a link lost in the domain
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
+- AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
+  read-once and write-unique line requests, write data gathered per line
+  before its request, a read reorder buffer that keeps AXI ID order, and retry
+  handled inside the block
 
 Not built yet: the I/O bridges (their ports hold ready low), write unique,
-atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
+atomics and the maintenance flows. `doc/verification.rst` keeps
+Not built yet: write unique in the slices (I/O writes are answered SLVERR
+until it is), atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
 the known-issues list.
+Built in the slices and tested in the slice bench only: write unique (full
+and partial, merged over dirty snoop data), far atomics, the maintenance
+requests, the self-owned read once, exit errors found by lookups and forced
+completion when a link goes down.
+
+Not built yet: the I/O bridges (their ports hold ready low) and the exit sweep.
+`doc/verification.rst` keeps the known-issues list.
 
 ## Running
 
@@ -88,9 +103,10 @@ and `make mutants` on both builds. `make model` runs the protocol models
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 4 cycles | `slice_flows` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 76.7 % (missed) | `tb_top_streaming` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 78.4 % (missed) | `tb_top_streaming` (`make test`) |
 | highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 101 cycles on seed 1, 135 on seed 2 (missed) | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 101, 135 and 113 cycles on seeds 1 to 3 (missed on seed 2) | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 117 cycles on seed 1, 127 on seed 2 | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | mutants | 30 drawn, killed or proved | 28 drawn: 25 killed, 2 proved equivalent, 1 waived | `make mutants` |
 
