@@ -478,10 +478,10 @@ the large build only.
        64 sets on half the seeds) in four phases, with I/O traffic beside it
        (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
-       off. Write unique, atomics and maintenance requests are mixed in
-       (``cfg_noncaching``)
+       off
    * - ``tb_top_selftest(_small)``
-     - ``tb_top_random`` against the behavioural home
+     - ``tb_top_random`` against the behavioural home, with write unique,
+       atomics and maintenance requests mixed in (``cfg_noncaching``)
    * - ``tb_top_reset(_small)``
      - reset of the home in mid-traffic with credits held and dirty lines,
        the first request after each reset in the first cycle allowed, then
@@ -844,15 +844,13 @@ Failing tests and missed targets:
   can keep 448 requests outstanding against 256 trackers, and by the
   architecture's own rule the mean wait alone is about 91 cycles. The
   128-cycle bound then cannot hold.
-* ``tb_top_amo`` and ``tb_top_amo_small`` fail because atomics are not built,
-  and the slice answers every ATOMIC with ERR. ``tb_top_amo_ref`` runs the
-  same test against the behavioural home and passes.
-* ``tb_top_maint`` and ``tb_top_maint_small`` fail because the maintenance
-  flows are not built, and the slice answers CLEAN_SHARED, CLEAN_INVALID and
-  MAKE_INVALID with ERR. ``tb_top_maint_ref`` passes.
-* ``tb_top_wu`` and ``tb_top_wu_small`` fail because write unique is not
-  built, and the slice answers WRITE_FULL and WRITE_PARTIAL with ERR.
-  ``tb_top_wu_ref`` passes.
+* ``tb_top_random`` does not mix in write unique, atomics and maintenance
+  requests yet, although ``tb_top_selftest`` does. With the mix on, seed 1
+  fails at cycle 5530: the COMP of an ATOMIC reaches the port in the cycle of
+  its old line's data, and the cluster model and the reference model refuse
+  a COMP before the old line. The specification sends GO only once the old
+  line has left the home, but gives no order between RSP and DAT at the port,
+  so the cluster model must learn to wait for both.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -868,17 +866,8 @@ Failing tests and missed targets:
 
 Features not built yet:
 
-* Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
-  refuses them with ERR.
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
   and there are no I/O master models.
-* The atomic flow is not built (the data path's atomic mode and the far-atomic
-  ALU are), and the slice refuses atomics with ERR.
-* Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR, so every I/O write that makes a line request is answered
-  SLVERR.
-* The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
-  built, and the slice refuses them with ERR.
 * Only the sweep reports exit errors. Lookups and victims that meet an entry
   naming an exited port do not report them yet.
 * The forced completion is not built, so a cluster that drops its link with
@@ -1004,9 +993,8 @@ Weaknesses:
   OKAY, because the specification gives SLVERR only for reads. No test writes
   such a line.
 * The behavioural home has no lost sets, so the lost-set rows of the write
-  unique, atomic and maintenance flows have been run against the reference
-  model alone and are first tried against a second implementation when the
-  block runs ``tb_top_maint`` and ``tb_top_wu``.
+  unique, atomic and maintenance flows are checked against the block and the
+  reference model only.
 * On a line that an I/O port read or wrote, a write unique or an atomic is
   checked byte by byte only, like the I/O writes, and an atomic's result there
   is computed from the old line it returned, not from the model's own copy.

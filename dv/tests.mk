@@ -431,14 +431,12 @@ tb_top_amo.build := large
 tb_top_amo.top := tb_top_amo
 tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
 tb_top_amo.seeds := 1 2
-tb_top_amo.known := yes
 
 TESTS += tb_top_amo_small
 tb_top_amo_small.build := small
 tb_top_amo_small.top := tb_top_amo
 tb_top_amo_small.files := $(TOP_TB) dv/tests/tb_top_amo.sv
 tb_top_amo_small.seeds := 1
-tb_top_amo_small.known := yes
 
 TESTS += tb_top_amo_ref
 tb_top_amo_ref.build := large
@@ -645,14 +643,12 @@ tb_top_maint.build := large
 tb_top_maint.top := tb_top_maint
 tb_top_maint.files := $(TOP_TB) dv/tests/tb_top_maint.sv
 tb_top_maint.seeds := 1 2
-tb_top_maint.known := yes
 
 TESTS += tb_top_maint_small
 tb_top_maint_small.build := small
 tb_top_maint_small.top := tb_top_maint
 tb_top_maint_small.files := $(TOP_TB) dv/tests/tb_top_maint.sv
 tb_top_maint_small.seeds := 1
-tb_top_maint_small.known := yes
 
 TESTS += tb_top_maint_ref
 tb_top_maint_ref.build := large
@@ -666,14 +662,12 @@ tb_top_wu.build := large
 tb_top_wu.top := tb_top_wu
 tb_top_wu.files := $(TOP_TB) dv/tests/tb_top_wu.sv
 tb_top_wu.seeds := 1 2
-tb_top_wu.known := yes
 
 TESTS += tb_top_wu_small
 tb_top_wu_small.build := small
 tb_top_wu_small.top := tb_top_wu
 tb_top_wu_small.files := $(TOP_TB) dv/tests/tb_top_wu.sv
 tb_top_wu_small.seeds := 1
-tb_top_wu_small.known := yes
 
 TESTS += tb_top_wu_ref
 tb_top_wu_ref.build := large
