@@ -24,6 +24,12 @@ set_output_delay -min [expr {0.02 * $clock_period}] -clock clk $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
+# DESIGN RULES
+# The slew limit is the cell libraries' own. With both limits on the design,
+# synthesis buffers wide nets such as the write data of the tiled macros.
+set_max_transition 320 [current_design]
+set_max_fanout 16 [current_design]
+
 # RESET
 # The reset input is asynchronous and enters through the reset synchronizer.
 # Its tree is buffered only at placement, so until then only data pins are
