@@ -5,7 +5,7 @@ SYNTH_SCRIPT := tools/synth.tcl
 
 define synthesize
 	@mkdir -p $(SYNTH_DIR)/$(1)
-	@rm -f $(SYNTH_DIR)/$(1)/summary.rpt $(SYNTH_DIR)/$(1)/run.json
+	@rm -f $(SYNTH_DIR)/$(1)/summary.rpt $(SYNTH_DIR)/$(1)/run.json $(SYNTH_DIR)/$(1)/$(TOP).v
 	gatesyn --run-record $(SYNTH_DIR)/$(1)/run.json $(SYNTH_SCRIPT) $(TOP) $(FILELIST_$(1)) \
 		$(SYNTH_SDC) $(SYNTH_DIR)/$(1) $(SYNTH_THREADS) $(ASAP7_DEFINE) \
 		> $(SYNTH_DIR)/$(1)/synth.rpt 2> $(SYNTH_DIR)/$(1)/synth.log \

@@ -139,7 +139,13 @@ foreach cell [get_cells *] {
     set macro_area [expr {$macro_area + $area}]
   }
 }
-set flop_count [llength [all_registers -cells -edge_triggered]]
+# The macros count among the registers, so they are taken out here.
+set flop_count 0
+foreach cell [all_registers -cells -edge_triggered] {
+  if {![get_property $cell is_macro]} {
+    incr flop_count
+  }
+}
 
 set summary [open $out_dir/summary.rpt w]
 puts $summary "\[timing\]"
