@@ -474,8 +474,17 @@ stated.
      - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
        (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
    * - 575 MHz at the slow and fast corners
-     - worst setup and hold slack after place and route
-     - not run, ``make synth`` and ``make pnr`` are not written
+     - ``make synth``: setup slack of the synthesized netlist at the slow
+       corner (ASAP7 RVT, SS libraries, register-file macros) against
+       ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
+       Worst setup and hold slack after place and route at both corners
+       (``make pnr``)
+     - missed at synthesis. Large build: worst setup slack -2,692 ps, total
+       -3,888,871 ps over 19,314 of 265,707 endpoints. Small build: -1,168
+       ps, total -310,481 ps over 3,130 of 77,076 endpoints. The synthesis
+       tool's own estimate of the layout, which counts the buffers it leaves
+       to layout as built, meets the clock with 11 ps (large) and 0 ps
+       (small) to spare. Place and route not run
 
 Other make targets
 ------------------
@@ -513,8 +522,22 @@ Other make targets
    * - ``formal``
      - SymbiYosys proofs at small sizes
      - not built
-   * - ``synth``, ``pnr``
-     - synthesis, timing, place and route
+   * - ``synth``
+     - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
+       both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
+       tiles arrays over 4,096 bits from the register-file macros, then
+       setup timing at the slow corner against ``syn/ihn_top.sdc``.
+       ``syn/check_synth.py`` reads the summary, prints worst and total
+       negative slack, cell area, flop and macro counts and the worst paths,
+       and fails on a missing section, an unparsed line or negative slack.
+       Four threads (``SYNTH_THREADS``)
+     - outside CI, fails: the clock is missed (see known issues). Large build
+       1,001,228 cells, 297,959 um2 of which 158,508 um2 are 576 macros,
+       200,260 flops. Small build 279,320 cells, 80,366 um2 of which 41,095
+       um2 are 152 macros, 58,855 flops. About 17 minutes for the large
+       build on the shared machine
+   * - ``pnr``
+     - place and route
      - not written
    * - ``ci``
      - ``lint``, ``test``, ``elab`` and ``mutants``
@@ -547,8 +570,49 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Two attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
-* The 575 MHz target has not been measured, because no synthesis, timing or
-  place-and-route run has been made.
+* The 575 MHz target is missed at synthesis on both builds (``make synth``,
+  slow corner, setup). The worst paths of the large build all end at the
+  write data pins of the snoop filter macros in s4:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 44 10 12
+
+     * - start
+       - end
+       - slack (ps)
+       - unit
+     * - ``g_slice[1].u_slice.u_decide.write_valid_q``
+       - set-state RAM of slice 1, ``wdata_in[21]`` of all 8 tiles
+       - -2,692
+       - ``ihn_decide`` to ``ihn_sf``
+     * - ``g_slice[3].u_slice.u_decide.write_valid_q``
+       - set-state RAM of slice 3, ``wdata_in[21]``
+       - -2,546
+       - ``ihn_decide`` to ``ihn_sf``
+     * - ``g_slice[0].u_slice.u_sf.init_done_q``
+       - set-state RAM of slice 0, ``wdata_in[21]``
+       - -2,506
+       - ``ihn_sf``
+     * - ``g_slice[2].u_slice.u_sf.init_done_q``
+       - set-state RAM of slice 2, ``wdata_in[21]``
+       - -2,493
+       - ``ihn_sf``
+     * - ``g_slice[2].u_slice.u_decide.write_q[32]``
+       - way bank 12 of slice 2, ``wdata_in[38]``
+       - -1,723
+       - ``ihn_decide`` to ``ihn_sf``
+
+  On these paths the write select and the check-bit encoding run through
+  cells of the smallest drive, and one net drives the same bit of all 8
+  tiles of a RAM (about 45 fF, with slews up to 1.9 ns). The synthesis tool
+  leaves the buffers of such nets to layout, and its own estimate with those
+  buffers meets the clock. A re-timing of the written netlist, grouped by
+  unit, also shows paths from ``ihn_arb`` and ``ihn_tracker`` into ``ihn_sf``
+  (to -5.7 ns, about 4,400 endpoints) and misses of 100 to 320 ps on paths
+  within ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop``
+  and from ``apb_hn_paddr`` into the register block. Only place and route
+  can tell which of these remain.
 
 Features not built yet:
 
@@ -566,14 +630,16 @@ Features not built yet:
   work outstanding leaves its lines pending.
 * ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
   the bridge and the sweep that feed them are not built.
-* The coverage and formal targets are not built, and ``make synth`` and
-  ``make pnr`` are not written.
+* The coverage and formal targets are not built, and ``make pnr`` is not
+  written.
 
 Weaknesses:
 
 * The directed tests of the model counterexamples F1 to F5 in
   ``doc/models.rst`` are planned and not written. The message model runs a
-  single tracker, so it has no concurrent transactions at the home.
+  single tracker, so it has no concurrent transactions at the home. A
+  two-tracker version passed all its checks but ran past the five-minute
+  limit of ``make model`` on the loaded machine (see the models document).
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
 * Under sustained overload an aged class may use every tracker except the
@@ -581,6 +647,13 @@ Weaknesses:
   protecting them.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
+* The interface specification gives no timing budget at the ports, so
+  ``syn/ihn_top.sdc`` leaves 30 % of the period to the partner on every input
+  and output (2 % as the minimum for hold) and 50 ps of clock uncertainty.
+  The asynchronous reset pins are not timed before placement, because the
+  reset tree is built there.
+* ``make synth`` times setup only, at one corner and with ideal clocks. Hold
+  and the fast corner wait for ``make pnr``.
 
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
   beat can be charged to the wrong port, because data carries no source port.

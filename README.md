@@ -78,8 +78,8 @@ the known-issues list.
 ## Running
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants` on both builds. `make model` runs the protocol models
-(outside CI). Which tool runs each step, and the tool versions, are given in
+and `make mutants` on both builds. `make model` runs the protocol models and
+`make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
 `tools/README.rst`.
 
 ## Measured results
@@ -93,5 +93,17 @@ and `make mutants` on both builds. `make model` runs the protocol models
 | any request's wait for a tracker | at most 128 cycles | 101 cycles on seed 1, 135 on seed 2 (missed) | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | mutants | 30 drawn, killed or proved | 28 drawn: 25 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -2,692 ps worst, -3,888,871 ps total (missed); small build -1,168 ps worst (missed) | `make synth` |
 
-Timing, area and layout have not been run.
+`make synth` synthesizes a build for ASAP7 with the register-file macros and
+times it at the slow corner, outside CI. The slack above is that of the
+synthesized netlist, before the buffers of wide nets that synthesis leaves to
+layout. With those buffers counted, the synthesis estimate meets the clock by
+11 ps on the large build and 0 ps on the small one.
+
+| build | cells | area (um2) | of which macros | flops | macros |
+|---|---|---|---|---|---|
+| large | 1,001,228 | 297,959 | 158,508 | 200,260 | 576 |
+| small | 279,320 | 80,366 | 41,095 | 58,855 | 152 |
+
+Place and route has not been run.
