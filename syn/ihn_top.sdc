@@ -25,8 +25,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
 # DESIGN RULES
-# The slew limit is the cell libraries' own. With both limits on the design,
-# synthesis buffers wide nets such as the write data of the tiled macros.
+# The slew limit is the cell libraries' own default. Synthesis still leaves
+# the buffers of some wide nets to layout, such as the write data shared by
+# the tiles of one RAM, so the netlist before layout can exceed it.
 set_max_transition 320 [current_design]
 set_max_fanout 16 [current_design]
 
