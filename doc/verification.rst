@@ -607,12 +607,17 @@ Failing tests and missed targets:
   cells of the smallest drive, and one net drives the same bit of all 8
   tiles of a RAM (about 45 fF, with slews up to 1.9 ns). The synthesis tool
   leaves the buffers of such nets to layout, and its own estimate with those
-  buffers meets the clock. A re-timing of the written netlist, grouped by
-  unit, also shows paths from ``ihn_arb`` and ``ihn_tracker`` into ``ihn_sf``
-  (to -5.7 ns, about 4,400 endpoints) and misses of 100 to 320 ps on paths
-  within ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop``
-  and from ``apb_hn_paddr`` into the register block. Only place and route
-  can tell which of these remain.
+  buffers meets the clock. A second timing of the written netlist, read back
+  on its own, reports 20,624 failing endpoints and a worse worst slack
+  (-5,740 ps), and was grouped by unit. Besides the paths above it shows
+  the s0 paths from ``ihn_arb`` and ``ihn_tracker`` to the read address and
+  enable pins of the filter macros (4,352 endpoints, to -4.5 ns), where each
+  set index bit drives all 136 macros of a slice in the cycle of its
+  arbitration, paths from the same units into the s1 stage register of
+  ``ihn_sf`` (to -5.7 ns), and misses of 100 to 320 ps within
+  ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop`` and
+  from ``apb_hn_paddr`` into the register block. Only place and route can
+  tell which of these remain.
 
 Features not built yet:
 
