@@ -17,7 +17,8 @@ Message model
 
 The model has two MESI ports (0 and 1), one MEI port (2) and an I/O writer,
 two lines and a snoop filter of one entry, so that the second line always
-takes the first as a victim. The home has one tracker. Ports use the reset
+takes the first as a victim. The home has two trackers, so two transactions
+to different lines can run at once. Ports use the reset
 tables. Port 0 drops clean lines silently, while ports 1 and 2 send EVICT.
 The MEI shared-read policy (unique grant with invalidations, or
 non-allocating read) is a parameter of the start state, so one run covers
@@ -34,13 +35,21 @@ both.
   back-invalidated in parallel with the requester's memory read, and after
   the broadcast has drained in a lost set. Memory reads in parallel with the
   snoops only where no snoop can return data.
-* **Retry.** A request that finds the tracker busy, or a credit owed to
-  another port, is retried. The port keeps it until a credit grant, and the
-  re-sent request always gets the reserved tracker.
+* **Hazards.** A line is pending while a tracker holds it as its line or as
+  its victim, and the one way is locked while its line belongs to a tracker.
+  A request that finds a free tracker but a pending line, or that would
+  allocate while the way is locked, is held at its port until the hazard
+  clears. The RTL sleeps such a request in its tracker, and the wait chains
+  and the all-locked replay are checked in the pipeline model.
+* **Retry.** A request that finds no free tracker, or only trackers owed to
+  retried ports, is retried. The port keeps it until a credit grant, and the
+  re-sent request always gets the reserved tracker. A credit grant to a
+  request that would be held waits for the hazard to clear.
 * **Lost set.** An uncorrectable error can strike once, at any time. It sets
   the lost flag and drops the entry, even when the line is held dirty.
 * **Channels.** Requests and snoops travel on their own channels and may be
-  delivered in any order. The write-back COMP is also delivered late, so a
+  delivered in any order. The snoops of the two trackers to one port are
+  separate messages. The write-back COMP is also delivered late, so a
   port can wait for it while other transactions run.
 
 Data is one bit per copy (memory, caches, write-back buffers, the line buffer
@@ -58,21 +67,25 @@ Checks:
 * every valid copy has its presence bit in the filter, in the victim slot or
   in an outstanding snoop, unless the set is lost
 * an owner entry names one port, and every outstanding request is accounted
-  for (in the tracker, in a completion in flight, or counted as retried)
-* deadlock, by rumur's default detection. With one tracker, a transaction
-  that cannot finish blocks every later request, so a stuck transaction ends
-  in a state with no enabled rule.
+  for (in a tracker, in a completion in flight, or counted as retried)
+* deadlock, by rumur's default detection, and progress: from every state a
+  state with both trackers free can be reached (rumur ``liveness``). With two
+  trackers a stuck transaction no longer stops the other line, so deadlock
+  detection alone would miss it.
 
-Eight cover points show that the run reaches the cases the model is for: a
+Eleven cover points show that the run reaches the cases the model is for: a
 retried request served on a credit, a write-back cancelled by a snoop, an
 upgrade that lost its copy, a line dirty in the MEI port back-invalidated
 while a request to it waits, a dirty line left untracked by a lost set, a
 lost-set broadcast holding its victim, a non-allocating read snooping the
-owner and an I/O write meeting a dirty owner.
+owner, an I/O write meeting a dirty owner, two transactions to different
+lines running at once, a request held on a pending line and a request held
+on the locked way.
 
 The model leaves out several things:
 
-* More than one tracker. Wait chains and replays are in the pipeline model.
+* More than two trackers, and requests that wait inside a tracker. Wait
+  chains and replays are in the pipeline model.
 * Atomics, READ_ONCE, WRITE_PARTIAL, the maintenance requests and the port
   tables with ``unshared_uc`` clear.
 * Coherence entry and exit, link resets, QoS classes and more than one slice.
@@ -148,11 +161,11 @@ two cores.
      - two cores
      - result
    * - ``ihn_msg``
-     - 2,986,812
-     - 11,592,280
-     - 22 s
-     - 86 s
-     - no error, 8 covers hit
+     - 3,969,831
+     - 16,482,738
+     - 171 s
+     - not run
+     - no error, 11 covers hit, liveness proved
    * - ``ihn_pipe``
      - 10,227
      - 1,224,166
@@ -160,45 +173,24 @@ two cores.
      - 46 s
      - no error, 6 covers hit, liveness proved
 
-Times vary with the load of the machine by up to a factor of two. Most of the
-pipeline model's time goes to the liveness proof.
+Times vary with the load of the machine by more than a factor of two. The
+message model took 171 s (57 s to explore, the rest to prove liveness) while
+the machine's load fell from about 40 to 10. Earlier, at a load of 60 to 100,
+the same run passed the 300 s limit of ``make model`` in the liveness proof,
+and the one-tracker model took 95 to 164 s. Most of the pipeline model's time
+goes to the liveness proof too.
 
 Decisions
 ---------
 
-* **One tracker in the message model.** Two versions with two trackers were
-  tried, and neither stays within five minutes under ``make model``:
-
-  .. list-table::
-     :header-rows: 1
-     :widths: 40 20 40
-
-     * - version
-       - states
-       - run
-     * - a request to a pending line, or one that needs the locked way,
-         sleeps in its tracker as in the RTL
-       - over 10,950,000
-       - stopped at 15 minutes with states still queued (four threads)
-     * - such a request is held at its port, and a liveness property checks
-         that both trackers can always become free
-       - 3,969,831
-       - no error, every cover hit, liveness proved, in 492 s on four threads
-         (441 s of CPU time). ``make model`` stopped it at 300 s, after all
-         states were explored (284 s) and during the liveness proof
-
-  The liveness property is needed because, with two trackers, a stuck
-  transaction no longer stops the other line, so deadlock detection alone
-  would miss it. All runs were made on the shared machine while it carried a
-  load average of 50 to 100, under which the one-tracker model took 164 s on
-  four threads against the 22 s above. The second version may fit on a quiet
-  machine, and should be timed again there. It also showed that holding
-  requests before they reach a tracker hides retry, because every request to
-  two pending lines is then held, so a request that finds no tracker must be
-  retried before the line is checked, as the arbiter does.
-
-  With one tracker no other transaction can reach a pending line, so we
-  merged steps whose timing nothing can observe. A
+* **Two trackers in the message model.** A version in which a request to a
+  pending line sleeps in its tracker, as in the RTL, had not finished after
+  10.9 million states and 15 minutes on four threads. Requests are therefore
+  held at their port while a hazard lasts. A request that finds no tracker
+  is retried before its line is checked, as the arbiter does. Held any
+  earlier, every request to two pending lines waits at its port and no retry
+  is ever reached. Nothing else can reach a pending line, so
+  we merged steps whose timing nothing can observe. A
   grant reaches its requester in the step it is sent, and its comp-ack comes
   back at once. The go-ahead and its write data take one step, and so do the
   snoop answer, its data and their arrival at the home. A read from an empty

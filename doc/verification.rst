@@ -700,10 +700,10 @@ Features not built yet:
 Weaknesses:
 
 * The directed tests of the model counterexamples F1 to F5 in
-  ``doc/models.rst`` are planned and not written. The message model runs a
-  single tracker, so it has no concurrent transactions at the home. A
-  two-tracker version passed all its checks but ran past the five-minute
-  limit of ``make model`` on the loaded machine (see the models document).
+  ``doc/models.rst`` are planned and not written. The message model runs
+  two trackers, but a request to a pending line waits at its port rather
+  than in a tracker, so a sleeping request that holds a tracker is checked
+  only in the pipeline model.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
 * Under sustained overload an aged class may use every tracker except the

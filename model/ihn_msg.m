@@ -4,11 +4,13 @@ const
   MEI_PORT   : 2;
   IO_SRC     : 3;         -- the I/O writer follows the caching ports
   NUM_ADDR   : 2;         -- both lines map to the one filter way
+  NUM_TRK    : 2;
 
 type
   Port : 0..NUM_CPORTS-1;
   Src  : 0..NUM_CPORTS;
   Addr : scalarset(NUM_ADDR);
+  Trk  : scalarset(NUM_TRK);
   Val  : boolean;         -- true while the copy holds the last written value
 
   CacheState : enum { C_I, C_S, C_E, C_M };
@@ -78,12 +80,12 @@ var
   cl       : array [Port] of array [Addr] of Line;
   io       : IoWriter;
 
-  snp      : array [Port] of SnpMsg;
+  snp      : array [Port] of array [Trk] of SnpMsg;
   comp     : array [Port] of array [Addr] of boolean;
 
   entry    : Entry;
   lost     : boolean;
-  trk      : Tracker;
+  trk      : array [Trk] of Tracker;
   retried  : array [Port] of boolean;
   mem      : array [Addr] of Val;
 
@@ -113,9 +115,9 @@ begin
 end;
 
 -- HELPERS
-function SnoopsDone() : boolean;
+function SnoopsDone(t : Trk) : boolean;
 begin
-  return forall p : Port do !trk.ns[p] end;
+  return forall p : Port do !trk[t].ns[p] end;
 end;
 
 function Idle(p : Port) : boolean;
@@ -129,17 +131,73 @@ begin
   return forall b : Addr do cl[p][b].st = C_I end;
 end;
 
+-- a free tracker is reserved for each retried port
 function TrackerFree() : boolean;
+var
+  free  : 0..NUM_TRK;
+  owed  : 0..NUM_CPORTS;
 begin
-  return !trk.busy & forall p : Port do !retried[p] end;
+  free := 0;
+  owed := 0;
+  for t : Trk do
+    if !trk[t].busy then
+      free := free + 1;
+    end;
+  end;
+  for p : Port do
+    if retried[p] then
+      owed := owed + 1;
+    end;
+  end;
+  return free > owed;
 end;
 
-function DataAddr() : Addr;
+function AnyFree() : boolean;
 begin
-  if trk.vic = V_SNOOP then
-    return trk.vaddr;
+  return exists t : Trk do !trk[t].busy end;
+end;
+
+function DataAddr(t : Trk) : Addr;
+begin
+  if trk[t].vic = V_SNOOP then
+    return trk[t].vaddr;
   end;
-  return trk.addr;
+  return trk[t].addr;
+end;
+
+-- PENDING LINES AND LOCKED WAYS
+-- The CAM holds the line and the victim line of every tracker.
+function LinePending(a : Addr) : boolean;
+begin
+  return exists u : Trk do
+    trk[u].busy
+    & (trk[u].addr = a | (trk[u].vic != V_NONE & trk[u].vaddr = a))
+  end;
+end;
+
+-- the entry's way is locked while its line belongs to a tracker
+function WayLocked(a : Addr) : boolean;
+begin
+  return entry.valid & entry.addr != a
+    & exists u : Trk do trk[u].busy & trk[u].addr = entry.addr end;
+end;
+
+-- the lookup allocates: a miss of a caching read or upgrade, but for the
+-- non-allocating read in a lost set
+function NeedsWay(s : Src; op : Op; a : Addr) : boolean;
+begin
+  return !(entry.valid & entry.addr = a)
+    & (op = OP_READ_SHARED | op = OP_READ_UNIQUE | op = OP_CLEAN_UNIQUE)
+    & !(op = OP_READ_SHARED & lost & s = MEI_PORT & nonalloc);
+end;
+
+-- A request that finds a tracker but a pending line, or that needs the
+-- locked way, is held at its port, and so is a credit grant to such a
+-- request. The sleep in a wait chain and the all-locked replay are in the
+-- pipeline model.
+function Blocked(s : Src; op : Op; a : Addr) : boolean;
+begin
+  return LinePending(a) | (NeedsWay(s, op, a) & WayLocked(a));
 end;
 
 -- DATA FRESHNESS
@@ -157,23 +215,25 @@ begin
       end;
     end;
   end;
-  if trk.busy then
-    if trk.bufv then
-      if DataAddr() = a then
-        trk.bufval := false;
+  for t : Trk do
+    if trk[t].busy then
+      if trk[t].bufv then
+        if DataAddr(t) = a then
+          trk[t].bufval := false;
+        end;
       end;
-    end;
-    if trk.rd then
-      if trk.addr = a then
-        trk.rdval := false;
+      if trk[t].rd then
+        if trk[t].addr = a then
+          trk[t].rdval := false;
+        end;
       end;
     end;
   end;
 end;
 
 -- PORT RECEIVERS CALLED BY THE HOME
--- With one tracker nothing else can reach a line while it is pending, so a
--- grant, its comp-ack, a go-ahead and its write data each take one step.
+-- Nothing else can reach a line while it is pending, so a grant, its
+-- comp-ack, a go-ahead and its write data each take one step.
 procedure PortGrantData(p : Port; a : Addr; g : HomeState; v : Val);
 begin
   alias c : cl[p][a] do
@@ -264,138 +324,138 @@ begin
 end;
 
 -- HOME ACTIONS
-procedure Snoop(p : Port; k : SnpOp; a : Addr);
+procedure Snoop(t : Trk; p : Port; k : SnpOp; a : Addr);
 begin
-  assert !snp[p].valid & !trk.ns[p] "two snoops to one port";
-  snp[p].valid := true;
-  snp[p].op := MapSnoop(p, k);
-  snp[p].addr := a;
-  trk.ns[p] := true;
+  assert !snp[p][t].valid & !trk[t].ns[p] "two snoops of one tracker to one port";
+  snp[p][t].valid := true;
+  snp[p][t].op := MapSnoop(p, k);
+  snp[p][t].addr := a;
+  trk[t].ns[p] := true;
 end;
 
-procedure MemRead();
+procedure MemRead(t : Trk);
 begin
-  assert !trk.rd "second memory read";
-  trk.rd := true;
-  trk.rdval := mem[trk.addr];
-  if !trk.rdval then
+  assert !trk[t].rd "second memory read";
+  trk[t].rd := true;
+  trk[t].rdval := mem[trk[t].addr];
+  if !trk[t].rdval then
     error "memory read returned a stale value";
   end;
 end;
 
-procedure DropBuffer();
+procedure DropBuffer(t : Trk);
 begin
-  trk.bufv := false;
-  undefine trk.bufval;
-  undefine trk.bufdirty;
+  trk[t].bufv := false;
+  undefine trk[t].bufval;
+  undefine trk[t].bufdirty;
 end;
 
-procedure SendData(v : Val);
+procedure SendData(t : Trk; v : Val);
 begin
-  PortGrantData(trk.src, trk.addr, trk.grant, v);
-  trk.done := true;
+  PortGrantData(trk[t].src, trk[t].addr, trk[t].grant, v);
+  trk[t].done := true;
 end;
 
-procedure LaunchVictim();
+procedure LaunchVictim(t : Trk);
 begin
   for p : Port do
-    if trk.vpres[p] then
-      if trk.vst = H_S then
-        Snoop(p, SNP_INVALID, trk.vaddr);
+    if trk[t].vpres[p] then
+      if trk[t].vst = H_S then
+        Snoop(t, p, SNP_INVALID, trk[t].vaddr);
       else
-        Snoop(p, SNP_UNIQUE, trk.vaddr);
+        Snoop(t, p, SNP_UNIQUE, trk[t].vaddr);
       end;
     end;
   end;
-  trk.vic := V_SNOOP;
+  trk[t].vic := V_SNOOP;
 end;
 
-procedure VictimProgress();
+procedure VictimProgress(t : Trk);
 begin
-  if trk.vic = V_SNOOP & SnoopsDone() then
-    if trk.bufv & trk.bufdirty then
-      mem[trk.vaddr] := trk.bufval;
+  if trk[t].vic = V_SNOOP & SnoopsDone(t) then
+    if trk[t].bufv & trk[t].bufdirty then
+      mem[trk[t].vaddr] := trk[t].bufval;
     end;
-    DropBuffer();
-    trk.vic := V_NONE;
-    undefine trk.vaddr;
-    undefine trk.vst;
-    undefine trk.vpres;
+    DropBuffer(t);
+    trk[t].vic := V_NONE;
+    undefine trk[t].vaddr;
+    undefine trk[t].vst;
+    undefine trk[t].vpres;
   end;
 end;
 
 -- TRACKER PROGRESS
-procedure Step();
+procedure Step(t : Trk);
 begin
-  VictimProgress();
+  VictimProgress(t);
 
   -- main line after its snoops; victim snoops never overlap them
-  if !trk.done & (trk.vic = V_SNOOP | SnoopsDone()) then
-    if trk.op = OP_WRITE_FULL then
-      DropBuffer();
-      Written(trk.addr);
-      mem[trk.addr] := true;
+  if !trk[t].done & (trk[t].vic = V_SNOOP | SnoopsDone(t)) then
+    if trk[t].op = OP_WRITE_FULL then
+      DropBuffer(t);
+      Written(trk[t].addr);
+      mem[trk[t].addr] := true;
       undefine io;
       io.ph := Q_IDLE;
-      trk.done := true;
-    elsif trk.dataless then
-      PortGrant(trk.src, trk.addr);
-      trk.done := true;
-    elsif trk.bufv & trk.vic != V_SNOOP then
-      if trk.rd then
+      trk[t].done := true;
+    elsif trk[t].dataless then
+      PortGrant(trk[t].src, trk[t].addr);
+      trk[t].done := true;
+    elsif trk[t].bufv & trk[t].vic != V_SNOOP then
+      if trk[t].rd then
         error "snoop data where memory was read in parallel";
       end;
-      if trk.bufdirty then
-        mem[trk.addr] := trk.bufval;
+      if trk[t].bufdirty then
+        mem[trk[t].addr] := trk[t].bufval;
       end;
-      SendData(trk.bufval);
-      DropBuffer();
+      SendData(t, trk[t].bufval);
+      DropBuffer(t);
     else
-      if !trk.rd then
-        MemRead();
+      if !trk[t].rd then
+        MemRead(t);
       end;
-      SendData(trk.rdval);
+      SendData(t, trk[t].rdval);
     end;
   end;
 
   -- a lost-set broadcast drains the line buffer before its victim
-  if trk.vic = V_WAIT & trk.done then
-    LaunchVictim();
-    VictimProgress();
+  if trk[t].vic = V_WAIT & trk[t].done then
+    LaunchVictim(t);
+    VictimProgress(t);
   end;
 
-  if trk.done & trk.vic = V_NONE then
-    undefine trk;
-    trk.busy := false;
+  if trk[t].done & trk[t].vic = V_NONE then
+    undefine trk[t];
+    trk[t].busy := false;
   end;
 end;
 
 -- LOOKUP AND DECIDE
 -- The single filter write. The old entry becomes the victim.
-procedure Install(st : HomeState; pres : Presence; drain : boolean);
+procedure Install(t : Trk; st : HomeState; pres : Presence; drain : boolean);
 begin
   if entry.valid then
-    assert entry.addr != trk.addr "install over a hit";
-    trk.vaddr := entry.addr;
-    trk.vst := entry.st;
-    trk.vpres := entry.pres;
+    assert entry.addr != trk[t].addr "install over a hit";
+    trk[t].vaddr := entry.addr;
+    trk[t].vst := entry.st;
+    trk[t].vpres := entry.pres;
     if drain then
-      trk.vic := V_WAIT;
+      trk[t].vic := V_WAIT;
     else
-      LaunchVictim();
+      LaunchVictim(t);
     end;
   end;
   entry.valid := true;
-  entry.addr := trk.addr;
+  entry.addr := trk[t].addr;
   entry.st := st;
   entry.pres := pres;
 end;
 
-procedure SnoopAll(h : Presence; k : SnpOp);
+procedure SnoopAll(t : Trk; h : Presence; k : SnpOp);
 begin
   for p : Port do
     if h[p] then
-      Snoop(p, k, trk.addr);
+      Snoop(t, p, k, trk[t].addr);
     end;
   end;
 end;
@@ -424,7 +484,7 @@ begin
 end;
 
 -- write an entry naming r only, over a hit or as an allocation
-procedure WriteOwn(hit : boolean; st : HomeState; r : Port; drain : boolean);
+procedure WriteOwn(t : Trk; hit : boolean; st : HomeState; r : Port; drain : boolean);
 var
   pres : Presence;
 begin
@@ -433,14 +493,14 @@ begin
     entry.st := st;
     entry.pres := pres;
   else
-    Install(st, pres, drain);
+    Install(t, st, pres, drain);
   end;
 end;
 
 -- Lookup kinds: none (a miss in a set that is not lost, or no other
 -- holder), shared, owned, and lost (a miss in a lost set, where every
 -- other port may hold the line dirty).
-procedure Lookup();
+procedure Lookup(t : Trk);
 var
   a      : Addr;
   r      : Src;
@@ -453,9 +513,9 @@ var
   op     : Op;
   pres   : Presence;
 begin
-  a := trk.addr;
-  r := trk.src;
-  op := trk.op;
+  a := trk[t].addr;
+  r := trk[t].src;
+  op := trk[t].op;
   hit := entry.valid & entry.addr = a;
   miss := !hit & lost;
   for p : Port do
@@ -480,48 +540,48 @@ begin
     else
       PortEvictDone(r, a);
     end;
-    trk.done := true;
+    trk[t].done := true;
 
   elsif op = OP_WRITE_FULL then
-    SnoopAll(h, SNP_INVALID);
+    SnoopAll(t, h, SNP_INVALID);
     if hit then
       ClearEntry();
     end;
 
   elsif op = OP_CLEAN_UNIQUE & !lost & hit & entry.st = H_S
         & entry.pres[r] then
-    SnoopAll(h, SNP_INVALID);
-    WriteOwn(true, H_UD, r, false);
-    trk.grant := H_UC;
-    trk.dataless := true;
+    SnoopAll(t, h, SNP_INVALID);
+    WriteOwn(t, true, H_UD, r, false);
+    trk[t].grant := H_UC;
+    trk[t].dataless := true;
 
   elsif op = OP_CLEAN_UNIQUE & lost then
     -- every upgrade in a lost set snoops every other port, hit or miss
     for p : Port do h[p] := p != r; end;
-    SnoopAll(h, SNP_UNIQUE);
-    WriteOwn(hit, H_UD, r, true);
-    trk.grant := H_UC;
+    SnoopAll(t, h, SNP_UNIQUE);
+    WriteOwn(t, hit, H_UD, r, true);
+    trk[t].grant := H_UC;
 
   elsif op = OP_READ_SHARED then
     if none then
-      MemRead();
-      trk.grant := H_UC;
-      WriteOwn(hit, H_UC, r, false);
+      MemRead(t);
+      trk[t].grant := H_UC;
+      WriteOwn(t, hit, H_UC, r, false);
     elsif shared & CanHoldS(r) then
-      MemRead();
-      trk.grant := H_S;
+      MemRead(t);
+      trk[t].grant := H_S;
       entry.pres[r] := true;
     elsif shared & !nonalloc then
-      SnoopAll(h, SNP_INVALID);
-      MemRead();
-      trk.grant := H_UC;
-      WriteOwn(true, H_UC, r, false);
+      SnoopAll(t, h, SNP_INVALID);
+      MemRead(t);
+      trk[t].grant := H_UC;
+      WriteOwn(t, true, H_UC, r, false);
     elsif shared then
-      MemRead();
-      trk.grant := H_I;
+      MemRead(t);
+      trk[t].grant := H_I;
     elsif CanHoldS(r) then
-      SnoopAll(h, SNP_SHARED);
-      trk.grant := H_S;
+      SnoopAll(t, h, SNP_SHARED);
+      trk[t].grant := H_S;
       if owned then
         for p : Port do
           entry.pres[p] := p = r | (h[p] & CanHoldS(p));
@@ -529,53 +589,64 @@ begin
         entry.st := H_S;
       else
         for p : Port do pres[p] := true; end;
-        Install(H_S, pres, true);
+        Install(t, H_S, pres, true);
       end;
     elsif !nonalloc then
-      SnoopAll(h, SNP_UNIQUE);
-      trk.grant := H_UC;
-      WriteOwn(hit, H_UD, r, true);
+      SnoopAll(t, h, SNP_UNIQUE);
+      trk[t].grant := H_UC;
+      WriteOwn(t, hit, H_UD, r, true);
     else
-      SnoopAll(h, SNP_CLEAN);
-      trk.grant := H_I;
+      SnoopAll(t, h, SNP_CLEAN);
+      trk[t].grant := H_I;
     end;
 
   else
     -- read unique, and upgrades that run as read unique
-    trk.grant := H_UC;
+    trk[t].grant := H_UC;
     if none then
-      MemRead();
-      WriteOwn(hit, H_UD, r, false);
+      MemRead(t);
+      WriteOwn(t, hit, H_UD, r, false);
     elsif shared then
-      SnoopAll(h, SNP_INVALID);
-      MemRead();
-      WriteOwn(true, H_UD, r, false);
+      SnoopAll(t, h, SNP_INVALID);
+      MemRead(t);
+      WriteOwn(t, true, H_UD, r, false);
     else
-      SnoopAll(h, SNP_UNIQUE);
-      WriteOwn(hit, H_UD, r, true);
+      SnoopAll(t, h, SNP_UNIQUE);
+      WriteOwn(t, hit, H_UD, r, true);
     end;
   end;
 end;
 
 -- ALLOCATION AND RETRY
--- A request that finds no tracker stays with its port until a credit.
+-- A request that finds no tracker stays with its port until a credit. Free
+-- trackers hold no state, so the first one found stands for any of them.
 procedure Accept(s : Src; op : Op; a : Addr; granted : boolean);
+var
+  found : boolean;
+  t     : Trk;
 begin
   if granted | TrackerFree() then
-    assert !trk.busy "granted request without a tracker";
-    undefine trk;
-    trk.busy := true;
-    trk.src := s;
-    trk.op := op;
-    trk.addr := a;
-    trk.done := false;
-    trk.dataless := false;
-    for p : Port do trk.ns[p] := false; end;
-    trk.bufv := false;
-    trk.rd := false;
-    trk.vic := V_NONE;
-    Lookup();
-    Step();
+    found := false;
+    for u : Trk do
+      if !found & !trk[u].busy then
+        t := u;
+        found := true;
+      end;
+    end;
+    assert found "granted request without a tracker";
+    undefine trk[t];
+    trk[t].busy := true;
+    trk[t].src := s;
+    trk[t].op := op;
+    trk[t].addr := a;
+    trk[t].done := false;
+    trk[t].dataless := false;
+    for p : Port do trk[t].ns[p] := false; end;
+    trk[t].bufv := false;
+    trk[t].rd := false;
+    trk[t].vic := V_NONE;
+    Lookup(t);
+    Step(t);
   else
     assert s != IO_SRC "retry of the I/O bridge";
     assert !retried[s] "second retry of one port";
@@ -590,7 +661,7 @@ ruleset p : Port; a : Addr do
   -- a read from an empty cache changes nothing at its port while it
   -- travels, so it reaches the home in the step it is sent
   rule "port reads shared"
-    Idle(p) & Empty(p)
+    Idle(p) & Empty(p) & (!TrackerFree() | !Blocked(p, OP_READ_SHARED, a))
   ==>
   begin
     cl[p][a].op := OP_READ_SHARED;
@@ -599,7 +670,7 @@ ruleset p : Port; a : Addr do
   end;
 
   rule "port reads unique"
-    Idle(p) & Empty(p)
+    Idle(p) & Empty(p) & (!TrackerFree() | !Blocked(p, OP_READ_UNIQUE, a))
   ==>
   begin
     cl[p][a].op := OP_READ_UNIQUE;
@@ -650,17 +721,19 @@ ruleset p : Port; a : Addr do
   end;
 
   rule "home takes port request"
-    cl[p][a].ph = Q_SENT
+    cl[p][a].ph = Q_SENT & (!TrackerFree() | !Blocked(p, cl[p][a].op, a))
   ==>
   begin
     cl[p][a].ph := Q_HOME;
     Accept(p, cl[p][a].op, a, false);
   end;
 
-  -- The credit, the re-sent request and its acceptance are one step: while
-  -- the reserved tracker waits, no snoop is in flight and nothing can change.
+  -- The credit, the re-sent request and its acceptance are one step. The
+  -- port does nothing with a credit but re-send, and the reserved tracker
+  -- takes the request unconditionally.
   rule "home grants a credit"
-    retried[p] & cl[p][a].ph = Q_RETRIED & !trk.busy
+    retried[p] & cl[p][a].ph = Q_RETRIED & AnyFree()
+    & !Blocked(p, cl[p][a].op, a)
   ==>
   begin
     retried[p] := false;
@@ -688,9 +761,9 @@ ruleset p : Port; a : Addr do
 end;
 
 -- SNOOP ANSWERS
-ruleset p : Port do
+ruleset p : Port; t : Trk do
   rule "port answers snoop"
-    snp[p].valid
+    snp[p][t].valid
   ==>
   var
     a     : Addr;
@@ -699,8 +772,8 @@ ruleset p : Port do
     dirty : boolean;
     v     : Val;
   begin
-    a := snp[p].addr;
-    k := snp[p].op;
+    a := snp[p][t].addr;
+    k := snp[p][t].op;
     data := false;
     dirty := false;
     alias c : cl[p][a] do
@@ -739,23 +812,23 @@ ruleset p : Port do
         end;
       end;
     end;
-    undefine snp[p];
-    snp[p].valid := false;
+    undefine snp[p][t];
+    snp[p][t].valid := false;
 
     -- the home sinks the response and its data in the step they are sent
-    if !trk.busy | !trk.ns[p] then
+    if !trk[t].busy | !trk[t].ns[p] then
       error "unexpected snoop response";
     end;
-    trk.ns[p] := false;
+    trk[t].ns[p] := false;
     if data then
-      if trk.bufv then
+      if trk[t].bufv then
         error "two data transfers into one line buffer";
       end;
-      trk.bufv := true;
-      trk.bufval := v;
-      trk.bufdirty := dirty;
+      trk[t].bufv := true;
+      trk[t].bufval := v;
+      trk[t].bufdirty := dirty;
     end;
-    Step();
+    Step(t);
   end;
 end;
 
@@ -764,7 +837,7 @@ end;
 -- seen nowhere, so the write is issued when a tracker can take it.
 ruleset a : Addr do
   rule "I/O writes a full line"
-    io.ph = Q_IDLE & TrackerFree()
+    io.ph = Q_IDLE & TrackerFree() & !Blocked(IO_SRC, OP_WRITE_FULL, a)
   ==>
   begin
     io.ph := Q_HOME;
@@ -794,16 +867,20 @@ ruleset na : boolean do
         cl[p][a].ph := Q_IDLE;
         comp[p][a] := false;
       end;
-      undefine snp[p];
-      snp[p].valid := false;
+      for t : Trk do
+        undefine snp[p][t];
+        snp[p][t].valid := false;
+      end;
       retried[p] := false;
     end;
     undefine io;
     io.ph := Q_IDLE;
     ClearEntry();
     lost := false;
-    undefine trk;
-    trk.busy := false;
+    for t : Trk do
+      undefine trk[t];
+      trk[t].busy := false;
+    end;
     for a : Addr do
       mem[a] := true;
     end;
@@ -835,8 +912,12 @@ invariant "memory is stale only while a dirty copy exists"
           | (cl[p][a].ph != Q_IDLE & cl[p][a].op = OP_WRITE_BACK
              & cl[p][a].wbline & cl[p][a].wbval)
         end)
-       | (trk.busy & trk.bufv & trk.bufdirty & trk.bufval & DataAddr() = a)
-       | (trk.busy & trk.op = OP_WRITE_FULL & trk.addr = a))
+       | (exists t : Trk do
+            (trk[t].busy & trk[t].bufv & trk[t].bufdirty & trk[t].bufval
+             & DataAddr(t) = a)
+            | (trk[t].busy & trk[t].op = OP_WRITE_FULL
+               & trk[t].addr = a)
+          end))
   end;
 
 invariant "every valid copy is present in the filter"
@@ -845,10 +926,12 @@ invariant "every valid copy is present in the filter"
       cl[p][a].st != C_I ->
         (lost
          | (entry.valid & entry.addr = a & entry.pres[p])
-         | (trk.busy
-            & ((trk.addr = a & trk.vic != V_SNOOP & trk.ns[p])
-               | (trk.vic = V_WAIT & trk.vaddr = a & trk.vpres[p])
-               | (trk.vic = V_SNOOP & trk.vaddr = a & trk.ns[p]))))
+         | (exists t : Trk do
+              trk[t].busy
+              & ((trk[t].addr = a & trk[t].vic != V_SNOOP & trk[t].ns[p])
+                 | (trk[t].vic = V_WAIT & trk[t].vaddr = a & trk[t].vpres[p])
+                 | (trk[t].vic = V_SNOOP & trk[t].vaddr = a & trk[t].ns[p]))
+            end))
     end
   end;
 
@@ -865,10 +948,16 @@ invariant "every outstanding request is accounted for"
   forall p : Port do
     forall a : Addr do
       (cl[p][a].ph = Q_HOME ->
-         (comp[p][a] | (trk.busy & trk.src = p & trk.addr = a)))
+         (comp[p][a]
+          | exists t : Trk do trk[t].busy & trk[t].src = p & trk[t].addr = a end))
       & (cl[p][a].ph = Q_RETRIED -> retried[p])
     end
   end;
+
+-- With two trackers a stuck transaction no longer stops the other line, so
+-- deadlock detection alone would miss it.
+liveness "every transaction can finish"
+  forall t : Trk do !trk[t].busy end;
 
 -- COVERAGE
 cover "a request is retried and later served on a credit"
@@ -889,11 +978,13 @@ cover "an upgrade has lost its copy before its lookup"
   end;
 
 cover "a dirty MEI line is back-invalidated while a request to it waits"
-  trk.busy & trk.vic = V_SNOOP
-  & cl[MEI_PORT][trk.vaddr].st = C_M
-  & exists p : Port do
-      cl[p][trk.vaddr].ph = Q_SENT | cl[p][trk.vaddr].ph = Q_RETRIED
-    end;
+  exists t : Trk do
+    trk[t].busy & trk[t].vic = V_SNOOP
+    & cl[MEI_PORT][trk[t].vaddr].st = C_M
+    & exists p : Port do
+        cl[p][trk[t].vaddr].ph = Q_SENT | cl[p][trk[t].vaddr].ph = Q_RETRIED
+      end
+  end;
 
 cover "a dirty line is left untracked by a lost set"
   lost & exists p : Port do
@@ -903,12 +994,37 @@ cover "a dirty line is left untracked by a lost set"
   end;
 
 cover "a lost-set broadcast holds its victim until the buffer drains"
-  trk.busy & trk.vic = V_WAIT;
+  exists t : Trk do trk[t].busy & trk[t].vic = V_WAIT end;
 
 cover "a non-allocating read snoops the owner"
-  nonalloc & trk.busy & trk.op = OP_READ_SHARED & trk.grant = H_I
-  & exists p : Port do trk.ns[p] end;
+  nonalloc & exists t : Trk do
+    trk[t].busy & trk[t].op = OP_READ_SHARED
+    & trk[t].grant = H_I & exists p : Port do trk[t].ns[p] end
+  end;
 
 cover "an I/O write meets a dirty owner"
-  trk.busy & trk.op = OP_WRITE_FULL
-  & exists p : Port do trk.ns[p] & cl[p][trk.addr].st = C_M end;
+  exists t : Trk do
+    trk[t].busy & trk[t].op = OP_WRITE_FULL
+    & exists p : Port do trk[t].ns[p] & cl[p][trk[t].addr].st = C_M end
+  end;
+
+cover "two transactions to different lines run at once"
+  exists t : Trk do
+    exists u : Trk do
+      t != u & trk[t].busy & trk[u].busy
+      & trk[t].addr != trk[u].addr
+    end
+  end;
+
+cover "a request waits on a pending line"
+  exists p : Port do
+    exists a : Addr do cl[p][a].ph = Q_SENT & LinePending(a) end
+  end;
+
+cover "a request waits for a locked way"
+  exists p : Port do
+    exists a : Addr do
+      cl[p][a].ph = Q_SENT & !LinePending(a)
+      & NeedsWay(p, cl[p][a].op, a) & WayLocked(a)
+    end
+  end;
