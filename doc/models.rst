@@ -342,3 +342,9 @@ design review cover these cases.
        interlock is removed as well
    * - the CAM compares victim lines
      - a victim line allocated during its back-invalidation
+   * - a request that allocates waits while the way holds another tracker's
+       line (message model)
+     - a valid copy without its presence bit
+   * - a request waits while its line is another tracker's victim (message
+       model)
+     - a valid copy that holds a stale value
