@@ -175,7 +175,8 @@ two cores.
 
 Times vary with the load of the machine by more than a factor of two. The
 message model took 171 s (57 s to explore, the rest to prove liveness) while
-the machine's load fell from about 40 to 10. Earlier, at a load of 60 to 100,
+the machine's load fell from about 40 to 10, and 180 s in a second run of
+both models. Earlier, at a load of 60 to 100,
 the same run passed the 300 s limit of ``make model`` in the liveness proof,
 and the one-tracker model took 95 to 164 s. Most of the pipeline model's time
 goes to the liveness proof too.
