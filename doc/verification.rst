@@ -587,8 +587,8 @@ Other make targets
      - outside CI, fails: the clock is missed (see known issues). Large build
        1,001,228 cells, 297,959 um2 of which 158,508 um2 are 576 macros,
        200,260 flops. Small build 279,320 cells, 80,366 um2 of which 41,095
-       um2 are 152 macros, 58,855 flops. About 17 minutes for the large
-       build on the shared machine
+       um2 are 152 macros, 58,855 flops. The large build takes 4 minutes on
+       a quiet machine and took 17 under a heavy load
    * - ``pnr``
      - place and route
      - not written
