@@ -735,8 +735,17 @@ stated.
      - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
        (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
    * - 575 MHz at the slow and fast corners
-     - worst setup and hold slack after place and route
-     - not run, ``make synth`` and ``make pnr`` are not written
+     - ``make synth``: setup slack of the synthesized netlist at the slow
+       corner (ASAP7 RVT, SS libraries, register-file macros) against
+       ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
+       Worst setup and hold slack after place and route at both corners
+       (``make pnr``)
+     - missed at synthesis. Large build: worst setup slack -2,692 ps, total
+       -3,888,871 ps over 19,314 of 265,707 endpoints. Small build: -1,168
+       ps, total -310,481 ps over 3,130 of 77,076 endpoints. The synthesis
+       tool's own estimate of the layout, which counts the buffers it leaves
+       to layout as built, meets the clock with 11 ps (large) and 0 ps
+       (small) to spare. Place and route not run
 
 Other make targets
 ------------------
@@ -774,8 +783,22 @@ Other make targets
    * - ``formal``
      - SymbiYosys proofs at small sizes
      - not built
-   * - ``synth``, ``pnr``
-     - synthesis, timing, place and route
+   * - ``synth``
+     - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
+       both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
+       tiles arrays over 4,096 bits from the register-file macros, then
+       setup timing at the slow corner against ``syn/ihn_top.sdc``.
+       ``syn/check_synth.py`` reads the summary, prints worst and total
+       negative slack, cell area, flop and macro counts and the worst paths,
+       and fails on a missing section, an unparsed line or negative slack.
+       Four threads (``SYNTH_THREADS``)
+     - outside CI, fails: the clock is missed (see known issues). Large build
+       1,001,228 cells, 297,959 um2 of which 158,508 um2 are 576 macros,
+       200,260 flops. Small build 279,320 cells, 80,366 um2 of which 41,095
+       um2 are 152 macros, 58,855 flops. The large build takes 4 minutes on
+       a quiet machine and took 17 under a heavy load
+   * - ``pnr``
+     - place and route
      - not written
    * - ``ci``
      - ``lint``, ``test``, ``elab`` and ``mutants``
@@ -853,6 +876,56 @@ Failing tests and missed targets:
   so the cluster model must learn to wait for both.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
+  %. Two attempts were made (credit aging, whole-line grants in the crossbar
+  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
+* The 575 MHz target is missed at synthesis on both builds (``make synth``,
+  slow corner, setup). The worst paths of the large build all end at the
+  write data pins of the snoop filter macros in s4:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 44 10 12
+
+     * - start
+       - end
+       - slack (ps)
+       - unit
+     * - ``g_slice[1].u_slice.u_decide.write_valid_q``
+       - set-state RAM of slice 1, ``wdata_in[21]`` of all 8 tiles
+       - -2,692
+       - ``ihn_decide`` to ``ihn_sf``
+     * - ``g_slice[3].u_slice.u_decide.write_valid_q``
+       - set-state RAM of slice 3, ``wdata_in[21]``
+       - -2,546
+       - ``ihn_decide`` to ``ihn_sf``
+     * - ``g_slice[0].u_slice.u_sf.init_done_q``
+       - set-state RAM of slice 0, ``wdata_in[21]``
+       - -2,506
+       - ``ihn_sf``
+     * - ``g_slice[2].u_slice.u_sf.init_done_q``
+       - set-state RAM of slice 2, ``wdata_in[21]``
+       - -2,493
+       - ``ihn_sf``
+     * - ``g_slice[2].u_slice.u_decide.write_q[32]``
+       - way bank 12 of slice 2, ``wdata_in[38]``
+       - -1,723
+       - ``ihn_decide`` to ``ihn_sf``
+
+  On these paths the write select and the check-bit encoding run through
+  cells of the smallest drive, and one net drives the same bit of all 8
+  tiles of a RAM (about 45 fF, with slews up to 1.9 ns). The synthesis tool
+  leaves the buffers of such nets to layout, and its own estimate with those
+  buffers meets the clock. A second timing of the written netlist, read back
+  on its own, reports 20,624 failing endpoints and a worse worst slack
+  (-5,740 ps), and was grouped by unit. Besides the paths above it shows
+  the s0 paths from ``ihn_arb`` and ``ihn_tracker`` to the read address and
+  enable pins of the filter macros (4,352 endpoints, to -4.5 ns), where each
+  set index bit drives all 136 macros of a slice in the cycle of its
+  arbitration, paths from the same units into the s1 stage register of
+  ``ihn_sf`` (to -5.7 ns), and misses of 100 to 320 ps within
+  ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop`` and
+  from ``apb_hn_paddr`` into the register block. Only place and route can
+  tell which of these remain.
 
 * The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
   ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
@@ -878,8 +951,8 @@ Features not built yet:
   tested in the slice bench only.
 * ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
   the bridge and the sweep that feed them are not built.
-* The coverage and formal targets are not built, and ``make synth`` and
-  ``make pnr`` are not written.
+* The coverage and formal targets are not built, and ``make pnr`` is not
+  written.
 
 Weaknesses:
 
@@ -900,6 +973,10 @@ Weaknesses:
   memory models, so they walk the race window and count the rounds that met
   it rather than force one cycle. The message model runs a single tracker,
   so it has no concurrent transactions at the home.
+  ``doc/models.rst`` are planned and not written. The message model runs
+  two trackers, but a request to a pending line waits at its port rather
+  than in a tracker, so a sleeping request that holds a tracker is checked
+  only in the pipeline model.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
 * The crossbar queues two requests per port and slice. A third request for a
@@ -915,6 +992,13 @@ Weaknesses:
   back only while that class was itself aged gave 185 and 196.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
+* The interface specification gives no timing budget at the ports, so
+  ``syn/ihn_top.sdc`` leaves 30 % of the period to the partner on every input
+  and output (2 % as the minimum for hold) and 50 ps of clock uncertainty.
+  The asynchronous reset pins are not timed before placement, because the
+  reset tree is built there.
+* ``make synth`` times setup only, at one corner and with ideal clocks. Hold
+  and the fast corner wait for ``make pnr``.
 
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error until the slices
   report the home tag and message kind, and a stray data beat can be charged
