@@ -908,6 +908,7 @@ module ihn_tb_cluster
         });
         snoops_seen[PORT]++;
         last_snoop_cycle[PORT] = longint'(cycle);
+        last_snoop_htag[PORT] = int'(hn_cl_snp.htag);
         if (pool_index.exists(line_of(hn_cl_snp.addr))) begin
           last_snoop_index[PORT] = pool_index[line_of(hn_cl_snp.addr)];
         end

@@ -345,6 +345,17 @@ package ihn_tb_pkg;
   int          pending_snoop_htag [NUM_CPORTS] = '{default: -1};  // oldest snoop a cluster holds
   longint      coh_req_fall_cycle [NUM_CPORTS] = '{default: -1};
   longint      coh_ack_fall_cycle [NUM_CPORTS] = '{default: -1};
+  int          last_snoop_htag [NUM_CPORTS] = '{default: -1};
+
+  // Exit sweep of each port in each slice, from the sweep monitor at the filter
+  longint      sweep_start_cycle [NUM_CPORTS][NUM_SLICES] = '{default: '{default: -1}};
+  longint      sweep_first_cycle [NUM_CPORTS][NUM_SLICES] = '{default: '{default: -1}};
+  longint      sweep_last_cycle [NUM_CPORTS][NUM_SLICES] = '{default: '{default: -1}};
+  longint      sweep_done_cycle [NUM_CPORTS][NUM_SLICES] = '{default: '{default: -1}};
+  int unsigned sweep_sets [NUM_CPORTS][NUM_SLICES] = '{default: '{default: 0}};
+  // Last cycle in which each tracker became free, from the tracker monitor
+  longint      tracker_free_cycle [NUM_SLICES][NUM_TRK] = '{default: '{default: -1}};
+  bit          monitor_bound [2][NUM_SLICES];  // sweep and tracker monitors, one per slice each
 
   // Acceptance at the slice request input, per line, from the slice monitor
   longint      slice_accept_cycle [line_addr_t];
@@ -366,6 +377,40 @@ package ihn_tb_pkg;
     if (result != 0) begin
       fail($sformatf("reference model: %s", where));
     end
+  endfunction
+
+  // EXIT SWEEP
+  // Checks the sweep that the exit requested at the port in cycle request made in every
+  // slice: each set passed, at most 8 cycles per set. Returns the cycle of the last sweep
+  // operation of every slice, or -1 when a slice shows no sweep for this exit.
+  function automatic longint exit_sweep_end(int port, longint request, string what);
+    longint last = -1;
+    longint longest = 0;
+    longint start_delay = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (sweep_start_cycle[port][s] < request || sweep_last_cycle[port][s] < 0) begin
+        fail($sformatf("%s: slice %0d shows no sweep of port %0d after its exit request of cycle %0d",
+                       what, s, port, request));
+        return -1;
+      end
+      if (sweep_sets[port][s] != NUM_SETS) begin
+        fail($sformatf("%s: the sweep of port %0d in slice %0d passed %0d of %0d sets", what, port,
+                       s, sweep_sets[port][s], NUM_SETS));
+      end
+      if (sweep_last_cycle[port][s] - sweep_first_cycle[port][s] + 1 > 8 * NUM_SETS) begin
+        fail($sformatf("%s: the sweep of port %0d in slice %0d took %0d cycles, the bound is %0d",
+                       what, port, s, sweep_last_cycle[port][s] - sweep_first_cycle[port][s] + 1,
+                       8 * NUM_SETS));
+      end
+      if (sweep_last_cycle[port][s] - sweep_first_cycle[port][s] + 1 > longest) begin
+        longest = sweep_last_cycle[port][s] - sweep_first_cycle[port][s] + 1;
+      end
+      if (sweep_first_cycle[port][s] - request > start_delay) start_delay = sweep_first_cycle[port][s] - request;
+      if (sweep_last_cycle[port][s] > last) last = sweep_last_cycle[port][s];
+    end
+    $display("cycle %0d: %s: sweep of port %0d started at most %0d cycles after the exit request, took at most %0d cycles (%0.2f per set, bound 8) and ended in cycle %0d",
+             cycle, what, port, start_delay, longest, real'(longest) / real'(NUM_SETS), last);
+    return last;
   endfunction
 
   // ADDRESS POOL

@@ -670,6 +670,13 @@ module ihn_tb_refhome
               foreach (dir_pres[line]) begin
                 if (dir_pres[line][p] && dir_state[line] != ST_I && !policy(p, 2)) exit_error(p, line);
               end
+              for (int s = 0; s < NUM_SLICES; s++) begin
+                sweep_start_cycle[p][s] = longint'(cycle);
+                sweep_first_cycle[p][s] = longint'(cycle);
+                sweep_last_cycle[p][s] = longint'(cycle);
+                sweep_done_cycle[p][s] = longint'(cycle);
+                sweep_sets[p][s] = NUM_SETS;
+              end
             end
             domain[p] = 1'b0;
             foreach (dir_pres[line]) dir_pres[line][p] = 1'b0;
@@ -888,6 +895,7 @@ module ihn_tb_refhome
               if (!trk[s][i].victim && trk[s][i].writes == 0 && !trk[s][i].mem_read) begin
                 busy.delete(trk[s][i].line);
                 trk[s][i].phase = T_FREE;
+                tracker_free_cycle[s][i] = longint'(cycle);
                 // Credit grant for a retried request, if one waits
                 for (int p = 0; p < NUM_CPORTS && !trk[s][i].reserved; p++) begin
                   for (int q = NUM_QOS - 1; q >= 0 && !trk[s][i].reserved; q--) begin

@@ -11,6 +11,7 @@ module tb_top_exit;
   // sees the acknowledge fall one cycle after the home drives it
   localparam int unsigned PORT_CYCLES = 2;
   localparam longint EXIT_LIMIT = 8 * NUM_SETS + 16 + PORT_CYCLES;
+  localparam longint ACK_LIMIT = 16;
 
   localparam int unsigned SILENT_PORT = 0;
   localparam int unsigned LEAVER = 1;
@@ -55,9 +56,11 @@ module tb_top_exit;
     line = line_addr_t'({high[7:0], low[31:6]});
   endtask
 
-  // One port leaves the domain; its exit time is checked against the specification's bound
+  // One port leaves the domain. No tracker expects a message from it, so the acknowledge must
+  // fall at most 16 cycles after the sweep's end, and the whole exit within the bound
   task automatic leave(int port);
     longint limit;
+    longint sweep_end;
     // A test that started the exit itself keeps the request's cycle
     if (coh_state[port] == CS_IN) begin
       cfg_want_coh[port] = 1'b0;
@@ -74,6 +77,17 @@ module tb_top_exit;
     end else begin
       $display("cycle %0d: port %0d left the domain in %0d cycles (bound %0d)", cycle, port,
                coh_ack_fall_cycle[port] - coh_req_fall_cycle[port], EXIT_LIMIT);
+    end
+    if (coh_state[port] == CS_OUT) begin
+      sweep_end = exit_sweep_end(port, coh_req_fall_cycle[port], $sformatf("port %0d exit", port));
+      if (sweep_end >= 0 && (coh_ack_fall_cycle[port] <= sweep_end ||
+                             coh_ack_fall_cycle[port] - sweep_end > ACK_LIMIT)) begin
+        fail($sformatf("port %0d: the acknowledge fell in cycle %0d, the sweep ended in cycle %0d, the bound is %0d after it",
+                       port, coh_ack_fall_cycle[port], sweep_end, ACK_LIMIT));
+      end else if (sweep_end >= 0) begin
+        $display("cycle %0d: port %0d acknowledge fell %0d cycles after the sweep's end (bound %0d)",
+                 cycle, port, coh_ack_fall_cycle[port] - sweep_end, ACK_LIMIT);
+      end
     end
   endtask
 

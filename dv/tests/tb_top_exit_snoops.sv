@@ -6,8 +6,7 @@ module tb_top_exit_snoops;
 
   localparam int unsigned PORT_CYCLES = 2;  // as in tb_top_exit
   localparam longint EXIT_LIMIT = 8 * NUM_SETS + 16 + PORT_CYCLES;
-  // A comp-ack reaches the tracker a few cycles after the data reaches the requester
-  localparam longint COMP_ACK_CYCLES = 8;
+  localparam longint ACK_LIMIT = 16;
   localparam int unsigned HOLD = 24;
   localparam int unsigned LEAVER = 0;
   localparam int unsigned READER = 1;
@@ -16,32 +15,40 @@ module tb_top_exit_snoops;
   tb_top u_tb ();
 
   int next_line = 0;
-  int victim_base;
+  int victim_base[2];
 
   task automatic settle();
     u_tb.quiesce(40, 20000);
   endtask
 
-  // Random lines, then a full set of slice 0 and one more line of that set
+  // Random lines, then two full sets of slice 0 with one more line each
   task automatic build_pool();
     line_addr_t lines[$];
     bit         seen[line_addr_t];
     while (lines.size() < 64) begin
       line_addr_t line;
       line = line_addr_t'({$urandom(), $urandom()}) & line_addr_t'(34'h0_00FF_FFFF);
-      if (!seen.exists(line) && set_of(line) != set_t'(5)) begin
+      if (!seen.exists(line) && set_of(line) != set_t'(5) && set_of(line) != set_t'(6)) begin
         seen[line] = 1'b1;
         lines.push_back(line);
       end
     end
-    victim_base = lines.size();
-    for (int i = 0; i <= VICTIM_WAYS; i++) lines.push_back(line_from('0, set_t'(5), tag_t'(i + 1)));
+    for (int v = 0; v < 2; v++) begin
+      victim_base[v] = lines.size();
+      for (int i = 0; i <= VICTIM_WAYS; i++) lines.push_back(line_from('0, set_t'(5 + v), tag_t'(i + 1)));
+    end
     pool_build(lines);
   endtask
 
-  // The leaving port's acknowledge against the bound and against the answers it still owed
-  task automatic check_exit(int port, longint last_answer, longint requester_done, string what);
+  // The leaving port's acknowledge against the bound: at most 16 cycles after the later of the
+  // sweep's end and the finish of the tracker that snooped the port, and never before the
+  // snoop's answer
+  task automatic check_exit(int port, longint last_answer, int snoop_htag, longint snoop_cycle,
+                            string what);
+    longint sweep_end;
+    longint tracker_done;
     longint later;
+    htag_t  htag;
     if (coh_state[port] != CS_OUT) begin
       fail($sformatf("%s: port %0d did not leave the domain", what, port));
       return;
@@ -50,14 +57,28 @@ module tb_top_exit_snoops;
       fail($sformatf("%s: the acknowledge fell in cycle %0d, before the snoop answer of cycle %0d",
                      what, coh_ack_fall_cycle[port], last_answer));
     end
-    later = coh_req_fall_cycle[port] + 8 * NUM_SETS;
-    if (requester_done + COMP_ACK_CYCLES > later) later = requester_done + COMP_ACK_CYCLES;
-    if (coh_ack_fall_cycle[port] > later + 16 + PORT_CYCLES) begin
-      fail($sformatf("%s: the acknowledge fell %0d cycles after the later of sweep end and tracker finish, the bound is %0d",
-                     what, coh_ack_fall_cycle[port] - later, 16 + PORT_CYCLES));
+    sweep_end = exit_sweep_end(port, coh_req_fall_cycle[port], what);
+    if (sweep_end < 0) return;
+    if (coh_ack_fall_cycle[port] <= sweep_end) begin
+      fail($sformatf("%s: the acknowledge fell in cycle %0d, before the sweep ended in cycle %0d",
+                     what, coh_ack_fall_cycle[port], sweep_end));
     end
-    $display("cycle %0d: %s: exit request %0d, snoop answer %0d, acknowledge fell %0d", cycle, what,
-             coh_req_fall_cycle[port], last_answer, coh_ack_fall_cycle[port]);
+    htag = htag_t'(snoop_htag);
+    tracker_done = tracker_free_cycle[int'(htag.slice)][int'(htag.trk)];
+    if (snoop_htag < 0 || tracker_done <= snoop_cycle) begin
+      fail($sformatf("%s: tracker 0x%02h that snooped port %0d in cycle %0d was not seen finishing",
+                     what, snoop_htag, port, snoop_cycle));
+      return;
+    end
+    later = (sweep_end > tracker_done) ? sweep_end : tracker_done;
+    if (coh_ack_fall_cycle[port] - later > ACK_LIMIT) begin
+      fail($sformatf("%s: the acknowledge fell %0d cycles after the later of sweep end (%0d) and tracker finish (%0d), the bound is %0d",
+                     what, coh_ack_fall_cycle[port] - later, sweep_end, tracker_done, ACK_LIMIT));
+    end
+    $display("cycle %0d: %s: exit request %0d, snoop answer %0d, sweep end %0d, tracker finish %0d, acknowledge fell %0d: %0d cycles after the later of sweep end and tracker finish (bound %0d), %0d after the answer",
+             cycle, what, coh_req_fall_cycle[port], last_answer, sweep_end, tracker_done,
+             coh_ack_fall_cycle[port], coh_ack_fall_cycle[port] - later, ACK_LIMIT,
+             coh_ack_fall_cycle[port] - last_answer);
   endtask
 
   task automatic wait_out(int port, longint timeout);
@@ -90,12 +111,54 @@ module tb_top_exit_snoops;
     cfg_want_coh[LEAVER] = 1'b0;
     wait_out(LEAVER, 4 * EXIT_LIMIT + hold);
     settle();
-    check_exit(LEAVER, last_snoop_answer_cycle[LEAVER], last_grant_cycle[READER], what);
+    if (offset <= -3 && coh_req_fall_cycle[LEAVER] >= last_snoop_answer_cycle[LEAVER]) begin
+      fail($sformatf("%s: the exit request of cycle %0d did not come before the snoop answer of cycle %0d",
+                     what, coh_req_fall_cycle[LEAVER], last_snoop_answer_cycle[LEAVER]));
+    end
+    check_exit(LEAVER, last_snoop_answer_cycle[LEAVER], last_snoop_htag[LEAVER],
+               last_snoop_cycle[LEAVER], what);
+    snoop_hold[LEAVER] = 0;
+  endtask
+
+  // Back-invalidation: the leaver holds a full set, a new line of the set takes one of them as
+  // victim, and the leaver is told to leave as the snoop arrives. A clean set is dropped
+  // silently, so the exit starts with the snoop unanswered. A dirty set must be written back
+  // first, and the victim's write-back waits behind the snoop, so there the exit follows it.
+  task automatic backinv_round(bit dirty);
+    int unsigned seen;
+    int          base;
+    string       what;
+    base = victim_base[dirty];
+    what = dirty ? "back-invalidation, dirty set" : "back-invalidation, clean set";
+    cfg_want_coh[LEAVER] = 1'b1;
+    u_tb.wait_links(5000);
+    for (int i = 0; i < VICTIM_WAYS; i++) begin
+      directed[LEAVER].push_back('{op: D_READ_UNIQUE, index: base + i});
+      if (dirty) directed[LEAVER].push_back('{op: D_STORE, index: base + i});
+    end
+    settle();
+    snoop_hold[LEAVER] = HOLD;
+    seen = snoops_seen[LEAVER];
+    coh_req_fall_cycle[LEAVER] = -1;
+    coh_ack_fall_cycle[LEAVER] = -1;
+    directed[READER].push_back('{op: D_READ_SHARED, index: base + VICTIM_WAYS});
+    wait (snoops_seen[LEAVER] != seen);
+    if (last_snoop_index[LEAVER] < base || last_snoop_index[LEAVER] >= base + VICTIM_WAYS) begin
+      fail($sformatf("%s: the snoop to port %0d is not a back-invalidation of its set", what, LEAVER));
+    end
+    cfg_want_coh[LEAVER] = 1'b0;
+    wait_out(LEAVER, 4 * EXIT_LIMIT + 20000);
+    settle();
+    if (!dirty && coh_req_fall_cycle[LEAVER] >= last_snoop_answer_cycle[LEAVER]) begin
+      fail($sformatf("%s: the exit request of cycle %0d did not come before the snoop answer of cycle %0d",
+                     what, coh_req_fall_cycle[LEAVER], last_snoop_answer_cycle[LEAVER]));
+    end
+    check_exit(LEAVER, last_snoop_answer_cycle[LEAVER], last_snoop_htag[LEAVER],
+               last_snoop_cycle[LEAVER], what);
     snoop_hold[LEAVER] = 0;
   endtask
 
   initial begin
-    int unsigned seen;
     int          offsets[$] = '{-8, -3, -1, 0, 1, 2, 4, 8};
 
     build_pool();
@@ -116,28 +179,8 @@ module tb_top_exit_snoops;
     // sweep: the acknowledge waits for it
     snoop_round(8 - (8 * NUM_SETS + 300), 8 * NUM_SETS + 300);
 
-    // Back-invalidation: the leaver holds a full set dirty, a new line of the set takes one
-    // of them as victim, and the leaver starts its exit while that snoop is unanswered
-    cfg_want_coh[LEAVER] = 1'b1;
-    u_tb.wait_links(5000);
-    for (int i = 0; i < VICTIM_WAYS; i++) begin
-      directed[LEAVER].push_back('{op: D_READ_UNIQUE, index: victim_base + i});
-      directed[LEAVER].push_back('{op: D_STORE, index: victim_base + i});
-    end
-    settle();
-    snoop_hold[LEAVER] = HOLD;
-    seen = snoops_seen[LEAVER];
-    coh_req_fall_cycle[LEAVER] = -1;
-    directed[READER].push_back('{op: D_READ_SHARED, index: victim_base + VICTIM_WAYS});
-    wait (snoops_seen[LEAVER] != seen);
-    if (last_snoop_index[LEAVER] < victim_base || last_snoop_index[LEAVER] >= victim_base + VICTIM_WAYS) begin
-      fail($sformatf("the snoop to port %0d is not a back-invalidation of its set", LEAVER));
-    end
-    cfg_want_coh[LEAVER] = 1'b0;
-    wait_out(LEAVER, 4 * EXIT_LIMIT + 20000);
-    settle();
-    check_exit(LEAVER, last_snoop_answer_cycle[LEAVER], last_grant_cycle[READER], "back-invalidation");
-    snoop_hold[LEAVER] = 0;
+    backinv_round(1'b0);
+    backinv_round(1'b1);
 
     u_tb.check_protocol_errors();
     u_tb.exit_all(8 * EXIT_LIMIT);
