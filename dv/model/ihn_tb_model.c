@@ -111,12 +111,22 @@ typedef struct {
   int line_before; /* line of the transaction last serialized on this home tag */
   int line_after;  /* line of the next one, once seen */
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
+  int drops;       /* forced link drops before the snoop was answered */
 } snoop_t;
 
 static snoop_t *snoops;
 static int snoops_len, snoops_cap;
 static int htag_line[256];
 static int htag_epoch[256];
+
+/* LINK LOSS: ports whose link fell with work outstanding and is not up again. A lookup that
+   still saw such a port in the domain snoops it, and the home answers that snoop itself
+   without data, so it never reaches the port. A request of the port that was dropped with the
+   link is never answered, so its home tag can serve a back-invalidation that no serialized
+   request explains. */
+static unsigned link_lost;
+static int forced_drops;
+static int htag_drops[256];
 
 /* SETS WHOSE LOST FLAG IS SET */
 #define MAX_LOST 256
@@ -268,7 +278,9 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
+    htag_drops[i] = forced_drops;
   }
+  link_lost = 0;
 }
 
 void ihn_model_add_line(int index, unsigned long long line) {
@@ -371,6 +383,7 @@ void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
   coh[port] = state;
+  if (state != COH_EXITING) link_lost &= ~(1u << port);
   /* The exit sweep has cleared the port from every entry once the acknowledge falls. A line
      whose snoop answer from the port is not yet tied to its transaction keeps the bit until
      that transaction is placed, because its lookup saw the port in the domain. */
@@ -640,6 +653,7 @@ static void finish_victim(int index, int htag) {
     if (s->line_before >= 0 && set_of(lines[s->line_before].line) == set_of(l->line)) ok = 1;
     if (s->line_after >= 0 && set_of(lines[s->line_after].line) == set_of(l->line)) ok = 1;
     if (s->line_after < 0 && s->line_before < 0) ok = 1;
+    if (s->drops != forced_drops) ok = 1;
     if (!ok)
       report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
              (unsigned long long)l->line, htag);
@@ -685,6 +699,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
       }
     }
     predict(q->op, port, st, pr_presence, d, lost_set, &pr);
+    pr.optional |= link_lost & d;
     ok = pr.answer == answer && !compare_snoops(&pr, seen, why);
     if (ok && (answer == ANS_DATA || answer == ANS_DATALESS))
       ok = native_state == grant_native(port, pr.grant);
@@ -772,6 +787,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
     snoops_len = p;
     htag_line[htag] = q->index;
     htag_epoch[htag]++;
+    htag_drops[htag] = forced_drops;
   }
   if (!matched) {
     predict(q->op, port, l->state, l->presence, domain_sure(), set_lost(l->line), &chosen);
@@ -952,6 +968,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->line_before = htag_line[htag & 0xFF];
   s->line_after = -1;
   s->epoch = htag_epoch[htag & 0xFF];
+  s->drops = htag_drops[htag & 0xFF];
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   return errors - before;
@@ -1031,6 +1048,12 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
 int ihn_model_link_down(int port, long long cycle) {
   int t;
   now = cycle;
+  if (coh[port] == COH_EXITING) link_lost |= 1u << port;
+  for (t = 0; t < NUM_TXN; t++)
+    if (reqs[port][t].valid) {
+      forced_drops++;
+      break;
+    }
   for (t = 0; t < NUM_TXN; t++) {
     if (reqs[port][t].valid && reqs[port][t].op == OP_EVICT)
       lines[reqs[port][t].index].evict_pending &= ~(1u << port);
@@ -1198,7 +1221,9 @@ int ihn_model_home_reset(long long cycle) {
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
+    htag_drops[i] = forced_drops;
   }
+  link_lost = 0;
   return errors - before;
 }
 
