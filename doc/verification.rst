@@ -85,14 +85,20 @@ and the final memory check). The harness holds these components:
   ``ihn_top`` in the self-tests, which run the random, exit and self-owned
   READ_ONCE tests against it, so the testbench is checked against a second
   home written from the specification. Its exit sweep runs in the cycle of the
-  exit request and records exit errors. It has no forced completion and no
-  check of stray beats, so the link-loss and stray-beat tests have no
-  self-test.
+  exit request and records exit errors, and it reports that sweep and the
+  cycle in which each of its trackers finishes as the monitors below do. It
+  has no forced completion and no check of stray beats, so the link-loss and
+  stray-beat tests have no self-test.
 * **Slice monitors**, bound into every slice. ``ihn_tb_slice_mon`` records the
   cycle in which each line request is accepted at the slice's request input,
   for the latency limits and the exit tests. ``ihn_tb_incl_mon`` sits on the
   filter's write port and checks inclusion at every filter write (see
-  below).
+  below). ``ihn_tb_sweep_mon`` records the exit sweep of each port at the
+  filter: the cycle its sweep bit rises, every set that a sweep operation
+  passes in s4, and the first and last such operation. ``ihn_tb_tracker_mon``
+  records the cycle in which each tracker becomes free. The exit tests take
+  the sweep's end and the tracker finish of the specification's exit bound
+  from these two.
 
 * **I/O master models**, the module ``ihn_tb_io``, one per I/O port. Each
   issues random INCR, WRAP and FIXED bursts of every legal length and size,
@@ -454,10 +460,12 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with I/O traffic beside it
-       (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
+       64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
        off
+   * - ``tb_top_random_io(_small)``
+     - ``tb_top_random`` with I/O traffic beside the clusters (the define
+       ``IHN_TB_RANDOM_IO``). Known issue
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
@@ -472,7 +480,7 @@ the large build only.
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
    * - ``tb_top_saturation``
-     - the tracker-wait target, see below. Known issue
+     - the tracker-wait target, see below
    * - ``tb_top_streaming``
      - the streaming target, see below. Known issue
    * - ``tb_top_slow_port(_small)``
@@ -494,11 +502,11 @@ the large build only.
        write-back (completed), the memory error records, overflow and clear
    * - ``tb_top_memerr_write``
      - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
-       address, the MERR cause and the interrupt output. Known issue
+       address, the MERR cause and the interrupt output
    * - ``tb_top_read_once_owner(_small)``
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
-       data, the line left in E. Known issue
+       data, the line left in E
    * - ``tb_top_f2``, ``tb_top_f3``, ``tb_top_f4(_small)``
      - the model counterexamples F2 to F5 at the top level (see the protocol
        models): a read that finds its set locked while its reads finish, a
@@ -509,14 +517,22 @@ the large build only.
        port whose clean evictions reach the filter leaving one line behind
        (``EXERR`` count, first line, the EXERR cause and the clear), two lines
        left in the first and last set of a slice and read by another port as
-       soon as the exit starts, every exit time against the bound of 8 cycles
-       per set plus 16. Known issue
+       soon as the exit starts. Every exit is checked against the sweep bound
+       (every set of every slice passed, at most 8 cycles per set) and the
+       acknowledge falls after the sweep's end and at most 16 cycles after
+       it, because no tracker expects a message from the port. The whole exit
+       must also take at most 8 cycles per set plus 18
    * - ``tb_top_exit_snoops(_small)``
      - a snoop to the leaving port answered from 8 cycles before to 8 cycles
-       after its exit request, one held past the end of the sweep, and an exit
-       started while a back-invalidation of its dirty line is unanswered. The
-       acknowledge never falls before the answer, and within 16 cycles of the
-       later of sweep end and the requester's finish
+       after its exit request, one held past the end of the sweep, an exit
+       started while a back-invalidation of a clean line of the port is
+       unanswered, and a back-invalidation of a dirty line, whose write-back
+       holds the exit until the snoop is answered. The rounds that must meet
+       their race fail if the exit request does not come before the answer.
+       Every exit is checked against the sweep bound as in ``tb_top_exit``,
+       and the acknowledge must fall after the answer and the sweep's end and
+       at most 16 cycles after the later of the sweep's end and the finish of
+       the tracker that snooped the port
    * - ``tb_top_link_loss(_small)``
      - a port drops its link acknowledge with requests in flight, snoops held
        and a write-back waiting for GO. Every other port keeps making
@@ -526,7 +542,7 @@ the large build only.
      - 24 single data beats under traffic from a port that holds no line, half
        with the home tag of a tracker that is snooping another port, of both
        kinds. No data changes, and ``PERR_INFO``, ``PERR_MSG`` and
-       ``PERR_COUNT`` name every one. Known issue
+       ``PERR_COUNT`` name every one
    * - ``tb_top_lost_writeback(_small)``
      - write-backs in a lost set: the only dirty copy is written, and a
        cancelled write-back never overwrites a newer value, whether it
@@ -573,21 +589,11 @@ These tests are planned and have no implementation yet.
   flow.
 * CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
   flows.
-* The exit sweep and exit errors at the top level: an exit with snoops in
-  flight, EXERR for a port whose clean evictions reach the filter and no
-  error for a silent port, a link lost in the domain. They are tested today
-  in ``unit_sf``, ``unit_arb_hazard`` and ``unit_regs``.
 * The directed test of the model counterexample F1 (a write-back whose data
   was sent, an I/O write and a lost set), which needs the I/O write at the top
   level.
 * Atomics, write unique and the maintenance requests at the top level, with
   the model predicting their data. They are tested in the slice bench only.
-* The exit sweep and exit errors at the top level: presence cleared on exit,
-  an exit with snoops in flight, EXERR for a port whose clean evictions reach
-  the filter and no error for a silent port. Exit errors found by lookups are
-  tested in the slice bench.
-* Forced completion at the top level, with a cluster that drops its link
-  acknowledge with work outstanding.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
@@ -656,11 +662,9 @@ stated.
        wait of each request answered in the next 10,000 cycles is taken from
        its first send at the port to its last re-send, and the maximum is
        reported per class
-     - highest class met, overall missed. The highest class waits at most
-       0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2. On seed 3 the highest class waits 0 cycles and the overall maximum is 113 cycles
-     - met. The highest class waits at most 0 cycles on seeds 1 and 2. The
-       overall maximum is 117 cycles on seed 1 and 127 cycles on seed 2
+     - met. The highest class waits at most 0 cycles on seeds 1 to 3. The
+       overall maximum is 112 cycles on seed 1, 118 on seed 2 and 125 on
+       seed 3
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -676,6 +680,20 @@ stated.
        keep 90 %
      - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
        (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
+   * - exit sweep at most 8 cycles per set, coherence acknowledge at most
+       16 cycles after the later of the sweep's end and the last tracker
+       finish (specification bound)
+     - ``tb_top_exit`` and ``tb_top_exit_snoops``, both builds: every set of
+       every slice passed once by a sweep, the time from first to last sweep
+       operation per slice, and the acknowledge against the sweep's end and
+       the finish of the tracker that snooped the port, failing above the
+       bounds
+     - met. 1.00 cycles per set (1,024 cycles in the large build, 512 in the
+       small), the first sweep operation 8 cycles after the exit request, and
+       the acknowledge 6 cycles after the later event in every round of both
+       tests (seeds 1 and 2, small build seed 1), except the long answer
+       round, where it falls 8 cycles after the answer and before the tracker
+       finishes
    * - 575 MHz at the slow and fast corners
      - worst setup and hold slack after place and route
      - not run, ``make synth`` and ``make pnr`` are not written
@@ -728,37 +746,9 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
-  not built. After an exit with silent eviction the presence bits of the
-  exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict. They also meet the self-owned
-  READ_ONCE row, which is not built either.
-* ``tb_top_read_once_owner`` and ``_small`` fail because a READ_ONCE from the
-  owner of a line does not snoop the owner. The requester gets memory's stale
-  value instead of its own dirty copy (seed 1, cycle 1321, port 0).
-* ``tb_top_exit`` and ``_small`` fail because the exit sweep is not built.
-  Presence bits of the exited port survive and ``EXERR`` stays zero.
 * ``tb_top_link_loss`` and ``_small`` fail because the forced completion is
   not built. The home raises its link request again at once and then sends
   the port data for requests from before the drop (seed 1, cycle 2768).
-* ``tb_top_stray`` and ``_small`` fail because a stray data beat is written
-  into the line buffer it names. Readers get the stray data and memory is
-  written with it (seed 1, from cycle 2059).
-* ``tb_top_memerr_write`` fails because ``MERR_INFO.WRITE`` is not built. A
-  write error reads 0x00000021 where 0x00000025 is expected (seed 1).
-* ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
-  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101,
-  seed 3: 113).
-  The highest class waits 0 cycles on both seeds. Part of the wait is spent
-  between the port and the crossbar, behind a request for a busy slice, where
-  no slice can see it and aging starts late. Two changes were tried: credit
-  grants now age, which brought seed 1 from 483 to 101, and a per-slice
-  request queue in the crossbar, which was not kept (mixed tails, four times
-  the queue flops).
-  dropped, which the model does not predict.
-* ``tb_top_saturation`` meets the tracker-wait target with little margin on
-  seed 2 (127 cycles against 128). The per-slice request queues of the
-  crossbar brought it there from 135, and seed 1 from 101 to 117.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
@@ -796,16 +786,8 @@ Features not built yet:
   SLVERR.
 * The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
   built, and the slice refuses them with ERR.
-* Only the sweep reports exit errors. Lookups and victims that meet an entry
-  naming an exited port do not report them yet.
-* The forced completion is not built, so a cluster that drops its link with
-  work outstanding leaves its lines pending.
-* The exit sweep is not built. Exit only masks the port out of the domain and
-  waits for its trackers.
-* Forced completion is built in the slices (snoop engine and trackers) and
-  tested in the slice bench only.
-* ``CNT_REQ`` of the I/O ports and the ``EXERR`` registers read zero, because
-  the bridge and the sweep that feed them are not built.
+* ``CNT_REQ`` of the I/O ports reads zero, because the register block does
+  not read the bridge's status yet.
 * The coverage and formal targets are not built, and ``make synth`` and
   ``make pnr`` are not written.
 
@@ -820,16 +802,11 @@ Weaknesses:
 * The I/O bridge needs a free data slot and write entry for every write beat,
   not only for the beat that closes a line.
 
-* The directed tests of the model counterexamples F1 to F5 in
-  ``doc/models.rst`` are planned and not written. The message model runs a
-  single tracker, so it has no concurrent transactions at the home.
 * The directed test of the model counterexample F1 is planned and not
   written. The tests of F2 to F5 set their timing through the cluster and
   memory models, so they walk the race window and count the rounds that met
   it rather than force one cycle. The message model runs a single tracker,
   so it has no concurrent transactions at the home.
-* The crossbar keeps one request queue per port, so a request waiting for a
-  busy slice holds back that port's requests to other slices.
 * The crossbar queues two requests per port and slice. A third request for a
   busy slice still waits at the port and holds back the requests behind it in
   the port's own queue.
@@ -841,30 +818,15 @@ Weaknesses:
   lower class while that class had a request waiting raised the longest wait
   from 101 to 322 cycles on seed 1 and from 135 to 195 on seed 2. Holding it
   back only while that class was itself aged gave 185 and 196.
-* ``tb_top_latency`` prints its figures and fails on no limit. The latency
-  limits are checked by ``slice_flows``.
 
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error until the slices
-  report the home tag and message kind, and a stray data beat can be charged
-  to the wrong port, because data carries no source port.
-  protecting them.
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error, and a stray data
-  beat can be charged to the wrong port, because data carries no source port.
-* A stray data beat is written into the line buffer it names before it is
-  judged.
 * A slice reports one tag error per cycle until it reports the vector of
   ports, so the error count can undercount.
 * A request of a caching port whose link falls is held at the slice input
   until the link is up again. One that was already in the crossbar when the
   link fell would then be taken after the new link session starts.
-* A stray data beat is still written into the line buffer it names, because
-  the trackers do not answer the data path's beat check yet and the slice
-  accepts every beat.
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
-  slice status now carries them.
 * While a snoop is outstanding, snoop data is taken from any of its targets,
   also from one that has already answered without data.
 * A write unique or an atomic whose write data is cancelled by a link loss
@@ -882,6 +844,9 @@ Weaknesses:
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
+* ``tb_top_saturation`` meets the tracker-wait target with little margin, at
+  125 cycles against 128 on seed 3. The per-slice request queues of the
+  crossbar and credit-grant aging brought it there.
 * The saturation test takes a request's wait from its first send at the port
   to its last re-send, so the time a request waits at the slice input before
   it is taken or retried is not counted.
@@ -912,12 +877,28 @@ Weaknesses:
   and a line whose entry an uncorrectable error removes is not checked until
   its set is rebuilt.
 * ``tb_top_streaming`` and ``tb_top_slow_port`` make no final memory check.
-* The exit-time checks take the later of sweep end and tracker finish from
-  the ports: the sweep end as the exit request plus 8 cycles per set, and the
-  tracker finish as the requester's data plus 8 cycles for its comp-ack. Each
-  side allows 2 cycles for the port registers.
-* Against the present RTL, which does not sweep, ``tb_top_exit_snoops``
-  passes because its exits end long before the bound. It has not yet run
-  against a home that sweeps.
+* The exit checks take the sweep's end and the tracker finish from the
+  slices, as the last sweep operation in s4 and the cycle the tracker's free
+  flag rises. Only the tracker that snooped the leaving port in the round is
+  followed. The port's own requests are finished before each round, so none
+  of its own trackers is waited for.
+* The specification bounds the sweep at 8 cycles per set but gives no bound
+  on the time from the exit request to the sweep's first operation. The
+  tests print that delay (8 cycles on both builds) and check it only through
+  the whole exit time in ``tb_top_exit``.
+* The sweep monitor counts a sweep operation for every port whose sweep bit is
+  high, so it cannot tell apart the passes of two ports that leave at once.
+  The exit tests let one port leave at a time.
+* The exit bound counts from the finish of the tracker that expects a
+  message from the port, not from the message. When that tracker reads
+  memory after the answer, the check allows the acknowledge over 100 cycles
+  after the last message. The home lowers it 8 cycles after the answer
+  (``tb_top_exit_snoops``, long answer round).
+* After a link loss the reference model accepts a lookup that still counts
+  the lost port in the domain without a snoop at the port, because the home
+  answers such a snoop itself, and it does not check that a back-invalidation
+  whose home tag was last used before a forced drop lies in its request's
+  set, because the request may have been dropped with the link. The time
+  from the drop to the mask is not checked.
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.

@@ -410,14 +410,12 @@ tb_top_read_once_owner.build := large
 tb_top_read_once_owner.top := tb_top_read_once_owner
 tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
 tb_top_read_once_owner.seeds := 1 2
-tb_top_read_once_owner.known := yes
 
 TESTS += tb_top_read_once_owner_small
 tb_top_read_once_owner_small.build := small
 tb_top_read_once_owner_small.top := tb_top_read_once_owner
 tb_top_read_once_owner_small.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
 tb_top_read_once_owner_small.seeds := 1
-tb_top_read_once_owner_small.known := yes
 
 TESTS += tb_top_selftest_read_once_owner
 tb_top_selftest_read_once_owner.build := large
@@ -431,14 +429,12 @@ tb_top_exit.build := large
 tb_top_exit.top := tb_top_exit
 tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
 tb_top_exit.seeds := 1 2
-tb_top_exit.known := yes
 
 TESTS += tb_top_exit_small
 tb_top_exit_small.build := small
 tb_top_exit_small.top := tb_top_exit
 tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
 tb_top_exit_small.seeds := 1
-tb_top_exit_small.known := yes
 
 TESTS += tb_top_exit_snoops
 tb_top_exit_snoops.build := large
@@ -471,14 +467,12 @@ tb_top_stray.build := large
 tb_top_stray.top := tb_top_stray
 tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray.seeds := 1 2
-tb_top_stray.known := yes
 
 TESTS += tb_top_stray_small
 tb_top_stray_small.build := small
 tb_top_stray_small.top := tb_top_stray
 tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray_small.seeds := 1
-tb_top_stray_small.known := yes
 
 TESTS += tb_top_selftest_exit
 tb_top_selftest_exit.build := large
@@ -499,7 +493,6 @@ tb_top_memerr_write.build := large
 tb_top_memerr_write.top := tb_top_memerr_write
 tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
 tb_top_memerr_write.seeds := 1
-tb_top_memerr_write.known := yes
 
 # DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
 TESTS += tb_top_f2
