@@ -278,7 +278,10 @@ drops ``cl_hn_link_ack``. It may take as long as it needs. The home waits for
 the acknowledge to fall however long that is.
 
 The home lowers ``hn_cl_link_req`` only in reset and after the acknowledge has
-fallen. The cluster may drop its acknowledge on its own only while it is
+fallen. The home samples a fallen acknowledge at the end of its first low
+cycle, so a message or credit pulse that the home sends in that cycle still
+belongs to the link, and the cluster discards it. The cluster may drop its
+acknowledge on its own only while it is
 outside the coherence domain with no request outstanding and no snoop
 unanswered. If it drops it in the domain, or with work outstanding, the home
 records a protocol error (LINK) and finishes every tracker that waits on the
