@@ -537,7 +537,9 @@ the large build only.
      - a port drops its link acknowledge with requests in flight, snoops held
        and a write-back waiting for GO. Every other port keeps making
        progress, nothing hangs, PERR LINK is recorded, and the port relinks
-       and re-enters. Known issue
+       and re-enters. The reader's own requests are finished before the
+       dropper starts holding its snoops, so the read meant to be held is
+       sent at once. Known issue
    * - ``tb_top_stray(_small)``
      - 24 single data beats under traffic from a port that holds no line, half
        with the home tag of a tracker that is snooping another port, of both
@@ -746,9 +748,15 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_link_loss`` and ``_small`` fail because the forced completion is
-  not built. The home raises its link request again at once and then sends
-  the port data for requests from before the drop (seed 1, cycle 2768).
+* ``tb_top_link_loss`` fails on seed 1 (seed 2 and the small build pass).
+  Port 1 drops its link in cycle 2744 with txn 171 open, and after it has
+  linked again the home sends it both data beats of txn 171 (cycle 4110),
+  where the specification drops responses and data for the port's requests
+  from before the drop. The port has no such request and sends no
+  comp-ack. Two later reads of line 0xd8c241 (port 4 txn 99, port 1 txn
+  132) are then never answered and no quiet point comes. This looks like the
+  request taken after the new link session starts, listed under weaknesses
+  below.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
@@ -823,7 +831,8 @@ Weaknesses:
   ports, so the error count can undercount.
 * A request of a caching port whose link falls is held at the slice input
   until the link is up again. One that was already in the crossbar when the
-  link fell would then be taken after the new link session starts.
+  link fell would then be taken after the new link session starts, as
+  ``tb_top_link_loss`` seed 1 appears to show.
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.

@@ -104,6 +104,7 @@ module ihn_tb_cluster
 
   // REQUESTS
   req_t        reqs [NUM_TXN];
+  longint      txn_dropped [NUM_TXN] = '{default: -1};  // cycle the link went down with the txn open
   int          free_txn [$];
   int          busy [];  // txn holding each pool line, or -1
   int          send_q [$];
@@ -198,6 +199,7 @@ module ihn_tb_cluster
       if (reqs[t].valid) begin
         reqs[t].valid = 1'b0;
         free_txn.push_back(t);
+        txn_dropped[t] = longint'(cycle);
       end
     end
     foreach (busy[i]) busy[i] = -1;
@@ -268,6 +270,7 @@ module ihn_tb_cluster
       return -1;
     end
     txn = free_txn.pop_front();
+    txn_dropped[txn] = -1;
     reqs[txn] = '{
         valid: 1'b1,
         kind: kind,
@@ -583,7 +586,9 @@ module ihn_tb_cluster
 
   function automatic bit known_txn(int txn, string what);
     if (!reqs[txn].valid || !reqs[txn].sent) begin
-      fail($sformatf("port %0d: %s for txn %0d, which has no request outstanding", PORT, what, txn));
+      fail($sformatf("port %0d: %s for txn %0d, which has no request outstanding%s", PORT, what, txn,
+                     txn_dropped[txn] >= 0 ? $sformatf(", discarded when the link went down in cycle %0d",
+                                                       txn_dropped[txn]) : ""));
       return 1'b0;
     end
     return 1'b1;
@@ -911,6 +916,7 @@ module ihn_tb_cluster
         last_snoop_htag[PORT] = int'(hn_cl_snp.htag);
         if (pool_index.exists(line_of(hn_cl_snp.addr))) begin
           last_snoop_index[PORT] = pool_index[line_of(hn_cl_snp.addr)];
+          snoops_to_line[PORT][last_snoop_index[PORT]]++;
         end
         last_activity = longint'(cycle);
       end
@@ -930,11 +936,14 @@ module ihn_tb_cluster
     end else if (link_state != LK_UP && cycle != 0) begin
       // Cycle 0 is the first edge of the first reset, where a random start state of the
       // home is not yet reset in simulation (see the reset check in tb_top)
-      if (hn_cl_snp_valid === 1'b1 || hn_cl_rsp_valid === 1'b1 || hn_cl_dat_valid === 1'b1) begin
+      // The home sees a dropped acknowledge only at the end of its first low cycle, so a
+      // message or credit up to then was sent on a live link and is discarded with the rest
+      if ((hn_cl_snp_valid === 1'b1 || hn_cl_rsp_valid === 1'b1 || hn_cl_dat_valid === 1'b1) &&
+          !(link_req && longint'(cycle) <= link_drop_cycle[PORT])) begin
         fail($sformatf("port %0d: message from the home while the link is down", PORT));
       end
       if (hn_cl_req_credit === 1'b1 || hn_cl_rsp_credit === 1'b1 || hn_cl_dat_credit === 1'b1) begin
-        if (!cl_hn_link_ack) begin
+        if (!cl_hn_link_ack && !(link_req && longint'(cycle) <= link_drop_cycle[PORT])) begin
           fail($sformatf("port %0d: credit from the home while the link is down", PORT));
         end
       end

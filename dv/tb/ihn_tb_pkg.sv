@@ -346,6 +346,7 @@ package ihn_tb_pkg;
   longint      coh_req_fall_cycle [NUM_CPORTS] = '{default: -1};
   longint      coh_ack_fall_cycle [NUM_CPORTS] = '{default: -1};
   int          last_snoop_htag [NUM_CPORTS] = '{default: -1};
+  int unsigned snoops_to_line [NUM_CPORTS][int];  // snoops received per pool line
 
   // Exit sweep of each port in each slice, from the sweep monitor at the filter
   longint      sweep_start_cycle [NUM_CPORTS][NUM_SLICES] = '{default: '{default: -1}};

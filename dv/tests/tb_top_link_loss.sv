@@ -23,6 +23,7 @@ module tb_top_link_loss;
     bit          slverr;
     longint      limit;
     int          others_before [NUM_CPORTS];
+    int unsigned snoops_before;
 
     pool_random(512, 0);
     cfg_issue_percent = 30;
@@ -38,11 +39,20 @@ module tb_top_link_loss;
     directed[DROPPER].push_back('{op: D_STORE, index: WB_LINE});
     limit = longint'(cycle) + 20000;
     while (line_state[DROPPER][WB_LINE] != LS_M && longint'(cycle) < limit) @(posedge u_tb.clk);
+    // Every snoop to the dropper is held from here on. The reader first finishes its own
+    // requests, which could wait on those snoops and keep its read from being sent, and the
+    // wait for the read's snoop must not take another line's snoop for it.
+    cfg_traffic[READER] = 1'b0;
+    while (outstanding[READER] != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
     snoop_hold[DROPPER] = 1000000;
+    snoops_before = snoops_to_line[DROPPER].exists(WB_LINE) ? snoops_to_line[DROPPER][WB_LINE] : 0;
     directed[READER].push_back('{op: D_READ_SHARED, index: WB_LINE});
-    while (!(last_snoop_index[DROPPER] == WB_LINE && pending_snoop_htag[DROPPER] >= 0) &&
-           longint'(cycle) < limit) begin
+    while (!(snoops_to_line[DROPPER].exists(WB_LINE) && snoops_to_line[DROPPER][WB_LINE] != snoops_before &&
+             pending_snoop_htag[DROPPER] >= 0) && longint'(cycle) < limit) begin
       @(posedge u_tb.clk);
+    end
+    if (longint'(cycle) >= limit) begin
+      fail($sformatf("setup: no snoop of line 0x%0h reached port %0d", pool_line[WB_LINE], DROPPER));
     end
     directed[DROPPER].push_back('{op: D_WRITE_BACK, index: WB_LINE});
     u_tb.wait_cycles(60);
@@ -59,6 +69,7 @@ module tb_top_link_loss;
     @(posedge u_tb.clk);
     @(posedge u_tb.clk);
     snoop_hold[DROPPER] = 0;
+    cfg_traffic[READER] = 1'b1;
 
     // Every other port goes on working, and the dropper relinks and re-enters
     u_tb.wait_cycles(3000);
