@@ -138,6 +138,7 @@ typedef struct {
   int line_after;  /* line of the next one, once seen */
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
   int taken;       /* token of the request that took it, while it is being serialized */
+  int drops;       /* forced link drops before the snoop was answered */
 } snoop_t;
 
 static snoop_t *snoops;
@@ -147,8 +148,17 @@ static int htag_epoch[256];
 
 /* Victims finished before the request of their tracker was answered, waiting for its set */
 #define MAX_DEFERRED 64
-static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED];
+static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED], deferred_drops[MAX_DEFERRED];
 static int deferred_len;
+
+/* LINK LOSS: ports whose link fell with work outstanding and is not up again. A lookup that
+   still saw such a port in the domain snoops it, and the home answers that snoop itself
+   without data, so it never reaches the port. A request of the port that was dropped with the
+   link is never answered, so its home tag can serve a back-invalidation that no serialized
+   request explains. */
+static unsigned link_lost;
+static int forced_drops;
+static int htag_drops[256];
 
 /* SETS WHOSE LOST FLAG IS SET */
 #define MAX_LOST 256
@@ -308,7 +318,9 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
+    htag_drops[i] = forced_drops;
   }
+  link_lost = 0;
 }
 
 void ihn_model_add_line(int index, unsigned long long line) {
@@ -411,6 +423,7 @@ void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
   coh[port] = state;
+  if (state != COH_EXITING) link_lost &= ~(1u << port);
   /* The exit sweep has cleared the port from every entry once the acknowledge falls. A line
      whose snoop answer from the port is not yet tied to its transaction keeps the bit until
      that transaction is placed, because its lookup saw the port in the domain. */
@@ -644,9 +657,12 @@ static void check_deferred(int htag, int index) {
   for (i = 0, p = 0; i < deferred_len; i++) {
     if (deferred_htag[i] != htag) {
       deferred_htag[p] = deferred_htag[i];
-      deferred_index[p++] = deferred_index[i];
+      deferred_index[p] = deferred_index[i];
+      deferred_drops[p++] = deferred_drops[i];
       continue;
     }
+    /* a request dropped with a link since the snoop is never answered, as in finish_victim */
+    if (deferred_drops[i] != forced_drops) continue;
     if (index < 0 || index == deferred_index[i] ||
         set_of(lines[index].line) != set_of(lines[deferred_index[i]].line))
       report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
@@ -709,10 +725,12 @@ static void finish_victim(int index, int htag, int set_check) {
         set_of(lines[s->line_after].line) == set_of(l->line))
       ok = 1;
     if (s->line_after < 0 && s->line_before < 0 && set_check == 1) ok = 1;
+    if (s->drops != forced_drops) ok = 1;
     if (!ok && s->line_after < 0 && set_check == 2 && deferred_len < MAX_DEFERRED) {
       /* the tracker's request is not answered yet: its next request decides */
       deferred_htag[deferred_len] = htag;
-      deferred_index[deferred_len++] = index;
+      deferred_index[deferred_len] = index;
+      deferred_drops[deferred_len++] = s->drops;
       ok = 1;
     }
     if (!ok)
@@ -1214,6 +1232,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
       }
     }
     predict(q->op, port, st, pr_presence, d, lost_set, &pr);
+    pr.optional |= link_lost & d;
     ok = pr.answer == answer && !compare_snoops(&pr, seen, why);
     if (ok && (answer == ANS_DATA || answer == ANS_DATALESS))
       ok = native_state == grant_native(port, pr.grant);
@@ -1514,6 +1533,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     check_deferred(htag, q->index);
     htag_line[htag] = q->index;
     htag_epoch[htag]++;
+    htag_drops[htag] = forced_drops;
   }
   if (!matched) {
     predict(q->op, port, l->state, l->presence, domain_sure(), set_lost(l->line), &chosen);
@@ -1711,6 +1731,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->line_after = -1;
   s->epoch = htag_epoch[htag & 0xFF];
   s->taken = 0;
+  s->drops = htag_drops[htag & 0xFF];
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   return errors - before;
@@ -1799,6 +1820,12 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
 int ihn_model_link_down(int port, long long cycle) {
   int t;
   now = cycle;
+  if (coh[port] == COH_EXITING) link_lost |= 1u << port;
+  for (t = 0; t < NUM_TXN; t++)
+    if (reqs[port][t].valid) {
+      forced_drops++;
+      break;
+    }
   for (t = 0; t < NUM_TXN; t++) {
     if (reqs[port][t].valid && reqs[port][t].op == OP_EVICT)
       lines[reqs[port][t].index].evict_pending &= ~(1u << port);
@@ -1969,7 +1996,9 @@ int ihn_model_home_reset(long long cycle) {
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
+    htag_drops[i] = forced_drops;
   }
+  link_lost = 0;
   return errors - before;
 }
 
