@@ -131,6 +131,7 @@ static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+static void io_reset(void);
 
 /* I/O ACCESSES, kept byte by byte in their own file */
 extern void ihn_io_hook_init(int pool_size);
@@ -265,6 +266,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   }
   snoops_len = 0;
   lost_len = 0;
+  io_reset();
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
@@ -367,6 +369,8 @@ int ihn_model_reg_expect(int port, int offset, unsigned *value) {
   }
 }
 
+static void io_domain_change(int port, int state);
+
 void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
@@ -382,6 +386,7 @@ void ihn_model_coh(int port, int state, long long cycle) {
         lines[snoops[i].index].late_exit |= 1u << port;
       }
   }
+  io_domain_change(port, state);
 }
 
 /* A transaction of the line is placed: ports that left after its snoops are swept from it */
@@ -592,6 +597,8 @@ static void expect_memory(line_t *l, unsigned id) {
   l->expect[l->expect_len++] = id;
 }
 
+static void io_note_line(int index);
+
 /* BACK-INVALIDATION: snoops of one home tag to a line that is not its request's line */
 static void finish_victim(int index, int htag) {
   line_t *l = &lines[index];
@@ -652,6 +659,7 @@ static void finish_victim(int index, int htag) {
   for (i = 0, p = 0; i < snoops_len; i++)
     if (!(snoops[i].index == index && snoops[i].htag == htag)) snoops[p++] = snoops[i];
   snoops_len = p;
+  io_note_line(index);
 }
 
 /* SERIALIZATION OF ONE REQUEST, at the first message that answers it */
@@ -710,6 +718,338 @@ static int looks_like_victim(const line_t *l, const int *seen) {
   return !compare_snoops(&pr, seen, why);
 }
 
+/* I/O LINE REQUESTS
+   The line requests of the I/O bridges are not seen at any port, so the testbench names each one
+   when its burst is accepted and again when the burst is answered. Their snoops carry the home
+   tag of a tracker that no answer ever names, so a snoop is tied to an I/O request by its line and
+   kind, and the request is placed in its line's order once its snoops are in. */
+#define MAX_IO_REQS 1024
+enum { IO_WRITE_FULL = 6, IO_WRITE_PARTIAL = 7 };
+
+typedef struct {
+  int valid;
+  int ioport, index, op;
+  long long order;
+  int htag;             /* tracker of its snoops, or -1 before the first */
+  int placed;
+  int open;             /* placed, and a late snoop of an entering or leaving port may follow */
+  int done;             /* the burst was answered, the request is judged at the next entry change */
+  int nosnoop;          /* the line's entry allowed a lookup without snoops while it was out */
+  unsigned optional;
+  int seen[MAX_PORTS];
+  snoop_t snoop[MAX_PORTS];
+  int snoops_held;
+} io_req_t;
+
+static io_req_t io_reqs[MAX_IO_REQS];
+static long long io_order, count_io_placed;
+
+/* Snoops and filter write of an I/O line request, from the flow tables */
+static void io_predict(int op, const line_t *l, prediction_t *pr) {
+  unsigned sure = domain_sure() | l->late_exit, maybe = domain_maybe();
+  int miss_lost = l->state == ST_I && set_lost(l->line);
+  unsigned targets = miss_lost ? sure | maybe : l->state == ST_I ? 0 : l->presence & (sure | maybe);
+  int owned = miss_lost || l->state == ST_UC || l->state == ST_UD;
+  int canon = -1;
+  clear_snoops(pr);
+  pr->answer = ANS_DATA;
+  pr->grant = ST_I;
+  pr->state = l->state;
+  pr->presence = l->presence;
+  pr->lost_race = 0;
+  switch (op) {
+    case OP_READ_ONCE: canon = owned ? SNP_CLEAN : -1; break;
+    case IO_WRITE_FULL: canon = SNP_INVALID; break;
+    case IO_WRITE_PARTIAL: canon = owned ? SNP_UNIQUE : SNP_INVALID; break;
+    default: break;
+  }
+  if (canon >= 0) add_snoops(pr, targets, canon);
+  pr->optional = targets & (maybe | l->evict_pending);
+  if (op != OP_READ_ONCE) {
+    pr->state = ST_I;
+    pr->presence = 0;
+  }
+}
+
+static int io_expects_snoops(const io_req_t *k) {
+  prediction_t pr;
+  int p;
+  io_predict(k->op, &lines[k->index], &pr);
+  for (p = 0; p < num_cports; p++)
+    if (pr.canon[p] >= 0 && !((pr.optional >> p) & 1)) return 1;
+  return 0;
+}
+
+/* A caching request of the line has not had its answer yet, so a snoop may be its own */
+static int caching_pending(int index) {
+  int p, t;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++)
+      if (reqs[p][t].valid && !reqs[p][t].serialized && reqs[p][t].index == index &&
+          reqs[p][t].op != OP_EVICT)
+        return 1;
+  return 0;
+}
+
+static void io_note_line(int index);
+
+/* Places request k in its line's order with the snoops tied to it */
+static void io_place(io_req_t *k) {
+  line_t *l = &lines[k->index];
+  prediction_t pr;
+  char why[512], pres[64];
+  io_predict(k->op, l, &pr);
+  count_io_placed++;
+  if (compare_snoops(&pr, k->seen, why)) {
+    describe_presence(l->presence, pres);
+    report("I/O port %d %s line 0x%llx htag 0x%x, entry %s {%s}:%s", k->ioport, op_name[k->op],
+           (unsigned long long)l->line, k->htag, state_name[l->state], pres, why);
+  }
+  if (verbose) {
+    describe_presence(pr.presence, pres);
+    printf("model %lld: I/O port %d %s line 0x%llx htag 0x%x -> entry %s {%s}\n", now, k->ioport,
+           op_name[k->op], (unsigned long long)l->line, k->htag, state_name[pr.state], pres);
+  }
+  if (k->op != OP_READ_ONCE) {
+    l->state = ST_I;
+    l->presence = 0;
+    l->evict_pending = 0;
+    l->late_exit = 0;
+  }
+  k->placed = 1;
+  k->open = pr.optional != 0;
+  k->optional = pr.optional;
+  if (k->htag >= 0) {
+    htag_line[k->htag] = k->index;
+    htag_epoch[k->htag]++;
+  }
+  io_note_line(k->index);
+}
+
+static void io_release(io_req_t *k) { memset(k, 0, sizeof(*k)); }
+
+/* An unbound request whose burst was answered passes once the entry allowed no snoops */
+static void io_note_line(int index) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid || k->index != index || k->htag >= 0 || k->placed) continue;
+    if (!io_expects_snoops(k)) k->nosnoop = 1;
+    if (k->done && k->nosnoop) io_release(k);
+  }
+}
+
+static io_req_t *io_bound(int htag) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++)
+    if (io_reqs[i].valid && io_reqs[i].htag == htag && (!io_reqs[i].placed || io_reqs[i].open))
+      return &io_reqs[i];
+  return NULL;
+}
+
+/* Closes the binding of a tracker that has moved on to another request */
+static void io_tracker_moves(io_req_t *k) {
+  if (!k->placed) io_place(k);
+  k->open = 0;
+  if (k->done) io_release(k);
+}
+
+static void io_add_snoop(io_req_t *k, const snoop_t *s) {
+  k->seen[s->port] = s->native;
+  k->snoop[k->snoops_held++] = *s;
+}
+
+static int io_all_in(const io_req_t *k) {
+  prediction_t pr;
+  int p;
+  io_predict(k->op, &lines[k->index], &pr);
+  for (p = 0; p < num_cports; p++)
+    if (pr.canon[p] >= 0 && !((pr.optional >> p) & 1) && k->seen[p] < 0) return 0;
+  return 1;
+}
+
+/* A snoop answer: 1 when it belongs to an I/O line request */
+static int io_take_snoop(const snoop_t *s) {
+  io_req_t *k = io_bound(s->htag), *pick = NULL;
+  prediction_t pr;
+  int i;
+  if (k && k->index == s->index && k->seen[s->port] < 0) {
+    if (k->placed && !((k->optional >> s->port) & 1)) {
+      io_tracker_moves(k);
+    } else {
+      io_add_snoop(k, s);
+      if (!k->placed && io_all_in(k) && !caching_pending(k->index)) io_place(k);
+      return 1;
+    }
+  } else if (k) {
+    io_tracker_moves(k);
+  }
+
+  /* the oldest request of the line that would send this snoop */
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *c = &io_reqs[i];
+    if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
+    io_predict(c->op, &lines[c->index], &pr);
+    if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
+    if (!pick || c->order < pick->order) pick = c;
+  }
+  if (!pick) return 0;
+  pick->htag = s->htag;
+  io_add_snoop(pick, s);
+  if (io_all_in(pick) && !caching_pending(pick->index)) io_place(pick);
+  return 1;
+}
+
+static void io_unbind(io_req_t *k) {
+  int i;
+  for (i = 0; i < k->snoops_held; i++) {
+    if (snoops_len == snoops_cap) {
+      snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
+      snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
+    }
+    snoops[snoops_len++] = k->snoop[i];
+  }
+  k->htag = -1;
+  k->snoops_held = 0;
+  for (i = 0; i < MAX_PORTS; i++) k->seen[i] = -1;
+}
+
+/* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
+   of it on the line or on the tracker are placed first */
+static void io_before_victims(int htag, int index) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid || k->htag < 0 || (k->placed && !k->open)) continue;
+    if (k->htag == htag && k->index != index) io_tracker_moves(k);
+    else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
+  }
+}
+
+/* The snoops that a caching request and an I/O request of one line and tracker share: the I/O
+   request went first if both then match, and otherwise they are the caching request's own */
+static void io_before_own(int port, req_t *q, int htag, int answer, int native_state) {
+  io_req_t *k = io_bound(htag);
+  line_t *l = &lines[q->index];
+  prediction_t pr, chosen;
+  char why[512];
+  int seen[MAX_PORTS], p, i, first_ok, ok = 0, state = l->state;
+  unsigned presence = l->presence, evicts_first;
+  if (!k || k->index != q->index) return;
+  if (k->placed) {
+    k->open = 0;
+    if (k->done) io_release(k);
+    return;
+  }
+  io_predict(k->op, l, &pr);
+  first_ok = !compare_snoops(&pr, k->seen, why);
+  if (first_ok) {
+    for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+    for (i = 0; i < snoops_len; i++)
+      if (snoops[i].htag == htag && snoops[i].index == q->index && seen[snoops[i].port] < 0)
+        seen[snoops[i].port] = snoops[i].native;
+    l->state = pr.state;
+    l->presence = pr.presence;
+    ok = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
+    l->state = state;
+    l->presence = presence;
+  }
+  if (ok) {
+    io_place(k);
+    k->open = 0;
+    if (k->done) io_release(k);
+  } else {
+    io_unbind(k);
+    io_note_line(k->index);
+  }
+}
+
+/* EVENTS FROM THE I/O MASTER MODELS */
+int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
+  int i, p;
+  now = cycle;
+  for (i = 0; i < MAX_IO_REQS; i++)
+    if (!io_reqs[i].valid) break;
+  if (i == MAX_IO_REQS) {
+    report("more than %d I/O line requests outstanding", MAX_IO_REQS);
+    return -1;
+  }
+  io_reqs[i].valid = 1;
+  io_reqs[i].ioport = ioport;
+  io_reqs[i].op = op;
+  io_reqs[i].index = index;
+  io_reqs[i].order = io_order++;
+  io_reqs[i].htag = -1;
+  for (p = 0; p < MAX_PORTS; p++) io_reqs[i].seen[p] = -1;
+  io_reqs[i].nosnoop = !io_expects_snoops(&io_reqs[i]);
+  return i;
+}
+
+/* The burst of the request was answered, so its snoops are all in */
+int ihn_model_io_done(int handle, long long cycle) {
+  io_req_t *k;
+  int before = errors;
+  now = cycle;
+  if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
+  k = &io_reqs[handle];
+  if (k->placed) {
+    if (!k->open) io_release(k);
+    else k->done = 1;
+  } else if (k->htag >= 0) {
+    io_place(k);
+    if (!k->open) io_release(k);
+    else k->done = 1;
+  } else {
+    k->done = 1;
+    io_note_line(k->index);
+  }
+  return errors - before;
+}
+
+/* Quiet point: every I/O request is placed, and one that saw no snoops must have needed none */
+static void io_settle(int victims_finished) {
+  int i;
+  char pres[64];
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    line_t *l;
+    if (!k->valid) continue;
+    l = &lines[k->index];
+    if (!victims_finished) {
+      if (k->htag >= 0 && !k->placed) io_place(k);
+      continue;
+    }
+    if (!k->done) continue;
+    if (k->placed || k->nosnoop || !io_expects_snoops(k)) {
+      io_release(k);
+      continue;
+    }
+    describe_presence(l->presence, pres);
+    report("I/O port %d %s line 0x%llx, entry %s {%s}: no snoop seen where the entry needs them",
+           k->ioport, op_name[k->op], (unsigned long long)l->line, state_name[l->state], pres);
+    io_release(k);
+  }
+}
+
+static void io_reset(void) {
+  memset(io_reqs, 0, sizeof(io_reqs));
+}
+
+/* A port that leaves after answering the snoop of an I/O request not yet placed keeps its bit
+   until the request is placed, as for the snoops of caching requests */
+static void io_domain_change(int port, int state) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid) continue;
+    if (state == COH_OUT && !k->placed && k->seen[port] >= 0 && lines[k->index].state != ST_I) {
+      lines[k->index].presence |= 1u << port;
+      lines[k->index].late_exit |= 1u << port;
+    }
+    io_note_line(k->index);
+  }
+}
+
 static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
                      int data_ok) {
   req_t *q = &reqs[port][txn];
@@ -728,6 +1068,8 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
       report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
              port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
 
+    io_before_victims(htag, q->index);
+
     /* Snoops of this tracker answered before its previous grant belong to earlier requests:
        they are back-invalidations, and so is any snoop of this line by another tracker */
     for (;;) {
@@ -744,6 +1086,8 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
     for (i = 0; i < snoops_len; i++)
       if (snoops[i].htag == htag && snoops[i].line_after < 0 && snoops[i].index != q->index)
         snoops[i].line_after = q->index;
+
+    io_before_own(port, q, htag, answer, native_state);
 
     /* own snoops: the first of this tracker at each port; a later one is left for the next
        request of the tracker, which a home that frees trackers early may already have sent */
@@ -824,6 +1168,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
   l->state = chosen.state;
   l->presence = chosen.presence;
   sweep_late_exit(l);
+  io_note_line(q->index);
   q->lost_race = chosen.lost_race;
   if (verbose) {
     describe_presence(l->presence, pres);
@@ -954,6 +1299,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->epoch = htag_epoch[htag & 0xFF];
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
+  if (io_take_snoop(s)) snoops_len--;
   return errors - before;
 }
 
@@ -1153,6 +1499,7 @@ static int order_check(line_t *l, int final_valid, unsigned final_id) {
 int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
+  io_settle(0);
   while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag);
   for (i = 0; i < num_lines; i++)
     for (p = 0; p < num_cports; p++)
@@ -1167,6 +1514,7 @@ int ihn_model_settle(long long cycle) {
              lines[i].expect[0]);
     lines[i].expect_len = 0;
   }
+  io_settle(1);
   for (p = 0; p < num_cports; p++)
     for (t = 0; t < NUM_TXN; t++)
       if (reqs[p][t].valid)
@@ -1195,6 +1543,7 @@ int ihn_model_home_reset(long long cycle) {
   }
   snoops_len = 0;
   lost_len = 0;
+  io_reset();
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
@@ -1223,6 +1572,7 @@ int ihn_model_finish(void) {
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
   fflush(stdout);
+  printf("model: %lld I/O line requests placed by their snoops\n", count_io_placed);
   ihn_io_figures();
   return errors;
 }

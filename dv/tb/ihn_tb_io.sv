@@ -34,6 +34,7 @@ module ihn_tb_io
     int          part_index[$];  // pool index of each line request
     longint unsigned part_mask[$];  // bytes of the line that the request writes or reads
     int          beat_part[$];
+    int          part_handle[$];  // line request in the reference model, or -1
     io_w_t       beats[$];
     data_t       rdata[$];
     axi_resp_e   rresp[$];
@@ -215,6 +216,32 @@ module ihn_tb_io
     return ax;
   endfunction
 
+  // LINE REQUESTS IN THE REFERENCE MODEL
+  // A read line request is READ_ONCE. A write line request is WRITE_FULL when the burst writes
+  // every byte of the line, and an exclusive write makes none.
+  function automatic void open_requests(io_txn t);
+    foreach (t.part_index[p]) begin
+      int op;
+      op = -1;
+      if (!t.illegal && t.part_index[p] >= 0) begin
+        if (!t.burst.write) op = int'(OP_READ_ONCE);
+        else if (!t.burst.lock && t.part_mask[p] == '1) op = int'(OP_WRITE_FULL);
+        else if (!t.burst.lock && t.part_mask[p] != '0) op = int'(OP_WRITE_PARTIAL);
+      end
+      t.part_handle.push_back(op < 0 ? -1 :
+                              ihn_model_io_req(IOPORT, op, t.part_index[p], longint'(cycle)));
+    end
+  endfunction
+
+  function automatic void close_requests(io_txn t);
+    foreach (t.part_handle[p]) begin
+      if (t.part_handle[p] >= 0) begin
+        check_model(ihn_model_io_done(t.part_handle[p], longint'(cycle)),
+                    $sformatf("I/O port %0d %s, line request %0d", IOPORT, describe(t), p));
+      end
+    end
+  endfunction
+
   // CHECKS OF A FINISHED READ
   function automatic void finish_read(io_txn t);
     if (t.illegal) return;
@@ -353,6 +380,7 @@ module ihn_tb_io
         io_txn t;
         t = ar_queue.pop_front();
         reads_open.push_back(t);
+        open_requests(t);
         io_counted_req[IOPORT]++;
         last_activity = longint'(cycle);
         io_hn_ar_valid <= 1'b0;
@@ -365,6 +393,7 @@ module ihn_tb_io
         t = aw_queue.pop_front();
         t.aw_done = 1'b1;
         writes_open.push_back(t);
+        open_requests(t);
         io_counted_req[IOPORT]++;
         last_activity = longint'(cycle);
         io_hn_aw_valid <= 1'b0;
@@ -426,6 +455,7 @@ module ihn_tb_io
             io_outstanding[IOPORT]--;
             stat_io_reads[IOPORT]++;
             if (t.illegal) stat_io_illegal[IOPORT]++;
+            close_requests(t);
             finish_read(t);
           end
         end
@@ -451,6 +481,7 @@ module ihn_tb_io
             rule($sformatf("%s: BRESP %0d, expected %0d", describe(t), hn_io_b.resp, expected));
           end
           writes_open.delete(found);
+          close_requests(t);
           writes_live--;
           io_outstanding[IOPORT]--;
           stat_io_writes[IOPORT]++;

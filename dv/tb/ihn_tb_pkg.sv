@@ -271,6 +271,7 @@ package ihn_tb_pkg;
   directed_t   directed [NUM_CPORTS][$];
   bit          hold_requests [NUM_CPORTS] = '{default: 1'b0};
   int unsigned snoop_hold [NUM_CPORTS] = '{default: 0};
+  int unsigned rsp_hold [NUM_CPORTS] = '{default: 0};  // cycles added to each response's delay
   bit          expect_err [NUM_CPORTS] = '{default: 1'b0};
 
   // Memory contents behind every slice, and lines whose accesses get SLVERR
@@ -590,6 +591,17 @@ package ihn_tb_pkg;
     input  int unsigned     id,
     input  int              beat,
     output bit [DATA_W-1:0] data
+  );
+  // Line requests of the bridges, placed in their lines' order by their snoops
+  import "DPI-C" function int ihn_model_io_req(
+    input int     ioport,
+    input int     op,
+    input int     index,
+    input longint cycle
+  );
+  import "DPI-C" function int ihn_model_io_done(
+    input int     handle,
+    input longint cycle
   );
 
   localparam int unsigned IO_AGENT_WRITE = 'h10;  // plus the I/O port
