@@ -502,6 +502,18 @@ tb_top_memerr_write.seeds := 1
 tb_top_memerr_write.known := yes
 
 # DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
+TESTS += tb_top_f1
+tb_top_f1.build := large
+tb_top_f1.top := tb_top_f1
+tb_top_f1.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1.seeds := 1 2
+
+TESTS += tb_top_f1_small
+tb_top_f1_small.build := small
+tb_top_f1_small.top := tb_top_f1
+tb_top_f1_small.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1_small.seeds := 1
+
 TESTS += tb_top_f2
 tb_top_f2.build := large
 tb_top_f2.top := tb_top_f2

@@ -916,7 +916,10 @@ module ihn_tb_cluster
       if (hn_cl_rsp_valid === 1'b1) begin
         if (rx_granted[CH_RSP] == 0) fail($sformatf("port %0d: response sent without a credit", PORT));
         else rx_granted[CH_RSP]--;
-        rsp_buf.push_back('{msg: hn_cl_rsp, ready: longint'(cycle) + $urandom_range(cfg_rx_delay_max)});
+        rsp_buf.push_back('{
+            msg: hn_cl_rsp,
+            ready: longint'(cycle) + $urandom_range(cfg_rx_delay_max) + rsp_hold[PORT]
+        });
         last_activity = longint'(cycle);
       end
       if (hn_cl_dat_valid === 1'b1) begin
