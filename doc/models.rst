@@ -207,7 +207,7 @@ interlock, so no younger request of the set is in the CAM while an older one
 is in s1 to s4. The directed tests run at the top level, where the cluster
 and memory models set the timing, so each one walks its critical request
 across the cycles in which the race can happen and counts the rounds that
-met it. F1 is planned and not written, because it needs the I/O write.
+met it.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +227,11 @@ met it. F1 is planned and not written, because it needs the I/O write.
        writes it to memory.
      - Once the write data has been sent, the port answers snoops to the line
        as I (cluster rule 4). Port 0 then gets the I/O data from memory.
-       Planned: it needs an I/O WRITE_FULL and a lost set.
+       ``tb_top_f1`` (both builds): port 2's COMP is held in its receive
+       buffer for 0 to 440 cycles over 12 rounds, while a full-line I/O
+       write, an uncorrectable error in another way of the set and port 0's
+       read run. The test fails if no round had the read snoop port 2
+       before its COMP.
    * - F2
      - Reads A to line X and B to line Y fill both ways and run. Read C to
        line Z finds both ways locked in s1. B finishes in the cycle C spends

@@ -33,9 +33,20 @@ and the final memory check). The harness holds these components:
   a request at the first answer to its requester (data, dataless grant,
   go-ahead or completion). The snoops that carry that request's home tag are
   its own, and snoops of a home tag to another line are back-invalidations,
-  checked against that line's entry. From the flow tables of the specification
-  it predicts the answer, the grant state through the grant map, the snoop of
-  every target through the snoop map and the new entry. Where the order is
+  checked against that line's entry. The line requests of the I/O bridges
+  are seen at no port, so the I/O master models name each one to the model
+  when its burst is accepted (READ_ONCE, or WRITE_FULL or WRITE_PARTIAL by
+  its byte mask) and again when the burst is answered. A snoop whose home tag
+  no I/O request holds, to a line with an I/O request that is not yet placed,
+  belongs to the oldest such request whose flow row sends that snoop kind to
+  that port. The request is placed in the line's order when the snoops of its
+  row are in, and the snoops are checked against that row. Snoops that a
+  caching request of the same line and home tag could also own are its own
+  when its row matches them. An I/O request that got no snoop passes at its
+  answer if the line's entry needed none at some time while it was
+  outstanding. From the flow tables of the specification it predicts the
+  answer, the grant state through the grant map, the snoop of every target
+  through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
   Victim choice and arbitration are not predicted. The model does not see
@@ -454,10 +465,13 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with I/O traffic beside it
-       (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
+       64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
        off
+   * - ``tb_top_random_io(_small)``
+     - ``tb_top_random`` with random traffic on every I/O port beside the
+       clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
+       at the end
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
@@ -499,6 +513,13 @@ the large build only.
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
        data, the line left in E. Known issue
+   * - ``tb_top_f1(_small)``
+     - the model counterexample F1 (see the protocol models): a MEI owner's
+       write-back has sent its data while its COMP is held back longer each
+       round, a full-line I/O write of the line finds no entry, an
+       uncorrectable error loses the set, and a lost-set read of the line by
+       another port must get the I/O value. The test fails if no round had
+       the read snoop the owner before its COMP
    * - ``tb_top_f2``, ``tb_top_f3``, ``tb_top_f4(_small)``
      - the model counterexamples F2 to F5 at the top level (see the protocol
        models): a read that finds its set locked while its reads finish, a
@@ -537,7 +558,7 @@ the large build only.
    * - ``tb_top_io_smoke(_small)``
      - single reads and writes of each burst kind and size on every I/O port,
        then random I/O traffic alone, counter, error-record and final memory
-       checks. Known issue
+       checks
    * - ``tb_top_io_selftest``
      - ``tb_top_io_smoke`` against the behavioural slave, with illegal and
        exclusive bursts added
@@ -546,12 +567,14 @@ the large build only.
        an I/O read and a cluster read, unaligned and wrapping bursts over line
        and slice boundaries, crossed write bursts from both I/O ports (large
        build), same-ID reads of one line beside writes while class 0 is
-       retried (``QOS_RESERVE`` holds half the trackers for class 3). Known
-       issue
+       retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
+       clusters add class-0 traffic, because one bridge's 64 line reads
+       spread over four slices stay below class 0's share). The I/O port
+       must count retries in ``CNT_RETRY``
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
-       answered OKAY and an exclusive write not performed. Known issue
+       answered OKAY and an exclusive write not performed
    * - ``tb_top_io_reset(_small)``
      - two resets of the home with I/O and caching traffic in flight, each
        followed by an I/O read and write presented from the first cycle after
@@ -577,9 +600,6 @@ These tests are planned and have no implementation yet.
   flight, EXERR for a port whose clean evictions reach the filter and no
   error for a silent port, a link lost in the domain. They are tested today
   in ``unit_sf``, ``unit_arb_hazard`` and ``unit_regs``.
-* The directed test of the model counterexample F1 (a write-back whose data
-  was sent, an I/O write and a lost set), which needs the I/O write at the top
-  level.
 * Atomics, write unique and the maintenance requests at the top level, with
   the model predicting their data. They are tested in the slice bench only.
 * The exit sweep and exit errors at the top level: presence cleared on exit,
@@ -773,15 +793,13 @@ Failing tests and missed targets:
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
-* The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
-  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
-  refuse WRITE_FULL and WRITE_PARTIAL with ERR, so every I/O write is answered
-  SLVERR and not performed, and the model finds no write order for the lines
-  that I/O masters wrote. The register block does not yet read
-  ``io_regs_status``, so the AXI protocol errors and ``CNT_REQ`` of the I/O
-  ports are missing. The model also takes the SNP_CLEAN of an I/O READ_ONCE
-  to an owned line for a back-invalidation. I/O reads return the expected
-  data and responses in these runs.
+* ``tb_top_random_io`` fails on the large build with reference model errors
+  where the snoops of I/O line requests and of caching requests to one line
+  meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
+  one home tag taken for a back-invalidation). The model ties such snoops to
+  I/O requests by line and kind (see the weaknesses), and its rules for the
+  case where a caching request of the line waits for its answer are not yet
+  complete. No RTL fault has been found in these runs.
 
 Features not built yet:
 
@@ -820,14 +838,10 @@ Weaknesses:
 * The I/O bridge needs a free data slot and write entry for every write beat,
   not only for the beat that closes a line.
 
-* The directed tests of the model counterexamples F1 to F5 in
-  ``doc/models.rst`` are planned and not written. The message model runs a
-  single tracker, so it has no concurrent transactions at the home.
-* The directed test of the model counterexample F1 is planned and not
-  written. The tests of F2 to F5 set their timing through the cluster and
-  memory models, so they walk the race window and count the rounds that met
-  it rather than force one cycle. The message model runs a single tracker,
-  so it has no concurrent transactions at the home.
+* The tests of the model counterexamples F1 to F5 set their timing through
+  the cluster, I/O and memory models, so they walk the race window and count
+  the rounds that met it rather than force one cycle. The message model runs
+  a single tracker, so it has no concurrent transactions at the home.
 * The crossbar keeps one request queue per port, so a request waiting for a
   busy slice holds back that port's requests to other slices.
 * The crossbar queues two requests per port and slice. A third request for a
@@ -921,3 +935,14 @@ Weaknesses:
   against a home that sweeps.
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.
+* The reference model ties a snoop to an I/O line request by its line, port
+  and snoop kind, because no port shows which home tag serves an I/O request.
+  A back-invalidation of a line with an I/O write outstanding can therefore be
+  taken for the write's own snoop, and the set check of back-invalidations is
+  skipped for it. Both leave the entry invalid.
+* An I/O line request that got no snoop passes if the line's entry needed
+  none at some time between the acceptance of its burst and its answer, so a
+  missing snoop is found only when the entry needed snoops all that time. A
+  request whose snoops a caching request of the same line and home tag took
+  passes without snoops of its own. The byte-level order check still judges
+  the data of both.

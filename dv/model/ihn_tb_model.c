@@ -722,7 +722,9 @@ static int looks_like_victim(const line_t *l, const int *seen) {
    The line requests of the I/O bridges are not seen at any port, so the testbench names each one
    when its burst is accepted and again when the burst is answered. Their snoops carry the home
    tag of a tracker that no answer ever names, so a snoop is tied to an I/O request by its line and
-   kind, and the request is placed in its line's order once its snoops are in. */
+   kind, and the request is placed in its line's order once its snoops are in. Placing one
+   leaves the home tag's line and count of requests alone: an I/O request takes no victim, and
+   it is often placed after the next request of its tracker has had snoops answered. */
 #define MAX_IO_REQS 1024
 enum { IO_WRITE_FULL = 6, IO_WRITE_PARTIAL = 7 };
 
@@ -735,6 +737,7 @@ typedef struct {
   int open;             /* placed, and a late snoop of an entering or leaving port may follow */
   int done;             /* the burst was answered, the request is judged at the next entry change */
   int nosnoop;          /* the line's entry allowed a lookup without snoops while it was out */
+  int went_first;       /* its snoops also fit a caching request that took them, after it */
   unsigned optional;
   int seen[MAX_PORTS];
   snoop_t snoop[MAX_PORTS];
@@ -742,6 +745,8 @@ typedef struct {
 } io_req_t;
 
 static io_req_t io_reqs[MAX_IO_REQS];
+static int io_after_answer; /* a caching request of the line has had its answer */
+static int io_claim_off;    /* the list holds a caching request's own snoops of the line */
 static long long io_order, count_io_placed;
 
 /* Snoops and filter write of an I/O line request, from the flow tables */
@@ -794,10 +799,13 @@ static int caching_pending(int index) {
 static void io_note_line(int index);
 
 /* Places request k in its line's order with the snoops tied to it */
+static void io_claim_held(io_req_t *k);
+
 static void io_place(io_req_t *k) {
   line_t *l = &lines[k->index];
   prediction_t pr;
   char why[512], pres[64];
+  if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
   io_predict(k->op, l, &pr);
   count_io_placed++;
   if (compare_snoops(&pr, k->seen, why)) {
@@ -819,10 +827,6 @@ static void io_place(io_req_t *k) {
   k->placed = 1;
   k->open = pr.optional != 0;
   k->optional = pr.optional;
-  if (k->htag >= 0) {
-    htag_line[k->htag] = k->index;
-    htag_epoch[k->htag]++;
-  }
   io_note_line(k->index);
 }
 
@@ -835,7 +839,7 @@ static void io_note_line(int index) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->index != index || k->htag >= 0 || k->placed) continue;
     if (!io_expects_snoops(k)) k->nosnoop = 1;
-    if (k->done && k->nosnoop) io_release(k);
+    if (k->done && (k->nosnoop || k->went_first)) io_release(k);
   }
 }
 
@@ -873,6 +877,10 @@ static int io_take_snoop(const snoop_t *s) {
   io_req_t *k = io_bound(s->htag), *pick = NULL;
   prediction_t pr;
   int i;
+
+  /* while a caching request of the line waits for its answer the snoop may be its own, so it
+     is judged at that answer */
+  if (!io_after_answer && caching_pending(s->index)) return 0;
   if (k && k->index == s->index && k->seen[s->port] < 0) {
     if (k->placed && !((k->optional >> s->port) & 1)) {
       io_tracker_moves(k);
@@ -914,10 +922,59 @@ static void io_unbind(io_req_t *k) {
   for (i = 0; i < MAX_PORTS; i++) k->seen[i] = -1;
 }
 
+/* Snoops of a bound request's home tag and line that waited in the list for a caching answer */
+static void io_claim_held(io_req_t *k) {
+  int i, p;
+  for (i = 0, p = 0; i < snoops_len; i++) {
+    if (snoops[i].htag == k->htag && snoops[i].index == k->index && k->seen[snoops[i].port] < 0) {
+      io_add_snoop(k, &snoops[i]);
+      continue;
+    }
+    snoops[p++] = snoops[i];
+  }
+  snoops_len = p;
+}
+
+static void snoop_append(const snoop_t *s) {
+  if (snoops_len == snoops_cap) {
+    snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
+    snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
+  }
+  snoops[snoops_len++] = *s;
+}
+
+/* Snoops that waited for a caching answer and are not the own snoops of that request (tracker
+   htag, line index): those of the line from other trackers, those of the tracker to other
+   lines, and those of the tracker and line that an answer of the same port follows. They are
+   taken out of the list first, because placing a request pulls its own snoops from it. */
+static void io_take_held(int htag, int index) {
+  snoop_t *held;
+  int i, p, n = 0;
+  held = (snoop_t *)malloc(sizeof(snoop_t) * (size_t)(snoops_len + 1));
+  for (i = 0, p = 0; i < snoops_len; i++) {
+    int later = 0, j;
+    if (snoops[i].htag == htag && snoops[i].index == index)
+      for (j = i + 1; j < snoops_len; j++)
+        if (snoops[j].htag == htag && snoops[j].index == index && snoops[j].port == snoops[i].port)
+          later = 1;
+    if (snoops[i].htag >= 0 && ((snoops[i].index == index) != (snoops[i].htag == htag) || later))
+      held[n++] = snoops[i];
+    else
+      snoops[p++] = snoops[i];
+  }
+  snoops_len = p;
+  io_after_answer = 1;
+  for (i = 0; i < n; i++)
+    if (!io_take_snoop(&held[i])) snoop_append(&held[i]);
+  io_after_answer = 0;
+  free(held);
+}
+
 /* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
    of it on the line or on the tracker are placed first */
 static void io_before_victims(int htag, int index) {
   int i;
+  io_take_held(htag, index);
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->htag < 0 || (k->placed && !k->open)) continue;
@@ -926,14 +983,17 @@ static void io_before_victims(int htag, int index) {
   }
 }
 
-/* The snoops that a caching request and an I/O request of one line and tracker share: the I/O
-   request went first if both then match, and otherwise they are the caching request's own */
+/* The snoops that a caching request and an I/O request of one line and tracker share belong to
+   the caching request when its row matches them. The I/O request then stays open for snoops of
+   its own, and passes at its answer without them, because it may have gone first. Only when the
+   caching request's row needs the I/O request placed ahead of it is the I/O request placed. */
 static void io_before_own(int port, req_t *q, int htag, int answer, int native_state) {
   io_req_t *k = io_bound(htag);
   line_t *l = &lines[q->index];
   prediction_t pr, chosen;
   char why[512];
-  int seen[MAX_PORTS], p, i, first_ok, ok = 0, state = l->state;
+  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own;
+  int state = l->state;
   unsigned presence = l->presence, evicts_first;
   if (!k || k->index != q->index) return;
   if (k->placed) {
@@ -941,27 +1001,31 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
     if (k->done) io_release(k);
     return;
   }
+  for (p = 0; p < MAX_PORTS; p++) seen_own[p] = -1;
+  for (i = 0; i < snoops_len; i++)
+    if (snoops[i].htag == htag && snoops[i].index == q->index && seen_own[snoops[i].port] < 0)
+      seen_own[snoops[i].port] = snoops[i].native;
+  for (p = 0; p < MAX_PORTS; p++) seen_all[p] = seen_own[p] >= 0 ? seen_own[p] : k->seen[p];
+  ok_own = match_request(port, q, l, seen_all, answer, native_state, &chosen, &evicts_first);
   io_predict(k->op, l, &pr);
-  first_ok = !compare_snoops(&pr, k->seen, why);
-  if (first_ok) {
-    for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
-    for (i = 0; i < snoops_len; i++)
-      if (snoops[i].htag == htag && snoops[i].index == q->index && seen[snoops[i].port] < 0)
-        seen[snoops[i].port] = snoops[i].native;
+  if (!compare_snoops(&pr, k->seen, why)) {
     l->state = pr.state;
     l->presence = pr.presence;
-    ok = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
+    ok_first = match_request(port, q, l, seen_own, answer, native_state, &chosen, &evicts_first);
     l->state = state;
     l->presence = presence;
   }
-  if (ok) {
+  if (ok_first && !ok_own) {
+    io_claim_off = 1;
     io_place(k);
+    io_claim_off = 0;
     k->open = 0;
     if (k->done) io_release(k);
-  } else {
-    io_unbind(k);
-    io_note_line(k->index);
+    return;
   }
+  io_unbind(k);
+  if (ok_first) k->went_first = 1;
+  io_note_line(k->index);
 }
 
 /* EVENTS FROM THE I/O MASTER MODELS */
@@ -1010,6 +1074,9 @@ int ihn_model_io_done(int handle, long long cycle) {
 static void io_settle(int victims_finished) {
   int i;
   char pres[64];
+  if (!victims_finished)
+    for (i = 0; i < MAX_IO_REQS; i++)
+      if (io_reqs[i].valid && !io_reqs[i].placed) io_take_held(-1, io_reqs[i].index);
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     line_t *l;
@@ -1020,7 +1087,7 @@ static void io_settle(int victims_finished) {
       continue;
     }
     if (!k->done) continue;
-    if (k->placed || k->nosnoop || !io_expects_snoops(k)) {
+    if (k->placed || k->nosnoop || k->went_first || !io_expects_snoops(k)) {
       io_release(k);
       continue;
     }
@@ -1269,18 +1336,14 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
 
 int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int data, int dirty,
                     int keep, unsigned id, long long cycle) {
-  snoop_t *s;
+  snoop_t arrived, *s;
   int before = errors;
   now = cycle;
   count_snoops++;
   if (coh[port] == COH_OUT)
     report("port %d snooped (native %d, line 0x%llx) while outside the domain", port, native_op,
            (unsigned long long)lines[index].line);
-  if (snoops_len == snoops_cap) {
-    snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
-    snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
-  }
-  s = &snoops[snoops_len++];
+  s = &arrived;
   if (verbose)
     printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d\n",
            cycle, port, native_op, (unsigned long long)lines[index].line, htag, had, data);
@@ -1299,7 +1362,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->epoch = htag_epoch[htag & 0xFF];
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
-  if (io_take_snoop(s)) snoops_len--;
+  if (!io_take_snoop(s)) snoop_append(s);
   return errors - before;
 }
 

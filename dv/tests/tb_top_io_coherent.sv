@@ -64,9 +64,17 @@ module tb_top_io_coherent;
     end
 
     // Same-ID reads of one line with retries between them: the top class holds back half the
-    // trackers, and long class-0 reads of the other lines fill the rest
+    // trackers, and long class-0 reads of the other lines fill the rest. A bridge holds at most
+    // 64 line reads, which the large build spreads at 16 per slice, below the 32 trackers left
+    // to class 0, so class-0 traffic of the clusters joins them.
     u_tb.apb_write(16'h0020, {1'b0, 7'(NUM_TRK / 2), 24'h0}, slverr);
     if (slverr) fail("QOS_RESERVE write refused");
+    cfg_qos_percent = '{100, 0, 0, 0};
+    cfg_issue_percent = 50;
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      cfg_max_outstanding[p] = 16;
+      cfg_traffic[p] = 1'b1;
+    end
     for (int round = 0; round < 4; round++) begin
       for (int page = 0; page < 2; page++) begin
         io_push(NUM_IOPORTS - 1, 1'b0, 8 + page, {pool_line[64 * page], 6'h00}, 127, 5, IO_INCR);
@@ -77,6 +85,7 @@ module tb_top_io_coherent;
       end
     end
     u_tb.wait_io_idle(60000);
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b0;
     u_tb.apb_read(16'(16'h1000 + 16'h100 * (NUM_CPORTS + NUM_IOPORTS - 1) + 16'h84), retries, slverr);
     $display("tb_top_io_coherent: %0d retries at the last I/O port", retries);
     if (retries == 0) fail("no I/O line request was retried");
