@@ -570,7 +570,7 @@ the large build only.
        retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
        clusters add class-0 traffic, because one bridge's 64 line reads
        spread over four slices stay below class 0's share). The I/O port
-       must count retries in ``CNT_RETRY``
+       must count retries in ``CNT_RETRY``. Known issue
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
@@ -793,6 +793,14 @@ Failing tests and missed targets:
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
+* ``tb_top_io_coherent`` fails for the same reason as ``tb_top_random_io``
+  below, since its retry phase runs class-0 cluster traffic beside the I/O
+  reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
+  next caching request of the same home tag and line). The small build
+  passed before that traffic was added and has not been run since.
+* ``tb_top_io_reset`` and ``_small`` are still listed as known issues
+  because they have not been run against the I/O bridge and the present
+  reference model.
 * ``tb_top_random_io`` fails on the large build with reference model errors
   where the snoops of I/O line requests and of caching requests to one line
   meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
@@ -800,6 +808,8 @@ Failing tests and missed targets:
   I/O requests by line and kind (see the weaknesses), and its rules for the
   case where a caching request of the line waits for its answer are not yet
   complete. No RTL fault has been found in these runs.
+  ``tb_top_random_io_small`` passed both seeds with an earlier version of
+  these rules and has not been run with the present one.
 
 Features not built yet:
 

@@ -545,14 +545,12 @@ tb_top_io_smoke.build := large
 tb_top_io_smoke.top := tb_top_io_smoke
 tb_top_io_smoke.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
 tb_top_io_smoke.seeds := 1 2
-tb_top_io_smoke.known := yes
 
 TESTS += tb_top_io_smoke_small
 tb_top_io_smoke_small.build := small
 tb_top_io_smoke_small.top := tb_top_io_smoke
 tb_top_io_smoke_small.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
 tb_top_io_smoke_small.seeds := 1
-tb_top_io_smoke_small.known := yes
 
 # The I/O master models and their checks against a behavioural slave on the memory image
 TESTS += tb_top_io_selftest
@@ -581,14 +579,12 @@ tb_top_io_errors.build := large
 tb_top_io_errors.top := tb_top_io_errors
 tb_top_io_errors.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
 tb_top_io_errors.seeds := 1
-tb_top_io_errors.known := yes
 
 TESTS += tb_top_io_errors_small
 tb_top_io_errors_small.build := small
 tb_top_io_errors_small.top := tb_top_io_errors
 tb_top_io_errors_small.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
 tb_top_io_errors_small.seeds := 1
-tb_top_io_errors_small.known := yes
 
 TESTS += tb_top_io_reset
 tb_top_io_reset.build := large
