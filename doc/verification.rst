@@ -33,9 +33,20 @@ and the final memory check). The harness holds these components:
   a request at the first answer to its requester (data, dataless grant,
   go-ahead or completion). The snoops that carry that request's home tag are
   its own, and snoops of a home tag to another line are back-invalidations,
-  checked against that line's entry. From the flow tables of the specification
-  it predicts the answer, the grant state through the grant map, the snoop of
-  every target through the snoop map and the new entry. Where the order is
+  checked against that line's entry. The line requests of the I/O bridges
+  are seen at no port, so the I/O master models name each one to the model
+  when its burst is accepted (READ_ONCE, or WRITE_FULL or WRITE_PARTIAL by
+  its byte mask) and again when the burst is answered. A snoop whose home tag
+  no I/O request holds, to a line with an I/O request that is not yet placed,
+  belongs to the oldest such request whose flow row sends that snoop kind to
+  that port. The request is placed in the line's order when the snoops of its
+  row are in, and the snoops are checked against that row. Snoops that a
+  caching request of the same line and home tag could also own are its own
+  when its row matches them. An I/O request that got no snoop passes at its
+  answer if the line's entry needed none at some time while it was
+  outstanding. From the flow tables of the specification it predicts the
+  answer, the grant state through the grant map, the snoop of every target
+  through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
   A maintenance request ends with COMP, which carries no home tag, so its
@@ -485,8 +496,9 @@ the large build only.
        between phases, both shared-read policies and silent eviction on and
        off
    * - ``tb_top_random_io(_small)``
-     - ``tb_top_random`` with I/O traffic beside the clusters (the define
-       ``IHN_TB_RANDOM_IO``). Known issue
+     - ``tb_top_random`` with random traffic on every I/O port beside the
+       clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
+       at the end. Known issue
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home, with write unique,
        atomics and maintenance requests mixed in (``cfg_noncaching``)
@@ -529,6 +541,13 @@ the large build only.
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
        data, the line left in E
+   * - ``tb_top_f1(_small)``
+     - the model counterexample F1 (see the protocol models): a MEI owner's
+       write-back has sent its data while its COMP is held back longer each
+       round, a full-line I/O write of the line finds no entry, an
+       uncorrectable error loses the set, and a lost-set read of the line by
+       another port must get the I/O value. The test fails if no round had
+       the read snoop the owner before its COMP
    * - ``tb_top_f2``, ``tb_top_f3``, ``tb_top_f4(_small)``
      - the model counterexamples F2 to F5 at the top level (see the protocol
        models): a read that finds its set locked while its reads finish, a
@@ -577,7 +596,7 @@ the large build only.
    * - ``tb_top_io_smoke(_small)``
      - single reads and writes of each burst kind and size on every I/O port,
        then random I/O traffic alone, counter, error-record and final memory
-       checks. Known issue
+       checks
    * - ``tb_top_io_selftest``
      - ``tb_top_io_smoke`` against the behavioural slave, with illegal and
        exclusive bursts added
@@ -586,12 +605,14 @@ the large build only.
        an I/O read and a cluster read, unaligned and wrapping bursts over line
        and slice boundaries, crossed write bursts from both I/O ports (large
        build), same-ID reads of one line beside writes while class 0 is
-       retried (``QOS_RESERVE`` holds half the trackers for class 3). Known
-       issue
+       retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
+       clusters add class-0 traffic, because one bridge's 64 line reads
+       spread over four slices stay below class 0's share). The I/O port
+       must count retries in ``CNT_RETRY``. Known issue
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
-       answered OKAY and an exclusive write not performed. Known issue
+       answered OKAY and an exclusive write not performed
    * - ``tb_top_io_reset(_small)``
      - two resets of the home with I/O and caching traffic in flight, each
        followed by an I/O read and write presented from the first cycle after
@@ -651,16 +672,13 @@ Planned tests
 
 These tests are planned and have no implementation yet.
 
-* The directed test of the model counterexample F1 (a write-back whose data
-  was sent, an I/O write and a lost set), which needs the I/O write at the top
-  level.
 * Protocol-error injection at the top level, every kind and its outcome. The
   kinds are tested today in ``unit_cport``, ``unit_regs`` and
   ``slice_flows``.
 * Table remapping at the top level, with request, grant and snoop maps other
   than the reset ones. Only the policy bits are changed today.
-* Upgrade races with a back-invalidation and with a MEI read, and with an I/O
-  write once the bridge exists.
+* Upgrade races with a back-invalidation, with a MEI read and with an I/O
+  write.
 
 Cover points
 ------------
@@ -872,10 +890,6 @@ Failing tests and missed targets:
   a COMP before the old line. The specification sends GO only once the old
   line has left the home, but gives no order between RSP and DAT at the port,
   so the cluster model must learn to wait for both.
-* The 575 MHz target has not been measured, because no synthesis, timing or
-  place-and-route run has been made.
-  %. Two attempts were made (credit aging, whole-line grants in the crossbar
-  and an earlier first-beat read, 74.9 % to 76.7 %), and the miss stands.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -925,15 +939,23 @@ Failing tests and missed targets:
   from ``apb_hn_paddr`` into the register block. Only place and route can
   tell which of these remain.
 
-* The I/O tests ``tb_top_io_smoke``, ``tb_top_io_coherent``,
-  ``tb_top_io_errors`` and ``tb_top_io_reset`` (both builds) fail. The slices
-  refuse WRITE_FULL and WRITE_PARTIAL with ERR, so every I/O write is answered
-  SLVERR and not performed, and the model finds no write order for the lines
-  that I/O masters wrote. The register block does not yet read
-  ``io_regs_status``, so the AXI protocol errors and ``CNT_REQ`` of the I/O
-  ports are missing. The model also takes the SNP_CLEAN of an I/O READ_ONCE
-  to an owned line for a back-invalidation. I/O reads return the expected
-  data and responses in these runs.
+* ``tb_top_io_coherent`` fails for the same reason as ``tb_top_random_io``
+  below, since its retry phase runs class-0 cluster traffic beside the I/O
+  reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
+  next caching request of the same home tag and line). The small build
+  passed before that traffic was added and has not been run since.
+* ``tb_top_io_reset`` and ``_small`` are still listed as known issues
+  because they have not been run against the I/O bridge and the present
+  reference model.
+* ``tb_top_random_io`` fails on the large build with reference model errors
+  where the snoops of I/O line requests and of caching requests to one line
+  meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
+  one home tag taken for a back-invalidation). The model ties such snoops to
+  I/O requests by line and kind (see the weaknesses), and its rules for the
+  case where a caching request of the line waits for its answer are not yet
+  complete. No RTL fault has been found in these runs.
+  ``tb_top_random_io_small`` passed both seeds with an earlier version of
+  these rules and has not been run with the present one.
 
 Features not built yet:
 
@@ -951,10 +973,9 @@ Weaknesses:
 * The I/O bridge needs a free data slot and write entry for every write beat,
   not only for the beat that closes a line.
 
-* The directed test of the model counterexample F1 is planned and not
-  written. The tests of F2 to F5 set their timing through the cluster and
-  memory models, so they walk the race window and count the rounds that met
-  it rather than force one cycle.
+* The tests of the model counterexamples F1 to F5 set their timing through
+  the cluster, I/O and memory models, so they walk the race window and count
+  the rounds that met it rather than force one cycle.
 * The message model runs two trackers, but a request to a pending line waits
   at its port rather than in a tracker, so a sleeping request that holds a
   tracker is checked only in the pipeline model.
@@ -1076,7 +1097,19 @@ Weaknesses:
   the lost port in the domain without a snoop at the port, because the home
   answers such a snoop itself, and it does not check that a back-invalidation
   whose home tag was last used before a forced drop lies in its request's
-  set, because the request may have been dropped with the link. The time
+  set, because the request may have been dropped with the link. This also
+  holds for a check that waits for the tracker's next answer. The time
   from the drop to the mask is not checked.
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.
+* The reference model ties a snoop to an I/O line request by its line, port
+  and snoop kind, because no port shows which home tag serves an I/O request.
+  A back-invalidation of a line with an I/O write outstanding can therefore be
+  taken for the write's own snoop, and the set check of back-invalidations is
+  skipped for it. Both leave the entry invalid.
+* An I/O line request that got no snoop passes if the line's entry needed
+  none at some time between the acceptance of its burst and its answer, so a
+  missing snoop is found only when the entry needed snoops all that time. A
+  request whose snoops a caching request of the same line and home tag took
+  passes without snoops of its own. The byte-level order check still judges
+  the data of both.

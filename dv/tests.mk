@@ -536,6 +536,18 @@ tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
 tb_top_memerr_write.seeds := 1
 
 # DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
+TESTS += tb_top_f1
+tb_top_f1.build := large
+tb_top_f1.top := tb_top_f1
+tb_top_f1.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1.seeds := 1 2
+
+TESTS += tb_top_f1_small
+tb_top_f1_small.build := small
+tb_top_f1_small.top := tb_top_f1
+tb_top_f1_small.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1_small.seeds := 1
+
 TESTS += tb_top_f2
 tb_top_f2.build := large
 tb_top_f2.top := tb_top_f2
@@ -567,14 +579,12 @@ tb_top_io_smoke.build := large
 tb_top_io_smoke.top := tb_top_io_smoke
 tb_top_io_smoke.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
 tb_top_io_smoke.seeds := 1 2
-tb_top_io_smoke.known := yes
 
 TESTS += tb_top_io_smoke_small
 tb_top_io_smoke_small.build := small
 tb_top_io_smoke_small.top := tb_top_io_smoke
 tb_top_io_smoke_small.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
 tb_top_io_smoke_small.seeds := 1
-tb_top_io_smoke_small.known := yes
 
 # The I/O master models and their checks against a behavioural slave on the memory image
 TESTS += tb_top_io_selftest
@@ -603,14 +613,12 @@ tb_top_io_errors.build := large
 tb_top_io_errors.top := tb_top_io_errors
 tb_top_io_errors.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
 tb_top_io_errors.seeds := 1
-tb_top_io_errors.known := yes
 
 TESTS += tb_top_io_errors_small
 tb_top_io_errors_small.build := small
 tb_top_io_errors_small.top := tb_top_io_errors
 tb_top_io_errors_small.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
 tb_top_io_errors_small.seeds := 1
-tb_top_io_errors_small.known := yes
 
 TESTS += tb_top_io_reset
 tb_top_io_reset.build := large

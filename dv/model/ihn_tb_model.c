@@ -173,6 +173,7 @@ static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+static void io_reset(void);
 
 /* I/O ACCESSES, kept byte by byte in their own file */
 extern void ihn_io_hook_init(int pool_size);
@@ -315,6 +316,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   snoops_len = 0;
   deferred_len = 0;
   lost_len = 0;
+  io_reset();
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
@@ -419,6 +421,8 @@ int ihn_model_reg_expect(int port, int offset, unsigned *value) {
   }
 }
 
+static void io_domain_change(int port, int state);
+
 void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
@@ -435,6 +439,7 @@ void ihn_model_coh(int port, int state, long long cycle) {
         lines[snoops[i].index].late_exit |= 1u << port;
       }
   }
+  io_domain_change(port, state);
 }
 
 /* A transaction of the line is placed: ports that left after its snoops are swept from it */
@@ -649,6 +654,8 @@ static void expect_memory(line_t *l, unsigned id) {
   l->expect[l->expect_len++] = id;
 }
 
+static void io_note_line(int index);
+
 /* BACK-INVALIDATION: snoops of one home tag to a line that is not its request's line */
 
 /* A deferred victim of the tracker against the line of its next request, or none */
@@ -745,6 +752,7 @@ static void finish_victim(int index, int htag, int set_check) {
   for (i = 0, p = 0; i < snoops_len; i++)
     if (snoops[i].taken || snoops[i].index != index || snoops[i].htag != htag) snoops[p++] = snoops[i];
   snoops_len = p;
+  io_note_line(index);
 }
 
 /* NON-CACHING WRITES, ATOMICS AND MAINTENANCE */
@@ -1370,6 +1378,409 @@ static void claim_group(int index, int htag, int set_check) {
 static int serialize_core(int port, int txn, int htag, int answer, int native_state,
                           unsigned data_id, int data_ok, int placing, int token);
 
+/* I/O LINE REQUESTS
+   The line requests of the I/O bridges are not seen at any port, so the testbench names each one
+   when its burst is accepted and again when the burst is answered. Their snoops carry the home
+   tag of a tracker that no answer ever names, so a snoop is tied to an I/O request by its line and
+   kind, and the request is placed in its line's order once its snoops are in. Placing one
+   leaves the home tag's line and count of requests alone: an I/O request takes no victim, and
+   it is often placed after the next request of its tracker has had snoops answered. */
+#define MAX_IO_REQS 1024
+enum { IO_WRITE_FULL = 6, IO_WRITE_PARTIAL = 7 };
+
+typedef struct {
+  int valid;
+  int ioport, index, op;
+  long long order;
+  int htag;             /* tracker of its snoops, or -1 before the first */
+  int placed;
+  int open;             /* placed, and a late snoop of an entering or leaving port may follow */
+  int done;             /* the burst was answered, the request is judged at the next entry change */
+  int nosnoop;          /* the line's entry allowed a lookup without snoops while it was out */
+  int went_first;       /* its snoops also fit a caching request that took them, after it */
+  unsigned optional;
+  int seen[MAX_PORTS];
+  snoop_t snoop[MAX_PORTS];
+  int snoops_held;
+} io_req_t;
+
+static io_req_t io_reqs[MAX_IO_REQS];
+static int io_after_answer; /* a caching request of the line has had its answer */
+static int io_claim_off;    /* the list holds a caching request's own snoops of the line */
+static long long io_order, count_io_placed;
+
+/* Snoops and filter write of an I/O line request, from the flow tables */
+static void io_predict(int op, const line_t *l, prediction_t *pr) {
+  unsigned sure = domain_sure() | l->late_exit, maybe = domain_maybe();
+  int miss_lost = l->state == ST_I && set_lost(l->line);
+  unsigned targets = miss_lost ? sure | maybe : l->state == ST_I ? 0 : l->presence & (sure | maybe);
+  int owned = miss_lost || l->state == ST_UC || l->state == ST_UD;
+  int canon = -1;
+  clear_snoops(pr);
+  pr->answer = ANS_DATA;
+  pr->grant = ST_I;
+  pr->state = l->state;
+  pr->presence = l->presence;
+  pr->lost_race = 0;
+  switch (op) {
+    case OP_READ_ONCE: canon = owned ? SNP_CLEAN : -1; break;
+    case IO_WRITE_FULL: canon = SNP_INVALID; break;
+    case IO_WRITE_PARTIAL: canon = owned ? SNP_UNIQUE : SNP_INVALID; break;
+    default: break;
+  }
+  if (canon >= 0) add_snoops(pr, targets, canon);
+  pr->optional = targets & (maybe | l->evict_pending);
+  if (op != OP_READ_ONCE) {
+    pr->state = ST_I;
+    pr->presence = 0;
+  }
+}
+
+static int io_expects_snoops(const io_req_t *k) {
+  prediction_t pr;
+  int p;
+  io_predict(k->op, &lines[k->index], &pr);
+  for (p = 0; p < num_cports; p++)
+    if (pr.canon[p] >= 0 && !((pr.optional >> p) & 1)) return 1;
+  return 0;
+}
+
+/* A caching request of the line has not had its answer yet, so a snoop may be its own */
+static int caching_pending(int index) {
+  int p, t;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++)
+      if (reqs[p][t].valid && !reqs[p][t].serialized && reqs[p][t].index == index &&
+          reqs[p][t].op != OP_EVICT)
+        return 1;
+  return 0;
+}
+
+static void io_note_line(int index);
+
+/* Places request k in its line's order with the snoops tied to it */
+static void io_claim_held(io_req_t *k);
+
+static void io_place(io_req_t *k) {
+  line_t *l = &lines[k->index];
+  prediction_t pr;
+  char why[512], pres[64];
+  if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
+  io_predict(k->op, l, &pr);
+  count_io_placed++;
+  if (compare_snoops(&pr, k->seen, why)) {
+    describe_presence(l->presence, pres);
+    report("I/O port %d %s line 0x%llx htag 0x%x, entry %s {%s}:%s", k->ioport, op_name[k->op],
+           (unsigned long long)l->line, k->htag, state_name[l->state], pres, why);
+  }
+  if (verbose) {
+    describe_presence(pr.presence, pres);
+    printf("model %lld: I/O port %d %s line 0x%llx htag 0x%x -> entry %s {%s}\n", now, k->ioport,
+           op_name[k->op], (unsigned long long)l->line, k->htag, state_name[pr.state], pres);
+  }
+  if (k->op != OP_READ_ONCE) {
+    l->state = ST_I;
+    l->presence = 0;
+    l->evict_pending = 0;
+    l->late_exit = 0;
+  }
+  k->placed = 1;
+  k->open = pr.optional != 0;
+  k->optional = pr.optional;
+  io_note_line(k->index);
+}
+
+static void io_release(io_req_t *k) { memset(k, 0, sizeof(*k)); }
+
+/* An unbound request whose burst was answered passes once the entry allowed no snoops */
+static void io_note_line(int index) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid || k->index != index || k->htag >= 0 || k->placed) continue;
+    if (!io_expects_snoops(k)) k->nosnoop = 1;
+    if (k->done && (k->nosnoop || k->went_first)) io_release(k);
+  }
+}
+
+static io_req_t *io_bound(int htag) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++)
+    if (io_reqs[i].valid && io_reqs[i].htag == htag && (!io_reqs[i].placed || io_reqs[i].open))
+      return &io_reqs[i];
+  return NULL;
+}
+
+/* Closes the binding of a tracker that has moved on to another request */
+static void io_tracker_moves(io_req_t *k) {
+  if (!k->placed) io_place(k);
+  k->open = 0;
+  if (k->done) io_release(k);
+}
+
+static void io_add_snoop(io_req_t *k, const snoop_t *s) {
+  k->seen[s->port] = s->native;
+  k->snoop[k->snoops_held++] = *s;
+}
+
+static int io_all_in(const io_req_t *k) {
+  prediction_t pr;
+  int p;
+  io_predict(k->op, &lines[k->index], &pr);
+  for (p = 0; p < num_cports; p++)
+    if (pr.canon[p] >= 0 && !((pr.optional >> p) & 1) && k->seen[p] < 0) return 0;
+  return 1;
+}
+
+/* A snoop answer: 1 when it belongs to an I/O line request */
+static int io_take_snoop(const snoop_t *s) {
+  io_req_t *k = io_bound(s->htag), *pick = NULL;
+  prediction_t pr;
+  int i;
+
+  /* while a caching request of the line waits for its answer the snoop may be its own, so it
+     is judged at that answer */
+  if (!io_after_answer && caching_pending(s->index)) return 0;
+  if (k && k->index == s->index && k->seen[s->port] < 0) {
+    if (k->placed && !((k->optional >> s->port) & 1)) {
+      io_tracker_moves(k);
+    } else {
+      io_add_snoop(k, s);
+      if (!k->placed && io_all_in(k) && !caching_pending(k->index)) io_place(k);
+      return 1;
+    }
+  } else if (k) {
+    io_tracker_moves(k);
+  }
+
+  /* the oldest request of the line that would send this snoop */
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *c = &io_reqs[i];
+    if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
+    io_predict(c->op, &lines[c->index], &pr);
+    if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
+    if (!pick || c->order < pick->order) pick = c;
+  }
+  if (!pick) return 0;
+  pick->htag = s->htag;
+  io_add_snoop(pick, s);
+  if (io_all_in(pick) && !caching_pending(pick->index)) io_place(pick);
+  return 1;
+}
+
+static void io_unbind(io_req_t *k) {
+  int i;
+  for (i = 0; i < k->snoops_held; i++) {
+    if (snoops_len == snoops_cap) {
+      snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
+      snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
+    }
+    snoops[snoops_len++] = k->snoop[i];
+  }
+  k->htag = -1;
+  k->snoops_held = 0;
+  for (i = 0; i < MAX_PORTS; i++) k->seen[i] = -1;
+}
+
+/* Snoops of a bound request's home tag and line that waited in the list for a caching answer */
+static void io_claim_held(io_req_t *k) {
+  int i, p;
+  for (i = 0, p = 0; i < snoops_len; i++) {
+    if (!snoops[i].taken && snoops[i].htag == k->htag && snoops[i].index == k->index &&
+        k->seen[snoops[i].port] < 0) {
+      io_add_snoop(k, &snoops[i]);
+      continue;
+    }
+    snoops[p++] = snoops[i];
+  }
+  snoops_len = p;
+}
+
+static void snoop_append(const snoop_t *s) {
+  if (snoops_len == snoops_cap) {
+    snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
+    snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
+  }
+  snoops[snoops_len++] = *s;
+}
+
+/* Snoops that waited for a caching answer and are not the own snoops of that request (tracker
+   htag, line index): those of the line from other trackers, those of the tracker to other
+   lines, and those of the tracker and line that an answer of the same port follows. They are
+   taken out of the list first, because placing a request pulls its own snoops from it. */
+static void io_take_held(int htag, int index) {
+  snoop_t *held;
+  int i, p, n = 0;
+  held = (snoop_t *)malloc(sizeof(snoop_t) * (size_t)(snoops_len + 1));
+  for (i = 0, p = 0; i < snoops_len; i++) {
+    int later = 0, j;
+    if (snoops[i].htag == htag && snoops[i].index == index)
+      for (j = i + 1; j < snoops_len; j++)
+        if (!snoops[j].taken && snoops[j].htag == htag && snoops[j].index == index &&
+            snoops[j].port == snoops[i].port)
+          later = 1;
+    if (!snoops[i].taken && snoops[i].htag >= 0 &&
+        ((snoops[i].index == index) != (snoops[i].htag == htag) || later))
+      held[n++] = snoops[i];
+    else
+      snoops[p++] = snoops[i];
+  }
+  snoops_len = p;
+  io_after_answer = 1;
+  for (i = 0; i < n; i++)
+    if (!io_take_snoop(&held[i])) snoop_append(&held[i]);
+  io_after_answer = 0;
+  free(held);
+}
+
+/* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
+   of it on the line or on the tracker are placed first */
+static void io_before_victims(int htag, int index) {
+  int i;
+  io_take_held(htag, index);
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid || k->htag < 0 || (k->placed && !k->open)) continue;
+    if (k->htag == htag && k->index != index) io_tracker_moves(k);
+    else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
+  }
+}
+
+/* The snoops that a caching request and an I/O request of one line and tracker share belong to
+   the caching request when its row matches them. The I/O request then stays open for snoops of
+   its own, and passes at its answer without them, because it may have gone first. Only when the
+   caching request's row needs the I/O request placed ahead of it is the I/O request placed. */
+static void io_before_own(int port, req_t *q, int htag, int answer, int native_state) {
+  io_req_t *k = io_bound(htag);
+  line_t *l = &lines[q->index];
+  prediction_t pr, chosen;
+  char why[512];
+  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own;
+  int state = l->state;
+  unsigned presence = l->presence, evicts_first;
+  if (!k || k->index != q->index) return;
+  if (k->placed) {
+    k->open = 0;
+    if (k->done) io_release(k);
+    return;
+  }
+  for (p = 0; p < MAX_PORTS; p++) seen_own[p] = -1;
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == q->index &&
+        seen_own[snoops[i].port] < 0)
+      seen_own[snoops[i].port] = snoops[i].native;
+  for (p = 0; p < MAX_PORTS; p++) seen_all[p] = seen_own[p] >= 0 ? seen_own[p] : k->seen[p];
+  ok_own = match_request(port, q, l, seen_all, answer, native_state, &chosen, &evicts_first);
+  io_predict(k->op, l, &pr);
+  if (!compare_snoops(&pr, k->seen, why)) {
+    l->state = pr.state;
+    l->presence = pr.presence;
+    ok_first = match_request(port, q, l, seen_own, answer, native_state, &chosen, &evicts_first);
+    l->state = state;
+    l->presence = presence;
+  }
+  if (ok_first && !ok_own) {
+    io_claim_off = 1;
+    io_place(k);
+    io_claim_off = 0;
+    k->open = 0;
+    if (k->done) io_release(k);
+    return;
+  }
+  io_unbind(k);
+  if (ok_first) k->went_first = 1;
+  io_note_line(k->index);
+}
+
+/* EVENTS FROM THE I/O MASTER MODELS */
+int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
+  int i, p;
+  now = cycle;
+  for (i = 0; i < MAX_IO_REQS; i++)
+    if (!io_reqs[i].valid) break;
+  if (i == MAX_IO_REQS) {
+    report("more than %d I/O line requests outstanding", MAX_IO_REQS);
+    return -1;
+  }
+  io_reqs[i].valid = 1;
+  io_reqs[i].ioport = ioport;
+  io_reqs[i].op = op;
+  io_reqs[i].index = index;
+  io_reqs[i].order = io_order++;
+  io_reqs[i].htag = -1;
+  for (p = 0; p < MAX_PORTS; p++) io_reqs[i].seen[p] = -1;
+  io_reqs[i].nosnoop = !io_expects_snoops(&io_reqs[i]);
+  return i;
+}
+
+/* The burst of the request was answered, so its snoops are all in */
+int ihn_model_io_done(int handle, long long cycle) {
+  io_req_t *k;
+  int before = errors;
+  now = cycle;
+  if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
+  k = &io_reqs[handle];
+  if (k->placed) {
+    if (!k->open) io_release(k);
+    else k->done = 1;
+  } else if (k->htag >= 0) {
+    io_place(k);
+    if (!k->open) io_release(k);
+    else k->done = 1;
+  } else {
+    k->done = 1;
+    io_note_line(k->index);
+  }
+  return errors - before;
+}
+
+/* Quiet point: every I/O request is placed, and one that saw no snoops must have needed none */
+static void io_settle(int victims_finished) {
+  int i;
+  char pres[64];
+  if (!victims_finished)
+    for (i = 0; i < MAX_IO_REQS; i++)
+      if (io_reqs[i].valid && !io_reqs[i].placed) io_take_held(-1, io_reqs[i].index);
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    line_t *l;
+    if (!k->valid) continue;
+    l = &lines[k->index];
+    if (!victims_finished) {
+      if (k->htag >= 0 && !k->placed) io_place(k);
+      continue;
+    }
+    if (!k->done) continue;
+    if (k->placed || k->nosnoop || k->went_first || !io_expects_snoops(k)) {
+      io_release(k);
+      continue;
+    }
+    describe_presence(l->presence, pres);
+    report("I/O port %d %s line 0x%llx, entry %s {%s}: no snoop seen where the entry needs them",
+           k->ioport, op_name[k->op], (unsigned long long)l->line, state_name[l->state], pres);
+    io_release(k);
+  }
+}
+
+static void io_reset(void) {
+  memset(io_reqs, 0, sizeof(io_reqs));
+}
+
+/* A port that leaves after answering the snoop of an I/O request not yet placed keeps its bit
+   until the request is placed, as for the snoops of caching requests */
+static void io_domain_change(int port, int state) {
+  int i;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *k = &io_reqs[i];
+    if (!k->valid) continue;
+    if (state == COH_OUT && !k->placed && k->seen[port] >= 0 && lines[k->index].state != ST_I) {
+      lines[k->index].presence |= 1u << port;
+      lines[k->index].late_exit |= 1u << port;
+    }
+    io_note_line(k->index);
+  }
+}
+
 static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
                      int data_ok) {
   return serialize_core(port, txn, htag, answer, native_state, data_id, data_ok, 0, next_token++);
@@ -1493,6 +1904,8 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
            port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
   if (htag >= 0 && !placing) {
+    io_before_victims(htag, q->index);
+
     /* Snoops of this tracker answered before its previous grant belong to earlier requests,
        and so does any snoop of this line by another tracker: each is a maintenance request
        not yet placed, or else a back-invalidation */
@@ -1512,6 +1925,8 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
       if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
           snoops[i].index != q->index)
         snoops[i].line_after = q->index;
+
+    io_before_own(port, q, htag, answer, native_state);
   }
 
   /* own snoops: the first of this tracker at each port; a later one is left for the next
@@ -1586,6 +2001,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
   l->state = chosen.state;
   l->presence = chosen.presence;
   sweep_late_exit(l);
+  io_note_line(q->index);
   q->lost_race = chosen.lost_race;
   noncaching_serialized(port, txn, q, l, answer, data_id, data_ok);
   if (verbose) {
@@ -1701,18 +2117,14 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
 
 int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int data, int dirty,
                     int keep, unsigned id, long long cycle) {
-  snoop_t *s;
+  snoop_t arrived, *s;
   int before = errors;
   now = cycle;
   count_snoops++;
   if (coh[port] == COH_OUT)
     report("port %d snooped (native %d, line 0x%llx) while outside the domain", port, native_op,
            (unsigned long long)lines[index].line);
-  if (snoops_len == snoops_cap) {
-    snoops_cap = snoops_cap ? 2 * snoops_cap : 64;
-    snoops = (snoop_t *)realloc(snoops, sizeof(snoop_t) * snoops_cap);
-  }
-  s = &snoops[snoops_len++];
+  s = &arrived;
   if (verbose)
     printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d "
            "dirty %d value %u\n",
@@ -1734,6 +2146,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->drops = htag_drops[htag & 0xFF];
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
+  if (!io_take_snoop(s)) snoop_append(s);
   return errors - before;
 }
 
@@ -1948,6 +2361,7 @@ static int order_check(line_t *l, int final_valid, unsigned final_id) {
 int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
+  io_settle(0);
   while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag, 1);
   while (deferred_len) check_deferred(deferred_htag[0], -1);
   for (i = 0; i < num_lines; i++)
@@ -1964,6 +2378,7 @@ int ihn_model_settle(long long cycle) {
     lines[i].expect_len = 0;
     lines[i].merged_len = 0;
   }
+  io_settle(1);
   for (p = 0; p < num_cports; p++)
     for (t = 0; t < NUM_TXN; t++)
       if (reqs[p][t].valid)
@@ -1993,6 +2408,7 @@ int ihn_model_home_reset(long long cycle) {
   snoops_len = 0;
   deferred_len = 0;
   lost_len = 0;
+  io_reset();
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
     htag_epoch[i] = 0;
@@ -2023,6 +2439,7 @@ int ihn_model_finish(void) {
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
   fflush(stdout);
+  printf("model: %lld I/O line requests placed by their snoops\n", count_io_placed);
   ihn_io_figures();
   return errors;
 }
