@@ -118,6 +118,7 @@ typedef struct {
   int snoop_dirty;
   unsigned snoop_id;
   int got_data, got_go;
+  int got_comp;            /* an atomic may see its COMP before its old line */
   unsigned amo_before;     /* line value the atomic must return */
   int amo_deferred;        /* on an I/O line, its result waits for the old line */
   unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
@@ -1081,10 +1082,12 @@ static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
         q->got_go = 1;
         if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
       } else {
-        if (!q->got_go || !q->got_data)
-          report("port %d txn %d ATOMIC: completion before its %s", port, txn,
-                 q->got_data ? "go-ahead" : "old line");
-        q->valid = 0;
+        /* COMP and the old line travel on different channels and may come in either order,
+           but COMP follows the write data, which follows GO */
+        if (!q->got_go) report("port %d txn %d ATOMIC: completion before its go-ahead", port, txn);
+        if (q->got_comp) report("port %d txn %d ATOMIC: second completion", port, txn);
+        q->got_comp = 1;
+        if (q->got_data) q->valid = 0;
       }
       return 1;
     case OP_CLEAN_SHARED:
@@ -1106,6 +1109,7 @@ static void noncaching_reset(req_t *q) {
   q->snoop_data = q->snoop_dirty = 0;
   q->snoop_id = 0;
   q->got_data = q->got_go = 0;
+  q->got_comp = 0;
   q->amo_deferred = 0;
 }
 
@@ -1674,8 +1678,9 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   if (id == 0xFFFFFFFFu) report("port %d txn %d: data does not hold a line value", port, txn);
   if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
   else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
+  if (q->op == OP_ATOMIC && q->got_data) report("port %d txn %d ATOMIC: second old line", port, txn);
   if (q->op == OP_ATOMIC) q->got_data = 1;
-  else q->valid = 0;
+  if (q->op != OP_ATOMIC || q->got_comp) q->valid = 0;
   return errors - before;
 }
 

@@ -54,6 +54,7 @@ module ihn_tb_cluster
     bit          answered;
     bit          got_go;
     bit          got_data;
+    bit          got_comp;  // an atomic's COMP, ahead of its old line
     amo_args_t   amo;
     int unsigned write_id;
     longint unsigned write_mask;
@@ -296,6 +297,7 @@ module ihn_tb_cluster
         answered: 1'b0,
         got_go: 1'b0,
         got_data: 1'b0,
+        got_comp: 1'b0,
         amo: '{amo: AMO_SWAP, size: 3, offset: 0, operand: 0},
         write_id: 0,
         write_mask: 0,
@@ -571,6 +573,7 @@ module ihn_tb_cluster
     });
     stat_grants[PORT]++;
     last_grant_cycle[PORT] = longint'(cycle);
+    if (reqs[txn].got_comp) finish_request(txn);
   endfunction
 
   // Write data after GO; bytes without an enable carry noise, which the home must ignore
@@ -626,14 +629,21 @@ module ihn_tb_cluster
       check_model(ihn_model_comp(PORT, txn, ok ? memory_id : 32'hFFFF_FFFF, longint'(cycle)),
                   $sformatf("completion %s", where(txn)));
     end else begin
-      if (!reqs[txn].got_go || (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data)) begin
-        fail($sformatf("completion of a %s before its %s, %s", reqs[txn].kind.name(),
-                       reqs[txn].got_go ? "old line" : "go-ahead", where(txn)));
+      if (!reqs[txn].got_go) begin
+        fail($sformatf("completion of a %s before its go-ahead, %s", reqs[txn].kind.name(),
+                       where(txn)));
       end
       check_model(ihn_model_rsp(PORT, txn, int'(msg.kind), int'(msg.htag), 0, 0, 0,
                                 longint'(cycle)), $sformatf("completion %s", where(txn)));
     end
     last_grant_cycle[PORT] = longint'(cycle);
+
+    // The old line of an atomic travels on DAT, which keeps no order with RSP, so its COMP
+    // may come first. The request then stays open until the old line arrives.
+    if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
+      reqs[txn].got_comp = 1'b1;
+      return;
+    end
     finish_request(txn);
   endfunction
 
@@ -1313,9 +1323,10 @@ module ihn_tb_cluster
   function automatic void dump();
     for (int t = 0; t < NUM_TXN; t++) begin
       if (reqs[t].valid) begin
-        $display("  port %0d txn %0d %s line 0x%0h sent %0d retried %0d go %0d issued %0d last send %0d",
+        $display("  port %0d txn %0d %s line 0x%0h sent %0d retried %0d go %0d data %0d comp %0d issued %0d last send %0d",
                  PORT, t, reqs[t].kind.name(), pool_line[reqs[t].index], reqs[t].sent,
-                 reqs[t].retried, reqs[t].got_go, reqs[t].issue_cycle, reqs[t].last_send);
+                 reqs[t].retried, reqs[t].got_go, reqs[t].got_data, reqs[t].got_comp,
+                 reqs[t].issue_cycle, reqs[t].last_send);
       end
     end
     $display("  port %0d link %s coh %s credits req %0d rsp %0d dat %0d queued req %0d rsp %0d dat %0d snoops %0d",
