@@ -1491,7 +1491,10 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
           break;
         }
       if (victim < 0) break;
-      claim_group(snoops[victim].index, snoops[victim].htag, 1);
+      /* Another tracker's back-invalidation may come ahead of its own request's answer (a
+         write unique to the victim line needs no memory read and can get its GO first), so
+         the set of that tracker's request is checked when it is answered */
+      claim_group(snoops[victim].index, snoops[victim].htag, snoops[victim].htag == htag ? 1 : 2);
     }
     for (i = 0; i < snoops_len; i++)
       if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
