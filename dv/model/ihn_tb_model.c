@@ -162,6 +162,7 @@ static int errors;
 static int verbose;
 static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
+static long long count_atomics, count_atomic_go_first, count_atomic_comp_first;
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 
@@ -1086,6 +1087,7 @@ static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
            but COMP follows the write data, which follows GO */
         if (!q->got_go) report("port %d txn %d ATOMIC: completion before its go-ahead", port, txn);
         if (q->got_comp) report("port %d txn %d ATOMIC: second completion", port, txn);
+        if (!q->got_data) count_atomic_comp_first++;
         q->got_comp = 1;
         if (q->got_data) q->valid = 0;
       }
@@ -1682,7 +1684,11 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
   else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
   if (q->op == OP_ATOMIC && q->got_data) report("port %d txn %d ATOMIC: second old line", port, txn);
-  if (q->op == OP_ATOMIC) q->got_data = 1;
+  if (q->op == OP_ATOMIC) {
+    count_atomics++;
+    if (q->got_go) count_atomic_go_first++;
+    q->got_data = 1;
+  }
   if (q->op != OP_ATOMIC || q->got_comp) q->valid = 0;
   return errors - before;
 }
@@ -2001,6 +2007,8 @@ int ihn_model_finish(void) {
   printf("model: %lld requests serialized, %lld snoops, %lld back-invalidations, %lld memory writes, "
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
+  printf("model: %lld atomics, %lld with GO and %lld with COMP ahead of the old line\n", count_atomics,
+         count_atomic_go_first, count_atomic_comp_first);
   fflush(stdout);
   ihn_io_figures();
   return errors;
