@@ -30,11 +30,7 @@ module tb_top_random;
     cfg_dat_depth = 4;
     cfg_mem_backpressure = 1'b1;
     cfg_mem_ready_percent = 60;
-    // The block's atomic COMP can overtake its old line at the port, which the cluster
-    // model refuses, so only the self-test mixes in the non-caching requests for now
-`ifdef IHN_TB_REFHOME
     cfg_noncaching = 1'b1;
-`endif
     for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;
     $display("tb_top_random: %0d lines in %s", pool_line.size(),
              groups == 0 ? "random sets" : $sformatf("%0d sets", groups));
