@@ -475,13 +475,15 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with I/O traffic beside it
-       (the knob ``cfg_io_with_random``, off against the behavioural home), with exit and re-entry
-       between phases, both shared-read policies and silent eviction on and
-       off
+       64 sets on half the seeds) in four phases, with write unique, atomics
+       and maintenance requests mixed in (``cfg_noncaching``), with exit and
+       re-entry between phases, both shared-read policies and silent eviction
+       on and off
+   * - ``tb_top_random_io(_small)``
+     - ``tb_top_random`` with I/O traffic beside it (the define
+       ``IHN_TB_RANDOM_IO`` sets ``cfg_io_with_random``). Known issue
    * - ``tb_top_selftest(_small)``
-     - ``tb_top_random`` against the behavioural home, with write unique,
-       atomics and maintenance requests mixed in (``cfg_noncaching``)
+     - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
      - reset of the home in mid-traffic with credits held and dirty lines,
        the first request after each reset in the first cycle allowed, then
@@ -619,7 +621,11 @@ merged write over its own copy of the line, and registers each new line image
 under a value id, so that data, memory writes and the write-order check
 treat an atomic as a read of the line's latest value and a write of the
 result, and a write unique as a write. An atomic is serialized at its old
-line or at its GO, whichever the cluster sees first. The write data of an
+line or at its GO, whichever the cluster sees first. Its old line travels on
+DAT and its GO and COMP on RSP, which keep no order between them at the port,
+so the cluster model and the model take the three in any order but COMP
+before GO, and the request stays open until both the old line and COMP have
+arrived. The write data of an
 atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
@@ -786,11 +792,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random`` and ``tb_top_random_small`` fail because the exit sweep is
-  not built. After an exit with silent eviction the presence bits of the
-  exited port stay set, and the re-entered port is snooped for lines it
-  dropped, which the model does not predict. They also meet the self-owned
-  READ_ONCE row, which is not built either.
 * ``tb_top_read_once_owner`` and ``_small`` fail because a READ_ONCE from the
   owner of a line does not snoop the owner. The requester gets memory's stale
   value instead of its own dirty copy (seed 1, cycle 1321, port 0).
@@ -844,13 +845,6 @@ Failing tests and missed targets:
   can keep 448 requests outstanding against 256 trackers, and by the
   architecture's own rule the mean wait alone is about 91 cycles. The
   128-cycle bound then cannot hold.
-* ``tb_top_random`` does not mix in write unique, atomics and maintenance
-  requests yet, although ``tb_top_selftest`` does. With the mix on, seed 1
-  fails at cycle 5530: the COMP of an ATOMIC reaches the port in the cycle of
-  its old line's data, and the cluster model and the reference model refuse
-  a COMP before the old line. The specification sends GO only once the old
-  line has left the home, but gives no order between RSP and DAT at the port,
-  so the cluster model must learn to wait for both.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -1012,3 +1006,8 @@ Weaknesses:
   against a home that sweeps.
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.
+* The GO and COMP of an atomic may reach the port ahead of its old line, so
+  the top-level tests cannot see whether the home sent GO only after the old
+  line had left it. ``slice_review_atomic_go`` checks that order on the slice
+  bench. The reference model prints how many atomics saw GO or COMP first
+  (``tb_top_random`` seed 1: 1,061 and 26 of 1,337).
