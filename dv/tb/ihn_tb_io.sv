@@ -81,6 +81,13 @@ module ihn_tb_io
     endcase
     line = pool_line[$urandom_range(pool_line.size() - 1)];
     b.addr = {line, 6'($urandom())};
+    if (cfg_io_line_bursts) begin
+      b.burst = IO_INCR;
+      b.size = 5;
+      b.len = 1;
+      b.addr = {line, 6'b0};
+      return b;
+    end
     case (b.burst)
       IO_FIXED: b.len = $urandom_range(cfg_io_max_len < 15 ? cfg_io_max_len : 15);
       IO_WRAP: begin
@@ -470,7 +477,10 @@ module ihn_tb_io
                    $urandom_range(99) < cfg_io_issue_percent) begin
         io_burst_t b;
         b = random_burst();
-        if (b.write ? writes_live < cfg_io_max_writes : reads_live < cfg_io_max_reads) start(b);
+        if ((b.write ? writes_live < cfg_io_max_writes : reads_live < cfg_io_max_reads) &&
+            reads_live + writes_live < cfg_io_max_bursts) begin
+          start(b);
+        end
       end
 
       // Drive

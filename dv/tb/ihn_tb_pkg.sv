@@ -736,6 +736,8 @@ package ihn_tb_pkg;
   int unsigned cfg_io_issue_percent = 10;
   int unsigned cfg_io_max_reads = 6;
   int unsigned cfg_io_max_writes = 6;
+  int unsigned cfg_io_max_bursts = 1024;  // reads and writes together
+  bit          cfg_io_line_bursts = 1'b0;  // random bursts of two full beats over one line
   int unsigned cfg_io_ids = 4;
   int unsigned cfg_io_max_len = 15;
   int unsigned cfg_io_write_percent = 50;
