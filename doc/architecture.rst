@@ -528,15 +528,15 @@ are named in the verification plan).
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 117 and 127 cycles on two seeds
-       (``tb_top_saturation``)
+     - highest class 0 cycles, overall 181 to 189 cycles on three seeds,
+       missed (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
 "Accepted at the slice" is the handshake at the slice's request input. The
-saturation test keeps 32 requests outstanding on each of the six caching
-ports (192 in flight), and no I/O port. By Little's
+saturation test keeps 32 line requests outstanding on each of the eight
+ports, the two I/O ports included (256 in flight). By Little's
 law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
 requests outstanding, because the mean wait is the excess over 256 divided by
 about 2.1 tracker releases per cycle.

@@ -496,7 +496,11 @@ the large build only.
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
    * - ``tb_top_saturation``
-     - the tracker-wait target, see below. Known issue
+     - the tracker-wait target at 256 transactions in flight, see below.
+       Known issue
+   * - ``tb_top_saturation_caching``
+     - the same load on the six caching ports alone (192 in flight), with no
+       I/O traffic
    * - ``tb_top_streaming``
      - the streaming target, see below. Known issue
    * - ``tb_top_slow_port(_small)``
@@ -715,16 +719,21 @@ stated.
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - ``tb_top_saturation``: every caching port keeps 32 requests
-       outstanding, random traffic over 4,096 lines, memory latency fixed at
-       100 cycles, no memory backpressure. After 2,000 cycles of warm-up, the
-       wait of each request answered in the next 10,000 cycles is taken from
+       outstanding, and every I/O port 32 random one-line reads and writes
+       (INCR bursts of two full beats, half of the writes partial), all over
+       the same 4,096 lines. Memory latency is fixed at 100 cycles, with no
+       memory or I/O backpressure. After 2,000 cycles of warm-up, the wait of
+       each caching request answered in the next 10,000 cycles is taken from
        its first send at the port to its last re-send, and the maximum is
-       reported per class
-     - highest class met, overall missed. The highest class waits at most
-       0 cycles on seeds 1 and 2. The overall maximum is 101 cycles on seed 1
-       and 135 cycles on seed 2. On seed 3 the highest class waits 0 cycles and the overall maximum is 113 cycles
-     - met. The highest class waits at most 0 cycles on seeds 1 and 2. The
-       overall maximum is 117 cycles on seed 1 and 127 cycles on seed 2
+       reported per class. The test also prints the mean load in flight over
+       the window. The bridge retries its line requests inside the block, so
+       the wait of an I/O request for a tracker is not seen at the AXI port
+       and is not measured
+     - highest class met, overall missed. Seeds 1 to 3: highest class 0
+       cycles, overall 181, 180 and 189 cycles, with 255 requests in flight on
+       average (192 at the caching ports and 64 at the I/O ports). With the
+       caching ports alone (``tb_top_saturation_caching``) both are met: 0
+       cycles, and 112, 118 and 125 cycles
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -805,19 +814,20 @@ Failing tests and missed targets:
   written with it (seed 1, from cycle 2059).
 * ``tb_top_memerr_write`` fails because ``MERR_INFO.WRITE`` is not built. A
   write error reads 0x00000021 where 0x00000025 is expected (seed 1).
-* ``tb_top_saturation`` fails on seed 2 because the tracker-wait target is
-  missed there: a class 0 request waits 135 cycles against 128 (seed 1: 101,
-  seed 3: 113).
-  The highest class waits 0 cycles on both seeds. Part of the wait is spent
+* ``tb_top_saturation`` fails on every seed, because the tracker-wait target
+  is missed at the full load of 256 transactions in flight. A request waits
+  at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
+  highest class waits 0 cycles. The mean wait is about 30 cycles in class 0,
+  11 to 13 in class 1 and 1 or 2 in class 2. Part of the wait is spent
   between the port and the crossbar, behind a request for a busy slice, where
-  no slice can see it and aging starts late. Two changes were tried: credit
-  grants now age, which brought seed 1 from 483 to 101, and a per-slice
-  request queue in the crossbar, which was not kept (mixed tails, four times
-  the queue flops).
-  dropped, which the model does not predict.
-* ``tb_top_saturation`` meets the tracker-wait target with little margin on
-  seed 2 (127 cycles against 128). The per-slice request queues of the
-  crossbar brought it there from 135, and seed 1 from 101 to 117.
+  no slice can see it and aging starts late. The runs also fail on
+  reference-model errors (3,729 to 3,891 a seed), because the model does not
+  yet tie the snoops of I/O line requests to their requests and takes them
+  for back-invalidations.
+* ``tb_top_saturation_caching`` meets the tracker-wait target with little
+  margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
+  these random streams. A build of the test that drew other pools from the
+  same seeds gave 158, 139 and 132 cycles.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
@@ -840,11 +850,6 @@ Failing tests and missed targets:
   beats of the old line are in the slice's outbound queue, not once they have
   left the home. With port 6's outbound data held, GO reaches the port first
   (seed 1, cycle 1056).
-* The saturation target is not measured with the I/O ports saturating. Each
-  bridge can hold 64 read and 64 write line requests, so saturating ports
-  can keep 448 requests outstanding against 256 trackers, and by the
-  architecture's own rule the mean wait alone is about 91 cycles. The
-  128-cycle bound then cannot hold.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -951,6 +956,11 @@ Weaknesses:
 * The saturation test takes a request's wait from its first send at the port
   to its last re-send, so the time a request waits at the slice input before
   it is taken or retried is not counted.
+* The wait of an I/O line request for a tracker is not measured, because the
+  bridge retries line requests inside the block and the AXI port shows only
+  the burst. The saturation target is checked on the caching ports' waits
+  under the full load. The load in flight is counted in the models, from a
+  request's creation to its last response.
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.

@@ -321,6 +321,16 @@ tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
 tb_top_saturation.seeds := 1 2 3
 tb_top_saturation.timeout := 1200
+tb_top_saturation.known := yes
+
+# The same load on the six caching ports alone
+TESTS += tb_top_saturation_caching
+tb_top_saturation_caching.build := large
+tb_top_saturation_caching.top := tb_top_saturation
+tb_top_saturation_caching.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
+tb_top_saturation_caching.defines := IHN_TB_SATURATION_CACHING
+tb_top_saturation_caching.seeds := 1 2 3
+tb_top_saturation_caching.timeout := 1200
 
 TESTS += tb_top_streaming
 tb_top_streaming.build := large
