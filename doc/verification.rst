@@ -109,7 +109,9 @@ and the final memory check). The harness holds these components:
   random delays before every AW, W and AR valid and on RREADY and BREADY. W
   beats go out in AW order and may run ahead of their AW. Optional knobs add
   illegal bursts (``AxSIZE`` above 5, INCR over 4 KiB, bad WRAP, FIXED over 16
-  beats) and exclusive accesses. Tests also queue directed bursts. The master
+  beats) and exclusive accesses. Others limit the reads and writes
+  outstanding together and make every random burst one line of two full
+  beats, as the saturation test does. Tests also queue directed bursts. The master
   shares the home's reset and drops what it has in flight.
 * **I/O data**. Each line request of an I/O write writes its own value, whose
   bytes are a hash of a fresh id, the line and the byte offset. The reference
