@@ -826,6 +826,10 @@ Failing tests and missed targets:
   reference-model errors (3,729 to 3,891 a seed), because the model does not
   yet tie the snoops of I/O line requests to their requests and takes them
   for back-invalidations.
+* ``tb_top_random_io`` fails on reference-model errors, like
+  ``tb_top_saturation``: the model takes the snoops of I/O line requests for
+  back-invalidations (seed 1, from cycle 2954). Its small build and other
+  seeds were not run on this branch.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the
