@@ -126,7 +126,9 @@ and the final memory check). The harness holds these components:
   random delays before every AW, W and AR valid and on RREADY and BREADY. W
   beats go out in AW order and may run ahead of their AW. Optional knobs add
   illegal bursts (``AxSIZE`` above 5, INCR over 4 KiB, bad WRAP, FIXED over 16
-  beats) and exclusive accesses. Tests also queue directed bursts. The master
+  beats) and exclusive accesses. Others limit the reads and writes
+  outstanding together and make every random burst one line of two full
+  beats, as the saturation test does. Tests also queue directed bursts. The master
   shares the home's reset and drops what it has in flight.
 * **I/O data**. Each line request of an I/O write writes its own value, whose
   bytes are a hash of a fresh id, the line and the byte offset. The reference
@@ -492,16 +494,16 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with exit and re-entry
-       between phases, both shared-read policies and silent eviction on and
-       off
+       64 sets on half the seeds) in four phases, with write unique, atomics
+       and maintenance requests mixed in (``cfg_noncaching``), with exit and
+       re-entry between phases, both shared-read policies and silent eviction
+       on and off
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
        at the end. Known issue
    * - ``tb_top_selftest(_small)``
-     - ``tb_top_random`` against the behavioural home, with write unique,
-       atomics and maintenance requests mixed in (``cfg_noncaching``)
+     - ``tb_top_random`` against the behavioural home
    * - ``tb_top_reset(_small)``
      - reset of the home in mid-traffic with credits held and dirty lines,
        the first request after each reset in the first cycle allowed, then
@@ -514,7 +516,11 @@ the large build only.
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
    * - ``tb_top_saturation``
-     - the tracker-wait target, see below
+     - the tracker-wait target at 256 transactions in flight, see below.
+       Known issue
+   * - ``tb_top_saturation_caching``
+     - the same load on the six caching ports alone (192 in flight), with no
+       I/O traffic
    * - ``tb_top_streaming``
      - the streaming target, see below. Known issue
    * - ``tb_top_slow_port(_small)``
@@ -658,7 +664,11 @@ merged write over its own copy of the line, and registers each new line image
 under a value id, so that data, memory writes and the write-order check
 treat an atomic as a read of the line's latest value and a write of the
 result, and a write unique as a write. An atomic is serialized at its old
-line or at its GO, whichever the cluster sees first. The write data of an
+line or at its GO, whichever the cluster sees first. Its old line travels on
+DAT and its GO and COMP on RSP, which keep no order between them at the port,
+so the cluster model and the model take the three in any order but COMP
+before GO, and the request stays open until both the old line and COMP have
+arrived. The write data of an
 atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
@@ -735,14 +745,21 @@ stated.
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - ``tb_top_saturation``: every caching port keeps 32 requests
-       outstanding, random traffic over 4,096 lines, memory latency fixed at
-       100 cycles, no memory backpressure. After 2,000 cycles of warm-up, the
-       wait of each request answered in the next 10,000 cycles is taken from
+       outstanding, and every I/O port 32 random one-line reads and writes
+       (INCR bursts of two full beats, half of the writes partial), all over
+       the same 4,096 lines. Memory latency is fixed at 100 cycles, with no
+       memory or I/O backpressure. After 2,000 cycles of warm-up, the wait of
+       each caching request answered in the next 10,000 cycles is taken from
        its first send at the port to its last re-send, and the maximum is
-       reported per class
-     - met. The highest class waits at most 0 cycles on seeds 1 to 3. The
-       overall maximum is 112 cycles on seed 1, 118 on seed 2 and 125 on
-       seed 3
+       reported per class. The test also prints the mean load in flight over
+       the window. The bridge retries its line requests inside the block, so
+       the wait of an I/O request for a tracker is not seen at the AXI port
+       and is not measured
+     - highest class met, overall missed. Seeds 1 to 3: highest class 0
+       cycles, overall 181, 180 and 189 cycles, with 255 requests in flight on
+       average (192 at the caching ports and 64 at the I/O ports). With the
+       caching ports alone (``tb_top_saturation_caching``) both are met: 0
+       cycles, and 112, 118 and 125 cycles
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -856,6 +873,19 @@ Failing tests and missed targets:
   132) are then never answered and no quiet point comes. This looks like the
   request taken after the new link session starts, listed under weaknesses
   below.
+* ``tb_top_saturation`` fails on every seed, because the tracker-wait target
+  is missed at the full load of 256 transactions in flight. A request waits
+  at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
+  highest class waits 0 cycles. The mean wait is about 30 cycles in class 0,
+  11 to 13 in class 1 and 1 or 2 in class 2. Part of the wait is spent
+  between the port and the crossbar, behind a request for a busy slice, where
+  no slice can see it and aging starts late. Before the reference model tied
+  the snoops of I/O line requests to their requests, these runs also failed
+  on model errors (3,729 to 3,891 a seed). They have not been run since.
+* ``tb_top_saturation_caching`` meets the tracker-wait target with little
+  margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
+  these random streams. A build of the test that drew other pools from the
+  same seeds gave 158, 139 and 132 cycles.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
@@ -878,18 +908,6 @@ Failing tests and missed targets:
   beats of the old line are in the slice's outbound queue, not once they have
   left the home. With port 6's outbound data held, GO reaches the port first
   (seed 1, cycle 1056).
-* The saturation target is not measured with the I/O ports saturating. Each
-  bridge can hold 64 read and 64 write line requests, so saturating ports
-  can keep 448 requests outstanding against 256 trackers, and by the
-  architecture's own rule the mean wait alone is about 91 cycles. The
-  128-cycle bound then cannot hold.
-* ``tb_top_random`` does not mix in write unique, atomics and maintenance
-  requests yet, although ``tb_top_selftest`` does. With the mix on, seed 1
-  fails at cycle 5530: the COMP of an ATOMIC reaches the port in the cycle of
-  its old line's data, and the cluster model and the reference model refuse
-  a COMP before the old line. The specification sends GO only once the old
-  line has left the home, but gives no order between RSP and DAT at the port,
-  so the cluster model must learn to wait for both.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -1024,12 +1042,14 @@ Weaknesses:
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
-* ``tb_top_saturation`` meets the tracker-wait target with little margin, at
-  125 cycles against 128 on seed 3. The per-slice request queues of the
-  crossbar and credit-grant aging brought it there.
 * The saturation test takes a request's wait from its first send at the port
   to its last re-send, so the time a request waits at the slice input before
   it is taken or retried is not counted.
+* The wait of an I/O line request for a tracker is not measured, because the
+  bridge retries line requests inside the block and the AXI port shows only
+  the burst. The saturation target is checked on the caching ports' waits
+  under the full load. The load in flight is counted in the models, from a
+  request's creation to its last response.
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
@@ -1113,3 +1133,8 @@ Weaknesses:
   request whose snoops a caching request of the same line and home tag took
   passes without snoops of its own. The byte-level order check still judges
   the data of both.
+* The GO and COMP of an atomic may reach the port ahead of its old line, so
+  the top-level tests cannot see whether the home sent GO only after the old
+  line had left it. ``slice_review_atomic_go`` checks that order on the slice
+  bench. The reference model prints how many atomics saw GO or COMP first
+  (``tb_top_random`` seed 1: 1,061 and 26 of 1,337).

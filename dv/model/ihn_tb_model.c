@@ -118,6 +118,7 @@ typedef struct {
   int snoop_dirty;
   unsigned snoop_id;
   int got_data, got_go;
+  int got_comp;            /* an atomic may see its COMP before its old line */
   unsigned amo_before;     /* line value the atomic must return */
   int amo_deferred;        /* on an I/O line, its result waits for the old line */
   unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
@@ -171,6 +172,7 @@ static int errors;
 static int verbose;
 static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
+static long long count_atomics, count_atomic_go_first, count_atomic_comp_first;
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 static void io_reset(void);
@@ -1107,10 +1109,13 @@ static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
         q->got_go = 1;
         if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
       } else {
-        if (!q->got_go || !q->got_data)
-          report("port %d txn %d ATOMIC: completion before its %s", port, txn,
-                 q->got_data ? "go-ahead" : "old line");
-        q->valid = 0;
+        /* COMP and the old line travel on different channels and may come in either order,
+           but COMP follows the write data, which follows GO */
+        if (!q->got_go) report("port %d txn %d ATOMIC: completion before its go-ahead", port, txn);
+        if (q->got_comp) report("port %d txn %d ATOMIC: second completion", port, txn);
+        if (!q->got_data) count_atomic_comp_first++;
+        q->got_comp = 1;
+        if (q->got_data) q->valid = 0;
       }
       return 1;
     case OP_CLEAN_SHARED:
@@ -1132,6 +1137,7 @@ static void noncaching_reset(req_t *q) {
   q->snoop_data = q->snoop_dirty = 0;
   q->snoop_id = 0;
   q->got_data = q->got_go = 0;
+  q->got_comp = 0;
   q->amo_deferred = 0;
 }
 
@@ -1919,7 +1925,10 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
           break;
         }
       if (victim < 0) break;
-      claim_group(snoops[victim].index, snoops[victim].htag, 1);
+      /* Another tracker's back-invalidation may come ahead of its own request's answer (a
+         write unique to the victim line needs no memory read and can get its GO first), so
+         the set of that tracker's request is checked when it is answered */
+      claim_group(snoops[victim].index, snoops[victim].htag, snoops[victim].htag == htag ? 1 : 2);
     }
     for (i = 0; i < snoops_len; i++)
       if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
@@ -2110,8 +2119,13 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   if (id == 0xFFFFFFFFu) report("port %d txn %d: data does not hold a line value", port, txn);
   if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
   else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
-  if (q->op == OP_ATOMIC) q->got_data = 1;
-  else q->valid = 0;
+  if (q->op == OP_ATOMIC && q->got_data) report("port %d txn %d ATOMIC: second old line", port, txn);
+  if (q->op == OP_ATOMIC) {
+    count_atomics++;
+    if (q->got_go) count_atomic_go_first++;
+    q->got_data = 1;
+  }
+  if (q->op != OP_ATOMIC || q->got_comp) q->valid = 0;
   return errors - before;
 }
 
@@ -2438,6 +2452,8 @@ int ihn_model_finish(void) {
   printf("model: %lld requests serialized, %lld snoops, %lld back-invalidations, %lld memory writes, "
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
+  printf("model: %lld atomics, %lld with GO and %lld with COMP ahead of the old line\n", count_atomics,
+         count_atomic_go_first, count_atomic_comp_first);
   fflush(stdout);
   printf("model: %lld I/O line requests placed by their snoops\n", count_io_placed);
   ihn_io_figures();
