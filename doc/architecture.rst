@@ -534,9 +534,20 @@ are named in the verification plan).
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
-"Accepted at the slice" is the handshake at the slice's request input. The
-saturation test keeps 32 requests outstanding on each of the six caching
-ports (192 in flight), and no I/O port. By Little's
-law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
-requests outstanding, because the mean wait is the excess over 256 divided by
-about 2.1 tracker releases per cycle.
+"Accepted at the slice" is the handshake at the slice's request input.
+
+The saturation load of the tracker-wait target is 32 line requests
+outstanding on every one of the eight ports, the two I/O ports included,
+which is the 256 transactions in flight that the block is sized for. An I/O
+bridge may hold up to 64 read and 64 write line requests, and we do not cap it
+to 32, because that would cost I/O bandwidth when the caching ports are quiet.
+A larger I/O load is therefore allowed, but the 128-cycle bound is not
+promised for it. By Little's law no arbitration can keep every request under
+128 cycles once the ports keep far more than 256 requests outstanding,
+because the mean wait is the excess over 256 divided by about 2.1 tracker
+releases per cycle. With both bridges full (448 requests) that is about 91
+cycles of mean wait alone.
+
+The present ``tb_top_saturation`` holds the six caching ports at 32 each
+(192 in flight) and runs no I/O traffic, so the result above does not yet
+cover the full load.

@@ -226,13 +226,17 @@ queues. Cases were worked against the specification and the RTL.
        are dropped, but it releases the link on messages expected from the
        port only.
      - high
-     - Not fixed yet. A tracker whose requester's link falls should send none
-       of its remaining responses or data, or the slice should report the
-       port busy while a response is still owed to it. The specification
-       should state which, and count a request waiting for its COMP as work
-       outstanding for the LINK error.
-     - ``slice_review_relink`` fails (a known issue of the verification
-       plan)
+     - Fixed. A slice counts a caching port busy from the allocation of each
+       of its requests until the tracker has sent the port its last response
+       or data and expects nothing more from it, and while a response or beat
+       for the port is still in the slice's outbound queues. The link stays
+       down until no slice counts the port busy, and the port drops what
+       reaches it meanwhile. A loss while the port is busy, a request still
+       waiting for its answer included, is a LINK error. The specification
+       states the rule under the link handshake and in the errors table.
+     - ``slice_review_relink`` (CLEAN_INVALID held on the owner's snoop,
+       WRITE_FULL and atomic with the memory write outstanding) and the
+       checker's busy assertions on every response and send
    * - R3-2
      - An I/O port sends an atomic to a line no cache holds while its
        outbound data channel is stalled. The old line's two beats enter the
@@ -240,11 +244,14 @@ queues. Cases were worked against the specification and the RTL.
        response channel and reaches the port before the old line. The
        specification sends GO only once both beats have left the home.
      - low
-     - Not fixed yet. Either GO waits until the second beat has left the
-       outbound queue, or the specification ties GO to the beats being read
-       from the line buffer and leaves the order at the port free.
-     - ``slice_review_atomic_go`` fails (a known issue of the verification
-       plan)
+     - Fixed in the specification. GO is sent once both beats of the old line
+       have been read from the home's buffer, which is what the home computes
+       in place needs, and GO and the old line may reach the port in either
+       order. An atomic's COMP now also waits for the COMP_ACK of the old
+       line, so it never overtakes the old line.
+     - ``slice_review_atomic_go`` (GO with the port's data held, never before
+       the second beat is queued for the port), and the same check on every
+       atomic of ``slice_flows``
    * - R3-3
      - Every port saturates, as the saturation target asks. The caching
        ports keep 32 requests each, but each I/O bridge takes up to 64 read
@@ -253,7 +260,9 @@ queues. Cases were worked against the specification and the RTL.
        (448 - 256) / 2.1, about 91 cycles, so no request can be kept under
        128. The saturation test has no I/O port and does not see it.
      - high
-     - Not fixed yet. Either each bridge keeps at most 32 line requests
-       outstanding, reads and writes together, at the cost of I/O bandwidth,
-       or the target states the I/O load it holds for.
-     - planned, ``tb_top_saturation`` with both I/O ports saturating
+     - The bridge is not capped. The saturation load is stated as 32 line
+       requests outstanding on every port, the I/O ports included (256 in
+       flight), and the architecture and the verification plan say that a
+       larger I/O load can exceed the 128-cycle bound.
+     - planned, ``tb_top_saturation`` with both I/O ports at 32 line
+       requests each. The present test runs no I/O traffic

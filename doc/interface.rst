@@ -267,10 +267,25 @@ are high after the sequence below.
    ``hn_cl_link_req`` in the next cycle, clears its credit counters in both
    directions, drops any message of the port still in its buffers, cancels
    every credit grant held for the port and forgets the port's retried
-   requests. Its request stays low for at least one cycle, until no tracker
-   expects a message from the port and, when the loss took the port out of
-   the domain, until the exit sweep that the loss started has passed every
+   requests. Its request stays low for at least one cycle, and then until the
+   port is no longer busy in any slice and, when the loss took the port out
+   of the domain, until the exit sweep that the loss started has passed every
    set. Then the sequence starts again at step 1.
+
+A slice counts a caching port as busy while any of these holds:
+
+* a tracker of one of the port's own requests has not yet sent the port its
+  last response or data, or still expects its write data or COMP_ACK. This
+  holds from allocation, so a request that sleeps in a wait chain or waits to
+  replay counts as well.
+* a tracker expects a snoop answer or snoop data from the port.
+* a response or data beat for the port is still in the slice's outbound
+  queues.
+
+While the link is down the port's outbound messages are taken and dropped at
+the port, so every response and data beat of a lost session has left the home
+before the link can come up again. None of them can reach the port in its
+next session, where a new request may reuse a ``txn``.
 
 A cluster that sees ``hn_cl_link_req`` low discards its credits and every
 outstanding transaction, invalidates its cache, leaves coherence and then
@@ -280,7 +295,8 @@ the acknowledge to fall however long that is.
 The home lowers ``hn_cl_link_req`` only in reset and after the acknowledge has
 fallen. The cluster may drop its acknowledge on its own only while it is
 outside the coherence domain with no request outstanding and no snoop
-unanswered. If it drops it in the domain, or with work outstanding, the home
+unanswered. If it drops it in the domain, or while any slice counts the port
+busy (a request still waiting for its answer is work outstanding), the home
 records a protocol error (LINK) and finishes every tracker that waits on the
 port as if the port had answered: a snoop counts as answered without data, a
 comp-ack as received and write data as cancelled. Snoop data that the port
@@ -748,12 +764,16 @@ ATOMIC. The requester must not hold the line. The home gathers the old line
 (SNP_INVALID to ``H`` with a parallel memory read for none or shared,
 SNP_UNIQUE to ``H`` and a memory read only if no data came for owned or lost),
 sends the old line to ``r`` as data with grant I, and sends GO once both beats
-of it have left the home. The operand arrives as WRITE_DATA and the arithmetic
-is done in the home. The new value is written to memory with the operand's
-byte strobes, or as the full merged line when the old line came dirty from a
-snoop. COMP follows the memory write response. The filter write is I if an
-entry matched, none if lost. The old line goes out before GO because the home
-computes the new value in place in its line buffer.
+of it have been read from the home's buffer. The operand arrives as
+WRITE_DATA and the arithmetic is done in the home. The new value is written to
+memory with the operand's byte strobes, or as the full merged line when the
+old line came dirty from a snoop. COMP follows the memory write response and
+the requester's COMP_ACK for the old line. The filter write is I if an entry
+matched, none if lost. The old line is read out before GO because the home
+computes the new value in place in its line buffer. The old line travels on
+DAT and GO on RSP, so at the port they may arrive in either order, and a
+cluster must accept both orders. COMP always arrives after both beats of the
+old line.
 
 Maintenance requests come from any port, inside or outside the domain. The
 requester must first clean or invalidate its own copy as the request needs,
@@ -967,12 +987,13 @@ Atomic::
         H  AR   line (in parallel only if no snoop can return data)
     ... old line in the home
     H  DAT  two beats to r, the old line, state I
-    H  RSP  GO htag
-        r  RSP  COMP_ACK
-        r  DAT  two beats WRITE_DATA, operand at its address
+    H  RSP  GO htag   once both beats are read from the buffer, so it may
+                      reach r before the old line
+        r  RSP  COMP_ACK  once the old line has arrived
+        r  DAT  two beats WRITE_DATA, operand at its address, after GO
     H  AW, W  new value
     M  B
-    H  RSP  COMP      the line is released after COMP_ACK and COMP
+    H  RSP  COMP      after B and COMP_ACK, then the line is released
 
 The operand is ``2^size`` bytes at ``addr``, little-endian, in beat
 ``addr[5]`` at byte offset ``addr[4:0]``. ``addr`` must be aligned to the
@@ -1150,7 +1171,7 @@ Rules a cluster must keep
    any of its own requests. Every snoop gets exactly one SNP_RESP.
 #. Sink every response and data message for its own outstanding requests.
 #. Send write-back, write and atomic data only after GO, with the home tag
-   from the GO.
+   from the GO. The GO of an atomic may arrive before or after the old line.
 #. While a write-back waits for its GO, answer snoops to the line from the
    write-back buffer. A snoop that invalidates the line or takes its dirty data
    (SNP_SHARED, SNP_CLEAN, SNP_UNIQUE on a dirty line, any SNP_INVALID) drops
@@ -1663,8 +1684,11 @@ and the request is then finished for the port.
    * - grant of a state whose holdable bit is clear
      - sent with the mapped native state
      - PERR GRANT
-   * - link acknowledge dropped in the domain or with work outstanding
-     - forced completion as under the link handshake
+   * - link acknowledge dropped in the domain, or while a slice counts the
+       port busy (a request of the port still waiting for its answer included)
+     - forced completion as under the link handshake. The link stays down
+       until no slice counts the port busy, so no response or data of the
+       lost session reaches the port after it
      - PERR LINK, LINK
    * - coherence handshake out of sequence
      - ignored

@@ -116,7 +116,6 @@ slice_review_relink.files := dv/unit/slice/tb_slice.sv
 slice_review_relink.seeds := 1
 slice_review_relink.dut := ihn_slice
 slice_review_relink.defines := IHN_REVIEW_COMP_RELINK
-slice_review_relink.known := yes
 
 TESTS += slice_review_atomic_go
 slice_review_atomic_go.build := large
@@ -125,7 +124,6 @@ slice_review_atomic_go.files := dv/unit/slice/tb_slice.sv
 slice_review_atomic_go.seeds := 1
 slice_review_atomic_go.dut := ihn_slice
 slice_review_atomic_go.defines := IHN_REVIEW_ATOMIC_GO
-slice_review_atomic_go.known := yes
 
 # FAR-ATOMIC ALU
 # Every operation at both widths and every legal offset against a C model of the

@@ -153,6 +153,14 @@ module ihn_tracker_chk
     assert property (entry_write_open[trk] && (entry_req[trk].src < port_idx_t'(NUM_CPORTS))
                      |-> entry_busy[trk][entry_req[trk].src]);
   end
+  // A caching requester is busy whenever a response or data is sent to it, so no
+  // message of a lost link session can outlast the link's down time
+  a_rsp_busy :
+  assert property (rsp_any && (entry_req[rsp_pick].src < port_idx_t'(NUM_CPORTS))
+                   |-> entry_busy[rsp_pick][entry_req[rsp_pick].src]);
+  a_send_busy :
+  assert property (trk_dp_send_valid && (trk_dp_send.port < port_idx_t'(NUM_CPORTS))
+                   |-> entry_busy[SLOT_W'(trk_dp_send.trk)][trk_dp_send.port]);
   a_dat_ok_offered :
   assert property (trk_dp_dat_ok |-> dp_trk_dat_check_valid);
 

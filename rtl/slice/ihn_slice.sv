@@ -488,7 +488,9 @@ module ihn_slice
   always_comb begin
     slc_regs_status = '0;
     slc_regs_status.init_done = sf_arb_init_done;
-    slc_regs_status.busy = trk_regs_busy | snp_regs_busy;
+    // Messages still queued for a port keep its link down as well
+    slc_regs_status.busy = trk_regs_busy | snp_regs_busy | slc_xbar_rsp_valid[NUM_CPORTS-1:0]
+        | slc_xbar_dat_valid[NUM_CPORTS-1:0];
     slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
     slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s3.hit;
     slc_regs_status.events.snoop = snp_regs_snoop;

@@ -262,12 +262,14 @@ module ihn_tracker_entry
       };
 
   // GO waits for every snoop, for snoop data in the buffer and, for an atomic,
-  // for the old line to have left
+  // for the old line to have been read out of the buffer. The old line may still
+  // sit in the outbound queue, so an atomic's COMP also waits for the COMP_ACK
+  // that tells the old line has reached the requester.
   assign quiet = !ctl_q.snp_pend && !lb_open_snoop && !ctl_q.send_need && !ctl_q.send_pend
       && !ctl_q.rd_need && !ctl_q.rd_pend;
   assign go_ready = ctl_q.go_need && quiet;
   assign comp_ready = ctl_q.comp_need && !ctl_q.go_need && !ctl_q.wb_wait && quiet
-      && !ctl_q.wr_need && !ctl_q.wr_pend;
+      && !ctl_q.wr_need && !ctl_q.wr_pend && !ctl_q.ack_pend;
   assign go_wait = ctl_q.go_need;
   assign write_open = ctl_q.wb_wait;
   assign send_open = ctl_q.send_need || ctl_q.send_pend;
@@ -304,11 +306,18 @@ module ihn_tracker_entry
   assign vic_xfer_open = ctl_q.active && ctl_q.lb_vic && lb_open_snoop;
   assign grant = ctl_q.grant;
 
+  // A caching requester stays busy while the tracker still owes it a message or
+  // expects one from it. Its link is then held down, so nothing of a lost
+  // session can reach the next one, and a loss meanwhile is a LINK error.
+  logic owes_src;
+
+  assign owes_src = ctl_q.valid && (!ctl_q.active || ctl_q.rsp_need || ctl_q.go_need
+      || ctl_q.comp_need || ctl_q.send_need || ctl_q.send_pend || ctl_q.ack_pend || ctl_q.wb_wait
+      || ((ctl_q.flow == FLOW_WRITE_BACK) && (ctl_q.wr_need || ctl_q.wr_pend)));
+
   always_comb begin
     busy = '0;
-    // Write data and acknowledges still to come from the requester
-    if (ctl_q.ack_pend || ctl_q.wb_wait || ctl_q.go_need || ctl_q.send_need || ctl_q.send_pend
-        || (ctl_q.rsp_need && (ctl_q.rsp_kind inside {RSPO_GO, RSPO_GRANT}))) begin
+    if (owes_src) begin
       busy = busy | src_vec;
     end
     if (!ctl_q.lb_vic && ctl_q.own_data && !beats_done) begin

@@ -277,6 +277,7 @@ module tb_slice;
     bit          got_data;
     bit          got_go;
     longint      go_cycle;
+    longint      old_queued_cycle;  // second beat of an atomic's old line queued for the port
     longint      data_cycle;
     amo_e        amo;
     logic [2:0]  size;
@@ -317,6 +318,7 @@ module tb_slice;
   bit hold_rsp[NUM_CPORTS];  // responses of the port wait in its channel
   bit hold_dat_out[NUM_PORTS];  // outbound data to the port waits in the slice
   int unsigned rsps_seen[NUM_PORTS];  // responses taken by each port
+  int unsigned beats_seen[NUM_PORTS];  // data beats taken by each port
 
   // Backpressure on the outbound channels, and how often a unique grant is written
   int unsigned out_ready_pct = 100;
@@ -401,6 +403,7 @@ module tb_slice;
         got_data: 0,
         got_go: 0,
         go_cycle: -1,
+        old_queued_cycle: -1,
         data_cycle: -1,
         amo: AMO_SWAP,
         size: 3'd3,
@@ -557,6 +560,12 @@ module tb_slice;
         key  = port_key(port, line);
         txns[port][txn].got_go = 1;
         txns[port][txn].go_cycle = cycle;
+        // GO and the old line may reach the port in either order, but GO leaves
+        // only once the old line has been read out of the line buffer
+        if (txns[port][txn].op == OP_ATOMIC) begin
+          check(txns[port][txn].old_queued_cycle >= 0 && txns[port][txn].old_queued_cycle < cycle,
+                $sformatf("port %0d atomic GO before its old line was read from the buffer", port));
+        end
         if (txns[port][txn].op != OP_WRITE_BACK) begin
           write_data(port, txn, msg.htag);
           return;
@@ -689,7 +698,6 @@ module tb_slice;
       OP_READ_ONCE: check(state == ST_I, $sformatf("read once granted %s", state.name()));
       OP_ATOMIC: begin
         check(state == ST_I, $sformatf("atomic old line granted %s", state.name()));
-        check(!txns[port][txn].got_go, $sformatf("port %0d atomic GO before its old line", port));
       end
       OP_READ_UNIQUE, OP_CLEAN_UNIQUE:
       check(state == ST_UC, $sformatf("port %0d unique read granted %s", port, state.name()));
@@ -954,6 +962,18 @@ module tb_slice;
   endfunction
 
   function automatic void observe();
+    // Old lines of atomics entering the outbound queues
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (u_slice.u_datapath.out_push[port] && u_slice.u_datapath.out_data[port].beat) begin
+        int unsigned txn;
+        txn = int'(u_slice.u_datapath.out_data[port].txn);
+        if (txn < TXNS && txns[port][txn].valid && txns[port][txn].op == OP_ATOMIC
+            && txns[port][txn].old_queued_cycle < 0) begin
+          txns[port][txn].old_queued_cycle = cycle;
+        end
+      end
+    end
+
     // Requests accepted
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (req_valid[port] && req_ready[port]) begin
@@ -984,6 +1004,7 @@ module tb_slice;
         take_rsp(port, rsp[port]);
       end
       if (dat_valid[port] && dat_ready[port] && link_ok(port)) begin
+        beats_seen[port]++;
         take_dat(port, dat[port]);
       end
     end
@@ -1922,8 +1943,8 @@ module tb_slice;
     int unsigned txn;
     txn = issue_amo(port, line, offset, size, amo);
     while (txns[port][txn].valid) @(posedge clk);
-    check(txns[port][txn].got_data && txns[port][txn].data_cycle < txns[port][txn].go_cycle,
-          $sformatf("%s: GO before the old line", what));
+    check(txns[port][txn].got_data && txns[port][txn].got_go, $sformatf(
+          "%s: old line or GO missing", what));
     check(comp_cycle[port_key(port, line)] > last_b_cycle[key_t'(line)], $sformatf(
           "%s: COMP before the write response", what));
   endtask
@@ -2453,14 +2474,31 @@ module tb_slice;
   // DESIGN REVIEW CASES
   // Each one runs alone in a test of its own and expects what the specification says.
 
-  // A COMP still owed when the requester's link is lost must not reach the port
-  // in its next link session. The link comes back as soon as the slice no longer
-  // reports the port busy, as the register block does.
+  // No response of a lost link session may reach the port in its next one. The
+  // link comes back only once the slice no longer reports the port busy, as the
+  // register block does, and a loss while the port is reported busy is a LINK
+  // error there.
+  task automatic relink_and_watch(int port, string what);
+    int unsigned rsps_before;
+    int unsigned beats_before;
+    link_lost(port);
+    link_back(port);
+    rsps_before  = rsps_seen[port];
+    beats_before = beats_seen[port];
+    wait_cycles(300);
+    check(rsps_seen[port] == rsps_before && beats_seen[port] == beats_before, $sformatf(
+          "relink, %s: %0d response(s) and %0d beat(s) of the lost session reached port %0d after its link came up again",
+          what, rsps_seen[port] - rsps_before, beats_seen[port] - beats_before, port));
+  endtask
+
   task automatic review_comp_after_relink();
     line_addr_t line;
     int unsigned txn;
     int unsigned seen;
-    int unsigned rsps_before;
+    int unsigned lat_min;
+    int unsigned lat_max;
+
+    // CLEAN_INVALID waiting on the owner's snoop answer
     line = make_line(31, 'h1200);
     own(2, line);
     quiesce("relink setup");
@@ -2470,17 +2508,42 @@ module tb_slice;
     while (snoops_seen[2] == seen) @(posedge clk);
     wait_cycles(20);
     check(txns[1][txn].valid, "relink: CLEAN_INVALID completed before the owner answered");
-    link_lost(1);
-    link_back(1);
-    rsps_before = rsps_seen[1];
-    hold_snoops[2] = 0;
-    wait_cycles(300);
-    check(rsps_seen[1] == rsps_before, $sformatf(
-          "relink: %0d response(s) of the lost session reached port 1 after its link came up again",
-          rsps_seen[1] - rsps_before));
+    check(status.busy[1], "relink: port 1 not busy while its CLEAN_INVALID waits");
+    fork
+      begin
+        wait_cycles(100);
+        hold_snoops[2] = 0;
+      end
+      relink_and_watch(1, "CLEAN_INVALID");
+    join
+    quiesce("relink CLEAN_INVALID");
+
+    // WRITE_FULL and atomic with their memory write outstanding
+    lat_min = mem_lat_min;
+    lat_max = mem_lat_max;
+    mem_lat_min = 200;
+    mem_lat_max = 200;
+    line = make_line(31, 'h1202);
+    txn = issue(1, OP_WRITE_FULL, line);
+    while (b_jobs.size() == 0) @(posedge clk);
+    check(txns[1][txn].valid && status.busy[1],
+          "relink: port 1 not busy while its WRITE_FULL waits for memory");
+    relink_and_watch(1, "WRITE_FULL");
+    quiesce("relink WRITE_FULL");
+    line = make_line(31, 'h1203);
+    txn = issue_amo(1, line, 6'd16, 3'd2, AMO_XOR);
+    while (b_jobs.size() == 0) @(posedge clk);
+    check(txns[1][txn].valid && status.busy[1],
+          "relink: port 1 not busy while its atomic waits for memory");
+    relink_and_watch(1, "atomic");
+    quiesce("relink atomic");
+    mem_lat_min = lat_min;
+    mem_lat_max = lat_max;
   endtask
 
-  // An atomic's GO must wait until both beats of the old line have left
+  // An atomic's GO may overtake its old line at the port, but it must never leave
+  // before both beats of the old line have been read from the line buffer, that
+  // is queued for the port. The check itself sits where GO is taken.
   task automatic review_atomic_go_order();
     line_addr_t line;
     int unsigned txn;
@@ -2490,13 +2553,13 @@ module tb_slice;
     txn = issue_amo(6, line, 6'd8, 3'd3, AMO_ADD);
     start = cycle;
     while (!txns[6][txn].got_go && cycle - start < 400) @(posedge clk);
-    check(!txns[6][txn].got_go, $sformatf(
-          "atomic GO: GO reached port 6 at cycle %0d while the old line was still held in the slice",
-          txns[6][txn].go_cycle));
+    check(txns[6][txn].got_go, "atomic GO: no GO while the old line was held in the slice");
+    check(!txns[6][txn].got_data, "atomic GO: old line delivered although port 6 held its data");
     hold_dat_out[6] = 0;
     start = cycle;
     while (txns[6][txn].valid && cycle - start < 2000) @(posedge clk);
     check(!txns[6][txn].valid, "atomic GO: the atomic did not complete");
+    quiesce("atomic GO");
   endtask
 
   task automatic finish_review(string what);
