@@ -221,8 +221,11 @@ written, or 5 cycles after the last busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
-request low until the sweep is done and no tracker expects a message from the
-port. In the slices a fallen link also forgets the port's retried requests and
+request low until the sweep is done and no slice counts the port busy. A
+slice counts it busy from the allocation of each of its requests until the
+tracker has sent the last response or data, while a snoop answer or snoop data
+is expected from it, and while a message for it is still queued, so nothing of
+the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
 gives its credit reservations back to the pool.
 
 The error records add up what the slices report each cycle. Exit errors of

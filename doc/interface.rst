@@ -279,12 +279,13 @@ A slice counts a caching port as busy while any of these holds:
   holds from allocation, so a request that sleeps in a wait chain or waits to
   replay counts as well.
 * a tracker expects a snoop answer or snoop data from the port.
-* a response or data beat for the port is still in the slice's outbound
-  queues.
+* a snoop, response or data beat for the port is still in the slice's
+  outbound queues.
 
 While the link is down the port's outbound messages are taken and dropped at
-the port, so every response and data beat of a lost session has left the home
-before the link can come up again. None of them can reach the port in its
+the port, and the request does not rise while one is still on its way from
+the slices. Every snoop, response and data beat of a lost session has
+therefore left the home before the link can come up again. None of them can reach the port in its
 next session, where a new request may reuse a ``txn``.
 
 A cluster that sees ``hn_cl_link_req`` low discards its credits and every
@@ -1123,8 +1124,9 @@ Exit. The cluster completes every request of its own, writes back its dirty
 lines, evicts its clean lines (unless its port evicts silently) and lowers
 ``cl_hn_coh_req``. The home masks the port out of the domain in every slice at
 once (state EXITING), so no new snoop goes to it. The home then clears the
-port's presence bits in every set (the exit sweep), waits until no tracker
-expects a message from the port, and lowers ``hn_cl_coh_ack`` (state OUT). The
+port's presence bits in every set (the exit sweep), waits until no slice
+counts the port busy (as defined under the link handshake), and lowers
+``hn_cl_coh_ack`` (state OUT). The
 cluster must answer every snoop that reaches it until then.
 
 The sweep of a slice visits every set once, through the pipeline and its set
@@ -1134,8 +1136,8 @@ for every lookup that has not yet decided, so no lookup can give the port a
 presence bit in a set the sweep has already passed. When a second port starts
 to exit while a sweep is running, that port gets a full pass of its own, which
 may start at any set. ``hn_cl_coh_ack`` falls at most 16 cycles after the
-later of two events: the end of every slice's sweep, and the finish of the
-last tracker that expects a message from the port.
+later of two events: the end of every slice's sweep, and the last cycle in
+which a slice counts the port busy.
 
 The sweep clears the bit of the exiting port in every way of a set at once.
 An entry left with no presence bit becomes I, so an owner entry of the port
@@ -1759,8 +1761,7 @@ Where requests meet
    * - two atomics to one line
      - one at a time, each sees the result of the one before
    * - an exit and snoops or requests of the port in flight
-     - the acknowledge falls only when no tracker expects a message from the
-       port
+     - the acknowledge falls only when no slice counts the port busy
    * - a table write and a coherence entry in the same cycle
      - the write is taken and the entry starts in the next cycle
    * - a debug read or lost-flag clear and requests in the same set

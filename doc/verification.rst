@@ -370,8 +370,9 @@ A name with ``(_small)`` runs on both builds.
        on one line), the three maintenance requests on each lookup kind with
        COMP after B, the self-owned read once, exit errors on a hit, on a
        silent port and on a victim, forced completion of a snoop, an
-       acknowledge and write data, stray write beats and snoop data from a
-       port that was not snooped. Then random traffic over three sets
+       acknowledge and write data, stray write beats, snoop data from a
+       port that was not snooped and from a target that answered without
+       data. Then random traffic over three sets
        with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
@@ -888,14 +889,19 @@ Weaknesses:
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.
 * ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
   slice status now carries them.
-* While a snoop is outstanding, snoop data is taken from any of its targets,
-  also from one that has already answered without data.
+* While a snoop is outstanding, a snoop data beat from a target that has not
+  answered yet passes the beat check. If that target then answers without
+  data while other targets are still outstanding, the beat stays in the line
+  buffer and a later transfer of the same beat from the real owner is refused.
+  Only a cluster that breaks the protocol can send such a beat.
 * A write unique or an atomic whose write data is cancelled by a link loss
   after one beat was merged over dirty snoop data writes that beat to memory
   with the snoop data.
-* Data after SNP_INVALID, and other snoop answers out of rule, are used as
-  they come. The slice does not drop such data and records no SNOOPRSP
-  error.
+* Snoop answers out of rule are not recorded as PERR SNOOPRSP, because the
+  slice status has no field for them. The snoop engine drops ``data`` and
+  ``dirty`` after SNP_INVALID and ``keep`` after SNP_UNIQUE and SNP_INVALID,
+  and the beats of such data are refused by the beat check and recorded as
+  PERR TAG instead.
 * An error on R and one on B in the same cycle record the read only, so
   ``OVERFLOW`` can miss the second.
 * An atomic takes its old word from the line buffer in stage i1, so a write to

@@ -29,6 +29,10 @@ module ihn_cport_chk
     input logic                  cp_xbar_dat_valid,
     input dat_in_t               cp_xbar_dat,
     input logic                  xbar_cp_dat_ready,
+    input logic                  xbar_cp_snp_valid,
+    input logic                  xbar_cp_rsp_valid,
+    input logic                  xbar_cp_dat_valid,
+    input logic                  regs_cp_link_hold,
     input logic                  cp_regs_req,
     input logic            [1:0] link_state
 );
@@ -57,6 +61,10 @@ module ihn_cport_chk
   assert property (cp_regs_link_up |-> hn_cl_link_req);
   a_ack_loss :
   assert property (cp_regs_link_up && !cl_hn_link_ack |=> !hn_cl_link_req && !cp_regs_link_up);
+  // No outbound message of the old session is left when the request rises
+  a_req_rise_drained :
+  assert property ($rose(hn_cl_link_req) |-> $past(!regs_cp_link_hold && !xbar_cp_snp_valid
+                   && !xbar_cp_rsp_valid && !xbar_cp_dat_valid));
   a_no_init_no_req :
   assert property (!regs_cp_init_done && !hn_cl_link_req |=> !hn_cl_link_req);
 

@@ -455,7 +455,10 @@ module ihn_cport
   assign dat_grant_err = dat_sent && !xbar_cp_dat.beat && !dat_grant.holdable;
 
   // DRAIN BEFORE A NEW LINK
-  assign drained = req_rx_empty && rsp_rx_empty && dat_rx_empty && (local_count == '0);
+  // Outbound messages still arriving from the crossbar belong to the old session
+  // and are dropped before the request rises.
+  assign drained = req_rx_empty && rsp_rx_empty && dat_rx_empty && (local_count == '0)
+      && !xbar_cp_snp_valid && !xbar_cp_rsp_valid && !xbar_cp_dat_valid;
 
   // PROTOCOL ERRORS
   // Each source keeps its first unreported error, and the sources take turns to

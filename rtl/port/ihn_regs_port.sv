@@ -34,7 +34,7 @@ module ihn_regs_port
     output logic      regs_cp_link_hold,  // the link may not come up again yet
 
     // Slices
-    input logic [NUM_SLICES-1:0] slc_busy,         // a tracker expects a message from the port
+    input logic [NUM_SLICES-1:0] slc_busy,         // the port has work or messages in the slice
     input logic [NUM_SLICES-1:0] slc_tag_err,      // a message of the port matched no tracker
     input logic [NUM_SLICES-1:0] slc_tag_err_dat,  // that message was a data beat
     input logic [NUM_SLICES-1:0] slc_retry,        // a RETRY was sent to the port
@@ -233,7 +233,7 @@ module ihn_regs_port
   assign regs_cp_link_hold = cleanup_q || busy_any;
 
   // A link lost while the port is in or leaving the domain, or while a slice still
-  // expects a message from it, is an error. So is a coherence request that rises
+  // counts it busy (a request waiting for its answer included), is an error. So is a coherence request that rises
   // before the last exit finished or falls before its entry finished.
   assign link_err = link_up_q && !cp_regs_link_up
                     && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)

@@ -181,6 +181,7 @@ module ihn_slice
   htag_t         snp_regs_err_htag;
   cport_vec_t    snp_regs_err_ports;
   cport_vec_t    snp_trk_data_ports;
+  cport_vec_t    [NUM_TRK-1:0] snp_trk_data_open;
 
   // EXIT ERRORS
   logic          dec_regs_exerr;
@@ -336,6 +337,7 @@ module ihn_slice
       .snp_trk_done_idx         (snp_trk_done_idx),
       .snp_trk_done             (snp_trk_done),
       .snp_trk_data_ports       (snp_trk_data_ports),
+      .snp_trk_data_open        (snp_trk_data_open),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -392,6 +394,7 @@ module ihn_slice
       .snp_trk_done_idx     (snp_trk_done_idx),
       .snp_trk_done         (snp_trk_done),
       .snp_trk_data_ports   (snp_trk_data_ports),
+      .snp_trk_data_open    (snp_trk_data_open),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
@@ -489,8 +492,8 @@ module ihn_slice
     slc_regs_status = '0;
     slc_regs_status.init_done = sf_arb_init_done;
     // Messages still queued for a port keep its link down as well
-    slc_regs_status.busy = trk_regs_busy | snp_regs_busy | slc_xbar_rsp_valid[NUM_CPORTS-1:0]
-        | slc_xbar_dat_valid[NUM_CPORTS-1:0];
+    slc_regs_status.busy = trk_regs_busy | snp_regs_busy | slc_xbar_snp_valid
+        | slc_xbar_rsp_valid[NUM_CPORTS-1:0] | slc_xbar_dat_valid[NUM_CPORTS-1:0];
     slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
     slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s3.hit;
     slc_regs_status.events.snoop = snp_regs_snoop;

@@ -30,6 +30,7 @@ module ihn_snoop
     output trk_idx_t     snp_trk_done_idx,
     output snp_summary_t snp_trk_done,
     output cport_vec_t   snp_trk_data_ports,  // ports that answered with data
+    output cport_vec_t [NUM_TRK-1:0] snp_trk_data_open,  // ports that may still send snoop data
 
     output cport_vec_t snp_regs_busy,
     output logic       snp_regs_tag_err,
@@ -51,6 +52,7 @@ module ihn_snoop
   cport_vec_t [NUM_TRK-1:0] answered_q;
   snp_summary_t [NUM_TRK-1:0] summary_q;
   cport_vec_t [NUM_TRK-1:0] data_ports_q;
+  snp_e [NUM_TRK-1:0] op_q;
 
   // QUEUE ROOM
   cport_vec_t room;
@@ -267,6 +269,14 @@ module ihn_snoop
     assign issue_here = issue_valid && (issue_slot == trk_slot_t'(slot));
     assign park = (dec_here && dec_park) || trk_here;
 
+    // Flags out of rule are dropped. Data after SNP_INVALID is never taken, so
+    // its beats fail the beat check, and keep counts only where a copy may stay.
+    logic data_allowed;
+    logic keep_allowed;
+
+    assign data_allowed = (op_q[slot] != SNP_INVALID);
+    assign keep_allowed = (op_q[slot] inside {SNP_SHARED, SNP_CLEAN});
+
     always_comb begin
       answer = '0;
       answer_data_ports = '0;
@@ -277,14 +287,19 @@ module ihn_snoop
       for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
         if (rsp_snoop[port] && rsp_expected[port] && (rsp_slot[port] == trk_slot_t'(slot))) begin
           answer[port] = 1'b1;
-          answer_data_ports[port] = xbar_snp_rsp[port].data;
+          answer_data_ports[port] = xbar_snp_rsp[port].data && data_allowed;
           answer_had[port] = xbar_snp_rsp[port].had_line;
-          answer_kept[port] = xbar_snp_rsp[port].keep;
-          answer_data = answer_data | xbar_snp_rsp[port].data;
-          answer_dirty = answer_dirty | xbar_snp_rsp[port].dirty;
+          answer_kept[port] = xbar_snp_rsp[port].keep && keep_allowed;
+          answer_data = answer_data | (xbar_snp_rsp[port].data && data_allowed);
+          answer_dirty = answer_dirty | (xbar_snp_rsp[port].dirty && data_allowed);
         end
       end
     end
+
+    // Snoop data is taken from a target that has not answered yet or answered
+    // with data. Outside a collection the tracker's own state decides.
+    assign snp_trk_data_open[slot] = coll_q[slot] ?
+        (expect_q[slot] & (~answered_q[slot] | data_ports_q[slot])) : '1;
 
     // A port whose link went down counts as answered without data
     assign forced = coll_q[slot] ? (expect_q[slot] & ~answered_q[slot] & ~regs_snp_link_up) : '0;
@@ -304,6 +319,12 @@ module ihn_snoop
     always_ff @(posedge clk) begin
       if (park) begin
         pend_req_q[slot] <= trk_here ? trk_snp_req : dec_snp_s3;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (issue_here) begin
+        op_q[slot] <= issue_req.op;
       end
     end
 

@@ -53,6 +53,7 @@ module ihn_tracker
     input  trk_idx_t     snp_trk_done_idx,
     input  snp_summary_t snp_trk_done,
     input  cport_vec_t   snp_trk_data_ports,
+    input  cport_vec_t   [NUM_TRK-1:0] snp_trk_data_open,
 
     // Memory interface
     output logic      trk_mem_rd_valid,
@@ -410,7 +411,8 @@ module ihn_tracker
 
   // INBOUND BEAT CHECK
   // A beat is taken only from a port that still owes this tracker snoop data, or
-  // from the requester after GO. The data path drops every other beat.
+  // from the requester after GO. A target that answered without data owes none.
+  // The data path drops every other beat.
   trk_slot_t  check_slot;
   logic       check_in_range;
   cport_vec_t check_src_vec;
@@ -422,7 +424,8 @@ module ihn_tracker
   assign check_src_vec = (dp_trk_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
       (cport_vec_t'(1) << dp_trk_dat_check.src) : '0;
   assign check_ok = dp_trk_dat_check_valid && check_in_range
-      && ((dp_trk_dat_check.kind == DATI_SNOOP) ? |(entry_snoop_due[check_slot] & check_src_vec)
+      && ((dp_trk_dat_check.kind == DATI_SNOOP) ?
+          |(entry_snoop_due[check_slot] & snp_trk_data_open[check_slot] & check_src_vec)
           : (entry_write_due[check_slot] && (entry_req[check_slot].src == dp_trk_dat_check.src)));
   assign check_bad = dp_trk_dat_check_valid && !check_ok;
   assign trk_dp_dat_ok = check_ok;

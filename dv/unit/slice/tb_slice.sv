@@ -2343,6 +2343,46 @@ module tb_slice;
     quiesce("stray port");
   endtask
 
+  // Snoop data from a target that already answered without data is a tag error,
+  // even while the snoop still waits for other targets
+  task automatic test_stray_answered();
+    line_addr_t lost_line;
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned seen;
+    htag_t htag;
+    lost_line = make_line(14, 'h1110);
+    line = make_line(14, 'h1111);
+    own(3, lost_line);
+    quiesce("stray answered setup");
+    find_way(lost_line, way);
+    check(way >= 0, "stray answered: no entry to corrupt");
+    inject_ue(set_of(lost_line), way_t'(way));
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    seen = snoops_seen[3];
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoops_seen[3] == seen || snoop_jobs[3].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    check(snoop_jobs[2].size() == 1 && txns[0][txn].valid,
+          "stray answered: the broadcast did not wait on port 2");
+    htag = snoop_jobs[2][0].msg.htag;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      push_dat(3, '{kind: DATI_SNOOP, htag: htag, beat: beat[0], dirty: 1'b1, cancel: 1'b0,
+                    byte_en: '1, data: '1});
+    end
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "stray answered: the read got the stray data");
+    check(tag_errors.size() == 2 && tag_errors[0].port == 3 && tag_errors[0].dat,
+          "stray answered: beats from port 3 after its dataless answer not reported as tag errors");
+    expect_tag_errors = 0;
+    quiesce("stray answered");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -2611,6 +2651,7 @@ module tb_slice;
     test_write_merge();
     test_atomic_alu();
     test_stray_port();
+    test_stray_answered();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
