@@ -38,6 +38,12 @@ and the final memory check). The harness holds these components:
   every target through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
+  A maintenance request ends with COMP, which carries no home tag, so its
+  snoops are tied to it by home tag and line. It is placed in the line's order
+  with the snoops of one home tag to its line that match it, answered after it
+  was last sent, as soon as a later request to the line is answered, or else
+  at its COMP. A back-invalidation that is found before its tracker's request
+  is answered is checked against that request's set when it is.
   Victim choice and arbitration are not predicted. The model does not see
   memory reads.
 * **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching
@@ -47,7 +53,10 @@ and the final memory check). The harness holds these components:
   after a random delay, whatever its own requests are doing, and cancels a
   pending write-back whose line a snoop takes. It issues random requests over
   the pool, with a share of hot lines that every cluster uses, a random QoS
-  class and a per-port limit on requests outstanding. It stores to and loads
+  class and a per-port limit on requests outstanding. With
+  ``cfg_noncaching`` set it also sends WRITE_FULL, WRITE_PARTIAL (random byte
+  enables), ATOMIC (random operation, width, offset and operand) and the three
+  maintenance requests to lines it does not hold. It stores to and loads
   from the lines it holds and evicts at random, silently where the port's
   policy and the test allow it. Tests also queue directed operations, hold a
   port's requests back, or stream READ_ONCE reads over a range of pool lines
@@ -116,7 +125,9 @@ and the final memory check). The harness holds these components:
 
 Data carries its own identity. Every 64-bit word of a line holds the value's id,
 its word index and the line, so a mixed, stale or misplaced line is seen by the
-cluster model that receives it and by the memory model that stores it.
+cluster model that receives it and by the memory model that stores it. A merged
+or atomic result is no such pattern. The model keeps its image, and a cluster
+that holds one sends that image in its snoop and write-back data.
 
 Checks of the harness
 ~~~~~~~~~~~~~~~~~~~~~
@@ -139,7 +150,8 @@ Checks of the harness
        prediction, and the data value (the latest write for a grant that keeps
        the line, a value written since the request for grant I). Dirty snoop
        data and uncancelled write-back data must reach memory, and every memory
-       write must be one of them
+       write must be one of them. Dirty snoop data of a WRITE_PARTIAL or an
+       ATOMIC must reach memory inside the merged line and never on its own
    * - quiet point
      - when a test calls ``quiesce``
      - every pending dirty value has reached memory and no request is
@@ -473,7 +485,8 @@ the large build only.
        between phases, both shared-read policies and silent eviction on and
        off
    * - ``tb_top_selftest(_small)``
-     - ``tb_top_random`` against the behavioural home
+     - ``tb_top_random`` against the behavioural home, with write unique,
+       atomics and maintenance requests mixed in (``cfg_noncaching``)
    * - ``tb_top_reset(_small)``
      - reset of the home in mid-traffic with credits held and dirty lines,
        the first request after each reset in the first cycle allowed, then
@@ -576,17 +589,55 @@ the large build only.
        each with one victim (some dirty), the rebuild by software and traffic
        after it, and a correctable and an uncorrectable error in two ways met
        by one lookup, both recorded
+   * - ``tb_top_amo(_small, _ref)``
+     - the nine atomic operations at both widths and at six (32-bit) or five
+       (64-bit) offsets in both beats and both halves of a word, each after a
+       SWAP of a signed limit, from a MESI port, a MEI port and a port outside
+       the domain. Then atomics to lines dirty or clean in a MEI or MESI owner,
+       to shared lines and in lost sets (dirty owner and no holder), atomics
+       racing a write-back and reads of one line, and two atomics to one line
+       whose old values must show one order. ``_ref`` runs against the
+       behavioural home and leaves out the lost sets
+   * - ``tb_top_maint(_small, _ref)``
+     - CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID against every lookup
+       (none, the requester's own clean copy for CLEAN_SHARED, shared, a MESI
+       owner clean and dirty, a MEI owner dirty, a lost set with a dirty owner
+       and with no holder), each from a port in the domain and from one
+       outside it. The memory image is checked at COMP, and again at the quiet
+       point after it: the dirty value after a clean, never after
+       MAKE_INVALID. Then the holders' states, a read from outside the domain
+       and the line's filter entry. ``_ref`` runs against the behavioural home
+       and leaves out the lost sets, because that home has no filter RAMs
+   * - ``tb_top_wu(_small, _ref)``
+     - WRITE_FULL and WRITE_PARTIAL against every lookup (none, shared, a
+       MESI or MEI owner clean and dirty, a lost set with a dirty owner and
+       with no holder), from a MESI port, a MEI port and a port outside the
+       domain, then six byte-enable masks (one beat only, scattered bytes,
+       all but one, all) over lines dirty in a MESI cluster, in a MEI cluster
+       and in a lost set. Every holder must be invalid after the write, the
+       memory write must be the merged line the model computes, and a read
+       from outside the domain and the filter entry follow. ``_ref`` as for
+       ``tb_top_maint``
+
+The model computes every atomic's result with an ALU of its own and every
+merged write over its own copy of the line, and registers each new line image
+under a value id, so that data, memory writes and the write-order check
+treat an atomic as a read of the line's latest value and a write of the
+result, and a write unique as a write. An atomic is serialized at its old
+line or at its GO, whichever the cluster sees first. The write data of an
+atomic or a partial write carries random bytes where its byte enables are low,
+which the home must ignore. A maintenance request is checked at its COMP
+against the memory model's image at that moment: the snoop data after a
+clean, the line's latest value when no data came, and after MAKE_INVALID the
+memory value, from which the line's history starts again. On a line that an
+I/O port read or wrote, a write unique or an atomic goes to the byte-level
+order check as the bytes it writes.
 
 Planned tests
 ~~~~~~~~~~~~~
 
 These tests are planned and have no implementation yet.
 
-* Atomics on 32 and 64 bits on every lookup kind, which need the atomic flow.
-* WRITE_FULL and WRITE_PARTIAL from caching ports, which need the write unique
-  flow.
-* CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID, which need the maintenance
-  flows.
 * The exit sweep and exit errors at the top level: an exit with snoops in
   flight, EXERR for a port whose clean evictions reach the filter and no
   error for a silent port, a link lost in the domain. They are tested today
@@ -594,8 +645,6 @@ These tests are planned and have no implementation yet.
 * The directed test of the model counterexample F1 (a write-back whose data
   was sent, an I/O write and a lost set), which needs the I/O write at the top
   level.
-* Atomics, write unique and the maintenance requests at the top level, with
-  the model predicting their data. They are tested in the slice bench only.
 * The exit sweep and exit errors at the top level: presence cleared on exit,
   an exit with snoops in flight, EXERR for a port whose clean evictions reach
   the filter and no error for a silent port. Exit errors found by lookups are
@@ -794,6 +843,14 @@ Failing tests and missed targets:
   traffic, so the I/O share of that load is not measured yet. A bridge may
   hold 64 read and 64 write line requests, and at that load the 128-cycle
   bound is not promised.
+* ``tb_top_random`` does not mix in write unique, atomics and maintenance
+  requests yet, although ``tb_top_selftest`` does. With the mix on, seed 1
+  fails at cycle 5530: the COMP of an ATOMIC reaches the port in the cycle of
+  its old line's data, and the cluster model and the reference model refuse
+  a COMP before the old line. The specification now sends an atomic's COMP
+  only after the COMP_ACK of its old line, so COMP can no longer overtake it,
+  but GO may, and the cluster model must accept GO before the old line. The
+  mix has not been run again since.
 * The 575 MHz target has not been measured, because no synthesis, timing or
   place-and-route run has been made.
 
@@ -809,17 +866,8 @@ Failing tests and missed targets:
 
 Features not built yet:
 
-* Atomics are not built (the far-atomic ALU and the atomic flow), and the slice
-  refuses them with ERR.
 * The I/O bridge is not built, so every I/O port holds its ready signals low,
   and there are no I/O master models.
-* The atomic flow is not built (the data path's atomic mode and the far-atomic
-  ALU are), and the slice refuses atomics with ERR.
-* Write unique (WRITE_FULL, WRITE_PARTIAL) is not built, and the slice refuses
-  it with ERR, so every I/O write that makes a line request is answered
-  SLVERR.
-* The maintenance flows (CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID) are not
-  built, and the slice refuses them with ERR.
 * Only the sweep reports exit errors. Lookups and victims that meet an entry
   naming an exited port do not report them yet.
 * The forced completion is not built, so a cluster that drops its link with
@@ -917,6 +965,19 @@ Weaknesses:
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
   first edge of the first reset is therefore not checked.
+* The COMP of a maintenance request carries no home tag, so the model ties
+  its snoops to it by home tag and line. Snoops that a back-invalidation of
+  the line would also explain (SNP_UNIQUE to an owner for CLEAN_INVALID,
+  SNP_INVALID to sharers for MAKE_INVALID) are taken as a back-invalidation,
+  whose effect on the entry and memory is the same, and the set of such a
+  back-invalidation is not checked. A maintenance request placed only at its
+  COMP may come after later writes, so memory at that COMP may hold any value
+  written since the request was sent (since its snoop data, where it had
+  some).
+* Line values that are no data pattern (merged and atomic results) are known
+  to the model by their whole image. Two writes that leave the same image
+  cannot be told apart, and a read of that image is taken as a read of the
+  later one.
 * A byte of an I/O read that two writes of its line could have made (an 8-bit
   hash collision, or the low half of a word that every whole-line value
   shares) is left out of the byte-level order check. The model prints the
@@ -936,6 +997,12 @@ Weaknesses:
 * I/O writes to a line that memory answers with SLVERR are expected to get
   OKAY, because the specification gives SLVERR only for reads. No test writes
   such a line.
+* The behavioural home has no lost sets, so the lost-set rows of the write
+  unique, atomic and maintenance flows are checked against the block and the
+  reference model only.
+* On a line that an I/O port read or wrote, a write unique or an atomic is
+  checked byte by byte only, like the I/O writes, and an atomic's result there
+  is computed from the old line it returned, not from the model's own copy.
 * The inclusion monitor checks the written line only. A victim's holders are
   checked when their back-invalidation takes the line or the limit expires,
   and a line whose entry an uncorrectable error removes is not checked until

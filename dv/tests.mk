@@ -421,6 +421,28 @@ tb_top_slow_port_small.top := tb_top_slow_port
 tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
 tb_top_slow_port_small.seeds := 1
 
+# ATOMICS FROM CACHING PORTS
+# Ports inside and outside the domain against every lookup, and the same test run
+# against the behavioural home.
+TESTS += tb_top_amo
+tb_top_amo.build := large
+tb_top_amo.top := tb_top_amo
+tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo.seeds := 1 2
+
+TESTS += tb_top_amo_small
+tb_top_amo_small.build := small
+tb_top_amo_small.top := tb_top_amo
+tb_top_amo_small.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo_small.seeds := 1
+
+TESTS += tb_top_amo_ref
+tb_top_amo_ref.build := large
+tb_top_amo_ref.top := tb_top_amo
+tb_top_amo_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_amo.sv
+tb_top_amo_ref.defines := IHN_TB_REFHOME
+tb_top_amo_ref.seeds := 1
+
 # EXIT, LINK LOSS, STRAY BEATS AND SELF-OWNED READ ONCE
 TESTS += tb_top_read_once_owner
 tb_top_read_once_owner.build := large
@@ -610,3 +632,44 @@ tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
 tb_top_io_reset_small.known := yes
+
+# CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
+# Every request against every lookup from ports inside and outside the domain, lost sets
+# included, and the same tests against the behavioural home, which has no lost sets.
+TESTS += tb_top_maint
+tb_top_maint.build := large
+tb_top_maint.top := tb_top_maint
+tb_top_maint.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint.seeds := 1 2
+
+TESTS += tb_top_maint_small
+tb_top_maint_small.build := small
+tb_top_maint_small.top := tb_top_maint
+tb_top_maint_small.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint_small.seeds := 1
+
+TESTS += tb_top_maint_ref
+tb_top_maint_ref.build := large
+tb_top_maint_ref.top := tb_top_maint
+tb_top_maint_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_maint.sv
+tb_top_maint_ref.defines := IHN_TB_REFHOME
+tb_top_maint_ref.seeds := 1
+
+TESTS += tb_top_wu
+tb_top_wu.build := large
+tb_top_wu.top := tb_top_wu
+tb_top_wu.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu.seeds := 1 2
+
+TESTS += tb_top_wu_small
+tb_top_wu_small.build := small
+tb_top_wu_small.top := tb_top_wu
+tb_top_wu_small.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu_small.seeds := 1
+
+TESTS += tb_top_wu_ref
+tb_top_wu_ref.build := large
+tb_top_wu_ref.top := tb_top_wu
+tb_top_wu_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_wu.sv
+tb_top_wu_ref.defines := IHN_TB_REFHOME
+tb_top_wu_ref.seeds := 1

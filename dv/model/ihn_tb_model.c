@@ -18,6 +18,12 @@ enum {
   OP_CLEAN_UNIQUE = 3,
   OP_WRITE_BACK = 4,
   OP_EVICT = 5,
+  OP_WRITE_FULL = 6,
+  OP_WRITE_PARTIAL = 7,
+  OP_ATOMIC = 8,
+  OP_CLEAN_SHARED = 9,
+  OP_CLEAN_INVALID = 10,
+  OP_MAKE_INVALID = 11,
   OP_UNMAPPED = 15
 };
 enum { SNP_SHARED = 0, SNP_CLEAN = 1, SNP_UNIQUE = 2, SNP_INVALID = 3 };
@@ -83,6 +89,12 @@ typedef struct {
                              placed, which was looked up while they were in the domain */
   access_t *log;
   int log_len, log_cap;
+  unsigned mem_id;                /* value last written to memory */
+  unsigned merged[MAX_EXPECT];    /* dirty snoop data that only a merged write may carry */
+  int merged_len;
+  unsigned *image_ids;            /* line images that are no data pattern */
+  unsigned char (*images)[64];
+  int images_len, images_cap;
 } line_t;
 
 static line_t *lines;
@@ -98,6 +110,20 @@ typedef struct {
   int serialized;
   int lost_race;
   long long issue;
+  unsigned write_id;       /* pattern of a non-caching write */
+  uint64_t write_mask;     /* its byte enables, bit i for byte i of the line */
+  int amo, amo_size, amo_offset;
+  uint64_t operand;
+  int snoop_data;          /* an own snoop returned data */
+  int snoop_dirty;
+  unsigned snoop_id;
+  int got_data, got_go;
+  unsigned amo_before;     /* line value the atomic must return */
+  int amo_deferred;        /* on an I/O line, its result waits for the old line */
+  unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
+  int memory_mark;         /* history from which a later write may already be in memory */
+  long long last_send;     /* last send at the port, -1 before the first */
+  int retry_wait;          /* retried and not yet sent again */
 } req_t;
 
 static req_t reqs[MAX_PORTS][NUM_TXN];
@@ -111,12 +137,18 @@ typedef struct {
   int line_before; /* line of the transaction last serialized on this home tag */
   int line_after;  /* line of the next one, once seen */
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
+  int taken;       /* token of the request that took it, while it is being serialized */
 } snoop_t;
 
 static snoop_t *snoops;
 static int snoops_len, snoops_cap;
 static int htag_line[256];
 static int htag_epoch[256];
+
+/* Victims finished before the request of their tracker was answered, waiting for its set */
+#define MAX_DEFERRED 64
+static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED];
+static int deferred_len;
 
 /* SETS WHOSE LOST FLAG IS SET */
 #define MAX_LOST 256
@@ -140,6 +172,9 @@ extern int ihn_io_hook_touched(int index);
 extern int ihn_io_hook_value_has(int index, unsigned value, unsigned id);
 extern int ihn_io_hook_order_check(int index, int final_valid, unsigned final_id);
 extern void ihn_io_figures(void);
+extern void ihn_io_value_beat(unsigned id, int beat, uint32_t *data);
+extern void ihn_io_hook_write_bytes(int index, int agent, unsigned id, uint64_t mask,
+                                    const unsigned char *bytes);
 
 static void report(const char *fmt, ...) {
   va_list args;
@@ -233,6 +268,8 @@ static void clear_line(line_t *l, unsigned initial) {
   l->dropped = 0;
   l->late_exit = 0;
   log_push(l, -1, 1, initial);
+  l->mem_id = initial;
+  l->merged_len = 0;
   ihn_io_hook_clear((int)(l - lines), initial);
 }
 
@@ -248,6 +285,8 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   for (i = 0; i < num_lines; i++) {
     free(lines[i].history);
     free(lines[i].log);
+    free(lines[i].image_ids);
+    free(lines[i].images);
   }
   free(lines);
   num_cports = cports;
@@ -264,6 +303,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
     memset(reqs[p], 0, sizeof(reqs[p]));
   }
   snoops_len = 0;
+  deferred_len = 0;
   lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
@@ -444,6 +484,9 @@ static void remove_holder(int *state, unsigned *presence, int port, int *lost) {
   }
 }
 
+static int predict_noncaching(int op, int none, int shared, int owned, int lost, unsigned h,
+                              prediction_t *pr);
+
 /* The flow tables of the specification, for domain d; lost_set is the set's lost flag */
 static void predict(int op, int r, int state, unsigned presence, unsigned d, int lost_set,
                     prediction_t *pr) {
@@ -556,7 +599,8 @@ static void predict(int op, int r, int state, unsigned presence, unsigned d, int
       if (!silent_evict(r)) remove_holder(&pr->state, &pr->presence, r, &pr->lost_race);
       break;
     default:
-      report("no flow for %s from port %d", op_name[op & 15], r);
+      if (!predict_noncaching(op, none, shared, owned, lost, h, pr))
+        report("no flow for %s from port %d", op_name[op & 15], r);
       break;
   }
 }
@@ -593,7 +637,27 @@ static void expect_memory(line_t *l, unsigned id) {
 }
 
 /* BACK-INVALIDATION: snoops of one home tag to a line that is not its request's line */
-static void finish_victim(int index, int htag) {
+
+/* A deferred victim of the tracker against the line of its next request, or none */
+static void check_deferred(int htag, int index) {
+  int i, p;
+  for (i = 0, p = 0; i < deferred_len; i++) {
+    if (deferred_htag[i] != htag) {
+      deferred_htag[p] = deferred_htag[i];
+      deferred_index[p++] = deferred_index[i];
+      continue;
+    }
+    if (index < 0 || index == deferred_index[i] ||
+        set_of(lines[index].line) != set_of(lines[deferred_index[i]].line))
+      report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
+             (unsigned long long)lines[deferred_index[i]].line, htag);
+  }
+  deferred_len = p;
+}
+/* set_check is 0 where the snoops may also be a maintenance request's own, which has the same
+   effect, so that the set of the tracker's request says nothing, and 2 where that request may
+   not be answered yet */
+static void finish_victim(int index, int htag, int set_check) {
   line_t *l = &lines[index];
   int seen[MAX_PORTS], i, p, n = 0, first = -1;
   prediction_t pr;
@@ -601,7 +665,7 @@ static void finish_victim(int index, int htag) {
   for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
   for (i = 0; i < snoops_len; i++) {
     snoop_t *s = &snoops[i];
-    if (s->index != index || s->htag != htag) continue;
+    if (s->taken || s->index != index || s->htag != htag) continue;
     if (first < 0) first = i;
     if (seen[s->port] >= 0)
       report("line 0x%llx: port %d snooped twice by back-invalidation from htag 0x%x",
@@ -634,12 +698,23 @@ static void finish_victim(int index, int htag) {
   if ((htag >> 6) != slice_of(l->line))
     report("victim line 0x%llx belongs to slice %d, snooped by slice %d", (unsigned long long)l->line,
            slice_of(l->line), htag >> 6);
-  {
+  if (set_check) {
     snoop_t *s = &snoops[first];
     int ok = 0;
-    if (s->line_before >= 0 && set_of(lines[s->line_before].line) == set_of(l->line)) ok = 1;
-    if (s->line_after >= 0 && set_of(lines[s->line_after].line) == set_of(l->line)) ok = 1;
-    if (s->line_after < 0 && s->line_before < 0) ok = 1;
+    /* a victim is never its requester's own line */
+    if (s->line_before >= 0 && s->line_before != index &&
+        set_of(lines[s->line_before].line) == set_of(l->line))
+      ok = 1;
+    if (s->line_after >= 0 && s->line_after != index &&
+        set_of(lines[s->line_after].line) == set_of(l->line))
+      ok = 1;
+    if (s->line_after < 0 && s->line_before < 0 && set_check == 1) ok = 1;
+    if (!ok && s->line_after < 0 && set_check == 2 && deferred_len < MAX_DEFERRED) {
+      /* the tracker's request is not answered yet: its next request decides */
+      deferred_htag[deferred_len] = htag;
+      deferred_index[deferred_len++] = index;
+      ok = 1;
+    }
     if (!ok)
       report("victim line 0x%llx is not in the set of a request served by htag 0x%x",
              (unsigned long long)l->line, htag);
@@ -650,8 +725,462 @@ static void finish_victim(int index, int htag) {
   l->late_exit = 0;
   /* drop the finished snoops */
   for (i = 0, p = 0; i < snoops_len; i++)
-    if (!(snoops[i].index == index && snoops[i].htag == htag)) snoops[p++] = snoops[i];
+    if (snoops[i].taken || snoops[i].index != index || snoops[i].htag != htag) snoops[p++] = snoops[i];
   snoops_len = p;
+}
+
+/* NON-CACHING WRITES, ATOMICS AND MAINTENANCE */
+static int order_check(line_t *l, int final_valid, unsigned final_id);
+static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
+                     int data_ok);
+static void place_maintenance(int port, int txn, int htag, int token);
+static void claim_group(int index, int htag, int set_check);
+static int group_seen(int index, int htag, int *seen);
+static int group_fits(const req_t *m, int index, int htag);
+static int looks_like_victim(const line_t *l, const int *seen);
+static int next_token = 1;
+
+/* Values that are no data pattern (merged and atomic results) get ids from here up */
+#define DERIVED_ID_BASE 0x40000000u
+#define IO_VALUE_BIT 0x80000000u
+#define NONE_ID 0xFFFFFFFFu
+static unsigned next_derived = DERIVED_ID_BASE;
+
+static void pattern_image(uint64_t line, unsigned id, unsigned char *image) {
+  int word, byte;
+  for (word = 0; word < 8; word++) {
+    uint64_t value = ((uint64_t)id << 32) | ((uint64_t)word << 29) | (line & 0x1FFFFFFFu);
+    for (byte = 0; byte < 8; byte++) image[8 * word + byte] = (unsigned char)(value >> (8 * byte));
+  }
+}
+
+static int pattern_id(uint64_t line, const unsigned char *image, unsigned *id) {
+  unsigned char expected[64];
+  unsigned value = 0;
+  int byte;
+  for (byte = 0; byte < 4; byte++) value |= (unsigned)image[4 + byte] << (8 * byte);
+  pattern_image(line, value, expected);
+  if (memcmp(expected, image, 64)) return 0;
+  *id = value;
+  return 1;
+}
+
+static int image_of(const line_t *l, unsigned id, unsigned char *image) {
+  uint32_t beat[8];
+  int i, b;
+  if (id < DERIVED_ID_BASE) {
+    pattern_image(l->line, id, image);
+    return 1;
+  }
+  if (id & IO_VALUE_BIT) {
+    for (b = 0; b < 64; b++) {
+      if (b % 32 == 0) ihn_io_value_beat(id, b / 32, beat);
+      image[b] = (unsigned char)(beat[(b % 32) / 4] >> (8 * (b % 4)));
+    }
+    return 1;
+  }
+  for (i = 0; i < l->images_len; i++)
+    if (l->image_ids[i] == id) {
+      memcpy(image, l->images[i], 64);
+      return 1;
+    }
+  return 0;
+}
+
+/* Newest value with this image, so that an image written twice names its latest write */
+static unsigned image_lookup(const line_t *l, const unsigned char *image) {
+  unsigned id;
+  int i;
+  for (i = l->images_len - 1; i >= 0; i--)
+    if (!memcmp(l->images[i], image, 64)) return l->image_ids[i];
+  if (pattern_id(l->line, image, &id)) return id;
+  return NONE_ID;
+}
+
+/* A value that comes back (an atomic that restores the old bytes) gets an id of its own,
+   because the write-order check needs one id per write */
+static unsigned image_register(line_t *l, const unsigned char *image) {
+  unsigned id;
+  if (pattern_id(l->line, image, &id) && !in_history(l, id)) return id;
+  if (l->images_len == l->images_cap) {
+    l->images_cap = l->images_cap ? 2 * l->images_cap : 8;
+    l->image_ids = (unsigned *)realloc(l->image_ids, sizeof(unsigned) * l->images_cap);
+    l->images = (unsigned char(*)[64])realloc(l->images, 64 * (size_t)l->images_cap);
+  }
+  id = next_derived++;
+  l->image_ids[l->images_len] = id;
+  memcpy(l->images[l->images_len++], image, 64);
+  return id;
+}
+
+/* ALU of the atomic table: signed compares at the operand width */
+static uint64_t amo_result(int amo, int size, uint64_t old, uint64_t operand) {
+  uint64_t mask = size == 3 ? ~0ull : 0xFFFFFFFFull;
+  int64_t old_signed, operand_signed;
+  old &= mask;
+  operand &= mask;
+  if (size == 3) {
+    old_signed = (int64_t)old;
+    operand_signed = (int64_t)operand;
+  } else {
+    old_signed = (int32_t)(uint32_t)old;
+    operand_signed = (int32_t)(uint32_t)operand;
+  }
+  switch (amo) {
+    case 0: return operand;
+    case 1: return (old + operand) & mask;
+    case 2: return old & operand;
+    case 3: return old | operand;
+    case 4: return old ^ operand;
+    case 5: return old_signed < operand_signed ? old : operand;
+    case 6: return old_signed > operand_signed ? old : operand;
+    case 7: return old < operand ? old : operand;
+    case 8: return old > operand ? old : operand;
+    default:
+      report("atomic operation %d is not in the table", amo);
+      return old;
+  }
+}
+
+/* The written value becomes the line's latest and must reach memory */
+static void write_value(line_t *l, int port, unsigned id) {
+  history_push(l, id);
+  log_push(l, port, 1, id);
+  expect_memory(l, id);
+}
+
+/* Dirty snoop data of a partial write or an atomic reaches memory only inside the merged
+   line, so it is no longer expected alone, and a write of it alone is an error */
+static void cover_snoop_data(int port, int txn, line_t *l, const req_t *q) {
+  int i;
+  if (!q->snoop_data || !q->snoop_dirty) return;
+  for (i = 0; i < l->expect_len; i++)
+    if (l->expect[i] == q->snoop_id) {
+      l->expect[i] = l->expect[--l->expect_len];
+      if (l->merged_len == MAX_EXPECT) {
+        memmove(l->merged, l->merged + 1, sizeof(unsigned) * (MAX_EXPECT - 1));
+        l->merged_len--;
+      }
+      l->merged[l->merged_len++] = q->snoop_id;
+      return;
+    }
+  report("port %d txn %d %s line 0x%llx: its dirty snoop data (value %u) was written to memory "
+         "on its own, not inside the merged line",
+         port, txn, op_name[q->op], (unsigned long long)l->line, q->snoop_id);
+}
+
+static int predict_noncaching(int op, int none, int shared, int owned, int lost, unsigned h,
+                              prediction_t *pr) {
+  switch (op) {
+    case OP_WRITE_FULL:
+      if (!none) add_snoops(pr, h, SNP_INVALID);
+      pr->answer = ANS_GO;
+      break;
+    case OP_WRITE_PARTIAL:
+      add_snoops(pr, h, owned || lost ? SNP_UNIQUE : SNP_INVALID);
+      pr->answer = ANS_GO;
+      break;
+    case OP_ATOMIC:
+      add_snoops(pr, h, owned || lost ? SNP_UNIQUE : SNP_INVALID);
+      pr->answer = ANS_DATA;
+      pr->grant = ST_I;
+      break;
+    case OP_CLEAN_SHARED:
+      if (owned || lost) add_snoops(pr, h, SNP_CLEAN);
+      pr->answer = ANS_COMP;
+      return 1;
+    case OP_CLEAN_INVALID:
+      if (shared || owned || lost) add_snoops(pr, h, SNP_UNIQUE);
+      pr->answer = ANS_COMP;
+      break;
+    case OP_MAKE_INVALID:
+      if (shared || owned || lost) add_snoops(pr, h, SNP_INVALID);
+      pr->answer = ANS_COMP;
+      break;
+    default:
+      return 0;
+  }
+  /* every other row writes I where an entry matched, and nothing in a lost set */
+  pr->state = ST_I;
+  pr->presence = 0;
+  return 1;
+}
+
+/* Atomic result over the old line image; returns the operand bytes as a mask */
+static uint64_t amo_apply(int port, int txn, const req_t *q, unsigned char *image) {
+  uint64_t old = 0, result, mask = 0;
+  int width = q->amo_size == 3 ? 8 : 4, byte;
+  for (byte = 0; byte < width; byte++) old |= (uint64_t)image[q->amo_offset + byte] << (8 * byte);
+  result = amo_result(q->amo, q->amo_size, old, q->operand);
+  for (byte = 0; byte < width; byte++) {
+    image[q->amo_offset + byte] = (unsigned char)(result >> (8 * byte));
+    mask |= 1ull << (q->amo_offset + byte);
+  }
+  if (verbose)
+    printf("model %lld: port %d txn %d atomic %d size %d offset %d: old 0x%llx operand 0x%llx new "
+           "0x%llx\n",
+           now, port, txn, q->amo, q->amo_size, q->amo_offset, (unsigned long long)old,
+           (unsigned long long)q->operand, (unsigned long long)result);
+  return mask;
+}
+
+/* On a line that an I/O port read or wrote, the line's value is not kept whole, so a write
+   unique or an atomic goes to the byte-level check as the bytes it writes */
+static void noncaching_io_line(int port, req_t *q, line_t *l, int answer, unsigned data_id,
+                               int data_ok) {
+  unsigned char image[64];
+  uint64_t mask;
+  if (q->op == OP_WRITE_FULL || q->op == OP_WRITE_PARTIAL) {
+    if (answer != ANS_GO) return;
+    pattern_image(l->line, q->write_id, image);
+    cover_snoop_data(port, (int)(q - reqs[port]), l, q);
+    ihn_io_hook_write_bytes((int)(l - lines), port, next_derived++, q->write_mask, image);
+  } else if (q->op == OP_ATOMIC && answer == ANS_DATA) {
+    /* the result needs the old line, which may come after the GO */
+    if (!data_ok) {
+      q->amo_deferred = 1;
+      return;
+    }
+    if (!image_of(l, data_id, image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, data_id);
+      return;
+    }
+    mask = amo_apply(port, (int)(q - reqs[port]), q, image);
+    cover_snoop_data(port, (int)(q - reqs[port]), l, q);
+    ihn_io_hook_write_bytes((int)(l - lines), port, next_derived++, mask, image);
+  }
+}
+
+/* New value of a write unique or an atomic, once the request is serialized */
+static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int answer,
+                                  unsigned data_id, int data_ok) {
+  unsigned char image[64], written[64];
+  int byte;
+  if (ihn_io_hook_touched((int)(l - lines))) {
+    noncaching_io_line(port, q, l, answer, data_id, data_ok);
+    return;
+  }
+  if (q->op == OP_WRITE_FULL || q->op == OP_WRITE_PARTIAL) {
+    if (answer != ANS_GO) return;
+    if (!image_of(l, latest(l), image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
+      return;
+    }
+    pattern_image(l->line, q->write_id, written);
+    for (byte = 0; byte < 64; byte++)
+      if ((q->write_mask >> byte) & 1) image[byte] = written[byte];
+    if (q->op == OP_WRITE_PARTIAL && q->write_mask != ~0ull) log_push(l, port, 0, latest(l));
+    cover_snoop_data(port, txn, l, q);
+    write_value(l, port, image_register(l, image));
+  } else if (q->op == OP_ATOMIC) {
+    if (answer != ANS_DATA) return;
+    /* serialized at its GO when that came first: the old line is checked when it arrives */
+    if (!data_ok) log_push(l, port, 0, latest(l));
+    else if (data_id != latest(l)) {
+      report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
+             "the atomic is %u",
+             port, txn, (unsigned long long)l->line, data_id, latest(l));
+      return;
+    }
+    if (!image_of(l, latest(l), image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
+      return;
+    }
+    amo_apply(port, txn, q, image);
+    cover_snoop_data(port, txn, l, q);
+    q->amo_before = latest(l);
+    write_value(l, port, image_register(l, image));
+  }
+}
+
+/* Two values with one image cannot be told apart on the wires */
+static int same_value(const line_t *l, unsigned a, unsigned b) {
+  unsigned char image_a[64], image_b[64];
+  if (a == b) return 1;
+  return image_of(l, a, image_a) && image_of(l, b, image_b) && !memcmp(image_a, image_b, 64);
+}
+
+/* Old line of an atomic that was serialized at its GO */
+static void atomic_late_data(int port, int txn, req_t *q, int state, unsigned data_id) {
+  if (state != grant_native(port, ST_I))
+    report("port %d txn %d ATOMIC: old line with native state %d, expected %d (I)", port, txn, state,
+           grant_native(port, ST_I));
+  if (q->amo_deferred) {
+    q->amo_deferred = 0;
+    log_push(&lines[q->index], port, 0, data_id);
+    noncaching_io_line(port, q, &lines[q->index], ANS_DATA, data_id, 1);
+  } else if (!ihn_io_hook_touched(q->index) && !same_value(&lines[q->index], data_id, q->amo_before))
+    report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
+           "the atomic is %u",
+           port, txn, (unsigned long long)lines[q->index].line, data_id, q->amo_before);
+}
+
+static int match_request(int port, req_t *q, line_t *l, const int *seen, int answer,
+                         int native_state, prediction_t *chosen, unsigned *evicts_first);
+
+/* COMP of a maintenance request. It carries no home tag, so a request not yet placed takes the
+   group of snoops to its line that matches it, or none. */
+static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsigned memory_id) {
+  line_t *l = &lines[q->index];
+  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0;
+  unsigned evicts;
+  prediction_t pr;
+  if (!q->serialized) {
+    for (i = 0; i < snoops_len && ngroups < 64; i++) {
+      int k, known = 0;
+      if (snoops[i].taken || snoops[i].index != q->index) continue;
+      for (k = 0; k < ngroups; k++)
+        if (groups[k] == snoops[i].htag) known = 1;
+      if (!known) groups[ngroups++] = snoops[i].htag;
+    }
+    for (g = 0; g < ngroups && !placed; g++) {
+      group_seen(q->index, groups[g], seen);
+      if (group_fits(q, q->index, groups[g]) &&
+          match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
+        place_maintenance(port, txn, groups[g], next_token++);
+        placed = 1;
+      }
+    }
+    /* none of its own: another maintenance request or a back-invalidation came first */
+    for (g = 0; g < ngroups && !placed; g++) {
+      for (i = 0; i < MAX_PORTS; i++) seen[i] = -1;
+      if (!match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts) &&
+          group_seen(q->index, groups[g], seen))
+        claim_group(q->index, groups[g], 2);
+    }
+    if (!placed) place_maintenance(port, txn, -1, next_token++);
+  }
+  if (memory_known && memory_id != q->memory_expect) {
+    for (i = q->memory_mark; i < l->history_len; i++)
+      if (l->history[i] == memory_id) later = 1;
+    if (!later)
+      report("port %d txn %d %s line 0x%llx: memory holds value %u at COMP, expected %u%s", port,
+             txn, op_name[q->op], (unsigned long long)l->line, memory_id, q->memory_expect,
+             q->snoop_data && q->snoop_dirty ? " (the dirty snoop data)" : "");
+  }
+  q->valid = 0;
+}
+
+/* GO and COMP of the non-caching flows; returns 1 when the request is one of them */
+static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
+  switch (q->op) {
+    case OP_WRITE_FULL:
+    case OP_WRITE_PARTIAL:
+      if (kind == RSPO_GO) {
+        if (q->got_go) report("port %d txn %d: second go-ahead", port, txn);
+        q->got_go = 1;
+        serialize(port, txn, htag, ANS_GO, 0, 0, 0);
+      } else {
+        if (!q->got_go) report("port %d txn %d %s: completion before its go-ahead", port, txn, op_name[q->op]);
+        q->valid = 0;
+      }
+      return 1;
+    case OP_ATOMIC:
+      if (kind == RSPO_GO) {
+        if (q->got_go) report("port %d txn %d: second go-ahead", port, txn);
+        q->got_go = 1;
+        if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
+      } else {
+        if (!q->got_go || !q->got_data)
+          report("port %d txn %d ATOMIC: completion before its %s", port, txn,
+                 q->got_data ? "go-ahead" : "old line");
+        q->valid = 0;
+      }
+      return 1;
+    case OP_CLEAN_SHARED:
+    case OP_CLEAN_INVALID:
+    case OP_MAKE_INVALID:
+      if (kind == RSPO_GO) report("port %d txn %d: go-ahead for %s", port, txn, op_name[q->op]);
+      else maintenance_comp(port, txn, q, 0, 0);
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static void noncaching_reset(req_t *q) {
+  q->write_id = 0;
+  q->write_mask = 0;
+  q->amo = q->amo_size = q->amo_offset = 0;
+  q->operand = 0;
+  q->snoop_data = q->snoop_dirty = 0;
+  q->snoop_id = 0;
+  q->got_data = q->got_go = 0;
+  q->amo_deferred = 0;
+}
+
+void ihn_model_write_args(int port, int txn, unsigned id, unsigned long long mask) {
+  reqs[port][txn].write_id = id;
+  reqs[port][txn].write_mask = mask;
+}
+
+void ihn_model_amo_args(int port, int txn, int amo, int size, int offset, unsigned long long operand) {
+  req_t *q = &reqs[port][txn];
+  q->amo = amo;
+  q->amo_size = size;
+  q->amo_offset = offset;
+  q->operand = operand;
+  if ((size != 2 && size != 3) || offset < 0 || offset > 63 || offset % (1 << size))
+    report("port %d txn %d: atomic of size %d at offset %d", port, txn, size, offset);
+}
+
+/* COMP of a maintenance request, with the memory value seen at that moment */
+int ihn_model_comp(int port, int txn, unsigned memory_id, long long cycle) {
+  req_t *q = &reqs[port][txn];
+  int before = errors;
+  now = cycle;
+  if (!q->valid) {
+    report("port %d: completion for txn %d, which is not outstanding", port, txn);
+    return errors - before;
+  }
+  if (q->op != OP_CLEAN_SHARED && q->op != OP_CLEAN_INVALID && q->op != OP_MAKE_INVALID) {
+    report("port %d txn %d: memory check of a %s", port, txn, op_name[q->op]);
+    return errors - before;
+  }
+  maintenance_comp(port, txn, q, 1, memory_id);
+  return errors - before;
+}
+
+/* Value id of a line image: its data pattern or a merged value the model computed. The
+   image comes in as eight 64-bit words, because wide vectors do not pass over DPI alike in
+   every simulator. */
+static unsigned char staged_image[64];
+
+void ihn_model_image_word(int word, unsigned long long value) {
+  int byte;
+  for (byte = 0; byte < 8; byte++) staged_image[8 * (word & 7) + byte] = (unsigned char)(value >> (8 * byte));
+}
+
+unsigned ihn_model_line_id(int index) { return image_lookup(&lines[index], staged_image); }
+
+/* Image of a merged or atomic value of the caching ports, for the byte-level check */
+int ihn_model_value_image(int index, unsigned id, unsigned char *out) {
+  if (id < DERIVED_ID_BASE || (id & IO_VALUE_BIT)) return 0;
+  return image_of(&lines[index], id, out);
+}
+
+/* One 64-bit word of a line value, for a cluster model that holds a merged or atomic result */
+unsigned long long ihn_model_value_word(int index, unsigned id, int word) {
+  unsigned char image[64];
+  uint64_t value = 0;
+  int byte;
+  if (!image_of(&lines[index], id, image)) {
+    report("line 0x%llx: a cluster holds value %u, whose image the model does not know",
+           (unsigned long long)lines[index].line, id);
+    return 0;
+  }
+  for (byte = 0; byte < 8; byte++) value |= (uint64_t)image[8 * (word & 7) + byte] << (8 * byte);
+  return value;
+}
+
+/* Operand bytes of a line value, for tests that print or check one */
+unsigned long long ihn_model_operand(int index, unsigned id, int size, int offset) {
+  unsigned char image[64];
+  uint64_t value = 0;
+  int byte;
+  if (!image_of(&lines[index], id, image)) return 0;
+  for (byte = 0; byte < (size == 3 ? 8 : 4); byte++) value |= (uint64_t)image[offset + byte] << (8 * byte);
+  return value;
 }
 
 /* SERIALIZATION OF ONE REQUEST, at the first message that answers it */
@@ -710,8 +1239,226 @@ static int looks_like_victim(const line_t *l, const int *seen) {
   return !compare_snoops(&pr, seen, why);
 }
 
+/* Snoops of one home tag to one line that no request has taken, the first at each port */
+static int group_seen(int index, int htag, int *seen) {
+  int i, p, n = 0;
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+  for (i = 0; i < snoops_len; i++) {
+    snoop_t *s = &snoops[i];
+    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    seen[s->port] = s->native;
+    n++;
+  }
+  return n;
+}
+
+/* Marks that group as taken by the request under the token, and notes its snoop data */
+static void take_group(req_t *q, int index, int htag, int token, int *seen) {
+  int i, p;
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+  q->snoop_data = q->snoop_dirty = 0;
+  q->snoop_id = 0;
+  if (htag < 0) return;
+  for (i = 0; i < snoops_len; i++) {
+    snoop_t *s = &snoops[i];
+    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    seen[s->port] = s->native;
+    s->taken = token;
+    if (s->data) {
+      q->snoop_data = 1;
+      q->snoop_dirty |= s->dirty;
+      q->snoop_id = s->id;
+    }
+  }
+}
+
+static void untake(int token) {
+  int i;
+  for (i = 0; i < snoops_len; i++)
+    if (snoops[i].taken == token) snoops[i].taken = 0;
+}
+
+static void drop_taken(void) {
+  int i, p;
+  for (i = 0, p = 0; i < snoops_len; i++)
+    if (!snoops[i].taken) snoops[p++] = snoops[i];
+  snoops_len = p;
+}
+
+/* Snoops that a request can own: answered after it was last sent, with no retry pending */
+static int group_fits(const req_t *m, int index, int htag) {
+  int i;
+  if (m->last_send < 0 || m->retry_wait) return 0;
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].index == index && snoops[i].htag == htag &&
+        snoops[i].cycle < m->last_send)
+      return 0;
+  return 1;
+}
+
+static int is_maintenance(int op) {
+  return op == OP_CLEAN_SHARED || op == OP_CLEAN_INVALID || op == OP_MAKE_INVALID;
+}
+
+/* Oldest maintenance request to the line that is outstanding and not yet placed, after skip */
+static req_t *open_maintenance(int index, const req_t *skip, int *port, int *txn) {
+  req_t *best = NULL;
+  int p, t;
+  for (p = 0; p < MAX_PORTS; p++)
+    for (t = 0; t < NUM_TXN; t++) {
+      req_t *m = &reqs[p][t];
+      if (!m->valid || m->serialized || !is_maintenance(m->op) || m->index != index) continue;
+      if (skip && m == skip) continue;
+      if (skip && (m->issue < skip->issue || (m->issue == skip->issue && m < skip))) continue;
+      if (!best || m->issue < best->issue || (m->issue == best->issue && m < best)) {
+        best = m;
+        *port = p;
+        *txn = t;
+      }
+    }
+  return best;
+}
+
+/* Places a maintenance request in its line's order, with the snoops of home tag htag (or none).
+   Its COMP carries no home tag, so the snoops are tied to it by home tag and line when a later
+   request to the line is answered or when the COMP arrives, whichever comes first. */
+static void place_maintenance(int port, int txn, int htag, int token);
+
+/* Snoops of an earlier request of the line: a maintenance request that they match is placed
+   with them. Snoops that a back-invalidation would also explain are taken as one, because the
+   two leave the same entry and memory, and the maintenance request then finds no entry. */
+static void claim_group(int index, int htag, int set_check) {
+  int seen[MAX_PORTS], port = 0, txn = 0, victim;
+  unsigned evicts;
+  prediction_t pr;
+  req_t *m = NULL;
+  group_seen(index, htag, seen);
+  victim = looks_like_victim(&lines[index], seen);
+  while ((m = open_maintenance(index, m, &port, &txn)) != NULL) {
+    if (!group_fits(m, index, htag) ||
+        !match_request(port, m, &lines[index], seen, ANS_COMP, 0, &pr, &evicts))
+      continue;
+    if (!victim) {
+      place_maintenance(port, txn, htag, next_token++);
+      return;
+    }
+    finish_victim(index, htag, 0);
+    return;
+  }
+  finish_victim(index, htag, set_check);
+}
+
+static int serialize_core(int port, int txn, int htag, int answer, int native_state,
+                          unsigned data_id, int data_ok, int placing, int token);
+
 static int serialize(int port, int txn, int htag, int answer, int native_state, unsigned data_id,
                      int data_ok) {
+  return serialize_core(port, txn, htag, answer, native_state, data_id, data_ok, 0, next_token++);
+}
+
+static void place_maintenance(int port, int txn, int htag, int token) {
+  req_t *q = &reqs[port][txn];
+  line_t *l = &lines[q->index];
+  int t, i;
+
+  /* snoops to the line answered before it was sent belong to requests served before it */
+  for (;;) {
+    int earlier = -1;
+    for (i = 0; i < snoops_len && earlier < 0; i++)
+      if (!snoops[i].taken && snoops[i].index == q->index && snoops[i].htag != htag &&
+          snoops[i].cycle < q->last_send)
+        earlier = i;
+    if (earlier < 0) break;
+    claim_group(q->index, snoops[earlier].htag, 2);
+  }
+  serialize_core(port, txn, htag, ANS_COMP, 0, 0, 0, 1, token);
+
+  /* dirty data that its own snoops discarded: the line starts again from the memory value */
+  if (q->op == OP_MAKE_INVALID && htag >= 0 && latest(l) != l->mem_id) {
+    unsigned evicts = l->evict_pending;
+    order_check(l, 0, 0);
+    clear_line(l, l->mem_id);
+    l->evict_pending = evicts;
+    for (t = 0; t < MAX_PORTS * NUM_TXN; t++) {
+      req_t *other = &reqs[t / NUM_TXN][t % NUM_TXN];
+      if (other->valid && other->index == q->index) other->history_at_issue = 0;
+    }
+  }
+
+  /* Memory at COMP holds the snoop data after a clean, else the latest value. A request
+     placed only at its COMP may come after writes of later requests, which memory may
+     already hold, so any value written since then is taken too. */
+  q->memory_mark = q->history_at_issue < l->history_len ? q->history_at_issue : 0;
+  if (q->op == OP_MAKE_INVALID) {
+    q->memory_expect = l->mem_id;
+  } else if (q->snoop_data) {
+    q->memory_expect = q->snoop_id;
+    for (i = l->history_len - 1; i >= 0; i--)
+      if (l->history[i] == q->snoop_id) break;
+    if (i >= 0) q->memory_mark = i;
+  } else {
+    q->memory_expect = latest(l);
+  }
+}
+
+/* Tries a maintenance request of the line ahead of request q, which did not match alone:
+   with each group of snoops to the line or with none. Commits the first order that lets q
+   match, and returns 1 then. */
+static int maintenance_first(int port, req_t *q, int htag, int answer, int native_state,
+                             int token, int *seen, prediction_t *chosen, unsigned *evicts_first) {
+  line_t *l = &lines[q->index];
+  int mport = 0, mtxn = 0, groups[64], ngroups, g, i, mseen[MAX_PORTS];
+  req_t *m = NULL;
+  untake(token);
+  while ((m = open_maintenance(q->index, m, &mport, &mtxn)) != NULL) {
+    ngroups = 0;
+    for (i = 0; i < snoops_len && ngroups < 63; i++) {
+      int k, known = 0;
+      if (snoops[i].taken || snoops[i].index != q->index) continue;
+      for (k = 0; k < ngroups; k++)
+        if (groups[k] == snoops[i].htag) known = 1;
+      if (!known) groups[ngroups++] = snoops[i].htag;
+    }
+    groups[ngroups++] = -1;
+    for (g = 0; g < ngroups; g++) {
+      int st = l->state, ok, mtoken = next_token++;
+      unsigned presence = l->presence, pending = l->evict_pending, mevicts;
+      prediction_t mpr;
+      if (groups[g] >= 0 && !group_fits(m, q->index, groups[g])) continue;
+      if (groups[g] >= 0) group_seen(q->index, groups[g], mseen);
+      else for (i = 0; i < MAX_PORTS; i++) mseen[i] = -1;
+      if (!match_request(mport, m, l, mseen, ANS_COMP, 0, &mpr, &mevicts)) continue;
+
+      /* trial: the maintenance request's entry, then q with what is left of its own group */
+      for (i = 0; i < snoops_len; i++)
+        if (!snoops[i].taken && snoops[i].index == q->index && snoops[i].htag == groups[g] &&
+            groups[g] >= 0 && mseen[snoops[i].port] >= 0) {
+          snoops[i].taken = mtoken;
+          mseen[snoops[i].port] = -1;
+        }
+      l->state = mpr.state;
+      l->presence = mpr.presence;
+      l->evict_pending &= ~mevicts;
+      take_group(q, q->index, htag, token, seen);
+      ok = match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
+      l->state = st;
+      l->presence = presence;
+      l->evict_pending = pending;
+      untake(token);
+      untake(mtoken);
+      if (!ok) continue;
+
+      place_maintenance(mport, mtxn, groups[g], next_token++);
+      take_group(q, q->index, htag, token, seen);
+      return match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
+    }
+  }
+  take_group(q, q->index, htag, token, seen);
+  return 0;
+}
+
+static int serialize_core(int port, int txn, int htag, int answer, int native_state,
+                          unsigned data_id, int data_ok, int placing, int token) {
   req_t *q = &reqs[port][txn];
   line_t *l = &lines[q->index];
   int seen[MAX_PORTS], p, i, matched;
@@ -723,53 +1470,48 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
   count_checked++;
   q->serialized = 1;
   for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
-  if (htag >= 0) {
-    if ((htag >> 6) != slice_of(l->line))
-      report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
-             port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
-
-    /* Snoops of this tracker answered before its previous grant belong to earlier requests:
-       they are back-invalidations, and so is any snoop of this line by another tracker */
+  if (htag >= 0 && (htag >> 6) != slice_of(l->line))
+    report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
+           port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
+  if (htag >= 0 && !placing) {
+    /* Snoops of this tracker answered before its previous grant belong to earlier requests,
+       and so does any snoop of this line by another tracker: each is a maintenance request
+       not yet placed, or else a back-invalidation */
     for (;;) {
       int victim = -1;
       for (i = 0; i < snoops_len; i++)
-        if ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
-            (snoops[i].index == q->index && snoops[i].htag != htag)) {
+        if (!snoops[i].taken &&
+            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
+             (snoops[i].index == q->index && snoops[i].htag != htag))) {
           victim = i;
           break;
         }
       if (victim < 0) break;
-      finish_victim(snoops[victim].index, snoops[victim].htag);
+      claim_group(snoops[victim].index, snoops[victim].htag, 1);
     }
     for (i = 0; i < snoops_len; i++)
-      if (snoops[i].htag == htag && snoops[i].line_after < 0 && snoops[i].index != q->index)
+      if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
+          snoops[i].index != q->index)
         snoops[i].line_after = q->index;
-
-    /* own snoops: the first of this tracker at each port; a later one is left for the next
-       request of the tracker, which a home that frees trackers early may already have sent */
-    for (i = 0; i < snoops_len; i++) {
-      snoop_t *s = &snoops[i];
-      if (s->htag != htag || s->index != q->index || seen[s->port] >= 0) continue;
-      seen[s->port] = s->native;
-      s->htag = -1 - s->htag; /* marked as taken */
-    }
   }
 
+  /* own snoops: the first of this tracker at each port; a later one is left for the next
+     request of the tracker, which a home that frees trackers early may already have sent */
+  take_group(q, q->index, htag, token, seen);
   matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
-  if (!matched && htag >= 0 && looks_like_victim(l, seen)) {
+  if (!matched && !placing)
+    matched = maintenance_first(port, q, htag, answer, native_state, token, seen, &chosen,
+                                &evicts_first);
+  if (!matched && !placing && htag >= 0 && looks_like_victim(l, seen)) {
     /* the previous request of this tracker back-invalidated this very line, after its grant */
-    int none[MAX_PORTS];
-    for (p = 0; p < MAX_PORTS; p++) none[p] = -1;
-    for (i = 0; i < snoops_len; i++)
-      if (snoops[i].htag == -1 - htag && snoops[i].index == q->index) snoops[i].htag = htag;
-    finish_victim(q->index, htag);
-    for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
-    matched = match_request(port, q, l, none, answer, native_state, &chosen, &evicts_first);
+    untake(token);
+    finish_victim(q->index, htag, 1);
+    take_group(q, q->index, -1, token, seen);
+    matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   }
-  if (htag >= 0) {
-    for (i = 0, p = 0; i < snoops_len; i++)
-      if (snoops[i].htag >= 0) snoops[p++] = snoops[i];
-    snoops_len = p;
+  drop_taken();
+  if (htag >= 0 && !placing) {
+    check_deferred(htag, q->index);
     htag_line[htag] = q->index;
     htag_epoch[htag]++;
   }
@@ -825,6 +1567,7 @@ static int serialize(int port, int txn, int htag, int answer, int native_state, 
   l->presence = chosen.presence;
   sweep_late_exit(l);
   q->lost_race = chosen.lost_race;
+  noncaching_serialized(port, txn, q, l, answer, data_id, data_ok);
   if (verbose) {
     describe_presence(l->presence, pres);
     printf("model %lld: port %d txn %d %s line 0x%llx htag 0x%x -> grant %s, entry %s {%s}\n", now,
@@ -850,9 +1593,18 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->serialized = 0;
   q->lost_race = 0;
   q->history_at_issue = lines[index].history_len - 1;
+  q->last_send = -1;
+  q->retry_wait = 0;
+  noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
   if (q->op == OP_EVICT && !silent_evict(port)) lines[index].evict_pending |= 1u << port;
   return errors - before;
+}
+
+/* A request leaves the port, first or again after a retry */
+void ihn_model_send(int port, int txn, long long cycle) {
+  reqs[port][txn].last_send = cycle;
+  reqs[port][txn].retry_wait = 0;
 }
 
 int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, int qos,
@@ -866,6 +1618,8 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
     report("port %d: response kind %d for txn %d, which is not outstanding", port, kind, txn);
     return errors - before;
   }
+  if ((kind == RSPO_GO || kind == RSPO_COMP) && noncaching_rsp(port, txn, q, kind, htag))
+    return errors - before;
   switch (kind) {
     case RSPO_GRANT:
       if (q->serialized) report("port %d txn %d: second answer", port, txn);
@@ -894,6 +1648,7 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
       break;
     case RSPO_RETRY:
       if (q->serialized) report("port %d txn %d: retry after the request was served", port, txn);
+      q->retry_wait = 1;
       break;
     case RSPO_ERR:
       report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
@@ -917,8 +1672,10 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   if (err && !lines[q->index].error_allowed)
     report("port %d txn %d: data with the error flag set", port, txn);
   if (id == 0xFFFFFFFFu) report("port %d txn %d: data does not hold a line value", port, txn);
-  serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
-  q->valid = 0;
+  if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
+  else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
+  if (q->op == OP_ATOMIC) q->got_data = 1;
+  else q->valid = 0;
   return errors - before;
 }
 
@@ -937,8 +1694,9 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   }
   s = &snoops[snoops_len++];
   if (verbose)
-    printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d\n",
-           cycle, port, native_op, (unsigned long long)lines[index].line, htag, had, data);
+    printf("model %lld: port %d answers native snoop %d line 0x%llx htag 0x%x had %d data %d "
+           "dirty %d value %u\n",
+           cycle, port, native_op, (unsigned long long)lines[index].line, htag, had, data, dirty, id);
   s->port = port;
   s->native = native_op;
   s->index = index;
@@ -952,6 +1710,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->line_before = htag_line[htag & 0xFF];
   s->line_after = -1;
   s->epoch = htag_epoch[htag & 0xFF];
+  s->taken = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   return errors - before;
@@ -1013,11 +1772,20 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
   for (i = 0; i < l->expect_len; i++)
     if (l->expect[i] == id) {
       l->expect[i] = l->expect[--l->expect_len];
+      l->mem_id = id;
+      return errors - before;
+    }
+  for (i = 0; i < l->merged_len; i++)
+    if (l->merged[i] == id) {
+      report("slice %d: memory write of value %u to line 0x%llx, the dirty snoop data of a "
+             "partial write or atomic, written on its own and not inside the merged line",
+             slice, id, (unsigned long long)l->line);
       return errors - before;
     }
   if (l->dropped && in_history(l, id)) return errors - before;
   if (ihn_io_hook_touched(index)) {
     /* an I/O write merged over memory or over a dirty value, which it carries */
+    l->mem_id = id;
     for (i = 0; i < l->expect_len; i++)
       if (ihn_io_hook_value_has(index, id, l->expect[i])) l->expect[i--] = l->expect[--l->expect_len];
     return errors - before;
@@ -1153,7 +1921,8 @@ static int order_check(line_t *l, int final_valid, unsigned final_id) {
 int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
-  while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag);
+  while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag, 1);
+  while (deferred_len) check_deferred(deferred_htag[0], -1);
   for (i = 0; i < num_lines; i++)
     for (p = 0; p < num_cports; p++)
       if ((lines[i].evict_pending >> p) & 1) {
@@ -1166,6 +1935,7 @@ int ihn_model_settle(long long cycle) {
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;
+    lines[i].merged_len = 0;
   }
   for (p = 0; p < num_cports; p++)
     for (t = 0; t < NUM_TXN; t++)
@@ -1194,6 +1964,7 @@ int ihn_model_home_reset(long long cycle) {
     coh[p] = COH_OUT;
   }
   snoops_len = 0;
+  deferred_len = 0;
   lost_len = 0;
   for (i = 0; i < 256; i++) {
     htag_line[i] = -1;
