@@ -285,8 +285,9 @@ A slice counts a caching port as busy while any of these holds:
 While the link is down the port's outbound messages are taken and dropped at
 the port, and the request does not rise while one is still on its way from
 the slices. Every snoop, response and data beat of a lost session has
-therefore left the home before the link can come up again. None of them can reach the port in its
-next session, where a new request may reuse a ``txn``.
+therefore left the home before the link can come up again, and none of them
+can reach the port in its next session, where a new request may reuse a
+``txn``.
 
 A cluster that sees ``hn_cl_link_req`` low discards its credits and every
 outstanding transaction, invalidates its cache, leaves coherence and then
@@ -1126,8 +1127,8 @@ lines, evicts its clean lines (unless its port evicts silently) and lowers
 once (state EXITING), so no new snoop goes to it. The home then clears the
 port's presence bits in every set (the exit sweep), waits until no slice
 counts the port busy (as defined under the link handshake), and lowers
-``hn_cl_coh_ack`` (state OUT). The
-cluster must answer every snoop that reaches it until then.
+``hn_cl_coh_ack`` (state OUT). The cluster must answer every snoop that
+reaches it until then.
 
 The sweep of a slice visits every set once, through the pipeline and its set
 interlock, and takes at most 8 cycles per set (8,192 cycles in the large
