@@ -926,6 +926,10 @@ Weaknesses:
   judged.
 * A slice reports one tag error per cycle until it reports the vector of
   ports, so the error count can undercount.
+* A request that has no tracker yet (retried and waiting for its credit
+  grant, or still in the adapter or crossbar) does not count its port busy,
+  so a link dropped with only such requests outstanding records no LINK
+  error.
 * A request of a caching port whose link falls is held at the slice input
   until the link is up again. One that was already in the crossbar when the
   link fell would then be taken after the new link session starts.
