@@ -188,7 +188,7 @@ set to where the same statement now stands.
    * - outcome
      - rows
    * - killed
-     - 30: m01 to m06, m08 to m13, m15, m17, m19 to m33
+     - 29: m01 to m06, m08 to m13, m15, m17, m19 to m33
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by

@@ -46,18 +46,27 @@ The file lists are `rtl/ihn_large.f` and `rtl/ihn_small.f`, with top `ihn_top`.
 
 ## Features
 
-Built and running end to end, from the port adapters to the AXI memory models:
+Built and running end to end, from the port adapters and I/O bridges to the
+AXI memory models:
 
 - caching ports with six credit links, the link handshake (restarted when a
-  cluster drops its acknowledge alone, and never taken from a stale
-  acknowledge after a home reset) and the coherence entry and exit handshake
+  cluster drops its acknowledge, held down until nothing of the old session
+  is in flight, and never taken from a stale acknowledge after a home reset)
+  and the coherence entry and exit handshake
 - per-port translation tables (request, grant and snoop maps and policy bits),
   reset to the MESI or MEI table of the port's cluster type and written over
   APB only while the port is outside the domain
-- the caching flows: read shared, read unique, read once, the non-allocating
-  read under the MEI policy, upgrade (answered with data when the copy was
-  lost, and always in a lost set), write-back (written only when no snoop
-  cancelled it), evict, and silent clean eviction completed in the adapter
+- the caching flows: read shared, read unique, read once (snooping the
+  requester itself when it owns the line), the non-allocating read under the
+  MEI policy, upgrade (answered with data when the copy was lost, and always
+  in a lost set), write-back (written only when no snoop cancelled it), evict,
+  and silent clean eviction completed in the adapter
+- write unique, full and partial, with a partial line merged over dirty snoop
+  data in the line buffer, from caching and I/O ports
+- far atomics of the RISC-V A extension on 32- and 64-bit operands, computed
+  in place by a pipelined ALU in each slice's data path
+- the maintenance requests CLEAN_SHARED, CLEAN_INVALID and MAKE_INVALID from
+  any port
 - an inclusive 16-way snoop filter per slice with (39,32) SECDED, a protected
   set-state word, pseudo-LRU replacement that prefers lines with no holder in
   the domain, back-invalidation of victims, the sticky lost flag with
@@ -65,30 +74,24 @@ Built and running end to end, from the port adapters to the AXI memory models:
 - per-line serialization with the pending-line CAM and wait chains, the set
   interlock, locked ways and the all-locked replay
 - QoS classes with tracker reservations, aging, retry with a credit type and
-  credit grants on a reserved tracker
+  credit grants on a reserved tracker, and a crossbar with one request queue
+  per port and slice
 - multicast snoops with direct cache-to-cache forwarding, and read data that
   never holds the AXI R channel for a busy port
-- the exit sweep of every slice, interleaved with traffic, with exit errors
-  recorded per port, and the cleanup after a link lost in the domain
-- the APB register map with error records, counters and the interrupt, and
-  the register header `include/ihn_regs.h`
+- every inbound data beat checked against its tracker and its source port
+  before it is written, and stray beats dropped and recorded
+- the exit sweep of every slice, interleaved with traffic, exit errors found
+  by the sweep and by lookups, and forced completion of every tracker that
+  waits on a cluster whose link is lost
 - AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
   read-once and write-unique line requests, write data gathered per line
   before its request, a read reorder buffer that keeps AXI ID order, and retry
   handled inside the block
+- the APB register map with error records, counters and the interrupt, and
+  the register header `include/ihn_regs.h`
 
-Not built yet: the I/O bridges (their ports hold ready low), write unique,
-atomics and the maintenance flows. `doc/verification.rst` keeps
-Not built yet: write unique in the slices (I/O writes are answered SLVERR
-until it is), atomics, the maintenance flows and the exit sweep. `doc/verification.rst` keeps
-the known-issues list.
-Built in the slices and tested in the slice bench only: write unique (full
-and partial, merged over dirty snoop data), far atomics, the maintenance
-requests, the self-owned read once, exit errors found by lookups and forced
-completion when a link goes down.
-
-Not built yet: the I/O bridges (their ports hold ready low) and the exit sweep.
-`doc/verification.rst` keeps the known-issues list.
+The known issues (failing tests, missed targets and weaknesses) are listed in
+`doc/verification.rst`.
 
 ## Running
 
@@ -105,10 +108,9 @@ and `make mutants` on both builds. `make model` runs the protocol models and
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
 | streaming reads from four ports | 90 % of AXI read bandwidth | 78.4 % (missed) | `tb_top_streaming` (`make test`) |
 | highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 101, 135 and 113 cycles on seeds 1 to 3 (missed on seed 2) | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 117 cycles on seed 1, 127 on seed 2 | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 112, 118 and 125 cycles on seeds 1 to 3, with the six caching ports loaded | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
-| mutants | 30 drawn, killed or proved | 28 drawn: 25 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -2,692 ps worst, -3,888,871 ps total (missed); small build -1,168 ps worst (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
