@@ -221,8 +221,11 @@ written, or 5 cycles after the last busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
-request low until the sweep is done and no tracker expects a message from the
-port. In the slices a fallen link also forgets the port's retried requests and
+request low until the sweep is done and no slice counts the port busy. A
+slice counts it busy from the allocation of each of its requests until the
+tracker has sent the last response or data, while a snoop answer or snoop data
+is expected from it, and while a message for it is still queued, so nothing of
+the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
 gives its credit reservations back to the pool.
 
 The error records add up what the slices report each cycle. Exit errors of
@@ -534,9 +537,17 @@ are named in the verification plan).
      - tag RAM read alone in s1, SECDED and compare in s2
      - not run, no synthesis or layout has been made
 
-"Accepted at the slice" is the handshake at the slice's request input. The
-saturation test keeps 32 line requests outstanding on each of the eight
-ports, the two I/O ports included (256 in flight). By Little's
-law no arbitration can keep every request under 128 cycles once the ports keep far more than 256
-requests outstanding, because the mean wait is the excess over 256 divided by
-about 2.1 tracker releases per cycle.
+"Accepted at the slice" is the handshake at the slice's request input.
+
+The saturation load of the tracker-wait target is 32 line requests
+outstanding on every one of the eight ports, the two I/O ports included,
+which is the 256 transactions in flight that the block is sized for. An I/O
+bridge may hold up to 64 read and 64 write line requests, and we do not cap it
+to 32, because that would cost I/O bandwidth when the caching ports are quiet.
+A larger I/O load is therefore allowed, but the 128-cycle bound is not
+promised for it. By Little's law no arbitration can keep every request under
+128 cycles once the ports keep far more than 256 requests outstanding,
+because the mean wait is the excess over 256 divided by about 2.1 tracker
+releases per cycle. With both bridges full (448 requests) that is about 91
+cycles of mean wait alone.
+

@@ -401,20 +401,25 @@ A name with ``(_small)`` runs on both builds.
        on one line), the three maintenance requests on each lookup kind with
        COMP after B, the self-owned read once, exit errors on a hit, on a
        silent port and on a victim, forced completion of a snoop, an
-       acknowledge and write data, stray write beats and snoop data from a
-       port that was not snooped. Then random traffic over three sets
+       acknowledge and write data, stray write beats, snoop data from a
+       port that was not snooped and from a target that answered without
+       data. Then random traffic over three sets
        with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
    * - ``slice_review_relink``
      - design review case on the slice bench: a CLEAN_INVALID whose owner
-       holds its snoop answer, the requester's link lost and brought back as
-       soon as the slice no longer reports the port busy, then no response of
-       the lost session may reach the port
+       holds its snoop answer, then a WRITE_FULL and an atomic whose memory
+       write is outstanding. Each time the port must be reported busy, its
+       link is lost and brought back as soon as the slice no longer reports it
+       busy, and no response or data beat of the lost session may reach the
+       port in the next 300 cycles
    * - ``slice_review_atomic_go``
      - design review case on the slice bench: an atomic from an I/O port
-       whose outbound data is held, and no GO before both beats of the old
-       line have left the slice
+       whose outbound data is held. GO must arrive while the old line is
+       held, and never before the second beat of the old line has been read
+       from the line buffer into the port's outbound queue. ``slice_flows``
+       makes the same check on every atomic
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -897,17 +902,6 @@ Failing tests and missed targets:
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
   queues in the crossbar, 78.4 %), and the miss stands.
-* ``slice_review_relink`` fails because a response still owed to a port keeps
-  no link down. A CLEAN_INVALID from port 1 waits for the owner's snoop
-  answer when port 1 loses its link. The slice never reports port 1 busy, so
-  the link comes back at once, and the COMP of the lost session reaches the
-  port in its new session (seed 1, cycle 1116). A WRITE_FULL or an atomic
-  with its memory write outstanding does the same, and the register block
-  records no LINK error for such a loss.
-* ``slice_review_atomic_go`` fails because an atomic's GO leaves once both
-  beats of the old line are in the slice's outbound queue, not once they have
-  left the home. With port 6's outbound data held, GO reaches the port first
-  (seed 1, cycle 1056).
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -1018,6 +1012,10 @@ Weaknesses:
 * ``make synth`` times setup only, at one corner and with ideal clocks. Hold
   and the fast corner wait for ``make pnr``.
 
+* A request that has no tracker yet (retried and waiting for its credit
+  grant, or still in the adapter or crossbar) does not count its port busy,
+  so a link dropped with only such requests outstanding records no LINK
+  error.
 * A request of a caching port whose link falls is held at the slice input
   until the link is up again. One that was already in the crossbar when the
   link fell would then be taken after the new link session starts, as
@@ -1025,14 +1023,21 @@ Weaknesses:
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.
-* While a snoop is outstanding, snoop data is taken from any of its targets,
-  also from one that has already answered without data.
+* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
+  slice status now carries them.
+* While a snoop is outstanding, a snoop data beat from a target that has not
+  answered yet passes the beat check. If that target then answers without
+  data while other targets are still outstanding, the beat stays in the line
+  buffer and a later transfer of the same beat from the real owner is refused.
+  Only a cluster that breaks the protocol can send such a beat.
 * A write unique or an atomic whose write data is cancelled by a link loss
   after one beat was merged over dirty snoop data writes that beat to memory
   with the snoop data.
-* Data after SNP_INVALID, and other snoop answers out of rule, are used as
-  they come. The slice does not drop such data and records no SNOOPRSP
-  error.
+* Snoop answers out of rule are not recorded as PERR SNOOPRSP, because the
+  slice status has no field for them. The snoop engine drops ``data`` and
+  ``dirty`` after SNP_INVALID and ``keep`` after SNP_UNIQUE and SNP_INVALID,
+  and the beats of such data are refused by the beat check and recorded as
+  PERR TAG instead.
 * An error on R and one on B in the same cycle record the read only, so
   ``OVERFLOW`` can miss the second.
 * An atomic takes its old word from the line buffer in stage i1, so a write to
