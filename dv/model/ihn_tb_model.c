@@ -1109,9 +1109,9 @@ static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
         q->got_go = 1;
         if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
       } else {
-        /* COMP and the old line travel on different channels and may come in either order,
-           but COMP follows the write data, which follows GO */
+        /* COMP follows the write data, which follows GO, and the COMP_ACK of the old line */
         if (!q->got_go) report("port %d txn %d ATOMIC: completion before its go-ahead", port, txn);
+        if (!q->got_data) report("port %d txn %d ATOMIC: completion before its old line", port, txn);
         if (q->got_comp) report("port %d txn %d ATOMIC: second completion", port, txn);
         if (!q->got_data) count_atomic_comp_first++;
         q->got_comp = 1;

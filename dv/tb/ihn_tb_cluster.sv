@@ -636,13 +636,16 @@ module ihn_tb_cluster
         fail($sformatf("completion of a %s before its go-ahead, %s", reqs[txn].kind.name(),
                        where(txn)));
       end
+      if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
+        fail($sformatf("completion of an ATOMIC before its old line, %s", where(txn)));
+      end
       check_model(ihn_model_rsp(PORT, txn, int'(msg.kind), int'(msg.htag), 0, 0, 0,
                                 longint'(cycle)), $sformatf("completion %s", where(txn)));
     end
     last_grant_cycle[PORT] = longint'(cycle);
 
-    // The old line of an atomic travels on DAT, which keeps no order with RSP, so its COMP
-    // may come first. The request then stays open until the old line arrives.
+    // An atomic's COMP ahead of its old line has been reported. The request stays open until
+    // the old line arrives, so the rest of the run is still checked.
     if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
       reqs[txn].got_comp = 1'b1;
       return;
