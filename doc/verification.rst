@@ -670,11 +670,9 @@ under a value id, so that data, memory writes and the write-order check
 treat an atomic as a read of the line's latest value and a write of the
 result, and a write unique as a write. An atomic is serialized at its old
 line or at its GO, whichever the cluster sees first. Its old line travels on
-DAT and its GO and COMP on RSP, which keep no order between them at the port,
-so the cluster model and the model take the three in any order but COMP
-before GO, and the request stays open until both the old line and COMP have
-arrived. The write data of an
-atomic or a partial write carries random bytes where its byte enables are low,
+DAT and its GO on RSP, so the cluster model and the model take the two in
+either order. COMP must come after GO and after both beats of the old line.
+The write data of an atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
 clean, the line's latest value when no data came, and after MAKE_INVALID the
@@ -1138,8 +1136,8 @@ Weaknesses:
   request whose snoops a caching request of the same line and home tag took
   passes without snoops of its own. The byte-level order check still judges
   the data of both.
-* The GO and COMP of an atomic may reach the port ahead of its old line, so
-  the top-level tests cannot see whether the home sent GO only after the old
-  line had left it. ``slice_review_atomic_go`` checks that order on the slice
-  bench. The reference model prints how many atomics saw GO or COMP first
-  (``tb_top_random`` seed 1: 1,061 and 26 of 1,337).
+* The GO of an atomic may reach the port ahead of its old line, so the
+  top-level tests cannot see whether the home sent GO only after the old line
+  had been read from its buffer. ``slice_review_atomic_go`` checks that order
+  on the slice bench. The reference model prints how many atomics saw GO
+  first, and how many saw COMP first, which it also reports as an error.
