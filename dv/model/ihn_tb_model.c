@@ -118,7 +118,7 @@ typedef struct {
   int snoop_dirty;
   unsigned snoop_id;
   int got_data, got_go;
-  int got_comp;            /* an atomic may see its COMP before its old line */
+  int got_comp;            /* COMP seen, which keeps a faulty early COMP open */
   unsigned amo_before;     /* line value the atomic must return */
   int amo_deferred;        /* on an I/O line, its result waits for the old line */
   unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
@@ -162,7 +162,7 @@ static int errors;
 static int verbose;
 static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
-static long long count_atomics, count_atomic_go_first, count_atomic_comp_first;
+static long long count_atomics, count_atomic_go_first;
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 
@@ -1083,11 +1083,10 @@ static int noncaching_rsp(int port, int txn, req_t *q, int kind, int htag) {
         q->got_go = 1;
         if (!q->serialized) serialize(port, txn, htag, ANS_DATA, grant_native(port, ST_I), 0, 0);
       } else {
-        /* COMP and the old line travel on different channels and may come in either order,
-           but COMP follows the write data, which follows GO */
+        /* GO may pass the old line, but COMP waits for the old line's COMP_ACK */
         if (!q->got_go) report("port %d txn %d ATOMIC: completion before its go-ahead", port, txn);
+        if (!q->got_data) report("port %d txn %d ATOMIC: completion before its old line", port, txn);
         if (q->got_comp) report("port %d txn %d ATOMIC: second completion", port, txn);
-        if (!q->got_data) count_atomic_comp_first++;
         q->got_comp = 1;
         if (q->got_data) q->valid = 0;
       }
@@ -2007,8 +2006,8 @@ int ihn_model_finish(void) {
   printf("model: %lld requests serialized, %lld snoops, %lld back-invalidations, %lld memory writes, "
          "%lld evict orders resolved, %d errors\n",
          count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders, errors);
-  printf("model: %lld atomics, %lld with GO and %lld with COMP ahead of the old line\n", count_atomics,
-         count_atomic_go_first, count_atomic_comp_first);
+  printf("model: %lld atomics, %lld with GO ahead of the old line\n", count_atomics,
+         count_atomic_go_first);
   fflush(stdout);
   ihn_io_figures();
   return errors;

@@ -54,7 +54,7 @@ module ihn_tb_cluster
     bit          answered;
     bit          got_go;
     bit          got_data;
-    bit          got_comp;  // an atomic's COMP, ahead of its old line
+    bit          got_comp;  // an atomic's COMP, seen ahead of its old line
     amo_args_t   amo;
     int unsigned write_id;
     longint unsigned write_mask;
@@ -638,9 +638,10 @@ module ihn_tb_cluster
     end
     last_grant_cycle[PORT] = longint'(cycle);
 
-    // The old line of an atomic travels on DAT, which keeps no order with RSP, so its COMP
-    // may come first. The request then stays open until the old line arrives.
+    // COMP of an atomic waits for the COMP_ACK of its old line, so it never comes first. After
+    // such a fault the request stays open until the old line arrives.
     if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
+      fail($sformatf("completion of an ATOMIC before its old line, %s", where(txn)));
       reqs[txn].got_comp = 1'b1;
       return;
     end
