@@ -551,3 +551,6 @@ because the mean wait is the excess over 256 divided by about 2.1 tracker
 releases per cycle. With both bridges full (448 requests) that is about 91
 cycles of mean wait alone.
 
+``tb_top_saturation`` holds every port at 32 (256 in flight), and
+``tb_top_saturation_caching`` holds the six caching ports alone at 32 each
+(192 in flight).

@@ -671,8 +671,10 @@ treat an atomic as a read of the line's latest value and a write of the
 result, and a write unique as a write. An atomic is serialized at its old
 line or at its GO, whichever the cluster sees first. Its old line travels on
 DAT and its GO on RSP, so the cluster model and the model take the two in
-either order. COMP must come after GO and after both beats of the old line.
-The write data of an atomic or a partial write carries random bytes where its byte enables are low,
+either order. COMP must come after GO and after both beats of the old line,
+as the specification's ATOMIC flow requires. An early COMP fails the test,
+and the request then stays open until the old line arrives. The write data of an
+atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
 clean, the line's latest value when no data came, and after MAKE_INVALID the
@@ -747,7 +749,11 @@ stated.
        ``tb_top_latency`` seed 1 (8 from request valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
-     - ``tb_top_saturation``: every caching port keeps 32 requests
+     - The target holds for a load of 32 line requests outstanding on every
+       port, the I/O ports included (256 in flight). An I/O bridge may hold
+       up to 64 read and 64 write line requests, and a larger I/O load than
+       32 can exceed the 128-cycle bound, which is not checked.
+       ``tb_top_saturation``: every caching port keeps 32 requests
        outstanding, and every I/O port 32 random one-line reads and writes
        (INCR bursts of two full beats, half of the writes partial), all over
        the same 4,096 lines. Memory latency is fixed at 100 cycles, with no
@@ -1137,7 +1143,7 @@ Weaknesses:
   passes without snoops of its own. The byte-level order check still judges
   the data of both.
 * The GO of an atomic may reach the port ahead of its old line, so the
-  top-level tests cannot see whether the home sent GO only after the old line
-  had been read from its buffer. ``slice_review_atomic_go`` checks that order
+  top-level tests cannot see whether the home sent GO only after the old
+  line was read from its buffer. ``slice_review_atomic_go`` checks that order
   on the slice bench. The reference model prints how many atomics saw GO
-  first, and how many saw COMP first, which it also reports as an error.
+  first (``tb_top_random`` seed 1: 1,020 of 1,316).

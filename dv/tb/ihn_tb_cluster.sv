@@ -54,7 +54,7 @@ module ihn_tb_cluster
     bit          answered;
     bit          got_go;
     bit          got_data;
-    bit          got_comp;  // an atomic's COMP, ahead of its old line
+    bit          got_comp;  // an atomic's COMP, seen ahead of its old line
     amo_args_t   amo;
     int unsigned write_id;
     longint unsigned write_mask;
@@ -636,17 +636,15 @@ module ihn_tb_cluster
         fail($sformatf("completion of a %s before its go-ahead, %s", reqs[txn].kind.name(),
                        where(txn)));
       end
-      if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
-        fail($sformatf("completion of an ATOMIC before its old line, %s", where(txn)));
-      end
       check_model(ihn_model_rsp(PORT, txn, int'(msg.kind), int'(msg.htag), 0, 0, 0,
                                 longint'(cycle)), $sformatf("completion %s", where(txn)));
     end
     last_grant_cycle[PORT] = longint'(cycle);
 
-    // An atomic's COMP ahead of its old line has been reported. The request stays open until
-    // the old line arrives, so the rest of the run is still checked.
+    // COMP of an atomic waits for the COMP_ACK of its old line, so it never comes first. After
+    // such a fault the request stays open until the old line arrives.
     if (reqs[txn].kind == K_ATOMIC && !reqs[txn].got_data) begin
+      fail($sformatf("completion of an ATOMIC before its old line, %s", where(txn)));
       reqs[txn].got_comp = 1'b1;
       return;
     end
