@@ -482,15 +482,19 @@ the large build only.
        filter, counter and final memory checks
    * - ``tb_top_random(_small)``
      - random traffic from every caching port over 4,096 lines (crowded into
-       64 sets on half the seeds) in four phases, with write unique, atomics
-       and maintenance requests mixed in (``cfg_noncaching``), with exit and
-       re-entry between phases, both shared-read policies and silent eviction
-       on and off
+       64 sets on half the seeds) in four phases, with exit and re-entry
+       between phases, both shared-read policies and silent eviction on and
+       off
+   * - ``tb_top_random_noncaching(_small)``
+     - ``tb_top_random`` with write unique, atomics and maintenance requests
+       mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
+       ``cfg_noncaching``). Known issue
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with I/O traffic beside it (the define
        ``IHN_TB_RANDOM_IO`` sets ``cfg_io_with_random``). Known issue
    * - ``tb_top_selftest(_small)``
-     - ``tb_top_random`` against the behavioural home
+     - ``tb_top_random`` against the behavioural home, with the mix of
+       ``tb_top_random_noncaching``
    * - ``tb_top_reset(_small)``
      - reset of the home in mid-traffic with credits held and dirty lines,
        the first request after each reset in the first cycle allowed, then
@@ -858,6 +862,13 @@ Failing tests and missed targets:
   reference-model errors (3,729 to 3,891 a seed), because the model does not
   yet tie the snoops of I/O line requests to their requests and takes them
   for back-invalidations.
+* ``tb_top_random_noncaching`` fails on seed 3 with memory written with a
+  stale value. At cycle 16878 slice 3 writes line 0xe31e12 with value
+  1073742453, a merged or atomic result, which no dirty data or write-back
+  asked for, while the line's latest value is 573. Every later reader gets
+  the stale value. Seeds 1 and 2 pass. The same seed passed before the merge
+  of the slice changes that take snoop data only from targets that may still
+  owe it, so the cause is likely among them, but it has not been traced.
 * ``tb_top_random_io`` fails on reference-model errors, like
   ``tb_top_saturation``: the model takes the snoops of I/O line requests for
   back-invalidations (seed 1, from cycle 2954). Its small build and other
@@ -1117,4 +1128,4 @@ Weaknesses:
   top-level tests cannot see whether the home sent GO only after the old
   line was read from its buffer. ``slice_review_atomic_go`` checks that order
   on the slice bench. The reference model prints how many atomics saw GO
-  first (``tb_top_random`` seed 1: RANDOM_GO_FIGURE).
+  first (``tb_top_random_noncaching`` seed 1: 1,020 of 1,316).

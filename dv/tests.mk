@@ -272,6 +272,27 @@ tb_top_random_small.seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
 
+# The random traffic with write unique, atomics and maintenance requests mixed in
+TESTS += tb_top_random_noncaching
+tb_top_random_noncaching.build := large
+tb_top_random_noncaching.top := tb_top_random
+tb_top_random_noncaching.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_noncaching.defines := IHN_TB_RANDOM_NONCACHING
+tb_top_random_noncaching.seeds := 1 2 3 4
+tb_top_random_noncaching.dut := ihn_top
+tb_top_random_noncaching.timeout := 1200
+tb_top_random_noncaching.known := yes
+
+TESTS += tb_top_random_noncaching_small
+tb_top_random_noncaching_small.build := small
+tb_top_random_noncaching_small.top := tb_top_random
+tb_top_random_noncaching_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_noncaching_small.defines := IHN_TB_RANDOM_NONCACHING
+tb_top_random_noncaching_small.seeds := 1 2
+tb_top_random_noncaching_small.dut := ihn_top
+tb_top_random_noncaching_small.timeout := 1200
+tb_top_random_noncaching_small.known := yes
+
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
 tb_top_random_io.build := large

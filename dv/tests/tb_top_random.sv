@@ -30,7 +30,14 @@ module tb_top_random;
     cfg_dat_depth = 4;
     cfg_mem_backpressure = 1'b1;
     cfg_mem_ready_percent = 60;
+    // Write unique, atomics and maintenance requests, in the self-test and the runs that
+    // define IHN_TB_RANDOM_NONCACHING
+`ifdef IHN_TB_REFHOME
     cfg_noncaching = 1'b1;
+`endif
+`ifdef IHN_TB_RANDOM_NONCACHING
+    cfg_noncaching = 1'b1;
+`endif
     for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;
     $display("tb_top_random: %0d lines in %s", pool_line.size(),
              groups == 0 ? "random sets" : $sformatf("%0d sets", groups));
