@@ -535,7 +535,9 @@ are named in the verification plan).
        (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
-     - not run, no synthesis or layout has been made
+     - missed at synthesis, slow corner only: worst setup slack -2,692 ps on
+       the large build, on the s4 write into the set-state RAM tiles
+       (``make synth``). Layout and the fast corner are not run
 
 "Accepted at the slice" is the handshake at the slice's request input.
 
