@@ -840,8 +840,7 @@ Other make targets
    * - ``mutants``
      - one-line RTL faults of ``mutants/table.tsv``, each run against its
        test (see ``doc/mutants.rst``)
-     - in CI. 28 rows drawn (the I/O bridge's 2 are not), 25 killed, 2
-       proved equivalent by eqy, 1 waived
+     - in CI. 32 rows, 29 killed, 2 proved equivalent by eqy, 1 waived
    * - ``model``
      - the message model and the pipeline model with rumur
      - outside CI
