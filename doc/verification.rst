@@ -862,13 +862,14 @@ Failing tests and missed targets:
   reference-model errors (3,729 to 3,891 a seed), because the model does not
   yet tie the snoops of I/O line requests to their requests and takes them
   for back-invalidations.
-* ``tb_top_random_noncaching`` fails on seed 3 with memory written with a
-  stale value. At cycle 16878 slice 3 writes line 0xe31e12 with value
-  1073742453, a merged or atomic result, which no dirty data or write-back
-  asked for, while the line's latest value is 573. Every later reader gets
-  the stale value. Seeds 1 and 2 pass. The same seed passed before the merge
-  of the slice changes that take snoop data only from targets that may still
-  owe it, so the cause is likely among them, but it has not been traced.
+* ``tb_top_random_noncaching`` fails on seed 3 through a fault of the
+  reference model, not of the block. At cycle 16860 an atomic MINU from port
+  5 (txn 17, line 0xe31e12) leaves the line's image as it was. The model
+  gives the result a value of its own, but the memory model decodes the
+  image to the earlier value 1073742453, so the memory write at cycle 16878
+  is refused as one that nothing asked for, and every later read of the line
+  fails. The memory-write and read checks must compare such values by image.
+  Seeds 1, 2 and 4 and both seeds of the small build pass.
 * ``tb_top_random_io`` fails on reference-model errors, like
   ``tb_top_saturation``: the model takes the snoops of I/O line requests for
   back-invalidations (seed 1, from cycle 2954). Its small build and other
