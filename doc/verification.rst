@@ -894,14 +894,15 @@ Failing tests and missed targets:
   no slice can see it and aging starts late. Before the reference model tied
   the snoops of I/O line requests to their requests, these runs also failed
   on model errors (3,729 to 3,891 a seed). They have not been run since.
-* ``tb_top_random_noncaching`` fails on seed 3 through a fault of the
-  reference model, not of the block. At cycle 16860 an atomic MINU from port
-  5 (txn 17, line 0xe31e12) leaves the line's image as it was. The model
-  gives the result a value of its own, but the memory model decodes the
-  image to the earlier value 1073742453, so the memory write at cycle 16878
-  is refused as one that nothing asked for, and every later read of the line
-  fails. The memory-write and read checks must compare such values by image.
-  Seeds 1, 2 and 4 and both seeds of the small build pass.
+* ``tb_top_random_noncaching_small`` fails on seed 2, while seed 1 and
+  every seed of the large build pass. At cycle 17658 the home
+  back-invalidates line 0x1e1c4 (entry UD, held by port 2) from htag 0x1d
+  and sends port 2 native snoop 1, where the reference model expects
+  SNP_UNIQUE and finds no request served by that htag whose set holds the
+  line. The READ_SHARED of the line from port 1 (txn 21) then gets data with
+  native state 0 against UC, and two later requests to the line fail. This
+  is the only back-invalidation of the run. We have not yet found whether
+  the block or the model is at fault.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the
@@ -1084,8 +1085,8 @@ Weaknesses:
   some).
 * Line values that are no data pattern (merged and atomic results) are known
   to the model by their whole image. Two writes that leave the same image
-  cannot be told apart, and a read of that image is taken as a read of the
-  later one.
+  cannot be told apart, and a read or a memory write of that image is
+  matched to the later one.
 * A byte of an I/O read that two writes of its line could have made (an 8-bit
   hash collision, or the low half of a word that every whole-line value
   shares) is left out of the byte-level order check. The model prints the

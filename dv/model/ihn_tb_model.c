@@ -825,6 +825,27 @@ static unsigned image_lookup(const line_t *l, const unsigned char *image) {
   return NONE_ID;
 }
 
+/* Two values with one image cannot be told apart on the wires */
+static int same_value(const line_t *l, unsigned a, unsigned b) {
+  unsigned char image_a[64], image_b[64];
+  if (a == b) return 1;
+  return image_of(l, a, image_a) && image_of(l, b, image_b) && !memcmp(image_a, image_b, 64);
+}
+
+/* Finds id, or else the newest value with its image, in the history from entry from on, and
+   names that value in id so that the order check sees the write the model made */
+static int history_match(const line_t *l, int from, unsigned *id) {
+  int i;
+  for (i = l->history_len - 1; i >= from; i--)
+    if (l->history[i] == *id) return 1;
+  for (i = l->history_len - 1; i >= from; i--)
+    if (same_value(l, l->history[i], *id)) {
+      *id = l->history[i];
+      return 1;
+    }
+  return 0;
+}
+
 /* A value that comes back (an atomic that restores the old bytes) gets an id of its own,
    because the write-order check needs one id per write */
 static unsigned image_register(line_t *l, const unsigned char *image) {
@@ -1004,7 +1025,7 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
     if (answer != ANS_DATA) return;
     /* serialized at its GO when that came first: the old line is checked when it arrives */
     if (!data_ok) log_push(l, port, 0, latest(l));
-    else if (data_id != latest(l)) {
+    else if (!same_value(l, data_id, latest(l))) {
       report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
              "the atomic is %u",
              port, txn, (unsigned long long)l->line, data_id, latest(l));
@@ -1019,13 +1040,6 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
     q->amo_before = latest(l);
     write_value(l, port, image_register(l, image));
   }
-}
-
-/* Two values with one image cannot be told apart on the wires */
-static int same_value(const line_t *l, unsigned a, unsigned b) {
-  unsigned char image_a[64], image_b[64];
-  if (a == b) return 1;
-  return image_of(l, a, image_a) && image_of(l, b, image_b) && !memcmp(image_a, image_b, 64);
 }
 
 /* Old line of an atomic that was serialized at its GO */
@@ -1987,18 +2001,17 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     log_push(l, port, 0, data_id);
   } else if (answer == ANS_DATA && data_ok) {
     if (l->dropped) {
-      if (!in_history(l, data_id))
+      if (!history_match(l, 0, &data_id))
         report("port %d txn %d %s line 0x%llx: data holds value %u, never written to the line",
                port, txn, op_name[q->op], (unsigned long long)l->line, data_id);
     } else if (chosen.grant != ST_I) {
-      if (data_id != latest(l))
+      if (same_value(l, data_id, latest(l)))
+        data_id = latest(l);
+      else
         report("port %d txn %d %s line 0x%llx: data holds value %u, the latest is %u", port, txn,
                op_name[q->op], (unsigned long long)l->line, data_id, latest(l));
     } else {
-      int found = 0;
-      for (i = q->history_at_issue; i < l->history_len; i++)
-        if (l->history[i] == data_id) found = 1;
-      if (!found)
+      if (!history_match(l, q->history_at_issue, &data_id))
         report("port %d txn %d %s line 0x%llx: data holds value %u, not one written between the "
                "request and its data (latest %u)",
                port, txn, op_name[q->op], (unsigned long long)l->line, data_id, latest(l));
@@ -2229,7 +2242,13 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
              slice, id, (unsigned long long)l->line);
       return errors - before;
     }
-  if (l->dropped && in_history(l, id)) return errors - before;
+  for (i = l->expect_len - 1; i >= 0; i--)
+    if (same_value(l, l->expect[i], id)) {
+      l->mem_id = l->expect[i];
+      l->expect[i] = l->expect[--l->expect_len];
+      return errors - before;
+    }
+  if (l->dropped && history_match(l, 0, &id)) return errors - before;
   if (ihn_io_hook_touched(index)) {
     /* an I/O write merged over memory or over a dirty value, which it carries */
     l->mem_id = id;
