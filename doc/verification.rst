@@ -505,7 +505,7 @@ the large build only.
    * - ``tb_top_random_noncaching(_small)``
      - ``tb_top_random`` with write unique, atomics and maintenance requests
        mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
-       ``cfg_noncaching``). Known issue
+       ``cfg_noncaching``). The small build is a known issue
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked

@@ -281,7 +281,6 @@ tb_top_random_noncaching.defines := IHN_TB_RANDOM_NONCACHING
 tb_top_random_noncaching.seeds := 1 2 3 4
 tb_top_random_noncaching.dut := ihn_top
 tb_top_random_noncaching.timeout := 1200
-tb_top_random_noncaching.known := yes
 
 TESTS += tb_top_random_noncaching_small
 tb_top_random_noncaching_small.build := small
