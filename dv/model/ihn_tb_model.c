@@ -815,10 +815,15 @@ static int image_of(const line_t *l, unsigned id, unsigned char *image) {
   return 0;
 }
 
-/* Newest value with this image, so that an image written twice names its latest write */
+/* Newest value with this image, so that an image written twice names its latest write.
+   The line's own history is searched first, because a line started again from memory can
+   take a pattern id whose image an older merged value already holds. */
 static unsigned image_lookup(const line_t *l, const unsigned char *image) {
+  unsigned char known[64];
   unsigned id;
   int i;
+  for (i = l->history_len - 1; i >= 0; i--)
+    if (image_of(l, l->history[i], known) && !memcmp(known, image, 64)) return l->history[i];
   for (i = l->images_len - 1; i >= 0; i--)
     if (!memcmp(l->images[i], image, 64)) return l->image_ids[i];
   if (pattern_id(l->line, image, &id)) return id;
