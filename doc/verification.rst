@@ -595,7 +595,7 @@ the large build only.
        progress, nothing hangs, PERR LINK is recorded, and the port relinks
        and re-enters. The reader's own requests are finished before the
        dropper starts holding its snoops, so the read meant to be held is
-       sent at once. Known issue
+       sent at once
    * - ``tb_top_stray(_small)``
      - 24 single data beats under traffic from a port that holds no line, half
        with the home tag of a tracker that is snooping another port, of both
@@ -877,15 +877,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_link_loss`` fails on seed 1 (seed 2 and the small build pass).
-  Port 1 drops its link in cycle 2744 with txn 171 open, and after it has
-  linked again the home sends it both data beats of txn 171 (cycle 4110),
-  where the specification drops responses and data for the port's requests
-  from before the drop. The port has no such request and sends no
-  comp-ack. Two later reads of line 0xd8c241 (port 4 txn 99, port 1 txn
-  132) are then never answered and no quiet point comes. This looks like the
-  request taken after the new link session starts, listed under weaknesses
-  below.
 * ``tb_top_saturation`` fails on every seed, because the tracker-wait target
   is missed at the full load of 256 transactions in flight. A request waits
   at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
@@ -895,13 +886,11 @@ Failing tests and missed targets:
   no slice can see it and aging starts late. Before the reference model tied
   the snoops of I/O line requests to their requests, these runs also failed
   on model errors (3,729 to 3,891 a seed). They have not been run since.
-* ``tb_top_random_noncaching`` fails on seed 3 with memory written with a
-  stale value. At cycle 16878 slice 3 writes line 0xe31e12 with value
-  1073742453, a merged or atomic result, which no dirty data or write-back
-  asked for, while the line's latest value is 573. Every later reader gets
-  the stale value. Seeds 1 and 2 pass. The same seed passed before the merge
-  of the slice changes that take snoop data only from targets that may still
-  owe it, so the cause is likely among them, but it has not been traced.
+* ``tb_top_random_noncaching_small`` fails on seed 2 (the large build passes
+  seeds 1 to 4). At cycle 17658 a back-invalidation of line 0x1e1c4, held UD
+  by port 2, reaches that port as native snoop 1 where the reference model
+  expects SNP_UNIQUE, and the model does not find the victim in the set of
+  the request served by htag 0x1d. It has not been traced.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the
@@ -1031,10 +1020,6 @@ Weaknesses:
   grant, or still in the adapter or crossbar) does not count its port busy,
   so a link dropped with only such requests outstanding records no LINK
   error.
-* A request of a caching port whose link falls is held at the slice input
-  until the link is up again. One that was already in the crossbar when the
-  link fell would then be taken after the new link session starts, as
-  ``tb_top_link_loss`` seed 1 appears to show.
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.

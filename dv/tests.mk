@@ -523,14 +523,12 @@ tb_top_link_loss.build := large
 tb_top_link_loss.top := tb_top_link_loss
 tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss.seeds := 1 2
-tb_top_link_loss.known := yes
 
 TESTS += tb_top_link_loss_small
 tb_top_link_loss_small.build := small
 tb_top_link_loss_small.top := tb_top_link_loss
 tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss_small.seeds := 1
-tb_top_link_loss_small.known := yes
 
 TESTS += tb_top_stray
 tb_top_stray.build := large

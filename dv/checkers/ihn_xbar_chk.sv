@@ -8,6 +8,7 @@ module ihn_xbar_chk
     input logic    [ NUM_PORTS-1:0] port_xbar_req_valid,
     input creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     input logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
+    input logic    [NUM_CPORTS-1:0] cp_xbar_link_up,
     input logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
     input logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
@@ -52,8 +53,19 @@ module ihn_xbar_chk
   // REQUESTS
   // One queue per port and slice holds what entered and has not left. A request
   // leaving for a slice must be the oldest of its port for that slice, and at most
-  // two wait for one slice.
+  // two wait for one slice. A caching port whose link is down loses what waits
+  // and takes nothing in, so a request left over from before must never reach a
+  // slice once the link is up again.
   creq_t req_model[NUM_PORTS][NUM_SLICES][$];
+  logic  [NUM_PORTS-1:0] req_live;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req_live
+    if (port < NUM_CPORTS) begin : g_link
+      assign req_live[port] = cp_xbar_link_up[port];
+    end else begin : g_io
+      assign req_live[port] = 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     int target;
@@ -66,6 +78,12 @@ module ihn_xbar_chk
     end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (!req_live[port]) begin
+            if (xbar_slc_req_valid[slice][port]) begin
+              $error("request from port %0d to slice %0d offered while its link is down", port, slice);
+            end
+            req_model[port][slice].delete();
+          end
           // A waiting request is offered to its slice whatever the port's other slices do
           if (req_model[port][slice].size() != 0 && !xbar_slc_req_valid[slice][port]) begin
             $error("request from port %0d to slice %0d waits and is not offered", port, slice);
@@ -81,7 +99,7 @@ module ihn_xbar_chk
             end
           end
         end
-        if (port_xbar_req_valid[port] && xbar_port_req_ready[port]) begin
+        if (port_xbar_req_valid[port] && xbar_port_req_ready[port] && req_live[port]) begin
           target = int'(slice_of(line_of(port_xbar_req[port].addr)));
           req_model[port][target].push_back(port_xbar_req[port]);
         end

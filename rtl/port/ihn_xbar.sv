@@ -9,6 +9,7 @@ module ihn_xbar
     input  logic    [ NUM_PORTS-1:0] port_xbar_req_valid,
     input  creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     output logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
+    input  logic    [NUM_CPORTS-1:0] cp_xbar_link_up,     // a port whose link is down loses its requests
     input  logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input  rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
     input  logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
@@ -53,9 +54,21 @@ module ihn_xbar
   // does not hold back the port's requests to other slices, and requests of a
   // port to one slice keep their order. The two entries keep the stream at one
   // request per cycle with registered valid and ready.
+  //
+  // While a caching port's link is down its queues are emptied and nothing enters
+  // them, because a request of the lost session must not reach a slice once the
+  // link comes back. The link stays down for at least two cycles, which drains
+  // both entries.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
     slice_idx_t                  req_slice;
     logic       [NUM_SLICES-1:0] queue_ready;
+    logic                        port_live;
+
+    if (port < NUM_CPORTS) begin : g_link
+      assign port_live = cp_xbar_link_up[port];
+    end else begin : g_io
+      assign port_live = 1'b1;
+    end
 
     // Ready follows the request's own slice, so it is only defined with valid
     assign req_slice = slice_of(line_of(port_xbar_req[port].addr));
@@ -64,10 +77,16 @@ module ihn_xbar
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
       logic                     push;
+      logic                     queue_push;
+      logic                     head_valid;
+      logic                     head_pop;
       logic [$bits(creq_t)-1:0] head_bits;
       logic [  REQ_COUNT_W-1:0] unused_count;
 
       assign push = port_xbar_req_valid[port] && (req_slice == slice_idx_t'(slice));
+      assign queue_push = push && port_live;
+      assign head_pop = slc_xbar_req_ready[slice][port] || !port_live;
+      assign xbar_slc_req_valid[slice][port] = head_valid && port_live;
 
       ihn_fifo #(
           .WIDTH($bits(creq_t)),
@@ -75,11 +94,11 @@ module ihn_xbar
       ) u_req_queue (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (push),
+          .in_valid (queue_push),
           .in_ready (queue_ready[slice]),
           .in_data  (port_xbar_req[port]),
-          .out_valid(xbar_slc_req_valid[slice][port]),
-          .out_ready(slc_xbar_req_ready[slice][port]),
+          .out_valid(head_valid),
+          .out_ready(head_pop),
           .out_data (head_bits),
           .count    (unused_count)
       );

@@ -50,6 +50,7 @@ module tb_xbar;
       .port_xbar_req_valid(port_xbar_req_valid),
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
+      .cp_xbar_link_up    ('1),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),
