@@ -595,7 +595,7 @@ the large build only.
        progress, nothing hangs, PERR LINK is recorded, and the port relinks
        and re-enters. The reader's own requests are finished before the
        dropper starts holding its snoops, so the read meant to be held is
-       sent at once. Known issue
+       sent at once
    * - ``tb_top_stray(_small)``
      - 24 single data beats under traffic from a port that holds no line, half
        with the home tag of a tracker that is snooping another port, of both
@@ -876,15 +876,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_link_loss`` fails on seed 1 (seed 2 and the small build pass).
-  Port 1 drops its link in cycle 2744 with txn 171 open, and after it has
-  linked again the home sends it both data beats of txn 171 (cycle 4110),
-  where the specification drops responses and data for the port's requests
-  from before the drop. The port has no such request and sends no
-  comp-ack. Two later reads of line 0xd8c241 (port 4 txn 99, port 1 txn
-  132) are then never answered and no quiet point comes. This looks like the
-  request taken after the new link session starts, listed under weaknesses
-  below.
 * ``tb_top_saturation`` fails on every seed, because the tracker-wait target
   is missed at the full load of 256 transactions in flight. A request waits
   at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
@@ -1032,10 +1023,6 @@ Weaknesses:
   grant, or still in the adapter or crossbar) does not count its port busy,
   so a link dropped with only such requests outstanding records no LINK
   error.
-* A request of a caching port whose link falls is held at the slice input
-  until the link is up again. One that was already in the crossbar when the
-  link fell would then be taken after the new link session starts, as
-  ``tb_top_link_loss`` seed 1 appears to show.
 * When errors on R and B keep meeting, the memory interface holds one error on
   B and drops later ones until a cycle without a read error. The record keeps
   its first error and ``OVERFLOW`` is still set, but the drops are not counted.
