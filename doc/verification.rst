@@ -1146,3 +1146,12 @@ Weaknesses:
   line was read from its buffer. ``slice_review_atomic_go`` checks that order
   on the slice bench. The reference model prints how many atomics saw GO
   first (``tb_top_random_noncaching`` seed 1: 1,020 of 1,316).
+* When the filter's sweep and a lookup find exit errors of different ports
+  in one cycle, the slice reports one line for both, the sweep's, so the
+  lookup's port may record the sweep's line as its first.
+* ``ihn_arb`` (847 lines), ``ihn_datapath`` (751) and ``ihn_regs`` (746) are
+  longer than the 600 lines at which the house style splits a module, and
+  have not been split.
+* Synthesis finds 2,868 register bits that are constant (for example error
+  information bits of the port adapters). They have not been traced, so it is
+  not known whether any of them hides a fault.
