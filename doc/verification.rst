@@ -509,7 +509,7 @@ the large build only.
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
-       at the end. Known issue
+       at the end. The large build is a known issue
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home, with the mix of
        ``tb_top_random_noncaching``
@@ -869,7 +869,8 @@ Other make targets
      - not written
    * - ``ci``
      - ``lint``, ``test``, ``elab`` and ``mutants``
-     - about 16 minutes on 8 cores
+     - about 22 minutes on 8 cores (lint and test 19, elab and mutants 3),
+       using about 140 minutes of processor time
 
 Known issues
 ------------
@@ -963,9 +964,10 @@ Failing tests and missed targets:
   reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
   next caching request of the same home tag and line). The small build
   passed before that traffic was added and has not been run since.
-* ``tb_top_io_reset`` and ``_small`` are still listed as known issues
-  because they have not been run against the I/O bridge and the present
-  reference model.
+* ``tb_top_io_reset`` and ``_small`` fail on reference-model errors of the
+  same kind, where a snoop of an I/O line request is taken for a
+  back-invalidation (seed 1, cycle 1751, and the small build from cycle
+  987). No RTL fault has been found in these runs.
 * ``tb_top_random_io`` fails on the large build with reference model errors
   where the snoops of I/O line requests and of caching requests to one line
   meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
@@ -973,8 +975,7 @@ Failing tests and missed targets:
   I/O requests by line and kind (see the weaknesses), and its rules for the
   case where a caching request of the line waits for its answer are not yet
   complete. No RTL fault has been found in these runs.
-  ``tb_top_random_io_small`` passed both seeds with an earlier version of
-  these rules and has not been run with the present one.
+  ``tb_top_random_io_small`` passes both its seeds and is not a known issue.
 
 Features not built yet:
 

@@ -311,7 +311,6 @@ tb_top_random_io_small.defines := IHN_TB_RANDOM_IO
 tb_top_random_io_small.seeds := 1 2
 tb_top_random_io_small.dut := ihn_top
 tb_top_random_io_small.timeout := 1200
-tb_top_random_io_small.known := yes
 
 TESTS += tb_top_reset
 tb_top_reset.build := large

@@ -225,16 +225,19 @@ module ihn_tb_io
 
   // LINE REQUESTS IN THE REFERENCE MODEL
   // A read line request is READ_ONCE. A write line request is WRITE_FULL when the burst writes
-  // every byte of the line, and an exclusive write makes none.
+  // every byte of the line, and an exclusive write makes none. The behavioural slave of the
+  // self-test snoops nothing, so there the model is told of no line request.
   function automatic void open_requests(io_txn t);
     foreach (t.part_index[p]) begin
       int op;
       op = -1;
+`ifndef IHN_TB_IO_SELFTEST
       if (!t.illegal && t.part_index[p] >= 0) begin
         if (!t.burst.write) op = int'(OP_READ_ONCE);
         else if (!t.burst.lock && t.part_mask[p] == '1) op = int'(OP_WRITE_FULL);
         else if (!t.burst.lock && t.part_mask[p] != '0) op = int'(OP_WRITE_PARTIAL);
       end
+`endif
       t.part_handle.push_back(op < 0 ? -1 :
                               ihn_model_io_req(IOPORT, op, t.part_index[p], longint'(cycle)));
     end
