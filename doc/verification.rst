@@ -869,8 +869,8 @@ Other make targets
      - not written
    * - ``ci``
      - ``lint``, ``test``, ``elab`` and ``mutants``
-     - about 22 minutes on 8 cores (lint and test 19, elab and mutants 3),
-       using about 140 minutes of processor time
+     - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
+       minutes of processor time, so a 2-core machine needs about 95 minutes
 
 Known issues
 ------------
