@@ -67,11 +67,13 @@ Units
      - snoop multicast, response collection per tracker
    * - ``ihn_datapath``
      - per slice
-     - line buffers, read buffers, byte merge, outbound data queues, far-atomic
-       ALU (the ALU is not built yet)
+     - line buffers and read buffers (``ihn_datapath``), inbound beats with
+       byte merge and the far-atomic ALU (``ihn_dp_inbound``), send queues,
+       outbound data queues and direct forwarding (``ihn_dp_outbound``)
    * - ``ihn_memif``
      - per slice
-     - AXI4 master, reads into the read buffer, writes from the line buffer
+     - AXI4 master, read data to the ports or the read buffer, writes from the
+       line buffer
    * - ``ihn_regs``
      - one
      - APB, tables, slice configuration, coherence handshakes, error records,
@@ -199,7 +201,7 @@ tag, state and presence. The back-invalidation snoops every holder of the
 victim, the requester included when it holds the victim line, because
 otherwise the filter would lose a line that a cluster still holds. The tracker back-invalidates it in parallel with its
 own memory read and writes dirty victim data from its line buffer, which is
-free because memory read data lands in the separate read buffer.
+free because memory read data never enters it.
 
 Errors in the filter are handled without a second pass. A correctable error is
 corrected in s2 and written back by the s4 write, since each way bank has its
@@ -308,9 +310,10 @@ Data path and memory interface
 Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
 line buffer, written only by inbound data (snoop data and write data), and the
 read buffer, written only by memory read data. Each line-buffer beat has a
-byte mask in flops, which becomes the strobes of its memory write. Because
-memory data always has a place in the read buffer, ``hn_mem_r_ready`` never
-falls after reset and a slow port never holds R for the other ports.
+byte mask in flops, which becomes the strobes of its memory write. Memory read
+data either goes straight to the requester (below) or has a place in the read
+buffer, so ``hn_mem_r_ready`` never falls after reset and a slow port never
+holds R for the other ports.
 
 Inbound beats cannot be stalled, so every beat takes the same five-stage
 pipeline and is written in its last stage. That keeps the line buffer's one
@@ -369,8 +372,46 @@ the compares and selects the result, so no stage holds more than one 32-bit
 add (about 1.1 ns of the 1.739 ns period at the slow corner).
 
 Each slice has an outbound data queue of four beats per port, fed by tracker
-send commands from either RAM. The crossbar serves each port's outbound DAT
-link from the heads of the slices' queues.
+send commands from either RAM and by direct forwarding. The crossbar serves
+each port's outbound DAT link from the heads of the slices' queues.
+
+Direct forwarding. A line of memory read data goes from R straight into the
+requester's outbound queue when the tracker would send it at once. Each
+tracker raises a forward flag while it runs a read (``FLOW_READ``) whose
+memory read is out, whose send is still to do, with no own snoop outstanding
+and no snoop data in the line buffer. The grant is fixed at the start, so the
+send record is complete by then. The memory interface registers each R beat
+once (stage r1). A line is forwarded when, in the cycle its beat 0 is in r1:
+
+- the beat's tracker raises the forward flag,
+- beat 1 of the same ID is on R in that cycle, and both beats are OKAY,
+- the send queue of the requester's port is empty, no engine is filling its
+  outbound queue, and the queue has room for both beats.
+
+Beat 0 is pushed in that cycle and beat 1 in the next, the port is kept from
+the engines until beat 1 is in, and neither beat is written to the read
+buffer. With beat 1 the tracker sees its read done and its send done in the
+same cycle (``dp_trk_fwd_done_valid``), and it then waits for COMP_ACK as
+after a send from the buffer. Every other line takes the read buffer and the
+tracker's send as before, so R is still taken in every cycle. The rules
+behind the check:
+
+- The line is decided whole at beat 0, so its two beats never take different
+  paths and reach the port in order and back to back. Every data beat carries
+  the error flag, and both R responses are known at beat 0.
+- Room for both beats is taken in the check cycle, and nothing else pushes
+  into that queue until beat 1 is in, so the queue cannot fill between the
+  check and the write.
+- A line passes only an empty send queue, so a forward never overtakes or
+  starves the lines queued for the same port.
+- An atomic keeps its old line in the read buffer for the ALU, and a read
+  whose snoop may still bring data or whose invalidations are still out waits
+  for them, so neither forwards.
+
+A link that goes down changes nothing here. The beats are sent, and the port
+adapter drops them, as it does for a send from the buffer. An unloaded miss
+has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
+against 6 cycles through the read buffer.
 
 The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
