@@ -81,6 +81,11 @@ module ihn_tracker
     input  port_vec_t     dp_trk_send_ready,
     input  logic          dp_trk_send_done_valid,
     input  trk_idx_t      dp_trk_send_done_idx,
+    input  trk_idx_t      dp_trk_fwd_trk,
+    output logic          trk_dp_fwd_ok,
+    output dp_send_t      trk_dp_fwd,
+    input  logic          dp_trk_fwd_done_valid,
+    input  trk_idx_t      dp_trk_fwd_done_idx,
 
     // Completion acknowledges from the caching ports
     input logic    [NUM_CPORTS-1:0] xbar_trk_rsp_valid,
@@ -129,6 +134,7 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_write_due;
   dp_wr_cfg_t [NUM_TRK-1:0]      entry_wr_cfg;
   logic       [NUM_TRK-1:0]      entry_send;
+  logic       [NUM_TRK-1:0]      entry_fwd_ok;
   dp_send_t   [NUM_TRK-1:0]      entry_send_req;
   logic       [NUM_TRK-1:0]      entry_rsp;
   crsp_t      [NUM_TRK-1:0]      entry_rsp_req;
@@ -357,6 +363,10 @@ module ihn_tracker
 
   assign trk_dp_send_valid = send_any;
   assign trk_dp_send = entry_send_req[send_pick];
+
+  // Forward flag and send record of the tracker whose memory data is in r1
+  assign trk_dp_fwd_ok = entry_fwd_ok[trk_slot(dp_trk_fwd_trk)];
+  assign trk_dp_fwd = entry_send_req[trk_slot(dp_trk_fwd_trk)];
 
   assign trk_haz_release_valid = release_any;
   assign trk_haz_release_idx = trk_idx_t'(release_pick);
@@ -616,6 +626,8 @@ module ihn_tracker
         .send_req       (entry_send_req[trk]),
         .send_taken     (send_grant[trk]),
         .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
+        .fwd_ok         (entry_fwd_ok[trk]),
+        .send_fwd_valid (dp_trk_fwd_done_valid && (dp_trk_fwd_done_idx == trk_idx_t'(trk))),
         .rsp_req_valid  (entry_rsp[trk]),
         .rsp_req        (entry_rsp_req[trk]),
         .rsp_taken      (rsp_grant[trk]),

@@ -71,6 +71,8 @@ module ihn_tracker_entry
     output dp_send_t            send_req,
     input  logic                send_taken,
     input  logic                send_done_valid,
+    output logic                fwd_ok,          // memory data may go straight out
+    input  logic                send_fwd_valid,  // forwarded, with the read done
 
     // Responses and completion acknowledge
     output logic  rsp_req_valid,
@@ -260,6 +262,9 @@ module ihn_tracker_entry
           state: ctl_q.grant,
           err: !ctl_q.own_data && ctl_q.rd_err
       };
+
+  assign fwd_ok = ctl_q.active && (ctl_q.flow == FLOW_READ) && ctl_q.send_need && ctl_q.rd_pend
+      && !ctl_q.snp_pend && !ctl_q.own_data;
 
   // GO waits for every snoop, for snoop data in the buffer and, for an atomic,
   // for the old line to have been read out of the buffer. The old line may still
@@ -547,6 +552,12 @@ module ihn_tracker_entry
     if (send_done_valid) begin
       ctl_d.send_pend = 1'b0;
     end
+    if (send_fwd_valid) begin
+      ctl_d.send_need = 1'b0;
+      if (|src_vec) begin
+        ctl_d.ack_pend = 1'b1;
+      end
+    end
 
     if (ack_valid) begin
       ctl_d.ack_pend = 1'b0;
@@ -591,7 +602,8 @@ module ihn_tracker_entry
 
   assign ctl_en = alloc_valid || start_valid || wake || rerun_taken || rsp_taken || snp_done_valid
       || rd_taken || rd_done_valid || dat_valid || wr_taken || wr_done_valid || send_taken
-      || send_done_valid || ack_valid || snp_req_taken || vic_done_taken || release_taken
+      || send_done_valid || send_fwd_valid || ack_valid || snp_req_taken || vic_done_taken
+      || release_taken
       || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
