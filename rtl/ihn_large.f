@@ -19,6 +19,8 @@ rtl/slice/ihn_tracker_entry.sv
 rtl/slice/ihn_tracker.sv
 rtl/slice/ihn_snoop.sv
 rtl/slice/ihn_amo_alu.sv
+rtl/slice/ihn_dp_inbound.sv
+rtl/slice/ihn_dp_outbound.sv
 rtl/slice/ihn_datapath.sv
 rtl/slice/ihn_memif.sv
 rtl/slice/ihn_slice.sv

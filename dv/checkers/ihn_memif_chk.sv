@@ -19,6 +19,11 @@ module ihn_memif_chk
     input logic     mem_hn_w_ready,
     input logic     mem_hn_r_valid,
     input mem_r_t   mem_hn_r,
+    input logic     hn_mem_r_ready,
+    input logic     mem_dp_rd_valid,
+    input trk_idx_t mem_dp_rd_trk,
+    input logic     mem_dp_rd_beat,
+    input logic     mem_dp_rd_pair,
     input logic     dp_mem_wdata_valid,
     input logic     w_ready,
     input logic     trk_mem_wr_valid,
@@ -55,13 +60,19 @@ module ihn_memif_chk
   // HANDSHAKES
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hn_mem_ar_valid && !mem_hn_ar_ready |=> hn_mem_ar_valid && $stable(hn_mem_ar));
+      hn_mem_ar_valid && !mem_hn_ar_ready |=> hn_mem_ar_valid && $stable(
+      hn_mem_ar
+  ));
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hn_mem_aw_valid && !mem_hn_aw_ready |=> hn_mem_aw_valid && $stable(hn_mem_aw));
+      hn_mem_aw_valid && !mem_hn_aw_ready |=> hn_mem_aw_valid && $stable(
+      hn_mem_aw
+  ));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hn_mem_w_valid && !mem_hn_w_ready |=> hn_mem_w_valid && $stable(hn_mem_w));
+      hn_mem_w_valid && !mem_hn_w_ready |=> hn_mem_w_valid && $stable(
+      hn_mem_w
+  ));
 
   // READS
   a_one_read_per_tracker :
@@ -70,11 +81,29 @@ module ihn_memif_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_mem_rd_valid_s3 && trk_mem_rd_valid |-> dec_mem_rd_s3.trk != trk_mem_rd.trk);
   a_read_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_hn_r_valid |-> reading_q[trk_slot(mem_hn_r.id)]);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_hn_r_valid |-> reading_q[trk_slot(
+      mem_hn_r.id
+  )]);
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       hn_mem_ar_valid |-> hn_mem_ar.len == 8'd1 && hn_mem_ar.addr[LINE_OFFSET_W-1:0] == '0);
+
+  // R is never held, whatever the ports do
+  a_r_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n) hn_mem_r_ready);
+
+  // A forwardable pair is beat 0 followed at once by beat 1 of its tracker
+  a_pair_beat_one_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dp_rd_pair |-> mem_dp_rd_valid && !mem_dp_rd_beat
+      ##1 mem_dp_rd_valid && mem_dp_rd_beat && (mem_dp_rd_trk == $past(
+      mem_dp_rd_trk
+  )));
+  c_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_dp_rd_pair);
+  c_beats_apart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mem_dp_rd_valid && !mem_dp_rd_beat && !mem_dp_rd_pair);
 
   // WRITES IN FLIGHT
   // At most two per tracker, from the request to the write response
@@ -84,8 +113,9 @@ module ihn_memif_chk
     logic write_start;
     logic write_end;
 
-    assign write_start = trk_mem_wr_valid && mem_trk_wr_ready
-        && (trk_slot(trk_mem_wr.trk) == trk_slot_t'(t));
+    assign write_start = trk_mem_wr_valid && mem_trk_wr_ready && (trk_slot(
+        trk_mem_wr.trk
+    ) == trk_slot_t'(t));
     assign write_end = mem_hn_b_valid && (trk_slot(mem_hn_b.id) == trk_slot_t'(t));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -97,8 +127,7 @@ module ihn_memif_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         write_start |-> (writing_q[t] < 2'd2) || write_end);
     a_response_expected :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        write_end |-> writing_q[t] != 2'd0);
+    assert property (@(posedge clk) disable iff (!rst_n) write_end |-> writing_q[t] != 2'd0);
     a_slots_in_step :
     assert property (@(posedge clk) disable iff (!rst_n)
         (wr_head_q[t] ^ wr_tail_q[t]) == writing_q[t][0]);
@@ -110,7 +139,7 @@ module ihn_memif_chk
   a_write_error_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) mem_regs_err_write |-> mem_regs_err);
   c_two_writes :
-  cover property (@(posedge clk) disable iff (!rst_n) |(writing_q & {NUM_TRK{2'b10}}));
+  cover property (@(posedge clk) disable iff (!rst_n) |(writing_q &{NUM_TRK{2'b10}}));
 
   // WRITE DATA
   a_w_queue_room :

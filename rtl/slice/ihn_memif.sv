@@ -1,4 +1,4 @@
-// AXI4 master of one slice: line reads into the read buffer, write-backs from the line buffer.
+// AXI4 master of one slice: line reads to the data path, write-backs from the line buffer.
 module ihn_memif
   import ihn_pkg::*;
 (
@@ -21,10 +21,11 @@ module ihn_memif
     output logic      mem_trk_wr_done_valid,
     output mem_done_t mem_trk_wr_done,
 
-    // Read data into the read buffer
+    // Read data to the ports or the read buffer
     output logic     mem_dp_rd_valid,
     output trk_idx_t mem_dp_rd_trk,
     output logic     mem_dp_rd_beat,
+    output logic     mem_dp_rd_pair,   // beat 0 with beat 1 on R now, both OKAY
     output data_t    mem_dp_rd_data,
 
     // Write data out of the line buffer, one cycle after the request
@@ -183,7 +184,7 @@ module ihn_memif
   assign mem_regs_read = ar_valid_q && mem_hn_ar_ready;
 
   // READ DATA
-  // Beats are registered once and written to the read buffer, so R never waits.
+  // Beats are registered once (r1) and always taken by the data path, so R never waits.
   logic     r_valid_q;
   mem_r_t   r_q;
   trk_vec_t r_beat_q;  // second beat expected next
@@ -222,6 +223,10 @@ module ihn_memif
   assign mem_dp_rd_trk = r_q.id;
   assign mem_dp_rd_beat = r_beat_q[trk_slot(r_q.id)];
   assign mem_dp_rd_data = r_q.data;
+
+  // A line may be forwarded only when it is whole and clean at beat 0
+  assign mem_dp_rd_pair = r_valid_q && !mem_dp_rd_beat && !r_err && mem_hn_r_valid
+      && (mem_hn_r.id == r_q.id) && mem_hn_r.last && (mem_hn_r.resp == AXI_OKAY);
 
   assign mem_trk_rd_done_valid = r_valid_q && r_q.last;
   assign mem_trk_rd_done = '{trk: r_q.id, err: r_err_q[trk_slot(r_q.id)] || r_err};

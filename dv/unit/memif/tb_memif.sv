@@ -79,6 +79,7 @@ module tb_memif;
       .mem_dp_rd_valid       (dp_rd_valid),
       .mem_dp_rd_trk         (dp_rd_trk),
       .mem_dp_rd_beat        (dp_rd_beat),
+      .mem_dp_rd_pair        (),
       .mem_dp_rd_data        (dp_rd_data),
       .mem_dp_wdata_req_valid(wdata_req_valid),
       .mem_dp_wdata_req_trk  (wdata_req_trk),

@@ -964,9 +964,9 @@ module tb_slice;
   function automatic void observe();
     // Old lines of atomics entering the outbound queues
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (u_slice.u_datapath.out_push[port] && u_slice.u_datapath.out_data[port].beat) begin
+      if (u_slice.u_datapath.u_outbound.out_push[port] && u_slice.u_datapath.u_outbound.out_data[port].beat) begin
         int unsigned txn;
-        txn = int'(u_slice.u_datapath.out_data[port].txn);
+        txn = int'(u_slice.u_datapath.u_outbound.out_data[port].txn);
         if (txn < TXNS && txns[port][txn].valid && txns[port][txn].op == OP_ATOMIC
             && txns[port][txn].old_queued_cycle < 0) begin
           txns[port][txn].old_queued_cycle = cycle;
