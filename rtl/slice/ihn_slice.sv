@@ -144,6 +144,7 @@ module ihn_slice
   logic          mem_dp_rd_valid;
   trk_idx_t      mem_dp_rd_trk;
   logic          mem_dp_rd_beat;
+  logic          mem_dp_rd_pair;
   data_t         mem_dp_rd_data;
   logic          mem_dp_wdata_req_valid;
   trk_idx_t      mem_dp_wdata_req_trk;
@@ -164,6 +165,11 @@ module ihn_slice
   port_vec_t     dp_trk_send_ready;
   logic          dp_trk_send_done_valid;
   trk_idx_t      dp_trk_send_done_idx;
+  trk_idx_t      dp_trk_fwd_trk;
+  logic          trk_dp_fwd_ok;
+  dp_send_t      trk_dp_fwd;
+  logic          dp_trk_fwd_done_valid;
+  trk_idx_t      dp_trk_fwd_done_idx;
   logic          mem_regs_err;
   axi_resp_e     mem_regs_err_resp;
   addr_t         mem_regs_err_addr;
@@ -359,6 +365,11 @@ module ihn_slice
       .dp_trk_send_ready        (dp_trk_send_ready),
       .dp_trk_send_done_valid   (dp_trk_send_done_valid),
       .dp_trk_send_done_idx     (dp_trk_send_done_idx),
+      .dp_trk_fwd_trk           (dp_trk_fwd_trk),
+      .trk_dp_fwd_ok            (trk_dp_fwd_ok),
+      .trk_dp_fwd               (trk_dp_fwd),
+      .dp_trk_fwd_done_valid    (dp_trk_fwd_done_valid),
+      .dp_trk_fwd_done_idx      (dp_trk_fwd_done_idx),
       .xbar_trk_rsp_valid       (xbar_slc_rsp_valid),
       .xbar_trk_rsp             (xbar_slc_rsp),
       .slc_xbar_rsp_valid       (slc_xbar_rsp_valid),
@@ -420,6 +431,12 @@ module ihn_slice
       .mem_dp_rd_valid       (mem_dp_rd_valid),
       .mem_dp_rd_trk         (mem_dp_rd_trk),
       .mem_dp_rd_beat        (mem_dp_rd_beat),
+      .mem_dp_rd_pair        (mem_dp_rd_pair),
+      .dp_trk_fwd_trk        (dp_trk_fwd_trk),
+      .trk_dp_fwd_ok         (trk_dp_fwd_ok),
+      .trk_dp_fwd            (trk_dp_fwd),
+      .dp_trk_fwd_done_valid (dp_trk_fwd_done_valid),
+      .dp_trk_fwd_done_idx   (dp_trk_fwd_done_idx),
       .mem_dp_rd_data        (mem_dp_rd_data),
       .mem_dp_wdata_req_valid(mem_dp_wdata_req_valid),
       .mem_dp_wdata_req_trk  (mem_dp_wdata_req_trk),
@@ -455,6 +472,7 @@ module ihn_slice
       .mem_dp_rd_valid       (mem_dp_rd_valid),
       .mem_dp_rd_trk         (mem_dp_rd_trk),
       .mem_dp_rd_beat        (mem_dp_rd_beat),
+      .mem_dp_rd_pair        (mem_dp_rd_pair),
       .mem_dp_rd_data        (mem_dp_rd_data),
       .mem_dp_wdata_req_valid(mem_dp_wdata_req_valid),
       .mem_dp_wdata_req_trk  (mem_dp_wdata_req_trk),
