@@ -567,7 +567,7 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 78.4 % (``tb_top_streaming``)
+     - missed, 77.9 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256

@@ -296,12 +296,21 @@ They are compiled into every test, top level and unit alike.
        queues never overflow, completion after every answer, a port whose
        link is down answered for within a cycle, data owed only by a port
        that answered
-   * - ``ihn_datapath_chk``
+   * - ``ihn_dp_inbound_chk``
+     - inbound beats reported only after their check, refused beats dropped,
+       the ALU result in step, write modes
+   * - ``ihn_dp_outbound_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
-       order with nothing between them, stable data while valid waits
+       order with nothing between them, stable data while valid waits, one
+       source per outbound queue per cycle, a forward only after its check
+       and with beat 1 of its tracker in the next cycle
+   * - ``ihn_slice_fwd_chk``
+     - a forward ends with the read done and no error, the tracker offered
+       it, and the line is not sent again from the buffer
    * - ``ihn_memif_chk``
      - AR, AW and W stable while waiting, one read per tracker, read data
-       expected, one-line bursts, write queue room
+       expected, one-line bursts, write queue room, ``hn_mem_r_ready`` never
+       low after reset, a forwardable pair followed at once by its beat 1
    * - ``ihn_cport_chk``, ``ihn_cport_rx_chk``, ``ihn_cport_tx_chk``
      - link handshake, nothing moves while the link is down, translation,
        every receive buffer slot accounted for, send credits never exceeded
@@ -433,7 +442,9 @@ A name with ``(_small)`` runs on both builds.
        stage), atomics with the old line in either buffer and with or without
        the full-line write, refused beats that must change nothing, and line
        sends from both buffers under outbound backpressure, all checked
-       through the memory write data and strobes and the outbound beats
+       through the memory write data and strobes and the outbound beats.
+       Direct forwarding is tied off here and is run by ``slice_flows`` and
+       the top-level tests
    * - ``unit_memif(_small)``
      - memory interface against an AXI memory model that answers IDs out of
        order after random delays with 15 % error responses: AW and W in
@@ -705,7 +716,7 @@ Cover points
 No coverage is measured yet, because the coverage target is not built. What
 exists today:
 
-* Two SVA cover statements in ``ihn_datapath_chk``: both send engines start in
+* Two SVA cover statements in ``ihn_dp_outbound_chk``: both send engines start in
   one cycle (``c_both_engines``), and the line buffer read slot goes to a
   memory write (``c_memory_slot``). No target collects their hits.
 * Counters that the tests print. Every top-level test prints the model's
@@ -781,13 +792,14 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 78.4 %
+     - missed. Seed 1: 77.9 %
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
        keep 90 %
-     - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
-       (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
+     - met. Seed 1: 1.840 beats per cycle alone, 1.800 beside the slow port
+       (97.5 to 98.1 % per port). Small build seed 1, measured before direct
+       forwarding and not run since: 0.343 and 0.341
    * - exit sweep at most 8 cycles per set, coherence acknowledge at most
        16 cycles after the later of the sweep's end and the last tracker
        finish (specification bound)
@@ -900,7 +912,7 @@ Failing tests and missed targets:
   these random streams. A build of the test that drew other pools from the
   same seeds gave 158, 139 and 132 cycles.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  77.9 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
@@ -909,7 +921,14 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
-  queues in the crossbar, 78.4 %), and the miss stands.
+  queues in the crossbar, 78.4 %), and the miss stands. Direct forwarding
+  of memory read data then gave 77.9 % (``make test``, ``tb_top_streaming``
+  seed 1), so it does not close the gap. A build of the test with counters
+  in the outbound checker (not committed) found that the testbench memory
+  returns only 44 to 50 % of the lines with their two beats back to back,
+  because it interleaves the beats of different IDs, and that 22 to 38 % of
+  the lines per slice were forwarded. The others found the port's send queue
+  in use or its outbound queue without room for a line.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -1150,9 +1169,8 @@ Weaknesses:
 * When the filter's sweep and a lookup find exit errors of different ports
   in one cycle, the slice reports one line for both, the sweep's, so the
   lookup's port may record the sweep's line as its first.
-* ``ihn_arb`` (847 lines), ``ihn_datapath`` (751) and ``ihn_regs`` (746) are
-  longer than the 600 lines at which the house style splits a module, and
-  have not been split.
+* ``ihn_arb`` (847 lines) and ``ihn_regs`` (746) are longer than the 600
+  lines at which the house style splits a module, and have not been split.
 * Synthesis finds 2,868 register bits that are constant (for example error
   information bits of the port adapters). They have not been traced, so it is
   not known whether any of them hides a fault.
