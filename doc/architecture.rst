@@ -411,7 +411,8 @@ behind the check:
 A link that goes down changes nothing here. The beats are sent, and the port
 adapter drops them, as it does for a send from the buffer. An unloaded miss
 has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
-against 6 cycles through the read buffer.
+against 6 cycles through the read buffer (cycle counts of the RTL, not a
+measurement).
 
 The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
