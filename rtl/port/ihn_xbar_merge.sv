@@ -27,13 +27,21 @@ module ihn_xbar_merge #(
   logic [WIDTH-1:0] out_data_q;
 
   // ARBITRATION
-  // The register takes a new message when it is empty or drained this cycle. The
-  // turn moves on only after the last message of a group, so a source whose next
-  // message is already waiting keeps the output for it.
+  // The register takes a new message when it is empty or drained this cycle. A
+  // source that starts a group keeps the output until its last message, and the
+  // turn moves past it when the group starts. A late second beat therefore
+  // leaves the output idle rather than let another source's beat in between.
+  logic [    N-1:0] lock_q;  // source of the open group, zero when none
+  logic [    N-1:0] lock_d;
+  logic             lock_en;
+  logic             locked;
+  logic [    N-1:0] pick;
+  logic             pick_valid;
   logic             advance;
 
   assign load = !out_valid_q || out_ready;
-  assign advance = load && ((grant & in_more) == '0);
+  assign locked = (lock_q != '0);
+  assign advance = load && !locked;
 
   ihn_rr_arb #(
       .N(N)
@@ -47,12 +55,26 @@ module ihn_xbar_merge #(
       .grant_valid(grant_valid)
   );
 
-  assign in_ready = load ? grant : '0;
+  assign pick = locked ? (lock_q & in_valid) : grant;
+  assign pick_valid = locked ? ((lock_q & in_valid) != '0) : grant_valid;
+  assign in_ready = load ? pick : '0;
+
+  // GROUP LOCK
+  assign lock_en = load && pick_valid;
+  assign lock_d = ((pick & in_more) != '0) ? pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= '0;
+    end else if (lock_en) begin
+      lock_q <= lock_d;
+    end
+  end
 
   always_comb begin
     load_data = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      load_data = load_data | (grant[i] ? in_data[i] : '0);
+      load_data = load_data | (pick[i] ? in_data[i] : '0);
     end
   end
 
@@ -63,12 +85,12 @@ module ihn_xbar_merge #(
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else if (out_valid_en) begin
-      out_valid_q <= grant_valid;
+      out_valid_q <= pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load && grant_valid) begin
+    if (load && pick_valid) begin
       out_data_q <= load_data;
     end
   end
