@@ -231,3 +231,4 @@ clean:
 FORCE:
 
 include mutants/mutants.mk
+include dv/coverage.mk

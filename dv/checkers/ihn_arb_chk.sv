@@ -325,8 +325,8 @@ module ihn_arb_chk
   // Requests and reruns keep out of the sets just ahead of the sweep
   a_sweep_window :
   assert property ((arb_trk_alloc_valid || arb_trk_rerun_ready) && sweep_pending
-                   |-> !(arb_sf_op_s0.set inside {sweep_window_q[0], sweep_window_q[1],
-                                                 sweep_window_q[2], sweep_window_q[3]}))
+                   |-> arb_sf_op_s0.set != sweep_window_q[0] && arb_sf_op_s0.set != sweep_window_q[1]
+                   && arb_sf_op_s0.set != sweep_window_q[2] && arb_sf_op_s0.set != sweep_window_q[3])
   else begin
     failures++;
     $error;

@@ -28,6 +28,10 @@ module tb_top
 
   initial begin
     if ($test$plusargs("model_verbose")) ihn_model_verbose(1);
+    // The coverage runs give tb_top_random its I/O and non-caching variants
+    // without a build of each
+    if ($test$plusargs("random_io")) cfg_io_with_random = 1'b1;
+    if ($test$plusargs("random_noncaching")) cfg_noncaching = 1'b1;
   end
 
   always @(posedge clk) begin
