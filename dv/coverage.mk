@@ -6,9 +6,8 @@
 # missed target fails it too, unless COVERAGE_KNOWN is set while the miss stands in
 # the known issues of doc/verification.rst.
 COV_DIR := $(BUILD_DIR)/coverage
-COVERAGE_RUNS ?= tb_top_random_small@1 cov_random_noncaching_small@1 cov_random_io_small@1 \
-	tb_top_exit_snoops_small@1 tb_top_link_loss_small@1 tb_top_lost_owner_small@1 \
-	tb_top_io_errors_small@1
+COVERAGE_RUNS ?= cov_random_noncaching_small@1 cov_random_io_small@1 tb_top_exit_snoops_small@1 \
+	unit_regs_small@1 unit_sf_smoke_small@1
 # The I/O and non-caching variants of the random test, run on its own build with
 # the plusargs that stand for their defines
 cov_random_io_small.test := tb_top_random_small

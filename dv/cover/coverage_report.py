@@ -182,8 +182,12 @@ def main():
         return 2
 
     print(f"{'file':48} {'lines':>16} {'branches':>16}")
+    def figure(hit, total):
+        share = f"{percent(hit, total):5.1f}%" if total else "     -"
+        return f"{hit:6}/{total:<5} {share}"
+
     for name, (lh, lt, bh, bt) in sorted(per_file.items()):
-        print(f"{name:48} {lh:6}/{lt:<5} {percent(lh, lt):5.1f}% {bh:6}/{bt:<5} {percent(bh, bt):5.1f}%")
+        print(f"{name:48} {figure(lh, lt)} {figure(bh, bt)}")
 
     line_percent = percent(lines_hit, lines_total)
     arm_percent = percent(arms_hit, arms_total)

@@ -40,6 +40,7 @@ module ihn_cov_slice
   logic       snp_waited   [NUM_TRK][NUM_CPORTS];  // a request to the snooped line arrived
   int unsigned snp_out[NUM_CPORTS];                // snoops sent and not yet answered
   cport_vec_t  domain_q;
+  cport_vec_t  link_up_q;
 
   logic wb_cross;
   logic resend_granted;
@@ -142,6 +143,7 @@ module ihn_cov_slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       domain_q <= '0;
+      link_up_q <= '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         for (int unsigned t = 0; t < NUM_TXN; t++) begin
           req_open[p][t] <= 1'b0;
@@ -157,6 +159,16 @@ module ihn_cov_slice
       end
     end else begin
       domain_q <= regs_slc_cfg.domain;
+      link_up_q <= regs_slc_cfg.link_up;
+
+      // A port whose link falls gets no answers to its requests
+      for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+        if (link_up_q[p] && !regs_slc_cfg.link_up[p]) begin
+          for (int unsigned t = 0; t < NUM_TXN; t++) begin
+            req_open[p][t] <= 1'b0;
+          end
+        end
+      end
 
       // Answers end requests and the snoop records of their trackers
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
