@@ -50,7 +50,7 @@ all: ci
 # The test summary is repeated last, so that it closes the output of a passing run.
 # Its closing line counts as failed only the runs that fail CI; runs of listed
 # known issues are counted on the line before it.
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 	@cat $(TEST_DIR)/summary.txt
 
 # Every command that lint, test and elab call (the simulator builds DPI C with cc)

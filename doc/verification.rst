@@ -702,12 +702,55 @@ These tests are planned and have no implementation yet.
 Cover points
 ------------
 
-No coverage is measured yet, because the coverage target is not built. What
-exists today:
+The cover points of the plan are SVA cover properties. ``make coverage``
+counts their hits and fails when one of them is never hit (see Coverage
+below). The first five stand for the corner cases of the requirements, and the
+next two for a corrected filter error and a retry with a credit grant. These
+seven sit in ``ihn_cov_slice``, bound into every slice, and ``ihn_cov_sf``,
+bound into every filter (``dv/cover``), and are compiled into the coverage
+builds only.
+They watch the slice's boundary, where requests, snoops and answers are
+canonical, and the filter's write port and error reports.
 
-* Two SVA cover statements in ``ihn_datapath_chk``: both send engines start in
-  one cycle (``c_both_engines``), and the line buffer read slot goes to a
-  memory write (``c_memory_slot``). No target collects their hits.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - cover point
+     - hit when
+   * - ``c_wb_snoop_cross``
+     - a snoop leaves the slice for a port whose WRITE_BACK of the same line
+       waits at the slice's input or was accepted and has no GO yet
+   * - ``c_binv_dirty_mei_wait``
+     - a tracker answers its requester after a SNP_UNIQUE of another line to
+       a port that cannot hold S (MEI) came back dirty, while a request to
+       that line waited (offered at the input after the snoop, or accepted
+       and not yet answered)
+   * - ``c_io_partial_dirty``
+     - an I/O port's WRITE_PARTIAL gets its GO after a snoop of its line,
+       with its home tag, came back dirty
+   * - ``c_exit_snoops_in_flight``
+     - a port leaves the domain with its link up while a snoop to it is
+       unanswered
+   * - ``c_ue_owned_set``
+     - the filter reports an uncorrectable error in a set where the last
+       write of some way left it UC or UD
+   * - ``c_ce_written_back``
+     - the filter reports a corrected error
+   * - ``c_resend_granted``
+     - a request that uses a credit grant (a re-send after RETRY) is accepted
+   * - ``c_both_engines``
+     - both send engines of the data path start in one cycle
+       (``ihn_datapath_chk``)
+   * - ``c_memory_slot``
+     - the line buffer read slot goes to a memory write (``ihn_datapath_chk``)
+
+The list is in ``dv/cover/cover_points.txt``. The report also prints the
+other cover properties of the checkers (for example ``c_merge_beat`` and
+``c_atomic_beat``) with their hits, without a target.
+
+Besides the cover points, the tests report what they exercised:
+
 * Counters that the tests print. Every top-level test prints the model's
   count of requests serialized, snoops, back-invalidations and memory writes.
   The smoke, random, reset, saturation and three lost-set tests also print
@@ -719,6 +762,118 @@ exists today:
   link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
   lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
   ``tb_top_lost_owner`` with no dirty victim.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage`` runs a
+few tests in Verilator with ``--coverage-line`` and ``--coverage-user``. The
+figures are those of Verilator 5.052, computed from its merged coverage data
+by ``dv/cover/coverage_report.py`` over the files under ``rtl/`` only:
+
+* **Lines.** Verilator counts each block of procedural statements (an
+  ``always`` body, a branch of an ``if`` or ``case``, a function body) and
+  names the source lines it holds. We count a line as hit when every block
+  that holds it ran. Continuous assignments are not counted.
+* **Branches.** Verilator counts both arms of every ``if``, the implicit
+  ``else`` included, and both arms of every ``?:``. We report the share of
+  arms taken. ``case`` items count as blocks, not as branches.
+* Counts are summed over the instances of a module, so a line or arm is hit
+  when any instance reached it. Code inside a ``generate`` branch that the
+  build does not elaborate has no points and is not counted.
+
+The target is 90 % of lines and 90 % of branch arms after exclusions, and
+every cover point of the plan hit at least once.
+
+We build each test below once, with the small build's RTL (the same modules
+as the large build), the checkers and the cover modules, and run one seed of
+each. The I/O and non-caching variants of the random test run on one build of
+``tb_top_random``, with the plusargs ``+random_io`` and ``+random_noncaching``
+in place of their defines. The plain random run is left out, because both
+variants carry its caching traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - run
+     - what it adds
+   * - ``tb_top_random_small`` with ``+random_noncaching``, seed 1
+     - write unique, atomics and maintenance beside the caching traffic
+   * - ``tb_top_random_small`` with ``+random_io``, seed 1
+     - the I/O bridge beside the caching traffic
+   * - ``tb_top_exit_snoops_small``, seed 1
+     - exits with snoops in flight
+   * - ``unit_regs_small``, seed 1
+     - register accesses and error records that the top-level tests leave out
+   * - ``unit_sf_smoke_small``, seed 1
+     - filter errors, locked ways and the victim classes
+
+A run fails the target when it does not build, fails its own checks, times out
+(``COVERAGE_TIMEOUT``, 1,800 s) or leaves no coverage data. The report fails
+on an unparsed line of the data, an exclusion without a reason or one that
+matches no point, and a cover point missing from the data. A missed figure or
+a cover point with no hit fails the target too, unless ``COVERAGE_KNOWN`` is
+set in ``dv/coverage.mk`` while the miss stands in the known issues below. The
+report is left in ``build/coverage/report.txt``.
+
+Exclusions are listed in ``dv/cover/exclusions.txt``, one a line, as the file,
+a line range, the kinds (``line``, ``branch`` or both) and the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - excluded
+     - reason
+   * - ``ihn_secded_enc`` lines 15 to 34, lines and branches
+     - constant functions that compute the check masks at elaboration and
+       never run in simulation
+   * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
+     - the same for the bit positions
+
+Results of ``make coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - figure
+     - target
+     - result
+   * - lines
+     - 90 %
+     - met. 1,355 of 1,390 lines hit, 97.5 % (13 excluded)
+   * - branch arms
+     - 90 %
+     - met. 995 of 1,040 arms hit, 95.7 % (8 excluded)
+   * - cover points
+     - every one hit
+     - met. Fewest hits: ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 2,
+       ``c_ue_owned_set`` 3, ``c_binv_dirty_mei_wait`` 4,
+       ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5
+
+Below 90 % are ``ihn_decide`` (80.4 % of lines, 83.8 % of arms) and
+``ihn_arb`` (89.2 % of arms). In ``ihn_decide`` the reads and upgrades in a
+lost set are not reached, because no lost-set test is among the runs, nor a
+READ_SHARED of a line that another port shares in S, because the small build
+has one MESI port. The list of every point not hit is in
+``build/coverage/missed.txt``.
+
+The cover properties ``c_back_to_back``, ``c_engine_held``,
+``c_forward_last_write``, ``c_forward_write``, ``c_refused_beat`` and
+``c_two_writes`` of the checkers were not hit. They are not plan cover
+points.
+
+The run took 22.1 minutes of processor time (21.3 user, 0.8 system) and 20.5
+minutes on the clock with ``JOBS=2``, on a shared machine with a load of about
+50 on 8 cores. Each of the two top-level builds takes about 6.5 minutes of
+processor time (Verilator itself and the C++ compile, which uses ``-O0``
+because ``-Os`` took more than 18 minutes for one build). The random runs take
+2.6 and 2.9 minutes, ``tb_top_exit_snoops_small`` 0.5 minutes, and the two
+unit benches about a minute each with their builds. This is about 2 minutes
+over the 20 minutes of processor time that we budget for coverage, so that CI
+stays within 120 minutes on a 2-core machine.
 
 Targets
 -------
@@ -845,8 +1000,10 @@ Other make targets
      - the message model and the pipeline model with rumur
      - outside CI
    * - ``coverage``
-     - line and branch coverage and the cover points
-     - not built
+     - line and branch coverage of the RTL and the cover points, measured in
+       Verilator on five runs (see Coverage)
+     - in CI, met: 97.5 % of lines, 95.7 % of branch arms, every cover
+       point hit. 22 minutes of processor time
    * - ``formal``
      - SymbiYosys proofs at small sizes
      - not built
@@ -868,9 +1025,11 @@ Other make targets
      - place and route
      - not written
    * - ``ci``
-     - ``lint``, ``test``, ``elab`` and ``mutants``
+     - ``lint``, ``test``, ``elab``, ``mutants`` and ``coverage``
      - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
-       minutes of processor time, so a 2-core machine needs about 95 minutes
+       minutes of processor time, so a 2-core machine needs about 95 minutes.
+       That was measured before ``coverage`` joined CI, which adds about 22
+       minutes of processor time
 
 Known issues
 ------------
@@ -979,10 +1138,29 @@ Failing tests and missed targets:
 
 Features not built yet:
 
-* The coverage and formal targets are not built, and ``make pnr`` is not
-  written.
+* The formal target is not built, and ``make pnr`` is not written.
 
 Weaknesses:
+
+* Three unit benches do not build in Verilator 5.052, so ``SIM=verilator``
+  does not run every test and coverage cannot use them. ``unit_iobridge``
+  passes an empty queue (``{}``) as a task argument, which Verilator does not
+  support. ``unit_sf`` has a function with a ``ref`` argument that writes
+  module variables, which Verilator refuses (IMPURE). ``unit_arb_hazard``
+  calls the task ``finish_tracker`` from the function ``free_one_held``, which
+  the language does not allow and Verilator refuses, so this one is a fault of
+  the bench. Of the other tests, only these have been run in Verilator, with
+  coverage, at this state of the design: ``tb_top_random_small`` seed 1 (plain
+  and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
+  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each. All pass.
+  The large build has not been run in Verilator.
+* The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
+  they follow requests and snoops at the slice's boundary with records that
+  may miss a hit (one record per tracker and port), never add one.
+  ``c_ue_owned_set`` keeps the states the filter last wrote, so a word that a
+  test forces into a RAM leaves the set with the states it had.
+* Coverage is measured on the small build only. Code that only the large
+  build elaborates has no points.
 
 * The I/O bridge splits reads and issues writes in order. A read line held for
   an earlier same-ID read of its line, or a write held for an earlier write of

@@ -96,7 +96,9 @@ The known issues (failing tests, missed targets and weaknesses) are listed in
 ## Running
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants` on both builds. `make model` runs the protocol models and
+and `make mutants` on both builds, then `make coverage` (line, branch and
+cover-point coverage of the RTL, measured in Verilator on the small build).
+`make model` runs the protocol models and
 `make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
 `tools/README.rst`.
 
@@ -110,6 +112,7 @@ and `make mutants` on both builds. `make model` runs the protocol models and
 | highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
 | any request's wait for a tracker | at most 128 cycles | 181, 180 and 189 cycles on seeds 1 to 3 with 256 in flight (missed), and 112, 118 and 125 with the caching ports alone | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.5 % of lines, 95.7 % of branch arms, all 9 cover points hit | `make coverage` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -2,692 ps worst, -3,888,871 ps total (missed); small build -1,168 ps worst (missed) | `make synth` |
 
