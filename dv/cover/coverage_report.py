@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures from a merged Verilator coverage file.
-
-Exit status: 0 when every target is met, 1 when a target is missed, 2 when the
-figures cannot be produced (missing or unparsed input, stale exclusion).
-"""
-
 import argparse
 import re
 import sys
@@ -14,6 +8,8 @@ HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
+# Input that cannot give the figures ends the run with status 2, a missed
+# target with status 1
 class Unusable(Exception):
     pass
 
