@@ -101,29 +101,46 @@ per cycle.
      - ``ihn_arb``
      - pick a woken request, an internal operation or a port request, allocate
        or reserve its tracker or answer RETRY, record the line in the CAM,
-       check the set interlock, present the set to the RAM read ports
+       check the set interlock, load the set into the RAM read registers
    * - s1
      - ``ihn_sf``, ``ihn_hazard``, ``ihn_tracker``
-     - RAM read data, CAM compare of the line against every allocated tracker,
-       mask of the ways locked by running trackers
+     - RAM read from the read registers, CAM compare of the line against every
+       allocated tracker, mask of the ways locked by running trackers
    * - s2
      - ``ihn_sf``
-     - SECDED correction of 16 entries and the set-state word, 16-way tag
-       compare, hit way and state, victim choice among the unlocked ways
+     - RAM read data, SECDED correction of 16 entries and the set-state word,
+       16-way tag compare, hit way and state, victim choice among the unlocked
+       ways
    * - s3
      - ``ihn_decide``
      - decision and grant state from the lookup and the policy bits, memory
        read and snoop launch into inputs that always accept
    * - s4
      - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
-     - ECC encode, the one entry write and set-state write, corrected and
-       invalidated ways written back, victim recorded in the CAM, tracker start
+     - ECC encode of the one entry write and the set-state write, corrected
+       and invalidated ways, all loaded into the RAM write registers, victim
+       recorded in the CAM, tracker start
+   * - s5
+     - ``ihn_ram_1r1w``
+     - RAM write from the write registers. No other work is done here, and no
+       unit sees the operation in s5
+
+The filter RAMs register their inputs inside the wrapper, one register set
+per row of macro tiles, so every macro pin is driven by a flop of its own row
+and no net of the pipeline fans out to all tiles of a RAM. The read registers
+load at the end of s0 and the macros read at the end of s1. The write
+registers load at the end of s4 and the macros write at the end of s5. A
+row's registers load only when that row is accessed, which saves power and
+keeps synthesis from merging the copies.
 
 The rules that keep it coherent:
 
 * **Set interlock.** An operation leaves s0 only if no operation to the same
-  set is in s1 to s4. There is no bypass, so every lookup reads what the
-  previous lookup of its set wrote.
+  set is in s1 to s4. There is no bypass. Both the read and the write are one
+  cycle behind their stage (read at the end of s1, write at the end of s5),
+  so an operation that leaves s0 in the cycle after the previous operation of
+  its set left s4 reads one cycle after that write, and every lookup reads
+  what the previous lookup of its set wrote.
 * **One write per request.** The entry is written once, in s4, with a state
   that covers every outcome the snoop responses can bring. The presence vector
   may be a superset of the final holders, and an outcome that may be UC or UD
@@ -155,7 +172,9 @@ A woken or replayed request wins s0 over a new one, and internal operations
 internal operation that has seen three other operations leave s0 while it
 waited stops every other operation until it leaves itself. After reset the
 filter is written invalid one set per cycle, all ways in parallel, before the
-first request is taken.
+first request is taken. The last init write leaves the write registers in
+the cycle after the engine reports done, one cycle before the first read
+can reach the macros.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -166,7 +185,7 @@ there. From then on the port counts ``NUM_SETS`` sweep operations, which is a
 full pass from wherever the pointer stands. A second port that joins during a
 pass runs its own count, so the two passes overlap and the second one ends
 later. A port's done flag rises the cycle after the last operation of its
-pass has written its set in s4.
+pass has left s4 with its write.
 
 The sweep uses the slots that nothing else wants and takes at least one slot
 in four. Two rules keep it from being held up by the set interlock:
@@ -461,7 +480,11 @@ RAMs
 
 Every RAM sits behind ``ihn_ram_1r1w``, one read and one write port. In the
 ASAP7 flow an array larger than 4,096 bits is tiled from the platform's
-register-file macros, with the tiling of least area. The tile counts below
+register-file macros, with the tiling of least area. The wrapper can register
+its read inputs, its write inputs or both, once per row of tiles. The filter's
+way banks and set-state RAM use both, so their read data follows two cycles
+after the read and their write lands one cycle after it is presented. The
+buffers do not use them. The tile counts below
 follow from that rule. They are not a layout result.
 
 .. list-table::
@@ -534,7 +557,8 @@ are named in the verification plan).
      - highest class 0 cycles, overall 181 to 189 cycles on three seeds,
        missed (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
-     - tag RAM read alone in s1, SECDED and compare in s2
+     - RAM address and write word registered per row of tiles, tag RAM read
+       alone in s1, its data out, SECDED and compare in s2
      - missed at synthesis, slow corner only: worst setup slack -2,692 ps on
        the large build, on the s4 write into the set-state RAM tiles
        (``make synth``). Layout and the fast corner are not run
