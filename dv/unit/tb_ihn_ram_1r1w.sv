@@ -1,18 +1,21 @@
-// Unit test of the RAM wrapper at sizes that map to flops and to each macro tiling.
+// Unit test of the RAM wrapper at sizes that map to flops and to each macro tiling, with and without input stages.
 module tb_ihn_ram_1r1w;
 
-  localparam int unsigned NUM_CONFIGS = 6;
-  localparam int unsigned DEPTHS[NUM_CONFIGS] = '{16, 96, 1000, 128, 64, 32};
-  localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138};
+  localparam int unsigned NUM_CONFIGS = 9;
+  localparam int unsigned DEPTHS[NUM_CONFIGS] = '{16, 96, 1000, 128, 64, 32, 96, 1024, 512};
+  localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138, 40, 39, 22};
+  localparam bit READ_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 1};
+  localparam bit WRITE_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 0};
 
   // Macro tiles of least area in the ASAP7 mapping, 0 for an array in flops
-  localparam int unsigned TILE_DEPTHS[NUM_CONFIGS] = '{0, 0, 128, 128, 64, 32};
-  localparam int unsigned TILE_WIDTHS[NUM_CONFIGS] = '{0, 0, 64, 64, 64, 46};
+  localparam int unsigned TILE_DEPTHS[NUM_CONFIGS] = '{0, 0, 128, 128, 64, 32, 0, 128, 128};
+  localparam int unsigned TILE_WIDTHS[NUM_CONFIGS] = '{0, 0, 64, 64, 64, 46, 0, 64, 64};
   localparam int unsigned MAX_WIDTH = 256;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned MAX_REPORTS = 10;
 
   logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
   logic        running = 1'b1;
   int unsigned errors = 0;
   int unsigned checked_reads  [NUM_CONFIGS] = '{default: 0};
@@ -34,10 +37,16 @@ module tb_ihn_ram_1r1w;
 
   always #5 clk = ~clk;
 
+  initial begin
+    #12 rst_n = 1'b1;
+  end
+
   for (genvar g = 0; g < NUM_CONFIGS; g++) begin : g_config
     localparam int unsigned DEPTH = DEPTHS[g];
     localparam int unsigned WIDTH = WIDTHS[g];
     localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam bit READ_STAGE = READ_STAGES[g];
+    localparam bit WRITE_STAGE = WRITE_STAGES[g];
 
     logic              rd_en = 1'b0;
     logic [ADDR_W-1:0] rd_addr = '0;
@@ -52,11 +61,40 @@ module tb_ihn_ram_1r1w;
     logic [ WIDTH-1:0] expected;
     logic              expected_known = 1'b0;
 
+    // Stimulus as the array sees it, one cycle later behind an input stage
+    logic              array_rd_en;
+    logic [ADDR_W-1:0] array_rd_addr;
+    logic              array_wr_en;
+    logic [ADDR_W-1:0] array_wr_addr;
+    logic [ WIDTH-1:0] array_wr_data;
+    logic              rd_en_q = 1'b0;
+    logic [ADDR_W-1:0] rd_addr_q;
+    logic              wr_en_q = 1'b0;
+    logic [ADDR_W-1:0] wr_addr_q;
+    logic [ WIDTH-1:0] wr_data_q;
+
+    always @(posedge clk) begin
+      rd_en_q   <= rd_en;
+      rd_addr_q <= rd_addr;
+      wr_en_q   <= wr_en;
+      wr_addr_q <= wr_addr;
+      wr_data_q <= wr_data;
+    end
+
+    assign array_rd_en   = READ_STAGE ? rd_en_q : rd_en;
+    assign array_rd_addr = READ_STAGE ? rd_addr_q : rd_addr;
+    assign array_wr_en   = WRITE_STAGE ? wr_en_q : wr_en;
+    assign array_wr_addr = WRITE_STAGE ? wr_addr_q : wr_addr;
+    assign array_wr_data = WRITE_STAGE ? wr_data_q : wr_data;
+
     ihn_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH      (DEPTH),
+        .WIDTH      (WIDTH),
+        .READ_STAGE (READ_STAGE),
+        .WRITE_STAGE(WRITE_STAGE)
     ) u_dut (
         .clk    (clk),
+        .rst_n  (rst_n),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
         .rd_data(rd_data),
@@ -81,13 +119,14 @@ module tb_ihn_ram_1r1w;
     // MODEL
     // A read of the word written in the same cycle is unknown, so it is not checked.
     always @(posedge clk) begin
-      if (rd_en) begin
-        expected       <= model[rd_addr];
-        expected_known <= written[rd_addr] && !(wr_en && wr_addr == rd_addr);
+      if (array_rd_en) begin
+        expected       <= model[array_rd_addr];
+        expected_known <= written[array_rd_addr]
+            && !(array_wr_en && array_wr_addr == array_rd_addr);
       end
-      if (wr_en) begin
-        model[wr_addr]   <= wr_data;
-        written[wr_addr] <= 1'b1;
+      if (array_wr_en) begin
+        model[array_wr_addr]   <= array_wr_data;
+        written[array_wr_addr] <= 1'b1;
       end
     end
 

@@ -100,7 +100,8 @@ module ihn_sf
 
   // PIPELINE REGISTERS
   // Only the valid bit is reset. The payload loads with a valid op and is ignored
-  // otherwise.
+  // otherwise. The s1 payload loads in every cycle instead, because the s0 valid
+  // comes late out of arbitration and would otherwise enable every payload bit.
   pipe_op_t stage_op[NUM_STAGES+1];
 
   assign stage_op[0] = arb_sf_op_s0;
@@ -108,6 +109,9 @@ module ihn_sf
   for (genvar k = 1; k <= NUM_STAGES; k++) begin : g_stage
     logic        valid_q;
     op_payload_t payload_q;
+    logic        payload_en;
+
+    assign payload_en = (k == 1) || stage_op[k-1].valid;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -118,7 +122,7 @@ module ihn_sf
     end
 
     always_ff @(posedge clk) begin
-      if (stage_op[k-1].valid) begin
+      if (payload_en) begin
         payload_q <= stage_op[k-1][OP_PAYLOAD_W-1:0];
       end
     end
@@ -132,6 +136,9 @@ module ihn_sf
   assign sf_op_s4 = stage_op[4];
 
   // RAMS
+  // The wrappers register the read inputs at the end of s0, so the macros read in
+  // s1 and the code words come out in s2. They register the write inputs at the
+  // end of s4 and write one cycle later, which the set interlock allows for.
   entry_code_t [NUM_WAYS-1:0] bank_rd_code;
   way_vec_t                   bank_wr_en;
   set_t                       wr_set;
@@ -155,10 +162,13 @@ module ihn_sf
     );
 
     ihn_ram_1r1w #(
-        .DEPTH(NUM_SETS),
-        .WIDTH(ENTRY_CODE_W)
+        .DEPTH      (NUM_SETS),
+        .WIDTH      (ENTRY_CODE_W),
+        .READ_STAGE (1'b1),
+        .WRITE_STAGE(1'b1)
     ) u_bank (
         .clk    (clk),
+        .rst_n  (rst_n),
         .rd_en  (arb_sf_op_s0.valid),
         .rd_addr(arb_sf_op_s0.set),
         .rd_data(bank_rd_code[w]),
@@ -176,10 +186,13 @@ module ihn_sf
   );
 
   ihn_ram_1r1w #(
-      .DEPTH(NUM_SETS),
-      .WIDTH(SETSTATE_CODE_W)
+      .DEPTH      (NUM_SETS),
+      .WIDTH      (SETSTATE_CODE_W),
+      .READ_STAGE (1'b1),
+      .WRITE_STAGE(1'b1)
   ) u_state_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (arb_sf_op_s0.valid),
       .rd_addr(arb_sf_op_s0.set),
       .rd_data(state_rd_code),
@@ -189,16 +202,16 @@ module ihn_sf
   );
 
   // S1 TO S2
-  // The RAM read takes all of s1, so the code words are only registered here.
-  entry_code_t [NUM_WAYS-1:0] code_s2_q;
-  state_code_t                state_code_s2_q;
+  entry_code_t [NUM_WAYS-1:0] code_s2;
+  state_code_t                state_code_s2;
   way_vec_t                   locked_ways_s2_q;
   cport_vec_t                 domain_s2_q;
 
+  assign code_s2       = bank_rd_code;
+  assign state_code_s2 = state_rd_code;
+
   always_ff @(posedge clk) begin
     if (sf_op_s1.valid) begin
-      code_s2_q        <= bank_rd_code;
-      state_code_s2_q  <= state_rd_code;
       locked_ways_s2_q <= trk_sf_locked_ways_s1;
       domain_s2_q      <= regs_sf_domain;
     end
@@ -222,7 +235,7 @@ module ihn_sf
     ihn_secded_dec #(
         .DATA_W(ENTRY_DATA_W)
     ) u_dec (
-        .code      (code_s2_q[w]),
+        .code      (code_s2[w]),
         .data      (data),
         .single_err(ce_ways_s2[w]),
         .double_err(ue_ways_s2[w])
@@ -235,7 +248,7 @@ module ihn_sf
   ihn_secded_dec #(
       .DATA_W(SETSTATE_DATA_W)
   ) u_state_dec (
-      .code      (state_code_s2_q),
+      .code      (state_code_s2),
       .data      (state_data_s2),
       .single_err(state_ce_s2),
       .double_err(state_ue_s2)
@@ -351,8 +364,8 @@ module ihn_sf
 
   always_ff @(posedge clk) begin
     if (dbg_valid_s2) begin
-      dbg_entry_code_q <= code_s2_q[sf_op_s2.way];
-      dbg_state_code_q <= state_code_s2_q;
+      dbg_entry_code_q <= code_s2[sf_op_s2.way];
+      dbg_state_code_q <= state_code_s2;
     end
   end
 

@@ -302,7 +302,7 @@ module tb_sf;
   } debug_t;
 
   action_t actions[$];
-  stage_t stage[6];  // stage[k] is the operation in sk, stage[5] the one just written
+  stage_t stage[7];  // stage[k] is the operation in sk, stage[6] the one just written
   stage_t issued_now;
   window_t windows[$];
   debug_t debug_expected[$];
@@ -592,8 +592,9 @@ module tb_sf;
     return issued_now.valid + stage[1].valid + stage[2].valid + stage[3].valid + stage[4].valid;
   endfunction
 
+  // An op in s5 still has its RAM write to do
   function automatic bit pipe_empty();
-    for (int k = 1; k <= 4; k++) begin
+    for (int k = 1; k <= 5; k++) begin
       if (stage[k].valid) begin
         return 1'b0;
       end
@@ -799,23 +800,7 @@ module tb_sf;
     s.write = '0;
     s.lost_before = sfm_lost(a.set);
     sfm_errors(a.set, s.ce_ways, s.state_ce, s.ue_ways, s.state_ue);
-    snapshot(s);
     open_window(s, a.kind inside {ACT_LOOKUP, ACT_SWEEP});
-
-    if (a.kind == ACT_DEBUG) begin
-      debug_t d;
-      d.issued = cycle;
-      d.set = a.set;
-      d.way = a.way;
-      d.known = mapped;
-      d.entry_code = mapped ? s.stored_before[a.way] : '0;
-      d.state_code = mapped ? s.stored_before[STATE_WORD] : '0;
-      d.text = describe_op(s);
-      debug_expected.push_back(d);
-      if (mapped && sfm_debug(a.set, a.way, longint'(d.entry_code), int'(d.state_code)) != 0) begin
-        fail($sformatf("%s: stored words differ from the model: %s", d.text, sfm_message()));
-      end
-    end
 
     arb_sf_op_s0 = s.op;
     issued_now   = s;
@@ -825,6 +810,27 @@ module tb_sf;
           cycle, describe_op(s), s.ce_ways, s.state_ce, s.ue_ways, s.state_ue, s.lost_before);
     end
     ops_issued++;
+  endfunction
+
+  // The RAMs are read at the end of s1, after the write of an op of the set that
+  // has just left s4, so the stored words are taken in s1.
+  function automatic void read_back(ref stage_t s);
+    snapshot(s);
+    if (s.act.kind == ACT_DEBUG) begin
+      debug_t d;
+      d.issued = s.issued;
+      d.set = s.act.set;
+      d.way = s.act.way;
+      d.known = mapped;
+      d.entry_code = mapped ? s.stored_before[s.act.way] : '0;
+      d.state_code = mapped ? s.stored_before[STATE_WORD] : '0;
+      d.text = describe_op(s);
+      debug_expected.push_back(d);
+      if (mapped && sfm_debug(s.act.set, s.act.way, longint'(d.entry_code), int'(d.state_code))
+          != 0) begin
+        fail($sformatf("%s: stored words differ from the model: %s", d.text, sfm_message()));
+      end
+    end
   endfunction
 
   function automatic void inject(action_t a);
@@ -904,7 +910,8 @@ module tb_sf;
           void'(actions.pop_front());
         end
         ACT_INJECT: begin
-          if (set_busy(a.set)) begin
+          // The write of an op in s5 has not reached the RAM yet
+          if (set_busy(a.set) || (stage[5].valid && stage[5].op.set == set_t'(a.set))) begin
             return;
           end
           inject(a);
@@ -1438,12 +1445,16 @@ module tb_sf;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles, %0d actions left", cycle, actions.size());
     end
+    stage[6] = stage[5];
     stage[5] = stage[4];
     stage[4] = stage[3];
     stage[3] = stage[2];
     stage[2] = stage[1];
     stage[1] = issued_now;
-    check_written(stage[5]);
+    check_written(stage[6]);
+    if (stage[1].valid) begin
+      read_back(stage[1]);
+    end
 
     trk_sf_locked_ways_s1 = stage[1].valid ? stage[1].act.locked : way_vec_t'($urandom());
     if (stage[4].valid && stage[4].act.kind == ACT_LOOKUP) begin

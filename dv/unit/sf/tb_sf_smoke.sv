@@ -125,6 +125,8 @@ module tb_sf_smoke;
       release u_sf.g_way[w].u_bank.wr_en;
       release u_sf.g_way[w].u_bank.wr_addr;
       release u_sf.g_way[w].u_bank.wr_data;
+      // The wrapper writes one cycle after its write port
+      @(negedge clk);
     endtask
   end
 
@@ -141,6 +143,8 @@ module tb_sf_smoke;
     release u_sf.u_state_ram.wr_en;
     release u_sf.u_state_ram.wr_addr;
     release u_sf.u_state_ram.wr_data;
+    // The wrapper writes one cycle after its write port
+    @(negedge clk);
   endtask
 
   task automatic peek(set_t set, output entry_code_t codes[NUM_WAYS], output state_code_t state);
@@ -300,6 +304,8 @@ module tb_sf_smoke;
     if (op_s1.valid || op_s2.valid || op_s3.valid || op_s4.valid) begin
       report("pipeline not empty after one op");
     end
+    // The RAM write lands one cycle after s4
+    @(negedge clk);
   endtask
 
   function automatic void compare(string what, sf_lookup_t got, sf_lookup_t expected);
