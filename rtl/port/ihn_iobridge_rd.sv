@@ -334,6 +334,7 @@ module ihn_iobridge_rd
       .WIDTH(DATA_W)
   ) u_data (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (r_fire && !r_err_q),
       .rd_addr({r_slot_q, r_half}),
       .rd_data(ram_rd_data),

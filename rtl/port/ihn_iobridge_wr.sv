@@ -390,6 +390,7 @@ module ihn_iobridge_wr
         .WIDTH(DATA_W)
     ) u_data (
         .clk    (clk),
+        .rst_n  (rst_n),
         .rd_en  (ram_rd_en[beat]),
         .rd_addr(ram_rd_addr),
         .rd_data(ram_rd_data[beat]),

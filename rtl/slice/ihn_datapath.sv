@@ -410,6 +410,7 @@ module ihn_datapath
       .WIDTH(DATA_W)
   ) u_line_buffer (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (lbuf_rd_en),
       .rd_addr(lbuf_rd_addr),
       .rd_data(lbuf_rd_data),
@@ -423,6 +424,7 @@ module ihn_datapath
       .WIDTH(DATA_W)
   ) u_read_buffer (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (rbuf_rd_en),
       .rd_addr(rbuf_rd_addr),
       .rd_data(rbuf_rd_data),
