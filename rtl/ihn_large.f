@@ -34,5 +34,7 @@ rtl/port/ihn_xbar.sv
 rtl/port/ihn_regs_perr.sv
 rtl/port/ihn_regs_port.sv
 rtl/port/ihn_regs_slice.sv
+rtl/port/ihn_regs_io.sv
+rtl/port/ihn_regs_dbg.sv
 rtl/port/ihn_regs.sv
 rtl/ihn_top.sv

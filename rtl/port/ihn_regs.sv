@@ -67,22 +67,12 @@ module ihn_regs
   localparam logic [7:0] OFFSET_DBG_ENTRY_CHECK = 8'h48;
   localparam logic [7:0] OFFSET_DBG_SETSTATE = 8'h4C;
   localparam logic [7:0] OFFSET_LOST_CLEAR = 8'h50;
-  localparam logic [7:0] OFFSET_PORT_INFO = 8'h04;
 
   localparam logic [31:0] ID_VALUE = 32'h4948_0100;
   localparam logic [31:0] BUILD0_VALUE = {
     8'(NUM_WAYS), 8'(NUM_TRK), 4'd0, 4'(NUM_SLICES), 4'(NUM_IOPORTS), 4'(NUM_CPORTS)
   };
   localparam logic [31:0] BUILD1_VALUE = {8'd0, 8'(TAG_W), 16'(NUM_SETS)};
-  localparam logic [1:0] KIND_IO = 2'd3;
-  localparam logic [2:0] CHANNEL_RSP = 3'd1;
-  localparam logic [2:0] CHANNEL_DAT = 3'd2;
-  localparam logic [2:0] CHANNEL_AXI_READ = 3'd5;
-  localparam logic [2:0] CHANNEL_AXI_WRITE = 3'd6;
-  localparam logic [3:0] ERR_AXI = 4'd11;
-  localparam logic [7:0] OFFSET_PORT_STATUS = 8'h00;
-  localparam logic [7:0] OFFSET_CNT_REQ = 8'h80;
-  localparam logic [7:0] OFFSET_CNT_RETRY = 8'h84;
 
   localparam int unsigned NUM_IRQ = 7;
   localparam int unsigned IRQ_CE = 0;
@@ -108,7 +98,20 @@ module ihn_regs
 
   // APB
   // Read data is taken in the setup phase, so the access phase needs no wait state.
-  // Errors and writes use the state of the access cycle itself.
+  // The address and write data hold from setup to access, so their decode is
+  // registered in the setup phase too, and the access phase sees the address only
+  // through flops. Errors and writes use the state of the access cycle itself.
+  typedef struct packed {
+    logic       mapped;        // a register of this build, word aligned
+    logic       sel_global;
+    logic       sel_port;
+    logic       sel_slice;
+    logic [3:0] index;
+    logic [7:0] offset;
+    logic       reserve_over;  // QoS reservations over their limit
+    logic       target_ok;     // slice and set of a debug or lost-flag write exist
+  } apb_decode_t;
+
   logic        pready_q;
   logic        setup;
   logic        access;
@@ -119,6 +122,9 @@ module ihn_regs
   logic        sel_port;
   logic        sel_slice;
   logic        addr_mapped;
+  logic        reserve_over;
+  logic        target_ok;
+  apb_decode_t decode_q;
   logic        write_refused;
   logic        slverr;
   logic        reg_write;
@@ -137,6 +143,7 @@ module ihn_regs
   assign setup = apb_hn_psel && !apb_hn_penable;
   assign access = apb_hn_psel && apb_hn_penable && pready_q;
 
+  // Setup phase
   assign addr_region = apb_hn_paddr[15:12];
   assign addr_index = apb_hn_paddr[11:8];
   assign addr_offset = apb_hn_paddr[7:0];
@@ -144,15 +151,33 @@ module ihn_regs
   assign sel_port = (addr_region == REGION_PORT) && (32'(addr_index) < NUM_PORTS);
   assign sel_slice = (addr_region == REGION_SLICE) && (32'(addr_index) < NUM_SLICES);
 
-  assign slverr = access && (!addr_mapped || (apb_hn_paddr[1:0] != 2'b00)
-                             || (apb_hn_pwrite && ((apb_hn_pstrb != 4'b1111) || write_refused)));
-  assign reg_write = access && apb_hn_pwrite && !slverr;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_q <= '0;
+    end else if (setup) begin
+      decode_q <= '{
+          mapped: addr_mapped && (apb_hn_paddr[1:0] == 2'b00),
+          sel_global: sel_global,
+          sel_port: sel_port,
+          sel_slice: sel_slice,
+          index: addr_index,
+          offset: addr_offset,
+          reserve_over: reserve_over,
+          target_ok: target_ok
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (setup) begin
       prdata_q <= read_data;
     end
   end
+
+  // Access phase
+  assign slverr = access && (!decode_q.mapped
+                             || (apb_hn_pwrite && ((apb_hn_pstrb != 4'b1111) || write_refused)));
+  assign reg_write = access && apb_hn_pwrite && !slverr;
 
   assign hn_apb_pready  = pready_q;
   assign hn_apb_prdata  = prdata_q;
@@ -190,13 +215,13 @@ module ihn_regs
   logic [RESERVE_W+1:0] reserve_sum;
   logic [7:0] aging_q;
 
-  assign global_write = reg_write && sel_global;
-  assign cnt_clear    = global_write && (addr_offset == OFFSET_CNT_CTRL) && apb_hn_pwdata[1];
+  assign global_write = reg_write && decode_q.sel_global;
+  assign cnt_clear    = global_write && (decode_q.offset == OFFSET_CNT_CTRL) && apb_hn_pwdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_enable_q <= 1'b1;
-    end else if (global_write && (addr_offset == OFFSET_CNT_CTRL)) begin
+    end else if (global_write && (decode_q.offset == OFFSET_CNT_CTRL)) begin
       cnt_enable_q <= apb_hn_pwdata[0];
     end
   end
@@ -209,10 +234,12 @@ module ihn_regs
     end
   end
 
+  assign reserve_over = (32'(reserve_sum) > RESERVE_LIMIT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_q <= RESERVE_RESET;
-    end else if (global_write && (addr_offset == OFFSET_QOS_RESERVE)) begin
+    end else if (global_write && (decode_q.offset == OFFSET_QOS_RESERVE)) begin
       reserve_q <= reserve_wdata;
     end
   end
@@ -220,141 +247,50 @@ module ihn_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aging_q <= AGING_RESET;
-    end else if (global_write && (addr_offset == OFFSET_QOS_AGING)) begin
+    end else if (global_write && (decode_q.offset == OFFSET_QOS_AGING)) begin
       aging_q <= apb_hn_pwdata[7:0];
     end
   end
 
-  // DEBUG READ
-  typedef enum logic [1:0] {
-    DBG_IDLE = 2'd0,
-    DBG_REQ  = 2'd1,
-    DBG_WAIT = 2'd2
-  } dbg_state_e;
-
-  dbg_state_e                         dbg_state_q;
-  dbg_state_e                         dbg_state_d;
-  logic                               dbg_state_en;
-  logic         [    SET_FIELD_W-1:0] dbg_set_q;
-  way_t                               dbg_way_q;
-  logic         [  SLICE_FIELD_W-1:0] dbg_slice_q;
-  logic                               dbg_start;
-  logic                               dbg_ack;
-  slc_dbg_rsp_t                       dbg_rsp;
-  logic                               dbg_capture;
-  logic         [   ENTRY_CODE_W-1:0] dbg_entry_q;
-  logic         [SETSTATE_CODE_W-1:0] dbg_state_code_q;
-  logic                               dbg_target_ok;
+  // DEBUG READ AND LOST-FLAG CLEAR
+  logic [    SET_FIELD_W-1:0] dbg_set;
+  way_t                       dbg_way;
+  logic [  SLICE_FIELD_W-1:0] dbg_slice;
+  logic                       dbg_busy;
+  logic [   ENTRY_CODE_W-1:0] dbg_entry_code;
+  logic [SETSTATE_CODE_W-1:0] dbg_state_code;
+  logic [    SET_FIELD_W-1:0] lost_set;
+  logic [  SLICE_FIELD_W-1:0] lost_slice;
+  logic                       lost_busy;
 
   // A debug or lost-flag operation must name a slice and set of this build
-  assign dbg_target_ok = (32'(apb_hn_pwdata[24+:SLICE_FIELD_W]) < NUM_SLICES)
-                         && (32'(apb_hn_pwdata[0+:SET_FIELD_W]) < NUM_SETS);
-  assign dbg_start = global_write && (addr_offset == OFFSET_DBG_CTRL);
-  assign dbg_ack = slc_regs_dbg_ack[dbg_slice_q[SLICE_SEL_W-1:0]];
-  assign dbg_rsp = slc_regs_dbg_rsp[dbg_slice_q[SLICE_SEL_W-1:0]];
+  assign target_ok = (32'(apb_hn_pwdata[24+:SLICE_FIELD_W]) < NUM_SLICES)
+                     && (32'(apb_hn_pwdata[0+:SET_FIELD_W]) < NUM_SETS);
 
-  always_comb begin
-    dbg_state_d = dbg_state_q;
-    dbg_capture = 1'b0;
-    case (dbg_state_q)
-      DBG_IDLE: begin
-        if (dbg_start) begin
-          dbg_state_d = DBG_REQ;
-        end
-      end
-      DBG_REQ: begin
-        if (dbg_ack) begin
-          dbg_capture = dbg_rsp.valid;
-          dbg_state_d = dbg_rsp.valid ? DBG_IDLE : DBG_WAIT;
-        end
-      end
-      DBG_WAIT: begin
-        if (dbg_rsp.valid) begin
-          dbg_capture = 1'b1;
-          dbg_state_d = DBG_IDLE;
-        end
-      end
-      default: begin
-        dbg_state_d = DBG_IDLE;
-      end
-    endcase
-  end
-
-  assign dbg_state_en = (dbg_state_d != dbg_state_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dbg_state_q <= DBG_IDLE;
-    end else if (dbg_state_en) begin
-      dbg_state_q <= dbg_state_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dbg_set_q   <= '0;
-      dbg_way_q   <= '0;
-      dbg_slice_q <= '0;
-    end else if (dbg_start) begin
-      dbg_set_q   <= apb_hn_pwdata[0+:SET_FIELD_W];
-      dbg_way_q   <= apb_hn_pwdata[16+:WAY_W];
-      dbg_slice_q <= apb_hn_pwdata[24+:SLICE_FIELD_W];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dbg_entry_q      <= '0;
-      dbg_state_code_q <= '0;
-    end else if (dbg_capture) begin
-      dbg_entry_q      <= dbg_rsp.entry_code;
-      dbg_state_code_q <= dbg_rsp.state_code;
-    end
-  end
-
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dbg_req
-    assign regs_slc_dbg_req[slice].valid = (dbg_state_q == DBG_REQ)
-                                           && (dbg_slice_q == SLICE_FIELD_W'(slice));
-    assign regs_slc_dbg_req[slice].set = set_t'(dbg_set_q);
-    assign regs_slc_dbg_req[slice].way = dbg_way_q;
-  end
-
-  // LOST-FLAG CLEAR
-  logic                     lost_busy_q;
-  logic                     lost_start;
-  logic                     lost_ack;
-  logic                     lost_busy_en;
-  logic [  SET_FIELD_W-1:0] lost_set_q;
-  logic [SLICE_FIELD_W-1:0] lost_slice_q;
-
-  assign lost_start   = global_write && (addr_offset == OFFSET_LOST_CLEAR);
-  assign lost_ack     = slc_regs_lost_clr_ack[lost_slice_q[SLICE_SEL_W-1:0]];
-  assign lost_busy_en = lost_start || (lost_busy_q && lost_ack);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_busy_q <= 1'b0;
-    end else if (lost_busy_en) begin
-      lost_busy_q <= lost_start;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_set_q   <= '0;
-      lost_slice_q <= '0;
-    end else if (lost_start) begin
-      lost_set_q   <= apb_hn_pwdata[0+:SET_FIELD_W];
-      lost_slice_q <= apb_hn_pwdata[24+:SLICE_FIELD_W];
-    end
-  end
-
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_lost_req
-    assign regs_slc_lost_clr_req[slice].valid = lost_busy_q
-                                                && (lost_slice_q == SLICE_FIELD_W'(slice));
-    assign regs_slc_lost_clr_req[slice].set = set_t'(lost_set_q);
-    assign regs_slc_lost_clr_req[slice].way = '0;
-  end
+  ihn_regs_dbg #(
+      .SET_FIELD_W  (SET_FIELD_W),
+      .SLICE_FIELD_W(SLICE_FIELD_W)
+  ) u_dbg (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dbg_start            (global_write && (decode_q.offset == OFFSET_DBG_CTRL)),
+      .lost_start           (global_write && (decode_q.offset == OFFSET_LOST_CLEAR)),
+      .reg_wdata            (apb_hn_pwdata),
+      .dbg_set              (dbg_set),
+      .dbg_way              (dbg_way),
+      .dbg_slice            (dbg_slice),
+      .dbg_busy             (dbg_busy),
+      .dbg_entry_code       (dbg_entry_code),
+      .dbg_state_code       (dbg_state_code),
+      .lost_set             (lost_set),
+      .lost_slice           (lost_slice),
+      .lost_busy            (lost_busy),
+      .regs_slc_dbg_req     (regs_slc_dbg_req),
+      .slc_regs_dbg_ack     (slc_regs_dbg_ack),
+      .slc_regs_dbg_rsp     (slc_regs_dbg_rsp),
+      .regs_slc_lost_clr_req(regs_slc_lost_clr_req),
+      .slc_regs_lost_clr_ack(slc_regs_lost_clr_ack)
+  );
 
   // CACHING PORTS
   logic [  NUM_PORTS-1:0][          31:0] port_rdata;
@@ -419,7 +355,7 @@ module ihn_regs
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_write
-    assign port_write[port] = reg_write && sel_port && (addr_index == 4'(port));
+    assign port_write[port] = reg_write && decode_q.sel_port && (decode_q.index == 4'(port));
   end
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cport
@@ -429,7 +365,8 @@ module ihn_regs
         .clk              (clk),
         .rst_n            (rst_n),
         .reg_write        (port_write[port]),
-        .reg_offset       (addr_offset),
+        .reg_offset       (decode_q.offset),
+        .reg_read_offset  (addr_offset),
         .reg_wdata        (apb_hn_pwdata),
         .reg_rdata        (port_rdata[port]),
         .reg_mapped       (port_mapped[port]),
@@ -466,111 +403,35 @@ module ihn_regs
   end
 
   // I/O PORTS
-  // Tag errors of the slices and AXI rule breaks of the bridge share one record.
   for (genvar io = 0; io < NUM_IOPORTS; io++) begin : g_ioport
     localparam int unsigned Port = NUM_CPORTS + io;
-    localparam int unsigned NumEvents = NUM_SLICES + 1;
 
-    logic [NumEvents-1:0]      err_valid;
-    logic [NumEvents-1:0][3:0] err_kind;
-    logic [NumEvents-1:0][2:0] err_channel;
-    logic [NumEvents-1:0][3:0] err_opcode;
-    logic [NumEvents-1:0][7:0] err_tag;
-    logic [         31:0]      perr_rdata;
-    logic                      perr_mapped;
-    logic [         31:0]      cnt_req_q;
-    logic [         31:0]      cnt_retry_q;
-    logic [          1:0]      req_taken;
-    logic                      cnt_req_en;
-    logic                      cnt_retry_en;
-    logic [NUM_SLICES-1:0]     retry_any;
-    logic [         31:0]      retry_sum;
+    logic [NUM_SLICES-1:0] retry_any;
 
-    assign err_valid[0] = io_regs_status[io].axi_err;
-    assign err_kind[0] = ERR_AXI;
-    assign err_channel[0] = io_regs_status[io].axi_err_write ? CHANNEL_AXI_WRITE : CHANNEL_AXI_READ;
-    assign err_opcode[0] = '0;
-    assign err_tag[0] = 8'(io_regs_status[io].axi_err_id);
-
-    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag
-      assign err_valid[1+slice] = tag_err[Port][slice];
-      assign err_kind[1+slice] = 4'(PERR_TAG);
-      assign err_channel[1+slice] = tag_err_dat[Port][slice] ? CHANNEL_DAT : CHANNEL_RSP;
-      assign err_opcode[1+slice] = tag_err_detail[Port][slice] ? tag_err_opcode[slice] : '0;
-      assign err_tag[1+slice] = tag_err_detail[Port][slice] ? 8'(tag_err_htag[slice]) : '0;
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_retry_by_slice
       assign retry_any[slice] = slc_regs_status[slice].retry_port[Port];
     end
 
-    ihn_regs_perr #(
-        .NUM_EVENTS(NumEvents)
-    ) u_perr (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .event_valid  (err_valid),
-        .event_kind   (err_kind),
-        .event_channel(err_channel),
-        .event_opcode (err_opcode),
-        .event_tag    (err_tag),
-        .reg_write    (port_write[Port]),
-        .reg_offset   (addr_offset),
-        .reg_wdata_lsb(apb_hn_pwdata[0]),
-        .reg_rdata    (perr_rdata),
-        .reg_mapped   (perr_mapped)
+    ihn_regs_io u_io (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .reg_write         (port_write[Port]),
+        .reg_offset        (decode_q.offset),
+        .reg_read_offset   (addr_offset),
+        .reg_wdata_lsb     (apb_hn_pwdata[0]),
+        .reg_rdata         (port_rdata[Port]),
+        .reg_mapped        (port_mapped[Port]),
+        .cnt_enable        (cnt_enable_q),
+        .cnt_clear         (cnt_clear),
+        .io_regs_status    (io_regs_status[io]),
+        .slc_tag_err       (tag_err[Port]),
+        .slc_tag_err_dat   (tag_err_dat[Port]),
+        .slc_tag_err_detail(tag_err_detail[Port]),
+        .slc_tag_err_htag  (tag_err_htag),
+        .slc_tag_err_opcode(tag_err_opcode),
+        .slc_retry         (retry_any),
+        .perr_event        (io_perr_event[io])
     );
-
-    assign io_perr_event[io] = |err_valid;
-
-    // Requests taken are the AR and AW handshakes of the bridge
-    assign req_taken = 2'(io_regs_status[io].ar_taken) + 2'(io_regs_status[io].aw_taken);
-    assign cnt_req_en = cnt_clear || (cnt_enable_q && (req_taken != '0));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cnt_req_q <= '0;
-      end else if (cnt_req_en) begin
-        cnt_req_q <= cnt_clear ? '0 : cnt_req_q + 32'(req_taken);
-      end
-    end
-
-    always_comb begin
-      retry_sum = '0;
-      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-        retry_sum = retry_sum + 32'(retry_any[slice]);
-      end
-    end
-
-    assign cnt_retry_en = cnt_clear || (cnt_enable_q && (retry_any != '0));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cnt_retry_q <= '0;
-      end else if (cnt_retry_en) begin
-        cnt_retry_q <= cnt_clear ? '0 : cnt_retry_q + retry_sum;
-      end
-    end
-
-    always_comb begin
-      port_mapped[Port] = 1'b1;
-      port_rdata[Port]  = '0;
-      case (addr_offset)
-        OFFSET_PORT_STATUS: begin
-          port_rdata[Port] = '0;
-        end
-        OFFSET_CNT_REQ: begin
-          port_rdata[Port] = cnt_req_q;
-        end
-        OFFSET_CNT_RETRY: begin
-          port_rdata[Port] = cnt_retry_q;
-        end
-        OFFSET_PORT_INFO: begin
-          port_rdata[Port][1:0] = KIND_IO;
-        end
-        default: begin
-          port_mapped[Port] = perr_mapped;
-          port_rdata[Port]  = perr_rdata;
-        end
-      endcase
-    end
 
     assign port_protected[Port] = 1'b0;
   end
@@ -586,8 +447,9 @@ module ihn_regs
     ihn_regs_slice u_slice (
         .clk            (clk),
         .rst_n          (rst_n),
-        .reg_write      (reg_write && sel_slice && (addr_index == 4'(slice))),
-        .reg_offset     (addr_offset),
+        .reg_write      (reg_write && decode_q.sel_slice && (decode_q.index == 4'(slice))),
+        .reg_offset     (decode_q.offset),
+        .reg_read_offset(addr_offset),
         .reg_wdata_lsb  (apb_hn_pwdata[0]),
         .reg_rdata      (slice_rdata[slice]),
         .reg_mapped     (slice_mapped[slice]),
@@ -631,7 +493,7 @@ module ihn_regs
   assign irq_event[IRQ_LINK] = |port_link_event;
   assign irq_event[IRQ_COH] = |port_coh_event;
 
-  assign irq_clear     = (global_write && (addr_offset == OFFSET_IRQ_STATUS)) ?
+  assign irq_clear     = (global_write && (decode_q.offset == OFFSET_IRQ_STATUS)) ?
                          apb_hn_pwdata[NUM_IRQ-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
   assign irq_status_en = (irq_clear != '0) || (irq_event != '0);
@@ -647,25 +509,20 @@ module ihn_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
-    end else if (global_write && (addr_offset == OFFSET_IRQ_ENABLE)) begin
+    end else if (global_write && (decode_q.offset == OFFSET_IRQ_ENABLE)) begin
       irq_enable_q <= apb_hn_pwdata[NUM_IRQ-1:0];
     end
   end
 
   assign hn_irq = |(irq_status_q & irq_enable_q);
 
-  // DECODE AND READ
+  // READ DECODE
   logic [31:0] global_rdata;
   logic        global_mapped;
-  logic        global_refused;
-  logic [31:0] dbg_setstate_word;
-
-  assign dbg_setstate_word = 32'(dbg_state_code_q);
 
   always_comb begin
-    global_mapped  = 1'b1;
-    global_refused = 1'b0;
-    global_rdata   = '0;
+    global_mapped = 1'b1;
+    global_rdata  = '0;
     case (addr_offset)
       OFFSET_ID: begin
         global_rdata = ID_VALUE;
@@ -692,32 +549,29 @@ module ihn_regs
         for (int unsigned class_idx = 0; class_idx < NUM_QOS; class_idx++) begin
           global_rdata[8*class_idx+:RESERVE_W] = reserve_q[class_idx];
         end
-        global_refused = (32'(reserve_sum) > RESERVE_LIMIT);
       end
       OFFSET_QOS_AGING: begin
         global_rdata[7:0] = aging_q;
       end
       OFFSET_DBG_CTRL: begin
-        global_rdata[0+:SET_FIELD_W] = dbg_set_q;
-        global_rdata[16+:WAY_W] = dbg_way_q;
-        global_rdata[24+:SLICE_FIELD_W] = dbg_slice_q;
-        global_rdata[31] = (dbg_state_q != DBG_IDLE);
-        global_refused = (dbg_state_q != DBG_IDLE) || !init_done_q || !dbg_target_ok;
+        global_rdata[0+:SET_FIELD_W] = dbg_set;
+        global_rdata[16+:WAY_W] = dbg_way;
+        global_rdata[24+:SLICE_FIELD_W] = dbg_slice;
+        global_rdata[31] = dbg_busy;
       end
       OFFSET_DBG_ENTRY: begin
-        global_rdata = dbg_entry_q[ENTRY_DATA_W-1:0];
+        global_rdata = dbg_entry_code[ENTRY_DATA_W-1:0];
       end
       OFFSET_DBG_ENTRY_CHECK: begin
-        global_rdata[ENTRY_CODE_W-ENTRY_DATA_W-1:0] = dbg_entry_q[ENTRY_CODE_W-1:ENTRY_DATA_W];
+        global_rdata[ENTRY_CODE_W-ENTRY_DATA_W-1:0] = dbg_entry_code[ENTRY_CODE_W-1:ENTRY_DATA_W];
       end
       OFFSET_DBG_SETSTATE: begin
-        global_rdata = dbg_setstate_word;
+        global_rdata = 32'(dbg_state_code);
       end
       OFFSET_LOST_CLEAR: begin
-        global_rdata[0+:SET_FIELD_W]    = lost_set_q;
-        global_rdata[24+:SLICE_FIELD_W] = lost_slice_q;
-        global_rdata[31]                = lost_busy_q;
-        global_refused                  = lost_busy_q || !init_done_q || !dbg_target_ok;
+        global_rdata[0+:SET_FIELD_W]    = lost_set;
+        global_rdata[24+:SLICE_FIELD_W] = lost_slice;
+        global_rdata[31]                = lost_busy;
       end
       default: begin
         global_mapped = 1'b0;
@@ -726,20 +580,40 @@ module ihn_regs
   end
 
   always_comb begin
-    addr_mapped   = 1'b0;
-    write_refused = 1'b0;
-    read_data     = '0;
+    addr_mapped = 1'b0;
+    read_data   = '0;
     if (sel_global) begin
-      addr_mapped   = global_mapped;
-      write_refused = global_refused;
-      read_data     = global_rdata;
+      addr_mapped = global_mapped;
+      read_data   = global_rdata;
     end else if (sel_port) begin
-      addr_mapped   = port_mapped[addr_index[PORT_SEL_W-1:0]];
-      write_refused = port_protected[addr_index[PORT_SEL_W-1:0]];
-      read_data     = port_rdata[addr_index[PORT_SEL_W-1:0]];
+      addr_mapped = port_mapped[addr_index[PORT_SEL_W-1:0]];
+      read_data   = port_rdata[addr_index[PORT_SEL_W-1:0]];
     end else if (sel_slice) begin
       addr_mapped = slice_mapped[addr_index[SLICE_SEL_W-1:0]];
       read_data   = slice_rdata[addr_index[SLICE_SEL_W-1:0]];
+    end
+  end
+
+  // WRITE REFUSAL
+  always_comb begin
+    write_refused = 1'b0;
+    if (decode_q.sel_global) begin
+      case (decode_q.offset)
+        OFFSET_QOS_RESERVE: begin
+          write_refused = decode_q.reserve_over;
+        end
+        OFFSET_DBG_CTRL: begin
+          write_refused = dbg_busy || !init_done_q || !decode_q.target_ok;
+        end
+        OFFSET_LOST_CLEAR: begin
+          write_refused = lost_busy || !init_done_q || !decode_q.target_ok;
+        end
+        default: begin
+          write_refused = 1'b0;
+        end
+      endcase
+    end else if (decode_q.sel_port) begin
+      write_refused = port_protected[decode_q.index[PORT_SEL_W-1:0]];
     end
   end
 

@@ -16,7 +16,8 @@ module ihn_regs_perr #(
 
     // Register access, offsets within the port block
     input  logic        reg_write,
-    input  logic [ 7:0] reg_offset,
+    input  logic [ 7:0] reg_offset,       // access phase
+    input  logic [ 7:0] reg_read_offset,  // setup phase
     input  logic        reg_wdata_lsb,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped
@@ -127,7 +128,7 @@ module ihn_regs_perr #(
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
-    case (reg_offset)
+    case (reg_read_offset)
       OFFSET_INFO: begin
         reg_rdata[0]   = valid_q;
         reg_rdata[7:4] = kind_q;

@@ -9,7 +9,8 @@ module ihn_regs_port
 
     // Register access, offsets within the port block
     input  logic        reg_write,
-    input  logic [ 7:0] reg_offset,
+    input  logic [ 7:0] reg_offset,       // access phase
+    input  logic [ 7:0] reg_read_offset,  // setup phase
     input  logic [31:0] reg_wdata,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped,
@@ -363,18 +364,19 @@ module ihn_regs_port
   ihn_regs_perr #(
       .NUM_EVENTS(NUM_ERR_EVENTS)
   ) u_perr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .event_valid  (err_valid),
-      .event_kind   (err_kind),
-      .event_channel(err_channel),
-      .event_opcode (err_opcode),
-      .event_tag    (err_tag),
-      .reg_write    (reg_write),
-      .reg_offset   (reg_offset),
-      .reg_wdata_lsb(reg_wdata[0]),
-      .reg_rdata    (perr_rdata),
-      .reg_mapped   (perr_mapped)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_valid    (err_valid),
+      .event_kind     (err_kind),
+      .event_channel  (err_channel),
+      .event_opcode   (err_opcode),
+      .event_tag      (err_tag),
+      .reg_write      (reg_write),
+      .reg_offset     (reg_offset),
+      .reg_read_offset(reg_read_offset),
+      .reg_wdata_lsb  (reg_wdata[0]),
+      .reg_rdata      (perr_rdata),
+      .reg_mapped     (perr_mapped)
   );
 
   // REQUEST COUNTER
@@ -469,7 +471,7 @@ module ihn_regs_port
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
-    case (reg_offset)
+    case (reg_read_offset)
       OFFSET_STATUS: begin
         reg_rdata[0]    = cp_regs_link_up;
         reg_rdata[1]    = in_domain_q;
@@ -499,8 +501,8 @@ module ihn_regs_port
       end
       OFFSET_REQ_MAP0, OFFSET_REQ_MAP1, OFFSET_REQ_MAP2, OFFSET_REQ_MAP3: begin
         for (int unsigned k = 0; k < 4; k++) begin
-          reg_rdata[8*k+4]  = table_q.reqmap[4*reg_offset[3:2]+k].valid;
-          reg_rdata[8*k+:4] = table_q.reqmap[4*reg_offset[3:2]+k].op;
+          reg_rdata[8*k+4]  = table_q.reqmap[4*reg_read_offset[3:2]+k].valid;
+          reg_rdata[8*k+:4] = table_q.reqmap[4*reg_read_offset[3:2]+k].op;
         end
       end
       OFFSET_EXERR_INFO: begin

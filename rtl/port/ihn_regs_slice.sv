@@ -7,7 +7,8 @@ module ihn_regs_slice
 
     // Register access, offsets within the slice block
     input  logic        reg_write,
-    input  logic [ 7:0] reg_offset,
+    input  logic [ 7:0] reg_offset,       // access phase
+    input  logic [ 7:0] reg_read_offset,  // setup phase
     input  logic        reg_wdata_lsb,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped,
@@ -185,14 +186,15 @@ module ihn_regs_slice
   logic [COUNTER_IDX_W-1:0] counter_idx;
   logic                     counter_hit;
 
-  assign counter_offset = reg_offset - OFFSET_CNT_FIRST;
+  assign counter_offset = reg_read_offset - OFFSET_CNT_FIRST;
   assign counter_idx = counter_offset[2+:COUNTER_IDX_W];
-  assign counter_hit = (reg_offset >= OFFSET_CNT_FIRST) && (counter_offset < 8'(4 * NUM_COUNTERS));
+  assign counter_hit = (reg_read_offset >= OFFSET_CNT_FIRST)
+      && (counter_offset < 8'(4 * NUM_COUNTERS));
 
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
-    case (reg_offset)
+    case (reg_read_offset)
       OFFSET_STATUS: begin
         reg_rdata[0] = slc_regs_status.init_done;
         reg_rdata[8+:NUM_CPORTS] = slc_regs_status.busy;
