@@ -159,7 +159,7 @@ module ihn_ram_1r1w #(
     logic [      ROW_W-1:0] wr_row;
     logic [      PAD_W-1:0] row_rd_data  [ROWS];
     logic [      PAD_W-1:0] rd_word;
-    logic                   rd_valid;
+    logic                   rd_valid_q;
     logic [      WIDTH-1:0] hold_q;
 
     // ADDRESS SPLIT
@@ -292,13 +292,13 @@ module ihn_ram_1r1w #(
     end
 
     // ROW SELECT
-    logic [ROWS-1:0] rd_row_q;  // row that the macros read at the last edge
-
-    always_ff @(posedge clk) begin
-      rd_row_q <= rd_row_read;
-    end
-
     if (ROWS > 1) begin : g_row_select
+      logic [ROWS-1:0] rd_row_q;  // row that the macros read at the last edge
+
+      always_ff @(posedge clk) begin
+        rd_row_q <= rd_row_read;
+      end
+
       always_comb begin
         rd_word = '0;
         for (int unsigned r = 0; r < ROWS; r++) begin
@@ -311,17 +311,19 @@ module ihn_ram_1r1w #(
 
     // READ HOLD
     // The macros drop their read data in a cycle without a read, so it is held here.
-    // rd_row_q and hold_q are not reset because they only qualify data that is
-    // undefined until the first read.
-    assign rd_valid = |rd_row_q;
+    // rd_valid_q, rd_row_q and hold_q are not reset because they only qualify data
+    // that is undefined until the first read.
+    always_ff @(posedge clk) begin
+      rd_valid_q <= |rd_row_read;
+    end
 
     always_ff @(posedge clk) begin
-      if (rd_valid) begin
+      if (rd_valid_q) begin
         hold_q <= rd_word[WIDTH-1:0];
       end
     end
 
-    assign rd_data = rd_valid ? rd_word[WIDTH-1:0] : hold_q;
+    assign rd_data = rd_valid_q ? rd_word[WIDTH-1:0] : hold_q;
 
   end
 `endif
