@@ -99,7 +99,9 @@ and the final memory check). The harness holds these components:
   points. Error injection and the way lookups of the lost-set tests use a RAM
   backdoor. Stored words are read from the flop arrays of the RAM wrappers,
   and a word is written by forcing a RAM's write port for one cycle at a quiet
-  point. The backdoor exists only with the RAMs in flops.
+  point. The filter RAMs register their write inputs, so such a word lands one
+  cycle after the forced cycle. The backdoor exists only with the RAMs in
+  flops.
 * **Behavioural home**, the module ``ihn_tb_refhome``, written from the
   specification with 6 trackers per slice and 4 ways per set. It replaces
   ``ihn_top`` in the self-tests, which run the random, exit and self-owned
@@ -349,7 +351,9 @@ A name with ``(_small)`` runs on both builds.
    * - ``unit_reset_sync``
      - immediate assertion and release on the second edge, 200 pulses
    * - ``unit_ram``
-     - RAM wrapper at six sizes, in flops
+     - RAM wrapper at nine sizes, in flops. Three of them register their
+       inputs (read and write, or read alone), and the reference model
+       delays its own inputs to match
    * - ``unit_ram_asap7``
      - the same sizes on the macro models, where the tiling chosen must also
        be the least-area one
@@ -369,7 +373,10 @@ A name with ``(_small)`` runs on both builds.
        second port joining a run of sweeps, lookups on both sides of a sweep
        of their set) with the exit-error counts and first line checked
        against the model, random operations and sweeps under the set
-       interlock, reset in mid-traffic
+       interlock, reset in mid-traffic. The stored words of an operation are
+       taken in s1, when the RAMs read, and its write is checked one cycle
+       after s4, when the RAMs write. Errors are injected only into sets with
+       no operation in s1 to s5
    * - ``unit_arb_hazard(_small)``
      - arbiter and hazard unit of one slice against models of the pipeline,
        trackers and ports: a directed three-requester chain (a woken request
