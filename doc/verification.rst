@@ -815,12 +815,12 @@ stated.
        ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
-     - missed at synthesis. Large build: worst setup slack -2,692 ps, total
-       -3,888,871 ps over 19,314 of 265,707 endpoints. Small build: -1,168
-       ps, total -310,481 ps over 3,130 of 77,076 endpoints. The synthesis
-       tool's own estimate of the layout, which counts the buffers it leaves
-       to layout as built, meets the clock with 11 ps (large) and 0 ps
-       (small) to spare. Place and route not run
+     - missed at synthesis after two attempts. Large build: worst setup
+       slack -370 ps, total -1,956,268 ps over 33,371 of 379,692 endpoints.
+       Small build: -714 ps, total -4,990,156 ps over 29,990 of 120,304
+       endpoints. The synthesis tool's own estimate of the layout misses the
+       clock by 27 ps (large) and 243 ps (small), on stage a1 of the atomic
+       ALU. Place and route not run
 
 Other make targets
 ------------------
@@ -867,10 +867,10 @@ Other make targets
        and fails on a missing section, an unparsed line or negative slack.
        Four threads (``SYNTH_THREADS``)
      - outside CI, fails: the clock is missed (see known issues). Large build
-       1,001,228 cells, 297,959 um2 of which 158,508 um2 are 576 macros,
-       200,260 flops. Small build 279,320 cells, 80,366 um2 of which 41,095
-       um2 are 152 macros, 58,855 flops. The large build takes 4 minutes on
-       a quiet machine and took 17 under a heavy load
+       1,526,822 cells, 373,760 um2 of which 160,710 um2 are 584 macros,
+       312,405 flops. Small build 476,641 cells, 109,308 um2 of which 42,196
+       um2 are 156 macros, 101,165 flops. Under a heavy load the large build
+       took 20 minutes and the small build 10 minutes
    * - ``pnr``
      - place and route
      - not written
@@ -918,8 +918,13 @@ Failing tests and missed targets:
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
   queues in the crossbar, 78.4 %), and the miss stands.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
-  slow corner, setup). The worst paths of the large build all end at the
-  write data pins of the snoop filter macros in s4:
+  slow corner, setup) after the second attempt. The first attempt ended at
+  -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
+  macros, where one net drove the same bit of all 8 tiles of a RAM. The filter
+  RAMs now register their inputs per row of tiles (see the slice pipeline in
+  the architecture), and the register block decodes the APB address in the
+  setup phase. No path of the large build ends at a macro pin any more. Its
+  worst paths are:
 
   .. list-table::
      :header-rows: 1
@@ -929,42 +934,48 @@ Failing tests and missed targets:
        - end
        - slack (ps)
        - unit
-     * - ``g_slice[1].u_slice.u_decide.write_valid_q``
-       - set-state RAM of slice 1, ``wdata_in[21]`` of all 8 tiles
-       - -2,692
-       - ``ihn_decide`` to ``ihn_sf``
-     * - ``g_slice[3].u_slice.u_decide.write_valid_q``
-       - set-state RAM of slice 3, ``wdata_in[21]``
-       - -2,546
-       - ``ihn_decide`` to ``ihn_sf``
-     * - ``g_slice[0].u_slice.u_sf.init_done_q``
-       - set-state RAM of slice 0, ``wdata_in[21]``
-       - -2,506
-       - ``ihn_sf``
-     * - ``g_slice[2].u_slice.u_sf.init_done_q``
-       - set-state RAM of slice 2, ``wdata_in[21]``
-       - -2,493
-       - ``ihn_sf``
-     * - ``g_slice[2].u_slice.u_decide.write_q[32]``
-       - way bank 12 of slice 2, ``wdata_in[38]``
-       - -1,723
-       - ``ihn_decide`` to ``ihn_sf``
+     * - ``g_iobridge[1].u_iobridge.u_rd.r_slot_q[5]``
+       - ``u_rd.r_left_q[3]`` and the other read burst registers
+       - -370
+       - ``ihn_iobridge_rd``
+     * - input ``mem_hn_ar_ready[3]``
+       - ``g_slice[3].u_slice.u_memif.rd_pend_q[33]``
+       - -279
+       - ``ihn_memif``
+     * - ``g_slice[0].u_slice.u_tracker`` entry 9 ``ctl_q[54]``
+       - ``u_sf.g_way[0].u_bank`` row 6 read address register, through
+         ``ihn_arb``
+       - -228
+       - s0, ``ihn_tracker`` and ``ihn_arb`` to ``ihn_ram_1r1w``
+     * - ``g_slice[2].u_slice.u_tracker`` entry 0 ``ctl_q[20]``
+       - ``u_tracker.u_snp_arb`` mask
+       - -221
+       - ``ihn_tracker``
+     * - ``g_slice[2].u_slice.u_arb.u_credit.age_q[25]``
+       - ``u_arb.u_credit.oldest_port_q[0]``
+       - -218
+       - ``ihn_arb_credit``
+     * - input ``apb_hn_paddr[7]``
+       - ``u_regs.prdata_q[20]`` (read data taken in the setup phase)
+       - -217
+       - ``ihn_regs``
 
-  On these paths the write select and the check-bit encoding run through
-  cells of the smallest drive, and one net drives the same bit of all 8
-  tiles of a RAM (about 45 fF, with slews up to 1.9 ns). The synthesis tool
-  leaves the buffers of such nets to layout, and its own estimate with those
-  buffers meets the clock. A second timing of the written netlist, read back
-  on its own, reports 20,624 failing endpoints and a worse worst slack
-  (-5,740 ps), and was grouped by unit. Besides the paths above it shows
-  the s0 paths from ``ihn_arb`` and ``ihn_tracker`` to the read address and
-  enable pins of the filter macros (4,352 endpoints, to -4.5 ns), where each
-  set index bit drives all 136 macros of a slice in the cycle of its
-  arbitration, paths from the same units into the s1 stage register of
-  ``ihn_sf`` (to -5.7 ns), and misses of 100 to 320 ps within
-  ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop`` and
-  from ``apb_hn_paddr`` into the register block. Only place and route can
-  tell which of these remain.
+  The small build misses by more, because there the estimate misses the
+  clock by 243 ps on the atomic ALU, and synthesis then builds every path to
+  that looser aim. Its worst path runs from a tracker entry through the s0
+  arbitration to a read address register of a filter RAM (-714 ps), followed
+  by the I/O bridge (-665 ps), ``ihn_arb`` (-635 ps), ``ihn_tracker``
+  (-582 ps) and the register block's debug capture, whose enable comes from
+  the slice's debug acknowledge in the s0 cycle (-535 ps). An earlier run of
+  this attempt, with the filter changes but before the register block
+  change, reached -296 ps on the small build with an estimate that met the
+  clock, so the small build's figure moves by some 400 ps with the synthesis
+  aim. Synthesis joins the read
+  address registers of one row across the 17 RAMs of a slice, since they hold
+  the same address, so each drives the same pin of 17 macros, from a flop
+  with the whole cycle to spare. The write registers stay one per row and
+  RAM, because each loads only with its own write enable. Only place and
+  route can tell which of these paths remain.
 
 * ``tb_top_io_coherent`` fails for the same reason as ``tb_top_random_io``
   below, since its retry phase runs class-0 cluster traffic beside the I/O

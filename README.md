@@ -111,17 +111,21 @@ and `make mutants` on both builds. `make model` runs the protocol models and
 | any request's wait for a tracker | at most 128 cycles | 181, 180 and 189 cycles on seeds 1 to 3 with 256 in flight (missed), and 112, 118 and 125 with the caching ports alone | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -2,692 ps worst, -3,888,871 ps total (missed); small build -1,168 ps worst (missed) | `make synth` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -370 ps worst, -1,956,268 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
 synthesized netlist, before the buffers of wide nets that synthesis leaves to
-layout. With those buffers counted, the synthesis estimate meets the clock by
-11 ps on the large build and 0 ps on the small one.
+layout. Synthesis's own estimate of the layout misses the clock by 27 ps on
+the large build and 243 ps on the small one, on the atomic ALU. The known
+issues in `doc/verification.rst` list the worst paths.
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large | 1,001,228 | 297,959 | 158,508 | 200,260 | 576 |
-| small | 279,320 | 80,366 | 41,095 | 58,855 | 152 |
+| large | 1,526,822 | 373,760 | 160,710 | 312,405 | 584 |
+| small | 476,641 | 109,308 | 42,196 | 101,165 | 156 |
+
+The flops include the input registers of the filter RAMs, 24,768 in the large
+build and 6,064 in the small one.
 
 Place and route has not been run.
