@@ -960,17 +960,17 @@ Failing tests and missed targets:
        - -217
        - ``ihn_regs``
 
-  The small build misses by more, because there the estimate misses the
-  clock by 243 ps on the atomic ALU, and synthesis then builds every path to
-  that looser aim. Its worst path runs from a tracker entry through the s0
+  The small build misses by more, and there the synthesis estimate too
+  misses the clock, by 243 ps on the atomic ALU. Its worst path runs from a tracker entry through the s0
   arbitration to a read address register of a filter RAM (-714 ps), followed
   by the I/O bridge (-665 ps), ``ihn_arb`` (-635 ps), ``ihn_tracker``
   (-582 ps) and the register block's debug capture, whose enable comes from
   the slice's debug acknowledge in the s0 cycle (-535 ps). An earlier run of
   this attempt, with the filter changes but before the register block
   change, reached -296 ps on the small build with an estimate that met the
-  clock, so the small build's figure moves by some 400 ps with the synthesis
-  aim. Synthesis joins the read
+  clock, and one after the register block change but before the last change
+  to the RAM wrapper gave -637 ps, so the small build's figure moves by some
+  400 ps from run to run with small changes of the RTL. Synthesis joins the read
   address registers of one row across the 17 RAMs of a slice, since they hold
   the same address, so each drives the same pin of 17 macros, from a flop
   with the whole cycle to spare. The write registers stay one per row and
