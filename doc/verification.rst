@@ -960,6 +960,20 @@ Failing tests and missed targets:
        - -217
        - ``ihn_regs``
 
+  A second timing of the written large netlist, grouped by unit, puts the
+  33,371 failing endpoints in ``ihn_tracker`` (9,761, to -221 ps),
+  ``ihn_memif`` (8,907, to -279 ps), the read side of the I/O bridge (7,648,
+  to -370 ps), ``ihn_datapath`` (2,324), the write side of the I/O bridge
+  (1,443), ``ihn_snoop`` (936), ``ihn_sf`` (768, to -228 ps), ``ihn_hazard``
+  (546), the register block (429, to -217 ps) and a few hundred more in the
+  I/O bridge's queues and ``ihn_arb``. In ``ihn_sf`` these are the read
+  address and enable registers of the filter RAMs, loaded at the end of s0,
+  and 106 bits of the s2 lookup register (to -95 ps), which now holds the
+  macros' read time as well. In the register block they are the read data of
+  the setup phase from ``apb_hn_paddr`` and counters. The counter paths
+  traced in the small build come from the s0 arbitration of a slice, whose
+  events reach the counters in the same cycle.
+
   The small build misses by more, and there the synthesis estimate too
   misses the clock, by 243 ps on the atomic ALU. Its worst path runs from a tracker entry through the s0
   arbitration to a read address register of a filter RAM (-714 ps), followed
