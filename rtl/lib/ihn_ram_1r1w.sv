@@ -2,8 +2,8 @@
 module ihn_ram_1r1w #(
     parameter  int unsigned DEPTH       = 64,
     parameter  int unsigned WIDTH       = 32,
-    parameter  bit          READ_STAGE  = 1'b0,  // read data two cycles after the read
-    parameter  bit          WRITE_STAGE = 1'b0,  // word written one cycle after wr_en
+    parameter  bit          READ_STAGE  = 1'b0,          // read data two cycles after the read
+    parameter  bit          WRITE_STAGE = 1'b0,          // word written one cycle after wr_en
     localparam int unsigned ADDR_W      = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -58,13 +58,13 @@ module ihn_ram_1r1w #(
 
   if (!USE_MACRO) begin : g_flop
 
-    logic [WIDTH-1:0] word_q       [DEPTH];
-    logic [WIDTH-1:0] rd_data_q;
-    logic             core_rd_en;
+    logic [ WIDTH-1:0] word_q       [DEPTH];
+    logic [ WIDTH-1:0] rd_data_q;
+    logic              core_rd_en;
     logic [ADDR_W-1:0] core_rd_addr;
-    logic             core_wr_en;
+    logic              core_wr_en;
     logic [ADDR_W-1:0] core_wr_addr;
-    logic [WIDTH-1:0] core_wr_data;
+    logic [ WIDTH-1:0] core_wr_data;
 
     // INPUT STAGES
     if (READ_STAGE) begin : g_read_stage

@@ -12,7 +12,7 @@ module ihn_regs_dbg
     input logic        dbg_start,
     input logic        lost_start,
     // verilator lint_off UNUSEDSIGNAL
-    input logic [31:0] reg_wdata,  // set, way and slice fields only
+    input logic [31:0] reg_wdata,   // set, way and slice fields only
     // verilator lint_on UNUSEDSIGNAL
 
     // Register fields

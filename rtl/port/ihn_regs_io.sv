@@ -94,7 +94,7 @@ module ihn_regs_io
   logic        cnt_retry_en;
   logic [31:0] retry_sum;
 
-  assign req_taken = 2'(io_regs_status.ar_taken) + 2'(io_regs_status.aw_taken);
+  assign req_taken  = 2'(io_regs_status.ar_taken) + 2'(io_regs_status.aw_taken);
   assign cnt_req_en = cnt_clear || (cnt_enable && (req_taken != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
