@@ -132,8 +132,20 @@ per row of macro tiles, so every macro pin is driven by a flop of its own row
 and no net of the pipeline fans out to all tiles of a RAM. The read registers
 load at the end of s0 and the macros read at the end of s1. The write
 registers load at the end of s4 and the macros write at the end of s5. A
-row's registers load only when that row is accessed, which saves power and
-keeps synthesis from merging the copies.
+row's address and data registers load only when that row is accessed, which
+saves power. Its read and write enables are registered in every cycle and are
+low when the row is not accessed, so a row never repeats a write. Synthesis
+still merges the read-address registers of one row across the 17 RAMs of a
+slice, so each of them drives the same pin of 17 macros.
+
+This split departs from the stage plan of the requirements, in which the tag
+RAM read has a stage of its own and SECDED correction and the compare take
+the next. The macros now sample the set at the end of s1, so their output
+delay and the row select fall in s2, in front of SECDED and the compare. The
+read stage was moved because the arbitration of s0 could not also drive the
+set index to every macro of a slice in one cycle. Keeping the read at the end
+of s0 and registering only the write is the alternative. It needs the set
+interlock widened to s5 and the s0 fan-out mended in another way.
 
 The rules that keep it coherent:
 
@@ -237,8 +249,9 @@ A port's coherence handshake lives in ``ihn_regs_port``. When the cluster
 lowers its request the port leaves the domain at once, and the sweep bit rises
 in the next cycle and stays up through EXITING. The acknowledge falls after
 every slice has reported the sweep done and no slice has reported the port
-busy for four cycles. That is 6 cycles after the last set of the sweep is
-written, or 5 cycles after the last busy tracker finishes, whichever is later,
+busy for four cycles. That is 6 cycles after the last sweep operation
+leaves s4 (5 after its write reaches the RAM), or 5 cycles after the last
+busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
