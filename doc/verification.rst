@@ -33,7 +33,11 @@ and the final memory check). The harness holds these components:
   a request at the first answer to its requester (data, dataless grant,
   go-ahead or completion). The snoops that carry that request's home tag are
   its own, and snoops of a home tag to another line are back-invalidations,
-  checked against that line's entry. The line requests of the I/O bridges
+  checked against that line's entry. Where two snoops of the home tag and
+  line reached one port, the request owns the later one, because a line is
+  pending until its request has its comp-ack and every snoop answered, so
+  every snoop of the line answered before the answer belongs to the request
+  or to an earlier request of the line. The line requests of the I/O bridges
   are seen at no port, so the I/O master models name each one to the model
   when its burst is accepted (READ_ONCE, or WRITE_FULL or WRITE_PARTIAL by
   its byte mask) and again when the burst is answered. A snoop whose home tag
@@ -42,9 +46,11 @@ and the final memory check). The harness holds these components:
   that port. The request is placed in the line's order when the snoops of its
   row are in, and the snoops are checked against that row. Snoops that a
   caching request of the same line and home tag could also own are its own
-  when its row matches them. An I/O request that got no snoop passes at its
-  answer if the line's entry needed none at some time while it was
-  outstanding. From the flow tables of the specification it predicts the
+  when its row matches them, unless a later snoop of that home tag and line
+  reached the same port, in which case the I/O request went first. An I/O
+  request that got no snoop passes at its answer if the line's entry needed
+  none at some time while it was outstanding, but not while a snoop of its
+  line that its row could send still waits for a caching request's answer. From the flow tables of the specification it predicts the
   answer, the grant state through the grant map, the snoop of every target
   through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or

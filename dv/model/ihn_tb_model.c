@@ -1303,16 +1303,26 @@ static int group_seen(int index, int htag, int *seen) {
   return n;
 }
 
-/* Marks that group as taken by the request under the token, and notes its snoop data */
-static void take_group(req_t *q, int index, int htag, int token, int *seen) {
-  int i, p;
-  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+/* Marks that group as taken by the request under the token, and notes its snoop data. A
+   request that is answered takes the last snoop at each port: every snoop of its line that
+   was answered before it belongs to it or to an earlier request of the line, because a line
+   is pending until its request has its comp-ack and every snoop answered. A request placed
+   later (a maintenance request at its COMP) takes the first. */
+static void take_group(req_t *q, int index, int htag, int token, int *seen, int last) {
+  int i, p, pick[MAX_PORTS];
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = pick[p] = -1;
   q->snoop_data = q->snoop_dirty = 0;
   q->snoop_id = 0;
   if (htag < 0) return;
   for (i = 0; i < snoops_len; i++) {
     snoop_t *s = &snoops[i];
-    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    if (s->taken || s->index != index || s->htag != htag) continue;
+    if (pick[s->port] < 0 || (last && s->cycle >= snoops[pick[s->port]].cycle)) pick[s->port] = i;
+  }
+  for (p = 0; p < MAX_PORTS; p++) {
+    snoop_t *s;
+    if (pick[p] < 0) continue;
+    s = &snoops[pick[p]];
     seen[s->port] = s->native;
     s->taken = token;
     if (s->data) {
@@ -1514,16 +1524,36 @@ static void io_place(io_req_t *k) {
   io_note_line(k->index);
 }
 
-static void io_release(io_req_t *k) { memset(k, 0, sizeof(*k)); }
+static void io_release(io_req_t *k) {
+  if (verbose)
+    printf("model %lld: I/O request %d released (placed %d, no snoop needed %d)\n", now,
+           (int)(k - io_reqs), k->placed, k->nosnoop);
+  memset(k, 0, sizeof(*k));
+}
 
-/* An unbound request whose burst was answered passes once the entry allowed no snoops */
+/* A snoop of the line waits in the list for the answer of a caching request, and its kind is
+   one that the I/O request sends to that port on some entry */
+static int io_snoop_waits(const io_req_t *k) {
+  int i;
+  for (i = 0; i < snoops_len; i++) {
+    const snoop_t *s = &snoops[i];
+    if (s->taken || s->index != k->index || s->htag < 0) continue;
+    if (k->op == OP_READ_ONCE && snoop_native(s->port, SNP_CLEAN) == s->native) return 1;
+    if (k->op != OP_READ_ONCE && snoop_native(s->port, SNP_INVALID) == s->native) return 1;
+    if (k->op == IO_WRITE_PARTIAL && snoop_native(s->port, SNP_UNIQUE) == s->native) return 1;
+  }
+  return 0;
+}
+
+/* An unbound request whose burst was answered passes once the entry allowed no snoops, unless
+   a snoop that may be its own still waits for a caching answer */
 static void io_note_line(int index) {
   int i;
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->index != index || k->htag >= 0 || k->placed) continue;
     if (!io_expects_snoops(k)) k->nosnoop = 1;
-    if (k->done && (k->nosnoop || k->went_first)) io_release(k);
+    if (k->done && (k->nosnoop || k->went_first) && !io_snoop_waits(k)) io_release(k);
   }
 }
 
@@ -1586,6 +1616,8 @@ static int io_take_snoop(const snoop_t *s) {
     if (!pick || c->order < pick->order) pick = c;
   }
   if (!pick) return 0;
+  if (verbose)
+    printf("model %lld: I/O request %d bound to htag 0x%x\n", now, (int)(pick - io_reqs), s->htag);
   pick->htag = s->htag;
   io_add_snoop(pick, s);
   if (io_all_in(pick) && !caching_pending(pick->index)) io_place(pick);
@@ -1679,7 +1711,7 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
   line_t *l = &lines[q->index];
   prediction_t pr, chosen;
   char why[512];
-  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own;
+  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own, forced = 0;
   int state = l->state;
   unsigned presence = l->presence, evicts_first;
   if (!k || k->index != q->index) return;
@@ -1703,7 +1735,14 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
     l->state = state;
     l->presence = presence;
   }
-  if (ok_first && !ok_own) {
+  /* a snoop of the I/O request at a port that a later snoop of the tracker and line also
+     reached was answered before that one was sent, so the I/O request went first */
+  for (i = 0; i < k->snoops_held; i++)
+    for (p = 0; p < snoops_len; p++)
+      if (!snoops[p].taken && snoops[p].htag == htag && snoops[p].index == q->index &&
+          snoops[p].port == k->snoop[i].port && snoops[p].cycle > k->snoop[i].cycle)
+        forced = 1;
+  if (forced || (ok_first && !ok_own)) {
     io_claim_off = 1;
     io_place(k);
     io_claim_off = 0;
@@ -1734,6 +1773,9 @@ int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
   io_reqs[i].htag = -1;
   for (p = 0; p < MAX_PORTS; p++) io_reqs[i].seen[p] = -1;
   io_reqs[i].nosnoop = !io_expects_snoops(&io_reqs[i]);
+  if (verbose)
+    printf("model %lld: I/O request %d port %d %s line 0x%llx%s\n", cycle, i, ioport, op_name[op],
+           (unsigned long long)lines[index].line, io_reqs[i].nosnoop ? ", no snoop needed" : "");
   return i;
 }
 
@@ -1744,6 +1786,7 @@ int ihn_model_io_done(int handle, long long cycle) {
   now = cycle;
   if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
   k = &io_reqs[handle];
+  if (verbose) printf("model %lld: I/O request %d answered\n", cycle, handle);
   if (k->placed) {
     if (!k->open) io_release(k);
     else k->done = 1;
@@ -1893,7 +1936,7 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
       l->state = mpr.state;
       l->presence = mpr.presence;
       l->evict_pending &= ~mevicts;
-      take_group(q, q->index, htag, token, seen);
+      take_group(q, q->index, htag, token, seen, 1);
       ok = match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
       l->state = st;
       l->presence = presence;
@@ -1903,11 +1946,11 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
       if (!ok) continue;
 
       place_maintenance(mport, mtxn, groups[g], next_token++);
-      take_group(q, q->index, htag, token, seen);
+      take_group(q, q->index, htag, token, seen, 1);
       return match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
     }
   }
-  take_group(q, q->index, htag, token, seen);
+  take_group(q, q->index, htag, token, seen, 1);
   return 0;
 }
 
@@ -1958,7 +2001,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
 
   /* own snoops: the first of this tracker at each port; a later one is left for the next
      request of the tracker, which a home that frees trackers early may already have sent */
-  take_group(q, q->index, htag, token, seen);
+  take_group(q, q->index, htag, token, seen, !placing);
   matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   if (!matched && !placing)
     matched = maintenance_first(port, q, htag, answer, native_state, token, seen, &chosen,
@@ -1967,7 +2010,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     /* the previous request of this tracker back-invalidated this very line, after its grant */
     untake(token);
     finish_victim(q->index, htag, 1);
-    take_group(q, q->index, -1, token, seen);
+    take_group(q, q->index, -1, token, seen, 0);
     matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   }
   drop_taken();
@@ -2065,6 +2108,9 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
 
 /* A request leaves the port, first or again after a retry */
 void ihn_model_send(int port, int txn, long long cycle) {
+  if (verbose)
+    printf("model %lld: port %d txn %d %s line 0x%llx sent\n", cycle, port, txn,
+           op_name[reqs[port][txn].op], (unsigned long long)lines[reqs[port][txn].index].line);
   reqs[port][txn].last_send = cycle;
   reqs[port][txn].retry_wait = 0;
 }
