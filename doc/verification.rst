@@ -59,7 +59,10 @@ and the final memory check). The harness holds these components:
   snoops are tied to it by home tag and line. It is placed in the line's order
   with the snoops of one home tag to its line that match it, answered after it
   was last sent, as soon as a later request to the line is answered, or else
-  at its COMP. A back-invalidation that is found before its tracker's request
+  at its COMP. At the COMP, snoops whose home tag has answered another request
+  since are tried first, because a tracker serves one request at a time and
+  answers only after its snoops, so they cannot belong to a caching request
+  still waiting for its answer. A back-invalidation that is found before its tracker's request
   is answered is checked against that request's set when it is.
   Victim choice and arbitration are not predicted. The model does not see
   memory reads.

@@ -1067,9 +1067,19 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
 
 /* COMP of a maintenance request. It carries no home tag, so a request not yet placed takes the
    group of snoops to its line that matches it, or none. */
+/* A snoop of the group was answered before its tracker's last answer */
+static int group_moved_on(int index, int htag) {
+  int i;
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].index == index && snoops[i].htag == htag &&
+        snoops[i].epoch < htag_epoch[htag])
+      return 1;
+  return 0;
+}
+
 static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsigned memory_id) {
   line_t *l = &lines[q->index];
-  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0;
+  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0, pass;
   unsigned evicts;
   prediction_t pr;
   if (!q->serialized) {
@@ -1080,14 +1090,19 @@ static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsi
         if (groups[k] == snoops[i].htag) known = 1;
       if (!known) groups[ngroups++] = snoops[i].htag;
     }
-    for (g = 0; g < ngroups && !placed; g++) {
-      group_seen(q->index, groups[g], seen);
-      if (group_fits(q, q->index, groups[g]) &&
-          match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
-        place_maintenance(port, txn, groups[g], next_token++);
-        placed = 1;
+    /* A group whose tracker has answered another request since is no caching request's own,
+       because a tracker serves one request at a time and sends its snoops before its answer,
+       so such groups are tried first */
+    for (pass = 0; pass < 2; pass++)
+      for (g = 0; g < ngroups && !placed; g++) {
+        if (group_moved_on(q->index, groups[g]) != !pass) continue;
+        group_seen(q->index, groups[g], seen);
+        if (group_fits(q, q->index, groups[g]) &&
+            match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
+          place_maintenance(port, txn, groups[g], next_token++);
+          placed = 1;
+        }
       }
-    }
     /* none of its own: another maintenance request or a back-invalidation came first */
     for (g = 0; g < ngroups && !placed; g++) {
       for (i = 0; i < MAX_PORTS; i++) seen[i] = -1;
