@@ -514,7 +514,7 @@ the large build only.
    * - ``tb_top_random_noncaching(_small)``
      - ``tb_top_random`` with write unique, atomics and maintenance requests
        mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
-       ``cfg_noncaching``). The small build is a known issue
+       ``cfg_noncaching``)
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
@@ -895,15 +895,6 @@ Failing tests and missed targets:
   no slice can see it and aging starts late. Before the reference model tied
   the snoops of I/O line requests to their requests, these runs also failed
   on model errors (3,729 to 3,891 a seed). They have not been run since.
-* ``tb_top_random_noncaching_small`` fails on seed 2, while seed 1 and
-  every seed of the large build pass. At cycle 17658 the home
-  back-invalidates line 0x1e1c4 (entry UD, held by port 2) from htag 0x1d
-  and sends port 2 native snoop 1, where the reference model expects
-  SNP_UNIQUE and finds no request served by that htag whose set holds the
-  line. The READ_SHARED of the line from port 1 (txn 21) then gets data with
-  native state 0 against UC, and two later requests to the line fail. This
-  is the only back-invalidation of the run. We have not yet found whether
-  the block or the model is at fault.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the

@@ -290,7 +290,6 @@ tb_top_random_noncaching_small.defines := IHN_TB_RANDOM_NONCACHING
 tb_top_random_noncaching_small.seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
 tb_top_random_noncaching_small.timeout := 1200
-tb_top_random_noncaching_small.known := yes
 
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
