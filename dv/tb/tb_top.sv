@@ -26,8 +26,14 @@ module tb_top
 
   always #5 clk = ~clk;
 
+  // Model trace, from the first cycle or from the cycle given
   initial begin
+    longint verbose_from;
     if ($test$plusargs("model_verbose")) ihn_model_verbose(1);
+    if ($value$plusargs("model_trace_from=%d", verbose_from)) begin
+      wait (cycle >= verbose_from);
+      ihn_model_verbose(1);
+    end
   end
 
   always @(posedge clk) begin
