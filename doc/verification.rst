@@ -50,7 +50,11 @@ and the final memory check). The harness holds these components:
   reached the same port, in which case the I/O request went first. An I/O
   request that got no snoop passes at its answer if the line's entry needed
   none at some time while it was outstanding, but not while a snoop of its
-  line that its row could send still waits for a caching request's answer. From the flow tables of the specification it predicts the
+  line that its row could send still waits for a caching request's answer.
+  Requests of one line and kind cannot be told apart at the ports, and two
+  bridges serve theirs in any order, so a request answered without snoops
+  takes over the snoops of another that is still outstanding, was
+  outstanding when they were answered and could itself have needed none. From the flow tables of the specification it predicts the
   answer, the grant state through the grant map, the snoop of every target
   through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or

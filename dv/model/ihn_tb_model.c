@@ -1441,6 +1441,7 @@ typedef struct {
   int valid;
   int ioport, index, op;
   long long order;
+  long long accepted;   /* cycle its burst was accepted */
   int htag;             /* tracker of its snoops, or -1 before the first */
   int placed;
   int open;             /* placed, and a late snoop of an entering or leaving port may follow */
@@ -1785,6 +1786,7 @@ int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
   io_reqs[i].op = op;
   io_reqs[i].index = index;
   io_reqs[i].order = io_order++;
+  io_reqs[i].accepted = cycle;
   io_reqs[i].htag = -1;
   for (p = 0; p < MAX_PORTS; p++) io_reqs[i].seen[p] = -1;
   io_reqs[i].nosnoop = !io_expects_snoops(&io_reqs[i]);
@@ -1792,6 +1794,41 @@ int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
     printf("model %lld: I/O request %d port %d %s line 0x%llx%s\n", cycle, i, ioport, op_name[op],
            (unsigned long long)lines[index].line, io_reqs[i].nosnoop ? ", no snoop needed" : "");
   return i;
+}
+
+/* Requests of one line and kind are told apart by nothing the model sees, and two bridges
+   serve theirs in any order. A request answered without snoops takes over the placed snoops
+   of another that is still outstanding, was outstanding when they were answered, and may
+   itself have needed none, so that a later snoop of the line still finds a request. */
+static int io_swap(io_req_t *k) {
+  int i, j, ok;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *other = &io_reqs[i], keep;
+    if (other == k || !other->valid || other->index != k->index || other->op != k->op ||
+        !other->placed || other->open || other->done || !other->nosnoop || !other->snoops_held)
+      continue;
+    for (j = 0, ok = 1; j < other->snoops_held; j++)
+      if (other->snoop[j].cycle < k->accepted) ok = 0;
+    if (!ok) continue;
+    if (verbose)
+      printf("model %lld: I/O request %d takes the snoops of I/O request %d\n", now,
+             (int)(k - io_reqs), i);
+    keep = *k;
+    *k = *other;
+    k->ioport = keep.ioport;
+    k->order = keep.order;
+    k->accepted = keep.accepted;
+    k->nosnoop = keep.nosnoop;
+    k->went_first = keep.went_first;
+    other->htag = -1;
+    other->placed = 0;
+    other->open = 0;
+    other->optional = 0;
+    other->snoops_held = 0;
+    for (j = 0; j < MAX_PORTS; j++) other->seen[j] = -1;
+    return 1;
+  }
+  return 0;
 }
 
 /* The burst of the request was answered, so its snoops are all in */
@@ -1809,6 +1846,8 @@ int ihn_model_io_done(int handle, long long cycle) {
     io_place(k);
     if (!k->open) io_release(k);
     else k->done = 1;
+  } else if (io_swap(k)) {
+    io_release(k);
   } else {
     k->done = 1;
     io_note_line(k->index);
