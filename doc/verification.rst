@@ -1144,8 +1144,10 @@ Weaknesses:
   none at some time between the acceptance of its burst and its answer, so a
   missing snoop is found only when the entry needed snoops all that time. A
   request whose snoops a caching request of the same line and home tag took
-  passes without snoops of its own. The byte-level order check still judges
-  the data of both.
+  passes without snoops of its own. Requests of one line and kind are
+  interchangeable to the model, so a missing snoop is not tied to the bridge
+  whose request lacked it. The byte-level order check still judges the data
+  of all of them.
 * The GO of an atomic may reach the port ahead of its old line, so the
   top-level tests cannot see whether the home sent GO only after the old
   line was read from its buffer. ``slice_review_atomic_go`` checks that order
