@@ -644,7 +644,7 @@ the large build only.
    * - ``tb_top_io_reset(_small)``
      - two resets of the home with I/O and caching traffic in flight, each
        followed by an I/O read and write presented from the first cycle after
-       reset. Known issue
+       reset
    * - ``tb_top_lost_owner(_small)``
      - uncorrectable errors in a full set with dirty MESI and MEI owners and in
        its set-state word, the error record and interrupt, broadcast misses
@@ -968,10 +968,6 @@ Failing tests and missed targets:
   reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
   next caching request of the same home tag and line). The small build
   passed before that traffic was added and has not been run since.
-* ``tb_top_io_reset`` and ``_small`` fail on reference-model errors of the
-  same kind, where a snoop of an I/O line request is taken for a
-  back-invalidation (seed 1, cycle 1751, and the small build from cycle
-  987). No RTL fault has been found in these runs.
 * ``tb_top_random_io`` fails on the large build with reference model errors
   where the snoops of I/O line requests and of caching requests to one line
   meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to

@@ -650,7 +650,6 @@ tb_top_io_reset.top := tb_top_io_reset
 tb_top_io_reset.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset.seeds := 1 2
 tb_top_io_reset.dut := ihn_top
-tb_top_io_reset.known := yes
 
 TESTS += tb_top_io_reset_small
 tb_top_io_reset_small.build := small
@@ -658,7 +657,6 @@ tb_top_io_reset_small.top := tb_top_io_reset
 tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
-tb_top_io_reset_small.known := yes
 
 # CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
 # Every request against every lookup from ports inside and outside the domain, lost sets
