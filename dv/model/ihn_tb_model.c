@@ -654,6 +654,9 @@ static void expect_memory(line_t *l, unsigned id) {
     return;
   }
   l->expect[l->expect_len++] = id;
+  if (verbose)
+    printf("model %lld: line 0x%llx: dirty value %u must reach memory\n", now,
+           (unsigned long long)l->line, id);
 }
 
 static void io_note_line(int index);
@@ -1442,6 +1445,7 @@ typedef struct {
   int ioport, index, op;
   long long order;
   long long accepted;   /* cycle its burst was accepted */
+  long long answered;   /* cycle its burst was answered */
   int htag;             /* tracker of its snoops, or -1 before the first */
   int placed;
   int open;             /* placed, and a late snoop of an entering or leaving port may follow */
@@ -1511,11 +1515,50 @@ static void io_note_line(int index);
 /* Places request k in its line's order with the snoops tied to it */
 static void io_claim_held(io_req_t *k);
 
+static int io_take_snoop(const snoop_t *s);
+static void io_place(io_req_t *k);
+
+/* Snoops of the line that wait in the list and were answered before the request's first own
+   snoop belong to earlier requests of the line, because a line is pending until every snoop of
+   its request is answered. Those that bind to another I/O request place it first. */
+static void io_place_earlier(io_req_t *k) {
+  long long first = -1;
+  int i, j, moved;
+  for (i = 0; i < k->snoops_held; i++)
+    if (first < 0 || k->snoop[i].cycle < first) first = k->snoop[i].cycle;
+  if (first < 0) return;
+  do {
+    moved = 0;
+    for (i = 0; i < snoops_len && !moved; i++) {
+      snoop_t s = snoops[i];
+      int saved = io_after_answer;
+      if (s.taken || s.index != k->index || s.cycle >= first) continue;
+      for (j = i; j + 1 < snoops_len; j++) snoops[j] = snoops[j + 1];
+      snoops_len--;
+      io_after_answer = 1;
+      if (io_take_snoop(&s)) {
+        moved = 1;
+        for (j = 0; j < MAX_IO_REQS; j++)
+          if (&io_reqs[j] != k && io_reqs[j].valid && !io_reqs[j].placed &&
+              io_reqs[j].htag == s.htag && io_reqs[j].index == k->index)
+            io_place(&io_reqs[j]);
+      } else {
+        /* back where it was, for a maintenance request or a back-invalidation */
+        snoops_len++;
+        for (j = snoops_len - 1; j > i; j--) snoops[j] = snoops[j - 1];
+        snoops[i] = s;
+      }
+      io_after_answer = saved;
+    }
+  } while (moved);
+}
+
 static void io_place(io_req_t *k) {
   line_t *l = &lines[k->index];
   prediction_t pr;
   char why[512], pres[64];
   if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
+  io_place_earlier(k);
   io_predict(k->op, l, &pr);
   count_io_placed++;
   if (compare_snoops(&pr, k->seen, why)) {
@@ -1627,6 +1670,7 @@ static int io_take_snoop(const snoop_t *s) {
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *c = &io_reqs[i];
     if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
+    if (c->done && s->cycle > c->answered) continue;
     io_predict(c->op, &lines[c->index], &pr);
     if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
     if (!pick || c->order < pick->order) pick = c;
@@ -1839,6 +1883,7 @@ int ihn_model_io_done(int handle, long long cycle) {
   if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
   k = &io_reqs[handle];
   if (verbose) printf("model %lld: I/O request %d answered\n", cycle, handle);
+  k->answered = cycle;
   if (k->placed) {
     if (!k->open) io_release(k);
     else k->done = 1;
@@ -2092,6 +2137,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
       remove_holder(&l->state, &l->presence, p, &lost);
       l->evict_pending &= ~(1u << p);
     }
+  if (evicts_first) io_note_line(q->index);
 
   if ((answer == ANS_DATA || answer == ANS_DATALESS) && !grant_holdable(port, chosen.grant))
     report("port %d txn %d: grant of %s, which the port cannot hold", port, txn,
@@ -2156,7 +2202,11 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->retry_wait = 0;
   noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
-  if (q->op == OP_EVICT && !silent_evict(port)) lines[index].evict_pending |= 1u << port;
+  if (q->op == OP_EVICT && !silent_evict(port)) {
+    /* from now on the entry may be without this holder */
+    lines[index].evict_pending |= 1u << port;
+    io_note_line(index);
+  }
   return errors - before;
 }
 
@@ -2329,6 +2379,9 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
   int before = errors, i;
   now = cycle;
   count_mem_writes++;
+  if (verbose)
+    printf("model %lld: slice %d writes value %u to line 0x%llx\n", cycle, slice, id,
+           (unsigned long long)l->line);
   if (!valid_pattern) {
     report("slice %d: memory write to line 0x%llx leaves a mixed or corrupt line", slice,
            (unsigned long long)l->line);
