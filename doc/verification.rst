@@ -43,8 +43,10 @@ and the final memory check). The harness holds these components:
   its byte mask) and again when the burst is answered. A snoop whose home tag
   no I/O request holds, to a line with an I/O request that is not yet placed,
   belongs to the oldest such request whose flow row sends that snoop kind to
-  that port. The request is placed in the line's order when the snoops of its
-  row are in, and the snoops are checked against that row. Snoops that a
+  that port and whose burst was not answered before the snoop. The request is
+  placed in the line's order when the snoops of its row are in, after the
+  requests that own the snoops of its line answered before its first one, and
+  the snoops are checked against that row. Snoops that a
   caching request of the same line and home tag could also own are its own
   when its row matches them, unless a later snoop of that home tag and line
   reached the same port, in which case the I/O request went first. An I/O
