@@ -55,8 +55,9 @@ and the final memory check). The harness holds these components:
   line that its row could send still waits for a caching request's answer.
   Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order, so a request answered without snoops
-  takes over the snoops of another that is still outstanding, was
-  outstanding when they were answered and could itself have needed none. From the flow tables of the specification it predicts the
+  takes over the snoops of another that is still outstanding and was
+  outstanding when they were answered, unless only the answered one could
+  have needed none. The other must then find snoops of its own. From the flow tables of the specification it predicts the
   answer, the grant state through the grant map, the snoop of every target
   through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
@@ -1086,7 +1087,12 @@ Weaknesses:
   the dirty values it expects, because the order of the I/O line requests is
   not seen at any port. The byte-level order check judges those lines
   instead, and a memory write of a merged value clears the dirty values it
-  carries.
+  carries. A merged value carries a dirty value when at least 4 of the 32
+  id bytes of its words are that value's, or when every byte that is not
+  that value's is one that a partial write, write unique or atomic of the
+  line wrote. The second rule covers a partial write that enables nearly
+  every byte, and it also passes a merge over an older value of the line
+  whose other bytes came from such writes.
 * The byte-level order check is necessary, not sufficient: it does not rule
   out a write placed between a read's source and the read.
 * The I/O master checks read order within one ID through the data only (R

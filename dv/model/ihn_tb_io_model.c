@@ -24,6 +24,7 @@ typedef struct {
   unsigned id;
   int agent;
   uint64_t mask;
+  int byte_write;          /* an I/O write, write unique or atomic, whose bytes can be merged */
   unsigned char bytes[LINE_BYTES];
 } io_node_t;
 
@@ -116,6 +117,7 @@ static int node_push(io_line_t *l, unsigned id, int agent, uint64_t mask, const 
   n->id = id;
   n->agent = agent;
   n->mask = mask;
+  n->byte_write = 0;
   memcpy(n->bytes, bytes, LINE_BYTES);
   return l->nodes_len++;
 }
@@ -237,12 +239,24 @@ void ihn_io_hook_access(int index, int agent, int write, unsigned id) {
 /* A memory write of a merged value carries the dirty value it was merged over */
 int ihn_io_hook_value_has(int index, unsigned value, unsigned id) {
   unsigned char have[LINE_BYTES], want[LINE_BYTES];
-  int b, same = 0;
+  int b, n, same = 0, other = 0;
+  io_line_t *l = &io_lines[index];
   value_bytes(index, value, have);
   value_bytes(index, id, want);
-  for (b = 0; b < LINE_BYTES; b++)
-    if ((b % 8) >= 4 && have[b] == want[b]) same++;
-  return same >= 4;
+  for (b = 0; b < LINE_BYTES; b++) {
+    int merged = 0;
+    if (have[b] == want[b]) {
+      if ((b % 8) >= 4) same++;
+      continue;
+    }
+    for (n = 0; n < l->nodes_len && !merged; n++)
+      if (l->nodes[n].byte_write && ((l->nodes[n].mask >> b) & 1) && l->nodes[n].bytes[b] == have[b])
+        merged = 1;
+    if (!merged) other++;
+  }
+  /* a write that enables nearly every byte leaves few of the value's own; then every other
+     byte must be one that a byte write of the line wrote */
+  return same >= 4 || other == 0;
 }
 
 /* WRITE-ORDER CHECK WITH BYTE MASKS */
@@ -421,6 +435,7 @@ void ihn_io_write(int agent, int index, unsigned id, unsigned long long mask) {
   l->written = 1;
   a = access_push(l, agent);
   a->node = node_push(l, id, agent, mask, bytes);
+  l->nodes[a->node].byte_write = 1;
 }
 
 /* A write unique or an atomic of a caching port, with the bytes it writes */
@@ -431,6 +446,7 @@ void ihn_io_hook_write_bytes(int index, int agent, unsigned id, uint64_t mask,
   l->written = 1;
   a = access_push(l, agent);
   a->node = node_push(l, id, agent, mask, bytes);
+  l->nodes[a->node].byte_write = 1;
 }
 
 /* One line request of an I/O read: every seen byte must come from a write to the line */

@@ -1842,14 +1842,16 @@ int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
 
 /* Requests of one line and kind are told apart by nothing the model sees, and two bridges
    serve theirs in any order. A request answered without snoops takes over the placed snoops
-   of another that is still outstanding, was outstanding when they were answered, and may
-   itself have needed none, so that a later snoop of the line still finds a request. */
+   of another that is still outstanding and was outstanding when they were answered, so that
+   a later snoop of the line still finds a request. It does so unless it could have needed
+   none itself while the other could not, and the other must then find snoops of its own. */
 static int io_swap(io_req_t *k) {
   int i, j, ok;
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *other = &io_reqs[i], keep;
     if (other == k || !other->valid || other->index != k->index || other->op != k->op ||
-        !other->placed || other->open || other->done || !other->nosnoop || !other->snoops_held)
+        !other->placed || other->open || other->done || !other->snoops_held ||
+        (k->nosnoop && !other->nosnoop))
       continue;
     for (j = 0, ok = 1; j < other->snoops_held; j++)
       if (other->snoop[j].cycle < k->accepted) ok = 0;
@@ -1882,7 +1884,9 @@ int ihn_model_io_done(int handle, long long cycle) {
   now = cycle;
   if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
   k = &io_reqs[handle];
-  if (verbose) printf("model %lld: I/O request %d answered\n", cycle, handle);
+  if (verbose)
+    printf("model %lld: I/O request %d answered, line 0x%llx htag 0x%x placed %d\n", cycle, handle,
+           (unsigned long long)lines[k->index].line, k->htag, k->placed);
   k->answered = cycle;
   if (k->placed) {
     if (!k->open) io_release(k);
