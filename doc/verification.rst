@@ -1140,8 +1140,10 @@ Weaknesses:
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.
 * The reference model ties a snoop to an I/O line request by its line, port
-  and snoop kind, because no port shows which home tag serves an I/O request.
-  A back-invalidation of a line with an I/O write outstanding can therefore be
+  and snoop kind, because no answer names the home tag that serves an I/O
+  request. The memory ports show the tracker of every memory access in its
+  AXI ID, which would tie most I/O requests to their trackers, but the model
+  does not see memory reads and does not use that ID. A back-invalidation of a line with an I/O write outstanding can therefore be
   taken for the write's own snoop, and the set check of back-invalidations is
   skipped for it. Both leave the entry invalid.
 * An I/O line request that got no snoop passes if the line's entry needed
