@@ -31,48 +31,13 @@ and the final memory check). The harness holds these components:
   reset values, and the APB writes that the tests mirror into it), the domain,
   the lost flags and the history of values written to each line. It serializes
   a request at the first answer to its requester (data, dataless grant,
-  go-ahead or completion). The snoops that carry that request's home tag are
-  its own, and snoops of a home tag to another line are back-invalidations,
-  checked against that line's entry. Where two snoops of the home tag and
-  line reached one port, the request owns the later one, because a line is
-  pending until its request has its comp-ack and every snoop answered, so
-  every snoop of the line answered before the answer belongs to the request
-  or to an earlier request of the line. The line requests of the I/O bridges
-  are seen at no port, so the I/O master models name each one to the model
-  when its burst is accepted (READ_ONCE, or WRITE_FULL or WRITE_PARTIAL by
-  its byte mask) and again when the burst is answered. A snoop whose home tag
-  no I/O request holds, to a line with an I/O request that is not yet placed,
-  belongs to the oldest such request whose flow row sends that snoop kind to
-  that port and whose burst was not answered before the snoop. The request is
-  placed in the line's order when the snoops of its row are in, after the
-  requests that own the snoops of its line answered before its first one, and
-  the snoops are checked against that row. Snoops that a
-  caching request of the same line and home tag could also own are its own
-  when its row matches them, unless a later snoop of that home tag and line
-  reached the same port, in which case the I/O request went first. An I/O
-  request that got no snoop passes at its answer if the line's entry needed
-  none at some time while it was outstanding, but not while a snoop of its
-  line that its row could send still waits for a caching request's answer.
-  Requests of one line and kind cannot be told apart at the ports, and two
-  bridges serve theirs in any order, so a request answered without snoops
-  takes over the snoops of another that is still outstanding and was
-  outstanding when they were answered, unless only the answered one could
-  have needed none. The other must then find snoops of its own. From the flow tables of the specification it predicts the
-  answer, the grant state through the grant map, the snoop of every target
-  through the snoop map and the new entry. Where the order is
+  go-ahead or completion). From the flow tables of the specification it
+  predicts the answer, the grant state through the grant map, the snoop of
+  every target through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
-  A maintenance request ends with COMP, which carries no home tag, so its
-  snoops are tied to it by home tag and line. It is placed in the line's order
-  with the snoops of one home tag to its line that match it, answered after it
-  was last sent, as soon as a later request to the line is answered, or else
-  at its COMP. At the COMP, snoops whose home tag has answered another request
-  since are tried first, because a tracker serves one request at a time and
-  answers only after its snoops, so they cannot belong to a caching request
-  still waiting for its answer. A back-invalidation that is found before its tracker's request
-  is answered is checked against that request's set when it is.
-  Victim choice and arbitration are not predicted. The model does not see
-  memory reads.
+  How it ties snoops to their requests is described below. Victim choice and
+  arbitration are not predicted. The model does not see memory reads.
 * **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching
   port, MESI or MEI as the port's reset table gives. Each keeps a line state
   (I, S, E, M, or dirty in the write-back buffer) per pool line and follows the
@@ -163,6 +128,53 @@ its word index and the line, so a mixed, stale or misplaced line is seen by the
 cluster model that receives it and by the memory model that stores it. A merged
 or atomic result is no such pattern. The model keeps its image, and a cluster
 that holds one sends that image in its snoop and write-back data.
+
+Snoops and their requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model sees a snoop when the cluster answers it. It ties snoops
+to requests by home tag and line, from these facts of the specification: a
+tracker serves one request at a time, a request's answer is sent only after
+its snoops are answered, and a line stays pending until its request has its
+comp-ack and every snoop answered. Home tags are reused, so a home tag alone
+does not name a request.
+
+* The snoops that carry a caching request's home tag and line are its own.
+  Where two of them reached one port, the request owns the later one, because
+  every snoop of the line answered before the answer belongs to the request
+  or to an earlier request of the line.
+* Snoops of a home tag to another line are back-invalidations, checked
+  against that line's entry. One that is found before its tracker's request
+  is answered is checked against that request's set when it is.
+* A maintenance request ends with COMP, which carries no home tag. It is
+  placed in the line's order with the snoops of one home tag to its line that
+  match it, answered after it was last sent, as soon as a later request to
+  the line is answered, or else at its COMP. At the COMP, snoops whose home
+  tag has answered another request since are tried first, because they cannot
+  belong to a caching request still waiting for its answer.
+* The line requests of the I/O bridges are seen at no port, so the I/O master
+  models name each one to the model when its burst is accepted (READ_ONCE, or
+  WRITE_FULL or WRITE_PARTIAL by its byte mask) and again when the burst is
+  answered. A snoop whose home tag no I/O request holds, to a line with an
+  I/O request that is not yet placed, belongs to the oldest such request
+  whose flow row sends that snoop kind to that port and whose burst was not
+  answered before the snoop. The request is placed in the line's order when
+  the snoops of its row are in, after the requests that own the snoops of
+  its line answered before its first one, and the snoops are checked against
+  that row.
+* Snoops that a caching request of the same line and home tag could also own
+  are its own when its row matches them, unless a later snoop of that home
+  tag and line reached the same port, in which case the I/O request went
+  first.
+* An I/O request that got no snoop passes at its answer if the line's entry
+  needed none at some time while it was outstanding, but not while a snoop of
+  its line that its row could send still waits for a caching request's
+  answer.
+* Requests of one line and kind cannot be told apart at the ports, and two
+  bridges serve theirs in any order. A request answered without snoops
+  therefore takes over the snoops of another that is still outstanding and
+  was outstanding when they were answered, unless only the answered one could
+  have needed none. The other must then find snoops of its own.
 
 Checks of the harness
 ~~~~~~~~~~~~~~~~~~~~~
