@@ -537,7 +537,7 @@ the large build only.
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
-       at the end. The large build is a known issue
+       at the end
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home, with the mix of
        ``tb_top_random_noncaching``
@@ -651,7 +651,7 @@ the large build only.
        retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
        clusters add class-0 traffic, because one bridge's 64 line reads
        spread over four slices stay below class 0's share). The I/O port
-       must count retries in ``CNT_RETRY``. Known issue
+       must count retries in ``CNT_RETRY``
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
@@ -977,20 +977,6 @@ Failing tests and missed targets:
   ``ihn_tracker``, ``ihn_memif``, ``ihn_datapath`` and ``ihn_snoop`` and
   from ``apb_hn_paddr`` into the register block. Only place and route can
   tell which of these remain.
-
-* ``tb_top_io_coherent`` fails for the same reason as ``tb_top_random_io``
-  below, since its retry phase runs class-0 cluster traffic beside the I/O
-  reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
-  next caching request of the same home tag and line). The small build
-  passed before that traffic was added and has not been run since.
-* ``tb_top_random_io`` fails on the large build with reference model errors
-  where the snoops of I/O line requests and of caching requests to one line
-  meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
-  one home tag taken for a back-invalidation). The model ties such snoops to
-  I/O requests by line and kind (see the weaknesses), and its rules for the
-  case where a caching request of the line waits for its answer are not yet
-  complete. No RTL fault has been found in these runs.
-  ``tb_top_random_io_small`` passes both its seeds and is not a known issue.
 
 Features not built yet:
 

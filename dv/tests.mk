@@ -300,7 +300,6 @@ tb_top_random_io.defines := IHN_TB_RANDOM_IO
 tb_top_random_io.seeds := 1 2 3 4
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
-tb_top_random_io.known := yes
 
 TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
@@ -623,14 +622,12 @@ tb_top_io_coherent.build := large
 tb_top_io_coherent.top := tb_top_io_coherent
 tb_top_io_coherent.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
 tb_top_io_coherent.seeds := 1
-tb_top_io_coherent.known := yes
 
 TESTS += tb_top_io_coherent_small
 tb_top_io_coherent_small.build := small
 tb_top_io_coherent_small.top := tb_top_io_coherent
 tb_top_io_coherent_small.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
 tb_top_io_coherent_small.seeds := 1
-tb_top_io_coherent_small.known := yes
 
 TESTS += tb_top_io_errors
 tb_top_io_errors.build := large
