@@ -169,7 +169,9 @@ does not name a request.
 * An I/O request that got no snoop passes at its answer if the line's entry
   needed none at some time while it was outstanding, but not while a snoop of
   its line that its row could send still waits for a caching request's
-  answer.
+  answer. A holder whose EVICT of the line has been sent and is not yet
+  placed counts as one the entry may already lack, because the order of an
+  EVICT and the requests around it is free until it is placed.
 * Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order. A request answered without snoops
   therefore takes over the snoops of another that is still outstanding and
