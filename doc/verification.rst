@@ -915,9 +915,8 @@ Failing tests and missed targets:
   between the port and the crossbar, behind a request for a busy slice, where
   no slice can see it and aging starts late. Before the reference model tied
   the snoops of I/O line requests to their requests, these runs also failed
-  on model errors (3,729 to 3,891 a seed). With the present model, seed 1
-  finds no model error and fails on the wait target alone (181 cycles).
-  Seeds 2 and 3 have not been run with it.
+  on model errors (3,729 to 3,891 a seed). With the present model no seed
+  finds a model error, and each fails on the wait target alone.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the
