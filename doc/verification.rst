@@ -31,32 +31,13 @@ and the final memory check). The harness holds these components:
   reset values, and the APB writes that the tests mirror into it), the domain,
   the lost flags and the history of values written to each line. It serializes
   a request at the first answer to its requester (data, dataless grant,
-  go-ahead or completion). The snoops that carry that request's home tag are
-  its own, and snoops of a home tag to another line are back-invalidations,
-  checked against that line's entry. The line requests of the I/O bridges
-  are seen at no port, so the I/O master models name each one to the model
-  when its burst is accepted (READ_ONCE, or WRITE_FULL or WRITE_PARTIAL by
-  its byte mask) and again when the burst is answered. A snoop whose home tag
-  no I/O request holds, to a line with an I/O request that is not yet placed,
-  belongs to the oldest such request whose flow row sends that snoop kind to
-  that port. The request is placed in the line's order when the snoops of its
-  row are in, and the snoops are checked against that row. Snoops that a
-  caching request of the same line and home tag could also own are its own
-  when its row matches them. An I/O request that got no snoop passes at its
-  answer if the line's entry needed none at some time while it was
-  outstanding. From the flow tables of the specification it predicts the
-  answer, the grant state through the grant map, the snoop of every target
-  through the snoop map and the new entry. Where the order is
+  go-ahead or completion). From the flow tables of the specification it
+  predicts the answer, the grant state through the grant map, the snoop of
+  every target through the snoop map and the new entry. Where the order is
   open (an EVICT that has completed but is not yet placed, a port entering or
   leaving the domain), it tries every placement and accepts one that matches.
-  A maintenance request ends with COMP, which carries no home tag, so its
-  snoops are tied to it by home tag and line. It is placed in the line's order
-  with the snoops of one home tag to its line that match it, answered after it
-  was last sent, as soon as a later request to the line is answered, or else
-  at its COMP. A back-invalidation that is found before its tracker's request
-  is answered is checked against that request's set when it is.
-  Victim choice and arbitration are not predicted. The model does not see
-  memory reads.
+  How it ties snoops to their requests is described below. Victim choice and
+  arbitration are not predicted. The model does not see memory reads.
 * **Cluster models**, the module ``ihn_tb_cluster``, one instance per caching
   port, MESI or MEI as the port's reset table gives. Each keeps a line state
   (I, S, E, M, or dirty in the write-back buffer) per pool line and follows the
@@ -149,6 +130,55 @@ its word index and the line, so a mixed, stale or misplaced line is seen by the
 cluster model that receives it and by the memory model that stores it. A merged
 or atomic result is no such pattern. The model keeps its image, and a cluster
 that holds one sends that image in its snoop and write-back data.
+
+Snoops and their requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model sees a snoop when the cluster answers it. It ties snoops
+to requests by home tag and line, from these facts of the specification: a
+tracker serves one request at a time, a request's answer is sent only after
+its snoops are answered, and a line stays pending until its request has its
+comp-ack and every snoop answered. Home tags are reused, so a home tag alone
+does not name a request.
+
+* The snoops that carry a caching request's home tag and line are its own.
+  Where two of them reached one port, the request owns the later one, because
+  every snoop of the line answered before the answer belongs to the request
+  or to an earlier request of the line.
+* Snoops of a home tag to another line are back-invalidations, checked
+  against that line's entry. One that is found before its tracker's request
+  is answered is checked against that request's set when it is.
+* A maintenance request ends with COMP, which carries no home tag. It is
+  placed in the line's order with the snoops of one home tag to its line that
+  match it, answered after it was last sent, as soon as a later request to
+  the line is answered, or else at its COMP. At the COMP, snoops whose home
+  tag has answered another request since are tried first, because they cannot
+  belong to a caching request still waiting for its answer.
+* The line requests of the I/O bridges are seen at no port, so the I/O master
+  models name each one to the model when its burst is accepted (READ_ONCE, or
+  WRITE_FULL or WRITE_PARTIAL by its byte mask) and again when the burst is
+  answered. A snoop whose home tag no I/O request holds, to a line with an
+  I/O request that is not yet placed, belongs to the oldest such request
+  whose flow row sends that snoop kind to that port and whose burst was not
+  answered before the snoop. The request is placed in the line's order when
+  the snoops of its row are in, after the requests that own the snoops of
+  its line answered before its first one, and the snoops are checked against
+  that row.
+* Snoops that a caching request of the same line and home tag could also own
+  are its own when its row matches them, unless a later snoop of that home
+  tag and line reached the same port, in which case the I/O request went
+  first.
+* An I/O request that got no snoop passes at its answer if the line's entry
+  needed none at some time while it was outstanding, but not while a snoop of
+  its line that its row could send still waits for a caching request's
+  answer. A holder whose EVICT of the line has been sent and is not yet
+  placed counts as one the entry may already lack, because the order of an
+  EVICT and the requests around it is free until it is placed.
+* Requests of one line and kind cannot be told apart at the ports, and two
+  bridges serve theirs in any order. A request answered without snoops
+  therefore takes over the snoops of another that is still outstanding and
+  was outstanding when they were answered, unless only the answered one could
+  have needed none. The other must then find snoops of its own.
 
 Checks of the harness
 ~~~~~~~~~~~~~~~~~~~~~
@@ -523,11 +553,11 @@ the large build only.
    * - ``tb_top_random_noncaching(_small)``
      - ``tb_top_random`` with write unique, atomics and maintenance requests
        mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
-       ``cfg_noncaching``). The small build is a known issue
+       ``cfg_noncaching``)
    * - ``tb_top_random_io(_small)``
      - ``tb_top_random`` with random traffic on every I/O port beside the
        clusters (define ``IHN_TB_RANDOM_IO``), and the I/O counters checked
-       at the end. The large build is a known issue
+       at the end
    * - ``tb_top_selftest(_small)``
      - ``tb_top_random`` against the behavioural home, with the mix of
        ``tb_top_random_noncaching``
@@ -641,7 +671,7 @@ the large build only.
        retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
        clusters add class-0 traffic, because one bridge's 64 line reads
        spread over four slices stay below class 0's share). The I/O port
-       must count retries in ``CNT_RETRY``. Known issue
+       must count retries in ``CNT_RETRY``
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
@@ -649,7 +679,7 @@ the large build only.
    * - ``tb_top_io_reset(_small)``
      - two resets of the home with I/O and caching traffic in flight, each
        followed by an I/O read and write presented from the first cycle after
-       reset. Known issue
+       reset
    * - ``tb_top_lost_owner(_small)``
      - uncorrectable errors in a full set with dirty MESI and MEI owners and in
        its set-state word, the error record and interrupt, broadcast misses
@@ -1064,16 +1094,8 @@ Failing tests and missed targets:
   between the port and the crossbar, behind a request for a busy slice, where
   no slice can see it and aging starts late. Before the reference model tied
   the snoops of I/O line requests to their requests, these runs also failed
-  on model errors (3,729 to 3,891 a seed). They have not been run since.
-* ``tb_top_random_noncaching_small`` fails on seed 2, while seed 1 and
-  every seed of the large build pass. At cycle 17658 the home
-  back-invalidates line 0x1e1c4 (entry UD, held by port 2) from htag 0x1d
-  and sends port 2 native snoop 1, where the reference model expects
-  SNP_UNIQUE and finds no request served by that htag whose set holds the
-  line. The READ_SHARED of the line from port 1 (txn 21) then gets data with
-  native state 0 against UC, and two later requests to the line fail. This
-  is the only back-invalidation of the run. We have not yet found whether
-  the block or the model is at fault.
+  on model errors (3,729 to 3,891 a seed). With the present model no seed
+  finds a model error, and each fails on the wait target alone.
 * ``tb_top_saturation_caching`` meets the tracker-wait target with little
   margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
   these random streams. A build of the test that drew other pools from the
@@ -1169,24 +1191,6 @@ Failing tests and missed targets:
   with the whole cycle to spare. The write registers stay one per row and
   RAM, because each loads only with its own write enable. Only place and
   route can tell which of these paths remain.
-
-* ``tb_top_io_coherent`` fails for the same reason as ``tb_top_random_io``
-  below, since its retry phase runs class-0 cluster traffic beside the I/O
-  reads (seed 1, cycle 5452, a SNP_CLEAN of an I/O READ_ONCE taken by the
-  next caching request of the same home tag and line). The small build
-  passed before that traffic was added and has not been run since.
-* ``tb_top_io_reset`` and ``_small`` fail on reference-model errors of the
-  same kind, where a snoop of an I/O line request is taken for a
-  back-invalidation (seed 1, cycle 1751, and the small build from cycle
-  987). No RTL fault has been found in these runs.
-* ``tb_top_random_io`` fails on the large build with reference model errors
-  where the snoops of I/O line requests and of caching requests to one line
-  meet (for example seed 1, cycle 36304, two SNP_CLEAN answers of port 0 to
-  one home tag taken for a back-invalidation). The model ties such snoops to
-  I/O requests by line and kind (see the weaknesses), and its rules for the
-  case where a caching request of the line waits for its answer are not yet
-  complete. No RTL fault has been found in these runs.
-  ``tb_top_random_io_small`` passes both its seeds and is not a known issue.
 
 Features not built yet:
 
@@ -1314,7 +1318,12 @@ Weaknesses:
   the dirty values it expects, because the order of the I/O line requests is
   not seen at any port. The byte-level order check judges those lines
   instead, and a memory write of a merged value clears the dirty values it
-  carries.
+  carries. A merged value carries a dirty value when at least 4 of the 32
+  id bytes of its words are that value's, or when every byte that is not
+  that value's is one that a partial write, write unique or atomic of the
+  line wrote. The second rule covers a partial write that enables nearly
+  every byte, and it also passes a merge over an older value of the line
+  whose other bytes came from such writes.
 * The byte-level order check is necessary, not sufficient: it does not rule
   out a write placed between a read's source and the read.
 * The I/O master checks read order within one ID through the data only (R
@@ -1362,16 +1371,20 @@ Weaknesses:
 * The reference model accepts any written value for a line whose dirty copy
   was lost with a link, from the drop to the next quiet point.
 * The reference model ties a snoop to an I/O line request by its line, port
-  and snoop kind, because no port shows which home tag serves an I/O request.
-  A back-invalidation of a line with an I/O write outstanding can therefore be
+  and snoop kind, because no answer names the home tag that serves an I/O
+  request. The memory ports show the tracker of every memory access in its
+  AXI ID, which would tie most I/O requests to their trackers, but the model
+  does not see memory reads and does not use that ID. A back-invalidation of a line with an I/O write outstanding can therefore be
   taken for the write's own snoop, and the set check of back-invalidations is
   skipped for it. Both leave the entry invalid.
 * An I/O line request that got no snoop passes if the line's entry needed
   none at some time between the acceptance of its burst and its answer, so a
   missing snoop is found only when the entry needed snoops all that time. A
   request whose snoops a caching request of the same line and home tag took
-  passes without snoops of its own. The byte-level order check still judges
-  the data of both.
+  passes without snoops of its own. Requests of one line and kind are
+  interchangeable to the model, so a missing snoop is not tied to the bridge
+  whose request lacked it. The byte-level order check still judges the data
+  of all of them.
 * The GO of an atomic may reach the port ahead of its old line, so the
   top-level tests cannot see whether the home sent GO only after the old
   line was read from its buffer. ``slice_review_atomic_go`` checks that order

@@ -290,7 +290,6 @@ tb_top_random_noncaching_small.defines := IHN_TB_RANDOM_NONCACHING
 tb_top_random_noncaching_small.seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
 tb_top_random_noncaching_small.timeout := 1200
-tb_top_random_noncaching_small.known := yes
 
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
@@ -301,7 +300,6 @@ tb_top_random_io.defines := IHN_TB_RANDOM_IO
 tb_top_random_io.seeds := 1 2 3 4
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
-tb_top_random_io.known := yes
 
 TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
@@ -624,14 +622,12 @@ tb_top_io_coherent.build := large
 tb_top_io_coherent.top := tb_top_io_coherent
 tb_top_io_coherent.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
 tb_top_io_coherent.seeds := 1
-tb_top_io_coherent.known := yes
 
 TESTS += tb_top_io_coherent_small
 tb_top_io_coherent_small.build := small
 tb_top_io_coherent_small.top := tb_top_io_coherent
 tb_top_io_coherent_small.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
 tb_top_io_coherent_small.seeds := 1
-tb_top_io_coherent_small.known := yes
 
 TESTS += tb_top_io_errors
 tb_top_io_errors.build := large
@@ -651,7 +647,6 @@ tb_top_io_reset.top := tb_top_io_reset
 tb_top_io_reset.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset.seeds := 1 2
 tb_top_io_reset.dut := ihn_top
-tb_top_io_reset.known := yes
 
 TESTS += tb_top_io_reset_small
 tb_top_io_reset_small.build := small
@@ -659,7 +654,6 @@ tb_top_io_reset_small.top := tb_top_io_reset
 tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
-tb_top_io_reset_small.known := yes
 
 # CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
 # Every request against every lookup from ports inside and outside the domain, lost sets

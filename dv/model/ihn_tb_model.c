@@ -654,6 +654,9 @@ static void expect_memory(line_t *l, unsigned id) {
     return;
   }
   l->expect[l->expect_len++] = id;
+  if (verbose)
+    printf("model %lld: line 0x%llx: dirty value %u must reach memory\n", now,
+           (unsigned long long)l->line, id);
 }
 
 static void io_note_line(int index);
@@ -1067,9 +1070,19 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
 
 /* COMP of a maintenance request. It carries no home tag, so a request not yet placed takes the
    group of snoops to its line that matches it, or none. */
+/* A snoop of the group was answered before its tracker's last answer */
+static int group_moved_on(int index, int htag) {
+  int i;
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].index == index && snoops[i].htag == htag &&
+        snoops[i].epoch < htag_epoch[htag])
+      return 1;
+  return 0;
+}
+
 static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsigned memory_id) {
   line_t *l = &lines[q->index];
-  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0;
+  int groups[64], ngroups = 0, g, i, seen[MAX_PORTS], placed = 0, later = 0, pass;
   unsigned evicts;
   prediction_t pr;
   if (!q->serialized) {
@@ -1080,14 +1093,19 @@ static void maintenance_comp(int port, int txn, req_t *q, int memory_known, unsi
         if (groups[k] == snoops[i].htag) known = 1;
       if (!known) groups[ngroups++] = snoops[i].htag;
     }
-    for (g = 0; g < ngroups && !placed; g++) {
-      group_seen(q->index, groups[g], seen);
-      if (group_fits(q, q->index, groups[g]) &&
-          match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
-        place_maintenance(port, txn, groups[g], next_token++);
-        placed = 1;
+    /* A group whose tracker has answered another request since is no caching request's own,
+       because a tracker serves one request at a time and sends its snoops before its answer,
+       so such groups are tried first */
+    for (pass = 0; pass < 2; pass++)
+      for (g = 0; g < ngroups && !placed; g++) {
+        if (group_moved_on(q->index, groups[g]) != !pass) continue;
+        group_seen(q->index, groups[g], seen);
+        if (group_fits(q, q->index, groups[g]) &&
+            match_request(port, q, l, seen, ANS_COMP, 0, &pr, &evicts)) {
+          place_maintenance(port, txn, groups[g], next_token++);
+          placed = 1;
+        }
       }
-    }
     /* none of its own: another maintenance request or a back-invalidation came first */
     for (g = 0; g < ngroups && !placed; g++) {
       for (i = 0; i < MAX_PORTS; i++) seen[i] = -1;
@@ -1303,16 +1321,26 @@ static int group_seen(int index, int htag, int *seen) {
   return n;
 }
 
-/* Marks that group as taken by the request under the token, and notes its snoop data */
-static void take_group(req_t *q, int index, int htag, int token, int *seen) {
-  int i, p;
-  for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+/* Marks that group as taken by the request under the token, and notes its snoop data. A
+   request that is answered takes the last snoop at each port: every snoop of its line that
+   was answered before it belongs to it or to an earlier request of the line, because a line
+   is pending until its request has its comp-ack and every snoop answered. A request placed
+   later (a maintenance request at its COMP) takes the first. */
+static void take_group(req_t *q, int index, int htag, int token, int *seen, int last) {
+  int i, p, pick[MAX_PORTS];
+  for (p = 0; p < MAX_PORTS; p++) seen[p] = pick[p] = -1;
   q->snoop_data = q->snoop_dirty = 0;
   q->snoop_id = 0;
   if (htag < 0) return;
   for (i = 0; i < snoops_len; i++) {
     snoop_t *s = &snoops[i];
-    if (s->taken || s->index != index || s->htag != htag || seen[s->port] >= 0) continue;
+    if (s->taken || s->index != index || s->htag != htag) continue;
+    if (pick[s->port] < 0 || (last && s->cycle >= snoops[pick[s->port]].cycle)) pick[s->port] = i;
+  }
+  for (p = 0; p < MAX_PORTS; p++) {
+    snoop_t *s;
+    if (pick[p] < 0) continue;
+    s = &snoops[pick[p]];
     seen[s->port] = s->native;
     s->taken = token;
     if (s->data) {
@@ -1416,6 +1444,8 @@ typedef struct {
   int valid;
   int ioport, index, op;
   long long order;
+  long long accepted;   /* cycle its burst was accepted */
+  long long answered;   /* cycle its burst was answered */
   int htag;             /* tracker of its snoops, or -1 before the first */
   int placed;
   int open;             /* placed, and a late snoop of an entering or leaving port may follow */
@@ -1485,11 +1515,50 @@ static void io_note_line(int index);
 /* Places request k in its line's order with the snoops tied to it */
 static void io_claim_held(io_req_t *k);
 
+static int io_take_snoop(const snoop_t *s);
+static void io_place(io_req_t *k);
+
+/* Snoops of the line that wait in the list and were answered before the request's first own
+   snoop belong to earlier requests of the line, because a line is pending until every snoop of
+   its request is answered. Those that bind to another I/O request place it first. */
+static void io_place_earlier(io_req_t *k) {
+  long long first = -1;
+  int i, j, moved;
+  for (i = 0; i < k->snoops_held; i++)
+    if (first < 0 || k->snoop[i].cycle < first) first = k->snoop[i].cycle;
+  if (first < 0) return;
+  do {
+    moved = 0;
+    for (i = 0; i < snoops_len && !moved; i++) {
+      snoop_t s = snoops[i];
+      int saved = io_after_answer;
+      if (s.taken || s.index != k->index || s.cycle >= first) continue;
+      for (j = i; j + 1 < snoops_len; j++) snoops[j] = snoops[j + 1];
+      snoops_len--;
+      io_after_answer = 1;
+      if (io_take_snoop(&s)) {
+        moved = 1;
+        for (j = 0; j < MAX_IO_REQS; j++)
+          if (&io_reqs[j] != k && io_reqs[j].valid && !io_reqs[j].placed &&
+              io_reqs[j].htag == s.htag && io_reqs[j].index == k->index)
+            io_place(&io_reqs[j]);
+      } else {
+        /* back where it was, for a maintenance request or a back-invalidation */
+        snoops_len++;
+        for (j = snoops_len - 1; j > i; j--) snoops[j] = snoops[j - 1];
+        snoops[i] = s;
+      }
+      io_after_answer = saved;
+    }
+  } while (moved);
+}
+
 static void io_place(io_req_t *k) {
   line_t *l = &lines[k->index];
   prediction_t pr;
   char why[512], pres[64];
   if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
+  io_place_earlier(k);
   io_predict(k->op, l, &pr);
   count_io_placed++;
   if (compare_snoops(&pr, k->seen, why)) {
@@ -1514,16 +1583,36 @@ static void io_place(io_req_t *k) {
   io_note_line(k->index);
 }
 
-static void io_release(io_req_t *k) { memset(k, 0, sizeof(*k)); }
+static void io_release(io_req_t *k) {
+  if (verbose)
+    printf("model %lld: I/O request %d released (placed %d, no snoop needed %d)\n", now,
+           (int)(k - io_reqs), k->placed, k->nosnoop);
+  memset(k, 0, sizeof(*k));
+}
 
-/* An unbound request whose burst was answered passes once the entry allowed no snoops */
+/* A snoop of the line waits in the list for the answer of a caching request, and its kind is
+   one that the I/O request sends to that port on some entry */
+static int io_snoop_waits(const io_req_t *k) {
+  int i;
+  for (i = 0; i < snoops_len; i++) {
+    const snoop_t *s = &snoops[i];
+    if (s->taken || s->index != k->index || s->htag < 0) continue;
+    if (k->op == OP_READ_ONCE && snoop_native(s->port, SNP_CLEAN) == s->native) return 1;
+    if (k->op != OP_READ_ONCE && snoop_native(s->port, SNP_INVALID) == s->native) return 1;
+    if (k->op == IO_WRITE_PARTIAL && snoop_native(s->port, SNP_UNIQUE) == s->native) return 1;
+  }
+  return 0;
+}
+
+/* An unbound request whose burst was answered passes once the entry allowed no snoops, unless
+   a snoop that may be its own still waits for a caching answer */
 static void io_note_line(int index) {
   int i;
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->index != index || k->htag >= 0 || k->placed) continue;
     if (!io_expects_snoops(k)) k->nosnoop = 1;
-    if (k->done && (k->nosnoop || k->went_first)) io_release(k);
+    if (k->done && (k->nosnoop || k->went_first) && !io_snoop_waits(k)) io_release(k);
   }
 }
 
@@ -1581,11 +1670,14 @@ static int io_take_snoop(const snoop_t *s) {
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *c = &io_reqs[i];
     if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
+    if (c->done && s->cycle > c->answered) continue;
     io_predict(c->op, &lines[c->index], &pr);
     if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
     if (!pick || c->order < pick->order) pick = c;
   }
   if (!pick) return 0;
+  if (verbose)
+    printf("model %lld: I/O request %d bound to htag 0x%x\n", now, (int)(pick - io_reqs), s->htag);
   pick->htag = s->htag;
   io_add_snoop(pick, s);
   if (io_all_in(pick) && !caching_pending(pick->index)) io_place(pick);
@@ -1679,7 +1771,7 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
   line_t *l = &lines[q->index];
   prediction_t pr, chosen;
   char why[512];
-  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own;
+  int seen_own[MAX_PORTS], seen_all[MAX_PORTS], p, i, ok_first = 0, ok_own, forced = 0;
   int state = l->state;
   unsigned presence = l->presence, evicts_first;
   if (!k || k->index != q->index) return;
@@ -1703,7 +1795,14 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
     l->state = state;
     l->presence = presence;
   }
-  if (ok_first && !ok_own) {
+  /* a snoop of the I/O request at a port that a later snoop of the tracker and line also
+     reached was answered before that one was sent, so the I/O request went first */
+  for (i = 0; i < k->snoops_held; i++)
+    for (p = 0; p < snoops_len; p++)
+      if (!snoops[p].taken && snoops[p].htag == htag && snoops[p].index == q->index &&
+          snoops[p].port == k->snoop[i].port && snoops[p].cycle > k->snoop[i].cycle)
+        forced = 1;
+  if (forced || (ok_first && !ok_own)) {
     io_claim_off = 1;
     io_place(k);
     io_claim_off = 0;
@@ -1731,10 +1830,51 @@ int ihn_model_io_req(int ioport, int op, int index, long long cycle) {
   io_reqs[i].op = op;
   io_reqs[i].index = index;
   io_reqs[i].order = io_order++;
+  io_reqs[i].accepted = cycle;
   io_reqs[i].htag = -1;
   for (p = 0; p < MAX_PORTS; p++) io_reqs[i].seen[p] = -1;
   io_reqs[i].nosnoop = !io_expects_snoops(&io_reqs[i]);
+  if (verbose)
+    printf("model %lld: I/O request %d port %d %s line 0x%llx%s\n", cycle, i, ioport, op_name[op],
+           (unsigned long long)lines[index].line, io_reqs[i].nosnoop ? ", no snoop needed" : "");
   return i;
+}
+
+/* Requests of one line and kind are told apart by nothing the model sees, and two bridges
+   serve theirs in any order. A request answered without snoops takes over the placed snoops
+   of another that is still outstanding and was outstanding when they were answered, so that
+   a later snoop of the line still finds a request. It does so unless it could have needed
+   none itself while the other could not, and the other must then find snoops of its own. */
+static int io_swap(io_req_t *k) {
+  int i, j, ok;
+  for (i = 0; i < MAX_IO_REQS; i++) {
+    io_req_t *other = &io_reqs[i], keep;
+    if (other == k || !other->valid || other->index != k->index || other->op != k->op ||
+        !other->placed || other->open || other->done || !other->snoops_held ||
+        (k->nosnoop && !other->nosnoop))
+      continue;
+    for (j = 0, ok = 1; j < other->snoops_held; j++)
+      if (other->snoop[j].cycle < k->accepted) ok = 0;
+    if (!ok) continue;
+    if (verbose)
+      printf("model %lld: I/O request %d takes the snoops of I/O request %d\n", now,
+             (int)(k - io_reqs), i);
+    keep = *k;
+    *k = *other;
+    k->ioport = keep.ioport;
+    k->order = keep.order;
+    k->accepted = keep.accepted;
+    k->nosnoop = keep.nosnoop;
+    k->went_first = keep.went_first;
+    other->htag = -1;
+    other->placed = 0;
+    other->open = 0;
+    other->optional = 0;
+    other->snoops_held = 0;
+    for (j = 0; j < MAX_PORTS; j++) other->seen[j] = -1;
+    return 1;
+  }
+  return 0;
 }
 
 /* The burst of the request was answered, so its snoops are all in */
@@ -1744,6 +1884,10 @@ int ihn_model_io_done(int handle, long long cycle) {
   now = cycle;
   if (handle < 0 || handle >= MAX_IO_REQS || !io_reqs[handle].valid) return 0;
   k = &io_reqs[handle];
+  if (verbose)
+    printf("model %lld: I/O request %d answered, line 0x%llx htag 0x%x placed %d\n", cycle, handle,
+           (unsigned long long)lines[k->index].line, k->htag, k->placed);
+  k->answered = cycle;
   if (k->placed) {
     if (!k->open) io_release(k);
     else k->done = 1;
@@ -1751,6 +1895,8 @@ int ihn_model_io_done(int handle, long long cycle) {
     io_place(k);
     if (!k->open) io_release(k);
     else k->done = 1;
+  } else if (io_swap(k)) {
+    io_release(k);
   } else {
     k->done = 1;
     io_note_line(k->index);
@@ -1893,7 +2039,7 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
       l->state = mpr.state;
       l->presence = mpr.presence;
       l->evict_pending &= ~mevicts;
-      take_group(q, q->index, htag, token, seen);
+      take_group(q, q->index, htag, token, seen, 1);
       ok = match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
       l->state = st;
       l->presence = presence;
@@ -1903,11 +2049,11 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
       if (!ok) continue;
 
       place_maintenance(mport, mtxn, groups[g], next_token++);
-      take_group(q, q->index, htag, token, seen);
+      take_group(q, q->index, htag, token, seen, 1);
       return match_request(port, q, l, seen, answer, native_state, chosen, evicts_first);
     }
   }
-  take_group(q, q->index, htag, token, seen);
+  take_group(q, q->index, htag, token, seen, 1);
   return 0;
 }
 
@@ -1958,7 +2104,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
 
   /* own snoops: the first of this tracker at each port; a later one is left for the next
      request of the tracker, which a home that frees trackers early may already have sent */
-  take_group(q, q->index, htag, token, seen);
+  take_group(q, q->index, htag, token, seen, !placing);
   matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   if (!matched && !placing)
     matched = maintenance_first(port, q, htag, answer, native_state, token, seen, &chosen,
@@ -1967,7 +2113,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     /* the previous request of this tracker back-invalidated this very line, after its grant */
     untake(token);
     finish_victim(q->index, htag, 1);
-    take_group(q, q->index, -1, token, seen);
+    take_group(q, q->index, -1, token, seen, 0);
     matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
   }
   drop_taken();
@@ -1995,6 +2141,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
       remove_holder(&l->state, &l->presence, p, &lost);
       l->evict_pending &= ~(1u << p);
     }
+  if (evicts_first) io_note_line(q->index);
 
   if ((answer == ANS_DATA || answer == ANS_DATALESS) && !grant_holdable(port, chosen.grant))
     report("port %d txn %d: grant of %s, which the port cannot hold", port, txn,
@@ -2059,12 +2206,19 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->retry_wait = 0;
   noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
-  if (q->op == OP_EVICT && !silent_evict(port)) lines[index].evict_pending |= 1u << port;
+  if (q->op == OP_EVICT && !silent_evict(port)) {
+    /* from now on the entry may be without this holder */
+    lines[index].evict_pending |= 1u << port;
+    io_note_line(index);
+  }
   return errors - before;
 }
 
 /* A request leaves the port, first or again after a retry */
 void ihn_model_send(int port, int txn, long long cycle) {
+  if (verbose)
+    printf("model %lld: port %d txn %d %s line 0x%llx sent\n", cycle, port, txn,
+           op_name[reqs[port][txn].op], (unsigned long long)lines[reqs[port][txn].index].line);
   reqs[port][txn].last_send = cycle;
   reqs[port][txn].retry_wait = 0;
 }
@@ -2229,6 +2383,9 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
   int before = errors, i;
   now = cycle;
   count_mem_writes++;
+  if (verbose)
+    printf("model %lld: slice %d writes value %u to line 0x%llx\n", cycle, slice, id,
+           (unsigned long long)l->line);
   if (!valid_pattern) {
     report("slice %d: memory write to line 0x%llx leaves a mixed or corrupt line", slice,
            (unsigned long long)l->line);

@@ -26,10 +26,19 @@ module tb_top
 
   always #5 clk = ~clk;
 
+  // Model trace, from the first cycle or from the cycle given
   initial begin
+    longint verbose_from;
     if ($test$plusargs("model_verbose")) ihn_model_verbose(1);
-    // The coverage runs give tb_top_random its I/O and non-caching variants
-    // without a build of each
+    if ($value$plusargs("model_trace_from=%d", verbose_from)) begin
+      wait (cycle >= verbose_from);
+      ihn_model_verbose(1);
+    end
+  end
+
+  // The coverage runs give tb_top_random its I/O and non-caching variants
+  // without a build of each
+  initial begin
     if ($test$plusargs("random_io")) cfg_io_with_random = 1'b1;
     if ($test$plusargs("random_noncaching")) cfg_noncaching = 1'b1;
   end
