@@ -87,10 +87,19 @@ elab-%: FORCE
 # Every run of a test of the selected builds leaves its log and a result word
 # (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
 # simulator exits 0 and the testbench printed its pass line.
+# SEEDS=ci runs only the seeds of NAME.ci_seeds where a test gives them, to keep
+# CI within its time on two cores; SEEDS=all runs every seed. It is ci for make
+# ci and all for make test.
+SEEDS ?= $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),ci,all)
+ifeq ($(filter ci all,$(SEEDS)),)
+$(error SEEDS must be ci or all)
+endif
+test_seeds = $(if $(filter ci,$(SEEDS)),$(or $($(1).ci_seeds),$($(1).seeds)),$($(1).seeds))
+
 SELECTED_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t).build),$(BUILD)),$(t)))
 SKIPPED_TESTS := $(filter-out $(SELECTED_TESTS),$(TESTS))
-RUNS := $(foreach t,$(SELECTED_TESTS),$(addprefix $(t)@,$($(t).seeds)))
-SKIPPED_RUNS := $(foreach t,$(SKIPPED_TESTS),$($(t).seeds))
+RUNS := $(foreach t,$(SELECTED_TESTS),$(addprefix $(t)@,$(call test_seeds,$(t))))
+SKIPPED_RUNS := $(foreach t,$(SKIPPED_TESTS),$(call test_seeds,$(t)))
 RESULTS := $(foreach r,$(RUNS),$(TEST_DIR)/$(subst @,_,$(r)).result)
 
 ifneq ($(filter test ci,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all),)
@@ -155,7 +164,7 @@ $(TEST_DIR)/verilator/$(1)/V$($(1).top): FORCE
 		-Mdir $(TEST_DIR)/verilator/$(1) > $(TEST_DIR)/verilator/$(1).log 2>&1 \
 		|| { echo "Verilator build of $(1) failed"; rm -f $$@; }
 
-$(foreach s,$($(1).seeds),$(TEST_DIR)/$(1)_$(s).result): FORCE \
+$(foreach s,$(call test_seeds,$(1)),$(TEST_DIR)/$(1)_$(s).result): FORCE \
 		$(if $(filter verilator,$(SIM)),$(TEST_DIR)/verilator/$(1)/V$($(1).top))
 	$$(call run_$(SIM),$(1),$$(patsubst $(TEST_DIR)/$(1)_%.result,%,$$@))
 endef

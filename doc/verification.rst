@@ -9,7 +9,11 @@ benches or from a behavioural home, never from the design. Where a model and
 the RTL disagree, the specification decides which one is fixed.
 
 Every test is listed in ``dv/tests.mk`` with its build, top module, sources and
-seeds, and ``make test`` runs every seed of every test. A run passes when the
+seeds, and ``make test`` runs every seed of every test. ``make ci`` runs the
+seeds of ``NAME.ci_seeds`` where a test gives them (the first seed of each
+directed top-level test with more than one, and two seeds of the random tests
+and of ``slice_flows``), so that CI stays within its time on two cores. The
+other seeds run only under ``make test``. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn

@@ -1,6 +1,7 @@
 # Each test sets NAME.build (large or small), NAME.top, NAME.files (testbench
 # sources, C files for DPI and .f lists) and NAME.seeds, one run per seed.
-# Optional: NAME.dut (module that starts from a random state), NAME.defines,
+# Optional: NAME.ci_seeds (the seeds that make ci runs), NAME.dut (module that
+# starts from a random state), NAME.defines,
 # NAME.timeout (seconds) and NAME.known (set while the test is a known issue).
 
 # LIBRARY
@@ -106,6 +107,7 @@ slice_flows.build := large
 slice_flows.top := tb_slice
 slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
+slice_flows.ci_seeds := 1 2
 slice_flows.dut := ihn_slice
 
 # Cases of the design review, each alone on the slice bench
@@ -249,6 +251,7 @@ tb_top_smoke.build := large
 tb_top_smoke.top := tb_top_smoke
 tb_top_smoke.files := $(TOP_TB) dv/tests/tb_top_smoke.sv
 tb_top_smoke.seeds := 1 2
+tb_top_smoke.ci_seeds := 1
 
 TESTS += tb_top_smoke_small
 tb_top_smoke_small.build := small
@@ -261,6 +264,7 @@ tb_top_random.build := large
 tb_top_random.top := tb_top_random
 tb_top_random.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random.seeds := 1 2 3 4
+tb_top_random.ci_seeds := 1 2
 tb_top_random.dut := ihn_top
 tb_top_random.timeout := 1200
 
@@ -279,6 +283,7 @@ tb_top_random_noncaching.top := tb_top_random
 tb_top_random_noncaching.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random_noncaching.defines := IHN_TB_RANDOM_NONCACHING
 tb_top_random_noncaching.seeds := 1 2 3 4
+tb_top_random_noncaching.ci_seeds := 1 2
 tb_top_random_noncaching.dut := ihn_top
 tb_top_random_noncaching.timeout := 1200
 
@@ -298,6 +303,7 @@ tb_top_random_io.top := tb_top_random
 tb_top_random_io.files := $(TOP_TB) dv/tests/tb_top_random.sv
 tb_top_random_io.defines := IHN_TB_RANDOM_IO
 tb_top_random_io.seeds := 1 2 3 4
+tb_top_random_io.ci_seeds := 1 2
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
 
@@ -315,6 +321,7 @@ tb_top_reset.build := large
 tb_top_reset.top := tb_top_reset
 tb_top_reset.files := $(TOP_TB) dv/tests/tb_top_reset.sv
 tb_top_reset.seeds := 1 2
+tb_top_reset.ci_seeds := 1
 tb_top_reset.dut := ihn_top
 
 TESTS += tb_top_reset_small
@@ -359,12 +366,14 @@ tb_top_wb_race.build := large
 tb_top_wb_race.top := tb_top_wb_race
 tb_top_wb_race.files := $(TOP_TB) dv/tests/tb_top_wb_race.sv
 tb_top_wb_race.seeds := 1 2
+tb_top_wb_race.ci_seeds := 1
 
 TESTS += tb_top_backinv
 tb_top_backinv.build := large
 tb_top_backinv.top := tb_top_backinv
 tb_top_backinv.files := $(TOP_TB) dv/tests/tb_top_backinv.sv
 tb_top_backinv.seeds := 1 2
+tb_top_backinv.ci_seeds := 1
 
 TESTS += tb_top_backinv_small
 tb_top_backinv_small.build := small
@@ -377,6 +386,7 @@ tb_top_upgrades.build := large
 tb_top_upgrades.top := tb_top_upgrades
 tb_top_upgrades.files := $(TOP_TB) dv/tests/tb_top_upgrades.sv
 tb_top_upgrades.seeds := 1 2
+tb_top_upgrades.ci_seeds := 1
 
 TESTS += tb_top_home_reset
 tb_top_home_reset.build := large
@@ -391,6 +401,7 @@ tb_top_selftest.top := tb_top_random
 tb_top_selftest.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_random.sv
 tb_top_selftest.defines := IHN_TB_REFHOME
 tb_top_selftest.seeds := 1 3
+tb_top_selftest.ci_seeds := 1
 
 TESTS += tb_top_selftest_small
 tb_top_selftest_small.build := small
@@ -410,6 +421,7 @@ tb_top_lost_writeback.build := large
 tb_top_lost_writeback.top := tb_top_lost_writeback
 tb_top_lost_writeback.files := $(TOP_TB) dv/tests/tb_top_lost_writeback.sv
 tb_top_lost_writeback.seeds := 1 2
+tb_top_lost_writeback.ci_seeds := 1
 
 TESTS += tb_top_lost_writeback_small
 tb_top_lost_writeback_small.build := small
@@ -423,12 +435,14 @@ tb_top_lost_upgrade.build := large
 tb_top_lost_upgrade.top := tb_top_lost_upgrade
 tb_top_lost_upgrade.files := $(TOP_TB) dv/tests/tb_top_lost_upgrade.sv
 tb_top_lost_upgrade.seeds := 1 2
+tb_top_lost_upgrade.ci_seeds := 1
 
 TESTS += tb_top_lost_owner
 tb_top_lost_owner.build := large
 tb_top_lost_owner.top := tb_top_lost_owner
 tb_top_lost_owner.files := $(TOP_TB) dv/tests/tb_top_lost_owner.sv
 tb_top_lost_owner.seeds := 1 2
+tb_top_lost_owner.ci_seeds := 1
 
 TESTS += tb_top_lost_owner_small
 tb_top_lost_owner_small.build := small
@@ -456,6 +470,7 @@ tb_top_amo.build := large
 tb_top_amo.top := tb_top_amo
 tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
 tb_top_amo.seeds := 1 2
+tb_top_amo.ci_seeds := 1
 
 TESTS += tb_top_amo_small
 tb_top_amo_small.build := small
@@ -476,6 +491,7 @@ tb_top_read_once_owner.build := large
 tb_top_read_once_owner.top := tb_top_read_once_owner
 tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
 tb_top_read_once_owner.seeds := 1 2
+tb_top_read_once_owner.ci_seeds := 1
 
 TESTS += tb_top_read_once_owner_small
 tb_top_read_once_owner_small.build := small
@@ -495,6 +511,7 @@ tb_top_exit.build := large
 tb_top_exit.top := tb_top_exit
 tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
 tb_top_exit.seeds := 1 2
+tb_top_exit.ci_seeds := 1
 
 TESTS += tb_top_exit_small
 tb_top_exit_small.build := small
@@ -507,6 +524,7 @@ tb_top_exit_snoops.build := large
 tb_top_exit_snoops.top := tb_top_exit_snoops
 tb_top_exit_snoops.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
 tb_top_exit_snoops.seeds := 1 2
+tb_top_exit_snoops.ci_seeds := 1
 
 TESTS += tb_top_exit_snoops_small
 tb_top_exit_snoops_small.build := small
@@ -519,6 +537,7 @@ tb_top_link_loss.build := large
 tb_top_link_loss.top := tb_top_link_loss
 tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss.seeds := 1 2
+tb_top_link_loss.ci_seeds := 1
 
 TESTS += tb_top_link_loss_small
 tb_top_link_loss_small.build := small
@@ -531,6 +550,7 @@ tb_top_stray.build := large
 tb_top_stray.top := tb_top_stray
 tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray.seeds := 1 2
+tb_top_stray.ci_seeds := 1
 
 TESTS += tb_top_stray_small
 tb_top_stray_small.build := small
@@ -564,6 +584,7 @@ tb_top_f1.build := large
 tb_top_f1.top := tb_top_f1
 tb_top_f1.files := $(TOP_TB) dv/tests/tb_top_f1.sv
 tb_top_f1.seeds := 1 2
+tb_top_f1.ci_seeds := 1
 
 TESTS += tb_top_f1_small
 tb_top_f1_small.build := small
@@ -576,12 +597,14 @@ tb_top_f2.build := large
 tb_top_f2.top := tb_top_f2
 tb_top_f2.files := $(TOP_TB) dv/tests/tb_top_f2.sv
 tb_top_f2.seeds := 1 2
+tb_top_f2.ci_seeds := 1
 
 TESTS += tb_top_f4
 tb_top_f4.build := large
 tb_top_f4.top := tb_top_f4
 tb_top_f4.files := $(TOP_TB) dv/tests/tb_top_f4.sv
 tb_top_f4.seeds := 1 2
+tb_top_f4.ci_seeds := 1
 
 TESTS += tb_top_f4_small
 tb_top_f4_small.build := small
@@ -594,6 +617,7 @@ tb_top_f3.build := large
 tb_top_f3.top := tb_top_f3
 tb_top_f3.files := $(TOP_TB) dv/tests/tb_top_f3.sv
 tb_top_f3.seeds := 1 2
+tb_top_f3.ci_seeds := 1
 
 # I/O PORTS
 # AXI4 master models on every I/O port, with byte-level data checks in the reference model.
@@ -602,6 +626,7 @@ tb_top_io_smoke.build := large
 tb_top_io_smoke.top := tb_top_io_smoke
 tb_top_io_smoke.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
 tb_top_io_smoke.seeds := 1 2
+tb_top_io_smoke.ci_seeds := 1
 
 TESTS += tb_top_io_smoke_small
 tb_top_io_smoke_small.build := small
@@ -616,6 +641,7 @@ tb_top_io_selftest.top := tb_top_io_smoke
 tb_top_io_selftest.files := $(TOP_TB) dv/tb/ihn_tb_io_slave.sv dv/tests/tb_top_io_smoke.sv
 tb_top_io_selftest.defines := IHN_TB_IO_SELFTEST
 tb_top_io_selftest.seeds := 1 2
+tb_top_io_selftest.ci_seeds := 1
 
 TESTS += tb_top_io_coherent
 tb_top_io_coherent.build := large
@@ -646,6 +672,7 @@ tb_top_io_reset.build := large
 tb_top_io_reset.top := tb_top_io_reset
 tb_top_io_reset.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset.seeds := 1 2
+tb_top_io_reset.ci_seeds := 1
 tb_top_io_reset.dut := ihn_top
 
 TESTS += tb_top_io_reset_small
@@ -663,6 +690,7 @@ tb_top_maint.build := large
 tb_top_maint.top := tb_top_maint
 tb_top_maint.files := $(TOP_TB) dv/tests/tb_top_maint.sv
 tb_top_maint.seeds := 1 2
+tb_top_maint.ci_seeds := 1
 
 TESTS += tb_top_maint_small
 tb_top_maint_small.build := small
@@ -682,6 +710,7 @@ tb_top_wu.build := large
 tb_top_wu.top := tb_top_wu
 tb_top_wu.files := $(TOP_TB) dv/tests/tb_top_wu.sv
 tb_top_wu.seeds := 1 2
+tb_top_wu.ci_seeds := 1
 
 TESTS += tb_top_wu_small
 tb_top_wu_small.build := small
