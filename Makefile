@@ -50,12 +50,12 @@ all: ci
 # The test summary is repeated last, so that it closes the output of a passing run.
 # Its closing line counts as failed only the runs that fail CI; runs of listed
 # known issues are counted on the line before it.
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 	@cat $(TEST_DIR)/summary.txt
 
 # Every command that lint, test and elab call (the simulator builds DPI C with cc)
 CI_COMMANDS = $(VERILATOR) $(SLANG) $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)) $(CC) \
-	timeout awk grep python3 shuf eqy yosys
+	timeout awk grep python3 shuf eqy yosys $(SBY) yosys-abc yosys-smtbmc yices-smt2
 
 tools-check:
 	@missing=0; for command in $(CI_COMMANDS); do \
@@ -231,3 +231,4 @@ clean:
 FORCE:
 
 include mutants/mutants.mk
+include formal/formal.mk
