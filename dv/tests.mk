@@ -208,6 +208,17 @@ unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
 
+# The crossbar bench with the check that beat 1 of a line follows its beat 0
+# on the outbound data link. It fails today and is listed as a known issue.
+TESTS += unit_xbar_back_to_back
+unit_xbar_back_to_back.build := large
+unit_xbar_back_to_back.top := tb_xbar
+unit_xbar_back_to_back.files := dv/unit/xbar/tb_xbar.sv
+unit_xbar_back_to_back.seeds := 1
+unit_xbar_back_to_back.dut := ihn_xbar
+unit_xbar_back_to_back.defines := IHN_CHECK_BACK_TO_BACK
+unit_xbar_back_to_back.known := yes
+
 TESTS += unit_iobridge
 unit_iobridge.build := large
 unit_iobridge.top := tb_iobridge
