@@ -699,6 +699,180 @@ These tests are planned and have no implementation yet.
 * Upgrade races with a back-invalidation, with a MEI read and with an I/O
   write.
 
+Formal proofs
+-------------
+
+``make formal`` proves the units whose rules simulation is least likely to
+break by chance: the FIFO, the round-robin arbiter, the crossbar, the snoop
+engine and the credit links of the caching port. Each unit has a proof
+harness in ``formal/`` that drives its ports freely, restricts them only by
+the rules of the specification, and states its properties on the ports. The
+harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
+and are full proofs, not bounded ones. Cover tasks run with ``smtbmc`` to the
+depth given, to show that the restricted inputs still reach the interesting
+states (a full FIFO, a request passed over N-1 times, a snoop answered with
+data by both ports, a full receive buffer, the outbound credit limit).
+
+Sizes. The crossbar and the snoop engine are proved with the package
+constants of ``formal/ihn_cfg_formal.sv``: two caching ports, one I/O port,
+two slices and four trackers. The FIFO is proved at depths 2, 3 and 4 with
+4-bit entries, the arbiter with 2, 3 and 4 requesters, and the credit links
+with two sources, 5-bit send credits (the specification's 31) and a receive
+buffer of 4. The cover of the credit limit uses 3-bit credits (7).
+
+Tracked values. Order, loss and duplication are proved with one tracked
+entry: the harness picks any accepted entry, records its value and the number
+of entries ahead of it, counts that number down on each exit, and asserts that
+the entry is still inside and leaves exactly when the count reaches zero, with
+its own value. Because the choice is free, the proof covers every entry. The
+crossbar's data beats are compared on every control field and the low 8
+bits of data, since the crossbar never looks at the data. The snoop engine
+follows one freely chosen tracker slot and compares the low 2 bits of the
+line.
+
+Restrictions. These are the rules of the specification that the harnesses
+assume:
+
+* reset in the first cycle, and free afterwards
+* crossbar: a lost link stays down for at least two cycles
+* snoop engine: one snoop per tracker at a time, a port answers only a snoop
+  it has received and only while its link is up, the domain does not change,
+  and a lost link does not come back within the proof
+* credit links: the cluster grants at most 31 credits and only while the
+  home's request is high, and the inbound link comes up only on a drained
+  buffer, as the adapter's handshake waits for it
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 46 14 12 8 8
+
+   * - unit
+     - property
+     - kind
+     - engine
+     - result
+     - time (s)
+   * - ``ihn_fifo``
+     - the tracked entry stays inside, moves one place per exit and leaves as
+       the head with its value (order, nothing lost or duplicated). Count in
+       range, ready and valid follow the count
+     - full, depths 2, 3, 4
+     - abc pdr
+     - pass
+     - 1
+   * - ``ihn_rr_arb``
+     - a held request is passed over by at most N-1 grants to others, one-hot
+       grant of a requester only, grant index and valid
+     - full, N = 2, 3, 4
+     - abc pdr
+     - pass
+     - 0
+   * - ``ihn_xbar``
+     - requests of one port to one slice reach it in order, with their value,
+       nothing lost or duplicated, two at most in flight. Nothing reaches a
+       slice that its port did not send in the current session, so the queued
+       requests of a lost link are dropped
+     - full
+     - abc pdr
+     - pass
+     - 54
+   * - ``ihn_xbar``
+     - every inbound response reaches the slice of its home tag in the next
+       cycle, once. Every inbound data beat taken from a port leaves for its
+       slice in the next cycle with its source, one per slice and cycle, and a
+       held beat is taken within NUM_PORTS cycles
+     - full
+     - abc pdr
+     - pass
+     - 3
+   * - ``ihn_xbar``
+     - a snoop, response or data beat taken from a slice is the next message
+       on its port's link, one per cycle, never over a message not yet taken,
+       and the link shows nothing else
+     - full
+     - abc pdr
+     - pass
+     - 6
+   * - ``ihn_xbar``
+     - after a slice's beat 0 is taken, while that slice offers its beat 1 no
+       other slice's beat is taken for that port
+     - full
+     - abc pdr
+     - fails (known issue)
+     - 8
+   * - ``ihn_snoop``
+     - one message per expected port with the snoop's operation and line,
+       done reported once per snoop and only when every expected port has
+       answered or lost its link, every expected port with a live link
+       snooped before done, the ports with data reported at done, done within
+       NUM_TRK cycles of the last answer, a stray or repeated answer reported
+       in the next cycle and counted for nothing, an awaited one not reported
+     - full
+     - abc pdr
+     - pass
+     - 121
+   * - ``ihn_cport_tx``
+     - no message on the link without a credit held, one source at a time,
+       a sent message on the link in the next cycle with its value
+     - full
+     - abc pdr
+     - pass
+     - 7
+   * - ``ihn_cport_rx``
+     - credits held by the sender plus messages buffered never exceed the
+       depth, a credit only on a link that stays up, a message refused exactly
+       when it has no credit, nothing delivered that was not received
+     - full (with ``ihn_cport_tx``)
+     - abc pdr
+     - pass
+     - (above)
+   * - covers
+     - the states listed above
+     - depth 10 to 16
+     - smtbmc yices
+     - pass
+     - 2
+
+The times are processor seconds of each task as sby reports them, from one
+run of ``make formal`` with two tasks at a time on a loaded 8-core machine.
+The whole target, sby and Yosys included, took 221 s of processor time and
+258 s of wall time, within the budget of 10 minutes of processor time on a
+2-core machine. A task passes only on the status PASS. A known-issue task
+must end in FAIL. An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an
+undecided proof or a status that is not understood fails the target, which
+prints one line per task and ``build/formal/summary.txt``.
+
+Before the target was committed, each harness was checked against a planted
+fault in a copy of the RTL (a push while the link is down in the crossbar, an
+output register loaded while full in its merge, a snoop slot that never
+leaves collection, a send without a credit, a FIFO entry not written), and
+each was caught. The hazard CAM's exclusive ownership is not yet proved.
+
+Every property is also written as a concurrent assertion in a bound checker,
+so that it runs in every Poppy test that contains the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - checker
+     - what it checks
+   * - ``ihn_fifo_order_chk``
+     - each entry is numbered at its write, and the entry that leaves with
+       each number carries the value written under it. The count equals the
+       numbers in flight
+   * - ``ihn_rr_arb_progress_chk``
+     - a held request is passed over by at most N-1 grants
+   * - ``ihn_xbar_order_chk``
+     - the crossbar properties above. The back-to-back property is compiled
+       only with ``IHN_CHECK_BACK_TO_BACK`` (test ``unit_xbar_back_to_back``)
+   * - ``ihn_snoop_collect_chk``
+     - the snoop engine properties above, for every tracker slot. A domain
+       change or a lost link while a snoop runs leaves the checks that depend
+       on them out for that snoop
+   * - ``ihn_cport_tx_credit_chk``, ``ihn_cport_rx_credit_chk``
+     - the credit link properties above
+
 Cover points
 ------------
 
@@ -848,8 +1022,9 @@ Other make targets
      - line and branch coverage and the cover points
      - not built
    * - ``formal``
-     - SymbiYosys proofs at small sizes
-     - not built
+     - SymbiYosys proofs at small sizes (see Formal proofs)
+     - in CI. 15 tasks pass and 1 fails as a known issue, 221 s of
+       processor time
    * - ``synth``
      - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
        both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
@@ -868,15 +1043,28 @@ Other make targets
      - place and route
      - not written
    * - ``ci``
-     - ``lint``, ``test``, ``elab`` and ``mutants``
+     - ``lint``, ``test``, ``elab``, ``mutants`` and ``formal``
      - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
-       minutes of processor time, so a 2-core machine needs about 95 minutes
+       minutes of processor time, so a 2-core machine needs about 95 minutes.
+       This was measured before ``formal`` joined, which adds 221 s of
+       processor time (``make formal``)
 
 Known issues
 ------------
 
 Failing tests and missed targets:
 
+* The crossbar does not always send the two beats of a line from one slice
+  back to back on a port's outbound data link, as the architecture states.
+  The formal task ``ihn_xbar@back_to_back`` fails with a trace of 4 cycles, and the test
+  ``unit_xbar_back_to_back`` (the crossbar bench with this check compiled
+  in) fails on seed 1. In the proof's trace, port 0 is always ready. In
+  cycle 1 slice 0 sends a lone beat 1, in cycle 2 slice 0's beat 0 is taken,
+  and in cycle 3 slice 0 offers its beat 1 while slice 1 offers a beat 0. Slice
+  0's beat 1 is expected, and slice 1's beat 0 is taken instead, after which
+  slice 1 keeps the link for its own beat 1. The interface allows beats of
+  several transfers to interleave, so no cluster sees a protocol fault, but a
+  line's transfer takes longer than the architecture assumes.
 * ``tb_top_saturation`` fails on every seed, because the tracker-wait target
   is missed at the full load of 256 transactions in flight. A request waits
   at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
@@ -979,7 +1167,7 @@ Failing tests and missed targets:
 
 Features not built yet:
 
-* The coverage and formal targets are not built, and ``make pnr`` is not
+* The coverage target is not built, and ``make pnr`` is not
   written.
 
 Weaknesses:

@@ -96,7 +96,9 @@ The known issues (failing tests, missed targets and weaknesses) are listed in
 ## Running
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants` on both builds. `make model` runs the protocol models and
+and `make mutants` on both builds, and `make formal`, the SymbiYosys proofs of
+the FIFO, round-robin arbiter, crossbar, snoop engine and credit links at small
+sizes. `make model` runs the protocol models and
 `make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
 `tools/README.rst`.
 
