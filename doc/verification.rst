@@ -704,18 +704,20 @@ Formal proofs
 
 ``make formal`` proves the units whose rules simulation is least likely to
 break by chance: the FIFO, the round-robin arbiter, the crossbar, the snoop
-engine and the credit links of the caching port. Each unit has a proof
+engine, the credit links of the caching port and the pending-line CAM. Each unit has a proof
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
-and are full proofs, not bounded ones. Cover tasks run with ``smtbmc`` to the
+and are full proofs, except the CAM's, which is bounded at 10 cycles
+because ``abc pdr`` had not closed it after 8 minutes of processor time. Cover tasks run with ``smtbmc`` to the
 depth given, to show that the restricted inputs still reach the interesting
 states (a full FIFO, a request passed over N-1 times, a snoop answered with
 data by both ports, a full receive buffer, the outbound credit limit).
 
-Sizes. The crossbar and the snoop engine are proved with the package
-constants of ``formal/ihn_cfg_formal.sv``: two caching ports, one I/O port,
-two slices and four trackers. The FIFO is proved at depths 2, 3 and 4 with
+Sizes. The crossbar, the snoop engine and the CAM are proved with the
+package constants of ``formal/ihn_cfg_formal.sv``: two caching ports, one
+I/O port, two slices and four trackers. The CAM's lines differ in one set
+bit and one tag bit, which gives two lines in each of two sets. The FIFO is proved at depths 2, 3 and 4 with
 4-bit entries, the arbiter with 2, 3 and 4 requesters, and the credit links
 with two sources, 5-bit send credits (the specification's 31) and a receive
 buffer of 4. The cover of the credit limit uses 3-bit credits (7).
@@ -741,6 +743,11 @@ assume:
 * credit links: the cluster grants at most 31 credits and only while the
   home's request is high, and the inbound link comes up only on a drained
   buffer, as the adapter's handshake waits for it
+* CAM: a tracker is allocated only when free, its lookup reaches s1 in the
+  next cycle with its own line, only an owner records a victim or releases
+  its line, a victim shares its requester's set and is never the line or
+  victim of an allocated tracker (the way locks and the set interlock), and
+  a victim is done only once recorded
 
 .. list-table::
    :header-rows: 1
@@ -826,8 +833,19 @@ assume:
      - abc pdr
      - pass
      - (above)
+   * - ``ihn_hazard``
+     - at most one owner of a line at a time, counting a request from a
+       lookup that does not sleep or from its wake-up until its release, and
+       a victim from s4 until it is done. Only a sleeping request is woken. A
+       line left without an owner while requests sleep on it wakes one of
+       them within two cycles (no lost wake-up)
+     - bounded, depth 10
+     - smtbmc bitwuzla
+     - pass
+     - 34
    * - covers
-     - the states listed above
+     - the states listed above, and a line with an owner and two sleeping
+       requests
      - depth 10 to 16
      - smtbmc yices
      - pass
@@ -845,8 +863,9 @@ prints one line per task and ``build/formal/summary.txt``.
 Before the target was committed, each harness was checked against a planted
 fault in a copy of the RTL (a push while the link is down in the crossbar, an
 output register loaded while full in its merge, a snoop slot that never
-leaves collection, a send without a credit, a FIFO entry not written), and
-each was caught. The hazard CAM's exclusive ownership is not yet proved.
+leaves collection, a send without a credit, a FIFO entry not written, a
+lookup that ignores victim entries and a request linked behind a leaving
+owner left asleep in the CAM), and each was caught.
 
 Every property is also written as a concurrent assertion in a bound checker,
 so that it runs in every Poppy test that contains the unit:
@@ -872,6 +891,11 @@ so that it runs in every Poppy test that contains the unit:
        on them out for that snoop
    * - ``ihn_cport_tx_credit_chk``, ``ihn_cport_rx_credit_chk``
      - the credit link properties above
+   * - ``ihn_hazard_owner_chk``
+     - the CAM properties above, for every line. Each start of ownership
+       (a lookup that does not sleep, a wake-up, a victim) is checked against
+       every other owner, and each release, victim done and link to a
+       leaving owner against the wake-up that must follow
 
 Cover points
 ------------

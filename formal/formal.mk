@@ -13,7 +13,8 @@ FORMAL_TASKS := \
 	ihn_rr_arb@size2 ihn_rr_arb@size3 ihn_rr_arb@size4 ihn_rr_arb@cover \
 	ihn_xbar@requests ihn_xbar@inbound ihn_xbar@outbound \
 	ihn_snoop@prove ihn_snoop@cover \
-	ihn_cport_credit@prove ihn_cport_credit@cover
+	ihn_cport_credit@prove ihn_cport_credit@cover \
+	ihn_hazard@bmc ihn_hazard@cover
 FORMAL_KNOWN := ihn_xbar@back_to_back
 
 FORMAL_RESULTS := $(foreach t,$(FORMAL_TASKS) $(FORMAL_KNOWN),$(FORMAL_DIR)/$(t).result)
