@@ -782,7 +782,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 54
+     - 60
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
        cycle, once. Every inbound data beat taken from a port leaves for its
@@ -817,14 +817,14 @@ assume:
      - full
      - abc pdr
      - pass
-     - 121
+     - 125
    * - ``ihn_cport_tx``
      - no message on the link without a credit held, one source at a time,
        a sent message on the link in the next cycle with its value
      - full
      - abc pdr
      - pass
-     - 7
+     - 5
    * - ``ihn_cport_rx``
      - credits held by the sender plus messages buffered never exceed the
        depth, a credit only on a link that stays up, a message refused exactly
@@ -842,20 +842,20 @@ assume:
      - bounded, depth 10
      - smtbmc bitwuzla
      - pass
-     - 34
+     - 41
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
      - depth 10 to 16
      - smtbmc yices
      - pass
-     - 2
+     - 3
 
 The times are processor seconds of each task as sby reports them, from one
-run of ``make formal`` with two tasks at a time on a loaded 8-core machine.
-The whole target, sby and Yosys included, took 221 s of processor time and
-258 s of wall time, within the budget of 10 minutes of processor time on a
-2-core machine. A task passes only on the status PASS. A known-issue task
+run of ``make formal`` with two tasks at a time on a loaded 8-core machine
+(252 s in all). The whole target, sby and Yosys included, took 271 s of
+processor time and 534 s of wall time beside other jobs, within the budget
+of 10 minutes of processor time on a 2-core machine. A task passes only on the status PASS. A known-issue task
 must end in FAIL. An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an
 undecided proof or a status that is not understood fails the target, which
 prints one line per task and ``build/formal/summary.txt``.
@@ -1047,7 +1047,7 @@ Other make targets
      - not built
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
-     - in CI. 15 tasks pass and 1 fails as a known issue, 221 s of
+     - in CI. 17 tasks pass and 1 fails as a known issue, 271 s of
        processor time
    * - ``synth``
      - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
@@ -1070,7 +1070,7 @@ Other make targets
      - ``lint``, ``test``, ``elab``, ``mutants`` and ``formal``
      - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
        minutes of processor time, so a 2-core machine needs about 95 minutes.
-       This was measured before ``formal`` joined, which adds 221 s of
+       This was measured before ``formal`` joined, which adds 271 s of
        processor time (``make formal``)
 
 Known issues
@@ -1196,6 +1196,19 @@ Features not built yet:
 
 Weaknesses:
 
+* The CAM proof is bounded at 10 cycles, enough for a three-request chain
+  with one hand-over, but not for longer chains or victims in flight across
+  several hand-overs. Those are covered only by the bound checker in
+  simulation.
+* The proofs take the rules that other units keep as assumptions: the set
+  interlock and way locks for the CAM, one snoop per tracker for the snoop
+  engine, and a link that stays down two cycles for the crossbar. The snoop
+  proof also holds the domain fixed and never brings a lost link back, so
+  exits and re-entries in mid-snoop are checked only in simulation, where
+  the checker leaves out the checks that such a change affects.
+* Data is compared on a few low bits where a unit only carries it (8 bits of
+  a crossbar data beat, 2 bits of a snooped line), on the grounds that the
+  unit never looks at it.
 * The I/O bridge splits reads and issues writes in order. A read line held for
   an earlier same-ID read of its line, or a write held for an earlier write of
   its line, holds back every later line of that side of the bridge. A FIXED

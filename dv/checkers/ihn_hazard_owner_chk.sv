@@ -146,29 +146,57 @@ module ihn_hazard_owner_chk
 
   // NO LOST WAKE-UP
   // When the last owner of a line leaves while requests sleep on it, or a
-  // request links behind a leaving owner, one of them is woken within two cycles.
-  property p_release_wakes(logic leave, line_addr_t line, trk_slot_t leaver);
-    trk_vec_t sleepers;
-    (leave && (owners_of(line, leaver) == '0) && (sleepers_of(line) != '0), sleepers = sleepers_of(line))
-        |-> ##[1:2] ((haz_trk_wake & sleepers) != '0);
-  endproperty
+  // request links behind a leaving owner, one of them is woken within two
+  // cycles. The sleepers due a wake-up are held in registers for two cycles.
+  logic     release_leaves;
+  logic     victim_leaves;
+  logic     link_leaves;
+  trk_vec_t release_due_d;
+  trk_vec_t victim_due_d;
+  trk_vec_t link_due_d;
+  trk_vec_t release_due_q;
+  trk_vec_t victim_due_q;
+  trk_vec_t link_due_q;
+  trk_vec_t release_late_q;
+  trk_vec_t victim_late_q;
+  trk_vec_t link_late_q;
+
+  assign release_leaves = trk_haz_release_valid && (state_q[release_trk] == TRK_OWNER)
+      && (owners_of(line_q[release_trk], release_trk) == '0);
+  assign victim_leaves = trk_haz_victim_done_valid
+      && (owners_of(victim_line_q[victim_done_trk], victim_done_trk) == '0);
+  assign link_leaves = lookup && haz_dec_sleep_s1 && (state_q[lookup_trk] == TRK_LOOKUP)
+      && (owners_of(lookup_line, lookup_trk) == '0)
+      && ((sleepers_of(lookup_line) & ~(trk_vec_t'(1) << lookup_trk)) == '0);
+
+  assign release_due_d = release_leaves ? sleepers_of(line_q[release_trk]) : '0;
+  assign victim_due_d = victim_leaves ? sleepers_of(victim_line_q[victim_done_trk]) : '0;
+  assign link_due_d = link_leaves ? (trk_vec_t'(1) << lookup_trk) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_due_q  <= '0;
+      victim_due_q   <= '0;
+      link_due_q     <= '0;
+      release_late_q <= '0;
+      victim_late_q  <= '0;
+      link_late_q    <= '0;
+    end else begin
+      release_due_q  <= release_due_d;
+      victim_due_q   <= victim_due_d;
+      link_due_q     <= link_due_d;
+      release_late_q <= ((haz_trk_wake & release_due_q) == '0) ? release_due_q : '0;
+      victim_late_q  <= ((haz_trk_wake & victim_due_q) == '0) ? victim_due_q : '0;
+      link_late_q    <= ((haz_trk_wake & link_due_q) == '0) ? link_due_q : '0;
+    end
+  end
 
   a_release_wakes :
-  assert property (p_release_wakes(trk_haz_release_valid && (state_q[release_trk] == TRK_OWNER),
-                                   line_q[release_trk], release_trk));
+  assert property ((release_late_q != '0) |-> (haz_trk_wake & release_late_q) != '0);
   a_victim_done_wakes :
-  assert property (p_release_wakes(trk_haz_victim_done_valid, victim_line_q[victim_done_trk],
-                                   victim_done_trk));
-  property p_link_to_leaving_wakes;
-    trk_slot_t sleeper;
-    (lookup && haz_dec_sleep_s1 && (state_q[lookup_trk] == TRK_LOOKUP)
-     && (owners_of(lookup_line, lookup_trk) == '0)
-     && ((sleepers_of(lookup_line) & ~(trk_vec_t'(1) << lookup_trk)) == '0), sleeper = lookup_trk)
-        |-> ##[1:2] haz_trk_wake[sleeper];
-  endproperty
-
+  assert property ((victim_late_q != '0) |-> (haz_trk_wake & victim_late_q) != '0);
   a_link_to_leaving_wakes :
-  assert property (p_link_to_leaving_wakes);
+  assert property ((link_late_q != '0) |-> (haz_trk_wake & link_late_q) != '0);
 
 endmodule
 
