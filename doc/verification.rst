@@ -454,6 +454,9 @@ A name with ``(_small)`` runs on both builds.
        slice, both beats of a line back to back with slices sharing a port by
        line, requests that pass one waiting for a slice that takes nothing,
        light and heavy random traffic, reset in mid-traffic
+   * - ``unit_xbar_back_to_back``
+     - the same bench with the checker's back-to-back property compiled in
+       (``IHN_CHECK_BACK_TO_BACK``), which fails today (see known issues)
    * - ``unit_iobridge(_small)``
      - I/O bridge against an AXI master and a model of the slices' line
        request interface with random RETRY and CREDIT, GO, data, COMP and ERR
