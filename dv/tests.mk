@@ -210,6 +210,9 @@ unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
 
+# The crossbar bench with the check that beat 1 of a line follows its beat 0
+# on the outbound data link. It fails today and is listed as a known issue.
+
 TESTS += unit_iobridge
 unit_iobridge.build := large
 unit_iobridge.top := tb_iobridge

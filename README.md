@@ -97,7 +97,9 @@ The known issues (failing tests, missed targets and weaknesses) are listed in
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
 and `make mutants` on both builds, then `make coverage` (line, branch and
-cover-point coverage of the RTL, measured in Verilator on the small build).
+cover-point coverage of the RTL, measured in Verilator on the small build)
+and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
+crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 `make model` runs the protocol models and
 `make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
 `tools/README.rst`.
