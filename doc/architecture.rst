@@ -157,6 +157,44 @@ waited stops every other operation until it leaves itself. After reset the
 filter is written invalid one set per cycle, all ways in parallel, before the
 first request is taken.
 
+Admission and credit grants. A new request of class ``c`` takes a tracker when
+the free trackers that are not promised to a credit grant outnumber the
+reservations of the classes above ``c``. Otherwise it is answered with RETRY
+and counted per port and class. A credit grant does not wait for a tracker to
+free. Its pool holds the free trackers and the trackers whose only remaining
+event is the requester's comp-ack (``trk_arb_ack_only``), less those already
+promised, and it admits class ``c`` by the same reservations. Each grant
+promises one tracker of that pool to its port and class. An ack-only tracker
+is taken first, so that the grant's round trip overlaps the comp-ack. A free
+tracker is taken only when no ack-only tracker is left, and then no new
+request is allocated in that cycle, so the two picks never meet.
+
+The promise is a bit per tracker in the arbiter, with the port and class it
+belongs to. A promised tracker is allocated to nothing but a granted re-send of
+that port and class. The re-send takes a promised tracker of its type that is
+free and clears the promise. If every tracker promised to its type is still
+waiting for its comp-ack, the re-send waits at the slice input, with its ready
+low, until one frees. It is never retried. The grants of one port and class
+are interchangeable, because the port chooses which retried request it
+re-sends. This cannot deadlock. The comp-ack travels on the response channel,
+which always drains, and a tracker whose requester's link falls takes its
+acknowledge as received. A re-send that waits holds only its port's request
+queue for this slice. When a port's link falls, every promise to it is dropped
+at once and its trackers return to the pool.
+
+A promised tracker whose comp-ack comes before the re-send is idle until the
+re-send arrives, so the idle time of a grant is the part of its round trip
+that exceeds the comp-ack wait, no longer the whole round trip.
+
+Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
+promotes its class among the new requests. A port and class whose oldest
+retried request has waited that long takes credit grants ahead of every other,
+and its class is then admitted with a lower floor. Only the reservation of
+class 3 and half the reservations of the classes between the aged class and
+class 3 are held back from it. Classes 1 and 2 therefore keep half of their
+reservations under sustained overload, while an aged class still reaches
+trackers that the classes above it are not using.
+
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
 s4 under the set interlock. A port joins the sweep one cycle after the

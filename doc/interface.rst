@@ -1070,12 +1070,15 @@ A request that gets no tracker is answered with RETRY, which names
 the credit type: its slice and class. The slice counts the retried requests of
 each port and class.
 
-When a tracker frees and retried requests are counted, the slice reserves it
-for one port and class that the reservation rule admits, and sends CREDIT with
-that slice and class to the port. The port re-sends one of its retried
-requests of that slice and class with ``granted`` set. That request is taken
-without a tracker check, because its tracker is already reserved, and is never
-retried again. Its flow is the ordinary one.
+When retried requests are counted, the slice reserves a tracker for one port
+and class that the reservation rule admits, and sends CREDIT with that slice
+and class to the port. The reserved tracker is a free one or one that waits
+only for a requester's COMP_ACK, and the reservation rule counts both kinds.
+The port re-sends one of its retried requests of that slice and class with
+``granted`` set. That request takes its reserved tracker without a tracker
+check and is never retried again. While the reserved tracker still waits for
+its COMP_ACK, the slice holds the re-send at its input. Its flow is the
+ordinary one.
 
 Rules for the port:
 
@@ -1099,10 +1102,11 @@ served first, the highest of them first.
 Credit grants age too. A port and class with retried requests ages from the
 slice-input cycle of its oldest waiting request, and starts again only when
 every retried request of it has a credit grant. Once it has aged
-``QOS_AGING.LIMIT`` cycles, its class takes credit grants by the reservation
-rule of class 2 (only the reservation of class 3 is held back from it), and
-the oldest aged port and class gets the next credit grant ahead of every
-class, the lowest class and port first on a tie. Otherwise a credit grant goes
+``QOS_AGING.LIMIT`` cycles, its class takes credit grants with only the
+reservation of class 3 and half (rounded down) of the reservation of every
+class between it and class 3 held back from it, and the oldest aged port and
+class gets the next credit grant ahead of every class, the lowest class and
+port first on a tie. Otherwise a credit grant goes
 to the highest class with retried requests that the reservation rule admits,
 with round robin between ports. A limit of 0 turns aging off for both. The
 order between requests beyond these rules is free.
