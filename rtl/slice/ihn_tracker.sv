@@ -15,6 +15,7 @@ module ihn_tracker
 
     // Allocation and reruns
     output trk_vec_t trk_arb_free,
+    output trk_vec_t trk_arb_ack_only,
     input  logic     arb_trk_alloc_valid,
     input  trk_idx_t arb_trk_alloc_idx,
     input  creq_t    arb_trk_alloc_req,
@@ -133,6 +134,7 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_rsp;
   crsp_t      [NUM_TRK-1:0]      entry_rsp_req;
   logic       [NUM_TRK-1:0]      entry_ack_wait;
+  logic       [NUM_TRK-1:0]      entry_ack_only;
   logic       [NUM_TRK-1:0]      entry_release;
   logic       [NUM_TRK-1:0]      entry_vic_done;
   cport_vec_t [NUM_TRK-1:0]      entry_busy;
@@ -153,6 +155,7 @@ module ihn_tracker
   // verilator lint_on UNUSEDSIGNAL
 
   assign trk_arb_free = trk_vec_t'(~entry_valid);
+  assign trk_arb_ack_only = trk_vec_t'(entry_ack_only);
 
   // REQUESTERS WHOSE DESTINATION HAS ROOM
   port_vec_t               rsp_room;
@@ -620,6 +623,7 @@ module ihn_tracker
         .rsp_req        (entry_rsp_req[trk]),
         .rsp_taken      (rsp_grant[trk]),
         .ack_wait       (entry_ack_wait[trk]),
+        .ack_only       (entry_ack_only[trk]),
         .ack_valid      (ack_here),
         .release_req    (entry_release[trk]),
         .release_taken  (release_grant[trk]),

@@ -77,6 +77,7 @@ module ihn_tracker_entry
     output crsp_t rsp_req,
     input  logic  rsp_taken,
     output logic  ack_wait,
+    output logic  ack_only,  // frees on the ack with no other work
     input  logic  ack_valid,
 
     // Release and victim hand-back
@@ -288,12 +289,16 @@ module ihn_tracker_entry
       };
   assign ack_wait = ctl_q.ack_pend;
 
+  logic other_pending;
+
   assign vic_done_req = ctl_q.vic && !ctl_q.vic_done && !ctl_q.vic_snp_need && vic_xfer_done;
 
-  assign event_pending = ctl_q.snp_pend || ctl_q.rd_need || ctl_q.rd_pend || ctl_q.send_need
-      || ctl_q.send_pend || ctl_q.ack_pend || ctl_q.rsp_need || ctl_q.wb_wait || ctl_q.wr_need
-      || ctl_q.wr_pend || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done) || ctl_q.go_need
-      || ctl_q.comp_need;
+  assign other_pending = ctl_q.snp_pend || ctl_q.rd_need || ctl_q.rd_pend || ctl_q.send_need
+      || ctl_q.send_pend || ctl_q.rsp_need || ctl_q.wb_wait || ctl_q.wr_need || ctl_q.wr_pend
+      || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done) || ctl_q.go_need || ctl_q.comp_need;
+  assign event_pending = other_pending || ctl_q.ack_pend;
+  assign ack_only = ctl_q.active && ctl_q.ack_pend && !other_pending && !ctl_q.rerun
+      && !ctl_q.replay;
 
   assign release_req = ctl_q.active && !event_pending && !ctl_q.rerun && !ctl_q.replay;
 
