@@ -9,6 +9,9 @@ rtl/lib/ihn_secded_enc.sv
 rtl/lib/ihn_secded_dec.sv
 rtl/lib/ihn_ram_1r1w.sv
 rtl/slice/ihn_arb_credit.sv
+rtl/slice/ihn_arb_pool.sv
+rtl/slice/ihn_arb_promise.sv
+rtl/slice/ihn_arb_sweep.sv
 rtl/slice/ihn_arb.sv
 rtl/slice/ihn_hazard.sv
 rtl/slice/ihn_sf_victim.sv

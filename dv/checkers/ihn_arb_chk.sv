@@ -1,9 +1,7 @@
 // Assertions of the request arbiter.
 module ihn_arb_chk
   import ihn_pkg::*;
-#(
-    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -18,6 +16,7 @@ module ihn_arb_chk
     input logic         arb_regs_lost_clr_ack,
 
     input trk_vec_t trk_arb_free,
+    input trk_vec_t trk_arb_ack_only,
     input logic     arb_trk_alloc_valid,
     input trk_idx_t arb_trk_alloc_idx,
     input creq_t    arb_trk_alloc_req,
@@ -45,15 +44,15 @@ module ihn_arb_chk
     input logic arb_regs_retry,
 
     // Internal state
-    input logic                              init_done_q,
-    input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
-    input logic [   FREE_W-1:0]              credit_total,
-    input logic                              use_event_q,
-    input logic                              sweep_go,
-    input logic                              sweep_pending,
-    input logic                              sweep_urgent,
-    input logic                              sweep_clear,
-    input set_t [3:0]                        sweep_window_q
+    input logic      init_done_q,
+    input trk_vec_t  promised,
+    input port_vec_t port_has_credit,
+    input logic      credit_fire,
+    input logic      sweep_go,
+    input logic      sweep_pending,
+    input logic      sweep_urgent,
+    input logic      sweep_clear,
+    input set_t [3:0] sweep_window
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -308,7 +307,7 @@ module ihn_arb_chk
   // EXIT SWEEP
   a_sweep_op :
   assert property (sweep_go |-> arb_sf_op_s0.kind == PK_SWEEP
-                   && arb_sf_op_s0.set == sweep_window_q[0] && sweep_pending)
+                   && arb_sf_op_s0.set == sweep_window[0] && sweep_pending)
   else begin
     failures++;
     $error;
@@ -325,8 +324,8 @@ module ihn_arb_chk
   // Requests and reruns keep out of the sets just ahead of the sweep
   a_sweep_window :
   assert property ((arb_trk_alloc_valid || arb_trk_rerun_ready) && sweep_pending
-                   |-> !(arb_sf_op_s0.set inside {sweep_window_q[0], sweep_window_q[1],
-                                                 sweep_window_q[2], sweep_window_q[3]}))
+                   |-> !(arb_sf_op_s0.set inside {sweep_window[0], sweep_window[1],
+                                                 sweep_window[2], sweep_window[3]}))
   else begin
     failures++;
     $error;
@@ -334,32 +333,54 @@ module ihn_arb_chk
 
   // ---------------------------------------------------------------------------
   // RESERVATIONS
-  int unsigned free_sum;
-
-  always_comb begin
-    free_sum = 0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      free_sum = free_sum + int'(trk_arb_free[trk]);
-    end
+  // A promised tracker is free or waits only for its comp-ack, or has had its
+  // ack and waits for its release
+  a_trackers_known :
+  assert property (!$isunknown(trk_arb_ack_only))
+  else begin
+    failures++;
+    $error;
   end
-
-  a_reserved_are_free :
-  assert property (free_sum + int'(use_event_q) >= int'(credit_total))
+  a_ack_only_busy :
+  assert property ((trk_arb_ack_only & trk_arb_free) == '0)
   else begin
     failures++;
     $error;
   end
 
-  // A granted re-send with a reservation is never retried
+  // A promised tracker goes to a granted re-send and to nothing else
+  a_promised_not_plain :
+  assert property (arb_trk_alloc_valid && promised[arb_trk_alloc_idx]
+                   |-> arb_trk_alloc_req.granted)
+  else begin
+    failures++;
+    $error;
+  end
+  a_granted_takes_promised :
+  assert property (arb_trk_alloc_valid && arb_trk_alloc_req.granted
+                   |-> promised[arb_trk_alloc_idx])
+  else begin
+    failures++;
+    $error;
+  end
+
+  // A granted re-send with a promise is never retried
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_granted
     a_granted_not_retried :
     assert property (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
                      && arb_trk_rsp_port == port_idx_t'(port) && xbar_arb_req[port].granted
-                     |-> !credit_nz[port][xbar_arb_req[port].qos])
+                     |-> !port_has_credit[port])
     else begin
       failures++;
       $error;
     end
+  end
+
+  a_credit_rsp :
+  assert property (credit_fire == (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_CREDIT))
+  else begin
+    failures++;
+    $error;
   end
 
 endmodule

@@ -24,6 +24,7 @@ module ihn_arb
 
     // Tracker pool
     input  trk_vec_t trk_arb_free,
+    input  trk_vec_t trk_arb_ack_only,
     output logic     arb_trk_alloc_valid,
     output trk_idx_t arb_trk_alloc_idx,
     output creq_t    arb_trk_alloc_req,
@@ -59,19 +60,12 @@ module ihn_arb
   localparam int unsigned NUM_STAGES = 4;  // s1 to s4 behind the interlock
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned CLASS_W = QOS_W;
-  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
-  localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus credits
-  localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 3
-  localparam int unsigned TAKE_W = 2;
   localparam int unsigned RETRY_W = TXN_W + 1;  // retried requests of one port and class
-  localparam int unsigned CREDIT_W = TRK_IDX_W + 1;
   localparam int unsigned WAIT_W = 8;  // same width as the age limit
   localparam int unsigned REG_WAIT_W = 2;
   localparam logic [REG_WAIT_W-1:0] REG_WAIT_MAX = '1;  // port or rerun grants a register op waits
   localparam int unsigned SWEEP_WINDOW = 4;  // sets ahead of the sweep closed to other ops
-  localparam int unsigned SWEEP_LEFT_W = SET_W + 1;
 
-  typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [CLASS_W-1:0] class_t;
   typedef logic [NUM_QOS-1:0] class_vec_t;
 
@@ -130,8 +124,8 @@ module ihn_arb
   endfunction
 
   // Sets the sweep is about to visit
-  logic                   sweep_pending;
-  set_t [SWEEP_WINDOW-1:0] sweep_window_q;
+  logic                    sweep_pending;
+  set_t [SWEEP_WINDOW-1:0] sweep_window;
 
   function automatic logic set_ahead_of_sweep(set_t set, logic pending,
                                               set_t [SWEEP_WINDOW-1:0] window);
@@ -155,7 +149,7 @@ module ihn_arb
       port_class[port] = xbar_arb_req[port].qos;
       port_valid[port] = xbar_arb_req_valid[port] && init_done_q && !port_drop[port];
       port_clear[port] = !set_in_flight(port_set[port], stage_valid, stage_set)
-          && !set_ahead_of_sweep(port_set[port], sweep_pending, sweep_window_q);
+          && !set_ahead_of_sweep(port_set[port], sweep_pending, sweep_window);
     end
   end
 
@@ -169,155 +163,89 @@ module ihn_arb
   assign rerun_set   = set_of(line_of(trk_arb_rerun_req.addr));
   assign rerun_tag   = tag_of(line_of(trk_arb_rerun_req.addr));
   assign rerun_clear = !set_in_flight(rerun_set, stage_valid, stage_set)
-      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window_q);
+      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window);
   assign dbg_clear   = !set_in_flight(regs_arb_dbg_req.set, stage_valid, stage_set);
   assign clr_clear   = !set_in_flight(regs_arb_lost_clr_req.set, stage_valid, stage_set);
 
   // ---------------------------------------------------------------------------
   // TRACKER POOL
-  // The pool is seen through registers so that no population count sits in the
-  // grant path. A tracker counts toward the pool once its free bit has been high
-  // for three cycles, which only ever understates the pool.
-  logic [FREE_W-1:0] free_count;
-  logic [FREE_W-1:0] free_count_q;
-  trk_slot_t free_low;
-  trk_slot_t free_high;
-  trk_slot_t free_low_q;
-  trk_slot_t free_high_q;
-
-  always_comb begin
-    free_count = '0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      free_count = free_count + FREE_W'(trk_arb_free[trk]);
-    end
-  end
-
-  always_comb begin
-    free_low = '0;
-    for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
-      if (trk_arb_free[trk]) begin
-        free_low = trk_slot_t'(trk);
-      end
-    end
-  end
-
-  always_comb begin
-    free_high = '0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      if (trk_arb_free[trk]) begin
-        free_high = trk_slot_t'(trk);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count_q <= '0;
-      free_low_q   <= '0;
-      free_high_q  <= '0;
-    end else begin
-      free_count_q <= free_count;
-      free_low_q   <= free_low;
-      free_high_q  <= free_high;
-    end
-  end
-
-  // Allocation index
-  // The lowest and highest free trackers of the previous cycle stay free unless
-  // the previous cycle allocated one of them, and they differ whenever the pool
-  // lets this cycle allocate.
-  logic alloc_q;  // some tracker allocated in the previous cycle
-  logic retry_event_q;  // port grants of the previous cycle
-  logic use_event_q;
-  logic [PORT_W-1:0] event_port_q;
-  class_t event_class_q;
-  logic [WAIT_W-1:0] event_wait_q;
-  trk_slot_t alloc_idx_q;
   trk_slot_t alloc_pick;
-
-  assign alloc_pick = (alloc_q && alloc_idx_q == free_low_q) ? free_high_q : free_low_q;
-
-  // ---------------------------------------------------------------------------
-  // CLASS ADMISSION
-  // floor[c] is the number of trackers held back for the classes above c.
-  // admit_q[c][k] says that the free unreserved pool, less k trackers taken
-  // since it was counted, still exceeds floor[c].
-  limit_t [NUM_QOS-1:0] class_floor;
-  limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] admit_limit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] admit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] admit_d;
-  logic [LIMIT_W:0] pool_avail;  // signed
-  logic [TAKE_W-1:0] take_q;  // unreserved trackers taken in the previous cycle
   class_vec_t class_admit;
-  class_vec_t class_admit_past_credit;
-  logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz;  // reservations held
-  logic [FREE_W-1:0] credit_total;  // trackers reserved for credit grants, or just used
+  class_vec_t credit_admit;
+  class_vec_t class_aged;
+  trk_vec_t promised;
+  logic credit_candidate;
+  logic credit_from_free;
+  trk_slot_t credit_pick;
   logic credit_fire;
   class_t credit_class;
   logic [PORT_W-1:0] credit_port;
+  logic plain_alloc_go;
+  logic retry_event_q;  // port grants of the previous cycle
+  logic [PORT_W-1:0] event_port_q;
+  class_t event_class_q;
+  logic [WAIT_W-1:0] event_wait_q;
 
-  always_comb begin
-    class_floor[NUM_QOS-1] = '0;
-    for (int c = NUM_QOS - 2; c >= 0; c--) begin
-      class_floor[c] = class_floor[c+1] + limit_t'(regs_arb_cfg.reserve[c+1]);
-    end
-  end
+  ihn_arb_pool u_pool (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_free        (trk_arb_free),
+      .trk_ack_only    (trk_arb_ack_only),
+      .promised        (promised),
+      .reserve         (regs_arb_cfg.reserve),
+      .class_aged      (class_aged),
+      .alloc_valid     (plain_alloc_go),
+      .credit_fire     (credit_fire),
+      .credit_from_free(credit_from_free),
+      .credit_idx      (credit_pick),
+      .alloc_pick      (alloc_pick),
+      .class_admit     (class_admit),
+      .credit_admit    (credit_admit)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admit_limit_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_QOS; c++) begin
-        for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-          admit_limit_q[c][take] <= class_floor[c] + limit_t'(take);
-        end
-      end
-    end
-  end
+  // Trackers held for credit grants
+  port_vec_t port_has_credit;
+  port_vec_t port_credit_free;
+  port_vec_t port_win_onehot;
+  logic granted_alloc_go;
+  trk_slot_t granted_pick;
 
-  // A used reservation leaves credit_total one cycle late. It is added back
-  // here, because alloc_q already takes its tracker away.
-  assign pool_avail = (LIMIT_W + 1)'(free_count_q) - (LIMIT_W + 1)'(alloc_q)
-      - (LIMIT_W + 1)'(credit_total) + (LIMIT_W + 1)'(use_event_q);
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-        admit_d[c][take] = $signed(pool_avail) > $signed({1'b0, admit_limit_q[c][take]});
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admit_q <= '0;
-    end else begin
-      admit_q <= admit_d;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_admit[c] = admit_q[c][take_q];
-      class_admit_past_credit[c] = admit_q[c][take_q+TAKE_W'(1)];
-    end
-  end
+  ihn_arb_promise u_promise (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_free        (trk_arb_free),
+      .trk_ack_only    (trk_arb_ack_only),
+      .port_drop       (port_drop),
+      .candidate       (credit_candidate),
+      .from_free       (credit_from_free),
+      .pick            (credit_pick),
+      .credit_fire     (credit_fire),
+      .credit_port     (credit_port),
+      .credit_class    (credit_class),
+      .port_class      (port_class),
+      .port_has_credit (port_has_credit),
+      .port_credit_free(port_credit_free),
+      .use_onehot      (port_win_onehot),
+      .use_valid       (granted_alloc_go),
+      .use_idx         (granted_pick),
+      .promised        (promised)
+  );
 
   // ---------------------------------------------------------------------------
   // PORT ADMISSION
   // Eligibility ignores this cycle's credit grant to keep it off the grant path.
-  // A granted re-send without a reservation is a protocol error and is retried
-  // like an ordinary request.
-  port_vec_t port_has_credit;
+  // A granted re-send waits while every tracker promised to it still waits for
+  // its comp-ack. Without a promise it is a protocol error and is retried like an
+  // ordinary request.
   port_vec_t port_takes_trk;
   port_vec_t port_eligible;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      port_has_credit[port] = credit_nz[port][port_class[port]];
       port_takes_trk[port] = xbar_arb_req[port].granted ? port_has_credit[port]
           : class_admit[port_class[port]];
-      port_eligible[port] = port_valid[port] && (port_takes_trk[port] ? port_clear[port]
+      port_eligible[port] = port_valid[port] && (port_takes_trk[port]
+          ? port_clear[port] && (!xbar_arb_req[port].granted || port_credit_free[port])
           : trk_arb_rsp_ready[port]);
     end
   end
@@ -336,7 +264,6 @@ module ihn_arb
   logic port_win_valid;
   class_t port_win_class;
   logic [PORT_W-1:0] port_win;
-  port_vec_t port_win_onehot;
 
   always_comb begin
     class_promoted = '0;
@@ -396,7 +323,6 @@ module ihn_arb
   // operation cannot use.
   logic [REG_WAIT_W-1:0] dbg_wait_q;
   logic [REG_WAIT_W-1:0] clr_wait_q;
-  logic [REG_WAIT_W-1:0] sweep_wait_q;
   logic clr_first_q;  // the lost-flag clear goes first when both are ready
   logic dbg_pending;
   logic clr_pending;
@@ -422,9 +348,8 @@ module ihn_arb
   logic port_win_blocked;
   logic port_alloc_go;
   logic port_retry_go;
-  logic granted_alloc_go;
-  logic plain_alloc_go;
   creq_t port_win_req;
+  trk_slot_t alloc_idx;
 
   assign dbg_pending = init_done_q && regs_arb_dbg_req.valid;
   assign clr_pending = init_done_q && regs_arb_lost_clr_req.valid;
@@ -432,9 +357,9 @@ module ihn_arb
   assign clr_urgent  = clr_pending && clr_wait_q == REG_WAIT_MAX;
   assign reg_urgent  = dbg_urgent || clr_urgent;
   assign dbg_ready   = dbg_pending && dbg_clear
-      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window_q[0]);
+      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window[0]);
   assign clr_ready   = clr_pending && clr_clear
-      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window_q[0]);
+      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window[0]);
 
   always_comb begin
     if (dbg_ready && clr_ready) begin
@@ -448,9 +373,8 @@ module ihn_arb
     end
   end
 
-  assign sweep_clear = !set_in_flight(sweep_window_q[0], stage_valid, stage_set);
+  assign sweep_clear = !set_in_flight(sweep_window[0], stage_valid, stage_set);
   assign sweep_ready = sweep_pending && sweep_clear;
-  assign sweep_urgent = sweep_pending && sweep_wait_q == REG_WAIT_MAX;
   assign sweep_first = sweep_urgent && sweep_ready;
 
   assign rerun_go = init_done_q && trk_arb_rerun_valid && rerun_clear && !reg_urgent
@@ -475,11 +399,13 @@ module ihn_arb
   end
 
   assign port_go_granted = port_win_req.granted;
+  assign alloc_idx = port_go_granted ? granted_pick : alloc_pick;
 
-  // A credit grant takes the response path and one tracker of the pool. When the
-  // winner needs either, it waits a cycle and keeps its round-robin turn.
+  // A credit grant takes the response path, and may take the free tracker that a
+  // new request would get. When the winner needs either, it waits a cycle and
+  // keeps its round-robin turn.
   assign port_win_blocked = credit_fire && (!port_go_takes_trk
-      || (!port_go_granted && !class_admit_past_credit[port_win_class]));
+      || (!port_go_granted && credit_from_free));
   assign port_alloc_go = port_go && port_go_takes_trk;
   assign port_retry_go = port_go && !port_go_takes_trk;
   assign granted_alloc_go = port_alloc_go && port_go_granted;
@@ -493,28 +419,15 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
-  // An aged class takes credit grants by the rule of the class below the top, so
-  // the top class keeps its own reservation.
-  class_vec_t class_aged;
-  class_vec_t credit_admit;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      credit_admit[c] = class_admit[c] || (class_aged[c] && class_admit[NUM_QOS-2]);
-    end
-  end
-
   ihn_arb_credit #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_QOS),
       .RETRY_W    (RETRY_W),
-      .CREDIT_W   (CREDIT_W),
-      .TOTAL_W    (FREE_W),
       .AGE_W      (WAIT_W)
   ) u_credit (
       .clk         (clk),
       .rst_n       (rst_n),
-      .enable      (init_done_q),
+      .enable      (init_done_q && credit_candidate),
       .age_limit   (regs_arb_cfg.age_limit),
       .class_aged  (class_aged),
       .class_admit (credit_admit),
@@ -524,15 +437,9 @@ module ihn_arb
       .credit_port (credit_port),
       .credit_class(credit_class),
       .last_retry  (retry_event_q),
-      .last_use    (use_event_q),
       .last_port   (event_port_q),
       .last_class  (event_class_q),
-      .last_wait   (event_wait_q),
-      .use_valid   (granted_alloc_go),
-      .use_port    (port_win),
-      .use_class   (port_win_class),
-      .credit_nz   (credit_nz),
-      .credit_total(credit_total)
+      .last_wait   (event_wait_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -549,7 +456,7 @@ module ihn_arb
     port_op = '0;
     port_op.valid = 1'b1;
     port_op.kind = PK_NEW;
-    port_op.trk = trk_idx_t'(alloc_pick);
+    port_op.trk = trk_idx_t'(alloc_idx);
     port_op.req = port_win_req;
     port_op.set = set_of(port_win_line);
     port_op.tag = tag_of(port_win_line);
@@ -565,7 +472,7 @@ module ihn_arb
     sweep_op = '0;
     sweep_op.valid = 1'b1;
     sweep_op.kind = PK_SWEEP;
-    sweep_op.set = sweep_window_q[0];
+    sweep_op.set = sweep_window[0];
 
     reg_op = '0;
     reg_op.valid = 1'b1;
@@ -599,10 +506,10 @@ module ihn_arb
   assign arb_regs_lost_clr_ack = clr_go;
 
   assign arb_trk_alloc_valid = port_alloc_go;
-  assign arb_trk_alloc_idx = trk_idx_t'(alloc_pick);
+  assign arb_trk_alloc_idx = trk_idx_t'(alloc_idx);
   assign arb_trk_alloc_req = port_win_req;
   assign arb_haz_alloc_valid = port_alloc_go;
-  assign arb_haz_alloc_idx = trk_idx_t'(alloc_pick);
+  assign arb_haz_alloc_idx = trk_idx_t'(alloc_idx);
   assign arb_haz_alloc_line = port_win_line;
 
   // One retry event per RETRY response, protocol-error retries included
@@ -638,37 +545,13 @@ module ihn_arb
   };
 
   // ---------------------------------------------------------------------------
-  // POOL STATE
-  logic [TAKE_W-1:0] take_d;
-
-  assign take_d = TAKE_W'(plain_alloc_go) + TAKE_W'(credit_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_q <= 1'b0;
-      take_q  <= '0;
-    end else begin
-      alloc_q <= port_alloc_go;
-      take_q  <= take_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_idx_q <= '0;
-    end else if (port_alloc_go) begin
-      alloc_idx_q <= alloc_pick;
-    end
-  end
-
+  // PORT EVENTS
   // Port grant of the previous cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_event_q <= 1'b0;
-      use_event_q   <= 1'b0;
     end else begin
       retry_event_q <= port_retry_go;
-      use_event_q   <= granted_alloc_go;
     end
   end
 
@@ -737,111 +620,22 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // EXIT SWEEP
-  // A port joins the sweep one cycle after the register block raises its sweep
-  // bit with the port already out of the domain, so decide has the mask in s3
-  // before the first step. Each joined port then counts NUM_SETS steps of the
-  // shared set pointer, which is a full pass from wherever the pointer stands.
-  cport_vec_t sweep_request;
-  cport_vec_t sweep_request_q;
-  cport_vec_t sweep_joined_q;
-  cport_vec_t sweep_last;  // the step issued now is the last of these ports
-  cport_vec_t [NUM_STAGES-1:0] sweep_last_q;  // last steps in s1 to s4
-  cport_vec_t sweep_done_q;
-  logic [NUM_CPORTS-1:0][SWEEP_LEFT_W-1:0] sweep_left_q;
-  logic sweep_wait_en;
-
-  assign sweep_request = regs_arb_cfg.sweep & ~regs_arb_cfg.domain;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_request_q <= '0;
-    end else begin
-      sweep_request_q <= sweep_request;
-    end
-  end
-
-  always_comb begin
-    sweep_pending = 1'b0;
-    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
-      sweep_pending = sweep_pending | (sweep_left_q[port] != '0);
-      sweep_last[port] = sweep_go && sweep_left_q[port] == SWEEP_LEFT_W'(1);
-    end
-    sweep_pending = sweep_pending && init_done_q;
-  end
-
-  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sweep_port
-    logic join_now;
-    logic left_en;
-
-    assign join_now = sweep_request_q[port] && !sweep_joined_q[port];
-    assign left_en = !sweep_request_q[port] || join_now
-        || (sweep_go && sweep_left_q[port] != '0);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_joined_q[port] <= 1'b0;
-      end else begin
-        sweep_joined_q[port] <= sweep_request_q[port];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_left_q[port] <= '0;
-      end else if (left_en) begin
-        if (!sweep_request_q[port]) begin
-          sweep_left_q[port] <= '0;
-        end else if (join_now) begin
-          sweep_left_q[port] <= SWEEP_LEFT_W'(NUM_SETS);
-        end else begin
-          sweep_left_q[port] <= sweep_left_q[port] - SWEEP_LEFT_W'(1);
-        end
-      end
-    end
-
-    // Done once the last step has written its set in s4
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_done_q[port] <= 1'b0;
-      end else if (!sweep_request_q[port] || sweep_last_q[NUM_STAGES-1][port]) begin
-        sweep_done_q[port] <= sweep_request_q[port];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_last_q <= '0;
-    end else begin
-      sweep_last_q <= {sweep_last_q[NUM_STAGES-2:0], sweep_last};
-    end
-  end
-
-  assign arb_regs_sweep_done = sweep_done_q & sweep_request_q;
-
-  // Set pointer and the window of sets ahead of it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
-        sweep_window_q[k] <= set_t'(k);
-      end
-    end else if (sweep_go) begin
-      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
-        sweep_window_q[k] <= sweep_window_q[k] + set_t'(1);
-      end
-    end
-  end
-
-  // Slot share
-  assign sweep_wait_en = sweep_go || (sweep_pending && (rerun_go || reg_go || port_alloc_go)
-      && sweep_wait_q != REG_WAIT_MAX);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_wait_q <= '0;
-    end else if (sweep_wait_en) begin
-      sweep_wait_q <= sweep_go ? '0 : sweep_wait_q + REG_WAIT_W'(1);
-    end
-  end
+  ihn_arb_sweep #(
+      .NUM_STAGES(NUM_STAGES),
+      .WINDOW    (SWEEP_WINDOW),
+      .WAIT_W    (REG_WAIT_W)
+  ) u_sweep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (init_done_q),
+      .cfg_sweep (regs_arb_cfg.sweep),
+      .cfg_domain(regs_arb_cfg.domain),
+      .go        (sweep_go),
+      .other_go  (rerun_go || reg_go || port_alloc_go),
+      .pending   (sweep_pending),
+      .urgent    (sweep_urgent),
+      .window    (sweep_window),
+      .sweep_done(arb_regs_sweep_done)
+  );
 
 endmodule

@@ -1,0 +1,223 @@
+// Tracker pool of one slice: class admission and the next tracker to allocate.
+module ihn_arb_pool
+  import ihn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Tracker state
+    input trk_vec_t trk_free,
+    input trk_vec_t trk_ack_only,  // frees on its comp-ack with no other work
+    input trk_vec_t promised,  // held for a credit grant
+
+    // Configuration
+    input trk_count_t [NUM_QOS-1:0] reserve,
+    input logic       [NUM_QOS-1:0] class_aged,
+
+    // Trackers taken in this cycle
+    input logic      alloc_valid,  // a new request, not a granted re-send
+    input logic      credit_fire,
+    input logic      credit_from_free,
+    input trk_slot_t credit_idx,
+
+    output trk_slot_t            alloc_pick,
+    output logic      [NUM_QOS-1:0] class_admit,  // new requests of the class get a tracker
+    output logic      [NUM_QOS-1:0] credit_admit  // credit grants of the class get a tracker
+);
+
+  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
+  localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus takes
+  localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 2
+  localparam int unsigned TAKE_W = 2;
+
+  typedef logic [LIMIT_W-1:0] limit_t;
+  typedef logic [LIMIT_W:0] avail_t;  // signed
+
+  // ---------------------------------------------------------------------------
+  // COUNTS
+  // The pools are seen through registers so that no population count sits in
+  // the grant path. The open pool holds the free trackers that no credit grant
+  // holds. The credit pool adds the open trackers that wait only for their
+  // comp-ack. The counts are two cycles old and the trackers taken since are
+  // taken off, so a pool is never overstated.
+  trk_vec_t free_open;
+  trk_vec_t credit_open;
+  logic [FREE_W-1:0] free_count;
+  logic [FREE_W-1:0] credit_count;
+  logic [FREE_W-1:0] free_count_q;
+  logic [FREE_W-1:0] credit_count_q;
+  trk_slot_t free_low;
+  trk_slot_t free_high;
+  trk_slot_t free_low_q;
+  trk_slot_t free_high_q;
+
+  assign free_open   = trk_free & ~promised;
+  assign credit_open = (trk_free | trk_ack_only) & ~promised;
+
+  always_comb begin
+    free_count   = '0;
+    credit_count = '0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      free_count   = free_count + FREE_W'(free_open[trk]);
+      credit_count = credit_count + FREE_W'(credit_open[trk]);
+    end
+  end
+
+  always_comb begin
+    free_low = '0;
+    for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
+      if (free_open[trk]) begin
+        free_low = trk_slot_t'(trk);
+      end
+    end
+  end
+
+  always_comb begin
+    free_high = '0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      if (free_open[trk]) begin
+        free_high = trk_slot_t'(trk);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q   <= '0;
+      credit_count_q <= '0;
+      free_low_q     <= '0;
+      free_high_q    <= '0;
+    end else begin
+      free_count_q   <= free_count;
+      credit_count_q <= credit_count;
+      free_low_q     <= free_low;
+      free_high_q    <= free_high;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ALLOCATION INDEX
+  // The lowest and highest open trackers of the previous cycle stay open unless
+  // the previous cycle took one of them, and they differ whenever the pool lets
+  // this cycle allocate.
+  logic taken_q;  // an open free tracker was taken in the previous cycle
+  trk_slot_t taken_idx_q;
+  logic alloc_q;
+  logic free_credit_q;
+  logic credit_q;
+
+  assign alloc_pick = (taken_q && taken_idx_q == free_low_q) ? free_high_q : free_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q       <= 1'b0;
+      alloc_q       <= 1'b0;
+      free_credit_q <= 1'b0;
+      credit_q      <= 1'b0;
+    end else begin
+      taken_q       <= alloc_valid || (credit_fire && credit_from_free);
+      alloc_q       <= alloc_valid;
+      free_credit_q <= credit_fire && credit_from_free;
+      credit_q      <= credit_fire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_idx_q <= '0;
+    end else if (alloc_valid || (credit_fire && credit_from_free)) begin
+      taken_idx_q <= alloc_valid ? alloc_pick : credit_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FLOORS
+  // class_floor[c] is the number of trackers held back for the classes above c.
+  // An aged class is held back from the reservation of the top class and half
+  // of those in between.
+  limit_t [NUM_QOS-1:0] class_floor;
+  limit_t [NUM_QOS-1:0] aged_floor;
+
+  always_comb begin
+    class_floor[NUM_QOS-1] = '0;
+    aged_floor[NUM_QOS-1]  = '0;
+    for (int c = NUM_QOS - 2; c >= 0; c--) begin
+      class_floor[c] = class_floor[c+1] + limit_t'(reserve[c+1]);
+      if (c == NUM_QOS - 2) begin
+        aged_floor[c] = limit_t'(reserve[c+1]);
+      end else begin
+        aged_floor[c] = aged_floor[c+1] + limit_t'(reserve[c+1][TRK_IDX_W:1]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ADMISSION
+  // admit_q[c][k] says that a pool, less k trackers taken since it was counted,
+  // still exceeds the floor of class c.
+  limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] class_limit_q;
+  limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] aged_limit_q;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_d;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_d;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] aged_admit_d;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_q;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_q;
+  logic [NUM_QOS-1:0][NUM_TAKE-1:0] aged_admit_q;
+  avail_t free_avail;
+  avail_t credit_avail;
+  logic [TAKE_W-1:0] free_take_q;
+  logic [TAKE_W-1:0] credit_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_limit_q <= '0;
+      aged_limit_q  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        for (int unsigned take = 0; take < NUM_TAKE; take++) begin
+          class_limit_q[c][take] <= class_floor[c] + limit_t'(take);
+          aged_limit_q[c][take]  <= aged_floor[c] + limit_t'(take);
+        end
+      end
+    end
+  end
+
+  // Trackers taken in the previous cycle are still in the counts
+  assign free_avail = avail_t'(free_count_q) - avail_t'(alloc_q) - avail_t'(free_credit_q);
+  assign credit_avail = avail_t'(credit_count_q) - avail_t'(alloc_q) - avail_t'(credit_q);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_QOS; c++) begin
+      for (int unsigned take = 0; take < NUM_TAKE; take++) begin
+        class_admit_d[c][take]  = $signed(free_avail) > $signed({1'b0, class_limit_q[c][take]});
+        credit_admit_d[c][take] = $signed(credit_avail) > $signed({1'b0, class_limit_q[c][take]});
+        aged_admit_d[c][take]   = $signed(credit_avail) > $signed({1'b0, aged_limit_q[c][take]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_admit_q  <= '0;
+      credit_admit_q <= '0;
+      aged_admit_q   <= '0;
+      free_take_q    <= '0;
+      credit_take_q  <= '0;
+    end else begin
+      class_admit_q  <= class_admit_d;
+      credit_admit_q <= credit_admit_d;
+      aged_admit_q   <= aged_admit_d;
+      free_take_q    <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire && credit_from_free);
+      credit_take_q  <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_QOS; c++) begin
+      class_admit[c]  = class_admit_q[c][free_take_q];
+      credit_admit[c] = credit_admit_q[c][credit_take_q]
+          || (class_aged[c] && aged_admit_q[c][credit_take_q]);
+    end
+  end
+
+endmodule
