@@ -332,12 +332,18 @@ module tb_arb_hazard;
     return 1'b0;
   endfunction
 
-  // An aged class takes credit grants by the rule of the class below the top
+  // An aged class is held back from the top class's reservation and half of each
+  // reservation in between
   function automatic int credit_floor(int c);
-    if (class_aged(c) && class_floor(NUM_QOS - 2) < class_floor(c)) begin
-      return class_floor(NUM_QOS - 2);
+    int floor;
+    if (!class_aged(c) || c >= NUM_QOS - 1) begin
+      return class_floor(c);
     end
-    return class_floor(c);
+    floor = int'(regs_arb_cfg.reserve[NUM_QOS-1]);
+    for (int k = c + 1; k < NUM_QOS - 1; k++) begin
+      floor += int'(regs_arb_cfg.reserve[k]) / 2;
+    end
+    return floor;
   endfunction
 
   // The oldest aged port and class, lowest class and port on a tie; -1 if none
