@@ -12,6 +12,7 @@ rtl/slice/ihn_arb_credit.sv
 rtl/slice/ihn_arb_pool.sv
 rtl/slice/ihn_arb_promise.sv
 rtl/slice/ihn_arb_sweep.sv
+rtl/slice/ihn_arb_port.sv
 rtl/slice/ihn_arb.sv
 rtl/slice/ihn_hazard.sv
 rtl/slice/ihn_sf_victim.sv

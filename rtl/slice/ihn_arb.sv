@@ -252,64 +252,30 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // PORT ARBITRATION
-  logic [NUM_PORTS-1:0][WAIT_W-1:0] port_wait_q;
-  port_vec_t port_aged;
-  port_vec_t [NUM_QOS-1:0] class_req;
-  port_vec_t [NUM_QOS-1:0] class_rr_grant;
-  logic [NUM_QOS-1:0][PORT_W-1:0] class_rr_idx;
-  class_vec_t class_rr_valid;
-  class_vec_t class_rr_advance;
-  class_vec_t class_promoted;
-  class_vec_t class_top;
   logic port_win_valid;
   class_t port_win_class;
   logic [PORT_W-1:0] port_win;
+  logic [WAIT_W-1:0] port_win_wait;
+  logic port_go;
 
-  always_comb begin
-    class_promoted = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      port_aged[port] = port_valid[port] && port_wait_q[port] >= regs_arb_cfg.age_limit;
-    end
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        class_req[c][port] = port_eligible[port] && port_class[port] == class_t'(c);
-        class_promoted[c] = class_promoted[c] | (port_aged[port] && port_class[port] == class_t'(c));
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NUM_QOS; c++) begin : g_class_rr
-    ihn_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_rr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (class_req[c]),
-        .advance    (class_rr_advance[c]),
-        .grant      (class_rr_grant[c]),
-        .grant_idx  (class_rr_idx[c]),
-        .grant_valid(class_rr_valid[c])
-    );
-  end
-
-  // Promoted classes first, then the highest class
-  assign class_top = ((class_rr_valid & class_promoted) != '0) ? (class_rr_valid & class_promoted)
-      : class_rr_valid;
-
-  always_comb begin
-    port_win_valid  = 1'b0;
-    port_win_class  = '0;
-    port_win        = '0;
-    port_win_onehot = '0;
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      if (class_top[c]) begin
-        port_win_valid  = 1'b1;
-        port_win_class  = class_t'(c);
-        port_win        = class_rr_idx[c];
-        port_win_onehot = class_rr_grant[c];
-      end
-    end
-  end
+  ihn_arb_port #(
+      .WAIT_W(WAIT_W)
+  ) u_port (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .age_limit  (regs_arb_cfg.age_limit),
+      .req_valid  (xbar_arb_req_valid),
+      .req_ready  (arb_xbar_req_ready),
+      .valid      (port_valid),
+      .eligible   (port_eligible),
+      .req_class  (port_class),
+      .go         (port_go),
+      .win_valid  (port_win_valid),
+      .win_class  (port_win_class),
+      .win        (port_win),
+      .win_onehot (port_win_onehot),
+      .win_wait   (port_win_wait)
+  );
 
   // ---------------------------------------------------------------------------
   // SLOT SELECTION
@@ -342,7 +308,6 @@ module ihn_arb
   logic dbg_go;
   logic clr_go;
   logic port_slot;
-  logic port_go;
   logic port_go_takes_trk;
   logic port_go_granted;
   logic port_win_blocked;
@@ -410,12 +375,6 @@ module ihn_arb
   assign port_retry_go = port_go && !port_go_takes_trk;
   assign granted_alloc_go = port_alloc_go && port_go_granted;
   assign plain_alloc_go = port_alloc_go && !port_go_granted;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_rr_advance[c] = port_go && port_win_class == class_t'(c);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
@@ -563,27 +522,11 @@ module ihn_arb
     end else if (port_go) begin
       event_port_q  <= port_win;
       event_class_q <= port_win_class;
-      event_wait_q  <= port_wait_q[port_win];
+      event_wait_q  <= port_win_wait;
     end
   end
 
-  // WAIT COUNTERS
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
-    logic waiting;
-    logic wait_en;
-
-    assign waiting = xbar_arb_req_valid[port] && !arb_xbar_req_ready[port];
-    assign wait_en = waiting ? port_wait_q[port] != '1 : port_wait_q[port] != '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_wait_q[port] <= '0;
-      end else if (wait_en) begin
-        port_wait_q[port] <= waiting ? port_wait_q[port] + WAIT_W'(1) : '0;
-      end
-    end
-  end
-
+  // REGISTER OPERATION WAITS
   logic other_go;
   logic dbg_wait_en;
   logic clr_wait_en;
