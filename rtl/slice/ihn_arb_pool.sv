@@ -132,22 +132,13 @@ module ihn_arb_pool
 
   // ---------------------------------------------------------------------------
   // FLOORS
-  // class_floor[c] is the number of trackers held back for the classes above c.
-  // An aged class is held back from the reservation of the top class and half
-  // of those in between.
+  // class_floor[c] is the number of trackers held back for the classes above c
   limit_t [NUM_QOS-1:0] class_floor;
-  limit_t [NUM_QOS-1:0] aged_floor;
 
   always_comb begin
     class_floor[NUM_QOS-1] = '0;
-    aged_floor[NUM_QOS-1]  = '0;
     for (int c = NUM_QOS - 2; c >= 0; c--) begin
       class_floor[c] = class_floor[c+1] + limit_t'(reserve[c+1]);
-      if (c == NUM_QOS - 2) begin
-        aged_floor[c] = limit_t'(reserve[c+1]);
-      end else begin
-        aged_floor[c] = aged_floor[c+1] + limit_t'(reserve[c+1][TRK_IDX_W:1]);
-      end
     end
   end
 
@@ -156,13 +147,10 @@ module ihn_arb_pool
   // admit_q[c][k] says that a pool, less k trackers taken since it was counted,
   // still exceeds the floor of class c.
   limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] class_limit_q;
-  limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] aged_limit_q;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_d;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_d;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] aged_admit_d;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_q;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] aged_admit_q;
   avail_t free_avail;
   avail_t credit_avail;
   logic [TAKE_W-1:0] free_take_q;
@@ -171,12 +159,10 @@ module ihn_arb_pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_limit_q <= '0;
-      aged_limit_q  <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_QOS; c++) begin
         for (int unsigned take = 0; take < NUM_TAKE; take++) begin
           class_limit_q[c][take] <= class_floor[c] + limit_t'(take);
-          aged_limit_q[c][take]  <= aged_floor[c] + limit_t'(take);
         end
       end
     end
@@ -191,7 +177,6 @@ module ihn_arb_pool
       for (int unsigned take = 0; take < NUM_TAKE; take++) begin
         class_admit_d[c][take]  = $signed(free_avail) > $signed({1'b0, class_limit_q[c][take]});
         credit_admit_d[c][take] = $signed(credit_avail) > $signed({1'b0, class_limit_q[c][take]});
-        aged_admit_d[c][take]   = $signed(credit_avail) > $signed({1'b0, aged_limit_q[c][take]});
       end
     end
   end
@@ -200,23 +185,23 @@ module ihn_arb_pool
     if (!rst_n) begin
       class_admit_q  <= '0;
       credit_admit_q <= '0;
-      aged_admit_q   <= '0;
       free_take_q    <= '0;
       credit_take_q  <= '0;
     end else begin
       class_admit_q  <= class_admit_d;
       credit_admit_q <= credit_admit_d;
-      aged_admit_q   <= aged_admit_d;
       free_take_q    <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire && credit_from_free);
       credit_take_q  <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire);
     end
   end
 
+  // An aged class takes credit grants by the rule of the class below the top, so
+  // the top class keeps its own reservation
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
       class_admit[c]  = class_admit_q[c][free_take_q];
       credit_admit[c] = credit_admit_q[c][credit_take_q]
-          || (class_aged[c] && aged_admit_q[c][credit_take_q]);
+          || (class_aged[c] && credit_admit_q[NUM_QOS-2][credit_take_q]);
     end
   end
 
