@@ -44,8 +44,13 @@ Units
        round robin
    * - ``ihn_arb``
      - per slice
-     - pipeline stage s0: arbitration, tracker allocation and class
-       reservations, retry and credit grants, set interlock, RAM read address
+     - pipeline stage s0: slot choice between reruns, register operations,
+       the sweep and port requests, set interlock, retry, RAM read address.
+       It holds ``ihn_arb_port`` (class priority, round robin, input aging),
+       ``ihn_arb_pool`` (class admission, allocation index),
+       ``ihn_arb_promise`` (trackers promised to credit grants),
+       ``ihn_arb_credit`` (retried requests, their aging, the next credit
+       grant) and ``ihn_arb_sweep`` (exit sweep)
    * - ``ihn_hazard``
      - per slice
      - pending-line CAM and wait chains, the one place where line releases
@@ -189,11 +194,10 @@ that exceeds the comp-ack wait, no longer the whole round trip.
 Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
 promotes its class among the new requests. A port and class whose oldest
 retried request has waited that long takes credit grants ahead of every other,
-and its class is then admitted with a lower floor. Only the reservation of
-class 3 and half the reservations of the classes between the aged class and
-class 3 are held back from it. Classes 1 and 2 therefore keep half of their
-reservations under sustained overload, while an aged class still reaches
-trackers that the classes above it are not using.
+and its class is then admitted by the floor of class 2, so only the reservation
+of class 3 is held back from it. Under sustained overload the reservations of
+classes 1 and 2 therefore stop protecting them (see the verification plan's
+weaknesses for the rules that were measured instead).
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to

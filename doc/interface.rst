@@ -1102,11 +1102,10 @@ served first, the highest of them first.
 Credit grants age too. A port and class with retried requests ages from the
 slice-input cycle of its oldest waiting request, and starts again only when
 every retried request of it has a credit grant. Once it has aged
-``QOS_AGING.LIMIT`` cycles, its class takes credit grants with only the
-reservation of class 3 and half (rounded down) of the reservation of every
-class between it and class 3 held back from it, and the oldest aged port and
-class gets the next credit grant ahead of every class, the lowest class and
-port first on a tie. Otherwise a credit grant goes
+``QOS_AGING.LIMIT`` cycles, its class takes credit grants by the reservation
+rule of class 2 (only the reservation of class 3 is held back from it), and
+the oldest aged port and class gets the next credit grant ahead of every
+class, the lowest class and port first on a tie. Otherwise a credit grant goes
 to the highest class with retried requests that the reservation rule admits,
 with round robin between ports. A limit of 0 turns aging off for both. The
 order between requests beyond these rules is free.
