@@ -332,18 +332,12 @@ module tb_arb_hazard;
     return 1'b0;
   endfunction
 
-  // An aged class is held back from the top class's reservation and half of each
-  // reservation in between
+  // An aged class takes credit grants by the rule of the class below the top
   function automatic int credit_floor(int c);
-    int floor;
-    if (!class_aged(c) || c >= NUM_QOS - 1) begin
-      return class_floor(c);
+    if (class_aged(c) && class_floor(NUM_QOS - 2) < class_floor(c)) begin
+      return class_floor(NUM_QOS - 2);
     end
-    floor = int'(regs_arb_cfg.reserve[NUM_QOS-1]);
-    for (int k = c + 1; k < NUM_QOS - 1; k++) begin
-      floor += int'(regs_arb_cfg.reserve[k]) / 2;
-    end
-    return floor;
+    return class_floor(c);
   endfunction
 
   // The oldest aged port and class, lowest class and port on a tie; -1 if none
@@ -1830,8 +1824,8 @@ module tb_arb_hazard;
       type_start[port][c] = -1;
     end
     wait_cycles(10);
-    if (u_arb.u_credit.credit_total != 0) begin
-      fail($sformatf("link loss: %0d trackers still reserved", u_arb.u_credit.credit_total));
+    if (u_arb.promised != '0) begin
+      fail($sformatf("link loss: %0d trackers still reserved", $countones(u_arb.promised)));
     end
     held = count_state(T_FREE);
     inject(port, line_in_set(0, 2), 3);
