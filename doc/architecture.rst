@@ -568,7 +568,7 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 78.4 % (``tb_top_streaming``)
+     - missed, 82.2 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
@@ -598,3 +598,17 @@ cycles of mean wait alone.
 ``tb_top_saturation`` holds every port at 32 (256 in flight), and
 ``tb_top_saturation_caching`` holds the six caching ports alone at 32 each
 (192 in flight).
+
+Streaming reads need a mean read latency of at most 142 cycles at the port,
+because four ports with 64 reads outstanding each must keep 1.8 lines per
+cycle in flight over the four slices. ``ihn_tb_life_mon`` measures each
+tracker from its allocation (``arb_trk_alloc_valid``) to its release
+(``trk_haz_release_valid``) over the measure window of ``tb_top_streaming``.
+Seed 1 gave a mean of 125.2, 125.4, 125.6 and 129.2 cycles in slices 0 to 3,
+with a longest lifetime of 197 cycles. Before credit grants could promise
+trackers that wait for their comp-ack, the same test gave 124.0 to 129.8
+cycles. The lifetime is therefore under the 142 cycles, and it is not what
+misses the target. The rest of the port latency is spent without a tracker:
+RETRY and the credit round trip of the requests that the class reservations
+keep out (mostly class 0), and the wait of a granted re-send at the slice
+input, 1.5 to 1.9 cycles on average and at most 19 cycles in the same run.

@@ -264,9 +264,16 @@ They are compiled into every test, top level and unit alike.
    * - ``ihn_arb_chk``
      - stable port requests, one pipe operation per cycle per slice (one
        filter lookup), the set interlock against s1 to s4, allocation of free
-       trackers only, RETRY and reservations, a granted re-send never retried
+       trackers only, RETRY, a granted re-send never retried, a promised
+       tracker allocated only to a granted re-send and every granted re-send
+       given a promised tracker
    * - ``ihn_arb_credit_chk``
-     - retry and credit counts, credit grants
+     - retry counts, credit grants
+   * - ``ihn_arb_promise_chk``
+     - a credit grant promises an open tracker that is free or waits only for
+       its comp-ack, the promise records the grant's port and class, a
+       re-send takes a free tracker promised to its own port and class, and a
+       promise ends only with its re-send or the loss of its port's link
    * - ``ihn_hazard_chk``
      - allocation and release of allocated entries only, victim ownership and
        sets, one tail per line, every waiting entry in a chain, at most one
@@ -781,7 +788,8 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 78.4 %
+     - missed. Seed 1: 82.2 % (78.4 % before credit grants could promise
+       trackers that wait for their comp-ack)
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -878,14 +886,22 @@ Known issues
 Failing tests and missed targets:
 
 * ``tb_top_saturation`` fails on every seed, because the tracker-wait target
-  is missed at the full load of 256 transactions in flight. A request waits
-  at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
-  highest class waits 0 cycles. The mean wait is about 30 cycles in class 0,
-  11 to 13 in class 1 and 1 or 2 in class 2. Part of the wait is spent
-  between the port and the crossbar, behind a request for a busy slice, where
-  no slice can see it and aging starts late. Before the reference model tied
-  the snoops of I/O line requests to their requests, these runs also failed
-  on model errors (3,729 to 3,891 a seed). They have not been run since.
+  is missed at the full load of 256 transactions in flight. With credit
+  grants promised to trackers that wait only for their comp-ack, a request
+  waits at most 147, 189 and 146 cycles against 128 on seeds 1 to 3, while
+  the highest class waits 0 cycles (181, 180 and 189 before). The mean wait
+  is 24 cycles in class 0, 8 or 9 in class 1 and 1 or 2 in class 2. Part of
+  the wait is spent between the port and the crossbar, behind a request for a
+  busy slice, where no slice can see it and aging starts late.
+* ``tb_top_saturation`` also reports reference model errors on every seed
+  (10, 11 and 6 on seeds 1 to 3). Most are back-invalidations whose home tag
+  the model ties to a request of another set (``victim line ... is not in the
+  set of a request served by htag``), as in ``tb_top_random_noncaching_small``
+  below, and each seed ends with one to five dirty values that never reached
+  memory at the quiet point. The committed design before the promised grants
+  gave the same kinds of error on seeds 1 and 2 (9 and 17), so they do not
+  come from that change. We have not yet found whether the block or the
+  model is at fault.
 * ``tb_top_random_noncaching_small`` fails on seed 2, while seed 1 and
   every seed of the large build pass. At cycle 17658 the home
   back-invalidates line 0x1e1c4 (entry UD, held by port 2) from htag 0x1d
@@ -900,16 +916,19 @@ Failing tests and missed targets:
   these random streams. A build of the test that drew other pools from the
   same seeds gave 158, 139 and 132 cycles.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  78.4 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  82.2 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
-  cycles. About a fifth of the requests, almost all of class 0, are retried,
+  cycles. A tracker is held 125 to 129 cycles on average per slice (at most
+  197), from allocation to release, so the rest of the latency is spent
+  without a tracker (see the architecture's budgets). About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
   comp-ack of every data response holds a tracker about 7 cycles longer than
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
-  queues in the crossbar, 78.4 %), and the miss stands.
+  queues in the crossbar, 78.4 %, then credit grants that promise trackers
+  waiting only for their comp-ack, 82.2 %), and the miss stands.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -1009,7 +1028,13 @@ Weaknesses:
   further away. Holding the reservation of class 1 or 2 back from an aged
   lower class while that class had a request waiting raised the longest wait
   from 101 to 322 cycles on seed 1 and from 135 to 195 on seed 2. Holding it
-  back only while that class was itself aged gave 185 and 196.
+  back only while that class was itself aged gave 185 and 196. A third rule,
+  with credit grants promised to trackers that wait only for their comp-ack,
+  held the reservation of class 3 and half of those of classes 1 and 2 back
+  from an aged class. It did protect classes 1 and 2 (their longest waits
+  fell to 140, 128 and 111 cycles and to 87, 71 and 71 on seeds 1 to 3), but
+  class 0 then waited up to 307, 257 and 198 cycles, against 147 on seed 1
+  with the kept rule, so it was not kept either.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 * The interface specification gives no timing budget at the ports, so
@@ -1053,7 +1078,22 @@ Weaknesses:
   4,096-bit limit for flop arrays.
 * The saturation test takes a request's wait from its first send at the port
   to its last re-send, so the time a request waits at the slice input before
-  it is taken or retried is not counted.
+  it is taken or retried is not counted. This includes the wait of a granted
+  re-send for its promised tracker to free, which ``ihn_tb_resend_mon``
+  prints. In ``tb_top_saturation`` seed 1 it was 2.0 to 4.1 cycles on average
+  per slice and at most 68 cycles.
+* A credit grant may promise a tracker that waits for another port's
+  comp-ack, so a granted re-send can wait at the slice input for as long as
+  that port takes to acknowledge, and it holds back its own port's requests
+  to that slice meanwhile. A slow port can therefore delay a fast port's
+  re-sends. Letting a re-send take a free tracker when a new request of its
+  class would get one, and returning its promise to the pool, would bound
+  this. It is not built, and ``tb_top_slow_port`` was not run with the
+  promised grants.
+* ``unit_arb_hazard`` ties the arbiter's ack-only input low, so its credit
+  grants only ever promise free trackers. Promises of trackers that wait for
+  their comp-ack are checked only by the bound checkers in the top-level
+  tests.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits
