@@ -106,7 +106,7 @@ and `make mutants` on both builds. `make model` runs the protocol models and
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 4 cycles | `slice_flows` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 78.4 % (missed) | `tb_top_streaming` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 82.2 % (missed) | `tb_top_streaming` (`make test`) |
 | highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
 | any request's wait for a tracker | at most 128 cycles | 181, 180 and 189 cycles on seeds 1 to 3 with 256 in flight (missed), and 112, 118 and 125 with the caching ports alone | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
