@@ -573,8 +573,8 @@ are named in the verification plan).
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 181 to 189 cycles on three seeds,
-       missed (``tb_top_saturation``)
+     - highest class 0 cycles, overall 147, 189 and 146 cycles on three
+       seeds, missed (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - tag RAM read alone in s1, SECDED and compare in s2
      - missed at synthesis, slow corner only: worst setup slack -2,692 ps on

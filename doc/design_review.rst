@@ -266,5 +266,5 @@ queues. Cases were worked against the specification and the RTL.
        larger I/O load can exceed the 128-cycle bound.
      - ``tb_top_saturation`` holds both I/O ports at 32 line requests each
        beside the caching ports (255 in flight on average). At that load the
-       128-cycle bound is still missed (181 to 189 cycles on three seeds), a
+       128-cycle bound is still missed (146 to 189 cycles on three seeds), a
        listed known issue

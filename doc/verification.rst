@@ -776,10 +776,13 @@ stated.
        the wait of an I/O request for a tracker is not seen at the AXI port
        and is not measured
      - highest class met, overall missed. Seeds 1 to 3: highest class 0
-       cycles, overall 181, 180 and 189 cycles, with 255 requests in flight on
+       cycles, overall 147, 189 and 146 cycles, with 255 requests in flight on
        average (192 at the caching ports and 64 at the I/O ports). With the
-       caching ports alone (``tb_top_saturation_caching``) both are met: 0
-       cycles, and 112, 118 and 125 cycles
+       caching ports alone (``tb_top_saturation_caching``) the highest class
+       waits 0 cycles, and every request 113, 117 and 143 cycles, so the
+       overall bound is missed on seed 3. Before credit grants could promise
+       trackers that wait for their comp-ack the figures were 181, 180 and 189,
+       and 112, 118 and 125
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -911,10 +914,15 @@ Failing tests and missed targets:
   native state 0 against UC, and two later requests to the line fail. This
   is the only back-invalidation of the run. We have not yet found whether
   the block or the model is at fault.
-* ``tb_top_saturation_caching`` meets the tracker-wait target with little
-  margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
-  these random streams. A build of the test that drew other pools from the
-  same seeds gave 158, 139 and 132 cycles.
+* ``tb_top_saturation_caching`` fails on seed 3 since credit grants promise
+  trackers that wait for their comp-ack: a class 1 request waited 143 cycles
+  against 128 (class 0 at most 102). Seeds 1 and 2 pass with 113 and 117
+  cycles. Before that change the three seeds passed with 112, 118 and 125
+  cycles, with little margin and only on those random streams (a build of the
+  test that drew other pools from the same seeds gave 158, 139 and 132
+  cycles). The class 1 wait points to the aged class 0 taking the
+  reservation of class 1 (see the weaknesses). The test is not marked as a
+  known issue, because it passed before.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   82.2 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142

@@ -108,7 +108,7 @@ and `make mutants` on both builds. `make model` runs the protocol models and
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
 | streaming reads from four ports | 90 % of AXI read bandwidth | 82.2 % (missed) | `tb_top_streaming` (`make test`) |
 | highest QoS class wait for a tracker | at most 32 cycles | 0 cycles | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 181, 180 and 189 cycles on seeds 1 to 3 with 256 in flight (missed), and 112, 118 and 125 with the caching ports alone | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 147, 189 and 146 cycles on seeds 1 to 3 with 256 in flight (missed), and 113, 117 and 143 with the caching ports alone (missed on seed 3) | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -2,692 ps worst, -3,888,871 ps total (missed); small build -1,168 ps worst (missed) | `make synth` |
