@@ -179,7 +179,12 @@ on the committed design, in the team simulator. Row m07 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
 the sweep was added, and its text is no longer unique, so its line number was
-set to where the same statement now stands.
+set to where the same statement now stands. When the arbiter was split into
+modules, m13 was set to its statement's new line, and the register of m14
+(the index of the tracker taken in the previous cycle, which only selects
+between the two registered free trackers while its valid flop is set) moved
+into ``ihn_arb_pool`` as ``taken_idx_q``. After that move ``unit_arb_hazard``
+seed 1 kills m13, and m14 survives as waived.
 
 .. list-table::
    :header-rows: 1
