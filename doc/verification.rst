@@ -721,7 +721,10 @@ exists today:
   requests, retries, grants and snoops per port, stores, loads, silent drops,
   cancelled write-backs, and AR, AW and R beats per slice. ``slice_flows`` prints the flow starts, victims, lost-set lookups
   and reruns, and ``unit_sf`` the lookups, injected errors and lookups with
-  every way locked.
+  every way locked. Every top-level test with a measure window prints, per
+  slice, the mean and longest tracker lifetime from allocation to release
+  (``ihn_tb_life_mon``) and the mean and longest wait of granted re-sends at
+  the slice input (``ihn_tb_resend_mon``). Neither fails a test.
 * Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
   link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
   lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
