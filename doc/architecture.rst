@@ -48,9 +48,8 @@ Units
        the sweep and port requests, set interlock, retry, RAM read address.
        It holds ``ihn_arb_port`` (class priority, round robin, input aging),
        ``ihn_arb_pool`` (class admission, allocation index),
-       ``ihn_arb_promise`` (trackers promised to credit grants),
-       ``ihn_arb_credit`` (retried requests, their aging, the next credit
-       grant) and ``ihn_arb_sweep`` (exit sweep)
+       ``ihn_arb_credit`` (retried requests, reservations, their aging, the
+       next credit grant) and ``ihn_arb_sweep`` (exit sweep)
    * - ``ihn_hazard``
      - per slice
      - pending-line CAM and wait chains, the one place where line releases
@@ -163,33 +162,38 @@ filter is written invalid one set per cycle, all ways in parallel, before the
 first request is taken.
 
 Admission and credit grants. A new request of class ``c`` takes a tracker when
-the free trackers that are not promised to a credit grant outnumber the
+the free trackers, less the trackers reserved for credit grants, outnumber the
 reservations of the classes above ``c``. Otherwise it is answered with RETRY
 and counted per port and class. A credit grant does not wait for a tracker to
 free. Its pool holds the free trackers and the trackers whose only remaining
-event is the requester's comp-ack (``trk_arb_ack_only``), less those already
-promised, and it admits class ``c`` by the same reservations. Each grant
-promises one tracker of that pool to its port and class. An ack-only tracker
-is taken first, so that the grant's round trip overlaps the comp-ack. A free
-tracker is taken only when no ack-only tracker is left, and then no new
-request is allocated in that cycle, so the two picks never meet.
+event is the requester's comp-ack (``trk_arb_ack_only``), less the trackers
+already reserved, and it admits class ``c`` by the same reservations. A free
+tracker therefore backs a grant whenever one is left, and an ack-only tracker
+is counted only for the grants beyond the free ones.
 
-The promise is a bit per tracker in the arbiter, with the port and class it
-belongs to. A promised tracker is allocated to nothing but a granted re-send of
-that port and class. The re-send takes a promised tracker of its type that is
-free and clears the promise. If every tracker promised to its type is still
-waiting for its comp-ack, the re-send waits at the slice input, with its ready
-low, until one frees. It is never retried. The grants of one port and class
-are interchangeable, because the port chooses which retried request it
-re-sends. This cannot deadlock. The comp-ack travels on the response channel,
+A grant reserves a number, not a tracker. The arbiter keeps a reservation count
+per port and class and their total, as it did before ack-only trackers were
+counted. A granted re-send takes whichever tracker is free, the same one a new
+request would get, and takes one off its count. While the free trackers do
+not exceed the reservations, new requests of every class are retried, so the
+trackers that free go to the waiting re-sends. If no tracker is free when a
+granted re-send arrives, it waits at the slice input, with its ready low, for
+the first tracker to free anywhere in the slice. It is never retried. A
+re-send that waits therefore holds its port's request queue for this slice
+and, once that queue is full, the port's requests to every slice, until some
+tracker of the slice frees. It does not wait for one particular port's
+comp-ack. This cannot deadlock. The comp-ack travels on the response channel,
 which always drains, and a tracker whose requester's link falls takes its
-acknowledge as received. A re-send that waits holds only its port's request
-queue for this slice. When a port's link falls, every promise to it is dropped
-at once and its trackers return to the pool.
+acknowledge as received. When a port's link falls, its counts are cleared and
+their reservations return to the pool.
 
-A promised tracker whose comp-ack comes before the re-send is idle until the
-re-send arrives, so the idle time of a grant is the part of its round trip
-that exceeds the comp-ack wait, no longer the whole round trip.
+A tracker that frees before the re-send of a grant counted against it arrives
+is idle until then, so the idle time of a grant is the part of its round trip
+that exceeds the comp-ack wait, no longer the whole round trip. We count every
+ack-only tracker, including one whose data is still in the slice's outbound
+queue behind a slow port. Its comp-ack can then take tens of cycles, and a
+re-send counted against it waits at the slice input for another tracker to
+free.
 
 Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
 promotes its class among the new requests. A port and class whose oldest
