@@ -10,7 +10,6 @@ rtl/lib/ihn_secded_dec.sv
 rtl/lib/ihn_ram_1r1w.sv
 rtl/slice/ihn_arb_credit.sv
 rtl/slice/ihn_arb_pool.sv
-rtl/slice/ihn_arb_promise.sv
 rtl/slice/ihn_arb_sweep.sv
 rtl/slice/ihn_arb_port.sv
 rtl/slice/ihn_arb.sv

@@ -1,8 +1,10 @@
-// Assertions of the retry counts of the arbiter.
+// Assertions of the retry and credit counts of the arbiter.
 module ihn_arb_credit_chk #(
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_CLASSES = 4,
     parameter int unsigned RETRY_W = 9,
+    parameter int unsigned CREDIT_W = 7,
+    parameter int unsigned TOTAL_W = 7,
     localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned CLASS_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
 ) (
@@ -16,15 +18,22 @@ module ihn_arb_credit_chk #(
     input logic [     PORT_W-1:0] credit_port,
     input logic [    CLASS_W-1:0] credit_class,
     input logic                   last_retry,
+    input logic                   last_use,
     input logic [     PORT_W-1:0] last_port,
     input logic [    CLASS_W-1:0] last_class,
+    input logic                   use_valid,
+    input logic [     PORT_W-1:0] use_port,
+    input logic [    CLASS_W-1:0] use_class,
+    input logic [    TOTAL_W-1:0] credit_total,
 
     // Internal state
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][RETRY_W-1:0] retry_cnt_q,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]              retry_nz_q,
-    input logic                                               credit_event_q,
-    input logic [   PORT_W-1:0]                               credit_event_port_q,
-    input logic [  CLASS_W-1:0]                               credit_event_class_q
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][ RETRY_W-1:0] retry_cnt_q,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] credit_cnt_q,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]               retry_nz_q,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]               credit_nz_q,
+    input logic                                                credit_event_q,
+    input logic [   PORT_W-1:0]                                credit_event_port_q,
+    input logic [  CLASS_W-1:0]                                credit_event_class_q
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -37,7 +46,7 @@ module ihn_arb_credit_chk #(
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
   a_credit_known :
-  assert property (!$isunknown({credit_fire, last_retry}))
+  assert property (!$isunknown({credit_fire, last_retry, last_use, use_valid}))
   else begin
     failures++;
     $error;
@@ -54,19 +63,46 @@ module ihn_arb_credit_chk #(
     failures++;
     $error;
   end
+  a_use_has_credit :
+  assert property (use_valid |-> credit_nz_q[use_port][use_class])
+  else begin
+    failures++;
+    $error;
+  end
 
   // ---------------------------------------------------------------------------
   // COUNTS
+  int unsigned reserved_sum;
+
+  always_comb begin
+    reserved_sum = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        reserved_sum = reserved_sum + int'(credit_cnt_q[port][c]);
+      end
+    end
+  end
+
+  a_total_matches :
+  assert property (int'(credit_total) == reserved_sum + int'(credit_event_q))
+  else begin
+    failures++;
+    $error;
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       logic last_here;
       logic credit_event_here;
       int   retry_left;
+      int   credit_left;
 
       assign last_here = last_port == PORT_W'(port) && last_class == CLASS_W'(c);
       assign credit_event_here = credit_event_q && credit_event_port_q == PORT_W'(port)
           && credit_event_class_q == CLASS_W'(c);
       assign retry_left = int'(retry_cnt_q[port][c]) - int'(credit_event_here);
+      assign credit_left = int'(credit_cnt_q[port][c]) + int'(credit_event_here)
+          - int'(last_use && last_here);
 
       a_retry_no_underflow :
       assert property (retry_left >= 0)
@@ -86,6 +122,24 @@ module ihn_arb_credit_chk #(
         failures++;
         $error;
       end
+      a_credit_no_underflow :
+      assert property (credit_left >= 0)
+      else begin
+        failures++;
+        $error;
+      end
+      a_credit_no_overflow :
+      assert property (credit_event_here |-> credit_cnt_q[port][c] != '1)
+      else begin
+        failures++;
+        $error;
+      end
+      a_credit_flag :
+      assert property (credit_nz_q[port][c] == (credit_left != 0))
+      else begin
+        failures++;
+        $error;
+      end
     end
   end
 
@@ -94,5 +148,7 @@ endmodule
 bind ihn_arb_credit ihn_arb_credit_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_CLASSES(NUM_CLASSES),
-    .RETRY_W    (RETRY_W)
+    .RETRY_W    (RETRY_W),
+    .CREDIT_W   (CREDIT_W),
+    .TOTAL_W    (TOTAL_W)
 ) u_chk (.*);

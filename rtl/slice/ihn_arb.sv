@@ -61,6 +61,8 @@ module ihn_arb
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned CLASS_W = QOS_W;
   localparam int unsigned RETRY_W = TXN_W + 1;  // retried requests of one port and class
+  localparam int unsigned CREDIT_W = TRK_IDX_W + 1;  // reservations of one port and class
+  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
   localparam int unsigned WAIT_W = 8;  // same width as the age limit
   localparam int unsigned REG_WAIT_W = 2;
   localparam logic [REG_WAIT_W-1:0] REG_WAIT_MAX = '1;  // port or rerun grants a register op waits
@@ -170,82 +172,60 @@ module ihn_arb
   // ---------------------------------------------------------------------------
   // TRACKER POOL
   trk_slot_t alloc_pick;
+  logic alloc_free;
   class_vec_t class_admit;
+  class_vec_t class_admit_past_credit;
   class_vec_t credit_admit;
   class_vec_t class_aged;
-  trk_vec_t promised;
-  logic credit_candidate;
-  logic credit_from_free;
-  trk_slot_t credit_pick;
+  logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz;  // reservations held
+  logic [FREE_W-1:0] credit_total;  // trackers reserved for credit grants, or just used
   logic credit_fire;
   class_t credit_class;
   logic [PORT_W-1:0] credit_port;
-  logic plain_alloc_go;
+  logic granted_alloc_go;
   logic retry_event_q;  // port grants of the previous cycle
+  logic use_event_q;
   logic [PORT_W-1:0] event_port_q;
   class_t event_class_q;
   logic [WAIT_W-1:0] event_wait_q;
+  logic port_alloc_go;
+  port_vec_t port_win_onehot;
 
   ihn_arb_pool u_pool (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .trk_free        (trk_arb_free),
-      .trk_ack_only    (trk_arb_ack_only),
-      .promised        (promised),
-      .reserve         (regs_arb_cfg.reserve),
-      .class_aged      (class_aged),
-      .alloc_valid     (plain_alloc_go),
-      .credit_fire     (credit_fire),
-      .credit_from_free(credit_from_free),
-      .credit_idx      (credit_pick),
-      .alloc_pick      (alloc_pick),
-      .class_admit     (class_admit),
-      .credit_admit    (credit_admit)
-  );
-
-  // Trackers held for credit grants
-  port_vec_t port_has_credit;
-  port_vec_t port_credit_free;
-  port_vec_t port_win_onehot;
-  logic granted_alloc_go;
-  trk_slot_t granted_pick;
-
-  ihn_arb_promise u_promise (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .trk_free        (trk_arb_free),
-      .trk_ack_only    (trk_arb_ack_only),
-      .port_drop       (port_drop),
-      .candidate       (credit_candidate),
-      .from_free       (credit_from_free),
-      .pick            (credit_pick),
-      .credit_fire     (credit_fire),
-      .credit_port     (credit_port),
-      .credit_class    (credit_class),
-      .port_class      (port_class),
-      .port_has_credit (port_has_credit),
-      .port_credit_free(port_credit_free),
-      .use_onehot      (port_win_onehot),
-      .use_valid       (granted_alloc_go),
-      .use_idx         (granted_pick),
-      .promised        (promised)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .trk_free               (trk_arb_free),
+      .trk_ack_only           (trk_arb_ack_only),
+      .credit_total           (credit_total),
+      .reserve                (regs_arb_cfg.reserve),
+      .class_aged             (class_aged),
+      .alloc_valid            (port_alloc_go),
+      .granted_valid          (granted_alloc_go),
+      .alloc_idx              (alloc_pick),
+      .credit_fire            (credit_fire),
+      .alloc_pick             (alloc_pick),
+      .alloc_free             (alloc_free),
+      .class_admit            (class_admit),
+      .class_admit_past_credit(class_admit_past_credit),
+      .credit_admit           (credit_admit)
   );
 
   // ---------------------------------------------------------------------------
   // PORT ADMISSION
   // Eligibility ignores this cycle's credit grant to keep it off the grant path.
-  // A granted re-send waits while every tracker promised to it still waits for
-  // its comp-ack. Without a promise it is a protocol error and is retried like an
-  // ordinary request.
+  // A granted re-send with a reservation waits while no tracker is free. Without
+  // a reservation it is a protocol error and is retried like an ordinary request.
+  port_vec_t port_has_credit;
   port_vec_t port_takes_trk;
   port_vec_t port_eligible;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      port_has_credit[port] = credit_nz[port][port_class[port]];
       port_takes_trk[port] = xbar_arb_req[port].granted ? port_has_credit[port]
           : class_admit[port_class[port]];
       port_eligible[port] = port_valid[port] && (port_takes_trk[port]
-          ? port_clear[port] && (!xbar_arb_req[port].granted || port_credit_free[port])
+          ? port_clear[port] && (!xbar_arb_req[port].granted || alloc_free)
           : trk_arb_rsp_ready[port]);
     end
   end
@@ -311,10 +291,8 @@ module ihn_arb
   logic port_go_takes_trk;
   logic port_go_granted;
   logic port_win_blocked;
-  logic port_alloc_go;
   logic port_retry_go;
   creq_t port_win_req;
-  trk_slot_t alloc_idx;
 
   assign dbg_pending = init_done_q && regs_arb_dbg_req.valid;
   assign clr_pending = init_done_q && regs_arb_lost_clr_req.valid;
@@ -364,17 +342,15 @@ module ihn_arb
   end
 
   assign port_go_granted = port_win_req.granted;
-  assign alloc_idx = port_go_granted ? granted_pick : alloc_pick;
 
-  // A credit grant takes the response path, and may take the free tracker that a
-  // new request would get. When the winner needs either, it waits a cycle and
-  // keeps its round-robin turn.
+  // A credit grant takes the response path, and its reservation may leave a new
+  // request's class below its floor. When the winner needs either, it waits a
+  // cycle and keeps its round-robin turn.
   assign port_win_blocked = credit_fire && (!port_go_takes_trk
-      || (!port_go_granted && credit_from_free));
+      || (!port_go_granted && !class_admit_past_credit[port_win_class]));
   assign port_alloc_go = port_go && port_go_takes_trk;
   assign port_retry_go = port_go && !port_go_takes_trk;
   assign granted_alloc_go = port_alloc_go && port_go_granted;
-  assign plain_alloc_go = port_alloc_go && !port_go_granted;
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
@@ -382,11 +358,13 @@ module ihn_arb
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_QOS),
       .RETRY_W    (RETRY_W),
+      .CREDIT_W   (CREDIT_W),
+      .TOTAL_W    (FREE_W),
       .AGE_W      (WAIT_W)
   ) u_credit (
       .clk         (clk),
       .rst_n       (rst_n),
-      .enable      (init_done_q && credit_candidate),
+      .enable      (init_done_q),
       .age_limit   (regs_arb_cfg.age_limit),
       .class_aged  (class_aged),
       .class_admit (credit_admit),
@@ -398,7 +376,13 @@ module ihn_arb
       .last_retry  (retry_event_q),
       .last_port   (event_port_q),
       .last_class  (event_class_q),
-      .last_wait   (event_wait_q)
+      .last_wait   (event_wait_q),
+      .last_use    (use_event_q),
+      .use_valid   (granted_alloc_go),
+      .use_port    (port_win),
+      .use_class   (port_win_class),
+      .credit_nz   (credit_nz),
+      .credit_total(credit_total)
   );
 
   // ---------------------------------------------------------------------------
@@ -415,7 +399,7 @@ module ihn_arb
     port_op = '0;
     port_op.valid = 1'b1;
     port_op.kind = PK_NEW;
-    port_op.trk = trk_idx_t'(alloc_idx);
+    port_op.trk = trk_idx_t'(alloc_pick);
     port_op.req = port_win_req;
     port_op.set = set_of(port_win_line);
     port_op.tag = tag_of(port_win_line);
@@ -465,10 +449,10 @@ module ihn_arb
   assign arb_regs_lost_clr_ack = clr_go;
 
   assign arb_trk_alloc_valid = port_alloc_go;
-  assign arb_trk_alloc_idx = trk_idx_t'(alloc_idx);
+  assign arb_trk_alloc_idx = trk_idx_t'(alloc_pick);
   assign arb_trk_alloc_req = port_win_req;
   assign arb_haz_alloc_valid = port_alloc_go;
-  assign arb_haz_alloc_idx = trk_idx_t'(alloc_idx);
+  assign arb_haz_alloc_idx = trk_idx_t'(alloc_pick);
   assign arb_haz_alloc_line = port_win_line;
 
   // One retry event per RETRY response, protocol-error retries included
@@ -509,8 +493,10 @@ module ihn_arb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_event_q <= 1'b0;
+      use_event_q   <= 1'b0;
     end else begin
       retry_event_q <= port_retry_go;
+      use_event_q   <= granted_alloc_go;
     end
   end
 

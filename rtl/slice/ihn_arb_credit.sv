@@ -1,8 +1,10 @@
-// Retried requests per port and class, their aging, and the next credit grant.
+// Retried requests and credit reservations per port and class, and the next credit grant.
 module ihn_arb_credit #(
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_CLASSES = 4,
     parameter int unsigned RETRY_W = 9,
+    parameter int unsigned CREDIT_W = 7,
+    parameter int unsigned TOTAL_W = 7,
     parameter int unsigned AGE_W = 8,
     localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned CLASS_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
@@ -16,19 +18,29 @@ module ihn_arb_credit #(
     output logic [NUM_CLASSES-1:0] class_aged,  // some port's retried requests of the class are old
     input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
     input logic [NUM_PORTS-1:0] rsp_ready,
-    input logic [NUM_PORTS-1:0] port_drop,  // link down: its retried requests are forgotten
+    input logic [NUM_PORTS-1:0] port_drop,  // link down: retried requests and reservations go
     output logic credit_fire,
     output logic [PORT_W-1:0] credit_port,
     output logic [CLASS_W-1:0] credit_class,
 
     // Port grant of the previous cycle
     input logic               last_retry,
+    input logic               last_use,    // a reservation was used
     input logic [ PORT_W-1:0] last_port,
     input logic [CLASS_W-1:0] last_class,
-    input logic [  AGE_W-1:0] last_wait    // cycles the request waited at the slice input
+    input logic [  AGE_W-1:0] last_wait,   // cycles the request waited at the slice input
+
+    // Reservation used in this cycle
+    input logic               use_valid,
+    input logic [ PORT_W-1:0] use_port,
+    input logic [CLASS_W-1:0] use_class,
+
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_nz,    // reservations held
+    output logic [  TOTAL_W-1:0]                  credit_total
 );
 
   typedef logic [RETRY_W-1:0] retry_cnt_t;
+  typedef logic [CREDIT_W-1:0] credit_cnt_t;
 
   // ---------------------------------------------------------------------------
   // CREDIT CHOICE
@@ -100,13 +112,18 @@ module ihn_arb_credit #(
 
   // ---------------------------------------------------------------------------
   // COUNTS
-  // A retry reaches its count one cycle late, so that the counts sit behind
-  // registers only. That only delays a credit grant. The non-zero flags take the
-  // credit grant of the current cycle at once, so that no retry is granted twice.
+  // Every event reaches the counters one cycle late, so that they sit behind
+  // registers only. A retry counted late only delays a credit grant, and the
+  // non-zero flags take the credit grants and reservations of the current cycle
+  // at once, so that no count is ever used twice.
   retry_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] retry_cnt_q;
+  credit_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_cnt_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_nz_q;
   logic credit_event_q;
   logic [PORT_W-1:0] credit_event_port_q;
   logic [CLASS_W-1:0] credit_event_class_q;
+
+  assign credit_nz = credit_nz_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,23 +143,65 @@ module ihn_arb_credit #(
     end
   end
 
+  // Reservations of one dropped port are given back per cycle
+  logic [NUM_PORTS-1:0] cancel_want;
+  logic [NUM_PORTS-1:0] cancel_onehot;
+  logic [PORT_W-1:0] unused_cancel_idx;
+  logic cancel_any;
+  credit_cnt_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_next;
+  logic [TOTAL_W-1:0] cancel_total;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      cancel_want[port] = port_drop[port] && (credit_nz_q[port] != '0);
+    end
+  end
+
+  ihn_first_set #(
+      .N(NUM_PORTS)
+  ) u_cancel_first (
+      .vec   (cancel_want),
+      .found (cancel_any),
+      .idx   (unused_cancel_idx),
+      .onehot(cancel_onehot)
+  );
+
+  always_comb begin
+    cancel_total = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (cancel_onehot[port]) begin
+          cancel_total = cancel_total + TOTAL_W'(credit_next[port][c]);
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       logic last_here;
       logic credit_event_here;
       logic credit_now;
+      logic use_now;
       logic retry_add;
       logic retry_sub;
       logic retry_en;
       retry_cnt_t retry_left;
       logic retry_nz_en;
+      logic credit_add;
+      logic credit_sub;
+      logic credit_en;
+      credit_cnt_t credit_left;
+      logic credit_nz_en;
 
       assign last_here = last_port == PORT_W'(port) && last_class == CLASS_W'(c);
       assign credit_event_here = credit_event_port_q == PORT_W'(port)
           && credit_event_class_q == CLASS_W'(c);
       assign credit_now = credit_fire && credit_port == PORT_W'(port)
           && credit_class == CLASS_W'(c);
+      assign use_now = use_valid && use_port == PORT_W'(port) && use_class == CLASS_W'(c);
 
+      // Retried requests waiting for a credit grant
       // A dropped port's retried requests are forgotten
       assign retry_add = last_retry && last_here;
       assign retry_sub = credit_event_q && credit_event_here;
@@ -164,6 +223,40 @@ module ihn_arb_credit #(
           retry_nz_q[port][c] <= 1'b0;
         end else if (retry_nz_en) begin
           retry_nz_q[port][c] <= credit_now ? retry_left > RETRY_W'(1) : retry_left != '0;
+        end
+      end
+
+      // Trackers reserved by credit grants
+      // A cancelled reservation leaves the count and the total together
+      assign credit_add = retry_sub;
+      assign credit_sub = last_use && last_here;
+      assign credit_next[port][c] = credit_cnt_q[port][c] + CREDIT_W'(credit_add)
+          - CREDIT_W'(credit_sub);
+      assign credit_left = cancel_onehot[port] ? '0 : credit_next[port][c];
+      assign credit_en = (credit_add != credit_sub) || cancel_onehot[port];
+      assign credit_nz_en = credit_en || credit_now || use_now;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_cnt_q[port][c] <= '0;
+        end else if (credit_en) begin
+          credit_cnt_q[port][c] <= credit_left;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_nz_q[port][c] <= 1'b0;
+        end else if (credit_nz_en) begin
+          if (cancel_onehot[port]) begin
+            credit_nz_q[port][c] <= 1'b0;
+          end else if (credit_now == use_now) begin
+            credit_nz_q[port][c] <= credit_left != '0;
+          end else if (credit_now) begin
+            credit_nz_q[port][c] <= 1'b1;
+          end else begin
+            credit_nz_q[port][c] <= credit_left > CREDIT_W'(1);
+          end
         end
       end
     end
@@ -287,6 +380,24 @@ module ihn_arb_credit #(
       oldest_valid_q <= oldest.valid;
       oldest_port_q  <= oldest.index[PORT_W-1:0];
       oldest_class_q <= oldest.index[TYPE_W-1:PORT_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TOTAL
+  // A credit grant counts at once and a used reservation one cycle late, so the
+  // total never understates the trackers held back.
+  logic [TOTAL_W-1:0] credit_total_q;
+  logic credit_total_en;
+
+  assign credit_total = credit_total_q;
+  assign credit_total_en = (credit_fire != last_use) || cancel_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_total_q <= '0;
+    end else if (credit_total_en) begin
+      credit_total_q <= credit_total_q + TOTAL_W'(credit_fire) - TOTAL_W'(last_use) - cancel_total;
     end
   end
 

@@ -1,33 +1,36 @@
 // Tracker pool of one slice: class admission and the next tracker to allocate.
 module ihn_arb_pool
   import ihn_pkg::*;
-(
+#(
+    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     // Tracker state
-    input trk_vec_t trk_free,
-    input trk_vec_t trk_ack_only,  // frees on its comp-ack with no other work
-    input trk_vec_t promised,  // held for a credit grant
+    input trk_vec_t   trk_free,
+    input trk_vec_t   trk_ack_only,  // frees on its comp-ack with no other work
+    input logic [FREE_W-1:0] credit_total,  // reserved for credit grants, or just used
 
     // Configuration
     input trk_count_t [NUM_QOS-1:0] reserve,
     input logic       [NUM_QOS-1:0] class_aged,
 
-    // Trackers taken in this cycle
-    input logic      alloc_valid,  // a new request, not a granted re-send
+    // Trackers taken and reserved in this cycle
+    input logic      alloc_valid,  // new request or granted re-send
+    input logic      granted_valid,  // the allocation is a granted re-send
+    input trk_slot_t alloc_idx,
     input logic      credit_fire,
-    input logic      credit_from_free,
-    input trk_slot_t credit_idx,
 
-    output trk_slot_t            alloc_pick,
+    output trk_slot_t               alloc_pick,
+    output logic                    alloc_free,  // some tracker is free for a granted re-send
     output logic      [NUM_QOS-1:0] class_admit,  // new requests of the class get a tracker
-    output logic      [NUM_QOS-1:0] credit_admit  // credit grants of the class get a tracker
+    output logic      [NUM_QOS-1:0] class_admit_past_credit,  // even with this cycle's grant
+    output logic      [NUM_QOS-1:0] credit_admit  // credit grants of the class get a reservation
 );
 
-  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
   localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus takes
-  localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 2
+  localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 3
   localparam int unsigned TAKE_W = 2;
 
   typedef logic [LIMIT_W-1:0] limit_t;
@@ -36,11 +39,10 @@ module ihn_arb_pool
   // ---------------------------------------------------------------------------
   // COUNTS
   // The pools are seen through registers so that no population count sits in
-  // the grant path. The open pool holds the free trackers that no credit grant
-  // holds. The credit pool adds the open trackers that wait only for their
-  // comp-ack. The counts are two cycles old and the trackers taken since are
-  // taken off, so a pool is never overstated.
-  trk_vec_t free_open;
+  // the grant path. The open pool is the free trackers less the reservations.
+  // The credit pool adds the trackers that wait only for their comp-ack. The
+  // counts are two cycles old and the trackers taken since are taken off, so a
+  // pool is never overstated.
   trk_vec_t credit_open;
   logic [FREE_W-1:0] free_count;
   logic [FREE_W-1:0] credit_count;
@@ -51,14 +53,13 @@ module ihn_arb_pool
   trk_slot_t free_low_q;
   trk_slot_t free_high_q;
 
-  assign free_open   = trk_free & ~promised;
-  assign credit_open = (trk_free | trk_ack_only) & ~promised;
+  assign credit_open = trk_free | trk_ack_only;
 
   always_comb begin
     free_count   = '0;
     credit_count = '0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      free_count   = free_count + FREE_W'(free_open[trk]);
+      free_count   = free_count + FREE_W'(trk_free[trk]);
       credit_count = credit_count + FREE_W'(credit_open[trk]);
     end
   end
@@ -66,7 +67,7 @@ module ihn_arb_pool
   always_comb begin
     free_low = '0;
     for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
-      if (free_open[trk]) begin
+      if (trk_free[trk]) begin
         free_low = trk_slot_t'(trk);
       end
     end
@@ -75,7 +76,7 @@ module ihn_arb_pool
   always_comb begin
     free_high = '0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      if (free_open[trk]) begin
+      if (trk_free[trk]) begin
         free_high = trk_slot_t'(trk);
       end
     end
@@ -97,36 +98,30 @@ module ihn_arb_pool
 
   // ---------------------------------------------------------------------------
   // ALLOCATION INDEX
-  // The lowest and highest open trackers of the previous cycle stay open unless
+  // The lowest and highest free trackers of the previous cycle stay free unless
   // the previous cycle took one of them, and they differ whenever the pool lets
   // this cycle allocate.
-  logic taken_q;  // an open free tracker was taken in the previous cycle
-  trk_slot_t taken_idx_q;
   logic alloc_q;
-  logic free_credit_q;
-  logic credit_q;
+  logic use_q;  // a reservation was used in the previous cycle
+  trk_slot_t alloc_idx_q;
 
-  assign alloc_pick = (taken_q && taken_idx_q == free_low_q) ? free_high_q : free_low_q;
+  assign alloc_pick = (alloc_q && alloc_idx_q == free_low_q) ? free_high_q : free_low_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q       <= 1'b0;
-      alloc_q       <= 1'b0;
-      free_credit_q <= 1'b0;
-      credit_q      <= 1'b0;
+      alloc_q <= 1'b0;
+      use_q   <= 1'b0;
     end else begin
-      taken_q       <= alloc_valid || (credit_fire && credit_from_free);
-      alloc_q       <= alloc_valid;
-      free_credit_q <= credit_fire && credit_from_free;
-      credit_q      <= credit_fire;
+      alloc_q <= alloc_valid;
+      use_q   <= alloc_valid && granted_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_idx_q <= '0;
-    end else if (alloc_valid || (credit_fire && credit_from_free)) begin
-      taken_idx_q <= alloc_valid ? alloc_pick : credit_idx;
+      alloc_idx_q <= '0;
+    end else if (alloc_valid) begin
+      alloc_idx_q <= alloc_idx;
     end
   end
 
@@ -144,17 +139,23 @@ module ihn_arb_pool
 
   // ---------------------------------------------------------------------------
   // ADMISSION
-  // admit_q[c][k] says that a pool, less k trackers taken since it was counted,
-  // still exceeds the floor of class c.
+  // admit_q[c][k] says that a pool, less k trackers taken or reserved since it
+  // was counted, still exceeds the floor of class c. A used reservation leaves
+  // credit_total one cycle late and is added back here, because alloc_q already
+  // takes its tracker away. A granted re-send takes a tracker and a reservation
+  // together, so it leaves the pools as they were.
   limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] class_limit_q;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_d;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_d;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_q;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_q;
-  avail_t free_avail;
+  logic [NUM_TAKE-1:0] free_left_d;
+  logic [NUM_TAKE-1:0] free_left_q;
+  avail_t open_avail;
   avail_t credit_avail;
-  logic [TAKE_W-1:0] free_take_q;
-  logic [TAKE_W-1:0] credit_take_q;
+  avail_t free_avail;
+  logic [TAKE_W-1:0] take_q;  // trackers taken or reserved in the previous cycle
+  logic [TAKE_W-1:0] alloc_take_q;  // trackers taken in the previous cycle
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,16 +169,20 @@ module ihn_arb_pool
     end
   end
 
-  // Trackers taken in the previous cycle are still in the counts
-  assign free_avail = avail_t'(free_count_q) - avail_t'(alloc_q) - avail_t'(free_credit_q);
-  assign credit_avail = avail_t'(credit_count_q) - avail_t'(alloc_q) - avail_t'(credit_q);
+  assign free_avail = avail_t'(free_count_q) - avail_t'(alloc_q);
+  assign open_avail = free_avail - avail_t'(credit_total) + avail_t'(use_q);
+  assign credit_avail = avail_t'(credit_count_q) - avail_t'(alloc_q) - avail_t'(credit_total)
+      + avail_t'(use_q);
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
       for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-        class_admit_d[c][take]  = $signed(free_avail) > $signed({1'b0, class_limit_q[c][take]});
+        class_admit_d[c][take]  = $signed(open_avail) > $signed({1'b0, class_limit_q[c][take]});
         credit_admit_d[c][take] = $signed(credit_avail) > $signed({1'b0, class_limit_q[c][take]});
       end
+    end
+    for (int unsigned take = 0; take < NUM_TAKE; take++) begin
+      free_left_d[take] = $signed(free_avail) > $signed(avail_t'(take));
     end
   end
 
@@ -185,23 +190,28 @@ module ihn_arb_pool
     if (!rst_n) begin
       class_admit_q  <= '0;
       credit_admit_q <= '0;
-      free_take_q    <= '0;
-      credit_take_q  <= '0;
+      free_left_q    <= '0;
+      take_q         <= '0;
+      alloc_take_q   <= '0;
     end else begin
       class_admit_q  <= class_admit_d;
       credit_admit_q <= credit_admit_d;
-      free_take_q    <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire && credit_from_free);
-      credit_take_q  <= TAKE_W'(alloc_valid) + TAKE_W'(credit_fire);
+      free_left_q    <= free_left_d;
+      take_q         <= TAKE_W'(alloc_valid && !granted_valid) + TAKE_W'(credit_fire);
+      alloc_take_q   <= TAKE_W'(alloc_valid);
     end
   end
+
+  assign alloc_free = free_left_q[alloc_take_q];
 
   // An aged class takes credit grants by the rule of the class below the top, so
   // the top class keeps its own reservation
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_admit[c]  = class_admit_q[c][free_take_q];
-      credit_admit[c] = credit_admit_q[c][credit_take_q]
-          || (class_aged[c] && credit_admit_q[NUM_QOS-2][credit_take_q]);
+      class_admit[c] = class_admit_q[c][take_q];
+      class_admit_past_credit[c] = class_admit_q[c][take_q+TAKE_W'(1)];
+      credit_admit[c] = credit_admit_q[c][take_q]
+          || (class_aged[c] && credit_admit_q[NUM_QOS-2][take_q]);
     end
   end
 

@@ -80,7 +80,6 @@ module tb_arb_hazard;
       .regs_arb_lost_clr_req(regs_arb_lost_clr_req),
       .arb_regs_lost_clr_ack(arb_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
-      .trk_arb_ack_only     ('0),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
@@ -1824,8 +1823,8 @@ module tb_arb_hazard;
       type_start[port][c] = -1;
     end
     wait_cycles(10);
-    if (u_arb.promised != '0) begin
-      fail($sformatf("link loss: %0d trackers still reserved", $countones(u_arb.promised)));
+    if (u_arb.u_credit.credit_total != 0) begin
+      fail($sformatf("link loss: %0d trackers still reserved", u_arb.u_credit.credit_total));
     end
     held = count_state(T_FREE);
     inject(port, line_in_set(0, 2), 3);
