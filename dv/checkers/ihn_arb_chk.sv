@@ -1,7 +1,9 @@
 // Assertions of the request arbiter.
 module ihn_arb_chk
   import ihn_pkg::*;
-(
+#(
+    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -44,10 +46,12 @@ module ihn_arb_chk
     input logic arb_regs_retry,
 
     // Internal state
-    input logic      init_done_q,
-    input trk_vec_t  promised,
-    input port_vec_t port_has_credit,
-    input logic      credit_fire,
+    input logic                              init_done_q,
+    input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
+    input logic [   FREE_W-1:0]              credit_total,
+    input logic                              use_event_q,
+    input port_vec_t                         port_has_credit,
+    input logic                              credit_fire,
     input logic      sweep_go,
     input logic      sweep_pending,
     input logic      sweep_urgent,
@@ -333,8 +337,18 @@ module ihn_arb_chk
 
   // ---------------------------------------------------------------------------
   // RESERVATIONS
-  // A promised tracker is free or waits only for its comp-ack, or has had its
-  // ack and waits for its release
+  int unsigned free_sum;
+  int unsigned ack_only_sum;
+
+  always_comb begin
+    free_sum = 0;
+    ack_only_sum = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      free_sum = free_sum + int'(trk_arb_free[trk]);
+      ack_only_sum = ack_only_sum + int'(trk_arb_ack_only[trk]);
+    end
+  end
+
   a_trackers_known :
   assert property (!$isunknown(trk_arb_ack_only))
   else begin
@@ -348,23 +362,24 @@ module ihn_arb_chk
     $error;
   end
 
-  // A promised tracker goes to a granted re-send and to nothing else
-  a_promised_not_plain :
-  assert property (arb_trk_alloc_valid && promised[arb_trk_alloc_idx]
-                   |-> arb_trk_alloc_req.granted)
-  else begin
-    failures++;
-    $error;
-  end
-  a_granted_takes_promised :
-  assert property (arb_trk_alloc_valid && arb_trk_alloc_req.granted
-                   |-> promised[arb_trk_alloc_idx])
+  // Every reservation has a tracker that is free or frees on its comp-ack
+  a_reserved_backed :
+  assert property (free_sum + ack_only_sum + int'(use_event_q) >= int'(credit_total))
   else begin
     failures++;
     $error;
   end
 
-  // A granted re-send with a promise is never retried
+  // A new request leaves a free tracker for every reservation
+  a_plain_leaves_reserved :
+  assert property (arb_trk_alloc_valid && !arb_trk_alloc_req.granted
+                   |-> free_sum + int'(use_event_q) > int'(credit_total))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // A granted re-send with a reservation is never retried
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_granted
     a_granted_not_retried :
     assert property (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY

@@ -80,6 +80,7 @@ module tb_arb_hazard;
       .regs_arb_lost_clr_req(regs_arb_lost_clr_req),
       .arb_regs_lost_clr_ack(arb_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
+      .trk_arb_ack_only     ('0),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
