@@ -1063,22 +1063,25 @@ Retry, credit grants and quality of service
 
 A slice takes a request only if it can give it a tracker. Class 3 is the
 highest. A request of class ``c`` gets a tracker if the free trackers, less
-those already reserved for credit grants, outnumber the sum of
-``QOS_RESERVE.CLASSk`` over the classes ``k`` above ``c``. The top class can
+the number of trackers reserved for credit grants, outnumber the sum of
+``QOS_RESERVE.CLASSk`` over the classes ``k`` above ``c``. Every reservation
+counts, including one that only a tracker still waiting for its COMP_ACK can
+meet. The top class can
 therefore take the last free tracker, and ``QOS_RESERVE.CLASS0`` has no effect.
 A request that gets no tracker is answered with RETRY, which names
 the credit type: its slice and class. The slice counts the retried requests of
 each port and class.
 
 When retried requests are counted, the slice reserves a tracker for one port
-and class that the reservation rule admits, and sends CREDIT with that slice
-and class to the port. The reserved tracker is a free one or one that waits
-only for a requester's COMP_ACK, and the reservation rule counts both kinds.
-The port re-sends one of its retried requests of that slice and class with
-``granted`` set. That request takes its reserved tracker without a tracker
-check and is never retried again. While the reserved tracker still waits for
-its COMP_ACK, the slice holds the re-send at its input. Its flow is the
-ordinary one.
+and class and sends CREDIT with that slice and class to the port. A
+reservation is a count per port and class, not a particular tracker. The
+slice grants one while the free trackers and the trackers that wait only for
+a requester's COMP_ACK, less the reservations already held, outnumber the
+reservations of the classes above the grant's class. The port re-sends one of
+its retried requests of that slice and class with ``granted`` set. That
+request takes any free tracker without the class check, uses up one
+reservation and is never retried again. If no tracker is free, the slice holds
+the re-send at its input until one frees. Its flow is the ordinary one.
 
 Rules for the port:
 
@@ -1753,7 +1756,7 @@ Where requests meet
      - the reservation rule and the arbitration rules decide. Any order they
        allow is correct
    * - a credit grant and a link that goes down
-     - the grant is cancelled and its tracker freed
+     - the grant is cancelled and its reservation returns to the pool
    * - outbound messages of several slices to one port
      - order between slices is free. Each slice keeps order per channel
    * - an I/O write and any other access to the same line
