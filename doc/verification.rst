@@ -264,16 +264,13 @@ They are compiled into every test, top level and unit alike.
    * - ``ihn_arb_chk``
      - stable port requests, one pipe operation per cycle per slice (one
        filter lookup), the set interlock against s1 to s4, allocation of free
-       trackers only, RETRY, a granted re-send never retried, a promised
-       tracker allocated only to a granted re-send and every granted re-send
-       given a promised tracker
+       trackers only, RETRY, a granted re-send never retried, no tracker both
+       free and ack-only, every reservation backed by a free or ack-only
+       tracker, and a new request allocated only with a free tracker left for
+       every reservation
    * - ``ihn_arb_credit_chk``
-     - retry counts, credit grants
-   * - ``ihn_arb_promise_chk``
-     - a credit grant promises an open tracker that is free or waits only for
-       its comp-ack, the promise records the grant's port and class, a
-       re-send takes a free tracker promised to its own port and class, and a
-       promise ends only with its re-send or the loss of its port's link
+     - retry and reservation counts and their total, credit grants, a
+       reservation used only by a re-send of its own port and class
    * - ``ihn_hazard_chk``
      - allocation and release of allocated entries only, victim ownership and
        sets, one tail per line, every waiting entry in a chain, at most one

@@ -1,4 +1,4 @@
-// Measures how long granted re-sends wait at the slice input for their promised tracker.
+// Measures how long granted re-sends wait at the slice input for a free tracker.
 module ihn_tb_resend_mon
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
