@@ -15,6 +15,20 @@ module tb_top_saturation;
   longint unsigned load_caching;
   longint unsigned load_io;
 
+  // Wait for a tracker, first send at the port to allocation in the slice
+  longint          accept_first_send[NUM_CPORTS][2**TXN_W];
+  longint          accept_cycle;
+  int unsigned     accept_max[NUM_QOS];
+  int unsigned     accept_count[NUM_QOS];
+  longint unsigned accept_sum[NUM_QOS];
+  int unsigned     accept_unmatched;
+
+  // Wait at the slice input, arrival to acceptance with a tracker
+  int unsigned     input_wait[NUM_SLICES][NUM_PORTS];
+  int unsigned     input_max;
+  int unsigned     input_count;
+  longint unsigned input_sum;
+
   initial begin
     int unsigned overall;
     int unsigned requests;
@@ -64,24 +78,31 @@ module tb_top_saturation;
 
     // The bridge retries inside the block, so an I/O line request's wait for a tracker is not
     // seen at the AXI port. Only the caching ports' waits are measured, under the full load.
+    // The wait ends when the slice allocates the request's tracker. The port's own figure,
+    // first send to last re-send, leaves out the time at the slice input and is shown beside it.
     overall = 0;
     requests = 0;
     for (int q = 0; q < NUM_QOS; q++) begin
-      $display("tb_top_saturation: class %0d: %0d requests answered, wait for a tracker max %0d mean %0d cycles",
-               q, stat_wait_count[q], stat_wait_max[q],
+      $display("tb_top_saturation: class %0d: %0d requests allocated, wait for a tracker max %0d mean %0d cycles (first send to last re-send at the port: max %0d mean %0d)",
+               q, accept_count[q], accept_max[q],
+               accept_count[q] ? int'(accept_sum[q] / accept_count[q]) : 0, stat_wait_max[q],
                stat_wait_count[q] ? int'(stat_wait_sum[q] / stat_wait_count[q]) : 0);
-      if (stat_wait_max[q] > overall) overall = stat_wait_max[q];
-      requests += stat_wait_count[q];
+      if (accept_max[q] > overall) overall = accept_max[q];
+      requests += accept_count[q];
     end
+    $display("tb_top_saturation: wait at the slice input before allocation: %0d requests, max %0d mean %0d.%01d cycles",
+             input_count, input_max, input_count ? int'(input_sum / input_count) : 0,
+             input_count ? int'(input_sum * 10 / input_count) % 10 : 0);
+    if (accept_unmatched != 0) fail($sformatf("%0d allocations had no send at the port", accept_unmatched));
     $display("tb_top_saturation: mean in flight %0d.%01d at the caching ports, %0d.%01d at the I/O ports",
              load_caching / MEASURE_CYCLES, (load_caching * 10 / MEASURE_CYCLES) % 10,
              load_io / MEASURE_CYCLES, (load_io * 10 / MEASURE_CYCLES) % 10);
     $display("tb_top_saturation: highest class max wait %0d cycles (target %0d), overall max %0d cycles (target %0d), %0d requests in %0d cycles",
-             stat_wait_max[NUM_QOS-1], TOP_CLASS_LIMIT, overall, ANY_CLASS_LIMIT, requests, MEASURE_CYCLES);
+             accept_max[NUM_QOS-1], TOP_CLASS_LIMIT, overall, ANY_CLASS_LIMIT, requests, MEASURE_CYCLES);
     if (requests == 0) fail("no request was answered in the measured window");
     if (with_io && load_io == 0) fail("no I/O line request was in flight in the measured window");
-    if (stat_wait_max[NUM_QOS-1] > TOP_CLASS_LIMIT) begin
-      fail($sformatf("highest class waited %0d cycles for a tracker", stat_wait_max[NUM_QOS-1]));
+    if (accept_max[NUM_QOS-1] > TOP_CLASS_LIMIT) begin
+      fail($sformatf("highest class waited %0d cycles for a tracker", accept_max[NUM_QOS-1]));
     end
     if (overall > ANY_CLASS_LIMIT) fail($sformatf("a request waited %0d cycles for a tracker", overall));
 
@@ -105,5 +126,71 @@ module tb_top_saturation;
       end
     end
   end
+
+  // WAIT TO ALLOCATION
+  // A new request is sent without the granted flag, and its re-sends carry it
+  initial begin
+    accept_cycle = 0;
+    accept_unmatched = 0;
+    input_max = 0;
+    input_count = 0;
+    input_sum = 0;
+    for (int q = 0; q < NUM_QOS; q++) begin
+      accept_max[q] = 0;
+      accept_count[q] = 0;
+      accept_sum[q] = 0;
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      for (int t = 0; t < 2 ** TXN_W; t++) accept_first_send[p][t] = -1;
+    end
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int p = 0; p < NUM_PORTS; p++) input_wait[slice][p] = 0;
+    end
+  end
+
+  always @(negedge u_tb.clk) begin
+    accept_cycle++;
+  end
+
+  always @(posedge u_tb.clk) begin
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      if (u_tb.cl_hn_req_valid[p] === 1'b1 && u_tb.cl_hn_req[p].granted === 1'b0) begin
+        accept_first_send[p][u_tb.cl_hn_req[p].txn] = accept_cycle;
+      end
+    end
+  end
+
+`ifndef IHN_TB_REFHOME
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_accept
+    always @(posedge u_tb.clk) begin
+      automatic logic [NUM_PORTS-1:0] valid = u_tb.u_dut.g_slice[slice].u_slice.u_arb.xbar_arb_req_valid;
+      automatic logic [NUM_PORTS-1:0] ready = u_tb.u_dut.g_slice[slice].u_slice.u_arb.arb_xbar_req_ready;
+      automatic logic alloc = u_tb.u_dut.g_slice[slice].u_slice.u_arb.arb_trk_alloc_valid;
+      automatic creq_t req = u_tb.u_dut.g_slice[slice].u_slice.u_arb.arb_trk_alloc_req;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (valid[p] === 1'b1 && ready[p] === 1'b1) begin
+          if (alloc === 1'b1 && p < NUM_CPORTS) begin
+            automatic longint first = accept_first_send[p][req.txn];
+            if (first < 0) begin
+              accept_unmatched++;
+            end else if (measure) begin
+              automatic int unsigned wait_cycles = int'(accept_cycle - first);
+              accept_count[req.qos]++;
+              accept_sum[req.qos] += wait_cycles;
+              if (wait_cycles > accept_max[req.qos]) accept_max[req.qos] = wait_cycles;
+              input_count++;
+              input_sum += input_wait[slice][p];
+              if (input_wait[slice][p] > input_max) input_max = input_wait[slice][p];
+            end
+            accept_first_send[p][req.txn] = -1;
+          end
+          input_wait[slice][p] = 0;
+        end else if (valid[p] === 1'b1) begin
+          input_wait[slice][p]++;
+        end
+      end
+    end
+  end
+`endif
 
 endmodule
