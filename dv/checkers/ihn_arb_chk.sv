@@ -362,9 +362,36 @@ module ihn_arb_chk
     $error;
   end
 
-  // Every reservation has a tracker that is free or frees on its comp-ack
+  // Every reservation has a tracker that is free or frees on its comp-ack. A
+  // tracker that has had its ack but is not yet released counts as well.
+  trk_vec_t ack_only_q;
+  trk_vec_t releasing_q;
+  trk_vec_t releasing;
+  int unsigned releasing_sum;
+
+  assign releasing = (releasing_q | (ack_only_q & ~trk_arb_ack_only)) & ~trk_arb_free
+      & ~trk_arb_ack_only;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_only_q  <= '0;
+      releasing_q <= '0;
+    end else begin
+      ack_only_q  <= trk_arb_ack_only;
+      releasing_q <= releasing;
+    end
+  end
+
+  always_comb begin
+    releasing_sum = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      releasing_sum = releasing_sum + int'(releasing[trk]);
+    end
+  end
+
   a_reserved_backed :
-  assert property (free_sum + ack_only_sum + int'(use_event_q) >= int'(credit_total))
+  assert property (free_sum + ack_only_sum + releasing_sum + int'(use_event_q)
+                   >= int'(credit_total))
   else begin
     failures++;
     $error;

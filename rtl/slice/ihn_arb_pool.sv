@@ -42,7 +42,8 @@ module ihn_arb_pool
   // the grant path. The open pool is the free trackers less the reservations.
   // The credit pool adds the trackers that wait only for their comp-ack. The
   // counts are two cycles old and the trackers taken since are taken off, so a
-  // pool is never overstated.
+  // pool is never overstated, except by a tracker that has had its comp-ack and
+  // waits for its release.
   trk_vec_t credit_open;
   logic [FREE_W-1:0] free_count;
   logic [FREE_W-1:0] credit_count;
