@@ -769,20 +769,25 @@ stated.
        (INCR bursts of two full beats, half of the writes partial), all over
        the same 4,096 lines. Memory latency is fixed at 100 cycles, with no
        memory or I/O backpressure. After 2,000 cycles of warm-up, the wait of
-       each caching request answered in the next 10,000 cycles is taken from
-       its first send at the port to its last re-send, and the maximum is
-       reported per class. The test also prints the mean load in flight over
-       the window. The bridge retries its line requests inside the block, so
+       each caching request whose tracker is allocated in the next 10,000
+       cycles is taken from its first send at the port to that allocation in
+       the slice, and the maximum is reported per class. The test also prints
+       the wait at the slice input before allocation, the port's own figure
+       (first send to last re-send) and the mean load in flight over the
+       window. The bridge retries its line requests inside the block, so
        the wait of an I/O request for a tracker is not seen at the AXI port
        and is not measured
-     - highest class met, overall missed. Seeds 1 to 3: highest class 0
-       cycles, overall 147, 189 and 146 cycles, with 255 requests in flight on
-       average (192 at the caching ports and 64 at the I/O ports). With the
-       caching ports alone (``tb_top_saturation_caching``) the highest class
-       waits 0 cycles, and every request 113, 117 and 143 cycles, so the
-       overall bound is missed on seed 3. Before credit grants could promise
-       trackers that wait for their comp-ack the figures were 181, 180 and 189,
-       and 112, 118 and 125
+     - both missed. Seeds 1 to 3: highest class 107, 152 and 81 cycles,
+       overall 240, 294 and 186 cycles, with 255 requests in flight on average
+       (192 at the caching ports and 64 at the I/O ports). The wait at the
+       slice input is 1.0 or 1.1 cycles on average and at most 51, 68 and 44
+       cycles. With the caching ports alone (``tb_top_saturation_caching``)
+       the highest class waits 61, 53 and 53 cycles and every request 142, 133
+       and 137 cycles. The port's own figure, which ends at the last re-send,
+       gives 0 cycles for the highest class, overall 167, 214 and 242 cycles,
+       and 114, 111 and 106 cycles with the caching ports alone. Measured that
+       way, the figures were 181, 180 and 189 and 112, 118 and 125 before
+       credit grants could count trackers that wait for their comp-ack
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -791,7 +796,7 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 82.2 % (78.4 % before credit grants could promise
+     - missed. Seed 1: 81.0 % (78.4 % before credit grants could count
        trackers that wait for their comp-ack)
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
@@ -888,21 +893,21 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_saturation`` fails on every seed, because the tracker-wait target
-  is missed at the full load of 256 transactions in flight. With credit
-  grants promised to trackers that wait only for their comp-ack, a request
-  waits at most 147, 189 and 146 cycles against 128 on seeds 1 to 3, while
-  the highest class waits 0 cycles (181, 180 and 189 before). The mean wait
-  is 24 cycles in class 0, 8 or 9 in class 1 and 1 or 2 in class 2. Part of
-  the wait is spent between the port and the crossbar, behind a request for a
-  busy slice, where no slice can see it and aging starts late.
+* ``tb_top_saturation`` fails on every seed, because both tracker-wait
+  targets are missed at the full load of 256 transactions in flight. Taken
+  to the allocation of the tracker, a request waits at most 240, 294 and 186
+  cycles against 128 on seeds 1 to 3, and the highest class 107, 152 and 81
+  cycles against 32. The mean wait is 35 to 38 cycles in class 0, 15 to 18
+  in class 1, 8 or 9 in class 2 and 6 or 7 in class 3. Most of the highest
+  class's wait is spent between the port and the slice input, behind a
+  request for a busy slice, where no slice can see it and aging starts late.
 * ``tb_top_saturation`` also reports reference model errors on every seed
-  (10, 11 and 6 on seeds 1 to 3). Most are back-invalidations whose home tag
+  (6, 22 and 8 on seeds 1 to 3). Most are back-invalidations whose home tag
   the model ties to a request of another set (``victim line ... is not in the
   set of a request served by htag``), as in ``tb_top_random_noncaching_small``
-  below, and each seed ends with one to five dirty values that never reached
-  memory at the quiet point. The committed design before the promised grants
-  gave the same kinds of error on seeds 1 and 2 (9 and 17), so they do not
+  below, and each seed ends with one to three dirty values that never reached
+  memory at the quiet point. The committed design before credit grants could
+  count ack-only trackers gave the same kinds of error on seeds 1 and 2 (9 and 17), so they do not
   come from that change. We have not yet found whether the block or the
   model is at fault.
 * ``tb_top_random_noncaching_small`` fails on seed 2, while seed 1 and
@@ -914,20 +919,19 @@ Failing tests and missed targets:
   native state 0 against UC, and two later requests to the line fail. This
   is the only back-invalidation of the run. We have not yet found whether
   the block or the model is at fault.
-* ``tb_top_saturation_caching`` fails on seed 3 since credit grants promise
-  trackers that wait for their comp-ack: a class 1 request waited 143 cycles
-  against 128 (class 0 at most 102). Seeds 1 and 2 pass with 113 and 117
-  cycles. Before that change the three seeds passed with 112, 118 and 125
-  cycles, with little margin and only on those random streams (a build of the
-  test that drew other pools from the same seeds gave 158, 139 and 132
-  cycles). The class 1 wait points to the aged class 0 taking the
-  reservation of class 1 (see the weaknesses). The test is not marked as a
-  known issue, because it passed before.
+* ``tb_top_saturation_caching`` fails on every seed since its wait is taken
+  to the allocation of the tracker: a request waits at most 142, 133 and 137
+  cycles against 128, and the highest class 61, 53 and 53 cycles against 32.
+  The port's own figure, first send to last re-send, is 114, 111 and 106
+  cycles, under the 128 cycles on every seed, and the test passed on that
+  figure before (112, 118 and 125 cycles, with little margin and only on
+  those random streams). The test is not marked as a known issue, because it
+  passed before.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  82.2 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  81.0 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. A tracker is held 125 to 129 cycles on average per slice (at most
-  197), from allocation to release, so the rest of the latency is spent
+  208), from allocation to release, so the rest of the latency is spent
   without a tracker (see the architecture's budgets). About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
@@ -935,8 +939,8 @@ Failing tests and missed targets:
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
-  queues in the crossbar, 78.4 %, then credit grants that promise trackers
-  waiting only for their comp-ack, 82.2 %), and the miss stands.
+  queues in the crossbar, 78.4 %, then credit grants that count trackers
+  waiting only for their comp-ack, 81.0 %), and the miss stands.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup). The worst paths of the large build all end at the
   write data pins of the snoop filter macros in s4:
@@ -1084,24 +1088,31 @@ Weaknesses:
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
-* The saturation test takes a request's wait from its first send at the port
-  to its last re-send, so the time a request waits at the slice input before
-  it is taken or retried is not counted. This includes the wait of a granted
-  re-send for its promised tracker to free, which ``ihn_tb_resend_mon``
-  prints. In ``tb_top_saturation`` seed 1 it was 2.0 to 4.1 cycles on average
-  per slice and at most 68 cycles.
-* A credit grant may promise a tracker that waits for another port's
-  comp-ack, so a granted re-send can wait at the slice input for as long as
-  that port takes to acknowledge, and it holds back its own port's requests
-  to that slice meanwhile. A slow port can therefore delay a fast port's
-  re-sends. Letting a re-send take a free tracker when a new request of its
-  class would get one, and returning its promise to the pool, would bound
-  this. It is not built, and ``tb_top_slow_port`` was not run with the
-  promised grants.
-* ``unit_arb_hazard`` ties the arbiter's ack-only input low, so its credit
-  grants only ever promise free trackers. Promises of trackers that wait for
-  their comp-ack are checked only by the bound checkers in the top-level
-  tests.
+* The saturation test sees a request's first send on the port's own wires and
+  its allocation at the arbiter of the slice, by hierarchical reference, so
+  it cannot run against another home model. A request allocated just before
+  the window and answered in it counts in the port's figure only, so that
+  figure can be higher than the one taken to the allocation.
+* The credit pool counts every tracker that waits only for its comp-ack,
+  including one whose data still sits in the slice's outbound queue behind a
+  slow port. A re-send counted against such a tracker waits at the slice
+  input until some tracker of the slice frees, and holds back its own port's
+  requests meanwhile. Counting a tracker only once its data has left the
+  outbound queue would bound this, and it is not built. ``tb_top_slow_port``
+  passes, but no test keeps one slice full while the fast ports are retried
+  there.
+* The credit pool also counts a tracker between its comp-ack and its release,
+  because the tracker clears its ack-only flag before its free bit rises.
+  ``ihn_arb_chk`` counts such a tracker as backing a reservation until it is
+  free.
+* New requests are admitted by the free trackers less every reservation, so
+  while reservations rest on ack-only trackers, new requests of the lower
+  classes are retried. With that rule the port's own saturation figure rose
+  from 147, 189 and 146 cycles (grants tied to one tracker each) to 167, 214
+  and 242 cycles. Admitting by the free trackers less the reservations that
+  the ack-only trackers cannot meet was not tried.
+* ``unit_arb_hazard`` drives ack-only trackers only in its random phases. No
+  directed case holds a re-send at the slice input while a tracker frees.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits
