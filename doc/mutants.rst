@@ -184,7 +184,9 @@ modules, m13 was set to its statement's new line, and the register of m14
 (the index of the tracker taken in the previous cycle, which only selects
 between the two registered free trackers while its valid flop is set) moved
 into ``ihn_arb_pool`` as ``taken_idx_q``. After that move ``unit_arb_hazard``
-seed 1 kills m13, and m14 survives as waived.
+seed 1 kills m13, and m14 survives as waived. When reservations became counts
+again, the register was named ``alloc_idx_q`` and both rows were set to their
+statements' new lines. The mutants were not run again after that change.
 
 .. list-table::
    :header-rows: 1
