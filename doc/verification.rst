@@ -802,8 +802,9 @@ stated.
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
        keep 90 %
-     - met. Seed 1: 1.790 beats per cycle alone, 1.765 beside the slow port
-       (97 to 99 % per port). Small build seed 1: 0.343 and 0.341
+     - met. Seed 1: 1.790 beats per cycle alone, 1.770 beside the slow port
+       (98.7 to 99.2 % per port). Small build seed 1, not run again since
+       reservations became counts: 0.343 and 0.341
    * - exit sweep at most 8 cycles per set, coherence acknowledge at most
        16 cycles after the later of the sweep's end and the last tracker
        finish (specification bound)
