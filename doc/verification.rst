@@ -926,8 +926,11 @@ Failing tests and missed targets:
   The port's own figure, first send to last re-send, is 114, 111 and 106
   cycles, under the 128 cycles on every seed, and the test passed on that
   figure before (112, 118 and 125 cycles, with little margin and only on
-  those random streams). The test is not marked as a known issue, because it
-  passed before.
+  those random streams). The committed design before credit grants could
+  count ack-only trackers, measured to the allocation by the same test, waits
+  at most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
+  it fails the new measure on every seed as well. The test is not marked as a
+  known issue, because it passed before.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   81.0 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
