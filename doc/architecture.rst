@@ -44,8 +44,12 @@ Units
        round robin
    * - ``ihn_arb``
      - per slice
-     - pipeline stage s0: arbitration, tracker allocation and class
-       reservations, retry and credit grants, set interlock, RAM read address
+     - pipeline stage s0: slot choice between reruns, register operations,
+       the sweep and port requests, set interlock, retry, RAM read address.
+       It holds ``ihn_arb_port`` (class priority, round robin, input aging),
+       ``ihn_arb_pool`` (class admission, allocation index),
+       ``ihn_arb_credit`` (retried requests, reservations, their aging, the
+       next credit grant) and ``ihn_arb_sweep`` (exit sweep)
    * - ``ihn_hazard``
      - per slice
      - pending-line CAM and wait chains, the one place where line releases
@@ -189,6 +193,48 @@ filter is written invalid one set per cycle, all ways in parallel, before the
 first request is taken. The last init write leaves the write registers in
 the cycle after the engine reports done, one cycle before the first read
 can reach the macros.
+
+Admission and credit grants. A new request of class ``c`` takes a tracker when
+the free trackers, less the trackers reserved for credit grants, outnumber the
+reservations of the classes above ``c``. Otherwise it is answered with RETRY
+and counted per port and class. A credit grant does not wait for a tracker to
+free. Its pool holds the free trackers and the trackers whose only remaining
+event is the requester's comp-ack (``trk_arb_ack_only``), less the trackers
+already reserved, and it admits class ``c`` by the same reservations. A free
+tracker therefore backs a grant whenever one is left, and an ack-only tracker
+is counted only for the grants beyond the free ones.
+
+A grant reserves a number, not a tracker. The arbiter keeps a reservation count
+per port and class and their total, as it did before ack-only trackers were
+counted. A granted re-send takes whichever tracker is free, the same one a new
+request would get, and takes one off its count. While the free trackers do
+not exceed the reservations, new requests of every class are retried, so the
+trackers that free go to the waiting re-sends. If no tracker is free when a
+granted re-send arrives, it waits at the slice input, with its ready low, for
+the first tracker to free anywhere in the slice. It is never retried. A
+re-send that waits therefore holds its port's request queue for this slice
+and, once that queue is full, the port's requests to every slice, until some
+tracker of the slice frees. It does not wait for one particular port's
+comp-ack. This cannot deadlock. The comp-ack travels on the response channel,
+which always drains, and a tracker whose requester's link falls takes its
+acknowledge as received. When a port's link falls, its counts are cleared and
+their reservations return to the pool.
+
+A tracker that frees before the re-send of a grant counted against it arrives
+is idle until then, so the idle time of a grant is the part of its round trip
+that exceeds the comp-ack wait, no longer the whole round trip. We count every
+ack-only tracker, including one whose data is still in the slice's outbound
+queue behind a slow port. Its comp-ack can then take tens of cycles, and a
+re-send counted against it waits at the slice input for another tracker to
+free.
+
+Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
+promotes its class among the new requests. A port and class whose oldest
+retried request has waited that long takes credit grants ahead of every other,
+and its class is then admitted by the floor of class 2, so only the reservation
+of class 3 is held back from it. Under sustained overload the reservations of
+classes 1 and 2 therefore stop protecting them (see the verification plan's
+weaknesses for the rules that were measured instead).
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -604,13 +650,14 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 77.9 % (``tb_top_streaming``)
+     - missed, 81.0 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
-     - highest class 0 cycles, overall 181 to 189 cycles on three seeds,
-       missed (``tb_top_saturation``)
+     - missed. From the first send at the port to the allocation of the
+       tracker, highest class 107, 152 and 81 cycles, overall 240, 294 and
+       186 cycles on three seeds (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, tag RAM read
        alone in s1, its data out, SECDED and compare in s2
@@ -636,3 +683,17 @@ cycles of mean wait alone.
 ``tb_top_saturation`` holds every port at 32 (256 in flight), and
 ``tb_top_saturation_caching`` holds the six caching ports alone at 32 each
 (192 in flight).
+
+Streaming reads need a mean read latency of at most 142 cycles at the port,
+because four ports with 64 reads outstanding each must keep 1.8 lines per
+cycle in flight over the four slices. ``ihn_tb_life_mon`` measures each
+tracker from its allocation (``arb_trk_alloc_valid``) to its release
+(``trk_haz_release_valid``) over the measure window of ``tb_top_streaming``.
+Seed 1 gave a mean of 125.5, 125.4, 125.9 and 129.4 cycles in slices 0 to 3,
+with a longest lifetime of 208 cycles. Before credit grants could count
+trackers that wait for their comp-ack, the same test gave 124.0 to 129.8
+cycles. The lifetime is therefore under the 142 cycles, and it is not what
+misses the target. The rest of the port latency is spent without a tracker:
+RETRY and the credit round trip of the requests that the class reservations
+keep out (mostly class 0), and the wait of a granted re-send at the slice
+input, 1.0 to 1.3 cycles on average and at most 33 cycles in the same run.

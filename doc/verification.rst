@@ -300,9 +300,13 @@ They are compiled into every test, top level and unit alike.
    * - ``ihn_arb_chk``
      - stable port requests, one pipe operation per cycle per slice (one
        filter lookup), the set interlock against s1 to s4, allocation of free
-       trackers only, RETRY and reservations, a granted re-send never retried
+       trackers only, RETRY, a granted re-send never retried, no tracker both
+       free and ack-only, every reservation backed by a free or ack-only
+       tracker, and a new request allocated only with a free tracker left for
+       every reservation
    * - ``ihn_arb_credit_chk``
-     - retry and credit counts, credit grants
+     - retry and reservation counts and their total, credit grants, a
+       reservation used only by a re-send of its own port and class
    * - ``ihn_hazard_chk``
      - allocation and release of allocated entries only, victim ownership and
        sets, one tail per line, every waiting entry in a chain, at most one
@@ -1008,7 +1012,10 @@ Besides the cover points, the tests report what they exercised:
   requests, retries, grants and snoops per port, stores, loads, silent drops,
   cancelled write-backs, and AR, AW and R beats per slice. ``slice_flows`` prints the flow starts, victims, lost-set lookups
   and reruns, and ``unit_sf`` the lookups, injected errors and lookups with
-  every way locked.
+  every way locked. Every top-level test with a measure window prints, per
+  slice, the mean and longest tracker lifetime from allocation to release
+  (``ihn_tb_life_mon``) and the mean and longest wait of granted re-sends at
+  the slice input (``ihn_tb_resend_mon``). Neither fails a test.
 * Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
   link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
   lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
@@ -1168,17 +1175,25 @@ stated.
        (INCR bursts of two full beats, half of the writes partial), all over
        the same 4,096 lines. Memory latency is fixed at 100 cycles, with no
        memory or I/O backpressure. After 2,000 cycles of warm-up, the wait of
-       each caching request answered in the next 10,000 cycles is taken from
-       its first send at the port to its last re-send, and the maximum is
-       reported per class. The test also prints the mean load in flight over
-       the window. The bridge retries its line requests inside the block, so
+       each caching request whose tracker is allocated in the next 10,000
+       cycles is taken from its first send at the port to that allocation in
+       the slice, and the maximum is reported per class. The test also prints
+       the wait at the slice input before allocation, the port's own figure
+       (first send to last re-send) and the mean load in flight over the
+       window. The bridge retries its line requests inside the block, so
        the wait of an I/O request for a tracker is not seen at the AXI port
        and is not measured
-     - highest class met, overall missed. Seeds 1 to 3: highest class 0
-       cycles, overall 181, 180 and 189 cycles, with 255 requests in flight on
-       average (192 at the caching ports and 64 at the I/O ports). With the
-       caching ports alone (``tb_top_saturation_caching``) both are met: 0
-       cycles, and 112, 118 and 125 cycles
+     - both missed. Seeds 1 to 3: highest class 107, 152 and 81 cycles,
+       overall 240, 294 and 186 cycles, with 255 requests in flight on average
+       (192 at the caching ports and 64 at the I/O ports). The wait at the
+       slice input is 1.0 or 1.1 cycles on average and at most 51, 68 and 44
+       cycles. With the caching ports alone (``tb_top_saturation_caching``)
+       the highest class waits 61, 53 and 53 cycles and every request 142, 133
+       and 137 cycles. The port's own figure, which ends at the last re-send,
+       gives 0 cycles for the highest class, overall 167, 214 and 242 cycles,
+       and 114, 111 and 106 cycles with the caching ports alone. Measured that
+       way, the figures were 181, 180 and 189 and 112, 118 and 125 before
+       credit grants could count trackers that wait for their comp-ack
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -1187,14 +1202,15 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 77.9 %
+     - missed. Seed 1: 81.0 % (78.4 % before credit grants could count
+       trackers that wait for their comp-ack)
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
        keep 90 %
-     - met. Seed 1: 1.840 beats per cycle alone, 1.800 beside the slow port
-       (97.5 to 98.1 % per port). Small build seed 1, measured before direct
-       forwarding and not run since: 0.343 and 0.341
+     - met. Seed 1: 1.790 beats per cycle alone, 1.770 beside the slow port
+       (98.7 to 99.2 % per port). Small build seed 1, not run again since
+       reservations became counts: 0.343 and 0.341
    * - exit sweep at most 8 cycles per set, coherence acknowledge at most
        16 cycles after the later of the sweep's end and the last tracker
        finish (specification bound)
@@ -1289,38 +1305,50 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_saturation`` fails on every seed, because the tracker-wait target
-  is missed at the full load of 256 transactions in flight. A request waits
-  at most 181, 180 and 189 cycles against 128 on seeds 1 to 3, while the
-  highest class waits 0 cycles. The mean wait is about 30 cycles in class 0,
-  11 to 13 in class 1 and 1 or 2 in class 2. Part of the wait is spent
-  between the port and the crossbar, behind a request for a busy slice, where
-  no slice can see it and aging starts late. Before the reference model tied
-  the snoops of I/O line requests to their requests, these runs also failed
-  on model errors (3,729 to 3,891 a seed). With the present model no seed
-  finds a model error, and each fails on the wait target alone.
-* ``tb_top_saturation_caching`` meets the tracker-wait target with little
-  margin (112, 118 and 125 cycles against 128 on seeds 1 to 3), and only on
-  these random streams. A build of the test that drew other pools from the
-  same seeds gave 158, 139 and 132 cycles.
+* ``tb_top_saturation`` fails on every seed, because both tracker-wait
+  targets are missed at the full load of 256 transactions in flight. Taken
+  to the allocation of the tracker, a request waits at most 240, 294 and 186
+  cycles against 128 on seeds 1 to 3, and the highest class 107, 152 and 81
+  cycles against 32. The mean wait is 35 to 38 cycles in class 0, 15 to 18
+  in class 1, 8 or 9 in class 2 and 6 or 7 in class 3. Most of the highest
+  class's wait is spent between the port and the slice input, behind a
+  request for a busy slice, where no slice can see it and aging starts late.
+* ``tb_top_saturation`` reported reference model errors with the earlier
+  model (back-invalidations tied to a request of another set, and dirty
+  values that never reached memory at the quiet point). With the present
+  model, seed 1 of the design before counted credit grants finds none.
+* ``tb_top_saturation_caching`` fails on every seed since its wait is taken
+  to the allocation of the tracker: a request waits at most 142, 133 and 137
+  cycles against 128, and the highest class 61, 53 and 53 cycles against 32.
+  The port's own figure, first send to last re-send, is 114, 111 and 106
+  cycles, under the 128 cycles on every seed, and the test passed on that
+  figure before (112, 118 and 125 cycles, with little margin and only on
+  those random streams). The committed design before credit grants could
+  count ack-only trackers, measured to the allocation by the same test, waits
+  at most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
+  it fails the new measure on every seed as well. The test is not marked as a
+  known issue, because it passed before.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  77.9 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  81.0 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
-  cycles. About a fifth of the requests, almost all of class 0, are retried,
+  cycles. A tracker is held 125 to 129 cycles on average per slice (at most
+  208), from allocation to release, so the rest of the latency is spent
+  without a tracker (see the architecture's budgets). About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
   comp-ack of every data response holds a tracker about 7 cycles longer than
   the budget allowed. With every request in class 3 a trial reached about 81
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
-  queues in the crossbar, 78.4 %), and the miss stands. Direct forwarding
-  of memory read data then gave 77.9 % (``make test``, ``tb_top_streaming``
-  seed 1), so it does not close the gap. A build of the test with counters
-  in the outbound checker (not committed) found that the testbench memory
-  returns only 44 to 50 % of the lines with their two beats back to back,
-  because it interleaves the beats of different IDs, and that 22 to 38 % of
-  the lines per slice were forwarded. The others found the port's send queue
-  in use or its outbound queue without room for a line.
+  queues in the crossbar, 78.4 %, then credit grants that count trackers
+  waiting only for their comp-ack, 81.0 %), and the miss stands. Direct
+  forwarding of memory read data, measured before the credit change, gave
+  77.9 % against 78.4 %, so it does not close the gap. A build of the test
+  with counters in the outbound checker (not committed) found that the
+  testbench memory returns only 44 to 50 % of the lines with their two beats
+  back to back, because it interleaves the beats of different IDs, and that
+  22 to 38 % of the lines per slice were forwarded. The others found the
+  port's send queue in use or its outbound queue without room for a line.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
@@ -1459,7 +1487,13 @@ Weaknesses:
   further away. Holding the reservation of class 1 or 2 back from an aged
   lower class while that class had a request waiting raised the longest wait
   from 101 to 322 cycles on seed 1 and from 135 to 195 on seed 2. Holding it
-  back only while that class was itself aged gave 185 and 196.
+  back only while that class was itself aged gave 185 and 196. A third rule,
+  with credit grants promised to trackers that wait only for their comp-ack,
+  held the reservation of class 3 and half of those of classes 1 and 2 back
+  from an aged class. It did protect classes 1 and 2 (their longest waits
+  fell to 140, 128 and 111 cycles and to 87, 71 and 71 on seeds 1 to 3), but
+  class 0 then waited up to 307, 257 and 198 cycles, against 147 on seed 1
+  with the kept rule, so it was not kept either.
 * ``tb_top_latency`` prints its figures and fails on no limit. The latency
   limits are checked by ``slice_flows``.
 * The interface specification gives no timing budget at the ports, so
@@ -1501,9 +1535,31 @@ Weaknesses:
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays.
-* The saturation test takes a request's wait from its first send at the port
-  to its last re-send, so the time a request waits at the slice input before
-  it is taken or retried is not counted.
+* The saturation test sees a request's first send on the port's own wires and
+  its allocation at the arbiter of the slice, by hierarchical reference, so
+  it cannot run against another home model. A request allocated just before
+  the window and answered in it counts in the port's figure only, so that
+  figure can be higher than the one taken to the allocation.
+* The credit pool counts every tracker that waits only for its comp-ack,
+  including one whose data still sits in the slice's outbound queue behind a
+  slow port. A re-send counted against such a tracker waits at the slice
+  input until some tracker of the slice frees, and holds back its own port's
+  requests meanwhile. Counting a tracker only once its data has left the
+  outbound queue would bound this, and it is not built. ``tb_top_slow_port``
+  passes, but no test keeps one slice full while the fast ports are retried
+  there.
+* The credit pool also counts a tracker between its comp-ack and its release,
+  because the tracker clears its ack-only flag before its free bit rises.
+  ``ihn_arb_chk`` counts such a tracker as backing a reservation until it is
+  free.
+* New requests are admitted by the free trackers less every reservation, so
+  while reservations rest on ack-only trackers, new requests of the lower
+  classes are retried. With that rule the port's own saturation figure rose
+  from 147, 189 and 146 cycles (grants tied to one tracker each) to 167, 214
+  and 242 cycles. Admitting by the free trackers less the reservations that
+  the ack-only trackers cannot meet was not tried.
+* ``unit_arb_hazard`` drives ack-only trackers only in its random phases. No
+  directed case holds a re-send at the slice input while a tracker frees.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits

@@ -18,6 +18,7 @@ module ihn_arb_chk
     input logic         arb_regs_lost_clr_ack,
 
     input trk_vec_t trk_arb_free,
+    input trk_vec_t trk_arb_ack_only,
     input logic     arb_trk_alloc_valid,
     input trk_idx_t arb_trk_alloc_idx,
     input creq_t    arb_trk_alloc_req,
@@ -49,11 +50,13 @@ module ihn_arb_chk
     input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
     input logic [   FREE_W-1:0]              credit_total,
     input logic                              use_event_q,
-    input logic                              sweep_go,
-    input logic                              sweep_pending,
-    input logic                              sweep_urgent,
-    input logic                              sweep_clear,
-    input set_t [3:0]                        sweep_window_q
+    input port_vec_t                         port_has_credit,
+    input logic                              credit_fire,
+    input logic      sweep_go,
+    input logic      sweep_pending,
+    input logic      sweep_urgent,
+    input logic      sweep_clear,
+    input set_t [3:0] sweep_window
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -308,7 +311,7 @@ module ihn_arb_chk
   // EXIT SWEEP
   a_sweep_op :
   assert property (sweep_go |-> arb_sf_op_s0.kind == PK_SWEEP
-                   && arb_sf_op_s0.set == sweep_window_q[0] && sweep_pending)
+                   && arb_sf_op_s0.set == sweep_window[0] && sweep_pending)
   else begin
     failures++;
     $error;
@@ -325,8 +328,8 @@ module ihn_arb_chk
   // Requests and reruns keep out of the sets just ahead of the sweep
   a_sweep_window :
   assert property ((arb_trk_alloc_valid || arb_trk_rerun_ready) && sweep_pending
-                   |-> arb_sf_op_s0.set != sweep_window_q[0] && arb_sf_op_s0.set != sweep_window_q[1]
-                   && arb_sf_op_s0.set != sweep_window_q[2] && arb_sf_op_s0.set != sweep_window_q[3])
+                   |-> arb_sf_op_s0.set != sweep_window[0] && arb_sf_op_s0.set != sweep_window[1]
+                   && arb_sf_op_s0.set != sweep_window[2] && arb_sf_op_s0.set != sweep_window[3])
   else begin
     failures++;
     $error;
@@ -335,16 +338,69 @@ module ihn_arb_chk
   // ---------------------------------------------------------------------------
   // RESERVATIONS
   int unsigned free_sum;
+  int unsigned ack_only_sum;
 
   always_comb begin
     free_sum = 0;
+    ack_only_sum = 0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
       free_sum = free_sum + int'(trk_arb_free[trk]);
+      ack_only_sum = ack_only_sum + int'(trk_arb_ack_only[trk]);
     end
   end
 
-  a_reserved_are_free :
-  assert property (free_sum + int'(use_event_q) >= int'(credit_total))
+  a_trackers_known :
+  assert property (!$isunknown(trk_arb_ack_only))
+  else begin
+    failures++;
+    $error;
+  end
+  a_ack_only_busy :
+  assert property ((trk_arb_ack_only & trk_arb_free) == '0)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // Every reservation has a tracker that is free or frees on its comp-ack. A
+  // tracker that has had its ack but is not yet released counts as well.
+  trk_vec_t ack_only_q;
+  trk_vec_t releasing_q;
+  trk_vec_t releasing;
+  int unsigned releasing_sum;
+
+  assign releasing = (releasing_q | (ack_only_q & ~trk_arb_ack_only)) & ~trk_arb_free
+      & ~trk_arb_ack_only;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_only_q  <= '0;
+      releasing_q <= '0;
+    end else begin
+      ack_only_q  <= trk_arb_ack_only;
+      releasing_q <= releasing;
+    end
+  end
+
+  always_comb begin
+    releasing_sum = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      releasing_sum = releasing_sum + int'(releasing[trk]);
+    end
+  end
+
+  a_reserved_backed :
+  assert property (free_sum + ack_only_sum + releasing_sum + int'(use_event_q)
+                   >= int'(credit_total))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // A new request leaves a free tracker for every reservation
+  a_plain_leaves_reserved :
+  assert property (arb_trk_alloc_valid && !arb_trk_alloc_req.granted
+                   |-> free_sum + int'(use_event_q) > int'(credit_total))
   else begin
     failures++;
     $error;
@@ -355,11 +411,18 @@ module ihn_arb_chk
     a_granted_not_retried :
     assert property (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
                      && arb_trk_rsp_port == port_idx_t'(port) && xbar_arb_req[port].granted
-                     |-> !credit_nz[port][xbar_arb_req[port].qos])
+                     |-> !port_has_credit[port])
     else begin
       failures++;
       $error;
     end
+  end
+
+  a_credit_rsp :
+  assert property (credit_fire == (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_CREDIT))
+  else begin
+    failures++;
+    $error;
   end
 
 endmodule

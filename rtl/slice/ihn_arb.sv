@@ -24,6 +24,7 @@ module ihn_arb
 
     // Tracker pool
     input  trk_vec_t trk_arb_free,
+    input  trk_vec_t trk_arb_ack_only,
     output logic     arb_trk_alloc_valid,
     output trk_idx_t arb_trk_alloc_idx,
     output creq_t    arb_trk_alloc_req,
@@ -59,19 +60,14 @@ module ihn_arb
   localparam int unsigned NUM_STAGES = 4;  // s1 to s4 behind the interlock
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned CLASS_W = QOS_W;
-  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
-  localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus credits
-  localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 3
-  localparam int unsigned TAKE_W = 2;
   localparam int unsigned RETRY_W = TXN_W + 1;  // retried requests of one port and class
-  localparam int unsigned CREDIT_W = TRK_IDX_W + 1;
+  localparam int unsigned CREDIT_W = TRK_IDX_W + 1;  // reservations of one port and class
+  localparam int unsigned FREE_W = $clog2(NUM_TRK + 1);
   localparam int unsigned WAIT_W = 8;  // same width as the age limit
   localparam int unsigned REG_WAIT_W = 2;
   localparam logic [REG_WAIT_W-1:0] REG_WAIT_MAX = '1;  // port or rerun grants a register op waits
   localparam int unsigned SWEEP_WINDOW = 4;  // sets ahead of the sweep closed to other ops
-  localparam int unsigned SWEEP_LEFT_W = SET_W + 1;
 
-  typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [CLASS_W-1:0] class_t;
   typedef logic [NUM_QOS-1:0] class_vec_t;
 
@@ -130,8 +126,8 @@ module ihn_arb
   endfunction
 
   // Sets the sweep is about to visit
-  logic                   sweep_pending;
-  set_t [SWEEP_WINDOW-1:0] sweep_window_q;
+  logic                    sweep_pending;
+  set_t [SWEEP_WINDOW-1:0] sweep_window;
 
   function automatic logic set_ahead_of_sweep(set_t set, logic pending,
                                               set_t [SWEEP_WINDOW-1:0] window);
@@ -155,7 +151,7 @@ module ihn_arb
       port_class[port] = xbar_arb_req[port].qos;
       port_valid[port] = xbar_arb_req_valid[port] && init_done_q && !port_drop[port];
       port_clear[port] = !set_in_flight(port_set[port], stage_valid, stage_set)
-          && !set_ahead_of_sweep(port_set[port], sweep_pending, sweep_window_q);
+          && !set_ahead_of_sweep(port_set[port], sweep_pending, sweep_window);
     end
   end
 
@@ -169,145 +165,56 @@ module ihn_arb
   assign rerun_set   = set_of(line_of(trk_arb_rerun_req.addr));
   assign rerun_tag   = tag_of(line_of(trk_arb_rerun_req.addr));
   assign rerun_clear = !set_in_flight(rerun_set, stage_valid, stage_set)
-      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window_q);
+      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window);
   assign dbg_clear   = !set_in_flight(regs_arb_dbg_req.set, stage_valid, stage_set);
   assign clr_clear   = !set_in_flight(regs_arb_lost_clr_req.set, stage_valid, stage_set);
 
   // ---------------------------------------------------------------------------
   // TRACKER POOL
-  // The pool is seen through registers so that no population count sits in the
-  // grant path. A tracker counts toward the pool once its free bit has been high
-  // for three cycles, which only ever understates the pool.
-  logic [FREE_W-1:0] free_count;
-  logic [FREE_W-1:0] free_count_q;
-  trk_slot_t free_low;
-  trk_slot_t free_high;
-  trk_slot_t free_low_q;
-  trk_slot_t free_high_q;
-
-  always_comb begin
-    free_count = '0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      free_count = free_count + FREE_W'(trk_arb_free[trk]);
-    end
-  end
-
-  always_comb begin
-    free_low = '0;
-    for (int trk = NUM_TRK - 1; trk >= 0; trk--) begin
-      if (trk_arb_free[trk]) begin
-        free_low = trk_slot_t'(trk);
-      end
-    end
-  end
-
-  always_comb begin
-    free_high = '0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      if (trk_arb_free[trk]) begin
-        free_high = trk_slot_t'(trk);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count_q <= '0;
-      free_low_q   <= '0;
-      free_high_q  <= '0;
-    end else begin
-      free_count_q <= free_count;
-      free_low_q   <= free_low;
-      free_high_q  <= free_high;
-    end
-  end
-
-  // Allocation index
-  // The lowest and highest free trackers of the previous cycle stay free unless
-  // the previous cycle allocated one of them, and they differ whenever the pool
-  // lets this cycle allocate.
-  logic alloc_q;  // some tracker allocated in the previous cycle
-  logic retry_event_q;  // port grants of the previous cycle
-  logic use_event_q;
-  logic [PORT_W-1:0] event_port_q;
-  class_t event_class_q;
-  logic [WAIT_W-1:0] event_wait_q;
-  trk_slot_t alloc_idx_q;
   trk_slot_t alloc_pick;
-
-  assign alloc_pick = (alloc_q && alloc_idx_q == free_low_q) ? free_high_q : free_low_q;
-
-  // ---------------------------------------------------------------------------
-  // CLASS ADMISSION
-  // floor[c] is the number of trackers held back for the classes above c.
-  // admit_q[c][k] says that the free unreserved pool, less k trackers taken
-  // since it was counted, still exceeds floor[c].
-  limit_t [NUM_QOS-1:0] class_floor;
-  limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] admit_limit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] admit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] admit_d;
-  logic [LIMIT_W:0] pool_avail;  // signed
-  logic [TAKE_W-1:0] take_q;  // unreserved trackers taken in the previous cycle
+  logic alloc_free;
   class_vec_t class_admit;
   class_vec_t class_admit_past_credit;
+  class_vec_t credit_admit;
+  class_vec_t class_aged;
   logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz;  // reservations held
   logic [FREE_W-1:0] credit_total;  // trackers reserved for credit grants, or just used
   logic credit_fire;
   class_t credit_class;
   logic [PORT_W-1:0] credit_port;
+  logic granted_alloc_go;
+  logic retry_event_q;  // port grants of the previous cycle
+  logic use_event_q;
+  logic [PORT_W-1:0] event_port_q;
+  class_t event_class_q;
+  logic [WAIT_W-1:0] event_wait_q;
+  logic port_alloc_go;
+  port_vec_t port_win_onehot;
 
-  always_comb begin
-    class_floor[NUM_QOS-1] = '0;
-    for (int c = NUM_QOS - 2; c >= 0; c--) begin
-      class_floor[c] = class_floor[c+1] + limit_t'(regs_arb_cfg.reserve[c+1]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admit_limit_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_QOS; c++) begin
-        for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-          admit_limit_q[c][take] <= class_floor[c] + limit_t'(take);
-        end
-      end
-    end
-  end
-
-  // A used reservation leaves credit_total one cycle late. It is added back
-  // here, because alloc_q already takes its tracker away.
-  assign pool_avail = (LIMIT_W + 1)'(free_count_q) - (LIMIT_W + 1)'(alloc_q)
-      - (LIMIT_W + 1)'(credit_total) + (LIMIT_W + 1)'(use_event_q);
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-        admit_d[c][take] = $signed(pool_avail) > $signed({1'b0, admit_limit_q[c][take]});
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admit_q <= '0;
-    end else begin
-      admit_q <= admit_d;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_admit[c] = admit_q[c][take_q];
-      class_admit_past_credit[c] = admit_q[c][take_q+TAKE_W'(1)];
-    end
-  end
+  ihn_arb_pool u_pool (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .trk_free               (trk_arb_free),
+      .trk_ack_only           (trk_arb_ack_only),
+      .credit_total           (credit_total),
+      .reserve                (regs_arb_cfg.reserve),
+      .class_aged             (class_aged),
+      .alloc_valid            (port_alloc_go),
+      .granted_valid          (granted_alloc_go),
+      .alloc_idx              (alloc_pick),
+      .credit_fire            (credit_fire),
+      .alloc_pick             (alloc_pick),
+      .alloc_free             (alloc_free),
+      .class_admit            (class_admit),
+      .class_admit_past_credit(class_admit_past_credit),
+      .credit_admit           (credit_admit)
+  );
 
   // ---------------------------------------------------------------------------
   // PORT ADMISSION
   // Eligibility ignores this cycle's credit grant to keep it off the grant path.
-  // A granted re-send without a reservation is a protocol error and is retried
-  // like an ordinary request.
+  // A granted re-send with a reservation waits while no tracker is free. Without
+  // a reservation it is a protocol error and is retried like an ordinary request.
   port_vec_t port_has_credit;
   port_vec_t port_takes_trk;
   port_vec_t port_eligible;
@@ -317,72 +224,38 @@ module ihn_arb
       port_has_credit[port] = credit_nz[port][port_class[port]];
       port_takes_trk[port] = xbar_arb_req[port].granted ? port_has_credit[port]
           : class_admit[port_class[port]];
-      port_eligible[port] = port_valid[port] && (port_takes_trk[port] ? port_clear[port]
+      port_eligible[port] = port_valid[port] && (port_takes_trk[port]
+          ? port_clear[port] && (!xbar_arb_req[port].granted || alloc_free)
           : trk_arb_rsp_ready[port]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // PORT ARBITRATION
-  logic [NUM_PORTS-1:0][WAIT_W-1:0] port_wait_q;
-  port_vec_t port_aged;
-  port_vec_t [NUM_QOS-1:0] class_req;
-  port_vec_t [NUM_QOS-1:0] class_rr_grant;
-  logic [NUM_QOS-1:0][PORT_W-1:0] class_rr_idx;
-  class_vec_t class_rr_valid;
-  class_vec_t class_rr_advance;
-  class_vec_t class_promoted;
-  class_vec_t class_top;
   logic port_win_valid;
   class_t port_win_class;
   logic [PORT_W-1:0] port_win;
-  port_vec_t port_win_onehot;
+  logic [WAIT_W-1:0] port_win_wait;
+  logic port_go;
 
-  always_comb begin
-    class_promoted = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      port_aged[port] = port_valid[port] && port_wait_q[port] >= regs_arb_cfg.age_limit;
-    end
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        class_req[c][port] = port_eligible[port] && port_class[port] == class_t'(c);
-        class_promoted[c] = class_promoted[c] | (port_aged[port] && port_class[port] == class_t'(c));
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NUM_QOS; c++) begin : g_class_rr
-    ihn_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_rr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (class_req[c]),
-        .advance    (class_rr_advance[c]),
-        .grant      (class_rr_grant[c]),
-        .grant_idx  (class_rr_idx[c]),
-        .grant_valid(class_rr_valid[c])
-    );
-  end
-
-  // Promoted classes first, then the highest class
-  assign class_top = ((class_rr_valid & class_promoted) != '0) ? (class_rr_valid & class_promoted)
-      : class_rr_valid;
-
-  always_comb begin
-    port_win_valid  = 1'b0;
-    port_win_class  = '0;
-    port_win        = '0;
-    port_win_onehot = '0;
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      if (class_top[c]) begin
-        port_win_valid  = 1'b1;
-        port_win_class  = class_t'(c);
-        port_win        = class_rr_idx[c];
-        port_win_onehot = class_rr_grant[c];
-      end
-    end
-  end
+  ihn_arb_port #(
+      .WAIT_W(WAIT_W)
+  ) u_port (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .age_limit  (regs_arb_cfg.age_limit),
+      .req_valid  (xbar_arb_req_valid),
+      .req_ready  (arb_xbar_req_ready),
+      .valid      (port_valid),
+      .eligible   (port_eligible),
+      .req_class  (port_class),
+      .go         (port_go),
+      .win_valid  (port_win_valid),
+      .win_class  (port_win_class),
+      .win        (port_win),
+      .win_onehot (port_win_onehot),
+      .win_wait   (port_win_wait)
+  );
 
   // ---------------------------------------------------------------------------
   // SLOT SELECTION
@@ -396,7 +269,6 @@ module ihn_arb
   // operation cannot use.
   logic [REG_WAIT_W-1:0] dbg_wait_q;
   logic [REG_WAIT_W-1:0] clr_wait_q;
-  logic [REG_WAIT_W-1:0] sweep_wait_q;
   logic clr_first_q;  // the lost-flag clear goes first when both are ready
   logic dbg_pending;
   logic clr_pending;
@@ -416,14 +288,10 @@ module ihn_arb
   logic dbg_go;
   logic clr_go;
   logic port_slot;
-  logic port_go;
   logic port_go_takes_trk;
   logic port_go_granted;
   logic port_win_blocked;
-  logic port_alloc_go;
   logic port_retry_go;
-  logic granted_alloc_go;
-  logic plain_alloc_go;
   creq_t port_win_req;
 
   assign dbg_pending = init_done_q && regs_arb_dbg_req.valid;
@@ -432,9 +300,9 @@ module ihn_arb
   assign clr_urgent  = clr_pending && clr_wait_q == REG_WAIT_MAX;
   assign reg_urgent  = dbg_urgent || clr_urgent;
   assign dbg_ready   = dbg_pending && dbg_clear
-      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window_q[0]);
+      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window[0]);
   assign clr_ready   = clr_pending && clr_clear
-      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window_q[0]);
+      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window[0]);
 
   always_comb begin
     if (dbg_ready && clr_ready) begin
@@ -448,9 +316,8 @@ module ihn_arb
     end
   end
 
-  assign sweep_clear = !set_in_flight(sweep_window_q[0], stage_valid, stage_set);
+  assign sweep_clear = !set_in_flight(sweep_window[0], stage_valid, stage_set);
   assign sweep_ready = sweep_pending && sweep_clear;
-  assign sweep_urgent = sweep_pending && sweep_wait_q == REG_WAIT_MAX;
   assign sweep_first = sweep_urgent && sweep_ready;
 
   assign rerun_go = init_done_q && trk_arb_rerun_valid && rerun_clear && !reg_urgent
@@ -476,34 +343,17 @@ module ihn_arb
 
   assign port_go_granted = port_win_req.granted;
 
-  // A credit grant takes the response path and one tracker of the pool. When the
-  // winner needs either, it waits a cycle and keeps its round-robin turn.
+  // A credit grant takes the response path, and its reservation may leave a new
+  // request's class below its floor. When the winner needs either, it waits a
+  // cycle and keeps its round-robin turn.
   assign port_win_blocked = credit_fire && (!port_go_takes_trk
       || (!port_go_granted && !class_admit_past_credit[port_win_class]));
   assign port_alloc_go = port_go && port_go_takes_trk;
   assign port_retry_go = port_go && !port_go_takes_trk;
   assign granted_alloc_go = port_alloc_go && port_go_granted;
-  assign plain_alloc_go = port_alloc_go && !port_go_granted;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_rr_advance[c] = port_go && port_win_class == class_t'(c);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
-  // An aged class takes credit grants by the rule of the class below the top, so
-  // the top class keeps its own reservation.
-  class_vec_t class_aged;
-  class_vec_t credit_admit;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      credit_admit[c] = class_admit[c] || (class_aged[c] && class_admit[NUM_QOS-2]);
-    end
-  end
-
   ihn_arb_credit #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_QOS),
@@ -524,10 +374,10 @@ module ihn_arb
       .credit_port (credit_port),
       .credit_class(credit_class),
       .last_retry  (retry_event_q),
-      .last_use    (use_event_q),
       .last_port   (event_port_q),
       .last_class  (event_class_q),
       .last_wait   (event_wait_q),
+      .last_use    (use_event_q),
       .use_valid   (granted_alloc_go),
       .use_port    (port_win),
       .use_class   (port_win_class),
@@ -565,7 +415,7 @@ module ihn_arb
     sweep_op = '0;
     sweep_op.valid = 1'b1;
     sweep_op.kind = PK_SWEEP;
-    sweep_op.set = sweep_window_q[0];
+    sweep_op.set = sweep_window[0];
 
     reg_op = '0;
     reg_op.valid = 1'b1;
@@ -638,29 +488,7 @@ module ihn_arb
   };
 
   // ---------------------------------------------------------------------------
-  // POOL STATE
-  logic [TAKE_W-1:0] take_d;
-
-  assign take_d = TAKE_W'(plain_alloc_go) + TAKE_W'(credit_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_q <= 1'b0;
-      take_q  <= '0;
-    end else begin
-      alloc_q <= port_alloc_go;
-      take_q  <= take_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_idx_q <= '0;
-    end else if (port_alloc_go) begin
-      alloc_idx_q <= alloc_pick;
-    end
-  end
-
+  // PORT EVENTS
   // Port grant of the previous cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -680,27 +508,11 @@ module ihn_arb
     end else if (port_go) begin
       event_port_q  <= port_win;
       event_class_q <= port_win_class;
-      event_wait_q  <= port_wait_q[port_win];
+      event_wait_q  <= port_win_wait;
     end
   end
 
-  // WAIT COUNTERS
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
-    logic waiting;
-    logic wait_en;
-
-    assign waiting = xbar_arb_req_valid[port] && !arb_xbar_req_ready[port];
-    assign wait_en = waiting ? port_wait_q[port] != '1 : port_wait_q[port] != '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_wait_q[port] <= '0;
-      end else if (wait_en) begin
-        port_wait_q[port] <= waiting ? port_wait_q[port] + WAIT_W'(1) : '0;
-      end
-    end
-  end
-
+  // REGISTER OPERATION WAITS
   logic other_go;
   logic dbg_wait_en;
   logic clr_wait_en;
@@ -737,111 +549,22 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // EXIT SWEEP
-  // A port joins the sweep one cycle after the register block raises its sweep
-  // bit with the port already out of the domain, so decide has the mask in s3
-  // before the first step. Each joined port then counts NUM_SETS steps of the
-  // shared set pointer, which is a full pass from wherever the pointer stands.
-  cport_vec_t sweep_request;
-  cport_vec_t sweep_request_q;
-  cport_vec_t sweep_joined_q;
-  cport_vec_t sweep_last;  // the step issued now is the last of these ports
-  cport_vec_t [NUM_STAGES-1:0] sweep_last_q;  // last steps in s1 to s4
-  cport_vec_t sweep_done_q;
-  logic [NUM_CPORTS-1:0][SWEEP_LEFT_W-1:0] sweep_left_q;
-  logic sweep_wait_en;
-
-  assign sweep_request = regs_arb_cfg.sweep & ~regs_arb_cfg.domain;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_request_q <= '0;
-    end else begin
-      sweep_request_q <= sweep_request;
-    end
-  end
-
-  always_comb begin
-    sweep_pending = 1'b0;
-    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
-      sweep_pending = sweep_pending | (sweep_left_q[port] != '0);
-      sweep_last[port] = sweep_go && sweep_left_q[port] == SWEEP_LEFT_W'(1);
-    end
-    sweep_pending = sweep_pending && init_done_q;
-  end
-
-  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sweep_port
-    logic join_now;
-    logic left_en;
-
-    assign join_now = sweep_request_q[port] && !sweep_joined_q[port];
-    assign left_en = !sweep_request_q[port] || join_now
-        || (sweep_go && sweep_left_q[port] != '0);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_joined_q[port] <= 1'b0;
-      end else begin
-        sweep_joined_q[port] <= sweep_request_q[port];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_left_q[port] <= '0;
-      end else if (left_en) begin
-        if (!sweep_request_q[port]) begin
-          sweep_left_q[port] <= '0;
-        end else if (join_now) begin
-          sweep_left_q[port] <= SWEEP_LEFT_W'(NUM_SETS);
-        end else begin
-          sweep_left_q[port] <= sweep_left_q[port] - SWEEP_LEFT_W'(1);
-        end
-      end
-    end
-
-    // Done once the last step has written its set in s4
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sweep_done_q[port] <= 1'b0;
-      end else if (!sweep_request_q[port] || sweep_last_q[NUM_STAGES-1][port]) begin
-        sweep_done_q[port] <= sweep_request_q[port];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_last_q <= '0;
-    end else begin
-      sweep_last_q <= {sweep_last_q[NUM_STAGES-2:0], sweep_last};
-    end
-  end
-
-  assign arb_regs_sweep_done = sweep_done_q & sweep_request_q;
-
-  // Set pointer and the window of sets ahead of it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
-        sweep_window_q[k] <= set_t'(k);
-      end
-    end else if (sweep_go) begin
-      for (int unsigned k = 0; k < SWEEP_WINDOW; k++) begin
-        sweep_window_q[k] <= sweep_window_q[k] + set_t'(1);
-      end
-    end
-  end
-
-  // Slot share
-  assign sweep_wait_en = sweep_go || (sweep_pending && (rerun_go || reg_go || port_alloc_go)
-      && sweep_wait_q != REG_WAIT_MAX);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_wait_q <= '0;
-    end else if (sweep_wait_en) begin
-      sweep_wait_q <= sweep_go ? '0 : sweep_wait_q + REG_WAIT_W'(1);
-    end
-  end
+  ihn_arb_sweep #(
+      .NUM_STAGES(NUM_STAGES),
+      .WINDOW    (SWEEP_WINDOW),
+      .WAIT_W    (REG_WAIT_W)
+  ) u_sweep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (init_done_q),
+      .cfg_sweep (regs_arb_cfg.sweep),
+      .cfg_domain(regs_arb_cfg.domain),
+      .go        (sweep_go),
+      .other_go  (rerun_go || reg_go || port_alloc_go),
+      .pending   (sweep_pending),
+      .urgent    (sweep_urgent),
+      .window    (sweep_window),
+      .sweep_done(arb_regs_sweep_done)
+  );
 
 endmodule
