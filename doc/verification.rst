@@ -1326,8 +1326,10 @@ Failing tests and missed targets:
   those random streams). The committed design before credit grants could
   count ack-only trackers, measured to the allocation by the same test, waits
   at most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
-  it fails the new measure on every seed as well. The test is not marked as a
-  known issue, because it passed before.
+  it fails the new measure on every seed as well. The test is therefore a
+  known issue again. Its earlier passes rested on a measure that stopped at
+  the port's last re-send and left out the wait behind the crossbar and at
+  the slice input.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
   81.0 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142

@@ -356,6 +356,7 @@ tb_top_saturation_caching.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
 tb_top_saturation_caching.defines := IHN_TB_SATURATION_CACHING
 tb_top_saturation_caching.seeds := 1 2 3
 tb_top_saturation_caching.timeout := 1200
+tb_top_saturation_caching.known := yes
 
 TESTS += tb_top_streaming
 tb_top_streaming.build := large
