@@ -268,3 +268,98 @@ queues. Cases were worked against the specification and the RTL.
        beside the caching ports (255 in flight on average). At that load the
        128-cycle bound is still missed (146 to 189 cycles on three seeds), a
        listed known issue
+
+Review of forwarding, credit grants, the RAM input registers and the tracker stores
+------------------------------------------------------------------------------------
+
+This review read the architecture text of four changes before their RTL was
+merged: direct forwarding of memory read data, credit grants against trackers
+that wait only for their comp-ack, the registered inputs of the filter RAMs,
+and the tracker request stores behind the RAM wrapper. Cases were worked
+against the requirements, the specification and the architecture, not the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R4-1
+     - A credit grant promised one tracker that waited only for a slow
+       port's comp-ack. The granted re-send then waited at the slice input
+       for that one acknowledge, 32 to 56 cycles behind the slow port's
+       backlog, while other trackers freed and went to other requests, and
+       the re-sender's requests to every slice queued behind it.
+     - high
+     - A grant now reserves a count per port and class, not a tracker. Grants
+       are admitted while the free and ack-only trackers exceed the
+       reservations and the class floor, new requests only while the free
+       trackers alone exceed them, and a granted re-send takes any free
+       tracker. A re-send can still wait at the slice input until some
+       tracker of the slice frees, which is listed as a weakness.
+     - ``unit_arb_hazard`` (ack-only trackers in the random phases, grants
+       checked against the free and ack-only pool), ``tb_top_slow_port``. A
+       directed slow-port retry test is planned
+   * - R4-2
+     - Holding half of the class 1 and 2 reservations back from an aged
+       class put the aged floor above class 2's own, so under class 2
+       overload an aged class 0 request was never admitted.
+     - high
+     - The hold-back was dropped after measurement, and an aged class takes
+       the floor of class 2 as before.
+     - ``tb_top_saturation`` on three seeds (known issue for its wait
+       targets)
+   * - R4-3
+     - The saturation test ended a request's wait at its last re-send at the
+       port, so a granted re-send's wait at the slice input, and the time
+       behind the crossbar, were not counted.
+     - medium
+     - The test now takes the wait to the allocation of the request's
+       tracker and prints the port's own figure beside it. Both saturation
+       runs now miss their targets on every seed.
+     - ``tb_top_saturation``, ``tb_top_saturation_caching`` (both known
+       issues)
+   * - R4-4
+     - With the RAM read inputs registered, the macros sample the set at the
+       end of s1, so their output delay and the row select fall in s2 in
+       front of SECDED and the compare, against the requirements' stage
+       plan.
+     - medium
+     - Not fixed. The departure is stated in the architecture, with the
+       alternative (read at the end of s0, register only the write, widen the
+       interlock to s5 and mend the s0 fan-out another way).
+     - ``make synth`` (the s2 lookup register misses by 95 ps on the large
+       build)
+   * - R4-5
+     - The text said a row's registers load only when the row is accessed.
+       A held write enable would repeat the last write every cycle and meet
+       the next read of the set.
+     - low
+     - The RTL registers a row's read and write enables every cycle, and the
+       architecture now says so.
+     - ``unit_ram_asap7``, ``unit_sf`` (the RAM model returns unknown data
+       for a read that meets a write of its word)
+   * - R4-6
+     - The exit acknowledge was still given as 6 cycles after the last sweep
+       write, which is now one cycle after s4.
+     - low
+     - The architecture gives it against the operation leaving s4.
+     - ``tb_top_exit``
+   * - R4-7
+     - The verification plan named the data path checker that forwarding
+       replaced, and none of its new checkers.
+     - low
+     - The plan lists the three new checkers and the forward's properties.
+     - none beyond the document
+   * - R4-10
+     - The specification admitted a new request on the free trackers less
+       those reserved, while the architecture counted free trackers not
+       promised, and the two differ once grants rest on ack-only trackers.
+     - medium
+     - The specification counts every reservation, and a reservation
+       cancelled by a lost link returns to the pool.
+     - ``unit_arb_hazard``
