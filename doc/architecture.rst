@@ -650,14 +650,14 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 81.0 % (``tb_top_streaming``)
+     - missed, 81.7 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - class reservations, aging, round robin within a class, load held at 256
        transactions in flight
      - missed. From the first send at the port to the allocation of the
-       tracker, highest class 107, 152 and 81 cycles, overall 240, 294 and
-       186 cycles on three seeds (``tb_top_saturation``)
+       tracker, highest class 108, 95 and 99 cycles, overall 232, 238 and
+       226 cycles on three seeds (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, tag RAM read
        alone in s1, its data out, SECDED and compare in s2
@@ -689,11 +689,11 @@ because four ports with 64 reads outstanding each must keep 1.8 lines per
 cycle in flight over the four slices. ``ihn_tb_life_mon`` measures each
 tracker from its allocation (``arb_trk_alloc_valid``) to its release
 (``trk_haz_release_valid``) over the measure window of ``tb_top_streaming``.
-Seed 1 gave a mean of 125.5, 125.4, 125.9 and 129.4 cycles in slices 0 to 3,
-with a longest lifetime of 208 cycles. Before credit grants could count
+Seed 1 gave a mean of 124.2, 124.8, 124.4 and 125.3 cycles in slices 0 to 3,
+with a longest lifetime of 186 cycles. Before credit grants could count
 trackers that wait for their comp-ack, the same test gave 124.0 to 129.8
 cycles. The lifetime is therefore under the 142 cycles, and it is not what
 misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice
-input, 1.0 to 1.3 cycles on average and at most 33 cycles in the same run.
+input, 0.9 to 1.4 cycles on average and at most 27 cycles in the same run.

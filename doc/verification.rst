@@ -1183,17 +1183,19 @@ stated.
        window. The bridge retries its line requests inside the block, so
        the wait of an I/O request for a tracker is not seen at the AXI port
        and is not measured
-     - both missed. Seeds 1 to 3: highest class 107, 152 and 81 cycles,
-       overall 240, 294 and 186 cycles, with 255 requests in flight on average
-       (192 at the caching ports and 64 at the I/O ports). The wait at the
-       slice input is 1.0 or 1.1 cycles on average and at most 51, 68 and 44
+     - both missed. Seeds 1 to 3: highest class 108, 95 and 99 cycles,
+       overall 232, 238 and 226 cycles, with 255 requests in flight on average
+       (191 at the caching ports and 64 at the I/O ports). The wait at the
+       slice input is 0.9 or 1.0 cycles on average and at most 52, 48 and 51
        cycles. With the caching ports alone (``tb_top_saturation_caching``)
-       the highest class waits 61, 53 and 53 cycles and every request 142, 133
-       and 137 cycles. The port's own figure, which ends at the last re-send,
-       gives 0 cycles for the highest class, overall 167, 214 and 242 cycles,
-       and 114, 111 and 106 cycles with the caching ports alone. Measured that
+       the highest class waits 93, 73 and 65 cycles and every request 190, 144
+       and 141 cycles. The port's own figure, which ends at the last re-send,
+       gives 0 cycles for the highest class, overall 186, 178 and 152 cycles,
+       and 123, 108 and 123 cycles with the caching ports alone. Measured that
        way, the figures were 181, 180 and 189 and 112, 118 and 125 before
-       credit grants could count trackers that wait for their comp-ack
+       credit grants could count trackers that wait for their comp-ack.
+       These figures are of the design with direct forwarding, counted credit
+       grants and the registered RAM inputs together (``make test``)
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -1202,8 +1204,8 @@ stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 81.0 % (78.4 % before credit grants could count
-       trackers that wait for their comp-ack)
+     - missed. Seed 1: 81.7 % (78.4 % before direct forwarding and credit
+       grants that count trackers waiting for their comp-ack)
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
@@ -1307,34 +1309,34 @@ Failing tests and missed targets:
 
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight. Taken
-  to the allocation of the tracker, a request waits at most 240, 294 and 186
-  cycles against 128 on seeds 1 to 3, and the highest class 107, 152 and 81
-  cycles against 32. The mean wait is 35 to 38 cycles in class 0, 15 to 18
-  in class 1, 8 or 9 in class 2 and 6 or 7 in class 3. Most of the highest
-  class's wait is spent between the port and the slice input, behind a
-  request for a busy slice, where no slice can see it and aging starts late.
+  to the allocation of the tracker, a request waits at most 232, 238 and 226
+  cycles against 128 on seeds 1 to 3, and the highest class 108, 95 and 99
+  cycles against 32. The mean wait on seed 1 is 36 cycles in class 0, 19 in
+  class 1, 10 in class 2 and 7 in class 3. Most of the highest class's wait
+  is spent between the port and the slice input, behind a request for a busy
+  slice or of a lower class, where no slice can see it and aging starts late.
 * ``tb_top_saturation`` reported reference model errors with the earlier
   model (back-invalidations tied to a request of another set, and dirty
   values that never reached memory at the quiet point). With the present
-  model, seed 1 of the design before counted credit grants finds none.
+  model no seed finds one.
 * ``tb_top_saturation_caching`` fails on every seed since its wait is taken
-  to the allocation of the tracker: a request waits at most 142, 133 and 137
-  cycles against 128, and the highest class 61, 53 and 53 cycles against 32.
-  The port's own figure, first send to last re-send, is 114, 111 and 106
+  to the allocation of the tracker: a request waits at most 190, 144 and 141
+  cycles against 128, and the highest class 93, 73 and 65 cycles against 32.
+  The port's own figure, first send to last re-send, is 123, 108 and 123
   cycles, under the 128 cycles on every seed, and the test passed on that
   figure before (112, 118 and 125 cycles, with little margin and only on
-  those random streams). The committed design before credit grants could
-  count ack-only trackers, measured to the allocation by the same test, waits
-  at most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
+  those random streams). The design before credit grants could count
+  ack-only trackers, measured to the allocation by the same test, waits at
+  most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
   it fails the new measure on every seed as well. The test is therefore a
   known issue again. Its earlier passes rested on a measure that stopped at
   the port's last re-send and left out the wait behind the crossbar and at
   the slice input.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  81.0 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
+  81.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
   requests outstanding, so 90 % needs a mean read latency of at most 142
-  cycles. A tracker is held 125 to 129 cycles on average per slice (at most
-  208), from allocation to release, so the rest of the latency is spent
+  cycles. A tracker is held 124 to 125 cycles on average per slice (at most
+  186), from allocation to release, so the rest of the latency is spent
   without a tracker (see the architecture's budgets). About a fifth of the requests, almost all of class 0, are retried,
   because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
   0 and the test sends a quarter of its traffic in each class, and the
@@ -1343,7 +1345,8 @@ Failing tests and missed targets:
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
   queues in the crossbar, 78.4 %, then credit grants that count trackers
-  waiting only for their comp-ack, 81.0 %), and the miss stands. Direct
+  waiting only for their comp-ack, 81.0 %, and 81.7 % with both changes
+  merged), and the miss stands. Direct
   forwarding of memory read data, measured before the credit change, gave
   77.9 % against 78.4 %, so it does not close the gap. A build of the test
   with counters in the outbound checker (not committed) found that the

@@ -110,9 +110,9 @@ crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 4 cycles | `slice_flows` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 81.0 % (missed) | `tb_top_streaming` (`make test`) |
-| highest QoS class wait for a tracker | at most 32 cycles | 107, 152 and 81 cycles on seeds 1 to 3 with 256 in flight, and 61, 53 and 53 with the caching ports alone (missed) | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 240, 294 and 186 cycles on seeds 1 to 3 with 256 in flight, and 142, 133 and 137 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 81.7 % (missed) | `tb_top_streaming` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | 108, 95 and 99 cycles on seeds 1 to 3 with 256 in flight, and 93, 73 and 65 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 232, 238 and 226 cycles on seeds 1 to 3 with 256 in flight, and 190, 144 and 141 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.5 % of lines, 95.7 % of branch arms, all 9 cover points hit | `make coverage` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
