@@ -660,9 +660,9 @@ are named in the verification plan).
        226 cycles on three seeds (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, tag RAM read
-       alone in s1, its data out, SECDED and compare in s2
+       in s1, its data out, SECDED and compare in s2
      - missed at synthesis after two attempts, slow corner only: worst
-       setup slack -370 ps on the large build, in the I/O bridge, and -714 ps
+       setup slack -243 ps on the large build, in the I/O bridge, and -714 ps
        on the small build, from s0 into the filter RAMs' read registers
        (``make synth``). Layout and the fast corner are not run
 

@@ -1233,12 +1233,14 @@ stated.
        ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
-     - missed at synthesis after two attempts. Large build: worst setup
-       slack -370 ps, total -1,956,268 ps over 33,371 of 379,692 endpoints.
-       Small build: -714 ps, total -4,990,156 ps over 29,990 of 120,304
-       endpoints. The synthesis tool's own estimate of the layout misses the
-       clock by 27 ps (large) and 243 ps (small), on stage a1 of the atomic
-       ALU. Place and route not run
+     - missed at synthesis after two attempts. Large build, as merged:
+       worst setup slack -243 ps, total -863,414 ps over 21,884 of 380,023
+       endpoints, and the synthesis tool's own estimate of the layout meets
+       the clock with 29 ps to spare. Small build, synthesized with the RAM
+       input registers but before direct forwarding and the counted credit
+       grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
+       120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
+       the atomic ALU. Place and route not run
 
 Other make targets
 ------------------
@@ -1288,8 +1290,8 @@ Other make targets
        and fails on a missing section, an unparsed line or negative slack.
        Four threads (``SYNTH_THREADS``)
      - outside CI, fails: the clock is missed (see known issues). Large build
-       1,526,822 cells, 373,760 um2 of which 160,710 um2 are 584 macros,
-       312,405 flops. Small build 476,641 cells, 109,308 um2 of which 42,196
+       1,517,158 cells, 376,461 um2 of which 160,710 um2 are 584 macros,
+       312,736 flops. Small build 476,641 cells, 109,308 um2 of which 42,196
        um2 are 156 macros, 101,165 flops. Under a heavy load the large build
        took 20 minutes and the small build 10 minutes
    * - ``pnr``
@@ -1360,8 +1362,14 @@ Failing tests and missed targets:
   macros, where one net drove the same bit of all 8 tiles of a RAM. The filter
   RAMs now register their inputs per row of tiles (see the slice pipeline in
   the architecture), and the register block decodes the APB address in the
-  setup phase. No path of the large build ends at a macro pin any more. Its
-  worst paths are:
+  setup phase. No path of the large build ends at a macro pin any more. The
+  design as merged, with direct forwarding and the counted credit grants,
+  was synthesized once more for the large build: worst setup slack -243 ps,
+  total -863,414 ps over 21,884 of 380,023 endpoints, with the worst paths
+  from ``g_iobridge[0].u_iobridge.u_rd.r_slot_q`` into the read burst
+  registers of the I/O bridge (-243 to -195 ps) and from its retried-request
+  types into its credit count. The table below and the grouping after it are
+  those of the timing change alone (worst -370 ps), taken before the merge:
 
   .. list-table::
      :header-rows: 1

@@ -117,18 +117,19 @@ crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.5 % of lines, 95.7 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 18 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine and credit links in full, the pending-line CAM bounded at 10 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -370 ps worst, -1,956,268 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total (missed) | `make synth` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
 synthesized netlist, before the buffers of wide nets that synthesis leaves to
-layout. Synthesis's own estimate of the layout misses the clock by 27 ps on
-the large build and 243 ps on the small one, on the atomic ALU. The known
+layout. Synthesis's own estimate of the layout meets the clock with 29 ps to
+spare on the large build and misses it by 243 ps on the small one, on the
+atomic ALU. The known
 issues in `doc/verification.rst` list the worst paths.
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large | 1,526,822 | 373,760 | 160,710 | 312,405 | 584 |
+| large | 1,517,158 | 376,461 | 160,710 | 312,736 | 584 |
 | small | 476,641 | 109,308 | 42,196 | 101,165 | 156 |
 
 The flops include the input registers of the filter RAMs, 24,768 in the large
