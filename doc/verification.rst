@@ -1507,8 +1507,6 @@ Weaknesses:
   fell to 140, 128 and 111 cycles and to 87, 71 and 71 on seeds 1 to 3), but
   class 0 then waited up to 307, 257 and 198 cycles, against 147 on seed 1
   with the kept rule, so it was not kept either.
-* ``tb_top_latency`` prints its figures and fails on no limit. The latency
-  limits are checked by ``slice_flows``.
 * The interface specification gives no timing budget at the ports, so
   ``syn/ihn_top.sdc`` leaves 30 % of the period to the partner on every input
   and output (2 % as the minimum for hold) and 50 ps of clock uncertainty.
@@ -1547,7 +1545,24 @@ Weaknesses:
   checker asserts that it never happens.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
-  4,096-bit limit for flop arrays.
+  4,096-bit limit for flop arrays, and each tracker's line is held both in the
+  tracker and in the pending-line CAM. A change that moves the fields read by
+  index into three stores behind the RAM wrapper, and keeps the line in the
+  CAM alone, was built and reviewed but not merged: with it,
+  ``tb_top_link_loss`` fails on both seeds on the reference-model gap below,
+  and the equivalence proof of mutant m16 (the CAM) no longer finishes
+  within its 900 s.
+* The reference model forgets a port's requests when its link drops. A snoop
+  that such a request's tracker sent, and that was answered before the drop,
+  is then claimed as a back-invalidation and checked as one. The tracker
+  store change above meets this in ``tb_top_link_loss`` (seed 1, READ_SHARED
+  of port 1 to line 0x2f9b3 on tracker 5 of slice 0, snooped at port 0
+  before port 1's link fell). The present design does not meet it on the
+  test's seeds.
+* The data path puts unknown data on a memory write beat with no strobe
+  (after an atomic), where the FIFO order checker compares with case
+  equality. AXI ignores the data, but the beat's value depends on an
+  uninitialized buffer entry.
 * The saturation test sees a request's first send on the port's own wires and
   its allocation at the arbiter of the slice, by hierarchical reference, so
   it cannot run against another home model. A request allocated just before
