@@ -363,3 +363,30 @@ RTL.
      - The specification counts every reservation, and a reservation
        cancelled by a lost link returns to the pool.
      - ``unit_arb_hazard``
+   * - R4-8
+     - The forward check needs the transaction of the beat's tracker in the
+       cycle beat 0 is checked, but the tracker store change gave the send
+       store one read port, owned by the data send arbiter.
+     - medium
+     - On the tracker store change, the forward reads a copy of the send
+       store of its own at every R handshake. That change is not merged.
+     - planned: a data path case with a forward and a send pick in one cycle
+   * - R4-9
+     - With a tracker's response queued a cycle after its pick, a RETRY or
+       CREDIT of the arbiter to the same port could take the last place of
+       a shared queue and lose a message.
+     - medium
+     - The response queue of a port has separate room for the trackers and
+       for the arbiter, so they never share a place. The architecture of the
+       tracker store change says so.
+     - ``unit_arb_hazard`` (full response queue). A case with both in one
+       cycle is planned
+   * - R4-11
+     - With a tracker's last message queued a cycle after its pick, the slice
+       counted the port idle for that cycle, so after a lost link a message
+       of the old session could reach the new one.
+     - high
+     - On the tracker store change, the pick registers count in the busy
+       vector, with assertions on the push cycle. That change is not merged,
+       and the merged design queues at the pick.
+     - ``slice_review_relink`` on the tracker store change
