@@ -174,7 +174,7 @@ $(foreach t,$(SELECTED_TESTS),$(eval $(call test_rules,$(t))))
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs SEEDS=$(SEEDS) || true
 	@passed=0; failed=0; broken=0; \
 	for run in $(RUNS); do \
 		name=$${run%@*}; seed=$${run##*@}; file=$(TEST_DIR)/$${name}_$${seed}.result; \

@@ -1309,6 +1309,14 @@ Known issues
 
 Failing tests and missed targets:
 
+* ``tb_top_random_io`` fails on seed 3 with the design as merged (direct
+  forwarding and counted credit grants), while seeds 1 and 2, which
+  ``make ci`` runs, pass. At cycle 34754 the reference model finds victim
+  line 0xa23137 outside the set of every request served by htag 0x35, and
+  then the read data of port 5's txn 232 to line 0x7d3ddf does not match. It
+  is of the kind that the model's rules for I/O snoops gave before, and we
+  have not yet found whether the block or the model is at fault. Seed 4 was
+  not run on the merged design.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight. Taken
   to the allocation of the tracker, a request waits at most 232, 238 and 226

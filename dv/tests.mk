@@ -309,6 +309,7 @@ tb_top_random_io.seeds := 1 2 3 4
 tb_top_random_io.ci_seeds := 1 2
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
+tb_top_random_io.known := yes
 
 TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
