@@ -1,6 +1,9 @@
 # SIMULATOR
 # One call compiles and runs. Exit status 1 on $error, $fatal or a failed assertion.
-SIM_RUN := poppy sim
+# A run ends at its 200th error, because a design that fails an assertion in
+# every cycle would otherwise spend its time printing and end at the wall-clock
+# limit rather than as a failure.
+SIM_RUN := poppy sim --stop-after-errors 200
 SIM_TOP := --top
 SIM_SEED := --seed
 SIM_DEFINE := -D
