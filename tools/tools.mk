@@ -13,10 +13,11 @@ SIM_TIMESCALE := --timescale 1ns/1ps
 # Random start state of every flop and memory in the instances of module $(2), seed $(1)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
-# File $(1) receives the run's status. Its first word is SIM_STATUS_RAN once the
-# design was built and started, so a refused compile is told from a failed test.
+# File $(1) receives the run's status. Its first word is one of SIM_STATUS_RAN
+# once the design was built and started (stopped: ended at the error limit), so
+# a refused compile is told from a failed test.
 SIM_STATUS = --status $(1) --status-ended
-SIM_STATUS_RAN := ran
+SIM_STATUS_RAN := ran stopped
 
 # SYNTHESIS LINT
 # Chip rules refuse latches, combinational loops, and undriven or multiply driven nets.
