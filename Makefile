@@ -138,7 +138,8 @@ define run_default
 		$(SIM_TOP) $($(1).top) $(SIM_SEED) $(2) \
 		$(if $($(1).dut),$(call SIM_RANDOM_INIT,$(2),$($(1).dut))) \
 		$(call SIM_STATUS,$$status) > "$$log" 2>&1; rc=$$?; \
-	ran=no; [ -f "$$status" ] && [ "$$(awk 'NR==1{print $$1}' "$$status")" = $(SIM_STATUS_RAN) ] && ran=yes; \
+	ran=no; [ -f "$$status" ] && case " $(SIM_STATUS_RAN) " in \
+		*" $$(awk 'NR==1{print $$1}' "$$status") "*) ran=yes;; esac; \
 	$(call classify,$(1),$(2))
 endef
 
