@@ -1467,6 +1467,11 @@ Weaknesses:
   may miss a hit (one record per tracker and port), never add one.
   ``c_ue_owned_set`` keeps the states the filter last wrote, so a word that a
   test forces into a RAM leaves the set with the states it had.
+* ``ihn_xbar_order_chk`` is left out of the Verilator builds. Verilator
+  5.052 fails its ``a_dat_out_sent`` in cycle 641 of ``tb_top_random_small``
+  (coverage build), where the simulator passes every property of the checker
+  on the same test. The cause has not been traced, and the coverage runs do
+  not check the crossbar's order properties.
 * Coverage is measured on the small build only. Code that only the large
   build elaborates has no points.
 
