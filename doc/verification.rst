@@ -1101,10 +1101,10 @@ Results of ``make coverage``:
      - result
    * - lines
      - 90 %
-     - met. 1,355 of 1,390 lines hit, 97.5 % (13 excluded)
+     - met. 1,387 of 1,424 lines hit, 97.4 % (13 excluded)
    * - branch arms
      - 90 %
-     - met. 995 of 1,040 arms hit, 95.7 % (8 excluded)
+     - met. 1,029 of 1,074 arms hit, 95.8 % (8 excluded)
    * - cover points
      - every one hit
      - met. Fewest hits: ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 2,
@@ -1274,7 +1274,7 @@ Other make targets
    * - ``coverage``
      - line and branch coverage of the RTL and the cover points, measured in
        Verilator on five runs (see Coverage)
-     - in CI, met: 97.5 % of lines, 95.7 % of branch arms, every cover
+     - in CI, met: 97.4 % of lines, 95.8 % of branch arms, every cover
        point hit. 22 minutes of processor time
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
