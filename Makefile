@@ -87,19 +87,23 @@ elab-%: FORCE
 # Every run of a test of the selected builds leaves its log and a result word
 # (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
 # simulator exits 0 and the testbench printed its pass line.
-# SEEDS=ci runs only the seeds of NAME.ci_seeds where a test gives them, to keep
-# CI within its time on two cores; SEEDS=all runs every seed. It is ci for make
-# ci and all for make test.
+# SEEDS=ci runs only the seeds of NAME.ci_seeds where a test gives them, and no
+# run of a test with NAME.ci := no, to keep CI within its processor time on two
+# cores; SEEDS=all runs every seed of every test. It is ci for make ci and all
+# for make test. The runs that CI leaves to make test are counted in its summary.
 SEEDS ?= $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),ci,all)
 ifeq ($(filter ci all,$(SEEDS)),)
 $(error SEEDS must be ci or all)
 endif
-test_seeds = $(if $(filter ci,$(SEEDS)),$(or $($(1).ci_seeds),$($(1).seeds)),$($(1).seeds))
+ci_seeds = $(if $(filter no,$($(1).ci)),,$(or $($(1).ci_seeds),$($(1).seeds)))
+test_seeds = $(if $(filter ci,$(SEEDS)),$(call ci_seeds,$(1)),$($(1).seeds))
 
 SELECTED_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t).build),$(BUILD)),$(t)))
 SKIPPED_TESTS := $(filter-out $(SELECTED_TESTS),$(TESTS))
 RUNS := $(foreach t,$(SELECTED_TESTS),$(addprefix $(t)@,$(call test_seeds,$(t))))
 SKIPPED_RUNS := $(foreach t,$(SKIPPED_TESTS),$(call test_seeds,$(t)))
+LEFT_TO_TEST_RUNS := $(if $(filter ci,$(SEEDS)),$(foreach t,$(SELECTED_TESTS),\
+	$(filter-out $(call ci_seeds,$(t)),$($(t).seeds))))
 RESULTS := $(foreach r,$(RUNS),$(TEST_DIR)/$(subst @,_,$(r)).result)
 
 ifneq ($(filter test ci,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all),)
@@ -194,10 +198,12 @@ test:
 		fi; \
 	done; \
 	skipped=$(words $(SKIPPED_RUNS)); \
+	left=$(words $(LEFT_TO_TEST_RUNS)); \
 	known=$$((failed - broken)); \
 	line="$$passed passed, $$broken failed"; \
 	[ "$$skipped" -gt 0 ] && line="$$line, $$skipped skipped"; \
-	{ echo "$$known runs of listed known issues failed (doc/verification.rst)"; \
+	{ [ "$$left" -gt 0 ] && echo "$$left runs of make test are left out of CI (dv/tests.mk)"; \
+	  echo "$$known runs of listed known issues failed (doc/verification.rst)"; \
 	  echo "$$line"; } | tee $(TEST_DIR)/summary.txt; \
 	[ "$$broken" -eq 0 ]
 

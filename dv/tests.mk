@@ -1,8 +1,9 @@
 # Each test sets NAME.build (large or small), NAME.top, NAME.files (testbench
 # sources, C files for DPI and .f lists) and NAME.seeds, one run per seed.
-# Optional: NAME.ci_seeds (the seeds that make ci runs), NAME.dut (module that
-# starts from a random state), NAME.defines,
-# NAME.timeout (seconds) and NAME.known (set while the test is a known issue).
+# Optional: NAME.ci_seeds (the seeds that make ci runs), NAME.ci := no (a test
+# that only make test runs), NAME.dut (module that starts from a random state),
+# NAME.defines, NAME.timeout (seconds) and NAME.known (set while the test is a
+# known issue).
 
 # LIBRARY
 TESTS += unit_secded
