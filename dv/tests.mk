@@ -181,7 +181,8 @@ unit_memif_small.dut := ihn_memif
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random
-# traffic with its bound checker, and the register block over APB.
+# traffic with its bound checkers, whose order checker also requires beat 1 of a
+# line right behind its beat 0 on a port, and the register block over APB.
 TESTS += unit_cport
 unit_cport.build := large
 unit_cport.top := tb_cport
@@ -209,9 +210,6 @@ unit_xbar_small.top := tb_xbar
 unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
-
-# The crossbar bench with the check that beat 1 of a line follows its beat 0
-# on the outbound data link. It fails today and is listed as a known issue.
 
 TESTS += unit_iobridge
 unit_iobridge.build := large
