@@ -391,6 +391,23 @@ tb_top_upgrades.files := $(TOP_TB) dv/tests/tb_top_upgrades.sv
 tb_top_upgrades.seeds := 1 2
 tb_top_upgrades.ci_seeds := 1
 
+# Home resets, idle and in mid-traffic, each met by an APB read in the first cycle out
+# of reset that must complete in its first access cycle, with the memory port ready
+TESTS += tb_top_reset_first
+tb_top_reset_first.build := large
+tb_top_reset_first.top := tb_top_reset_first
+tb_top_reset_first.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first.seeds := 1 2
+tb_top_reset_first.ci_seeds := 1
+tb_top_reset_first.dut := ihn_top
+
+TESTS += tb_top_reset_first_small
+tb_top_reset_first_small.build := small
+tb_top_reset_first_small.top := tb_top_reset_first
+tb_top_reset_first_small.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first_small.seeds := 1
+tb_top_reset_first_small.dut := ihn_top
+
 TESTS += tb_top_home_reset
 tb_top_home_reset.build := large
 tb_top_home_reset.top := tb_top_home_reset

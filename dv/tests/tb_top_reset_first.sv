@@ -1,0 +1,101 @@
+// Resets of the home, idle and in mid-traffic, each met by an APB access in the first cycle after it.
+module tb_top_reset_first;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam logic [31:0] ID_VALUE = 32'h4948_0100;
+  localparam logic [15:0] ID_ADDR = 16'h0000;
+  localparam logic [15:0] STATUS_ADDR = 16'h000C;
+  localparam logic [15:0] DBG_CTRL_ADDR = 16'h0040;
+  localparam int unsigned TRAFFIC_CYCLES = 2000;
+
+  tb_top u_tb ();
+
+  // reset_home returns on the first edge after rst_n rises. The synchronized reset
+  // lets go on the second, so the setup phase placed on that edge is the first cycle
+  // out of reset, and its access phase must complete at once.
+  task automatic first_cycle_access(string when);
+    logic [31:0] value;
+    bit          slverr;
+
+    // Still in reset
+    @(negedge u_tb.clk);
+    if (u_tb.hn_apb_pready !== 1'b0) fail($sformatf("%s: PREADY high before the reset ends", when));
+
+    // Setup phase in the first cycle
+    @(posedge u_tb.clk);
+    u_tb.apb_hn_psel    <= 1'b1;
+    u_tb.apb_hn_penable <= 1'b0;
+    u_tb.apb_hn_pwrite  <= 1'b0;
+    u_tb.apb_hn_paddr   <= ID_ADDR;
+    u_tb.apb_hn_pwdata  <= '0;
+    u_tb.apb_hn_pstrb   <= '0;
+    @(negedge u_tb.clk);
+    if (u_tb.hn_mem_r_ready !== '1 || u_tb.hn_mem_b_ready !== '1) begin
+      fail($sformatf("%s: memory RREADY %b BREADY %b in the first cycle", when,
+                     u_tb.hn_mem_r_ready, u_tb.hn_mem_b_ready));
+    end
+    if (u_tb.hn_mem_ar_valid !== '0 || u_tb.hn_mem_aw_valid !== '0) begin
+      fail($sformatf("%s: memory request in the first cycle", when));
+    end
+    if (u_tb.hn_cl_link_req !== '0) fail($sformatf("%s: link request in the first cycle", when));
+
+    // Access phase
+    @(posedge u_tb.clk);
+    u_tb.apb_hn_penable <= 1'b1;
+    @(negedge u_tb.clk);
+    if (u_tb.hn_apb_pready !== 1'b1) begin
+      fail($sformatf("%s: read presented in the first cycle not completed in its first access cycle",
+                     when));
+    end else if (u_tb.hn_apb_pslverr !== 1'b0 || u_tb.hn_apb_prdata !== ID_VALUE) begin
+      fail($sformatf("%s: first read gave 0x%08h, PSLVERR %b", when, u_tb.hn_apb_prdata,
+                     u_tb.hn_apb_pslverr));
+    end
+    @(posedge u_tb.clk);
+    u_tb.apb_hn_psel    <= 1'b0;
+    u_tb.apb_hn_penable <= 1'b0;
+
+    // Init follows, with the debug read refused
+    u_tb.apb_read(STATUS_ADDR, value, slverr);
+    if (slverr || value[0] !== 1'b0) begin
+      fail($sformatf("%s: STATUS 0x%08h right after reset, INIT_DONE must be clear", when, value));
+    end
+    u_tb.apb_write(DBG_CTRL_ADDR, 32'h0, slverr);
+    if (!slverr) fail($sformatf("%s: debug read accepted during init", when));
+  endtask
+
+  initial begin
+    pool_random(1024, 0);
+    cfg_issue_percent = 40;
+    cfg_snoop_delay_max = 6;
+    cfg_credit_delay_max = 4;
+    u_tb.set_timeout(4 * INIT_CYCLES + 3 * TRAFFIC_CYCLES + 60000);
+    u_tb.reset_home(5);
+    first_cycle_access("first reset");
+    u_tb.wait_links(INIT_CYCLES + 3000);
+
+    // Reset of the home alone, with every link up and nothing in flight
+    u_tb.quiesce(100, 10000);
+    u_tb.reset_home(4);
+    first_cycle_access("reset with the links idle");
+    u_tb.wait_links(INIT_CYCLES + 3000);
+
+    // Reset of the home with requests, snoops and memory accesses in flight
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_cycles(TRAFFIC_CYCLES);
+    $display("tb_top_reset_first: reset in mid-traffic at cycle %0d", cycle);
+    u_tb.reset_home(6);
+    first_cycle_access("reset in mid-traffic");
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    u_tb.wait_cycles(TRAFFIC_CYCLES);
+
+    u_tb.quiesce(300, 40000);
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.finish_test("tb_top_reset_first");
+  end
+
+endmodule
