@@ -8,8 +8,11 @@ catch it. These faults are deliberate, exist only in those copies and are never
 part of the product.
 
 The block carries 30 mutants, half of them in control logic, and the atomic
-ALU, a unit added after the shares were set, carries 2 more. Each unit holds a
-share, listed with its files in ``mutants/shares.tsv``. A unit's share is drawn
+ALU, a unit added after the shares were set, carries 2 more. Every file of
+``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic must also hold
+at least one mutant, so each such file that the first draws had missed became
+a unit of its own, with 11 more rows. Each unit holds a share, listed with its
+files in ``mutants/shares.tsv``. A unit's share is drawn
 once, in the landing where the unit's own tests first pass, so mutants do not
 wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
 the old line, the new line and the test that must catch it.
@@ -34,7 +37,22 @@ the old line, the new line and the test that must catch it.
    * - ``ihn_iobridge``, ``ihn_amo_alu``
      - 2 each
      - yes
+   * - ``ihn_arb_credit``, ``ihn_dp_inbound``, ``ihn_slice``,
+       ``ihn_iobridge_wr``, ``ihn_regs_top`` (one file each)
+     - 2 each
+     - yes
+   * - ``ihn_datapath_top`` (``ihn_datapath.sv`` alone)
+     - 1
+     - yes
 
+A one-file unit is named after its module, or after the module with ``_top``
+where the module's name is already that of a larger unit. Its file stays in
+the larger unit's list too, and a top-up of either unit draws only lines that
+were never drawn. ``ihn_datapath.sv`` has three candidate lines, all control,
+so its share is one. The two one-file units of the I/O bridge's write side and
+of the register block were drawn last, while both files were being reworked,
+so their rows must be checked against the reworked files: a row whose line is
+gone leaves the table and is topped up.
 Drawing a unit
 --------------
 
@@ -195,7 +213,7 @@ statements' new lines. The mutants were not run again after that change.
    * - outcome
      - rows
    * - killed
-     - 29: m01 to m06, m08 to m13, m15, m17, m19 to m33
+     - 39: m01 to m06, m08 to m13, m15, m17, m19 to m38, m40 to m44
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by
@@ -203,10 +221,96 @@ statements' new lines. The mutants were not run again after that change.
    * - waived
      - m14 (the reset value of the arbiter's allocation index, which is read
        only while its valid flop is set; that flop resets to zero, and an
-       equivalence proof cannot show it because the reset states differ)
+       equivalence proof cannot show it because the reset states differ) and
+       m39 (the default of the slice's status word, whose every field is then
+       assigned in the same block; its proof would need the whole slice, and
+       eqy was still partitioning it when the 900 s limit ended)
 
 Two survivors gained tests before these results. Mutant m02 made the RAM
 wrapper pick a larger tiling, which stores data correctly, so
 ``unit_ram_asap7`` now also compares the chosen tiling with the least-area
 one. Mutant m11 flagged a normal coherence entry as an error, so ``unit_regs``
 now checks that a clean entry and exit record no protocol error.
+
+Rows m34 to m44 were drawn for the files of more than 150 lines of logic that
+had no row, and each was run alone with ``make build/mutants/ID/done``, in the
+team simulator on a machine shared with other jobs. The older rows were not
+run again with them. Each row's test is the cheapest bench that reaches its
+line: the unit bench where one exists, the short review case of the slice
+bench for m39, whose outcome cannot depend on the test, and the full slice
+bench for m40, because only its tag-error case sees the field. The processor
+time covers the build and run of the test (user and system time of the make
+target).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 22 22 14
+
+   * - row
+     - line
+     - test
+     - outcome
+     - processor time
+   * - m34
+     - ``ihn_arb_credit`` round-robin request of the next class
+     - ``unit_arb_hazard``
+     - killed (round-robin checker)
+     - 1.6 s
+   * - m35
+     - ``ihn_arb_credit`` age counting down
+     - ``unit_arb_hazard``
+     - killed (credit aging)
+     - 7.6 s
+   * - m36
+     - ``ihn_dp_inbound`` atomic width from the wrong size bit
+     - ``unit_datapath``
+     - killed (ALU checker)
+     - 2.3 s
+   * - m37
+     - ``ihn_dp_inbound`` stage i1 valid negated
+     - ``unit_datapath``
+     - killed (buffer model)
+     - 1.3 s
+   * - m38
+     - ``ihn_datapath`` line buffer read enable
+     - ``unit_datapath``
+     - killed (buffer model)
+     - 1.5 s
+   * - m39
+     - ``ihn_slice`` status default
+     - ``slice_review_relink``
+     - survived, waived
+     - 8.1 s
+   * - m40
+     - ``ihn_slice`` tag error data flag
+     - ``slice_flows``
+     - killed (tag errors)
+     - 37.8 s
+   * - m41
+     - ``ihn_iobridge_wr`` AW ready before init
+     - ``unit_iobridge``
+     - killed (AW ready during init)
+     - 15.2 s
+   * - m42
+     - ``ihn_iobridge_wr`` reset value of a burst's line count
+     - ``unit_iobridge``
+     - killed (burst slot checker)
+     - 0.5 s
+   * - m43
+     - ``ihn_regs`` reset branch negated
+     - ``unit_regs``
+     - killed (PREADY in reset)
+     - 0.6 s
+   * - m44
+     - ``ihn_regs`` link interrupt from every port's event
+     - ``unit_regs``
+     - killed (LINK interrupt)
+     - 0.6 s
+
+Mutant m42 first survived ``unit_iobridge``: a burst slot's line count is
+reset when the slot is taken and read only while the slot is valid, so a wrong
+reset value was never seen. The bound checker ``ihn_iobridge_wr_burst_chk``
+now asserts that a free slot counts no lines, and it kills m42 at once. The
+rows of ``ihn_iobridge_wr`` and ``ihn_regs`` (m41 to m44) were run on those
+files as they stood before their rework.
+

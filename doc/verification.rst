@@ -364,6 +364,8 @@ They are compiled into every test, top level and unit alike.
        order and never interleaved, never two writes to one line in flight, a
        write request only with its line closed in a data slot, data only into
        allocated read slots, R only from a complete line
+   * - ``ihn_iobridge_wr_burst_chk``
+     - a free write burst slot of the I/O bridge counts no line requests
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
        written in the domain, coherence handshake states
@@ -577,6 +579,13 @@ the large build only.
      - reset of the home with a dirty line, unused request credits and memory
        reads in flight. The clusters come back empty and the line reads
        memory's value
+   * - ``tb_top_reset_first(_small)``
+     - resets of the home after start-up, with every link up and idle, and in
+       mid-traffic. After each, an APB read of ``ID`` has its setup phase in
+       the first cycle out of reset and must complete in its first access
+       cycle, and in that cycle the memory port must have both ready signals
+       high, no request valid and no link request. ``STATUS.INIT_DONE`` must
+       be clear and a debug read refused right after
    * - ``tb_top_latency``
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
@@ -741,6 +750,73 @@ clean, the line's latest value when no data came, and after MAKE_INVALID the
 memory value, from which the line's history starts again. On a line that an
 I/O port read or wrote, a write unique or an atomic goes to the byte-level
 order check as the bytes it writes.
+
+Reset tests
+~~~~~~~~~~~
+
+The specification names two reset domains that can be reset alone: the home,
+whose reset the memory controller and the I/O masters share, and each cluster,
+which resets or powers off by dropping its link acknowledge. A reset of the
+memory controller or of an I/O master alone is not supported, so it has no
+test. Each domain is tested alone, in mid-traffic, and with an access in the
+first cycle after its reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - domain
+     - case
+     - tests
+   * - home
+     - alone
+     - ``tb_top_reset_first(_small)`` (every link up and nothing in flight).
+       Every top-level test also starts with a reset of the home
+   * - home
+     - in mid-traffic
+     - ``tb_top_reset(_small)`` (credits held, dirty lines),
+       ``tb_top_home_reset`` (memory reads in flight),
+       ``tb_top_io_reset(_small)`` (I/O bursts open),
+       ``tb_top_reset_first(_small)``, and at unit level ``unit_fifo``,
+       ``unit_sf(_small)``, ``unit_arb_hazard(_small)``, ``unit_xbar(_small)``,
+       ``unit_iobridge(_small)`` and ``unit_regs(_small)``
+   * - home
+     - first cycle after, APB
+     - ``tb_top_reset_first(_small)`` (setup phase in the first cycle,
+       completed in the first access cycle), ``unit_regs(_small)``
+   * - home
+     - first cycle after, caching ports
+     - ``tb_top_reset(_small)`` (the first request of every port in the first
+       cycle its link, credits and domain entry allow, after each reset),
+       ``unit_cport(_small)`` (an acknowledge left high across the reset is
+       not taken as the answer)
+   * - home
+     - first cycle after, I/O ports
+     - ``tb_top_io_reset(_small)`` (a read and a write valid from the first
+       cycle, not accepted before init is done)
+   * - home
+     - first cycle after, memory port
+     - ``tb_top_reset_first(_small)`` (both ready signals high in the first
+       cycle). The harness also checks them from the third cycle after every
+       reset in every top-level test
+   * - cluster
+     - alone
+     - ``tb_top_reset(_small)`` (the last port leaves the domain, drops its
+       acknowledge and relinks while the others carry traffic),
+       ``unit_cport(_small)`` (with the link held down by the register block)
+   * - cluster
+     - in mid-traffic
+     - ``tb_top_link_loss(_small)`` (the acknowledge dropped with requests in
+       flight, snoops held and a write-back waiting, which the specification
+       makes a protocol error with a stated outcome), ``unit_cport(_small)``
+       (dropped again and again under random traffic),
+       ``unit_arb_hazard(_small)`` (a link lost with retried requests and
+       credit grants held)
+   * - cluster
+     - first cycle after
+     - ``tb_top_reset(_small)`` (the relinked port's first request in the
+       first cycle it is allowed), ``unit_cport(_small)`` (a response in the
+       first cycle of the link)
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -1711,3 +1787,15 @@ Weaknesses:
 * Synthesis finds 2,868 register bits that are constant (for example error
   information bits of the port adapters). They have not been traced, so it is
   not known whether any of them hides a fault.
+* Mutant m39, the default of the slice's status word, is waived rather than
+  proved. Its proof needs ``ihn_slice`` as the top, and eqy was still
+  partitioning the slice when the 900 s limit ended, so a mutant of the
+  slice's own logic that no test can kill has no proof within the limit.
+  With m14 this uses both waivers that the mutant rules allow.
+* Rows m41 to m44 and the checker ``ihn_iobridge_wr_burst_chk`` were made
+  against ``ihn_iobridge_wr`` and ``ihn_regs`` before their rework. A row
+  whose line is gone must leave the table and be topped up, and the checker
+  names the bridge's ``burst_valid_q`` and ``burst_lines_q``.
+* The APB access in the first cycle out of reset is a read, in
+  ``tb_top_reset_first`` (of ``ID``) and in ``unit_regs`` (of
+  ``QOS_AGING``). No test writes a register in that cycle.

@@ -116,7 +116,7 @@ crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 18 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine and credit links in full, the pending-line CAM bounded at 10 cycles | `make formal` |
-| mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU and 11 for files of more than 150 lines that had none): 39 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
