@@ -9,8 +9,8 @@ part of the product.
 
 The block carries 30 mutants, half of them in control logic, and the atomic
 ALU, a unit added after the shares were set, carries 2 more. Every file of
-``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic must also hold
-at least one mutant, so each such file that the first draws had missed became
+``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic (lines that
+hold code once comments are removed) must also hold at least one mutant, so each such file that the first draws had missed became
 a unit of its own, with 11 more rows. Each unit holds a share, listed with its
 files in ``mutants/shares.tsv``. A unit's share is drawn
 once, in the landing where the unit's own tests first pass, so mutants do not
@@ -52,7 +52,9 @@ were never drawn. ``ihn_datapath.sv`` has three candidate lines, all control,
 so its share is one. The two one-file units of the I/O bridge's write side and
 of the register block were drawn last, while both files were being reworked,
 so their rows must be checked against the reworked files: a row whose line is
-gone leaves the table and is topped up.
+gone leaves the table and is topped up. With these units the table holds 22
+control rows and 21 data rows.
+
 Drawing a unit
 --------------
 
@@ -280,7 +282,7 @@ target).
      - ``ihn_slice`` status default
      - ``slice_review_relink``
      - survived, waived
-     - 8.1 s
+     - 6.6 s
    * - m40
      - ``ihn_slice`` tag error data flag
      - ``slice_flows``

@@ -8,7 +8,7 @@ module tb_top_reset_first;
   localparam logic [15:0] ID_ADDR = 16'h0000;
   localparam logic [15:0] STATUS_ADDR = 16'h000C;
   localparam logic [15:0] DBG_CTRL_ADDR = 16'h0040;
-  localparam int unsigned TRAFFIC_CYCLES = 2000;
+  localparam int unsigned TRAFFIC_CYCLES = 1000;
 
   tb_top u_tb ();
 
@@ -66,6 +66,8 @@ module tb_top_reset_first;
   endtask
 
   initial begin
+    int unsigned in_flight;
+
     pool_random(1024, 0);
     cfg_issue_percent = 40;
     cfg_snoop_delay_max = 6;
@@ -84,7 +86,10 @@ module tb_top_reset_first;
     // Reset of the home with requests, snoops and memory accesses in flight
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
     u_tb.wait_cycles(TRAFFIC_CYCLES);
-    $display("tb_top_reset_first: reset in mid-traffic at cycle %0d", cycle);
+    in_flight = 0;
+    for (int p = 0; p < NUM_CPORTS; p++) in_flight += outstanding[p];
+    $display("tb_top_reset_first: reset at cycle %0d with %0d requests in flight", cycle, in_flight);
+    if (in_flight == 0) fail("no request in flight at the reset in mid-traffic");
     u_tb.reset_home(6);
     first_cycle_access("reset in mid-traffic");
     u_tb.wait_links(INIT_CYCLES + 3000);
