@@ -182,7 +182,8 @@ unit_memif_small.dut := ihn_memif
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random
-# traffic with its bound checker, and the register block over APB.
+# traffic with its bound checkers, whose order checker also requires beat 1 of a
+# line right behind its beat 0 on a port, and the register block over APB.
 TESTS += unit_cport
 unit_cport.build := large
 unit_cport.top := tb_cport
@@ -210,9 +211,6 @@ unit_xbar_small.top := tb_xbar
 unit_xbar_small.files := dv/unit/xbar/tb_xbar.sv
 unit_xbar_small.seeds := 1
 unit_xbar_small.dut := ihn_xbar
-
-# The crossbar bench with the check that beat 1 of a line follows its beat 0
-# on the outbound data link. It fails today and is listed as a known issue.
 
 TESTS += unit_iobridge
 unit_iobridge.build := large
@@ -393,6 +391,23 @@ tb_top_upgrades.top := tb_top_upgrades
 tb_top_upgrades.files := $(TOP_TB) dv/tests/tb_top_upgrades.sv
 tb_top_upgrades.seeds := 1 2
 tb_top_upgrades.ci_seeds := 1
+
+# Home resets, idle and in mid-traffic, each met by an APB read in the first cycle out
+# of reset that must complete in its first access cycle, with the memory port ready
+TESTS += tb_top_reset_first
+tb_top_reset_first.build := large
+tb_top_reset_first.top := tb_top_reset_first
+tb_top_reset_first.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first.seeds := 1 2
+tb_top_reset_first.ci_seeds := 1
+tb_top_reset_first.dut := ihn_top
+
+TESTS += tb_top_reset_first_small
+tb_top_reset_first_small.build := small
+tb_top_reset_first_small.top := tb_top_reset_first
+tb_top_reset_first_small.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first_small.seeds := 1
+tb_top_reset_first_small.dut := ihn_top
 
 TESTS += tb_top_home_reset
 tb_top_home_reset.build := large
