@@ -764,8 +764,9 @@ engine, the credit links of the caching port and the pending-line CAM. Each unit
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
-and are full proofs, except the CAM's, which is bounded at 10 cycles
-because ``abc pdr`` had not closed it after 8 minutes of processor time. Cover tasks run with ``smtbmc`` to the
+and are full proofs. The CAM's proof is a k-induction in ``smtbmc``
+instead, because ``abc pdr`` had not closed it after 8 minutes of processor
+time. Cover tasks run with ``smtbmc`` to the
 depth given, to show that the restricted inputs still reach the interesting
 states (a full FIFO, a request passed over N-1 times, a snoop answered with
 data by both ports, a full receive buffer, the outbound credit limit).
@@ -787,6 +788,28 @@ crossbar's data beats are compared on every control field and the low 8
 bits of data, since the crossbar never looks at the data. The snoop engine
 follows one freely chosen tracker slot and compares the low 2 bits of the
 line.
+
+Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
+these invariants, which the harness asserts along with its properties. The
+harness keeps its own view of every tracker (free, in its lookup, sleeping
+or owner, with its line and its victim), and the invariants tie the CAM's
+entries to it:
+
+* a main entry is valid exactly while its tracker is not free, with the
+  tracker's line, and a victim entry exactly while the victim is recorded,
+  with the victim's line in its owner's set
+* a tracker is in its lookup exactly in the cycle after its allocation
+* a linked entry is valid and names a sleeper on its own line that is not
+  being woken, and no two linked entries name the same sleeper
+* every sleeper is either named by a linked entry or being woken, never both
+* following the links from any main entry reaches an unlinked entry within
+  NUM_TRK steps, so the links form no loop
+* a line has at most one unlinked entry, its tail
+* a line seen without an owner while requests sleep on it has an owner again
+  in the next cycle
+
+With these, the entries of one line form a single chain whose head is its
+one owner or the sleeper being woken, which gives both properties.
 
 Restrictions. These are the rules of the specification that the harnesses
 assume:
@@ -896,10 +919,10 @@ assume:
        a victim from s4 until it is done. Only a sleeping request is woken. A
        line left without an owner while requests sleep on it wakes one of
        them within two cycles (no lost wake-up)
-     - bounded, depth 10
+     - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 41
+     - 28
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
@@ -1475,10 +1498,6 @@ Weaknesses:
 * Coverage is measured on the small build only. Code that only the large
   build elaborates has no points.
 
-* The CAM proof is bounded at 10 cycles, enough for a three-request chain
-  with one hand-over, but not for longer chains or victims in flight across
-  several hand-overs. Those are covered only by the bound checker in
-  simulation.
 * The proofs take the rules that other units keep as assumptions: the set
   interlock and way locks for the CAM, one snoop per tracker for the snoop
   engine, and a link that stays down two cycles for the crossbar. The snoop

@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -232,6 +232,141 @@ module ihn_hazard_formal
   a_no_lost_wake :
   assert property (@(posedge clk) !rst_n || (orphan_q <= 2'd2));
 
+  // ---------------------------------------------------------------------------
+  // INVARIANTS
+  // The chains of the CAM as the harness sees them. Entry e below NUM_TRK is
+  // the main entry of tracker e, the others are victim entries. An entry
+  // counts from its lookup or its record in s4, never during the lookup's own
+  // cycle, in which no compare can hit it. With these, the two properties
+  // above close by induction.
+  localparam int unsigned NUM_ENTRY = 2 * NUM_TRK;
+
+  logic      [NUM_ENTRY-1:0]             entry_valid;
+  logic      [NUM_ENTRY-1:0]             entry_linked;
+  logic      [NUM_ENTRY-1:0][VIEW_W-1:0] entry_line;
+  trk_slot_t [NUM_ENTRY-1:0]             entry_next;
+  logic      [  NUM_TRK-1:0]             sleeper_named;
+  logic      [  NUM_TRK-1:0]             chain_ends;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      entry_valid[trk] = (state_q[trk] == TRK_SLEEPING) || (state_q[trk] == TRK_OWNER);
+      entry_linked[trk] = u_dut.main_linked_q[trk];
+      entry_line[trk] = line_q[trk];
+      entry_next[trk] = u_dut.main_next_q[trk];
+      entry_valid[NUM_TRK+trk] = victim_q[trk];
+      entry_linked[NUM_TRK+trk] = u_dut.victim_linked_q[trk];
+      entry_line[NUM_TRK+trk] = victim_line_q[trk];
+      entry_next[NUM_TRK+trk] = u_dut.victim_next_q[trk];
+    end
+  end
+
+  // Every sleeper is named by exactly one linked entry or is being woken
+  always_comb begin
+    sleeper_named = '0;
+    for (int unsigned entry = 0; entry < NUM_ENTRY; entry++) begin
+      if (entry_linked[entry]) begin
+        sleeper_named[entry_next[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // Following the links from a main entry ends at an unlinked entry
+  always_comb begin
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      trk_slot_t node;
+      logic ends;
+      node = trk_slot_t'(trk);
+      ends = 1'b0;
+      for (int unsigned step = 0; step < NUM_TRK; step++) begin
+        if (!ends) begin
+          if (u_dut.main_linked_q[node]) begin
+            node = u_dut.main_next_q[node];
+          end else begin
+            ends = 1'b1;
+          end
+        end
+      end
+      chain_ends[trk] = ends;
+    end
+  end
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inv_trk
+    a_main_valid :
+    assert property (@(posedge clk) !rst_n || (u_dut.main_valid_q[trk] == (state_q[trk] != TRK_FREE)));
+
+    a_main_line :
+    assert property (@(posedge clk) !rst_n || (state_q[trk] == TRK_FREE)
+                     || ((u_dut.main_set_q[trk] == set_t'(line_q[trk][0]))
+                         && (u_dut.main_tag_q[trk] == tag_t'(line_q[trk][1]))));
+
+    a_victim_valid :
+    assert property (@(posedge clk) !rst_n || (u_dut.victim_valid_q[trk] == victim_q[trk]));
+
+    a_victim_line :
+    assert property (@(posedge clk) !rst_n || !victim_q[trk]
+                     || ((u_dut.victim_tag_q[trk] == tag_t'(victim_line_q[trk][1]))
+                         && (u_dut.main_set_q[trk] == set_t'(victim_line_q[trk][0]))
+                         && (victim_line_q[trk][0] == line_q[trk][0])));
+
+    a_lookup :
+    assert property (@(posedge clk) !rst_n || ((state_q[trk] == TRK_LOOKUP)
+                     == (alloc_q && (trk_slot(alloc_idx_q) == trk_slot_t'(trk)))));
+
+    a_main_linked :
+    assert property (@(posedge clk) !rst_n || !u_dut.main_linked_q[trk] || entry_valid[trk]);
+
+    a_victim_linked :
+    assert property (@(posedge clk) !rst_n || !u_dut.victim_linked_q[trk] || victim_q[trk]);
+
+    a_sleeper_named :
+    assert property (@(posedge clk) !rst_n || (state_q[trk] != TRK_SLEEPING)
+                     || (sleeper_named[trk] != haz_trk_wake[trk]));
+
+    a_chain_ends :
+    assert property (@(posedge clk) !rst_n || chain_ends[trk]);
+  end
+
+  a_lookup_line :
+  assert property (@(posedge clk) !rst_n || !alloc_q
+                   || ((int'(alloc_idx_q) < NUM_TRK) && narrow(alloc_line_q)
+                       && (view(alloc_line_q) == line_q[trk_slot(alloc_idx_q)])));
+
+  for (genvar entry = 0; entry < NUM_ENTRY; entry++) begin : g_inv_entry
+    // A link names a sleeper on the same line that is not being woken
+    a_link_target :
+    assert property (@(posedge clk) !rst_n || !entry_linked[entry]
+                     || ((state_q[entry_next[entry]] == TRK_SLEEPING)
+                         && (line_q[entry_next[entry]] == entry_line[entry])
+                         && !haz_trk_wake[entry_next[entry]]));
+
+    // No two links name the same sleeper
+    for (genvar other = entry + 1; other < NUM_ENTRY; other++) begin : g_other
+      a_link_unique :
+      assert property (@(posedge clk) !rst_n || !entry_linked[entry] || !entry_linked[other]
+                       || (entry_next[entry] != entry_next[other]));
+    end
+  end
+
+  // An orphan wakes its sleeper in the cycle it is seen
+  a_orphan_brief :
+  assert property (@(posedge clk) !rst_n || (orphan_q == 2'd0) || (owns != '0));
+
+  // A line has one tail at most
+  for (genvar line = 0; line < 2 ** VIEW_W; line++) begin : g_inv_line
+    logic [NUM_ENTRY-1:0] tail;
+
+    always_comb begin
+      for (int unsigned entry = 0; entry < NUM_ENTRY; entry++) begin
+        tail[entry] = entry_valid[entry] && !entry_linked[entry]
+            && (entry_line[entry] == VIEW_W'(line));
+      end
+    end
+
+    a_one_tail :
+    assert property (@(posedge clk) !rst_n || ((tail & (tail - NUM_ENTRY'(1))) == '0));
+  end
+
   c_chain :
   cover property (@(posedge clk) rst_n && (owns != '0) && ((waits & (waits - NUM_TRK'(1))) != '0));
 
