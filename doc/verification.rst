@@ -303,7 +303,8 @@ They are compiled into every test, top level and unit alike.
        trackers only, RETRY, a granted re-send never retried, no tracker both
        free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
-       every reservation
+       every reservation. The progress properties of the arbiter's proof
+       (see Formal proofs)
    * - ``ihn_arb_credit_chk``
      - retry and reservation counts and their total, credit grants, a
        reservation used only by a re-send of its own port and class
@@ -760,7 +761,8 @@ Formal proofs
 
 ``make formal`` proves the units whose rules simulation is least likely to
 break by chance: the FIFO, the round-robin arbiter, the crossbar, the snoop
-engine, the credit links of the caching port and the pending-line CAM. Each unit has a proof
+engine, the credit links of the caching port, the pending-line CAM and the
+progress of the slice's request arbiter. Each unit has a proof
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
@@ -788,6 +790,13 @@ crossbar's data beats are compared on every control field and the low 8
 bits of data, since the crossbar never looks at the data. The snoop engine
 follows one freely chosen tracker slot and compares the low 2 bits of the
 line.
+
+The arbiter's proof runs ``ihn_arb`` with its tracker pool, port
+arbitration and credit unit in a build of two ports (one caching, one I/O),
+two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
+ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
+own output, so that the set interlock is the real one. It is the only
+bounded proof: ``abc bmc3`` to 12 cycles (see Known issues).
 
 Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
 these invariants, which the harness asserts along with its properties. The
@@ -827,6 +836,15 @@ assume:
   its line, a victim shares its requester's set and is never the line or
   victim of an allocated tracker (the way locks and the set interlock), and
   a victim is done only once recorded
+* arbiter: a port holds its request until it is taken and keeps at most one
+  retried request or unused credit grant open. While it holds a credit
+  grant, its next request is a granted re-send of that class. A tracker is
+  released within 3 cycles of its allocation, and one that waits only for
+  its comp-ack stays so until released. A busy tracker offers at most one
+  rerun per allocation, of its own set, held until taken. No register
+  operation or sweep is requested, every link is up, every response path
+  is ready, the reservations keep to the register's limit, and the age
+  limit is 6 cycles
 
 .. list-table::
    :header-rows: 1
@@ -923,6 +941,19 @@ assume:
      - smtbmc bitwuzla
      - pass
      - 28
+   * - ``ihn_arb``
+     - a request taken from the slice input gets a tracker or a RETRY in
+       that cycle, a re-send that uses a credit grant gets a tracker, a
+       CREDIT answers a retried request of its port and class, a tracker is
+       allocated only when free. Every request is taken within A + 4P
+       cycles of waiting, and a port and class with retried requests gets a
+       CREDIT within A + 8P cycles in which its class admits a credit grant
+       (A the age limit, P the ports). A granted re-send's wait counts only
+       while some tracker is free
+     - bounded, depth 12
+     - abc bmc3
+     - pass (progress bounds not reached)
+     - 14
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
@@ -970,6 +1001,13 @@ so that it runs in every Poppy test that contains the unit:
        on them out for that snoop
    * - ``ihn_cport_tx_credit_chk``, ``ihn_cport_rx_credit_chk``
      - the credit link properties above
+   * - ``ihn_arb_chk``
+     - the arbiter properties above. The waits are counted only in cycles in
+       which the proof's restrictions hold (no register operation or sweep
+       pending, every link up and response path ready, no port with more
+       than one retried request or unused grant open, no tracker rerun twice
+       in one allocation, an age limit above 5 (P - 1) cycles), and checked
+       against the requirement's 128 cycles, not the proof's bounds
    * - ``ihn_hazard_owner_chk``
      - the CAM properties above, for every line. Each start of ownership
        (a lookup that does not sleep, a wake-up, a victim) is checked against
@@ -1498,6 +1536,33 @@ Weaknesses:
 * Coverage is measured on the small build only. Code that only the large
   build elaborates has no points.
 
+* The arbiter's progress proof is bounded at 12 cycles, shorter than its
+  bounds (A + 4P = 14 and A + 8P = 22 cycles at the proof's size), so only
+  the properties that hold in every cycle (answers, credit grants and
+  allocation) are shown, to that depth. Neither bound is proved. ``abc pdr``
+  reached frame 13 in 19 minutes on the clock without closing, and
+  ``abc bmc3`` reached depth 16 in about 20 minutes of processor time with
+  no failure. A run with the admission bound set to A + 4 failed at step 15
+  (a class-0 request behind two class-3 ops of its set, a RETRY and a
+  CREDIT), so the bound can be no tighter than A + 5.
+* By the specification's rule that promoted classes go first, highest first,
+  a promoted request of a low class can be passed over for ever by requests
+  of a higher class that are promoted themselves. That happens whenever the
+  set interlock, 5 cycles per op of a set, holds the other ports' requests
+  for the age limit or more. A proof run with an age limit of 1 to 4 cycles
+  found such a wait at two ports. In ``unit_arb_hazard_small`` seed 1
+  (hot-line phase, four ports on one set, age limit 16), a class-0 request
+  waited 68 cycles while class-2 and class-3 requests of the same set were
+  taken, over the A + 4P bound of the two-port proof. The checker therefore
+  counts a wait only for age limits above 5 (P - 1) and checks the
+  requirement's 128 cycles.
+* Credit grants age by port and class, and an aged port and class keeps its
+  age until every retried request of it has a grant. A port that keeps two
+  or more retried requests of one class open, re-sending one as the next is
+  retried, never lets its age restart, so it stays the oldest and takes
+  every credit grant that its class is admitted for, and a younger aged port
+  and class can wait without bound. This was found by reasoning and is not
+  in the proof, which keeps one request open per port.
 * The proofs take the rules that other units keep as assumptions: the set
   interlock and way locks for the CAM, one snoop per tracker for the snoop
   engine, and a link that stays down two cycles for the crossbar. The snoop

@@ -14,7 +14,8 @@ FORMAL_TASKS := \
 	ihn_xbar@requests ihn_xbar@inbound ihn_xbar@outbound ihn_xbar@back_to_back \
 	ihn_snoop@prove ihn_snoop@cover \
 	ihn_cport_credit@prove ihn_cport_credit@cover \
-	ihn_hazard@prove ihn_hazard@cover
+	ihn_hazard@prove ihn_hazard@cover \
+	ihn_arb@bmc
 FORMAL_KNOWN :=
 
 FORMAL_RESULTS := $(foreach t,$(FORMAL_TASKS) $(FORMAL_KNOWN),$(FORMAL_DIR)/$(t).result)

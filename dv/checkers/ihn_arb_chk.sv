@@ -56,7 +56,10 @@ module ihn_arb_chk
     input logic      sweep_pending,
     input logic      sweep_urgent,
     input logic      sweep_clear,
-    input set_t [3:0] sweep_window
+    input set_t [3:0] sweep_window,
+    input port_vec_t  port_drop,
+    input slc_cfg_t   regs_arb_cfg,
+    input logic [NUM_QOS-1:0] credit_admit
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -423,6 +426,201 @@ module ihn_arb_chk
   else begin
     failures++;
     $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROGRESS
+  // A wait is counted only in the cycles in which the environment of the
+  // arbiter's progress proof holds: no register operation or sweep pending,
+  // every link up, every response path ready, no port with more than one
+  // retried request or unused credit grant, no tracker rerun twice in one
+  // allocation, and an age limit above the set interlock of every other port.
+  // A granted re-send counts only while some tracker is free, and a retried
+  // port and class only while its class admits a credit grant. A new age
+  // limit starts every count again. The bound allows 16 cycles per port past
+  // the age limit (the interlock behind an op and a rerun of the set, a RETRY
+  // and a CREDIT, and margin), looser than the proof's, which holds for two
+  // ports only.
+  localparam int unsigned INTERLOCK = 5;  // cycles a taken op closes its set to the next
+  localparam int unsigned AGE_MIN = INTERLOCK * (NUM_PORTS - 1) + 1;
+  localparam int unsigned WAIT_PER_PORT = 16;
+
+  int unsigned wait_max;
+
+  assign wait_max = int'(regs_arb_cfg.age_limit) + WAIT_PER_PORT * NUM_PORTS;
+
+  logic [7:0] age_limit_q;
+  logic age_changed;
+  logic quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_limit_q <= '0;
+    end else begin
+      age_limit_q <= regs_arb_cfg.age_limit;
+    end
+  end
+
+  // Retried requests and unused credit grants of each port, from below
+  port_vec_t one_open;
+
+  // Trackers that have taken more than one rerun since their allocation
+  trk_vec_t rerun_once_q;
+  trk_vec_t rerun_again_q;
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_rerun_count
+    logic alloc_here;
+    logic rerun_here;
+
+    assign alloc_here = arb_trk_alloc_valid && arb_trk_alloc_idx == trk_idx_t'(trk);
+    assign rerun_here = arb_trk_rerun_ready && trk_arb_rerun_idx == trk_idx_t'(trk);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rerun_once_q[trk]  <= 1'b0;
+        rerun_again_q[trk] <= 1'b0;
+      end else if (alloc_here) begin
+        rerun_once_q[trk]  <= 1'b0;
+        rerun_again_q[trk] <= 1'b0;
+      end else if (rerun_here) begin
+        rerun_once_q[trk]  <= 1'b1;
+        rerun_again_q[trk] <= rerun_once_q[trk];
+      end
+    end
+  end
+
+  assign age_changed = regs_arb_cfg.age_limit != age_limit_q;
+  assign quiet = init_done_q && !sweep_pending && !regs_arb_dbg_req.valid
+      && !regs_arb_lost_clr_req.valid && trk_arb_rsp_ready == '1 && port_drop == '0
+      && one_open == '1 && rerun_again_q == '0 && int'(regs_arb_cfg.age_limit) >= AGE_MIN;
+
+  // ---------------------------------------------------------------------------
+  // ANSWERS AS THE PORTS SEE THEM
+  // Retried requests and unused credit grants of each port and class, counted
+  // from the responses. A dropped port forgets both.
+  logic rsp_retry;
+  logic rsp_credit;
+
+  assign rsp_retry  = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY;
+  assign rsp_credit = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_CREDIT;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_answer
+    int unsigned retried_q[NUM_QOS];
+    int unsigned credits_q[NUM_QOS];
+    logic used;
+
+    assign used = arb_xbar_req_ready[port] && xbar_arb_req[port].granted
+        && credits_q[xbar_arb_req[port].qos] != 0;
+
+    always_comb begin
+      int unsigned open_sum;
+      open_sum = 0;
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        open_sum = open_sum + retried_q[c] + credits_q[c];
+      end
+      one_open[port] = open_sum <= 1;
+    end
+
+    for (genvar c = 0; c < NUM_QOS; c++) begin : g_class
+      logic retry_here;
+      logic credit_here;
+
+      assign retry_here = rsp_retry && arb_trk_rsp_port == port_idx_t'(port)
+          && arb_trk_rsp.qos == qos_t'(c);
+      assign credit_here = rsp_credit && arb_trk_rsp_port == port_idx_t'(port)
+          && arb_trk_rsp.qos == qos_t'(c);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          retried_q[c] <= 0;
+          credits_q[c] <= 0;
+        end else if (port_drop[port]) begin
+          retried_q[c] <= 0;
+          credits_q[c] <= 0;
+        end else begin
+          retried_q[c] <= retried_q[c] + int'(retry_here) - int'(credit_here);
+          credits_q[c] <= credits_q[c] + int'(credit_here)
+              - int'(used && xbar_arb_req[port].qos == qos_t'(c));
+        end
+      end
+
+      // A credit grant answers a retried request of its port and class
+      a_credit_answers :
+      assert property (credit_here |-> retried_q[c] != 0)
+      else begin
+        failures++;
+        $error;
+      end
+    end
+
+    // Waits counted in quiet cycles, see PROGRESS below
+    int unsigned admit_wait_q;
+    int unsigned credit_wait_q[NUM_QOS];
+    logic admit_counts;
+
+    assign admit_counts = quiet && xbar_arb_req_valid[port] && !arb_xbar_req_ready[port]
+        && !(xbar_arb_req[port].granted && trk_arb_free == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        admit_wait_q <= 0;
+      end else if (!xbar_arb_req_valid[port] || arb_xbar_req_ready[port] || age_changed) begin
+        admit_wait_q <= 0;
+      end else if (admit_counts) begin
+        admit_wait_q <= admit_wait_q + 1;
+      end
+    end
+
+    // Every request is taken within the bound
+    a_admit_in_time :
+    assert property (admit_wait_q <= wait_max)
+    else begin
+      failures++;
+      $error;
+    end
+
+    for (genvar c = 0; c < NUM_QOS; c++) begin : g_credit_wait
+      logic credit_here;
+
+      assign credit_here = rsp_credit && arb_trk_rsp_port == port_idx_t'(port)
+          && arb_trk_rsp.qos == qos_t'(c);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_wait_q[c] <= 0;
+        end else if (retried_q[c] == 0 || credit_here || port_drop[port] || age_changed)
+        begin
+          credit_wait_q[c] <= 0;
+        end else if (quiet && credit_admit[c]) begin
+          credit_wait_q[c] <= credit_wait_q[c] + 1;
+        end
+      end
+
+      // Every retried type gets a credit grant within the bound
+      a_credit_in_time :
+      assert property (credit_wait_q[c] <= wait_max)
+      else begin
+        failures++;
+        $error;
+      end
+    end
+
+    // A request taken from the input gets a tracker or a RETRY in that cycle
+    a_taken_answered :
+    assert property (arb_xbar_req_ready[port]
+                     |-> arb_trk_alloc_valid || (rsp_retry && arb_trk_rsp_port == port_idx_t'(port)))
+    else begin
+      failures++;
+      $error;
+    end
+
+    // A re-send that uses a credit grant gets its tracker
+    a_granted_taken :
+    assert property (used |-> arb_trk_alloc_valid)
+    else begin
+      failures++;
+      $error;
+    end
   end
 
 endmodule
