@@ -976,7 +976,11 @@ fault in a copy of the RTL (a push while the link is down in the crossbar, an
 output register loaded while full in its merge, a snoop slot that never
 leaves collection, a send without a credit, a FIFO entry not written, a
 lookup that ignores victim entries and a request linked behind a leaving
-owner left asleep in the CAM), and each was caught.
+owner left asleep in the CAM), and each was caught. The two CAM faults were
+run again on the k-induction: neither passes, each ends undecided on an
+invariant that the fault breaks in the induction step (one tail per line,
+and every sleeper named or being woken), which fails the target. The arbiter's harness fails at step 3 on an
+arbiter that takes a request without its RETRY.
 
 Every property is also written as a concurrent assertion in a bound checker,
 so that it runs in every Poppy test that contains the unit:
@@ -1006,8 +1010,8 @@ so that it runs in every Poppy test that contains the unit:
        which the proof's restrictions hold (no register operation or sweep
        pending, every link up and response path ready, no port with more
        than one retried request or unused grant open, no tracker rerun twice
-       in one allocation, an age limit above 5 (P - 1) cycles), and checked
-       against the requirement's 128 cycles, not the proof's bounds
+       in one allocation, an age limit above 5 (P - 1) cycles). The bound is
+       A + 16P for both waits, looser than the proof's
    * - ``ihn_hazard_owner_chk``
      - the CAM properties above, for every line. Each start of ownership
        (a lookup that does not sleep, a wake-up, a victim) is checked against
@@ -1549,13 +1553,16 @@ Weaknesses:
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the
   set interlock, 5 cycles per op of a set, holds the other ports' requests
-  for the age limit or more. A proof run with an age limit of 1 to 4 cycles
-  found such a wait at two ports. In ``unit_arb_hazard_small`` seed 1
+  for the age limit or more. This was found by reasoning. Proof runs with
+  age limits of 1 and 2 cycles found waits past A + 2 at two ports, behind
+  the interlock of a class-3 port's ops of the same set. In
+  ``unit_arb_hazard_small`` seed 1
   (hot-line phase, four ports on one set, age limit 16), a class-0 request
   waited 68 cycles while class-2 and class-3 requests of the same set were
   taken, over the A + 4P bound of the two-port proof. The checker therefore
-  counts a wait only for age limits above 5 (P - 1) and checks the
-  requirement's 128 cycles.
+  counts a wait only for age limits above 5 (P - 1) and allows A + 16P.
+  Neither the proof nor the checker gives the requirement's tracker-wait
+  target a bound at full load, where ``tb_top_saturation`` measures it.
 * Credit grants age by port and class, and an aged port and class keeps its
   age until every retried request of it has a grant. A port that keeps two
   or more retried requests of one class open, re-sending one as the next is
