@@ -940,7 +940,7 @@ assume:
      - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 28
+     - 9
    * - ``ihn_arb``
      - a request taken from the slice input gets a tracker or a RETRY in
        that cycle, a re-send that uses a credit grant gets a tracker, a
@@ -953,7 +953,7 @@ assume:
      - bounded, depth 12
      - abc bmc3
      - pass (progress bounds not reached)
-     - 14
+     - 11
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
@@ -966,10 +966,17 @@ The times are processor seconds of each task as sby reports them, from one
 run of ``make formal`` with two tasks at a time on a loaded 8-core machine
 (252 s in all). The whole target, sby and Yosys included, took 271 s of
 processor time and 534 s of wall time beside other jobs, within the budget
-of 10 minutes of processor time on a 2-core machine. A task passes only on the status PASS. A known-issue task
-must end in FAIL. An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an
-undecided proof or a status that is not understood fails the target, which
-prints one line per task and ``build/formal/summary.txt``.
+of 10 minutes of processor time on a 2-core machine. The CAM's and the
+arbiter's times are from a later run of the whole target with a load of
+about 40 on 8 cores, in which the CAM's k-induction took 9 s and the
+arbiter's run 11 s. In that run the snoop proof, which was not changed, was
+stopped at the 600 s limit of wall time, and the target took 243 s of
+processor time (135 user, 108 system).
+
+A task passes only on the status PASS. A known-issue task must end in FAIL.
+An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an undecided proof
+or a status that is not understood fails the target, which prints one line
+per task and ``build/formal/summary.txt``.
 
 Before the target was committed, each harness was checked against a planted
 fault in a copy of the RTL (a push while the link is down in the crossbar, an
