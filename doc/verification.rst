@@ -1577,6 +1577,15 @@ Weaknesses:
   every credit grant that its class is admitted for, and a younger aged port
   and class can wait without bound. This was found by reasoning and is not
   in the proof, which keeps one request open per port.
+* The arbiter checker's waits are seldom counted in the tests, because the
+  proof's restrictions rarely hold there. In ``unit_arb_hazard_small`` seed 1,
+  read once with a counting probe that was not kept, 18,772 cycles were
+  counted, the longest counted wait at the slice input was 204 cycles (with
+  an age limit of 255) and the longest counted wait for a credit grant
+  1 cycle, so the credit bound is hardly exercised in simulation.
+* The time-out of ``make formal`` is wall time. On a machine with a load of
+  about 40 on 8 cores, the snoop proof (125 s of processor time when it
+  passes) was stopped at the 600 s limit, which fails the target.
 * The proofs take the rules that other units keep as assumptions: the set
   interlock and way locks for the CAM, one snoop per tracker for the snoop
   engine, and a link that stays down two cycles for the crossbar. The snoop
