@@ -14,7 +14,7 @@ module ihn_arb_formal
     input creq_t [NUM_PORTS-1:0] xbar_arb_req,
 
     input trk_count_t [NUM_QOS-1:0] cfg_reserve,
-    input logic       [      7:0]   cfg_age_limit,
+    input logic       [        7:0] cfg_age_limit,
 
     input trk_vec_t trk_release,
     input trk_vec_t trk_arb_ack_only,
@@ -126,9 +126,9 @@ module ihn_arb_formal
   // CONFIGURATION
   // The reservations keep to the register's limit and hold for the whole
   // proof. The age limit is the smallest that the bounds allow.
-  trk_count_t [NUM_QOS-1:0] reserve_q;
-  logic       [      7:0]   age_limit_q;
-  int unsigned              reserve_sum;
+  trk_count_t  [NUM_QOS-1:0] reserve_q;
+  logic        [        7:0] age_limit_q;
+  int unsigned               reserve_sum;
 
   always_ff @(posedge clk) begin
     reserve_q   <= cfg_reserve;
@@ -257,12 +257,12 @@ module ihn_arb_formal
   always_comb begin
     if (rst_n) begin
       assume (int'(trk_arb_rerun_idx) < NUM_TRK);
-      assume (!trk_arb_rerun_valid || (busy_q[rerun_slot] && !rerun_done_q[rerun_slot]
-                                       && (set_of(line_of(trk_arb_rerun_req.addr))
-                                           == trk_set_q[rerun_slot])));
+      assume (!trk_arb_rerun_valid || (busy_q[rerun_slot] && !rerun_done_q[rerun_slot] && (set_of(
+          line_of(trk_arb_rerun_req.addr)
+      ) == trk_set_q[rerun_slot])));
       if (rerun_wait_q) begin
-        assume (trk_arb_rerun_valid && (trk_arb_rerun_idx == rerun_idx_q)
-                && (set_of(line_of(trk_arb_rerun_req.addr)) == rerun_set_q));
+        assume (trk_arb_rerun_valid && (trk_arb_rerun_idx == rerun_idx_q) &&
+                (set_of(line_of(trk_arb_rerun_req.addr)) == rerun_set_q));
       end
     end
   end
