@@ -1550,12 +1550,15 @@ Weaknesses:
 * The arbiter's progress proof is bounded at 12 cycles, shorter than its
   bounds (A + 4P = 14 and A + 8P = 22 cycles at the proof's size), so only
   the properties that hold in every cycle (answers, credit grants and
-  allocation) are shown, to that depth. Neither bound is proved. ``abc pdr``
-  reached frame 13 in 19 minutes on the clock without closing, and
-  ``abc bmc3`` reached depth 16 in about 20 minutes of processor time with
-  no failure. A run with the admission bound set to A + 4 failed at step 15
-  (a class-0 request behind two class-3 ops of its set, a RETRY and a
-  CREDIT), so the bound can be no tighter than A + 5.
+  allocation) are shown, to that depth. Neither bound is proved. On an
+  earlier form of the harness with looser bounds, ``abc pdr`` reached frame
+  13 in 19 minutes on the clock without closing, and ``abc bmc3`` depth 16
+  in 20 minutes on the clock with no failure, both on a loaded machine. With
+  the properties that hold in every cycle alone, ``abc pdr`` reached frame
+  16 in 317 s of processor time and had not closed. A run of the present
+  harness with the admission bound set to A + 4 failed at step 15 (77 s of
+  processor time), with a class-0 request behind two class-3 ops of its set,
+  a RETRY and a CREDIT, so the bound can be no tighter than A + 5.
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the

@@ -4,8 +4,7 @@ module ihn_arb_formal
 #(
     parameter int unsigned HOLD_MAX = 3,  // cycles a tracker stays allocated at most
     parameter int unsigned OUT_MAX = 1,  // retried and granted requests a port keeps open
-    parameter logic [NUM_QOS-1:0] CLASSES = 4'b1001,  // classes the ports use
-    parameter bit PROGRESS = 1'b1  // the progress bounds are asserted
+    parameter logic [NUM_QOS-1:0] CLASSES = 4'b1001  // classes the ports use
 ) (
     input logic clk,
     input logic rst_n,
@@ -367,11 +366,9 @@ module ihn_arb_formal
       assert property (@(posedge clk) !rst_n || !credit_here || (retried_q[port][c] != '0));
 
       // Every retried type gets a credit grant within the bound
-      if (PROGRESS) begin : g_credit_progress
-        a_credit_in_time :
-        assert property (@(posedge clk) !rst_n
-                         || (int'(credit_wait_q[port][c]) <= int'(age_limit_q) + CREDIT_SLACK));
-      end
+      a_credit_in_time :
+      assert property (@(posedge clk) !rst_n
+                       || (int'(credit_wait_q[port][c]) <= int'(age_limit_q) + CREDIT_SLACK));
     end
 
     // A request taken from the input gets a tracker or a RETRY in that cycle
@@ -384,11 +381,9 @@ module ihn_arb_formal
     assert property (@(posedge clk) !rst_n || !used_here || arb_trk_alloc_valid);
 
     // Every request is taken within the bound
-    if (PROGRESS) begin : g_admit_progress
-      a_admit_in_time :
-      assert property (@(posedge clk) !rst_n
-                       || (int'(wait_q[port]) <= int'(age_limit_q) + ADMIT_SLACK));
-    end
+    a_admit_in_time :
+    assert property (@(posedge clk) !rst_n
+                     || (int'(wait_q[port]) <= int'(age_limit_q) + ADMIT_SLACK));
   end
 
   // A tracker is allocated only when free
