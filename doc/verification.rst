@@ -766,7 +766,7 @@ progress of the slice's request arbiter. Each unit has a proof
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
-and are full proofs. The CAM's proof is a k-induction in ``smtbmc``
+and are full proofs, except the slice arbiter's, which is bounded. The CAM's proof is a k-induction in ``smtbmc``
 instead, because ``abc pdr`` had not closed it after 8 minutes of processor
 time. Cover tasks run with ``smtbmc`` to the
 depth given, to show that the restricted inputs still reach the interesting
@@ -797,6 +797,19 @@ two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
 ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
 own output, so that the set interlock is the real one. It is the only
 bounded proof: ``abc bmc3`` to 12 cycles (see Known issues).
+
+We took the bounds from the arbiter's rules. A request of a class below the
+top is promoted after A cycles of waiting (A the age limit). An op closes its
+set to the next op for 5 cycles (the interlock behind s1 to s4), so A must
+exceed 5 (P - 1) for a promoted request not to meet a promoted request of a
+higher class at every turn, and the proof uses A = 6. Once promoted, a
+request loses at most the interlock behind each port's op of its set, a
+RETRY and a CREDIT, for which we allow 4 cycles per port (A + 4P). A retried
+port and class waits for the two cycles in which a RETRY reaches the counts,
+the two cycles of the age compare, and one grant to each other port's open
+request. We allow 8 admitted cycles per port (A + 8P), counting only the
+cycles in which its class admits a credit grant, because a grant needs a
+tracker that only the environment frees.
 
 Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
 these invariants, which the harness asserts along with its properties. The
