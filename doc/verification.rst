@@ -876,7 +876,7 @@ assume:
      - full, depths 2, 3, 4
      - abc pdr
      - pass
-     - 1
+     - 0
    * - ``ihn_rr_arb``
      - a held request is passed over by at most N-1 grants to others, one-hot
        grant of a requester only, grant index and valid
@@ -892,7 +892,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 60
+     - 28
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
        cycle, once. Every inbound data beat taken from a port leaves for its
@@ -901,7 +901,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 3
+     - 2
    * - ``ihn_xbar``
      - a snoop, response or data beat taken from a slice is the next message
        on its port's link, one per cycle, never over a message not yet taken,
@@ -909,7 +909,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 6
+     - 3
    * - ``ihn_xbar``
      - after a slice's beat 0 is taken, while that slice offers its beat 1 no
        other slice's beat is taken for that port
@@ -917,7 +917,7 @@ assume:
      - abc pdr
      - pass since the merge holds a port for a line's second beat. It failed
        before, with a trace of 4 cycles
-     - 8
+     - 3
    * - ``ihn_snoop``
      - one message per expected port with the snoop's operation and line,
        done reported once per snoop and only when every expected port has
@@ -928,14 +928,14 @@ assume:
      - full
      - abc pdr
      - pass
-     - 125
+     - 69
    * - ``ihn_cport_tx``
      - no message on the link without a credit held, one source at a time,
        a sent message on the link in the next cycle with its value
      - full
      - abc pdr
      - pass
-     - 5
+     - 2
    * - ``ihn_cport_rx``
      - credits held by the sender plus messages buffered never exceed the
        depth, a credit only on a link that stays up, a message refused exactly
@@ -953,7 +953,7 @@ assume:
      - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 9
+     - 2
    * - ``ihn_arb``
      - a request taken from the slice input gets a tracker or a RETRY in
        that cycle, a re-send that uses a credit grant gets a tracker, a
@@ -966,25 +966,23 @@ assume:
      - bounded, depth 12
      - abc bmc3
      - pass (progress bounds not reached)
-     - 11
+     - 8
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
      - depth 10 to 16
      - smtbmc yices
      - pass
-     - 3
+     - 0
 
 The times are processor seconds of each task as sby reports them, from one
-run of ``make formal`` with two tasks at a time on a loaded 8-core machine
-(252 s in all). The whole target, sby and Yosys included, took 271 s of
-processor time and 534 s of wall time beside other jobs, within the budget
-of 10 minutes of processor time on a 2-core machine. The CAM's and the
-arbiter's times are from a later run of the whole target with a load of
-about 40 on 8 cores, in which the CAM's k-induction took 9 s and the
-arbiter's run 11 s. In that run the snoop proof, which was not changed, was
-stopped at the 600 s limit of wall time, and the target took 243 s of
-processor time (135 user, 108 system).
+run of ``make formal`` with two tasks at a time on an 8-core machine with a
+load of about 25 (117 s in all). The whole target, sby and Yosys included,
+took 136 s of processor time (131 user, 5 system) and 117 s of wall time,
+within the budget of 10 minutes of processor time on a 2-core machine. A run
+before the CAM's proof became a k-induction and the arbiter's run was added,
+on a more heavily loaded machine, took 271 s of processor time and 534 s of
+wall time.
 
 A task passes only on the status PASS. A known-issue task must end in FAIL.
 An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an undecided proof
