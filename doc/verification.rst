@@ -1036,6 +1036,12 @@ so that it runs in every Poppy test that contains the unit:
        every other owner, and each release, victim done and link to a
        leaving owner against the wake-up that must follow
 
+The arbiter's checks were run, once added, in ``unit_arb_hazard`` seeds 1
+and 2, ``unit_arb_hazard_small`` seeds 1 and 2, ``slice_flows`` seed 1 and
+``tb_top_random`` seed 1, which passed, and in ``tb_top_saturation`` seed 1,
+which failed on its two known target misses only. The other tests were not
+run with them.
+
 Cover points
 ------------
 
