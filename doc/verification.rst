@@ -796,7 +796,7 @@ arbitration and credit unit in a build of two ports (one caching, one I/O),
 two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
 ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
 own output, so that the set interlock is the real one. It is the only
-bounded proof: ``abc bmc3`` to 12 cycles (see Known issues).
+bounded proof: ``abc bmc3`` to 18 cycles (see Known issues).
 
 We took the bounds from the arbiter's rules. A request of a class below the
 top is promoted after A cycles of waiting (A the age limit). An op closes its
@@ -876,7 +876,7 @@ assume:
      - full, depths 2, 3, 4
      - abc pdr
      - pass
-     - 0
+     - 1
    * - ``ihn_rr_arb``
      - a held request is passed over by at most N-1 grants to others, one-hot
        grant of a requester only, grant index and valid
@@ -892,7 +892,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 28
+     - 33
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
        cycle, once. Every inbound data beat taken from a port leaves for its
@@ -901,7 +901,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 2
+     - 3
    * - ``ihn_xbar``
      - a snoop, response or data beat taken from a slice is the next message
        on its port's link, one per cycle, never over a message not yet taken,
@@ -917,7 +917,7 @@ assume:
      - abc pdr
      - pass since the merge holds a port for a line's second beat. It failed
        before, with a trace of 4 cycles
-     - 3
+     - 4
    * - ``ihn_snoop``
      - one message per expected port with the snoop's operation and line,
        done reported once per snoop and only when every expected port has
@@ -928,14 +928,14 @@ assume:
      - full
      - abc pdr
      - pass
-     - 69
+     - 66
    * - ``ihn_cport_tx``
      - no message on the link without a credit held, one source at a time,
        a sent message on the link in the next cycle with its value
      - full
      - abc pdr
      - pass
-     - 2
+     - 3
    * - ``ihn_cport_rx``
      - credits held by the sender plus messages buffered never exceed the
        depth, a credit only on a link that stays up, a message refused exactly
@@ -953,7 +953,7 @@ assume:
      - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 2
+     - 3
    * - ``ihn_arb``
      - a request taken from the slice input gets a tracker or a RETRY in
        that cycle, a re-send that uses a credit grant gets a tracker, a
@@ -963,10 +963,10 @@ assume:
        CREDIT within A + 8P cycles in which its class admits a credit grant
        (A the age limit, P the ports). A granted re-send's wait counts only
        while some tracker is free
-     - bounded, depth 12
+     - bounded, depth 18
      - abc bmc3
-     - pass (progress bounds not reached)
-     - 8
+     - pass. The credit bound is not reached at this depth
+     - 95
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
@@ -977,8 +977,8 @@ assume:
 
 The times are processor seconds of each task as sby reports them, from one
 run of ``make formal`` with two tasks at a time on an 8-core machine with a
-load of about 25 (117 s in all). The whole target, sby and Yosys included,
-took 136 s of processor time (131 user, 5 system) and 117 s of wall time,
+load of about 25 (211 s in all). The whole target, sby and Yosys included,
+took 228 s of processor time (223 user, 5 system) and 220 s of wall time,
 within the budget of 10 minutes of processor time on a 2-core machine. A run
 before the CAM's proof became a k-induction and the arbiter's run was added,
 on a more heavily loaded machine, took 271 s of processor time and 534 s of
@@ -1564,10 +1564,13 @@ Weaknesses:
 * Coverage is measured on the small build only. Code that only the large
   build elaborates has no points.
 
-* The arbiter's progress proof is bounded at 12 cycles, shorter than its
-  bounds (A + 4P = 14 and A + 8P = 22 cycles at the proof's size), so only
-  the properties that hold in every cycle (answers, credit grants and
-  allocation) are shown, to that depth. Neither bound is proved. On an
+* The arbiter's progress proof is bounded at 18 cycles. At the proof's size
+  its bounds are A + 4P = 14 and A + 8P = 22 cycles. A wait past 14 cycles
+  can first be seen at step 16, so the admission bound is shown only for
+  requests that start waiting in the first two cycles after reset, and the
+  credit bound is not reached at all. Neither bound is proved in general.
+  The depth is what fits in about 100 s of processor time (95 s in
+  ``make formal``, 97 s measured alone with the time command). On an
   earlier form of the harness with looser bounds, ``abc pdr`` reached frame
   13 in 19 minutes on the clock without closing, and ``abc bmc3`` depth 16
   in 20 minutes on the clock with no failure, both on a loaded machine. With

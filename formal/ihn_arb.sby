@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 12
+depth 18
 
 [engines]
 abc bmc3

@@ -116,7 +116,7 @@ and a bounded run of the slice arbiter's progress harness.
 | any request's wait for a tracker | at most 128 cycles | 232, 238 and 226 cycles on seeds 1 to 3 with 256 in flight, and 190, 144 and 141 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
-| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine, credit links and the pending-line CAM in full, the slice arbiter bounded at 12 cycles, which does not reach its progress bounds | `make formal` |
+| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine, credit links and the pending-line CAM in full, the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
