@@ -303,7 +303,8 @@ They are compiled into every test, top level and unit alike.
        trackers only, RETRY, a granted re-send never retried, no tracker both
        free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
-       every reservation
+       every reservation. The progress properties of the arbiter's proof
+       (see Formal proofs)
    * - ``ihn_arb_credit_chk``
      - retry and reservation counts and their total, credit grants, a
        reservation used only by a re-send of its own port and class
@@ -836,12 +837,14 @@ Formal proofs
 
 ``make formal`` proves the units whose rules simulation is least likely to
 break by chance: the FIFO, the round-robin arbiter, the crossbar, the snoop
-engine, the credit links of the caching port and the pending-line CAM. Each unit has a proof
+engine, the credit links of the caching port, the pending-line CAM and the
+progress of the slice's request arbiter. Each unit has a proof
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
-and are full proofs, except the CAM's, which is bounded at 10 cycles
-because ``abc pdr`` had not closed it after 8 minutes of processor time. Cover tasks run with ``smtbmc`` to the
+and are full proofs, except the slice arbiter's, which is bounded. The CAM's proof is a k-induction in ``smtbmc``
+instead, because ``abc pdr`` had not closed it after 8 minutes of processor
+time. Cover tasks run with ``smtbmc`` to the
 depth given, to show that the restricted inputs still reach the interesting
 states (a full FIFO, a request passed over N-1 times, a snoop answered with
 data by both ports, a full receive buffer, the outbound credit limit).
@@ -864,6 +867,48 @@ bits of data, since the crossbar never looks at the data. The snoop engine
 follows one freely chosen tracker slot and compares the low 2 bits of the
 line.
 
+The arbiter's proof runs ``ihn_arb`` with its tracker pool, port
+arbitration and credit unit in a build of two ports (one caching, one I/O),
+two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
+ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
+own output, so that the set interlock is the real one. It is the only
+bounded proof: ``abc bmc3`` to 18 cycles (see Known issues).
+
+We took the bounds from the arbiter's rules. A request of a class below the
+top is promoted after A cycles of waiting (A the age limit). An op closes its
+set to the next op for 5 cycles (the interlock behind s1 to s4), so A must
+exceed 5 (P - 1) for a promoted request not to meet a promoted request of a
+higher class at every turn, and the proof uses A = 6. Once promoted, a
+request loses at most the interlock behind each port's op of its set, a
+RETRY and a CREDIT, for which we allow 4 cycles per port (A + 4P). A retried
+port and class waits for the two cycles in which a RETRY reaches the counts,
+the two cycles of the age compare, and one grant to each other port's open
+request. We allow 8 admitted cycles per port (A + 8P), counting only the
+cycles in which its class admits a credit grant, because a grant needs a
+tracker that only the environment frees.
+
+Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
+these invariants, which the harness asserts along with its properties. The
+harness keeps its own view of every tracker (free, in its lookup, sleeping
+or owner, with its line and its victim), and the invariants tie the CAM's
+entries to it:
+
+* a main entry is valid exactly while its tracker is not free, with the
+  tracker's line, and a victim entry exactly while the victim is recorded,
+  with the victim's line in its owner's set
+* a tracker is in its lookup exactly in the cycle after its allocation
+* a linked entry is valid and names a sleeper on its own line that is not
+  being woken, and no two linked entries name the same sleeper
+* every sleeper is either named by a linked entry or being woken, never both
+* following the links from any main entry reaches an unlinked entry within
+  NUM_TRK steps, so the links form no loop
+* a line has at most one unlinked entry, its tail
+* a line seen without an owner while requests sleep on it has an owner again
+  in the next cycle
+
+With these, the entries of one line form a single chain whose head is its
+one owner or the sleeper being woken, which gives both properties.
+
 Restrictions. These are the rules of the specification that the harnesses
 assume:
 
@@ -880,6 +925,15 @@ assume:
   its line, a victim shares its requester's set and is never the line or
   victim of an allocated tracker (the way locks and the set interlock), and
   a victim is done only once recorded
+* arbiter: a port holds its request until it is taken and keeps at most one
+  retried request or unused credit grant open. While it holds a credit
+  grant, its next request is a granted re-send of that class. A tracker is
+  released within 3 cycles of its allocation, and one that waits only for
+  its comp-ack stays so until released. A busy tracker offers at most one
+  rerun per allocation, of its own set, held until taken. No register
+  operation or sweep is requested, every link is up, every response path
+  is ready, the reservations keep to the register's limit, and the age
+  limit is 6 cycles
 
 .. list-table::
    :header-rows: 1
@@ -914,7 +968,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 60
+     - 33
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
        cycle, once. Every inbound data beat taken from a port leaves for its
@@ -931,7 +985,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 6
+     - 3
    * - ``ihn_xbar``
      - after a slice's beat 0 is taken, while that slice offers its beat 1 no
        other slice's beat is taken for that port
@@ -939,7 +993,7 @@ assume:
      - abc pdr
      - pass since the merge holds a port for a line's second beat. It failed
        before, with a trace of 4 cycles
-     - 8
+     - 4
    * - ``ihn_snoop``
      - one message per expected port with the snoop's operation and line,
        done reported once per snoop and only when every expected port has
@@ -950,14 +1004,14 @@ assume:
      - full
      - abc pdr
      - pass
-     - 125
+     - 66
    * - ``ihn_cport_tx``
      - no message on the link without a credit held, one source at a time,
        a sent message on the link in the next cycle with its value
      - full
      - abc pdr
      - pass
-     - 5
+     - 3
    * - ``ihn_cport_rx``
      - credits held by the sender plus messages buffered never exceed the
        depth, a credit only on a link that stays up, a message refused exactly
@@ -972,33 +1026,55 @@ assume:
        a victim from s4 until it is done. Only a sleeping request is woken. A
        line left without an owner while requests sleep on it wakes one of
        them within two cycles (no lost wake-up)
-     - bounded, depth 10
+     - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 41
+     - 3
+   * - ``ihn_arb``
+     - a request taken from the slice input gets a tracker or a RETRY in
+       that cycle, a re-send that uses a credit grant gets a tracker, a
+       CREDIT answers a retried request of its port and class, a tracker is
+       allocated only when free. Every request is taken within A + 4P
+       cycles of waiting, and a port and class with retried requests gets a
+       CREDIT within A + 8P cycles in which its class admits a credit grant
+       (A the age limit, P the ports). A granted re-send's wait counts only
+       while some tracker is free
+     - bounded, depth 18
+     - abc bmc3
+     - pass. The credit bound is not reached at this depth
+     - 95
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
      - depth 10 to 16
      - smtbmc yices
      - pass
-     - 3
+     - 0
 
 The times are processor seconds of each task as sby reports them, from one
-run of ``make formal`` with two tasks at a time on a loaded 8-core machine
-(252 s in all). The whole target, sby and Yosys included, took 271 s of
-processor time and 534 s of wall time beside other jobs, within the budget
-of 10 minutes of processor time on a 2-core machine. A task passes only on the status PASS. A known-issue task
-must end in FAIL. An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an
-undecided proof or a status that is not understood fails the target, which
-prints one line per task and ``build/formal/summary.txt``.
+run of ``make formal`` with two tasks at a time on an 8-core machine with a
+load of about 25 (211 s in all). The whole target, sby and Yosys included,
+took 228 s of processor time (223 user, 5 system) and 220 s of wall time,
+within the budget of 10 minutes of processor time on a 2-core machine. A run
+before the CAM's proof became a k-induction and the arbiter's run was added,
+on a more heavily loaded machine, took 271 s of processor time and 534 s of
+wall time.
+
+A task passes only on the status PASS. A known-issue task must end in FAIL.
+An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an undecided proof
+or a status that is not understood fails the target, which prints one line
+per task and ``build/formal/summary.txt``.
 
 Before the target was committed, each harness was checked against a planted
 fault in a copy of the RTL (a push while the link is down in the crossbar, an
 output register loaded while full in its merge, a snoop slot that never
 leaves collection, a send without a credit, a FIFO entry not written, a
 lookup that ignores victim entries and a request linked behind a leaving
-owner left asleep in the CAM), and each was caught.
+owner left asleep in the CAM), and each was caught. The two CAM faults were
+run again on the k-induction: neither passes, each ends undecided on an
+invariant that the fault breaks in the induction step (one tail per line,
+and every sleeper named or being woken), which fails the target. The arbiter's harness fails at step 3 on an
+arbiter that takes a request without its RETRY.
 
 Every property is also written as a concurrent assertion in a bound checker,
 so that it runs in every Poppy test that contains the unit:
@@ -1023,11 +1099,24 @@ so that it runs in every Poppy test that contains the unit:
        on them out for that snoop
    * - ``ihn_cport_tx_credit_chk``, ``ihn_cport_rx_credit_chk``
      - the credit link properties above
+   * - ``ihn_arb_chk``
+     - the arbiter properties above. The waits are counted only in cycles in
+       which the proof's restrictions hold (no register operation or sweep
+       pending, every link up and response path ready, no port with more
+       than one retried request or unused grant open, no tracker rerun twice
+       in one allocation, an age limit above 5 (P - 1) cycles). The bound is
+       A + 16P for both waits, looser than the proof's
    * - ``ihn_hazard_owner_chk``
      - the CAM properties above, for every line. Each start of ownership
        (a lookup that does not sleep, a wake-up, a victim) is checked against
        every other owner, and each release, victim done and link to a
        leaving owner against the wake-up that must follow
+
+The arbiter's checks were run, once added, in ``unit_arb_hazard`` seeds 1
+and 2, ``unit_arb_hazard_small`` seeds 1 and 2, ``slice_flows`` seed 1 and
+``tb_top_random`` seed 1, which passed, and in ``tb_top_saturation`` seed 1,
+which failed on its two known target misses only. The other tests were not
+run with them.
 
 Cover points
 ------------
@@ -1551,10 +1640,51 @@ Weaknesses:
 * Coverage is measured on the small build only. Code that only the large
   build elaborates has no points.
 
-* The CAM proof is bounded at 10 cycles, enough for a three-request chain
-  with one hand-over, but not for longer chains or victims in flight across
-  several hand-overs. Those are covered only by the bound checker in
-  simulation.
+* The arbiter's progress proof is bounded at 18 cycles. At the proof's size
+  its bounds are A + 4P = 14 and A + 8P = 22 cycles. A wait past 14 cycles
+  can first be seen at step 16, so the admission bound is shown only for
+  requests that start waiting in the first two cycles after reset, and the
+  credit bound is not reached at all. Neither bound is proved in general.
+  The depth is what fits in about 100 s of processor time (95 s in
+  ``make formal``, 97 s measured alone with the time command). On an
+  earlier form of the harness with looser bounds, ``abc pdr`` reached frame
+  13 in 19 minutes on the clock without closing, and ``abc bmc3`` depth 16
+  in 20 minutes on the clock with no failure, both on a loaded machine. With
+  the properties that hold in every cycle alone, ``abc pdr`` reached frame
+  16 in 317 s of processor time and had not closed. A run of the present
+  harness with the admission bound set to A + 4 failed at step 15 (77 s of
+  processor time), with a class-0 request behind two class-3 ops of its set,
+  a RETRY and a CREDIT, so the bound can be no tighter than A + 5.
+* By the specification's rule that promoted classes go first, highest first,
+  a promoted request of a low class can be passed over for ever by requests
+  of a higher class that are promoted themselves. That happens whenever the
+  set interlock, 5 cycles per op of a set, holds the other ports' requests
+  for the age limit or more. This was found by reasoning. Proof runs with
+  age limits of 1 and 2 cycles found waits past A + 2 at two ports, behind
+  the interlock of a class-3 port's ops of the same set. In
+  ``unit_arb_hazard_small`` seed 1
+  (hot-line phase, four ports on one set, age limit 16), a class-0 request
+  waited 68 cycles while class-2 and class-3 requests of the same set were
+  taken, over the A + 4P bound of the two-port proof. The checker therefore
+  counts a wait only for age limits above 5 (P - 1) and allows A + 16P.
+  Neither the proof nor the checker gives the requirement's tracker-wait
+  target a bound at full load, where ``tb_top_saturation`` measures it.
+* Credit grants age by port and class, and an aged port and class keeps its
+  age until every retried request of it has a grant. A port that keeps two
+  or more retried requests of one class open, re-sending one as the next is
+  retried, never lets its age restart, so it stays the oldest and takes
+  every credit grant that its class is admitted for, and a younger aged port
+  and class can wait without bound. This was found by reasoning and is not
+  in the proof, which keeps one request open per port.
+* The arbiter checker's waits are seldom counted in the tests, because the
+  proof's restrictions rarely hold there. In ``unit_arb_hazard_small`` seed 1,
+  read once with a counting probe that was not kept, 18,772 cycles were
+  counted, the longest counted wait at the slice input was 204 cycles (with
+  an age limit of 255) and the longest counted wait for a credit grant
+  1 cycle, so the credit bound is hardly exercised in simulation.
+* The time-out of ``make formal`` is wall time. On a machine with a load of
+  about 40 on 8 cores, the snoop proof (125 s of processor time when it
+  passes) was stopped at the 600 s limit, which fails the target.
 * The proofs take the rules that other units keep as assumptions: the set
   interlock and way locks for the CAM, one snoop per tracker for the snoop
   engine, and a link that stays down two cycles for the crossbar. The snoop
