@@ -345,6 +345,7 @@ tb_top_saturation.build := large
 tb_top_saturation.top := tb_top_saturation
 tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
 tb_top_saturation.seeds := 1 2 3
+tb_top_saturation.ci_seeds := 1
 tb_top_saturation.timeout := 1200
 tb_top_saturation.known := yes
 
@@ -355,6 +356,7 @@ tb_top_saturation_caching.top := tb_top_saturation
 tb_top_saturation_caching.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
 tb_top_saturation_caching.defines := IHN_TB_SATURATION_CACHING
 tb_top_saturation_caching.seeds := 1 2 3
+tb_top_saturation_caching.ci := no
 tb_top_saturation_caching.timeout := 1200
 tb_top_saturation_caching.known := yes
 
