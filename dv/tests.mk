@@ -687,6 +687,18 @@ tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
 
+TESTS += tb_top_io_ids
+tb_top_io_ids.build := large
+tb_top_io_ids.top := tb_top_io_ids
+tb_top_io_ids.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
+tb_top_io_ids.seeds := 1
+
+TESTS += tb_top_io_ids_small
+tb_top_io_ids_small.build := small
+tb_top_io_ids_small.top := tb_top_io_ids
+tb_top_io_ids_small.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
+tb_top_io_ids_small.seeds := 1
+
 # CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
 # Every request against every lookup from ports inside and outside the domain, lost sets
 # included, and the same tests against the behavioural home, which has no lost sets.

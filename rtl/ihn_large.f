@@ -31,6 +31,7 @@ rtl/port/ihn_cport_rx.sv
 rtl/port/ihn_cport_tx.sv
 rtl/port/ihn_cport.sv
 rtl/port/ihn_io_pkg.sv
+rtl/port/ihn_iobridge_issue.sv
 rtl/port/ihn_iobridge_rd.sv
 rtl/port/ihn_iobridge_wr.sv
 rtl/port/ihn_iobridge.sv

@@ -18,7 +18,7 @@ module ihn_iobridge_rd_chk
     input logic                       stage_valid_q,
     input logic                       unused_out_in_ready,
     input logic                       split_take,
-    input logic                       split_hold
+    input logic  [RD_SLOT_W-1:0]      slot_free_idx
 );
 
   default clocking @(posedge clk);
@@ -32,8 +32,8 @@ module ihn_iobridge_rd_chk
                    && !slot_got_q[dat.txn[RD_SLOT_W-1:0]][dat.beat]);
   a_err_allocated :
   assert property (rsp_err_valid |-> slot_alloc_q[rsp_err_slot] && slot_got_q[rsp_err_slot] == '0);
-  a_split_not_held :
-  assert property (split_take |-> !split_hold);
+  a_split_takes_free_slot :
+  assert property (split_take |-> !slot_alloc_q[slot_free_idx]);
 
   // R PIPELINE
   a_r_line_complete :

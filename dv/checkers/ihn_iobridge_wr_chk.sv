@@ -7,7 +7,7 @@ module ihn_iobridge_wr_chk
     input logic rst_n,
 
     input logic                                       issue_take,
-    input logic       [WR_ENTRY_W-1:0]                issue_head,
+    input logic       [WR_ENTRY_W-1:0]                issue_entry,
     input logic       [WR_ENTRIES-1:0]                entry_busy_q,
     input logic       [WR_ENTRIES-1:0]                entry_issued_q,
     input line_addr_t [WR_ENTRIES-1:0]                entry_line_q,
@@ -21,7 +21,11 @@ module ihn_iobridge_wr_chk
     input logic                                       send_stage_valid_q,
     input logic                                       unused_send_in_ready,
     input logic                                       close_line,
-    input logic                                       beat_close
+    input logic                                       beat_close,
+    input logic                                       beat_closes,
+    input logic                                       w_take,
+    input logic                                       slot_free_found,
+    input logic                                       entry_free_found
 );
 
   logic two_writes_one_line;
@@ -51,8 +55,12 @@ module ihn_iobridge_wr_chk
   a_close_on_last_beat :
   assert property (close_line |-> beat_close);
   a_request_buffered :
-  assert property (issue_take |-> entry_busy_q[issue_head] && !entry_issued_q[issue_head]
-                   && slot_busy_q[entry_slot_q[issue_head]]);
+  assert property (issue_take |-> entry_busy_q[issue_entry] && !entry_issued_q[issue_entry]
+                   && slot_busy_q[entry_slot_q[issue_entry]]);
+  a_close_has_room :
+  assert property (close_line |-> beat_closes && slot_free_found && entry_free_found);
+  a_close_taken :
+  assert property (close_line |-> w_take);
 
   // RESPONSES AND DATA
   a_rsp_issued :

@@ -3,7 +3,7 @@ package ihn_io_pkg;
   import ihn_pkg::*;
 
   // BRIDGE SIZES
-  localparam int unsigned RD_SLOTS = 64;  // read lines in flight, one reorder slot each
+  localparam int unsigned RD_SLOTS = 128;  // read lines in flight, one reorder slot each
   localparam int unsigned RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int unsigned RD_BURSTS = 16;  // read bursts accepted and not yet answered
   localparam int unsigned RD_BURST_W = $clog2(RD_BURSTS);
@@ -17,11 +17,12 @@ package ihn_io_pkg;
   localparam int unsigned CREDIT_TYPE_W = $clog2(NUM_CREDIT_TYPES);
   localparam int unsigned LINE_BYTES = 64;
 
-  // Transaction IDs: bit 7 set for writes, the low bits name the slot or entry
-  localparam int unsigned TXN_IDX_W = 6;
-  localparam int unsigned NUM_TXN_IDX = 2 ** (TXN_IDX_W + 1);
+  // Transaction IDs: bit 7 set for writes, the low bits name the slot or entry.
+  // Retried requests are kept by index, the read slots first, then the write entries.
+  localparam int unsigned NUM_TXN_IDX = RD_SLOTS + WR_ENTRIES;
+  localparam int unsigned TXN_IDX_W = $clog2(NUM_TXN_IDX);
 
-  typedef logic [TXN_IDX_W:0] txn_idx_t;
+  typedef logic [TXN_IDX_W-1:0] txn_idx_t;
   typedef logic [CREDIT_TYPE_W-1:0] credit_type_t;
   typedef logic [LINE_BYTES-1:0] line_be_t;
 
@@ -29,7 +30,8 @@ package ihn_io_pkg;
   localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   function automatic txn_idx_t txn_idx(txn_t txn);
-    return {txn[TXN_W-1], txn[TXN_IDX_W-1:0]};
+    return txn[TXN_W-1] ? txn_idx_t'(RD_SLOTS) + txn_idx_t'(txn[WR_ENTRY_W-1:0])
+                        : txn_idx_t'(txn[RD_SLOT_W-1:0]);
   endfunction
 
   function automatic credit_type_t credit_type(slice_idx_t slice, qos_t qos);

@@ -43,7 +43,7 @@ module ihn_iobridge
     output logic    io_xbar_dat_ready
 );
 
-  localparam int unsigned CREDIT_COUNT_W = TXN_IDX_W + 2;
+  localparam int unsigned CREDIT_COUNT_W = $clog2(NUM_TXN_IDX + 1);
   localparam int unsigned REQ_QUEUE_DEPTH = 2;
 
   typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
@@ -161,16 +161,26 @@ module ihn_iobridge
 
   // RETRIED REQUESTS
   // A retried line request keeps its transaction ID and waits for a CREDIT of its
-  // slice and class, then goes out again with granted set.
+  // slice and class, then goes out again with granted set. The re-send is picked
+  // a cycle ahead into resend_idx_q. The pick leaves out the one being sent, and
+  // a pick whose type has run out of credits since is held until one comes.
   logic          [     NUM_TXN_IDX-1:0] retried_q;
   credit_type_t  [     NUM_TXN_IDX-1:0] retried_type_q;
   credit_count_t [NUM_CREDIT_TYPES-1:0] credit_count_q;
+  logic          [NUM_CREDIT_TYPES-1:0] credit_avail;
   logic          [     NUM_TXN_IDX-1:0] resend_eligible;
+  logic                                 resend_pick_found;
+  txn_idx_t                             resend_pick_idx;
+  logic          [     NUM_TXN_IDX-1:0] resend_pick_onehot;
+  logic                                 resend_valid_q;
+  txn_idx_t                             resend_idx_q;
+  logic          [     NUM_TXN_IDX-1:0] resend_onehot_q;
+  credit_type_t                         resend_type_q;
   logic                                 resend_found;
   txn_idx_t                             resend_idx;
-  logic          [     NUM_TXN_IDX-1:0] resend_onehot;
   credit_type_t                         resend_type;
   logic                                 resend_take;
+  logic                                 resend_load;
   txn_idx_t                             retry_idx;
   credit_type_t                         credit_in_type;
 
@@ -178,8 +188,15 @@ module ihn_iobridge
   assign credit_in_type = credit_type(xbar_io_rsp.slice, xbar_io_rsp.qos);
 
   always_comb begin
+    for (int unsigned t = 0; t < NUM_CREDIT_TYPES; t++) begin
+      credit_avail[t] = (credit_count_q[t] != '0);
+    end
+  end
+
+  always_comb begin
     for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
-      resend_eligible[idx] = retried_q[idx] && (credit_count_q[retried_type_q[idx]] != '0);
+      resend_eligible[idx] = retried_q[idx] && credit_avail[retried_type_q[idx]]
+          && !(resend_take && resend_onehot_q[idx]);
     end
   end
 
@@ -187,12 +204,32 @@ module ihn_iobridge
       .N(NUM_TXN_IDX)
   ) u_resend (
       .vec   (resend_eligible),
-      .found (resend_found),
-      .idx   (resend_idx),
-      .onehot(resend_onehot)
+      .found (resend_pick_found),
+      .idx   (resend_pick_idx),
+      .onehot(resend_pick_onehot)
   );
 
-  assign resend_type = retried_type_q[resend_idx];
+  assign resend_load = !resend_valid_q || resend_take || !credit_avail[resend_type_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_valid_q <= 1'b0;
+    end else if (resend_load) begin
+      resend_valid_q <= resend_pick_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resend_load && resend_pick_found) begin
+      resend_idx_q    <= resend_pick_idx;
+      resend_onehot_q <= resend_pick_onehot;
+      resend_type_q   <= retried_type_q[resend_pick_idx];
+    end
+  end
+
+  assign resend_found = resend_valid_q && credit_avail[resend_type_q];
+  assign resend_idx   = resend_idx_q;
+  assign resend_type  = resend_type_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +238,7 @@ module ihn_iobridge
       for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
         if (rsp_retry && retry_idx == txn_idx_t'(idx)) begin
           retried_q[idx] <= 1'b1;
-        end else if (resend_take && resend_onehot[idx]) begin
+        end else if (resend_take && resend_onehot_q[idx]) begin
           retried_q[idx] <= 1'b0;
         end
       end
@@ -250,7 +287,7 @@ module ihn_iobridge
     req_in.amo = AMO_SWAP;
     if (resend_found) begin
       req_in.granted = 1'b1;
-      if (resend_idx[TXN_IDX_W]) begin
+      if (resend_idx >= txn_idx_t'(RD_SLOTS)) begin
         req_in.op   = wr_entry_op[resend_idx[WR_ENTRY_W-1:0]];
         req_in.addr = {wr_entry_line[resend_idx[WR_ENTRY_W-1:0]], LINE_OFFSET_W'(0)};
         req_in.qos  = wr_entry_qos[resend_idx[WR_ENTRY_W-1:0]];

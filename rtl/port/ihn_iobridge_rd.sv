@@ -125,7 +125,6 @@ module ihn_iobridge_rd
   line_addr_t                split_line;
   logic       [         8:0] split_left;
   logic                      split_last;
-  logic                      split_hold;
   logic                      slot_free_found;
   slot_t                     slot_free_idx;
   logic       [RD_SLOTS-1:0] slot_free_onehot;
@@ -147,24 +146,46 @@ module ihn_iobridge_rd
       .onehot(slot_free_onehot)
   );
 
-  // Same-ID reads of one line: the later one waits for the earlier one's data
+  // The splitter takes a slot for every line and goes on. A line waits in its
+  // slot while an earlier same-ID read of its line has not got its data.
+  assign split_take = split_head_valid && slot_free_found;
+  assign split_pop = split_take && split_last;
+  assign split_started_en = split_take;
+
+  // LINE ISSUE
+  logic [RD_SLOTS-1:0]                       slot_done;
+  logic [RD_SLOTS-1:0][IO_ID_W+LINE_ADDR_W-1:0] slot_key;
+  logic                                      issue_valid;
+  slot_t                                     issue_slot;
+
   always_comb begin
-    split_hold = 1'b0;
     for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
-      if (slot_alloc_q[slot] && slot_got_q[slot] != 2'b11 && slot_id_q[slot] == split_ax.id
-          && slot_line_q[slot] == split_line) begin
-        split_hold = 1'b1;
-      end
+      slot_done[slot] = (slot_got_q[slot] == 2'b11);
+      slot_key[slot]  = {slot_id_q[slot], slot_line_q[slot]};
     end
   end
 
-  assign rd_req_valid = split_head_valid && slot_free_found && !split_hold;
-  assign rd_req_line  = split_line;
-  assign rd_req_qos   = split_ax.qos[3:2];
-  assign rd_req_slot  = slot_free_idx;
-  assign split_take   = rd_req_valid && rd_req_ready;
-  assign split_pop    = split_take && split_last;
-  assign split_started_en = split_take;
+  ihn_iobridge_issue #(
+      .N    (RD_SLOTS),
+      .KEY_W(IO_ID_W + LINE_ADDR_W)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .new_valid  (split_take),
+      .new_idx    (slot_free_idx),
+      .new_key    ({split_ax.id, split_line}),
+      .slot_key   (slot_key),
+      .slot_live  (slot_alloc_q),
+      .slot_done  (slot_done),
+      .issue_valid(issue_valid),
+      .issue_idx  (issue_slot),
+      .issue_ready(rd_req_ready)
+  );
+
+  assign rd_req_valid = issue_valid;
+  assign rd_req_line  = slot_line_q[issue_slot];
+  assign rd_req_qos   = slot_qos_q[issue_slot];
+  assign rd_req_slot  = issue_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,9 +282,28 @@ module ihn_iobridge_rd
 
   assign r_finish_onehot = (r_fire && r_last) ? (RD_BURSTS'(1) << r_burst_q) : '0;
 
-  // A burst starts when it is the oldest of its ID and its first beat is in. A burst
-  // still being split starts only when no older burst is left, because its later
-  // lines may need slots that older bursts hold.
+  // NEXT BURST
+  // The burst to start after the active one is picked a cycle ahead and held in
+  // next_idx_q, so the start of a burst depends on the R handshake only. The pick
+  // treats the active burst and the held one as finished, because both end first.
+  // A burst starts when it is the oldest of its ID and its first line is in. A
+  // burst still being split starts only when no older burst is left, because its
+  // later lines may need slots that older bursts hold.
+  logic                 next_valid_q;
+  burst_t               next_idx_q;
+  logic                 next_load;
+  logic [RD_BURSTS-1:0] burst_leaving;
+
+  always_comb begin
+    burst_leaving = '0;
+    if (r_active_q) begin
+      burst_leaving[r_burst_q] = 1'b1;
+    end
+    if (next_valid_q) begin
+      burst_leaving[next_idx_q] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < RD_BURSTS; j++) begin
       logic older_any;
@@ -272,7 +312,7 @@ module ihn_iobridge_rd
       older_any = 1'b0;
       older_same_id = 1'b0;
       for (int unsigned i = 0; i < RD_BURSTS; i++) begin
-        if (burst_valid_q[i] && !r_finish_onehot[i] && burst_older_q[i][j]) begin
+        if (burst_valid_q[i] && !burst_leaving[i] && burst_older_q[i][j]) begin
           older_any = 1'b1;
           if (burst_ax_q[i].id == burst_ax_q[j].id) begin
             older_same_id = 1'b1;
@@ -280,22 +320,50 @@ module ihn_iobridge_rd
         end
       end
       first_in = burst_first_valid_q[j] && (slot_got_q[burst_first_slot_q[j]] == 2'b11);
-      r_eligible[j] = burst_valid_q[j] && !(r_active_q && r_burst_q == burst_t'(j))
-          && !older_same_id && (burst_split_done_q[j] || !older_any)
-          && (burst_err_q[j] || first_in);
+      r_eligible[j] = burst_valid_q[j] && !burst_leaving[j] && !older_same_id
+          && (burst_split_done_q[j] || !older_any) && (burst_err_q[j] || first_in);
+    end
+  end
+
+  // Oldest eligible burst first
+  logic [RD_BURSTS-1:0] r_oldest;
+
+  always_comb begin
+    for (int unsigned j = 0; j < RD_BURSTS; j++) begin
+      r_oldest[j] = r_eligible[j];
+      for (int unsigned i = 0; i < RD_BURSTS; i++) begin
+        if (r_eligible[i] && burst_older_q[i][j]) begin
+          r_oldest[j] = 1'b0;
+        end
+      end
     end
   end
 
   ihn_first_set #(
       .N(RD_BURSTS)
   ) u_r_start (
-      .vec   (r_eligible),
+      .vec   (r_oldest),
       .found (r_start_found),
       .idx   (r_start_idx),
       .onehot()
   );
 
-  assign r_start = r_start_found && (!r_active_q || (r_fire && r_last));
+  assign r_start   = next_valid_q && (!r_active_q || (r_fire && r_last));
+  assign next_load = !next_valid_q || r_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+    end else if (next_load) begin
+      next_valid_q <= r_start_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_load && r_start_found) begin
+      next_idx_q <= r_start_idx;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,16 +375,16 @@ module ihn_iobridge_rd
 
   always_ff @(posedge clk) begin
     if (r_start) begin
-      r_burst_q <= r_start_idx;
-      r_id_q    <= burst_ax_q[r_start_idx].id;
-      r_len_q   <= burst_ax_q[r_start_idx].len;
-      r_size_q  <= burst_ax_q[r_start_idx].size;
-      r_burst_type_q <= burst_ax_q[r_start_idx].burst;
-      r_err_q   <= burst_err_q[r_start_idx];
-      r_addr_q  <= burst_ax_q[r_start_idx].addr;
-      r_left_q  <= burst_ax_q[r_start_idx].len;
-      r_slot_q  <= burst_first_slot_q[r_start_idx];
-      r_first_q <= burst_first_slot_q[r_start_idx];
+      r_burst_q <= next_idx_q;
+      r_id_q    <= burst_ax_q[next_idx_q].id;
+      r_len_q   <= burst_ax_q[next_idx_q].len;
+      r_size_q  <= burst_ax_q[next_idx_q].size;
+      r_burst_type_q <= burst_ax_q[next_idx_q].burst;
+      r_err_q   <= burst_err_q[next_idx_q];
+      r_addr_q  <= burst_ax_q[next_idx_q].addr;
+      r_left_q  <= burst_ax_q[next_idx_q].len;
+      r_slot_q  <= burst_first_slot_q[next_idx_q];
+      r_first_q <= burst_first_slot_q[next_idx_q];
     end else if (r_fire) begin
       r_addr_q <= r_next_addr;
       r_left_q <= r_left_q - 8'd1;

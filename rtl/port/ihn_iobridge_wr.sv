@@ -58,21 +58,33 @@ module ihn_iobridge_wr
   typedef logic [WR_BURST_W-1:0] burst_t;
   typedef logic [LINE_COUNT_W-1:0] line_count_t;
 
-  // BURST RING
-  // Bursts are answered in AW order, so B of one ID keeps its order.
-  logic        [WR_BURSTS-1:0]              burst_valid_q;
-  logic        [WR_BURSTS-1:0]              burst_open_q;  // write beats still to come
-  logic        [WR_BURSTS-1:0]              burst_slverr_q;
-  line_count_t [WR_BURSTS-1:0]              burst_lines_q;  // line requests not yet completed
-  logic        [WR_BURSTS-1:0][IO_ID_W-1:0] burst_id_q;
-  burst_t                                   burst_tail_q;  // next to allocate
-  burst_t                                   burst_walk_q;  // burst whose beats arrive on W
-  burst_t                                   burst_head_q;  // next B
+  // BURST TABLE
+  // B of one ID keeps AW order. Different IDs are answered as their bursts complete.
+  logic        [WR_BURSTS-1:0]                burst_valid_q;
+  logic        [WR_BURSTS-1:0]                burst_open_q;  // write beats still to come
+  logic        [WR_BURSTS-1:0]                burst_slverr_q;
+  line_count_t [WR_BURSTS-1:0]                burst_lines_q;  // line requests not yet completed
+  logic        [WR_BURSTS-1:0][  IO_ID_W-1:0] burst_id_q;
+  logic        [WR_BURSTS-1:0][WR_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
+  logic                                       burst_free_found;
+  burst_t                                     burst_free_idx;
+  logic        [WR_BURSTS-1:0]                burst_free_onehot;
+  burst_t                                     burst_walk;  // burst whose beats arrive on W
+
+  ihn_first_set #(
+      .N(WR_BURSTS)
+  ) u_burst_free (
+      .vec   (~burst_valid_q),
+      .found (burst_free_found),
+      .idx   (burst_free_idx),
+      .onehot(burst_free_onehot)
+  );
 
   // AW QUEUE
   // The walker keeps the fields of the burst it gathers
   typedef struct packed {
     io_ax_t ax;
+    burst_t burst;
     logic   drop;  // rule break or exclusive, data taken and dropped
   } aw_entry_t;
 
@@ -86,9 +98,10 @@ module ihn_iobridge_wr
   logic                              aw_pop;
 
   assign aw_err = axi_rule_error(io_hn_aw);
-  assign hn_io_aw_ready = regs_io_init_done && aw_in_ready && !burst_valid_q[burst_tail_q];
+  assign hn_io_aw_ready = regs_io_init_done && aw_in_ready && burst_free_found;
   assign aw_take = io_hn_aw_valid && hn_io_aw_ready;
   assign aw_push.ax = io_hn_aw;
+  assign aw_push.burst = burst_free_idx;
   assign aw_push.drop = aw_err || io_hn_aw.lock;
 
   assign wr_aw_taken = aw_take;
@@ -111,6 +124,7 @@ module ihn_iobridge_wr
   );
 
   assign aw_head = aw_entry_t'(aw_head_bits);
+  assign burst_walk = aw_head.burst;
 
   // W WALKER
   logic                      walk_started_q;
@@ -129,7 +143,7 @@ module ihn_iobridge_wr
   logic                      entry_free_found;
   entry_t                    entry_free_idx;
   logic     [WR_ENTRIES-1:0] entry_free_onehot;
-  logic                      issue_in_ready;
+  logic                      beat_closes;
 
   // LINE ASSEMBLY
   logic                      asm_valid_q;
@@ -153,10 +167,6 @@ module ihn_iobridge_wr
   ));
   assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
 
-  // Every beat waits for a free slot and entry, so a closing beat always has both
-  assign hn_io_w_ready = aw_head_valid && (aw_head.drop
-      || (slot_free_found && entry_free_found && issue_in_ready));
-  assign w_take = io_hn_w_valid && hn_io_w_ready;
 
   // The burst ends on its AWLEN count, so WLAST is not needed
   logic unused_w_last;
@@ -195,6 +205,13 @@ module ihn_iobridge_wr
       aw_head.ax
   ) > 9'd1) && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
   assign in_first_line = !walk_started_q || walk_in_first_q;
+  // Only a beat that closes a line needs a data slot and an entry. The first
+  // line of a wrap is held aside instead, and the last beat closes it.
+  assign beat_closes = beat_close && !(hold_burst && in_first_line && !beat_last);
+  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes
+      || (slot_free_found && entry_free_found));
+  assign w_take = io_hn_w_valid && hn_io_w_ready;
+
   assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
       && hold_burst;
   assign hold_base = !asm_valid_q && hold_valid_q && (hold_line_q == line_of(beat_addr));
@@ -296,48 +313,40 @@ module ihn_iobridge_wr
       .onehot(entry_free_onehot)
   );
 
-  // ISSUE QUEUE
-  // Lines are requested in the order they closed. The head waits while another
-  // write to its line is in flight, so writes to one line keep AW order.
-  logic                    issue_head_valid;
-  logic   [WR_ENTRY_W-1:0] issue_head_bits;
-  entry_t                  issue_head;
-  logic                    issue_hold;
-  logic                    issue_take;
+  // LINE ISSUE
+  // A line waits in its entry while an earlier write of its line is in flight,
+  // so writes to one line keep AW order and never overlap.
+  logic [WR_ENTRIES-1:0] entry_idle;
+  logic                  issue_valid;
+  entry_t                issue_entry;
+  logic                  issue_take;
 
-  ihn_fifo #(
-      .WIDTH(WR_ENTRY_W),
-      .DEPTH(WR_ENTRIES)
-  ) u_issue_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (close_line),
-      .in_ready (issue_in_ready),
-      .in_data  (entry_free_idx),
-      .out_valid(issue_head_valid),
-      .out_ready(issue_take),
-      .out_data (issue_head_bits),
-      .count    ()
+  assign entry_idle = ~entry_busy_q;
+
+  ihn_iobridge_issue #(
+      .N    (WR_ENTRIES),
+      .KEY_W(LINE_ADDR_W)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .new_valid  (close_line),
+      .new_idx    (entry_free_idx),
+      .new_key    (line_of(beat_addr)),
+      .slot_key   (entry_line_q),
+      .slot_live  (entry_busy_q),
+      .slot_done  (entry_idle),
+      .issue_valid(issue_valid),
+      .issue_idx  (issue_entry),
+      .issue_ready(wr_req_ready)
   );
 
-  assign issue_head = entry_t'(issue_head_bits);
-
-  always_comb begin
-    issue_hold = 1'b0;
-    for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (entry_issued_q[entry] && entry_line_q[entry] == entry_line_q[issue_head]) begin
-        issue_hold = 1'b1;
-      end
-    end
-  end
-
-  assign wr_req_valid = issue_head_valid && !issue_hold;
-  assign wr_req_line  = entry_line_q[issue_head];
-  assign wr_req_qos   = entry_qos_q[issue_head];
-  assign wr_req_op    = entry_op_q[issue_head];
-  assign wr_req_entry = issue_head;
+  assign wr_req_valid = issue_valid;
+  assign wr_req_line  = entry_line_q[issue_entry];
+  assign wr_req_qos   = entry_qos_q[issue_entry];
+  assign wr_req_op    = entry_op_q[issue_entry];
+  assign wr_req_entry = issue_entry;
   assign issue_take   = wr_req_valid && wr_req_ready;
-  assign entry_issue_onehot = issue_take ? (WR_ENTRIES'(1) << issue_head) : '0;
+  assign entry_issue_onehot = issue_take ? (WR_ENTRIES'(1) << issue_entry) : '0;
 
   // COMP and ERR end an entry. ERR comes instead of GO, so its slot is released too.
   logic rsp_go;
@@ -366,7 +375,7 @@ module ihn_iobridge_wr
         entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
         entry_op_q[entry]    <= close_full ? OP_WRITE_FULL : OP_WRITE_PARTIAL;
         entry_slot_q[entry]  <= slot_free_idx;
-        entry_burst_q[entry] <= burst_walk_q;
+        entry_burst_q[entry] <= burst_walk;
       end
     end
   end
@@ -503,14 +512,17 @@ module ihn_iobridge_wr
 
   assign wr_dat = dat_in_t'(send_bits);
 
-  // BURST RING UPDATE
+  // BURST TABLE UPDATE
   logic [WR_BURSTS-1:0] burst_line_inc;
   logic [WR_BURSTS-1:0] burst_line_dec;
   logic [WR_BURSTS-1:0] burst_slverr_set;
-  logic                 b_fire;
-  logic                 b_ready_head;
+  logic [WR_BURSTS-1:0] burst_aw_onehot;
+  logic [WR_BURSTS-1:0] burst_pop_onehot;
+  logic [WR_BURSTS-1:0] b_fire_onehot;
 
-  assign burst_line_inc = close_line ? (WR_BURSTS'(1) << burst_walk_q) : '0;
+  assign burst_aw_onehot = aw_take ? burst_free_onehot : '0;
+  assign burst_pop_onehot = aw_pop ? (WR_BURSTS'(1) << burst_walk) : '0;
+  assign burst_line_inc = close_line ? (WR_BURSTS'(1) << burst_walk) : '0;
   assign burst_line_dec = (rsp_comp || rsp_err) ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
   assign burst_slverr_set = rsp_err ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
 
@@ -519,41 +531,34 @@ module ihn_iobridge_wr
       burst_valid_q <= '0;
       burst_open_q  <= '0;
       burst_lines_q <= '0;
-      burst_tail_q  <= '0;
-      burst_walk_q  <= '0;
-      burst_head_q  <= '0;
+      burst_older_q <= '0;
     end else begin
       for (int unsigned b = 0; b < WR_BURSTS; b++) begin
-        if (aw_take && burst_tail_q == burst_t'(b)) begin
+        if (burst_aw_onehot[b]) begin
           burst_valid_q[b] <= 1'b1;
           burst_open_q[b]  <= 1'b1;
           burst_lines_q[b] <= '0;
+          for (int unsigned i = 0; i < WR_BURSTS; i++) begin
+            burst_older_q[i][b] <= burst_valid_q[i] && !b_fire_onehot[i];
+            burst_older_q[b][i] <= 1'b0;
+          end
         end else begin
-          if (b_fire && burst_head_q == burst_t'(b)) begin
+          if (b_fire_onehot[b]) begin
             burst_valid_q[b] <= 1'b0;
           end
-          if (aw_pop && burst_walk_q == burst_t'(b)) begin
+          if (burst_pop_onehot[b]) begin
             burst_open_q[b] <= 1'b0;
           end
           burst_lines_q[b] <= burst_lines_q[b] + line_count_t'(burst_line_inc[b])
               - line_count_t'(burst_line_dec[b]);
         end
       end
-      if (aw_take) begin
-        burst_tail_q <= burst_tail_q + burst_t'(1);
-      end
-      if (aw_pop) begin
-        burst_walk_q <= burst_walk_q + burst_t'(1);
-      end
-      if (b_fire) begin
-        burst_head_q <= burst_head_q + burst_t'(1);
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned b = 0; b < WR_BURSTS; b++) begin
-      if (aw_take && burst_tail_q == burst_t'(b)) begin
+      if (burst_aw_onehot[b]) begin
         burst_id_q[b]     <= io_hn_aw.id;
         burst_slverr_q[b] <= aw_err;
       end else if (burst_slverr_set[b]) begin
@@ -563,28 +568,56 @@ module ihn_iobridge_wr
   end
 
   // B
-  logic  b_out_valid_q;
-  io_b_t b_out_q;
-  logic  b_load;
+  // A burst is answered once all its lines have completed and no older burst
+  // of its ID is waiting.
+  logic   [WR_BURSTS-1:0] b_complete;
+  logic                   b_found;
+  burst_t                 b_idx;
+  logic   [WR_BURSTS-1:0] b_onehot;
+  logic                   b_out_valid_q;
+  io_b_t                  b_out_q;
+  logic                   b_load;
+  logic                   b_fire;
 
-  assign b_ready_head = burst_valid_q[burst_head_q] && !burst_open_q[burst_head_q]
-      && (burst_lines_q[burst_head_q] == '0) && !burst_slverr_set[burst_head_q]
-      && !burst_line_inc[burst_head_q];
+  always_comb begin
+    for (int unsigned j = 0; j < WR_BURSTS; j++) begin
+      logic older_same_id;
+      older_same_id = 1'b0;
+      for (int unsigned i = 0; i < WR_BURSTS; i++) begin
+        if (burst_valid_q[i] && burst_older_q[i][j] && burst_id_q[i] == burst_id_q[j]) begin
+          older_same_id = 1'b1;
+        end
+      end
+      b_complete[j] = burst_valid_q[j] && !burst_open_q[j] && (burst_lines_q[j] == '0)
+          && !burst_slverr_set[j] && !burst_line_inc[j] && !older_same_id;
+    end
+  end
+
+  ihn_first_set #(
+      .N(WR_BURSTS)
+  ) u_b_pick (
+      .vec   (b_complete),
+      .found (b_found),
+      .idx   (b_idx),
+      .onehot(b_onehot)
+  );
+
   assign b_load = !b_out_valid_q || io_hn_b_ready;
-  assign b_fire = b_ready_head && b_load;
+  assign b_fire = b_found && b_load;
+  assign b_fire_onehot = b_fire ? b_onehot : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_out_valid_q <= 1'b0;
     end else if (b_load) begin
-      b_out_valid_q <= b_ready_head;
+      b_out_valid_q <= b_found;
     end
   end
 
   always_ff @(posedge clk) begin
     if (b_fire) begin
-      b_out_q.id   <= burst_id_q[burst_head_q];
-      b_out_q.resp <= burst_slverr_q[burst_head_q] ? AXI_SLVERR : AXI_OKAY;
+      b_out_q.id   <= burst_id_q[b_idx];
+      b_out_q.resp <= burst_slverr_q[b_idx] ? AXI_SLVERR : AXI_OKAY;
     end
   end
 

@@ -13,6 +13,7 @@ module tb_iobridge;
   localparam longint unsigned REGION_BASE = 64'h12_3456_7000;
   localparam real STREAM_MIN_RATE = 0.9;
   localparam int unsigned MEMORY_LATENCY = 100;
+  localparam int unsigned HOLD_CYCLES = 400;
 
   // DUT SIGNALS
   logic       clk = 1'b0;
@@ -368,6 +369,8 @@ module tb_iobridge;
   int unsigned bursts_sent = 0;
   int unsigned burst_budget = 0;
   logic        generating = 1'b0;
+  logic [255:0] no_wdata[$];  // reads carry no write data
+  logic [ 31:0] no_wstrb[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,7 +393,7 @@ module tb_iobridge;
         io_hn_aw_valid <= 1'b0;
       end
       if (io_hn_ar_valid && hn_io_ar_ready) begin
-        void'(add_burst(1'b0, ar_queue[0].ax, {}, {}));
+        void'(add_burst(1'b0, ar_queue[0].ax, no_wdata, no_wstrb));
         rd_order[ar_queue[0].ax.id].push_back(bursts.size() - 1);
         ar_queue.pop_front();
         io_hn_ar_valid <= 1'b0;
@@ -465,6 +468,8 @@ module tb_iobridge;
   int unsigned err_rate = 3;
   int unsigned max_delay = 40;
   int unsigned reqs_taken = 0;
+  int unsigned hold_count      [longint unsigned];  // requests of a line to hold
+  localparam int unsigned HOLD_DUE = 32'hffff_ffff;
 
   function automatic int unsigned delay();
     return stream_mode ? 2 : $urandom_range(max_delay);
@@ -475,15 +480,34 @@ module tb_iobridge;
     return stream_mode ? MEMORY_LATENCY : $urandom_range(max_delay);
   endfunction
 
+  // Reads of one line and different IDs may be sent in any order, and the line
+  // request does not carry the AXI ID. The ID is taken from the bridge's reorder
+  // slot that the transaction ID names.
   function automatic int find_rec(creq_t req);
     logic write;
     longint unsigned line;
+    int unsigned id;
     write = (req.op != OP_READ_ONCE);
     line  = longint'(req.addr) >> 6;
+    id    = u_dut.u_rd.slot_id_q[req.txn[ihn_io_pkg::RD_SLOT_W-1:0]];
     foreach (recs[i]) begin
-      if (!recs[i].sent && recs[i].write == write && recs[i].line == line) return i;
+      if (!recs[i].sent && recs[i].write == write && recs[i].line == line
+          && (write || recs[i].id == id)) begin
+        return i;
+      end
     end
     return -1;
+  endfunction
+
+  // Held answers go out from the next cycle on
+  function automatic void release_held();
+    foreach (rsp_events[i]) begin
+      if (rsp_events[i].due >= HOLD_DUE - 8) rsp_events[i].due = cycle + 1;
+    end
+    foreach (dat_events[i]) begin
+      if (dat_events[i].due >= HOLD_DUE - 8) dat_events[i].due = cycle + 1;
+    end
+    hold_count.delete();
   endfunction
 
   function automatic void push_rsp(int unsigned due, crsp_t rsp);
@@ -495,9 +519,11 @@ module tb_iobridge;
 
   function automatic void take_request(creq_t req);
     int rec;
+    logic held;
     int unsigned type_idx;
     crsp_t rsp;
     type_idx = {2'(slice_of(line_of(req.addr))), req.qos};
+    held = 1'b0;
     reqs_taken++;
     if (req.src != port_idx_t'(PORT_ID)) report($sformatf("request with source %0d", req.src));
     if (req.addr[5:0] != '0) report("request address not at a line");
@@ -572,6 +598,10 @@ module tb_iobridge;
       push_rsp(cycle + delay(), rsp);
       return;
     end
+    if (hold_count.exists(recs[rec].line) && hold_count[recs[rec].line] != 0) begin
+      hold_count[recs[rec].line]--;
+      held = 1'b1;
+    end
     if (!recs[rec].write) begin
       logic err;
       int unsigned due;
@@ -579,7 +609,7 @@ module tb_iobridge;
       err = !stream_mode && ($urandom_range(99) < err_rate);
       err_beats = err ? 2'($urandom_range(1, 3)) : 2'b00;
       recs[rec].err = err;
-      due = cycle + memory_delay();
+      due = held ? HOLD_DUE - 8 : cycle + memory_delay();
       for (int unsigned beat = 0; beat < 2; beat++) begin
         dat_event_t e;
         e.due = due + $urandom_range(stream_mode ? 0 : 3);
@@ -606,7 +636,7 @@ module tb_iobridge;
       rsp.htag = htag;
       htag_txn[htag] = req.txn;
       htag_beats[htag] = 0;
-      push_rsp(cycle + delay(), rsp);
+      push_rsp(held ? HOLD_DUE : cycle + delay(), rsp);
     end
   endfunction
 
@@ -917,6 +947,115 @@ module tb_iobridge;
     regs_io_init_done = 1'b1;
   endtask
 
+  // DIRECTED BURSTS
+  function automatic gen_t directed_burst(logic write, int unsigned id, longint unsigned addr,
+                                          logic [1:0] burst, int unsigned len);
+    gen_t g;
+    g.ax = '0;
+    g.ax.id = IO_ID_W'(id);
+    g.ax.addr = addr_t'(addr);
+    g.ax.size = 3'd5;
+    g.ax.burst = burst;
+    g.ax.len = 8'(len);
+    if (write) begin
+      for (int unsigned n = 0; n <= len; n++) begin
+        logic [255:0] data;
+        for (int unsigned w = 0; w < 8; w++) data[32*w+:32] = $urandom;
+        g.wdata.push_back(data);
+        g.wstrb.push_back('1);
+      end
+    end
+    return g;
+  endfunction
+
+  task automatic drain();
+    int unsigned waited;
+    waited = 0;
+    while (!quiet() && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!quiet()) report("traffic did not drain");
+  endtask
+
+  // A held read line: the first read of line H by ID 0 gets no data until it is
+  // released. A FIXED burst of ID 0 on H must wait for it in its own slots, while
+  // the reads of IDs 1 to 3 behind it, one of them on H, complete.
+  task automatic held_read_line();
+    longint unsigned base;
+    base = REGION_BASE + 64'h2000;
+    hold_count[base>>6] = 1;
+    ar_queue.push_back(directed_burst(1'b0, 0, base, AXI_BURST_INCR, 1));
+    ar_queue.push_back(directed_burst(1'b0, 0, base + 32, 2'b00, 3));
+    ar_queue.push_back(directed_burst(1'b0, 1, base + 64'h40, AXI_BURST_INCR, 3));
+    ar_queue.push_back(directed_burst(1'b0, 2, base + 64'h100, AXI_BURST_INCR, 1));
+    ar_queue.push_back(directed_burst(1'b0, 1, base, AXI_BURST_INCR, 1));
+    ar_queue.push_back(directed_burst(1'b0, 3, base + 64'h200, 2'b00, 2));
+    repeat (HOLD_CYCLES) @(posedge clk);
+    for (int unsigned id = 1; id < NUM_IDS; id++) begin
+      if (rd_order[id].size() != 0) begin
+        report($sformatf("held read line: %0d bursts of ID %0d wait behind ID 0",
+                         rd_order[id].size(), id));
+      end
+    end
+    if (rd_order[0].size() != 2) report("held read line: ID 0 answered while its line is held");
+    release_held();
+    drain();
+  endtask
+
+  // B per ID: the write of ID 0 gets no GO until it is released, and the write
+  // of ID 1 to another line is answered meanwhile.
+  task automatic b_per_id();
+    longint unsigned base;
+    base = REGION_BASE + 64'h3000;
+    hold_count[base>>6] = 1;
+    aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 1));
+    aw_queue.push_back(directed_burst(1'b1, 1, base + 64'h80, AXI_BURST_INCR, 1));
+    repeat (HOLD_CYCLES) @(posedge clk);
+    if (wr_order[1].size() != 0) report("B of ID 1 waits behind ID 0");
+    if (wr_order[0].size() != 1) report("B of ID 0 sent while its line is held");
+    release_held();
+    drain();
+  endtask
+
+  // A held write line: the second write of line X waits in its entry for the
+  // first, whose GO is held, while writes of other lines and IDs complete.
+  task automatic held_write_line();
+    longint unsigned base;
+    base = REGION_BASE + 64'h3400;
+    hold_count[base>>6] = 1;
+    aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 1));
+    aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 1));
+    aw_queue.push_back(directed_burst(1'b1, 1, base + 64'h40, AXI_BURST_INCR, 1));
+    aw_queue.push_back(directed_burst(1'b1, 2, base + 64'h100, AXI_BURST_INCR, 3));
+    repeat (HOLD_CYCLES) @(posedge clk);
+    for (int unsigned id = 1; id < 3; id++) begin
+      if (wr_order[id].size() != 0) report($sformatf("held write line: ID %0d waits behind it", id));
+    end
+    if (wr_order[0].size() != 2) report("held write line: ID 0 answered while its line is held");
+    release_held();
+    drain();
+  endtask
+
+  // With every data slot full, a beat that does not close a line is still taken.
+  task automatic beat_without_slot();
+    longint unsigned base;
+    int unsigned start;
+    int unsigned lines;
+    base  = REGION_BASE + 64'h5000;
+    lines = ihn_io_pkg::WR_SLOTS + 4;
+    for (int unsigned l = 0; l < lines; l++) hold_count[(base>>6)+l] = 1;
+    start = w_beats_total;
+    aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 2 * lines - 1));
+    repeat (HOLD_CYCLES) @(posedge clk);
+    if (w_beats_total - start != 2 * ihn_io_pkg::WR_SLOTS + 1) begin
+      report($sformatf("%0d W beats taken with the data slots full, expected %0d",
+                       w_beats_total - start, 2 * ihn_io_pkg::WR_SLOTS + 1));
+    end
+    release_held();
+    drain();
+  endtask
+
   task automatic check_complete();
     foreach (recs[i]) begin
       if (!recs[i].sent) begin
@@ -955,6 +1094,18 @@ module tb_iobridge;
     rule_errs_expected = 0;
     run_bursts(RESET_BURSTS);
     check_complete();
+
+    // Held lines and B per ID, with no retries or errors
+    retry_rate = 0;
+    err_rate   = 0;
+    held_read_line();
+    b_per_id();
+    held_write_line();
+    beat_without_slot();
+    check_complete();
+    retry_rate = 15;
+    err_rate   = 3;
+    $display("directed: held lines and B per ID done");
 
     // Streaming: long reads and writes with no stalls at the master or the slices
     stream_mode = 1'b1;

@@ -1,0 +1,178 @@
+// Line-request issue of one bridge side: same-key order per slot, and a pick among the ready slots.
+module ihn_iobridge_issue #(
+    parameter int unsigned N = 64,
+    parameter int unsigned KEY_W = 34,
+    localparam int unsigned IDX_W = $clog2(N)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slot taken by a new line request, and the key of every slot
+    input logic                        new_valid,
+    input logic [   IDX_W-1:0]         new_idx,
+    input logic [   KEY_W-1:0]         new_key,
+    input logic [       N-1:0][KEY_W-1:0] slot_key,
+
+    // Slots in use, and slots whose line request no longer holds back a later one
+    input logic [N-1:0] slot_live,
+    input logic [N-1:0] slot_done,
+
+    // Next line request to send
+    output logic             issue_valid,
+    output logic [IDX_W-1:0] issue_idx,
+    input  logic             issue_ready
+);
+
+  typedef logic [IDX_W-1:0] idx_t;
+
+  // SLOT STATE
+  logic [N-1:0] tail_q;  // latest slot of its key
+  logic [N-1:0] checked_q;  // compared with the older slots
+  logic [N-1:0] wait_q;
+  idx_t [N-1:0] blocker_q;  // older slot of the same key that this one waits for
+  logic [N-1:0] issued_q;
+
+  // KEY COMPARE
+  // A new slot is compared one cycle after it is taken. Slots are compared in
+  // the order they are taken, so each compare sees the tail that the previous
+  // one left.
+  logic         compare_valid_q;
+  idx_t         compare_idx_q;
+  logic [KEY_W-1:0] compare_key_q;
+  logic [N-1:0] tail_match;
+  logic         blocked;
+  logic         unused_tail_found;
+  idx_t         tail_idx;
+  logic [N-1:0] unused_tail_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+    end else begin
+      compare_valid_q <= new_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_valid) begin
+      compare_idx_q <= new_idx;
+      compare_key_q <= new_key;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < N; slot++) begin
+      tail_match[slot] = slot_live[slot] && tail_q[slot] && (slot_key[slot] == compare_key_q)
+          && (compare_idx_q != idx_t'(slot));
+    end
+  end
+
+  // At most one tail per key, so the match is one-hot
+  ihn_first_set #(
+      .N(N)
+  ) u_tail (
+      .vec   (tail_match),
+      .found (unused_tail_found),
+      .idx   (tail_idx),
+      .onehot(unused_tail_onehot)
+  );
+
+  assign blocked = |(tail_match & ~slot_done);
+
+  // RELEASE
+  // A waiting slot is released once its blocker is done. The blocker cannot be
+  // freed and taken again before the release, because a slot is freed at the
+  // earliest in the cycle that its done flag is first seen.
+  logic [N-1:0] holding;
+  logic [N-1:0] release_slot;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < N; slot++) begin
+      release_slot[slot] = wait_q[slot] && slot_done[blocker_q[slot]];
+      holding[slot] = wait_q[slot] && !release_slot[slot];
+    end
+  end
+
+  // PICK
+  logic [N-1:0] ready;
+  logic         pick_valid;
+  idx_t         pick_idx;
+  logic [N-1:0] pick_onehot;
+  logic         pick_take;
+  logic         stage_load;
+  logic         issue_valid_q;
+  idx_t         issue_idx_q;
+
+  assign ready = slot_live & checked_q & ~issued_q & ~holding;
+  assign stage_load = !issue_valid_q || issue_ready;
+  assign pick_take = stage_load && pick_valid;
+
+  ihn_rr_arb #(
+      .N(N)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ready),
+      .advance    (pick_take),
+      .grant      (pick_onehot),
+      .grant_idx  (pick_idx),
+      .grant_valid(pick_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else if (stage_load) begin
+      issue_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      issue_idx_q <= pick_idx;
+    end
+  end
+
+  assign issue_valid = issue_valid_q;
+  assign issue_idx   = issue_idx_q;
+
+  // SLOT UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q    <= '0;
+      checked_q <= '0;
+      wait_q    <= '0;
+      issued_q  <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < N; slot++) begin
+        if (new_valid && new_idx == idx_t'(slot)) begin
+          tail_q[slot]    <= 1'b0;
+          checked_q[slot] <= 1'b0;
+          wait_q[slot]    <= 1'b0;
+          issued_q[slot]  <= 1'b0;
+        end else if (compare_valid_q && compare_idx_q == idx_t'(slot)) begin
+          tail_q[slot]    <= 1'b1;
+          checked_q[slot] <= 1'b1;
+          wait_q[slot]    <= blocked;
+        end else begin
+          if (tail_match[slot] && compare_valid_q) begin
+            tail_q[slot] <= 1'b0;
+          end
+          if (release_slot[slot]) begin
+            wait_q[slot] <= 1'b0;
+          end
+          if (pick_take && pick_onehot[slot]) begin
+            issued_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_valid_q) begin
+      blocker_q[compare_idx_q] <= tail_idx;
+    end
+  end
+
+endmodule
