@@ -524,7 +524,8 @@ Each I/O port has an ``ihn_iobridge``, which holds a read side
 retried line requests and the request queue to the crossbar. The burst
 arithmetic is in ``ihn_io_pkg``. A line request carries the bridge's port as
 ``src`` and a transaction ID that names its buffer entry: bit 7 clear and a
-reorder slot for reads, bit 7 set and a write entry for writes. Every response
+reorder slot (bits 6:0) for reads, bit 7 set and a write entry (bits 5:0) for
+writes. Every response
 and data beat from the slices is taken in the cycle it arrives.
 
 Read side:
@@ -533,46 +534,66 @@ Read side:
   Bursts that break the AXI rules skip the queue and are answered with SLVERR
   beats only.
 * The splitter takes the head burst one line per cycle. Each line takes one of
-  64 reorder slots (two RAM entries, one per beat) and goes out as READ_ONCE.
-  The slots of one burst are chained in split order, and the last line of a
-  wrap points back at the first. A line waits while a slot of the same ID and
-  line has not yet got both beats.
-* The R engine picks a burst that is the oldest of its ID and whose first line
-  is in. A burst still being split starts only when no older burst is left,
-  because its later lines may need the slots that older bursts hold. It
-  returns one beat per cycle through a three-entry output queue, each beat
+  128 reorder slots (two RAM entries, one per beat). The slots of one burst are
+  chained in split order, and the last line of a wrap points back at the
+  first. The splitter never waits for a line's issue.
+* The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A
+  line whose ID and line match a slot that has not yet got both beats waits
+  in its own slot for that one. Every other slot that is ready may go, picked
+  in round robin into a one-entry issue stage.
+* The R engine starts the oldest burst that is the oldest of its ID and whose
+  first line is in. A burst still being split starts only when no older burst
+  is left, because its later lines may need the slots that older bursts hold.
+  It returns one beat per cycle through a three-entry output queue, each beat
   once both beats of its line are in, and frees a slot when its beats leave
   the line. The first slot of a wrap is kept to the last beat.
 
 Write side:
 
-* An accepted AW joins a two-entry queue and takes a place in an eight-entry
-  ring that returns B in AW order. Bursts that break the rules and exclusive
-  writes have their beats taken and dropped.
+* An accepted AW takes one of eight burst entries, which remember the ID and
+  the order of acceptance, and joins a two-entry queue that the walker
+  follows. Bursts that break the rules and exclusive writes have their beats
+  taken and dropped.
 * The walker follows the head burst beat by beat and merges each beat's
   strobed bytes into a line register. The line closes on the beat that leaves
   it, on the last beat or on every beat of a FIXED burst. A closed line with a
   strobe set takes one of 16 data slots (one RAM per beat, written whole in
-  one cycle) and one of 64 entries, and queues for issue. A wrap that starts
-  inside a line holds that line aside until its last beat. WREADY needs a free
-  slot and entry on every beat.
-* The issue queue sends lines in close order. Its head waits while an issued
-  entry has the same line, so the bridge never has two writes to one line in
-  flight and writes of one line keep AW order.
+  one cycle) and one of 64 entries. A wrap that starts inside a line holds
+  that line aside until its last beat. WREADY waits for a free slot and entry
+  only on a beat that closes a line.
+* The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
+  waits in place while an older entry of the same line is in flight, so the
+  bridge never has two writes to one line in flight and writes of one line
+  keep AW order. Other entries pass it.
 * GO queues the entry with its home tag. The sender reads beat 0 and beat 1
   from the data RAMs on consecutive cycles and frees the slot after beat 1.
   The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
-  enables. COMP or ERR frees the entry and counts down the burst's lines. B
-  goes out when the head burst has all its beats and no line outstanding.
+  enables. COMP or ERR frees the entry and counts down the burst's lines.
+* B goes out for a burst whose beats are all in and whose lines have all
+  completed, once no older burst of the same ID is left, so B of one ID keeps
+  AW order while other IDs pass.
 
-The 64 reorder slots and the 64 write entries each hold a line for about
-130 cycles at a memory latency of 100 cycles, so either direction keeps one
-32-byte beat per cycle (one line every two cycles). The 16 write data slots
-are held only from the line's last beat until GO.
+Both sides share ``ihn_iobridge_issue``. Each slot or entry has a key (ID and
+line for reads, line for writes) and a tail flag that marks the latest slot
+of its key. A slot is compared with every other slot one cycle after it is
+taken, and slots are compared in the order they are taken, so the compare
+finds at most one tail. The new slot then waits for that tail, if it is not
+yet done, and becomes the tail itself. A waiting slot watches only its
+blocker's done flag, and no wide compare sits in the cycle of the split or of
+the issue.
+
+The 128 reorder slots and the 64 write entries each hold a line for about
+130 cycles at a memory latency of 100 cycles. The read side therefore keeps
+one 32-byte beat per cycle (a line every two cycles) with about 65 lines in
+flight. Writes need a line's entry only from the beat that closes it, and the
+16 write data slots are held only from that beat until GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
 counts up its slice and class, and a marked transaction whose count is not
-zero is re-sent with ``granted`` set, ahead of new lines. New reads and writes
+zero is re-sent with ``granted`` set, ahead of new lines. The re-send is
+picked one cycle ahead among the 192 transactions, leaving out the one being
+sent, and a picked transaction whose count has fallen to zero meanwhile waits
+for the next pick. New reads and writes
 take turns. The bridge reports AR and AW handshakes and rule breaks on
 ``io_regs_status`` one cycle later.
 
@@ -619,7 +640,7 @@ follow from that rule. They are not a layout result.
      - 4 x 64x64
 
 That is 144 macros per slice and 576 in the large build, 76 per slice and 152
-in the small build. Each I/O bridge adds a read data RAM of 128 x 256 (4
+in the small build. Each I/O bridge adds a read data RAM of 256 x 256 (8
 macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
@@ -671,13 +692,13 @@ are named in the verification plan).
 The saturation load of the tracker-wait target is 32 line requests
 outstanding on every one of the eight ports, the two I/O ports included,
 which is the 256 transactions in flight that the block is sized for. An I/O
-bridge may hold up to 64 read and 64 write line requests, and we do not cap it
+bridge may hold up to 128 read and 64 write line requests, and we do not cap it
 to 32, because that would cost I/O bandwidth when the caching ports are quiet.
 A larger I/O load is therefore allowed, but the 128-cycle bound is not
 promised for it. By Little's law no arbitration can keep every request under
 128 cycles once the ports keep far more than 256 requests outstanding,
 because the mean wait is the excess over 256 divided by about 2.1 tracker
-releases per cycle. With both bridges full (448 requests) that is about 91
+releases per cycle. With both bridges full (576 requests) that is about 152
 cycles of mean wait alone.
 
 ``tb_top_saturation`` holds every port at 32 (256 in flight), and

@@ -1226,7 +1226,12 @@ cache. An I/O port is never a holder and is never snooped.
 * **Bursts.** INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16
   beats with an address aligned to the size, and FIXED bursts of 1 to 16 beats.
   Every line that a burst touches becomes one line request. A FIXED burst
-  makes one line request per beat, in beat order.
+  makes one line request per beat, in beat order. All of them name one line
+  and one ID, so under the read order rule below a FIXED read burst has one
+  line request outstanding at a time. That rule cannot be relaxed for a FIXED
+  burst, because two line requests of one line can reach a slice in either
+  order (a retried one is re-sent later), and a later beat could then return
+  an older value than an earlier beat of the same burst.
 * **Sizes.** ``AxSIZE`` 0 to 5 (1 to 32 bytes per beat). Narrow beats use the
   byte lanes that AXI assigns to their address.
 * **Strobes.** A line whose bytes are all written by the burst with every
@@ -1237,12 +1242,23 @@ cache. An I/O port is never a holder and is never snooped.
   beat of that line is in its own buffer. It never has two writes to one line
   in flight at once.
 * **Order.** Read data of one ID returns in request order, and write responses
-  of one ID in request order. Different IDs complete in any order. The beats of
-  one read burst are returned together, never interleaved with another burst.
-  A read line request is held back while an earlier read with the same ID to
-  the same line is outstanding (until both beats of that earlier line have
-  reached the bridge), so same-ID reads of one location never see
-  values go backwards. Reads and writes are not ordered against each other: a
+  of one ID in request order. Different IDs complete in any order on R and on
+  B, so a slow burst holds back only the later bursts of its own ID. The beats
+  of one read burst are returned together, never interleaved with another
+  burst. Two rules hold a line request back, and no other does:
+
+  - A read line request waits while an earlier read with the same ID to the
+    same line is outstanding (until both beats of that earlier line have
+    reached the bridge), so same-ID reads of one location never see values go
+    backwards.
+  - A write line request waits while an earlier write of the same line from
+    the same bridge is in flight (until its COMP or ERR), so writes to one line
+    keep AW order.
+
+  A line request that waits does so in its own buffer entry. The bridge goes
+  on splitting bursts and sending the line requests of other lines and IDs,
+  so apart from these two rules the line requests of one bridge reach the
+  slices in any order. Reads and writes are not ordered against each other: a
   master that needs a read to see its write waits for the write response.
 * **Completion.** The write response is sent when every line of the burst has
   completed. It is OKAY even when a memory write of the burst got an error
@@ -1258,11 +1274,21 @@ cache. An I/O port is never a holder and is never snooped.
   low while its buffers are full, and during reset and init. ``RVALID`` and
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
-  it has accepted and not yet answered, 64 read line requests whose data has
-  not yet gone out on R, and 64 write line requests without their completion.
-  ``ARREADY`` or ``AWREADY`` and ``WREADY`` stay low while the limit that a new
-  burst or beat needs is reached. A read burst of more than 64 lines is taken,
-  and its later lines are requested as its earlier ones go out on R.
+  it has accepted and not yet answered, 128 read line requests whose data has
+  not yet gone out on R, 64 write line requests without their completion, and
+  16 write lines whose data has not yet gone to the slices. ``ARREADY`` or
+  ``AWREADY`` stays low while the burst or read line limit is reached.
+  ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
+  the line, the last beat of the burst, or any beat of a FIXED burst) while
+  the write line or write data limit is reached. A beat that stays inside its
+  line is always taken once its burst's AW has been accepted. A read burst of
+  more than 128 lines is taken, and its later lines are requested as its
+  earlier ones go out on R.
+* **Throughput.** A bridge carries one beat per cycle on R and one on W with
+  four IDs interleaved, in bursts of eight full lines (``AxSIZE`` 5), with a
+  line held behind an earlier access of its own among them, no stall at the
+  master and memory at a fixed latency of 100 cycles. The rate is counted
+  from the first beat on the channel to the last (``tb_top_io_ids``).
 * **Write beats.** A write burst ends after ``AWLEN + 1`` beats. ``WLAST`` is
   not checked. A wrapping write that starts inside a line and comes back to it
   makes one line request for that line, sent after the burst's last beat.
@@ -1768,6 +1794,11 @@ Where requests meet
      - one at a time, order free
    * - two same-ID I/O reads to one line
      - in request order
+   * - two I/O reads to one line with different IDs
+     - order free. Neither waits for the other
+   * - an I/O line request held behind an earlier one of its line, and the
+       other line requests of its bridge
+     - the others go on. Their order against it is free
    * - two atomics to one line
      - one at a time, each sees the result of the one before
    * - an exit and snoops or requests of the port in flight

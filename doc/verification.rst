@@ -358,12 +358,15 @@ They are compiled into every test, top level and unit alike.
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
        and slice, each offered to its slice while it waits
-   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
+   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``,
+       ``ihn_iobridge_issue_chk``
      - R, B, line requests and write data stable while waiting, ready low in
        init, RLAST on the burst's own length and R bursts of one ID in AR
        order and never interleaved, never two writes to one line in flight, a
-       write request only with its line closed in a data slot, data only into
-       allocated read slots, R only from a complete line
+       write request only with its line closed in a data slot, a closing beat
+       only with a free data slot and entry, data only into allocated read
+       slots, R only from a complete line, at most one tail per key, and a
+       line issued only when it is not waiting
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
        written in the domain, coherence handshake states
@@ -518,7 +521,12 @@ A name with ``(_small)`` runs on both builds.
        rule breaks, over 96 lines and four IDs. The bench predicts every line
        request, its byte enables and data, R data and responses per ID and B
        per ID from the specification, and checks the same-ID line hold and one
-       write per line. Then a reset in mid-traffic, and streaming reads and
+       write per line. Then a reset in mid-traffic, directed cases whose
+       slice model holds one line's data or GO for 400 cycles (a FIXED read
+       and reads of three other IDs behind a held read line, B of another ID
+       behind a held write, writes of other lines behind a write waiting for
+       the held one, and 33 beats taken with the 16 data slots full), and
+       streaming reads and
        writes with read data and COMP 100 cycles after the request, which
        must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
@@ -677,9 +685,14 @@ the large build only.
        and slice boundaries, crossed write bursts from both I/O ports (large
        build), same-ID reads of one line beside writes while class 0 is
        retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
-       clusters add class-0 traffic, because one bridge's 64 line reads
-       spread over four slices stay below class 0's share). The I/O port
+       clusters add class-0 traffic, because one bridge's 128 line reads
+       spread over four slices do not reliably exceed class 0's share). The I/O port
        must count retries in ``CNT_RETRY``
+   * - ``tb_top_io_ids(_small)``
+     - reads, then writes, of four IDs taking turns on I/O port 0 in bursts of
+       eight full lines, with one line accessed again by ID 0 right after its
+       first access, so that it waits in the bridge. Prints the beats per
+       cycle on R and W, from the first beat to the last, and fails below one
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
@@ -1450,17 +1463,17 @@ Features not built yet:
 
 Weaknesses:
 
-* Three unit benches do not build in Verilator 5.052, so ``SIM=verilator``
-  does not run every test and coverage cannot use them. ``unit_iobridge``
-  passes an empty queue (``{}``) as a task argument, which Verilator does not
-  support. ``unit_sf`` has a function with a ``ref`` argument that writes
-  module variables, which Verilator refuses (IMPURE). ``unit_arb_hazard``
+* Two unit benches do not build in Verilator 5.052, so ``SIM=verilator``
+  does not run every test and coverage cannot use them. ``unit_sf`` has a
+  function with a ``ref`` argument that writes module variables, which
+  Verilator refuses (IMPURE). ``unit_arb_hazard``
   calls the task ``finish_tracker`` from the function ``free_one_held``, which
   the language does not allow and Verilator refuses, so this one is a fault of
   the bench. Of the other tests, only these have been run in Verilator, with
   coverage, at this state of the design: ``tb_top_random_small`` seed 1 (plain
   and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
-  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each. All pass.
+  ``unit_sf_smoke_small``, ``unit_cport_small`` and ``unit_iobridge``, seed 1
+  each. All pass.
   The large build has not been run in Verilator.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
   they follow requests and snoops at the slice's boundary with records that
@@ -1488,14 +1501,6 @@ Weaknesses:
 * Data is compared on a few low bits where a unit only carries it (8 bits of
   a crossbar data beat, 2 bits of a snooped line), on the grounds that the
   unit never looks at it.
-* The I/O bridge splits reads and issues writes in order. A read line held for
-  an earlier same-ID read of its line, or a write held for an earlier write of
-  its line, holds back every later line of that side of the bridge. A FIXED
-  read burst therefore runs one line request at a time.
-* The I/O bridge returns B in AW order for every ID, so a slow write delays the
-  write responses of other IDs.
-* The I/O bridge needs a free data slot and write entry for every write beat,
-  not only for the beat that closes a line.
 
 * The tests of the model counterexamples F1 to F5 set their timing through
   the cluster, I/O and memory models, so they walk the race window and count
@@ -1639,6 +1644,11 @@ Weaknesses:
   whose other bytes came from such writes.
 * The byte-level order check is necessary, not sufficient: it does not rule
   out a write placed between a read's source and the read.
+* A line request of the I/O bridge does not carry its AXI ID, and reads of one
+  line with different IDs may be sent in either order. ``unit_iobridge``
+  therefore takes the ID of a read line request from the bridge's reorder
+  slot that its transaction ID names, by hierarchical reference, and the bench
+  is tied to that slot array.
 * The I/O master checks read order within one ID through the data only (R
   carries no address). A same-ID read returned out of order is caught when its
   bytes do not belong to the expected line, as the planted fault in the

@@ -17,7 +17,7 @@ module ihn_iobridge_wr_chk
     input rsp_out_e                                   rsp_kind,
     input logic       [WR_ENTRY_W-1:0]                rsp_entry,
     input logic                                       send_fire,
-    input logic       [WR_ENTRY_W-1:0]                go_entry,
+    input logic       [ WR_SLOT_W-1:0]                go_slot,
     input logic                                       send_stage_valid_q,
     input logic                                       unused_send_in_ready,
     input logic                                       close_line,
@@ -67,7 +67,7 @@ module ihn_iobridge_wr_chk
   assert property (rsp_valid && rsp_kind inside {RSPO_GO, RSPO_COMP, RSPO_ERR}
                    |-> entry_issued_q[rsp_entry]);
   a_send_issued :
-  assert property (send_fire |-> entry_issued_q[go_entry] && slot_busy_q[entry_slot_q[go_entry]]);
+  assert property (send_fire |-> slot_busy_q[go_slot]);
   a_send_room :
   assert property (send_stage_valid_q |-> unused_send_in_ready);
 

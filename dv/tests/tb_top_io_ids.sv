@@ -8,6 +8,7 @@ module tb_top_io_ids;
   localparam int unsigned ROUNDS = 12;  // bursts per ID
   localparam int unsigned BURST_LINES = 8;
   localparam int unsigned HELD_ROUND = 3;  // round whose ID 0 burst is followed by a held line
+  localparam int unsigned QOS = 15;  // class 3, which no tracker reservation holds back
   localparam real TARGET = 1.0;
 
   tb_top u_tb ();
@@ -41,9 +42,10 @@ module tb_top_io_ids;
       for (int unsigned id = 0; id < IDS; id++) begin
         line_addr_t line;
         line = pool_line[(round * IDS + id) * BURST_LINES];
-        io_push(0, write, id, {line, 6'b0}, 2 * BURST_LINES - 1, 5, IO_INCR);
+        io_push(0, write, id, {line, 6'b0}, 2 * BURST_LINES - 1, 5, IO_INCR, 1'b0, 100, QOS);
         if (id == 0 && round == HELD_ROUND) begin
-          io_push(0, write, id, {line + line_addr_t'(BURST_LINES - 1), 6'b0}, 1, 5, IO_INCR);
+          io_push(0, write, id, {line + line_addr_t'(BURST_LINES - 1), 6'b0}, 1, 5, IO_INCR, 1'b0, 100,
+                  QOS);
         end
       end
     end

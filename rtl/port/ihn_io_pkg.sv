@@ -111,17 +111,19 @@ package ihn_io_pkg;
   endfunction
 
   // LINES OF A BURST
-  // Lines a burst touches, in the order its beats first reach them.
+  // Lines a burst touches, in the order its beats first reach them. A burst
+  // that keeps the rules stays in its 4 KiB page, so only the offset in the
+  // page is added up.
   function automatic logic [8:0] burst_lines(io_ax_t ax);
-    addr_t       last_addr;
-    logic  [9:0] wrap_bytes;
-    wrap_bytes = 10'(ax.len + 8'd1) << ax.size;
-    last_addr  = (ax.addr & ~size_mask(ax.size)) + (addr_t'(ax.len) << ax.size);
+    logic [13:0] last_offset;
+    logic [ 9:0] wrap_bytes;
+    wrap_bytes  = 10'(ax.len + 8'd1) << ax.size;
+    last_offset = {2'b00, ax.addr[11:0] & ~size_mask(ax.size) [11:0]} + (14'(ax.len) << ax.size);
     case (ax.burst)
       AXI_BURST_FIXED: return 9'(ax.len) + 9'd1;
       AXI_BURST_WRAP:
       return (wrap_bytes > 10'(LINE_BYTES)) ? 9'(wrap_bytes >> LINE_OFFSET_W) : 9'd1;
-      default: return 9'(line_of(last_addr) - line_of(ax.addr)) + 9'd1;
+      default: return 9'(last_offset[13:LINE_OFFSET_W]) - 9'(ax.addr[11:LINE_OFFSET_W]) + 9'd1;
     endcase
   endfunction
 

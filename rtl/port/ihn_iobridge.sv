@@ -187,11 +187,11 @@ module ihn_iobridge
   assign retry_idx = txn_idx(xbar_io_rsp.txn);
   assign credit_in_type = credit_type(xbar_io_rsp.slice, xbar_io_rsp.qos);
 
-  always_comb begin
-    for (int unsigned t = 0; t < NUM_CREDIT_TYPES; t++) begin
-      credit_avail[t] = (credit_count_q[t] != '0);
-    end
-  end
+  // A flag per type says whether its count is above zero
+  credit_count_t [NUM_CREDIT_TYPES-1:0] credit_count_d;
+  logic          [NUM_CREDIT_TYPES-1:0] credit_avail_q;
+
+  assign credit_avail = credit_avail_q;
 
   always_comb begin
     for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
@@ -219,11 +219,22 @@ module ihn_iobridge
     end
   end
 
+  credit_type_t resend_pick_type;
+
+  always_comb begin
+    resend_pick_type = '0;
+    for (int unsigned idx = 0; idx < NUM_TXN_IDX; idx++) begin
+      if (resend_pick_onehot[idx]) begin
+        resend_pick_type = resend_pick_type | retried_type_q[idx];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (resend_load && resend_pick_found) begin
       resend_idx_q    <= resend_pick_idx;
       resend_onehot_q <= resend_pick_onehot;
-      resend_type_q   <= retried_type_q[resend_pick_idx];
+      resend_type_q   <= resend_pick_type;
     end
   end
 
@@ -251,14 +262,22 @@ module ihn_iobridge
     end
   end
 
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_CREDIT_TYPES; t++) begin
+      credit_count_d[t] = credit_count_q[t]
+          + credit_count_t'(rsp_credit && credit_in_type == credit_type_t'(t))
+          - credit_count_t'(resend_take && resend_type == credit_type_t'(t));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_count_q <= '0;
+      credit_avail_q <= '0;
     end else begin
+      credit_count_q <= credit_count_d;
       for (int unsigned t = 0; t < NUM_CREDIT_TYPES; t++) begin
-        credit_count_q[t] <= credit_count_q[t]
-            + credit_count_t'(rsp_credit && credit_in_type == credit_type_t'(t))
-            - credit_count_t'(resend_take && resend_type == credit_type_t'(t));
+        credit_avail_q[t] <= (credit_count_d[t] != '0);
       end
     end
   end

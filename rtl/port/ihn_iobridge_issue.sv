@@ -41,9 +41,7 @@ module ihn_iobridge_issue #(
   logic [KEY_W-1:0] compare_key_q;
   logic [N-1:0] tail_match;
   logic         blocked;
-  logic         unused_tail_found;
   idx_t         tail_idx;
-  logic [N-1:0] unused_tail_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,34 +65,44 @@ module ihn_iobridge_issue #(
     end
   end
 
-  // At most one tail per key, so the match is one-hot
-  ihn_first_set #(
-      .N(N)
-  ) u_tail (
-      .vec   (tail_match),
-      .found (unused_tail_found),
-      .idx   (tail_idx),
-      .onehot(unused_tail_onehot)
-  );
+  // At most one tail per key, so the match is one-hot and is encoded by an OR
+  always_comb begin
+    tail_idx = '0;
+    for (int unsigned slot = 0; slot < N; slot++) begin
+      if (tail_match[slot]) begin
+        tail_idx = tail_idx | idx_t'(slot);
+      end
+    end
+  end
 
   assign blocked = |(tail_match & ~slot_done);
 
   // RELEASE
-  // A waiting slot is released once its blocker is done. The blocker cannot be
-  // freed and taken again before the release, because a slot is freed at the
-  // earliest in the cycle that its done flag is first seen.
+  // A waiting slot is released in the cycle after its blocker is seen done. The
+  // blocker cannot be freed and taken again before that, because a slot is
+  // freed at the earliest in the cycle that its done flag is first seen.
   logic [N-1:0] holding;
   logic [N-1:0] release_slot;
 
   always_comb begin
     for (int unsigned slot = 0; slot < N; slot++) begin
       release_slot[slot] = wait_q[slot] && slot_done[blocker_q[slot]];
-      holding[slot] = wait_q[slot] && !release_slot[slot];
     end
   end
 
+  assign holding = wait_q;
+
   // PICK
+  // Round robin over the ready slots. The pointer follows the slot in the
+  // issue stage, a cycle after its pick, so it needs no arithmetic on the grant.
   logic [N-1:0] ready;
+  logic [N-1:0] above_q;  // slots after the last one picked
+  logic         above_found;
+  idx_t         above_idx;
+  logic [N-1:0] above_onehot;
+  logic         any_found;
+  idx_t         any_idx;
+  logic [N-1:0] any_onehot;
   logic         pick_valid;
   idx_t         pick_idx;
   logic [N-1:0] pick_onehot;
@@ -107,17 +115,37 @@ module ihn_iobridge_issue #(
   assign stage_load = !issue_valid_q || issue_ready;
   assign pick_take = stage_load && pick_valid;
 
-  ihn_rr_arb #(
+  ihn_first_set #(
       .N(N)
-  ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (ready),
-      .advance    (pick_take),
-      .grant      (pick_onehot),
-      .grant_idx  (pick_idx),
-      .grant_valid(pick_valid)
+  ) u_pick_above (
+      .vec   (ready & above_q),
+      .found (above_found),
+      .idx   (above_idx),
+      .onehot(above_onehot)
   );
+
+  ihn_first_set #(
+      .N(N)
+  ) u_pick_any (
+      .vec   (ready),
+      .found (any_found),
+      .idx   (any_idx),
+      .onehot(any_onehot)
+  );
+
+  assign pick_valid  = any_found;
+  assign pick_idx    = above_found ? above_idx : any_idx;
+  assign pick_onehot = above_found ? above_onehot : any_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_q <= '1;
+    end else if (issue_valid_q) begin
+      for (int unsigned slot = 0; slot < N; slot++) begin
+        above_q[slot] <= (idx_t'(slot) > issue_idx_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

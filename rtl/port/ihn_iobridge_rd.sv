@@ -54,6 +54,8 @@ module ihn_iobridge_rd
   logic       [ RD_BURSTS-1:0]                burst_first_valid_q;
   slot_t      [ RD_BURSTS-1:0]                burst_first_slot_q;
   logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
+  logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q;
+  logic       [ RD_BURSTS-1:0]                burst_first_in_q;  // first line has both beats
 
   // REORDER SLOTS
   logic       [  RD_SLOTS-1:0]                slot_alloc_q;
@@ -116,41 +118,80 @@ module ihn_iobridge_rd
   assign split_head = burst_t'(split_head_bits);
 
   // SPLITTER
-  logic                      split_started_q;
-  logic                      split_started_en;
-  line_addr_t                split_line_q;
-  logic       [         8:0] split_left_q;
-  slot_t                     split_prev_q;
+  // The head burst is loaded into the split registers in one cycle and split
+  // from there. The free slot is picked a cycle ahead, leaving out the one
+  // being taken.
+  logic                      split_valid_q;
+  logic                      split_load;
+  burst_t                    split_burst_q;
   io_ax_t                    split_ax;
+  logic                      split_started_q;
   line_addr_t                split_line;
   logic       [         8:0] split_left;
+  slot_t                     split_prev_q;
+  slot_t                     split_first_q;
   logic                      split_last;
+  logic                      split_take;
+  slot_t                     split_first_slot;
+  logic                      free_pick_found;
+  slot_t                     free_pick_idx;
+  logic       [RD_SLOTS-1:0] free_pick_onehot;
   logic                      slot_free_found;
   slot_t                     slot_free_idx;
   logic       [RD_SLOTS-1:0] slot_free_onehot;
-  logic                      split_take;
-  slot_t                     split_first_slot;
 
-  assign split_ax = burst_ax_q[split_head];
-  assign split_line = split_started_q ? split_line_q : line_of(split_ax.addr);
-  assign split_left = split_started_q ? split_left_q : burst_lines(split_ax);
+  assign split_load = !split_valid_q && split_head_valid;
+  assign split_pop = split_load;
   assign split_last = (split_left == 9'd1);
-  assign split_first_slot = split_started_q ? burst_first_slot_q[split_head] : slot_free_idx;
+  assign split_first_slot = split_started_q ? split_first_q : slot_free_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+    end else if (split_load || (split_take && split_last)) begin
+      split_valid_q <= split_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split_load) begin
+      split_burst_q   <= split_head;
+      split_ax        <= burst_ax_q[split_head];
+      split_line      <= line_of(burst_ax_q[split_head].addr);
+      split_left      <= burst_lines(burst_ax_q[split_head]);
+      split_started_q <= 1'b0;
+    end else if (split_take) begin
+      split_line      <= next_burst_line(split_line, split_ax);
+      split_left      <= split_left - 9'd1;
+      split_started_q <= 1'b1;
+    end
+  end
 
   ihn_first_set #(
       .N(RD_SLOTS)
   ) u_slot_free (
-      .vec   (~slot_alloc_q),
-      .found (slot_free_found),
-      .idx   (slot_free_idx),
-      .onehot(slot_free_onehot)
+      .vec   (~slot_alloc_q & ~(split_take ? slot_free_onehot : '0)),
+      .found (free_pick_found),
+      .idx   (free_pick_idx),
+      .onehot(free_pick_onehot)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_found <= 1'b0;
+    end else begin
+      slot_free_found <= free_pick_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_free_idx    <= free_pick_idx;
+    slot_free_onehot <= free_pick_onehot;
+  end
 
   // The splitter takes a slot for every line and goes on. A line waits in its
   // slot while an earlier same-ID read of its line has not got its data.
-  assign split_take = split_head_valid && slot_free_found;
-  assign split_pop = split_take && split_last;
-  assign split_started_en = split_take;
+  assign split_take = split_valid_q && slot_free_found;
 
   // LINE ISSUE
   logic [RD_SLOTS-1:0]                       slot_done;
@@ -187,23 +228,18 @@ module ihn_iobridge_rd
   assign rd_req_qos   = slot_qos_q[issue_slot];
   assign rd_req_slot  = issue_slot;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      split_started_q <= 1'b0;
-    end else if (split_started_en) begin
-      split_started_q <= !split_last;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (split_take) begin
-      split_line_q <= next_burst_line(split_line, split_ax);
-      split_left_q <= split_left - 9'd1;
       split_prev_q <= slot_free_idx;
+      if (!split_started_q) begin
+        split_first_q <= slot_free_idx;
+      end
     end
   end
 
   // R ENGINE
+  logic                       next_valid_q;  // burst to start after the active one
+  burst_t                     next_idx_q;
   logic                       r_active_q;
   burst_t                     r_burst_q;
   logic   [      IO_ID_W-1:0] r_id_q;
@@ -220,7 +256,6 @@ module ihn_iobridge_rd
   logic                       r_space;
   logic                       r_fire;
   logic                       r_last;
-  addr_t                      r_next_addr;
   logic                       r_line_change;
   logic                       r_free_cur;
   logic                       r_free_first;
@@ -242,18 +277,64 @@ module ihn_iobridge_rd
   assign r_half = r_addr_q[LINE_OFFSET_W-1];
   assign r_last = (r_left_q == '0);
   assign r_space = (32'(out_count) + 32'(stage_valid_q)) < R_OUT_DEPTH;
-  assign r_next_addr = next_beat_addr(r_addr_q, r_size_q, r_len_q, r_burst_type_q);
-  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED) || (line_of(
-      r_next_addr
-  ) != line_of(
-      r_addr_q
-  ));
+  // A burst never crosses a 4 KiB page, so the next beat address and the line
+  // change are found from the low 12 address bits
+  addr_t                         r_next_low;
+  logic  [11-LINE_OFFSET_W:0]    r_next_low_line;
+
+  assign r_next_low = next_beat_addr(addr_t'(r_addr_q[11:0]), r_size_q, r_len_q, r_burst_type_q);
+  assign r_next_low_line = r_next_low[11:LINE_OFFSET_W];
+  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED)
+      || (r_next_low_line != r_addr_q[11:LINE_OFFSET_W]);
+
+  logic unused_next_low;
+
+  assign unused_next_low = ^r_next_low[ADDR_W-1:12];
+
+  // CURRENT AND NEXT SLOT
+  // The done flag of the current slot and the slot of the next line are held in
+  // registers, so the R handshake does not wait on a slot lookup. Both are
+  // looked up for the current slot, the next slot and the next burst's first
+  // slot, and picked late by the handshake.
+  logic  r_cur_done_q;
+  logic  r_nxt_valid_q;
+  slot_t r_nxt_slot_q;
+  slot_t r_start_slot;
+  logic  r_move;
+
+  assign r_start_slot = burst_first_slot_q[next_idx_q];
+  assign r_move = r_fire && r_line_change;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_cur_done_q  <= 1'b0;
+      r_nxt_valid_q <= 1'b0;
+    end else if (r_start) begin
+      r_cur_done_q  <= (slot_got_q[r_start_slot] == 2'b11);
+      r_nxt_valid_q <= slot_next_valid_q[r_start_slot];
+    end else if (r_move) begin
+      r_cur_done_q  <= (slot_got_q[r_nxt_slot_q] == 2'b11);
+      r_nxt_valid_q <= slot_next_valid_q[r_nxt_slot_q];
+    end else begin
+      r_cur_done_q  <= (slot_got_q[r_slot_q] == 2'b11);
+      r_nxt_valid_q <= slot_next_valid_q[r_slot_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_start) begin
+      r_nxt_slot_q <= slot_next_q[r_start_slot];
+    end else if (r_move) begin
+      r_nxt_slot_q <= slot_next_q[r_nxt_slot_q];
+    end else begin
+      r_nxt_slot_q <= slot_next_q[r_slot_q];
+    end
+  end
 
   // A line is answered only once both of its beats are in, because an error on
   // either beat makes every beat of the line SLVERR. The next line's slot must be
   // known before the beat that leaves this line.
-  assign r_ready = r_err_q || ((slot_got_q[r_slot_q] == 2'b11)
-      && (r_last || !r_line_change || slot_next_valid_q[r_slot_q]));
+  assign r_ready = r_err_q || (r_cur_done_q && (r_last || !r_line_change || r_nxt_valid_q));
   assign r_fire = r_active_q && r_ready && r_space;
 
   always_comb begin
@@ -289,8 +370,6 @@ module ihn_iobridge_rd
   // A burst starts when it is the oldest of its ID and its first line is in. A
   // burst still being split starts only when no older burst is left, because its
   // later lines may need slots that older bursts hold.
-  logic                 next_valid_q;
-  burst_t               next_idx_q;
   logic                 next_load;
   logic [RD_BURSTS-1:0] burst_leaving;
 
@@ -314,12 +393,12 @@ module ihn_iobridge_rd
       for (int unsigned i = 0; i < RD_BURSTS; i++) begin
         if (burst_valid_q[i] && !burst_leaving[i] && burst_older_q[i][j]) begin
           older_any = 1'b1;
-          if (burst_ax_q[i].id == burst_ax_q[j].id) begin
+          if (burst_same_id_q[i][j]) begin
             older_same_id = 1'b1;
           end
         end
       end
-      first_in = burst_first_valid_q[j] && (slot_got_q[burst_first_slot_q[j]] == 2'b11);
+      first_in = burst_first_in_q[j];
       r_eligible[j] = burst_valid_q[j] && !burst_leaving[j] && !older_same_id
           && (burst_split_done_q[j] || !older_any) && (burst_err_q[j] || first_in);
     end
@@ -383,13 +462,13 @@ module ihn_iobridge_rd
       r_err_q   <= burst_err_q[next_idx_q];
       r_addr_q  <= burst_ax_q[next_idx_q].addr;
       r_left_q  <= burst_ax_q[next_idx_q].len;
-      r_slot_q  <= burst_first_slot_q[next_idx_q];
-      r_first_q <= burst_first_slot_q[next_idx_q];
+      r_slot_q  <= r_start_slot;
+      r_first_q <= r_start_slot;
     end else if (r_fire) begin
-      r_addr_q <= r_next_addr;
+      r_addr_q <= {r_addr_q[ADDR_W-1:12], r_next_low[11:0]};
       r_left_q <= r_left_q - 8'd1;
       if (r_line_change) begin
-        r_slot_q <= slot_next_q[r_slot_q];
+        r_slot_q <= r_nxt_slot_q;
       end
     end
   end
@@ -462,7 +541,7 @@ module ihn_iobridge_rd
   // BURST TABLE UPDATE
   logic [RD_BURSTS-1:0] split_head_onehot;
 
-  assign split_head_onehot = split_take ? (RD_BURSTS'(1) << split_head) : '0;
+  assign split_head_onehot = split_take ? (RD_BURSTS'(1) << split_burst_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,20 +549,27 @@ module ihn_iobridge_rd
       burst_split_done_q  <= '0;
       burst_first_valid_q <= '0;
       burst_older_q       <= '0;
+      burst_same_id_q     <= '0;
+      burst_first_in_q    <= '0;
     end else begin
       for (int unsigned j = 0; j < RD_BURSTS; j++) begin
         if (ar_take && burst_free_onehot[j]) begin
           burst_valid_q[j]       <= 1'b1;
           burst_split_done_q[j]  <= ar_err;
           burst_first_valid_q[j] <= 1'b0;
+          burst_first_in_q[j]    <= 1'b0;
           for (int unsigned i = 0; i < RD_BURSTS; i++) begin
-            burst_older_q[i][j] <= burst_valid_q[i] && !r_finish_onehot[i];
-            burst_older_q[j][i] <= 1'b0;
+            burst_older_q[i][j]   <= burst_valid_q[i] && !r_finish_onehot[i];
+            burst_older_q[j][i]   <= 1'b0;
+            burst_same_id_q[i][j] <= (burst_ax_q[i].id == io_hn_ar.id);
+            burst_same_id_q[j][i] <= (burst_ax_q[i].id == io_hn_ar.id);
           end
         end else begin
           if (r_finish_onehot[j]) begin
             burst_valid_q[j] <= 1'b0;
           end
+          burst_first_in_q[j] <= burst_first_valid_q[j]
+              && (slot_got_q[burst_first_slot_q[j]] == 2'b11);
           if (split_head_onehot[j]) begin
             burst_first_valid_q[j] <= 1'b1;
             if (split_last) begin

@@ -410,11 +410,12 @@ module ihn_iobridge_wr
   end
 
   // DATA SEND
-  // GO queues its entry. Each entry sends beat 0 then beat 1, with the home tag of its GO.
-  logic                            go_head_valid;
-  logic    [WR_ENTRY_W+HTAG_W-1:0] go_head_bits;
-  entry_t                          go_entry;
-  htag_t                           go_htag;
+  // GO queues its entry's data slot. Each slot sends beat 0 then beat 1, with the
+  // home tag of its GO.
+  logic                                      go_head_valid;
+  logic    [WR_SLOT_W+HTAG_W-1:0]            go_head_bits;
+  slot_t                                     go_slot;
+  htag_t                                     go_htag;
   logic                            send_beat_q;
   logic                            send_fire;
   logic                            send_space;
@@ -429,31 +430,31 @@ module ihn_iobridge_wr
   logic    [  $bits(dat_in_t)-1:0] send_bits;
 
   ihn_fifo #(
-      .WIDTH(WR_ENTRY_W + HTAG_W),
+      .WIDTH(WR_SLOT_W + HTAG_W),
       .DEPTH(WR_ENTRIES)
   ) u_go_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rsp_go),
       .in_ready (unused_go_in_ready),
-      .in_data  ({rsp_entry, rsp_htag}),
+      .in_data  ({entry_slot_q[rsp_entry], rsp_htag}),
       .out_valid(go_head_valid),
       .out_ready(go_pop),
       .out_data (go_head_bits),
       .count    ()
   );
 
-  assign {go_entry, go_htag} = go_head_bits;
+  assign {go_slot, go_htag} = go_head_bits;
   assign send_space = (32'(send_count) + 32'(send_stage_valid_q)) < DAT_OUT_DEPTH;
   assign send_fire = go_head_valid && send_space;
   assign go_pop = send_fire && send_beat_q;
-  assign ram_rd_addr = entry_slot_q[go_entry];
+  assign ram_rd_addr = go_slot;
   assign ram_rd_en = send_fire ? (send_beat_q ? 2'b10 : 2'b01) : 2'b00;
 
   always_comb begin
     slot_release = '0;
     if (go_pop) begin
-      slot_release[entry_slot_q[go_entry]] = 1'b1;
+      slot_release[go_slot] = 1'b1;
     end
     if (rsp_err) begin
       slot_release[entry_slot_q[rsp_entry]] = 1'b1;
@@ -588,8 +589,10 @@ module ihn_iobridge_wr
           older_same_id = 1'b1;
         end
       end
+      // A line closing or an ERR in this cycle always finds its burst open or
+      // with a line outstanding, so B never misses it
       b_complete[j] = burst_valid_q[j] && !burst_open_q[j] && (burst_lines_q[j] == '0)
-          && !burst_slverr_set[j] && !burst_line_inc[j] && !older_same_id;
+          && !older_same_id;
     end
   end
 
