@@ -530,19 +530,22 @@ and data beat from the slices is taken in the cycle it arrives.
 
 Read side:
 
-* An accepted AR takes one of 16 burst entries and joins the split queue.
-  Bursts that break the AXI rules skip the queue and are answered with SLVERR
-  beats only.
-* The splitter takes the head burst one line per cycle. Each line takes one of
+* An accepted AR takes one of 16 burst entries and joins the split queue. Bursts that break the AXI rules leave the queue
+  unsplit and are answered with SLVERR beats only.
+* The splitter loads the head burst into its registers in one cycle and then
+  takes one line per cycle, into a free slot picked a cycle ahead. There are
   128 reorder slots (two RAM entries, one per beat). The slots of one burst are
   chained in split order, and the last line of a wrap points back at the
   first. The splitter never waits for a line's issue.
 * The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A
   line whose ID and line match a slot that has not yet got both beats waits
   in its own slot for that one. Every other slot that is ready may go, picked
-  in round robin into a one-entry issue stage.
+  in round robin from the ready slots of the cycle before into a one-entry
+  issue stage.
 * The R engine starts the oldest burst that is the oldest of its ID and whose
-  first line is in. A burst still being split starts only when no older burst
+  first line is in. That burst is picked a cycle ahead, and the done flag of
+  the current line and the slot of the next line are kept in registers, so
+  the R handshake needs no slot lookup. A burst still being split starts only when no older burst
   is left, because its later lines may need the slots that older bursts hold.
   It returns one beat per cycle through a three-entry output queue, each beat
   once both beats of its line are in, and frees a slot when its beats leave

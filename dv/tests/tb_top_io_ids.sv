@@ -10,11 +10,13 @@ module tb_top_io_ids;
   localparam int unsigned HELD_ROUND = 3;  // round whose ID 0 burst is followed by a held line
   localparam int unsigned QOS = 15;  // class 3, which no tracker reservation holds back
   localparam real TARGET = 1.0;
+  localparam int unsigned READ_BEATS = 2 * BURST_LINES * IDS * ROUNDS + 2;
 
   tb_top u_tb ();
 
   // BEAT COUNTS AT THE PORT
   int unsigned r_beats = 0;
+  int unsigned in_beats = 0;  // read data beats from the slices in the R window
   int unsigned w_beats = 0;
   longint      r_first = -1;
   longint      r_last = 0;
@@ -22,6 +24,11 @@ module tb_top_io_ids;
   longint      w_last = 0;
 
   always @(posedge u_tb.clk) begin
+    // Read data into the bridge, for the report: R cannot run faster than it
+    if (r_first >= 0 && r_beats < READ_BEATS
+        && u_tb.u_dut.g_iobridge[0].u_iobridge.xbar_io_dat_valid === 1'b1) begin
+      in_beats++;
+    end
     if (u_tb.hn_io_r_valid[0] === 1'b1 && u_tb.io_hn_r_ready[0] === 1'b1) begin
       r_beats++;
       if (r_first < 0) r_first = longint'(cycle);
@@ -76,6 +83,7 @@ module tb_top_io_ids;
     r_rate = rate(r_beats, r_first, r_last);
     $display("tb_top_io_ids: %0d R beats in %0d cycles, %0.3f beats per cycle (target %0.2f)",
              r_beats, r_last - r_first + 1, r_rate, TARGET);
+    $display("tb_top_io_ids: %0d read data beats reached the bridge in that window", in_beats);
 
     push_round_robin(1'b1);
     u_tb.wait_io_idle(20000);

@@ -96,6 +96,7 @@ module ihn_iobridge_issue #(
   // Round robin over the ready slots. The pointer follows the slot in the
   // issue stage, a cycle after its pick, so it needs no arithmetic on the grant.
   logic [N-1:0] ready;
+  logic [N-1:0] ready_q;
   logic [N-1:0] above_q;  // slots after the last one picked
   logic         above_found;
   idx_t         above_idx;
@@ -111,14 +112,24 @@ module ihn_iobridge_issue #(
   logic         issue_valid_q;
   idx_t         issue_idx_q;
 
+  // The pick reads the ready slots of the cycle before, less the one picked
+  // then. A slot stays ready until it is picked, so a late view only delays it.
   assign ready = slot_live & checked_q & ~issued_q & ~holding;
   assign stage_load = !issue_valid_q || issue_ready;
   assign pick_take = stage_load && pick_valid;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready & ~(pick_take ? pick_onehot : '0);
+    end
+  end
+
   ihn_first_set #(
       .N(N)
   ) u_pick_above (
-      .vec   (ready & above_q),
+      .vec   (ready_q & above_q),
       .found (above_found),
       .idx   (above_idx),
       .onehot(above_onehot)
@@ -127,7 +138,7 @@ module ihn_iobridge_issue #(
   ihn_first_set #(
       .N(N)
   ) u_pick_any (
-      .vec   (ready),
+      .vec   (ready_q),
       .found (any_found),
       .idx   (any_idx),
       .onehot(any_onehot)

@@ -93,7 +93,9 @@ module ihn_iobridge_rd
   assign hn_io_ar_ready = regs_io_init_done && burst_free_found && split_in_ready;
   assign ar_take = io_hn_ar_valid && hn_io_ar_ready;
   assign ar_err = axi_rule_error(io_hn_ar);
-  assign split_push = ar_take && !ar_err;
+  // Every burst joins the split queue, and one that breaks the rules leaves it
+  // unsplit, so the rule check stays off the queue's enables
+  assign split_push = ar_take;
 
   assign rd_ar_taken = ar_take;
   assign rd_axi_err = ar_take && ar_err;
@@ -140,8 +142,8 @@ module ihn_iobridge_rd
   slot_t                     slot_free_idx;
   logic       [RD_SLOTS-1:0] slot_free_onehot;
 
-  assign split_load = !split_valid_q && split_head_valid;
-  assign split_pop = split_load;
+  assign split_load = !split_valid_q && split_head_valid && !burst_err_q[split_head];
+  assign split_pop = !split_valid_q && split_head_valid;
   assign split_last = (split_left == 9'd1);
   assign split_first_slot = split_started_q ? split_first_q : slot_free_idx;
 
