@@ -1377,6 +1377,16 @@ Failing tests and missed targets:
   back to back, because it interleaves the beats of different IDs, and that
   22 to 38 % of the lines per slice were forwarded. The others found the
   port's send queue in use or its outbound queue without room for a line.
+* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries 0.869
+  (large) and 0.805 (small) beats per cycle against the specification's one,
+  with four IDs interleaved in bursts of eight lines (seed 1). W carries 1.000
+  on both builds. In the R window only 762 read data beats reached the bridge
+  from the slices on either build (in 886 and 956 cycles), so R ran at the
+  rate its data came in. Whether the slices, the crossbar or the testbench
+  memory hold that rate back was not traced. An earlier build of the bridge
+  with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
+  with its slots and burst entries all in use, which is why the read side now
+  has 128 slots.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
@@ -1456,6 +1466,21 @@ Failing tests and missed targets:
   with the whole cycle to spare. The write registers stay one per row and
   RAM, because each loads only with its own write enable. Only place and
   route can tell which of these paths remain.
+
+  The I/O bridge was reworked after that run and synthesized alone (``make
+  synth-large TOP=ihn_iobridge SYNTH_DIR=build/synth_iob``, large build, slow
+  corner). Its worst setup slack is -83 ps, -304 ps in total over 10 of
+  32,232 endpoints, and synthesis's estimate of the layout meets the clock
+  with 16 ps to spare. The paths from ``r_slot_q`` into the read burst
+  registers and from the retried-request types into the credit count are
+  gone. The failing paths run from the split queue's read pointer through
+  the head burst's AX fields and its line count into ``split_left`` (-83 to
+  -37 ps), and from the issue stage's ready slots through the 128-way pick
+  into ``issue_idx_q`` (-46 to -23 ps). Earlier states of the rework gave
+  between -171 ps and -87 ps, with other paths on top. The run applies the
+  block's port budget of 30 % of the period to the bridge's own ports, which
+  inside the block face flops of the crossbar and the port wires. The whole
+  block has not been synthesized again.
 
 Features not built yet:
 

@@ -692,12 +692,14 @@ tb_top_io_ids.build := large
 tb_top_io_ids.top := tb_top_io_ids
 tb_top_io_ids.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
 tb_top_io_ids.seeds := 1
+tb_top_io_ids.known := yes
 
 TESTS += tb_top_io_ids_small
 tb_top_io_ids_small.build := small
 tb_top_io_ids_small.top := tb_top_io_ids
 tb_top_io_ids_small.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
 tb_top_io_ids_small.seeds := 1
+tb_top_io_ids_small.known := yes
 
 # CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
 # Every request against every lookup from ports inside and outside the domain, lost sets

@@ -85,8 +85,9 @@ AXI memory models:
   waits on a cluster whose link is lost
 - AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
   read-once and write-unique line requests, write data gathered per line
-  before its request, a read reorder buffer that keeps AXI ID order, and retry
-  handled inside the block
+  before its request, a read reorder buffer that keeps AXI ID order, B
+  returned per ID, a line held by the same-line rules waiting in its own slot
+  while other lines go on, and retry handled inside the block
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
 
@@ -114,6 +115,7 @@ crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 | highest QoS class wait for a tracker | at most 32 cycles | 108, 95 and 99 cycles on seeds 1 to 3 with 256 in flight, and 93, 73 and 65 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | any request's wait for a tracker | at most 128 cycles | 232, 238 and 226 cycles on seeds 1 to 3 with 256 in flight, and 190, 144 and 141 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
+| one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.869 (large) and 0.805 (small), W 1.000 on both (R missed) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 18 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine and credit links in full, the pending-line CAM bounded at 10 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
