@@ -1181,7 +1181,7 @@ stated.
        most 128
      - The target holds for a load of 32 line requests outstanding on every
        port, the I/O ports included (256 in flight). An I/O bridge may hold
-       up to 64 read and 64 write line requests, and a larger I/O load than
+       up to 128 read and 64 write line requests, and a larger I/O load than
        32 can exceed the 128-cycle bound, which is not checked.
        ``tb_top_saturation``: every caching port keeps 32 requests
        outstanding, and every I/O port 32 random one-line reads and writes
