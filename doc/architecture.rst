@@ -586,9 +586,9 @@ blocker's done flag, and no wide compare sits in the cycle of the split or of
 the issue.
 
 The 128 reorder slots and the 64 write entries each hold a line for about
-130 cycles at a memory latency of 100 cycles. The read side therefore keeps
-one 32-byte beat per cycle (a line every two cycles) with about 65 lines in
-flight. Writes need a line's entry only from the beat that closes it, and the
+130 cycles at a memory latency of 100 cycles. The read side is therefore
+sized for one 32-byte beat per cycle (a line every two cycles), which needs
+about 65 lines in flight. The measured rate is lower (see the known issues). Writes need a line's entry only from the beat that closes it, and the
 16 write data slots are held only from that beat until GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
