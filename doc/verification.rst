@@ -359,12 +359,15 @@ They are compiled into every test, top level and unit alike.
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
        and slice, each offered to its slice while it waits
-   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``
+   * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``,
+       ``ihn_iobridge_issue_chk``
      - R, B, line requests and write data stable while waiting, ready low in
        init, RLAST on the burst's own length and R bursts of one ID in AR
        order and never interleaved, never two writes to one line in flight, a
-       write request only with its line closed in a data slot, data only into
-       allocated read slots, R only from a complete line
+       write request only with its line closed in a data slot, a closing beat
+       only with a free data slot and entry, data only into allocated read
+       slots, R only from a complete line, at most one tail per key, and a
+       line issued only when it is not waiting
    * - ``ihn_iobridge_wr_burst_chk``
      - a free write burst slot of the I/O bridge counts no line requests
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
@@ -521,7 +524,12 @@ A name with ``(_small)`` runs on both builds.
        rule breaks, over 96 lines and four IDs. The bench predicts every line
        request, its byte enables and data, R data and responses per ID and B
        per ID from the specification, and checks the same-ID line hold and one
-       write per line. Then a reset in mid-traffic, and streaming reads and
+       write per line. Then a reset in mid-traffic, directed cases whose
+       slice model holds one line's data or GO for 400 cycles (a FIXED read
+       and reads of three other IDs behind a held read line, B of another ID
+       behind a held write, writes of other lines behind a write waiting for
+       the held one, and 33 beats taken with the 16 data slots full), and
+       streaming reads and
        writes with read data and COMP 100 cycles after the request, which
        must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
@@ -687,9 +695,14 @@ the large build only.
        and slice boundaries, crossed write bursts from both I/O ports (large
        build), same-ID reads of one line beside writes while class 0 is
        retried (``QOS_RESERVE`` holds half the trackers for class 3, and the
-       clusters add class-0 traffic, because one bridge's 64 line reads
-       spread over four slices stay below class 0's share). The I/O port
+       clusters add class-0 traffic, because one bridge's 128 line reads
+       spread over four slices do not reliably exceed class 0's share). The I/O port
        must count retries in ``CNT_RETRY``
+   * - ``tb_top_io_ids(_small)``
+     - reads, then writes, of four IDs taking turns on I/O port 0 in bursts of
+       eight full lines, with one line accessed again by ID 0 right after its
+       first access, so that it waits in the bridge. Prints the beats per
+       cycle on R and W, from the first beat to the last, and fails below one
    * - ``tb_top_io_errors(_small)``
      - SLVERR from memory inside a three-line read, every kind of illegal
        burst with its PERR AXI record and nothing written, an exclusive read
@@ -1333,7 +1346,7 @@ stated.
        most 128
      - The target holds for a load of 32 line requests outstanding on every
        port, the I/O ports included (256 in flight). An I/O bridge may hold
-       up to 64 read and 64 write line requests, and a larger I/O load than
+       up to 128 read and 64 write line requests, and a larger I/O load than
        32 can exceed the 128-cycle bound, which is not checked.
        ``tb_top_saturation``: every caching port keeps 32 requests
        outstanding, and every I/O port 32 random one-line reads and writes
@@ -1529,6 +1542,16 @@ Failing tests and missed targets:
   back to back, because it interleaves the beats of different IDs, and that
   22 to 38 % of the lines per slice were forwarded. The others found the
   port's send queue in use or its outbound queue without room for a line.
+* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries 0.869
+  (large) and 0.805 (small) beats per cycle against the specification's one,
+  with four IDs interleaved in bursts of eight lines (seed 1). W carries 1.000
+  on both builds. In the R window only 762 read data beats reached the bridge
+  from the slices on either build (in 886 and 956 cycles), so R ran at the
+  rate its data came in. Whether the slices, the crossbar or the testbench
+  memory hold that rate back was not traced. An earlier build of the bridge
+  with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
+  with its slots and burst entries all in use, which is why the read side now
+  has 128 slots.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
@@ -1609,23 +1632,38 @@ Failing tests and missed targets:
   RAM, because each loads only with its own write enable. Only place and
   route can tell which of these paths remain.
 
+  The I/O bridge was reworked after that run and synthesized alone (``make
+  synth-large TOP=ihn_iobridge SYNTH_DIR=build/synth_iob``, large build, slow
+  corner). Its worst setup slack is -83 ps, -304 ps in total over 10 of
+  32,232 endpoints, and synthesis's estimate of the layout meets the clock
+  with 16 ps to spare. The paths from ``r_slot_q`` into the read burst
+  registers and from the retried-request types into the credit count are
+  gone. The failing paths run from the split queue's read pointer through
+  the head burst's AX fields and its line count into ``split_left`` (-83 to
+  -37 ps), and from the issue stage's ready slots through the 128-way pick
+  into ``issue_idx_q`` (-46 to -23 ps). Earlier states of the rework gave
+  between -171 ps and -87 ps, with other paths on top. The run applies the
+  block's port budget of 30 % of the period to the bridge's own ports, which
+  inside the block face flops of the crossbar and the port wires. The whole
+  block has not been synthesized again.
+
 Features not built yet:
 
 * ``make pnr`` is not written.
 
 Weaknesses:
 
-* Three unit benches do not build in Verilator 5.052, so ``SIM=verilator``
-  does not run every test and coverage cannot use them. ``unit_iobridge``
-  passes an empty queue (``{}``) as a task argument, which Verilator does not
-  support. ``unit_sf`` has a function with a ``ref`` argument that writes
-  module variables, which Verilator refuses (IMPURE). ``unit_arb_hazard``
+* Two unit benches do not build in Verilator 5.052, so ``SIM=verilator``
+  does not run every test and coverage cannot use them. ``unit_sf`` has a
+  function with a ``ref`` argument that writes module variables, which
+  Verilator refuses (IMPURE). ``unit_arb_hazard``
   calls the task ``finish_tracker`` from the function ``free_one_held``, which
   the language does not allow and Verilator refuses, so this one is a fault of
   the bench. Of the other tests, only these have been run in Verilator, with
   coverage, at this state of the design: ``tb_top_random_small`` seed 1 (plain
   and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
-  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each. All pass.
+  ``unit_sf_smoke_small``, ``unit_cport_small`` and ``unit_iobridge``, seed 1
+  each. All pass.
   The large build has not been run in Verilator.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
   they follow requests and snoops at the slice's boundary with records that
@@ -1694,14 +1732,6 @@ Weaknesses:
 * Data is compared on a few low bits where a unit only carries it (8 bits of
   a crossbar data beat, 2 bits of a snooped line), on the grounds that the
   unit never looks at it.
-* The I/O bridge splits reads and issues writes in order. A read line held for
-  an earlier same-ID read of its line, or a write held for an earlier write of
-  its line, holds back every later line of that side of the bridge. A FIXED
-  read burst therefore runs one line request at a time.
-* The I/O bridge returns B in AW order for every ID, so a slow write delays the
-  write responses of other IDs.
-* The I/O bridge needs a free data slot and write entry for every write beat,
-  not only for the beat that closes a line.
 
 * The tests of the model counterexamples F1 to F5 set their timing through
   the cluster, I/O and memory models, so they walk the race window and count
@@ -1845,6 +1875,11 @@ Weaknesses:
   whose other bytes came from such writes.
 * The byte-level order check is necessary, not sufficient: it does not rule
   out a write placed between a read's source and the read.
+* A line request of the I/O bridge does not carry its AXI ID, and reads of one
+  line with different IDs may be sent in either order. ``unit_iobridge``
+  therefore takes the ID of a read line request from the bridge's reorder
+  slot that its transaction ID names, by hierarchical reference, and the bench
+  is tied to that slot array.
 * The I/O master checks read order within one ID through the data only (R
   carries no address). A same-ID read returned out of order is caught when its
   bytes do not belong to the expected line, as the planted fault in the
