@@ -308,11 +308,27 @@ is expected from it, and while a message for it is still queued, so nothing of
 the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
 gives its credit reservations back to the pool.
 
+Requests that no slice counts busy are reported by the adapter and the
+crossbar: the adapter counts every RETRY it sends until the matching re-send
+arrives, and adds its own request and local answer queues and the crossbar
+messages waiting for it, and the crossbar reports a non-empty request queue of
+the port. A link that falls with any of these, taken in the last cycle of the
+link or the first one after it, is a LINK error. A request that the arbiter
+took just before the fall shows up only as busy a few cycles later, so the
+register block also takes busy seen while the lost link is still down as the
+LINK error of that loss, once. A port that leaves cleanly never sees busy in
+that time, because nothing of its own is in flight and no snoop targets it
+outside the domain.
+
 The error records add up what the slices report each cycle. Exit errors of
 all slices add into the port's saturating ``EXERR`` count, and the line of the
-lowest slice that reported one is kept as the first. A TAG error carries the
-home tag and message kind of the one port that the slice names, and every
-other port in the slice's vector counts it without them. I/O ports count their
+lowest slice that reported one is kept as the first. A slice reports four
+kinds of protocol error apart, each with one port's message and a vector of
+every port that had one: COMP_ACK tag errors from the trackers, snoop answers
+from the snoop engine (TAG, or SNOOPRSP for flags out of rule), data beats from
+the beat check, and HELD errors from the decide stage in s3. The register
+block turns them into four error events per slice for each port, so a port
+with errors of several kinds in one cycle counts each. I/O ports count their
 AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
 
 Trackers and snoops
@@ -380,7 +396,10 @@ Inbound beat check. Before the data path writes a beat into the line buffer,
 the trackers judge it from its tracker, kind and source port. Snoop data is
 taken only from a port that was snooped and may still owe data, write data
 only from the requester after GO, and at most two beats per transfer. Other
-beats are dropped and reported as tag errors.
+beats are dropped and reported as tag errors, except the beats of data after
+SNP_INVALID. The snoop engine sinks those from a target that has not
+answered or that answered with data, until the tracker's next snoop, so they
+are dropped without a tag error and the answer is recorded as SNOOPRSP.
 
 Data path and memory interface
 ------------------------------
@@ -496,8 +515,8 @@ The memory interface issues reads straight from s3 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
-B with its line. The register block takes one error per cycle, so an error
-on B that meets one on R is held for a cycle.
+B with its line. An error on B in the cycle of one on R is reported with it as
+a second error of that cycle, and the slice's record sets ``OVERFLOW``.
 
 Crossbar
 --------

@@ -300,9 +300,14 @@ cycle, so a message or credit pulse that the home sends in that cycle still
 belongs to the link, and the cluster discards it. The cluster may drop its
 acknowledge on its own only while it is
 outside the coherence domain with no request outstanding and no snoop
-unanswered. If it drops it in the domain, or while any slice counts the port
-busy (a request still waiting for its answer is work outstanding), the home
-records a protocol error (LINK) and finishes every tracker that waits on the
+unanswered. If it drops it in the domain, while any slice counts the port
+busy, or while a request of the port is still in the home without a tracker
+(in the port adapter or crossbar, retried and not yet re-sent, or with its
+answer on the way to the port), the home records one protocol error (LINK).
+A request that is on its way to a tracker when the link falls counts as well,
+because the slice counts the port busy before the link can come up again.
+Requests without a tracker are dropped with the link and never answered. The
+home finishes every tracker that waits on the
 port as if the port had answered: a snoop counts as answered without data, a
 comp-ack as received and write data as cancelled. Snoop data that the port
 still owes after an answer with data is given up as well, and a read or an
@@ -1566,16 +1571,24 @@ kind  name       error
                  outstanding
 10    COH        coherence handshake out of sequence
 11    AXI        AXI burst on an I/O port that breaks the AXI rules
+12    HELD       WRITE_FULL, WRITE_PARTIAL, ATOMIC, CLEAN_INVALID or
+                 MAKE_INVALID from a port that the filter shows holding the line
 ====  =========  ===============================================================
 
 ``PERR_MSG.CHANNEL`` is 0 REQ, 1 RSP, 2 DAT, 3 link handshake, 4 coherence
 handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the native opcode of a
-request, the kind of a response or data message, and 0 otherwise. ``TAG``
-holds the home tag of a TAG error and the AXI ID of an AXI error. A slice that
-finds TAG errors of several ports in one cycle reports the message of one of
-them. Every one of those ports counts the error, and a port whose record
-starts with such an error without its message reads 0 in ``TAG`` and
-``OPCODE``.
+request, the kind of a response or data message, the canonical request of a
+HELD error, and 0 otherwise. ``TAG`` holds the home tag of a TAG or SNOOPRSP
+error, the ``txn`` of a HELD error and the AXI ID of an AXI error.
+
+A slice gives the message of at most one port per cycle for each of four
+sources: COMP_ACK tag errors, snoop answers (TAG or SNOOPRSP), data beat tag
+errors and HELD errors. Every port with an error counts it, a port with
+errors from several sources in one cycle counts each, and a port whose
+record starts with an error without its message reads 0 in ``TAG`` and
+``OPCODE``. Within one cycle the record takes the errors of the port adapter
+first, then LINK and COH, then those of slice 0 in the order above, then
+those of the next slices.
 
 Reset values of the per-port registers are 0 except those below. ``PORT_INFO``
 and the tables reset to the port's cluster type. In the large build ports 0
@@ -1620,7 +1633,8 @@ UE_INFO           0x14    0 VALID            W1C   an uncorrectable error was re
 \                         25:16 SET          RO    set of the first error
 MERR_INFO         0x20    0 VALID            W1C   a memory error was recorded, writing
                                                    1 clears the record
-\                         1 OVERFLOW         RO    another one came while VALID was set
+\                         1 OVERFLOW         RO    another one came while VALID was set,
+                                                   or with the first in its cycle
 \                         5:4 RESP           RO    AXI response of the first error
 \                         2 WRITE            RO    the first error was on B, else on R
 MERR_ADDR_LO      0x24    31:6 ADDR          RO    address bits 31:6 of its line
@@ -1669,7 +1683,8 @@ and the request is then finished for the port.
      - ``MERR``, MERR
    * - error response on memory B
      - the flow completes as usual
-     - ``MERR``, MERR
+     - ``MERR``, MERR. With an error on R in the same cycle the read is
+       recorded and ``OVERFLOW`` set
    * - unmapped native opcode, or an inbound RSP kind other than 0 or 1
      - request refused with ERR, response dropped
      - PERR OPCODE
@@ -1689,15 +1704,26 @@ and the request is then finished for the port.
    * - message on a channel without a credit
      - dropped
      - PERR CREDIT
-   * - snoop response flags out of rule
-     - ``data`` 1 always brings two beats, which are taken. ``keep`` is ignored
-       after SNP_UNIQUE and SNP_INVALID, and data after SNP_INVALID is dropped
+   * - snoop response flags out of rule (``data`` without ``had_line``,
+       ``dirty`` without ``data``, ``keep`` other than after SNP_CLEAN or after
+       SNP_SHARED at a port that can hold S, ``data`` after SNP_INVALID)
+     - ``data`` 1 always brings two beats, which are taken. ``dirty`` without
+       ``data`` and ``keep`` out of rule are ignored. The beats of data after
+       SNP_INVALID are taken and dropped, also when they arrive before the
+       answer, until the tracker sends its next snoop. The beats are not TAG
+       errors
      - PERR SNOOPRSP
+   * - WRITE_FULL, WRITE_PARTIAL, ATOMIC, CLEAN_INVALID or MAKE_INVALID from a
+       port in the domain that the filter shows holding the line, where the
+       set is not lost and the port does not evict clean lines silently
+     - served as for any other requester. The requester is not snooped, and
+       the filter write removes it with the others
+     - PERR HELD
    * - grant of a state whose holdable bit is clear
      - sent with the mapped native state
      - PERR GRANT
-   * - link acknowledge dropped in the domain, or while a slice counts the
-       port busy (a request of the port still waiting for its answer included)
+   * - link acknowledge dropped in the domain, while a slice counts the port
+       busy, or while a request of the port is in the home without a tracker
      - forced completion as under the link handshake. The link stays down
        until no slice counts the port busy, so no response or data of the
        lost session reaches the port after it

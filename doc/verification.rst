@@ -494,8 +494,9 @@ A name with ``(_small)`` runs on both builds.
      - memory interface against an AXI memory model that answers IDs out of
        order after random delays with 15 % error responses: AW and W in
        request order with the right line data, up to two writes per tracker,
-       and the line, response and ``WRITE`` flag of every error record,
-       errors on R and B in the same cycle included
+       and the line, response and ``WRITE`` flag of every error record. An
+       error on B in the cycle of one on R must be reported in that cycle as
+       the second error, and the run must see at least one such cycle
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
@@ -530,7 +531,12 @@ A name with ``(_small)`` runs on both builds.
        with the acknowledge bound of 16 cycles, a link lost in the domain
        (sweep, PERR LINK, link held down until swept and idle), EXERR counts
        and first line, tag errors with home tag and message kind for several
-       ports, MERR WRITE, CE_COUNT by words, UE OVERFLOW within one operation,
+       ports, an acknowledge, a snoop answer and a data beat of one port in
+       one cycle counted as three, SNOOPRSP and HELD records with their
+       messages, a link dropped outside the domain with requests pending,
+       with nothing outstanding, and with busy seen only after the drop
+       (counted once), MERR WRITE, R and B errors in one cycle, CE_COUNT by
+       words, UE OVERFLOW within one operation,
        I/O CNT_REQ and PERR AXI, QoS registers, debug read and lost-flag
        clear, reset in mid-operation with an access in the first cycle after
        it
@@ -657,6 +663,26 @@ the large build only.
        with the home tag of a tracker that is snooping another port, of both
        kinds. No data changes, and ``PERR_INFO``, ``PERR_MSG`` and
        ``PERR_COUNT`` name every one
+   * - ``tb_top_snoop_rules(_small)``
+     - every cluster answers a fifth of its snoops for 12,000 cycles with
+       flags out of rule that must not change the outcome: ``keep`` after an
+       invalidating snoop, ``dirty`` without data, and two beats of data after
+       SNP_INVALID. The reference model sees the answer the rules give. Every
+       such answer is one SNOOPRSP error of its port with the first one's home
+       tag, no beat is a TAG error, and the filter and final memory checks
+       pass
+   * - ``tb_top_link_pending(_small)``
+     - a port outside the domain drops its link while its only requests are
+       retried and wait for credit grants (the other ports keep every slice
+       full of class 0 requests), and again with one read just sent. Each
+       drop is one PERR LINK, the port relinks, enters the domain and works
+       with the others
+   * - ``tb_top_held(_small)``
+     - a MESI port takes a line clean, drops it without telling the home and
+       then sends WRITE_FULL, WRITE_PARTIAL, ATOMIC, CLEAN_INVALID and
+       MAKE_INVALID for such lines. Each is one HELD error with the first
+       one's ``txn`` and request, and completes. CLEAN_SHARED after such a
+       drop is no error
    * - ``tb_top_lost_writeback(_small)``
      - write-backs in a lost set: the only dirty copy is written, and a
        cancelled write-back never overwrites a newer value, whether it
@@ -747,9 +773,10 @@ Planned tests
 
 These tests are planned and have no implementation yet.
 
-* Protocol-error injection at the top level, every kind and its outcome. The
-  kinds are tested today in ``unit_cport``, ``unit_regs`` and
-  ``slice_flows``.
+* Protocol-error injection at the top level for the kinds OPCODE, DOMAIN,
+  ATOMIC, RESEND, CREDIT, GRANT and COH, with their outcomes. These kinds are
+  tested today in ``unit_cport``, ``unit_regs`` and ``slice_flows``. TAG,
+  SNOOPRSP, LINK, HELD and AXI run at the top level.
 * Table remapping at the top level, with request, grant and snoop maps other
   than the reset ones. Only the policy bits are changed today.
 * Upgrade races with a back-invalidation, with a MEI read and with an I/O
@@ -1528,15 +1555,6 @@ Weaknesses:
 * ``make synth`` times setup only, at one corner and with ideal clocks. Hold
   and the fast corner wait for ``make pnr``.
 
-* A request that has no tracker yet (retried and waiting for its credit
-  grant, or still in the adapter or crossbar) does not count its port busy,
-  so a link dropped with only such requests outstanding records no LINK
-  error.
-* When errors on R and B keep meeting, the memory interface holds one error on
-  B and drops later ones until a cycle without a read error. The record keeps
-  its first error and ``OVERFLOW`` is still set, but the drops are not counted.
-* ``PERR_MSG`` gives no tag or opcode for a slice tag error, although the
-  slice status now carries them.
 * While a snoop is outstanding, a snoop data beat from a target that has not
   answered yet passes the beat check. If that target then answers without
   data while other targets are still outstanding, the beat stays in the line
@@ -1545,18 +1563,10 @@ Weaknesses:
 * A write unique or an atomic whose write data is cancelled by a link loss
   after one beat was merged over dirty snoop data writes that beat to memory
   with the snoop data.
-* Snoop answers out of rule are not recorded as PERR SNOOPRSP, because the
-  slice status has no field for them. The snoop engine drops ``data`` and
-  ``dirty`` after SNP_INVALID and ``keep`` after SNP_UNIQUE and SNP_INVALID,
-  and the beats of such data are refused by the beat check and recorded as
-  PERR TAG instead.
-* An error on R and one on B in the same cycle record the read only, so
-  ``OVERFLOW`` can miss the second.
 * An atomic takes its old word from the line buffer in stage i1, so a write to
   the same buffer entry by one of the two beats ahead of it is missed. Only a
   duplicate beat that the tracker accepts can do that, and the data-path
   checker asserts that it never happens.
-* A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays, and each tracker's line is held both in the
   tracker and in the pending-line CAM. A change that moves the fields read by

@@ -550,6 +550,19 @@ tb_top_link_loss_small.top := tb_top_link_loss
 tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
 tb_top_link_loss_small.seeds := 1
 
+TESTS += tb_top_link_pending
+tb_top_link_pending.build := large
+tb_top_link_pending.top := tb_top_link_pending
+tb_top_link_pending.files := $(TOP_TB) dv/tests/tb_top_link_pending.sv
+tb_top_link_pending.seeds := 1 2
+tb_top_link_pending.ci_seeds := 1
+
+TESTS += tb_top_link_pending_small
+tb_top_link_pending_small.build := small
+tb_top_link_pending_small.top := tb_top_link_pending
+tb_top_link_pending_small.files := $(TOP_TB) dv/tests/tb_top_link_pending.sv
+tb_top_link_pending_small.seeds := 1
+
 TESTS += tb_top_stray
 tb_top_stray.build := large
 tb_top_stray.top := tb_top_stray
@@ -562,6 +575,31 @@ tb_top_stray_small.build := small
 tb_top_stray_small.top := tb_top_stray
 tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
 tb_top_stray_small.seeds := 1
+
+TESTS += tb_top_snoop_rules
+tb_top_snoop_rules.build := large
+tb_top_snoop_rules.top := tb_top_snoop_rules
+tb_top_snoop_rules.files := $(TOP_TB) dv/tests/tb_top_snoop_rules.sv
+tb_top_snoop_rules.seeds := 1 2
+tb_top_snoop_rules.ci_seeds := 1
+
+TESTS += tb_top_snoop_rules_small
+tb_top_snoop_rules_small.build := small
+tb_top_snoop_rules_small.top := tb_top_snoop_rules
+tb_top_snoop_rules_small.files := $(TOP_TB) dv/tests/tb_top_snoop_rules.sv
+tb_top_snoop_rules_small.seeds := 1
+
+TESTS += tb_top_held
+tb_top_held.build := large
+tb_top_held.top := tb_top_held
+tb_top_held.files := $(TOP_TB) dv/tests/tb_top_held.sv
+tb_top_held.seeds := 1
+
+TESTS += tb_top_held_small
+tb_top_held_small.build := small
+tb_top_held_small.top := tb_top_held
+tb_top_held_small.files := $(TOP_TB) dv/tests/tb_top_held.sv
+tb_top_held_small.seeds := 1
 
 TESTS += tb_top_selftest_exit
 tb_top_selftest_exit.build := large

@@ -9,6 +9,12 @@ module ihn_snoop_formal
 
     input cport_vec_t regs_snp_domain,
     input cport_vec_t regs_snp_link_up,
+    input cport_vec_t regs_snp_can_hold_s,
+    input logic          dp_snp_dat_check_valid,
+    input dp_dat_check_t dp_snp_dat_check,
+    input logic          trk_snp_dat_ok,
+    input logic          dp_snp_dat_valid,
+    input dp_dat_event_t dp_snp_dat,
 
     input logic     dec_snp_valid_s3,
     input snp_req_t dec_snp_s3,
@@ -38,6 +44,9 @@ module ihn_snoop_formal
   port_idx_t                       snp_regs_tag_err_port;
   htag_t                           snp_regs_err_htag;
   cport_vec_t                      snp_regs_err_ports;
+  cport_vec_t                      snp_regs_rule_ports;
+  logic                            snp_trk_dat_sink;
+  logic         [   NUM_TRK-1:0][1:0] snp_trk_lb_void;
   logic                            snp_regs_snoop;
 
   ihn_snoop #(
@@ -47,6 +56,7 @@ module ihn_snoop_formal
       .rst_n                (rst_n),
       .regs_snp_domain      (regs_snp_domain),
       .regs_snp_link_up     (regs_snp_link_up),
+      .regs_snp_can_hold_s  (regs_snp_can_hold_s),
       .dec_snp_valid_s3     (dec_snp_valid_s3),
       .dec_snp_s3           (dec_snp_s3),
       .trk_snp_req_valid    (trk_snp_req_valid),
@@ -62,11 +72,19 @@ module ihn_snoop_formal
       .snp_trk_done         (snp_trk_done),
       .snp_trk_data_ports   (snp_trk_data_ports),
       .snp_trk_data_open    (snp_trk_data_open),
+      .dp_snp_dat_check_valid(dp_snp_dat_check_valid),
+      .dp_snp_dat_check     (dp_snp_dat_check),
+      .snp_trk_dat_sink     (snp_trk_dat_sink),
+      .trk_snp_dat_ok       (trk_snp_dat_ok),
+      .dp_snp_dat_valid     (dp_snp_dat_valid),
+      .dp_snp_dat           (dp_snp_dat),
+      .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
       .snp_regs_err_htag    (snp_regs_err_htag),
       .snp_regs_err_ports   (snp_regs_err_ports),
+      .snp_regs_rule_ports  (snp_regs_rule_ports),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 

@@ -194,6 +194,7 @@
 #define IHN_PERR_LINK             9u  /* link acknowledge dropped with work outstanding */
 #define IHN_PERR_COH              10u /* coherence handshake out of sequence */
 #define IHN_PERR_AXI              11u /* AXI burst that breaks the AXI rules */
+#define IHN_PERR_HELD             12u /* write, atomic or invalidation from a holder of the line */
 
 #define IHN_CHANNEL_REQ           0u
 #define IHN_CHANNEL_RSP           1u

@@ -394,6 +394,15 @@ package ihn_pkg;
     PERR_GRANT  = 3'd5   // grant state the port cannot hold
   } prot_err_e;
 
+  // One protocol error as the register block records it
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] kind;     // register-map kind
+    logic [2:0] channel;  // register-map channel
+    logic [3:0] opcode;
+    logic [7:0] tag;
+  } perr_event_t;
+
   // REGISTER BLOCK TO SLICES AND BACK
   typedef logic [TRK_IDX_W:0] trk_count_t;
 
@@ -424,16 +433,26 @@ package ihn_pkg;
     set_t                      ue_set;
     way_t                      ue_way;
     logic                      ue_set_state;
-    logic                      mem_err;
+    logic                      mem_err;        // an error on R or B, the read given first
     axi_resp_e                 mem_err_resp;
     addr_t                     mem_err_addr;
-    logic                      mem_err_write;  // the error was on B
-    logic                      tag_err;  // response or data with a tag no tracker expects
-    port_idx_t                 tag_err_port;
-    logic                      tag_err_dat;  // the message was a data beat, else a response
-    htag_t                     tag_err_htag;
-    logic [3:0]                tag_err_opcode;  // message kind
-    port_vec_t                 tag_err_ports;   // every port with a tag error in this cycle
+    logic                      mem_err_write;  // the error given was on B
+    logic                      mem_err_both;   // errors on R and B in this cycle
+    cport_vec_t                ack_err_ports;  // COMP_ACK that no tracker expects
+    port_idx_t                 ack_err_port;   // port whose message is given
+    htag_t                     ack_err_htag;
+    cport_vec_t                snp_err_ports;  // snoop answers with a tag error or out of rule
+    cport_vec_t                snp_err_rule;   // those that were out of rule
+    port_idx_t                 snp_err_port;
+    htag_t                     snp_err_htag;
+    logic                      dat_err;        // data beat that no tracker expects
+    port_idx_t                 dat_err_port;
+    htag_t                     dat_err_htag;
+    logic [3:0]                dat_err_kind;
+    logic                      held_err;       // non-caching request from a holder of its line
+    port_idx_t                 held_err_port;
+    txn_t                      held_err_txn;
+    op_e                       held_err_op;
     port_vec_t                 retry_port;   // ports sent a RETRY in this cycle
     logic [WAY_W:0]            ce_ways;      // corrected ways in this lookup
     logic                      ue_more;      // more than one uncorrectable error in this lookup

@@ -107,6 +107,9 @@ module ihn_top
   prot_err_e    [NUM_CPORTS-1:0] cp_regs_err_kind;
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
   cport_vec_t                   cp_regs_req;
+  cport_vec_t                   cp_regs_pending;
+  cport_vec_t                   xbar_regs_req_pending;
+  cport_vec_t                   port_regs_pending;
   cport_vec_t                   regs_cp_link_hold;
   logic                         regs_io_init_done;
   io_status_t   [NUM_IOPORTS-1:0] io_regs_status;
@@ -177,6 +180,7 @@ module ihn_top
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
         .cp_regs_req      (cp_regs_req[port]),
+        .cp_regs_pending  (cp_regs_pending[port]),
         .regs_cp_link_hold(regs_cp_link_hold[port]),
         .cp_xbar_req_valid(port_xbar_req_valid[port]),
         .cp_xbar_req      (port_xbar_req[port]),
@@ -239,6 +243,10 @@ module ihn_top
     );
   end
 
+  // Requests of a port that are in the adapter, retried or still queued in the
+  // crossbar
+  assign port_regs_pending = cp_regs_pending | xbar_regs_req_pending;
+
   ihn_xbar u_xbar (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -246,6 +254,7 @@ module ihn_top
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
       .cp_xbar_link_up    (cp_regs_link_up),
+      .xbar_regs_req_pending(xbar_regs_req_pending),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),
@@ -350,6 +359,7 @@ module ihn_top
       .cp_regs_err_kind     (cp_regs_err_kind),
       .cp_regs_err_info     (cp_regs_err_info),
       .cp_regs_req          (cp_regs_req),
+      .port_regs_pending    (port_regs_pending),
       .regs_cp_link_hold    (regs_cp_link_hold),
       .regs_io_init_done    (regs_io_init_done),
       .io_regs_status       (io_regs_status),

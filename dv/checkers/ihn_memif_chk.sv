@@ -35,8 +35,9 @@ module ihn_memif_chk
     input trk_vec_t wr_tail_q,
     input logic     mem_regs_err,
     input logic     mem_regs_err_write,
-    input logic     b_hold_valid_q,
-    input logic     rd_err_report
+    input logic     mem_regs_err_both,
+    input logic     rd_err_report,
+    input logic     wr_err_report
 );
 
   // Reads in flight per tracker, from launch to the last beat
@@ -133,9 +134,9 @@ module ihn_memif_chk
         (wr_head_q[t] ^ wr_tail_q[t]) == writing_q[t][0]);
   end
 
-  a_held_error_reported :
+  a_both_errors_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_hold_valid_q && !rd_err_report |-> mem_regs_err_write);
+      mem_regs_err_both == (rd_err_report && wr_err_report));
   a_write_error_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) mem_regs_err_write |-> mem_regs_err);
   c_two_writes :

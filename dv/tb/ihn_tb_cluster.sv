@@ -662,6 +662,9 @@ module ihn_tb_cluster
     bit          data;
     bit          dirty;
     bit          keep;
+    bit          wire_keep;
+    bit          wire_dirty;
+    bit          wire_data;
     bit          invalidate;
     bit          clean;
     bit          to_shared;
@@ -731,15 +734,32 @@ module ihn_tb_cluster
     endcase
     keep = (next != LS_I);
     set_line(PORT, index, next);
+    wire_keep = keep;
+    wire_dirty = dirty;
+    wire_data = data;
+    if (cfg_bad_snoop_percent[PORT] != 0 && $urandom_range(99) < cfg_bad_snoop_percent[PORT]) begin
+      if (cfg_bad_snoop_data && had && !data && (op == (IS_MEI ? MEI_SNP_INV : MESI_SNP_INV))) begin
+        wire_data = 1'b1;
+        bad_snoop_data[PORT]++;
+      end else if (invalidate && !keep) begin
+        wire_keep = 1'b1;
+      end else if (!data) begin
+        wire_dirty = 1'b1;
+      end
+      if (wire_keep != keep || wire_dirty != dirty || wire_data != data) begin
+        if (bad_snoop_sent[PORT] == 0) bad_snoop_first_htag[PORT] = int'(msg.htag);
+        bad_snoop_sent[PORT]++;
+      end
+    end
     out_rsp.push_back('{
         kind: RSPI_SNP_RESP,
         htag: msg.htag,
         had_line: had,
-        data: data,
-        dirty: dirty,
-        keep: keep
+        data: wire_data,
+        dirty: wire_dirty,
+        keep: wire_keep
     });
-    if (data) begin
+    if (wire_data) begin
       for (int beat = 0; beat < 2; beat++) begin
         out_dat.push_back('{
             kind: DATI_SNOOP,

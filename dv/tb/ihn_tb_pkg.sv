@@ -432,6 +432,15 @@ package ihn_tb_pkg;
   int unsigned stray_sent [NUM_CPORTS] = '{default: 0};
   int          stray_first_htag [NUM_CPORTS] = '{default: -1};
   int          stray_first_kind [NUM_CPORTS] = '{default: -1};
+  // A test sets cfg_bad_snoop_percent to make a cluster answer that share of its
+  // snoops with flags out of rule that do not change the outcome: keep after an
+  // invalidating snoop, dirty without data, or (with cfg_bad_snoop_data) two
+  // beats of data after SNP_INVALID. The model sees the answer the rules give.
+  int unsigned cfg_bad_snoop_percent [NUM_CPORTS] = '{default: 0};
+  bit          cfg_bad_snoop_data = 1'b0;
+  int unsigned bad_snoop_sent [NUM_CPORTS] = '{default: 0};
+  int unsigned bad_snoop_data [NUM_CPORTS] = '{default: 0};  // of them with data after SNP_INVALID
+  int          bad_snoop_first_htag [NUM_CPORTS] = '{default: -1};
   longint      last_snoop_answer_cycle [NUM_CPORTS] = '{default: -1};
   int          pending_snoop_htag [NUM_CPORTS] = '{default: -1};  // oldest snoop a cluster holds
   longint      coh_req_fall_cycle [NUM_CPORTS] = '{default: -1};

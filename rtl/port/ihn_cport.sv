@@ -42,6 +42,7 @@ module ihn_cport
     output prot_err_e cp_regs_err_kind,
     output txn_t      cp_regs_err_info,
     output logic      cp_regs_req,
+    output logic      cp_regs_pending,  // requests outstanding that no slice counts busy
     input  logic      regs_cp_link_hold,  // trackers still expect messages from the port
 
     // Crossbar, towards the slices
@@ -453,6 +454,34 @@ module ihn_cport
   );
 
   assign dat_grant_err = dat_sent && !xbar_cp_dat.beat && !dat_grant.holdable;
+
+  // REQUESTS WITHOUT A TRACKER
+  // A retried request is counted from its RETRY to its re-send. With the requests
+  // still in the adapter and the answers on their way to the port, this tells the
+  // register block about work that no slice counts busy.
+  localparam int unsigned RETRIED_W = TXN_W + 1;
+
+  logic [RETRIED_W-1:0] retried_q;
+  logic [RETRIED_W-1:0] retried_d;
+  logic                 retried_en;
+  logic                 retry_out;
+  logic                 resend_in;
+
+  assign retry_out = rsp_sent[1] && (xbar_cp_rsp.kind == RSPO_RETRY);
+  assign resend_in = req_take && req_rx.granted && (retried_q != '0);
+  assign retried_d = link_up ? retried_q + RETRIED_W'(retry_out) - RETRIED_W'(resend_in) : '0;
+  assign retried_en = !link_up || retry_out || resend_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retried_q <= '0;
+    end else if (retried_en) begin
+      retried_q <= retried_d;
+    end
+  end
+
+  assign cp_regs_pending = link_up && ((retried_q != '0) || !req_rx_empty || (local_count != '0)
+                                       || xbar_cp_rsp_valid || xbar_cp_dat_valid);
 
   // DRAIN BEFORE A NEW LINK
   // Outbound messages still arriving from the crossbar belong to the old session

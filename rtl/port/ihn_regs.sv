@@ -32,6 +32,7 @@ module ihn_regs
     input  prot_err_e  [NUM_CPORTS-1:0] cp_regs_err_kind,
     input  txn_t       [NUM_CPORTS-1:0] cp_regs_err_info,
     input  cport_vec_t                  cp_regs_req,
+    input  cport_vec_t                  port_regs_pending,  // requests that no slice counts busy
     output cport_vec_t                  regs_cp_link_hold,
 
     // I/O bridges
@@ -304,14 +305,19 @@ module ihn_regs
   cport_vec_t                             port_sweep;
   logic [NUM_IOPORTS-1:0]                 io_perr_event;
 
-  // Tag errors of the slices, by port. The home tag and message kind belong to
-  // the port named by tag_err_port, and every other port in tag_err_ports is
-  // counted without them.
-  logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err;
-  logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_detail;
-  logic [  NUM_PORTS-1:0][NUM_SLICES-1:0] tag_err_dat;
-  htag_t [NUM_SLICES-1:0]                 tag_err_htag;
-  logic [NUM_SLICES-1:0][3:0]             tag_err_opcode;
+  // Protocol errors that the slices find, by port. A slice gives the message of
+  // one port per kind, and every other port in that kind's vector is counted
+  // with a zero tag and opcode.
+  localparam int unsigned SLC_ERR_KINDS = 4;
+  localparam logic [3:0] ERR_TAG = 4'd3;
+  localparam logic [3:0] ERR_SNOOPRSP = 4'd8;
+  localparam logic [3:0] ERR_HELD = 4'd12;
+  localparam logic [2:0] CHANNEL_REQ = 3'd0;
+  localparam logic [2:0] CHANNEL_RSP = 3'd1;
+  localparam logic [2:0] CHANNEL_DAT = 3'd2;
+
+  perr_event_t [ NUM_CPORTS-1:0][NUM_SLICES*SLC_ERR_KINDS-1:0] cport_slc_err;
+  perr_event_t [  NUM_PORTS-1:0][           NUM_SLICES-1:0] dat_err;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0] sweep_done;
   logic [ NUM_CPORTS-1:0][NUM_SLICES-1:0][WAY_W:0] exerr_count;
   line_addr_t [NUM_SLICES-1:0]            exerr_line;
@@ -320,18 +326,57 @@ module ihn_regs
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      assign tag_err_detail[port][slice] = slc_regs_status[slice].tag_err
-          && (slc_regs_status[slice].tag_err_port == port_idx_t'(port));
-      assign tag_err[port][slice] = tag_err_detail[port][slice]
-          || slc_regs_status[slice].tag_err_ports[port];
-      assign tag_err_dat[port][slice] = tag_err_detail[port][slice]
-          && slc_regs_status[slice].tag_err_dat;
+      logic dat_here;
+
+      assign dat_here = slc_regs_status[slice].dat_err
+          && (slc_regs_status[slice].dat_err_port == port_idx_t'(port));
+      assign dat_err[port][slice] = '{
+              valid: dat_here,
+              kind: ERR_TAG,
+              channel: CHANNEL_DAT,
+              opcode: slc_regs_status[slice].dat_err_kind,
+              tag: 8'(slc_regs_status[slice].dat_err_htag)
+          };
+    end
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cport_err
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
+      logic ack_detail;
+      logic snp_detail;
+      logic held_here;
+
+      assign ack_detail = (slc_regs_status[slice].ack_err_port == port_idx_t'(port));
+      assign snp_detail = (slc_regs_status[slice].snp_err_port == port_idx_t'(port));
+      assign held_here = slc_regs_status[slice].held_err
+          && (slc_regs_status[slice].held_err_port == port_idx_t'(port));
+
+      assign cport_slc_err[port][SLC_ERR_KINDS*slice] = '{
+              valid: slc_regs_status[slice].ack_err_ports[port],
+              kind: ERR_TAG,
+              channel: CHANNEL_RSP,
+              opcode: ack_detail ? 4'(RSPI_COMP_ACK) : '0,
+              tag: ack_detail ? 8'(slc_regs_status[slice].ack_err_htag) : '0
+          };
+      assign cport_slc_err[port][SLC_ERR_KINDS*slice+1] = '{
+              valid: slc_regs_status[slice].snp_err_ports[port],
+              kind: slc_regs_status[slice].snp_err_rule[port] ? ERR_SNOOPRSP : ERR_TAG,
+              channel: CHANNEL_RSP,
+              opcode: '0,
+              tag: snp_detail ? 8'(slc_regs_status[slice].snp_err_htag) : '0
+          };
+      assign cport_slc_err[port][SLC_ERR_KINDS*slice+2] = dat_err[port][slice];
+      assign cport_slc_err[port][SLC_ERR_KINDS*slice+3] = '{
+              valid: held_here,
+              kind: ERR_HELD,
+              channel: CHANNEL_REQ,
+              opcode: 4'(slc_regs_status[slice].held_err_op),
+              tag: 8'(slc_regs_status[slice].held_err_txn)
+          };
     end
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_err
-    assign tag_err_htag[slice] = slc_regs_status[slice].tag_err_htag;
-    assign tag_err_opcode[slice] = slc_regs_status[slice].tag_err_opcode;
     assign exerr_line[slice] = slc_regs_status[slice].exerr_line;
   end
 
@@ -383,14 +428,11 @@ module ihn_regs
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
         .cp_regs_req      (cp_regs_req[port]),
+        .port_regs_pending(port_regs_pending[port]),
         .regs_cp_link_hold(regs_cp_link_hold[port]),
         .slc_busy         (busy[port]),
-        .slc_tag_err      (tag_err[port]),
-        .slc_tag_err_dat  (tag_err_dat[port]),
         .slc_retry        (retry[port]),
-        .slc_tag_err_htag (tag_err_htag),
-        .slc_tag_err_opcode(tag_err_opcode),
-        .slc_tag_err_detail(tag_err_detail[port]),
+        .slc_err          (cport_slc_err[port]),
         .slc_sweep_done   (sweep_done[port]),
         .slc_exerr_count  (exerr_count[port]),
         .slc_exerr_line   (exerr_line),
@@ -424,11 +466,7 @@ module ihn_regs
         .cnt_enable        (cnt_enable_q),
         .cnt_clear         (cnt_clear),
         .io_regs_status    (io_regs_status[io]),
-        .slc_tag_err       (tag_err[Port]),
-        .slc_tag_err_dat   (tag_err_dat[Port]),
-        .slc_tag_err_detail(tag_err_detail[Port]),
-        .slc_tag_err_htag  (tag_err_htag),
-        .slc_tag_err_opcode(tag_err_opcode),
+        .slc_dat_err       (dat_err[Port]),
         .slc_retry         (retry_any),
         .perr_event        (io_perr_event[io])
     );

@@ -18,20 +18,14 @@ module ihn_regs_io
 
     input io_status_t io_regs_status,
 
-    // Tag errors of the slices for this port
-    input logic  [NUM_SLICES-1:0]      slc_tag_err,
-    input logic  [NUM_SLICES-1:0]      slc_tag_err_dat,
-    input logic  [NUM_SLICES-1:0]      slc_tag_err_detail,
-    input htag_t [NUM_SLICES-1:0]      slc_tag_err_htag,
-    input logic  [NUM_SLICES-1:0][3:0] slc_tag_err_opcode,
-    input logic  [NUM_SLICES-1:0]      slc_retry,
+    // Tag errors of write data beats in the slices
+    input perr_event_t [NUM_SLICES-1:0] slc_dat_err,
+    input logic        [NUM_SLICES-1:0] slc_retry,
 
     output logic perr_event
 );
 
   localparam logic [1:0] KIND_IO = 2'd3;
-  localparam logic [2:0] CHANNEL_RSP = 3'd1;
-  localparam logic [2:0] CHANNEL_DAT = 3'd2;
   localparam logic [2:0] CHANNEL_AXI_READ = 3'd5;
   localparam logic [2:0] CHANNEL_AXI_WRITE = 3'd6;
   localparam logic [3:0] ERR_AXI = 4'd11;
@@ -58,11 +52,11 @@ module ihn_regs_io
   assign err_tag[0] = 8'(io_regs_status.axi_err_id);
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag
-    assign err_valid[1+slice] = slc_tag_err[slice];
-    assign err_kind[1+slice] = 4'(PERR_TAG);
-    assign err_channel[1+slice] = slc_tag_err_dat[slice] ? CHANNEL_DAT : CHANNEL_RSP;
-    assign err_opcode[1+slice] = slc_tag_err_detail[slice] ? slc_tag_err_opcode[slice] : '0;
-    assign err_tag[1+slice] = slc_tag_err_detail[slice] ? 8'(slc_tag_err_htag[slice]) : '0;
+    assign err_valid[1+slice] = slc_dat_err[slice].valid;
+    assign err_kind[1+slice] = slc_dat_err[slice].kind;
+    assign err_channel[1+slice] = slc_dat_err[slice].channel;
+    assign err_opcode[1+slice] = slc_dat_err[slice].opcode;
+    assign err_tag[1+slice] = slc_dat_err[slice].tag;
   end
 
   ihn_regs_perr #(

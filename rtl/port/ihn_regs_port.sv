@@ -2,7 +2,8 @@
 module ihn_regs_port
   import ihn_pkg::*;
 #(
-    parameter int unsigned PORT_ID = 0
+    parameter int unsigned PORT_ID = 0,
+    parameter int unsigned SLC_ERR_KINDS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,16 +33,13 @@ module ihn_regs_port
     input  prot_err_e cp_regs_err_kind,
     input  txn_t      cp_regs_err_info,
     input  logic      cp_regs_req,
+    input  logic      port_regs_pending,  // requests of the port that no slice counts busy
     output logic      regs_cp_link_hold,  // the link may not come up again yet
 
     // Slices
     input logic [NUM_SLICES-1:0] slc_busy,         // the port has work or messages in the slice
-    input logic [NUM_SLICES-1:0] slc_tag_err,      // a message of the port matched no tracker
-    input logic [NUM_SLICES-1:0] slc_tag_err_dat,  // that message was a data beat
     input logic [NUM_SLICES-1:0] slc_retry,        // a RETRY was sent to the port
-    input htag_t [NUM_SLICES-1:0] slc_tag_err_htag,
-    input logic [NUM_SLICES-1:0][3:0] slc_tag_err_opcode,
-    input logic [NUM_SLICES-1:0] slc_tag_err_detail,  // the htag and opcode are this port's
+    input perr_event_t [NUM_SLICES*SLC_ERR_KINDS-1:0] slc_err,  // protocol errors found in the slices
     input logic [NUM_SLICES-1:0] slc_sweep_done,
     input logic [NUM_SLICES-1:0][WAY_W:0] slc_exerr_count,
     input line_addr_t [NUM_SLICES-1:0] slc_exerr_line,
@@ -56,7 +54,7 @@ module ihn_regs_port
 
   localparam int unsigned EXIT_QUIET_CYCLES = 4;
   localparam int unsigned QUIET_W = $clog2(EXIT_QUIET_CYCLES + 1);
-  localparam int unsigned NUM_ERR_EVENTS = 3 + NUM_SLICES;
+  localparam int unsigned NUM_ERR_EVENTS = 3 + NUM_SLICES * SLC_ERR_KINDS;
   localparam int unsigned COUNT_W = 32;
 
   // Register offsets
@@ -82,8 +80,6 @@ module ihn_regs_port
   localparam logic [3:0] ERR_LINK = 4'd9;
   localparam logic [3:0] ERR_COH = 4'd10;
   localparam logic [2:0] CHANNEL_REQ = 3'd0;
-  localparam logic [2:0] CHANNEL_RSP = 3'd1;
-  localparam logic [2:0] CHANNEL_DAT = 3'd2;
   localparam logic [2:0] CHANNEL_LINK = 3'd3;
   localparam logic [2:0] CHANNEL_COH = 3'd4;
   localparam logic [1:0] KIND_MESI = 2'd1;
@@ -233,12 +229,46 @@ module ihn_regs_port
   assign regs_slc_sweep = sweep_q;
   assign regs_cp_link_hold = cleanup_q || busy_any;
 
-  // A link lost while the port is in or leaving the domain, or while a slice still
-  // counts it busy (a request waiting for its answer included), is an error. So is a coherence request that rises
-  // before the last exit finished or falls before its entry finished.
-  assign link_err = link_up_q && !cp_regs_link_up
-                    && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)
-                        || (coh_state_q == COH_EXITING) || busy_any);
+  // A link lost while the port is in or leaving the domain, or while it has any
+  // request outstanding, is an error. A request on its way from the crossbar to
+  // a tracker shows only as busy after the drop, so busy seen while the lost link
+  // is still down is an error of the same loss, once. So is a coherence request
+  // that rises before the last exit finished or falls before its entry finished.
+  logic link_fall;
+  logic link_err_now;
+  logic link_err_late;
+  logic pending_q;
+  logic loss_q;      // the link fell and is not up again
+  logic loss_err_q;  // the loss was recorded
+  logic loss_en;
+
+  assign link_fall = link_up_q && !cp_regs_link_up;
+  assign link_err_now = link_fall
+                        && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)
+                            || (coh_state_q == COH_EXITING) || busy_any || pending_q
+                            || port_regs_pending);
+  assign link_err_late = loss_q && !loss_err_q && busy_any;
+  assign link_err = link_err_now || link_err_late;
+  assign loss_en = link_fall || link_err_late || (loss_q && cp_regs_link_up);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= port_regs_pending;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_q     <= 1'b0;
+      loss_err_q <= 1'b0;
+    end else if (loss_en) begin
+      loss_q     <= !cp_regs_link_up;
+      loss_err_q <= !cp_regs_link_up && link_err;
+    end
+  end
+
   assign coh_err  = cp_regs_link_up
                     && ((cl_hn_coh_req && !coh_req_q && (coh_state_q == COH_EXITING))
                         || (!cl_hn_coh_req && (coh_state_q == COH_ENTERING)));
@@ -351,12 +381,12 @@ module ihn_regs_port
   assign err_opcode[2]  = '0;
   assign err_tag[2]     = '0;
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag_err
-    assign err_valid[3+slice]   = slc_tag_err[slice];
-    assign err_kind[3+slice]    = 4'(PERR_TAG);
-    assign err_channel[3+slice] = slc_tag_err_dat[slice] ? CHANNEL_DAT : CHANNEL_RSP;
-    assign err_opcode[3+slice]  = slc_tag_err_detail[slice] ? slc_tag_err_opcode[slice] : '0;
-    assign err_tag[3+slice]     = slc_tag_err_detail[slice] ? 8'(slc_tag_err_htag[slice]) : '0;
+  for (genvar event_idx = 0; event_idx < NUM_SLICES * SLC_ERR_KINDS; event_idx++) begin : g_slc_err
+    assign err_valid[3+event_idx]   = slc_err[event_idx].valid;
+    assign err_kind[3+event_idx]    = slc_err[event_idx].kind;
+    assign err_channel[3+event_idx] = slc_err[event_idx].channel;
+    assign err_opcode[3+event_idx]  = slc_err[event_idx].opcode;
+    assign err_tag[3+event_idx]     = slc_err[event_idx].tag;
   end
 
   assign perr_event = |err_valid;

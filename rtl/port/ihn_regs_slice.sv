@@ -41,12 +41,21 @@ module ihn_regs_slice
 
   // Tag errors, retries, sweeps and exit errors are recorded per port, outside this block
   assign unused_port_events = ^{
-    slc_regs_status.tag_err,
-    slc_regs_status.tag_err_port,
-    slc_regs_status.tag_err_dat,
-    slc_regs_status.tag_err_htag,
-    slc_regs_status.tag_err_opcode,
-    slc_regs_status.tag_err_ports,
+    slc_regs_status.ack_err_ports,
+    slc_regs_status.ack_err_port,
+    slc_regs_status.ack_err_htag,
+    slc_regs_status.snp_err_ports,
+    slc_regs_status.snp_err_rule,
+    slc_regs_status.snp_err_port,
+    slc_regs_status.snp_err_htag,
+    slc_regs_status.dat_err,
+    slc_regs_status.dat_err_port,
+    slc_regs_status.dat_err_htag,
+    slc_regs_status.dat_err_kind,
+    slc_regs_status.held_err,
+    slc_regs_status.held_err_port,
+    slc_regs_status.held_err_txn,
+    slc_regs_status.held_err_op,
     slc_regs_status.retry_port,
     slc_regs_status.sweep_done,
     slc_regs_status.exerr,
@@ -138,7 +147,7 @@ module ihn_regs_slice
       merr_overflow_q <= 1'b0;
     end else if (merr_clear || slc_regs_status.mem_err) begin
       merr_valid_q    <= slc_regs_status.mem_err;
-      merr_overflow_q <= slc_regs_status.mem_err && !merr_load;
+      merr_overflow_q <= slc_regs_status.mem_err && (!merr_load || slc_regs_status.mem_err_both);
     end
   end
 

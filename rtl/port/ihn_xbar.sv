@@ -10,6 +10,7 @@ module ihn_xbar
     input  creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     output logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
     input  logic    [NUM_CPORTS-1:0] cp_xbar_link_up,     // a port whose link is down loses its requests
+    output logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,  // requests of the port still queued
     input  logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input  rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
     input  logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
@@ -62,12 +63,17 @@ module ihn_xbar
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
     slice_idx_t                  req_slice;
     logic       [NUM_SLICES-1:0] queue_ready;
+    logic       [NUM_SLICES-1:0] queue_valid;
     logic                        port_live;
 
     if (port < NUM_CPORTS) begin : g_link
       assign port_live = cp_xbar_link_up[port];
+      assign xbar_regs_req_pending[port] = |queue_valid;
     end else begin : g_io
+      logic unused_queue_valid;
+
       assign port_live = 1'b1;
+      assign unused_queue_valid = |queue_valid;
     end
 
     // Ready follows the request's own slice, so it is only defined with valid
@@ -87,6 +93,7 @@ module ihn_xbar
       assign queue_push = push && port_live;
       assign head_pop = slc_xbar_req_ready[slice][port] || !port_live;
       assign xbar_slc_req_valid[slice][port] = head_valid && port_live;
+      assign queue_valid[slice] = head_valid;
 
       ihn_fifo #(
           .WIDTH($bits(creq_t)),

@@ -18,6 +18,12 @@ module ihn_decide
     output logic       [NUM_CPORTS-1:0][WAY_W:0] dec_regs_exerr_count,
     output line_addr_t                           dec_regs_exerr_line,
 
+    // Non-caching request from a port that the filter shows holding its line
+    output logic      dec_regs_held_err,
+    output port_idx_t dec_regs_held_port,
+    output txn_t      dec_regs_held_txn,
+    output op_e       dec_regs_held_op,
+
     input logic haz_dec_sleep_s1,
     // verilator lint_off UNUSEDSIGNAL
     input pipe_op_t sf_op_s3,  // the way field serves debug reads only
@@ -392,6 +398,37 @@ module ihn_decide
   assign dec_regs_exerr = exerr_q;
   assign dec_regs_exerr_count = exerr_q ? exerr_count_q : '0;
   assign dec_regs_exerr_line = exerr_line_q;
+
+  // HOLDER ERRORS
+  // A requester must not hold the line of a write, an atomic or an invalidating
+  // maintenance request. A port that evicts clean lines silently may still be
+  // named after dropping its copy, so it is not checked.
+  logic held_d;
+  logic held_q;
+  logic held_op;
+
+  assign held_op = (req.op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_INVALID,
+                                   OP_MAKE_INVALID});
+  assign held_d = go_s3 && held_op && !lookup.lost && src_in_domain && src_present
+                  && |(src_vec & loud_vec);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_d) begin
+      dec_regs_held_port <= req.src;
+      dec_regs_held_txn  <= req.txn;
+      dec_regs_held_op   <= req.op;
+    end
+  end
+
+  assign dec_regs_held_err = held_q;
 
   // S4 RECORDS
   sf_write_t  write_d;

@@ -59,7 +59,8 @@ module ihn_memif
     output addr_t     mem_regs_err_addr,
     output logic      mem_regs_read,
     output logic      mem_regs_write,
-    output logic      mem_regs_err_write
+    output logic      mem_regs_err_write,
+    output logic      mem_regs_err_both  // errors on R and B in the same cycle
 );
 
   localparam int unsigned WR_QUEUE_DEPTH = 4;
@@ -401,58 +402,26 @@ module ihn_memif
   assign mem_trk_wr_done = '{trk: mem_hn_b.id, err: b_err};
 
   // ERROR RECORD
-  // The register block takes one error a cycle. An error on B that meets one on
-  // R waits in a one-entry hold and goes out in the next cycle with no read
-  // error, so both are counted. A third error while the hold is full keeps the
-  // older one, since the record already has its first error by then.
-  typedef struct packed {
-    axi_resp_e  resp;
-    line_addr_t line;
-  } b_err_t;
-
-  logic   rd_err_report;
-  logic   wr_err_new;
-  b_err_t wr_err_new_info;
-  logic   b_hold_valid_q;
-  b_err_t b_hold_q;
-  logic   wr_err_report;
-  b_err_t wr_err_info;
-  logic   b_hold_set;
-  logic   b_hold_clr;
+  // Errors on R and B in one cycle are both reported, the read given whole and
+  // the write as a second error, so the record sets its overflow flag.
+  logic rd_err_report;
+  logic wr_err_report;
 
   assign rd_err_report = r_valid_q && r_err;
-  assign wr_err_new = mem_hn_b_valid && b_err;
-  assign wr_err_new_info = '{resp: mem_hn_b.resp, line: b_line};
-  assign wr_err_report = !rd_err_report && (b_hold_valid_q || wr_err_new);
-  assign wr_err_info = b_hold_valid_q ? b_hold_q : wr_err_new_info;
-  assign b_hold_clr = b_hold_valid_q && wr_err_report;
-  assign b_hold_set = wr_err_new && (rd_err_report || b_hold_valid_q) && !(b_hold_valid_q && !b_hold_clr);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_hold_valid_q <= 1'b0;
-    end else if (b_hold_set || b_hold_clr) begin
-      b_hold_valid_q <= b_hold_set;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_hold_set) begin
-      b_hold_q <= wr_err_new_info;
-    end
-  end
+  assign wr_err_report = mem_hn_b_valid && b_err;
 
   always_comb begin
     mem_regs_err = rd_err_report || wr_err_report;
-    mem_regs_err_write = wr_err_report;
+    mem_regs_err_write = !rd_err_report && wr_err_report;
+    mem_regs_err_both = rd_err_report && wr_err_report;
     mem_regs_err_resp = AXI_OKAY;
     mem_regs_err_addr = '0;
     if (rd_err_report) begin
       mem_regs_err_resp = r_q.resp;
       mem_regs_err_addr = {rd_line_q[trk_slot(r_q.id)], LINE_OFFSET_W'(0)};
     end else if (wr_err_report) begin
-      mem_regs_err_resp = wr_err_info.resp;
-      mem_regs_err_addr = {wr_err_info.line, LINE_OFFSET_W'(0)};
+      mem_regs_err_resp = mem_hn_b.resp;
+      mem_regs_err_addr = {b_line, LINE_OFFSET_W'(0)};
     end
   end
 

@@ -128,8 +128,14 @@ module ihn_slice
   trk_idx_t      snp_trk_done_idx;
   snp_summary_t  snp_trk_done;
   cport_vec_t    snp_regs_busy;
-  logic          snp_regs_tag_err;
+  // verilator lint_off UNUSEDSIGNAL
+  logic          snp_regs_tag_err;  // the port vectors carry every error
+  // verilator lint_on UNUSEDSIGNAL
   port_idx_t     snp_regs_tag_err_port;
+  cport_vec_t    snp_regs_rule_ports;
+  logic          snp_trk_dat_sink;
+  logic          [NUM_TRK-1:0][1:0] snp_trk_lb_void;
+  cport_vec_t    can_hold_s;
   logic          snp_regs_snoop;
 
   // MEMORY AND DATA PATH
@@ -177,14 +183,17 @@ module ihn_slice
   logic          mem_regs_read;
   logic          mem_regs_write;
   logic          mem_regs_err_write;
+  logic          mem_regs_err_both;
 
   // STATUS
   cport_vec_t    trk_regs_busy;
-  logic          trk_regs_tag_err;
-  port_idx_t     trk_regs_tag_err_port;
-  logic          trk_regs_tag_err_dat;
-  htag_t         trk_regs_tag_err_htag;
-  port_vec_t     trk_regs_tag_err_ports;
+  logic          trk_regs_dat_err;
+  port_idx_t     trk_regs_dat_err_port;
+  htag_t         trk_regs_dat_err_htag;
+  tag_opcode_t   trk_regs_dat_err_kind;
+  cport_vec_t    trk_regs_ack_err_ports;
+  port_idx_t     trk_regs_ack_err_port;
+  htag_t         trk_regs_ack_err_htag;
   htag_t         snp_regs_err_htag;
   cport_vec_t    snp_regs_err_ports;
   cport_vec_t    snp_trk_data_ports;
@@ -193,7 +202,10 @@ module ihn_slice
   // EXIT ERRORS
   logic          dec_regs_exerr;
   line_addr_t    dec_regs_exerr_line;
-  tag_opcode_t   trk_regs_tag_err_opcode;
+  logic          dec_regs_held_err;
+  port_idx_t     dec_regs_held_port;
+  txn_t          dec_regs_held_txn;
+  op_e           dec_regs_held_op;
   exerr_count_t  dec_regs_exerr_count;
 
   ihn_arb #(
@@ -298,6 +310,10 @@ module ihn_slice
       .dec_regs_exerr         (dec_regs_exerr),
       .dec_regs_exerr_count   (dec_regs_exerr_count),
       .dec_regs_exerr_line    (dec_regs_exerr_line),
+      .dec_regs_held_err      (dec_regs_held_err),
+      .dec_regs_held_port     (dec_regs_held_port),
+      .dec_regs_held_txn      (dec_regs_held_txn),
+      .dec_regs_held_op       (dec_regs_held_op),
       .haz_dec_sleep_s1       (haz_dec_sleep_s1),
       .sf_op_s3               (sf_op_s3),
       .sf_dec_lookup_s3       (sf_dec_lookup_s3),
@@ -347,6 +363,8 @@ module ihn_slice
       .snp_trk_done             (snp_trk_done),
       .snp_trk_data_ports       (snp_trk_data_ports),
       .snp_trk_data_open        (snp_trk_data_open),
+      .snp_trk_dat_sink         (snp_trk_dat_sink),
+      .snp_trk_lb_void          (snp_trk_lb_void),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -379,13 +397,20 @@ module ihn_slice
       .slc_xbar_rsp             (slc_xbar_rsp),
       .xbar_slc_rsp_ready       (xbar_slc_rsp_ready),
       .trk_regs_busy            (trk_regs_busy),
-      .trk_regs_tag_err         (trk_regs_tag_err),
-      .trk_regs_tag_err_port    (trk_regs_tag_err_port),
-      .trk_regs_tag_err_dat     (trk_regs_tag_err_dat),
-      .trk_regs_tag_err_htag    (trk_regs_tag_err_htag),
-      .trk_regs_tag_err_opcode  (trk_regs_tag_err_opcode),
-      .trk_regs_tag_err_ports   (trk_regs_tag_err_ports)
+      .trk_regs_dat_err         (trk_regs_dat_err),
+      .trk_regs_dat_err_port    (trk_regs_dat_err_port),
+      .trk_regs_dat_err_htag    (trk_regs_dat_err_htag),
+      .trk_regs_dat_err_kind    (trk_regs_dat_err_kind),
+      .trk_regs_ack_err_ports   (trk_regs_ack_err_ports),
+      .trk_regs_ack_err_port    (trk_regs_ack_err_port),
+      .trk_regs_ack_err_htag    (trk_regs_ack_err_htag)
   );
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+      can_hold_s[port] = regs_slc_cfg.policy[port].can_hold_s;
+    end
+  end
 
   ihn_snoop #(
       .SLICE_ID(SLICE_ID)
@@ -394,6 +419,7 @@ module ihn_slice
       .rst_n                (rst_n),
       .regs_snp_domain      (regs_slc_cfg.domain),
       .regs_snp_link_up     (regs_slc_cfg.link_up),
+      .regs_snp_can_hold_s  (can_hold_s),
       .dec_snp_valid_s3     (dec_snp_valid_s3),
       .dec_snp_s3           (dec_snp_s3),
       .trk_snp_req_valid    (trk_snp_req_valid),
@@ -409,11 +435,19 @@ module ihn_slice
       .snp_trk_done         (snp_trk_done),
       .snp_trk_data_ports   (snp_trk_data_ports),
       .snp_trk_data_open    (snp_trk_data_open),
+      .dp_snp_dat_check_valid(dp_trk_dat_check_valid),
+      .dp_snp_dat_check     (dp_trk_dat_check),
+      .snp_trk_dat_sink     (snp_trk_dat_sink),
+      .trk_snp_dat_ok       (trk_dp_dat_ok),
+      .dp_snp_dat_valid     (dp_trk_dat_valid),
+      .dp_snp_dat           (dp_trk_dat),
+      .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_tag_err_port(snp_regs_tag_err_port),
       .snp_regs_err_htag    (snp_regs_err_htag),
       .snp_regs_err_ports   (snp_regs_err_ports),
+      .snp_regs_rule_ports  (snp_regs_rule_ports),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 
@@ -504,7 +538,8 @@ module ihn_slice
       .mem_regs_err_addr     (mem_regs_err_addr),
       .mem_regs_read         (mem_regs_read),
       .mem_regs_write        (mem_regs_write),
-      .mem_regs_err_write    (mem_regs_err_write)
+      .mem_regs_err_write    (mem_regs_err_write),
+      .mem_regs_err_both     (mem_regs_err_both)
   );
 
 
@@ -533,12 +568,22 @@ module ihn_slice
     slc_regs_status.mem_err_resp = mem_regs_err_resp;
     slc_regs_status.mem_err_addr = mem_regs_err_addr;
     slc_regs_status.mem_err_write = mem_regs_err_write;
-    slc_regs_status.tag_err = trk_regs_tag_err || snp_regs_tag_err;
-    slc_regs_status.tag_err_port = trk_regs_tag_err ? trk_regs_tag_err_port : snp_regs_tag_err_port;
-    slc_regs_status.tag_err_dat = trk_regs_tag_err && trk_regs_tag_err_dat;
-    slc_regs_status.tag_err_htag = trk_regs_tag_err ? trk_regs_tag_err_htag : snp_regs_err_htag;
-    slc_regs_status.tag_err_opcode = trk_regs_tag_err ? trk_regs_tag_err_opcode : 4'(RSPI_SNP_RESP);
-    slc_regs_status.tag_err_ports = trk_regs_tag_err_ports | port_vec_t'(snp_regs_err_ports);
+    slc_regs_status.mem_err_both = mem_regs_err_both;
+    slc_regs_status.ack_err_ports = trk_regs_ack_err_ports;
+    slc_regs_status.ack_err_port = trk_regs_ack_err_port;
+    slc_regs_status.ack_err_htag = trk_regs_ack_err_htag;
+    slc_regs_status.snp_err_ports = snp_regs_err_ports | snp_regs_rule_ports;
+    slc_regs_status.snp_err_rule = snp_regs_rule_ports;
+    slc_regs_status.snp_err_port = snp_regs_tag_err_port;
+    slc_regs_status.snp_err_htag = snp_regs_err_htag;
+    slc_regs_status.dat_err = trk_regs_dat_err;
+    slc_regs_status.dat_err_port = trk_regs_dat_err_port;
+    slc_regs_status.dat_err_htag = trk_regs_dat_err_htag;
+    slc_regs_status.dat_err_kind = trk_regs_dat_err_kind;
+    slc_regs_status.held_err = dec_regs_held_err;
+    slc_regs_status.held_err_port = dec_regs_held_port;
+    slc_regs_status.held_err_txn = dec_regs_held_txn;
+    slc_regs_status.held_err_op = dec_regs_held_op;
     // A sweep in s4 and a lookup in s3 can both find exit errors in one cycle
     slc_regs_status.exerr = sf_regs_exerr || dec_regs_exerr;
     for (int unsigned port = 0; port < NUM_CPORTS; port++) begin

@@ -9,6 +9,7 @@ module ihn_snoop
 
     input cport_vec_t regs_snp_domain,
     input cport_vec_t regs_snp_link_up, // a port whose link is down answers nothing
+    input cport_vec_t regs_snp_can_hold_s,
 
     // Snoops from the decide stage and from running flows
     input  logic     dec_snp_valid_s3,
@@ -32,11 +33,23 @@ module ihn_snoop
     output cport_vec_t   snp_trk_data_ports,  // ports that answered with data
     output cport_vec_t [NUM_TRK-1:0] snp_trk_data_open,  // ports that may still send snoop data
 
+    // Beat check of the data path
+    input  logic          dp_snp_dat_check_valid,
+    input  dp_dat_check_t dp_snp_dat_check,
+    output logic          snp_trk_dat_sink,  // a beat of data out of rule, taken and dropped
+    input  logic          trk_snp_dat_ok,    // the beat under check is taken
+    input  logic          dp_snp_dat_valid,  // a taken beat lands, a cycle after its check
+    // verilator lint_off UNUSEDSIGNAL
+    input  dp_dat_event_t dp_snp_dat,  // tracker, kind and beat only
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [NUM_TRK-1:0][1:0] snp_trk_lb_void,  // line buffer beats to forget
+
     output cport_vec_t snp_regs_busy,
     output logic       snp_regs_tag_err,
     output port_idx_t  snp_regs_tag_err_port,
     output htag_t      snp_regs_err_htag,
     output cport_vec_t snp_regs_err_ports,
+    output cport_vec_t snp_regs_rule_ports,  // answers whose flags are out of rule
     output logic       snp_regs_snoop
 );
 
@@ -52,6 +65,7 @@ module ihn_snoop
   cport_vec_t [NUM_TRK-1:0] answered_q;
   snp_summary_t [NUM_TRK-1:0] summary_q;
   cport_vec_t [NUM_TRK-1:0] data_ports_q;
+  cport_vec_t [NUM_TRK-1:0] sink_q;  // answered with data after SNP_INVALID
   snp_e [NUM_TRK-1:0] op_q;
 
   // QUEUE ROOM
@@ -156,9 +170,12 @@ module ihn_snoop
   trk_slot_t [NUM_CPORTS-1:0] rsp_slot;
   logic [NUM_CPORTS-1:0] rsp_expected;
   logic [NUM_CPORTS-1:0] rsp_bad;
+  logic [NUM_CPORTS-1:0] rsp_rule_bad;
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_rsp
     logic slot_in_range;
+    snp_e op;
+    logic keep_ok;
 
     assign rsp_snoop[port] = xbar_snp_rsp_valid[port] && (xbar_snp_rsp[port].kind == RSPI_SNP_RESP);
     assign rsp_slot[port] = trk_slot(xbar_snp_rsp[port].htag.trk);
@@ -167,6 +184,16 @@ module ihn_snoop
     assign rsp_expected[port] = slot_in_range && coll_q[rsp_slot[port]]
         && expect_q[rsp_slot[port]][port] && !answered_q[rsp_slot[port]][port];
     assign rsp_bad[port] = rsp_snoop[port] && !rsp_expected[port];
+
+    // Flags out of rule: data without the line, dirty without data, keep where no
+    // copy may stay, and data after SNP_INVALID
+    assign op = op_q[rsp_slot[port]];
+    assign keep_ok = (op == SNP_CLEAN) || ((op == SNP_SHARED) && regs_snp_can_hold_s[port]);
+    assign rsp_rule_bad[port] = rsp_snoop[port] && rsp_expected[port]
+        && ((xbar_snp_rsp[port].data && !xbar_snp_rsp[port].had_line)
+            || (xbar_snp_rsp[port].dirty && !xbar_snp_rsp[port].data)
+            || (xbar_snp_rsp[port].keep && !keep_ok)
+            || (xbar_snp_rsp[port].data && (op == SNP_INVALID)));
   end
 
   // Unexpected answers are reported and dropped
@@ -174,18 +201,22 @@ module ihn_snoop
   port_idx_t bad_port;
   htag_t     bad_htag;
 
+  logic      report_any;
+
+  // The message given is the lowest port's, of either error
   always_comb begin
-    bad_any  = 1'b0;
+    bad_any  = |rsp_bad;
     bad_port = '0;
     bad_htag = '0;
     for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
-      if (rsp_bad[port]) begin
-        bad_any  = 1'b1;
+      if (rsp_bad[port] || rsp_rule_bad[port]) begin
         bad_port = port_idx_t'(port);
         bad_htag = xbar_snp_rsp[port].htag;
       end
     end
   end
+
+  assign report_any = bad_any || |rsp_rule_bad;
 
   // STATUS
   // Reports leave through registers, a cycle after their event.
@@ -194,21 +225,24 @@ module ihn_snoop
   port_idx_t bad_port_q;
   htag_t bad_htag_q;
   cport_vec_t bad_ports_q;
+  cport_vec_t rule_ports_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_q <= 1'b0;
       bad_q <= 1'b0;
       bad_ports_q <= '0;
+      rule_ports_q <= '0;
     end else begin
       snoop_q <= issue_valid && |issue_targets;
       bad_q <= bad_any;
       bad_ports_q <= rsp_bad;
+      rule_ports_q <= rsp_rule_bad;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bad_any) begin
+    if (report_any) begin
       bad_port_q <= bad_port;
       bad_htag_q <= bad_htag;
     end
@@ -219,6 +253,48 @@ module ihn_snoop
   assign snp_regs_tag_err_port = bad_port_q;
   assign snp_regs_err_htag = bad_htag_q;
   assign snp_regs_err_ports = bad_ports_q;
+  assign snp_regs_rule_ports = rule_ports_q;
+
+  // DATA OUT OF RULE
+  // Beats of data after SNP_INVALID are taken from a target that has not answered
+  // or that answered with data, and dropped. This lasts until the tracker's next
+  // snoop, so late beats do not count as tag errors either.
+  trk_slot_t  sink_slot;
+  cport_vec_t sink_src;
+
+  assign sink_slot = trk_slot(dp_snp_dat_check.trk);
+  assign sink_src = (dp_snp_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
+      (cport_vec_t'(1) << dp_snp_dat_check.src) : '0;
+  assign snp_trk_dat_sink = dp_snp_dat_check_valid && (dp_snp_dat_check.kind == DATI_SNOOP)
+      && (int'(dp_snp_dat_check.trk) < NUM_TRK) && (op_q[sink_slot] == SNP_INVALID)
+      && |(sink_src & expect_q[sink_slot]
+           & (sink_q[sink_slot] | (coll_q[sink_slot] ? ~answered_q[sink_slot] : '0)));
+
+  // EARLY BEATS
+  // Snoop data may come before its answer. The source port of every beat that
+  // lands in a line buffer is kept, and when that port then answers without
+  // data its beats are forgotten, so that the owner's beats are taken.
+  logic      land_valid;
+  port_idx_t land_src_q;
+  logic      land_take_q;
+  trk_slot_t land_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_take_q <= 1'b0;
+    end else begin
+      land_take_q <= trk_snp_dat_ok && (dp_snp_dat_check.kind == DATI_SNOOP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dp_snp_dat_check_valid) begin
+      land_src_q <= dp_snp_dat_check.src;
+    end
+  end
+
+  assign land_valid = land_take_q && dp_snp_dat_valid && (dp_snp_dat.kind == DATI_SNOOP);
+  assign land_slot  = trk_slot(dp_snp_dat.trk);
 
   // COMPLETION
   logic      [NUM_TRK-1:0] complete;
@@ -263,22 +339,29 @@ module ihn_snoop
     logic       pend_en;
     logic       coll_en;
     logic       answer_en;
+    cport_vec_t answer_nodata;
+    logic [1:0] land_here;
+    logic [1:0] beat_src_valid_q;
+    port_idx_t [1:0] beat_src_q;
+    logic [1:0] lb_void;
 
     assign dec_here = dec_snp_valid_s3 && (trk_slot(dec_snp_s3.trk) == trk_slot_t'(slot));
     assign trk_here = trk_snp_req_valid && (trk_slot(trk_snp_req.trk) == trk_slot_t'(slot));
     assign issue_here = issue_valid && (issue_slot == trk_slot_t'(slot));
     assign park = (dec_here && dec_park) || trk_here;
 
-    // Flags out of rule are dropped. Data after SNP_INVALID is never taken, so
-    // its beats fail the beat check, and keep counts only where a copy may stay.
+    // Flags out of rule are dropped. Data after SNP_INVALID is sunk, dirty
+    // counts only with data, and keep only where a copy may stay.
     logic data_allowed;
-    logic keep_allowed;
+    logic keep_allowed_op;
+    cport_vec_t answer_sink;
 
     assign data_allowed = (op_q[slot] != SNP_INVALID);
-    assign keep_allowed = (op_q[slot] inside {SNP_SHARED, SNP_CLEAN});
+    assign keep_allowed_op = (op_q[slot] == SNP_CLEAN) || (op_q[slot] == SNP_SHARED);
 
     always_comb begin
       answer = '0;
+      answer_sink = '0;
       answer_data_ports = '0;
       answer_had = '0;
       answer_kept = '0;
@@ -287,22 +370,52 @@ module ihn_snoop
       for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
         if (rsp_snoop[port] && rsp_expected[port] && (rsp_slot[port] == trk_slot_t'(slot))) begin
           answer[port] = 1'b1;
+          answer_sink[port] = xbar_snp_rsp[port].data && !data_allowed;
           answer_data_ports[port] = xbar_snp_rsp[port].data && data_allowed;
           answer_had[port] = xbar_snp_rsp[port].had_line;
-          answer_kept[port] = xbar_snp_rsp[port].keep && keep_allowed;
+          answer_kept[port] = xbar_snp_rsp[port].keep && keep_allowed_op
+              && ((op_q[slot] == SNP_CLEAN) || regs_snp_can_hold_s[port]);
           answer_data = answer_data | (xbar_snp_rsp[port].data && data_allowed);
-          answer_dirty = answer_dirty | (xbar_snp_rsp[port].dirty && data_allowed);
+          answer_dirty = answer_dirty
+              | (xbar_snp_rsp[port].dirty && xbar_snp_rsp[port].data && data_allowed);
         end
       end
     end
 
-    // Snoop data is taken from a target that has not answered yet or answered
-    // with data. Outside a collection the tracker's own state decides.
-    assign snp_trk_data_open[slot] = coll_q[slot] ?
-        (expect_q[slot] & (~answered_q[slot] | data_ports_q[slot])) : '1;
-
     // A port whose link went down counts as answered without data
     assign forced = coll_q[slot] ? (expect_q[slot] & ~answered_q[slot] & ~regs_snp_link_up) : '0;
+    assign answer_nodata = (answer & ~answer_data_ports) | forced;
+
+    // Snoop data is taken from a target that has not answered yet or answered
+    // with data, and not from one that answers without data in this cycle.
+    // Outside a collection the tracker's own state decides.
+    assign snp_trk_data_open[slot] = coll_q[slot] ?
+        (expect_q[slot] & ((~answered_q[slot] & ~answer_nodata) | data_ports_q[slot])) : '1;
+
+    // Beats of a port that answers without data, also one landing now
+    for (genvar beat = 0; beat < 2; beat++) begin : g_beat
+      assign land_here[beat] = land_valid && (land_slot == trk_slot_t'(slot))
+          && (dp_snp_dat.beat == 1'(beat));
+      assign lb_void[beat] = (beat_src_valid_q[beat]
+                              && |(answer_nodata & (cport_vec_t'(1) << beat_src_q[beat])))
+          || (land_here[beat] && |(answer_nodata & (cport_vec_t'(1) << land_src_q)));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beat_src_valid_q[beat] <= 1'b0;
+        end else if (issue_here || land_here[beat] || lb_void[beat]) begin
+          beat_src_valid_q[beat] <= !issue_here && land_here[beat] && !lb_void[beat];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (land_here[beat]) begin
+          beat_src_q[beat] <= land_src_q;
+        end
+      end
+    end
+
+    assign snp_trk_lb_void[slot] = lb_void;
 
     assign pend_en = park || issue_here;
     assign coll_en = issue_here || done_grant[slot];
@@ -342,15 +455,18 @@ module ihn_snoop
         answered_q[slot]   <= '0;
         summary_q[slot]    <= '0;
         data_ports_q[slot] <= '0;
+        sink_q[slot]       <= '0;
       end else if (answer_en) begin
         if (issue_here) begin
           expect_q[slot]     <= issue_targets;
           answered_q[slot]   <= '0;
           summary_q[slot]    <= '0;
           data_ports_q[slot] <= '0;
+          sink_q[slot]       <= '0;
         end else begin
           answered_q[slot]         <= answered_q[slot] | answer | forced;
           data_ports_q[slot]       <= data_ports_q[slot] | answer_data_ports;
+          sink_q[slot]             <= sink_q[slot] | answer_sink;
           summary_q[slot].had_line <= summary_q[slot].had_line | answer_had;
           summary_q[slot].kept     <= summary_q[slot].kept | answer_kept;
           summary_q[slot].data     <= summary_q[slot].data | answer_data;

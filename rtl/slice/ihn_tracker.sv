@@ -55,6 +55,8 @@ module ihn_tracker
     input  snp_summary_t snp_trk_done,
     input  cport_vec_t   snp_trk_data_ports,
     input  cport_vec_t   [NUM_TRK-1:0] snp_trk_data_open,
+    input  logic         snp_trk_dat_sink,  // the beat under check is taken and dropped
+    input  logic         [NUM_TRK-1:0][1:0] snp_trk_lb_void,  // snoop beats to forget
 
     // Memory interface
     output logic      trk_mem_rd_valid,
@@ -98,12 +100,13 @@ module ihn_tracker
     input  logic  [NUM_PORTS-1:0] xbar_slc_rsp_ready,
 
     output cport_vec_t       trk_regs_busy,
-    output logic             trk_regs_tag_err,
-    output port_idx_t        trk_regs_tag_err_port,
-    output logic             trk_regs_tag_err_dat,
-    output htag_t            trk_regs_tag_err_htag,
-    output logic       [3:0] trk_regs_tag_err_opcode,
-    output port_vec_t        trk_regs_tag_err_ports
+    output logic             trk_regs_dat_err,
+    output port_idx_t        trk_regs_dat_err_port,
+    output htag_t            trk_regs_dat_err_htag,
+    output logic       [3:0] trk_regs_dat_err_kind,
+    output cport_vec_t       trk_regs_ack_err_ports,
+    output port_idx_t        trk_regs_ack_err_port,
+    output htag_t            trk_regs_ack_err_htag
 );
 
   localparam int unsigned HISTORY = 5;  // cycles from the replay's s0 to its check
@@ -457,29 +460,22 @@ module ihn_tracker
                                           : entry_lb_open_write[dat_slot]);
 
   // TAG ERRORS
+  // Beats and acknowledges are reported apart, so a port with both in one cycle
+  // counts two errors. A beat that the snoop engine sinks is no tag error.
+  assign trk_regs_dat_err = check_bad && !snp_trk_dat_sink;
+  assign trk_regs_dat_err_port = dp_trk_dat_check.src;
+  assign trk_regs_dat_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat_check.trk};
+  assign trk_regs_dat_err_kind = 4'(dp_trk_dat_check.kind);
+
   always_comb begin
-    trk_regs_tag_err = 1'b0;
-    trk_regs_tag_err_port = '0;
-    trk_regs_tag_err_dat = 1'b0;
-    trk_regs_tag_err_htag = '0;
-    trk_regs_tag_err_opcode = '0;
-    trk_regs_tag_err_ports = '0;
-    if (check_bad) begin
-      trk_regs_tag_err = 1'b1;
-      trk_regs_tag_err_port = dp_trk_dat_check.src;
-      trk_regs_tag_err_dat = 1'b1;
-      trk_regs_tag_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat_check.trk};
-      trk_regs_tag_err_opcode = 4'(dp_trk_dat_check.kind);
-      trk_regs_tag_err_ports[PORT_SEL_W'(dp_trk_dat_check.src)] = 1'b1;
-    end
+    trk_regs_ack_err_ports = '0;
+    trk_regs_ack_err_port = '0;
+    trk_regs_ack_err_htag = '0;
     for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
       if (ack_seen[port] && !ack_ok[port]) begin
-        trk_regs_tag_err = 1'b1;
-        trk_regs_tag_err_port = port_idx_t'(port);
-        trk_regs_tag_err_dat = 1'b0;
-        trk_regs_tag_err_htag = xbar_trk_rsp[port].htag;
-        trk_regs_tag_err_opcode = 4'(xbar_trk_rsp[port].kind);
-        trk_regs_tag_err_ports[port] = 1'b1;
+        trk_regs_ack_err_ports[port] = 1'b1;
+        trk_regs_ack_err_port = port_idx_t'(port);
+        trk_regs_ack_err_htag = xbar_trk_rsp[port].htag;
       end
     end
   end
@@ -624,6 +620,7 @@ module ihn_tracker
         .snoop_due      (entry_snoop_due[trk]),
         .write_due      (entry_write_due[trk]),
         .dat_claim      (check_ok && (check_slot == trk_slot_t'(trk))),
+        .lb_void        (snp_trk_lb_void[trk]),
         .wr_cfg         (entry_wr_cfg[trk]),
         .send_req_valid (entry_send[trk]),
         .send_req       (entry_send_req[trk]),

@@ -66,6 +66,7 @@ module ihn_tracker_entry
     output cport_vec_t          snoop_due,       // ports whose snoop data may still come
     output logic                write_due,       // write data of the requester after GO
     input  logic                dat_claim,       // a beat passed the check in this cycle
+    input  logic          [1:0] lb_void,         // snoop beats of a target that owes no data
     output dp_wr_cfg_t          wr_cfg,
     output logic                send_req_valid,
     output dp_send_t            send_req,
@@ -532,6 +533,17 @@ module ihn_tracker_entry
       end
     end
 
+    // Snoop beats whose target then answered without data are forgotten, so that
+    // the owner's beats of the same index are taken
+    if (lb_void != '0) begin
+      ctl_d.lb_beats = ctl_d.lb_beats & ~lb_void;
+      ctl_d.lb_claims = (ctl_d.lb_claims > 2'(lb_void[0]) + 2'(lb_void[1])) ?
+          ctl_d.lb_claims - 2'(lb_void[0]) - 2'(lb_void[1]) : '0;
+      if (ctl_d.lb_beats == '0) begin
+        ctl_d.lb_dirty = 1'b0;
+      end
+    end
+
     // Memory write
     if (wr_taken) begin
       ctl_d.wr_need = 1'b0;
@@ -609,7 +621,8 @@ module ihn_tracker_entry
       || rd_taken || rd_done_valid || dat_valid || wr_taken || wr_done_valid || send_taken
       || send_done_valid || send_fwd_valid || ack_valid || snp_req_taken || vic_done_taken
       || release_taken
-      || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || own_data_lost
+      || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || (lb_void != '0)
+      || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
   always_ff @(posedge clk or negedge rst_n) begin

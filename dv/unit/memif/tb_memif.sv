@@ -61,6 +61,7 @@ module tb_memif;
   logic      regs_read;
   logic      regs_write;
   logic      err_write;
+  logic      err_both;
 
   ihn_memif u_dut (
       .clk                   (clk),
@@ -108,7 +109,8 @@ module tb_memif;
       .mem_regs_err_addr     (err_addr),
       .mem_regs_read         (regs_read),
       .mem_regs_write        (regs_write),
-      .mem_regs_err_write    (err_write)
+      .mem_regs_err_write    (err_write),
+      .mem_regs_err_both     (err_both)
   );
 
   // REPORTS
@@ -156,9 +158,6 @@ module tb_memif;
   int unsigned read_errors = 0;
   int unsigned two_writes = 0;
   int unsigned collisions = 0;
-  int unsigned held_reported = 0;
-  logic        hold_valid = 1'b0;
-  line_addr_t  hold_line;
 
   function automatic data_t beat_data(int unsigned trk, int unsigned beat);
     return data_t'({trk[15:0], beat[7:0], 8'ha5});
@@ -272,44 +271,40 @@ module tb_memif;
         report($sformatf("write done of tracker %0d not passed on", trk));
       end
     end
-    // An error on B that meets a read error is held and reported in the next
-    // cycle without one. With the hold full, a further one is dropped.
+    // An error on B that meets a read error is reported in the same cycle as
+    // the second error of the read's report
     if (read_err_due) begin
       read_errors++;
-      if (err !== 1'b1 || err_write !== 1'b0 || err_resp !== read_err_resp
-          || err_addr !== {read_err_line, LINE_OFFSET_W'(0)}) begin
+      if (err !== 1'b1 || err_write !== 1'b0 || err_both !== write_err_now
+          || err_resp !== read_err_resp || err_addr !== {read_err_line, LINE_OFFSET_W'(0)}) begin
         report($sformatf(
-               "read error: err %b write %b address %h, expected the line %h",
+               "read error: err %b write %b both %b address %h, expected the line %h%s",
                err,
                err_write,
+               err_both,
                err_addr,
-               read_err_line
+               read_err_line,
+               write_err_now ? " and a write error" : ""
                ));
       end
       if (write_err_now) begin
         collisions++;
-        if (!hold_valid) begin
-          hold_valid = 1'b1;
-          hold_line  = write_err_line;
-        end
+        write_errors++;
       end
-    end else if (hold_valid || write_err_now) begin
-      line_addr_t want = hold_valid ? hold_line : write_err_line;
+    end else if (write_err_now) begin
       write_errors++;
-      if (hold_valid) held_reported++;
-      if (err !== 1'b1 || err_write !== 1'b1 || err_resp !== AXI_SLVERR
-          || err_addr !== {want, LINE_OFFSET_W'(0)}) begin
+      if (err !== 1'b1 || err_write !== 1'b1 || err_both !== 1'b0 || err_resp !== AXI_SLVERR
+          || err_addr !== {write_err_line, LINE_OFFSET_W'(0)}) begin
         report($sformatf(
-               "write error: err %b write %b address %h, expected the line %h",
+               "write error: err %b write %b both %b address %h, expected the line %h",
                err,
                err_write,
+               err_both,
                err_addr,
-               want
+               write_err_line
                ));
       end
-      hold_valid = hold_valid && write_err_now;
-      hold_line  = write_err_line;
-    end else if (err !== 1'b0 || err_write !== 1'b0) begin
+    end else if (err !== 1'b0 || err_write !== 1'b0 || err_both !== 1'b0) begin
       report("memory error reported with none due");
     end
 
@@ -430,19 +425,18 @@ module tb_memif;
     rst_n = 1'b1;
 
     repeat (CYCLES) @(negedge clk);
-    if (write_errors == 0 || read_errors == 0 || two_writes == 0 || held_reported == 0) begin
+    if (write_errors == 0 || read_errors == 0 || two_writes == 0 || collisions == 0) begin
       report($sformatf(
-             "too little seen: %0d write errors, %0d read errors, %0d second writes, %0d held",
+             "too little seen: %0d write errors, %0d read errors, %0d second writes, %0d collisions",
              write_errors,
              read_errors,
              two_writes,
-             held_reported
+             collisions
              ));
     end
     $display("%0d writes, %0d with a second write out, %0d write errors, %0d read errors", aw_seen,
              two_writes, write_errors, read_errors);
-    $display("%0d write errors in the cycle of a read error, %0d reported a cycle late",
-             collisions, held_reported);
+    $display("%0d write errors in the cycle of a read error", collisions);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -110,6 +110,7 @@ module tb_regs;
   prot_err_e    [NUM_CPORTS-1:0] cp_regs_err_kind;
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
   cport_vec_t                    cp_regs_req;
+  cport_vec_t                    port_regs_pending;
   cport_vec_t                    regs_cp_link_hold;
   logic                          regs_io_init_done;
   io_status_t   [NUM_IOPORTS-1:0] io_regs_status;
@@ -145,6 +146,7 @@ module tb_regs;
       .cp_regs_err_kind     (cp_regs_err_kind),
       .cp_regs_err_info     (cp_regs_err_info),
       .cp_regs_req          (cp_regs_req),
+      .port_regs_pending    (port_regs_pending),
       .regs_cp_link_hold    (regs_cp_link_hold),
       .regs_io_init_done    (regs_io_init_done),
       .io_regs_status       (io_regs_status),
@@ -341,6 +343,7 @@ module tb_regs;
   task automatic idle_inputs();
     cp_regs_err = '0;
     cp_regs_req = '0;
+    port_regs_pending = '0;
     io_regs_status = '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       slc_regs_status[slice].events = '0;
@@ -350,10 +353,22 @@ module tb_regs;
       slc_regs_status[slice].ue_more = 1'b0;
       slc_regs_status[slice].mem_err = 1'b0;
       slc_regs_status[slice].mem_err_write = 1'b0;
-      slc_regs_status[slice].tag_err = 1'b0;
-      slc_regs_status[slice].tag_err_ports = '0;
-      slc_regs_status[slice].tag_err_htag = '0;
-      slc_regs_status[slice].tag_err_opcode = '0;
+      slc_regs_status[slice].mem_err_both = 1'b0;
+      slc_regs_status[slice].ack_err_ports = '0;
+      slc_regs_status[slice].ack_err_port = '0;
+      slc_regs_status[slice].ack_err_htag = '0;
+      slc_regs_status[slice].snp_err_ports = '0;
+      slc_regs_status[slice].snp_err_rule = '0;
+      slc_regs_status[slice].snp_err_port = '0;
+      slc_regs_status[slice].snp_err_htag = '0;
+      slc_regs_status[slice].dat_err = 1'b0;
+      slc_regs_status[slice].dat_err_port = '0;
+      slc_regs_status[slice].dat_err_htag = '0;
+      slc_regs_status[slice].dat_err_kind = '0;
+      slc_regs_status[slice].held_err = 1'b0;
+      slc_regs_status[slice].held_err_port = '0;
+      slc_regs_status[slice].held_err_txn = '0;
+      slc_regs_status[slice].held_err_op = OP_READ_SHARED;
       slc_regs_status[slice].exerr = 1'b0;
       slc_regs_status[slice].exerr_count = '0;
     end
@@ -764,6 +779,55 @@ module tb_regs;
     write_reg(IRQ_STATUS, 32'h7F);
   endtask
 
+  // A link dropped outside the domain records LINK while the port has requests
+  // without a tracker, and once more when a slice counts it busy only after
+  // the drop. A drop with nothing outstanding records nothing.
+  task automatic test_link_pending(int unsigned port);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up before the pending drop");
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+
+    // Requests in the adapter or crossbar, or retried
+    @(negedge clk);
+    port_regs_pending[port] = 1'b1;
+    @(negedge clk);
+    cp_regs_link_up[port] = 1'b0;
+    port_regs_pending[port] = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_reg("PERR_INFO LINK with requests pending", port_addr(port, PERR_INFO), 32'h0000_0091);
+    expect_reg("PERR_COUNT LINK with requests pending", port_addr(port, PERR_COUNT), 32'h1);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up after the pending drop");
+
+    // Nothing outstanding
+    @(negedge clk);
+    cp_regs_link_up[port] = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_reg("PERR_INFO after a clean drop", port_addr(port, PERR_INFO), 32'h0);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up after the clean drop");
+
+    // A request that reaches its tracker after the drop, counted once
+    @(negedge clk);
+    cp_regs_link_up[port] = 1'b0;
+    repeat (2) @(negedge clk);
+    slc_regs_status[0].busy[port] = 1'b1;
+    repeat (2) @(negedge clk);
+    slc_regs_status[0].busy[port] = 1'b0;
+    @(negedge clk);
+    slc_regs_status[NUM_SLICES-1].busy[port] = 1'b1;
+    @(negedge clk);
+    slc_regs_status[NUM_SLICES-1].busy[port] = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_reg("PERR_INFO LINK seen late", port_addr(port, PERR_INFO), 32'h0000_0091);
+    expect_reg("PERR_COUNT LINK seen late", port_addr(port, PERR_COUNT), 32'h1);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up after the late busy");
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
   // Exit errors: counts of all slices add up and saturate, the first line is kept
   task automatic test_exit_errors();
     int unsigned port;
@@ -819,24 +883,79 @@ module tb_regs;
     slice = $urandom_range(NUM_SLICES - 1);
     addr = {$urandom(), $urandom()};
 
-    // Tag error with its home tag and message kind, and a second port counted
+    // Tag error of a data beat with its home tag and message kind, and an
+    // acknowledge of a second port counted without its message
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     write_reg(port_addr(other, PERR_INFO), 32'h1);
     @(negedge clk);
-    slc_regs_status[slice].tag_err = 1'b1;
-    slc_regs_status[slice].tag_err_port = port_idx_t'(port);
-    slc_regs_status[slice].tag_err_dat = 1'b1;
-    slc_regs_status[slice].tag_err_htag = htag_t'(8'hC5);
-    slc_regs_status[slice].tag_err_opcode = 4'd1;
-    slc_regs_status[slice].tag_err_ports = port_vec_t'((1 << port) | (1 << other));
+    slc_regs_status[slice].dat_err = 1'b1;
+    slc_regs_status[slice].dat_err_port = port_idx_t'(port);
+    slc_regs_status[slice].dat_err_htag = htag_t'(8'hC5);
+    slc_regs_status[slice].dat_err_kind = 4'd1;
+    slc_regs_status[slice].ack_err_ports = cport_vec_t'(1 << other);
+    slc_regs_status[slice].ack_err_port = port_idx_t'(port);
     pulse_cycle();
     expect_reg("PERR_INFO TAG", port_addr(port, PERR_INFO), 32'h0000_0031);
     expect_reg("PERR_MSG TAG", port_addr(port, PERR_MSG), 32'h0000_21C5);
     expect_reg("PERR_COUNT TAG", port_addr(port, PERR_COUNT), 32'h1);
     expect_reg("PERR_COUNT of the other port", port_addr(other, PERR_COUNT), 32'h1);
     expect_reg("PERR_INFO of the other port", port_addr(other, PERR_INFO), 32'h0000_0031);
+    expect_reg("PERR_MSG of the other port", port_addr(other, PERR_MSG), 32'h0000_1000);
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     write_reg(port_addr(other, PERR_INFO), 32'h1);
+
+    // An acknowledge, a snoop answer and a data beat of one port in one cycle
+    // count three errors, the acknowledge given first
+    @(negedge clk);
+    slc_regs_status[slice].ack_err_ports = cport_vec_t'(1 << port);
+    slc_regs_status[slice].ack_err_port = port_idx_t'(port);
+    slc_regs_status[slice].ack_err_htag = htag_t'(8'h17);
+    slc_regs_status[slice].snp_err_ports = cport_vec_t'(1 << port);
+    slc_regs_status[slice].snp_err_port = port_idx_t'(port);
+    slc_regs_status[slice].dat_err = 1'b1;
+    slc_regs_status[slice].dat_err_port = port_idx_t'(port);
+    pulse_cycle();
+    expect_reg("PERR_INFO of three", port_addr(port, PERR_INFO), 32'h0000_0031);
+    expect_reg("PERR_MSG of three", port_addr(port, PERR_MSG), 32'h0000_1117);
+    expect_reg("PERR_COUNT of three", port_addr(port, PERR_COUNT), 32'h3);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+
+    // Snoop answer out of rule, with its home tag
+    @(negedge clk);
+    slc_regs_status[slice].snp_err_ports = cport_vec_t'((1 << port) | (1 << other));
+    slc_regs_status[slice].snp_err_rule = cport_vec_t'(1 << port);
+    slc_regs_status[slice].snp_err_port = port_idx_t'(port);
+    slc_regs_status[slice].snp_err_htag = htag_t'(8'h4A);
+    pulse_cycle();
+    expect_reg("PERR_INFO SNOOPRSP", port_addr(port, PERR_INFO), 32'h0000_0081);
+    expect_reg("PERR_MSG SNOOPRSP", port_addr(port, PERR_MSG), 32'h0000_104A);
+    expect_reg("PERR_INFO TAG of the other port", port_addr(other, PERR_INFO), 32'h0000_0031);
+    expect_reg("PERR_MSG TAG of the other port", port_addr(other, PERR_MSG), 32'h0000_1000);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(port_addr(other, PERR_INFO), 32'h1);
+
+    // Write from a holder of the line, with its txn and canonical request
+    @(negedge clk);
+    slc_regs_status[slice].held_err = 1'b1;
+    slc_regs_status[slice].held_err_port = port_idx_t'(port);
+    slc_regs_status[slice].held_err_txn = txn_t'(8'h33);
+    slc_regs_status[slice].held_err_op = OP_ATOMIC;
+    pulse_cycle();
+    expect_reg("PERR_INFO HELD", port_addr(port, PERR_INFO), 32'h0000_00C1);
+    expect_reg("PERR_MSG HELD", port_addr(port, PERR_MSG), 32'h0000_0833);
+    expect_reg("PERR_COUNT of the other port after HELD", port_addr(other, PERR_COUNT), 32'h0);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+
+    // Errors on R and B in one cycle: the read is recorded, OVERFLOW set
+    write_reg(slice_addr(slice, MERR_INFO), 32'h1);
+    @(negedge clk);
+    slc_regs_status[slice].mem_err = 1'b1;
+    slc_regs_status[slice].mem_err_both = 1'b1;
+    slc_regs_status[slice].mem_err_resp = AXI_SLVERR;
+    slc_regs_status[slice].mem_err_addr = addr;
+    pulse_cycle();
+    expect_reg("MERR_INFO of R and B", slice_addr(slice, MERR_INFO), 32'h23);
+    write_reg(slice_addr(slice, MERR_INFO), 32'h1);
 
     // Memory error on B
     write_reg(slice_addr(slice, MERR_INFO), 32'h1);
@@ -923,8 +1042,7 @@ module tb_regs;
     cp_regs_err[port] = 1'b1;
     cp_regs_err_kind[port] = PERR_CREDIT;
     cp_regs_err_info[port] = 8'h11;
-    slc_regs_status[0].tag_err = 1'b1;
-    slc_regs_status[0].tag_err_port = port_idx_t'(port);
+    slc_regs_status[0].ack_err_ports = cport_vec_t'(1 << port);
     pulse_cycle();
     @(negedge clk);
     check("irq after a protocol error", 32'(hn_irq), 32'h1);
@@ -940,8 +1058,8 @@ module tb_regs;
     expect_reg("PERR_MSG cleared", port_addr(port, PERR_MSG), 32'h0);
     expect_reg("PERR_COUNT cleared", port_addr(port, PERR_COUNT), 32'h0);
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      slc_regs_status[slice].tag_err = 1'b1;
-      slc_regs_status[slice].tag_err_port = port_idx_t'(io_port);
+      slc_regs_status[slice].dat_err = 1'b1;
+      slc_regs_status[slice].dat_err_port = port_idx_t'(io_port);
     end
     pulse_cycle();
     expect_reg("I/O PERR_INFO", port_addr(io_port, PERR_INFO), 32'h0000_0031);
@@ -1238,6 +1356,7 @@ module tb_regs;
     test_exit_sweep($urandom_range(NUM_CPORTS - 1), 1'b0);
     test_exit_sweep($urandom_range(NUM_CPORTS - 1), 1'b1);
     test_link_loss_cleanup($urandom_range(NUM_CPORTS - 1));
+    test_link_pending($urandom_range(NUM_CPORTS - 1));
     test_exit_errors();
     test_more_records();
     test_protocol_errors();

@@ -1332,12 +1332,29 @@ module tb_slice;
   bit           expect_tag_errors = 0;
   tag_err_rec_t tag_errors            [$];
 
+  function automatic void take_tag_error(port_idx_t port, logic dat);
+    if (expect_tag_errors) begin
+      tag_errors.push_back('{port: port, dat: dat});
+    end else begin
+      fail($sformatf("slice reported a tag error from port %0d", port));
+    end
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && status.tag_err) begin
-      if (expect_tag_errors) begin
-        tag_errors.push_back('{port: status.tag_err_port, dat: status.tag_err_dat});
-      end else begin
-        fail($sformatf("slice reported a tag error from port %0d", status.tag_err_port));
+    if (rst_n) begin
+      for (int port = 0; port < NUM_CPORTS; port++) begin
+        if (status.ack_err_ports[port]) take_tag_error(port_idx_t'(port), 1'b0);
+      end
+      for (int port = 0; port < NUM_CPORTS; port++) begin
+        if (status.snp_err_ports[port]) take_tag_error(port_idx_t'(port), 1'b0);
+        if (status.snp_err_rule[port]) begin
+          fail($sformatf("slice reported a snoop answer out of rule from port %0d", port));
+        end
+      end
+      if (status.dat_err) take_tag_error(status.dat_err_port, 1'b1);
+      if (status.held_err) begin
+        fail($sformatf("slice reported a request from port %0d that holds its line",
+                       status.held_err_port));
       end
     end
     if (rst_n && status.mem_err) begin
@@ -1702,7 +1719,8 @@ module tb_slice;
             "tag errors: stray acknowledge not reported on port 2, response channel");
       check(tag_errors[1].port == 1 && !tag_errors[1].dat,
             "tag errors: stray snoop response not reported on port 1, response channel");
-      check(tag_errors[2].dat, "tag errors: stray data beat not reported on the data channel");
+      check(tag_errors[2].port == 3 && tag_errors[2].dat,
+            "tag errors: stray data beat not reported on port 3, data channel");
     end
     quiesce("tag errors");
   endtask
@@ -2383,6 +2401,42 @@ module tb_slice;
     quiesce("stray answered");
   endtask
 
+  // A snoop data beat from a target that has not answered yet is taken. When that
+  // target then answers without data, the beat is forgotten and the owner's
+  // beats of the same index are taken, so the read gets the owner's line.
+  task automatic test_early_beat();
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    htag_t htag;
+    line = make_line(15, 'h1120);
+    own(1, line);
+    quiesce("early beat setup");
+    find_way(line, way);
+    check(way >= 0, "early beat: no entry to corrupt");
+    inject_ue(set_of(line), way_t'(way));
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, "early beat: the broadcast has two home tags");
+    push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    wait_cycles(10);
+    hold_snoops[1] = 0;
+    while (txns[0][txn].valid) @(posedge clk);
+    check(txns[0][txn].data_ok, "early beat: the read did not get the owner's line");
+    check(tag_errors.size() == 0, $sformatf(
+          "early beat: %0d tag errors, expected none", tag_errors.size()));
+    expect_tag_errors = 0;
+    quiesce("early beat");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -2652,6 +2706,7 @@ module tb_slice;
     test_atomic_alu();
     test_stray_port();
     test_stray_answered();
+    test_early_beat();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;

@@ -43,6 +43,7 @@ module tb_xbar;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat_valid;
   cdat_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready;
+  logic     [NUM_CPORTS-1:0]                 xbar_regs_req_pending;
 
   ihn_xbar u_dut (
       .clk                (clk),
@@ -51,6 +52,7 @@ module tb_xbar;
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
       .cp_xbar_link_up    ('1),
+      .xbar_regs_req_pending(xbar_regs_req_pending),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),

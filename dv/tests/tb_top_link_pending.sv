@@ -1,0 +1,136 @@
+// A port outside the domain drops its link while its only requests are retried, or just sent.
+module tb_top_link_pending;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned PERR_LINK = 9;
+  localparam int unsigned CHANNEL_LINK = 3;
+  localparam int unsigned DROPPER = NUM_CPORTS - 1;
+  localparam int unsigned ROUNDS = 200;
+
+  tb_top u_tb ();
+
+  // Every request of the dropper waits for a credit grant, and none has a tracker
+  function automatic bit only_retried();
+    int waiting;
+    waiting = 0;
+    for (int t = 0; t < 256; t++) begin
+      if (u_tb.g_cluster[DROPPER].u_cluster.reqs[t].valid) begin
+        if (!u_tb.g_cluster[DROPPER].u_cluster.reqs[t].retried) return 1'b0;
+        waiting++;
+      end
+    end
+    return waiting != 0;
+  endfunction
+
+  function automatic bit any_sent();
+    for (int t = 0; t < 256; t++) begin
+      if (u_tb.g_cluster[DROPPER].u_cluster.reqs[t].valid
+          && u_tb.g_cluster[DROPPER].u_cluster.reqs[t].sent) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic expect_link_error(string what);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    bit          slverr;
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), info, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 4), message, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 8), count, slverr);
+    if (info[0] !== 1'b1 || info[7:4] !== 4'(PERR_LINK) || message[14:12] !== 3'(CHANNEL_LINK)
+        || count !== 32'd1) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected one LINK error",
+                     what, DROPPER, info, message, count));
+    end
+    u_tb.apb_write(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), 32'h1, slverr);
+  endtask
+
+  task automatic relink(longint unsigned timeout);
+    longint limit;
+    limit = longint'(cycle) + longint'(timeout);
+    while (link_up_cycle[DROPPER] <= link_drop_cycle[DROPPER] && longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    if (link_up_cycle[DROPPER] <= link_drop_cycle[DROPPER]) begin
+      fail($sformatf("port %0d did not relink after its drop", DROPPER));
+    end
+  endtask
+
+  initial begin
+    longint limit;
+    bit     dropped;
+
+    pool_random(512, 0);
+    cfg_issue_percent = 60;
+    cfg_qos_percent = '{100, 0, 0, 0};
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 48;
+    cfg_want_coh[DROPPER] = 1'b0;
+    u_tb.set_timeout(INIT_CYCLES + 400000);
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    while (!link_up[DROPPER]) @(posedge u_tb.clk);
+
+    // Retried requests only: the other ports keep every slice full, and the
+    // dropper, outside the domain, sends reads until all of its requests wait
+    // for a credit grant
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = (p != DROPPER);
+    u_tb.wait_cycles(2000);
+    dropped = 1'b0;
+    for (int round = 0; round < ROUNDS && !dropped; round++) begin
+      for (int i = 0; i < 4; i++) begin
+        directed[DROPPER].push_back('{op: D_READ_ONCE, index: $urandom_range(pool_line.size() - 1)});
+      end
+      limit = longint'(cycle) + 2000;
+      while (!dropped && (outstanding[DROPPER] != 0 || directed[DROPPER].size() != 0)
+             && longint'(cycle) < limit) begin
+        @(posedge u_tb.clk);
+        if (directed[DROPPER].size() == 0 && only_retried()) begin
+          $display("cycle %0d: port %0d drops its link with %0d requests, all retried", cycle,
+                   DROPPER, outstanding[DROPPER]);
+          cfg_drop_link[DROPPER] = 1'b1;
+          dropped = 1'b1;
+        end
+      end
+    end
+    if (!dropped) fail($sformatf("port %0d never had only retried requests", DROPPER));
+    u_tb.quiesce(300, 60000);
+    foreach (dropped_lines[i]) restart_dropped_line(dropped_lines[i]);
+    relink(20000);
+    expect_link_error("retried requests");
+
+    // A read that has just left the cluster, still in the adapter or crossbar
+    directed[DROPPER].push_back('{op: D_READ_ONCE, index: $urandom_range(pool_line.size() - 1)});
+    limit = longint'(cycle) + 2000;
+    while (!any_sent() && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (!any_sent()) fail($sformatf("port %0d sent no read", DROPPER));
+    $display("cycle %0d: port %0d drops its link with a read just sent", cycle, DROPPER);
+    cfg_drop_link[DROPPER] = 1'b1;
+    u_tb.quiesce(300, 60000);
+    relink(20000);
+    expect_link_error("request just sent");
+
+    // The dropper enters the domain and works with the others
+    cfg_want_coh[DROPPER] = 1'b1;
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      cfg_traffic[p] = 1'b1;
+      cfg_max_outstanding[p] = 12;
+    end
+    u_tb.wait_links(20000);
+    u_tb.wait_cycles(3000);
+    u_tb.quiesce(300, 60000);
+    u_tb.check_filter(24);
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_link_pending");
+    u_tb.finish_test("tb_top_link_pending");
+  end
+
+endmodule
