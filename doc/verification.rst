@@ -1555,11 +1555,25 @@ Weaknesses:
 * ``make synth`` times setup only, at one corner and with ideal clocks. Hold
   and the fast corner wait for ``make pnr``.
 
-* While a snoop is outstanding, a snoop data beat from a target that has not
-  answered yet passes the beat check. If that target then answers without
-  data while other targets are still outstanding, the beat stays in the line
-  buffer and a later transfer of the same beat from the real owner is refused.
-  Only a cluster that breaks the protocol can send such a beat.
+* A snoop data beat from a target that has not answered yet is taken, and
+  forgotten when that target answers without data (``test_early_beat`` of
+  ``slice_flows``). If the owner's beat of the same index lands before that
+  answer, the owner's beat is refused at landing, and the transfer can wait
+  forever or, with both indexes present, be used with the stale beat. The
+  line buffer also keeps one dirty flag for both beats, so a forgotten dirty
+  beat beside a kept one leaves the flag set. Only a cluster that breaks the
+  protocol can send such a beat, and no test makes the owner's beat land
+  first.
+* The beats of data after SNP_INVALID are sunk until the tracker's next
+  snoop. A beat that comes later is a TAG error, and if that next snoop is a
+  data snoop to the same port, it is taken as that snoop's data.
+* The port adapter records 0 in ``PERR_MSG.OPCODE`` for its request errors,
+  where the specification gives the native opcode, and it keeps one waiting
+  record per error source, so a second error of a source in the cycles before
+  the first is reported is lost and ``PERR_COUNT`` undercounts.
+* HELD is not checked at a port that evicts clean lines silently, in a lost
+  set or outside the domain, where the filter's presence bit does not show
+  that the port holds the line.
 * A write unique or an atomic whose write data is cancelled by a link loss
   after one beat was merged over dirty snoop data writes that beat to memory
   with the snoop data.
