@@ -323,10 +323,11 @@ outside the domain.
 The error records add up what the slices report each cycle. Exit errors of
 all slices add into the port's saturating ``EXERR`` count, and the line of the
 lowest slice that reported one is kept as the first. A slice reports four
-kinds of protocol error apart, each with one port's message and a vector of
-every port that had one: COMP_ACK tag errors from the trackers, snoop answers
-from the snoop engine (TAG, or SNOOPRSP for flags out of rule), data beats from
-the beat check, and HELD errors from the decide stage in s3. The register
+kinds of protocol error apart: COMP_ACK tag errors from the trackers and snoop
+answers from the snoop engine (TAG, or SNOOPRSP for flags out of rule), each
+as a port vector with every port's home tag, and the one data beat of the
+beat check and the one HELD error of the decide stage in s3 that a cycle can
+have, with their ports and messages. The register
 block turns them into four error events per slice for each port, so a port
 with errors of several kinds in one cycle counts each. I/O ports count their
 AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.

@@ -1581,14 +1581,12 @@ request, the kind of a response or data message, the canonical request of a
 HELD error, and 0 otherwise. ``TAG`` holds the home tag of a TAG or SNOOPRSP
 error, the ``txn`` of a HELD error and the AXI ID of an AXI error.
 
-A slice gives the message of at most one port per cycle for each of four
-sources: COMP_ACK tag errors, snoop answers (TAG or SNOOPRSP), data beat tag
-errors and HELD errors. Every port with an error counts it, a port with
-errors from several sources in one cycle counts each, and a port whose
-record starts with an error without its message reads 0 in ``TAG`` and
-``OPCODE``. Within one cycle the record takes the errors of the port adapter
-first, then LINK and COH, then those of slice 0 in the order above, then
-those of the next slices.
+A slice reports four sources of protocol error apart: COMP_ACK tag errors,
+snoop answers (TAG or SNOOPRSP), data beat tag errors and HELD errors. Every
+error carries its own message and counts once, so a port with errors from
+several sources in one cycle counts each. Within one cycle the record takes
+the errors of the port adapter first, then LINK and COH, then those of slice
+0 in the order above, then those of the next slices.
 
 Reset values of the per-port registers are 0 except those below. ``PORT_INFO``
 and the tables reset to the port's cluster type. In the large build ports 0

@@ -439,12 +439,10 @@ package ihn_pkg;
     logic                      mem_err_write;  // the error given was on B
     logic                      mem_err_both;   // errors on R and B in this cycle
     cport_vec_t                ack_err_ports;  // COMP_ACK that no tracker expects
-    port_idx_t                 ack_err_port;   // port whose message is given
-    htag_t                     ack_err_htag;
+    htag_t [NUM_CPORTS-1:0]    ack_err_htag;
     cport_vec_t                snp_err_ports;  // snoop answers with a tag error or out of rule
     cport_vec_t                snp_err_rule;   // those that were out of rule
-    port_idx_t                 snp_err_port;
-    htag_t                     snp_err_htag;
+    htag_t [NUM_CPORTS-1:0]    snp_err_htag;
     logic                      dat_err;        // data beat that no tracker expects
     port_idx_t                 dat_err_port;
     htag_t                     dat_err_htag;

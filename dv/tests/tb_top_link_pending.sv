@@ -8,7 +8,7 @@ module tb_top_link_pending;
   localparam int unsigned PERR_LINK = 9;
   localparam int unsigned CHANNEL_LINK = 3;
   localparam int unsigned DROPPER = NUM_CPORTS - 1;
-  localparam int unsigned ROUNDS = 200;
+  localparam int unsigned ROUNDS = 400;
 
   tb_top u_tb ();
 
@@ -77,15 +77,13 @@ module tb_top_link_pending;
     while (!link_up[DROPPER]) @(posedge u_tb.clk);
 
     // Retried requests only: the other ports keep every slice full, and the
-    // dropper, outside the domain, sends reads until all of its requests wait
-    // for a credit grant
+    // dropper, outside the domain, sends one read at a time until one waits for
+    // a credit grant
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = (p != DROPPER);
     u_tb.wait_cycles(2000);
     dropped = 1'b0;
     for (int round = 0; round < ROUNDS && !dropped; round++) begin
-      for (int i = 0; i < 4; i++) begin
-        directed[DROPPER].push_back('{op: D_READ_ONCE, index: $urandom_range(pool_line.size() - 1)});
-      end
+      directed[DROPPER].push_back('{op: D_READ_ONCE, index: $urandom_range(pool_line.size() - 1)});
       limit = longint'(cycle) + 2000;
       while (!dropped && (outstanding[DROPPER] != 0 || directed[DROPPER].size() != 0)
              && longint'(cycle) < limit) begin

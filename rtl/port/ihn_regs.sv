@@ -305,9 +305,9 @@ module ihn_regs
   cport_vec_t                             port_sweep;
   logic [NUM_IOPORTS-1:0]                 io_perr_event;
 
-  // Protocol errors that the slices find, by port. A slice gives the message of
-  // one port per kind, and every other port in that kind's vector is counted
-  // with a zero tag and opcode.
+  // Protocol errors that the slices find, by port. Acknowledge and snoop answer
+  // errors come with every port's home tag, and a slice finds at most one data
+  // beat and one held request per cycle.
   localparam int unsigned SLC_ERR_KINDS = 4;
   localparam logic [3:0] ERR_TAG = 4'd3;
   localparam logic [3:0] ERR_SNOOPRSP = 4'd8;
@@ -342,12 +342,8 @@ module ihn_regs
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cport_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      logic ack_detail;
-      logic snp_detail;
       logic held_here;
 
-      assign ack_detail = (slc_regs_status[slice].ack_err_port == port_idx_t'(port));
-      assign snp_detail = (slc_regs_status[slice].snp_err_port == port_idx_t'(port));
       assign held_here = slc_regs_status[slice].held_err
           && (slc_regs_status[slice].held_err_port == port_idx_t'(port));
 
@@ -355,15 +351,15 @@ module ihn_regs
               valid: slc_regs_status[slice].ack_err_ports[port],
               kind: ERR_TAG,
               channel: CHANNEL_RSP,
-              opcode: ack_detail ? 4'(RSPI_COMP_ACK) : '0,
-              tag: ack_detail ? 8'(slc_regs_status[slice].ack_err_htag) : '0
+              opcode: 4'(RSPI_COMP_ACK),
+              tag: 8'(slc_regs_status[slice].ack_err_htag[port])
           };
       assign cport_slc_err[port][SLC_ERR_KINDS*slice+1] = '{
               valid: slc_regs_status[slice].snp_err_ports[port],
               kind: slc_regs_status[slice].snp_err_rule[port] ? ERR_SNOOPRSP : ERR_TAG,
               channel: CHANNEL_RSP,
               opcode: '0,
-              tag: snp_detail ? 8'(slc_regs_status[slice].snp_err_htag) : '0
+              tag: 8'(slc_regs_status[slice].snp_err_htag[port])
           };
       assign cport_slc_err[port][SLC_ERR_KINDS*slice+2] = dat_err[port][slice];
       assign cport_slc_err[port][SLC_ERR_KINDS*slice+3] = '{

@@ -42,11 +42,9 @@ module ihn_regs_slice
   // Tag errors, retries, sweeps and exit errors are recorded per port, outside this block
   assign unused_port_events = ^{
     slc_regs_status.ack_err_ports,
-    slc_regs_status.ack_err_port,
     slc_regs_status.ack_err_htag,
     slc_regs_status.snp_err_ports,
     slc_regs_status.snp_err_rule,
-    slc_regs_status.snp_err_port,
     slc_regs_status.snp_err_htag,
     slc_regs_status.dat_err,
     slc_regs_status.dat_err_port,

@@ -129,9 +129,10 @@ module ihn_slice
   snp_summary_t  snp_trk_done;
   cport_vec_t    snp_regs_busy;
   // verilator lint_off UNUSEDSIGNAL
-  logic          snp_regs_tag_err;  // the port vectors carry every error
-  // verilator lint_on UNUSEDSIGNAL
+  logic          snp_regs_tag_err;  // the port vectors and home tags carry every error
   port_idx_t     snp_regs_tag_err_port;
+  htag_t         snp_regs_err_htag;
+  // verilator lint_on UNUSEDSIGNAL
   cport_vec_t    snp_regs_rule_ports;
   logic          snp_trk_dat_sink;
   logic          [NUM_TRK-1:0][1:0] snp_trk_lb_void;
@@ -192,9 +193,8 @@ module ihn_slice
   htag_t         trk_regs_dat_err_htag;
   tag_opcode_t   trk_regs_dat_err_kind;
   cport_vec_t    trk_regs_ack_err_ports;
-  port_idx_t     trk_regs_ack_err_port;
-  htag_t         trk_regs_ack_err_htag;
-  htag_t         snp_regs_err_htag;
+  htag_t         [NUM_CPORTS-1:0] trk_regs_ack_err_htag;
+  htag_t         [NUM_CPORTS-1:0] snp_regs_err_htags;
   cport_vec_t    snp_regs_err_ports;
   cport_vec_t    snp_trk_data_ports;
   cport_vec_t    [NUM_TRK-1:0] snp_trk_data_open;
@@ -402,7 +402,6 @@ module ihn_slice
       .trk_regs_dat_err_htag    (trk_regs_dat_err_htag),
       .trk_regs_dat_err_kind    (trk_regs_dat_err_kind),
       .trk_regs_ack_err_ports   (trk_regs_ack_err_ports),
-      .trk_regs_ack_err_port    (trk_regs_ack_err_port),
       .trk_regs_ack_err_htag    (trk_regs_ack_err_htag)
   );
 
@@ -448,6 +447,7 @@ module ihn_slice
       .snp_regs_err_htag    (snp_regs_err_htag),
       .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_rule_ports  (snp_regs_rule_ports),
+      .snp_regs_err_htags   (snp_regs_err_htags),
       .snp_regs_snoop       (snp_regs_snoop)
   );
 
@@ -570,12 +570,10 @@ module ihn_slice
     slc_regs_status.mem_err_write = mem_regs_err_write;
     slc_regs_status.mem_err_both = mem_regs_err_both;
     slc_regs_status.ack_err_ports = trk_regs_ack_err_ports;
-    slc_regs_status.ack_err_port = trk_regs_ack_err_port;
     slc_regs_status.ack_err_htag = trk_regs_ack_err_htag;
     slc_regs_status.snp_err_ports = snp_regs_err_ports | snp_regs_rule_ports;
     slc_regs_status.snp_err_rule = snp_regs_rule_ports;
-    slc_regs_status.snp_err_port = snp_regs_tag_err_port;
-    slc_regs_status.snp_err_htag = snp_regs_err_htag;
+    slc_regs_status.snp_err_htag = snp_regs_err_htags;
     slc_regs_status.dat_err = trk_regs_dat_err;
     slc_regs_status.dat_err_port = trk_regs_dat_err_port;
     slc_regs_status.dat_err_htag = trk_regs_dat_err_htag;

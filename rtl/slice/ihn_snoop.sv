@@ -50,6 +50,7 @@ module ihn_snoop
     output htag_t      snp_regs_err_htag,
     output cport_vec_t snp_regs_err_ports,
     output cport_vec_t snp_regs_rule_ports,  // answers whose flags are out of rule
+    output htag_t [NUM_CPORTS-1:0] snp_regs_err_htags,  // home tag of each port's error
     output logic       snp_regs_snoop
 );
 
@@ -254,6 +255,18 @@ module ihn_snoop
   assign snp_regs_err_htag = bad_htag_q;
   assign snp_regs_err_ports = bad_ports_q;
   assign snp_regs_rule_ports = rule_ports_q;
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_err_htag
+    htag_t err_htag_q;
+
+    always_ff @(posedge clk) begin
+      if (rsp_bad[port] || rsp_rule_bad[port]) begin
+        err_htag_q <= xbar_snp_rsp[port].htag;
+      end
+    end
+
+    assign snp_regs_err_htags[port] = err_htag_q;
+  end
 
   // DATA OUT OF RULE
   // Beats of data after SNP_INVALID are taken from a target that has not answered

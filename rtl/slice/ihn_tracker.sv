@@ -105,8 +105,7 @@ module ihn_tracker
     output htag_t            trk_regs_dat_err_htag,
     output logic       [3:0] trk_regs_dat_err_kind,
     output cport_vec_t       trk_regs_ack_err_ports,
-    output port_idx_t        trk_regs_ack_err_port,
-    output htag_t            trk_regs_ack_err_htag
+    output htag_t [NUM_CPORTS-1:0] trk_regs_ack_err_htag
 );
 
   localparam int unsigned HISTORY = 5;  // cycles from the replay's s0 to its check
@@ -467,17 +466,9 @@ module ihn_tracker
   assign trk_regs_dat_err_htag = '{slice: slice_idx_t'(SLICE_ID), trk: dp_trk_dat_check.trk};
   assign trk_regs_dat_err_kind = 4'(dp_trk_dat_check.kind);
 
-  always_comb begin
-    trk_regs_ack_err_ports = '0;
-    trk_regs_ack_err_port = '0;
-    trk_regs_ack_err_htag = '0;
-    for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
-      if (ack_seen[port] && !ack_ok[port]) begin
-        trk_regs_ack_err_ports[port] = 1'b1;
-        trk_regs_ack_err_port = port_idx_t'(port);
-        trk_regs_ack_err_htag = xbar_trk_rsp[port].htag;
-      end
-    end
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack_err
+    assign trk_regs_ack_err_ports[port] = ack_seen[port] && !ack_ok[port];
+    assign trk_regs_ack_err_htag[port] = xbar_trk_rsp[port].htag;
   end
 
   // REPLAY WINDOW
