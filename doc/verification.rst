@@ -457,7 +457,10 @@ A name with ``(_small)`` runs on both builds.
        silent port and on a victim, forced completion of a snoop, an
        acknowledge and write data, stray write beats, snoop data from a
        port that was not snooped and from a target that answered without
-       data. Then random traffic over three sets
+       data, and an early snoop beat from a target of a lost-set broadcast
+       that then answers without data, after which the owner's beats must be
+       taken and the read must get the owner's line. Then random traffic over
+       three sets
        with full-line writes and cleans, one hot set, more requests than
        trackers, and lost sets with errors injected. It ends with the memory
        and inclusion checks, read by backdoor
