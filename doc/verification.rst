@@ -1577,6 +1577,12 @@ Weaknesses:
 * HELD is not checked at a port that evicts clean lines silently, in a lost
   set or outside the domain, where the filter's presence bit does not show
   that the port holds the line.
+* The adapter's and the crossbar's report of requests without a tracker is
+  checked only by ``tb_top_link_pending`` (one retried read, one read just
+  sent) and, as a driven input, by ``unit_regs``. The benches of the adapter
+  and the crossbar leave it unchecked, and no test drops a link with a
+  request waiting in the crossbar for a busy slice or with only a credit
+  grant on its way to the port.
 * A write unique or an atomic whose write data is cancelled by a link loss
   after one beat was merged over dirty snoop data writes that beat to memory
   with the snoop data.
