@@ -390,3 +390,128 @@ RTL.
        vector, with assertions on the push cycle. That change is not merged,
        and the merged design queues at the pick.
      - ``slice_review_relink`` on the tracker store change
+
+Review of the I/O bridge holds, the spare line-buffer entries and the protocol error records
+--------------------------------------------------------------------------------------------
+
+This review read, on paper, the changes to the architecture and the
+specification made for held I/O line requests with B per ID, for the data
+path's spare line-buffer entries and atomic error rules, and for the new
+protocol error kinds and LINK errors. Each row is a fault shown with a
+concrete case, or a suspicion worked through and found to hold, and the RTL
+and tests of the changes were read or run only to confirm a case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R5-1
+     - A FIXED read of ID 0, 16 beats on line A, then a one-line read of
+       ID 1 on line B. Both first lines are in after about 110 cycles and
+       the R engine starts ID 0, but each later line of A is sent only once
+       the one before it is in, so R stays with ID 0 for about 15 round trips
+       (about 1,650 cycles) and B waits with it. The specification says that
+       a slow burst holds back only the later bursts of its own ID. Any slow
+       line of a started burst, a retried one for example, does the same.
+       ``tb_top_io_ids`` seed 1 on the change shows it: every R gap (8 to 56
+       cycles) waits for a line of the started burst that was sent 3 cycles
+       after its split and was not in 130 to 220 cycles later, while lines of
+       other bursts came in. Why those lines were slow was not traced.
+     - high
+     - A FIXED read burst makes one line request, and its data answers every
+       beat (no master can tell this from reads back to back). The R engine
+       starts a burst once all its lines are in, or the specification states
+       that a started burst holds R until its last beat.
+     - ``tb_top_io_ids`` fails on the change (R at 0.869 beats per cycle,
+       and 0.928 in a traced run). Planned: a ``unit_iobridge`` case with a
+       FIXED read whose later lines are slow and a read of another ID, whose
+       R must come within one memory latency of its data
+   * - R5-2
+     - A FIXED write of ID 0, 16 beats on line A, then writes of ID 1. Every
+       FIXED beat closes a line and takes a data slot, and lines 2 to 16 each
+       wait, with their slots, for the COMP of the one before. Only line 1's
+       slot turns over, so the writes of every ID go at one line per GO
+       latency (about a tenth of the rate), and the other slots come back one
+       per write round trip of about 130 cycles, for about 2,000 cycles.
+       Sixteen waiting lines of any IDs do the same.
+     - medium
+     - Give each of the 64 write entries its own data slot (two RAMs of
+       64 x 256, 4 macros of 64x64 each), so a waiting line holds only its
+       entry. Merging a waiting line into the unsent line of its own burst
+       before it would also keep a FIXED burst to two slots.
+     - planned: a ``unit_iobridge`` case with a FIXED write of 16 beats and
+       the 100-cycle slice model, then writes of another ID, whose B must
+       come within a few round trips
+   * - R5-3
+     - The write budget was recomputed. By the architecture's own figure of
+       about 130 cycles per line, 64 write entries carry 0.49 lines per cycle,
+       just under one beat per cycle, and the held line of the throughput
+       case takes an entry for a second round trip.
+     - not a fault
+     - None. The run below measured W at exactly one beat per cycle, so the
+       entries are held for less than 128 cycles. The architecture should
+       give the measured hold time instead.
+     - ``tb_top_io_ids`` (W at 1.000 beats per cycle, 770 beats, seed 1 on
+       the change)
+   * - R5-4
+     - The spare entry was worked for a full-line atomic with the operand in
+       either beat, and for a refused beat between the two write beats. With
+       the operand first it goes to the spare entry, the other beat is not
+       written, and reads take the spare entry once both beats are seen. With
+       the other beat first nothing is written and the operand is written in
+       place, so the spare entry is never named. A refused beat makes no i4
+       event and leaves the record alone.
+     - not a fault
+     - None
+     - ``slice_cancel_merge`` (one beat, then the loss), ``tb_top_amo``
+       (both beats)
+   * - R5-5
+     - An atomic from a requester that sends no COMP_ACK holds its COMP until
+       the old line has left the slice. Only I/O ports send no COMP_ACK, and
+       the I/O bridges issue no atomics, so no top-level run can reach this
+       branch.
+     - low
+     - Keep the hold, assert in the slice that an atomic never names an I/O
+       port, and give the branch a coverage exclusion with that reason.
+     - ``slice_atomic_comp`` at slice level only
+   * - R5-6
+     - A port outside the domain sends READ_ONCE, gets its data and sends
+       COMP_ACK in cycle t. It drops its link acknowledge in cycle t+1, which
+       the cluster rules allow. The COMP_ACK is still in the adapter and the
+       crossbar, so its tracker counts the port busy while the link is down,
+       and the register block records PERR LINK for a clean leave. The
+       architecture says that a clean leave never sees busy.
+     - medium
+     - The adapter and the crossbar count the COMP_ACKs of a port that they
+       have taken and not yet delivered. The LINK check leaves out busy that
+       is only a tracker waiting for one of those.
+     - planned: a ``tb_top_link_pending`` case that drops the acknowledge in
+       the cycle after the last COMP_ACK and expects no PERR
+   * - R5-7
+     - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
+       SNP_INVALID with ``data`` set but holds the two beats. The tracker
+       finishes without them and is taken by a READ_UNIQUE of line B, owned
+       by port 1, whose SNP_UNIQUE ends the sink. The held beats of A then
+       arrive, are taken as port 1's data for B and reach the requester as
+       line B. The true beats of B become TAG errors.
+     - low
+     - The sink of a port ends only when its two beats are in, and while it
+       is set the tracker sends no snoop to that port. The fault needs a port
+       that breaks the snoop rules, and containment is later work.
+     - planned: a ``tb_top_stray`` case with a port that answers
+       SNP_INVALID with late data
+   * - R5-8
+     - A HELD error was sought for a port whose copy a snoop had just
+       invalidated and that then writes the line. Its WRITE_FULL meets the
+       pending line and sleeps, and the check runs only on a lookup that
+       goes ahead, after the snoop's filter write. A port that re-enters
+       after an exit has no stale presence bit, because the exit acknowledge
+       waits for the sweep.
+     - not a fault
+     - None
+     - ``tb_top_held``
