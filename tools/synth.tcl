@@ -66,7 +66,10 @@ read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
 
 read_sdc $sdc
-synthesize
+
+# The inner stages guide the equivalence check of the routed netlist, and
+# leave the netlist as it is.
+synthesize -stages $out_dir/stages
 
 # NETLIST
 file mkdir $out_dir
