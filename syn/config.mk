@@ -1,0 +1,47 @@
+# Layout of ihn_top for ASAP7. The synthesized netlist and the build are given
+# by make pnr (SYNTH_NETLIST_FILES, PNR_BUILD).
+export PLATFORM    = asap7
+export DESIGN_NAME = ihn_top
+export DESIGN_NICKNAME = ihn_top_$(PNR_BUILD)
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(SYN_DIR)ihn_top_layout.sdc
+
+# REGISTER-FILE MACROS
+# The platform gives the register files one timing model, which is used at
+# both corners.
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# Setup is closed at the slow corner and hold at the fast one.
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# The macros take about 40 % of the synthesized area.
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# RESETS
+# Asynchronous pins are timed from clock tree synthesis on, once placement has
+# buffered the reset tree.
+export PRE_CTS_TCL = $(SYN_DIR)layout_time_resets.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_summary.tcl
+
+# RUN TIME
+# The clock is already missed at synthesis, so timing repair is bounded to the
+# worst 10 % of failing endpoints, and the incremental repair in global
+# routing is left out, because it stalls the router on a far-missed clock.
+export TNS_END_PERCENT         = 10
+export SKIP_LAST_GASP          = 1
+export SKIP_INCREMENTAL_REPAIR = 1
