@@ -1,5 +1,6 @@
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/tests.mk
 
 # BUILDS AND SOURCES
@@ -42,7 +43,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
-.PHONY: all ci tools-check lint elab test test-runs model synth clean FORCE
+.PHONY: all ci tools-check lint elab test test-runs model synth pnr pnr-gates clean FORCE
 .DELETE_ON_ERROR:
 
 all: ci
@@ -234,6 +235,90 @@ synth: $(addprefix synth-,$(SYNTH_BUILD))
 synth-%: FORCE
 	$(call synthesize,$*)
 	python3 syn/check_synth.py $(SYNTH_DIR)/$*/summary.rpt
+
+# PLACE AND ROUTE
+# Outside CI. Each build of PNR_BUILD is synthesized and laid out by the stock
+# flow with syn/config.mk and syn/ihn_top_layout.sdc. The summary of its final
+# reports is checked by syn/check_layout.py, and its routed netlist is proved
+# equal to the RTL. The synthesized netlist of the small build then runs the
+# gate-level tests. Every step runs, and the target fails if any step failed.
+# PNR_SYNTH=no lays out the netlist that an earlier synthesis run left.
+PNR_BUILD ?= small
+PNR_SYNTH ?= yes
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_SDC := syn/ihn_top_layout.sdc
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(TOP)_$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(TOP)_$(1)/base
+
+pnr: FORCE
+	@failed=""; \
+	for build in $(PNR_BUILD); do \
+		$(MAKE) --no-print-directory pnr-synth-$$build || { failed="$$failed synthesis-$$build"; continue; }; \
+		$(MAKE) --no-print-directory pnr-layout-$$build || { failed="$$failed layout-$$build"; continue; }; \
+		$(MAKE) --no-print-directory pnr-check-$$build || failed="$$failed check-$$build"; \
+		$(MAKE) --no-print-directory pnr-equiv-$$build || failed="$$failed equivalence-$$build"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-gates || failed="$$failed gates"; \
+	if [ -n "$$failed" ]; then echo "make pnr failed:$$failed"; exit 1; fi; \
+	echo "make pnr passed"
+
+pnr-synth-%: FORCE
+ifeq ($(PNR_SYNTH),yes)
+	$(call synthesize,$*)
+else
+	@[ -f $(SYNTH_DIR)/$*/$(TOP).v ] || { echo "no netlist of $* in $(SYNTH_DIR)/$*"; exit 1; }
+endif
+
+pnr-layout-%: FORCE
+	rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	$(call place_and_route,$*,$(PNR_DIR)/$*,$(SYNTH_DIR)/$*/$(TOP).v,$(call pnr_results,$*))
+
+pnr-check-%: FORCE
+	python3 syn/check_layout.py $(call pnr_reports,$*)/6_layout_summary.rpt
+
+pnr-equiv-%: FORCE
+	$(call check_equivalence,$*,$(PNR_DIR)/$*/equivalence,$(call pnr_results,$*)/6_final.v,$(SYNTH_DIR)/$*/stages)
+
+# GATE-LEVEL TESTS
+# The synthesized netlist of the small build runs from X: the reset test
+# checks that every control output is known once reset ends, and
+# tb_top_smoke_small runs as in make test, without the filter backdoor.
+GATE_BUILD := small
+GATE_DIR := $(BUILD_DIR)/gates
+GATE_NETLIST := $(SYNTH_DIR)/$(GATE_BUILD)/$(TOP).v
+GATE_PACKAGES := $(shell grep -E '_pkg\.sv|/cfg/' $(FILELIST_$(GATE_BUILD)))
+GATE_TESTS := gates_reset gates_smoke_small
+gates_reset.top := tb_gates_reset
+gates_reset.files := dv/gates/tb_gates_reset.sv
+gates_smoke_small.top := tb_top_smoke
+gates_smoke_small.files := $(shell cat $(TOP_TB)) dv/tests/tb_top_smoke.sv
+GATE_SEED := 1
+
+pnr-gates: FORCE
+	$(if $(filter $(GATE_BUILD),$(PNR_BUILD)),,@$(MAKE) --no-print-directory pnr-synth-$(GATE_BUILD))
+	@[ -f $(GATE_NETLIST) ] || { echo "no netlist of $(GATE_BUILD) in $(SYNTH_DIR)/$(GATE_BUILD)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@failed=0; for test in $(GATE_TESTS); do \
+		$(MAKE) --no-print-directory $(GATE_DIR)/$$test.result || true; \
+		[ "$$(cat $(GATE_DIR)/$$test.result 2>/dev/null)" = pass ] || failed=1; \
+	done; exit $$failed
+
+$(GATE_DIR)/%.result: FORCE
+	@mkdir -p $(GATE_DIR)
+	@log=$(GATE_DIR)/$*.log; status=$(GATE_DIR)/$*.status; rm -f "$$status"; \
+	timeout $(TEST_TIMEOUT) $(SIM_RUN) $(SIM_TIMESCALE) $(GATE_SIM_FLAGS) $(SIM_DEFINE)IHN_TB_NETLIST \
+		$(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_CELL_MODELS) $(SIM_FILELIST) $(ASAP7_MODELS) \
+		$($*.files) $(SIM_TOP) $($*.top) $(SIM_SEED) $(GATE_SEED) \
+		$(call SIM_STATUS,$$status) > "$$log" 2>&1; rc=$$?; \
+	ran=no; [ -f "$$status" ] && case " $(SIM_STATUS_RAN) " in \
+		*" $$(awk 'NR==1{print $$1}' "$$status") "*) ran=yes;; esac; \
+	if [ "$$rc" = 124 ]; then result=timeout; \
+	elif [ "$$ran" != yes ]; then result=norun; \
+	elif [ "$$rc" = 0 ] && grep -q '^$(PASS_LINE)' "$$log"; then result=pass; \
+	else result=fail; fi; \
+	echo "$$result" > $@; echo "$$result: $* on the $(GATE_BUILD) netlist ($$log)"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -875,7 +875,13 @@ module tb_top
   logic [SETSTATE_CODE_W-1:0] poke_state_code = '0;
   bit                         poke_entry_go = 1'b0;
   bit                         poke_state_go = 1'b0;
-`ifndef IHN_TB_REFHOME
+`ifdef IHN_TB_REFHOME
+  `define IHN_TB_NO_BACKDOOR
+`endif
+`ifdef IHN_TB_NETLIST
+  `define IHN_TB_NO_BACKDOOR
+`endif
+`ifndef IHN_TB_NO_BACKDOOR
   logic [ENTRY_CODE_W-1:0]    backdoor_entry [NUM_SLICES][NUM_WAYS];
   logic [SETSTATE_CODE_W-1:0] backdoor_state [NUM_SLICES];
 
@@ -924,7 +930,7 @@ module tb_top
 `else
   task automatic peek_set(int slice, int set, output logic [ENTRY_CODE_W-1:0] ways[NUM_WAYS],
                           output logic [SETSTATE_CODE_W-1:0] state);
-    fail("the behavioural home has no filter RAMs to read");
+    fail("this home has no filter RAMs that the testbench can read");
     foreach (ways[w]) ways[w] = '0;
     state = '0;
   endtask
@@ -935,6 +941,12 @@ module tb_top
   // presence bit, unless its set is lost
   task automatic check_inclusion_all(bit report = 1'b1);
     int unsigned held;
+`ifdef IHN_TB_NETLIST
+    // A flat netlist keeps no RAM hierarchy for the backdoor, so only the
+    // debug reads of check_filter look at the filter there
+    if (report) $display("cycle %0d: inclusion not checked on a netlist", cycle);
+    return;
+`endif
     held = 0;
     foreach (pool_line[i]) begin
       cport_vec_t holders;
