@@ -6,7 +6,7 @@
 PNR_EXE := laypnr
 PNR_THREADS ?= 4
 
-# Build $(1) in work folder $(2) from netlist $(3); $(4) is the results folder
+# Top $(5) of build $(1) in work folder $(2) from netlist $(3); $(4) is the results folder
 define place_and_route
 	@if [ -z "$(FLOW_HOME)" ]; then echo "FLOW_HOME is not set, so the flow cannot be found"; exit 1; fi
 	@command -v $(PNR_EXE) > /dev/null || { echo "error: $(PNR_EXE) is not installed"; exit 1; }
@@ -14,7 +14,7 @@ define place_and_route
 	cp $(3) $(4)/1_2_yosys.v
 	cp $(PNR_SDC) $(4)/1_2_yosys.sdc
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(2)) PNR_BUILD=$(1) \
+		DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(2)) PNR_BUILD=$(1) PNR_TOP=$(5) \
 		SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
 		NUM_CORES=$(PNR_THREADS) \
 		-o $(abspath $(4))/1_2_yosys.v -o $(abspath $(4))/1_2_yosys.sdc \
@@ -23,11 +23,14 @@ define place_and_route
 endef
 
 # EQUIVALENCE
-# gatesyn writes the RTL of build $(1) as the reference, with the macros as
+# gatesyn writes the RTL of top $(5) of build $(1) as the reference, with the macros as
 # boxes that are compared at their pins, and eqcheck proves routed netlist $(3)
 # against it, guided by the stages of synthesis in $(4). eqcheck runs in work
 # folder $(2), which must be no symbolic link, with its inputs in in/ below it.
-# Only exit status 0 passes: 2 is no answer.
+# Where the reference holds x (an index past an end, an undriven net or a
+# case without a default), any value of the netlist passes there
+# (golden_x: dont_care), and the pass line says so. Only exit status 0
+# passes: 2 is no answer.
 EQ_BUDGET_S ?= 5400
 EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_LIBS = $(EQ_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
@@ -42,19 +45,20 @@ define check_equivalence
 	@[ -d $(4) ] || { echo "the stages of synthesis ($(4)) are missing"; exit 1; }
 	rm -rf $(2)
 	mkdir -p $(2)/in
-	gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D $(ASAP7_DEFINE) -f $(FILELIST_$(1)) \
+	gatesyn ref --top $(5) $(addprefix --lib ,$(EQ_LIBS)) -D $(ASAP7_DEFINE) -f $(FILELIST_$(1)) \
 		-o $(2)/in/ref.v --findings $(2)/in/ref.findings > $(2)/ref.log 2>&1 \
 		|| { tail -n 20 $(2)/ref.log; echo "the reference of $(1) could not be written"; exit 1; }
 	cp $(3) $(2)/in/netlist.v
 	cp -r $(4) $(2)/in/stages
-	@{ echo "input_paths:"; \
+	@golden_x=free; grep -qE '^(x|undriven|full_case|parallel_case) ' $(2)/in/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(TOP)'"; \
-	   echo "verilog_design2_top: '$(TOP)'"; \
+	   echo "verilog_design1_top: '$(5)'"; \
+	   echo "verilog_design2_top: '$(5)'"; \
 	   echo "liberty_files: [$(EQ_LIB_LIST)]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $$golden_x"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
 	   echo "hints: ['in/stages']"; \
