@@ -242,14 +242,18 @@ synth-%: FORCE
 # reports is checked by syn/check_layout.py, and its routed netlist is proved
 # equal to the RTL. The synthesized netlist of the small build then runs the
 # gate-level tests. Every step runs, and the target fails if any step failed.
-# PNR_SYNTH=no lays out the netlist that an earlier synthesis run left.
+# PNR_TOP names one unit to lay out in place of the whole top, with the same
+# config and SDC. PNR_SYNTH=no lays out the netlist of an earlier run.
 PNR_BUILD ?= small
+PNR_TOP ?= $(TOP)
 PNR_SYNTH ?= yes
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/config.mk
 PNR_SDC := syn/ihn_top_layout.sdc
-pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(TOP)_$(1)/base
-pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(TOP)_$(1)/base
+PNR_SYNTH_DIR := $(if $(filter $(TOP),$(PNR_TOP)),$(SYNTH_DIR),$(BUILD_DIR)/synth_$(PNR_TOP))
+pnr_work = $(PNR_DIR)/$(PNR_TOP)_$(1)
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(PNR_TOP)_$(1)/base
+pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(PNR_TOP)_$(1)/base
 
 pnr: FORCE
 	@failed=""; \
@@ -259,27 +263,31 @@ pnr: FORCE
 		$(MAKE) --no-print-directory pnr-check-$$build || failed="$$failed check-$$build"; \
 		$(MAKE) --no-print-directory pnr-equiv-$$build || failed="$$failed equivalence-$$build"; \
 	done; \
-	$(MAKE) --no-print-directory pnr-gates || failed="$$failed gates"; \
+	$(if $(filter $(TOP),$(PNR_TOP)),$(MAKE) --no-print-directory pnr-gates || failed="$$failed gates";) \
 	if [ -n "$$failed" ]; then echo "make pnr failed:$$failed"; exit 1; fi; \
 	echo "make pnr passed"
 
 pnr-synth-%: FORCE
 ifeq ($(PNR_SYNTH),yes)
-	$(call synthesize,$*)
+	@$(MAKE) --no-print-directory synth-netlist-$* TOP=$(PNR_TOP) SYNTH_DIR=$(PNR_SYNTH_DIR)
 else
-	@[ -f $(SYNTH_DIR)/$*/$(TOP).v ] || { echo "no netlist of $* in $(SYNTH_DIR)/$*"; exit 1; }
+	@[ -f $(PNR_SYNTH_DIR)/$*/$(PNR_TOP).v ] || { echo "no netlist of $* in $(PNR_SYNTH_DIR)/$*"; exit 1; }
 endif
 
+# Synthesis alone, without the check of its timing, which make synth makes
+synth-netlist-%: FORCE
+	$(call synthesize,$*)
+
 pnr-layout-%: FORCE
-	rm -rf $(PNR_DIR)/$*
-	@mkdir -p $(PNR_DIR)/$*
-	$(call place_and_route,$*,$(PNR_DIR)/$*,$(SYNTH_DIR)/$*/$(TOP).v,$(call pnr_results,$*))
+	rm -rf $(call pnr_work,$*)
+	@mkdir -p $(call pnr_work,$*)
+	$(call place_and_route,$*,$(call pnr_work,$*),$(PNR_SYNTH_DIR)/$*/$(PNR_TOP).v,$(call pnr_results,$*),$(PNR_TOP))
 
 pnr-check-%: FORCE
 	python3 syn/check_layout.py $(call pnr_reports,$*)/6_layout_summary.rpt
 
 pnr-equiv-%: FORCE
-	$(call check_equivalence,$*,$(PNR_DIR)/$*/equivalence,$(call pnr_results,$*)/6_final.v,$(SYNTH_DIR)/$*/stages)
+	$(call check_equivalence,$*,$(call pnr_work,$*)/equivalence,$(call pnr_results,$*)/6_final.v,$(PNR_SYNTH_DIR)/$*/stages,$(PNR_TOP))
 
 # GATE-LEVEL TESTS
 # The synthesized netlist of the small build runs from X: the reset test
@@ -297,7 +305,7 @@ gates_smoke_small.files := $(shell cat $(TOP_TB)) dv/tests/tb_top_smoke.sv
 GATE_SEED := 1
 
 pnr-gates: FORCE
-	$(if $(filter $(GATE_BUILD),$(PNR_BUILD)),,@$(MAKE) --no-print-directory pnr-synth-$(GATE_BUILD))
+	$(if $(filter $(GATE_BUILD),$(PNR_BUILD)),,@$(MAKE) --no-print-directory synth-netlist-$(GATE_BUILD))
 	@[ -f $(GATE_NETLIST) ] || { echo "no netlist of $(GATE_BUILD) in $(SYNTH_DIR)/$(GATE_BUILD)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@failed=0; for test in $(GATE_TESTS); do \

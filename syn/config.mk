@@ -1,8 +1,9 @@
-# Layout of ihn_top for ASAP7. The synthesized netlist and the build are given
-# by make pnr (SYNTH_NETLIST_FILES, PNR_BUILD).
+# Layout for ASAP7 of the top or of one unit (PNR_TOP) of a build (PNR_BUILD).
+# make pnr gives both and the synthesized netlist (SYNTH_NETLIST_FILES).
+PNR_TOP ?= ihn_top
 export PLATFORM    = asap7
-export DESIGN_NAME = ihn_top
-export DESIGN_NICKNAME = ihn_top_$(PNR_BUILD)
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)_$(PNR_BUILD)
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export SDC_FILE = $(SYN_DIR)ihn_top_layout.sdc
