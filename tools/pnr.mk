@@ -47,7 +47,7 @@ define check_equivalence
 	mkdir -p $(2)/in
 	gatesyn ref --top $(5) $(addprefix --lib ,$(EQ_LIBS)) -D $(ASAP7_DEFINE) -f $(FILELIST_$(1)) \
 		-o $(2)/in/ref.v --findings $(2)/in/ref.findings > $(2)/ref.log 2>&1 \
-		|| { tail -n 20 $(2)/ref.log; echo "the reference of $(1) could not be written"; exit 1; }
+		|| { tail -n 20 $(2)/ref.log; echo "the reference of $(5) ($(1)) could not be written"; exit 1; }
 	cp $(3) $(2)/in/netlist.v
 	cp -r $(4) $(2)/in/stages
 	@golden_x=free; grep -qE '^(x|undriven|full_case|parallel_case) ' $(2)/in/ref.findings && golden_x=dont_care; \
@@ -66,10 +66,10 @@ define check_equivalence
 	   echo "budget_wall_s: $(EQ_BUDGET_S)"; \
 	   echo "report_json: report.json"; } > $(2)/job.yaml
 	cd $$(realpath $(2)) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
-	tail -n 5 $(2)/eqcheck.log; \
-	case $$rc in 0) echo "equivalence of $(1): proved";; \
-		2) echo "equivalence of $(1): no answer, see $(2)/eqcheck.log"; exit 1;; \
-		*) echo "equivalence of $(1): failed (exit $$rc), see $(2)/eqcheck.log"; exit 1;; esac
+	tail -n 3 eqcheck.log; \
+	case $$rc in 0) echo "equivalence of $(5) ($(1)): proved";; \
+		2) echo "equivalence of $(5) ($(1)): no answer, see $(2)/eqcheck.log"; exit 1;; \
+		*) echo "equivalence of $(5) ($(1)): failed (exit $$rc), see $(2)/eqcheck.log"; exit 1;; esac
 endef
 comma := ,
 empty :=
