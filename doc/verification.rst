@@ -1240,7 +1240,11 @@ stated.
        input registers but before direct forwarding and the counted credit
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
-       the atomic ALU. Place and route not run
+       the atomic ALU. After layout, missed: the whole builds are not laid
+       out, and of the units of the small build ``ihn_tracker`` misses setup
+       by 50.4 ps at the slow corner and meets hold (10.5 ps) at the fast
+       one. ``ihn_sf`` was left with 5,526 router DRC violations, so its
+       routed design was not extracted or timed
 
 Other make targets
 ------------------
@@ -1295,8 +1299,22 @@ Other make targets
        um2 are 156 macros, 101,165 flops. Under a heavy load the large build
        took 20 minutes and the small build 10 minutes
    * - ``pnr``
-     - place and route
-     - not written
+     - synthesis, then layout by the stock OpenROAD-flow-scripts flow with
+       ``syn/config.mk`` and ``syn/ihn_top_layout.sdc`` at the slow (setup)
+       and fast (hold) corners, of the whole top or of one unit
+       (``PNR_TOP``). ``syn/check_layout.py`` reads the summary that the
+       final-report hook writes (setup and hold slack at both corners, area,
+       utilization, macros, power, unrouted nets and router DRC count), and
+       fails on a missing section, an unparsed line, an unrouted net, a DRC
+       violation or negative slack. The routed netlist is then proved equal
+       to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
+       ``gates_smoke_small`` on the small build's synthesized netlist from
+       unknown flop values
+     - outside CI, fails. ``ihn_tracker`` (small build): routed with no DRC
+       violation, equal to the RTL, setup missed by 50.4 ps.
+       ``ihn_sf`` (small build): 5,526 router DRC violations left, not
+       timed after routing. Both gate-level tests pass. The whole builds were not
+       laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
@@ -1444,9 +1462,38 @@ Failing tests and missed targets:
   RAM, because each loads only with its own write enable. Only place and
   route can tell which of these paths remain.
 
-Features not built yet:
+* The whole builds are not laid out. ``make pnr`` on the whole small build
+  (477,692 cells after synthesis) was stopped by the machine's
+  out-of-memory killer three times in global placement, at 2.3 to 3.8 GB,
+  while the other jobs of the machine held the rest of its 24 GB, and the
+  third try had taken 24 minutes to reach overflow 0.18. The large build was
+  not tried. Units of the small build are laid out instead, with the same
+  config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker`` and
+  ``ihn_sf``. The other units, and the units of the large build, are not
+  laid out yet.
+* ``ihn_tracker`` of the small build misses setup after layout by 50.4 ps
+  at the slow corner (-1,189 ps total over 84 endpoints, ``make pnr
+  PNR_TOP=ihn_tracker``). Every failing path found runs from the input
+  ``dp_trk_send_ready[0]`` to the outputs ``trk_dp_send[*]`` (-50.4 to
+  -33.2 ps), which in the unit alone takes 30 % of the period at each end.
+  In the whole top this is a path from the data path through the tracker
+  and back, whose real budget only a layout of the slice can give. Hold is
+  met at the fast corner with 10.5 ps (``history_set_q`` shift registers).
+* ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
+  ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
+  iterations the router still had 4,685 violations after iteration 7, 4,323
+  of them Fixed Spacing on M4 at the pin edges of the macros, and that run
+  was stopped for time. A second run from global routing, with the router
+  ended after 10 iterations (``DETAILED_ROUTE_END_ITERATION=10`` given to
+  the flow's make), left 5,526 violations (2,587 metal spacing, 959 and 888
+  end-of-line rules, 627 shorts, 374 corner spacing and a few more), and the
+  final report then refused to extract the layout (RCX-0577, 641 faults),
+  so no setup or hold slack was measured after routing. At global routing
+  the estimate met setup at the slow corner with 0.06 ps. We expect the
+  whole top, whose filter RAMs are the same macros, to meet the same fault,
+  and have not yet tried to place the macros on the tracks of their pins.
 
-* ``make pnr`` is not written.
+Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
@@ -1526,7 +1573,37 @@ Weaknesses:
   The asynchronous reset pins are not timed before placement, because the
   reset tree is built there.
 * ``make synth`` times setup only, at one corner and with ideal clocks. Hold
-  and the fast corner wait for ``make pnr``.
+  and the fast corner are timed only by ``make pnr``, and only on the units
+  that it has laid out so far.
+* The register-file macros have one timing model in the platform, which the
+  layout uses at both corners, so their hold and setup times at the fast
+  corner are those of the slow one.
+* At the fast corner the router's timer passes by the A-to-Y arc of the
+  XOR2 and XNOR2 cells (STA-1122: the fast library's cell lacks a group that
+  the slow one has), so a hold path through such an arc is not timed there.
+* In a unit laid out alone the reset is an input port, which the layout SDC
+  leaves untimed, so the recovery and removal checks of that unit's
+  asynchronous pins are not timed. In the whole top they are timed from
+  clock tree synthesis on, from the reset synchronizer.
+* Timing repair in layout is bounded to the worst 10 % of failing endpoints
+  (``TNS_END_PERCENT``) and leaves out the last-gasp pass and the repair
+  after global routing, because the clock is already missed at synthesis and
+  a full repair of the whole build would not end in a working day. The
+  slack that ``make pnr`` reports is therefore not the best the router could
+  reach.
+* The gate-level smoke test runs without the backdoor of the filter RAMs,
+  which a flat netlist does not keep, so the inclusion check at every quiet
+  point is left out there. The filter is still read over APB by
+  ``check_filter``, and every port-level check of the test runs.
+* The equivalence proofs let registers be matched freely (``mode:
+  replace``) and read the RTL's control pins by their function alone
+  (``coarse_cells: true``). The reference of ``ihn_sf`` holds an x from an
+  index that can pass the end of its array (finding ``x Index``), so its
+  proof takes that x as any value that serves (``golden_x: dont_care``).
+  Which index it is has not been traced.
+* The floorplan step of the stock flow removes logic that drives nothing:
+  1,606 cells of the small build's synthesized netlist. The equivalence
+  proof compares the routed netlist without them.
 
 * A request that has no tracker yet (retried and waiting for its credit
   grant, or still in the adapter or crossbar) does not count its port busy,

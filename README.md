@@ -100,9 +100,10 @@ and `make mutants` on both builds, then `make coverage` (line, branch and
 cover-point coverage of the RTL, measured in Verilator on the small build)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes.
-`make model` runs the protocol models and
-`make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
-`tools/README.rst`.
+`make model` runs the protocol models,
+`make synth` the synthesis and timing run and `make pnr` the layout, its
+equivalence proof and the gate-level tests (all outside CI). Which tool runs
+each step, and the tool versions, are given in `tools/README.rst`.
 
 ## Measured results
 
@@ -117,6 +118,9 @@ crossbar, snoop engine, credit links and pending-line CAM at small sizes.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 18 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine and credit links in full, the pending-line CAM bounded at 10 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); `ihn_tracker` of the small build -50.4 ps setup, 10.5 ps hold, routed clean (missed); `ihn_sf` left with 5,526 router DRC violations (missed) | `make pnr PNR_BUILD=small PNR_TOP=ihn_tracker`, `PNR_TOP=ihn_sf` |
+| routed netlist equal to the RTL | proved | `ihn_tracker` and `ihn_sf` of the small build proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=ihn_tracker`, `PNR_TOP=ihn_sf` |
+| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
@@ -135,4 +139,28 @@ issues in `doc/verification.rst` list the worst paths.
 The flops include the input registers of the filter RAMs, 24,768 in the large
 build and 6,064 in the small one.
 
-Place and route has not been run.
+## Layout
+
+`make pnr` synthesizes a build, lays it out with the stock
+OpenROAD-flow-scripts flow for ASAP7 (`syn/config.mk`,
+`syn/ihn_top_layout.sdc`), checks the final reports with
+`syn/check_layout.py` and proves the routed netlist equal to the RTL. It
+then runs two tests on the synthesized netlist of the small build, from
+unknown flop values: reset alone (`gates_reset`), which checks every
+control output after reset, and `tb_top_smoke_small` (`gates_smoke_small`).
+Setup is timed at the slow corner and hold at the fast one. Both builds are
+past 40,000 cells, so they are meant to be laid out unit by unit
+(`PNR_TOP=unit`) with the same config and SDC. The whole small build was
+tried and did not get through global placement on the shared machine (see
+the known issues), and so far two units of the small build have been laid
+out. The cell count of `ihn_sf` is that of synthesis, because its final
+report did not run:
+
+| `make pnr PNR_TOP=` | cells | macros | core area (um2) | utilization | WC setup slack | BC hold slack | routed, router DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `ihn_tracker` | 46,803 | 0 | 11,397 | 50.9 % | -50.4 ps (missed) | 10.5 ps | all nets, 0 | proved |
+| `ihn_sf` | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps estimated at global routing) | not timed | 5,526 DRC violations (missed) | proved, with golden_x dont_care |
+
+The gate-level tests pass on the small build's synthesized netlist
+(`make pnr-gates`). Units not yet laid out, and the whole top, stand in the
+known issues.
