@@ -1241,10 +1241,11 @@ stated.
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
        the atomic ALU. After layout, missed: the whole builds are not laid
-       out, and of the units of the small build ``ihn_tracker`` misses setup
-       by 50.4 ps at the slow corner and meets hold (10.5 ps) at the fast
-       one. ``ihn_sf`` was left with 5,526 router DRC violations, so its
-       routed design was not extracted or timed
+       out. Of the units of the small build, ``ihn_tracker`` misses setup by
+       50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
+       meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
+       (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
+       violations, so its routed design was not extracted or timed
 
 Other make targets
 ------------------
@@ -1310,10 +1311,11 @@ Other make targets
        to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
-     - outside CI, fails. ``ihn_tracker`` (small build): routed with no DRC
-       violation, equal to the RTL, setup missed by 50.4 ps.
-       ``ihn_sf`` (small build): 5,526 router DRC violations left, not
-       timed after routing. Both gate-level tests pass. The whole builds were not
+     - outside CI, fails. Small build, by unit: ``ihn_tracker``,
+       ``ihn_arb`` and ``ihn_memif`` routed with no DRC violation and
+       proved equal to the RTL, but each misses setup or hold (see known
+       issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
+       after routing, proved equal. Both gate-level tests pass. The whole builds were not
        laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
@@ -1479,6 +1481,24 @@ Failing tests and missed targets:
   In the whole top this is a path from the data path through the tracker
   and back, whose real budget only a layout of the slice can give. Hold is
   met at the fast corner with 10.5 ps (``history_set_q`` shift registers).
+* ``ihn_arb`` of the small build misses setup after layout by 48.8 ps at the
+  slow corner (-4,803 ps total over 151 endpoints, ``make pnr
+  PNR_TOP=ihn_arb``). The worst paths run from the inputs ``sf_op_s1[29]``
+  and ``xbar_arb_req[74]`` and ``[226]`` to the s0 operation
+  ``arb_sf_op_s0`` (-48.8 to -43.5 ps), again input to output through the
+  unit, with 30 % of the period at each end. Hold is met (6.9 ps at the
+  fast corner, from ``regs_arb_cfg`` into ``link_up_q``).
+* ``ihn_memif`` of the small build meets setup (26.9 ps) but misses hold by
+  100.4 ps at the slow corner and 63.3 ps at the fast one, on 21 endpoints
+  (``make pnr PNR_TOP=ihn_memif``). Each runs from an input of the AXI R
+  channel (``mem_hn_r[214]``, ``[254]``, ``[98]``, ``[129]``, ``[220]``)
+  straight into the read register ``r_q``. The port's minimum input delay is
+  2 % of the period (35 ps) against the ideal clock, while the clock tree
+  brings the capturing flop's clock some 180 ps later, and hold repair
+  stopped at its buffer limit (RSZ-0508, 4,798 buffers) with these left.
+  These are ports of the whole top as well, so the fault stays there unless
+  the port delays are given against the clock tree's latency, which the
+  interface specification would have to state.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
   ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
   iterations the router still had 4,685 violations after iteration 7, 4,323
