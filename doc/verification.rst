@@ -1494,7 +1494,9 @@ Failing tests and missed targets:
   channel (``mem_hn_r[214]``, ``[254]``, ``[98]``, ``[129]``, ``[220]``)
   straight into the read register ``r_q``. The port's minimum input delay is
   2 % of the period (35 ps) against the ideal clock, while the clock tree
-  brings the capturing flop's clock some 180 ps later, and hold repair
+  brings the capturing flop's clock 154 ps later (``r_q[254]``, slow
+  corner), to which 20 ps of hold uncertainty and the flop's 25 ps of hold
+  time are added, and hold repair
   stopped at its buffer limit (RSZ-0508, 4,798 buffers) with these left.
   These are ports of the whole top as well, so the fault stays there unless
   the port delays are given against the clock tree's latency, which the
