@@ -1241,7 +1241,10 @@ stated.
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
        the atomic ALU. After layout, missed: the whole builds are not laid
-       out. Of the units of the small build, ``ihn_tracker`` misses setup by
+       out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``
+       and ``ihn_snoop`` meet setup and hold at both corners (worst 12.9 ps
+       setup at the slow corner, 9.9 ps hold at the fast one),
+       ``ihn_tracker`` misses setup by
        50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
        meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
        (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
@@ -1311,7 +1314,8 @@ Other make targets
        to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
-     - outside CI, fails. Small build, by unit: ``ihn_tracker``,
+     - outside CI, fails. Small build, by unit: ``ihn_hazard``,
+       ``ihn_decide`` and ``ihn_snoop`` pass every check. ``ihn_tracker``,
        ``ihn_arb`` and ``ihn_memif`` routed with no DRC violation and
        proved equal to the RTL, but each misses setup or hold (see known
        issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
@@ -1470,9 +1474,13 @@ Failing tests and missed targets:
   while the other jobs of the machine held the rest of its 24 GB, and the
   third try had taken 24 minutes to reach overflow 0.18. The large build was
   not tried. Units of the small build are laid out instead, with the same
-  config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker`` and
-  ``ihn_sf``. The other units, and the units of the large build, are not
-  laid out yet.
+  config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker``,
+  ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide`` and
+  ``ihn_snoop``. The other units (the port adapters, I/O bridges, crossbar,
+  register block and data path), and every unit of the large build, are not
+  laid out yet. A unit laid out alone takes 30 % of the period at each of
+  its ports, which no slice-level budget has set, so its figures do not
+  stand for the whole top.
 * ``ihn_tracker`` of the small build misses setup after layout by 50.4 ps
   at the slow corner (-1,189 ps total over 84 endpoints, ``make pnr
   PNR_TOP=ihn_tracker``). Every failing path found runs from the input
