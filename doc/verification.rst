@@ -1504,16 +1504,17 @@ Failing tests and missed targets:
   2 % of the period (35 ps) against the ideal clock, while the clock tree
   brings the capturing flop's clock 154 ps later (``r_q[254]``, slow
   corner), to which 20 ps of hold uncertainty and the flop's 25 ps of hold
-  time are added, and hold repair
-  stopped at its buffer limit (RSZ-0508, 4,798 buffers) with these left.
+  time are added. Hold repair stopped at its buffer limit (RSZ-0508, 4,798
+  buffers) with these left.
   These are ports of the whole top as well, so the fault stays there unless
   the port delays are given against the clock tree's latency, which the
   interface specification would have to state.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
   ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
-  iterations the router still had 4,685 violations after iteration 7, 4,323
-  of them Fixed Spacing on M4 at the pin edges of the macros, and that run
-  was stopped for time. A second run from global routing, with the router
+  iterations the router still had 4,685 violations after iteration 7, and
+  its report after iteration 5 held 5,073, 4,323 of them Fixed Spacing on
+  M4, the layer of the macros' pins, where the standard cells have no
+  shapes. That run was stopped for time. A second run from global routing, with the router
   ended after 10 iterations (``DETAILED_ROUTE_END_ITERATION=10`` given to
   the flow's make), left 5,526 violations (2,587 metal spacing, 959 and 888
   end-of-line rules, 627 shorts, 374 corner spacing and a few more), and the
