@@ -1241,10 +1241,11 @@ stated.
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
        the atomic ALU. After layout, missed: the whole builds are not laid
-       out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``
-       and ``ihn_snoop`` meet setup and hold at both corners (worst 12.9 ps
-       setup at the slow corner, 9.9 ps hold at the fast one),
-       ``ihn_tracker`` misses setup by
+       out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``,
+       ``ihn_snoop`` and ``ihn_regs`` meet setup and hold at both corners
+       (worst 12.7 ps setup at the slow corner, 9.9 ps hold at the fast
+       one), ``ihn_cport`` misses hold by 99.6 ps, ``ihn_tracker`` misses
+       setup by
        50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
        meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
        (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
@@ -1315,8 +1316,8 @@ Other make targets
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
      - outside CI, fails. Small build, by unit: ``ihn_hazard``,
-       ``ihn_decide`` and ``ihn_snoop`` pass every check. ``ihn_tracker``,
-       ``ihn_arb`` and ``ihn_memif`` routed with no DRC violation and
+       ``ihn_decide``, ``ihn_snoop`` and ``ihn_regs`` pass every check.
+       ``ihn_tracker``, ``ihn_arb``, ``ihn_memif`` and ``ihn_cport`` routed with no DRC violation and
        proved equal to the RTL, but each misses setup or hold (see known
        issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
        after routing, proved equal. Both gate-level tests pass. The whole builds were not
@@ -1475,10 +1476,10 @@ Failing tests and missed targets:
   third try had taken 24 minutes to reach overflow 0.18. The large build was
   not tried. Units of the small build are laid out instead, with the same
   config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker``,
-  ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide`` and
-  ``ihn_snoop``. The other units (the port adapters, I/O bridges, crossbar,
-  register block and data path), and every unit of the large build, are not
-  laid out yet. A unit laid out alone takes 30 % of the period at each of
+  ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide``,
+  ``ihn_snoop``, ``ihn_regs`` and ``ihn_cport`` (port 0). The other units
+  (the I/O bridge, crossbar and data path), and every unit of the large
+  build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
   its ports, which no slice-level budget has set, so its figures do not
   stand for the whole top.
 * ``ihn_tracker`` of the small build misses setup after layout by 50.4 ps
@@ -1509,6 +1510,15 @@ Failing tests and missed targets:
   These are ports of the whole top as well, so the fault stays there unless
   the port delays are given against the clock tree's latency, which the
   interface specification would have to state.
+* ``ihn_cport`` (port 0) of the small build meets setup but misses hold by
+  99.6 ps at the slow corner and 58.0 ps at the fast one, on 157 endpoints
+  (``make pnr PNR_TOP=ihn_cport``). They run from the crossbar's data
+  inputs ``xbar_cp_dat[*]`` straight into the outbound data register
+  ``u_dat_tx.out_data_q``, the same fault as in ``ihn_memif``: a minimum
+  input delay of 35 ps against a clock tree of some 150 ps. In the whole
+  top these inputs come from the crossbar's own flops, behind the same
+  tree, so this miss belongs to the unit's port budget rather than to the
+  design.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
   ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
   iterations the router still had 4,685 violations after iteration 7, and
