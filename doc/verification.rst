@@ -1244,8 +1244,9 @@ stated.
        out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``,
        ``ihn_snoop`` and ``ihn_regs`` meet setup and hold at both corners
        (worst 12.7 ps setup at the slow corner, 9.9 ps hold at the fast
-       one), ``ihn_cport`` misses hold by 99.6 ps, ``ihn_tracker`` misses
-       setup by
+       one), ``ihn_cport`` misses hold by 99.6 ps, ``ihn_iobridge`` misses
+       hold by 285.2 ps and setup by 2.8 ps, ``ihn_tracker`` misses setup
+       by
        50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
        meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
        (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
@@ -1317,7 +1318,8 @@ Other make targets
        unknown flop values
      - outside CI, fails. Small build, by unit: ``ihn_hazard``,
        ``ihn_decide``, ``ihn_snoop`` and ``ihn_regs`` pass every check.
-       ``ihn_tracker``, ``ihn_arb``, ``ihn_memif`` and ``ihn_cport`` routed with no DRC violation and
+       ``ihn_tracker``, ``ihn_arb``, ``ihn_memif``, ``ihn_cport`` and
+       ``ihn_iobridge`` routed with no DRC violation and
        proved equal to the RTL, but each misses setup or hold (see known
        issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
        after routing, proved equal. Both gate-level tests pass. The whole builds were not
@@ -1477,8 +1479,8 @@ Failing tests and missed targets:
   not tried. Units of the small build are laid out instead, with the same
   config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker``,
   ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide``,
-  ``ihn_snoop``, ``ihn_regs`` and ``ihn_cport`` (port 0). The other units
-  (the I/O bridge, crossbar and data path), and every unit of the large
+  ``ihn_snoop``, ``ihn_regs``, ``ihn_cport`` (port 0) and ``ihn_iobridge``
+  (port 0). The crossbar and the data path, and every unit of the large
   build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
   its ports, which no slice-level budget has set, so its figures do not
   stand for the whole top.
@@ -1519,6 +1521,17 @@ Failing tests and missed targets:
   top these inputs come from the crossbar's own flops, behind the same
   tree, so this miss belongs to the unit's port budget rather than to the
   design.
+* ``ihn_iobridge`` (port 0) of the small build, 161,553 cells after layout
+  with 4 register-file macros (``make pnr PNR_TOP=ihn_iobridge``), routes
+  clean but misses hold by 285.2 ps at the slow corner and 167.2 ps at the
+  fast one, on 1,493 endpoints, and setup by 2.8 ps on one endpoint
+  (``io_hn_w[31]`` into ``u_wr.slot_be_q[848]``). The hold paths run from
+  the AXI W data ``io_hn_w[*]`` (ports of the whole top) straight into the
+  write gather registers ``u_wr.asm_data_q`` and ``u_wr.hold_data_q``
+  (-167.2 to -164.5 ps at the fast corner). Its clock tree has a latency of
+  160 to 388 ps (228 ps of skew), and hold repair stopped at its buffer
+  limit (RSZ-0508) after 27,638 buffers, which are most of the growth from
+  126,868 cells at synthesis.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
   ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
   iterations the router still had 4,685 violations after iteration 7, and

@@ -118,8 +118,8 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 18 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine and credit links in full, the pending-line CAM bounded at 10 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 32 rows (30 and 2 of the atomic ALU): 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of nine units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps and `ihn_cport` -99.6 ps hold, `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
-| routed netlist equal to the RTL | proved | the nine units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
@@ -152,7 +152,7 @@ Setup and hold are timed at the slow (WC) and fast (BC) corners. Both
 builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
 (`PNR_TOP=unit`) from the same config and SDC. The whole small build was
 tried and did not get through global placement on the shared machine (see
-the known issues), and so far nine units of the small build have been
+the known issues), and so far ten units of the small build have been
 laid out. Four of them (`ihn_hazard`, `ihn_decide`, `ihn_snoop`,
 `ihn_regs`) pass every check of `make pnr`. Power is the vectorless estimate of the final report. The cell count
 of `ihn_sf` is that of synthesis, because its final report did not run.
@@ -167,6 +167,7 @@ of `ihn_sf` is that of synthesis, because its final report did not run.
 | `ihn_snoop` | 13,487 | 0 | 3,700 | 49.1 % | 12.9 / 632.1 ps | 47.7 / 14.0 ps | 6.2 / 10.2 mW | all nets, 0 | proved |
 | `ihn_regs` | 11,791 | 0 | 2,786 | 55.3 % | 12.7 / 536.5 ps | 36.7 / 11.4 ps | 1.8 / 2.9 mW | all nets, 0 | proved |
 | `ihn_cport` | 18,529 | 0 | 4,248 | 54.9 % | 151.6 / 409.0 ps | -99.6 / -58.0 ps (missed) | 3.5 / 5.7 mW | all nets, 0 | proved |
+| `ihn_iobridge` | 161,553 | 4 | 39,834 | 53.0 % | -2.8 / 571.8 ps (missed) | -285.2 / -167.2 ps (missed) | 53.8 / 79.8 mW | all nets, 0 | proved |
 | `ihn_sf` | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps at WC, estimated at global routing) | not timed | not measured | 5,526 DRC violations (missed) | proved, with an x of the RTL taken as any value |
 
 The gate-level tests pass on the small build's synthesized netlist
