@@ -1543,9 +1543,12 @@ Failing tests and missed targets:
   end-of-line rules, 627 shorts, 374 corner spacing and a few more), and the
   final report then refused to extract the layout (RCX-0577, 641 faults),
   so no setup or hold slack was measured after routing. At global routing
-  the estimate met setup at the slow corner with 0.06 ps. We expect the
-  whole top, whose filter RAMs are the same macros, to meet the same fault,
-  and have not yet tried to place the macros on the tracks of their pins.
+  the estimate met setup at the slow corner with 0.06 ps. The four macros
+  of ``ihn_iobridge`` routed clean, so the fault may come from the 68
+  macros packed in the filter unit's small core rather than from the
+  macros themselves. The whole top holds the same filter RAMs and may meet
+  it too. We have not yet tried other macro placements or a lower
+  utilization.
 
 Features not built yet: none beyond the layouts above.
 
