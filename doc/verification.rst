@@ -1448,7 +1448,17 @@ stated.
        input registers but before direct forwarding and the counted credit
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
-       the atomic ALU. Place and route not run
+       the atomic ALU. After layout, missed: the whole builds are not laid
+       out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``,
+       ``ihn_snoop`` and ``ihn_regs`` meet setup and hold at both corners
+       (worst 12.7 ps setup at the slow corner, 9.9 ps hold at the fast
+       one), ``ihn_cport`` misses hold by 99.6 ps, ``ihn_iobridge`` misses
+       hold by 285.2 ps and setup by 2.8 ps, ``ihn_tracker`` misses setup
+       by
+       50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
+       meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
+       (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
+       violations, so its routed design was not extracted or timed
 
 Other make targets
 ------------------
@@ -1503,8 +1513,25 @@ Other make targets
        um2 are 156 macros, 101,165 flops. Under a heavy load the large build
        took 20 minutes and the small build 10 minutes
    * - ``pnr``
-     - place and route
-     - not written
+     - synthesis, then layout by the stock OpenROAD-flow-scripts flow with
+       ``syn/config.mk`` and ``syn/ihn_top_layout.sdc`` at the slow (setup)
+       and fast (hold) corners, of the whole top or of one unit
+       (``PNR_TOP``). ``syn/check_layout.py`` reads the summary that the
+       final-report hook writes (setup and hold slack at both corners, area,
+       utilization, macros, power, unrouted nets and router DRC count), and
+       fails on a missing section, an unparsed line, an unrouted net, a DRC
+       violation or negative slack. The routed netlist is then proved equal
+       to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
+       ``gates_smoke_small`` on the small build's synthesized netlist from
+       unknown flop values
+     - outside CI, fails. Small build, by unit: ``ihn_hazard``,
+       ``ihn_decide``, ``ihn_snoop`` and ``ihn_regs`` pass every check.
+       ``ihn_tracker``, ``ihn_arb``, ``ihn_memif``, ``ihn_cport`` and
+       ``ihn_iobridge`` routed with no DRC violation and
+       proved equal to the RTL, but each misses setup or hold (see known
+       issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
+       after routing, proved equal. Both gate-level tests pass. The whole builds were not
+       laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
@@ -1677,9 +1704,86 @@ Failing tests and missed targets:
   inside the block face flops of the crossbar and the port wires. The whole
   block has not been synthesized again.
 
-Features not built yet:
+* The whole builds are not laid out. ``make pnr`` on the whole small build
+  (477,692 cells after synthesis) was stopped by the machine's
+  out-of-memory killer three times in global placement, at 2.3 to 3.8 GB,
+  while the other jobs of the machine held the rest of its 24 GB, and the
+  third try had taken 24 minutes to reach overflow 0.18. The large build was
+  not tried. Units of the small build are laid out instead, with the same
+  config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker``,
+  ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide``,
+  ``ihn_snoop``, ``ihn_regs``, ``ihn_cport`` (port 0) and ``ihn_iobridge``
+  (port 0). The crossbar and the data path, and every unit of the large
+  build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
+  its ports, which no slice-level budget has set, so its figures do not
+  stand for the whole top.
+* ``ihn_tracker`` of the small build misses setup after layout by 50.4 ps
+  at the slow corner (-1,189 ps total over 84 endpoints, ``make pnr
+  PNR_TOP=ihn_tracker``). Every failing path found runs from the input
+  ``dp_trk_send_ready[0]`` to the outputs ``trk_dp_send[*]`` (-50.4 to
+  -33.2 ps), which in the unit alone takes 30 % of the period at each end.
+  In the whole top this is a path from the data path through the tracker
+  and back, whose real budget only a layout of the slice can give. Hold is
+  met at the fast corner with 10.5 ps (``history_set_q`` shift registers).
+* ``ihn_arb`` of the small build misses setup after layout by 48.8 ps at the
+  slow corner (-4,803 ps total over 151 endpoints, ``make pnr
+  PNR_TOP=ihn_arb``). The worst paths run from the inputs ``sf_op_s1[29]``
+  and ``xbar_arb_req[74]`` and ``[226]`` to the s0 operation
+  ``arb_sf_op_s0`` (-48.8 to -43.5 ps), again input to output through the
+  unit, with 30 % of the period at each end. Hold is met (6.9 ps at the
+  fast corner, from ``regs_arb_cfg`` into ``link_up_q``).
+* ``ihn_memif`` of the small build meets setup (26.9 ps) but misses hold by
+  100.4 ps at the slow corner and 63.3 ps at the fast one, on 21 endpoints
+  (``make pnr PNR_TOP=ihn_memif``). Each runs from an input of the AXI R
+  channel (``mem_hn_r[214]``, ``[254]``, ``[98]``, ``[129]``, ``[220]``)
+  straight into the read register ``r_q``. The port's minimum input delay is
+  2 % of the period (35 ps) against the ideal clock, while the clock tree
+  brings the capturing flop's clock 154 ps later (``r_q[254]``, slow
+  corner), to which 20 ps of hold uncertainty and the flop's 25 ps of hold
+  time are added. Hold repair stopped at its buffer limit (RSZ-0508, 4,798
+  buffers) with these left.
+  These are ports of the whole top as well, so the fault stays there unless
+  the port delays are given against the clock tree's latency, which the
+  interface specification would have to state.
+* ``ihn_cport`` (port 0) of the small build meets setup but misses hold by
+  99.6 ps at the slow corner and 58.0 ps at the fast one, on 157 endpoints
+  (``make pnr PNR_TOP=ihn_cport``). They run from the crossbar's data
+  inputs ``xbar_cp_dat[*]`` straight into the outbound data register
+  ``u_dat_tx.out_data_q``, the same fault as in ``ihn_memif``: a minimum
+  input delay of 35 ps against a clock tree of some 150 ps. In the whole
+  top these inputs come from the crossbar's own flops, behind the same
+  tree, so this miss belongs to the unit's port budget rather than to the
+  design.
+* ``ihn_iobridge`` (port 0) of the small build, 161,553 cells after layout
+  with 4 register-file macros (``make pnr PNR_TOP=ihn_iobridge``), routes
+  clean but misses hold by 285.2 ps at the slow corner and 167.2 ps at the
+  fast one, on 1,493 endpoints, and setup by 2.8 ps on one endpoint
+  (``io_hn_w[31]`` into ``u_wr.slot_be_q[848]``). The hold paths run from
+  the AXI W data ``io_hn_w[*]`` (ports of the whole top) straight into the
+  write gather registers ``u_wr.asm_data_q`` and ``u_wr.hold_data_q``
+  (-167.2 to -164.5 ps at the fast corner). Its clock tree has a latency of
+  160 to 388 ps (228 ps of skew), and hold repair stopped at its buffer
+  limit (RSZ-0508) after 27,638 buffers, which are most of the growth from
+  126,868 cells at synthesis.
+* ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
+  ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
+  iterations the router still had 4,685 violations after iteration 7, and
+  its report after iteration 5 held 5,073, 4,323 of them Fixed Spacing on
+  M4, the layer of the macros' pins, where the standard cells have no
+  shapes. That run was stopped for time. A second run from global routing, with the router
+  ended after 10 iterations (``DETAILED_ROUTE_END_ITERATION=10`` given to
+  the flow's make), left 5,526 violations (2,587 metal spacing, 959 and 888
+  end-of-line rules, 627 shorts, 374 corner spacing and a few more), and the
+  final report then refused to extract the layout (RCX-0577, 641 faults),
+  so no setup or hold slack was measured after routing. At global routing
+  the estimate met setup at the slow corner with 0.06 ps. The four macros
+  of ``ihn_iobridge`` routed clean, so the fault may come from the 68
+  macros packed in the filter unit's small core rather than from the
+  macros themselves. The whole top holds the same filter RAMs and may meet
+  it too. We have not yet tried other macro placements or a lower
+  utilization.
 
-* ``make pnr`` is not written.
+Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
@@ -1792,7 +1896,37 @@ Weaknesses:
   The asynchronous reset pins are not timed before placement, because the
   reset tree is built there.
 * ``make synth`` times setup only, at one corner and with ideal clocks. Hold
-  and the fast corner wait for ``make pnr``.
+  and the fast corner are timed only by ``make pnr``, and only on the units
+  that it has laid out so far.
+* The register-file macros have one timing model in the platform, which the
+  layout uses at both corners, so their hold and setup times at the fast
+  corner are those of the slow one.
+* At the fast corner the router's timer passes by the A-to-Y arc of the
+  XOR2 and XNOR2 cells (STA-1122: the fast library's cell lacks a group that
+  the slow one has), so a hold path through such an arc is not timed there.
+* In a unit laid out alone the reset is an input port, which the layout SDC
+  leaves untimed, so the recovery and removal checks of that unit's
+  asynchronous pins are not timed. In the whole top they are timed from
+  clock tree synthesis on, from the reset synchronizer.
+* Timing repair in layout is bounded to the worst 10 % of failing endpoints
+  (``TNS_END_PERCENT``) and leaves out the last-gasp pass and the repair
+  after global routing, because the clock is already missed at synthesis and
+  a full repair of the whole build would not end in a working day. The
+  slack that ``make pnr`` reports is therefore not the best the router could
+  reach.
+* The gate-level smoke test runs without the backdoor of the filter RAMs,
+  which a flat netlist does not keep, so the inclusion check at every quiet
+  point is left out there. The filter is still read over APB by
+  ``check_filter``, and every port-level check of the test runs.
+* The equivalence proofs let registers be matched freely (``mode:
+  replace``) and read the RTL's control pins by their function alone
+  (``coarse_cells: true``). The reference of ``ihn_sf`` holds an x from an
+  index that can pass the end of its array (finding ``x Index``), so its
+  proof takes that x as any value that serves (``golden_x: dont_care``).
+  Which index it is has not been traced.
+* The floorplan step of the stock flow removes logic that drives nothing:
+  1,606 cells of the small build's synthesized netlist. The equivalence
+  proof compares the routed netlist without them.
 
 * A snoop data beat from a target that has not answered yet is taken, and
   forgotten when that target answers without data (``test_early_beat`` of

@@ -102,9 +102,10 @@ cover-point coverage of the RTL, measured in Verilator on the small build)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes,
 and a bounded run of the slice arbiter's progress harness.
-`make model` runs the protocol models and
-`make synth` the synthesis and timing run (both outside CI). Which tool runs each step, and the tool versions, are given in
-`tools/README.rst`.
+`make model` runs the protocol models,
+`make synth` the synthesis and timing run and `make pnr` the layout, its
+equivalence proof and the gate-level tests (all outside CI). Which tool runs
+each step, and the tool versions, are given in `tools/README.rst`.
 
 ## Measured results
 
@@ -120,6 +121,9 @@ and a bounded run of the slice arbiter's progress harness.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine, credit links and the pending-line CAM in full, the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
 | mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU and 11 for files of more than 150 lines that had none): 39 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
@@ -138,4 +142,37 @@ issues in `doc/verification.rst` list the worst paths.
 The flops include the input registers of the filter RAMs, 24,768 in the large
 build and 6,064 in the small one.
 
-Place and route has not been run.
+## Layout
+
+`make pnr` synthesizes a build, lays it out with the stock
+OpenROAD-flow-scripts flow for ASAP7 (`syn/config.mk`,
+`syn/ihn_top_layout.sdc`), checks the final reports with
+`syn/check_layout.py` and proves the routed netlist equal to the RTL. It
+then runs two tests on the synthesized netlist of the small build, from
+unknown flop values: reset alone (`gates_reset`), which checks every
+control output after reset, and `tb_top_smoke_small` (`gates_smoke_small`).
+Setup and hold are timed at the slow (WC) and fast (BC) corners. Both
+builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
+(`PNR_TOP=unit`) from the same config and SDC. The whole small build was
+tried and did not get through global placement on the shared machine (see
+the known issues), and so far ten units of the small build have been
+laid out. Four of them (`ihn_hazard`, `ihn_decide`, `ihn_snoop`,
+`ihn_regs`) pass every check of `make pnr`. Power is the vectorless estimate of the final report. The cell count
+of `ihn_sf` is that of synthesis, because its final report did not run.
+
+| `make pnr PNR_BUILD=small PNR_TOP=` | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `ihn_tracker` | 46,803 | 0 | 11,397 | 50.9 % | -50.4 / 295.3 ps (missed) | 50.1 / 10.5 ps | 11.6 / 18.9 mW | all nets, 0 | proved |
+| `ihn_arb` | 7,805 | 0 | 1,975 | 50.5 % | -48.8 / 302.5 ps (missed) | 24.5 / 6.9 ps | 2.2 / 3.6 mW | all nets, 0 | proved |
+| `ihn_memif` | 27,764 | 0 | 6,622 | 53.7 % | 26.9 / 359.6 ps | -100.4 / -63.3 ps (missed) | 5.8 / 9.5 mW | all nets, 0 | proved |
+| `ihn_hazard` | 11,391 | 0 | 3,190 | 47.4 % | 26.2 / 347.6 ps | 38.2 / 9.9 ps | 2.0 / 3.3 mW | all nets, 0 | proved |
+| `ihn_decide` | 1,399 | 0 | 225 | 65.9 % | 79.9 / 369.6 ps | 16.7 / 11.0 ps | 0.17 / 0.28 mW | all nets, 0 | proved |
+| `ihn_snoop` | 13,487 | 0 | 3,700 | 49.1 % | 12.9 / 632.1 ps | 47.7 / 14.0 ps | 6.2 / 10.2 mW | all nets, 0 | proved |
+| `ihn_regs` | 11,791 | 0 | 2,786 | 55.3 % | 12.7 / 536.5 ps | 36.7 / 11.4 ps | 1.8 / 2.9 mW | all nets, 0 | proved |
+| `ihn_cport` | 18,529 | 0 | 4,248 | 54.9 % | 151.6 / 409.0 ps | -99.6 / -58.0 ps (missed) | 3.5 / 5.7 mW | all nets, 0 | proved |
+| `ihn_iobridge` | 161,553 | 4 | 39,834 | 53.0 % | -2.8 / 571.8 ps (missed) | -285.2 / -167.2 ps (missed) | 53.8 / 79.8 mW | all nets, 0 | proved |
+| `ihn_sf` | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps at WC, estimated at global routing) | not timed | not measured | 5,526 DRC violations (missed) | proved, with an x of the RTL taken as any value |
+
+The gate-level tests pass on the small build's synthesized netlist
+(`make pnr-gates`). Units not yet laid out, and the whole top, stand in the
+known issues.
