@@ -1,5 +1,6 @@
 /* Reference model of the home node at its caching ports, called from the testbench over DPI. */
 #include <stdarg.h>
+#include <limits.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -161,6 +162,22 @@ static unsigned link_lost;
 static int forced_drops;
 static int htag_drops[256];
 
+/* Requests that a port had sent when its link fell. One that was looked up may have had its
+   snoops answered, before or after the drop, and those snoops are its own and no
+   back-invalidation. They are all answered before the port's link is up again, because the
+   home holds the link down while a tracker still owes the port an answer. */
+#define MAX_DROPPED 256
+typedef struct {
+  int port, op, index;
+  long long last_send;
+  long long link_up; /* cycle the port's link came up again, or -1 */
+  int open;          /* no group of snoops has been tied to it yet */
+} dropped_t;
+
+static dropped_t dropped[MAX_DROPPED];
+static int dropped_len;
+static long long count_dropped_placed;
+
 /* SETS WHOSE LOST FLAG IS SET */
 #define MAX_LOST 256
 static int lost_slice[MAX_LOST], lost_set[MAX_LOST];
@@ -317,6 +334,7 @@ void ihn_model_init(int cports, int slices, int slice_w, int set_w, int pool_siz
   }
   snoops_len = 0;
   deferred_len = 0;
+  dropped_len = 0;
   lost_len = 0;
   io_reset();
   for (i = 0; i < 256; i++) {
@@ -429,6 +447,9 @@ void ihn_model_coh(int port, int state, long long cycle) {
   int i;
   now = cycle;
   coh[port] = state;
+  if (state != COH_EXITING)
+    for (i = 0; i < dropped_len; i++)
+      if (dropped[i].port == port && dropped[i].link_up < 0) dropped[i].link_up = cycle;
   if (state != COH_EXITING) link_lost &= ~(1u << port);
   /* The exit sweep has cleared the port from every entry once the acknowledge falls. A line
      whose snoop answer from the port is not yet tied to its transaction keeps the bit until
@@ -1283,7 +1304,7 @@ static int match_request(int port, req_t *q, line_t *l, const int *seen, int ans
     }
     predict(q->op, port, st, pr_presence, d, lost_set, &pr);
     pr.optional |= link_lost & d;
-    ok = pr.answer == answer && !compare_snoops(&pr, seen, why);
+    ok = (answer < 0 || pr.answer == answer) && !compare_snoops(&pr, seen, why);
     if (ok && (answer == ANS_DATA || answer == ANS_DATALESS))
       ok = native_state == grant_native(port, pr.grant);
     if (ok) {
@@ -1375,6 +1396,81 @@ static int group_fits(const req_t *m, int index, int htag) {
   return 1;
 }
 
+/* DROPPED REQUESTS
+   Ties the snoops of one home tag to a line (only those answered before the cycle before) to a
+   request of the line that was dropped with its port's link. They must have been answered
+   after the request was last sent and before its port's link came up again, by the tracker of
+   the line's slice, and be exactly the snoops of the request's row on the present entry. The
+   entry then takes the row's write, less the dropped port, which the exit sweep of the loss
+   removed after the lookup. Returns 1 when a request took the snoops. */
+static int dropped_place(int index, int htag, long long before) {
+  line_t *l = &lines[index];
+  int seen[MAX_PORTS], i, d, p, lost;
+  unsigned evicts;
+  prediction_t pr;
+  req_t fake;
+  char pres[64];
+  if (htag < 0 || (htag >> 6) != slice_of(l->line)) return 0;
+  for (d = 0; d < dropped_len; d++) {
+    dropped_t *x = &dropped[d];
+    int fits = 1, any = 0;
+    if (!x->open || x->index != index) continue;
+    for (p = 0; p < MAX_PORTS; p++) seen[p] = -1;
+    for (i = 0; i < snoops_len; i++) {
+      snoop_t *s = &snoops[i];
+      if (s->taken || s->index != index || s->htag != htag || s->cycle >= before) continue;
+      if (s->cycle < x->last_send || (x->link_up >= 0 && s->cycle >= x->link_up)) fits = 0;
+      if (seen[s->port] < 0) seen[s->port] = s->native;
+      any = 1;
+    }
+    if (!fits || !any) continue;
+    memset(&fake, 0, sizeof(fake));
+    fake.op = x->op;
+    fake.index = index;
+    if (!match_request(x->port, &fake, l, seen, -1, 0, &pr, &evicts)) continue;
+
+    for (i = 0, p = 0; i < snoops_len; i++)
+      if (snoops[i].taken || snoops[i].index != index || snoops[i].htag != htag ||
+          snoops[i].cycle >= before)
+        snoops[p++] = snoops[i];
+    snoops_len = p;
+    for (p = 0; p < num_cports; p++)
+      if ((evicts >> p) & 1) {
+        lost = 0;
+        remove_holder(&l->state, &l->presence, p, &lost);
+        l->evict_pending &= ~(1u << p);
+      }
+    l->state = pr.state;
+    l->presence = pr.presence;
+    if ((l->presence >> x->port) & 1) {
+      lost = 0;
+      remove_holder(&l->state, &l->presence, x->port, &lost);
+    }
+    sweep_late_exit(l);
+    x->open = 0;
+    count_dropped_placed++;
+    if (verbose) {
+      describe_presence(l->presence, pres);
+      printf("model %lld: dropped port %d %s line 0x%llx takes the snoops of htag 0x%x -> "
+             "entry %s {%s}\n",
+             now, x->port, op_name[x->op & 15], (unsigned long long)l->line, htag,
+             state_name[l->state], pres);
+    }
+    io_note_line(index);
+    return 1;
+  }
+  return 0;
+}
+
+/* Snoops that no later request owns: a back-invalidation, or the snoops of a dropped request
+   where they are not a back-invalidation's */
+static void finish_group(int index, int htag, int set_check) {
+  int seen[MAX_PORTS];
+  group_seen(index, htag, seen);
+  if (!looks_like_victim(&lines[index], seen) && dropped_place(index, htag, LLONG_MAX)) return;
+  finish_victim(index, htag, set_check);
+}
+
 static int is_maintenance(int op) {
   return op == OP_CLEAN_SHARED || op == OP_CLEAN_INVALID || op == OP_MAKE_INVALID;
 }
@@ -1424,7 +1520,7 @@ static void claim_group(int index, int htag, int set_check) {
     finish_victim(index, htag, 0);
     return;
   }
-  finish_victim(index, htag, set_check);
+  finish_group(index, htag, set_check);
 }
 
 static int serialize_core(int port, int txn, int htag, int answer, int native_state,
@@ -2109,6 +2205,17 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
   if (!matched && !placing)
     matched = maintenance_first(port, q, htag, answer, native_state, token, seen, &chosen,
                                 &evicts_first);
+  if (!matched && !placing && htag >= 0 && dropped_len) {
+    /* snoops of the tracker and line answered before the request was last sent are not its
+       own, and may be those of a request dropped with its link */
+    untake(token);
+    if (dropped_place(q->index, htag, q->last_send)) {
+      take_group(q, q->index, htag, token, seen, 1);
+      matched = match_request(port, q, l, seen, answer, native_state, &chosen, &evicts_first);
+    } else {
+      take_group(q, q->index, htag, token, seen, 1);
+    }
+  }
   if (!matched && !placing && htag >= 0 && looks_like_victim(l, seen)) {
     /* the previous request of this tracker back-invalidated this very line, after its grant */
     untake(token);
@@ -2434,6 +2541,22 @@ int ihn_model_link_down(int port, long long cycle) {
       break;
     }
   for (t = 0; t < NUM_TXN; t++) {
+    req_t *q = &reqs[port][t];
+    if (!q->valid || q->serialized || q->last_send < 0 || q->retry_wait || q->op == OP_EVICT ||
+        q->op == OP_WRITE_BACK)
+      continue;
+    if (dropped_len == MAX_DROPPED) {
+      report("more than %d requests dropped with links", MAX_DROPPED);
+      break;
+    }
+    dropped[dropped_len].port = port;
+    dropped[dropped_len].op = q->op;
+    dropped[dropped_len].index = q->index;
+    dropped[dropped_len].last_send = q->last_send;
+    dropped[dropped_len].link_up = -1;
+    dropped[dropped_len++].open = 1;
+  }
+  for (t = 0; t < NUM_TXN; t++) {
     if (reqs[port][t].valid && reqs[port][t].op == OP_EVICT)
       lines[reqs[port][t].index].evict_pending &= ~(1u << port);
     reqs[port][t].valid = 0;
@@ -2556,7 +2679,8 @@ int ihn_model_settle(long long cycle) {
   int before = errors, i, p, t;
   now = cycle;
   io_settle(0);
-  while (snoops_len) finish_victim(snoops[0].index, snoops[0].htag, 1);
+  while (snoops_len) finish_group(snoops[0].index, snoops[0].htag, 1);
+  dropped_len = 0;
   while (deferred_len) check_deferred(deferred_htag[0], -1);
   for (i = 0; i < num_lines; i++)
     for (p = 0; p < num_cports; p++)
@@ -2601,6 +2725,7 @@ int ihn_model_home_reset(long long cycle) {
   }
   snoops_len = 0;
   deferred_len = 0;
+  dropped_len = 0;
   lost_len = 0;
   io_reset();
   for (i = 0; i < 256; i++) {
@@ -2636,6 +2761,8 @@ int ihn_model_finish(void) {
          count_atomic_go_first);
   fflush(stdout);
   printf("model: %lld I/O line requests placed by their snoops\n", count_io_placed);
+  printf("model: %lld requests dropped with a link placed by their snoops\n",
+         count_dropped_placed);
   ihn_io_figures();
   return errors;
 }
