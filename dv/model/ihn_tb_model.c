@@ -1750,6 +1750,8 @@ static int io_take_snoop(const snoop_t *s) {
   /* while a caching request of the line waits for its answer the snoop may be its own, so it
      is judged at that answer */
   if (!io_after_answer && caching_pending(s->index)) return 0;
+  /* a snoop answered before the request's burst was accepted belongs to an earlier request */
+  if (k && k->index == s->index && s->cycle < k->accepted) return 0;
   if (k && k->index == s->index && k->seen[s->port] < 0) {
     if (k->placed && !((k->optional >> s->port) & 1)) {
       io_tracker_moves(k);
@@ -1766,7 +1768,7 @@ static int io_take_snoop(const snoop_t *s) {
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *c = &io_reqs[i];
     if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
-    if (c->done && s->cycle > c->answered) continue;
+    if (s->cycle < c->accepted || (c->done && s->cycle > c->answered)) continue;
     io_predict(c->op, &lines[c->index], &pr);
     if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
     if (!pick || c->order < pick->order) pick = c;
@@ -1799,7 +1801,7 @@ static void io_claim_held(io_req_t *k) {
   int i, p;
   for (i = 0, p = 0; i < snoops_len; i++) {
     if (!snoops[i].taken && snoops[i].htag == k->htag && snoops[i].index == k->index &&
-        k->seen[snoops[i].port] < 0) {
+        k->seen[snoops[i].port] < 0 && snoops[i].cycle >= k->accepted) {
       io_add_snoop(k, &snoops[i]);
       continue;
     }
