@@ -163,8 +163,10 @@ does not name a request.
   WRITE_FULL or WRITE_PARTIAL by its byte mask) and again when the burst is
   answered. A snoop whose home tag no I/O request holds, to a line with an
   I/O request that is not yet placed, belongs to the oldest such request
-  whose flow row sends that snoop kind to that port and whose burst was not
-  answered before the snoop. The request is placed in the line's order when
+  whose flow row sends that snoop kind to that port and whose burst was
+  accepted before the snoop was answered and not answered before it. A snoop
+  answered before a burst was accepted is never that burst's, because the
+  bridge sends no line request before it has the burst's address. The request is placed in the line's order when
   the snoops of its row are in, after the requests that own the snoops of
   its line answered before its first one, and the snoops are checked against
   that row.
@@ -178,6 +180,19 @@ does not name a request.
   answer. A holder whose EVICT of the line has been sent and is not yet
   placed counts as one the entry may already lack, because the order of an
   EVICT and the requests around it is free until it is placed.
+* A request that its port had sent when the port's link fell is kept until
+  the next quiet point. The snoops of one home tag to its line that are
+  answered after it was last sent and before its port's link is up again,
+  by a tracker of the line's slice, are its own when they match its row on
+  the present entry exactly and are no back-invalidation of that entry. The
+  entry then takes the row's write without the dropped port, because the
+  exit sweep of the loss came after the lookup. Every snoop of such a
+  request is answered before the link comes up again, since the home holds
+  the link down while a tracker still owes the port an answer. Snoops that
+  also fit a back-invalidation are checked as one. The rows whose snoops
+  look alike (SNP_INVALID to every sharer, SNP_UNIQUE to the owner) make the
+  requester the only holder, so with the dropped port swept both leave the
+  entry invalid.
 * Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order. A request answered without snoops
   therefore takes over the snoops of another that is still outstanding and
@@ -1562,16 +1577,38 @@ Weaknesses:
   tracker and in the pending-line CAM. A change that moves the fields read by
   index into three stores behind the RAM wrapper, and keeps the line in the
   CAM alone, was built and reviewed but not merged: with it,
-  ``tb_top_link_loss`` fails on both seeds on the reference-model gap below,
-  and the equivalence proof of mutant m16 (the CAM) no longer finishes
-  within its 900 s.
-* The reference model forgets a port's requests when its link drops. A snoop
-  that such a request's tracker sent, and that was answered before the drop,
-  is then claimed as a back-invalidation and checked as one. The tracker
-  store change above meets this in ``tb_top_link_loss`` (seed 1, READ_SHARED
-  of port 1 to line 0x2f9b3 on tracker 5 of slice 0, snooped at port 0
-  before port 1's link fell). The present design does not meet it on the
-  test's seeds.
+  ``tb_top_link_loss`` failed on both seeds on a reference-model gap that the
+  model has since closed (below), and the equivalence proof of mutant m16
+  (the CAM) no longer finishes within its 900 s. The change has not been run
+  against the present model.
+* The reference model used to forget a port's requests when its link
+  dropped, so a snoop that such a request's tracker sent was checked as a
+  back-invalidation. The tracker store change above met this in
+  ``tb_top_link_loss`` (seed 1, READ_SHARED of port 1 to line 0x2f9b3 on
+  tracker 5 of slice 0, snooped at port 0 before port 1's link fell). The
+  model now ties such snoops to the dropped request (see "Snoops and their
+  requests"). The present design does not meet the case on the test's
+  seeds: ``tb_top_link_loss`` and ``tb_top_link_loss_small`` pass on every
+  seed, and their model places no dropped request. The case was therefore
+  tried only outside the testbench, by a short program that calls the
+  model's entry points in the order of that failure (a MESI port reads a
+  line that the other MESI port owns, the owner answers SNP_SHARED with
+  dirty data, then the reader's link falls). The earlier model reported a
+  back-invalidation that expected SNP_UNIQUE, the present one leaves the
+  entry S with the owner alone. Copies of that call sequence with one fault
+  each were all still reported: SNP_CLEAN instead of SNP_SHARED, a snoop of a
+  port that holds nothing, the snoop at a non-holder instead of the owner, a
+  snoop answered before the read was sent or after the link was up again,
+  and a tracker of another slice. The program is not kept in the project,
+  so no committed test covers the case.
+* A back-invalidation of a line that has a dropped request, whose snoops are
+  wrong in exactly the way that request's row would send them (SNP_SHARED or
+  SNP_CLEAN to the owner), passes as the dropped request's own, if it was
+  answered between that request's last send and the return of its port's
+  link. Snoops of a dropped request that a later request of the same tracker
+  and line takes are split from that request's own only at its last send,
+  and a dropped request's snoops that an I/O or maintenance request of the
+  line can own are tied to those first.
 * The data path puts unknown data on a memory write beat with no strobe
   (after an atomic), where the FIFO order checker compares with case
   equality. AXI ignores the data, but the beat's value depends on an
