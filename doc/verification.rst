@@ -572,7 +572,8 @@ the large build only.
      - random traffic from every caching port over 4,096 lines (crowded into
        64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
-       off
+       off. It and its variants below run seeds 1 to 8 under ``make test``
+       and seeds 1 and 2 in CI
    * - ``tb_top_random_noncaching(_small)``
      - ``tb_top_random`` with write unique, atomics and maintenance requests
        mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
