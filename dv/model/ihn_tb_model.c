@@ -1686,17 +1686,27 @@ static void io_release(io_req_t *k) {
   memset(k, 0, sizeof(*k));
 }
 
-/* A snoop of the line waits in the list for the answer of a caching request, and its kind is
-   one that the I/O request sends to that port on some entry */
+/* Snoops taken out of the list by io_take_held and not yet handed on */
+static const snoop_t *io_held;
+static int io_held_len;
+
+/* A snoop of the line waits in the list for the answer of a caching request, or among the
+   snoops taken out of it that are not yet handed on, and its kind is one that the I/O request
+   sends to that port on some entry */
+static int io_snoop_fits(const io_req_t *k, const snoop_t *s) {
+  if (s->taken || s->index != k->index || s->htag < 0) return 0;
+  if (k->op == OP_READ_ONCE && snoop_native(s->port, SNP_CLEAN) == s->native) return 1;
+  if (k->op != OP_READ_ONCE && snoop_native(s->port, SNP_INVALID) == s->native) return 1;
+  if (k->op == IO_WRITE_PARTIAL && snoop_native(s->port, SNP_UNIQUE) == s->native) return 1;
+  return 0;
+}
+
 static int io_snoop_waits(const io_req_t *k) {
   int i;
-  for (i = 0; i < snoops_len; i++) {
-    const snoop_t *s = &snoops[i];
-    if (s->taken || s->index != k->index || s->htag < 0) continue;
-    if (k->op == OP_READ_ONCE && snoop_native(s->port, SNP_CLEAN) == s->native) return 1;
-    if (k->op != OP_READ_ONCE && snoop_native(s->port, SNP_INVALID) == s->native) return 1;
-    if (k->op == IO_WRITE_PARTIAL && snoop_native(s->port, SNP_UNIQUE) == s->native) return 1;
-  }
+  for (i = 0; i < snoops_len; i++)
+    if (io_snoop_fits(k, &snoops[i])) return 1;
+  for (i = 0; i < io_held_len; i++)
+    if (io_snoop_fits(k, &io_held[i])) return 1;
   return 0;
 }
 
@@ -1841,8 +1851,14 @@ static void io_take_held(int htag, int index) {
   }
   snoops_len = p;
   io_after_answer = 1;
-  for (i = 0; i < n; i++)
+  /* a request released while the snoops behind this one are out of the list would lose them */
+  for (i = 0; i < n; i++) {
+    io_held = &held[i + 1];
+    io_held_len = n - i - 1;
     if (!io_take_snoop(&held[i])) snoop_append(&held[i]);
+  }
+  io_held = NULL;
+  io_held_len = 0;
   io_after_answer = 0;
   free(held);
 }
