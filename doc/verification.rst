@@ -1325,14 +1325,34 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random_io`` fails on seed 3 with the design as merged (direct
-  forwarding and counted credit grants), while seeds 1 and 2, which
-  ``make ci`` runs, pass. At cycle 34754 the reference model finds victim
-  line 0xa23137 outside the set of every request served by htag 0x35, and
-  then the read data of port 5's txn 232 to line 0x7d3ddf does not match. It
-  is of the kind that the model's rules for I/O snoops gave before, and we
-  have not yet found whether the block or the model is at fault. Seed 4 was
-  not run on the merged design.
+* ``tb_top_random_io`` failed on seed 3 at cycle 34754 with "victim line
+  0xa23137 is not in the set of a request served by htag 0x35". The
+  reference model was at fault. It had tied the WRITE_PARTIAL of I/O port 1
+  to line 0xa23137 to a back-invalidation of that line by tracker 0x02 (a
+  victim of port 0's READ_UNIQUE to 0x3b2136 in the same set), answered in
+  cycle 33389, 205 cycles before the write's burst was accepted. The write's
+  own SNP_UNIQUE to port 1, sent by tracker 0x35 and answered in cycle
+  33945, was then left over and checked as a back-invalidation of that
+  tracker, whose requests were all in other sets. The ports showed a legal
+  order: the victim snoop, port 1's READ_SHARED granted UC, then the write's
+  snoop of the owner and its merged line written to memory. The model now
+  ties no snoop to an I/O request whose burst was accepted after the snoop
+  was answered. The second message of that failure ("read data port 5 txn
+  232 line 0x7d3ddf") only names the event in which the model reported, the
+  answer to port 5's request on tracker 0x35. That request's data was not
+  found wrong.
+* ``tb_top_random_io`` failed on seed 7 at cycle 1513 with "back-invalidation
+  of line 0x72f224 (entry UC {3}) from htag 0xd2: port 3 expected
+  SNP_UNIQUE seen native snoop (native 1)". The reference model was at
+  fault. Two READ_ONCE bursts of I/O ports 0 and 1 to that line were
+  accepted while its entry was invalid, and each snooped the owner, port 3,
+  with SNP_CLEAN (trackers 0xd1 and 0xd2) while port 0's READ_UNIQUE of the
+  line waited for its answer. When that answer came, the model took both
+  snoops out of its list and handed them on one at a time. Placing the
+  first read released the second, whose burst was already answered,
+  because its own snoop was out of the list at that moment, and that snoop
+  was then checked as a back-invalidation. Snoops taken out of the list now
+  count as waiting until they are handed on.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight. Taken
   to the allocation of the tracker, a request waits at most 232, 238 and 226
