@@ -1325,8 +1325,63 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random_io`` failed on seed 3 at cycle 34754 with "victim line
-  0xa23137 is not in the set of a request served by htag 0x35". The
+* The random top-level tests were last run on seeds 1 to 8 of both builds
+  (``make test`` rows, one run per seed, at most three at once) with the RTL
+  as merged with direct forwarding and counted credit grants, and with the
+  reference model after the fixes below. Seed 5 of ``tb_top_random_io`` ran
+  with the model before the fix of seed 7, which changes only how I/O reads
+  are released. Several runs under heavy load of the machine reached the
+  1,200 s wall-clock limit, or the simulator restarted them in a slower
+  mode, and were run again with a limit of 3,600 s. The results below are
+  those reruns.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 44 28 28
+
+     * - test
+       - seeds passed
+       - seeds failed
+     * - ``tb_top_random``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_small``
+       - 1, 2, 3, 5, 6
+       - 4, 7, 8
+     * - ``tb_top_random_noncaching``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_noncaching_small``
+       - 1, 2, 3, 5, 6, 8
+       - 4, 7
+     * - ``tb_top_random_io``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_io_small``
+       - 1, 2, 3, 5, 6
+       - 4, 7, 8
+
+* ``tb_top_random_small``, ``tb_top_random_noncaching_small`` and
+  ``tb_top_random_io_small`` fail on the seeds in the table above, all on
+  the bound assertion ``ihn_slice_fwd_chk.a_forward_record`` and on nothing
+  else. The reference model finds no error in these runs, and every port,
+  quiet-point and final memory check passes. The assertion expects that a
+  send record that the tracker offers for direct forwarding
+  (``trk_dp_fwd_ok``) names the tracker whose read the data path is checking
+  (``dp_trk_fwd_trk``) and the read buffer. It fails for 3 to 16 cycles in a
+  row, between cycles 624 and 642, shortly after init ends (cycle 609 to
+  611) and the first reads reach memory: seed 4 in slice 1 (cycles 636 to
+  642), seed 7 in slice 0 (cycles 624 to 639 in all three variants) and
+  seed 8 in slice 0 (cycles 637 to 641). The failures follow the seed, which
+  also draws the random start state of ``ihn_top``, rather than the traffic,
+  which differs between the three variants, and they appear on the small
+  build only, whose 32 trackers use five of the six bits of the tracker
+  index. A register of the forwarding path that is read before it is first
+  written, or a tracker index whose unused top bit is not cleared, would
+  give this, but the RTL has not been traced.
+* ``tb_top_random_io`` failed on seed 3, before the model was fixed, at
+  cycle 34754 with "victim line 0xa23137 is not in the set of a request
+  served by htag 0x35". The
   reference model was at fault. It had tied the WRITE_PARTIAL of I/O port 1
   to line 0xa23137 to a back-invalidation of that line by tracker 0x02 (a
   victim of port 0's READ_UNIQUE to 0x3b2136 in the same set), answered in
@@ -1341,9 +1396,10 @@ Failing tests and missed targets:
   232 line 0x7d3ddf") only names the event in which the model reported, the
   answer to port 5's request on tracker 0x35. That request's data was not
   found wrong.
-* ``tb_top_random_io`` failed on seed 7 at cycle 1513 with "back-invalidation
-  of line 0x72f224 (entry UC {3}) from htag 0xd2: port 3 expected
-  SNP_UNIQUE seen native snoop (native 1)". The reference model was at
+* ``tb_top_random_io`` failed on seed 7, before the model was fixed, at
+  cycle 1513 with "back-invalidation of line 0x72f224 (entry UC {3}) from
+  htag 0xd2: port 3 expected SNP_UNIQUE seen native snoop (native 1)". The
+  reference model was at
   fault. Two READ_ONCE bursts of I/O ports 0 and 1 to that line were
   accepted while its entry was invalid, and each snooped the owner, port 3,
   with SNP_CLEAN (trackers 0xd1 and 0xd2) while port 0's READ_UNIQUE of the

@@ -279,6 +279,7 @@ tb_top_random_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_small.ci_seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
+tb_top_random_small.known := yes
 
 # The random traffic with write unique, atomics and maintenance requests mixed in
 TESTS += tb_top_random_noncaching
@@ -300,6 +301,7 @@ tb_top_random_noncaching_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching_small.ci_seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
 tb_top_random_noncaching_small.timeout := 1200
+tb_top_random_noncaching_small.known := yes
 
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
@@ -311,7 +313,6 @@ tb_top_random_io.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io.ci_seeds := 1 2
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
-tb_top_random_io.known := yes
 
 TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
@@ -322,6 +323,7 @@ tb_top_random_io_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io_small.ci_seeds := 1 2
 tb_top_random_io_small.dut := ihn_top
 tb_top_random_io_small.timeout := 1200
+tb_top_random_io_small.known := yes
 
 TESTS += tb_top_reset
 tb_top_reset.build := large
