@@ -190,9 +190,9 @@ does not name a request.
   request is answered before the link comes up again, since the home holds
   the link down while a tracker still owes the port an answer. Snoops that
   also fit a back-invalidation are checked as one. The rows whose snoops
-  look alike (SNP_INVALID to every sharer, SNP_UNIQUE to the owner) make the
-  requester the only holder, so with the dropped port swept both leave the
-  entry invalid.
+  look alike (SNP_INVALID to every sharer, SNP_UNIQUE to the owner) leave
+  the requester as the only holder or no holder at all, so with the dropped
+  port swept both leave the entry invalid.
 * Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order. A request answered without snoops
   therefore takes over the snoops of another that is still outstanding and
