@@ -163,8 +163,10 @@ does not name a request.
   WRITE_FULL or WRITE_PARTIAL by its byte mask) and again when the burst is
   answered. A snoop whose home tag no I/O request holds, to a line with an
   I/O request that is not yet placed, belongs to the oldest such request
-  whose flow row sends that snoop kind to that port and whose burst was not
-  answered before the snoop. The request is placed in the line's order when
+  whose flow row sends that snoop kind to that port and whose burst was
+  accepted before the snoop was answered and not answered before it. A snoop
+  answered before a burst was accepted is never that burst's, because the
+  bridge sends no line request before it has the burst's address. The request is placed in the line's order when
   the snoops of its row are in, after the requests that own the snoops of
   its line answered before its first one, and the snoops are checked against
   that row.
@@ -178,6 +180,19 @@ does not name a request.
   answer. A holder whose EVICT of the line has been sent and is not yet
   placed counts as one the entry may already lack, because the order of an
   EVICT and the requests around it is free until it is placed.
+* A request that its port had sent when the port's link fell is kept until
+  the next quiet point. The snoops of one home tag to its line that are
+  answered after it was last sent and before its port's link is up again,
+  by a tracker of the line's slice, are its own when they match its row on
+  the present entry exactly and are no back-invalidation of that entry. The
+  entry then takes the row's write without the dropped port, because the
+  exit sweep of the loss came after the lookup. Every snoop of such a
+  request is answered before the link comes up again, since the home holds
+  the link down while a tracker still owes the port an answer. Snoops that
+  also fit a back-invalidation are checked as one. The rows whose snoops
+  look alike (SNP_INVALID to every sharer, SNP_UNIQUE to the owner) leave
+  the requester as the only holder or no holder at all, so with the dropped
+  port swept both leave the entry invalid.
 * Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order. A request answered without snoops
   therefore takes over the snoops of another that is still outstanding and
@@ -577,7 +592,8 @@ the large build only.
      - random traffic from every caching port over 4,096 lines (crowded into
        64 sets on half the seeds) in four phases, with exit and re-entry
        between phases, both shared-read policies and silent eviction on and
-       off
+       off. It and its variants below run seeds 1 to 8 under ``make test``
+       and seeds 1 and 2 in CI
    * - ``tb_top_random_noncaching(_small)``
      - ``tb_top_random`` with write unique, atomics and maintenance requests
        mixed in (the define ``IHN_TB_RANDOM_NONCACHING`` sets
@@ -1544,14 +1560,90 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random_io`` fails on seed 3 with the design as merged (direct
-  forwarding and counted credit grants), while seeds 1 and 2, which
-  ``make ci`` runs, pass. At cycle 34754 the reference model finds victim
-  line 0xa23137 outside the set of every request served by htag 0x35, and
-  then the read data of port 5's txn 232 to line 0x7d3ddf does not match. It
-  is of the kind that the model's rules for I/O snoops gave before, and we
-  have not yet found whether the block or the model is at fault. Seed 4 was
-  not run on the merged design.
+* The random top-level tests were last run on seeds 1 to 8 of both builds
+  (``make test`` rows, one run per seed, at most three at once) with the RTL
+  as merged with direct forwarding and counted credit grants, and with the
+  reference model after the fixes below. Seed 5 of ``tb_top_random_io`` ran
+  with the model before the fix of seed 7, which changes only how I/O reads
+  are released. Several runs under heavy load of the machine reached the
+  1,200 s wall-clock limit, or the simulator restarted them in a slower
+  mode, and were run again with a limit of 3,600 s. The results below are
+  those reruns.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 44 28 28
+
+     * - test
+       - seeds passed
+       - seeds failed
+     * - ``tb_top_random``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_small``
+       - 1, 2, 3, 5, 6
+       - 4, 7, 8
+     * - ``tb_top_random_noncaching``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_noncaching_small``
+       - 1, 2, 3, 5, 6, 8
+       - 4, 7
+     * - ``tb_top_random_io``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_io_small``
+       - 1, 2, 3, 5, 6
+       - 4, 7, 8
+
+* ``tb_top_random_small``, ``tb_top_random_noncaching_small`` and
+  ``tb_top_random_io_small`` fail on the seeds in the table above, all on
+  the bound assertion ``ihn_slice_fwd_chk.a_forward_record`` and on nothing
+  else. The reference model finds no error in these runs, and every port,
+  quiet-point and final memory check passes. The assertion expects that a
+  send record that the tracker offers for direct forwarding
+  (``trk_dp_fwd_ok``) names the tracker whose read the data path is checking
+  (``dp_trk_fwd_trk``) and the read buffer. It fails for 3 to 16 cycles in a
+  row, between cycles 624 and 642, shortly after init ends (cycle 609 to
+  611) and the first reads reach memory: seed 4 in slice 1 (cycles 636 to
+  642), seed 7 in slice 0 (cycles 624 to 639 in all three variants) and
+  seed 8 in slice 0 (cycles 637 to 641). The failures follow the seed, which
+  also draws the random start state of ``ihn_top``, rather than the traffic,
+  which differs between the three variants, and they appear on the small
+  build only, whose 32 trackers use five of the six bits of the tracker
+  index. A register of the forwarding path that is read before it is first
+  written, or a tracker index whose unused top bit is not cleared, would
+  give this, but the RTL has not been traced.
+* ``tb_top_random_io`` failed on seed 3, before the model was fixed, at
+  cycle 34754 with "victim line 0xa23137 is not in the set of a request
+  served by htag 0x35". The
+  reference model was at fault. It had tied the WRITE_PARTIAL of I/O port 1
+  to line 0xa23137 to a back-invalidation of that line by tracker 0x02 (a
+  victim of port 0's READ_UNIQUE to 0x3b2136 in the same set), answered in
+  cycle 33389, 205 cycles before the write's burst was accepted. The write's
+  own SNP_UNIQUE to port 1, sent by tracker 0x35 and answered in cycle
+  33945, was then left over and checked as a back-invalidation of that
+  tracker, whose requests were all in other sets. The ports showed a legal
+  order: the victim snoop, port 1's READ_SHARED granted UC, then the write's
+  snoop of the owner and its merged line written to memory. The model now
+  ties no snoop to an I/O request whose burst was accepted after the snoop
+  was answered. The second message of that failure ("read data port 5 txn
+  232 line 0x7d3ddf") only names the event in which the model reported, the
+  answer to port 5's request on tracker 0x35. That request's data was not
+  found wrong.
+* ``tb_top_random_io`` failed on seed 7, before the model was fixed, at
+  cycle 1513 with "back-invalidation of line 0x72f224 (entry UC {3}) from
+  htag 0xd2: port 3 expected SNP_UNIQUE seen native snoop (native 1)". The
+  reference model was at
+  fault. Two READ_ONCE bursts of I/O ports 0 and 1 to that line were
+  accepted while its entry was invalid, and each snooped the owner, port 3,
+  with SNP_CLEAN (trackers 0xd1 and 0xd2) while port 0's READ_UNIQUE of the
+  line waited for its answer. When that answer came, the model took both
+  snoops out of its list and handed them on one at a time. Placing the
+  first read released the second, whose burst was already answered,
+  because its own snoop was out of the list at that moment, and that snoop
+  was then checked as a back-invalidation. Snoops taken out of the list now
+  count as waiting until they are handed on.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight. Taken
   to the allocation of the tracker, a request waits at most 232, 238 and 226
@@ -1965,16 +2057,38 @@ Weaknesses:
   tracker and in the pending-line CAM. A change that moves the fields read by
   index into three stores behind the RAM wrapper, and keeps the line in the
   CAM alone, was built and reviewed but not merged: with it,
-  ``tb_top_link_loss`` fails on both seeds on the reference-model gap below,
-  and the equivalence proof of mutant m16 (the CAM) no longer finishes
-  within its 900 s.
-* The reference model forgets a port's requests when its link drops. A snoop
-  that such a request's tracker sent, and that was answered before the drop,
-  is then claimed as a back-invalidation and checked as one. The tracker
-  store change above meets this in ``tb_top_link_loss`` (seed 1, READ_SHARED
-  of port 1 to line 0x2f9b3 on tracker 5 of slice 0, snooped at port 0
-  before port 1's link fell). The present design does not meet it on the
-  test's seeds.
+  ``tb_top_link_loss`` failed on both seeds on a reference-model gap that the
+  model has since closed (below), and the equivalence proof of mutant m16
+  (the CAM) no longer finishes within its 900 s. The change has not been run
+  against the present model.
+* The reference model used to forget a port's requests when its link
+  dropped, so a snoop that such a request's tracker sent was checked as a
+  back-invalidation. The tracker store change above met this in
+  ``tb_top_link_loss`` (seed 1, READ_SHARED of port 1 to line 0x2f9b3 on
+  tracker 5 of slice 0, snooped at port 0 before port 1's link fell). The
+  model now ties such snoops to the dropped request (see "Snoops and their
+  requests"). The present design does not meet the case on the test's
+  seeds: ``tb_top_link_loss`` and ``tb_top_link_loss_small`` pass on every
+  seed, and their model places no dropped request. The case was therefore
+  tried only outside the testbench, by a short program that calls the
+  model's entry points in the order of that failure (a MESI port reads a
+  line that the other MESI port owns, the owner answers SNP_SHARED with
+  dirty data, then the reader's link falls). The earlier model reported a
+  back-invalidation that expected SNP_UNIQUE, the present one leaves the
+  entry S with the owner alone. Copies of that call sequence with one fault
+  each were all still reported: SNP_CLEAN instead of SNP_SHARED, a snoop of a
+  port that holds nothing, the snoop at a non-holder instead of the owner, a
+  snoop answered before the read was sent or after the link was up again,
+  and a tracker of another slice. The program is not kept in the project,
+  so no committed test covers the case.
+* A back-invalidation of a line that has a dropped request, whose snoops are
+  wrong in exactly the way that request's row would send them (SNP_SHARED or
+  SNP_CLEAN to the owner), passes as the dropped request's own, if it was
+  answered between that request's last send and the return of its port's
+  link. Snoops of a dropped request that a later request of the same tracker
+  and line takes are split from that request's own only at its last send,
+  and a dropped request's snoops that an I/O or maintenance request of the
+  line can own are tied to those first.
 * The data path puts unknown data on a memory write beat with no strobe
   (after an atomic), where the FIFO order checker compares with case
   equality. AXI ignores the data, but the beat's value depends on an
