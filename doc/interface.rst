@@ -309,7 +309,9 @@ still owes after an answer with data is given up as well, and a read or an
 atomic that waited for it reads memory instead. A write-back whose data is
 cancelled completes without a memory write. A write unique or an atomic
 whose data is cancelled writes none of its own bytes, but dirty data that a
-snoop already brought into the home is still written to memory. Responses and
+snoop already brought into the home is still written to memory. That write
+holds the snooped line alone, even when one beat of the write data had
+arrived and been merged before the loss. Responses and
 data for the port's own requests are dropped. The port leaves the domain as on an exit,
 and entries that still name it are handled as exit errors. Dirty lines the
 cluster held are lost.
@@ -779,6 +781,20 @@ computes the new value in place in its line buffer. The old line travels on
 DAT and GO on RSP, so at the port they may arrive in either order, and a
 cluster must accept both orders. COMP always arrives after both beats of the
 old line.
+
+A port outside the domain issues atomics as non-caching requests and
+acknowledges the old line like any other requester, so its COMP also comes
+after the old line. Inside the home, an atomic from a requester that sends no
+COMP_ACK (an I/O port, although the I/O bridges issue no atomics) has its
+COMP held until the second beat of the old line has left the slice toward
+that port.
+
+When the old line came from memory with an error response, it is sent with
+``err`` set like any read data with an error, GO and COMP are sent as usual,
+and the write data is taken and dropped. Nothing is written to
+memory, so the line keeps whatever the memory controller holds, and COMP
+follows the write data and the COMP_ACK. The requester learns from ``err``
+that its atomic had no effect.
 
 Maintenance requests come from any port, inside or outside the domain. The
 requester must first clean or invalidate its own copy as the request needs,
@@ -1293,7 +1309,7 @@ Each slice has an AXI4 master port with 256-bit data and 6-bit IDs.
   large build and 0 to 31 in the small build.
 * A full-line write has every strobe set. A partial write or an atomic result
   without a dirty copy carries the written bytes as strobes, and a beat may
-  have no strobe set.
+  have no strobe set. Every byte whose strobe is low carries zero.
 * Reads of different IDs may return in any order, and their beats may be
   interleaved. Beats of one read return in order with ``RLAST`` on the second.
 * ``hn_mem_r_ready`` and ``hn_mem_b_ready`` are high in every cycle after
@@ -1311,7 +1327,8 @@ Each slice has an AXI4 master port with 256-bit data and 6-bit IDs.
 An error response (SLVERR or DECERR) on R or B is recorded in the slice's
 ``MERR`` record and raises the MERR interrupt. Read data with an error is still
 delivered, with ``err`` set on every outbound DAT beat whose R beat had an
-error (SLVERR on an I/O port), and the flow goes on as usual. A write that
+error (SLVERR on an I/O port), and the flow goes on as usual, except that an
+atomic whose old line had an error writes nothing (see ATOMIC). A write that
 gets an error completes as usual, and its line is released. The home keeps no
 copy of the data, so the line's content in memory is then whatever the memory
 controller left, and software learns of it from the ``MERR`` record, which
@@ -1757,6 +1774,10 @@ Where requests meet
        allow is correct
    * - a credit grant and a link that goes down
      - the grant is cancelled and its reservation returns to the pool
+   * - the write data of a write unique or an atomic and the loss of its
+       requester's link, at any beat
+     - none of the write's bytes reach memory. Dirty snoop data under it is
+       written alone, else nothing is written
    * - outbound messages of several slices to one port
      - order between slices is free. Each slice keeps order per channel
    * - an I/O write and any other access to the same line
