@@ -1775,7 +1775,7 @@ Where requests meet
    * - a credit grant and a link that goes down
      - the grant is cancelled and its reservation returns to the pool
    * - the write data of a write unique or an atomic and the loss of its
-       requester's link, at any beat
+       requester's link before the last beat has arrived
      - none of the write's bytes reach memory. Dirty snoop data under it is
        written alone, else nothing is written
    * - outbound messages of several slices to one port
