@@ -50,13 +50,11 @@ module ihn_fifo_order_chk #(
   default disable iff (!rst_n);
 
   // ORDER, NOTHING LOST OR DUPLICATED
-  // Compared with case equality, because a memory write beat with no strobe
-  // carries unknown data, and that must also come out unchanged.
   property p_entry_leaves_in_turn;
     logic [WIDTH-1:0] value;
     logic [TICKET_W-1:0] ticket;
     (push, value = in_data, ticket = push_ticket_q)
-        ##1 (pop && (pop_ticket_q == ticket))[->1] |-> (out_data === value);
+        ##1 (pop && (pop_ticket_q == ticket))[->1] |-> (out_data == value);
   endproperty
 
   a_entry_leaves_in_turn :

@@ -42,11 +42,13 @@ module ihn_datapath
     output byte_en_t dp_mem_wdata_strb,
 
     // Line sends to the ports
-    input  logic      trk_dp_send_valid,
-    input  dp_send_t  trk_dp_send,
-    output port_vec_t dp_trk_send_ready,
-    output logic      dp_trk_send_done_valid,
-    output trk_idx_t  dp_trk_send_done_idx,
+    input  logic                        trk_dp_send_valid,
+    input  dp_send_t                    trk_dp_send,
+    output port_vec_t                   dp_trk_send_ready,
+    output logic                        dp_trk_send_done_valid,
+    output trk_idx_t                    dp_trk_send_done_idx,
+    output logic      [NUM_IOPORTS-1:0] dp_trk_io_sent_valid,
+    output trk_idx_t  [NUM_IOPORTS-1:0] dp_trk_io_sent_idx,
 
     // Outbound data queues
     output logic  [NUM_PORTS-1:0] slc_xbar_dat_valid,
@@ -55,23 +57,29 @@ module ihn_datapath
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
+  localparam int unsigned LBUF_DEPTH = BUF_DEPTH + NUM_TRK;  // a spare entry per tracker
+  localparam int unsigned LBUF_ADDR_W = $clog2(LBUF_DEPTH);
 
   typedef logic [TRK_W:0] buf_addr_t;
+  typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
 
   function automatic buf_addr_t buf_addr(trk_idx_t trk, logic beat);
     return {trk_slot(trk), beat};
   endfunction
 
   // INBOUND BEATS
-  logic      lbuf_in_read;
-  logic      rbuf_in_read;
-  buf_addr_t in_addr_i0;
-  data_t     lbuf_rd_data;
-  data_t     rbuf_rd_data;
-  logic      lbuf_wr_en;
-  buf_addr_t lbuf_wr_addr;
-  data_t     lbuf_wr_data;
-  buf_addr_t wdata_addr;
+  logic       lbuf_in_read;
+  logic       rbuf_in_read;
+  buf_addr_t  in_addr_i0;
+  data_t      lbuf_rd_data;
+  data_t      rbuf_rd_data;
+  logic       lbuf_wr_en;
+  lbuf_addr_t lbuf_wr_addr;
+  data_t      lbuf_wr_data;
+  buf_addr_t  wdata_addr;
+  byte_en_t   wdata_strb;
+  buf_addr_t  out_lbuf_rd_addr;
+  logic       out_held;
 
   ihn_dp_inbound u_inbound (
       .clk                   (clk),
@@ -91,15 +99,16 @@ module ihn_datapath
       .lbuf_rd_data          (lbuf_rd_data),
       .rbuf_rd_data          (rbuf_rd_data),
       .lbuf_wr_en            (lbuf_wr_en),
-      .in_addr_i4            (lbuf_wr_addr),
+      .lbuf_wr_addr          (lbuf_wr_addr),
       .lbuf_wr_data          (lbuf_wr_data),
       .mask_rd_addr          (wdata_addr),
-      .mask_rd_data          (dp_mem_wdata_strb)
+      .mask_rd_data          (wdata_strb),
+      .hold_query_addr       (out_lbuf_rd_addr),
+      .hold_query_hit        (out_held)
   );
 
   // OUTBOUND DATA
   logic      out_lbuf_rd_en;
-  buf_addr_t out_lbuf_rd_addr;
   logic      out_rbuf_rd_en;
   buf_addr_t out_rbuf_rd_addr;
   logic      fwd_rbuf_skip;
@@ -130,6 +139,8 @@ module ihn_datapath
       .dp_mem_wdata_req_ready(dp_mem_wdata_req_ready),
       .dp_mem_wdata_valid    (dp_mem_wdata_valid),
       .wdata_addr            (wdata_addr),
+      .dp_trk_io_sent_valid  (dp_trk_io_sent_valid),
+      .dp_trk_io_sent_idx    (dp_trk_io_sent_idx),
       .lbuf_in_read          (lbuf_in_read),
       .rbuf_in_read          (rbuf_in_read),
       .out_lbuf_rd_en        (out_lbuf_rd_en),
@@ -145,21 +156,32 @@ module ihn_datapath
 
   // BUFFER RAMS
   // Inbound reads take the read ports first, and sends and memory writes wait.
+  // A line read takes a held write beat from its tracker's spare entry.
   // A forwarded beat skips the read buffer.
-  logic      lbuf_rd_en;
-  buf_addr_t lbuf_rd_addr;
-  logic      rbuf_rd_en;
-  buf_addr_t rbuf_rd_addr;
-  logic      rbuf_wr_en;
+  logic       lbuf_rd_en;
+  lbuf_addr_t lbuf_rd_addr;
+  logic       rbuf_rd_en;
+  buf_addr_t  rbuf_rd_addr;
+  logic       rbuf_wr_en;
 
-  assign lbuf_rd_en   = lbuf_in_read || out_lbuf_rd_en;
-  assign lbuf_rd_addr = lbuf_in_read ? in_addr_i0 : out_lbuf_rd_addr;
+  assign lbuf_rd_en = lbuf_in_read || out_lbuf_rd_en;
+
+  always_comb begin
+    if (lbuf_in_read) begin
+      lbuf_rd_addr = lbuf_addr_t'(in_addr_i0);
+    end else if (out_held) begin
+      lbuf_rd_addr = lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(out_lbuf_rd_addr[TRK_W:1]);
+    end else begin
+      lbuf_rd_addr = lbuf_addr_t'(out_lbuf_rd_addr);
+    end
+  end
+
   assign rbuf_rd_en   = rbuf_in_read || out_rbuf_rd_en;
   assign rbuf_rd_addr = rbuf_in_read ? in_addr_i0 : out_rbuf_rd_addr;
   assign rbuf_wr_en   = mem_dp_rd_valid && !fwd_rbuf_skip;
 
   ihn_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
+      .DEPTH(LBUF_DEPTH),
       .WIDTH(DATA_W)
   ) u_line_buffer (
       .clk    (clk),
@@ -187,6 +209,14 @@ module ihn_datapath
   );
 
   // Memory write data, strobes from the byte masks
-  assign dp_mem_wdata = lbuf_rd_data;
+  // A byte without its strobe is driven zero rather than left as stale or never
+  // written buffer contents.
+  assign dp_mem_wdata_strb = wdata_strb;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BYTE_EN_W; i++) begin
+      dp_mem_wdata[8*i+:8] = wdata_strb[i] ? lbuf_rd_data[8*i+:8] : 8'h00;
+    end
+  end
 
 endmodule

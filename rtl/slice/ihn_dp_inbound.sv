@@ -26,20 +26,35 @@ module ihn_dp_inbound
     input  data_t           rbuf_rd_data,
 
     // Line-buffer write and byte masks
-    output logic               lbuf_wr_en,
-    output logic     [TRK_W:0] in_addr_i4,
-    output data_t              lbuf_wr_data,
-    input  logic     [TRK_W:0] mask_rd_addr,
-    output byte_en_t           mask_rd_data
+    output logic                                         lbuf_wr_en,
+    output logic     [$clog2(NUM_TRK * (BEATS + 1))-1:0] lbuf_wr_addr,
+    output data_t                                        lbuf_wr_data,
+    input  logic     [                          TRK_W:0] mask_rd_addr,
+    output byte_en_t                                     mask_rd_data,
+
+    // Write beat held in the spare entry of a tracker, for reads of its line
+    input  logic [TRK_W:0] hold_query_addr,
+    output logic           hold_query_hit
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned LBUF_ADDR_W = $clog2(NUM_TRK * (BEATS + 1));
 
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
+  typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
 
   function automatic buf_addr_t buf_addr(trk_idx_t trk, logic beat);
     return {trk_slot(trk), beat};
+  endfunction
+
+  // Own entries first, then one spare entry per tracker
+  function automatic lbuf_addr_t own_addr(buf_addr_t addr);
+    return lbuf_addr_t'(addr);
+  endfunction
+
+  function automatic lbuf_addr_t spare_addr(trk_idx_t trk);
+    return lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(trk_slot(trk));
   endfunction
 
 
@@ -187,14 +202,15 @@ module ihn_dp_inbound
   // The RAM read in i0 misses the writes of the four beats ahead of this one.
   // The write in i4 and the one just done (i5) are taken here, and the later two
   // in i2 and i3, since a merge keeps the old bytes apart from the write data.
-  buf_addr_t in_addr_i1;
-  buf_addr_t in_addr_i2;
-  buf_addr_t in_addr_i3;
-  logic      last_wr_valid_q;
-  buf_addr_t last_wr_addr_q;
-  data_t     last_wr_data_q;
-  data_t     old_i1;
-  in_beat_t  in_beat_i1;
+  buf_addr_t  in_addr_i1;
+  buf_addr_t  in_addr_i2;
+  buf_addr_t  in_addr_i3;
+  buf_addr_t  in_addr_i4;
+  logic       last_wr_valid_q;
+  lbuf_addr_t last_wr_addr_q;
+  data_t      last_wr_data_q;
+  data_t      old_i1;
+  in_beat_t   in_beat_i1;
 
   assign in_addr_i1 = buf_addr(in_beat_i1_q.trk, in_beat_i1_q.beat);
   assign in_addr_i2 = buf_addr(in_beat_i2_q.trk, in_beat_i2_q.beat);
@@ -204,9 +220,9 @@ module ihn_dp_inbound
   always_comb begin
     if (in_rbuf_i1_q) begin
       old_i1 = rbuf_rd_data;
-    end else if (lbuf_wr_en && (in_addr_i4 == in_addr_i1)) begin
+    end else if (lbuf_wr_en && (lbuf_wr_addr == own_addr(in_addr_i1))) begin
       old_i1 = lbuf_wr_data;
-    end else if (last_wr_valid_q && (last_wr_addr_q == in_addr_i1)) begin
+    end else if (last_wr_valid_q && (last_wr_addr_q == own_addr(in_addr_i1))) begin
       old_i1 = last_wr_data_q;
     end else begin
       old_i1 = lbuf_rd_data;
@@ -258,10 +274,10 @@ module ihn_dp_inbound
 
   // Stages i2 and i3
   function automatic in_beat_t take_write(in_beat_t in_beat, buf_addr_t addr, logic wr_en,
-                                          buf_addr_t wr_addr, data_t wr_data);
+                                          lbuf_addr_t wr_addr, data_t wr_data);
     in_beat_t updated;
     updated = in_beat;
-    if (wr_en && (wr_addr == addr) && (in_beat.mode == DPW_MERGE)) begin
+    if (wr_en && (wr_addr == own_addr(addr)) && (in_beat.mode == DPW_MERGE)) begin
       updated.data = merge_bytes(in_beat.byte_en, in_beat.data, wr_data);
     end
     return updated;
@@ -282,7 +298,7 @@ module ihn_dp_inbound
       in_beat_i2_q <= in_beat_i1;
     end
     if (in_valid_i2_q) begin
-      in_beat_i3_q <= take_write(in_beat_i2_q, in_addr_i2, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+      in_beat_i3_q <= take_write(in_beat_i2_q, in_addr_i2, lbuf_wr_en, lbuf_wr_addr, lbuf_wr_data);
     end
   end
 
@@ -304,15 +320,17 @@ module ihn_dp_inbound
 
   always_ff @(posedge clk) begin
     if (in_valid_i3_q) begin
-      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, lbuf_wr_addr, lbuf_wr_data);
     end
   end
 
   // Stage i4
   // The atomic's other beat is not written, only its strobes are set.
   byte_en_t in_mask_i4;
+  logic     in_hold_i4;
 
   assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
+  assign lbuf_wr_addr = in_hold_i4 ? spare_addr(in_beat_i4_q.trk) : own_addr(in_addr_i4);
   assign lbuf_wr_data = in_beat_i4_q.operand ? merge_bytes(
       alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data
   ) : in_beat_i4_q.data;
@@ -343,10 +361,63 @@ module ihn_dp_inbound
 
   always_ff @(posedge clk) begin
     if (lbuf_wr_en) begin
-      last_wr_addr_q <= in_addr_i4;
+      last_wr_addr_q <= lbuf_wr_addr;
       last_wr_data_q <= lbuf_wr_data;
     end
   end
+
+  // HELD WRITE BEATS
+  // A merge or a full-line atomic writes over dirty snoop data that memory must
+  // still get if the requester's link is lost before the other beat. The first
+  // write beat therefore goes to the tracker's spare entry, and the second one
+  // in place. Only when both are in do reads of the line take the spare entry.
+  typedef struct packed {
+    logic [BEATS-1:0] seen;  // write beats taken since GO
+    logic             held;  // a write beat sits in the spare entry
+    logic             beat;  // its beat index
+  } hold_t;
+
+  hold_t             hold_q          [NUM_TRK];
+  logic              in_hold_mode_i4;
+  logic  [BEATS-1:0] in_hold_seen_i4;
+
+  assign in_hold_mode_i4 = (in_beat_i4_q.kind == DATI_WRITE) && ((in_beat_i4_q.mode == DPW_MERGE)
+      || ((in_beat_i4_q.mode == DPW_ATOMIC) && in_beat_i4_q.full_line));
+  assign in_hold_seen_i4 = hold_q[trk_slot(in_beat_i4_q.trk)].seen;
+  assign in_hold_i4 = in_valid_i4_q && in_hold_mode_i4 && !in_hold_seen_i4[!in_beat_i4_q.beat];
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_hold
+    logic hold_cfg_en;
+    logic hold_beat_en;
+
+    // Every GO and every snoop beat starts the entry afresh
+    assign hold_cfg_en  = trk_dp_wr_cfg_valid && (trk_slot(trk_dp_wr_cfg.trk) == trk_slot_t'(t));
+    assign hold_beat_en = in_valid_i4_q && (trk_slot(in_beat_i4_q.trk) == trk_slot_t'(t));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[t] <= '0;
+      end else if (hold_cfg_en) begin
+        hold_q[t] <= '0;
+      end else if (hold_beat_en) begin
+        if (!in_hold_mode_i4) begin
+          hold_q[t] <= '0;
+        end else begin
+          hold_q[t].seen[in_beat_i4_q.beat] <= 1'b1;
+          if (in_hold_i4 && lbuf_wr_en) begin
+            hold_q[t].held <= 1'b1;
+            hold_q[t].beat <= in_beat_i4_q.beat;
+          end
+        end
+      end
+    end
+  end
+
+  hold_t hold_query_entry;
+
+  assign hold_query_entry = hold_q[hold_query_addr[TRK_W:1]];
+  assign hold_query_hit = hold_query_entry.held && (&hold_query_entry.seen)
+      && (hold_query_entry.beat == hold_query_addr[0]);
 
   assign dp_trk_dat_valid = in_valid_i4_q;
   assign dp_trk_dat = '{

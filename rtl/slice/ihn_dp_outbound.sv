@@ -34,6 +34,10 @@ module ihn_dp_outbound
     output logic               dp_mem_wdata_valid,
     output logic     [TRK_W:0] wdata_addr,
 
+    // Lines that have left the outbound queue of an I/O port
+    output logic     [NUM_IOPORTS-1:0] dp_trk_io_sent_valid,
+    output trk_idx_t [NUM_IOPORTS-1:0] dp_trk_io_sent_idx,
+
     // Buffer reads left over by the inbound beats
     input  logic            lbuf_in_read,
     input  logic            rbuf_in_read,
@@ -434,6 +438,34 @@ module ihn_dp_outbound
     end else if (lbuf_done) begin
       dp_trk_send_done_valid = 1'b1;
       dp_trk_send_done_idx   = lbuf_out_q.send.trk;
+    end
+  end
+
+  // LINES SENT TO I/O PORTS
+  // An I/O requester sends no COMP_ACK, so the tracker of its atomic learns here
+  // that the old line has left the slice, once its second beat is taken.
+  logic [NUM_IOPORTS-1:0] io_sent;
+
+  always_comb begin
+    for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
+      io_sent[io] = slc_xbar_dat_valid[NUM_CPORTS+io] && xbar_slc_dat_ready[NUM_CPORTS+io]
+          && slc_xbar_dat[NUM_CPORTS+io].beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_trk_io_sent_valid <= '0;
+    end else begin
+      dp_trk_io_sent_valid <= io_sent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
+      if (io_sent[io]) begin
+        dp_trk_io_sent_idx[io] <= slc_xbar_dat[NUM_CPORTS+io].htag.trk;
+      end
     end
   end
 

@@ -171,6 +171,8 @@ module ihn_slice
   dp_send_t      trk_dp_fwd;
   logic          dp_trk_fwd_done_valid;
   trk_idx_t      dp_trk_fwd_done_idx;
+  logic          [NUM_IOPORTS-1:0] dp_trk_io_sent_valid;
+  trk_idx_t      [NUM_IOPORTS-1:0] dp_trk_io_sent_idx;
   logic          mem_regs_err;
   axi_resp_e     mem_regs_err_resp;
   addr_t         mem_regs_err_addr;
@@ -373,6 +375,8 @@ module ihn_slice
       .trk_dp_fwd               (trk_dp_fwd),
       .dp_trk_fwd_done_valid    (dp_trk_fwd_done_valid),
       .dp_trk_fwd_done_idx      (dp_trk_fwd_done_idx),
+      .dp_trk_io_sent_valid     (dp_trk_io_sent_valid),
+      .dp_trk_io_sent_idx       (dp_trk_io_sent_idx),
       .xbar_trk_rsp_valid       (xbar_slc_rsp_valid),
       .xbar_trk_rsp             (xbar_slc_rsp),
       .slc_xbar_rsp_valid       (slc_xbar_rsp_valid),
@@ -453,6 +457,8 @@ module ihn_slice
       .dp_trk_send_ready     (dp_trk_send_ready),
       .dp_trk_send_done_valid(dp_trk_send_done_valid),
       .dp_trk_send_done_idx  (dp_trk_send_done_idx),
+      .dp_trk_io_sent_valid  (dp_trk_io_sent_valid),
+      .dp_trk_io_sent_idx    (dp_trk_io_sent_idx),
       .slc_xbar_dat_valid    (slc_xbar_dat_valid),
       .slc_xbar_dat          (slc_xbar_dat),
       .xbar_slc_dat_ready    (xbar_slc_dat_ready)

@@ -87,6 +87,8 @@ module ihn_tracker
     output dp_send_t      trk_dp_fwd,
     input  logic          dp_trk_fwd_done_valid,
     input  trk_idx_t      dp_trk_fwd_done_idx,
+    input  logic          [NUM_IOPORTS-1:0] dp_trk_io_sent_valid,
+    input  trk_idx_t      [NUM_IOPORTS-1:0] dp_trk_io_sent_idx,
 
     // Completion acknowledges from the caching ports
     input logic    [NUM_CPORTS-1:0] xbar_trk_rsp_valid,
@@ -566,12 +568,19 @@ module ihn_tracker
   // ENTRIES
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry
     logic ack_here;
+    logic io_sent_here;
 
     always_comb begin
       ack_here = 1'b0;
       for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
         if (ack_ok[port] && (ack_slot[port] == trk_slot_t'(trk))) begin
           ack_here = 1'b1;
+        end
+      end
+      io_sent_here = 1'b0;
+      for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
+        if (dp_trk_io_sent_valid[io] && (trk_slot(dp_trk_io_sent_idx[io]) == trk_slot_t'(trk))) begin
+          io_sent_here = 1'b1;
         end
       end
     end
@@ -631,6 +640,7 @@ module ihn_tracker
         .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
         .fwd_ok         (entry_fwd_ok[trk]),
         .send_fwd_valid (dp_trk_fwd_done_valid && (dp_trk_fwd_done_idx == trk_idx_t'(trk))),
+        .io_sent_valid  (io_sent_here),
         .rsp_req_valid  (entry_rsp[trk]),
         .rsp_req        (entry_rsp_req[trk]),
         .rsp_taken      (rsp_grant[trk]),

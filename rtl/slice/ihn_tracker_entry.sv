@@ -73,6 +73,7 @@ module ihn_tracker_entry
     input  logic                send_done_valid,
     output logic                fwd_ok,          // memory data may go straight out
     input  logic                send_fwd_valid,  // forwarded, with the read done
+    input  logic                io_sent_valid,   // own line taken from an I/O port's queue
 
     // Responses and completion acknowledge
     output logic  rsp_req_valid,
@@ -123,6 +124,7 @@ module ihn_tracker_entry
     logic        send_need;
     logic        send_pend;
     logic        ack_pend;
+    logic        old_out;       // atomic old line not yet out to a requester without COMP_ACK
     logic        rsp_need;
     rsp_out_e    rsp_kind;
     logic        wb_wait;       // go-ahead sent, write data expected
@@ -275,7 +277,7 @@ module ihn_tracker_entry
       && !ctl_q.rd_need && !ctl_q.rd_pend;
   assign go_ready = ctl_q.go_need && quiet;
   assign comp_ready = ctl_q.comp_need && !ctl_q.go_need && !ctl_q.wb_wait && quiet
-      && !ctl_q.wr_need && !ctl_q.wr_pend && !ctl_q.ack_pend;
+      && !ctl_q.wr_need && !ctl_q.wr_pend && !ctl_q.ack_pend && !ctl_q.old_out;
   assign go_wait = ctl_q.go_need;
   assign write_open = ctl_q.wb_wait;
   assign send_open = ctl_q.send_need || ctl_q.send_pend;
@@ -300,7 +302,8 @@ module ihn_tracker_entry
 
   assign other_pending = ctl_q.snp_pend || ctl_q.rd_need || ctl_q.rd_pend || ctl_q.send_need
       || ctl_q.send_pend || ctl_q.rsp_need || ctl_q.wb_wait || ctl_q.wr_need || ctl_q.wr_pend
-      || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done) || ctl_q.go_need || ctl_q.comp_need;
+      || lb_open_snoop || (ctl_q.vic && !ctl_q.vic_done) || ctl_q.go_need || ctl_q.comp_need
+      || ctl_q.old_out;
   assign event_pending = other_pending || ctl_q.ack_pend;
   assign ack_only = ctl_q.active && ctl_q.ack_pend && !other_pending && !ctl_q.rerun
       && !ctl_q.replay;
@@ -378,6 +381,7 @@ module ihn_tracker_entry
       end
       ctl_d.send_pend = 1'b0;
       ctl_d.ack_pend  = 1'b0;
+      ctl_d.old_out   = 1'b0;
       ctl_d.rsp_need  = start.flow inside {FLOW_UPGRADE, FLOW_WRITE_BACK, FLOW_EVICT, FLOW_REFUSE};
       case (start.flow)
         FLOW_UPGRADE:    ctl_d.rsp_kind = RSPO_GRANT;
@@ -510,9 +514,10 @@ module ihn_tracker_entry
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
       if (ctl_d.lb_beats == 2'b11) begin
         if (ctl_q.wb_wait && write_flow) begin
-          // Write unique and atomic data always goes to memory
+          // Write unique and atomic data goes to memory, unless the atomic's old
+          // line came with a memory error
           ctl_d.wb_wait = 1'b0;
-          ctl_d.wr_need = 1'b1;
+          ctl_d.wr_need = !((ctl_q.flow == FLOW_ATOMIC) && ctl_q.rd_err);
           ctl_d.wr_vic  = 1'b0;
         end else if (ctl_q.wb_wait) begin
           // Write-back data goes to memory unless a snoop took it first
@@ -552,7 +557,12 @@ module ihn_tracker_entry
       // Every data response to a caching port is acknowledged, grant I included
       if (|src_vec) begin
         ctl_d.ack_pend = 1'b1;
+      end else if (ctl_q.flow == FLOW_ATOMIC) begin
+        ctl_d.old_out = 1'b1;
       end
+    end
+    if (io_sent_valid) begin
+      ctl_d.old_out = 1'b0;
     end
     if (send_done_valid) begin
       ctl_d.send_pend = 1'b0;
@@ -607,7 +617,8 @@ module ihn_tracker_entry
 
   assign ctl_en = alloc_valid || start_valid || wake || rerun_taken || rsp_taken || snp_done_valid
       || rd_taken || rd_done_valid || dat_valid || wr_taken || wr_done_valid || send_taken
-      || send_done_valid || send_fwd_valid || ack_valid || snp_req_taken || vic_done_taken
+      || send_done_valid || send_fwd_valid || io_sent_valid || ack_valid || snp_req_taken
+      || vic_done_taken
       || release_taken
       || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));

@@ -60,6 +60,8 @@ module tb_datapath;
   port_vec_t                     send_ready;
   logic                          send_done_valid;
   trk_idx_t                      send_done_idx;
+  logic        [NUM_IOPORTS-1:0] io_sent_valid;
+  trk_idx_t    [NUM_IOPORTS-1:0] io_sent_idx;
   logic          [NUM_PORTS-1:0] out_valid;
   cdat_t         [NUM_PORTS-1:0] out_dat;
   logic          [NUM_PORTS-1:0] out_ready;
@@ -100,6 +102,8 @@ module tb_datapath;
       .dp_trk_send_ready     (send_ready),
       .dp_trk_send_done_valid(send_done_valid),
       .dp_trk_send_done_idx  (send_done_idx),
+      .dp_trk_io_sent_valid  (io_sent_valid),
+      .dp_trk_io_sent_idx    (io_sent_idx),
       .slc_xbar_dat_valid    (out_valid),
       .slc_xbar_dat          (out_dat),
       .xbar_slc_dat_ready    (out_ready)
@@ -211,12 +215,27 @@ module tb_datapath;
     mask[slot][beat] = mode.full_line ? '1 : operand_bytes;
   endfunction
 
+  // A merge or a full-line atomic keeps its first write beat in a spare entry,
+  // which the next write mode or snoop beat of the tracker gives up. The line
+  // such a write left is therefore no longer known.
+  function automatic void forget_held(int unsigned slot);
+    if (modes[slot].mode == DPW_MERGE || (modes[slot].mode == DPW_ATOMIC && modes[slot].full_line))
+    begin
+      for (int unsigned beat = 0; beat < BEATS; beat++) begin
+        lbuf_known[slot][beat] = 1'b0;
+      end
+    end
+  endfunction
+
   function automatic void model_event(in_job_t job);
     int unsigned slot = int'(trk_slot(job.msg.htag.trk));
     int unsigned beat = job.msg.beat;
     mode_t       mode = modes[slot];
 
     events[slot]++;
+    if (job.msg.kind == DATI_SNOOP) begin
+      forget_held(slot);
+    end
     if (job.msg.kind == DATI_SNOOP || mode.mode == DPW_PLAIN) begin
       lbuf[slot][beat] = job.msg.data;
       mask[slot][beat] = job.msg.byte_en;
@@ -252,6 +271,7 @@ module tb_datapath;
     if (cfg_queue.size() > 0) begin
       cfg_valid = 1'b1;
       cfg = cfg_queue.pop_front();
+      forget_held(trk_slot(cfg.trk));
       modes[trk_slot(
           cfg.trk
       )] =
