@@ -127,6 +127,34 @@ slice_review_atomic_go.seeds := 1
 slice_review_atomic_go.dut := ihn_slice
 slice_review_atomic_go.defines := IHN_REVIEW_ATOMIC_GO
 
+# Write data and atomics on the slice bench: the requester's link lost between
+# the two write beats over dirty snoop data, an atomic whose old line had a
+# memory error, and an atomic COMP held behind an old line at an I/O port
+TESTS += slice_cancel_merge
+slice_cancel_merge.build := large
+slice_cancel_merge.top := tb_slice
+slice_cancel_merge.files := dv/unit/slice/tb_slice.sv
+slice_cancel_merge.seeds := 1 2
+slice_cancel_merge.ci_seeds := 1
+slice_cancel_merge.dut := ihn_slice
+slice_cancel_merge.defines := IHN_REVIEW_CANCEL_MERGE
+
+TESTS += slice_atomic_memerr
+slice_atomic_memerr.build := large
+slice_atomic_memerr.top := tb_slice
+slice_atomic_memerr.files := dv/unit/slice/tb_slice.sv
+slice_atomic_memerr.seeds := 1
+slice_atomic_memerr.dut := ihn_slice
+slice_atomic_memerr.defines := IHN_REVIEW_ATOMIC_MEMERR
+
+TESTS += slice_atomic_comp
+slice_atomic_comp.build := large
+slice_atomic_comp.top := tb_slice
+slice_atomic_comp.files := dv/unit/slice/tb_slice.sv
+slice_atomic_comp.seeds := 1
+slice_atomic_comp.dut := ihn_slice
+slice_atomic_comp.defines := IHN_REVIEW_ATOMIC_COMP
+
 # FAR-ATOMIC ALU
 # Every operation at both widths and every legal offset against a C model of the
 # atomic table, with edge values and random operands streamed one per cycle.

@@ -212,6 +212,9 @@ module tb_slice;
   int unsigned w_beats = 0;
   data_t w_data[2];
   byte_en_t w_strb[2];
+  bit mem_err_line[key_t];  // reads of the line are answered SLVERR
+  int unsigned err_beats[NUM_PORTS];
+  int unsigned mem_errs = 0;
 
   function automatic key_t beat_key(line_addr_t line, logic beat);
     return {key_t'(line), beat};
@@ -625,7 +628,11 @@ module tb_slice;
       return;
     end
     line = txns[port][txn].line;
-    check(!beat.err, $sformatf("port %0d data error on line %h", port, line));
+    check(!beat.err || mem_err_line.exists(key_t'(line)), $sformatf(
+          "port %0d data error on line %h", port, line));
+    if (beat.err) begin
+      err_beats[port]++;
+    end
     check(beat.beat == txns[port][txn].beats[0], $sformatf(
           "port %0d beat %0d out of order on line %h", port, beat.beat, line));
     // A copy that is kept must be the latest. Data without a grant may be overtaken
@@ -946,7 +953,7 @@ module tb_slice;
     if (r_busy) begin
       r.id   = r_id;
       r.data = mem_read(r_line, r_beat);
-      r.resp = AXI_OKAY;
+      r.resp = mem_err_line.exists(key_t'(r_line)) ? AXI_SLVERR : AXI_OKAY;
       r.last = r_beat;
     end
     b_valid = b_jobs.size() > 0 && b_jobs[0].due <= cycle;
@@ -1340,7 +1347,10 @@ module tb_slice;
         fail($sformatf("slice reported a tag error from port %0d", status.tag_err_port));
       end
     end
-    if (rst_n && status.mem_err) begin
+    if (rst_n && status.mem_err && mem_err_line.size() != 0) begin
+      mem_errs++;
+    end
+    if (rst_n && status.mem_err && mem_err_line.size() == 0) begin
       fail("slice reported a memory error");
     end
   end
@@ -2602,6 +2612,124 @@ module tb_slice;
     quiesce("atomic GO");
   endtask
 
+  // A write unique or an atomic over dirty snoop data whose requester's link is
+  // lost after one write beat has been merged: memory must get the snooped line
+  // alone, in one write.
+  task automatic cancel_after_one_beat(int port, int owner, line_addr_t line, bit atomic,
+                                       logic [5:0] offset, string what);
+    int unsigned txn;
+    int unsigned dirty_version;
+    int unsigned writes;
+    byte_en_t partial[2];
+    dat_in_t first;
+    longint start;
+    own(owner, line);
+    quiesce($sformatf("%s setup", what));
+    check(state_of(owner, line) == ST_UD, $sformatf("%s: line not dirty at port %0d", what, owner));
+    dirty_version = gold_of(line);
+    writes = count_of(mem_writes, line);
+    hold_write[port] = 1;
+    if (atomic) begin
+      txn = issue_amo(port, line, offset, 3'd3, AMO_ADD);
+    end else begin
+      partial[0] = 32'h0ff0_00ff;
+      partial[1] = 32'hf000_0f0f;
+      txn = issue(port, OP_WRITE_PARTIAL, line);
+      txns[port][txn].wr_en = partial;
+    end
+    start = cycle;
+    while (held_dat[port].size() < BEATS && cycle - start < 2000) @(posedge clk);
+    check(held_dat[port].size() == BEATS, $sformatf("%s: no write data after GO", what));
+    // The beat that carries the operand, or the first beat of the write
+    first = held_dat[port][0];
+    if (atomic && first.byte_en == '0) begin
+      first = held_dat[port][1];
+    end
+    dat_queue.push_back(first);
+    dat_src_queue.push_back(port);
+    wait_cycles(40);
+    check(txns[port][txn].valid && status.busy[port], $sformatf(
+          "%s: port %0d not busy while its second write beat is due", what, port));
+    check(count_of(mem_writes, line) == writes, $sformatf(
+          "%s: memory written before the second write beat", what));
+    link_lost(port);
+    release_writes(port, 1);
+    wait_not_busy(port, what);
+    start = cycle;
+    while (b_jobs.size() != 0 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(20);
+    check(count_of(mem_writes, line) == writes + 1, $sformatf(
+          "%s: %0d memory writes, expected one of the snooped line", what,
+          count_of(mem_writes, line) - writes));
+    for (int beat = 0; beat < BEATS; beat++) begin
+      check(mem_read(line, beat[0]) == make_data(line, beat[0], dirty_version), $sformatf(
+            "%s: memory beat %0d is not the snooped line (version %0d)", what, beat,
+            data_version(mem_read(line, beat[0]))));
+    end
+    gold[key_t'(line)] = dirty_version;
+    link_back(port);
+    quiesce(what);
+    exerrs.delete();
+  endtask
+
+  task automatic review_cancel_after_merge();
+    cancel_after_one_beat(1, 2, make_line(31, 'h1300), 0, 6'd0, "cancelled merge");
+    cancel_after_one_beat(1, 2, make_line(31, 'h1301), 1, 6'd40, "cancelled atomic, beat 1");
+    cancel_after_one_beat(3, 0, make_line(31, 'h1302), 1, 6'd8, "cancelled atomic, beat 0");
+  endtask
+
+  // An atomic whose old line came from memory with an error writes nothing
+  task automatic review_atomic_memory_error();
+    line_addr_t line;
+    data_t old[2];
+    int unsigned writes;
+    int unsigned errs;
+    int unsigned txn;
+    for (int round = 0; round < 2; round++) begin
+      line = make_line(31, 'h1400 + round);
+      old[0] = mem_read(line, 0);
+      old[1] = mem_read(line, 1);
+      writes = count_of(mem_writes, line);
+      mem_err_line[key_t'(line)] = 1;
+      errs = err_beats[round == 0 ? 0 : 6];
+      txn = issue_amo(round == 0 ? 0 : 6, line, 6'd16, 3'd3, AMO_SWAP);
+      while (txns[round == 0 ? 0 : 6][txn].valid) @(posedge clk);
+      wait_cycles(40);
+      check(err_beats[round == 0 ? 0 : 6] == errs + BEATS, "atomic memory error: old line without err");
+      check(mem_errs == 2 * (round + 1), $sformatf(
+            "atomic memory error: %0d memory errors reported, expected one per beat", mem_errs));
+      check(count_of(mem_writes, line) == writes, $sformatf(
+            "atomic memory error: %0d memory writes of the result", count_of(mem_writes, line) - writes));
+      check(mem_read(line, 0) == old[0] && mem_read(line, 1) == old[1],
+            "atomic memory error: memory changed");
+      mem_err_line.delete(key_t'(line));
+      quiesce("atomic memory error");
+    end
+  endtask
+
+  // An atomic from an I/O port, which sends no COMP_ACK: its COMP must not reach
+  // the port before the old line, however long the port holds its data
+  task automatic review_atomic_comp_order();
+    line_addr_t line;
+    int unsigned txn;
+    longint start;
+    line = make_line(31, 'h1500);
+    hold_dat_out[6] = 1;
+    txn = issue_amo(6, line, 6'd0, 3'd2, AMO_OR);
+    start = cycle;
+    while (!txns[6][txn].got_go && cycle - start < 400) @(posedge clk);
+    check(txns[6][txn].got_go, "atomic COMP: no GO while the old line was held in the slice");
+    wait_cycles(600);
+    check(txns[6][txn].valid && !txns[6][txn].got_data,
+          "atomic COMP: the atomic ended while port 6 held its old line");
+    hold_dat_out[6] = 0;
+    start = cycle;
+    while (txns[6][txn].valid && cycle - start < 2000) @(posedge clk);
+    check(!txns[6][txn].valid, "atomic COMP: the atomic did not complete");
+    forget_line(line);
+    quiesce("atomic COMP");
+  endtask
+
   task automatic finish_review(string what);
     $display("tb_slice %s: %0d checks, %0d errors", what, checks, errors);
     if (errors == 0) begin
@@ -2628,6 +2756,15 @@ module tb_slice;
 `elsif IHN_REVIEW_ATOMIC_GO
     review_atomic_go_order();
     finish_review("review, atomic GO order");
+`elsif IHN_REVIEW_CANCEL_MERGE
+    review_cancel_after_merge();
+    finish_review("review, write cancelled after a merged beat");
+`elsif IHN_REVIEW_ATOMIC_MEMERR
+    review_atomic_memory_error();
+    finish_review("review, atomic over a memory error");
+`elsif IHN_REVIEW_ATOMIC_COMP
+    review_atomic_comp_order();
+    finish_review("review, atomic COMP order");
 `endif
 
     test_latency();
