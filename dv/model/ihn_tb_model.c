@@ -121,6 +121,8 @@ typedef struct {
   int got_comp;            /* COMP seen, which keeps a faulty early COMP open */
   unsigned amo_before;     /* line value the atomic must return */
   int amo_deferred;        /* on an I/O line, its result waits for the old line */
+  int data_err;            /* the old line came with the error flag */
+  int amo_err_wait;        /* on a line memory may fail, its result waits for the old line */
   unsigned memory_expect;  /* memory value at the COMP of a maintenance request */
   int memory_mark;         /* history from which a later write may already be in memory */
   long long last_send;     /* last send at the port, -1 before the first */
@@ -1039,6 +1041,13 @@ static void noncaching_serialized(int port, int txn, req_t *q, line_t *l, int an
              port, txn, (unsigned long long)l->line, data_id, latest(l));
       return;
     }
+    /* an old line with a memory error leaves the line unwritten */
+    if (data_ok && q->data_err) return;
+    if (!data_ok && l->error_allowed) {
+      q->amo_before = latest(l);
+      q->amo_err_wait = 1;
+      return;
+    }
     if (!image_of(l, latest(l), image)) {
       report("line 0x%llx: no image of value %u", (unsigned long long)l->line, latest(l));
       return;
@@ -1063,6 +1072,19 @@ static void atomic_late_data(int port, int txn, req_t *q, int state, unsigned da
     report("port %d txn %d ATOMIC line 0x%llx: old line holds value %u, the line's value before "
            "the atomic is %u",
            port, txn, (unsigned long long)lines[q->index].line, data_id, q->amo_before);
+  if (q->amo_err_wait) {
+    line_t *l = &lines[q->index];
+    unsigned char image[64];
+    q->amo_err_wait = 0;
+    if (q->data_err) return;
+    if (!image_of(l, q->amo_before, image)) {
+      report("line 0x%llx: no image of value %u", (unsigned long long)l->line, q->amo_before);
+      return;
+    }
+    amo_apply(port, txn, q, image);
+    cover_snoop_data(port, txn, l, q);
+    write_value(l, port, image_register(l, image));
+  }
 }
 
 static int match_request(int port, req_t *q, line_t *l, const int *seen, int answer,
@@ -1175,6 +1197,8 @@ static void noncaching_reset(req_t *q) {
   q->got_data = q->got_go = 0;
   q->got_comp = 0;
   q->amo_deferred = 0;
+  q->data_err = 0;
+  q->amo_err_wait = 0;
 }
 
 void ihn_model_write_args(int port, int txn, unsigned id, unsigned long long mask) {
@@ -2287,6 +2311,7 @@ int ihn_model_data(int port, int txn, int htag, int state, int err, unsigned id,
   }
   if (err && !lines[q->index].error_allowed)
     report("port %d txn %d: data with the error flag set", port, txn);
+  q->data_err = err;
   if (id == 0xFFFFFFFFu) report("port %d txn %d: data does not hold a line value", port, txn);
   if (q->op == OP_ATOMIC && q->serialized) atomic_late_data(port, txn, q, state, id);
   else serialize(port, txn, htag, ANS_DATA, state, id, id != 0xFFFFFFFFu);
