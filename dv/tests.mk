@@ -605,6 +605,13 @@ tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_ex
 tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
 tb_top_selftest_exit_snoops.seeds := 1
 
+# Atomics whose old line is read from memory with an error response
+TESTS += tb_top_memerr_atomic
+tb_top_memerr_atomic.build := large
+tb_top_memerr_atomic.top := tb_top_memerr_atomic
+tb_top_memerr_atomic.files := $(TOP_TB) dv/tests/tb_top_memerr_atomic.sv
+tb_top_memerr_atomic.seeds := 1
+
 TESTS += tb_top_memerr_write
 tb_top_memerr_write.build := large
 tb_top_memerr_write.top := tb_top_memerr_write
