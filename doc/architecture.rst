@@ -387,7 +387,8 @@ Data path and memory interface
 
 Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
 line buffer, written only by inbound data (snoop data and write data), and the
-read buffer, written only by memory read data. Each line-buffer beat has a
+read buffer, written only by memory read data. It also owns a spare entry of
+the line buffer, placed after the entries of every tracker. Each line-buffer beat has a
 byte mask in flops, which becomes the strobes of its memory write. Memory read
 data either goes straight to the requester (below) or has a place in the read
 buffer, so ``hn_mem_r_ready`` never falls after reset and a slow port never
@@ -440,6 +441,19 @@ The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
   buffer. Otherwise only the operand's bytes are strobed. Both beats report
   their event from i4, so a memory write started after both events reads the
   result.
+
+A merge or a full-line atomic writes over dirty snoop data, which memory still
+needs if the requester's link is lost before its second write beat. The first
+write beat to reach i4 is therefore written to the tracker's spare entry, and
+the second one in place. Per tracker, flops record which write beats have
+been written and which beat sits in the spare entry. Once both are in, every
+read of that beat (memory write or send) is taken from the spare entry, and
+before that from the tracker's own entry, which still holds the snooped beat.
+The next write mode or snoop beat of the tracker clears the record. The
+forwarding into i1, i2 and i3 compares RAM addresses, so a write to a spare
+entry is never forwarded to a beat of the line.
+
+Bytes of a memory write beat whose strobe is low are driven as zero.
 
 The ALU takes one operation per cycle, with its result three cycles after its
 operands. Stage 1 selects the operand's 64-bit word and, for a 32-bit operand,
@@ -608,17 +622,17 @@ follow from that rule. They are not a layout result.
      - 512 x 22
      - 4 x 128x64
    * - line buffer
-     - 128 x 256
+     - 192 x 256
+     - 8 x 128x64
+     - 96 x 256
      - 4 x 128x64
-     - 64 x 256
-     - 4 x 64x64
    * - read buffer
      - 128 x 256
      - 4 x 128x64
      - 64 x 256
      - 4 x 64x64
 
-That is 144 macros per slice and 576 in the large build, 76 per slice and 152
+That is 148 macros per slice and 592 in the large build, 76 per slice and 152
 in the small build. Each I/O bridge adds a read data RAM of 128 x 256 (4
 macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to

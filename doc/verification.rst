@@ -474,6 +474,21 @@ A name with ``(_small)`` runs on both builds.
        held, and never before the second beat of the old line has been read
        from the line buffer into the port's outbound queue. ``slice_flows``
        makes the same check on every atomic
+   * - ``slice_cancel_merge``
+     - a WRITE_PARTIAL and two full-line atomics (operand in beat 1, then in
+       beat 0) over a line dirty in another cluster. The requester sends only
+       one write beat, the one with the operand for the atomics, and its link
+       is lost 40 cycles later. Memory must get exactly one write, of the
+       snooped line alone, and nothing before the loss
+   * - ``slice_atomic_memerr``
+     - an atomic from a caching port and one from an I/O port, each to a line
+       that no cluster holds and whose memory read is answered SLVERR. The old
+       line must carry ``err`` on both beats, one memory error must be
+       reported per beat, and memory must get no write
+   * - ``slice_atomic_comp``
+     - an atomic from an I/O port whose outbound data is held for 600 cycles
+       after GO, long past its memory write. COMP must not reach the port
+       before both beats of the old line
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -608,6 +623,12 @@ the large build only.
    * - ``tb_top_memerr_write``
      - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
        address, the MERR cause and the interrupt output
+   * - ``tb_top_memerr_atomic``
+     - atomics from a port in the domain and from one outside it, each to a
+       line no cluster holds, whose memory read is answered SLVERR: one line
+       transfer with ``err`` per atomic, and the reference model expects no
+       memory write of a result. Then an atomic to a line without an error,
+       the exit and the final memory check
    * - ``tb_top_read_once_owner(_small)``
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
@@ -1542,9 +1563,6 @@ Weaknesses:
   data while other targets are still outstanding, the beat stays in the line
   buffer and a later transfer of the same beat from the real owner is refused.
   Only a cluster that breaks the protocol can send such a beat.
-* A write unique or an atomic whose write data is cancelled by a link loss
-  after one beat was merged over dirty snoop data writes that beat to memory
-  with the snoop data.
 * Snoop answers out of rule are not recorded as PERR SNOOPRSP, because the
   slice status has no field for them. The snoop engine drops ``data`` and
   ``dirty`` after SNP_INVALID and ``keep`` after SNP_UNIQUE and SNP_INVALID,
@@ -1555,7 +1573,10 @@ Weaknesses:
 * An atomic takes its old word from the line buffer in stage i1, so a write to
   the same buffer entry by one of the two beats ahead of it is missed. Only a
   duplicate beat that the tracker accepts can do that, and the data-path
-  checker asserts that it never happens.
+  checker asserts that it never happens. Forwarding was not built, because
+  the beat in i2 may itself be an atomic operand whose result is known only
+  in i4, and whether either beat is accepted is decided only in i3, so the
+  ALU's operand would have to wait two more stages.
 * A slice reports one tag error per cycle, so the error count can undercount.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays, and each tracker's line is held both in the
@@ -1572,10 +1593,6 @@ Weaknesses:
   of port 1 to line 0x2f9b3 on tracker 5 of slice 0, snooped at port 0
   before port 1's link fell). The present design does not meet it on the
   test's seeds.
-* The data path puts unknown data on a memory write beat with no strobe
-  (after an atomic), where the FIFO order checker compares with case
-  equality. AXI ignores the data, but the beat's value depends on an
-  uninitialized buffer entry.
 * The saturation test sees a request's first send on the port's own wires and
   its allocation at the arbiter of the slice, by hierarchical reference, so
   it cannot run against another home model. A request allocated just before
@@ -1703,6 +1720,20 @@ Weaknesses:
   line was read from its buffer. ``slice_review_atomic_go`` checks that order
   on the slice bench. The reference model prints how many atomics saw GO
   first (``tb_top_random_noncaching`` seed 1: 1,020 of 1,316).
+* The I/O bridges issue no atomics, so no top-level test can send an atomic
+  from a requester without COMP_ACK. The order of such an atomic's COMP behind
+  its old line is checked on the slice bench only (``slice_atomic_comp``).
+  At the top level the reference model fails an early COMP of every atomic
+  from a port inside or outside the domain (``tb_top_amo``,
+  ``tb_top_random_noncaching``), and those ports acknowledge the old line.
+* The reference model delays the result of an atomic on a line that memory
+  may answer with an error, when GO comes first, until the old line tells
+  whether it had an error. No test sends such an atomic to a line whose old
+  line comes from a snoop, so that path of the model has not run.
+* ``unit_datapath`` treats a line left by a merge or a full-line atomic as
+  unknown once the tracker's next write mode or snoop beat arrives, because
+  the data path then gives up the spare entry that holds one of its beats.
+  The trackers never read a line of an earlier flow.
 * When the filter's sweep and a lookup find exit errors of different ports
   in one cycle, the slice reports one line for both, the sweep's, so the
   lookup's port may record the sweep's line as its first.
