@@ -605,6 +605,13 @@ tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_ex
 tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
 tb_top_selftest_exit_snoops.seeds := 1
 
+# Atomics from a port outside the domain with a slow data link, COMP after the old line
+TESTS += tb_top_amo_comp
+tb_top_amo_comp.build := large
+tb_top_amo_comp.top := tb_top_amo_comp
+tb_top_amo_comp.files := $(TOP_TB) dv/tests/tb_top_amo_comp.sv
+tb_top_amo_comp.seeds := 1
+
 # Atomics whose old line is read from memory with an error response
 TESTS += tb_top_memerr_atomic
 tb_top_memerr_atomic.build := large
