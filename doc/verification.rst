@@ -623,6 +623,12 @@ the large build only.
    * - ``tb_top_memerr_write``
      - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
        address, the MERR cause and the interrupt output
+   * - ``tb_top_amo_comp``
+     - atomics from a port outside the domain whose cluster grants a DAT
+       credit only every 300 cycles, to lines no cluster holds and to a line
+       dirty in a cluster, so the old line reaches the port long after the
+       memory write. The reference model fails a COMP ahead of the old line.
+       Then the exit and the final memory check
    * - ``tb_top_memerr_atomic``
      - atomics from a port in the domain and from one outside it, each to a
        line no cluster holds, whose memory read is answered SLVERR: one line
