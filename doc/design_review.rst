@@ -248,10 +248,14 @@ queues. Cases were worked against the specification and the RTL.
        have been read from the home's buffer, which is what the home computes
        in place needs, and GO and the old line may reach the port in either
        order. An atomic's COMP now also waits for the COMP_ACK of the old
-       line, so it never overtakes the old line.
+       line, so it never overtakes the old line. An I/O port sends no
+       COMP_ACK, so its atomic's COMP waits until the second beat of the old
+       line has left the slice's outbound queue.
      - ``slice_review_atomic_go`` (GO with the port's data held, never before
        the second beat is queued for the port), and the same check on every
-       atomic of ``slice_flows``
+       atomic of ``slice_flows``. ``slice_atomic_comp`` holds the I/O port's
+       data past the memory write, and ``tb_top_amo_comp`` slows the data
+       link of a port outside the domain
    * - R3-3
      - Every port saturates, as the saturation target asks. The caching
        ports keep 32 requests each, but each I/O bridge takes up to 64 read
