@@ -973,6 +973,7 @@ module ihn_tb_cluster
                                pattern_ok ? id : 32'hFFFF_FFFF, longint'(cycle)),
                 $sformatf("read data %s", where(txn)));
     if (reqs[txn].kind == K_ATOMIC) begin
+      if (reqs[txn].err) stat_err_data[PORT]++;
       take_atomic_data(txn, msg, id);
       return;
     end
