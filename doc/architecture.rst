@@ -450,8 +450,9 @@ been written and which beat sits in the spare entry. Once both are in, every
 read of that beat (memory write or send) is taken from the spare entry, and
 before that from the tracker's own entry, which still holds the snooped beat.
 The next write mode or snoop beat of the tracker clears the record. The
-forwarding into i1, i2 and i3 compares RAM addresses, so a write to a spare
-entry is never forwarded to a beat of the line.
+forwarding into i1, i2 and i3 still compares the beat's own entry, so the
+lookup of the record stays off the path into the ALU. A write to a spare entry
+can only meet a later beat of the same entry if that beat is a duplicate.
 
 Bytes of a memory write beat whose strobe is low are driven as zero.
 

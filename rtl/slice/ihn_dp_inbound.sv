@@ -49,10 +49,6 @@ module ihn_dp_inbound
   endfunction
 
   // Own entries first, then one spare entry per tracker
-  function automatic lbuf_addr_t own_addr(buf_addr_t addr);
-    return lbuf_addr_t'(addr);
-  endfunction
-
   function automatic lbuf_addr_t spare_addr(trk_idx_t trk);
     return lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(trk_slot(trk));
   endfunction
@@ -202,15 +198,15 @@ module ihn_dp_inbound
   // The RAM read in i0 misses the writes of the four beats ahead of this one.
   // The write in i4 and the one just done (i5) are taken here, and the later two
   // in i2 and i3, since a merge keeps the old bytes apart from the write data.
-  buf_addr_t  in_addr_i1;
-  buf_addr_t  in_addr_i2;
-  buf_addr_t  in_addr_i3;
-  buf_addr_t  in_addr_i4;
-  logic       last_wr_valid_q;
-  lbuf_addr_t last_wr_addr_q;
-  data_t      last_wr_data_q;
-  data_t      old_i1;
-  in_beat_t   in_beat_i1;
+  buf_addr_t in_addr_i1;
+  buf_addr_t in_addr_i2;
+  buf_addr_t in_addr_i3;
+  buf_addr_t in_addr_i4;
+  logic      last_wr_valid_q;
+  buf_addr_t last_wr_addr_q;
+  data_t     last_wr_data_q;
+  data_t     old_i1;
+  in_beat_t  in_beat_i1;
 
   assign in_addr_i1 = buf_addr(in_beat_i1_q.trk, in_beat_i1_q.beat);
   assign in_addr_i2 = buf_addr(in_beat_i2_q.trk, in_beat_i2_q.beat);
@@ -220,9 +216,9 @@ module ihn_dp_inbound
   always_comb begin
     if (in_rbuf_i1_q) begin
       old_i1 = rbuf_rd_data;
-    end else if (lbuf_wr_en && (lbuf_wr_addr == own_addr(in_addr_i1))) begin
+    end else if (lbuf_wr_en && (in_addr_i4 == in_addr_i1)) begin
       old_i1 = lbuf_wr_data;
-    end else if (last_wr_valid_q && (last_wr_addr_q == own_addr(in_addr_i1))) begin
+    end else if (last_wr_valid_q && (last_wr_addr_q == in_addr_i1)) begin
       old_i1 = last_wr_data_q;
     end else begin
       old_i1 = lbuf_rd_data;
@@ -274,10 +270,10 @@ module ihn_dp_inbound
 
   // Stages i2 and i3
   function automatic in_beat_t take_write(in_beat_t in_beat, buf_addr_t addr, logic wr_en,
-                                          lbuf_addr_t wr_addr, data_t wr_data);
+                                          buf_addr_t wr_addr, data_t wr_data);
     in_beat_t updated;
     updated = in_beat;
-    if (wr_en && (wr_addr == own_addr(addr)) && (in_beat.mode == DPW_MERGE)) begin
+    if (wr_en && (wr_addr == addr) && (in_beat.mode == DPW_MERGE)) begin
       updated.data = merge_bytes(in_beat.byte_en, in_beat.data, wr_data);
     end
     return updated;
@@ -298,7 +294,7 @@ module ihn_dp_inbound
       in_beat_i2_q <= in_beat_i1;
     end
     if (in_valid_i2_q) begin
-      in_beat_i3_q <= take_write(in_beat_i2_q, in_addr_i2, lbuf_wr_en, lbuf_wr_addr, lbuf_wr_data);
+      in_beat_i3_q <= take_write(in_beat_i2_q, in_addr_i2, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
     end
   end
 
@@ -320,7 +316,7 @@ module ihn_dp_inbound
 
   always_ff @(posedge clk) begin
     if (in_valid_i3_q) begin
-      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, lbuf_wr_addr, lbuf_wr_data);
+      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
     end
   end
 
@@ -330,7 +326,7 @@ module ihn_dp_inbound
   logic     in_hold_i4;
 
   assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
-  assign lbuf_wr_addr = in_hold_i4 ? spare_addr(in_beat_i4_q.trk) : own_addr(in_addr_i4);
+  assign lbuf_wr_addr = in_hold_i4 ? spare_addr(in_beat_i4_q.trk) : lbuf_addr_t'(in_addr_i4);
   assign lbuf_wr_data = in_beat_i4_q.operand ? merge_bytes(
       alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data
   ) : in_beat_i4_q.data;
@@ -361,7 +357,7 @@ module ihn_dp_inbound
 
   always_ff @(posedge clk) begin
     if (lbuf_wr_en) begin
-      last_wr_addr_q <= lbuf_wr_addr;
+      last_wr_addr_q <= in_addr_i4;
       last_wr_data_q <= lbuf_wr_data;
     end
   end
@@ -371,6 +367,8 @@ module ihn_dp_inbound
   // still get if the requester's link is lost before the other beat. The first
   // write beat therefore goes to the tracker's spare entry, and the second one
   // in place. Only when both are in do reads of the line take the spare entry.
+  // Forwarding into i1 to i3 still names the beat's own entry, which keeps the
+  // hold lookup off the path into the ALU, and only a duplicate beat could tell.
   typedef struct packed {
     logic [BEATS-1:0] seen;  // write beats taken since GO
     logic             held;  // a write beat sits in the spare entry
