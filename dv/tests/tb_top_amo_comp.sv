@@ -32,7 +32,7 @@ module tb_top_amo_comp;
 
     // Lines no cluster holds, then a line dirty in a cluster of the domain
     for (int i = 0; i < 4; i++) begin
-      atomic(outside, 20 + i, AMO_ADD, 2 + i % 2, 4 * i, 64'h0000_0001_0000_0003);
+      atomic(outside, 20 + i, AMO_ADD, 2 + i % 2, 8 * i, 64'h0000_0001_0000_0003);
     end
     settle();
     directed[0].push_back('{op: D_READ_UNIQUE, index: 30});
