@@ -1736,6 +1736,10 @@ Weaknesses:
   may answer with an error, when GO comes first, until the old line tells
   whether it had an error. No test sends such an atomic to a line whose old
   line comes from a snoop, so that path of the model has not run.
+* The line buffer has 192 entries (96 in the small build) with the spare
+  entries, not a power of two. ``make elab`` warns that a read of the flop
+  array of the generic RAM model could pass its last entry. The data path
+  forms no such address, and no assertion checks it.
 * ``unit_datapath`` treats a line left by a merge or a full-line atomic as
   unknown once the tracker's next write mode or snoop beat arrives, because
   the data path then gives up the spare entry that holds one of its beats.
