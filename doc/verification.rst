@@ -1739,7 +1739,8 @@ Weaknesses:
 * The line buffer has 192 entries (96 in the small build) with the spare
   entries, not a power of two. ``make elab`` warns that a read of the flop
   array of the generic RAM model could pass its last entry. The data path
-  forms no such address, and no assertion checks it.
+  forms no such address. The data-path checker asserts it for writes, and
+  nothing checks it for reads.
 * ``unit_datapath`` treats a line left by a merge or a full-line atomic as
   unknown once the tracker's next write mode or snoop beat arrives, because
   the data path then gives up the spare entry that holds one of its beats.
