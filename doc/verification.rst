@@ -760,7 +760,8 @@ line or at its GO, whichever the cluster sees first. Its old line travels on
 DAT and its GO on RSP, so the cluster model and the model take the two in
 either order. COMP must come after GO and after both beats of the old line,
 as the specification's ATOMIC flow requires. An early COMP fails the test,
-and the request then stays open until the old line arrives. The write data of an
+and the request then stays open until the old line arrives. An atomic whose
+old line carries ``err`` writes no result, so its line keeps its value. The write data of an
 atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
