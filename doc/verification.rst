@@ -498,6 +498,21 @@ A name with ``(_small)`` runs on both builds.
        held, and never before the second beat of the old line has been read
        from the line buffer into the port's outbound queue. ``slice_flows``
        makes the same check on every atomic
+   * - ``slice_cancel_merge``
+     - a WRITE_PARTIAL and two full-line atomics (operand in beat 1, then in
+       beat 0) over a line dirty in another cluster. The requester sends only
+       one write beat, the one with the operand for the atomics, and its link
+       is lost 40 cycles later. Memory must get exactly one write, of the
+       snooped line alone, and nothing before the loss
+   * - ``slice_atomic_memerr``
+     - an atomic from a caching port and one from an I/O port, each to a line
+       that no cluster holds and whose memory read is answered SLVERR. The old
+       line must carry ``err`` on both beats, one memory error must be
+       reported per beat, and memory must get no write
+   * - ``slice_atomic_comp``
+     - an atomic from an I/O port whose outbound data is held for 600 cycles
+       after GO, long past its memory write. COMP must not reach the port
+       before both beats of the old line
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -651,6 +666,18 @@ the large build only.
    * - ``tb_top_memerr_write``
      - SLVERR on B of a write-back: ``MERR_INFO`` with ``WRITE`` and the line
        address, the MERR cause and the interrupt output
+   * - ``tb_top_amo_comp``
+     - atomics from a port outside the domain whose cluster grants a DAT
+       credit only every 300 cycles, to lines no cluster holds and to a line
+       dirty in a cluster, so the old line reaches the port long after the
+       memory write. The reference model fails a COMP ahead of the old line.
+       Then the exit and the final memory check
+   * - ``tb_top_memerr_atomic``
+     - atomics from a port in the domain and from one outside it, each to a
+       line no cluster holds, whose memory read is answered SLVERR: one line
+       transfer with ``err`` per atomic, and the reference model expects no
+       memory write of a result. Then an atomic to a line without an error,
+       the exit and the final memory check
    * - ``tb_top_read_once_owner(_small)``
      - a READ_ONCE from the port that holds the line, dirty and clean, on
        every port: one SNP_CLEAN to the requester, its own latest value in the
@@ -801,7 +828,8 @@ line or at its GO, whichever the cluster sees first. Its old line travels on
 DAT and its GO on RSP, so the cluster model and the model take the two in
 either order. COMP must come after GO and after both beats of the old line,
 as the specification's ATOMIC flow requires. An early COMP fails the test,
-and the request then stays open until the old line arrives. The write data of an
+and the request then stays open until the old line arrives. An atomic whose
+old line carries ``err`` writes no result, so its line keeps its value. The write data of an
 atomic or a partial write carries random bytes where its byte enables are low,
 which the home must ignore. A maintenance request is checked at its COMP
 against the memory model's image at that moment: the snoop data after a
@@ -2045,13 +2073,13 @@ Weaknesses:
   and the crossbar leave it unchecked, and no test drops a link with a
   request waiting in the crossbar for a busy slice or with only a credit
   grant on its way to the port.
-* A write unique or an atomic whose write data is cancelled by a link loss
-  after one beat was merged over dirty snoop data writes that beat to memory
-  with the snoop data.
 * An atomic takes its old word from the line buffer in stage i1, so a write to
   the same buffer entry by one of the two beats ahead of it is missed. Only a
   duplicate beat that the tracker accepts can do that, and the data-path
-  checker asserts that it never happens.
+  checker asserts that it never happens. Forwarding was not built, because
+  the beat in i2 may itself be an atomic operand whose result is known only
+  in i4, and whether either beat is accepted is decided only in i3, so the
+  ALU's operand would have to wait two more stages.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays, and each tracker's line is held both in the
   tracker and in the pending-line CAM. A change that moves the fields read by
@@ -2089,10 +2117,6 @@ Weaknesses:
   and line takes are split from that request's own only at its last send,
   and a dropped request's snoops that an I/O or maintenance request of the
   line can own are tied to those first.
-* The data path puts unknown data on a memory write beat with no strobe
-  (after an atomic), where the FIFO order checker compares with case
-  equality. AXI ignores the data, but the beat's value depends on an
-  uninitialized buffer entry.
 * The saturation test sees a request's first send on the port's own wires and
   its allocation at the arbiter of the slice, by hierarchical reference, so
   it cannot run against another home model. A request allocated just before
@@ -2225,6 +2249,25 @@ Weaknesses:
   line was read from its buffer. ``slice_review_atomic_go`` checks that order
   on the slice bench. The reference model prints how many atomics saw GO
   first (``tb_top_random_noncaching`` seed 1: 1,020 of 1,316).
+* The I/O bridges issue no atomics, so no top-level test can send an atomic
+  from a requester without COMP_ACK. The order of such an atomic's COMP behind
+  its old line is checked on the slice bench only (``slice_atomic_comp``).
+  At the top level the reference model fails an early COMP of every atomic
+  from a port inside or outside the domain (``tb_top_amo``,
+  ``tb_top_random_noncaching``), and those ports acknowledge the old line.
+* The reference model delays the result of an atomic on a line that memory
+  may answer with an error, when GO comes first, until the old line tells
+  whether it had an error. No test sends such an atomic to a line whose old
+  line comes from a snoop, so that path of the model has not run.
+* The line buffer has 192 entries (96 in the small build) with the spare
+  entries, not a power of two. ``make elab`` warns that a read of the flop
+  array of the generic RAM model could pass its last entry. The data path
+  forms no such address. The data-path checker asserts it for writes, and
+  nothing checks it for reads.
+* ``unit_datapath`` treats a line left by a merge or a full-line atomic as
+  unknown once the tracker's next write mode or snoop beat arrives, because
+  the data path then gives up the spare entry that holds one of its beats.
+  The trackers never read a line of an earlier flow.
 * When the filter's sweep and a lookup find exit errors of different ports
   in one cycle, the slice reports one line for both, the sweep's, so the
   lookup's port may record the sweep's line as its first.

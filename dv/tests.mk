@@ -128,6 +128,34 @@ slice_review_atomic_go.seeds := 1
 slice_review_atomic_go.dut := ihn_slice
 slice_review_atomic_go.defines := IHN_REVIEW_ATOMIC_GO
 
+# Write data and atomics on the slice bench: the requester's link lost between
+# the two write beats over dirty snoop data, an atomic whose old line had a
+# memory error, and an atomic COMP held behind an old line at an I/O port
+TESTS += slice_cancel_merge
+slice_cancel_merge.build := large
+slice_cancel_merge.top := tb_slice
+slice_cancel_merge.files := dv/unit/slice/tb_slice.sv
+slice_cancel_merge.seeds := 1 2
+slice_cancel_merge.ci_seeds := 1
+slice_cancel_merge.dut := ihn_slice
+slice_cancel_merge.defines := IHN_REVIEW_CANCEL_MERGE
+
+TESTS += slice_atomic_memerr
+slice_atomic_memerr.build := large
+slice_atomic_memerr.top := tb_slice
+slice_atomic_memerr.files := dv/unit/slice/tb_slice.sv
+slice_atomic_memerr.seeds := 1
+slice_atomic_memerr.dut := ihn_slice
+slice_atomic_memerr.defines := IHN_REVIEW_ATOMIC_MEMERR
+
+TESTS += slice_atomic_comp
+slice_atomic_comp.build := large
+slice_atomic_comp.top := tb_slice
+slice_atomic_comp.files := dv/unit/slice/tb_slice.sv
+slice_atomic_comp.seeds := 1
+slice_atomic_comp.dut := ihn_slice
+slice_atomic_comp.defines := IHN_REVIEW_ATOMIC_COMP
+
 # FAR-ATOMIC ALU
 # Every operation at both widths and every legal offset against a C model of the
 # atomic table, with edge values and random operands streamed one per cycle.
@@ -637,6 +665,20 @@ tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
 tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
 tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
 tb_top_selftest_exit_snoops.seeds := 1
+
+# Atomics from a port outside the domain with a slow data link, COMP after the old line
+TESTS += tb_top_amo_comp
+tb_top_amo_comp.build := large
+tb_top_amo_comp.top := tb_top_amo_comp
+tb_top_amo_comp.files := $(TOP_TB) dv/tests/tb_top_amo_comp.sv
+tb_top_amo_comp.seeds := 1
+
+# Atomics whose old line is read from memory with an error response
+TESTS += tb_top_memerr_atomic
+tb_top_memerr_atomic.build := large
+tb_top_memerr_atomic.top := tb_top_memerr_atomic
+tb_top_memerr_atomic.files := $(TOP_TB) dv/tests/tb_top_memerr_atomic.sv
+tb_top_memerr_atomic.seeds := 1
 
 TESTS += tb_top_memerr_write
 tb_top_memerr_write.build := large

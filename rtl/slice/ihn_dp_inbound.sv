@@ -26,20 +26,31 @@ module ihn_dp_inbound
     input  data_t           rbuf_rd_data,
 
     // Line-buffer write and byte masks
-    output logic               lbuf_wr_en,
-    output logic     [TRK_W:0] in_addr_i4,
-    output data_t              lbuf_wr_data,
-    input  logic     [TRK_W:0] mask_rd_addr,
-    output byte_en_t           mask_rd_data
+    output logic                                         lbuf_wr_en,
+    output logic     [$clog2(NUM_TRK * (BEATS + 1))-1:0] lbuf_wr_addr,
+    output data_t                                        lbuf_wr_data,
+    input  logic     [                          TRK_W:0] mask_rd_addr,
+    output byte_en_t                                     mask_rd_data,
+
+    // Write beat held in the spare entry of a tracker, for reads of its line
+    input  logic [TRK_W:0] hold_query_addr,
+    output logic           hold_query_hit
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned LBUF_ADDR_W = $clog2(NUM_TRK * (BEATS + 1));
 
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
+  typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
 
   function automatic buf_addr_t buf_addr(trk_idx_t trk, logic beat);
     return {trk_slot(trk), beat};
+  endfunction
+
+  // Own entries first, then one spare entry per tracker
+  function automatic lbuf_addr_t spare_addr(trk_idx_t trk);
+    return lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(trk_slot(trk));
   endfunction
 
 
@@ -190,6 +201,7 @@ module ihn_dp_inbound
   buf_addr_t in_addr_i1;
   buf_addr_t in_addr_i2;
   buf_addr_t in_addr_i3;
+  buf_addr_t in_addr_i4;
   logic      last_wr_valid_q;
   buf_addr_t last_wr_addr_q;
   data_t     last_wr_data_q;
@@ -311,8 +323,10 @@ module ihn_dp_inbound
   // Stage i4
   // The atomic's other beat is not written, only its strobes are set.
   byte_en_t in_mask_i4;
+  logic     in_hold_i4;
 
   assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
+  assign lbuf_wr_addr = in_hold_i4 ? spare_addr(in_beat_i4_q.trk) : lbuf_addr_t'(in_addr_i4);
   assign lbuf_wr_data = in_beat_i4_q.operand ? merge_bytes(
       alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data
   ) : in_beat_i4_q.data;
@@ -347,6 +361,61 @@ module ihn_dp_inbound
       last_wr_data_q <= lbuf_wr_data;
     end
   end
+
+  // HELD WRITE BEATS
+  // A merge or a full-line atomic writes over dirty snoop data that memory must
+  // still get if the requester's link is lost before the other beat. The first
+  // write beat therefore goes to the tracker's spare entry, and the second one
+  // in place. Only when both are in do reads of the line take the spare entry.
+  // Forwarding into i1 to i3 still names the beat's own entry, which keeps the
+  // hold lookup off the path into the ALU, and only a duplicate beat could tell.
+  typedef struct packed {
+    logic [BEATS-1:0] seen;  // write beats taken since GO
+    logic             held;  // a write beat sits in the spare entry
+    logic             beat;  // its beat index
+  } hold_t;
+
+  hold_t             hold_q          [NUM_TRK];
+  logic              in_hold_mode_i4;
+  logic  [BEATS-1:0] in_hold_seen_i4;
+
+  assign in_hold_mode_i4 = (in_beat_i4_q.kind == DATI_WRITE) && ((in_beat_i4_q.mode == DPW_MERGE)
+      || ((in_beat_i4_q.mode == DPW_ATOMIC) && in_beat_i4_q.full_line));
+  assign in_hold_seen_i4 = hold_q[trk_slot(in_beat_i4_q.trk)].seen;
+  assign in_hold_i4 = in_valid_i4_q && in_hold_mode_i4 && !in_hold_seen_i4[!in_beat_i4_q.beat];
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_hold
+    logic hold_cfg_en;
+    logic hold_beat_en;
+
+    // Every GO and every snoop beat starts the entry afresh
+    assign hold_cfg_en  = trk_dp_wr_cfg_valid && (trk_slot(trk_dp_wr_cfg.trk) == trk_slot_t'(t));
+    assign hold_beat_en = in_valid_i4_q && (trk_slot(in_beat_i4_q.trk) == trk_slot_t'(t));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[t] <= '0;
+      end else if (hold_cfg_en) begin
+        hold_q[t] <= '0;
+      end else if (hold_beat_en) begin
+        if (!in_hold_mode_i4) begin
+          hold_q[t] <= '0;
+        end else begin
+          hold_q[t].seen[in_beat_i4_q.beat] <= 1'b1;
+          if (in_hold_i4 && lbuf_wr_en) begin
+            hold_q[t].held <= 1'b1;
+            hold_q[t].beat <= in_beat_i4_q.beat;
+          end
+        end
+      end
+    end
+  end
+
+  hold_t hold_query_entry;
+
+  assign hold_query_entry = hold_q[hold_query_addr[TRK_W:1]];
+  assign hold_query_hit = hold_query_entry.held && (&hold_query_entry.seen)
+      && (hold_query_entry.beat == hold_query_addr[0]);
 
   assign dp_trk_dat_valid = in_valid_i4_q;
   assign dp_trk_dat = '{
