@@ -1625,23 +1625,23 @@ Failing tests and missed targets:
        - 4, 7, 8
 
 * ``tb_top_random_small``, ``tb_top_random_noncaching_small`` and
-  ``tb_top_random_io_small`` fail on the seeds in the table above, all on
+  ``tb_top_random_io_small`` failed on the seeds in the table above, all on
   the bound assertion ``ihn_slice_fwd_chk.a_forward_record`` and on nothing
-  else. The reference model finds no error in these runs, and every port,
-  quiet-point and final memory check passes. The assertion expects that a
-  send record that the tracker offers for direct forwarding
-  (``trk_dp_fwd_ok``) names the tracker whose read the data path is checking
-  (``dp_trk_fwd_trk``) and the read buffer. It fails for 3 to 16 cycles in a
-  row, between cycles 624 and 642, shortly after init ends (cycle 609 to
-  611) and the first reads reach memory: seed 4 in slice 1 (cycles 636 to
-  642), seed 7 in slice 0 (cycles 624 to 639 in all three variants) and
-  seed 8 in slice 0 (cycles 637 to 641). The failures follow the seed, which
-  also draws the random start state of ``ihn_top``, rather than the traffic,
-  which differs between the three variants, and they appear on the small
-  build only, whose 32 trackers use five of the six bits of the tracker
-  index. A register of the forwarding path that is read before it is first
-  written, or a tracker index whose unused top bit is not cleared, would
-  give this, but the RTL has not been traced.
+  else, for 3 to 16 cycles in a row between cycles 624 and 642, before the
+  first memory read returned. The checker was at fault. It compared the
+  tracker's offered send record with the tracker index of the memory
+  interface's R register (``dp_trk_fwd_trk``) in every cycle, but that
+  register holds no reset value until the first R beat, and the data path
+  uses the offer only with a valid R beat. With a random start state its
+  index could name a tracker that was waiting for its read, and on the small
+  build, whose 32 trackers use five of the six index bits, the unused top
+  bit then differed from the record's. The assertion now holds only with a
+  valid R beat. Seeds 4, 7 and 8 of ``tb_top_random_small``, seed 4 of
+  ``tb_top_random_noncaching_small``, seeds 7 and 8 of
+  ``tb_top_random_io_small``, seed 4 of ``tb_top_random`` and seed 1 of
+  ``slice_flows`` were run again with the corrected checker, on the RTL as
+  it was before the data path and error record changes were merged, and
+  all pass. Seed 7 of ``tb_top_random_noncaching_small`` was not run again.
 * ``tb_top_random_io`` failed on seed 3, before the model was fixed, at
   cycle 34754 with "victim line 0xa23137 is not in the set of a request
   served by htag 0x35". The

@@ -306,7 +306,6 @@ tb_top_random_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_small.ci_seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
-tb_top_random_small.known := yes
 
 # The random traffic with write unique, atomics and maintenance requests mixed in
 TESTS += tb_top_random_noncaching
@@ -328,7 +327,6 @@ tb_top_random_noncaching_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching_small.ci_seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
 tb_top_random_noncaching_small.timeout := 1200
-tb_top_random_noncaching_small.known := yes
 
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
@@ -350,7 +348,6 @@ tb_top_random_io_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io_small.ci_seeds := 1 2
 tb_top_random_io_small.dut := ihn_top
 tb_top_random_io_small.timeout := 1200
-tb_top_random_io_small.known := yes
 
 TESTS += tb_top_reset
 tb_top_reset.build := large

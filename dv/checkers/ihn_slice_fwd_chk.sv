@@ -4,6 +4,7 @@ module ihn_slice_fwd_chk
 (
     input logic      clk,
     input logic      rst_n,
+    input logic      mem_dp_rd_valid,
     input trk_idx_t  dp_trk_fwd_trk,
     input logic      trk_dp_fwd_ok,
     input dp_send_t  trk_dp_fwd,
@@ -29,10 +30,12 @@ module ihn_slice_fwd_chk
       dp_trk_fwd_trk
   )));
 
-  // The send record names its own tracker and the read buffer
+  // The send record names its own tracker and the read buffer. The index is
+  // that of the R register, which holds no reset value before the first beat.
   a_forward_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_dp_fwd_ok |-> (trk_dp_fwd.trk == dp_trk_fwd_trk) && !trk_dp_fwd.from_lbuf);
+      mem_dp_rd_valid && trk_dp_fwd_ok |-> (trk_dp_fwd.trk == dp_trk_fwd_trk)
+      && !trk_dp_fwd.from_lbuf);
 
   // A forwarded line is never sent again from the buffer
   a_forward_not_resent :
