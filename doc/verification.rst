@@ -2064,6 +2064,18 @@ Weaknesses:
   where the specification gives the native opcode, and it keeps one waiting
   record per error source, so a second error of a source in the cycles before
   the first is reported is lost and ``PERR_COUNT`` undercounts.
+* A port outside the domain that drops its link acknowledge in the cycle
+  after its last COMP_ACK, as the cluster rules allow, is recorded with a
+  PERR LINK error, because the COMP_ACK is still in the adapter or the
+  crossbar and its tracker counts the port busy (design review row R5-6).
+  It was found on paper and has not been run. The fix (counting the
+  COMP_ACKs that the adapter and the crossbar hold, and leaving them out of
+  the LINK check) is not built.
+* An atomic from a requester that sends no COMP_ACK holds its COMP until its
+  old line has left the slice, but only I/O ports send no COMP_ACK and the
+  bridges issue no atomics, so only ``slice_atomic_comp`` reaches that branch
+  (row R5-5). No assertion in the slice says that an atomic never names an
+  I/O port.
 * HELD is not checked at a port that evicts clean lines silently, in a lost
   set or outside the domain, where the filter's presence bit does not show
   that the port holds the line.
