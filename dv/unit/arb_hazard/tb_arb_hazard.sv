@@ -1182,11 +1182,11 @@ module tb_arb_hazard;
     fail($sformatf("tracker %0d never reached state %s", trk, state.name()));
   endtask
 
-  task automatic finish_tracker(int trk);
+  function automatic void finish_tracker(int trk);
     thold[trk] = 1'b0;
     ttimer[trk] = 0;
     tvictim_at[trk] = 0;
-  endtask
+  endfunction
 
   function automatic bit quiet();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin

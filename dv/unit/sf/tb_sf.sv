@@ -268,6 +268,7 @@ module tb_sf;
     logic [63:0] raw_before[NUM_WAYS];       // entry RAMs at issue, by RAM
     bit          snapshot;
     cport_vec_t  sweep_mask;  // swept ports seen in s3
+    cport_vec_t  sweep_silent;  // silent ports seen in s3
     way_vec_t    swept;       // ways whose entries named a swept port
     int          ce_ways;
     int          state_ce;
@@ -749,7 +750,7 @@ module tb_sf;
     return op;
   endfunction
 
-  function automatic void snapshot(ref stage_t s);
+  function automatic void snapshot(inout stage_t s);
     s.snapshot = mapped;
     foreach (entry_rams[i]) begin
       s.raw_before[i] = sfm_ram_peek(entry_rams[i], s.act.set);
@@ -814,7 +815,7 @@ module tb_sf;
 
   // The RAMs are read at the end of s1, after the write of an op of the set that
   // has just left s4, so the stored words are taken in s1.
-  function automatic void read_back(ref stage_t s);
+  function automatic void read_back(inout stage_t s);
     snapshot(s);
     if (s.act.kind == ACT_DEBUG) begin
       debug_t d;
@@ -1352,7 +1353,7 @@ module tb_sf;
   int sweep_expected_set;
   bit sweep_expected_valid = 1'b0;
 
-  function automatic void sweep_model(ref stage_t s);
+  function automatic void sweep_model(inout stage_t s);
     int counts;
     int first;
     sf_entry_t entry[NUM_WAYS];
@@ -1362,7 +1363,7 @@ module tb_sf;
       entry[way] = sf_entry_t'(sfm_entry(s.act.set, way));
       s.swept[way] = valid[way] && ((entry[way].presence & s.sweep_mask) != '0);
     end
-    counts = sfm_sweep(s.act.set, int'(s.sweep_mask), int'(regs_sf_silent), first);
+    counts = sfm_sweep(s.act.set, int'(s.sweep_mask), int'(s.sweep_silent), first);
     for (int port = 0; port < NUM_CPORTS; port++) begin
       sweep_expected_count[port] = (WAY_W + 1)'(counts >> (5 * port));
     end
@@ -1471,6 +1472,7 @@ module tb_sf;
     end
     if (stage[3].valid && stage[3].act.kind == ACT_SWEEP) begin
       stage[3].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
+      stage[3].sweep_silent = regs_sf_silent;
     end
     check_error_counts();
     check_sweep_report();
