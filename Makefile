@@ -42,7 +42,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
-.PHONY: all ci tools-check lint elab test test-runs model synth clean FORCE
+.PHONY: all ci tools-check lint elab test test-runs model synth verilator-faults clean FORCE
 .DELETE_ON_ERROR:
 
 all: ci
@@ -204,6 +204,30 @@ test:
 KNOWN_TESTS := $(foreach t,$(TESTS),$(if $($(t).known),$(t)))
 
 test-runs: $(RESULTS)
+
+# VERILATOR FAULTS
+# Each file of dv/verilator is a minimal case of a Verilator fault that the
+# testbench works around, listed in the known issues of doc/verification.rst.
+# Outside CI. A case that prints the pass line shows that the installed Verilator
+# has the fault fixed, so that its workaround may go. A case that does not build
+# or run fails the target.
+VERILATOR_CASES := $(sort $(wildcard dv/verilator/*.sv))
+VERILATOR_CASE_DIR := $(BUILD_DIR)/verilator-faults
+
+verilator-faults: FORCE
+	@mkdir -p $(VERILATOR_CASE_DIR)
+	@rc=0; for source in $(VERILATOR_CASES); do \
+		name=$$(basename $$source .sv); log=$(VERILATOR_CASE_DIR)/$$name.log; \
+		if ! $(VERILATOR) $(VERILATOR_SIM_FLAGS) $$source --top-module $$name \
+			-Mdir $(VERILATOR_CASE_DIR)/$$name > $$log 2>&1; then \
+			echo "$$name: build failed, see $$log"; rc=1; continue; fi; \
+		$(VERILATOR_CASE_DIR)/$$name/V$$name > $(VERILATOR_CASE_DIR)/$$name.run 2>&1; \
+		if grep -q '^$(PASS_LINE)' $(VERILATOR_CASE_DIR)/$$name.run; then \
+			echo "$$name: fault no longer seen"; \
+		elif grep -q '^TEST FAILED' $(VERILATOR_CASE_DIR)/$$name.run; then \
+			echo "$$name: fault seen"; \
+		else echo "$$name: no result, see $(VERILATOR_CASE_DIR)/$$name.run"; rc=1; fi; \
+	done; exit $$rc
 
 # MODEL CHECKING
 # Every model is checked for its invariants and deadlock within MODEL_TIMEOUT seconds.

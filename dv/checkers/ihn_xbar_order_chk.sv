@@ -50,6 +50,15 @@ module ihn_xbar_order_chk
 
   default disable iff (!rst_n);
 
+  // Signals that a $past or |=> reads are declared here, outside the generate
+  // blocks, because Verilator 5.052 gives every iteration of a generate loop the
+  // history of iteration 0 for a signal declared inside the loop.
+  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] dat_in_offer;
+  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] dat_in_taken;
+  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_out_take;
+  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] dat_out_take;
+  logic [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_out_take;
+
   // REQUESTS
   // Requests of one port to one slice are numbered as they are accepted and
   // must reach the slice in number order. A lost link drops every number
@@ -118,67 +127,63 @@ module ihn_xbar_order_chk
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
-    logic [NUM_PORTS-1:0] offer;
-    logic [NUM_PORTS-1:0] taken;
-
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      assign offer[port] = port_xbar_dat_valid[port] && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
-      assign taken[port] = offer[port] && xbar_port_dat_ready[port];
+      assign dat_in_offer[slice][port] = port_xbar_dat_valid[port]
+          && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
+      assign dat_in_taken[slice][port] = dat_in_offer[slice][port] && xbar_port_dat_ready[port];
 
       a_dat_in_delivered :
-      assert property (taken[port] |=> xbar_slc_dat_valid[slice]
+      assert property (dat_in_taken[slice][port] |=> xbar_slc_dat_valid[slice]
                        && (xbar_slc_dat[slice].src == port_idx_t'(port))
                        && (xbar_slc_dat[slice].msg == $past(port_xbar_dat[port])));
       a_dat_in_progress :
-      assert property (offer[port] && !taken[port] |-> ##[1:NUM_PORTS-1] (taken[port] || !offer[port]));
+      assert property (dat_in_offer[slice][port] && !dat_in_taken[slice][port]
+                       |-> ##[1:NUM_PORTS-1] (dat_in_taken[slice][port] || !dat_in_offer[slice][port]));
     end
 
     a_dat_in_one :
-    assert property ($onehot0(taken));
+    assert property ($onehot0(dat_in_taken[slice]));
     a_dat_in_sent :
-    assert property (xbar_slc_dat_valid[slice] |-> $past(taken != '0));
+    assert property (xbar_slc_dat_valid[slice] |-> $past(dat_in_taken[slice] != '0));
   end
 
   // OUTBOUND LINKS
   // A message taken from a slice is the next one on its port's link, and the
   // link repeats a message only while it is not taken.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_out
-    logic [NUM_SLICES-1:0] rsp_take;
-    logic [NUM_SLICES-1:0] dat_take;
-
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-      assign rsp_take[slice] = slc_xbar_rsp_valid[slice][port] && xbar_slc_rsp_ready[slice][port];
-      assign dat_take[slice] = slc_xbar_dat_valid[slice][port] && xbar_slc_dat_ready[slice][port];
+      assign rsp_out_take[port][slice] = slc_xbar_rsp_valid[slice][port] && xbar_slc_rsp_ready[slice][port];
+      assign dat_out_take[port][slice] = slc_xbar_dat_valid[slice][port] && xbar_slc_dat_ready[slice][port];
 
       a_rsp_out_next :
-      assert property (rsp_take[slice] |=> xbar_port_rsp_valid[port]
+      assert property (rsp_out_take[port][slice] |=> xbar_port_rsp_valid[port]
                        && (xbar_port_rsp[port] == $past(slc_xbar_rsp[slice][port])));
       a_dat_out_next :
-      assert property (dat_take[slice] |=> xbar_port_dat_valid[port]
+      assert property (dat_out_take[port][slice] |=> xbar_port_dat_valid[port]
                        && (xbar_port_dat[port] == $past(slc_xbar_dat[slice][port])));
       a_dat_out_back_to_back :
-      assert property (dat_take[slice] && !slc_xbar_dat[slice][port].beat
+      assert property (dat_out_take[port][slice] && !slc_xbar_dat[slice][port].beat
                        ##1 slc_xbar_dat_valid[slice][port] && slc_xbar_dat[slice][port].beat
-                       |-> (dat_take & ~(NUM_SLICES'(1) << slice)) == '0);
+                       |-> (dat_out_take[port] & ~(NUM_SLICES'(1) << slice)) == '0);
     end
 
     a_rsp_out_one :
-    assert property ($onehot0(rsp_take));
+    assert property ($onehot0(rsp_out_take[port]));
     a_rsp_out_no_overwrite :
-    assert property ((rsp_take != '0) |-> !xbar_port_rsp_valid[port] || port_xbar_rsp_ready[port]);
+    assert property ((rsp_out_take[port] != '0) |-> !xbar_port_rsp_valid[port] || port_xbar_rsp_ready[port]);
     a_rsp_out_sent :
-    assert property (xbar_port_rsp_valid[port] |-> $past(rsp_take != '0)
+    assert property (xbar_port_rsp_valid[port] |-> $past(rsp_out_take[port] != '0)
                      || $past(xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port]));
     a_rsp_out_held :
     assert property (xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port]
                      |=> xbar_port_rsp_valid[port] && $stable(xbar_port_rsp[port]));
 
     a_dat_out_one :
-    assert property ($onehot0(dat_take));
+    assert property ($onehot0(dat_out_take[port]));
     a_dat_out_no_overwrite :
-    assert property ((dat_take != '0) |-> !xbar_port_dat_valid[port] || port_xbar_dat_ready[port]);
+    assert property ((dat_out_take[port] != '0) |-> !xbar_port_dat_valid[port] || port_xbar_dat_ready[port]);
     a_dat_out_sent :
-    assert property (xbar_port_dat_valid[port] |-> $past(dat_take != '0)
+    assert property (xbar_port_dat_valid[port] |-> $past(dat_out_take[port] != '0)
                      || $past(xbar_port_dat_valid[port] && !port_xbar_dat_ready[port]));
     a_dat_out_held :
     assert property (xbar_port_dat_valid[port] && !port_xbar_dat_ready[port]
@@ -186,22 +191,20 @@ module ihn_xbar_order_chk
   end
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp
-    logic [NUM_SLICES-1:0] snp_take;
-
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-      assign snp_take[slice] = slc_xbar_snp_valid[slice][port] && xbar_slc_snp_ready[slice][port];
+      assign snp_out_take[port][slice] = slc_xbar_snp_valid[slice][port] && xbar_slc_snp_ready[slice][port];
 
       a_snp_out_next :
-      assert property (snp_take[slice] |=> xbar_cp_snp_valid[port]
+      assert property (snp_out_take[port][slice] |=> xbar_cp_snp_valid[port]
                        && (xbar_cp_snp[port] == $past(slc_xbar_snp[slice][port])));
     end
 
     a_snp_out_one :
-    assert property ($onehot0(snp_take));
+    assert property ($onehot0(snp_out_take[port]));
     a_snp_out_no_overwrite :
-    assert property ((snp_take != '0) |-> !xbar_cp_snp_valid[port] || cp_xbar_snp_ready[port]);
+    assert property ((snp_out_take[port] != '0) |-> !xbar_cp_snp_valid[port] || cp_xbar_snp_ready[port]);
     a_snp_out_sent :
-    assert property (xbar_cp_snp_valid[port] |-> $past(snp_take != '0)
+    assert property (xbar_cp_snp_valid[port] |-> $past(snp_out_take[port] != '0)
                      || $past(xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port]));
     a_snp_out_held :
     assert property (xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port]
@@ -210,9 +213,4 @@ module ihn_xbar_order_chk
 
 endmodule
 
-// Left out of the Verilator builds: Verilator 5.052 fails a_dat_out_sent in
-// cycle 641 of tb_top_random_small, where the simulator passes every property of
-// this checker on the same test. The cause has not been traced.
-`ifndef VERILATOR
 bind ihn_xbar ihn_xbar_order_chk u_ihn_xbar_order_chk (.*);
-`endif
