@@ -38,6 +38,18 @@ module ihn_snoop_collect_chk
   logic [NUM_CPORTS-1:0] snp_take;
   logic [NUM_CPORTS-1:0] rsp_answer;
 
+  // Copies of the slot signals that a |=> or a delay reads, declared outside the
+  // generate loop, because Verilator 5.052 gives every iteration of a loop the
+  // history of iteration 0 for a signal declared inside it
+  logic [NUM_TRK-1:0][NUM_CPORTS-1:0] slot_answer_now;
+  logic [NUM_TRK-1:0][NUM_CPORTS-1:0] slot_legal_now;
+  logic [NUM_TRK-1:0][NUM_CPORTS-1:0] slot_answered;
+  logic [NUM_TRK-1:0][NUM_CPORTS-1:0] slot_sent;
+  logic [NUM_TRK-1:0]                 slot_outstanding;
+  logic [NUM_TRK-1:0]                 slot_moved;
+  logic [NUM_TRK-1:0]                 slot_answered_all;
+  logic [NUM_TRK-1:0]                 slot_done;
+
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_port
     assign snp_take[port] = slc_xbar_snp_valid[port] && xbar_slc_snp_ready[port];
     assign rsp_answer[port] = xbar_snp_rsp_valid[port] && (xbar_snp_rsp[port].kind == RSPI_SNP_RESP);
@@ -110,10 +122,12 @@ module ihn_snoop_collect_chk
       // An answer that is not awaited is reported and counts for nothing, an
       // awaited one is not reported
       a_stray_reported :
-      assert property (answer_now[port] && (!outstanding_q || answered_q[port])
+      assert property (slot_answer_now[slot][port]
+                       && (!slot_outstanding[slot] || slot_answered[slot][port])
                        |=> snp_regs_tag_err && snp_regs_err_ports[port]);
       a_legal_quiet :
-      assert property (legal_now[port] && sent_q[port] && !moved_q |=> !snp_regs_err_ports[port]);
+      assert property (slot_legal_now[slot][port] && slot_sent[slot][port] && !slot_moved[slot]
+                       |=> !snp_regs_err_ports[port]);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -168,9 +182,18 @@ module ihn_snoop_collect_chk
     a_done_data_ports :
     assert property (done && !moved_q && (lost_q == '0) |-> snp_trk_data_ports == data_q);
 
+    assign slot_answer_now[slot] = answer_now;
+    assign slot_legal_now[slot] = legal_now;
+    assign slot_answered[slot] = answered_q;
+    assign slot_sent[slot] = sent_q;
+    assign slot_outstanding[slot] = outstanding_q;
+    assign slot_moved[slot] = moved_q;
+    assign slot_answered_all[slot] = answered_all;
+    assign slot_done[slot] = done;
+
     // Done follows the last awaited answer within one round of the slots
     a_done_progress :
-    assert property (answered_all |-> ##[0:NUM_TRK] done);
+    assert property (slot_answered_all[slot] |-> ##[0:NUM_TRK] slot_done[slot]);
   end
 
 endmodule
