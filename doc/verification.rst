@@ -19,7 +19,9 @@ bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn
 from the seed. A test marked ``NAME.known`` is reported as a known issue and
 does not fail ``make test``. ``SIM=verilator`` runs the same tests in
-Verilator, from a random start state of the whole design.
+Verilator, from a random start state of the whole design. Each test is then a
+Verilator build of its own, so a full ``make test SIM=verilator`` costs one
+build per test (67 of them are top-level builds) before any run.
 
 Testbench
 ---------
@@ -1043,12 +1045,21 @@ by ``dv/cover/coverage_report.py`` over the files under ``rtl/`` only:
 The target is 90 % of lines and 90 % of branch arms after exclusions, and
 every cover point of the plan hit at least once.
 
-We build each test below once, with the small build's RTL (the same modules
-as the large build), the checkers and the cover modules, and run one seed of
-each. The I/O and non-caching variants of the random test run on one build of
-``tb_top_random``, with the plusargs ``+random_io`` and ``+random_noncaching``
-in place of their defines. The plain random run is left out, because both
-variants carry its caching traffic.
+Coverage is given per build. The runs of each build are merged and reported
+on their own, and each build must meet the line and branch targets. The cover
+points are counted on the small build's runs. We build each test below once,
+with the checkers and the cover modules, and run one seed of each. The I/O
+and non-caching variants of the random test run on one build of
+``tb_top_random_small``, with the plusargs ``+random_io`` and
+``+random_noncaching`` in place of their defines. The plain random run is left
+out of the small build, because both variants carry its caching traffic.
+
+The large build adds one run, ``tb_top_random`` seed 1, for the code that only
+the large build elaborates (six caching ports, four slices, 64 trackers). A
+Verilator build of the large design is the costliest step of the target, so
+the run is kept short: the plusarg ``+random_phase_cycles=1500`` cuts each of
+the four traffic phases from 6,000 to 1,500 cycles, and the C++ is compiled
+with ``-O0`` like the other coverage builds.
 
 .. list-table::
    :header-rows: 1
@@ -1066,14 +1077,21 @@ variants carry its caching traffic.
      - register accesses and error records that the top-level tests leave out
    * - ``unit_sf_smoke_small``, seed 1
      - filter errors, locked ways and the victim classes
+   * - ``tb_top_random`` (large build) with ``+random_phase_cycles=1500``,
+       seed 1
+     - the large build's ports, slices and trackers under random caching
+       traffic
 
 A run fails the target when it does not build, fails its own checks, times out
 (``COVERAGE_TIMEOUT``, 1,800 s) or leaves no coverage data. The report fails
 on an unparsed line of the data, an exclusion without a reason or one that
 matches no point, and a cover point missing from the data. A missed figure or
 a cover point with no hit fails the target too, unless ``COVERAGE_KNOWN`` is
-set in ``dv/coverage.mk`` while the miss stands in the known issues below. The
-report is left in ``build/coverage/report.txt``.
+set for that build (``COVERAGE_KNOWN_small`` or ``COVERAGE_KNOWN_large`` in
+``dv/coverage.mk``) while the miss stands in the known issues below. Both
+reports are printed before the target fails. They are left in
+``build/coverage/report_small.txt`` and ``report_large.txt``, with the points
+not hit in ``missed_small.txt`` and ``missed_large.txt``.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one a line, as the file,
 a line range, the kinds (``line``, ``branch`` or both) and the reason.
@@ -1090,7 +1108,10 @@ a line range, the kinds (``line``, ``branch`` or both) and the reason.
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
 
-Results of ``make coverage``:
+Results of ``make coverage`` on the small build, from the last complete run
+of the target, before the large build's run was added and while
+``ihn_xbar_order_chk`` was left out of the Verilator builds (a checker adds no
+RTL lines, so the figures hold for the RTL as it is):
 
 .. list-table::
    :header-rows: 1
@@ -1116,7 +1137,13 @@ Below 90 % are ``ihn_decide`` (80.4 % of lines, 83.8 % of arms) and
 lost set are not reached, because no lost-set test is among the runs, nor a
 READ_SHARED of a line that another port shares in S, because the small build
 has one MESI port. The list of every point not hit is in
-``build/coverage/missed.txt``.
+``build/coverage/missed_small.txt``.
+
+The large build's figure has not been measured. The one attempt at its
+coverage build, on a shared machine with a load of about 70 on 8 cores and 23
+GB of memory, ended when the system killed Verilator for lack of memory after
+2.6 minutes of processor time, and the small build's attempt of the same
+hour lost ``tb_top_exit_snoops_small`` to a killed C++ compile in the same way.
 
 The cover properties ``c_back_to_back``, ``c_engine_held``,
 ``c_forward_last_write``, ``c_forward_write``, ``c_refused_beat`` and
@@ -1131,7 +1158,11 @@ because ``-Os`` took more than 18 minutes for one build). The random runs take
 2.6 and 2.9 minutes, ``tb_top_exit_snoops_small`` 0.5 minutes, and the two
 unit benches about a minute each with their builds. This is about 2 minutes
 over the 20 minutes of processor time that we budget for coverage, so that CI
-stays within 120 minutes on a 2-core machine.
+stays within 120 minutes on a 2-core machine. The processor time of the
+target with the large build's run added has not been measured. We expect the
+large build to cost about twice the 6.5 minutes of a small top-level build,
+and the shortened run a few minutes more, which puts the target near 40
+minutes. That figure is an estimate and not a measurement.
 
 Targets
 -------
@@ -1273,9 +1304,11 @@ Other make targets
      - outside CI
    * - ``coverage``
      - line and branch coverage of the RTL and the cover points, measured in
-       Verilator on five runs (see Coverage)
-     - in CI, met: 97.4 % of lines, 95.8 % of branch arms, every cover
-       point hit. 22 minutes of processor time
+       Verilator per build, five runs of the small build and one of the
+       large (see Coverage)
+     - in CI. Small build met: 97.4 % of lines, 95.8 % of branch arms,
+       every cover point hit, 22 minutes of processor time (five runs). The
+       large build's run is new and not yet measured
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
      - in CI. 17 tasks pass and 1 fails as a known issue, 271 s of
@@ -1450,30 +1483,45 @@ Features not built yet:
 
 Weaknesses:
 
-* Three unit benches do not build in Verilator 5.052, so ``SIM=verilator``
-  does not run every test and coverage cannot use them. ``unit_iobridge``
-  passes an empty queue (``{}``) as a task argument, which Verilator does not
-  support. ``unit_sf`` has a function with a ``ref`` argument that writes
-  module variables, which Verilator refuses (IMPURE). ``unit_arb_hazard``
-  calls the task ``finish_tracker`` from the function ``free_one_held``, which
-  the language does not allow and Verilator refuses, so this one is a fault of
-  the bench. Of the other tests, only these have been run in Verilator, with
-  coverage, at this state of the design: ``tb_top_random_small`` seed 1 (plain
+* ``unit_iobridge`` does not build in Verilator 5.052, so ``SIM=verilator``
+  does not run every test and coverage cannot use it. It passes an empty queue
+  (``{}``) as a task argument, which Verilator does not support.
+* ``make test SIM=verilator`` has not been run in full. Run in Verilator, and
+  passing, at this state of the design: ``unit_sf_small`` seeds 1 to 3,
+  ``unit_arb_hazard_small`` seeds 1 and 2, ``unit_xbar`` and
+  ``unit_xbar_small`` seed 1 each, and before the crossbar checker's change ``tb_top_random_small`` seed 1 (plain
   and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
-  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each. All pass.
-  The large build has not been run in Verilator.
+  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each, with
+  coverage. No top-level test of the large build has been run in Verilator.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
   they follow requests and snoops at the slice's boundary with records that
   may miss a hit (one record per tracker and port), never add one.
   ``c_ue_owned_set`` keeps the states the filter last wrote, so a word that a
   test forces into a RAM leaves the set with the states it had.
-* ``ihn_xbar_order_chk`` is left out of the Verilator builds. Verilator
-  5.052 fails its ``a_dat_out_sent`` in cycle 641 of ``tb_top_random_small``
-  (coverage build), where the simulator passes every property of the checker
-  on the same test. The cause has not been traced, and the coverage runs do
-  not check the crossbar's order properties.
-* Coverage is measured on the small build only. Code that only the large
-  build elaborates has no points.
+* Verilator 5.052 keeps one history for a ``$past``, the antecedent of a
+  ``|=>`` or a delay of a signal that is declared inside a generate loop, and
+  takes it from iteration 0, so every other iteration checks the wrong
+  signal. ``dv/verilator/past_in_generate.sv`` is the minimal case, which
+  Verilator fails and the simulator passes, and ``make verilator-faults`` runs
+  it. It explains the failure of ``a_dat_out_sent`` of ``ihn_xbar_order_chk``
+  in cycle 641 of ``tb_top_random_small``, where the code that Verilator
+  generated read port 0's take for every port. With that checker,
+  ``unit_xbar_small`` failed in Verilator in its fourth cycle
+  (``a_dat_in_delivered`` of slice 1). A search of the checker and cover
+  sources found such properties in ``ihn_xbar_order_chk`` and
+  ``ihn_snoop_collect_chk`` only. In both, the signals these properties read
+  are now declared at module level, and the crossbar checker is back in the
+  Verilator builds. ``p_req_in_turn`` of the crossbar checker still reads loop
+  signals in a sequence with ``[->1]``, which Verilator does not check in any
+  case. A property of this kind written inside a generate loop will again be
+  checked for iteration 0 only in Verilator. The changed crossbar checker has
+  passed ``unit_xbar`` and ``unit_xbar_small`` in Verilator and in the
+  simulator, seed 1 each. No top-level test has been run in Verilator with
+  it.
+* The large build's coverage has not been measured (see Coverage), so code
+  that only the large build elaborates has no figure yet, and ``make
+  coverage`` as it now stands, with its per-build reports, has not completed a
+  run.
 
 * The CAM proof is bounded at 10 cycles, enough for a three-request chain
   with one hand-over, but not for longer chains or victims in flight across

@@ -1,32 +1,44 @@
 # COVERAGE
 # Line, branch and cover-point coverage of the RTL, measured in Verilator on a few
 # rich tests of dv/tests.mk. Each test is built once with coverage and run for its
-# seeds below, and the runs' data are merged and read by dv/cover/coverage_report.py.
+# seeds below. The runs of each build are merged and read on their own by
+# dv/cover/coverage_report.py, so that every build has its own figures.
 # The run fails when a build, a run or the report cannot produce the figures. A
-# missed target fails it too, unless COVERAGE_KNOWN is set while the miss stands in
-# the known issues of doc/verification.rst.
+# missed target fails it too, unless COVERAGE_KNOWN_<build> is set while the miss
+# stands in the known issues of doc/verification.rst.
 COV_DIR := $(BUILD_DIR)/coverage
-COVERAGE_RUNS ?= cov_random_noncaching_small@1 cov_random_io_small@1 tb_top_exit_snoops_small@1 \
-	unit_regs_small@1 unit_sf_smoke_small@1
+COVERAGE_BUILDS := small large
+COVERAGE_RUNS_small ?= cov_random_noncaching_small@1 cov_random_io_small@1 \
+	tb_top_exit_snoops_small@1 unit_regs_small@1 unit_sf_smoke_small@1
+COVERAGE_RUNS_large ?= cov_random_large@1
+COVERAGE_RUNS := $(foreach b,$(COVERAGE_BUILDS),$(COVERAGE_RUNS_$(b)))
 # The I/O and non-caching variants of the random test, run on its own build with
 # the plusargs that stand for their defines
 cov_random_io_small.test := tb_top_random_small
 cov_random_io_small.plusargs := +random_io
 cov_random_noncaching_small.test := tb_top_random_small
 cov_random_noncaching_small.plusargs := +random_noncaching
+# The large build's random test with a quarter of its traffic per phase, to keep
+# the coverage target within its share of CI
+cov_random_large.test := tb_top_random
+cov_random_large.plusargs := +random_phase_cycles=1500
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1800
-COVERAGE_KNOWN :=
+COVERAGE_KNOWN_small :=
+COVERAGE_KNOWN_large :=
 COVERAGE_FILES := $(sort $(wildcard dv/cover/*.sv))
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 COVERAGE_POINTS := dv/cover/cover_points.txt
+# The plan's cover points are counted over the runs of these builds
+COVERAGE_POINTS_BUILDS := small
 VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --build-jobs 1 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 cov_test = $(or $($(1).test),$(1))
+cov_data = $(foreach r,$(1),$(COV_DIR)/$(subst @,_,$(r)).dat)
 COVERAGE_TESTS := $(sort $(foreach r,$(COVERAGE_RUNS),$(call cov_test,$(firstword $(subst @, ,$(r))))))
-COVERAGE_DATA := $(foreach r,$(COVERAGE_RUNS),$(COV_DIR)/$(subst @,_,$(r)).dat)
+COVERAGE_DATA := $(call cov_data,$(COVERAGE_RUNS))
 
 .PHONY: coverage coverage-runs
 
@@ -62,18 +74,30 @@ $(foreach r,$(COVERAGE_RUNS),$(eval $(call coverage_run_rule,$(firstword $(subst
 
 coverage-runs: $(COVERAGE_DATA)
 
+# Report of build $(1): its runs' data merged, then read against the targets.
+# The result word (0 met, 1 missed, 2 unusable) is kept for the closing check.
+define coverage_report
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged_$(1).dat $(call cov_data,$(COVERAGE_RUNS_$(1)))
+	@rc=0; python3 dv/cover/coverage_report.py $(COV_DIR)/merged_$(1).dat --rtl $(RTL_ROOT)/ \
+		--exclusions $(COVERAGE_EXCLUSIONS) $(if $(filter $(1),$(COVERAGE_POINTS_BUILDS)),--covers $(COVERAGE_POINTS)) \
+		--target $(COVERAGE_TARGET) --missed $(COV_DIR)/missed_$(1).txt \
+		> $(COV_DIR)/report_$(1).txt || rc=$$?; \
+	echo "coverage of the $(1) build:"; cat $(COV_DIR)/report_$(1).txt; \
+	if [ $$rc = 1 ] && [ -n "$(COVERAGE_KNOWN_$(1))" ]; then \
+		echo "coverage: the missed target of the $(1) build is a known issue (doc/verification.rst)"; rc=0; \
+	elif [ $$rc = 0 ] && [ -n "$(COVERAGE_KNOWN_$(1))" ]; then \
+		echo "coverage: known issue of the $(1) build now passes, clear COVERAGE_KNOWN_$(1)"; fi; \
+	echo $$rc > $(COV_DIR)/status_$(1)
+
+endef
+
 coverage:
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "coverage: error: $(VERILATOR_COVERAGE) is not installed"; exit 1; }
 	@mkdir -p $(COV_DIR)
-	@rm -f $(COVERAGE_DATA) $(COV_DIR)/merged.dat
+	@rm -f $(COVERAGE_DATA) $(COV_DIR)/merged_*.dat $(COV_DIR)/status_*
 	@$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COVERAGE_DATA)
-	@rc=0; python3 dv/cover/coverage_report.py $(COV_DIR)/merged.dat --rtl $(RTL_ROOT)/ \
-		--exclusions $(COVERAGE_EXCLUSIONS) --covers $(COVERAGE_POINTS) \
-		--target $(COVERAGE_TARGET) --missed $(COV_DIR)/missed.txt \
-		> $(COV_DIR)/report.txt || rc=$$?; cat $(COV_DIR)/report.txt; \
-	if [ $$rc = 1 ] && [ -n "$(COVERAGE_KNOWN)" ]; then \
-		echo "coverage: the missed target is a known issue (doc/verification.rst)"; rc=0; \
-	elif [ $$rc = 0 ] && [ -n "$(COVERAGE_KNOWN)" ]; then \
-		echo "coverage: known issue now passes, clear COVERAGE_KNOWN"; fi; \
-	exit $$rc
+	$(foreach b,$(COVERAGE_BUILDS),$(call coverage_report,$(b)))
+	@rc=0; for build in $(COVERAGE_BUILDS); do \
+		status=$$(cat $(COV_DIR)/status_$$build 2>/dev/null || echo 2); \
+		[ "$$status" = 0 ] || rc=1; \
+	done; exit $$rc

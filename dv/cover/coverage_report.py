@@ -93,7 +93,7 @@ def main():
     parser.add_argument("data")
     parser.add_argument("--rtl", default="rtl/")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--covers", required=True, help="file of the plan's cover point names")
+    parser.add_argument("--covers", help="file of the plan's cover point names, checked when given")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file to receive every point not hit")
     args = parser.parse_args()
@@ -101,12 +101,14 @@ def main():
     try:
         points = parse_points(args.data)
         rows = parse_exclusions(args.exclusions)
-        wanted = [name.strip() for name in open(args.covers, encoding="utf-8").read().splitlines()
-                  if name.strip() and not name.startswith("#")]
+        wanted = []
+        if args.covers:
+            wanted = [name.strip() for name in open(args.covers, encoding="utf-8").read().splitlines()
+                      if name.strip() and not name.startswith("#")]
     except (Unusable, OSError) as error:
         print(f"coverage: error: {error}")
         return 2
-    if not wanted:
+    if args.covers and not wanted:
         print("coverage: error: no cover points listed")
         return 2
 

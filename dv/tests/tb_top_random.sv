@@ -12,6 +12,10 @@ module tb_top_random;
 
   initial begin
     int unsigned groups;
+    int unsigned phase_cycles;
+
+    // Coverage runs of the large build shorten the traffic of each phase
+    if (!$value$plusargs("random_phase_cycles=%d", phase_cycles)) phase_cycles = PHASE_CYCLES;
 
     // Half the seeds crowd the pool into few sets, so that victims are frequent
     groups = ($urandom_range(1) == 0) ? 0 : 64;
@@ -41,7 +45,7 @@ module tb_top_random;
     for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;
     $display("tb_top_random: %0d lines in %s", pool_line.size(),
              groups == 0 ? "random sets" : $sformatf("%0d sets", groups));
-    u_tb.set_timeout(INIT_CYCLES + NUM_PHASES * (PHASE_CYCLES + 40000) + 40000);
+    u_tb.set_timeout(INIT_CYCLES + NUM_PHASES * (phase_cycles + 40000) + 40000);
     u_tb.reset_home(7);
     u_tb.wait_links(INIT_CYCLES + 3000);
     u_tb.check_tables();
@@ -63,7 +67,7 @@ module tb_top_random;
       $display("tb_top_random: phase %0d from cycle %0d", phase, cycle);
       for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
       for (int p = 0; p < NUM_IOPORTS; p++) cfg_io_traffic[p] = cfg_io_with_random;
-      u_tb.wait_cycles(PHASE_CYCLES);
+      u_tb.wait_cycles(phase_cycles);
       u_tb.quiesce(300, 40000);
       u_tb.check_filter(FILTER_SAMPLES);
       u_tb.check_inclusion_all();
