@@ -1487,12 +1487,15 @@ Weaknesses:
   does not run every test and coverage cannot use it. It passes an empty queue
   (``{}``) as a task argument, which Verilator does not support.
 * ``make test SIM=verilator`` has not been run in full. Run in Verilator, and
-  passing, at this state of the design: ``unit_sf_small`` seeds 1 to 3,
-  ``unit_arb_hazard_small`` seeds 1 and 2, ``unit_xbar`` and
-  ``unit_xbar_small`` seed 1 each, and before the crossbar checker's change ``tb_top_random_small`` seed 1 (plain
+  passing, at this state of the design: ``unit_sf`` and ``unit_sf_small``
+  seeds 1 to 3, ``unit_arb_hazard`` seeds 1 to 3, ``unit_arb_hazard_small``
+  seeds 1 and 2, ``unit_xbar`` seeds 1 and 2 and ``unit_xbar_small`` seed 1.
+  Before the crossbar checker's change, ``tb_top_random_small`` seed 1 (plain
   and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
-  ``unit_sf_smoke_small`` and ``unit_cport_small``, seed 1 each, with
+  ``unit_sf_smoke_small`` and ``unit_cport_small`` passed, seed 1 each, with
   coverage. No top-level test of the large build has been run in Verilator.
+  The builds of ``unit_sf``, ``unit_arb_hazard`` and ``unit_xbar`` with their
+  eight runs took 9.1 minutes of processor time.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
   they follow requests and snoops at the slice's boundary with records that
   may miss a hit (one record per tracker and port), never add one.
@@ -1516,8 +1519,7 @@ Weaknesses:
   case. A property of this kind written inside a generate loop will again be
   checked for iteration 0 only in Verilator. The changed crossbar checker has
   passed ``unit_xbar`` and ``unit_xbar_small`` in Verilator and in the
-  simulator, seed 1 each. No top-level test has been run in Verilator with
-  it.
+  simulator. No top-level test has been run in Verilator with it.
 * The large build's coverage has not been measured (see Coverage), so code
   that only the large build elaborates has no figure yet, and ``make
   coverage`` as it now stands, with its per-build reports, has not completed a
