@@ -1139,11 +1139,28 @@ READ_SHARED of a line that another port shares in S, because the small build
 has one MESI port. The list of every point not hit is in
 ``build/coverage/missed_small.txt``.
 
-The large build's figure has not been measured. The one attempt at its
-coverage build, on a shared machine with a load of about 70 on 8 cores and 23
-GB of memory, ended when the system killed Verilator for lack of memory after
-2.6 minutes of processor time, and the small build's attempt of the same
-hour lost ``tb_top_exit_snoops_small`` to a killed C++ compile in the same way.
+Results of the large build's run, from ``make coverage COVERAGE_BUILDS=large``
+with the crossbar order checker in the build. The run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - figure
+     - target
+     - result
+   * - lines
+     - 90 %
+     - met. 1,313 of 1,424 lines hit, 92.2 % (13 excluded)
+   * - branch arms
+     - 90 %
+     - missed. 864 of 1,074 arms hit, 80.4 % (8 excluded)
+
+The random test alone leaves out what the small build's other runs reach:
+the I/O bridge (54 to 56 % of the arms of ``ihn_iobridge_rd`` and
+``ihn_iobridge_wr``), the register block (38 to 78 % of arms),
+``ihn_sf_victim`` (25 %), ``ihn_decide`` (69 %) and ``ihn_arb_credit``
+(69 %). The points not hit are in ``build/coverage/missed_large.txt``.
 
 The cover properties ``c_back_to_back``, ``c_engine_held``,
 ``c_forward_last_write``, ``c_forward_write``, ``c_refused_beat`` and
@@ -1158,11 +1175,20 @@ because ``-Os`` took more than 18 minutes for one build). The random runs take
 2.6 and 2.9 minutes, ``tb_top_exit_snoops_small`` 0.5 minutes, and the two
 unit benches about a minute each with their builds. This is about 2 minutes
 over the 20 minutes of processor time that we budget for coverage, so that CI
-stays within 120 minutes on a 2-core machine. The processor time of the
-target with the large build's run added has not been measured. We expect the
-large build to cost about twice the 6.5 minutes of a small top-level build,
-and the shortened run a few minutes more, which puts the target near 40
-minutes. That figure is an estimate and not a measurement.
+stays within 120 minutes on a 2-core machine.
+
+The large build's part took 38.6 minutes of processor time (38.1 user, 0.6
+system) and 48 minutes on the clock with ``JOBS=1``, under a load of 15 to 30
+on 8 cores. Its build took about 32 minutes of it (9 minutes in Verilator,
+the rest in the C++ compile, where one file holds every module class) and the
+shortened run 6 minutes. With the small build's 22 minutes, the target comes
+to about 61 minutes of processor time. The small build's part was not run
+again with the checker change, and a run of the whole target was not
+measured: the attempt before the change, with ``JOBS=3`` under a load of about
+70 and with 23 GB of memory shared by all jobs, lost
+``tb_top_exit_snoops_small`` to a C++ compile that the system killed for lack
+of memory, and an attempt at the large build at that time lost Verilator in
+the same way.
 
 Targets
 -------
@@ -1307,8 +1333,9 @@ Other make targets
        Verilator per build, five runs of the small build and one of the
        large (see Coverage)
      - in CI. Small build met: 97.4 % of lines, 95.8 % of branch arms,
-       every cover point hit, 22 minutes of processor time (five runs). The
-       large build's run is new and not yet measured
+       every cover point hit, 22 minutes of processor time. Large build
+       92.2 % of lines, 80.4 % of branch arms (missed, a known issue), 38.6
+       minutes of processor time
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
      - in CI. 17 tasks pass and 1 fails as a known issue, 271 s of
@@ -1342,6 +1369,10 @@ Known issues
 
 Failing tests and missed targets:
 
+* The large build's coverage misses the branch target: 80.4 % of arms against
+  90 % (``make coverage``, ``COVERAGE_KNOWN_large``). Its one run, the
+  shortened ``tb_top_random``, does not drive the I/O bridge, the register
+  block or the filter's victim classes as the small build's runs do.
 * ``tb_top_random_io`` fails on seed 3 with the design as merged (direct
   forwarding and counted credit grants), while seeds 1 and 2, which
   ``make ci`` runs, pass. At cycle 34754 the reference model finds victim
@@ -1493,7 +1524,8 @@ Weaknesses:
   Before the crossbar checker's change, ``tb_top_random_small`` seed 1 (plain
   and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
   ``unit_sf_smoke_small`` and ``unit_cport_small`` passed, seed 1 each, with
-  coverage. No top-level test of the large build has been run in Verilator.
+  coverage. Of the large build's top-level tests only the shortened coverage
+  run of ``tb_top_random`` seed 1 has been run in Verilator, and it passed.
   The builds of ``unit_sf``, ``unit_arb_hazard`` and ``unit_xbar`` with their
   eight runs took 9.1 minutes of processor time.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
@@ -1519,11 +1551,10 @@ Weaknesses:
   case. A property of this kind written inside a generate loop will again be
   checked for iteration 0 only in Verilator. The changed crossbar checker has
   passed ``unit_xbar`` and ``unit_xbar_small`` in Verilator and in the
-  simulator. No top-level test has been run in Verilator with it.
-* The large build's coverage has not been measured (see Coverage), so code
-  that only the large build elaborates has no figure yet, and ``make
-  coverage`` as it now stands, with its per-build reports, has not completed a
-  run.
+  simulator, and the large build's shortened ``tb_top_random`` seed 1 in the
+  coverage build. No other top-level test has been run in Verilator with it.
+* ``make coverage`` as it now stands, with both builds, has not completed a
+  run in one call. Each build's part was run on its own (see Coverage).
 
 * The CAM proof is bounded at 10 cycles, enough for a three-request chain
   with one hand-over, but not for longer chains or victims in flight across

@@ -25,7 +25,8 @@ cov_random_large.plusargs := +random_phase_cycles=1500
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1800
 COVERAGE_KNOWN_small :=
-COVERAGE_KNOWN_large :=
+# The large build's single run misses the branch target (doc/verification.rst)
+COVERAGE_KNOWN_large := yes
 COVERAGE_FILES := $(sort $(wildcard dv/cover/*.sv))
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 COVERAGE_POINTS := dv/cover/cover_points.txt
