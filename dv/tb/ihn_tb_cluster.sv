@@ -723,7 +723,7 @@ module ihn_tb_cluster
       LS_WB: begin
         // A write-back overtaken by a snoop gives up its data and is cancelled
         data = !((IS_MEI && op == MEI_SNP_INV) || (!IS_MEI && op == MESI_SNP_INV));
-        dirty = 1'b1;
+        dirty = data;
         next = LS_I;
         if (busy[index] >= 0) begin
           reqs[busy[index]].cancel = 1'b1;
