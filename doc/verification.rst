@@ -1793,6 +1793,24 @@ Failing tests and missed targets:
   with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
   with its slots and burst entries all in use, which is why the read side now
   has 128 slots.
+  A second attempt let R interleave the bursts of different IDs at line
+  boundaries (design review row R5-1). It reached 0.947 on the large build
+  and 0.804 on the small one, still below one beat per cycle because the
+  read data reached the bridge no faster, and it was not merged, because
+  ``tb_top_io_coherent`` and ``tb_top_io_reset`` then failed on reference
+  model errors: the model placed an I/O READ_ONCE and an I/O WRITE_PARTIAL
+  of one line, both answered while their snoops waited behind a caching
+  request's answer, in the wrong order. The model was not changed.
+* A read burst that has started on R holds R until its last beat, so a slow
+  later line of that burst holds back the read data of every other ID
+  (design review row R5-1, high). A 16-beat FIXED read keeps R for about
+  1,650 cycles. The specification says that a slow burst holds back only the
+  later bursts of its own ID. The fix described in the entry above was built
+  and not merged.
+* A write line that waits behind an earlier write of its line keeps its data
+  slot, so a 16-beat FIXED write fills all 16 slots and slows the writes of
+  every ID to about a tenth of the rate for some 2,000 cycles (design review
+  row R5-2, medium). Not fixed.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
