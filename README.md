@@ -98,10 +98,13 @@ The known issues (failing tests, missed targets and weaknesses) are listed in
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
 and `make mutants` on both builds, then `make coverage` (line, branch and
-cover-point coverage of the RTL, measured in Verilator on the small build)
+cover-point coverage of the RTL, measured in Verilator and given per build)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes,
 and a bounded run of the slice arbiter's progress harness.
+CI runs one or two seeds of each test and leaves the caching-only
+saturation test out (`NAME.ci_seeds` and `NAME.ci` in `dv/tests.mk`), and
+`make test` runs every seed, eight of each random test among them.
 `make model` runs the protocol models,
 `make synth` the synthesis and timing run and `make pnr` the layout, its
 equivalence proof and the gate-level tests (all outside CI). Which tool runs
