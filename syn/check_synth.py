@@ -2,6 +2,8 @@
 import re
 import sys
 
+from summary import read_summary
+
 FIGURES = {
     "timing": {
         "period_ps": float,
@@ -19,7 +21,6 @@ FIGURES = {
     },
 }
 PATH_LINE = re.compile(r"^(-?\d+(?:\.\d+)?) (\S+) (\S+)$")
-SECTION_LINE = re.compile(r"^\[(\w+)\]$")
 
 
 def fail(message):
@@ -28,52 +29,9 @@ def fail(message):
 
 
 def parse(path):
-    try:
-        with open(path, encoding="utf-8") as summary:
-            lines = summary.read().splitlines()
-    except OSError as error:
-        fail(f"cannot read {path}: {error}")
-
-    figures = {name: {} for name in FIGURES}
-    paths = []
-    seen = set()
-    section = None
-    for number, line in enumerate(lines, 1):
-        where = f"{path}:{number}"
-        match = SECTION_LINE.match(line)
-        if match:
-            section = match.group(1)
-            if section not in FIGURES and section != "paths":
-                fail(f"{where}: unknown section [{section}]")
-            if section in seen:
-                fail(f"{where}: section [{section}] repeated")
-            seen.add(section)
-            continue
-        if section is None:
-            fail(f"{where}: line before the first section: {line!r}")
-        if section == "paths":
-            match = PATH_LINE.match(line)
-            if not match:
-                fail(f"{where}: unparsed path line: {line!r}")
-            paths.append((float(match.group(1)), match.group(2), match.group(3)))
-            continue
-        words = line.split()
-        if len(words) != 2 or words[0] not in FIGURES[section]:
-            fail(f"{where}: unparsed line: {line!r}")
-        if words[0] in figures[section]:
-            fail(f"{where}: {words[0]} repeated")
-        try:
-            figures[section][words[0]] = FIGURES[section][words[0]](words[1])
-        except ValueError:
-            fail(f"{where}: {words[0]} is not a number: {words[1]!r}")
-
-    for section, names in FIGURES.items():
-        if section not in seen:
-            fail(f"{path}: section [{section}] is missing")
-        for name in names:
-            if name not in figures[section]:
-                fail(f"{path}: {name} is missing from [{section}]")
-    if "paths" not in seen or not paths:
+    figures, groups = read_summary(path, FIGURES, PATH_LINE, fail)
+    paths = [(float(slack), start, end) for slack, start, end in groups]
+    if not paths:
         fail(f"{path}: section [paths] is missing or empty")
     return figures, paths
 
