@@ -194,8 +194,8 @@ changed to kill a mutant.
 Results
 -------
 
-Every row of the table (m01 to m33, without m07) is run by ``make mutants``
-on the committed design, in the team simulator. Row m07 left the table
+Every row of the table (m01 to m48, without m07, m31, m40, m41 and m43) is
+run by ``make mutants`` on the committed design, in the team simulator. Row m07 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
 the sweep was added, and its text is no longer unique, so its line number was
@@ -215,7 +215,8 @@ statements' new lines. The mutants were not run again after that change.
    * - outcome
      - rows
    * - killed
-     - 39: m01 to m06, m08 to m13, m15, m17, m19 to m38, m40 to m44
+     - 39: m01 to m06, m08 to m13, m15, m17, m19 to m30, m32 to m38, m42, m44
+       to m48
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by
@@ -316,3 +317,16 @@ now asserts that a free slot counts no lines, and it kills m42 at once. The
 rows of ``ihn_iobridge_wr`` and ``ihn_regs`` (m41 to m44) were run on those
 files as they stood before their rework.
 
+The rework of the I/O bridge, the error records and the data path removed the
+lines of m31 and m41 (the bridge's burst loading and AW ready), m40 (the
+slice's tag error flag, now reported apart from the other error sources) and
+m43 (a reset branch of the register block, whose text is no longer unique).
+They moved to ``mutants/removed.tsv``, and the top-ups m45 and m46 (bridge),
+m47 (slice) and m48 (register block) were drawn for them. Only the alignment
+of m38's line changed, so its row follows the statement to its new line. The
+table then holds 43 rows, 22 of control and 21 of data. A run of ``make
+mutants`` in a clean clone of the merged design, before m40 and m43 left the
+table, killed 36 rows, proved m16 and m18 equivalent, left m14 and m39 as
+waived survivors and found the lines of m38, m40 and m43 gone. The rows m38,
+m47 and m48 were then run alone (``make build/mutants/ID/done``), and all
+three are killed.
