@@ -1688,6 +1688,19 @@ Failing tests and missed targets:
        - 1, 2, 3, 5, 6
        - 4, 7, 8
 
+* On the design as merged with the I/O bridge, error record and data path
+  changes, the corrected forward checker and the corrected cluster model,
+  seeds 1 to 8 of ``tb_top_random`` and ``tb_top_random_small`` and seeds 1
+  to 3 of ``tb_top_random_io`` pass, and seeds 1 and 2 of every random test
+  pass in the clean-clone run of ``make test`` with CI's seeds. The other
+  seeds were not run on that design. Before the cluster model was
+  corrected, seed 2 of ``tb_top_random_noncaching`` and of
+  ``tb_top_random_noncaching_small`` failed on a PERR SNOOPRSP of a MESI or
+  MEI port. The cluster model was at fault: it answered a snoop of a line in
+  its write-back buffer with ``dirty`` set and no data (SNP_INVALID), which
+  the specification's cluster rules forbid and the home now records. It now
+  sets ``dirty`` only with data, and both seeds pass, as does seed 7 of the
+  small build's variant.
 * ``tb_top_random_small``, ``tb_top_random_noncaching_small`` and
   ``tb_top_random_io_small`` failed on the seeds in the table above, all on
   the bound assertion ``ihn_slice_fwd_chk.a_forward_record`` and on nothing
