@@ -15,7 +15,14 @@ directed top-level test with more than one, and two seeds of the random tests
 and of ``slice_flows``), and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
 The saturation test runs its first seed in CI. The other seeds run only under
-``make test``, and CI's summary counts them (71 runs). A run passes when the
+``make test``, and CI's summary counts them (71 runs). In a clean clone of
+the merged design with an empty HOME, on 8 cores, lint, test, elab and
+mutants took 89.8 minutes of processor time and 15.5 minutes on the clock,
+coverage about 48 minutes of processor time and formal 3.7, about 141 in
+all, so a 2-core machine needs somewhat over 70 minutes. That run of
+``.ci/run`` stopped at mutants, on three rows whose lines the merges had
+changed, and coverage and formal were run after it on the same clone. The
+whole ``.ci/run`` was not repeated after the rows were mended. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn
@@ -1362,87 +1369,52 @@ a line range, the kinds (``line``, ``branch`` or both) and the reason.
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
 
-Results of ``make coverage`` on the small build, from the last complete run
-of the target, before the large build's run was added and while
-``ihn_xbar_order_chk`` was left out of the Verilator builds (a checker adds no
-RTL lines, so the figures hold for the RTL as it is):
+Results of ``make coverage`` on the merged design, from a clean clone with an
+empty HOME, with ``ihn_xbar_order_chk`` in every Verilator build. The small
+build's runs meet every target. The large build's one run misses the branch
+target, which is listed as a known issue (``COVERAGE_KNOWN_large``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 30 20 25 25
 
    * - figure
      - target
-     - result
+     - small build
+     - large build
    * - lines
      - 90 %
-     - met. 1,387 of 1,424 lines hit, 97.4 % (13 excluded)
+     - met. 1,533 of 1,570 hit, 97.6 % (13 excluded)
+     - met. 1,438 of 1,570 hit, 91.6 % (13 excluded)
    * - branch arms
      - 90 %
-     - met. 1,029 of 1,074 arms hit, 95.8 % (8 excluded)
+     - met. 1,092 of 1,136 hit, 96.1 % (8 excluded)
+     - missed. 921 of 1,136 hit, 81.1 % (8 excluded)
    * - cover points
      - every one hit
-     - met. Fewest hits: ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 2,
-       ``c_ue_owned_set`` 3, ``c_binv_dirty_mei_wait`` 4,
-       ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5
+     - met. Fewest hits: ``c_binv_dirty_mei_wait`` 2, ``c_ue_owned_set`` 3,
+       ``c_wb_snoop_cross`` 4, ``c_ce_written_back`` 4,
+       ``c_exit_snoops_in_flight`` 5, ``c_io_partial_dirty`` 7
+     - counted on the small build only
 
-Below 90 % are ``ihn_decide`` (80.4 % of lines, 83.8 % of arms) and
-``ihn_arb`` (89.2 % of arms). In ``ihn_decide`` the reads and upgrades in a
-lost set are not reached, because no lost-set test is among the runs, nor a
-READ_SHARED of a line that another port shares in S, because the small build
-has one MESI port. The list of every point not hit is in
-``build/coverage/missed_small.txt``.
+The random test alone leaves out, on the large build, much of what the small
+build's other runs reach: the I/O bridge (52 to 56 % of the arms of
+``ihn_iobridge_rd`` and ``ihn_iobridge_wr``), the register block (30 to 78 %
+of arms), ``ihn_sf_victim`` (25 %) and ``ihn_decide`` (68 %). The points not
+hit are in ``build/coverage/missed_small.txt`` and ``missed_large.txt``.
 
-Results of the large build's run, from ``make coverage COVERAGE_BUILDS=large``
-with the crossbar order checker in the build. The run passed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - figure
-     - target
-     - result
-   * - lines
-     - 90 %
-     - met. 1,313 of 1,424 lines hit, 92.2 % (13 excluded)
-   * - branch arms
-     - 90 %
-     - missed. 864 of 1,074 arms hit, 80.4 % (8 excluded)
-
-The random test alone leaves out what the small build's other runs reach:
-the I/O bridge (54 to 56 % of the arms of ``ihn_iobridge_rd`` and
-``ihn_iobridge_wr``), the register block (38 to 78 % of arms),
-``ihn_sf_victim`` (25 %), ``ihn_decide`` (69 %) and ``ihn_arb_credit``
-(69 %). The points not hit are in ``build/coverage/missed_large.txt``.
+The target's processor time was measured in two parts, because the first
+run's Verilator build of the large build was killed for lack of memory while
+other jobs ran on the machine: the second run, with the small build's
+Verilator builds already in place, took 32.4 minutes of processor time and
+24.4 minutes on the clock on 8 cores (the large build's build alone took
+19.2 minutes on the clock, mostly one C++ file), and the first run, up to the
+kill, took 15.6 minutes, most of it the small build's builds.
 
 The cover properties ``c_back_to_back``, ``c_engine_held``,
 ``c_forward_last_write``, ``c_forward_write``, ``c_refused_beat`` and
 ``c_two_writes`` of the checkers were not hit. They are not plan cover
 points.
-
-The run took 22.1 minutes of processor time (21.3 user, 0.8 system) and 20.5
-minutes on the clock with ``JOBS=2``, on a shared machine with a load of about
-50 on 8 cores. Each of the two top-level builds takes about 6.5 minutes of
-processor time (Verilator itself and the C++ compile, which uses ``-O0``
-because ``-Os`` took more than 18 minutes for one build). The random runs take
-2.6 and 2.9 minutes, ``tb_top_exit_snoops_small`` 0.5 minutes, and the two
-unit benches about a minute each with their builds. This is about 2 minutes
-over the 20 minutes of processor time that we budget for coverage, so that CI
-stays within 120 minutes on a 2-core machine.
-
-The large build's part took 38.6 minutes of processor time (38.1 user, 0.6
-system) and 48 minutes on the clock with ``JOBS=1``, under a load of 15 to 30
-on 8 cores. Its build took about 32 minutes of it (9 minutes in Verilator,
-the rest in the C++ compile, where one file holds every module class) and the
-shortened run 6 minutes. With the small build's 22 minutes, the target comes
-to about 61 minutes of processor time. The small build's part was not run
-again with the checker change, and a run of the whole target was not
-measured: the attempt before the change, with ``JOBS=3`` under a load of about
-70 and with 23 GB of memory shared by all jobs, lost
-``tb_top_exit_snoops_small`` to a C++ compile that the system killed for lack
-of memory, and an attempt at the large build at that time lost Verilator in
-the same way.
 
 Targets
 -------
@@ -1596,14 +1568,13 @@ Other make targets
      - line and branch coverage of the RTL and the cover points, measured in
        Verilator per build, five runs of the small build and one of the
        large (see Coverage)
-     - in CI. Small build met: 97.4 % of lines, 95.8 % of branch arms,
-       every cover point hit, 22 minutes of processor time. Large build
-       92.2 % of lines, 80.4 % of branch arms (missed, a known issue), 38.6
-       minutes of processor time
+     - in CI. Small build met: 97.6 % of lines, 96.1 % of branch arms,
+       every cover point hit. Large build 91.6 % of lines, 81.1 % of branch
+       arms (missed, a known issue). About 48 minutes of processor time in
+       all (see Coverage)
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
-     - in CI. 17 tasks pass and 1 fails as a known issue, 271 s of
-       processor time
+     - in CI. 19 tasks pass, 221 s of processor time in a clean clone
    * - ``synth``
      - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
        both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
@@ -1650,7 +1621,7 @@ Known issues
 
 Failing tests and missed targets:
 
-* The large build's coverage misses the branch target: 80.4 % of arms against
+* The large build's coverage misses the branch target: 81.1 % of arms against
   90 % (``make coverage``, ``COVERAGE_KNOWN_large``). Its one run, the
   shortened ``tb_top_random``, does not drive the I/O bridge, the register
   block or the filter's victim classes as the small build's runs do.

@@ -121,7 +121,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | 232, 238 and 226 cycles on seeds 1 to 3 with 256 in flight, and 190, 144 and 141 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.869 (large) and 0.805 (small), W 1.000 on both (R missed) | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | 97.4 % of lines, 95.8 % of branch arms, all 9 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed) | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine, credit links and the pending-line CAM in full, the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
 | mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
