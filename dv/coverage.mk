@@ -92,11 +92,15 @@ define coverage_report
 
 endef
 
+# A Verilator build of a top-level test takes 3 to 4 GB and its C++ compile 2 to
+# 3 GB, so at most three builds run at once, to stay within 24 GB of memory.
+COVERAGE_JOBS ?= $(if $(filter 1 2,$(JOBS)),$(JOBS),3)
+
 coverage:
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "coverage: error: $(VERILATOR_COVERAGE) is not installed"; exit 1; }
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COVERAGE_DATA) $(COV_DIR)/merged_*.dat $(COV_DIR)/status_*
-	@$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
+	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) coverage-runs
 	$(foreach b,$(COVERAGE_BUILDS),$(call coverage_report,$(b)))
 	@rc=0; for build in $(COVERAGE_BUILDS); do \
 		status=$$(cat $(COV_DIR)/status_$$build 2>/dev/null || echo 2); \
