@@ -41,8 +41,6 @@ module ihn_snoop_formal
   cport_vec_t   [   NUM_TRK-1:0]   snp_trk_data_open;
   cport_vec_t                      snp_regs_busy;
   logic                            snp_regs_tag_err;
-  port_idx_t                       snp_regs_tag_err_port;
-  htag_t                           snp_regs_err_htag;
   cport_vec_t                      snp_regs_err_ports;
   cport_vec_t                      snp_regs_rule_ports;
   logic                            snp_trk_dat_sink;
@@ -81,8 +79,6 @@ module ihn_snoop_formal
       .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
-      .snp_regs_tag_err_port(snp_regs_tag_err_port),
-      .snp_regs_err_htag    (snp_regs_err_htag),
       .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_rule_ports  (snp_regs_rule_ports),
       .snp_regs_snoop       (snp_regs_snoop)

@@ -130,8 +130,6 @@ module ihn_slice
   cport_vec_t    snp_regs_busy;
   // verilator lint_off UNUSEDSIGNAL
   logic          snp_regs_tag_err;  // the port vectors and home tags carry every error
-  port_idx_t     snp_regs_tag_err_port;
-  htag_t         snp_regs_err_htag;
   // verilator lint_on UNUSEDSIGNAL
   cport_vec_t    snp_regs_rule_ports;
   logic          snp_trk_dat_sink;
@@ -447,8 +445,6 @@ module ihn_slice
       .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
-      .snp_regs_tag_err_port(snp_regs_tag_err_port),
-      .snp_regs_err_htag    (snp_regs_err_htag),
       .snp_regs_err_ports   (snp_regs_err_ports),
       .snp_regs_rule_ports  (snp_regs_rule_ports),
       .snp_regs_err_htags   (snp_regs_err_htags),

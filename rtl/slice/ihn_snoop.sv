@@ -46,8 +46,6 @@ module ihn_snoop
 
     output cport_vec_t snp_regs_busy,
     output logic       snp_regs_tag_err,
-    output port_idx_t  snp_regs_tag_err_port,
-    output htag_t      snp_regs_err_htag,
     output cport_vec_t snp_regs_err_ports,
     output cport_vec_t snp_regs_rule_ports,  // answers whose flags are out of rule
     output htag_t [NUM_CPORTS-1:0] snp_regs_err_htags,  // home tag of each port's error
@@ -198,33 +196,14 @@ module ihn_snoop
   end
 
   // Unexpected answers are reported and dropped
-  logic      bad_any;
-  port_idx_t bad_port;
-  htag_t     bad_htag;
+  logic bad_any;
 
-  logic      report_any;
-
-  // The message given is the lowest port's, of either error
-  always_comb begin
-    bad_any  = |rsp_bad;
-    bad_port = '0;
-    bad_htag = '0;
-    for (int port = NUM_CPORTS - 1; port >= 0; port--) begin
-      if (rsp_bad[port] || rsp_rule_bad[port]) begin
-        bad_port = port_idx_t'(port);
-        bad_htag = xbar_snp_rsp[port].htag;
-      end
-    end
-  end
-
-  assign report_any = bad_any || |rsp_rule_bad;
+  assign bad_any = |rsp_bad;
 
   // STATUS
   // Reports leave through registers, a cycle after their event.
   logic snoop_q;
   logic bad_q;
-  port_idx_t bad_port_q;
-  htag_t bad_htag_q;
   cport_vec_t bad_ports_q;
   cport_vec_t rule_ports_q;
 
@@ -242,17 +221,8 @@ module ihn_snoop
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (report_any) begin
-      bad_port_q <= bad_port;
-      bad_htag_q <= bad_htag;
-    end
-  end
-
   assign snp_regs_snoop = snoop_q;
   assign snp_regs_tag_err = bad_q;
-  assign snp_regs_tag_err_port = bad_port_q;
-  assign snp_regs_err_htag = bad_htag_q;
   assign snp_regs_err_ports = bad_ports_q;
   assign snp_regs_rule_ports = rule_ports_q;
 
