@@ -52,8 +52,8 @@ Units
        next credit grant) and ``ihn_arb_sweep`` (exit sweep)
    * - ``ihn_hazard``
      - per slice
-     - pending-line CAM and wait chains, the one place where line releases
-       and new links are decided
+     - pending-line CAM, comp-ack table and wait chains, the one place where
+       line releases and new links are decided
    * - ``ihn_sf``
      - per slice
      - way banks and set-state RAM, stages s1 and s2, SECDED, tag compare,
@@ -111,7 +111,8 @@ per cycle.
    * - s1
      - ``ihn_sf``, ``ihn_hazard``, ``ihn_tracker``
      - RAM read from the read registers, CAM compare of the line against every
-       allocated tracker, mask of the ways locked by running trackers
+       allocated tracker and every comp-ack table entry, mask of the ways
+       locked by running trackers and table entries
    * - s2
      - ``ihn_sf``
      - RAM read data, SECDED correction of 16 entries and the set-state word,
@@ -168,13 +169,16 @@ The rules that keep it coherent:
   past the interlock, and its line is recorded in the CAM in that cycle, so no
   younger request of the set is in the CAM while an older one is in s1 to
   s4. In s1 the CAM compares the line with the line and victim of every
-  allocated tracker, running, sleeping or woken. On a hit the request writes
-  nothing and sleeps at the tail of the line's wait chain. When the head
-  finishes, ``ihn_hazard`` hands the line to the next request, which looks up
-  again without a CAM check because it already owns the line. Releases and
-  links are decided in the same unit, so a head that finishes in the cycle a
-  request links behind it wakes that request directly. A victim leaves the CAM
-  in the cycle its chain is handed on.
+  allocated tracker, running, sleeping or woken, and with the line of every
+  entry of the comp-ack table. On a hit the request writes nothing and
+  sleeps at the tail of the line's wait chain. When the head finishes,
+  ``ihn_hazard`` hands the line to the next request, which looks up again
+  without a CAM check because it already owns the line. Releases and links
+  are decided in the same unit, so a head that finishes in the cycle a
+  request links behind it wakes that request directly. A victim leaves the
+  CAM in the cycle its chain is handed on. A line whose tracker has freed
+  while its comp-ack is still due stays in the comp-ack table, chain
+  included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
   never chosen as a victim. When all 16 ways are locked the request replays
   after a tracker of that set finishes. A replay also counts the releases of
@@ -182,8 +186,8 @@ The rules that keep it coherent:
   a release that has already happened.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
-  a victim. The releasing tracker's way lock therefore passes to the woken
-  request until its rerun leaves s0.
+  a victim. The way lock of the releasing tracker or comp-ack table entry
+  therefore passes to the woken request until its rerun leaves s0.
 
 A woken or replayed request wins s0 over a new one, and internal operations
 (debug read, lost-flag clear, exit sweep) get at least one slot in four. An
@@ -198,35 +202,28 @@ Admission and credit grants. A new request of class ``c`` takes a tracker when
 the free trackers, less the trackers reserved for credit grants, outnumber the
 reservations of the classes above ``c``. Otherwise it is answered with RETRY
 and counted per port and class. A credit grant does not wait for a tracker to
-free. Its pool holds the free trackers and the trackers whose only remaining
-event is the requester's comp-ack (``trk_arb_ack_only``), less the trackers
-already reserved, and it admits class ``c`` by the same reservations. A free
-tracker therefore backs a grant whenever one is left, and an ack-only tracker
-is counted only for the grants beyond the free ones.
+free. Its pool holds the free trackers, less the trackers already reserved,
+and it admits class ``c`` by the same reservations. A tracker whose only
+remaining event is the requester's comp-ack is not counted. It normally frees
+at once into the comp-ack table, and one left allocated because the table was
+full frees only on a round trip to its port.
 
 A grant reserves a number, not a tracker. The arbiter keeps a reservation count
-per port and class and their total, as it did before ack-only trackers were
-counted. A granted re-send takes whichever tracker is free, the same one a new
-request would get, and takes one off its count. While the free trackers do
+per port and class and their total. A granted re-send takes whichever
+tracker is free, the same one a new request would get, and takes one off its
+count. While the free trackers do
 not exceed the reservations, new requests of every class are retried, so the
 trackers that free go to the waiting re-sends. If no tracker is free when a
 granted re-send arrives, it waits at the slice input, with its ready low, for
 the first tracker to free anywhere in the slice. It is never retried. A
 re-send that waits therefore holds its port's request queue for this slice
 and, once that queue is full, the port's requests to every slice, until some
-tracker of the slice frees. It does not wait for one particular port's
-comp-ack. This cannot deadlock. The comp-ack travels on the response channel,
-which always drains, and a tracker whose requester's link falls takes its
-acknowledge as received. When a port's link falls, its counts are cleared and
-their reservations return to the pool.
+tracker of the slice frees. This cannot deadlock, because a grant is made
+only against a free tracker, and every allocated tracker frees without
+waiting for a re-send. When a port's link falls, its counts
+are cleared and their reservations return to the pool.
 
-A tracker that frees before the re-send of a grant counted against it arrives
-is idle until then, so the idle time of a grant is the part of its round trip
-that exceeds the comp-ack wait, no longer the whole round trip. We count every
-ack-only tracker, including one whose data is still in the slice's outbound
-queue behind a slow port. Its comp-ack can then take tens of cycles, and a
-re-send counted against it waits at the slice input for another tracker to
-free.
+A tracker reserved for a grant is idle for the grant's round trip.
 
 Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
 promotes its class among the new requests. A port and class whose oldest
@@ -303,9 +300,10 @@ A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
 request low until the sweep is done and no slice counts the port busy. A
 slice counts it busy from the allocation of each of its requests until the
-tracker has sent the last response or data, while a snoop answer or snoop data
-is expected from it, and while a message for it is still queued, so nothing of
-the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
+tracker has sent the last response or data, while a write data beat, a
+comp-ack (in a tracker or the comp-ack table), a snoop answer or snoop data
+is expected from it, and while a message for it is still queued, so nothing
+of the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
 gives its credit reservations back to the pool.
 
 Requests that no slice counts busy are reported by the adapter and the
@@ -335,11 +333,130 @@ AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
 Trackers and snoops
 -------------------
 
-Each tracker runs one flow from s3 until its line is released, and every event
+Each tracker runs one flow from s3 until its line is released or moved to the
+comp-ack table, and every event
 it waits for (memory read data, memory write response, snoop responses, write
 data, comp-ack) is a bit in its entry. The tracker never has two data
 transfers into its line buffer at once, so a broadcast miss in a lost set
 drains its snoop data before it back-invalidates its victim.
+
+Comp-ack table
+~~~~~~~~~~~~~~
+
+A tracker frees when its last message to the requester has left it: its data
+has been read out of the line or read buffer (or forwarded from R) and its
+last response has entered the response queue, so only the requester's
+COMP_ACK is still due. The line itself must stay pending until that COMP_ACK
+arrives, because a later snoop of the line could otherwise reach the
+requester ahead of the data. ``ihn_hazard`` therefore keeps such lines in a
+comp-ack table of ``NUM_TRK / 4`` entries (16 in the large build, 8 in the
+small build), apart from the trackers' own CAM entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``valid``, ``acked``
+     - the entry holds a line, and its COMP_ACK has arrived (or was taken as
+       received)
+   * - ``port``
+     - the requester, always a caching port
+   * - ``trk``
+     - the tracker index that the COMP_ACK's home tag names
+   * - ``set``, ``tag``
+     - the line, compared in s1 like a tracker's line
+   * - ``lock``, ``way``
+     - the way lock that the tracker held, still in force
+   * - ``linked``, ``next``
+     - the wait chain behind the line, as in a tracker's entry
+
+A table entry behaves as the head of its line in every rule of the pending
+lines: a new request that matches it in s1 sleeps behind it, its locked way
+is never chosen as a victim, and its release wakes the next request of the
+chain and hands the way lock on to it.
+
+**Move.** A tracker is ack-only when its flow runs, a COMP_ACK is due and
+nothing else is: no snoop, memory access, send, response, write data, rerun
+or replay, and any victim already handed back. An ack-only tracker requests
+a release, and the release arbiter may pick it while the table shows room.
+The room flag is registered and is set only when at least one entry is free
+after the cycle's move and table release, and at most one move happens per
+cycle, so a picked move always finds an entry. A move is signalled as a
+release with ``trk_haz_release_ack`` set, together with the requester port,
+the way lock and ``trk_haz_release_acked``. In that cycle ``ihn_hazard``
+writes the lowest free table entry with the tracker's line, its chain (a
+request that links behind the tracker in the same cycle is carried over),
+the port, the way lock and the tracker index, and clears the tracker's main
+entry without waking anyone. The tracker clears itself and is free from the
+next cycle, together with its line-buffer and read-buffer entries. A
+COMP_ACK that reaches the tracker in the cycle of its move sets
+``trk_haz_release_acked``, and the entry is written as acknowledged. A move
+and a tracker's ordinary release share the release arbiter, so there is at
+most one of them per cycle, and a tracker's lifetime ends at either.
+
+**Table full.** While the table shows no room, an ack-only tracker is not
+moved. It stays allocated, takes its COMP_ACK itself and then releases, as
+every tracker did before the table existed.
+
+**Routing of a COMP_ACK.** The tracker index is reused at once, so a COMP_ACK
+whose home tag names tracker ``n`` may belong to the line in the table or to
+a new request in tracker ``n``. The table is searched first. Each port's
+COMP_ACK is compared with every entry that is valid and not yet
+acknowledged, on the port and the tracker index. A hit marks that entry
+acknowledged. A COMP_ACK that hits no entry goes to tracker ``n``, which takes
+it as before, only if it waits for a COMP_ACK and its requester is that
+port. A COMP_ACK that matches neither is dropped and recorded as a TAG error
+with its home tag, so a stray or duplicate COMP_ACK is recorded as before.
+
+The search is exact only if no two COMP_ACKs of one port under one tag can be
+due at once. While an unacknowledged table entry names tracker ``n``, tracker
+``n`` therefore holds back every message that a COMP_ACK would answer (a
+data send from the buffers, a forward from R and a GRANT), and only those.
+The hold comes from ``haz_trk_ack_held``, a registered vector of the
+tracker indices named by unacknowledged entries. Without it, a requester that
+received the new GRANT of tracker ``n`` (on RSP) before the old line's data
+(on DAT) could acknowledge the GRANT first, and the old line would be
+released while its data was still on the way. The hold lasts at most one
+COMP_ACK round trip of the old line, and it arises only when the index is
+handed out again before that COMP_ACK is in. The table then holds at most
+one unacknowledged entry per tracker index.
+
+**Release.** Acknowledged entries release one per cycle, picked in round
+robin, in the same cycle as any release of a tracker or victim. A release
+clears the entry and wakes the next request of its chain with the registered
+wake vector, and a request that links behind the entry in the cycle of its
+release is woken directly, as for a tracker. ``ihn_hazard`` also registers
+the release (``haz_trk_ack_release``, with the set, the line and the way
+lock) for the tracker unit. In the cycle after the release that register
+keeps the way locked in s1 and passes the lock to the woken request, and it
+counts as a release in the set for requests that wait to replay. A move is
+not a release in the set, because the way stays locked in the table.
+
+**Victims and locks.** A tracker moves only after its victim has been handed
+back, so the table never holds a victim and the victim chains are not
+changed. A victim chosen in s2 can never be a line of the table, because the
+entry keeps the line's way locked until its release.
+
+**Link loss and exit.** An entry whose port's link is down is marked
+acknowledged in the next cycle, as a tracker takes a lost requester's
+COMP_ACK as received. An unacknowledged entry counts its port busy
+(``haz_trk_busy``, merged into the slice's busy vector by the tracker unit),
+so a port that exits or restarts its link is held until its pending
+COMP_ACKs are in, exactly as when the trackers held them.
+
+Registered offers. The tracker unit offers one rerun to s0 and one victim
+back-invalidation to the snoop engine, each from a register that holds the
+tracker index and the message. The next rerun is picked in round robin among
+the trackers whose rerun flag is set or whose wake-up arrives in the cycle,
+leaving out the one on offer, and it is loaded when the offer is taken or
+empty. A woken request is therefore offered in the cycle after its wake-up,
+as before, and no tracker logic sits in front of the s0 arbitration. A
+request whose replay is ended by a release is offered one cycle later than
+before. The victim snoop is picked in the same way among the trackers whose
+back-invalidation is ready, so it reaches the snoop engine one cycle after it
+is ready. The free vector given to the arbiter is the trackers' valid flops.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
@@ -390,8 +507,9 @@ or atomic then reads memory. A tracker whose requester is down takes its
 acknowledge as received and its write data as cancelled. A write-back then
 completes without a write, and a write or atomic writes only the dirty snoop
 data already in its buffer. Messages to the port are still sent, and the port
-adapter drops them. ``busy`` covers snoop answers, snoop data owed by a port,
-and write data and acknowledges still due from the requester.
+adapter drops them. The comp-ack table does the same for its entries.
+``busy`` covers snoop answers, snoop data owed by a port, and write data and
+acknowledges still due from the requester, in a tracker or in the table.
 
 Inbound beat check. Before the data path writes a beat into the line buffer,
 the trackers judge it from its tracker, kind and source port. Snoop data is
@@ -751,7 +869,11 @@ tracker from its allocation (``arb_trk_alloc_valid``) to its release
 Seed 1 gave a mean of 124.2, 124.8, 124.4 and 125.3 cycles in slices 0 to 3,
 with a longest lifetime of 186 cycles. Before credit grants could count
 trackers that wait for their comp-ack, the same test gave 124.0 to 129.8
-cycles. The lifetime is therefore under the 142 cycles, and it is not what
+cycles. These figures were measured while a read's tracker still
+waited for its COMP_ACK. A move to the comp-ack table is a release on
+``trk_haz_release_valid``, so the monitor now ends a read's lifetime when its
+data has left the slice, and the line's wait for its COMP_ACK is spent in the
+table. The lifetime is therefore under the 142 cycles, and it is not what
 misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice

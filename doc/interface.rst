@@ -275,7 +275,8 @@ are high after the sequence below.
 A slice counts a caching port as busy while any of these holds:
 
 * a tracker of one of the port's own requests has not yet sent the port its
-  last response or data, or still expects its write data or COMP_ACK. This
+  last response or data, or still expects its write data, or the slice still
+  expects the port's COMP_ACK for one of them. This
   holds from allocation, so a request that sleeps in a wait chain or waits to
   replay counts as well.
 * a tracker expects a snoop answer or snoop data from the port.
@@ -1086,8 +1087,7 @@ A slice takes a request only if it can give it a tracker. Class 3 is the
 highest. A request of class ``c`` gets a tracker if the free trackers, less
 the number of trackers reserved for credit grants, outnumber the sum of
 ``QOS_RESERVE.CLASSk`` over the classes ``k`` above ``c``. Every reservation
-counts, including one that only a tracker still waiting for its COMP_ACK can
-meet. The top class can
+counts. The top class can
 therefore take the last free tracker, and ``QOS_RESERVE.CLASS0`` has no effect.
 A request that gets no tracker is answered with RETRY, which names
 the credit type: its slice and class. The slice counts the retried requests of
@@ -1096,9 +1096,10 @@ each port and class.
 When retried requests are counted, the slice reserves a tracker for one port
 and class and sends CREDIT with that slice and class to the port. A
 reservation is a count per port and class, not a particular tracker. The
-slice grants one while the free trackers and the trackers that wait only for
-a requester's COMP_ACK, less the reservations already held, outnumber the
-reservations of the classes above the grant's class. The port re-sends one of
+slice grants one while the free trackers, less the reservations already
+held, outnumber the reservations of the classes above the grant's class. A
+tracker normally frees once its last response or data has left it, without
+waiting for the COMP_ACK, whose line stays pending in the slice. The port re-sends one of
 its retried requests of that slice and class with ``granted`` set. That
 request takes any free tracker without the class check, uses up one
 reservation and is never retried again. If no tracker is free, the slice holds
