@@ -196,45 +196,72 @@ can reach the macros.
 
 Admission and credit grants. A new request of class ``c`` takes a tracker when
 the free trackers, less the trackers reserved for credit grants, outnumber the
-reservations of the classes above ``c``. Otherwise it is answered with RETRY
-and counted per port and class. A credit grant does not wait for a tracker to
-free. Its pool holds the free trackers and the trackers whose only remaining
-event is the requester's comp-ack (``trk_arb_ack_only``), less the trackers
-already reserved, and it admits class ``c`` by the same reservations. A free
-tracker therefore backs a grant whenever one is left, and an ack-only tracker
-is counted only for the grants beyond the free ones.
+reservations of the classes above ``c`` (the floor of ``c``). Otherwise it is
+answered with RETRY and counted per port and class. A credit grant is made by
+the same rule, from the same pool of free trackers. Trackers that still wait
+for a comp-ack are never counted, because the tracker unit frees a tracker
+when its last message to the requester has gone and keeps the line pending
+until the comp-ack in the hazard unit.
 
-A grant reserves a number, not a tracker. The arbiter keeps a reservation count
-per port and class and their total, as it did before ack-only trackers were
-counted. A granted re-send takes whichever tracker is free, the same one a new
-request would get, and takes one off its count. While the free trackers do
-not exceed the reservations, new requests of every class are retried, so the
-trackers that free go to the waiting re-sends. If no tracker is free when a
-granted re-send arrives, it waits at the slice input, with its ready low, for
-the first tracker to free anywhere in the slice. It is never retried. A
-re-send that waits therefore holds its port's request queue for this slice
-and, once that queue is full, the port's requests to every slice, until some
-tracker of the slice frees. It does not wait for one particular port's
-comp-ack. This cannot deadlock. The comp-ack travels on the response channel,
-which always drains, and a tracker whose requester's link falls takes its
-acknowledge as received. When a port's link falls, its counts are cleared and
-their reservations return to the pool.
+A grant reserves a number, not a tracker. The arbiter keeps a reservation
+count per port and class and their total. Because a grant and a new request
+are admitted only while the free trackers exceed the reservations, the free
+trackers never fall below the reservations held, and a granted re-send finds
+a free tracker in the cycle it reaches the slice input. The pool counts come
+from registers two cycles old, less the trackers taken since, so they can
+understate the free trackers but never overstate them. A granted re-send is
+therefore never retried and never waits for a tracker. It waits at the slice
+input only for the set interlock, which is at most 4 cycles behind one
+operation of its set, and for other granted re-sends, which win the port slot
+ahead of every new request. The slice input never holds a request that waits
+for a tracker. A request that cannot have one is answered with RETRY in the
+cycle it wins the slot.
 
-A tracker that frees before the re-send of a grant counted against it arrives
-is idle until then, so the idle time of a grant is the part of its round trip
-that exceeds the comp-ack wait, no longer the whole round trip. We count every
-ack-only tracker, including one whose data is still in the slice's outbound
-queue behind a slow port. Its comp-ack can then take tens of cycles, and a
-re-send counted against it waits at the slice input for another tracker to
-free.
+The price is the idle time of a reservation. From the CREDIT leaving the slice
+to the re-send reaching the slice input the reserved tracker does nothing.
+The round trip is the crossbar response register (1 cycle), the adapter's
+output register (1), the link and the port's turn-around (2 or more), the
+adapter's request buffer and slice queue (2) and the crossbar queue (1), so at
+least 7 cycles. Grants must therefore stay rare under streaming, and they do
+when the reservations are small. The reset values
+are 2, 2 and 4 trackers for classes 1, 2 and 3 (``QOS_RESERVE``), so class 0
+is held back from 8 of the 64 trackers of a large slice (4 of 32 in the small
+build), against 16 before.
 
-Aging. A request that has waited ``QOS_AGING.LIMIT`` cycles at the slice input
-promotes its class among the new requests. A port and class whose oldest
-retried request has waited that long takes credit grants ahead of every other,
-and its class is then admitted by the floor of class 2, so only the reservation
-of class 3 is held back from it. Under sustained overload the reservations of
-classes 1 and 2 therefore stop protecting them (see the verification plan's
-weaknesses for the rules that were measured instead).
+Credit grants go by class. Class 3 is granted first, then the oldest aged
+port and class, then classes 2, 1 and 0, with round robin between the ports
+of one class. Class 3 is never passed by an aged class, so its wait for a
+grant is only the wait for a tracker beyond the reservations already held.
+
+Aging. A port and class with retried requests ages from the slice-input
+cycle of its oldest waiting request and starts again only when every retried
+request of it has a credit grant. Once it has aged ``QOS_AGING.LIMIT`` cycles
+(reset 48) it is promoted by one class, to at most class 2. It is admitted by
+the floor of the class it is promoted to and takes the next grant after
+class 3, the oldest aged port and class first. An aged class 0 thus takes
+class 1's reservation but never those of classes 2 and 3, and an aged class 1
+or 2 never takes class 3's. Classes 1 and 2 keep their reservations against
+aged class 0, and when they age themselves they join the same oldest-first
+order, so no class waits behind an unbounded stream of another. The age tree
+has two register stages, so the oldest aged port and class is two cycles old
+when it is used. A stale choice only costs a cycle, because the grant checks
+that the port and class still has retried requests and admission.
+
+At the slice input, new requests are chosen after granted re-sends. A request
+that has waited ``QOS_AGING.LIMIT`` cycles at the input promotes its class,
+promoted classes go first, and then the highest class wins, with round robin
+between the ports of a class. The age of a request reaches the slice as its
+wait at the slice input. Its wait in the adapter is taken care of where it
+arises, by the adapter's own choice by class and age.
+
+Timing of s0. Every input of the slot choice comes from a register: the pool
+counts and the first free trackers, the credit counts and flags, the aged
+port and class, and the woken request that the tracker unit offers
+(``trk_arb_rerun_valid``, its index and request, all registered in the
+tracker unit). The choice then drives only the multiplexer of the set index
+into the filter RAMs' read registers. The set interlock compares the offered
+sets with the sets in s1 to s4 (s5 once the filter gets its extra stage), and
+this compare is the longest part of s0 that is left.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -537,13 +564,28 @@ a second error of that cycle, and the slice's record sets ``OVERFLOW``.
 Crossbar
 --------
 
-Each port has one request queue per slice, two entries deep, and a request
-enters the queue of the slice that its address hash names. The head of every
-queue is offered to its slice from the cycle after it enters, so a request
-that waits for a busy slice never holds back the same port's requests to the
-other slices. Requests of one port to one slice keep their order, and the
-order between slices is free. The port sees ready when the queue of its
-request's slice has room.
+The caching-port adapter sorts the requests of its link by slice as they
+arrive. Its request buffer holds one queue per slice, each as deep as the
+link's 8 request credits, and a credit is returned when a request leaves its
+queue, so an arrival always finds room and a request waits only behind
+earlier requests of its own port to its own slice. Every cycle the adapter
+offers the crossbar one head, chosen among the heads whose crossbar queue has
+room (``xbar_port_req_room``): the highest class first, then the oldest by
+arrival. Each entry carries a 4-bit arrival number, and because the buffer
+never holds more than 8 requests, the older of two heads is the one whose
+number is less than 8 behind the other's. Translation and the local answers
+(refused requests, silent evictions) follow the chosen head.
+
+Each port has one request queue per slice in the crossbar, two entries deep,
+and a request enters the queue of the slice that its address hash names. The
+head of every queue is offered to its slice from the cycle after it enters,
+so a request that waits for a busy slice never holds back the same port's
+requests to the other slices. Requests of one port to one slice keep their
+order, and the order between slices is free. The port sees ready when the
+queue of its request's slice has room, and the caching-port adapters also see
+the room of every queue. The I/O bridge keeps its own request queue in order,
+and a request that waits there for a busy slice can hold back the bridge's
+requests to other slices.
 
 Inbound responses go to the slice named in their home tag through one
 register per port. Inbound data beats are merged per slice in round robin and
@@ -712,8 +754,9 @@ are named in the verification plan).
      - missed, 81.7 % (``tb_top_streaming``)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
-     - class reservations, aging, round robin within a class, load held at 256
-       transactions in flight
+     - grants backed by free trackers, class 3 granted first, aging by one
+       class with the oldest first, adapter queues per slice, load held at
+       256 transactions in flight (budget below)
      - missed. From the first send at the port to the allocation of the
        tracker, highest class 108, 95 and 99 cycles, overall 232, 238 and
        226 cycles on three seeds (``tb_top_saturation``)
@@ -726,6 +769,45 @@ are named in the verification plan).
        (``make synth``). Layout and the fast corner are not run
 
 "Accepted at the slice" is the handshake at the slice's request input.
+
+The wait for a tracker runs from the first send at the port to the allocation
+of the tracker. We split it into five parts, and the budget below gives each
+part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
+``QOS_AGING``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - part
+     - class 3
+     - any class
+   * - adapter queue, link to crossbar
+     - 2, plus at most 7 class 3 requests of the port ahead of it in its
+       slice queue
+     - 2, plus at most 7 requests of the port to the same slice
+   * - crossbar queue
+     - 1, plus one request of the port to the same slice
+     - same
+   * - slice input, arrival to tracker or RETRY
+     - 0 to 4 for the set interlock, plus granted re-sends ahead of it
+     - the same, plus at most one class round of 8 ports
+   * - RETRY to credit grant
+     - the wait for a tracker beyond the reservations held, at about one
+       release per 2 cycles per slice, shared by round robin among the ports
+       with class 3 waiting
+     - 1 to count the retry, ``QOS_AGING.LIMIT`` (48) to age, then the aged
+       queue, oldest first
+   * - credit grant to allocation
+     - at least 7 for the round trip, then 0 to 4 at the slice input
+     - same
+
+For class 3 the parts add up to about 8 cycles when a tracker is free, and to
+about 15 plus the wait for a release when it is retried. That leaves at least
+15 cycles of release wait within the 32. For every class, 4 cycles to the
+slice, 49 to age and about 11 for the round trip leave 64 cycles for the aged
+queue within the 128. Retries of classes 0 to 2 end earlier than that when a
+tracker frees above their floor before they age.
 
 The saturation load of the tracker-wait target is 32 line requests
 outstanding on every one of the eight ports, the two I/O ports included,
