@@ -56,12 +56,12 @@ Units
        and new links are decided
    * - ``ihn_sf``
      - per slice
-     - way banks and set-state RAM, stages s1 and s2, SECDED, tag compare,
-       victim choice, init, the s4 write
+     - way banks and set-state RAM, stages s1 to s3, SECDED, tag compare,
+       victim choice, init, the s5 write
    * - ``ihn_decide``
      - per slice
-     - stage s3: the canonical action, grant state, memory read and snoop
-       launch, the filter write of s4
+     - stage s4: the canonical action, grant state, memory read and snoop
+       launch, the filter write of s5
    * - ``ihn_tracker``
      - per slice
      - one entry per tracker running one flow, victim slot, outbound response
@@ -93,8 +93,9 @@ SECDED encoder and decoder.
 Slice pipeline
 --------------
 
-Every filter access passes one five-stage pipeline, which takes one operation
-per cycle.
+Every filter access passes one six-stage pipeline, which takes one operation
+per cycle. The tag RAM read has a stage of its own (s2), and SECDED
+correction, the compare and the victim choice take the next (s3).
 
 .. list-table::
    :header-rows: 1
@@ -109,57 +110,63 @@ per cycle.
        or reserve its tracker or answer RETRY, record the line in the CAM,
        check the set interlock, load the set into the RAM read registers
    * - s1
-     - ``ihn_sf``, ``ihn_hazard``, ``ihn_tracker``
-     - RAM read from the read registers, CAM compare of the line against every
-       allocated tracker, mask of the ways locked by running trackers
+     - ``ihn_sf``, ``ihn_hazard``
+     - read address from the read registers to the macros, which read at the
+       end of s1, CAM compare of the line against every allocated tracker
    * - s2
-     - ``ihn_sf``
-     - RAM read data, SECDED correction of 16 entries and the set-state word,
-       16-way tag compare, hit way and state, victim choice among the unlocked
-       ways
+     - ``ihn_sf``, ``ihn_tracker``
+     - macro output and row select into the read data register, mask of the
+       ways locked by running trackers
    * - s3
-     - ``ihn_decide``
-     - decision and grant state from the lookup and the policy bits, memory
-       read and snoop launch into inputs that always accept
+     - ``ihn_sf``
+     - SECDED correction of 16 entries and the set-state word, 16-way tag
+       compare, hit way and state, victim choice among the unlocked ways, all
+       into the lookup register
    * - s4
+     - ``ihn_decide``, ``ihn_sf``
+     - decision and grant state from the lookup and the policy bits, memory
+       read and snoop launch into inputs that always accept, sweep and repair
+       of the set
+   * - s5
      - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
      - ECC encode of the one entry write and the set-state write, corrected
        and invalidated ways, all loaded into the RAM write registers, victim
-       recorded in the CAM, tracker start
-   * - s5
+       recorded in the CAM, tracker start, error reports
+   * - s6
      - ``ihn_ram_1r1w``
      - RAM write from the write registers. No other work is done here, and no
-       unit sees the operation in s5
+       unit sees the operation in s6
 
 The filter RAMs register their inputs inside the wrapper, one register set
 per row of macro tiles, so every macro pin is driven by a flop of its own row
 and no net of the pipeline fans out to all tiles of a RAM. The read registers
-load at the end of s0 and the macros read at the end of s1. The write
-registers load at the end of s4 and the macros write at the end of s5. A
-row's address and data registers load only when that row is accessed, which
-saves power. Its read and write enables are registered in every cycle and are
-low when the row is not accessed, so a row never repeats a write. Synthesis
-still merges the read-address registers of one row across the 17 RAMs of a
-slice, so each of them drives the same pin of 17 macros.
+load at the end of s0 and the macros read at the end of s1. In s2 the macro
+output passes the row select (an AND-OR of 8 rows in the large build and 4 in
+the small build) into the read data register, so s2 holds nothing but the
+macros' output delay and that select. The write registers load at the end of
+s5 and the macros write at the end of s6. A row's address and data registers
+load only when that row is accessed, which saves power. Its read and write
+enables are registered in every cycle and are low when the row is not
+accessed, so a row never repeats a write. Synthesis still merges the
+read-address registers of one row across the 17 RAMs of a slice, so each of
+them drives the same pin of 17 macros. The flop arrays of the simulation
+build keep the same cycle counts.
 
-This split departs from the stage plan of the requirements, in which the tag
-RAM read has a stage of its own and SECDED correction and the compare take
-the next. The macros now sample the set at the end of s1, so their output
-delay and the row select fall in s2, in front of SECDED and the compare. The
-read stage was moved because the arbitration of s0 could not also drive the
-set index to every macro of a slice in one cycle. Keeping the read at the end
-of s0 and registering only the write is the alternative. It needs the set
-interlock widened to s5 and the s0 fan-out mended in another way.
+The read stage costs one cycle of lookup latency against a split in which the
+macros' output delay and the row select shared a stage with SECDED and the
+compare. The unloaded miss stays within its limit with it, and the owned read
+wins the cycle back between the snoop engine and the port (see Budgets).
 
 The rules that keep it coherent:
 
 * **Set interlock.** An operation leaves s0 only if no operation to the same
-  set is in s1 to s4. There is no bypass. Both the read and the write are one
-  cycle behind their stage (read at the end of s1, write at the end of s5),
-  so an operation that leaves s0 in the cycle after the previous operation of
-  its set left s4 reads one cycle after that write, and every lookup reads
-  what the previous lookup of its set wrote.
-* **One write per request.** The entry is written once, in s4, with a state
+  set is in s1 to s5. There is no bypass. The read is at the end of s1 and the
+  write at the end of s6, so an operation that leaves s0 in the cycle after
+  the previous operation of its set left s5 reads one cycle after that write,
+  and every lookup reads what the previous lookup of its set wrote. Two
+  operations of one set therefore leave s0 at least six cycles apart, and no
+  two operations of one set are in s1 to s6 at once.
+* **One write per request.** The entry is written once, in s5, with a state
   that covers every outcome the snoop responses can bring. The presence vector
   may be a superset of the final holders, and an outcome that may be UC or UD
   is written as UD. No response ever sends a request back through the
@@ -167,7 +174,7 @@ The rules that keep it coherent:
 * **Pending lines.** The tracker is allocated when its operation leaves s0,
   past the interlock, and its line is recorded in the CAM in that cycle, so no
   younger request of the set is in the CAM while an older one is in s1 to
-  s4. In s1 the CAM compares the line with the line and victim of every
+  s5. In s1 the CAM compares the line with the line and victim of every
   allocated tracker, running, sleeping or woken. On a hit the request writes
   nothing and sleeps at the tail of the line's wait chain. When the head
   finishes, ``ihn_hazard`` hands the line to the next request, which looks up
@@ -176,7 +183,8 @@ The rules that keep it coherent:
   request links behind it wakes that request directly. A victim leaves the CAM
   in the cycle its chain is handed on.
 * **Locked ways.** A way that holds the line or victim of an active tracker is
-  never chosen as a victim. When all 16 ways are locked the request replays
+  never chosen as a victim. The mask is read in s2 and registered beside the
+  read data, three stages before the tracker starts in s5. When all 16 ways are locked the request replays
   after a tracker of that set finishes. A replay also counts the releases of
   its set in the four cycles before it starts waiting, so it cannot wait for
   a release that has already happened.
@@ -238,40 +246,40 @@ weaknesses for the rules that were measured instead).
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
-s4 under the set interlock. A port joins the sweep one cycle after the
+s5 under the set interlock. A port joins the sweep one cycle after the
 register block raises its sweep bit with the port already masked out of the
-domain, so the mask is in force in s3 before the first sweep operation gets
+domain, so the mask is in force in s4 before the first sweep operation gets
 there. From then on the port counts ``NUM_SETS`` sweep operations, which is a
 full pass from wherever the pointer stands. A second port that joins during a
 pass runs its own count, so the two passes overlap and the second one ends
 later. A port's done flag rises the cycle after the last operation of its
-pass has left s4 with its write.
+pass has left s5 with its write.
 
 The sweep uses the slots that nothing else wants and takes at least one slot
 in four. Two rules keep it from being held up by the set interlock:
 
-* New requests and reruns wait while their set is one of the four sets ahead
-  of the pointer.
+* New requests and reruns wait while their set is one of the five sets ahead
+  of the pointer, one for each stage that the interlock covers.
 * A debug read or lost-flag clear waits while its set is the pointer's set,
   and the sweep may take a slot that such an operation, once overdue, cannot
   use.
 
 With these rules, consecutive sweep operations are at most four cycles apart
-under any load, and the first one of a pass is at most eight cycles after the
+under any load, and the first one of a pass is at most nine cycles after the
 port joins, so a pass takes about 4,100 cycles in the large build and 2,060
 in the small build against the specification's 8 cycles per set. The unit
 testbench measured 4 cycles as the longest gap under random traffic with
 register operations.
 
-In s3 the filter takes the swept ports (``sweep & ~domain`` of the slice
+In s4 the filter takes the swept ports (``sweep & ~domain`` of the slice
 configuration) and, in every valid way, clears their presence bits. A way
 left with no presence becomes I. Every way bank has its own write port, so
 the swept ways, the corrected ways and the invalidated ways are all written in
-the one s4 write, together with the set-state word when the lookup found an
+the one s5 write, together with the set-state word when the lookup found an
 error there. An entry that still named a swept port whose ``silent_evict``
 policy bit is clear is an exit error, unless the set's lost flag was already
 set. The filter reports the errors per port and the line of the first of them
-in s4.
+in s5.
 
 The victim always shares its requester's set, so the tracker keeps only its
 tag, state and presence. The back-invalidation snoops every holder of the
@@ -281,7 +289,7 @@ own memory read and writes dirty victim data from its line buffer, which is
 free because memory read data never enters it.
 
 Errors in the filter are handled without a second pass. A correctable error is
-corrected in s2 and written back by the s4 write, since each way bank has its
+corrected in s3 and written back by the s5 write, since each way bank has its
 own write port. An uncorrectable entry invalidates its way and sets the set's
 sticky lost flag in the set-state word, which has its own check bits. An
 uncorrectable set-state word sets the flag and resets the pseudo-LRU bits.
@@ -296,7 +304,7 @@ lowers its request the port leaves the domain at once, and the sweep bit rises
 in the next cycle and stays up through EXITING. The acknowledge falls after
 every slice has reported the sweep done and no slice has reported the port
 busy for four cycles. That is 6 cycles after the last sweep operation
-leaves s4 (5 after its write reaches the RAM), or 5 cycles after the last
+leaves s5 (5 after its write reaches the RAM), or 5 cycles after the last
 busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
@@ -326,7 +334,7 @@ lowest slice that reported one is kept as the first. A slice reports four
 kinds of protocol error apart: COMP_ACK tag errors from the trackers and snoop
 answers from the snoop engine (TAG, or SNOOPRSP for flags out of rule), each
 as a port vector with every port's home tag, and the one data beat of the
-beat check and the one HELD error of the decide stage in s3 that a cycle can
+beat check and the one HELD error of the decide stage in s4 that a cycle can
 have, with their ports and messages. The register
 block turns them into four error events per slice for each port, so a port
 with errors of several kinds in one cycle counts each. I/O ports count their
@@ -335,7 +343,7 @@ AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
 Trackers and snoops
 -------------------
 
-Each tracker runs one flow from s3 until its line is released, and every event
+Each tracker runs one flow from s4 until its line is released, and every event
 it waits for (memory read data, memory write response, snoop responses, write
 data, comp-ack) is a bit in its entry. The tracker never has two data
 transfers into its line buffer at once, so a broadcast miss in a lost set
@@ -343,7 +351,9 @@ drains its snoop data before it back-invalidates its victim.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
-against the expected vector. It hands the tracker a summary (ports that had
+against the expected vector. Its queue heads feed the crossbar's snoop merge,
+which has no register, and the adapter registers the snoop after its snoop
+map, so a snoop is valid at the port one cycle after it leaves the slice. It hands the tracker a summary (ports that had
 the line, ports that kept it, data, dirty) when the last answer is in, with
 the ports that answered with data. Snoop data goes to the tracker's line
 buffer and is forwarded from there.
@@ -527,7 +537,7 @@ has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
 against 6 cycles through the read buffer (cycle counts of the RTL, not a
 measurement).
 
-The memory interface issues reads straight from s3 and takes writes from the
+The memory interface issues reads straight from s4 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
@@ -549,7 +559,9 @@ Inbound responses go to the slice named in their home tag through one
 register per port. Inbound data beats are merged per slice in round robin and
 carry the port they came from. Outbound snoops, responses and data of each
 port are merged from the slices in round robin, and the two beats of a line
-from one slice go out back to back.
+from one slice go out back to back. Responses and data are registered in the
+crossbar. Snoops are not, because the snoop queues of the slices are
+registers already and the adapter registers the snoop again.
 
 I/O bridge
 ----------
@@ -641,10 +653,11 @@ RAMs
 Every RAM sits behind ``ihn_ram_1r1w``, one read and one write port. In the
 ASAP7 flow an array larger than 4,096 bits is tiled from the platform's
 register-file macros, with the tiling of least area. The wrapper can register
-its read inputs, its write inputs or both, once per row of tiles. The filter's
-way banks and set-state RAM use both, so their read data follows two cycles
-after the read and their write lands one cycle after it is presented. The
-buffers do not use them. The tile counts below
+its read inputs and its write inputs, once per row of tiles, and its read
+data after the row select. The filter's way banks and set-state RAM use all
+three, so their read data is in the read data register three cycles after
+the read is presented and their write lands one cycle after it is presented.
+The buffers use none of them. The tile counts below
 follow from that rule. They are not a layout result.
 
 .. list-table::
@@ -699,13 +712,14 @@ are named in the verification plan).
      - path
      - result
    * - unloaded miss, slice accept to AR valid, at most 6 cycles
-     - accept and s0 (cycle 0), s1 (1), s2 (2), s3 launch (3), memory
-       interface register, AR valid (4)
-     - 4 cycles (``slice_flows``)
+     - accept and s0 (cycle 0), s1 (1), s2 (2), s3 (3), s4 launch (4),
+       memory interface register, AR valid (5)
+     - 5 cycles (``slice_flows``, ``tb_top_latency``)
    * - owned read, slice accept to snoop, at most 6 cycles
-     - s0 (0) to s3 launch (3), snoop engine register (4), crossbar (5),
-       adapter output, SNP valid (6)
-     - 4 cycles to the slice output (``slice_flows``), 6 at the port
+     - s0 (0) to s4 launch (4), snoop engine register (5), crossbar merge
+       and adapter output register, SNP valid (6)
+     - 5 cycles to the slice output (``slice_flows``), 6 at the port
+       (``tb_top_latency``)
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
@@ -718,8 +732,9 @@ are named in the verification plan).
        tracker, highest class 108, 95 and 99 cycles, overall 232, 238 and
        226 cycles on three seeds (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
-     - RAM address and write word registered per row of tiles, tag RAM read
-       in s1, its data out, SECDED and compare in s2
+     - RAM address and write word registered per row of tiles, macro read at
+       the end of s1, its data out and row select in s2, SECDED and compare
+       in s3
      - missed at synthesis after two attempts, slow corner only: worst
        setup slack -243 ps on the large build, in the I/O bridge, and -714 ps
        on the small build, from s0 into the filter RAMs' read registers

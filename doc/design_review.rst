@@ -333,11 +333,12 @@ RTL.
        front of SECDED and the compare, against the requirements' stage
        plan.
      - medium
-     - Not fixed. The departure is stated in the architecture, with the
-       alternative (read at the end of s0, register only the write, widen the
-       interlock to s5 and mend the s0 fan-out another way).
-     - ``make synth`` (the s2 lookup register misses by 95 ps on the large
-       build)
+     - Fixed. The macro output and the row select end in a read data
+       register in s2, and SECDED, the compare and the victim choice take s3.
+       The set interlock covers s1 to s5 and the sweep window five sets. The
+       owned-read snoop wins the extra cycle back because the crossbar's
+       snoop merge lost its register.
+     - ``unit_sf``, ``slice_flows``, ``tb_top_latency``
    * - R4-5
      - The text said a row's registers load only when the row is accessed.
        A held write enable would repeat the last write every cycle and meet
