@@ -724,8 +724,35 @@ and a request that waits there for a busy slice can hold back the bridge's
 requests to other slices.
 
 Inbound responses go to the slice named in their home tag through one
-register per port. Inbound data beats are merged per slice in round robin and
-carry the port they came from. Outbound snoops, responses and data of each
+register per port.
+
+Inbound data beats take the same shape as requests. Each port has one data
+queue per slice in the crossbar, two beats deep (one line), and a beat enters
+the queue of the slice that its home tag names. The port sees ready when the
+queue of its head beat's slice has room, and that room is a register, so a
+beat for a busy slice holds back the port's later beats only while its own
+queue is full. Each slice merges the heads of its queues in round robin into
+one register and takes one beat per cycle from it, so a beat reaches its
+slice two cycles after it leaves the port when its slice is idle, one cycle
+later than a single merge of the port heads. We accept that cycle because a
+merge of the port heads leaves a slice idle while the beat it needs waits
+behind another slice's beat in the port's receive buffer.
+
+* Beats of one port to one slice keep their order, so the two beats of a
+  line arrive in order. Beats of one port to different slices, and beats of
+  different ports to one slice, may pass each other, because every beat
+  carries its home tag and the port it came from.
+* Slices sink every inbound beat, so a queue waits only for its turn at its
+  slice's merge, and every head is taken within one turn of the ports.
+* While a caching port's link is down its data queues are emptied and
+  nothing enters them, as with the adapter's receive buffer, because a
+  tracker gives up the data of a lost port and a beat of the lost session
+  must not reach the tracker's next transaction.
+* The adapter returns a DAT credit when a beat leaves its receive buffer for
+  the crossbar, as before. The crossbar queues are not covered by credits,
+  since the crossbar takes a beat only into a queue with room.
+
+Outbound snoops, responses and data of each
 port are merged from the slices in round robin, and the two beats of a line
 from one slice go out back to back. Responses and data are registered in the
 crossbar. Snoops are not, because the snoop queues of the slices are
