@@ -28,18 +28,27 @@ bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn
 from the seed. A test marked ``NAME.known`` is reported as a known issue and
 does not fail ``make test``. ``SIM=verilator`` runs the same tests in
-Verilator, from a random start state of the whole design. Each test is then a
-Verilator build of its own, so a full ``make test SIM=verilator`` costs one
-build per test (67 of them are top-level builds) before any run.
+Verilator, from a random start state of the whole design. Each unit test is
+then a Verilator build of its own, and each bench of the top-level tests is
+one build per design build, so a full ``make test SIM=verilator`` builds the
+top level four times (the plain bench on both builds, the behavioural home
+and the I/O self-test on the large build) before any run.
 
 Testbench
 ---------
 
 The top-level harness is the module ``tb_top`` (``dv/tb/tb_top.sv``, sources
 in ``dv/tb/tb_top.f``). Each top-level test is a module in ``dv/tests`` that
-instantiates ``tb_top``, sets the knobs of ``ihn_tb_pkg`` and runs the tasks of
-the harness (reset, link wait, APB access, quiet points, filter checks, exit
-and the final memory check). The harness holds these components:
+sets the knobs of ``ihn_tb_pkg`` and runs the tasks of the harness (reset,
+link wait, APB access, quiet points, filter checks, exit and the final memory
+check). Every test module of a bench is compiled beside one instance of the
+harness, in a top module ``tb_run`` that make writes, and the plusarg
+``+test=NAME`` selects the one that runs, while the others keep every process idle.
+The variants of a test are plusargs (``+random_io``, ``+random_noncaching``,
+``+saturation_caching``). The benches differ only in defines: the plain one,
+the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
+(``IHN_TB_IO_SELFTEST``). The form of a test module is given at the head of
+``dv/tests.mk``. The harness holds these components:
 
 * **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
   the canonical entry of every line of the test's pool, the port tables (the

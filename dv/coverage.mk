@@ -1,33 +1,33 @@
 # COVERAGE
 # Line, branch and cover-point coverage of the RTL, measured in Verilator on a few
-# rich tests of dv/tests.mk. Each test is built once with coverage and run for its
-# seeds below. The runs of each build are merged and read on their own by
+# rich tests of dv/tests.mk. Each bench and build of the top-level tests, and
+# each unit test, is built once with coverage, and its runs below share that
+# build. The runs of each build are merged and read on their own by
 # dv/cover/coverage_report.py, so that every build has its own figures.
 # The run fails when a build, a run or the report cannot produce the figures. A
 # missed target fails it too, unless COVERAGE_KNOWN_<build> is set while the miss
 # stands in the known issues of doc/verification.rst.
 COV_DIR := $(BUILD_DIR)/coverage
 COVERAGE_BUILDS := small large
-COVERAGE_RUNS_small ?= cov_random_noncaching_small@1 cov_random_io_small@1 \
+COVERAGE_RUNS_small ?= tb_top_random_noncaching_small@1 tb_top_random_io_small@1 \
 	tb_top_exit_snoops_small@1 unit_regs_small@1 unit_sf_smoke_small@1
-COVERAGE_RUNS_large ?= cov_random_large@1
+COVERAGE_RUNS_large ?= cov_random_large@1 cov_random_io_large@1 tb_top_exit@1 \
+	tb_top_exit_snoops@1 unit_regs@1 unit_sf_smoke@1
 COVERAGE_RUNS := $(foreach b,$(COVERAGE_BUILDS),$(COVERAGE_RUNS_$(b)))
-# The I/O and non-caching variants of the random test, run on its own build with
-# the plusargs that stand for their defines
-cov_random_io_small.test := tb_top_random_small
-cov_random_io_small.plusargs := +random_io
-cov_random_noncaching_small.test := tb_top_random_small
-cov_random_noncaching_small.plusargs := +random_noncaching
-# The large build's random test with a quarter of its traffic per phase, to keep
-# the coverage target within its share of CI
-cov_random_large.test := tb_top_random
+# The large build's random tests with a quarter of their traffic per phase, to
+# keep the coverage target within its share of CI
+cov_random_large.base := tb_top_random
 cov_random_large.plusargs := +random_phase_cycles=1500
+cov_random_io_large.base := tb_top_random_io
+cov_random_io_large.plusargs := +random_phase_cycles=1500
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1800
 COVERAGE_KNOWN_small :=
-# The large build's single run misses the branch target (doc/verification.rst)
+# The large build's runs miss the branch target (doc/verification.rst)
 COVERAGE_KNOWN_large := yes
 COVERAGE_FILES := $(sort $(wildcard dv/cover/*.sv))
+# Only the RTL, the checkers and the cover modules are instrumented
+COVERAGE_CONFIG := dv/cover/coverage.vlt
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 COVERAGE_POINTS := dv/cover/cover_points.txt
 # The plan's cover points are counted over the runs of these builds
@@ -36,31 +36,38 @@ VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --build-jobs 1 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
-cov_test = $(or $($(1).test),$(1))
+cov_test = $(or $($(1).base),$(1))
+cov_key = $(call test_build_key,$(call cov_test,$(1)))
+cov_binary = $(COV_DIR)/build/$(call cov_key,$(1))/V$(call test_top,$(call cov_test,$(1)))
 cov_data = $(foreach r,$(1),$(COV_DIR)/$(subst @,_,$(r)).dat)
 COVERAGE_TESTS := $(sort $(foreach r,$(COVERAGE_RUNS),$(call cov_test,$(firstword $(subst @, ,$(r))))))
 COVERAGE_DATA := $(call cov_data,$(COVERAGE_RUNS))
+# One test of each build folder names its build rule
+COVERAGE_BUILD_TESTS := $(foreach k,$(sort $(foreach t,$(COVERAGE_TESTS),$(call test_build_key,$(t)))),\
+	$(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(k),$(call test_build_key,$(t))),$(t)))))
 
 .PHONY: coverage coverage-runs
 
-# Build test $(1) with coverage
+# Build test $(1) with coverage, a top-level test with its bench and build
 define coverage_build_rule
-$(COV_DIR)/build/$(1)/V$($(1).top): FORCE
-	@mkdir -p $(COV_DIR)/build/$(1)
+$(call cov_binary,$(1)): FORCE $(if $($(1).bench),$(call bench_top_file,$($(1).bench),$($(1).build)))
+	@mkdir -p $(COV_DIR)/build/$(call cov_key,$(1))
 	@start=$$$$(date +%s); \
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COV_FLAGS) $(addprefix -D,$($(1).defines)) \
-		$(call test_sources,$(1),-f) $(COVERAGE_FILES) --top-module $($(1).top) \
-		-Mdir $(COV_DIR)/build/$(1) > $(COV_DIR)/build/$(1).log 2>&1 \
-		|| { echo "coverage: Verilator build of $(1) failed, see $(COV_DIR)/build/$(1).log"; \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COV_FLAGS) $(COVERAGE_CONFIG) \
+		$(addprefix -D,$(call test_defines,$(1))) \
+		$(call test_sources,$(1),-f) $(COVERAGE_FILES) --top-module $(call test_top,$(1)) \
+		-Mdir $(COV_DIR)/build/$(call cov_key,$(1)) > $(COV_DIR)/build/$(call cov_key,$(1)).log 2>&1 \
+		|| { echo "coverage: Verilator build of $(call cov_key,$(1)) failed, see $(COV_DIR)/build/$(call cov_key,$(1)).log"; \
 		     rm -f $$@; exit 1; }; \
-	echo "coverage: built $(1) in $$$$(( $$$$(date +%s) - start )) s"
+	echo "coverage: built $(call cov_key,$(1)) in $$$$(( $$$$(date +%s) - start )) s"
 endef
 
 # Run $(1) with seed $(2). A run must pass and leave its coverage data.
 define coverage_run_rule
-$(COV_DIR)/$(1)_$(2).dat: $(COV_DIR)/build/$(call cov_test,$(1))/V$($(call cov_test,$(1)).top)
+$(COV_DIR)/$(1)_$(2).dat: $(call cov_binary,$(1))
 	@rm -f $$@; log=$(COV_DIR)/$(1)_$(2).log; start=$$$$(date +%s); \
-	timeout $(COVERAGE_TIMEOUT) $$< +verilator+seed+$(2) +verilator+rand+reset+2 $($(1).plusargs) \
+	timeout $(COVERAGE_TIMEOUT) $$< +verilator+seed+$(2) +verilator+rand+reset+2 \
+		$(call test_plusargs,$(call cov_test,$(1))) $(if $($(1).base),$($(1).plusargs)) \
 		+verilator+coverage+file+$$@.tmp > $$$$log 2>&1; rc=$$$$?; \
 	took=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$rc = 124 ]; then echo "coverage: $(1) seed $(2) timed out, see $$$$log"; exit 1; fi; \
@@ -70,7 +77,7 @@ $(COV_DIR)/$(1)_$(2).dat: $(COV_DIR)/build/$(call cov_test,$(1))/V$($(call cov_t
 	mv $$@.tmp $$@; echo "coverage: ran $(1) seed $(2) in $$$$took s"
 endef
 
-$(foreach t,$(COVERAGE_TESTS),$(eval $(call coverage_build_rule,$(t))))
+$(foreach t,$(COVERAGE_BUILD_TESTS),$(eval $(call coverage_build_rule,$(t))))
 $(foreach r,$(COVERAGE_RUNS),$(eval $(call coverage_run_rule,$(firstword $(subst @, ,$(r))),$(lastword $(subst @, ,$(r))))))
 
 coverage-runs: $(COVERAGE_DATA)

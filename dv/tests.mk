@@ -1,9 +1,46 @@
-# Each test sets NAME.build (large or small), NAME.top, NAME.files (testbench
-# sources, C files for DPI and .f lists) and NAME.seeds, one run per seed.
+# Each test sets NAME.build (large or small) and NAME.seeds, one run per seed.
+# A unit test sets NAME.top and NAME.files (testbench sources, C files for DPI
+# and .f lists), and each of its runs compiles them.
+#
+# A top-level test sets NAME.bench and NAME.test in place of NAME.top and
+# NAME.files. NAME.test names a test module, which stands in the file of the
+# same name in dv/tests, and NAME.bench names one of the benches below. Every
+# run of a bench and build compiles the same sources: the bench's files, the
+# test modules of every test of this file on that bench and build, and a top
+# module tb_run that make writes under build/, which holds the harness
+# instance u_tb and one instance of each test module. The plusarg +test=MODULE
+# picks the test that runs, and NAME.plusargs gives the test's variant (say
+# +random_io). SIM=verilator and make coverage build each bench and build once
+# for all of its tests. A test module does not instantiate the harness,
+# reaches it by the upward name u_tb, and gates every process on its flag, so
+# that it does nothing unless selected:
+#
+#   module tb_top_example;
+#     import ihn_pkg::*;
+#     import ihn_tb_pkg::*;
+#
+#     // Runs when +test names this module
+#     bit selected = test_selected("tb_top_example");
+#
+#     initial if (selected) begin
+#       u_tb.reset_home(10);
+#       ...
+#       u_tb.finish_test("tb_top_example");
+#     end
+#
+#     always @(posedge u_tb.clk) if (selected) begin
+#       ...
+#     end
+#   endmodule
+#
+# A variant of a test is a plusarg that the test or the harness reads, never a
+# define, because every test of a bench shares its compile. Only a bench sets
+# defines (NAME.defines of the bench).
+#
 # Optional: NAME.ci_seeds (the seeds that make ci runs), NAME.ci := no (a test
 # that only make test runs), NAME.dut (module that starts from a random state),
-# NAME.defines, NAME.timeout (seconds) and NAME.known (set while the test is a
-# known issue).
+# NAME.defines (unit tests), NAME.plusargs (top-level tests), NAME.timeout
+# (seconds) and NAME.known (set while the test is a known issue).
 
 # LIBRARY
 TESTS += unit_secded
@@ -276,23 +313,32 @@ unit_regs_small.dut := ihn_regs
 TOP_TB := dv/tb/tb_top.f
 TOP_REFHOME := dv/tb/ihn_tb_refhome.sv
 
+# Benches: the harness against the design, against the behavioural home, and the
+# I/O master models against a behavioural slave
+BENCHES := top top_refhome top_io_selftest
+top.files := $(TOP_TB)
+top_refhome.files := $(TOP_TB) $(TOP_REFHOME)
+top_refhome.defines := IHN_TB_REFHOME
+top_io_selftest.files := $(TOP_TB) dv/tb/ihn_tb_io_slave.sv
+top_io_selftest.defines := IHN_TB_IO_SELFTEST
+
 TESTS += tb_top_smoke
 tb_top_smoke.build := large
-tb_top_smoke.top := tb_top_smoke
-tb_top_smoke.files := $(TOP_TB) dv/tests/tb_top_smoke.sv
+tb_top_smoke.bench := top
+tb_top_smoke.test := tb_top_smoke
 tb_top_smoke.seeds := 1 2
 tb_top_smoke.ci_seeds := 1
 
 TESTS += tb_top_smoke_small
 tb_top_smoke_small.build := small
-tb_top_smoke_small.top := tb_top_smoke
-tb_top_smoke_small.files := $(TOP_TB) dv/tests/tb_top_smoke.sv
+tb_top_smoke_small.bench := top
+tb_top_smoke_small.test := tb_top_smoke
 tb_top_smoke_small.seeds := 1
 
 TESTS += tb_top_random
 tb_top_random.build := large
-tb_top_random.top := tb_top_random
-tb_top_random.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random.bench := top
+tb_top_random.test := tb_top_random
 tb_top_random.seeds := 1 2 3 4 5 6 7 8
 tb_top_random.ci_seeds := 1 2
 tb_top_random.dut := ihn_top
@@ -300,8 +346,8 @@ tb_top_random.timeout := 1200
 
 TESTS += tb_top_random_small
 tb_top_random_small.build := small
-tb_top_random_small.top := tb_top_random
-tb_top_random_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
+tb_top_random_small.bench := top
+tb_top_random_small.test := tb_top_random
 tb_top_random_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_small.ci_seeds := 1 2
 tb_top_random_small.dut := ihn_top
@@ -310,9 +356,9 @@ tb_top_random_small.timeout := 1200
 # The random traffic with write unique, atomics and maintenance requests mixed in
 TESTS += tb_top_random_noncaching
 tb_top_random_noncaching.build := large
-tb_top_random_noncaching.top := tb_top_random
-tb_top_random_noncaching.files := $(TOP_TB) dv/tests/tb_top_random.sv
-tb_top_random_noncaching.defines := IHN_TB_RANDOM_NONCACHING
+tb_top_random_noncaching.bench := top
+tb_top_random_noncaching.test := tb_top_random
+tb_top_random_noncaching.plusargs := +random_noncaching
 tb_top_random_noncaching.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching.ci_seeds := 1 2
 tb_top_random_noncaching.dut := ihn_top
@@ -320,9 +366,9 @@ tb_top_random_noncaching.timeout := 1200
 
 TESTS += tb_top_random_noncaching_small
 tb_top_random_noncaching_small.build := small
-tb_top_random_noncaching_small.top := tb_top_random
-tb_top_random_noncaching_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
-tb_top_random_noncaching_small.defines := IHN_TB_RANDOM_NONCACHING
+tb_top_random_noncaching_small.bench := top
+tb_top_random_noncaching_small.test := tb_top_random
+tb_top_random_noncaching_small.plusargs := +random_noncaching
 tb_top_random_noncaching_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching_small.ci_seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
@@ -331,9 +377,9 @@ tb_top_random_noncaching_small.timeout := 1200
 # The random traffic with the I/O ports beside the clusters
 TESTS += tb_top_random_io
 tb_top_random_io.build := large
-tb_top_random_io.top := tb_top_random
-tb_top_random_io.files := $(TOP_TB) dv/tests/tb_top_random.sv
-tb_top_random_io.defines := IHN_TB_RANDOM_IO
+tb_top_random_io.bench := top
+tb_top_random_io.test := tb_top_random
+tb_top_random_io.plusargs := +random_io
 tb_top_random_io.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io.ci_seeds := 1 2
 tb_top_random_io.dut := ihn_top
@@ -341,9 +387,9 @@ tb_top_random_io.timeout := 1200
 
 TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
-tb_top_random_io_small.top := tb_top_random
-tb_top_random_io_small.files := $(TOP_TB) dv/tests/tb_top_random.sv
-tb_top_random_io_small.defines := IHN_TB_RANDOM_IO
+tb_top_random_io_small.bench := top
+tb_top_random_io_small.test := tb_top_random
+tb_top_random_io_small.plusargs := +random_io
 tb_top_random_io_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io_small.ci_seeds := 1 2
 tb_top_random_io_small.dut := ihn_top
@@ -351,29 +397,29 @@ tb_top_random_io_small.timeout := 1200
 
 TESTS += tb_top_reset
 tb_top_reset.build := large
-tb_top_reset.top := tb_top_reset
-tb_top_reset.files := $(TOP_TB) dv/tests/tb_top_reset.sv
+tb_top_reset.bench := top
+tb_top_reset.test := tb_top_reset
 tb_top_reset.seeds := 1 2
 tb_top_reset.ci_seeds := 1
 tb_top_reset.dut := ihn_top
 
 TESTS += tb_top_reset_small
 tb_top_reset_small.build := small
-tb_top_reset_small.top := tb_top_reset
-tb_top_reset_small.files := $(TOP_TB) dv/tests/tb_top_reset.sv
+tb_top_reset_small.bench := top
+tb_top_reset_small.test := tb_top_reset
 tb_top_reset_small.seeds := 1
 tb_top_reset_small.dut := ihn_top
 
 TESTS += tb_top_latency
 tb_top_latency.build := large
-tb_top_latency.top := tb_top_latency
-tb_top_latency.files := $(TOP_TB) dv/tests/tb_top_latency.sv
+tb_top_latency.bench := top
+tb_top_latency.test := tb_top_latency
 tb_top_latency.seeds := 1
 
 TESTS += tb_top_saturation
 tb_top_saturation.build := large
-tb_top_saturation.top := tb_top_saturation
-tb_top_saturation.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
+tb_top_saturation.bench := top
+tb_top_saturation.test := tb_top_saturation
 tb_top_saturation.seeds := 1 2 3
 tb_top_saturation.ci_seeds := 1
 tb_top_saturation.timeout := 1200
@@ -382,9 +428,9 @@ tb_top_saturation.known := yes
 # The same load on the six caching ports alone
 TESTS += tb_top_saturation_caching
 tb_top_saturation_caching.build := large
-tb_top_saturation_caching.top := tb_top_saturation
-tb_top_saturation_caching.files := $(TOP_TB) dv/tests/tb_top_saturation.sv
-tb_top_saturation_caching.defines := IHN_TB_SATURATION_CACHING
+tb_top_saturation_caching.bench := top
+tb_top_saturation_caching.test := tb_top_saturation
+tb_top_saturation_caching.plusargs := +saturation_caching
 tb_top_saturation_caching.seeds := 1 2 3
 tb_top_saturation_caching.ci := no
 tb_top_saturation_caching.timeout := 1200
@@ -392,35 +438,35 @@ tb_top_saturation_caching.known := yes
 
 TESTS += tb_top_streaming
 tb_top_streaming.build := large
-tb_top_streaming.top := tb_top_streaming
-tb_top_streaming.files := $(TOP_TB) dv/tests/tb_top_streaming.sv
+tb_top_streaming.bench := top
+tb_top_streaming.test := tb_top_streaming
 tb_top_streaming.seeds := 1
 tb_top_streaming.known := yes
 
 TESTS += tb_top_wb_race
 tb_top_wb_race.build := large
-tb_top_wb_race.top := tb_top_wb_race
-tb_top_wb_race.files := $(TOP_TB) dv/tests/tb_top_wb_race.sv
+tb_top_wb_race.bench := top
+tb_top_wb_race.test := tb_top_wb_race
 tb_top_wb_race.seeds := 1 2
 tb_top_wb_race.ci_seeds := 1
 
 TESTS += tb_top_backinv
 tb_top_backinv.build := large
-tb_top_backinv.top := tb_top_backinv
-tb_top_backinv.files := $(TOP_TB) dv/tests/tb_top_backinv.sv
+tb_top_backinv.bench := top
+tb_top_backinv.test := tb_top_backinv
 tb_top_backinv.seeds := 1 2
 tb_top_backinv.ci_seeds := 1
 
 TESTS += tb_top_backinv_small
 tb_top_backinv_small.build := small
-tb_top_backinv_small.top := tb_top_backinv
-tb_top_backinv_small.files := $(TOP_TB) dv/tests/tb_top_backinv.sv
+tb_top_backinv_small.bench := top
+tb_top_backinv_small.test := tb_top_backinv
 tb_top_backinv_small.seeds := 1
 
 TESTS += tb_top_upgrades
 tb_top_upgrades.build := large
-tb_top_upgrades.top := tb_top_upgrades
-tb_top_upgrades.files := $(TOP_TB) dv/tests/tb_top_upgrades.sv
+tb_top_upgrades.bench := top
+tb_top_upgrades.test := tb_top_upgrades
 tb_top_upgrades.seeds := 1 2
 tb_top_upgrades.ci_seeds := 1
 
@@ -428,91 +474,89 @@ tb_top_upgrades.ci_seeds := 1
 # of reset that must complete in its first access cycle, with the memory port ready
 TESTS += tb_top_reset_first
 tb_top_reset_first.build := large
-tb_top_reset_first.top := tb_top_reset_first
-tb_top_reset_first.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first.bench := top
+tb_top_reset_first.test := tb_top_reset_first
 tb_top_reset_first.seeds := 1 2
 tb_top_reset_first.ci_seeds := 1
 tb_top_reset_first.dut := ihn_top
 
 TESTS += tb_top_reset_first_small
 tb_top_reset_first_small.build := small
-tb_top_reset_first_small.top := tb_top_reset_first
-tb_top_reset_first_small.files := $(TOP_TB) dv/tests/tb_top_reset_first.sv
+tb_top_reset_first_small.bench := top
+tb_top_reset_first_small.test := tb_top_reset_first
 tb_top_reset_first_small.seeds := 1
 tb_top_reset_first_small.dut := ihn_top
 
 TESTS += tb_top_home_reset
 tb_top_home_reset.build := large
-tb_top_home_reset.top := tb_top_home_reset
-tb_top_home_reset.files := $(TOP_TB) dv/tests/tb_top_home_reset.sv
+tb_top_home_reset.bench := top
+tb_top_home_reset.test := tb_top_home_reset
 tb_top_home_reset.seeds := 1
 tb_top_home_reset.dut := ihn_top
 
 TESTS += tb_top_selftest
 tb_top_selftest.build := large
-tb_top_selftest.top := tb_top_random
-tb_top_selftest.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_random.sv
-tb_top_selftest.defines := IHN_TB_REFHOME
+tb_top_selftest.bench := top_refhome
+tb_top_selftest.test := tb_top_random
 tb_top_selftest.seeds := 1 3
 tb_top_selftest.ci_seeds := 1
 
 TESTS += tb_top_selftest_small
 tb_top_selftest_small.build := small
-tb_top_selftest_small.top := tb_top_random
-tb_top_selftest_small.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_random.sv
-tb_top_selftest_small.defines := IHN_TB_REFHOME
+tb_top_selftest_small.bench := top_refhome
+tb_top_selftest_small.test := tb_top_random
 tb_top_selftest_small.seeds := 1
 
 TESTS += tb_top_memerr
 tb_top_memerr.build := large
-tb_top_memerr.top := tb_top_memerr
-tb_top_memerr.files := $(TOP_TB) dv/tests/tb_top_memerr.sv
+tb_top_memerr.bench := top
+tb_top_memerr.test := tb_top_memerr
 tb_top_memerr.seeds := 1
 
 TESTS += tb_top_lost_writeback
 tb_top_lost_writeback.build := large
-tb_top_lost_writeback.top := tb_top_lost_writeback
-tb_top_lost_writeback.files := $(TOP_TB) dv/tests/tb_top_lost_writeback.sv
+tb_top_lost_writeback.bench := top
+tb_top_lost_writeback.test := tb_top_lost_writeback
 tb_top_lost_writeback.seeds := 1 2
 tb_top_lost_writeback.ci_seeds := 1
 
 TESTS += tb_top_lost_writeback_small
 tb_top_lost_writeback_small.build := small
-tb_top_lost_writeback_small.top := tb_top_lost_writeback
-tb_top_lost_writeback_small.files := $(TOP_TB) dv/tests/tb_top_lost_writeback.sv
+tb_top_lost_writeback_small.bench := top
+tb_top_lost_writeback_small.test := tb_top_lost_writeback
 tb_top_lost_writeback_small.seeds := 1
 
 # Two MESI upgraders are needed, and the small build has one MESI port
 TESTS += tb_top_lost_upgrade
 tb_top_lost_upgrade.build := large
-tb_top_lost_upgrade.top := tb_top_lost_upgrade
-tb_top_lost_upgrade.files := $(TOP_TB) dv/tests/tb_top_lost_upgrade.sv
+tb_top_lost_upgrade.bench := top
+tb_top_lost_upgrade.test := tb_top_lost_upgrade
 tb_top_lost_upgrade.seeds := 1 2
 tb_top_lost_upgrade.ci_seeds := 1
 
 TESTS += tb_top_lost_owner
 tb_top_lost_owner.build := large
-tb_top_lost_owner.top := tb_top_lost_owner
-tb_top_lost_owner.files := $(TOP_TB) dv/tests/tb_top_lost_owner.sv
+tb_top_lost_owner.bench := top
+tb_top_lost_owner.test := tb_top_lost_owner
 tb_top_lost_owner.seeds := 1 2
 tb_top_lost_owner.ci_seeds := 1
 
 TESTS += tb_top_lost_owner_small
 tb_top_lost_owner_small.build := small
-tb_top_lost_owner_small.top := tb_top_lost_owner
-tb_top_lost_owner_small.files := $(TOP_TB) dv/tests/tb_top_lost_owner.sv
+tb_top_lost_owner_small.bench := top
+tb_top_lost_owner_small.test := tb_top_lost_owner
 tb_top_lost_owner_small.seeds := 1
 
 TESTS += tb_top_slow_port
 tb_top_slow_port.build := large
-tb_top_slow_port.top := tb_top_slow_port
-tb_top_slow_port.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
+tb_top_slow_port.bench := top
+tb_top_slow_port.test := tb_top_slow_port
 tb_top_slow_port.seeds := 1
 
 TESTS += tb_top_slow_port_small
 tb_top_slow_port_small.build := small
-tb_top_slow_port_small.top := tb_top_slow_port
-tb_top_slow_port_small.files := $(TOP_TB) dv/tests/tb_top_slow_port.sv
+tb_top_slow_port_small.bench := top
+tb_top_slow_port_small.test := tb_top_slow_port
 tb_top_slow_port_small.seeds := 1
 
 # ATOMICS FROM CACHING PORTS
@@ -520,207 +564,203 @@ tb_top_slow_port_small.seeds := 1
 # against the behavioural home.
 TESTS += tb_top_amo
 tb_top_amo.build := large
-tb_top_amo.top := tb_top_amo
-tb_top_amo.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo.bench := top
+tb_top_amo.test := tb_top_amo
 tb_top_amo.seeds := 1 2
 tb_top_amo.ci_seeds := 1
 
 TESTS += tb_top_amo_small
 tb_top_amo_small.build := small
-tb_top_amo_small.top := tb_top_amo
-tb_top_amo_small.files := $(TOP_TB) dv/tests/tb_top_amo.sv
+tb_top_amo_small.bench := top
+tb_top_amo_small.test := tb_top_amo
 tb_top_amo_small.seeds := 1
 
 TESTS += tb_top_amo_ref
 tb_top_amo_ref.build := large
-tb_top_amo_ref.top := tb_top_amo
-tb_top_amo_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_amo.sv
-tb_top_amo_ref.defines := IHN_TB_REFHOME
+tb_top_amo_ref.bench := top_refhome
+tb_top_amo_ref.test := tb_top_amo
 tb_top_amo_ref.seeds := 1
 
 # EXIT, LINK LOSS, STRAY BEATS AND SELF-OWNED READ ONCE
 TESTS += tb_top_read_once_owner
 tb_top_read_once_owner.build := large
-tb_top_read_once_owner.top := tb_top_read_once_owner
-tb_top_read_once_owner.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner.bench := top
+tb_top_read_once_owner.test := tb_top_read_once_owner
 tb_top_read_once_owner.seeds := 1 2
 tb_top_read_once_owner.ci_seeds := 1
 
 TESTS += tb_top_read_once_owner_small
 tb_top_read_once_owner_small.build := small
-tb_top_read_once_owner_small.top := tb_top_read_once_owner
-tb_top_read_once_owner_small.files := $(TOP_TB) dv/tests/tb_top_read_once_owner.sv
+tb_top_read_once_owner_small.bench := top
+tb_top_read_once_owner_small.test := tb_top_read_once_owner
 tb_top_read_once_owner_small.seeds := 1
 
 TESTS += tb_top_selftest_read_once_owner
 tb_top_selftest_read_once_owner.build := large
-tb_top_selftest_read_once_owner.top := tb_top_read_once_owner
-tb_top_selftest_read_once_owner.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_read_once_owner.sv
-tb_top_selftest_read_once_owner.defines := IHN_TB_REFHOME
+tb_top_selftest_read_once_owner.bench := top_refhome
+tb_top_selftest_read_once_owner.test := tb_top_read_once_owner
 tb_top_selftest_read_once_owner.seeds := 1
 
 TESTS += tb_top_exit
 tb_top_exit.build := large
-tb_top_exit.top := tb_top_exit
-tb_top_exit.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit.bench := top
+tb_top_exit.test := tb_top_exit
 tb_top_exit.seeds := 1 2
 tb_top_exit.ci_seeds := 1
 
 TESTS += tb_top_exit_small
 tb_top_exit_small.build := small
-tb_top_exit_small.top := tb_top_exit
-tb_top_exit_small.files := $(TOP_TB) dv/tests/tb_top_exit.sv
+tb_top_exit_small.bench := top
+tb_top_exit_small.test := tb_top_exit
 tb_top_exit_small.seeds := 1
 
 TESTS += tb_top_exit_snoops
 tb_top_exit_snoops.build := large
-tb_top_exit_snoops.top := tb_top_exit_snoops
-tb_top_exit_snoops.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops.bench := top
+tb_top_exit_snoops.test := tb_top_exit_snoops
 tb_top_exit_snoops.seeds := 1 2
 tb_top_exit_snoops.ci_seeds := 1
 
 TESTS += tb_top_exit_snoops_small
 tb_top_exit_snoops_small.build := small
-tb_top_exit_snoops_small.top := tb_top_exit_snoops
-tb_top_exit_snoops_small.files := $(TOP_TB) dv/tests/tb_top_exit_snoops.sv
+tb_top_exit_snoops_small.bench := top
+tb_top_exit_snoops_small.test := tb_top_exit_snoops
 tb_top_exit_snoops_small.seeds := 1
 
 TESTS += tb_top_link_loss
 tb_top_link_loss.build := large
-tb_top_link_loss.top := tb_top_link_loss
-tb_top_link_loss.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss.bench := top
+tb_top_link_loss.test := tb_top_link_loss
 tb_top_link_loss.seeds := 1 2
 tb_top_link_loss.ci_seeds := 1
 
 TESTS += tb_top_link_loss_small
 tb_top_link_loss_small.build := small
-tb_top_link_loss_small.top := tb_top_link_loss
-tb_top_link_loss_small.files := $(TOP_TB) dv/tests/tb_top_link_loss.sv
+tb_top_link_loss_small.bench := top
+tb_top_link_loss_small.test := tb_top_link_loss
 tb_top_link_loss_small.seeds := 1
 
 TESTS += tb_top_link_pending
 tb_top_link_pending.build := large
-tb_top_link_pending.top := tb_top_link_pending
-tb_top_link_pending.files := $(TOP_TB) dv/tests/tb_top_link_pending.sv
+tb_top_link_pending.bench := top
+tb_top_link_pending.test := tb_top_link_pending
 tb_top_link_pending.seeds := 1 2
 tb_top_link_pending.ci_seeds := 1
 
 TESTS += tb_top_link_pending_small
 tb_top_link_pending_small.build := small
-tb_top_link_pending_small.top := tb_top_link_pending
-tb_top_link_pending_small.files := $(TOP_TB) dv/tests/tb_top_link_pending.sv
+tb_top_link_pending_small.bench := top
+tb_top_link_pending_small.test := tb_top_link_pending
 tb_top_link_pending_small.seeds := 1
 
 TESTS += tb_top_stray
 tb_top_stray.build := large
-tb_top_stray.top := tb_top_stray
-tb_top_stray.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray.bench := top
+tb_top_stray.test := tb_top_stray
 tb_top_stray.seeds := 1 2
 tb_top_stray.ci_seeds := 1
 
 TESTS += tb_top_stray_small
 tb_top_stray_small.build := small
-tb_top_stray_small.top := tb_top_stray
-tb_top_stray_small.files := $(TOP_TB) dv/tests/tb_top_stray.sv
+tb_top_stray_small.bench := top
+tb_top_stray_small.test := tb_top_stray
 tb_top_stray_small.seeds := 1
 
 TESTS += tb_top_snoop_rules
 tb_top_snoop_rules.build := large
-tb_top_snoop_rules.top := tb_top_snoop_rules
-tb_top_snoop_rules.files := $(TOP_TB) dv/tests/tb_top_snoop_rules.sv
+tb_top_snoop_rules.bench := top
+tb_top_snoop_rules.test := tb_top_snoop_rules
 tb_top_snoop_rules.seeds := 1 2
 tb_top_snoop_rules.ci_seeds := 1
 
 TESTS += tb_top_snoop_rules_small
 tb_top_snoop_rules_small.build := small
-tb_top_snoop_rules_small.top := tb_top_snoop_rules
-tb_top_snoop_rules_small.files := $(TOP_TB) dv/tests/tb_top_snoop_rules.sv
+tb_top_snoop_rules_small.bench := top
+tb_top_snoop_rules_small.test := tb_top_snoop_rules
 tb_top_snoop_rules_small.seeds := 1
 
 TESTS += tb_top_held
 tb_top_held.build := large
-tb_top_held.top := tb_top_held
-tb_top_held.files := $(TOP_TB) dv/tests/tb_top_held.sv
+tb_top_held.bench := top
+tb_top_held.test := tb_top_held
 tb_top_held.seeds := 1
 
 TESTS += tb_top_held_small
 tb_top_held_small.build := small
-tb_top_held_small.top := tb_top_held
-tb_top_held_small.files := $(TOP_TB) dv/tests/tb_top_held.sv
+tb_top_held_small.bench := top
+tb_top_held_small.test := tb_top_held
 tb_top_held_small.seeds := 1
 
 TESTS += tb_top_selftest_exit
 tb_top_selftest_exit.build := large
-tb_top_selftest_exit.top := tb_top_exit
-tb_top_selftest_exit.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit.sv
-tb_top_selftest_exit.defines := IHN_TB_REFHOME
+tb_top_selftest_exit.bench := top_refhome
+tb_top_selftest_exit.test := tb_top_exit
 tb_top_selftest_exit.seeds := 1
 
 TESTS += tb_top_selftest_exit_snoops
 tb_top_selftest_exit_snoops.build := large
-tb_top_selftest_exit_snoops.top := tb_top_exit_snoops
-tb_top_selftest_exit_snoops.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_exit_snoops.sv
-tb_top_selftest_exit_snoops.defines := IHN_TB_REFHOME
+tb_top_selftest_exit_snoops.bench := top_refhome
+tb_top_selftest_exit_snoops.test := tb_top_exit_snoops
 tb_top_selftest_exit_snoops.seeds := 1
 
 # Atomics from a port outside the domain with a slow data link, COMP after the old line
 TESTS += tb_top_amo_comp
 tb_top_amo_comp.build := large
-tb_top_amo_comp.top := tb_top_amo_comp
-tb_top_amo_comp.files := $(TOP_TB) dv/tests/tb_top_amo_comp.sv
+tb_top_amo_comp.bench := top
+tb_top_amo_comp.test := tb_top_amo_comp
 tb_top_amo_comp.seeds := 1
 
 # Atomics whose old line is read from memory with an error response
 TESTS += tb_top_memerr_atomic
 tb_top_memerr_atomic.build := large
-tb_top_memerr_atomic.top := tb_top_memerr_atomic
-tb_top_memerr_atomic.files := $(TOP_TB) dv/tests/tb_top_memerr_atomic.sv
+tb_top_memerr_atomic.bench := top
+tb_top_memerr_atomic.test := tb_top_memerr_atomic
 tb_top_memerr_atomic.seeds := 1
 
 TESTS += tb_top_memerr_write
 tb_top_memerr_write.build := large
-tb_top_memerr_write.top := tb_top_memerr_write
-tb_top_memerr_write.files := $(TOP_TB) dv/tests/tb_top_memerr_write.sv
+tb_top_memerr_write.bench := top
+tb_top_memerr_write.test := tb_top_memerr_write
 tb_top_memerr_write.seeds := 1
 
 # DIRECTED TESTS OF THE MODEL COUNTEREXAMPLES
 TESTS += tb_top_f1
 tb_top_f1.build := large
-tb_top_f1.top := tb_top_f1
-tb_top_f1.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1.bench := top
+tb_top_f1.test := tb_top_f1
 tb_top_f1.seeds := 1 2
 tb_top_f1.ci_seeds := 1
 
 TESTS += tb_top_f1_small
 tb_top_f1_small.build := small
-tb_top_f1_small.top := tb_top_f1
-tb_top_f1_small.files := $(TOP_TB) dv/tests/tb_top_f1.sv
+tb_top_f1_small.bench := top
+tb_top_f1_small.test := tb_top_f1
 tb_top_f1_small.seeds := 1
 
 TESTS += tb_top_f2
 tb_top_f2.build := large
-tb_top_f2.top := tb_top_f2
-tb_top_f2.files := $(TOP_TB) dv/tests/tb_top_f2.sv
+tb_top_f2.bench := top
+tb_top_f2.test := tb_top_f2
 tb_top_f2.seeds := 1 2
 tb_top_f2.ci_seeds := 1
 
 TESTS += tb_top_f4
 tb_top_f4.build := large
-tb_top_f4.top := tb_top_f4
-tb_top_f4.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4.bench := top
+tb_top_f4.test := tb_top_f4
 tb_top_f4.seeds := 1 2
 tb_top_f4.ci_seeds := 1
 
 TESTS += tb_top_f4_small
 tb_top_f4_small.build := small
-tb_top_f4_small.top := tb_top_f4
-tb_top_f4_small.files := $(TOP_TB) dv/tests/tb_top_f4.sv
+tb_top_f4_small.bench := top
+tb_top_f4_small.test := tb_top_f4
 tb_top_f4_small.seeds := 1
 
 TESTS += tb_top_f3
 tb_top_f3.build := large
-tb_top_f3.top := tb_top_f3
-tb_top_f3.files := $(TOP_TB) dv/tests/tb_top_f3.sv
+tb_top_f3.bench := top
+tb_top_f3.test := tb_top_f3
 tb_top_f3.seeds := 1 2
 tb_top_f3.ci_seeds := 1
 
@@ -728,76 +768,75 @@ tb_top_f3.ci_seeds := 1
 # AXI4 master models on every I/O port, with byte-level data checks in the reference model.
 TESTS += tb_top_io_smoke
 tb_top_io_smoke.build := large
-tb_top_io_smoke.top := tb_top_io_smoke
-tb_top_io_smoke.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
+tb_top_io_smoke.bench := top
+tb_top_io_smoke.test := tb_top_io_smoke
 tb_top_io_smoke.seeds := 1 2
 tb_top_io_smoke.ci_seeds := 1
 
 TESTS += tb_top_io_smoke_small
 tb_top_io_smoke_small.build := small
-tb_top_io_smoke_small.top := tb_top_io_smoke
-tb_top_io_smoke_small.files := $(TOP_TB) dv/tests/tb_top_io_smoke.sv
+tb_top_io_smoke_small.bench := top
+tb_top_io_smoke_small.test := tb_top_io_smoke
 tb_top_io_smoke_small.seeds := 1
 
 # The I/O master models and their checks against a behavioural slave on the memory image
 TESTS += tb_top_io_selftest
 tb_top_io_selftest.build := large
-tb_top_io_selftest.top := tb_top_io_smoke
-tb_top_io_selftest.files := $(TOP_TB) dv/tb/ihn_tb_io_slave.sv dv/tests/tb_top_io_smoke.sv
-tb_top_io_selftest.defines := IHN_TB_IO_SELFTEST
+tb_top_io_selftest.bench := top_io_selftest
+tb_top_io_selftest.test := tb_top_io_smoke
 tb_top_io_selftest.seeds := 1 2
 tb_top_io_selftest.ci_seeds := 1
 
 TESTS += tb_top_io_coherent
 tb_top_io_coherent.build := large
-tb_top_io_coherent.top := tb_top_io_coherent
-tb_top_io_coherent.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
+tb_top_io_coherent.bench := top
+tb_top_io_coherent.test := tb_top_io_coherent
 tb_top_io_coherent.seeds := 1
 
 TESTS += tb_top_io_coherent_small
 tb_top_io_coherent_small.build := small
-tb_top_io_coherent_small.top := tb_top_io_coherent
-tb_top_io_coherent_small.files := $(TOP_TB) dv/tests/tb_top_io_coherent.sv
+tb_top_io_coherent_small.bench := top
+tb_top_io_coherent_small.test := tb_top_io_coherent
 tb_top_io_coherent_small.seeds := 1
 
 TESTS += tb_top_io_errors
 tb_top_io_errors.build := large
-tb_top_io_errors.top := tb_top_io_errors
-tb_top_io_errors.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
+tb_top_io_errors.bench := top
+tb_top_io_errors.test := tb_top_io_errors
 tb_top_io_errors.seeds := 1
 
 TESTS += tb_top_io_errors_small
 tb_top_io_errors_small.build := small
-tb_top_io_errors_small.top := tb_top_io_errors
-tb_top_io_errors_small.files := $(TOP_TB) dv/tests/tb_top_io_errors.sv
+tb_top_io_errors_small.bench := top
+tb_top_io_errors_small.test := tb_top_io_errors
 tb_top_io_errors_small.seeds := 1
 
 TESTS += tb_top_io_reset
 tb_top_io_reset.build := large
-tb_top_io_reset.top := tb_top_io_reset
-tb_top_io_reset.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
+tb_top_io_reset.bench := top
+tb_top_io_reset.test := tb_top_io_reset
 tb_top_io_reset.seeds := 1 2
 tb_top_io_reset.ci_seeds := 1
 tb_top_io_reset.dut := ihn_top
 
 TESTS += tb_top_io_reset_small
 tb_top_io_reset_small.build := small
-tb_top_io_reset_small.top := tb_top_io_reset
-tb_top_io_reset_small.files := $(TOP_TB) dv/tests/tb_top_io_reset.sv
+tb_top_io_reset_small.bench := top
+tb_top_io_reset_small.test := tb_top_io_reset
 tb_top_io_reset_small.seeds := 1
 tb_top_io_reset_small.dut := ihn_top
 
 TESTS += tb_top_io_ids
 tb_top_io_ids.build := large
-tb_top_io_ids.top := tb_top_io_ids
-tb_top_io_ids.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
+tb_top_io_ids.bench := top
+tb_top_io_ids.test := tb_top_io_ids
 tb_top_io_ids.seeds := 1
 tb_top_io_ids.known := yes
 
 TESTS += tb_top_io_ids_small
 tb_top_io_ids_small.build := small
-tb_top_io_ids_small.top := tb_top_io_ids
-tb_top_io_ids_small.files := $(TOP_TB) dv/tests/tb_top_io_ids.sv
+tb_top_io_ids_small.bench := top
+tb_top_io_ids_small.test := tb_top_io_ids
 tb_top_io_ids_small.seeds := 1
 tb_top_io_ids_small.known := yes
 
@@ -806,40 +845,38 @@ tb_top_io_ids_small.known := yes
 # included, and the same tests against the behavioural home, which has no lost sets.
 TESTS += tb_top_maint
 tb_top_maint.build := large
-tb_top_maint.top := tb_top_maint
-tb_top_maint.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint.bench := top
+tb_top_maint.test := tb_top_maint
 tb_top_maint.seeds := 1 2
 tb_top_maint.ci_seeds := 1
 
 TESTS += tb_top_maint_small
 tb_top_maint_small.build := small
-tb_top_maint_small.top := tb_top_maint
-tb_top_maint_small.files := $(TOP_TB) dv/tests/tb_top_maint.sv
+tb_top_maint_small.bench := top
+tb_top_maint_small.test := tb_top_maint
 tb_top_maint_small.seeds := 1
 
 TESTS += tb_top_maint_ref
 tb_top_maint_ref.build := large
-tb_top_maint_ref.top := tb_top_maint
-tb_top_maint_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_maint.sv
-tb_top_maint_ref.defines := IHN_TB_REFHOME
+tb_top_maint_ref.bench := top_refhome
+tb_top_maint_ref.test := tb_top_maint
 tb_top_maint_ref.seeds := 1
 
 TESTS += tb_top_wu
 tb_top_wu.build := large
-tb_top_wu.top := tb_top_wu
-tb_top_wu.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu.bench := top
+tb_top_wu.test := tb_top_wu
 tb_top_wu.seeds := 1 2
 tb_top_wu.ci_seeds := 1
 
 TESTS += tb_top_wu_small
 tb_top_wu_small.build := small
-tb_top_wu_small.top := tb_top_wu
-tb_top_wu_small.files := $(TOP_TB) dv/tests/tb_top_wu.sv
+tb_top_wu_small.bench := top
+tb_top_wu_small.test := tb_top_wu
 tb_top_wu_small.seeds := 1
 
 TESTS += tb_top_wu_ref
 tb_top_wu_ref.build := large
-tb_top_wu_ref.top := tb_top_wu
-tb_top_wu_ref.files := $(TOP_TB) $(TOP_REFHOME) dv/tests/tb_top_wu.sv
-tb_top_wu_ref.defines := IHN_TB_REFHOME
+tb_top_wu_ref.bench := top_refhome
+tb_top_wu_ref.test := tb_top_wu
 tb_top_wu_ref.seeds := 1

@@ -925,4 +925,11 @@ package ihn_tb_pkg;
     pool_build(lines);
   endfunction
 
+  // Every top-level test module is compiled beside the harness, and only the one that
+  // the plusarg +test=NAME names runs its processes
+  function automatic bit test_selected(string name);
+    string test;
+    return $value$plusargs("test=%s", test) && test == name;
+  endfunction
+
 endpackage

@@ -36,8 +36,7 @@ module tb_top
     end
   end
 
-  // The coverage runs give tb_top_random its I/O and non-caching variants
-  // without a build of each
+  // Variants of tb_top_random
   initial begin
     if ($test$plusargs("random_io")) cfg_io_with_random = 1'b1;
     if ($test$plusargs("random_noncaching")) cfg_noncaching = 1'b1;

@@ -19,7 +19,8 @@ module tb_top_amo;
   localparam int unsigned OFFSETS_32 [6] = '{0, 4, 28, 32, 36, 60};
   localparam int unsigned OFFSETS_64 [5] = '{0, 8, 24, 32, 56};
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_amo");
 
   int mesi[$];
   int mei[$];  // MEI ports in the domain
@@ -42,7 +43,7 @@ module tb_top_amo;
     atomic(port, index, amo, size, offset, LIMIT[(k*3+1)%LIMITS]);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int k;
     int next_line;
 

@@ -4,7 +4,8 @@ module tb_top_amo_comp;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_amo_comp");
 
   task automatic settle();
     u_tb.quiesce(60, 40000);
@@ -16,7 +17,7 @@ module tb_top_amo_comp;
     directed[port].push_back('{op: D_ATOMIC, index: index});
   endtask
 
-  initial begin
+  initial if (selected) begin
     int outside;
 
     outside = NUM_CPORTS - 1;

@@ -7,7 +7,8 @@ module tb_top_backinv;
   localparam int unsigned SET_LINES = 24;  // more than the 16 ways
   localparam int unsigned ROUNDS = 12;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_backinv");
 
   task automatic settle();
     u_tb.quiesce(80, 10000);
@@ -18,7 +19,7 @@ module tb_top_backinv;
     return 0;
   endfunction
 
-  initial begin
+  initial if (selected) begin
     int owner;
     int victims;
     int waited;

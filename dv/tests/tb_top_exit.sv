@@ -18,7 +18,8 @@ module tb_top_exit;
   localparam int unsigned READER = NUM_CPORTS - 1;
   localparam int unsigned SPREAD_LINES = 64;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_exit");
 
   int last_set_line;
   int first_set_line;
@@ -122,7 +123,7 @@ module tb_top_exit;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     int          silent_lines[$];
     int          checked[$];
     int unsigned snoops_before;

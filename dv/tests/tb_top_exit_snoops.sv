@@ -12,7 +12,8 @@ module tb_top_exit_snoops;
   localparam int unsigned READER = 1;
   localparam int unsigned VICTIM_WAYS = 16;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_exit_snoops");
 
   int next_line = 0;
   int victim_base[2];
@@ -158,7 +159,7 @@ module tb_top_exit_snoops;
     snoop_hold[LEAVER] = 0;
   endtask
 
-  initial begin
+  initial if (selected) begin
     int          offsets[$] = '{-8, -3, -1, 0, 1, 2, 4, 8};
 
     build_pool();

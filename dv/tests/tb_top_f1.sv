@@ -11,7 +11,8 @@ module tb_top_f1;
   localparam int unsigned READER = 0;
   localparam longint unsigned WAIT_LIMIT = 4000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_f1");
 
   task automatic settle();
     u_tb.quiesce(20, 6000);
@@ -27,7 +28,7 @@ module tb_top_f1;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     line_addr_t lines[$];
     int unsigned met;
 

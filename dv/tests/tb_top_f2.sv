@@ -8,9 +8,10 @@ module tb_top_f2;
   localparam int unsigned OFFSET_LAST = 130;
   localparam int unsigned MEMORY_CYCLES = 100;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_f2");
 
-  initial begin
+  initial if (selected) begin
     int          all_lines[$];
     int unsigned running_rounds [NUM_WAYS+1];
 

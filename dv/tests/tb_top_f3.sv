@@ -9,9 +9,10 @@ module tb_top_f3;
   localparam int unsigned LINE_X = 0;
   localparam int unsigned LINE_Z = NUM_WAYS;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_f3");
 
-  initial begin
+  initial if (selected) begin
     int all_lines[$];
     int owner;
     int reader;

@@ -6,9 +6,10 @@ module tb_top_f4;
 
   localparam int unsigned ROUNDS = 60;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_f4");
 
-  initial begin
+  initial if (selected) begin
     int checked[$];
 
     pool_random(64, 0);

@@ -11,7 +11,8 @@ module tb_top_held;
   localparam int unsigned HOLDER = 0;  // a MESI port that evicts clean lines loudly
   localparam int unsigned FIRST_LINE = 400;  // outside the hot lines
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_held");
 
   // Take a line clean, drop it silently and send the request for it
   task automatic break_rule(directed_e op, int index, output int txn);
@@ -45,7 +46,7 @@ module tb_top_held;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;

@@ -4,13 +4,14 @@ module tb_top_home_reset;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_home_reset");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int a;
     int b;
     int line_y;

@@ -4,14 +4,15 @@ module tb_top_io_coherent;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_io_coherent");
 
   function automatic int first_mei();
     for (int p = 0; p < NUM_CPORTS; p++) if (CPORT_IS_MEI[p]) return p;
     return 0;
   endfunction
 
-  initial begin
+  initial if (selected) begin
     int owners[2];
     logic [31:0] retries;
     bit slverr;

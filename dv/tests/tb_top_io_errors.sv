@@ -7,9 +7,10 @@ module tb_top_io_errors;
   localparam int unsigned CHANNEL_READ = 5;
   localparam int unsigned CHANNEL_WRITE = 6;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_io_errors");
 
-  initial begin
+  initial if (selected) begin
     int error_index;
     logic [31:0] value;
     bit slverr;

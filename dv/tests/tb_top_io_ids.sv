@@ -12,7 +12,8 @@ module tb_top_io_ids;
   localparam real TARGET = 1.0;
   localparam int unsigned READ_BEATS = 2 * BURST_LINES * IDS * ROUNDS + 2;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_io_ids");
 
   // BEAT COUNTS AT THE PORT
   int unsigned r_beats = 0;
@@ -23,7 +24,7 @@ module tb_top_io_ids;
   longint      w_first = -1;
   longint      w_last = 0;
 
-  always @(posedge u_tb.clk) begin
+  always @(posedge u_tb.clk) if (selected) begin
     // Read data into the bridge, for the report: R cannot run faster than it
     if (r_first >= 0 && r_beats < READ_BEATS
         && u_tb.u_dut.g_iobridge[0].u_iobridge.xbar_io_dat_valid === 1'b1) begin
@@ -62,7 +63,7 @@ module tb_top_io_ids;
     return (first < 0) ? 0.0 : real'(beats) / real'(last - first + 1);
   endfunction
 
-  initial begin
+  initial if (selected) begin
     real r_rate;
     real w_rate;
 

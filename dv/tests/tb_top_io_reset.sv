@@ -4,9 +4,10 @@ module tb_top_io_reset;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_io_reset");
 
-  initial begin
+  initial if (selected) begin
     pool_pages(2);
     cfg_issue_percent = 30;
     cfg_io_issue_percent = 30;

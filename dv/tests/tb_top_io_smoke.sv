@@ -6,9 +6,10 @@ module tb_top_io_smoke;
 
   localparam int unsigned RANDOM_CYCLES = 8000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_io_smoke");
 
-  initial begin
+  initial if (selected) begin
     pool_pages(4);
     cfg_issue_percent = 0;
     cfg_io_illegal_percent = 0;

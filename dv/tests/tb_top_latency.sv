@@ -6,7 +6,8 @@ module tb_top_latency;
 
   localparam int unsigned LIMIT_CYCLES = 6;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_latency");
 
   // Cycles from the line's acceptance at its slice to a later event, or -1
   function automatic longint since_accept(int index, longint event_cycle);
@@ -18,7 +19,7 @@ module tb_top_latency;
     u_tb.quiesce(50, 5000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int unsigned miss_max;
     int unsigned snoop_max;
     int unsigned owned_max;

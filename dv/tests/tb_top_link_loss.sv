@@ -13,9 +13,10 @@ module tb_top_link_loss;
   localparam int unsigned READER = 0;
   localparam int unsigned WB_LINE = 300;  // outside the hot lines
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_link_loss");
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;

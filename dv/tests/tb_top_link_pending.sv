@@ -10,7 +10,8 @@ module tb_top_link_pending;
   localparam int unsigned DROPPER = NUM_CPORTS - 1;
   localparam int unsigned ROUNDS = 400;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_link_pending");
 
   // Every request of the dropper waits for a credit grant, and none has a tracker
   function automatic bit only_retried();
@@ -62,7 +63,7 @@ module tb_top_link_pending;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     longint limit;
     bit     dropped;
 

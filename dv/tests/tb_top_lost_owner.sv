@@ -10,7 +10,8 @@ module tb_top_lost_owner;
   localparam int unsigned RANDOM_CYCLES = 4000;
   localparam int unsigned REG_IRQ_STATUS = 16'h0010;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_lost_owner");
 
   int          mei[$];
   int unsigned last_value[int];
@@ -22,7 +23,7 @@ module tb_top_lost_owner;
   line_addr_t  watch_line;
   line_addr_t  other_snooped[$];
 
-  always @(posedge u_tb.clk) begin
+  always @(posedge u_tb.clk) if (selected) begin
     if (watch) begin
       for (int p = 0; p < NUM_CPORTS; p++) begin
         if (u_tb.hn_cl_snp_valid[p] === 1'b1 && line_of(u_tb.hn_cl_snp[p].addr) != watch_line) begin
@@ -109,7 +110,7 @@ module tb_top_lost_owner;
     if (count != NUM_WAYS) fail($sformatf("%s: %0d of %0d ways valid", where, count, NUM_WAYS));
   endtask
 
-  initial begin
+  initial if (selected) begin
     line_addr_t  lines[$];
     int          owner_mei;
     int          reader_mei;

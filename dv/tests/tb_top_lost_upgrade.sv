@@ -8,7 +8,8 @@ module tb_top_lost_upgrade;
   localparam int unsigned LINES_PER_ROUND = 3;
   localparam longint unsigned WAIT_LIMIT = 6000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_lost_upgrade");
 
   int mesi[$];
   int mei[$];
@@ -94,7 +95,7 @@ module tb_top_lost_upgrade;
     settle();
   endtask
 
-  initial begin
+  initial if (selected) begin
     line_addr_t lines[$];
     slice_idx_t round_slice[ROUNDS];
     set_t       round_set[ROUNDS];

@@ -7,7 +7,8 @@ module tb_top_lost_writeback;
   localparam int unsigned ROUNDS = 2 * NUM_CPORTS;
   localparam longint unsigned WAIT_LIMIT = 6000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_lost_writeback");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
@@ -60,7 +61,7 @@ module tb_top_lost_writeback;
     settle();
   endtask
 
-  initial begin
+  initial if (selected) begin
     int unsigned kept_writes;
     int unsigned cancelled_before_newer;
     int unsigned cancelled_after_newer;

@@ -17,7 +17,8 @@ module tb_top_maint;
 
   localparam directed_e REQUESTS [3] = '{D_CLEAN_SHARED, D_CLEAN_INVALID, D_MAKE_INVALID};
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_maint");
 
   int mesi[$];
   int mei[$];
@@ -135,7 +136,7 @@ module tb_top_maint;
     if (!(lookup inside {L_LOST_DIRTY, L_LOST_EMPTY})) u_tb.check_filter_lines('{index});
   endtask
 
-  initial begin
+  initial if (selected) begin
     for (int p = 0; p < NUM_CPORTS - 1; p++) begin
       if (CPORT_IS_MEI[p]) mei.push_back(p);
       else mesi.push_back(p);

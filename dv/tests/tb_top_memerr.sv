@@ -4,7 +4,8 @@ module tb_top_memerr;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_memerr");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
@@ -26,7 +27,7 @@ module tb_top_memerr;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     int          read_line;
     int          write_line;
     int          read_slice;

@@ -4,7 +4,8 @@ module tb_top_memerr_atomic;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_memerr_atomic");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
@@ -16,7 +17,7 @@ module tb_top_memerr_atomic;
     directed[port].push_back('{op: D_ATOMIC, index: index});
   endtask
 
-  initial begin
+  initial if (selected) begin
     int outside;
     int requesters[2];
     int index;

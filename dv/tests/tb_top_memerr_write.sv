@@ -8,13 +8,14 @@ module tb_top_memerr_write;
   localparam int unsigned REG_IRQ_ENABLE = 16'h0014;
   localparam int unsigned IRQ_MERR = 3;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_memerr_write");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int          index;
     int          slice;
     logic [31:0] info;

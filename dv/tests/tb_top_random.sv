@@ -8,9 +8,10 @@ module tb_top_random;
   localparam int unsigned PHASE_CYCLES = 6000;
   localparam int unsigned FILTER_SAMPLES = 24;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_random");
 
-  initial begin
+  initial if (selected) begin
     int unsigned groups;
     int unsigned phase_cycles;
 
@@ -19,10 +20,7 @@ module tb_top_random;
 
     // Half the seeds crowd the pool into few sets, so that victims are frequent
     groups = ($urandom_range(1) == 0) ? 0 : 64;
-    // I/O traffic beside the clusters, in the runs that define IHN_TB_RANDOM_IO
-`ifdef IHN_TB_RANDOM_IO
-    cfg_io_with_random = 1'b1;
-`endif
+    // I/O traffic beside the clusters comes with +random_io, which the harness reads
     pool_random(4096, groups);
     cfg_issue_percent = 40;
     cfg_capacity = 384;
@@ -34,12 +32,9 @@ module tb_top_random;
     cfg_dat_depth = 4;
     cfg_mem_backpressure = 1'b1;
     cfg_mem_ready_percent = 60;
-    // Write unique, atomics and maintenance requests, in the self-test and the runs that
-    // define IHN_TB_RANDOM_NONCACHING
+    // Write unique, atomics and maintenance requests, in the self-test and in the runs
+    // with +random_noncaching, which the harness reads
 `ifdef IHN_TB_REFHOME
-    cfg_noncaching = 1'b1;
-`endif
-`ifdef IHN_TB_RANDOM_NONCACHING
     cfg_noncaching = 1'b1;
 `endif
     for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;

@@ -6,13 +6,14 @@ module tb_top_read_once_owner;
 
   localparam int unsigned ROUNDS = 4;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_read_once_owner");
 
   task automatic settle();
     u_tb.quiesce(40, 8000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int          index;
     int          checked[$];
     int unsigned seen;

@@ -6,7 +6,8 @@ module tb_top_reset;
 
   localparam int unsigned TRAFFIC_CYCLES = 3000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_reset");
 
   // The first request after a link comes up goes in the first cycle that link allows
   task automatic check_first_access(string when);
@@ -22,7 +23,7 @@ module tb_top_reset;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     int unsigned dirty;
     int unsigned victim_port;
     longint      ack_fall;

@@ -10,7 +10,8 @@ module tb_top_reset_first;
   localparam logic [15:0] DBG_CTRL_ADDR = 16'h0040;
   localparam int unsigned TRAFFIC_CYCLES = 1000;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_reset_first");
 
   // reset_home returns on the first edge after rst_n rises. The synchronized reset
   // lets go on the second, so the setup phase placed on that edge is the first cycle
@@ -65,7 +66,7 @@ module tb_top_reset_first;
     if (!slverr) fail($sformatf("%s: debug read accepted during init", when));
   endtask
 
-  initial begin
+  initial if (selected) begin
     int unsigned in_flight;
 
     pool_random(1024, 0);

@@ -10,7 +10,8 @@ module tb_top_saturation;
   localparam int unsigned ANY_CLASS_LIMIT = 128;
   localparam int unsigned PORT_LOAD = 32;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_saturation");
 
   longint unsigned load_caching;
   longint unsigned load_io;
@@ -29,17 +30,13 @@ module tb_top_saturation;
   int unsigned     input_count;
   longint unsigned input_sum;
 
-  initial begin
+  initial if (selected) begin
     int unsigned overall;
     int unsigned requests;
     bit with_io;
 
     // The caching-only run keeps the load of the six caching ports alone (192 in flight)
-`ifdef IHN_TB_SATURATION_CACHING
-    with_io = 1'b0;
-`else
-    with_io = 1'b1;
-`endif
+    with_io = !$test$plusargs("saturation_caching");
     pool_random(4096, 0);
     cfg_issue_percent = 100;
     cfg_hot_percent = 10;
@@ -115,7 +112,7 @@ module tb_top_saturation;
 
   // In-flight load, summed over the measured cycles. This process follows the test's own, so
   // that the test's random stream stays that of the earlier caching-only runs.
-  initial begin
+  initial if (selected) begin
     load_caching = 0;
     load_io = 0;
     forever begin
@@ -129,7 +126,7 @@ module tb_top_saturation;
 
   // WAIT TO ALLOCATION
   // A new request is sent without the granted flag, and its re-sends carry it
-  initial begin
+  initial if (selected) begin
     accept_cycle = 0;
     accept_unmatched = 0;
     input_max = 0;
@@ -148,11 +145,11 @@ module tb_top_saturation;
     end
   end
 
-  always @(negedge u_tb.clk) begin
+  always @(negedge u_tb.clk) if (selected) begin
     accept_cycle++;
   end
 
-  always @(posedge u_tb.clk) begin
+  always @(posedge u_tb.clk) if (selected) begin
     for (int p = 0; p < NUM_CPORTS; p++) begin
       if (u_tb.cl_hn_req_valid[p] === 1'b1 && u_tb.cl_hn_req[p].granted === 1'b0) begin
         accept_first_send[p][u_tb.cl_hn_req[p].txn] = accept_cycle;
@@ -162,7 +159,7 @@ module tb_top_saturation;
 
 `ifndef IHN_TB_REFHOME
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_accept
-    always @(posedge u_tb.clk) begin
+    always @(posedge u_tb.clk) if (selected) begin
       automatic logic [NUM_PORTS-1:0] valid = u_tb.u_dut.g_slice[slice].u_slice.u_arb.xbar_arb_req_valid;
       automatic logic [NUM_PORTS-1:0] ready = u_tb.u_dut.g_slice[slice].u_slice.u_arb.arb_xbar_req_ready;
       automatic logic alloc = u_tb.u_dut.g_slice[slice].u_slice.u_arb.arb_trk_alloc_valid;

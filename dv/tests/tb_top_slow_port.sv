@@ -15,12 +15,13 @@ module tb_top_slow_port;
   // within the run-to-run spread of the streams, taken as 10%
   localparam real KEEP_FRACTION = 0.90;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_slow_port");
 
   longint unsigned slow_outstanding_sum = 0;
   int unsigned     slow_outstanding_min = '1;
 
-  always @(posedge u_tb.clk) begin
+  always @(posedge u_tb.clk) if (selected) begin
     if (measure && cfg_stream[SLOW_PORT]) begin
       slow_outstanding_sum += outstanding[SLOW_PORT];
       if (outstanding[SLOW_PORT] < slow_outstanding_min) slow_outstanding_min = outstanding[SLOW_PORT];
@@ -39,7 +40,7 @@ module tb_top_slow_port;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     real alone[NUM_CPORTS];
     real beside[NUM_CPORTS];
     real sum_alone;

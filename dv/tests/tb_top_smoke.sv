@@ -6,7 +6,8 @@ module tb_top_smoke;
 
   localparam logic [31:0] ID_VALUE = 32'h4948_0100;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_smoke");
 
   function automatic logic [31:0] build0();
     return {8'd16, 8'(NUM_TRK), 4'd0, 4'(NUM_SLICES), 4'(NUM_IOPORTS), 4'(NUM_CPORTS)};
@@ -26,7 +27,7 @@ module tb_top_smoke;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] value;
     bit          slverr;
     longint      release_cycle;

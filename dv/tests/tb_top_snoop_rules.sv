@@ -9,9 +9,10 @@ module tb_top_snoop_rules;
   localparam int unsigned CHANNEL_RSP = 1;
   localparam int unsigned BAD_PERCENT = 20;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_snoop_rules");
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;

@@ -11,9 +11,10 @@ module tb_top_stray;
   // The injecting port holds no line, so no tracker ever expects a message from it
   localparam int unsigned INJECTOR = NUM_CPORTS - 1;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_stray");
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;

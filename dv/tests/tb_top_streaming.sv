@@ -9,9 +9,10 @@ module tb_top_streaming;
   localparam int unsigned MEASURE_CYCLES = 6000;
   localparam real TARGET = 0.90;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_streaming");
 
-  initial begin
+  initial if (selected) begin
     int unsigned beats_before [NUM_SLICES];
     int unsigned beats;
     int unsigned streams;

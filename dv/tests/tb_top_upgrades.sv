@@ -6,13 +6,14 @@ module tb_top_upgrades;
 
   localparam int unsigned ROUNDS = 20;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_upgrades");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int mesi[$];
     int a;
     int b;

@@ -6,13 +6,14 @@ module tb_top_wb_race;
 
   localparam int unsigned ROUNDS = 24;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_wb_race");
 
   task automatic settle();
     u_tb.quiesce(60, 8000);
   endtask
 
-  initial begin
+  initial if (selected) begin
     int unsigned cancels_before;
     int unsigned grants_before;
     int unsigned crossed;

@@ -26,7 +26,8 @@ module tb_top_wu;
       64'hFFFF_FFFF_FFFF_FFFF   // every byte
   };
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_wu");
 
   int mesi[$];
   int mei[$];
@@ -116,7 +117,7 @@ module tb_top_wu;
     u_tb.check_filter_lines('{index});
   endtask
 
-  initial begin
+  initial if (selected) begin
     int m;
     for (int p = 0; p < NUM_CPORTS - 1; p++) begin
       if (CPORT_IS_MEI[p]) mei.push_back(p);
