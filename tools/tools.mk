@@ -1,11 +1,12 @@
 # SIMULATOR
 # One call compiles and runs. Exit status 1 on $error, $fatal or a failed assertion.
-# A run ends at its 200th error, because a design that fails an assertion in
-# every cycle would otherwise spend its time printing and end at the wall-clock
-# limit rather than as a failure. Each run simulates and builds on one thread,
-# because make runs one simulation per core and extra threads only cost
-# processor time (about a third more on a top-level test).
-SIM_RUN := poppy sim --threads 1 --build-threads 1 --stop-after-errors 200
+# A run ends at its SIM_ERROR_LIMIT-th error, because a design that fails an
+# assertion in every cycle would otherwise spend its time printing and end at
+# the wall-clock limit rather than as a failure. Each run simulates and builds
+# on one thread, because make runs one simulation per core and extra threads
+# only cost processor time (about a third more on a top-level test).
+SIM_ERROR_LIMIT ?= 200
+SIM_RUN = poppy sim --threads 1 --build-threads 1 --stop-after-errors $(SIM_ERROR_LIMIT)
 SIM_TOP := --top
 SIM_SEED := --seed
 SIM_DEFINE := -D
