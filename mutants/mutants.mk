@@ -1,6 +1,7 @@
 # MUTANTS
 # Every row of the table is applied to its own copy of rtl/ and run against its
-# test with the test's first seed, by the same rules as make test.
+# test with the test's first seed, by the same rules as make test. A run stops
+# at its first error, since one error already kills the mutant.
 MUTANT_DIR := $(BUILD_DIR)/mutants
 MUTANT_TABLE := mutants/table.tsv
 MUTANT_MAKEFILE := $(firstword $(MAKEFILE_LIST))
@@ -26,7 +27,7 @@ mutant-runs: $(addprefix $(MUTANT_DIR)/,$(addsuffix /done,$(MUTANT_IDS)))
 define mutant_rules
 $(MUTANT_DIR)/$(1)/done: FORCE
 	@if mutants/run apply $(1) $(MUTANT_DIR)/$(1); then \
-		$(MAKE) --no-print-directory -f $(MUTANT_MAKEFILE) BUILD=$($(2).build) \
+		$(MAKE) --no-print-directory -f $(MUTANT_MAKEFILE) BUILD=$($(2).build) SIM_ERROR_LIMIT=1 \
 			RTL_ROOT=$(MUTANT_DIR)/$(1)/rtl TEST_DIR=$(MUTANT_DIR)/$(1)/test \
 			$(MUTANT_DIR)/$(1)/test/$(2)_$(firstword $($(2).seeds)).result \
 			> $(MUTANT_DIR)/$(1)/test.log 2>&1; \
