@@ -156,8 +156,10 @@ Running
 at the copy, checks that the row's line still reads the old text, replaces it
 with the new text and runs the row's test with its first seed. The test runs
 through the rules of ``make test``, with ``RTL_ROOT`` naming the copy, so it
-is built and judged exactly as in the test suite. Its log stays in the
-mutant's folder. An edit above a row's line moves the line, so a line that no
+is built and judged exactly as in the test suite, except that the simulator
+stops the run at its first error, which already fails the test. A run that
+reports an error and would then have hung is therefore killed rather than
+timed out. Its log stays in the mutant's folder. An edit above a row's line moves the line, so a line that no
 longer stands at its number is looked up by its text, and it is used when that
 text occurs exactly once in the file.
 
