@@ -736,7 +736,9 @@ one register and takes one beat per cycle from it, so a beat reaches its
 slice two cycles after it leaves the port when its slice is idle, one cycle
 later than a single merge of the port heads. We accept that cycle because a
 merge of the port heads leaves a slice idle while the beat it needs waits
-behind another slice's beat in the port's receive buffer.
+behind another slice's beat in the port's receive buffer. The queues hold
+64 beats of about 300 bits in the large build (16 in the small one), all in
+flops.
 
 * Beats of one port to one slice keep their order, so the two beats of a
   line arrive in order. Beats of one port to different slices, and beats of

@@ -393,7 +393,8 @@ They are compiled into every test, top level and unit alike.
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
-       and slice, each offered to its slice while it waits
+       and slice, each offered to its slice while it waits, two data beats
+       at most per port and slice besides the slice's merge register
    * - ``ihn_iobridge_chk``, ``ihn_iobridge_rd_chk``, ``ihn_iobridge_wr_chk``,
        ``ihn_iobridge_issue_chk``
      - R, B, line requests and write data stable while waiting, ready low in
@@ -569,6 +570,7 @@ A name with ``(_small)`` runs on both builds.
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
        line, requests that pass one waiting for a slice that takes nothing,
+       data beats for an idle slice that pass beats waiting for a busy one,
        light and heavy random traffic, reset in mid-traffic
    * - ``unit_iobridge(_small)``
      - I/O bridge against an AXI master and a model of the slices' line
@@ -1078,13 +1080,16 @@ assume:
      - 33
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
-       cycle, once. Every inbound data beat taken from a port leaves for its
-       slice in the next cycle with its source, one per slice and cycle, and a
-       held beat is taken within NUM_PORTS cycles
+       cycle, once. Inbound data beats of one port to one slice reach it in
+       order, with their value and source, nothing lost or duplicated, three
+       at most in flight. Nothing reaches a slice that its port did not send,
+       and the beats queued for a lost link are dropped. A queued beat keeps
+       its slice's input busy in the next cycle, and a pair with beats in
+       flight waits at most NUM_PORTS cycles for its next beat to arrive
      - full
      - abc pdr
      - pass
-     - 3
+     - 47
    * - ``ihn_xbar``
      - a snoop, response or data beat taken from a slice is the next message
        on its port's link, one per cycle, never over a message not yet taken,

@@ -239,62 +239,111 @@ module ihn_xbar_formal
   end
 
   // INBOUND DATA
-  // A beat taken from a port leaves for its slice in the next cycle with its
-  // source, and a held beat is taken within one round of the ports.
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
-    logic     [NUM_PORTS-1:0] offer;
-    logic     [NUM_PORTS-1:0] taken;
-    logic                     taken_q;
-    slc_dat_t                 beat_q;
-    slc_dat_t                 beat_d;
+  // Each port and slice pair has its own count of beats in flight (queued or
+  // in the slice's merge register) and one tracked beat with the count ahead of
+  // it, as for requests. A lost link empties both. A queued beat keeps its
+  // slice's input busy in the next cycle, and a pair with beats in flight is
+  // never passed over for more than one round of the ports.
+  localparam int unsigned DAT_FLIGHT_W = 3;
+  localparam int unsigned DAT_WAIT_W = 4;
 
-    always_comb begin
-      beat_d = '0;
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        offer[port] = port_xbar_dat_valid[port]
-            && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
-        taken[port] = offer[port] && xbar_port_dat_ready[port];
-        if (taken[port]) begin
-          beat_d = '{src: port_idx_t'(port), msg: port_xbar_dat[port]};
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_queued;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_in
+    logic live;
+
+    if (port < NUM_CPORTS) begin : g_link
+      assign live = cp_xbar_link_up[port];
+    end else begin : g_io
+      assign live = 1'b1;
+    end
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      logic                    accept;
+      logic                    take;
+      logic [DAT_FLIGHT_W-1:0] flight_q;
+      logic                    tracked_q;
+      logic [DAT_FLIGHT_W-1:0] ahead_q;
+      dat_in_t                 value_q;
+      logic                    track_start;
+      logic                    track_take;
+      logic [  DAT_WAIT_W-1:0] wait_q;
+
+      assign accept = port_xbar_dat_valid[port] && xbar_port_dat_ready[port] && live
+          && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
+      assign take = xbar_slc_dat_valid[slice] && (xbar_slc_dat[slice].src == port_idx_t'(port));
+      assign track_start = accept && track_pick[slice][port] && !tracked_q;
+      assign track_take = tracked_q && take && (ahead_q == '0);
+      assign dat_queued[slice][port] = live && (flight_q != DAT_FLIGHT_W'(take));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flight_q <= '0;
+        end else if (!live) begin
+          flight_q <= '0;
+        end else begin
+          flight_q <= flight_q + DAT_FLIGHT_W'(accept) - DAT_FLIGHT_W'(take);
         end
       end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        taken_q <= 1'b0;
-        beat_q  <= '0;
-      end else begin
-        taken_q <= taken != '0;
-        beat_q  <= beat_d;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tracked_q <= 1'b0;
+          ahead_q   <= '0;
+          value_q   <= '0;
+        end else if (!live) begin
+          tracked_q <= 1'b0;
+        end else if (track_start) begin
+          tracked_q <= 1'b1;
+          ahead_q   <= flight_q - DAT_FLIGHT_W'(take);
+          value_q   <= port_xbar_dat[port];
+        end else if (track_take) begin
+          tracked_q <= 1'b0;
+        end else if (tracked_q && take) begin
+          ahead_q <= ahead_q - DAT_FLIGHT_W'(1);
+        end
       end
-    end
-
-    a_dat_in_one :
-    assert property (@(posedge clk) !rst_n || ((taken & (taken - NUM_PORTS'(1))) == '0));
-    a_dat_in_out :
-    assert property (@(posedge clk) !rst_n || !started_q || (xbar_slc_dat_valid[slice] == taken_q));
-    a_dat_in_value :
-    assert property (@(posedge clk) !rst_n || !xbar_slc_dat_valid[slice]
-                     || ((xbar_slc_dat[slice].src == beat_q.src)
-                         && (dat_in_view(xbar_slc_dat[slice].msg) == dat_in_view(beat_q.msg))));
-
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      logic [1:0] wait_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wait_q <= '0;
-        end else if (!offer[port] || taken[port]) begin
+        end else if (!live || take || (flight_q == '0)) begin
           wait_q <= '0;
-        end else if (wait_q != 2'd3) begin
-          wait_q <= wait_q + 2'd1;
+        end else if (wait_q != '1) begin
+          wait_q <= wait_q + DAT_WAIT_W'(1);
         end
       end
 
+      // Nothing reaches a slice that its port did not send
+      a_dat_in_sent :
+      assert property (@(posedge clk) !rst_n || !take || (flight_q != '0));
+      a_dat_in_room :
+      assert property (@(posedge clk) !rst_n || (int'(flight_q) <= 3));
+
+      // The tracked beat reaches its slice in turn with its own value
+      a_dat_in_inside :
+      assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q < flight_q));
+      a_dat_in_order :
+      assert property (@(posedge clk) !rst_n || !track_take
+                       || (dat_in_view(xbar_slc_dat[slice].msg) == dat_in_view(value_q)));
       a_dat_in_progress :
-      assert property (@(posedge clk) !rst_n || (int'(wait_q) < NUM_PORTS));
+      assert property (@(posedge clk) !rst_n || (int'(wait_q) <= NUM_PORTS));
     end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_slice
+    logic queued_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_q <= 1'b0;
+      end else begin
+        queued_q <= dat_queued[slice] != '0;
+      end
+    end
+
+    a_dat_in_busy :
+    assert property (@(posedge clk) !rst_n || !queued_q || xbar_slc_dat_valid[slice]);
   end
 
 `endif

@@ -139,32 +139,53 @@ module ihn_xbar_chk
   end
 
   // INBOUND DATA
-  // A slice takes at most one beat per cycle and sees it in the next cycle.
-  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_taken;
-  slc_dat_t [NUM_SLICES-1:0]                dat_in_last;
+  // One queue per port and slice holds the beats that entered and have not
+  // reached the slice. A beat reaching a slice must be the oldest of its port
+  // for that slice, at most two wait for one slice behind the merge register,
+  // and a caching port whose link is down loses what waits.
+  localparam int unsigned DAT_CAPACITY = 2;  // per port and slice, beside the merge register
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      assign dat_in_taken[slice][port] = port_xbar_dat_valid[port] && xbar_port_dat_ready[port]
-                                         && int'(port_xbar_dat[port].htag.slice) == slice;
-    end
+  dat_in_t dat_model[NUM_PORTS][NUM_SLICES][$];
 
-    always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
+    int target;
+    if (!rst_n) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (dat_in_taken[slice][port]) begin
-          dat_in_last[slice] <= '{src: port_idx_t'(port), msg: port_xbar_dat[port]};
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          dat_model[port][slice].delete();
+        end
+      end
+    end else begin
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        if (xbar_slc_dat_valid[slice]) begin
+          target = int'(xbar_slc_dat[slice].src);
+          if (dat_model[target][slice].size() == 0) begin
+            $error("data beat from port %0d to slice %0d that never entered", target, slice);
+          end else begin
+            if (xbar_slc_dat[slice].msg !== dat_model[target][slice][0]) begin
+              $error("data beat from port %0d to slice %0d out of order or changed", target, slice);
+            end
+            void'(dat_model[target][slice].pop_front());
+          end
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (!req_live[port]) begin
+          for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+            dat_model[port][slice].delete();
+          end
+        end
+        if (port_xbar_dat_valid[port] && xbar_port_dat_ready[port] && req_live[port]) begin
+          target = int'(port_xbar_dat[port].htag.slice);
+          dat_model[port][target].push_back(port_xbar_dat[port]);
+        end
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (dat_model[port][slice].size() > DAT_CAPACITY + 1) begin
+            $error("port %0d holds more data beats for slice %0d than the crossbar can", port, slice);
+          end
         end
       end
     end
-
-    a_dat_routed :
-    assert property (dat_in_taken[slice] != '0 |=> xbar_slc_dat_valid[slice]);
-    a_dat_kept :
-    assert property (dat_in_taken[slice] != '0 |=> xbar_slc_dat[slice] == dat_in_last[slice]);
-    a_dat_one_beat :
-    assert property ($onehot0(dat_in_taken[slice]));
-    a_dat_only_routed :
-    assert property (xbar_slc_dat_valid[slice] |-> $past(dat_in_taken[slice] != '0));
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_port

@@ -53,8 +53,7 @@ module ihn_xbar_order_chk
   // Signals that a $past or |=> reads are declared here, outside the generate
   // blocks, because Verilator 5.052 gives every iteration of a generate loop the
   // history of iteration 0 for a signal declared inside the loop.
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] dat_in_offer;
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] dat_in_taken;
+  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] dat_in_queued;
   logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_out_take;
   logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] dat_out_take;
   logic [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_out_take;
@@ -126,25 +125,68 @@ module ihn_xbar_order_chk
     end
   end
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      assign dat_in_offer[slice][port] = port_xbar_dat_valid[port]
-          && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
-      assign dat_in_taken[slice][port] = dat_in_offer[slice][port] && xbar_port_dat_ready[port];
+  // Beats of one port to one slice are numbered as they are accepted and
+  // must reach the slice in number order, each within two turns of the ports.
+  // A beat still queued keeps its slice's input busy in the next cycle, and a
+  // lost link drops every number still queued.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_in
+    logic live;
 
-      a_dat_in_delivered :
-      assert property (dat_in_taken[slice][port] |=> xbar_slc_dat_valid[slice]
-                       && (xbar_slc_dat[slice].src == port_idx_t'(port))
-                       && (xbar_slc_dat[slice].msg == $past(port_xbar_dat[port])));
-      a_dat_in_progress :
-      assert property (dat_in_offer[slice][port] && !dat_in_taken[slice][port]
-                       |-> ##[1:NUM_PORTS-1] (dat_in_taken[slice][port] || !dat_in_offer[slice][port]));
+    if (port < NUM_CPORTS) begin : g_link
+      assign live = cp_xbar_link_up[port];
+    end else begin : g_io
+      assign live = 1'b1;
     end
 
-    a_dat_in_one :
-    assert property ($onehot0(dat_in_taken[slice]));
-    a_dat_in_sent :
-    assert property (xbar_slc_dat_valid[slice] |-> $past(dat_in_taken[slice] != '0));
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      logic                accept;
+      logic                take;
+      logic [TICKET_W-1:0] accept_ticket_q;
+      logic [TICKET_W-1:0] take_ticket_q;
+
+      assign accept = port_xbar_dat_valid[port] && xbar_port_dat_ready[port] && live
+          && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
+      assign take = xbar_slc_dat_valid[slice] && (xbar_slc_dat[slice].src == port_idx_t'(port));
+      assign dat_in_queued[slice][port] = live
+          && (accept_ticket_q != take_ticket_q + TICKET_W'(take));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          accept_ticket_q <= '0;
+        end else if (accept) begin
+          accept_ticket_q <= accept_ticket_q + TICKET_W'(1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          take_ticket_q <= '0;
+        end else if (!live) begin
+          take_ticket_q <= accept_ticket_q;
+        end else if (take) begin
+          take_ticket_q <= take_ticket_q + TICKET_W'(1);
+        end
+      end
+
+      property p_dat_in_turn;
+        dat_in_t value;
+        logic [TICKET_W-1:0] ticket;
+        (accept, value = port_xbar_dat[port], ticket = accept_ticket_q)
+            ##1 (take && (take_ticket_q == ticket))[->1] |-> (xbar_slc_dat[slice].msg == value);
+      endproperty
+
+      a_dat_in_turn :
+      assert property (p_dat_in_turn);
+      a_dat_in_sent :
+      assert property (take |-> accept_ticket_q != take_ticket_q);
+      a_dat_in_progress :
+      assert property (dat_in_queued[slice][port] |-> ##[1:2*NUM_PORTS] (take || !live));
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_slice
+    a_dat_in_busy :
+    assert property ((dat_in_queued[slice] != '0) |=> xbar_slc_dat_valid[slice]);
   end
 
   // OUTBOUND LINKS

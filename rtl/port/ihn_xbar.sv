@@ -143,43 +143,80 @@ module ihn_xbar
   end
 
   // INBOUND DATA
-  // Each slice takes one beat per cycle from the ports addressing it.
-  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_in_ready;
-  slc_dat_t [ NUM_PORTS-1:0]                dat_in_tagged;
+  // Every port has one two-beat queue per slice, so a beat for a busy slice
+  // holds back the port's beats for other slices only while its own queue is
+  // full. Each slice merges the queue heads and takes one beat per cycle. A
+  // caching port's queues are emptied while its link is down, as the adapter's
+  // receive buffer is.
+  localparam int unsigned DAT_QUEUE_DEPTH = 2;
+  localparam int unsigned DAT_COUNT_W = $clog2(DAT_QUEUE_DEPTH + 1);
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_tag
-    assign dat_in_tagged[port].src = port_idx_t'(port);
-    assign dat_in_tagged[port].msg = port_xbar_dat[port];
-  end
+  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_head_valid;
+  slc_dat_t [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_head;
+  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0] dat_head_ready;
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_in
-    logic [NUM_PORTS-1:0] port_valid;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_in
+    slice_idx_t                  dat_slice;
+    logic       [NUM_SLICES-1:0] queue_ready;
+    logic                        port_live;
 
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-      assign port_valid[port] = port_xbar_dat_valid[port] && (port_xbar_dat[port].htag.slice == slice_idx_t'(slice));
+    if (port < NUM_CPORTS) begin : g_link
+      assign port_live = cp_xbar_link_up[port];
+    end else begin : g_io
+      assign port_live = 1'b1;
     end
 
+    // Ready follows the beat's own slice, so it is only defined with valid
+    assign dat_slice = port_xbar_dat[port].htag.slice;
+    assign xbar_port_dat_ready[port] = port_xbar_dat_valid[port]
+        && queue_ready[dat_slice[SLICE_W-1:0]];
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      logic                       queue_push;
+      logic                       queue_valid;
+      logic                       queue_pop;
+      logic [$bits(dat_in_t)-1:0] queue_bits;
+      logic [    DAT_COUNT_W-1:0] unused_count;
+
+      assign queue_push = port_xbar_dat_valid[port] && port_live
+          && (dat_slice == slice_idx_t'(slice));
+      assign queue_pop = dat_head_ready[slice][port] || !port_live;
+      assign dat_head_valid[slice][port] = queue_valid && port_live;
+      assign dat_head[slice][port].src = port_idx_t'(port);
+      assign dat_head[slice][port].msg = dat_in_t'(queue_bits);
+
+      ihn_fifo #(
+          .WIDTH($bits(dat_in_t)),
+          .DEPTH(DAT_QUEUE_DEPTH)
+      ) u_dat_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (queue_push),
+          .in_ready (queue_ready[slice]),
+          .in_data  (port_xbar_dat[port]),
+          .out_valid(queue_valid),
+          .out_ready(queue_pop),
+          .out_data (queue_bits),
+          .count    (unused_count)
+      );
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_dat_merge
     ihn_xbar_merge #(
         .N    (NUM_PORTS),
         .WIDTH($bits(slc_dat_t))
     ) u_merge (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (port_valid),
-        .in_data  (dat_in_tagged),
+        .in_valid (dat_head_valid[slice]),
+        .in_data  (dat_head[slice]),
         .in_more  ('0),
-        .in_ready (dat_in_ready[slice]),
+        .in_ready (dat_head_ready[slice]),
         .out_valid(xbar_slc_dat_valid[slice]),
         .out_data (xbar_slc_dat[slice]),
         .out_ready(1'b1)
     );
-  end
-
-  always_comb begin
-    xbar_port_dat_ready = '0;
-    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      xbar_port_dat_ready = xbar_port_dat_ready | dat_in_ready[slice];
-    end
   end
 
   // OUTBOUND SNOOPS

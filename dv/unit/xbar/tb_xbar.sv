@@ -5,6 +5,7 @@ module tb_xbar;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned STREAM_CYCLES = 1000;
   localparam int unsigned DRAIN_LIMIT = 1000;
+  localparam int unsigned SPLIT_PERIOD = 16;
   localparam int unsigned MAX_REPORTS = 20;
 
   logic                                      clk = 1'b0;
@@ -103,6 +104,8 @@ module tb_xbar;
   int unsigned ready_pct = 70;
   int pinned_slice = -1;
   int held_slice = -1;  // takes no request while set
+  int split_port = -1;  // sends one data beat in SPLIT_PERIOD to slice 0, the rest to slice 1
+  int unsigned split_count = 0;
   logic [NUM_PORTS-1:0] active_ports = '1;
   logic [NUM_SLICES-1:0] active_slices = '1;
 
@@ -167,6 +170,10 @@ module tb_xbar;
             dat = {dat, $urandom()};
           end
           dat.htag = random_htag();
+          if (int'(port) == split_port) begin
+            dat.htag.slice = slice_idx_t'((split_count % SPLIT_PERIOD) != 0);
+            split_count++;
+          end
           port_xbar_dat_valid[port] <= active_ports[port] && roll(offer_pct);
           port_xbar_dat[port] <= dat;
         end
@@ -459,6 +466,34 @@ module tb_xbar;
     drain("held slice");
   endtask
 
+  // Every other port keeps slice 0 busy while port 0 sends most of its beats to
+  // slice 1. The beats for slice 0 wait in their own queue, so port 0 streams to
+  // slice 1 at nearly one beat per cycle.
+  task automatic test_data_past_busy_slice();
+    int unsigned expected;
+    clear_counts();
+    active_ports = '1;
+    active_slices = '1;
+    pinned_slice = 0;
+    split_port = 0;
+    split_count = 0;
+    offer_pct = 100;
+    ready_pct = 100;
+    repeat (STREAM_CYCLES) @(negedge clk);
+    expected = STREAM_CYCLES - STREAM_CYCLES / SPLIT_PERIOD - 8;
+    if (dat_in_got[1] < expected) begin
+      report($sformatf(
+             "busy slice: slice 1 took %0d beats of port 0 in %0d cycles, expected %0d",
+             dat_in_got[1],
+             STREAM_CYCLES,
+             expected
+             ));
+    end
+    split_port = -1;
+    pinned_slice = -1;
+    drain("busy slice");
+  endtask
+
   task automatic test_random(string phase, int unsigned offer, int unsigned ready);
     clear_counts();
     active_ports = '1;
@@ -481,6 +516,7 @@ module tb_xbar;
     test_fairness();
     test_line_grants();
     test_held_slice();
+    test_data_past_busy_slice();
     test_random("random light", 30, 80);
     test_random("random heavy", 90, 40);
 
