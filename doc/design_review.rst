@@ -520,3 +520,109 @@ and tests of the changes were read or run only to confirm a case.
      - not a fault
      - None
      - ``tb_top_held``
+
+Review of the comp-ack table, the reworked request path and the filter's read stage
+-----------------------------------------------------------------------------------
+
+This review read, on paper, the architecture text of three changes written
+before their RTL: trackers that free at their last message while the line
+waits for its COMP_ACK in a comp-ack table, the request path with grants
+backed by free trackers only, class 3 granted first, aging by one class and
+adapter queues per slice, and the filter's tag RAM read in a stage of its own
+with the set interlock over s1 to s5. Cases were worked step by step through
+the merged text, cycle by cycle where the pipeline matters, and the RTL was
+read only to see what the text describes. No test was run for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R6-1
+     - Entry E of the comp-ack table holds line L in way w of set X, and R2
+       sleeps behind it. E releases in cycle t. Op M of another line of X is
+       in s2 in t+1, where the locked-way mask is now read. E is gone, the
+       release register keeps w locked only for the op in s1, and R2 holds
+       the handed-over lock only from t+2, so M sees w unlocked, takes L as
+       its victim in s3 and back-invalidates its dirty holder. R2 reruns
+       without a CAM check, misses L and reads stale memory.
+     - high
+     - open. The release register, the one-cycle hold of a released
+       tracker's way and the mask must name one stage, and the text still
+       gives s1 for the hold and s2 for the victim choice.
+     - planned: a ``unit_arb_hazard`` or ``unit_sf`` case with a table
+       release in the cycle before another op of the set reads the mask,
+       every way shared so that pseudo-LRU can pick the released way
+   * - R6-2
+     - Op R of set X leaves s0 in cycle 0, reads every way locked in s2 and
+       starts waiting to replay in s5. A tracker of X releases in cycle 5.
+       The text counts releases in the four cycles before the start, and the
+       waiting entry sees releases only from cycle 6, so R waits for a later
+       release of X, up to a tracker lifetime.
+     - low
+     - open. The window must cover every release from the mask read to the
+       start, the start included: five cycles with the mask in s2, six with
+       it in s1, and one cycle later for a table release seen through its
+       register.
+     - planned: a ``unit_arb_hazard`` case with a release of the set in the
+       replay's start cycle, which must rerun without a further release
+   * - R6-3
+     - The sweep pointer is at set p, and a debug read of set p+1 leaves s0
+       in cycle t, which the rules allow. The sweep op of p leaves in t+1,
+       and that of p+1 waits until the debug read is out of s5, so it leaves
+       in t+6, five cycles after the one before, against the stated four.
+       The 4-cycle figure was measured with the interlock over s1 to s4.
+     - low
+     - open. A debug read or lost-flag clear also waits while its set is the
+       set after the pointer's, or the text states five and the figure is
+       measured again.
+     - planned: a ``unit_arb_hazard`` case with a debug read of the
+       pointer's next set one cycle before the sweep op, and the gap limit
+       of its monitor at the stated figure (it checks 8 today)
+   * - R6-4
+     - Six caching ports send a class 3 read of one line of slice 0 in the
+       same cycle, with trackers free. With the interlock over s1 to s5 two
+       ops of one set leave s0 six cycles apart, so the sixth is allocated
+       30 cycles after it reaches the slice and 33 after its send, over the
+       32 of the highest class. The budget gives 0 to 4 cycles for the
+       interlock in all and leaves out reruns, internal ops and the sweep
+       window. A retried class 3 request adds up to 20 cycles plus the
+       release wait with the table's own terms, not about 15.
+     - medium
+     - open. The budget needs the slice-input term per op of the set ahead,
+       and either a stated limit for requests that meet in one set or a
+       design change.
+     - planned: a top-level hot-line case, six ports of class 3 on one line,
+       against the 32-cycle figure
+   * - R6-5
+     - Ports 1 to 6 keep 32 class 2 reads each outstanding to slice 0, and
+       port 7's class 0 read there is retried and ages. With the reset
+       reservations an aged class 0 needs 7 unreserved free trackers and a
+       class 2 grant 5. If a grant passes over an oldest aged entry that is
+       not admitted, every release goes to a class 2 port and port 7 waits
+       without bound. If it does not, aged class 2 waits behind port 7 for
+       7 free trackers. The text says that no class waits behind an unbounded
+       stream of another.
+     - medium
+     - open. The grant rule for an oldest aged entry that its floor does not
+       admit is missing, and the claim must allow for class 3, which is
+       granted first.
+     - planned: a ``unit_arb_hazard`` phase with this load, checking port
+       7's grant against the stated bound
+   * - R6-6
+     - Slice 0 has a retried class 3 request of port 1 and an aged class 0 of
+       port 2 when one tracker frees above the reservations. The
+       specification grants port 2 (an aged class first, at the floor of
+       class 2), the architecture grants port 1. The specification also keeps
+       the old reset values (``QOS_AGING`` 64, ``QOS_RESERVE`` 4, 4 and 8),
+       while the budget is computed with 48 and 2, 2 and 4.
+     - medium
+     - open. The specification and the architecture must give one set of
+       rules and reset values before the model and tests are written from
+       them.
+     - planned: the grant checker of ``unit_arb_hazard`` and the reset
+       values in the register test, written from the specification
