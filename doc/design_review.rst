@@ -531,7 +531,10 @@ backed by free trackers only, class 3 granted first, aging by one class and
 adapter queues per slice, and the filter's tag RAM read in a stage of its own
 with the set interlock over s1 to s5. Cases were worked step by step through
 the merged text, cycle by cycle where the pipeline matters, and the RTL was
-read only to see what the text describes. No test was run for this review.
+read only to see what the text describes. The pipeline model was brought to
+the new stage plan and the comp-ack table and run (``make model``, see the
+model notes). No simulation was run for this review, and the tests named
+below were not run by it.
 
 .. list-table::
    :header-rows: 1
@@ -551,12 +554,15 @@ read only to see what the text describes. No test was run for this review.
        its victim in s3 and back-invalidates its dirty holder. R2 reruns
        without a CAM check, misses L and reads stale memory.
      - high
-     - open. The release register, the one-cycle hold of a released
-       tracker's way and the mask must name one stage, and the text still
-       gives s1 for the hold and s2 for the victim choice.
-     - planned: a ``unit_arb_hazard`` or ``unit_sf`` case with a table
-       release in the cycle before another op of the set reads the mask,
-       every way shared so that pseudo-LRU can pick the released way
+     - The architecture of the change now compares every source of the
+       mask (running trackers, a released tracker's way held one more cycle,
+       table entries and the table's release register) with the op in the
+       mask stage, and gives s3 for the victim choice. Not merged yet.
+     - ``model/ihn_pipe.m`` holds the rule and finds the case without it
+       (F6 of the model notes). ``unit_arb_hazard`` checks the table's lock
+       vector every cycle on the change. Planned: a slice-level case with a
+       table release in the cycle before another op of the set reads the
+       mask, every way shared so that pseudo-LRU can pick the released way
    * - R6-2
      - Op R of set X leaves s0 in cycle 0, reads every way locked in s2 and
        starts waiting to replay in s5. A tracker of X releases in cycle 5.
@@ -564,12 +570,14 @@ read only to see what the text describes. No test was run for this review.
        waiting entry sees releases only from cycle 6, so R waits for a later
        release of X, up to a tracker lifetime.
      - low
-     - open. The window must cover every release from the mask read to the
-       start, the start included: five cycles with the mask in s2, six with
-       it in s1, and one cycle later for a table release seen through its
-       register.
-     - planned: a ``unit_arb_hazard`` case with a release of the set in the
-       replay's start cycle, which must rerun without a further release
+     - The architecture of the change now counts the releases from the mask
+       read to the start, both included (five cycles), and those of the table
+       one cycle later with their lock. The RTL keeps five cycles. Not merged
+       yet.
+     - ``model/ihn_pipe.m`` (the replay counts releases from its mask cycle
+       to its start cycle). Planned: a ``unit_arb_hazard`` case with a
+       release of the set in the replay's start cycle, which must rerun
+       without a further release
    * - R6-3
      - The sweep pointer is at set p, and a debug read of set p+1 leaves s0
        in cycle t, which the rules allow. The sweep op of p leaves in t+1,
@@ -593,9 +601,10 @@ read only to see what the text describes. No test was run for this review.
        window. A retried class 3 request adds up to 20 cycles plus the
        release wait with the table's own terms, not about 15.
      - medium
-     - open. The budget needs the slice-input term per op of the set ahead,
-       and either a stated limit for requests that meet in one set or a
-       design change.
+     - Not a design fix. The budget of the change gives 0 to 5 cycles per op
+       of the set ahead, names reruns, internal ops and the sweep, adds up a
+       retried class 3 request to 20 cycles plus the release wait, and states
+       the hot set as a limit of the class 3 bound. Not merged yet.
      - planned: a top-level hot-line case, six ports of class 3 on one line,
        against the 32-cycle figure
    * - R6-5
@@ -608,11 +617,16 @@ read only to see what the text describes. No test was run for this review.
        7 free trackers. The text says that no class waits behind an unbounded
        stream of another.
      - medium
-     - open. The grant rule for an oldest aged entry that its floor does not
-       admit is missing, and the claim must allow for class 3, which is
-       granted first.
-     - planned: a ``unit_arb_hazard`` phase with this load, checking port
-       7's grant against the stated bound
+     - A grant never passes over the oldest aged port and class. Until the
+       free trackers reach its floor, no other grant below class 3 is made
+       and new requests below class 3 are retried. The text now says that a
+       stream of class 3 can hold every lower class back without bound, and
+       that the 128-cycle bound assumes class 3 leaves releases to the
+       others. Not merged yet.
+     - The change's ``unit_arb_hazard`` checks that no grant passes over the
+       oldest aged entry (its directed aging phase and a checker). Planned: a
+       phase with this load, checking port 7's grant against the stated
+       bound
    * - R6-6
      - Slice 0 has a retried class 3 request of port 1 and an aged class 0 of
        port 2 when one tracker frees above the reservations. The
@@ -621,8 +635,8 @@ read only to see what the text describes. No test was run for this review.
        the old reset values (``QOS_AGING`` 64, ``QOS_RESERVE`` 4, 4 and 8),
        while the budget is computed with 48 and 2, 2 and 4.
      - medium
-     - open. The specification and the architecture must give one set of
-       rules and reset values before the model and tests are written from
-       them.
-     - planned: the grant checker of ``unit_arb_hazard`` and the reset
-       values in the register test, written from the specification
+     - The specification of the change gives the architecture's rules and
+       the reset values ``QOS_AGING`` 0x30 and ``QOS_RESERVE`` 0x04020200
+       (large) and 0x02010100 (small). Not merged yet.
+     - ``unit_regs`` (reset values) and ``unit_arb_hazard`` (grant order) on
+       the change

@@ -7,7 +7,8 @@ of messages, and ``model/ihn_pipe.m`` is one slice's lookup pipeline cycle by
 cycle. Both are as small as they can be while requests still collide, and
 both follow the interface specification (sections "Flows", "Victims and
 back-invalidation", "Retry, credit grants and quality of service" and "Rules
-a cluster must keep") and the architecture (section "Slice pipeline").
+a cluster must keep") and the architecture (sections "Slice pipeline" and
+"Comp-ack table").
 ``make model`` runs them with rumur outside CI. A model passes when rumur
 reports no error, which includes every invariant, every cover point and
 deadlock detection.
@@ -96,51 +97,69 @@ The model leaves out several things:
 Pipeline model
 --------------
 
-The model runs s0 to s4 of one slice on one set of two ways, with four lines
-and three trackers. Each cycle it may take one port request (a read that
-allocates, or an evict that frees its way) and one completion of a main flow
-and one of a victim. The choices of victim way and of woken request are
-free. It holds the mechanisms of the architecture and no other stall or
-bypass:
+The model runs s0 to s6 of one slice on one set of two ways, with four lines,
+two trackers and a comp-ack table of one entry. Each cycle it may take one
+port request (a read that allocates and is acknowledged, or an evict that
+frees its way), one main-flow event (the last message of a running flow, or
+the COMP_ACK of a read that found the table full), one victim completion and
+one COMP_ACK of the table entry. The choices of victim way and of woken
+request are free. It holds the mechanisms of the architecture and no other
+stall or bypass:
 
-* the set interlock, with no bypass
+* the set interlock over s1 to s5, with no bypass, the macro read at the end
+  of s1 and the macro write at the end of s6
 * the pending-line CAM over the line and victim line of every tracker whose
-  request has passed s1 (see F4 below), wait chains in arrival order, woken
-  requests that look up again without a CAM check, and the direct wake of a
-  request that links to a tail leaving in the same cycle
+  request has passed s1 and over the table entry, wait chains in arrival
+  order, woken requests that look up again without a CAM check, and the
+  direct wake of a request that links to a head leaving in the same cycle
+* the move of a read whose last message has gone into the table, chain
+  included, while the registered room flag allows, the read that finds the
+  table full and keeps its line until its COMP_ACK, and the table release,
+  which wakes its chain through the registered wake vector one cycle later
 * the victim chain, woken when the victim completes
-* locked ways with the lock hand-over to a woken request until its rerun
-  leaves s0
-* the all-locked replay, which counts the releases of its set from its s1
-  cycle to its s4 cycle
-* the single filter write in s4 and the victim hand-off to the tracker
+* locked ways in the mask of s2: running and ack-waiting trackers, the table
+  entry, the register of a table release for one cycle, and the lock
+  hand-over to a woken request until its rerun leaves s0
+* the all-locked replay, which counts the releases of its set from its mask
+  cycle to its start cycle, a table release through its register
+* victim choice in s3, tracker start and victim hand-off in s5, the filter
+  write in s6
 
-Every stage decides from the state at the start of the cycle. The lock mask
-is sampled in s1, hit and victim are decided in s3, and the filter write,
-tracker start and replay wait begin in s4.
+Every stage decides from the state at the start of the cycle.
 
 Checks:
 
-* the filter never holds a line twice
-* at most one lookup of a set in s1 to s4
-* one transaction per line, and no transaction on a line whose
-  back-invalidation is in flight
-* a victim line is not in the filter, and is not allocated again while its
-  back-invalidation is in flight
+* the filter never holds a line twice, and a read never meets a write of its
+  set
+* at most one lookup of a set in s1 to s6
+* one transaction per line, none on a line whose back-invalidation is in
+  flight and none on a line that waits in the table for its COMP_ACK
+* a victim line is not in the filter once its write is done, is not
+  allocated again while its back-invalidation is in flight, and is never a
+  line of the table
+* a line that waits for its COMP_ACK stays in the filter
 * requests to one line start in the order in which they reached s1
-* a sleeping request has a live predecessor, and a replaying request has a
-  tracker to wait for
+* a sleeping request has a live predecessor (tracker, victim or table
+  entry), and a replaying request has a tracker or entry to wait for
 * every request completes (rumur ``liveness``: from every state a state with
   every tracker free can be reached)
 
-Six cover points show two sleepers on one line, a sleeper on a victim chain,
-the direct wake, the all-locked replay, a replay that sees a release after
-its lock sample, and a victim taken while another line has a chain.
+Ten cover points show two sleepers on one line, a sleeper on a victim chain,
+a sleeper behind the table entry, a read that finds the table full, the
+direct wake, a table entry released in the link cycle, a mask read in the
+cycle after a table release, the all-locked replay, a replay that sees a
+release after its lock sample, and a victim taken while another line has a
+chain.
 
 The model leaves out the flows themselves, retry (a port request arrives only
-when a tracker is free), internal operations, SECDED and more than one set.
-With one set, every lookup waits on the interlock, so lookups of different
-sets never overlap in the pipeline.
+when a tracker is free), internal operations, SECDED, more than one set, the
+routing of COMP_ACKs by home tag and the hold of a reused tracker's messages
+(both are about messages, not the pipeline), and the later move of a read
+that found the table full, which keeps its line until its COMP_ACK. A
+tracker release hands its lock to the woken request at once, which stands
+for the one-cycle hold of the released way. With one set, every lookup waits
+on the interlock, so lookups of different sets never overlap in the
+pipeline.
 
 Results
 -------
@@ -167,11 +186,11 @@ two cores.
      - not run
      - no error, 11 covers hit, liveness proved
    * - ``ihn_pipe``
-     - 10,227
-     - 1,224,166
-     - 30 s
-     - 46 s
-     - no error, 6 covers hit, liveness proved
+     - 7,006
+     - 276,536
+     - 24 s
+     - 27 s
+     - no error, 10 covers hit, liveness proved
 
 Times vary with the load of the machine by more than a factor of two. The
 message model took 171 s (57 s to explore, the rest to prove liveness) while
@@ -179,7 +198,9 @@ the machine's load fell from about 40 to 10, and 180 s in a second run of
 both models. Earlier, at a load of 60 to 100,
 the same run passed the 300 s limit of ``make model`` in the liveness proof,
 and the one-tracker model took 95 to 164 s. Most of the pipeline model's time
-goes to the liveness proof too.
+goes to the liveness proof too. Its row was measured with
+``make model MODELS=model/ihn_pipe.m`` at a load of about 35, and the message
+model was not run again for it.
 
 Decisions
 ---------
@@ -213,9 +234,18 @@ Decisions
 * **Silent eviction.** It is on for port 0 only, so one run covers both
   settings and their mix, including a hit on an owner entry that names the
   requester, which the flows treat as lookup none.
-* **Sizes of the pipeline model.** Three lines are too few. With them a
-  replay can never lose its last lock to a victim completion in its s4
-  cycle. Four lines reach that case.
+* **Sizes of the pipeline model.** With the comp-ack table, three trackers
+  and four lines gave about 54,000 states, and three trackers and three lines
+  about 44,000, and we stopped both liveness proofs unfinished after 7 and
+  9 minutes at a load of 30 to 50. Two
+  trackers are enough, because the table entry holds a line as a third
+  party: a line in the table, a request sleeping behind it and a lookup of
+  another line meet with two trackers, and so do two sleepers on one line
+  and the all-locked replay. Four lines cost only 511 states more than
+  three. The earlier reason for a fourth line (a replay that loses its last
+  lock to a victim completion in its start cycle) no longer arises, since a
+  read whose victim completes moves into the table or waits for its
+  COMP_ACK, and neither frees its way.
 
 Findings
 --------
@@ -230,7 +260,8 @@ interlock, so no younger request of the set is in the CAM while an older one
 is in s1 to s4. The directed tests run at the top level, where the cluster
 and memory models set the timing, so each one walks its critical request
 across the cycles in which the race can happen and counts the rounds that
-met it.
+met it. F6 is a fault in the architecture's text found before the RTL of
+the comp-ack table.
 
 .. list-table::
    :header-rows: 1
@@ -294,6 +325,22 @@ met it.
        ``tb_top_f4`` (both builds): two or three ports send requests for
        one line in the same cycle, so the slice takes them in consecutive
        cycles, 60 rounds.
+   * - F6
+     - Read A of line X has moved into the comp-ack table with X in way 0,
+       and an evict B of X sleeps behind the entry. Line Y is in way 1 and
+       its read has released. Read C of line Z is in s1 when A's COMP_ACK
+       releases the entry. In the next cycle C reads its mask in s2: the
+       entry is gone, the release register locks X only for the op in s1,
+       and B takes the lock over only a cycle later. C takes X as its victim.
+       B reruns without a CAM check, misses X and starts on X while its
+       back-invalidation is in flight (a read in B's place would read
+       memory under a dirty holder). This was the architecture's text after
+       the filter's mask moved to s2.
+     - Every source of the mask, the table's release register included, is
+       compared with the op in the mask stage. Planned: a slice-level case
+       with a table release in the cycle before another op of the set reads
+       its mask, every way shared so that pseudo-LRU can pick the released
+       way.
 
 A wider variant of the pipeline model (one set of three lines, two ways,
 three trackers and three requesters, with a cache-inclusion check), run while
