@@ -640,3 +640,19 @@ below were not run by it.
        (large) and 0x02010100 (small). Not merged yet.
      - ``unit_regs`` (reset values) and ``unit_arb_hazard`` (grant order) on
        the change
+   * - R6-7
+     - The request path keeps the adapter's request buffer in arrival order.
+       Ports 0 to 5 read one lock line of slice 0 together, and port 0's read
+       leaves s0 sixth, 30 cycles after it reaches the slice. Two more
+       requests of port 0 to slice 0 fill its crossbar queue and the adapter
+       head. Port 0's next request, class 3 to slice 1 with trackers free,
+       waits behind them and is allocated about 34 cycles after its send,
+       over 32, though nothing of its set or slice is busy. The class 3 sum
+       of the budget counts no request of the port ahead of it, and the
+       hot-set limit names only the requests of the hot set.
+     - medium
+     - open. The class 3 sum must count the port's requests ahead in the
+       buffer, or the stated limit must cover every request of a port that
+       has one in a hot set.
+     - planned: the top-level hot-line case of R6-4 with a class 3 request
+       of one of the ports to another slice behind it

@@ -373,7 +373,8 @@ Rules the models depend on
 --------------------------
 
 We removed one rule at a time from a copy of a model to confirm that the
-model notices. Each row gives the first property that failed. The tests of the
+model notices. The pipeline model's rows were run again on its six-stage
+version with the comp-ack table. Each row gives the first property that failed. The tests of the
 design review cover these cases.
 
 .. list-table::
@@ -398,11 +399,15 @@ design review cover these cases.
      - two writers of one line
    * - an owner that can hold S stays in the entry after SNP_SHARED
      - a valid copy without its presence bit
-   * - the set interlock
-     - two transactions on one line, once the invariant that states the
+   * - the set interlock over s1 to s5 (s1 to s4 instead)
+     - a read meets a write of its set, once the invariant that states the
        interlock is removed as well
    * - the CAM compares victim lines
-     - a victim line allocated during its back-invalidation
+     - a transaction on a line whose back-invalidation is in flight
+   * - the CAM compares the line of the comp-ack table entry
+     - a transaction on a line that waits for its COMP_ACK
+   * - the table's release register locks its way in the mask stage
+     - a transaction on a line whose back-invalidation is in flight (F6)
    * - a request that allocates waits while the way holds another tracker's
        line (message model)
      - a valid copy without its presence bit
