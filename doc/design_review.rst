@@ -656,3 +656,16 @@ below were not run by it.
        has one in a hot set.
      - planned: the top-level hot-line case of R6-4 with a class 3 request
        of one of the ports to another slice behind it
+   * - R6-8
+     - In the small build software sets ``QOS_RESERVE`` CLASS2 and CLASS3 to
+       16 each, which the specification allows. A class 0 read at slice 0 is
+       retried and ages. It is admitted by class 1's floor, 32, which 32
+       trackers can never exceed, and while it waits no grant below class 3
+       is made and every new request below class 3 is retried. Classes 0 to
+       2 never get a tracker of that slice again, and their requests hang.
+     - high
+     - open. The specification must limit the reservations below the
+       trackers of a slice, or the aged floor must be capped, or the hold
+       must end when the floor cannot be met.
+     - planned: a ``unit_arb_hazard`` phase and a top-level run with such a
+       setting, in which every request must complete
