@@ -570,10 +570,10 @@ below were not run by it.
        waiting entry sees releases only from cycle 6, so R waits for a later
        release of X, up to a tracker lifetime.
      - low
-     - The architecture of the change now counts the releases from the mask
-       read to the start, both included (five cycles), and those of the table
-       one cycle later with their lock. The RTL keeps five cycles. Not merged
-       yet.
+     - The architecture of the changes now counts the releases from the
+       cycle after the op's s0 to its start in s5, both included (five
+       cycles), and those of the table one cycle later with their lock. The
+       RTL keeps five cycles. Not merged yet.
      - ``model/ihn_pipe.m`` (the replay counts releases from its mask cycle
        to its start cycle). Planned: a ``unit_arb_hazard`` case with a
        release of the set in the replay's start cycle, which must rerun
@@ -585,12 +585,13 @@ below were not run by it.
        in t+6, five cycles after the one before, against the stated four.
        The 4-cycle figure was measured with the interlock over s1 to s4.
      - low
-     - open. A debug read or lost-flag clear also waits while its set is the
-       set after the pointer's, or the text states five and the figure is
-       measured again.
-     - planned: a ``unit_arb_hazard`` case with a debug read of the
-       pointer's next set one cycle before the sweep op, and the gap limit
-       of its monitor at the stated figure (it checks 8 today)
+     - A debug read or lost-flag clear now also waits while its set is the
+       one after the pointer's, with an assertion in the arbiter checker.
+       Not merged yet.
+     - ``unit_arb_hazard`` seed 1 on the change (longest gap 4 cycles).
+       Planned: a directed case with a debug read of the pointer's next set
+       one cycle before the sweep op, and the gap limit of its monitor at 4
+       (it checks the specification's 8)
    * - R6-4
      - Six caching ports send a class 3 read of one line of slice 0 in the
        same cycle, with trackers free. With the interlock over s1 to s5 two
