@@ -674,14 +674,16 @@ below were not run by it.
      - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
        plus the release wait, takes the grant round trip at its minimum of
        7. The re-send passes the port's in-order adapter buffer again, and
-       the measured time from grant to allocation on the RTL before the
-       change, whose adapter path the change keeps, was 14 to 20 cycles on
-       average (14.6 in ``tb_top_streaming`` seed 1). With 14.6 the sum is
-       27.6, which leaves about 2 releases of wait within the 32.
+       the time from grant to allocation on the RTL before the change, whose
+       adapter path the change keeps, was 14 to 20 cycles on average
+       (``make test`` of ``tb_top_saturation`` and ``tb_top_streaming``,
+       seed 1, with request-path monitors not yet merged; 14.6 in the
+       streaming run). With 14.6 the sum is 27.6, which leaves about 2
+       releases of wait within the 32.
      - medium
      - open. The sum needs a bound on the round trip, with the adapter
        buffer ahead of the re-send, or the class 3 bound must be stated as
        holding only while class 3 is rarely retried.
-     - ``tb_top_saturation`` and ``tb_top_streaming`` report the grant to
-       allocation time; a check of it against the budget's figure is
-       planned
+     - planned: a check of the grant to allocation time in
+       ``tb_top_saturation`` against the budget's figure, once the
+       request-path monitors are merged
