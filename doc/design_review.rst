@@ -528,8 +528,9 @@ This review read, on paper, the architecture text of three changes written
 before their RTL: trackers that free at their last message while the line
 waits for its COMP_ACK in a comp-ack table, the request path with grants
 backed by free trackers only, class 3 granted first, aging by one class and
-adapter queues per slice, and the filter's tag RAM read in a stage of its own
-with the set interlock over s1 to s5. Cases were worked step by step through
+adapter queues per slice (later given up for one buffer in arrival order,
+which R6-7 and R6-9 read), and the filter's tag RAM read in a stage of its
+own with the set interlock over s1 to s5. Cases were worked step by step through
 the merged text, cycle by cycle where the pipeline matters, and the RTL was
 read only to see what the text describes. The pipeline model was brought to
 the new stage plan and the comp-ack table and run (``make model``, see the
@@ -604,8 +605,9 @@ below were not run by it.
      - medium
      - Not a design fix. The budget of the change gives 0 to 5 cycles per op
        of the set ahead, names reruns, internal ops and the sweep, adds up a
-       retried class 3 request to 20 cycles plus the release wait, and states
-       the hot set as a limit of the class 3 bound. Not merged yet.
+       retried class 3 request to 20 cycles plus the release wait (see
+       R6-9), and states the hot set as a limit of the class 3 bound. Not
+       merged yet.
      - planned: a top-level hot-line case, six ports of class 3 on one line,
        against the 32-cycle figure
    * - R6-5
