@@ -529,7 +529,7 @@ before their RTL: trackers that free at their last message while the line
 waits for its COMP_ACK in a comp-ack table, the request path with grants
 backed by free trackers only, class 3 granted first, aging by one class and
 adapter queues per slice (later given up for one buffer in arrival order,
-which R6-7 and R6-9 read), and the filter's tag RAM read in a stage of its
+which R6-7 and R6-8 read), and the filter's tag RAM read in a stage of its
 own with the set interlock over s1 to s5. Cases were worked step by step through
 the merged text, cycle by cycle where the pipeline matters, and the RTL was
 read only to see what the text describes. The pipeline model was brought to
@@ -606,7 +606,7 @@ below were not run by it.
      - Not a design fix. The budget of the change gives 0 to 5 cycles per op
        of the set ahead, names reruns, internal ops and the sweep, adds up a
        retried class 3 request to 20 cycles plus the release wait (see
-       R6-9), and states the hot set as a limit of the class 3 bound. Not
+       R6-8), and states the hot set as a limit of the class 3 bound. Not
        merged yet.
      - planned: a top-level hot-line case, six ports of class 3 on one line,
        against the 32-cycle figure
@@ -660,19 +660,6 @@ below were not run by it.
      - planned: the top-level hot-line case of R6-4 with a class 3 request
        of one of the ports to another slice behind it
    * - R6-8
-     - In the small build software sets ``QOS_RESERVE`` CLASS2 and CLASS3 to
-       16 each, which the specification allows. A class 0 read at slice 0 is
-       retried and ages. It is admitted by class 1's floor, 32, which 32
-       trackers can never exceed, and while it waits no grant below class 3
-       is made and every new request below class 3 is retried. Classes 0 to
-       2 never get a tracker of that slice again, and their requests hang.
-     - high
-     - open. The specification must limit the reservations below the
-       trackers of a slice, or the aged floor must be capped, or the hold
-       must end when the floor cannot be met.
-     - planned: a ``unit_arb_hazard`` phase and a top-level run with such a
-       setting, in which every request must complete
-   * - R6-9
      - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
        plus the release wait, takes the grant round trip at its minimum of
        7. The re-send passes the port's in-order adapter buffer again, and
