@@ -654,9 +654,10 @@ below were not run by it.
        of the budget counts no request of the port ahead of it, and the
        hot-set limit names only the requests of the hot set.
      - medium
-     - open. The class 3 sum must count the port's requests ahead in the
-       buffer, or the stated limit must cover every request of a port that
-       has one in a hot set.
+     - Not a design fix. The budget now states the class 3 sum only for a
+       port with no request waiting ahead of it in the adapter's buffer, and
+       says that a port with a request behind a hot set stalls its class 3
+       requests to every slice. Listed as a known issue. Not merged yet.
      - planned: the top-level hot-line case of R6-4 with a class 3 request
        of one of the ports to another slice behind it
    * - R6-8
@@ -670,9 +671,10 @@ below were not run by it.
        streaming run). With 14.6 the sum is 27.6, which leaves about 2
        releases of wait within the 32.
      - medium
-     - open. The sum needs a bound on the round trip, with the adapter
-       buffer ahead of the re-send, or the class 3 bound must be stated as
-       holding only while class 3 is rarely retried.
+     - Not a design fix. The budget now gives the round trip as a term
+       with no bound of its own, since it passes the adapter's buffer, and
+       says that the 32-cycle bound holds only while class 3 is rarely
+       retried. Listed as a known issue. Not merged yet.
      - planned: a check of the grant to allocation time in
        ``tb_top_saturation`` against the budget's figure, once the
        request-path monitors are merged
