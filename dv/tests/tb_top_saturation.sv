@@ -3,6 +3,7 @@ module tb_top_saturation;
 
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
+  import ihn_tb_acct_pkg::*;
 
   localparam int unsigned WARMUP_CYCLES = 2000;
   localparam int unsigned MEASURE_CYCLES = 10000;
@@ -71,6 +72,7 @@ module tb_top_saturation;
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
     for (int p = 0; p < NUM_IOPORTS; p++) cfg_io_traffic[p] = with_io;
     u_tb.wait_cycles(WARMUP_CYCLES);
+    clear_stats();
     measure = 1'b1;
     u_tb.wait_cycles(MEASURE_CYCLES);
     measure = 1'b0;
@@ -93,6 +95,8 @@ module tb_top_saturation;
     $display("tb_top_saturation: wait at the slice input before allocation: %0d requests, max %0d mean %0d.%01d cycles",
              input_count, input_max, input_count ? int'(input_sum / input_count) : 0,
              input_count ? int'(input_sum * 10 / input_count) % 10 : 0);
+    report_wait("tb_top_saturation");
+    report_life("tb_top_saturation");
     if (accept_unmatched != 0) fail($sformatf("%0d allocations had no send at the port", accept_unmatched));
     $display("tb_top_saturation: mean in flight %0d.%01d at the caching ports, %0d.%01d at the I/O ports",
              load_caching / MEASURE_CYCLES, (load_caching * 10 / MEASURE_CYCLES) % 10,

@@ -3,11 +3,13 @@ module tb_top_streaming;
 
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
+  import ihn_tb_acct_pkg::*;
 
   localparam int unsigned STREAMS = 4;
   localparam int unsigned WARMUP_CYCLES = 1500;
   localparam int unsigned MEASURE_CYCLES = 6000;
   localparam real TARGET = 0.90;
+  localparam int unsigned OUTSTANDING = 64;
 
   tb_top u_tb ();
 
@@ -16,6 +18,7 @@ module tb_top_streaming;
     int unsigned beats;
     int unsigned streams;
     real         fraction;
+    int unsigned trip_limit;
 
     streams = (NUM_CPORTS < STREAMS) ? NUM_CPORTS : STREAMS;
     pool_random(4096, 0);
@@ -28,7 +31,7 @@ module tb_top_streaming;
     cfg_mem_backpressure = 1'b0;
     cfg_eager_first = 1'b0;
     for (int p = 0; p < streams; p++) begin
-      cfg_max_outstanding[p] = 64;
+      cfg_max_outstanding[p] = OUTSTANDING;
       cfg_stream_base[p] = p * (4096 / streams);
       cfg_stream_size[p] = 4096 / streams;
     end
@@ -39,6 +42,7 @@ module tb_top_streaming;
     for (int p = 0; p < streams; p++) cfg_stream[p] = 1'b1;
     u_tb.wait_cycles(WARMUP_CYCLES);
     for (int s = 0; s < NUM_SLICES; s++) beats_before[s] = stat_r_beats[s];
+    clear_stats();
     measure = 1'b1;
     u_tb.wait_cycles(MEASURE_CYCLES);
     measure = 1'b0;
@@ -59,6 +63,12 @@ module tb_top_streaming;
 
     for (int p = 0; p < streams; p++) cfg_stream[p] = 1'b0;
     u_tb.quiesce(300, 20000);
+
+    // Round trip that the outstanding reads of one port allow at the target bandwidth
+    trip_limit = int'(real'(OUTSTANDING) * real'(2 * streams) / (TARGET * real'(NUM_SLICES)));
+    report_wait("tb_top_streaming");
+    report_life("tb_top_streaming");
+    report_trip("tb_top_streaming", streams, trip_limit);
     u_tb.finish_test("tb_top_streaming");
   end
 
