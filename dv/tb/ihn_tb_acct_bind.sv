@@ -49,7 +49,6 @@ bind ihn_slice ihn_tb_acct_trk_mon #(
     .alloc_idx        (u_tracker.arb_trk_alloc_idx),
     .alloc_req        (u_tracker.arb_trk_alloc_req),
     .free             (u_tracker.trk_arb_free),
-    .ack_only         (u_tracker.trk_arb_ack_only),
     .rerun_valid      (u_tracker.trk_arb_rerun_valid),
     .rerun_idx        (u_tracker.trk_arb_rerun_idx),
     .rerun_ready      (u_tracker.arb_trk_rerun_ready),

@@ -31,7 +31,7 @@ package ihn_tb_acct_pkg;
     LIFE_MEMORY = 2,  // memory read or write outstanding
     LIFE_SNOOP  = 3,  // snoops outstanding
     LIFE_SEND   = 4,  // data and responses to the requester
-    LIFE_ACK    = 5,  // waiting for the comp-ack only
+    LIFE_ACK    = 5,  // waiting for the comp-ack
     LIFE_DATA   = 6,  // inbound data, before its first beat reaches the port
     LIFE_INPATH = 7,  // inbound data, from the port to the line buffer
     LIFE_OTHER  = 8   // nothing outstanding until the tracker frees

@@ -11,7 +11,6 @@ module ihn_tb_acct_trk_mon
     input trk_idx_t                   alloc_idx,
     input creq_t                      alloc_req,
     input trk_vec_t                   free,
-    input trk_vec_t                   ack_only,
     input logic                       rerun_valid,
     input trk_idx_t                   rerun_idx,
     input logic                       rerun_ready,
@@ -198,7 +197,6 @@ module ihn_tb_acct_trk_mon
           else if (snoops[i] > 0) kind = LIFE_SNOOP;
           else if (mem_rd[i] || mem_wr[i]) kind = LIFE_MEMORY;
           else if (sending[i] || forwarding[i]) kind = LIFE_SEND;
-          else if (ack_only[i] === 1'b1) kind = LIFE_ACK;
           else if (event_part[i][LIFE_PIPE]) kind = LIFE_PIPE;
           else if (closing >= 0) kind = closing;
           if (gap[i] != 0 && closing == LIFE_DATA) begin
