@@ -524,6 +524,27 @@ A name with ``(_small)`` runs on both builds.
      - an atomic from an I/O port whose outbound data is held for 600 cycles
        after GO, long past its memory write. COMP must not reach the port
        before both beats of the old line
+   * - ``slice_slow_retry``
+     - more requests than trackers, with port 1 limited to 4 outstanding.
+       After 4,000 cycles at full speed, port 1 takes a response in only 5 %
+       of the cycles for 4,000 more, while its retried requests get credit
+       grants. At least one CREDIT must reach port 1 while it is slow, the
+       other ports must complete at least 90 % of their requests of the
+       full-speed window, and every RETRY and CREDIT that the arbiter hands
+       out must reach its port, with one granted re-send per CREDIT
+   * - ``slice_fwd_send``
+     - port 0 reads a line that misses (forwarded from R) and, 0 to 47
+       cycles later, a line dirty in port 1 (sent from the line buffer), with
+       fixed memory and snoop latencies. At least one forward to port 0 must
+       meet a line-buffer send offered to port 0 in the same cycle, and both
+       lines must arrive whole with the latest data
+   * - ``slice_retry_rsp``
+     - more requests than trackers while port 0 holds its responses 20 of
+       every 50 cycles, so that tracker responses (GRANT, GO, COMP) wait at
+       its output as its requests are retried. At least one RETRY must be
+       offered to port 0 in a cycle in which a tracker response to it is
+       offered, and every RETRY and CREDIT must reach the port, with one
+       granted re-send per CREDIT
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of

@@ -156,6 +156,33 @@ slice_atomic_comp.seeds := 1
 slice_atomic_comp.dut := ihn_slice
 slice_atomic_comp.defines := IHN_REVIEW_ATOMIC_COMP
 
+# Request path on the slice bench: a port slow to take its responses while its
+# retried requests get credit grants, memory data forwarded to a port as a
+# line-buffer send to it is picked, and RETRY with a tracker response to one port
+TESTS += slice_slow_retry
+slice_slow_retry.build := large
+slice_slow_retry.top := tb_slice
+slice_slow_retry.files := dv/unit/slice/tb_slice.sv
+slice_slow_retry.seeds := 1
+slice_slow_retry.dut := ihn_slice
+slice_slow_retry.defines := IHN_REVIEW_SLOW_RETRY
+
+TESTS += slice_fwd_send
+slice_fwd_send.build := large
+slice_fwd_send.top := tb_slice
+slice_fwd_send.files := dv/unit/slice/tb_slice.sv
+slice_fwd_send.seeds := 1
+slice_fwd_send.dut := ihn_slice
+slice_fwd_send.defines := IHN_REVIEW_FWD_SEND
+
+TESTS += slice_retry_rsp
+slice_retry_rsp.build := large
+slice_retry_rsp.top := tb_slice
+slice_retry_rsp.files := dv/unit/slice/tb_slice.sv
+slice_retry_rsp.seeds := 1
+slice_retry_rsp.dut := ihn_slice
+slice_retry_rsp.defines := IHN_REVIEW_RETRY_RSP
+
 # FAR-ATOMIC ALU
 # Every operation at both widths and every legal offset against a C model of the
 # atomic table, with edge values and random operands streamed one per cycle.

@@ -294,6 +294,7 @@ module tb_slice;
   creq_t req_queue[NUM_PORTS][$];
   int unsigned retried[NUM_PORTS][$];
   int unsigned done_count = 0;
+  int unsigned done_port[NUM_PORTS];
   longint last_progress = 0;
 
   // Channels into the slice
@@ -325,6 +326,8 @@ module tb_slice;
 
   // Backpressure on the outbound channels, and how often a unique grant is written
   int unsigned out_ready_pct = 100;
+  int unsigned rsp_slow_pct[NUM_PORTS] = '{default: 100};  // a slow port's response readiness
+  bit hold_rsp_out[NUM_PORTS];  // outbound responses to the port wait in the slice
   int unsigned store_pct = 50;
 
   // Counters of what the flows did
@@ -461,6 +464,7 @@ module tb_slice;
     outstanding[port]--;
     line_busy.delete(key);
     done_count++;
+    done_port[port]++;
     last_progress = cycle;
   endfunction
 
@@ -922,6 +926,8 @@ module tb_slice;
     // Outbound readiness
     for (int port = 0; port < NUM_PORTS; port++) begin
       rsp_ready[port] = ($urandom % 100) < out_ready_pct;
+      if (rsp_slow_pct[port] < 100 && rsp_ready[port]) rsp_ready[port] = ($urandom % 100) < rsp_slow_pct[port];
+      if (hold_rsp_out[port]) rsp_ready[port] = 1'b0;
       dat_ready[port] = !hold_dat_out[port] && (($urandom % 100) < out_ready_pct);
     end
     for (int port = 0; port < NUM_CPORTS; port++) begin
@@ -2453,6 +2459,8 @@ module tb_slice;
   int unsigned pool_sets = 3;
   int unsigned pool_tags = 22;
   int unsigned max_outstanding = 4;
+  int capped_port = -1;  // a port with a lower outstanding limit of its own
+  int unsigned capped_max = 0;
   int unsigned issue_pct = 30;
   int unsigned noncaching_pct = 0;
   int unsigned ue_pct = 0;  // per mille per cycle
@@ -2474,7 +2482,8 @@ module tb_slice;
       end
       return;
     end
-    if (outstanding[port] >= max_outstanding || line_busy.exists(
+    if (outstanding[port] >= max_outstanding ||
+        (port == capped_port && outstanding[port] >= capped_max) || line_busy.exists(
             key
         ) || wb_pending.exists(
             key
@@ -2784,6 +2793,204 @@ module tb_slice;
     quiesce("atomic COMP");
   endtask
 
+  // REQUEST PATH CASES
+  // Responses, credit grants and data as they pass the arbiter, the tracker's
+  // response output and the data path, sampled once drive() has set this cycle's inputs.
+  int unsigned arb_retries[NUM_PORTS];
+  int unsigned arb_credits[NUM_PORTS];
+  int unsigned port_retries[NUM_PORTS];
+  int unsigned port_credits[NUM_PORTS];
+  int unsigned granted_taken[NUM_PORTS];
+  int          watch_port = -1;
+  int unsigned retry_with_rsp_offered = 0;  // RETRY and a tracker response to the port in one cycle
+  int unsigned retry_with_rsp_taken = 0;
+  int unsigned fwd_with_send_offered = 0;  // forward and a line-buffer send to the port in one cycle
+  int unsigned fwd_with_send_taken = 0;
+
+  always begin
+    @(negedge clk);
+    #1;
+    if (rst_n) begin
+      automatic logic arb_valid = u_slice.u_arb.arb_trk_rsp_valid;
+      automatic int arb_port = int'(u_slice.u_arb.arb_trk_rsp_port);
+      automatic crsp_t arb_rsp = u_slice.u_arb.arb_trk_rsp;
+      automatic logic arb_taken = arb_valid && u_slice.u_arb.trk_arb_rsp_ready[arb_port];
+      if (arb_taken && arb_rsp.kind == RSPO_RETRY) arb_retries[arb_port]++;
+      if (arb_taken && arb_rsp.kind == RSPO_CREDIT) arb_credits[arb_port]++;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rsp_valid[port] && rsp_ready[port] && rsp[port].kind == RSPO_RETRY) port_retries[port]++;
+        if (rsp_valid[port] && rsp_ready[port] && rsp[port].kind == RSPO_CREDIT) port_credits[port]++;
+        if (req_valid[port] && req_ready[port] && req[port].granted) granted_taken[port]++;
+      end
+      if (watch_port >= 0) begin
+        automatic bit tracker_rsp = rsp_valid[watch_port] && !(rsp[watch_port].kind inside {RSPO_RETRY, RSPO_CREDIT});
+        automatic bit fwd = u_slice.u_datapath.trk_dp_fwd_ok &&
+            u_slice.u_datapath.trk_dp_fwd.port == port_idx_t'(watch_port);
+        automatic bit send = u_slice.u_datapath.trk_dp_send_valid &&
+            u_slice.u_datapath.trk_dp_send.from_lbuf &&
+            u_slice.u_datapath.trk_dp_send.port == port_idx_t'(watch_port);
+        if (arb_valid && arb_port == watch_port && arb_rsp.kind == RSPO_RETRY && tracker_rsp) begin
+          retry_with_rsp_offered++;
+          if (arb_taken && rsp_ready[watch_port]) retry_with_rsp_taken++;
+        end
+        if (fwd && send) begin
+          fwd_with_send_offered++;
+          if (u_slice.u_datapath.dp_trk_send_ready[watch_port]) fwd_with_send_taken++;
+        end
+      end
+    end
+  end
+
+  // Every RETRY and CREDIT the arbiter hands out reaches its port, and every
+  // CREDIT is used by exactly one granted re-send
+  function automatic void check_grants(string what);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      check(arb_retries[port] == port_retries[port], $sformatf(
+            "%s: port %0d: %0d RETRY from the arbiter, %0d at the port", what, port,
+            arb_retries[port], port_retries[port]));
+      check(arb_credits[port] == port_credits[port], $sformatf(
+            "%s: port %0d: %0d CREDIT from the arbiter, %0d at the port", what, port,
+            arb_credits[port], port_credits[port]));
+      check(port_credits[port] == granted_taken[port], $sformatf(
+            "%s: port %0d: %0d CREDIT at the port, %0d granted re-sends taken", what, port,
+            port_credits[port], granted_taken[port]));
+      check(port_retries[port] == port_credits[port], $sformatf(
+            "%s: port %0d: %0d RETRY but %0d CREDIT", what, port, port_retries[port],
+            port_credits[port]));
+    end
+  endfunction
+
+  // More requests than trackers, with long memory reads
+  task automatic saturate_pool();
+    pool_set_base = 60;
+    pool_sets = 32;
+    pool_tags = 6;
+    max_outstanding = 16;
+    issue_pct = 100;
+    mem_lat_min = 150;
+    mem_lat_max = 200;
+  endtask
+
+  // One port takes its responses slowly while its retried requests get credit
+  // grants. The others must keep at least 90% of the completion rate they had
+  // with the port at full speed, and every grant is used exactly once.
+  task automatic review_slow_port_retry();
+    localparam int unsigned SLOW = 1;
+    localparam int unsigned WINDOW = 4000;
+    int unsigned done_before[NUM_PORTS];
+    int unsigned others_fast;
+    int unsigned others_slow;
+    int unsigned slow_credits;
+    saturate_pool();
+    capped_port = SLOW;
+    capped_max = 4;
+
+    // Baseline with the port at full speed
+    traffic_on = 1;
+    wait_cycles(1000);
+    done_before = done_port;
+    wait_cycles(WINDOW);
+    others_fast = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != SLOW) others_fast += done_port[port] - done_before[port];
+    end
+
+    // The same traffic with the port taking one response in twenty cycles
+    rsp_slow_pct[SLOW] = 5;
+    wait_cycles(1000);
+    done_before = done_port;
+    slow_credits = port_credits[SLOW];
+    wait_cycles(WINDOW);
+    others_slow = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != SLOW) others_slow += done_port[port] - done_before[port];
+    end
+    slow_credits = port_credits[SLOW] - slow_credits;
+    traffic_on = 0;
+    rsp_slow_pct[SLOW] = 100;
+    quiesce("slow port");
+    capped_port = -1;
+
+    $display("slow port: other ports completed %0d requests at full speed and %0d with port %0d slow, %0d credit grants reached port %0d while slow",
+             others_fast, others_slow, SLOW, slow_credits, SLOW);
+    check(slow_credits > 0, "slow port: no credit grant reached the slow port, the case was not reached");
+    check(others_slow * 10 >= others_fast * 9, $sformatf(
+          "slow port: the other ports completed %0d requests with port %0d slow, below 90%% of %0d",
+          others_slow, SLOW, others_fast));
+    check_grants("slow port");
+  endtask
+
+  // Memory data forwarded to a port in the cycle that a line-buffer send to the
+  // same port is offered. The owned read's snoop data goes through the line
+  // buffer and the miss is forwarded from R; the miss starts at every offset in
+  // a window so that the two meet. Both lines must arrive whole with the latest data.
+  task automatic review_forward_with_send();
+    localparam int unsigned REQUESTER = 0;
+    localparam int unsigned OWNER = 1;
+    localparam int unsigned OFFSETS = 48;
+    int unsigned owned_txn;
+    int unsigned miss_txn;
+    line_addr_t owned_line;
+    line_addr_t miss_line;
+    longint start;
+    mem_lat_min = 24;
+    mem_lat_max = 24;
+    snp_delay_min = 1;
+    snp_delay_max = 1;
+    watch_port = REQUESTER;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      owned_line = make_line(100 + offset % 64, 'h900 + offset);
+      miss_line = make_line(200 + offset % 64, 'h900 + offset);
+      own(OWNER, owned_line);
+      quiesce("forward with send, setup");
+      miss_txn = issue(REQUESTER, OP_READ_SHARED, miss_line);
+      wait_cycles(offset);
+      owned_txn = issue(REQUESTER, OP_READ_SHARED, owned_line);
+      start = cycle;
+      while ((txns[REQUESTER][miss_txn].valid || txns[REQUESTER][owned_txn].valid) &&
+             cycle - start < 2000) begin
+        @(posedge clk);
+      end
+      check(!txns[REQUESTER][miss_txn].valid && !txns[REQUESTER][owned_txn].valid, $sformatf(
+            "forward with send: offset %0d: a line did not arrive whole", offset));
+      quiesce("forward with send");
+    end
+    watch_port = -1;
+    $display("forward with send: forward and line-buffer send to port %0d in one cycle %0d times, the send taken in %0d of them",
+             REQUESTER, fwd_with_send_offered, fwd_with_send_taken);
+    check(fwd_with_send_offered > 0,
+          "forward with send: no forward met a line-buffer send to the port, the case was not reached");
+    check_memory();
+    check_inclusion();
+  endtask
+
+  // RETRY and a tracker response for the same port in one cycle. The pool is
+  // kept full, so the port's requests are retried, while its dataless flows
+  // (upgrades, evictions and write-backs) answer. The port holds its responses
+  // in bursts so that tracker responses wait at the output as retries come.
+  task automatic review_retry_with_response();
+    localparam int unsigned PORT = 0;
+    saturate_pool();
+    watch_port = PORT;
+    traffic_on = 1;
+    repeat (200) begin
+      wait_cycles(30);
+      hold_rsp_out[PORT] = 1;
+      wait_cycles(20);
+      hold_rsp_out[PORT] = 0;
+    end
+    traffic_on = 0;
+    quiesce("retry with response");
+    watch_port = -1;
+    $display("retry with response: %0d RETRY to port %0d, with a tracker response to it in the same cycle %0d times, both taken in %0d of them",
+             port_retries[PORT], PORT, retry_with_rsp_offered, retry_with_rsp_taken);
+    check(retry_with_rsp_offered > 0,
+          "retry with response: no RETRY met a tracker response to the port, the case was not reached");
+    check_grants("retry with response");
+    check_memory();
+    check_inclusion();
+  endtask
+
   task automatic finish_review(string what);
     $display("tb_slice %s: %0d checks, %0d errors", what, checks, errors);
     if (errors == 0) begin
@@ -2819,6 +3026,15 @@ module tb_slice;
 `elsif IHN_REVIEW_ATOMIC_COMP
     review_atomic_comp_order();
     finish_review("review, atomic COMP order");
+`elsif IHN_REVIEW_SLOW_RETRY
+    review_slow_port_retry();
+    finish_review("review, slow port with retries");
+`elsif IHN_REVIEW_FWD_SEND
+    review_forward_with_send();
+    finish_review("review, forward and line-buffer send in one cycle");
+`elsif IHN_REVIEW_RETRY_RSP
+    review_retry_with_response();
+    finish_review("review, RETRY and a tracker response in one cycle");
 `endif
 
     test_latency();
