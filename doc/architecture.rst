@@ -983,3 +983,130 @@ misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice
 input, 0.9 to 1.4 cycles on average and at most 27 cycles in the same run.
+
+Measured wait and lifetime
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accounting monitors (``ihn_tb_acct_*``, hooked to unit ports in
+``ihn_tb_acct_bind.sv``) split the wait of every caching request into the five
+parts of the budget above, and the life of every tracker into the parts of its
+flow. Every cycle goes to exactly one part, so the parts add up to the total.
+A tracker cycle with nothing outstanding goes to whatever the tracker does
+next. ``tb_top_saturation`` and ``tb_top_streaming`` print both splits per
+class, for the mean and for the worst request. The figures below are seed 1 of
+``make test TESTS=tb_top_saturation`` and ``make test TESTS=tb_top_streaming``
+on the RTL before the reworked request path and tracker release. Both tests
+still fail on the targets.
+
+Wait for a tracker in ``tb_top_saturation`` (cycles, mean and worst request):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 16 16 16
+
+   * - class
+     - adapter
+     - crossbar
+     - slice input
+     - RETRY to grant
+     - grant to allocation
+     - total
+   * - 3 mean
+     - 7.5
+     - 1.9
+     - 0.1
+     - 0
+     - 0
+     - 9.4
+   * - 3 worst
+     - 118
+     - 8
+     - 0
+     - 0
+     - 0
+     - 126
+   * - 0 mean
+     - 7.1
+     - 1.9
+     - 4.2
+     - 15.2
+     - 12.5
+     - 41.0
+   * - 0 worst
+     - 120
+     - 1
+     - 9
+     - 14
+     - 120
+     - 264
+
+Classes 1 and 2 lie between (22.3 and 13.2 mean, worst 239 and 206). The
+worst request of class 0 spent 77 of its 120 grant-to-allocation cycles with
+its re-send in the adapter and crossbar again. The mean re-send takes 3.1
+cycles from the grant to the port, 2 in the cluster, 9 in the adapter and
+crossbar and 0.3 to 5.7 at the slice input. Nearly all of the highest class's
+wait is therefore spent in the port adapter's queue behind the port's other
+requests, whose head the crossbar holds (the worst class 0 request was held
+at the adapter output for 41 cycles). A retried request takes 14 to 20
+cycles on average from its grant to its allocation, against the budget's 7
+plus the slice input, mostly for the re-send's second pass through the
+adapter and crossbar.
+
+Tracker lifetime in ``tb_top_saturation`` (cycles, mean over all classes,
+which differ by less than 3 cycles):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 10 10 10 10 10 10 10
+
+   * - flow
+     - pipeline
+     - sleep
+     - memory
+     - snoops
+     - send
+     - comp-ack
+     - data before the port
+     - data from the port
+     - total
+   * - read (16,203)
+     - 4.1
+     - 4.7
+     - 37.3
+     - 6.0
+     - 5.0
+     - 5.6
+     - 34.8
+     - 6.9
+     - 105.5
+   * - write-back (37)
+     - 5.0
+     - 6.9
+     - 7.4
+     - 0
+     - 4.0
+     - 0
+     - 135.8
+     - 13.7
+     - 173.2
+
+A write unique (1,548 trackers, most of them from the I/O bridges) lives 58.7
+cycles, 33.2 of them waiting for its write data. That wait is not split,
+because a bridge's data does not pass a caching port. Inbound data is the
+largest part after memory. A read that snoops an owner
+waits 35 cycles on average before the owner's first beat reaches the port,
+and the adapters hold their DAT output for the crossbar in 41 to 48 % of the
+cycles in which they offer a beat, so their DAT credits return late. The
+longest lifetimes (609 to 831 cycles) are sleeps of 268 to 479 cycles behind
+a pending line plus about 300 cycles of inbound data.
+
+In ``tb_top_streaming`` every tracker runs a read: 4.0 cycles of pipeline,
+106.9 of memory, 12.1 of send, 2.4 of comp-ack and 0.3 else, 125.7 in all,
+which is under the 142 cycles. The wait for a tracker is 6.3 cycles for
+class 3 and 20.5, 37.3 and 55.7 for classes 2, 1 and 0, of which 8.3, 19.8
+and 32.9 are RETRY to grant and 5.3, 10.1 and 13.8 grant to allocation. A
+granted re-send takes 14.6 cycles from the grant to its allocation, and its
+reserved tracker idles meanwhile. The port round trip is 149.5 to 151.7 cycles
+on average against the 142 allowed, 141.3 to 148.0 for slices 0 to 2 and
+166.0 to 173.6 for slice 3, which gets the most lines of the streams and
+waits 45.9 to 52.6 cycles for a tracker.
