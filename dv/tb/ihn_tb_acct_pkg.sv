@@ -47,6 +47,9 @@ package ihn_tb_acct_pkg;
   // Last cycle in which a data beat for each slice and tracker arrived at a port
   longint dat_at_port[NUM_SLICES][NUM_TRK];
 
+  // The monitors stay idle unless a test turns them on
+  bit enabled = 1'b0;
+
   // REQUEST RECORDS
   typedef struct {
     bit     open;        // first send seen, allocation not yet

@@ -29,11 +29,11 @@ module ihn_tb_acct_port_mon
   always @(posedge clk) begin
     longint now;
     now = longint'(ihn_tb_pkg::cycle);
-    if (rst_n !== 1'b1) begin
+    if (enabled && rst_n !== 1'b1) begin
       beats_seen = '{default: 0};
       dat_odd = '{default: '{default: 1'b0}};
       if (PORT == 0) clear_requests();
-    end else begin
+    end else if (enabled) begin
 
       // ARRIVAL AT THE PORT
       if (port_req_valid === 1'b1) begin

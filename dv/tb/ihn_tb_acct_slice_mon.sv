@@ -21,7 +21,7 @@ module ihn_tb_acct_slice_mon
   always @(posedge clk) begin
     longint now;
     now = longint'(ihn_tb_pkg::cycle);
-    if (rst_n === 1'b1) begin
+    if (enabled && rst_n === 1'b1) begin
 
       // CREDIT GRANTS AT THE ARBITER
       if (grant_valid === 1'b1 && grant_ready[grant_port] === 1'b1 && grant_rsp.kind == RSPO_CREDIT &&

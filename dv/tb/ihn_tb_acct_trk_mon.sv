@@ -79,7 +79,7 @@ module ihn_tb_acct_trk_mon
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n !== 1'b1) begin
+    if (!enabled || rst_n !== 1'b1) begin
       alive = '{default: 1'b0};
       free_prev = '{default: 1'b1};
     end else begin

@@ -41,6 +41,7 @@ module tb_top_saturation;
 `else
     with_io = 1'b1;
 `endif
+    ihn_tb_acct_pkg::enabled = 1'b1;
     pool_random(4096, 0);
     cfg_issue_percent = 100;
     cfg_hot_percent = 10;

@@ -21,6 +21,7 @@ module tb_top_streaming;
     int unsigned trip_limit;
 
     streams = (NUM_CPORTS < STREAMS) ? NUM_CPORTS : STREAMS;
+    ihn_tb_acct_pkg::enabled = 1'b1;
     pool_random(4096, 0);
     cfg_snoop_delay_max = 0;
     cfg_rx_delay_max = 0;
