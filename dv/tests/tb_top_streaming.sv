@@ -11,9 +11,10 @@ module tb_top_streaming;
   localparam real TARGET = 0.90;
   localparam int unsigned OUTSTANDING = 64;
 
-  tb_top u_tb ();
+  // Runs when +test names this module
+  bit selected = test_selected("tb_top_streaming");
 
-  initial begin
+  initial if (selected) begin
     int unsigned beats_before [NUM_SLICES];
     int unsigned beats;
     int unsigned streams;
