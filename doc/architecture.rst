@@ -992,8 +992,10 @@ The accounting monitors (``ihn_tb_acct_*``, hooked to unit ports in
 parts of the budget above, and the life of every tracker into the parts of its
 flow. Every cycle goes to exactly one part, so the parts add up to the total.
 A tracker cycle with nothing outstanding goes to whatever the tracker does
-next. ``tb_top_saturation`` and ``tb_top_streaming`` print both splits per
-class, for the mean and for the worst request. The figures below are seed 1 of
+next. A credit grant is matched to the port's granted re-sends of its slice
+and class in order, since grants of one type cannot be told apart.
+``tb_top_saturation`` and ``tb_top_streaming`` print both splits per class,
+for the mean and for the worst request. The figures below are seed 1 of
 ``make test TESTS=tb_top_saturation`` and ``make test TESTS=tb_top_streaming``
 on the RTL before the reworked request path and tracker release. Both tests
 still fail on the targets.
@@ -1012,45 +1014,45 @@ Wait for a tracker in ``tb_top_saturation`` (cycles, mean and worst request):
      - grant to allocation
      - total
    * - 3 mean
-     - 7.5
+     - 7.1
      - 1.9
      - 0.1
      - 0
      - 0
-     - 9.4
+     - 9.1
    * - 3 worst
-     - 118
-     - 8
+     - 121
+     - 27
      - 0
      - 0
      - 0
-     - 126
+     - 148
    * - 0 mean
-     - 7.1
-     - 1.9
-     - 4.2
-     - 15.2
-     - 12.5
-     - 41.0
+     - 7.2
+     - 2.0
+     - 4.4
+     - 16.2
+     - 14.0
+     - 43.8
    * - 0 worst
-     - 120
-     - 1
-     - 9
-     - 14
-     - 120
-     - 264
+     - 33
+     - 39
+     - 45
+     - 21
+     - 157
+     - 295
 
-Classes 1 and 2 lie between (22.3 and 13.2 mean, worst 239 and 206). The
-worst request of class 0 spent 77 of its 120 grant-to-allocation cycles with
+Classes 1 and 2 lie between (22.1 and 12.3 mean, worst 251 and 197). The
+worst request of class 0 spent 93 of its 157 grant-to-allocation cycles with
 its re-send in the adapter and crossbar again. The mean re-send takes 3.1
-cycles from the grant to the port, 2 in the cluster, 9 in the adapter and
-crossbar and 0.3 to 5.7 at the slice input. Nearly all of the highest class's
-wait is therefore spent in the port adapter's queue behind the port's other
-requests, whose head the crossbar holds (the worst class 0 request was held
-at the adapter output for 41 cycles). A retried request takes 14 to 20
-cycles on average from its grant to its allocation, against the budget's 7
-plus the slice input, mostly for the re-send's second pass through the
-adapter and crossbar.
+cycles from the grant to the port, 1.3 to 2.2 in the cluster, 7.9 to 10.1 in
+the adapter and crossbar and 0.4 to 5.8 at the slice input. Most of the
+highest class's wait is therefore spent in the port adapter's queue behind
+the port's other requests, and in the crossbar queue (the worst class 3
+request was held at the adapter output for 26 of its 121 adapter cycles). A
+retried request takes 13 to 21 cycles on average from its grant to its
+allocation, against the budget's 7 plus the slice input, mostly for the
+re-send's second pass through the adapter and crossbar.
 
 Tracker lifetime in ``tb_top_saturation`` (cycles, mean over all classes,
 which differ by less than 3 cycles):
@@ -1069,44 +1071,45 @@ which differ by less than 3 cycles):
      - data before the port
      - data from the port
      - total
-   * - read (16,203)
-     - 4.1
-     - 4.7
-     - 37.3
+   * - read (16,702)
+     - 4.0
+     - 3.8
+     - 36.9
      - 6.0
      - 5.0
-     - 5.6
-     - 34.8
-     - 6.9
-     - 105.5
-   * - write-back (37)
+     - 5.5
+     - 33.6
+     - 8.1
+     - 103.9
+   * - write-back (30)
      - 5.0
-     - 6.9
+     - 7.5
      - 7.4
      - 0
      - 4.0
      - 0
-     - 135.8
-     - 13.7
-     - 173.2
+     - 72.5
+     - 15.0
+     - 111.8
 
-A write unique (1,548 trackers, most of them from the I/O bridges) lives 58.7
+A write unique (1,621 trackers, most of them from the I/O bridges) lives 58.8
 cycles, 33.2 of them waiting for its write data. That wait is not split,
 because a bridge's data does not pass a caching port. Inbound data is the
-largest part after memory. A read that snoops an owner
-waits 35 cycles on average before the owner's first beat reaches the port,
-and the adapters hold their DAT output for the crossbar in 41 to 48 % of the
-cycles in which they offer a beat, so their DAT credits return late. The
-longest lifetimes (609 to 831 cycles) are sleeps of 268 to 479 cycles behind
-a pending line plus about 300 cycles of inbound data.
+largest part after memory. A read that snoops an owner waits 34 cycles on
+average before the owner's first beat reaches the port, and the adapters hold
+their DAT output for the crossbar in 45 to 50 % of the cycles in which they
+offer a beat, so their DAT credits return late. The longest lifetimes (491 to
+591 cycles) are sleeps of 248 to 392 cycles behind a pending line plus 150 to
+202 cycles of inbound data.
 
-In ``tb_top_streaming`` every tracker runs a read: 4.0 cycles of pipeline,
-106.9 of memory, 12.1 of send, 2.4 of comp-ack and 0.3 else, 125.7 in all,
-which is under the 142 cycles. The wait for a tracker is 6.3 cycles for
-class 3 and 20.5, 37.3 and 55.7 for classes 2, 1 and 0, of which 8.3, 19.8
-and 32.9 are RETRY to grant and 5.3, 10.1 and 13.8 grant to allocation. A
-granted re-send takes 14.6 cycles from the grant to its allocation, and its
-reserved tracker idles meanwhile. The port round trip is 149.5 to 151.7 cycles
-on average against the 142 allowed, 141.3 to 148.0 for slices 0 to 2 and
-166.0 to 173.6 for slice 3, which gets the most lines of the streams and
-waits 45.9 to 52.6 cycles for a tracker.
+In ``tb_top_streaming`` (81.0 % of the AXI read bandwidth) every tracker runs
+a read: 4.0 cycles of pipeline, 106.9 of memory, 12.1 of send, 2.4 of
+comp-ack and 0.3 else, 125.8 in all, which is under the 142 cycles. The wait
+for a tracker is 6.9 cycles for class 3 and 19.3, 36.6 and 55.2 for classes
+2, 1 and 0, of which 5.2, 18.4 and 30.8 are RETRY to grant and 6.3, 10.3 and
+14.4 grant to allocation. A granted re-send takes 12.5 to 16 cycles from the
+grant to its allocation (3.5 to the port, 1.5 to 2 in the cluster, 6.7 to 8.2
+in the adapter and crossbar, 0.3 to 2.3 at the slice input), and its reserved
+tracker idles meanwhile. The port round trip is 149.6 to 151.9 cycles on average
+against the 142 allowed. It is 141.8 to 146.5 for slices 2 and 3 and 151.7 to
+161.5 for slices 0 and 1, which wait 30.9 to 40.3 cycles for a tracker.
