@@ -42,6 +42,7 @@ module ihn_arb_chk
     input pipe_op_t sf_op_s2,
     input pipe_op_t sf_op_s3,
     input pipe_op_t sf_op_s4,
+    input pipe_op_t sf_op_s5,
 
     input logic arb_regs_retry,
 
@@ -56,7 +57,7 @@ module ihn_arb_chk
     input logic      sweep_pending,
     input logic      sweep_urgent,
     input logic      sweep_clear,
-    input set_t [3:0] sweep_window,
+    input set_t [4:0] sweep_window,
     input port_vec_t  port_drop,
     input slc_cfg_t   regs_arb_cfg,
     input logic [NUM_QOS-1:0] credit_admit
@@ -239,7 +240,8 @@ module ihn_arb_chk
   assert property (arb_sf_op_s0.valid |-> !(sf_op_s1.valid && sf_op_s1.set == arb_sf_op_s0.set)
                    && !(sf_op_s2.valid && sf_op_s2.set == arb_sf_op_s0.set)
                    && !(sf_op_s3.valid && sf_op_s3.set == arb_sf_op_s0.set)
-                   && !(sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set))
+                   && !(sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set)
+                   && !(sf_op_s5.valid && sf_op_s5.set == arb_sf_op_s0.set))
   else begin
     failures++;
     $error;
@@ -332,7 +334,8 @@ module ihn_arb_chk
   a_sweep_window :
   assert property ((arb_trk_alloc_valid || arb_trk_rerun_ready) && sweep_pending
                    |-> arb_sf_op_s0.set != sweep_window[0] && arb_sf_op_s0.set != sweep_window[1]
-                   && arb_sf_op_s0.set != sweep_window[2] && arb_sf_op_s0.set != sweep_window[3])
+                   && arb_sf_op_s0.set != sweep_window[2] && arb_sf_op_s0.set != sweep_window[3]
+                   && arb_sf_op_s0.set != sweep_window[4])
   else begin
     failures++;
     $error;

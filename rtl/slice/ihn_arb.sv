@@ -52,12 +52,13 @@ module ihn_arb
     input  pipe_op_t sf_op_s2,
     input  pipe_op_t sf_op_s3,
     input  pipe_op_t sf_op_s4,
+    input  pipe_op_t sf_op_s5,
 
     output logic       arb_regs_retry,
     output cport_vec_t arb_regs_sweep_done
 );
 
-  localparam int unsigned NUM_STAGES = 4;  // s1 to s4 behind the interlock
+  localparam int unsigned NUM_STAGES = 5;  // s1 to s5 behind the interlock
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned CLASS_W = QOS_W;
   localparam int unsigned RETRY_W = TXN_W + 1;  // retried requests of one port and class
@@ -66,7 +67,7 @@ module ihn_arb
   localparam int unsigned WAIT_W = 8;  // same width as the age limit
   localparam int unsigned REG_WAIT_W = 2;
   localparam logic [REG_WAIT_W-1:0] REG_WAIT_MAX = '1;  // port or rerun grants a register op waits
-  localparam int unsigned SWEEP_WINDOW = 4;  // sets ahead of the sweep closed to other ops
+  localparam int unsigned SWEEP_WINDOW = NUM_STAGES;  // sets ahead of the sweep closed to other ops
 
   typedef logic [CLASS_W-1:0] class_t;
   typedef logic [NUM_QOS-1:0] class_vec_t;
@@ -112,8 +113,10 @@ module ihn_arb
   logic [NUM_STAGES-1:0] stage_valid;
   set_t [NUM_STAGES-1:0] stage_set;
 
-  assign stage_valid = {sf_op_s4.valid, sf_op_s3.valid, sf_op_s2.valid, sf_op_s1.valid};
-  assign stage_set   = {sf_op_s4.set, sf_op_s3.set, sf_op_s2.set, sf_op_s1.set};
+  assign stage_valid = {
+    sf_op_s5.valid, sf_op_s4.valid, sf_op_s3.valid, sf_op_s2.valid, sf_op_s1.valid
+  };
+  assign stage_set = {sf_op_s5.set, sf_op_s4.set, sf_op_s3.set, sf_op_s2.set, sf_op_s1.set};
 
   function automatic logic set_in_flight(set_t set, logic [NUM_STAGES-1:0] valid,
                                          set_t [NUM_STAGES-1:0] sets);
@@ -483,6 +486,7 @@ module ihn_arb
     sf_op_s2,
     sf_op_s3,
     sf_op_s4,
+    sf_op_s5,
     regs_arb_cfg.policy,
     regs_arb_lost_clr_req.way
   };

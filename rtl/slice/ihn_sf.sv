@@ -12,6 +12,7 @@ module ihn_sf
     output pipe_op_t sf_op_s2,
     output pipe_op_t sf_op_s3,
     output pipe_op_t sf_op_s4,
+    output pipe_op_t sf_op_s5,  // write cycle, for the set interlock
 
     // Ways held by active trackers, for the set in s1
     input way_vec_t trk_sf_locked_ways_s1,
@@ -43,7 +44,7 @@ module ihn_sf
 
   localparam int unsigned ENTRY_W = $bits(sf_entry_t);
   localparam int unsigned OP_PAYLOAD_W = $bits(pipe_op_t) - 1;
-  localparam int unsigned NUM_STAGES = 4;
+  localparam int unsigned NUM_STAGES = 5;
   localparam int unsigned COUNT_W = WAY_W + 1;
 
   typedef logic [ENTRY_CODE_W-1:0] entry_code_t;
@@ -134,6 +135,7 @@ module ihn_sf
   assign sf_op_s2 = stage_op[2];
   assign sf_op_s3 = stage_op[3];
   assign sf_op_s4 = stage_op[4];
+  assign sf_op_s5 = stage_op[5];
 
   // RAMS
   // The wrappers register the read inputs at the end of s0, so the macros read in

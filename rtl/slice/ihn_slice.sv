@@ -66,6 +66,7 @@ module ihn_slice
   pipe_op_t      sf_op_s2;
   pipe_op_t      sf_op_s3;
   pipe_op_t      sf_op_s4;
+  pipe_op_t      sf_op_s5;
 
   // ARBITER AND TRACKERS
   trk_vec_t      trk_arb_free;
@@ -243,6 +244,7 @@ module ihn_slice
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
+      .sf_op_s5             (sf_op_s5),
       .arb_regs_retry       (arb_regs_retry),
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
@@ -281,6 +283,7 @@ module ihn_slice
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
+      .sf_op_s5             (sf_op_s5),
       .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
       .regs_sf_domain       (regs_slc_cfg.domain),
       .regs_sf_sweep        (regs_slc_cfg.sweep),

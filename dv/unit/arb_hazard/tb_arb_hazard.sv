@@ -54,6 +54,7 @@ module tb_arb_hazard;
   pipe_op_t                     sf_op_s2;
   pipe_op_t                     sf_op_s3;
   pipe_op_t                     sf_op_s4;
+  pipe_op_t                     sf_op_s5;
   logic                         arb_regs_retry;
   cport_vec_t                   arb_regs_sweep_done;
   logic                         haz_dec_sleep_s1;
@@ -101,6 +102,7 @@ module tb_arb_hazard;
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
+      .sf_op_s5             (sf_op_s5),
       .arb_regs_retry       (arb_regs_retry),
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
@@ -589,7 +591,8 @@ module tb_arb_hazard;
       if ((sf_op_s1.valid && sf_op_s1.set == arb_sf_op_s0.set)
           || (sf_op_s2.valid && sf_op_s2.set == arb_sf_op_s0.set)
           || (sf_op_s3.valid && sf_op_s3.set == arb_sf_op_s0.set)
-          || (sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set)) begin
+          || (sf_op_s4.valid && sf_op_s4.set == arb_sf_op_s0.set)
+          || (sf_op_s5.valid && sf_op_s5.set == arb_sf_op_s0.set)) begin
         fail($sformatf("op of set %0d leaves s0 while its set is in flight", arb_sf_op_s0.set));
       end
     end
@@ -875,6 +878,7 @@ module tb_arb_hazard;
     sf_op_s2 <= sf_op_s1;
     sf_op_s3 <= sf_op_s2;
     sf_op_s4 <= sf_op_s3;
+    sf_op_s5 <= sf_op_s4;
     slept_s2 <= haz_dec_sleep_s1;
     slept_s3 <= slept_s2;
     slept_s4 <= slept_s3;
@@ -1043,10 +1047,10 @@ module tb_arb_hazard;
   // EXIT SWEEP MONITOR
   // A port's pass covers the sets whose sweep op left s0 after the port was seen
   // swept and out of the domain. Its done flag may rise only once every set of
-  // the pass has been written in s4, and consecutive sweep ops of a running pass
+  // the pass has been written in s5, and consecutive sweep ops of a running pass
   // are at most SWEEP_SET_MAX cycles apart.
   localparam int unsigned SWEEP_SET_MAX = 8;  // the specification's bound per set
-  localparam int unsigned SWEEP_DONE_AFTER = 5;  // cycles from the last op in s0 to done
+  localparam int unsigned SWEEP_DONE_AFTER = 6;  // cycles from the last op in s0 to done
   int sweep_join[NUM_CPORTS];
   bit sweep_cover[NUM_CPORTS][NUM_SETS];
   int sweep_covered[NUM_CPORTS];
@@ -2006,6 +2010,7 @@ module tb_arb_hazard;
     sf_op_s2 = '0;
     sf_op_s3 = '0;
     sf_op_s4 = '0;
+    sf_op_s5 = '0;
     slept_s2 = 1'b0;
     slept_s3 = 1'b0;
     slept_s4 = 1'b0;
