@@ -30,7 +30,7 @@ module ihn_arb_formal
   // op of its set. A retried type loses at most the count and age latency
   // and one grant to each other port's open request, within its class's
   // admitted cycles.
-  localparam int unsigned INTERLOCK = 5;  // cycles a taken op closes its set to the next
+  localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
   localparam int unsigned AGE_LIMIT = INTERLOCK * (NUM_PORTS - 1) + 1;
   localparam int unsigned ADMIT_SLACK = 4 * NUM_PORTS;
   localparam int unsigned CREDIT_SLACK = 8 * NUM_PORTS;
@@ -59,6 +59,7 @@ module ihn_arb_formal
   pipe_op_t sf_op_s2;
   pipe_op_t sf_op_s3;
   pipe_op_t sf_op_s4;
+  pipe_op_t sf_op_s5;
   logic arb_regs_retry;
   cport_vec_t arb_regs_sweep_done;
   logic arb_regs_dbg_ack;
@@ -105,6 +106,7 @@ module ihn_arb_formal
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
+      .sf_op_s5             (sf_op_s5),
       .arb_regs_retry       (arb_regs_retry),
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
@@ -165,11 +167,13 @@ module ihn_arb_formal
       sf_op_s2 <= '0;
       sf_op_s3 <= '0;
       sf_op_s4 <= '0;
+      sf_op_s5 <= '0;
     end else begin
       sf_op_s1 <= stage_d;
       sf_op_s2 <= sf_op_s1;
       sf_op_s3 <= sf_op_s2;
       sf_op_s4 <= sf_op_s3;
+      sf_op_s5 <= sf_op_s4;
     end
   end
 

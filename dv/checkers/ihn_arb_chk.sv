@@ -440,13 +440,13 @@ module ihn_arb_chk
   // allocation, and an age limit above the set interlock of every other port.
   // A granted re-send counts only while some tracker is free, and a retried
   // port and class only while its class admits a credit grant. A new age
-  // limit starts every count again. The bound allows 16 cycles per port past
+  // limit starts every count again. The bound allows 18 cycles per port past
   // the age limit (the interlock behind an op and a rerun of the set, a RETRY
   // and a CREDIT, and margin), looser than the proof's, which holds for two
   // ports only.
-  localparam int unsigned INTERLOCK = 5;  // cycles a taken op closes its set to the next
+  localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
   localparam int unsigned AGE_MIN = INTERLOCK * (NUM_PORTS - 1) + 1;
-  localparam int unsigned WAIT_PER_PORT = 16;
+  localparam int unsigned WAIT_PER_PORT = 2 * INTERLOCK + 6;
 
   int unsigned wait_max;
 
