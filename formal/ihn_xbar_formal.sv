@@ -392,16 +392,44 @@ module ihn_xbar_formal
   end
 
   // OUTBOUND SNOOPS
+  // Snoops pass the crossbar in the cycle they are taken, and one offered but not
+  // taken stays on the output unchanged. That needs the slices to hold a snoop
+  // until it is taken, as their snoop queues do.
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp
     logic [NUM_SLICES-1:0] snp_take;
+    logic [NUM_SLICES-1:0] snp_offer;
     csnp_t                 snp_d;
-    logic                  snp_load_q;
     logic                  snp_hold_q;
     csnp_t                 snp_q;
+    logic [NUM_SLICES-1:0] offer_wait_q;
+    csnp_t [NUM_SLICES-1:0] offer_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offer_wait_q <= '0;
+        offer_q      <= '0;
+      end else begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          offer_wait_q[slice] <= slc_xbar_snp_valid[slice][port] && !xbar_slc_snp_ready[slice][port];
+          offer_q[slice]      <= slc_xbar_snp[slice][port];
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (offer_wait_q[slice]) begin
+            assume (slc_xbar_snp_valid[slice][port] && (slc_xbar_snp[slice][port] == offer_q[slice]));
+          end
+        end
+      end
+    end
 
     always_comb begin
       snp_d = '0;
       for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        snp_offer[slice] = slc_xbar_snp_valid[slice][port];
         snp_take[slice] = slc_xbar_snp_valid[slice][port] && xbar_slc_snp_ready[slice][port];
         if (snp_take[slice]) begin
           snp_d = slc_xbar_snp[slice][port];
@@ -411,26 +439,29 @@ module ihn_xbar_formal
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        snp_load_q <= 1'b0;
         snp_hold_q <= 1'b0;
         snp_q      <= '0;
       end else begin
-        snp_load_q <= snp_take != '0;
         snp_hold_q <= xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port];
-        snp_q      <= (snp_take != '0) ? snp_d : xbar_cp_snp[port];
+        snp_q      <= xbar_cp_snp[port];
       end
     end
 
     a_snp_out_one :
     assert property (@(posedge clk) !rst_n || ((snp_take & (snp_take - NUM_SLICES'(1))) == '0));
-    a_snp_out_no_overwrite :
-    assert property (@(posedge clk) !rst_n || (snp_take == '0) || !xbar_cp_snp_valid[port]
-                     || cp_xbar_snp_ready[port]);
+    a_snp_out_taken_by_port :
+    assert property (@(posedge clk) !rst_n || (snp_take == '0)
+                     || (xbar_cp_snp_valid[port] && cp_xbar_snp_ready[port]));
     a_snp_out_valid :
-    assert property (@(posedge clk) !rst_n || !started_q
-                     || (xbar_cp_snp_valid[port] == (snp_load_q || snp_hold_q)));
+    assert property (@(posedge clk) !rst_n || (xbar_cp_snp_valid[port] == (snp_offer != '0)));
+    a_snp_out_taken :
+    assert property (@(posedge clk) !rst_n || !xbar_cp_snp_valid[port] || !cp_xbar_snp_ready[port]
+                     || (snp_take != '0));
     a_snp_out_value :
-    assert property (@(posedge clk) !rst_n || !xbar_cp_snp_valid[port] || (xbar_cp_snp[port] == snp_q));
+    assert property (@(posedge clk) !rst_n || (snp_take == '0) || (xbar_cp_snp[port] == snp_d));
+    a_snp_out_held :
+    assert property (@(posedge clk) !rst_n || !snp_hold_q
+                     || (xbar_cp_snp_valid[port] && (xbar_cp_snp[port] == snp_q)));
   end
 `endif
 

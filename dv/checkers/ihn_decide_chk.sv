@@ -5,8 +5,8 @@ module ihn_decide_chk
 (
     input logic       clk,
     input logic       rst_n,
-    input logic       active_s3,
-    input logic       go_s3,
+    input logic       active_s4,
+    input logic       go_s4,
     input logic       replay,
     input logic       alloc_go,
     input sf_lookup_t lookup,
@@ -24,19 +24,19 @@ module ihn_decide_chk
     input cport_vec_t snp_targets,
     input cport_vec_t vic_targets,
     input sf_write_t  write_d,
-    input logic       dec_mem_rd_valid_s3,
-    input logic       dec_snp_valid_s3,
-    input snp_req_t   dec_snp_s3,
-    input sf_write_t  dec_sf_write_s4,
-    input trk_start_t dec_trk_start_s4,
-    input logic       dec_haz_victim_valid_s4
+    input logic       dec_mem_rd_valid_s4,
+    input logic       dec_snp_valid_s4,
+    input snp_req_t   dec_snp_s4,
+    input sf_write_t  dec_sf_write_s5,
+    input trk_start_t dec_trk_start_s5,
+    input logic       dec_haz_victim_valid_s5
 );
 
   logic unique_grant;
   logic shared_grant;
 
-  assign unique_grant = go_s3 && (flow inside {FLOW_READ, FLOW_UPGRADE}) && (grant inside {ST_UC, ST_UD});
-  assign shared_grant = go_s3 && (flow == FLOW_READ) && (grant == ST_S);
+  assign unique_grant = go_s4 && (flow inside {FLOW_READ, FLOW_UPGRADE}) && (grant inside {ST_UC, ST_UD});
+  assign shared_grant = go_s4 && (flow == FLOW_READ) && (grant == ST_S);
 
   default clocking @(posedge clk);
   endclocking
@@ -45,39 +45,39 @@ module ihn_decide_chk
 
   // OUTPUTS KNOWN
   a_launch_known :
-  assert property (!$isunknown({dec_mem_rd_valid_s3, dec_snp_valid_s3}));
-  a_s4_known :
+  assert property (!$isunknown({dec_mem_rd_valid_s4, dec_snp_valid_s4}));
+  a_s5_known :
   assert property (!$isunknown(
-      {dec_sf_write_s4.valid, dec_trk_start_s4.valid, dec_haz_victim_valid_s4}
+      {dec_sf_write_s5.valid, dec_trk_start_s5.valid, dec_haz_victim_valid_s5}
   ));
 
   // IDLE OPS
   a_idle_no_launch :
-  assert property (!active_s3 |-> !dec_mem_rd_valid_s3 && !dec_snp_valid_s3);
+  assert property (!active_s4 |-> !dec_mem_rd_valid_s4 && !dec_snp_valid_s4);
   a_idle_no_outcome :
-  assert property (!active_s3 |=> !dec_sf_write_s4.valid && !dec_trk_start_s4.valid
-                                   && !dec_haz_victim_valid_s4);
+  assert property (!active_s4 |=> !dec_sf_write_s5.valid && !dec_trk_start_s5.valid
+                                   && !dec_haz_victim_valid_s5);
   a_replay_no_effect :
-  assert property (active_s3 && replay |-> !dec_mem_rd_valid_s3 && !dec_snp_valid_s3 && !write_d.valid);
+  assert property (active_s4 && replay |-> !dec_mem_rd_valid_s4 && !dec_snp_valid_s4 && !write_d.valid);
 
   // SNOOP TARGETS
   a_own_targets_exclude_requester :
-  assert property (go_s3 && own_snp && !((req.op == OP_READ_ONCE) && self_owned)
+  assert property (go_s4 && own_snp && !((req.op == OP_READ_ONCE) && self_owned)
                    |-> (snp_targets & src_vec) == '0);
   // The one snoop of the requester: a read once of a line it owns alone
   a_self_snoop_clean :
-  assert property (go_s3 && own_snp && ((snp_targets & src_vec) != '0)
+  assert property (go_s4 && own_snp && ((snp_targets & src_vec) != '0)
                    |-> (req.op == OP_READ_ONCE) && (snp_op == SNP_CLEAN) && (snp_targets == src_vec));
   a_own_targets_in_domain :
-  assert property (go_s3 && own_snp |-> (snp_targets & ~domain) == '0);
+  assert property (go_s4 && own_snp |-> (snp_targets & ~domain) == '0);
   a_victim_targets_in_domain :
   assert property ((vic_targets & ~domain) == '0);
   a_snoop_not_empty :
-  assert property (dec_snp_valid_s3 |-> dec_snp_s3.targets != '0);
+  assert property (dec_snp_valid_s4 |-> dec_snp_s4.targets != '0);
 
   // Memory is read only when no snoop of this transaction can return data
   a_no_read_beside_data_snoop :
-  assert property (dec_mem_rd_valid_s3 && own_snp |-> snp_op == SNP_INVALID);
+  assert property (dec_mem_rd_valid_s4 && own_snp |-> snp_op == SNP_INVALID);
 
   // FILTER WRITE
   a_grant_recorded :

@@ -11,8 +11,8 @@ module ihn_snoop_chk
     input cport_vec_t [   NUM_TRK-1:0] expect_q,
     input cport_vec_t [   NUM_TRK-1:0] answered_q,
     input cport_vec_t [   NUM_TRK-1:0] data_ports_q,
-    input logic                        dec_snp_valid_s3,
-    input snp_req_t                    dec_snp_s3,
+    input logic                        dec_snp_valid_s4,
+    input snp_req_t                    dec_snp_s4,
     input logic                        trk_snp_req_valid,
     input snp_req_t                    trk_snp_req,
     input logic                        snp_trk_req_ready,
@@ -38,20 +38,20 @@ module ihn_snoop_chk
 
   // HANDSHAKES
   a_inputs_known :
-  assert property (!$isunknown({dec_snp_valid_s3, trk_snp_req_valid}));
+  assert property (!$isunknown({dec_snp_valid_s4, trk_snp_req_valid}));
   a_done_known :
   assert property (!$isunknown(snp_trk_done_valid));
 
   // One snoop per tracker: a new one only into an empty slot
   a_dec_slot_free :
-  assert property (dec_snp_valid_s3 |-> !pend_q[SLOT_W'(dec_snp_s3.trk)]
-                   && !coll_q[SLOT_W'(dec_snp_s3.trk)]);
+  assert property (dec_snp_valid_s4 |-> !pend_q[SLOT_W'(dec_snp_s4.trk)]
+                   && !coll_q[SLOT_W'(dec_snp_s4.trk)]);
   a_trk_slot_free :
   assert property (trk_snp_req_valid |-> !pend_q[SLOT_W'(trk_snp_req.trk)]
                    && !coll_q[SLOT_W'(trk_snp_req.trk)]);
   a_one_source_per_slot :
-  assert property (dec_snp_valid_s3 && trk_snp_req_valid && snp_trk_req_ready
-                   |-> dec_snp_s3.trk != trk_snp_req.trk);
+  assert property (dec_snp_valid_s4 && trk_snp_req_valid && snp_trk_req_ready
+                   |-> dec_snp_s4.trk != trk_snp_req.trk);
   a_pend_or_coll :
   assert property ((pend_q & coll_q) == '0);
 

@@ -10,8 +10,8 @@ module ihn_snoop_collect_chk
     input cport_vec_t regs_snp_domain,
     input cport_vec_t regs_snp_link_up,
 
-    input logic     dec_snp_valid_s3,
-    input snp_req_t dec_snp_s3,
+    input logic     dec_snp_valid_s4,
+    input snp_req_t dec_snp_s4,
     input logic     trk_snp_req_valid,
     input snp_req_t trk_snp_req,
     input logic     snp_trk_req_ready,
@@ -96,9 +96,9 @@ module ihn_snoop_collect_chk
     logic       answered_all;
 
     assign start = snp_trk_req_ready
-        && ((dec_snp_valid_s3 && (int'(dec_snp_s3.trk) == slot))
+        && ((dec_snp_valid_s4 && (int'(dec_snp_s4.trk) == slot))
             || (trk_snp_req_valid && (int'(trk_snp_req.trk) == slot)));
-    assign req = (dec_snp_valid_s3 && (int'(dec_snp_s3.trk) == slot)) ? dec_snp_s3 : trk_snp_req;
+    assign req = (dec_snp_valid_s4 && (int'(dec_snp_s4.trk) == slot)) ? dec_snp_s4 : trk_snp_req;
     assign done = snp_trk_done_valid && (int'(snp_trk_done_idx) == slot);
 
     for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_answer
@@ -205,8 +205,8 @@ bind ihn_snoop ihn_snoop_collect_chk #(
     .rst_n             (rst_n),
     .regs_snp_domain   (regs_snp_domain),
     .regs_snp_link_up  (regs_snp_link_up),
-    .dec_snp_valid_s3  (dec_snp_valid_s3),
-    .dec_snp_s3        (dec_snp_s3),
+    .dec_snp_valid_s4  (dec_snp_valid_s4),
+    .dec_snp_s4        (dec_snp_s4),
     .trk_snp_req_valid (trk_snp_req_valid),
     .trk_snp_req       (trk_snp_req),
     .snp_trk_req_ready (snp_trk_req_ready),

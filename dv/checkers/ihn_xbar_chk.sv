@@ -176,11 +176,11 @@ module ihn_xbar_chk
 
   // OUTBOUND CHANNELS
   // Each port link holds at most one message, which stays until taken and is the
-  // one the slices handed over last.
+  // one the slices handed over last. Snoops pass in the cycle they are taken.
   logic        [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_taken;
   logic        [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_taken;
   logic        [ NUM_PORTS-1:0][NUM_SLICES-1:0] dat_taken;
-  csnp_t       [NUM_CPORTS-1:0]                 snp_last;
+  csnp_t       [NUM_CPORTS-1:0]                 snp_through;
   crsp_t       [ NUM_PORTS-1:0]                 rsp_last;
   cdat_t       [ NUM_PORTS-1:0]                 dat_last;
   logic        [NUM_CPORTS-1:0]                 snp_waiting;
@@ -197,8 +197,6 @@ module ihn_xbar_chk
   always @(posedge clk) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-        if (port < NUM_CPORTS && snp_taken[port][slice])
-          snp_last[port] <= slc_xbar_snp[slice][port];
         if (rsp_taken[port][slice]) rsp_last[port] <= slc_xbar_rsp[slice][port];
         if (dat_taken[port][slice]) dat_last[port] <= slc_xbar_dat[slice][port];
       end
@@ -213,10 +211,17 @@ module ihn_xbar_chk
 
     assign snp_waiting[port] = xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port];
 
+    always_comb begin
+      snp_through[port] = '0;
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        if (snp_taken[port][slice]) snp_through[port] = snp_through[port] | slc_xbar_snp[slice][port];
+      end
+    end
+
     a_snp_valid :
-    assert property (snp_taken[port] != '0 |=> xbar_cp_snp_valid[port]);
+    assert property (snp_taken[port] != '0 |-> xbar_cp_snp_valid[port] && cp_xbar_snp_ready[port]);
     a_snp_forward :
-    assert property (snp_taken[port] != '0 |=> xbar_cp_snp[port] == snp_last[port]);
+    assert property (snp_taken[port] != '0 |-> xbar_cp_snp[port] == snp_through[port]);
     a_snp_one :
     assert property ($onehot0(snp_taken[port]));
     a_snp_hold :

@@ -58,6 +58,7 @@ module ihn_xbar_order_chk
   logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] rsp_out_take;
   logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] dat_out_take;
   logic [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_out_take;
+  logic [NUM_CPORTS-1:0][NUM_SLICES-1:0] snp_out_offer;
 
   // REQUESTS
   // Requests of one port to one slice are numbered as they are accepted and
@@ -193,19 +194,22 @@ module ihn_xbar_order_chk
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
       assign snp_out_take[port][slice] = slc_xbar_snp_valid[slice][port] && xbar_slc_snp_ready[slice][port];
+      assign snp_out_offer[port][slice] = slc_xbar_snp_valid[slice][port];
 
-      a_snp_out_next :
-      assert property (snp_out_take[port][slice] |=> xbar_cp_snp_valid[port]
-                       && (xbar_cp_snp[port] == $past(slc_xbar_snp[slice][port])));
+      // Snoops have no register in the crossbar and pass in the cycle they are taken
+      a_snp_out_through :
+      assert property (snp_out_take[port][slice] |-> xbar_cp_snp_valid[port]
+                       && (xbar_cp_snp[port] == slc_xbar_snp[slice][port]));
     end
 
     a_snp_out_one :
     assert property ($onehot0(snp_out_take[port]));
-    a_snp_out_no_overwrite :
-    assert property ((snp_out_take[port] != '0) |-> !xbar_cp_snp_valid[port] || cp_xbar_snp_ready[port]);
+    a_snp_out_taken_by_port :
+    assert property ((snp_out_take[port] != '0) |-> cp_xbar_snp_ready[port]);
     a_snp_out_sent :
-    assert property (xbar_cp_snp_valid[port] |-> $past(snp_out_take[port] != '0)
-                     || $past(xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port]));
+    assert property (xbar_cp_snp_valid[port] |-> snp_out_offer[port] != '0);
+    a_snp_out_taken_when_ready :
+    assert property (xbar_cp_snp_valid[port] && cp_xbar_snp_ready[port] |-> snp_out_take[port] != '0);
     a_snp_out_held :
     assert property (xbar_cp_snp_valid[port] && !cp_xbar_snp_ready[port]
                      |=> xbar_cp_snp_valid[port] && $stable(xbar_cp_snp[port]));

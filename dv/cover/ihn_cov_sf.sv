@@ -4,8 +4,8 @@ module ihn_cov_sf
 (
     input logic       clk,
     input logic       rst_n,
-    input pipe_op_t   sf_op_s4,
-    input sf_write_t  dec_sf_write_s4,
+    input pipe_op_t   sf_op_s5,
+    input sf_write_t  dec_sf_write_s5,
     input logic       sf_regs_ce,
     input logic       sf_regs_ue,
     input set_t       sf_regs_ue_set
@@ -35,8 +35,8 @@ module ihn_cov_sf
           written_state[s][w] <= ST_I;
         end
       end
-    end else if (dec_sf_write_s4.valid) begin
-      written_state[sf_op_s4.set][dec_sf_write_s4.way] <= dec_sf_write_s4.entry.state;
+    end else if (dec_sf_write_s5.valid) begin
+      written_state[sf_op_s5.set][dec_sf_write_s5.way] <= dec_sf_write_s5.entry.state;
     end
   end
 

@@ -5,8 +5,8 @@ module ihn_tb_incl_mon
 (
     input logic      clk,
     input logic      rst_n,
-    input pipe_op_t  sf_op_s4,
-    input sf_write_t dec_sf_write_s4
+    input pipe_op_t  sf_op_s5,
+    input sf_write_t dec_sf_write_s5
 );
 
   // A holder left out by a write must be on its way to I, by a snoop that this write's
@@ -37,17 +37,17 @@ module ihn_tb_incl_mon
       end
 
       // The request's own line, with the slice taken from its address
-      if (dec_sf_write_s4.valid === 1'b1 && sf_op_s4.valid === 1'b1 &&
-          sf_op_s4.kind inside {PK_NEW, PK_RERUN} && set_of(line_of(sf_op_s4.req.addr)) == sf_op_s4.set) begin
+      if (dec_sf_write_s5.valid === 1'b1 && sf_op_s5.valid === 1'b1 &&
+          sf_op_s5.kind inside {PK_NEW, PK_RERUN} && set_of(line_of(sf_op_s5.req.addr)) == sf_op_s5.set) begin
         line_addr_t line;
-        line = line_from(slice_of(line_of(sf_op_s4.req.addr)), sf_op_s4.set, dec_sf_write_s4.entry.tag);
+        line = line_from(slice_of(line_of(sf_op_s5.req.addr)), sf_op_s5.set, dec_sf_write_s5.entry.tag);
         if (pool_index.exists(line)) begin
           int index;
           index = pool_index[line];
           incl_writes++;
           for (int p = 0; p < NUM_CPORTS; p++) begin
-            if (line_state[p][index] != LS_I && (dec_sf_write_s4.entry.state == ST_I ||
-                                                 !dec_sf_write_s4.entry.presence[p])) begin
+            if (line_state[p][index] != LS_I && (dec_sf_write_s5.entry.state == ST_I ||
+                                                 !dec_sf_write_s5.entry.presence[p])) begin
               owed.push_back('{port: p, index: index, since: longint'(cycle)});
             end
           end

@@ -7,7 +7,7 @@ module ihn_tb_sweep_mon
 ) (
     input logic       clk,
     input logic       rst_n,
-    input pipe_op_t   sf_op_s4,
+    input pipe_op_t   sf_op_s5,
     input cport_vec_t regs_sf_sweep
 );
 
@@ -37,11 +37,11 @@ module ihn_tb_sweep_mon
         if (regs_sf_sweep[p] !== 1'b1 && sweep_prev[p]) begin
           sweep_done_cycle[p][SLICE] = longint'(cycle);
         end
-        if (regs_sf_sweep[p] === 1'b1 && sf_op_s4.valid === 1'b1 && sf_op_s4.kind == PK_SWEEP) begin
+        if (regs_sf_sweep[p] === 1'b1 && sf_op_s5.valid === 1'b1 && sf_op_s5.kind == PK_SWEEP) begin
           if (sweep_first_cycle[p][SLICE] < 0) sweep_first_cycle[p][SLICE] = longint'(cycle);
           sweep_last_cycle[p][SLICE] = longint'(cycle);
-          if (!passed[p][int'(sf_op_s4.set)]) begin
-            passed[p][int'(sf_op_s4.set)] = 1'b1;
+          if (!passed[p][int'(sf_op_s5.set)]) begin
+            passed[p][int'(sf_op_s5.set)] = 1'b1;
             sweep_sets[p][SLICE]++;
           end
         end

@@ -1,15 +1,18 @@
-// Unit test of the RAM wrapper at sizes that map to flops and to each macro tiling, with and without input stages.
+// Unit test of the RAM wrapper at sizes that map to flops and to each macro tiling, with and without register stages.
 module tb_ihn_ram_1r1w;
 
-  localparam int unsigned NUM_CONFIGS = 9;
-  localparam int unsigned DEPTHS[NUM_CONFIGS] = '{16, 96, 1000, 128, 64, 32, 96, 1024, 512};
-  localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138, 40, 39, 22};
-  localparam bit READ_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 1};
-  localparam bit WRITE_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 0};
+  localparam int unsigned NUM_CONFIGS = 12;
+  localparam int unsigned DEPTHS[NUM_CONFIGS] = '{
+      16, 96, 1000, 128, 64, 32, 96, 1024, 512, 96, 1024, 512
+  };
+  localparam int unsigned WIDTHS[NUM_CONFIGS] = '{8, 40, 39, 256, 100, 138, 40, 39, 22, 40, 39, 22};
+  localparam bit READ_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+  localparam bit DATA_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
+  localparam bit WRITE_STAGES[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 1, 1, 1};
 
   // Macro tiles of least area in the ASAP7 mapping, 0 for an array in flops
-  localparam int unsigned TILE_DEPTHS[NUM_CONFIGS] = '{0, 0, 128, 128, 64, 32, 0, 128, 128};
-  localparam int unsigned TILE_WIDTHS[NUM_CONFIGS] = '{0, 0, 64, 64, 64, 46, 0, 64, 64};
+  localparam int unsigned TILE_DEPTHS[NUM_CONFIGS] = '{0, 0, 128, 128, 64, 32, 0, 128, 128, 0, 128, 128};
+  localparam int unsigned TILE_WIDTHS[NUM_CONFIGS] = '{0, 0, 64, 64, 64, 46, 0, 64, 64, 0, 64, 64};
   localparam int unsigned MAX_WIDTH = 256;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned MAX_REPORTS = 10;
@@ -46,6 +49,7 @@ module tb_ihn_ram_1r1w;
     localparam int unsigned WIDTH = WIDTHS[g];
     localparam int unsigned ADDR_W = $clog2(DEPTH);
     localparam bit READ_STAGE = READ_STAGES[g];
+    localparam bit DATA_STAGE = DATA_STAGES[g];
     localparam bit WRITE_STAGE = WRITE_STAGES[g];
 
     logic              rd_en = 1'b0;
@@ -60,6 +64,11 @@ module tb_ihn_ram_1r1w;
     logic              written               [DEPTH] = '{default: 1'b0};
     logic [ WIDTH-1:0] expected;
     logic              expected_known = 1'b0;
+    logic              array_rd_done = 1'b0;
+    logic [ WIDTH-1:0] expected_stage;
+    logic              expected_stage_known = 1'b0;
+    logic [ WIDTH-1:0] expected_out;
+    logic              expected_out_known;
 
     // Stimulus as the array sees it, one cycle later behind an input stage
     logic              array_rd_en;
@@ -91,6 +100,7 @@ module tb_ihn_ram_1r1w;
         .DEPTH      (DEPTH),
         .WIDTH      (WIDTH),
         .READ_STAGE (READ_STAGE),
+        .DATA_STAGE (DATA_STAGE),
         .WRITE_STAGE(WRITE_STAGE)
     ) u_dut (
         .clk    (clk),
@@ -130,13 +140,26 @@ module tb_ihn_ram_1r1w;
       end
     end
 
+    // Behind the read data stage, the data of a read moves on one cycle later
+    always @(posedge clk) begin
+      array_rd_done <= array_rd_en;
+      if (array_rd_done) begin
+        expected_stage       <= expected;
+        expected_stage_known <= expected_known;
+      end
+    end
+
+    assign expected_out       = DATA_STAGE ? expected_stage : expected;
+    assign expected_out_known = DATA_STAGE ? expected_stage_known : expected_known;
+
     // CHECK, THEN NEXT STIMULUS
     // Read data must hold through cycles without a read, even when its word is rewritten.
     always @(negedge clk) begin
-      if (expected_known) begin
+      if (expected_out_known) begin
         checked_reads[g]++;
-        if (rd_data !== expected) begin
-          report($sformatf("%0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rd_data, expected));
+        if (rd_data !== expected_out) begin
+          report($sformatf("%0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rd_data,
+                           expected_out));
         end
       end
       rd_en   <= running && ($urandom_range(99) < 50);

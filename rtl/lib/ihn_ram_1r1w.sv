@@ -3,6 +3,7 @@ module ihn_ram_1r1w #(
     parameter  int unsigned DEPTH       = 64,
     parameter  int unsigned WIDTH       = 32,
     parameter  bit          READ_STAGE  = 1'b0,          // read data two cycles after the read
+    parameter  bit          DATA_STAGE  = 1'b0,          // read data registered, one cycle later
     parameter  bit          WRITE_STAGE = 1'b0,          // word written one cycle after wr_en
     localparam int unsigned ADDR_W      = $clog2(DEPTH)
 ) (
@@ -140,7 +141,29 @@ module ihn_ram_1r1w #(
       end
     end
 
-    assign rd_data = rd_data_q;
+    // READ DATA STAGE
+    if (DATA_STAGE) begin : g_data_stage
+      logic             rd_done_q;
+      logic [WIDTH-1:0] rd_data_stage_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_done_q <= 1'b0;
+        end else begin
+          rd_done_q <= core_rd_en;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rd_done_q) begin
+          rd_data_stage_q <= rd_data_q;
+        end
+      end
+
+      assign rd_data = rd_data_stage_q;
+    end else begin : g_data_direct
+      assign rd_data = rd_data_q;
+    end
 
   end
 
@@ -312,7 +335,8 @@ module ihn_ram_1r1w #(
     // READ HOLD
     // The macros drop their read data in a cycle without a read, so it is held here.
     // rd_valid_q, rd_row_q and hold_q are not reset because they only qualify data
-    // that is undefined until the first read.
+    // that is undefined until the first read. With DATA_STAGE the hold register is
+    // the read data register, loaded after the row select.
     always_ff @(posedge clk) begin
       rd_valid_q <= |rd_row_read;
     end
@@ -323,7 +347,11 @@ module ihn_ram_1r1w #(
       end
     end
 
-    assign rd_data = rd_valid_q ? rd_word[WIDTH-1:0] : hold_q;
+    if (DATA_STAGE) begin : g_data_stage
+      assign rd_data = hold_q;
+    end else begin : g_data_direct
+      assign rd_data = rd_valid_q ? rd_word[WIDTH-1:0] : hold_q;
+    end
 
   end
 `endif

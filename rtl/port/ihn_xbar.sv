@@ -183,6 +183,8 @@ module ihn_xbar
   end
 
   // OUTBOUND SNOOPS
+  // The slices' snoop queues and the adapter's output register bound this merge,
+  // so it has no register of its own, which keeps the owned-read snoop in budget.
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_snp_out
     logic  [NUM_SLICES-1:0] slice_valid;
     csnp_t [NUM_SLICES-1:0] slice_snp;
@@ -195,8 +197,9 @@ module ihn_xbar
     end
 
     ihn_xbar_merge #(
-        .N    (NUM_SLICES),
-        .WIDTH($bits(csnp_t))
+        .N      (NUM_SLICES),
+        .WIDTH  ($bits(csnp_t)),
+        .OUT_REG(1'b0)
     ) u_merge (
         .clk      (clk),
         .rst_n    (rst_n),

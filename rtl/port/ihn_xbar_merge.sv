@@ -1,7 +1,8 @@
-// Round-robin merge of several valid/ready streams into one output register.
+// Round-robin merge of several valid/ready streams, with or without an output register.
 module ihn_xbar_merge #(
     parameter int unsigned N = 4,
     parameter int unsigned WIDTH = 8,
+    parameter bit OUT_REG = 1'b1,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk,
@@ -22,25 +23,26 @@ module ihn_xbar_merge #(
   logic             grant_valid;
   logic             load;
   logic [WIDTH-1:0] load_data;
-  logic             out_valid_q;
-  logic             out_valid_en;
-  logic [WIDTH-1:0] out_data_q;
 
   // ARBITRATION
   // The register takes a new message when it is empty or drained this cycle. A
   // source that starts a group keeps the output until its last message, and the
   // turn moves past it when the group starts. A late second beat therefore
   // leaves the output idle rather than let another source's beat in between.
+  // Without the register a message is taken when the output is ready, and a
+  // message offered but not taken stays on the output until it is.
   logic [    N-1:0] lock_q;  // source of the open group, zero when none
   logic [    N-1:0] lock_d;
   logic             lock_en;
   logic             locked;
+  logic [    N-1:0] hold;  // source offered and not taken last cycle
+  logic [    N-1:0] arb_req;
   logic [    N-1:0] pick;
   logic             pick_valid;
   logic             advance;
 
-  assign load = !out_valid_q || out_ready;
   assign locked = (lock_q != '0);
+  assign arb_req = ((hold & in_valid) != '0) ? (hold & in_valid) : in_valid;
   assign advance = load && !locked;
 
   ihn_rr_arb #(
@@ -48,7 +50,7 @@ module ihn_xbar_merge #(
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (in_valid),
+      .req        (arb_req),
       .advance    (advance),
       .grant      (grant),
       .grant_idx  (unused_grant_idx),
@@ -79,23 +81,47 @@ module ihn_xbar_merge #(
   end
 
   // OUTPUT REGISTER
-  assign out_valid_en = load;
+  if (OUT_REG) begin : g_out_reg
+    logic             out_valid_q;
+    logic             out_valid_en;
+    logic [WIDTH-1:0] out_data_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_valid_en) begin
-      out_valid_q <= pick_valid;
+    assign load = !out_valid_q || out_ready;
+    assign hold = '0;
+    assign out_valid_en = load;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_q <= 1'b0;
+      end else if (out_valid_en) begin
+        out_valid_q <= pick_valid;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (load && pick_valid) begin
-      out_data_q <= load_data;
+    always_ff @(posedge clk) begin
+      if (load && pick_valid) begin
+        out_data_q <= load_data;
+      end
     end
-  end
 
-  assign out_valid = out_valid_q;
-  assign out_data  = out_data_q;
+    assign out_valid = out_valid_q;
+    assign out_data  = out_data_q;
+  end else begin : g_out_direct
+    logic [N-1:0] hold_q;
+
+    assign load = out_ready;
+    assign hold = hold_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q <= '0;
+      end else begin
+        hold_q <= (pick_valid && !out_ready) ? pick : '0;
+      end
+    end
+
+    assign out_valid = pick_valid;
+    assign out_data  = load_data;
+  end
 
 endmodule

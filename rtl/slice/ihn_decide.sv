@@ -1,4 +1,4 @@
-// Decide stage of one slice: canonical action, grant and victim in s3.
+// Decide stage of one slice: canonical action, grant and victim in s4.
 module ihn_decide
   import ihn_pkg::*;
   import ihn_trk_pkg::*;
@@ -26,50 +26,53 @@ module ihn_decide
 
     input logic haz_dec_sleep_s1,
     // verilator lint_off UNUSEDSIGNAL
-    input pipe_op_t sf_op_s3,  // the way field serves debug reads only
+    input pipe_op_t sf_op_s4,  // the way field serves debug reads only
     // verilator lint_on UNUSEDSIGNAL
-    input sf_lookup_t sf_dec_lookup_s3,
+    input sf_lookup_t sf_dec_lookup_s4,
 
-    // Launches straight from s3
-    output logic     dec_mem_rd_valid_s3,
-    output mem_req_t dec_mem_rd_s3,
-    output logic     dec_snp_valid_s3,
-    output snp_req_t dec_snp_s3,
+    // Launches straight from s4
+    output logic     dec_mem_rd_valid_s4,
+    output mem_req_t dec_mem_rd_s4,
+    output logic     dec_snp_valid_s4,
+    output snp_req_t dec_snp_s4,
 
-    // s4 outcome
-    output sf_write_t  dec_sf_write_s4,
-    output logic       dec_haz_victim_valid_s4,
-    output trk_idx_t   dec_haz_victim_idx_s4,
-    output line_addr_t dec_haz_victim_line_s4,
-    output trk_start_t dec_trk_start_s4
+    // s5 outcome
+    output sf_write_t  dec_sf_write_s5,
+    output logic       dec_haz_victim_valid_s5,
+    output trk_idx_t   dec_haz_victim_idx_s5,
+    output line_addr_t dec_haz_victim_line_s5,
+    output trk_start_t dec_trk_start_s5
 );
 
   // SLEEP BIT ALONG THE PIPE
   logic sleep_s2_q;
   logic sleep_s3_q;
+  logic sleep_s4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sleep_s2_q <= 1'b0;
       sleep_s3_q <= 1'b0;
+      sleep_s4_q <= 1'b0;
     end else begin
       sleep_s2_q <= haz_dec_sleep_s1;
       sleep_s3_q <= sleep_s2_q;
+      sleep_s4_q <= sleep_s3_q;
     end
   end
 
-  // OPERATION IN S3
+  // OPERATION IN S4
   // verilator lint_off UNUSEDSIGNAL
   creq_t      req;  // transaction fields travel with the tracker
   // verilator lint_on UNUSEDSIGNAL
-  logic       lookup_s3;
-  logic       active_s3;
-  line_addr_t line_s3;
+  logic       lookup_s4;
+  logic       active_s4;
+  line_addr_t line_s4;
 
-  assign req = sf_op_s3.req;
-  assign lookup_s3 = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
-  assign active_s3 = lookup_s3 && !((sf_op_s3.kind == PK_NEW) && sleep_s3_q);
-  assign line_s3 = line_of(req.addr);
+  assign req = sf_op_s4.req;
+  assign lookup_s4 = sf_op_s4.valid && (sf_op_s4.kind inside {PK_NEW, PK_RERUN});
+  assign active_s4 = lookup_s4 && !((sf_op_s4.kind == PK_NEW) && sleep_s4_q);
+  assign line_s4 = line_of(req.addr);
 
   // REQUESTER AND POLICIES
   cport_vec_t domain;
@@ -112,7 +115,7 @@ module ihn_decide
   logic       self_owned;  // the requester alone owns the line
   cport_vec_t removed;
 
-  assign lookup = sf_dec_lookup_s3;
+  assign lookup = sf_dec_lookup_s4;
   assign hit_shared = lookup.hit && (lookup.entry.state == ST_S);
   assign hit_owned = lookup.hit && (lookup.entry.state inside {ST_UC, ST_UD});
   assign hit_others = lookup.hit ? (lookup.entry.presence & domain & ~src_vec) : '0;
@@ -337,23 +340,23 @@ module ihn_decide
   assign vic_valid = vic_live && |vic_targets;
   assign vic_snp_now = vic_valid && !own_snp;
   assign vic_op = (lookup.victim_entry.state == ST_S) ? SNP_INVALID : SNP_UNIQUE;
-  assign vic_line = line_from(slice_idx_t'(SLICE_ID), sf_op_s3.set, lookup.victim_entry.tag);
+  assign vic_line = line_from(slice_idx_t'(SLICE_ID), sf_op_s4.set, lookup.victim_entry.tag);
 
-  // LAUNCHES FROM S3
-  logic go_s3;
+  // LAUNCHES FROM S4
+  logic go_s4;
 
-  assign go_s3 = active_s3 && !replay;
+  assign go_s4 = active_s4 && !replay;
 
-  assign dec_mem_rd_valid_s3 = go_s3 && mem_rd;
-  assign dec_mem_rd_s3 = '{trk: sf_op_s3.trk, line: line_s3};
+  assign dec_mem_rd_valid_s4 = go_s4 && mem_rd;
+  assign dec_mem_rd_s4 = '{trk: sf_op_s4.trk, line: line_s4};
 
-  assign dec_snp_valid_s3 = go_s3 && (own_snp || vic_snp_now);
+  assign dec_snp_valid_s4 = go_s4 && (own_snp || vic_snp_now);
 
   always_comb begin
     if (own_snp) begin
-      dec_snp_s3 = '{trk: sf_op_s3.trk, op: snp_op, targets: snp_targets, line: line_s3};
+      dec_snp_s4 = '{trk: sf_op_s4.trk, op: snp_op, targets: snp_targets, line: line_s4};
     end else begin
-      dec_snp_s3 = '{trk: sf_op_s3.trk, op: vic_op, targets: vic_targets, line: vic_line};
+      dec_snp_s4 = '{trk: sf_op_s4.trk, op: vic_op, targets: vic_targets, line: vic_line};
     end
   end
 
@@ -369,10 +372,10 @@ module ihn_decide
   logic       [NUM_CPORTS-1:0][WAY_W:0] exerr_count_q;
   line_addr_t                           exerr_line_q;
 
-  assign hit_exited = (active_s3 && lookup.hit) ? (lookup.entry.presence & ~domain & loud_vec) : '0;
-  assign vic_exited = (go_s3 && vic_live) ? (lookup.victim_entry.presence & ~domain & loud_vec) : '0;
+  assign hit_exited = (active_s4 && lookup.hit) ? (lookup.entry.presence & ~domain & loud_vec) : '0;
+  assign vic_exited = (go_s4 && vic_live) ? (lookup.victim_entry.presence & ~domain & loud_vec) : '0;
   assign exerr_d = |{hit_exited, vic_exited};
-  assign exerr_line_d = |hit_exited ? line_s3 : vic_line;
+  assign exerr_line_d = |hit_exited ? line_s4 : vic_line;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
@@ -409,7 +412,7 @@ module ihn_decide
 
   assign held_op = (req.op inside {OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_ATOMIC, OP_CLEAN_INVALID,
                                    OP_MAKE_INVALID});
-  assign held_d = go_s3 && held_op && !lookup.lost && src_in_domain && src_present
+  assign held_d = go_s4 && held_op && !lookup.lost && src_in_domain && src_present
                   && |(src_vec & loud_vec);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -430,7 +433,7 @@ module ihn_decide
 
   assign dec_regs_held_err = held_q;
 
-  // S4 RECORDS
+  // S5 RECORDS
   sf_write_t  write_d;
   trk_start_t start_d;
   logic       write_valid_q;
@@ -443,27 +446,27 @@ module ihn_decide
 
   always_comb begin
     write_d = '0;
-    write_d.valid = go_s3 && (write_hit || alloc_go);
+    write_d.valid = go_s4 && (write_hit || alloc_go);
     write_d.way = write_hit ? lookup.way : lookup.victim_way;
     // Bits of ports outside the domain are dropped by every write
-    write_d.entry = '{tag: sf_op_s3.tag, state: write_state, presence: write_presence & domain};
+    write_d.entry = '{tag: sf_op_s4.tag, state: write_state, presence: write_presence & domain};
     write_d.touch = (write_state != ST_I);
   end
 
   always_comb begin
     start_d = '0;
-    start_d.valid = active_s3;
-    start_d.trk = sf_op_s3.trk;
+    start_d.valid = active_s4;
+    start_d.trk = sf_op_s4.trk;
     start_d.flow = replay ? FLOW_REPLAY : flow;
     start_d.grant = grant;
     start_d.holds_way = !replay && (lookup.hit || alloc_go);
     start_d.way = lookup.hit ? lookup.way : lookup.victim_way;
-    start_d.mem_rd_sent = dec_mem_rd_valid_s3;
-    start_d.snp_sent = own_snp && go_s3;
+    start_d.mem_rd_sent = dec_mem_rd_valid_s4;
+    start_d.snp_sent = own_snp && go_s4;
     start_d.snp_data = own_snp_data;
     start_d.snp_targets = snp_targets;
-    start_d.vic_valid = vic_valid && go_s3;
-    start_d.vic_snp_sent = vic_snp_now && go_s3;
+    start_d.vic_valid = vic_valid && go_s4;
+    start_d.vic_snp_sent = vic_snp_now && go_s4;
     start_d.vic_snp_op = vic_op;
     start_d.vic_targets = vic_targets;
     start_d.vic_tag = lookup.victim_entry.tag;
@@ -476,8 +479,8 @@ module ihn_decide
       start_valid_q  <= 1'b0;
     end else begin
       write_valid_q  <= write_d.valid;
-      victim_valid_q <= go_s3 && vic_valid;
-      start_valid_q  <= active_s3;
+      victim_valid_q <= go_s4 && vic_valid;
+      start_valid_q  <= active_s4;
     end
   end
 
@@ -488,27 +491,27 @@ module ihn_decide
   end
 
   always_ff @(posedge clk) begin
-    if (go_s3 && vic_valid) begin
-      victim_idx_q  <= sf_op_s3.trk;
+    if (go_s4 && vic_valid) begin
+      victim_idx_q  <= sf_op_s4.trk;
       victim_line_q <= vic_line;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (active_s3) begin
+    if (active_s4) begin
       start_q <= start_d;
     end
   end
 
   always_comb begin
-    dec_sf_write_s4 = write_q;
-    dec_sf_write_s4.valid = write_valid_q;
-    dec_trk_start_s4 = start_q;
-    dec_trk_start_s4.valid = start_valid_q;
+    dec_sf_write_s5 = write_q;
+    dec_sf_write_s5.valid = write_valid_q;
+    dec_trk_start_s5 = start_q;
+    dec_trk_start_s5.valid = start_valid_q;
   end
 
-  assign dec_haz_victim_valid_s4 = victim_valid_q;
-  assign dec_haz_victim_idx_s4   = victim_idx_q;
-  assign dec_haz_victim_line_s4  = victim_line_q;
+  assign dec_haz_victim_valid_s5 = victim_valid_q;
+  assign dec_haz_victim_idx_s5   = victim_idx_q;
+  assign dec_haz_victim_line_s5  = victim_line_q;
 
 endmodule

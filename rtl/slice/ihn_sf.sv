@@ -1,4 +1,4 @@
-// Snoop filter pipeline of one slice: way banks, set state, s1 to s4.
+// Snoop filter pipeline of one slice: way banks, set state, s1 to s5.
 module ihn_sf
   import ihn_pkg::*;
 #(
@@ -12,18 +12,18 @@ module ihn_sf
     output pipe_op_t sf_op_s2,
     output pipe_op_t sf_op_s3,
     output pipe_op_t sf_op_s4,
-    output pipe_op_t sf_op_s5,  // write cycle, for the set interlock
+    output pipe_op_t sf_op_s5,
 
-    // Ways held by active trackers, for the set in s1
-    input way_vec_t trk_sf_locked_ways_s1,
+    // Ways held by active trackers, for the set in s2
+    input way_vec_t trk_sf_locked_ways_s2,
 
     // Ports in the coherence domain, for the victim choice and the sweep
     input cport_vec_t regs_sf_domain,
     input cport_vec_t regs_sf_sweep,   // ports whose presence bits are being swept
     input cport_vec_t regs_sf_silent,  // ports that evict clean lines silently
 
-    output sf_lookup_t sf_dec_lookup_s3,
-    input  sf_write_t  dec_sf_write_s4,
+    output sf_lookup_t sf_dec_lookup_s4,
+    input  sf_write_t  dec_sf_write_s5,
 
     output logic sf_arb_init_done,
 
@@ -138,9 +138,10 @@ module ihn_sf
   assign sf_op_s5 = stage_op[5];
 
   // RAMS
-  // The wrappers register the read inputs at the end of s0, so the macros read in
-  // s1 and the code words come out in s2. They register the write inputs at the
-  // end of s4 and write one cycle later, which the set interlock allows for.
+  // The wrappers register the read inputs at the end of s0, so the macros read at
+  // the end of s1, and register the code words after the row select at the end of
+  // s2. They register the write inputs at the end of s5 and write one cycle later,
+  // which the set interlock allows for.
   entry_code_t [NUM_WAYS-1:0] bank_rd_code;
   way_vec_t                   bank_wr_en;
   set_t                       wr_set;
@@ -167,6 +168,7 @@ module ihn_sf
         .DEPTH      (NUM_SETS),
         .WIDTH      (ENTRY_CODE_W),
         .READ_STAGE (1'b1),
+        .DATA_STAGE (1'b1),
         .WRITE_STAGE(1'b1)
     ) u_bank (
         .clk    (clk),
@@ -191,6 +193,7 @@ module ihn_sf
       .DEPTH      (NUM_SETS),
       .WIDTH      (SETSTATE_CODE_W),
       .READ_STAGE (1'b1),
+      .DATA_STAGE (1'b1),
       .WRITE_STAGE(1'b1)
   ) u_state_ram (
       .clk    (clk),
@@ -203,33 +206,33 @@ module ihn_sf
       .wr_data(state_wr_code)
   );
 
-  // S1 TO S2
-  entry_code_t [NUM_WAYS-1:0] code_s2;
-  state_code_t                state_code_s2;
-  way_vec_t                   locked_ways_s2_q;
-  cport_vec_t                 domain_s2_q;
+  // S2 TO S3
+  entry_code_t [NUM_WAYS-1:0] code_s3;
+  state_code_t                state_code_s3;
+  way_vec_t                   locked_ways_s3_q;
+  cport_vec_t                 domain_s3_q;
 
-  assign code_s2       = bank_rd_code;
-  assign state_code_s2 = state_rd_code;
+  assign code_s3       = bank_rd_code;
+  assign state_code_s3 = state_rd_code;
 
   always_ff @(posedge clk) begin
-    if (sf_op_s1.valid) begin
-      locked_ways_s2_q <= trk_sf_locked_ways_s1;
-      domain_s2_q      <= regs_sf_domain;
+    if (sf_op_s2.valid) begin
+      locked_ways_s3_q <= trk_sf_locked_ways_s2;
+      domain_s3_q      <= regs_sf_domain;
     end
   end
 
-  // S2 CORRECTION
-  sf_entry_t   [NUM_WAYS-1:0] entry_s2;
-  way_vec_t                   ce_ways_s2;
-  way_vec_t                   ue_ways_s2;
-  logic        [NUM_WAYS-1:0] unused_pad_s2;
-  state_data_t                state_data_s2;
-  set_state_t                 set_state_s2;
-  logic                       state_ce_s2;
-  logic                       state_ue_s2;
-  logic                       set_lost_s2;
-  plru_t                      plru_s2;
+  // S3 CORRECTION
+  sf_entry_t   [NUM_WAYS-1:0] entry_s3;
+  way_vec_t                   ce_ways_s3;
+  way_vec_t                   ue_ways_s3;
+  logic        [NUM_WAYS-1:0] unused_pad_s3;
+  state_data_t                state_data_s3;
+  set_state_t                 set_state_s3;
+  logic                       state_ce_s3;
+  logic                       state_ue_s3;
+  logic                       set_lost_s3;
+  plru_t                      plru_s3;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_check
     entry_data_t data;
@@ -237,137 +240,137 @@ module ihn_sf
     ihn_secded_dec #(
         .DATA_W(ENTRY_DATA_W)
     ) u_dec (
-        .code      (code_s2[w]),
+        .code      (code_s3[w]),
         .data      (data),
-        .single_err(ce_ways_s2[w]),
-        .double_err(ue_ways_s2[w])
+        .single_err(ce_ways_s3[w]),
+        .double_err(ue_ways_s3[w])
     );
 
-    assign entry_s2[w] = data[ENTRY_W-1:0];
-    assign unused_pad_s2[w] = ^data[ENTRY_DATA_W-1:ENTRY_W];
+    assign entry_s3[w] = data[ENTRY_W-1:0];
+    assign unused_pad_s3[w] = ^data[ENTRY_DATA_W-1:ENTRY_W];
   end
 
   ihn_secded_dec #(
       .DATA_W(SETSTATE_DATA_W)
   ) u_state_dec (
-      .code      (state_code_s2),
-      .data      (state_data_s2),
-      .single_err(state_ce_s2),
-      .double_err(state_ue_s2)
+      .code      (state_code_s3),
+      .data      (state_data_s3),
+      .single_err(state_ce_s3),
+      .double_err(state_ue_s3)
   );
 
   // An unreadable set-state word loses the flag, so the set counts as lost
-  assign set_state_s2 = state_data_s2;
-  assign set_lost_s2 = set_state_s2.lost || state_ue_s2;
-  assign plru_s2 = state_ue_s2 ? '0 : set_state_s2.plru;
+  assign set_state_s3 = state_data_s3;
+  assign set_lost_s3 = set_state_s3.lost || state_ue_s3;
+  assign plru_s3 = state_ue_s3 ? '0 : set_state_s3.plru;
 
-  // S2 COMPARE
-  way_vec_t  valid_ways_s2;
-  way_vec_t  hit_ways_s2;
-  way_vec_t  shareless_ways_s2;
-  way_t      hit_way_s2;
-  sf_entry_t hit_entry_s2;
+  // S3 COMPARE
+  way_vec_t  valid_ways_s3;
+  way_vec_t  hit_ways_s3;
+  way_vec_t  shareless_ways_s3;
+  way_t      hit_way_s3;
+  sf_entry_t hit_entry_s3;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_compare
-    assign valid_ways_s2[w] = !ue_ways_s2[w] && (entry_s2[w].state != ST_I);
-    assign hit_ways_s2[w] = valid_ways_s2[w] && (entry_s2[w].tag == sf_op_s2.tag);
-    assign shareless_ways_s2[w] = ((entry_s2[w].presence & domain_s2_q) == '0);
+    assign valid_ways_s3[w] = !ue_ways_s3[w] && (entry_s3[w].state != ST_I);
+    assign hit_ways_s3[w] = valid_ways_s3[w] && (entry_s3[w].tag == sf_op_s3.tag);
+    assign shareless_ways_s3[w] = ((entry_s3[w].presence & domain_s3_q) == '0);
   end
 
   // At most one way hits, so the hit way and entry are ORed together
   always_comb begin
-    hit_way_s2   = '0;
-    hit_entry_s2 = '0;
+    hit_way_s3   = '0;
+    hit_entry_s3 = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (hit_ways_s2[w]) begin
-        hit_way_s2   = hit_way_s2 | way_t'(w);
-        hit_entry_s2 = hit_entry_s2 | entry_s2[w];
+      if (hit_ways_s3[w]) begin
+        hit_way_s3   = hit_way_s3 | way_t'(w);
+        hit_entry_s3 = hit_entry_s3 | entry_s3[w];
       end
     end
   end
 
-  // S2 VICTIM
-  logic       victim_ok_s2;
-  logic       victim_free_s2;
-  way_t       victim_way_s2;
-  way_vec_t   victim_onehot_s2;
-  sf_entry_t  victim_entry_s2;
-  sf_lookup_t lookup_s2;
+  // S3 VICTIM
+  logic       victim_ok_s3;
+  logic       victim_free_s3;
+  way_t       victim_way_s3;
+  way_vec_t   victim_onehot_s3;
+  sf_entry_t  victim_entry_s3;
+  sf_lookup_t lookup_s3;
 
   ihn_sf_victim u_victim (
-      .valid_ways    (valid_ways_s2),
-      .shareless_ways(shareless_ways_s2),
-      .locked_ways   (locked_ways_s2_q),
-      .plru          (plru_s2),
-      .victim_ok     (victim_ok_s2),
-      .victim_free   (victim_free_s2),
-      .victim_way    (victim_way_s2),
-      .victim_onehot (victim_onehot_s2)
+      .valid_ways    (valid_ways_s3),
+      .shareless_ways(shareless_ways_s3),
+      .locked_ways   (locked_ways_s3_q),
+      .plru          (plru_s3),
+      .victim_ok     (victim_ok_s3),
+      .victim_free   (victim_free_s3),
+      .victim_way    (victim_way_s3),
+      .victim_onehot (victim_onehot_s3)
   );
 
   always_comb begin
-    victim_entry_s2 = '0;
+    victim_entry_s3 = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot_s2[w] && !victim_free_s2) begin
-        victim_entry_s2 = victim_entry_s2 | entry_s2[w];
+      if (victim_onehot_s3[w] && !victim_free_s3) begin
+        victim_entry_s3 = victim_entry_s3 | entry_s3[w];
       end
     end
   end
 
-  assign lookup_s2 = '{
-          hit: |hit_ways_s2,
-          way: hit_way_s2,
-          entry: hit_entry_s2,
-          lost: set_lost_s2 || (|ue_ways_s2),
-          victim_ok: victim_ok_s2,
-          victim_way: victim_way_s2,
-          victim_entry: victim_entry_s2
+  assign lookup_s3 = '{
+          hit: |hit_ways_s3,
+          way: hit_way_s3,
+          entry: hit_entry_s3,
+          lost: set_lost_s3 || (|ue_ways_s3),
+          victim_ok: victim_ok_s3,
+          victim_way: victim_way_s3,
+          victim_entry: victim_entry_s3
       };
 
-  // S2 TO S3
-  sf_lookup_t                lookup_s3_q;
-  sf_entry_t  [NUM_WAYS-1:0] entry_s3_q;
-  way_vec_t                  ce_ways_s3_q;
-  way_vec_t                  ue_ways_s3_q;
-  set_state_t                set_state_s3_q;  // lost and pseudo-LRU after the error rules
-  logic                      state_ce_s3_q;
-  logic                      state_ue_s3_q;
+  // S3 TO S4
+  sf_lookup_t                lookup_s4_q;
+  sf_entry_t  [NUM_WAYS-1:0] entry_s4_q;
+  way_vec_t                  ce_ways_s4_q;
+  way_vec_t                  ue_ways_s4_q;
+  set_state_t                set_state_s4_q;  // lost and pseudo-LRU after the error rules
+  logic                      state_ce_s4_q;
+  logic                      state_ue_s4_q;
 
   always_ff @(posedge clk) begin
-    if (sf_op_s2.valid) begin
-      lookup_s3_q    <= lookup_s2;
-      entry_s3_q     <= entry_s2;
-      ce_ways_s3_q   <= ce_ways_s2;
-      ue_ways_s3_q   <= ue_ways_s2;
-      set_state_s3_q <= '{lost: set_lost_s2, plru: plru_s2};
-      state_ce_s3_q  <= state_ce_s2;
-      state_ue_s3_q  <= state_ue_s2;
+    if (sf_op_s3.valid) begin
+      lookup_s4_q    <= lookup_s3;
+      entry_s4_q     <= entry_s3;
+      ce_ways_s4_q   <= ce_ways_s3;
+      ue_ways_s4_q   <= ue_ways_s3;
+      set_state_s4_q <= '{lost: set_lost_s3, plru: plru_s3};
+      state_ce_s4_q  <= state_ce_s3;
+      state_ue_s4_q  <= state_ue_s3;
     end
   end
 
-  assign sf_dec_lookup_s3 = lookup_s3_q;
+  assign sf_dec_lookup_s4 = lookup_s4_q;
 
   // DEBUG READ
-  // The raw code words go out one cycle after s2, uncorrected.
-  logic        dbg_valid_s2;
+  // The raw code words go out one cycle after s3, uncorrected.
+  logic        dbg_valid_s3;
   logic        dbg_valid_q;
   entry_code_t dbg_entry_code_q;
   state_code_t dbg_state_code_q;
 
-  assign dbg_valid_s2 = sf_op_s2.valid && (sf_op_s2.kind == PK_DEBUG);
+  assign dbg_valid_s3 = sf_op_s3.valid && (sf_op_s3.kind == PK_DEBUG);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbg_valid_q <= 1'b0;
     end else begin
-      dbg_valid_q <= dbg_valid_s2;
+      dbg_valid_q <= dbg_valid_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dbg_valid_s2) begin
-      dbg_entry_code_q <= code_s2[sf_op_s2.way];
-      dbg_state_code_q <= state_code_s2;
+    if (dbg_valid_s3) begin
+      dbg_entry_code_q <= code_s3[sf_op_s3.way];
+      dbg_state_code_q <= state_code_s3;
     end
   end
 
@@ -377,51 +380,51 @@ module ihn_sf
           state_code: dbg_state_code_q
       };
 
-  // S3 SWEEP
+  // S4 SWEEP
   // Every way that names a swept port loses those bits, and an entry left with no
   // presence becomes I. In a lost set presence is a superset of the holders by
   // design, so naming a port there is no exit error.
-  logic                                 sweep_s3;
-  cport_vec_t                           sweep_mask_s3;
-  cport_vec_t                           exerr_mask_s3;
-  way_vec_t                             sweep_ways_s3;
-  way_vec_t                             exerr_ways_s3;
-  sf_entry_t [NUM_WAYS-1:0]             swept_entry_s3;
-  logic      [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s3;
-  logic                                 exerr_found_s3;
-  way_t                                 exerr_way_s3;
-  way_vec_t                             unused_exerr_onehot_s3;
-  line_addr_t                           exerr_line_s3;
+  logic                                 sweep_s4;
+  cport_vec_t                           sweep_mask_s4;
+  cport_vec_t                           exerr_mask_s4;
+  way_vec_t                             sweep_ways_s4;
+  way_vec_t                             exerr_ways_s4;
+  sf_entry_t [NUM_WAYS-1:0]             swept_entry_s4;
+  logic      [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s4;
+  logic                                 exerr_found_s4;
+  way_t                                 exerr_way_s4;
+  way_vec_t                             unused_exerr_onehot_s4;
+  line_addr_t                           exerr_line_s4;
 
-  assign sweep_s3 = sf_op_s3.valid && (sf_op_s3.kind == PK_SWEEP);
-  assign sweep_mask_s3 = regs_sf_sweep & ~regs_sf_domain;
-  assign exerr_mask_s3 = set_state_s3_q.lost ? '0 : (sweep_mask_s3 & ~regs_sf_silent);
+  assign sweep_s4 = sf_op_s4.valid && (sf_op_s4.kind == PK_SWEEP);
+  assign sweep_mask_s4 = regs_sf_sweep & ~regs_sf_domain;
+  assign exerr_mask_s4 = set_state_s4_q.lost ? '0 : (sweep_mask_s4 & ~regs_sf_silent);
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_sweep
     logic       named;
     cport_vec_t left;
 
-    assign named = !ue_ways_s3_q[w] && (entry_s3_q[w].state != ST_I)
-        && ((entry_s3_q[w].presence & sweep_mask_s3) != '0);
-    assign left = entry_s3_q[w].presence & ~sweep_mask_s3;
-    assign sweep_ways_s3[w] = sweep_s3 && named;
-    assign exerr_ways_s3[w] = sweep_ways_s3[w] && ((entry_s3_q[w].presence & exerr_mask_s3) != '0);
+    assign named = !ue_ways_s4_q[w] && (entry_s4_q[w].state != ST_I)
+        && ((entry_s4_q[w].presence & sweep_mask_s4) != '0);
+    assign left = entry_s4_q[w].presence & ~sweep_mask_s4;
+    assign sweep_ways_s4[w] = sweep_s4 && named;
+    assign exerr_ways_s4[w] = sweep_ways_s4[w] && ((entry_s4_q[w].presence & exerr_mask_s4) != '0);
 
     always_comb begin
-      swept_entry_s3[w] = entry_s3_q[w];
-      swept_entry_s3[w].presence = left;
+      swept_entry_s4[w] = entry_s4_q[w];
+      swept_entry_s4[w].presence = left;
       if (left == '0) begin
-        swept_entry_s3[w].state = ST_I;
+        swept_entry_s4[w].state = ST_I;
       end
     end
   end
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
-      exerr_count_s3[port] = '0;
+      exerr_count_s4[port] = '0;
       for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-        exerr_count_s3[port] = exerr_count_s3[port]
-            + COUNT_W'(exerr_ways_s3[w] && entry_s3_q[w].presence[port] && exerr_mask_s3[port]);
+        exerr_count_s4[port] = exerr_count_s4[port]
+            + COUNT_W'(exerr_ways_s4[w] && entry_s4_q[w].presence[port] && exerr_mask_s4[port]);
       end
     end
   end
@@ -429,149 +432,149 @@ module ihn_sf
   ihn_first_set #(
       .N(NUM_WAYS)
   ) u_exerr_first (
-      .vec   (exerr_ways_s3),
-      .found (exerr_found_s3),
-      .idx   (exerr_way_s3),
-      .onehot(unused_exerr_onehot_s3)
+      .vec   (exerr_ways_s4),
+      .found (exerr_found_s4),
+      .idx   (exerr_way_s4),
+      .onehot(unused_exerr_onehot_s4)
   );
 
-  assign exerr_line_s3 = line_from(slice_idx_t'(SLICE_ID), sf_op_s3.set,
-                                   entry_s3_q[exerr_way_s3].tag);
+  assign exerr_line_s4 = line_from(slice_idx_t'(SLICE_ID), sf_op_s4.set,
+                                   entry_s4_q[exerr_way_s4].tag);
 
   // Error counts of this op
-  logic [COUNT_W-1:0] ce_ways_s3;
-  logic [COUNT_W-1:0] ue_ways_count_s3;
+  logic [COUNT_W-1:0] ce_ways_s4;
+  logic [COUNT_W-1:0] ue_ways_count_s4;
 
   always_comb begin
-    ce_ways_s3 = COUNT_W'(state_ce_s3_q);
-    ue_ways_count_s3 = COUNT_W'(state_ue_s3_q);
+    ce_ways_s4 = COUNT_W'(state_ce_s4_q);
+    ue_ways_count_s4 = COUNT_W'(state_ue_s4_q);
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      ce_ways_s3 = ce_ways_s3 + COUNT_W'(ce_ways_s3_q[w]);
-      ue_ways_count_s3 = ue_ways_count_s3 + COUNT_W'(ue_ways_s3_q[w]);
+      ce_ways_s4 = ce_ways_s4 + COUNT_W'(ce_ways_s4_q[w]);
+      ue_ways_count_s4 = ue_ways_count_s4 + COUNT_W'(ue_ways_s4_q[w]);
     end
   end
 
-  // S3 REPAIR PLAN
-  logic                     scan_s3;
-  logic                     way_ue_any_s3;
-  logic                     lost_next_s3;
-  way_vec_t                 fix_ways_s3;
-  sf_entry_t [NUM_WAYS-1:0] fix_entry_s3;
-  logic                     state_fix_s3;
-  logic                     ce_report_s3;
-  logic                     ue_report_s3;
-  logic                     ue_set_state_s3;
-  logic                     ue_found_s3;
-  way_t                     ue_way_s3;
-  way_vec_t                 unused_ue_onehot_s3;
+  // S4 REPAIR PLAN
+  logic                     scan_s4;
+  logic                     way_ue_any_s4;
+  logic                     lost_next_s4;
+  way_vec_t                 fix_ways_s4;
+  sf_entry_t [NUM_WAYS-1:0] fix_entry_s4;
+  logic                     state_fix_s4;
+  logic                     ce_report_s4;
+  logic                     ue_report_s4;
+  logic                     ue_set_state_s4;
+  logic                     ue_found_s4;
+  way_t                     ue_way_s4;
+  way_vec_t                 unused_ue_onehot_s4;
 
-  assign scan_s3 = sf_op_s3.valid && scans_set(sf_op_s3.kind);
-  assign way_ue_any_s3 = |ue_ways_s3_q;
+  assign scan_s4 = sf_op_s4.valid && scans_set(sf_op_s4.kind);
+  assign way_ue_any_s4 = |ue_ways_s4_q;
 
   // A clear of the flag still keeps an error that the same op finds
-  assign lost_next_s3 = (set_state_s3_q.lost && (sf_op_s3.kind != PK_CLEAR_LOST)) || way_ue_any_s3;
+  assign lost_next_s4 = (set_state_s4_q.lost && (sf_op_s4.kind != PK_CLEAR_LOST)) || way_ue_any_s4;
 
-  assign fix_ways_s3 = scan_s3 ? (ce_ways_s3_q | ue_ways_s3_q | sweep_ways_s3) : '0;
+  assign fix_ways_s4 = scan_s4 ? (ce_ways_s4_q | ue_ways_s4_q | sweep_ways_s4) : '0;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_fix
-    assign fix_entry_s3[w] = ue_ways_s3_q[w] ? '0 : sweep_ways_s3[w] ? swept_entry_s3[w]
-        : entry_s3_q[w];
+    assign fix_entry_s4[w] = ue_ways_s4_q[w] ? '0 : sweep_ways_s4[w] ? swept_entry_s4[w]
+        : entry_s4_q[w];
   end
 
-  assign state_fix_s3 = scan_s3 &&
-      (state_ce_s3_q || state_ue_s3_q || (lost_next_s3 != set_state_s3_q.lost));
-  assign ce_report_s3 = scan_s3 && ((|ce_ways_s3_q) || state_ce_s3_q);
-  assign ue_report_s3 = scan_s3 && (way_ue_any_s3 || state_ue_s3_q);
-  assign ue_set_state_s3 = scan_s3 && state_ue_s3_q;
+  assign state_fix_s4 = scan_s4 &&
+      (state_ce_s4_q || state_ue_s4_q || (lost_next_s4 != set_state_s4_q.lost));
+  assign ce_report_s4 = scan_s4 && ((|ce_ways_s4_q) || state_ce_s4_q);
+  assign ue_report_s4 = scan_s4 && (way_ue_any_s4 || state_ue_s4_q);
+  assign ue_set_state_s4 = scan_s4 && state_ue_s4_q;
 
   ihn_first_set #(
       .N(NUM_WAYS)
   ) u_ue_first (
-      .vec   (ue_ways_s3_q),
-      .found (ue_found_s3),
-      .idx   (ue_way_s3),
-      .onehot(unused_ue_onehot_s3)
+      .vec   (ue_ways_s4_q),
+      .found (ue_found_s4),
+      .idx   (ue_way_s4),
+      .onehot(unused_ue_onehot_s4)
   );
 
-  // S3 TO S4
-  way_vec_t                  fix_ways_s4_q;
-  logic                      state_fix_s4_q;
-  logic                      ce_report_s4_q;
-  logic                      ue_report_s4_q;
-  logic                      ue_set_state_s4_q;
-  sf_entry_t  [NUM_WAYS-1:0] fix_entry_s4_q;
-  set_state_t                set_state_s4_q;  // set-state word before the touch
-  way_t                      ue_way_s4_q;
-  logic [COUNT_W-1:0]        ce_ways_s4_q;
-  logic                      ue_more_s4_q;
-  logic                      exerr_s4_q;
-  logic [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s4_q;
-  line_addr_t                exerr_line_s4_q;
+  // S4 TO S5
+  way_vec_t                  fix_ways_s5_q;
+  logic                      state_fix_s5_q;
+  logic                      ce_report_s5_q;
+  logic                      ue_report_s5_q;
+  logic                      ue_set_state_s5_q;
+  sf_entry_t  [NUM_WAYS-1:0] fix_entry_s5_q;
+  set_state_t                set_state_s5_q;  // set-state word before the touch
+  way_t                      ue_way_s5_q;
+  logic [COUNT_W-1:0]        ce_ways_s5_q;
+  logic                      ue_more_s5_q;
+  logic                      exerr_s5_q;
+  logic [NUM_CPORTS-1:0][COUNT_W-1:0] exerr_count_s5_q;
+  line_addr_t                exerr_line_s5_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fix_ways_s4_q     <= '0;
-      state_fix_s4_q    <= 1'b0;
-      ce_report_s4_q    <= 1'b0;
-      ue_report_s4_q    <= 1'b0;
-      ue_set_state_s4_q <= 1'b0;
-      exerr_s4_q        <= 1'b0;
+      fix_ways_s5_q     <= '0;
+      state_fix_s5_q    <= 1'b0;
+      ce_report_s5_q    <= 1'b0;
+      ue_report_s5_q    <= 1'b0;
+      ue_set_state_s5_q <= 1'b0;
+      exerr_s5_q        <= 1'b0;
     end else begin
-      fix_ways_s4_q     <= fix_ways_s3;
-      state_fix_s4_q    <= state_fix_s3;
-      ce_report_s4_q    <= ce_report_s3;
-      ue_report_s4_q    <= ue_report_s3;
-      ue_set_state_s4_q <= ue_set_state_s3;
-      exerr_s4_q        <= exerr_found_s3;
+      fix_ways_s5_q     <= fix_ways_s4;
+      state_fix_s5_q    <= state_fix_s4;
+      ce_report_s5_q    <= ce_report_s4;
+      ue_report_s5_q    <= ue_report_s4;
+      ue_set_state_s5_q <= ue_set_state_s4;
+      exerr_s5_q        <= exerr_found_s4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sf_op_s3.valid) begin
-      fix_entry_s4_q <= fix_entry_s3;
-      set_state_s4_q <= '{lost: lost_next_s3, plru: set_state_s3_q.plru};
-      ue_way_s4_q    <= ue_found_s3 ? ue_way_s3 : '0;
-      ce_ways_s4_q   <= scan_s3 ? ce_ways_s3 : '0;
-      ue_more_s4_q   <= scan_s3 && (ue_ways_count_s3 > COUNT_W'(1));
-      exerr_count_s4_q <= exerr_count_s3;
-      exerr_line_s4_q  <= exerr_line_s3;
+    if (sf_op_s4.valid) begin
+      fix_entry_s5_q <= fix_entry_s4;
+      set_state_s5_q <= '{lost: lost_next_s4, plru: set_state_s4_q.plru};
+      ue_way_s5_q    <= ue_found_s4 ? ue_way_s4 : '0;
+      ce_ways_s5_q   <= scan_s4 ? ce_ways_s4 : '0;
+      ue_more_s5_q   <= scan_s4 && (ue_ways_count_s4 > COUNT_W'(1));
+      exerr_count_s5_q <= exerr_count_s4;
+      exerr_line_s5_q  <= exerr_line_s4;
     end
   end
 
-  // S4 WRITES
+  // S5 WRITES
   // Decide's write of a way wins over the repair of that way. The init engine owns
   // the write ports until it is done, and no op runs before that.
-  way_vec_t dec_ways_s4;
-  logic     touch_s4;
-  plru_t    plru_next_s4;
+  way_vec_t dec_ways_s5;
+  logic     touch_s5;
+  plru_t    plru_next_s5;
 
-  assign dec_ways_s4 = dec_sf_write_s4.valid ? (way_vec_t'(1) << dec_sf_write_s4.way) : '0;
-  assign touch_s4 = dec_sf_write_s4.valid && dec_sf_write_s4.touch;
-  assign plru_next_s4 = touch_s4 ? plru_touch(
-      set_state_s4_q.plru, dec_sf_write_s4.way
-  ) : set_state_s4_q.plru;
+  assign dec_ways_s5 = dec_sf_write_s5.valid ? (way_vec_t'(1) << dec_sf_write_s5.way) : '0;
+  assign touch_s5 = dec_sf_write_s5.valid && dec_sf_write_s5.touch;
+  assign plru_next_s5 = touch_s5 ? plru_touch(
+      set_state_s5_q.plru, dec_sf_write_s5.way
+  ) : set_state_s5_q.plru;
 
-  assign wr_set = init_active ? init_set_q : sf_op_s4.set;
+  assign wr_set = init_active ? init_set_q : sf_op_s5.set;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_write
-    assign bank_wr_en[w] = init_active || dec_ways_s4[w] || fix_ways_s4_q[w];
+    assign bank_wr_en[w] = init_active || dec_ways_s5[w] || fix_ways_s5_q[w];
     assign bank_wr_entry[w] = init_active ? '0 :
-        dec_ways_s4[w] ? dec_sf_write_s4.entry : fix_entry_s4_q[w];
+        dec_ways_s5[w] ? dec_sf_write_s5.entry : fix_entry_s5_q[w];
   end
 
-  assign state_wr_en = init_active || touch_s4 || state_fix_s4_q;
-  assign state_wr_word = init_active ? '0 : '{lost: set_state_s4_q.lost, plru: plru_next_s4};
+  assign state_wr_en = init_active || touch_s5 || state_fix_s5_q;
+  assign state_wr_word = init_active ? '0 : '{lost: set_state_s5_q.lost, plru: plru_next_s5};
 
   // ERROR REPORTS
-  assign sf_regs_ce = ce_report_s4_q;
-  assign sf_regs_ue = ue_report_s4_q;
-  assign sf_regs_ue_set = sf_op_s4.set;
-  assign sf_regs_ue_way = ue_way_s4_q;
-  assign sf_regs_ue_set_state = ue_set_state_s4_q;
-  assign sf_regs_ce_ways = ce_report_s4_q ? ce_ways_s4_q : '0;
-  assign sf_regs_ue_more = ue_report_s4_q && ue_more_s4_q;
-  assign sf_regs_exerr = exerr_s4_q;
-  assign sf_regs_exerr_count = exerr_s4_q ? exerr_count_s4_q : '0;
-  assign sf_regs_exerr_line = exerr_line_s4_q;
+  assign sf_regs_ce = ce_report_s5_q;
+  assign sf_regs_ue = ue_report_s5_q;
+  assign sf_regs_ue_set = sf_op_s5.set;
+  assign sf_regs_ue_way = ue_way_s5_q;
+  assign sf_regs_ue_set_state = ue_set_state_s5_q;
+  assign sf_regs_ce_ways = ce_report_s5_q ? ce_ways_s5_q : '0;
+  assign sf_regs_ue_more = ue_report_s5_q && ue_more_s5_q;
+  assign sf_regs_exerr = exerr_s5_q;
+  assign sf_regs_exerr_count = exerr_s5_q ? exerr_count_s5_q : '0;
+  assign sf_regs_exerr_line = exerr_line_s5_q;
 
 endmodule

@@ -91,9 +91,9 @@ module ihn_slice
   trk_idx_t      arb_haz_alloc_idx;
   line_addr_t    arb_haz_alloc_line;
   logic          haz_dec_sleep_s1;
-  logic          dec_haz_victim_valid_s4;
-  trk_idx_t      dec_haz_victim_idx_s4;
-  line_addr_t    dec_haz_victim_line_s4;
+  logic          dec_haz_victim_valid_s5;
+  trk_idx_t      dec_haz_victim_idx_s5;
+  line_addr_t    dec_haz_victim_line_s5;
   logic          trk_haz_release_valid;
   trk_idx_t      trk_haz_release_idx;
   logic          trk_haz_victim_done_valid;
@@ -101,14 +101,14 @@ module ihn_slice
   trk_vec_t      haz_trk_wake;
 
   // FILTER AND DECIDE
-  way_vec_t      trk_sf_locked_ways_s1;
-  sf_lookup_t    sf_dec_lookup_s3;
-  sf_write_t     dec_sf_write_s4;
-  trk_start_t    dec_trk_start_s4;
-  logic          dec_mem_rd_valid_s3;
-  mem_req_t      dec_mem_rd_s3;
-  logic          dec_snp_valid_s3;
-  snp_req_t      dec_snp_s3;
+  way_vec_t      trk_sf_locked_ways_s2;
+  sf_lookup_t    sf_dec_lookup_s4;
+  sf_write_t     dec_sf_write_s5;
+  trk_start_t    dec_trk_start_s5;
+  logic          dec_mem_rd_valid_s4;
+  mem_req_t      dec_mem_rd_s4;
+  logic          dec_snp_valid_s4;
+  snp_req_t      dec_snp_s4;
   logic          sf_regs_ce;
   logic          sf_regs_ue;
   set_t          sf_regs_ue_set;
@@ -257,9 +257,9 @@ module ihn_slice
       .arb_haz_alloc_line       (arb_haz_alloc_line),
       .sf_op_s1                 (sf_op_s1),
       .haz_dec_sleep_s1         (haz_dec_sleep_s1),
-      .dec_haz_victim_valid_s4  (dec_haz_victim_valid_s4),
-      .dec_haz_victim_idx_s4    (dec_haz_victim_idx_s4),
-      .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
+      .dec_haz_victim_valid_s4  (dec_haz_victim_valid_s5),
+      .dec_haz_victim_idx_s4    (dec_haz_victim_idx_s5),
+      .dec_haz_victim_line_s4   (dec_haz_victim_line_s5),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
@@ -284,12 +284,12 @@ module ihn_slice
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
       .sf_op_s5             (sf_op_s5),
-      .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
+      .trk_sf_locked_ways_s2(trk_sf_locked_ways_s2),
       .regs_sf_domain       (regs_slc_cfg.domain),
       .regs_sf_sweep        (regs_slc_cfg.sweep),
       .regs_sf_silent       (regs_sf_silent),
-      .sf_dec_lookup_s3     (sf_dec_lookup_s3),
-      .dec_sf_write_s4      (dec_sf_write_s4),
+      .sf_dec_lookup_s4     (sf_dec_lookup_s4),
+      .dec_sf_write_s5      (dec_sf_write_s5),
       .sf_arb_init_done     (sf_arb_init_done),
       .sf_regs_dbg_rsp      (slc_regs_dbg_rsp),
       .sf_regs_ce           (sf_regs_ce),
@@ -318,19 +318,22 @@ module ihn_slice
       .dec_regs_held_txn      (dec_regs_held_txn),
       .dec_regs_held_op       (dec_regs_held_op),
       .haz_dec_sleep_s1       (haz_dec_sleep_s1),
-      .sf_op_s3               (sf_op_s3),
-      .sf_dec_lookup_s3       (sf_dec_lookup_s3),
-      .dec_mem_rd_valid_s3    (dec_mem_rd_valid_s3),
-      .dec_mem_rd_s3          (dec_mem_rd_s3),
-      .dec_snp_valid_s3       (dec_snp_valid_s3),
-      .dec_snp_s3             (dec_snp_s3),
-      .dec_sf_write_s4        (dec_sf_write_s4),
-      .dec_haz_victim_valid_s4(dec_haz_victim_valid_s4),
-      .dec_haz_victim_idx_s4  (dec_haz_victim_idx_s4),
-      .dec_haz_victim_line_s4 (dec_haz_victim_line_s4),
-      .dec_trk_start_s4       (dec_trk_start_s4)
+      .sf_op_s4               (sf_op_s4),
+      .sf_dec_lookup_s4       (sf_dec_lookup_s4),
+      .dec_mem_rd_valid_s4    (dec_mem_rd_valid_s4),
+      .dec_mem_rd_s4          (dec_mem_rd_s4),
+      .dec_snp_valid_s4       (dec_snp_valid_s4),
+      .dec_snp_s4             (dec_snp_s4),
+      .dec_sf_write_s5        (dec_sf_write_s5),
+      .dec_haz_victim_valid_s5(dec_haz_victim_valid_s5),
+      .dec_haz_victim_idx_s5  (dec_haz_victim_idx_s5),
+      .dec_haz_victim_line_s5 (dec_haz_victim_line_s5),
+      .dec_trk_start_s5       (dec_trk_start_s5)
   );
 
+  // The tracker's stage suffixes are one behind the pipeline: it reads the
+  // locked ways for the op in s2 and starts in s5. So are those of the hazard
+  // unit's victim input and the memory interface's read input.
   ihn_tracker #(
       .SLICE_ID(SLICE_ID)
   ) u_tracker (
@@ -350,9 +353,9 @@ module ihn_slice
       .arb_trk_rsp_port         (arb_trk_rsp_port),
       .arb_trk_rsp              (arb_trk_rsp),
       .trk_arb_rsp_ready        (trk_arb_rsp_ready),
-      .sf_op_s1                 (sf_op_s1),
-      .trk_sf_locked_ways_s1    (trk_sf_locked_ways_s1),
-      .dec_trk_start_s4         (dec_trk_start_s4),
+      .sf_op_s1                 (sf_op_s2),
+      .trk_sf_locked_ways_s1    (trk_sf_locked_ways_s2),
+      .dec_trk_start_s4         (dec_trk_start_s5),
       .haz_trk_wake             (haz_trk_wake),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
@@ -424,8 +427,8 @@ module ihn_slice
       .regs_snp_domain      (regs_slc_cfg.domain),
       .regs_snp_link_up     (regs_slc_cfg.link_up),
       .regs_snp_can_hold_s  (can_hold_s),
-      .dec_snp_valid_s3     (dec_snp_valid_s3),
-      .dec_snp_s3           (dec_snp_s3),
+      .dec_snp_valid_s4     (dec_snp_valid_s4),
+      .dec_snp_s4           (dec_snp_s4),
       .trk_snp_req_valid    (trk_snp_req_valid),
       .trk_snp_req          (trk_snp_req),
       .snp_trk_req_ready    (snp_trk_req_ready),
@@ -500,8 +503,8 @@ module ihn_slice
   ihn_memif u_memif (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .dec_mem_rd_valid_s3   (dec_mem_rd_valid_s3),
-      .dec_mem_rd_s3         (dec_mem_rd_s3),
+      .dec_mem_rd_valid_s3   (dec_mem_rd_valid_s4),
+      .dec_mem_rd_s3         (dec_mem_rd_s4),
       .trk_mem_rd_valid      (trk_mem_rd_valid),
       .trk_mem_rd            (trk_mem_rd),
       .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
@@ -555,8 +558,8 @@ module ihn_slice
     // Messages still queued for a port keep its link down as well
     slc_regs_status.busy = trk_regs_busy | snp_regs_busy | slc_xbar_snp_valid
         | slc_xbar_rsp_valid[NUM_CPORTS-1:0] | slc_xbar_dat_valid[NUM_CPORTS-1:0];
-    slc_regs_status.events.lookup = sf_op_s3.valid && (sf_op_s3.kind inside {PK_NEW, PK_RERUN});
-    slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s3.hit;
+    slc_regs_status.events.lookup = sf_op_s4.valid && (sf_op_s4.kind inside {PK_NEW, PK_RERUN});
+    slc_regs_status.events.hit = slc_regs_status.events.lookup && sf_dec_lookup_s4.hit;
     slc_regs_status.events.snoop = snp_regs_snoop;
     slc_regs_status.events.retry = arb_regs_retry;
     slc_regs_status.events.mem_read = mem_regs_read;

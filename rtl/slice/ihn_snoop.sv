@@ -12,8 +12,8 @@ module ihn_snoop
     input cport_vec_t regs_snp_can_hold_s,
 
     // Snoops from the decide stage and from running flows
-    input  logic     dec_snp_valid_s3,
-    input  snp_req_t dec_snp_s3,
+    input  logic     dec_snp_valid_s4,
+    input  snp_req_t dec_snp_s4,
     input  logic     trk_snp_req_valid,
     input  snp_req_t trk_snp_req,
     output logic     snp_trk_req_ready,
@@ -117,10 +117,10 @@ module ihn_snoop
   trk_slot_t                issue_slot;
   cport_vec_t               issue_targets;
 
-  assign dec_targets = dec_snp_s3.targets & regs_snp_domain;
-  assign dec_fits = dec_snp_valid_s3 && ((dec_targets & ~room) == '0);
+  assign dec_targets = dec_snp_s4.targets & regs_snp_domain;
+  assign dec_fits = dec_snp_valid_s4 && ((dec_targets & ~room) == '0);
   assign dec_direct = dec_fits && !(pend_any && pend_turn_q);
-  assign dec_park = dec_snp_valid_s3 && !dec_direct;
+  assign dec_park = dec_snp_valid_s4 && !dec_direct;
 
   for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_fits
     assign pend_fits[slot] = pend_q[slot]
@@ -149,8 +149,8 @@ module ihn_snoop
     end
   end
   assign issue_valid = dec_direct || pend_issue;
-  assign issue_slot = dec_direct ? trk_slot(dec_snp_s3.trk) : pend_pick;
-  assign issue_req = dec_direct ? dec_snp_s3 : pend_req_q[pend_pick];
+  assign issue_slot = dec_direct ? trk_slot(dec_snp_s4.trk) : pend_pick;
+  assign issue_req = dec_direct ? dec_snp_s4 : pend_req_q[pend_pick];
   assign issue_targets = issue_req.targets & regs_snp_domain;
 
   assign push = issue_valid ? issue_targets : '0;
@@ -328,7 +328,7 @@ module ihn_snoop
     port_idx_t [1:0] beat_src_q;
     logic [1:0] lb_void;
 
-    assign dec_here = dec_snp_valid_s3 && (trk_slot(dec_snp_s3.trk) == trk_slot_t'(slot));
+    assign dec_here = dec_snp_valid_s4 && (trk_slot(dec_snp_s4.trk) == trk_slot_t'(slot));
     assign trk_here = trk_snp_req_valid && (trk_slot(trk_snp_req.trk) == trk_slot_t'(slot));
     assign issue_here = issue_valid && (issue_slot == trk_slot_t'(slot));
     assign park = (dec_here && dec_park) || trk_here;
@@ -414,7 +414,7 @@ module ihn_snoop
 
     always_ff @(posedge clk) begin
       if (park) begin
-        pend_req_q[slot] <= trk_here ? trk_snp_req : dec_snp_s3;
+        pend_req_q[slot] <= trk_here ? trk_snp_req : dec_snp_s4;
       end
     end
 

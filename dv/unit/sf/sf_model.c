@@ -287,7 +287,7 @@ int sfm_valid_ways(int set_index) {
   return (int)valid;
 }
 
-/* Check one lookup against the model and record what the s4 write must repair.
+/* Check one lookup against the model and record what the s5 write must repair.
    Returns the number of mismatches, which sfm_message() describes. */
 int sfm_lookup(int set_index, int tag, int locked, int domain, int dut_hit, int dut_way,
                int dut_entry, int dut_lost, int dut_victim_ok, int dut_victim_way,
@@ -430,7 +430,7 @@ int sfm_lookup(int set_index, int tag, int locked, int domain, int dut_hit, int 
   return mismatches;
 }
 
-/* The s4 write of a lookup: repairs found by the lookup, then the entry write */
+/* The s5 write of a lookup: repairs found by the lookup, then the entry write */
 void sfm_commit(int set_index, int write_valid, int write_way, int write_entry, int touch) {
   set_model_t *set = &sets[set_index];
   int way;

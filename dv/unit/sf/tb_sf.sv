@@ -161,10 +161,11 @@ module tb_sf;
   pipe_op_t     sf_op_s2;
   pipe_op_t     sf_op_s3;
   pipe_op_t     sf_op_s4;
-  way_vec_t     trk_sf_locked_ways_s1;
+  pipe_op_t     sf_op_s5;
+  way_vec_t     trk_sf_locked_ways_s2;
   cport_vec_t   regs_sf_domain;
-  sf_lookup_t   sf_dec_lookup_s3;
-  sf_write_t    dec_sf_write_s4;
+  sf_lookup_t   sf_dec_lookup_s4;
+  sf_write_t    dec_sf_write_s5;
   logic         sf_arb_init_done;
   slc_dbg_rsp_t sf_regs_dbg_rsp;
   logic         sf_regs_ce;
@@ -188,10 +189,11 @@ module tb_sf;
       .sf_op_s2             (sf_op_s2),
       .sf_op_s3             (sf_op_s3),
       .sf_op_s4             (sf_op_s4),
-      .trk_sf_locked_ways_s1(trk_sf_locked_ways_s1),
+      .sf_op_s5             (sf_op_s5),
+      .trk_sf_locked_ways_s2(trk_sf_locked_ways_s2),
       .regs_sf_domain       (regs_sf_domain),
-      .sf_dec_lookup_s3     (sf_dec_lookup_s3),
-      .dec_sf_write_s4      (dec_sf_write_s4),
+      .sf_dec_lookup_s4     (sf_dec_lookup_s4),
+      .dec_sf_write_s5      (dec_sf_write_s5),
       .sf_arb_init_done     (sf_arb_init_done),
       .sf_regs_dbg_rsp      (sf_regs_dbg_rsp),
       .sf_regs_ce           (sf_regs_ce),
@@ -267,8 +269,8 @@ module tb_sf;
     logic [63:0] stored_before[NUM_WAYS+1];  // stored words at issue, by word
     logic [63:0] raw_before[NUM_WAYS];       // entry RAMs at issue, by RAM
     bit          snapshot;
-    cport_vec_t  sweep_mask;  // swept ports seen in s3
-    cport_vec_t  sweep_silent;  // silent ports seen in s3
+    cport_vec_t  sweep_mask;  // swept ports seen in s4
+    cport_vec_t  sweep_silent;  // silent ports seen in s4
     way_vec_t    swept;       // ways whose entries named a swept port
     int          ce_ways;
     int          state_ce;
@@ -303,7 +305,7 @@ module tb_sf;
   } debug_t;
 
   action_t actions[$];
-  stage_t stage[7];  // stage[k] is the operation in sk, stage[6] the one just written
+  stage_t stage[8];  // stage[k] is the operation in sk, stage[7] the one just written
   stage_t issued_now;
   window_t windows[$];
   debug_t debug_expected[$];
@@ -581,7 +583,7 @@ module tb_sf;
 
   // SET INTERLOCK
   function automatic bit set_busy(int set);
-    for (int k = 1; k <= 4; k++) begin
+    for (int k = 1; k <= 5; k++) begin
       if (stage[k].valid && stage[k].op.set == set_t'(set)) begin
         return 1'b1;
       end
@@ -590,12 +592,13 @@ module tb_sf;
   endfunction
 
   function automatic int in_flight();
-    return issued_now.valid + stage[1].valid + stage[2].valid + stage[3].valid + stage[4].valid;
+    return issued_now.valid + stage[1].valid + stage[2].valid + stage[3].valid + stage[4].valid
+        + stage[5].valid;
   endfunction
 
-  // An op in s5 still has its RAM write to do
+  // An op in s6 still has its RAM write to do
   function automatic bit pipe_empty();
-    for (int k = 1; k <= 5; k++) begin
+    for (int k = 1; k <= 6; k++) begin
       if (stage[k].valid) begin
         return 1'b0;
       end
@@ -695,7 +698,7 @@ module tb_sf;
   // A transaction starts with PK_NEW and writes the filter at most once, and an index
   // is never reused while one of its operations is in the pipeline.
   function automatic bit tracker_in_pipe(int trk);
-    for (int k = 1; k <= 4; k++) begin
+    for (int k = 1; k <= 5; k++) begin
       if (stage[k].valid && int'(trk_slot(stage[k].op.trk)) == trk) begin
         return 1'b1;
       end
@@ -814,7 +817,7 @@ module tb_sf;
   endfunction
 
   // The RAMs are read at the end of s1, after the write of an op of the set that
-  // has just left s4, so the stored words are taken in s1.
+  // has just left s5, so the stored words are taken in s1.
   function automatic void read_back(inout stage_t s);
     snapshot(s);
     if (s.act.kind == ACT_DEBUG) begin
@@ -911,8 +914,8 @@ module tb_sf;
           void'(actions.pop_front());
         end
         ACT_INJECT: begin
-          // The write of an op in s5 has not reached the RAM yet
-          if (set_busy(a.set) || (stage[5].valid && stage[5].op.set == set_t'(a.set))) begin
+          // The write of an op in s6 has not reached the RAM yet
+          if (set_busy(a.set) || (stage[6].valid && stage[6].op.set == set_t'(a.set))) begin
             return;
           end
           inject(a);
@@ -931,7 +934,7 @@ module tb_sf;
   endfunction
 
   // DECIDE STAND-IN
-  // The s4 write follows the checked lookup; the model's answer is used after a mismatch
+  // The s5 write follows the checked lookup; the model's answer is used after a mismatch
   // so that one fault is not reported again in every later lookup.
   function automatic sf_write_t decide(stage_t s, int hit, int way, int victim_ok, int victim_way);
     sf_write_t w;
@@ -994,12 +997,13 @@ module tb_sf;
 
   // CHECKS
   function automatic void check_stages();
-    pipe_op_t seen[1:4];
+    pipe_op_t seen[1:5];
     seen[1] = sf_op_s1;
     seen[2] = sf_op_s2;
     seen[3] = sf_op_s3;
     seen[4] = sf_op_s4;
-    for (int k = 1; k <= 4; k++) begin
+    seen[5] = sf_op_s5;
+    for (int k = 1; k <= 5; k++) begin
       if (seen[k].valid !== stage[k].valid) begin
         fail($sformatf("sf_op_s%0d.valid: expected %0d, seen %b", k, stage[k].valid, seen[k].valid
              ));
@@ -1010,7 +1014,7 @@ module tb_sf;
   endfunction
 
   function automatic sf_write_t check_lookup(stage_t s);
-    sf_lookup_t l = sf_dec_lookup_s3;
+    sf_lookup_t l = sf_dec_lookup_s4;
     int exp_hit, exp_way, exp_lost, exp_victim_ok, exp_victim_way, ce_count, ue_ways, state_ue;
     int mismatches;
     if ($isunknown(l)) begin
@@ -1076,7 +1080,7 @@ module tb_sf;
     end
     if (trace) begin
       $display(
-          "cycle %0d: s3 %s: hit %0d way %0d entry %s lost %0d victim_ok %0d way %0d entry %s; write %0d way %0d entry %s touch %0d",
+          "cycle %0d: s4 %s: hit %0d way %0d entry %s lost %0d victim_ok %0d way %0d entry %s; write %0d way %0d entry %s touch %0d",
           cycle, describe_op(s), l.hit, l.way, describe_entry(l.entry), l.lost, l.victim_ok,
           l.victim_way, describe_entry(l.victim_entry), s.write.valid, s.write.way, describe_entry(
           s.write.entry), s.write.touch);
@@ -1084,7 +1088,7 @@ module tb_sf;
     return s.write;
   endfunction
 
-  // Words the s4 write may change are the written way, repaired ways and the set state
+  // Words the s5 write may change are the written way, repaired ways and the set state
   function automatic void check_written(stage_t s);
     bit may_change[NUM_WAYS+1];
     logic [63:0] now;
@@ -1347,7 +1351,7 @@ module tb_sf;
   endfunction
 
   // SWEEP CHECKS
-  // The model applies the sweep in s4, where the report of the same op is due.
+  // The model applies the sweep in s5, where the report of the same op is due.
   logic [NUM_CPORTS-1:0][WAY_W:0] sweep_expected_count;
   int sweep_expected_way;
   int sweep_expected_set;
@@ -1381,15 +1385,15 @@ module tb_sf;
   function automatic void check_sweep_report();
     logic [NUM_CPORTS-1:0][WAY_W:0] none;
     none = '0;
-    if (!(stage[4].valid && stage[4].act.kind == ACT_SWEEP)) begin
+    if (!(stage[5].valid && stage[5].act.kind == ACT_SWEEP)) begin
       if (sf_regs_exerr !== 1'b0 || sf_regs_exerr_count !== none) begin
-        fail($sformatf("exit error reported with no sweep in s4: exerr %b, counts %p",
+        fail($sformatf("exit error reported with no sweep in s5: exerr %b, counts %p",
                        sf_regs_exerr, sf_regs_exerr_count));
       end
     end
   endfunction
 
-  // Checked after sweep_model has run for the sweep in s4
+  // Checked after sweep_model has run for the sweep in s5
   function automatic void check_sweep_result();
     line_addr_t line;
     if (!sweep_expected_valid) begin
@@ -1406,7 +1410,7 @@ module tb_sf;
     end
     if (sweep_expected_way >= 0) begin
       exit_errors_seen++;
-      if (stage[4].snapshot) begin
+      if (stage[5].snapshot) begin
         line = line_from('0, set_t'(sweep_expected_set), sweep_first_tag);
         if (sf_regs_exerr_line !== line) begin
           fail($sformatf("sweep of set %0d: first line expected 0x%0x (way %0d), seen 0x%0x",
@@ -1416,24 +1420,24 @@ module tb_sf;
     end
   endfunction
 
-  // The corrected words and the second uncorrectable word of the op in s4
+  // The corrected words and the second uncorrectable word of the op in s5
   function automatic void check_error_counts();
     int ce_count;
     int ue_count;
-    if (!(stage[4].valid && stage[4].act.kind inside {ACT_LOOKUP, ACT_SWEEP, ACT_CLEAR})) begin
+    if (!(stage[5].valid && stage[5].act.kind inside {ACT_LOOKUP, ACT_SWEEP, ACT_CLEAR})) begin
       return;
     end
-    if (stage[4].act.kind == ACT_CLEAR && !clear_may_repair) begin
+    if (stage[5].act.kind == ACT_CLEAR && !clear_may_repair) begin
       return;
     end
-    ce_count = $countones(stage[4].ce_ways) + stage[4].state_ce;
-    ue_count = $countones(stage[4].ue_ways) + stage[4].state_ue;
+    ce_count = $countones(stage[5].ce_ways) + stage[5].state_ce;
+    ue_count = $countones(stage[5].ue_ways) + stage[5].state_ue;
     if (sf_regs_ce === 1'b1 && int'(sf_regs_ce_ways) != ce_count) begin
-      fail($sformatf("%s: sf_regs_ce_ways expected %0d, seen %0d", describe_op(stage[4]),
+      fail($sformatf("%s: sf_regs_ce_ways expected %0d, seen %0d", describe_op(stage[5]),
                      ce_count, sf_regs_ce_ways));
     end
     if (sf_regs_ue === 1'b1 && sf_regs_ue_more !== (ue_count > 1)) begin
-      fail($sformatf("%s: sf_regs_ue_more expected %0d, seen %b", describe_op(stage[4]),
+      fail($sformatf("%s: sf_regs_ue_more expected %0d, seen %b", describe_op(stage[5]),
                      ue_count > 1, sf_regs_ue_more));
     end
   endfunction
@@ -1446,44 +1450,45 @@ module tb_sf;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles, %0d actions left", cycle, actions.size());
     end
+    stage[7] = stage[6];
     stage[6] = stage[5];
     stage[5] = stage[4];
     stage[4] = stage[3];
     stage[3] = stage[2];
     stage[2] = stage[1];
     stage[1] = issued_now;
-    check_written(stage[6]);
+    check_written(stage[7]);
     if (stage[1].valid) begin
       read_back(stage[1]);
     end
 
-    trk_sf_locked_ways_s1 = stage[1].valid ? stage[1].act.locked : way_vec_t'($urandom());
-    if (stage[4].valid && stage[4].act.kind == ACT_LOOKUP) begin
-      dec_sf_write_s4 = stage[4].write;
+    trk_sf_locked_ways_s2 = stage[2].valid ? stage[2].act.locked : way_vec_t'($urandom());
+    if (stage[5].valid && stage[5].act.kind == ACT_LOOKUP) begin
+      dec_sf_write_s5 = stage[5].write;
     end else begin
-      dec_sf_write_s4 = random_write();
+      dec_sf_write_s5 = random_write();
     end
     drive_s0();
 
     #1;
     check_stages();
-    if (stage[3].valid && stage[3].act.kind == ACT_LOOKUP) begin
-      stage[3].write = check_lookup(stage[3]);
+    if (stage[4].valid && stage[4].act.kind == ACT_LOOKUP) begin
+      stage[4].write = check_lookup(stage[4]);
     end
-    if (stage[3].valid && stage[3].act.kind == ACT_SWEEP) begin
-      stage[3].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
-      stage[3].sweep_silent = regs_sf_silent;
+    if (stage[4].valid && stage[4].act.kind == ACT_SWEEP) begin
+      stage[4].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
+      stage[4].sweep_silent = regs_sf_silent;
     end
     check_error_counts();
     check_sweep_report();
-    if (stage[4].valid) begin
-      if (stage[4].act.kind == ACT_SWEEP) begin
-        sweep_model(stage[4]);
-      end else if (stage[4].act.kind == ACT_LOOKUP) begin
-        sfm_commit(stage[4].act.set, stage[4].write.valid, int'(stage[4].write.way),
-                   int'(stage[4].write.entry), stage[4].write.touch);
-      end else if (stage[4].act.kind == ACT_CLEAR) begin
-        sfm_clear_lost(stage[4].act.set, clear_may_repair);
+    if (stage[5].valid) begin
+      if (stage[5].act.kind == ACT_SWEEP) begin
+        sweep_model(stage[5]);
+      end else if (stage[5].act.kind == ACT_LOOKUP) begin
+        sfm_commit(stage[5].act.set, stage[5].write.valid, int'(stage[5].write.way),
+                   int'(stage[5].write.entry), stage[5].write.touch);
+      end else if (stage[5].act.kind == ACT_CLEAR) begin
+        sfm_clear_lost(stage[5].act.set, clear_may_repair);
       end
     end
     check_sweep_result();
@@ -1495,7 +1500,7 @@ module tb_sf;
   endtask
 
   function automatic void flush();
-    for (int k = 0; k <= 5; k++) begin
+    for (int k = 0; k <= 6; k++) begin
       stage[k].valid = 1'b0;
     end
     issued_now.valid = 1'b0;
@@ -1512,10 +1517,10 @@ module tb_sf;
     cycle++;
     rst_n = 1'b0;
     arb_sf_op_s0 = random_op();
-    dec_sf_write_s4 = random_write();
+    dec_sf_write_s5 = random_write();
     #1;
     if (sf_op_s1.valid !== 1'b0 || sf_op_s2.valid !== 1'b0 || sf_op_s3.valid !== 1'b0
-        || sf_op_s4.valid !== 1'b0 || sf_arb_init_done !== 1'b0) begin
+        || sf_op_s4.valid !== 1'b0 || sf_op_s5.valid !== 1'b0 || sf_arb_init_done !== 1'b0) begin
       fail("operation stages or sf_arb_init_done not cleared as reset is asserted");
     end
     flush();
@@ -1523,11 +1528,11 @@ module tb_sf;
       @(negedge clk);
       cycle++;
       arb_sf_op_s0 = random_op();
-      trk_sf_locked_ways_s1 = way_vec_t'($urandom());
-      dec_sf_write_s4 = random_write();
+      trk_sf_locked_ways_s2 = way_vec_t'($urandom());
+      dec_sf_write_s5 = random_write();
       #1;
       if (sf_op_s1.valid !== 1'b0 || sf_op_s2.valid !== 1'b0 || sf_op_s3.valid !== 1'b0
-          || sf_op_s4.valid !== 1'b0) begin
+          || sf_op_s4.valid !== 1'b0 || sf_op_s5.valid !== 1'b0) begin
         fail("an operation stage is valid in reset");
       end
       if (sf_arb_init_done !== 1'b0 || sf_regs_ce !== 1'b0 || sf_regs_ue !== 1'b0
@@ -1554,7 +1559,7 @@ module tb_sf;
       cycle++;
       #1;
       if (sf_op_s1.valid !== 1'b0 || sf_op_s2.valid !== 1'b0 || sf_op_s3.valid !== 1'b0
-          || sf_op_s4.valid !== 1'b0 || sf_regs_dbg_rsp.valid !== 1'b0) begin
+          || sf_op_s4.valid !== 1'b0 || sf_op_s5.valid !== 1'b0 || sf_regs_dbg_rsp.valid !== 1'b0) begin
         fail("an operation stage or the debug response is valid during init");
       end
       if (sf_regs_ce !== 1'b0 || sf_regs_ue !== 1'b0) begin
@@ -1905,7 +1910,7 @@ module tb_sf;
   endfunction
 
   task automatic run_until_empty();
-    while (actions.size() != 0 || random_left != 0 || !pipe_empty() || stage[5].valid
+    while (actions.size() != 0 || random_left != 0 || !pipe_empty() || stage[7].valid
            || issued_now.valid || windows.size() != 0 || debug_expected.size() != 0) begin
       step();
     end
@@ -1922,9 +1927,9 @@ module tb_sf;
     regs_sf_domain = '1;
     domain_now = '1;
     arb_sf_op_s0 = '0;
-    trk_sf_locked_ways_s1 = '0;
-    dec_sf_write_s4 = '0;
-    for (int k = 0; k <= 5; k++) begin
+    trk_sf_locked_ways_s2 = '0;
+    dec_sf_write_s5 = '0;
+    for (int k = 0; k <= 6; k++) begin
       stage[k].valid = 1'b0;
     end
     issued_now.valid = 1'b0;
@@ -1985,7 +1990,7 @@ module tb_sf;
         step();
       end
       phase = "reset in mid-traffic";
-      $display("cycle %0d: %s, %0d operations in s0 to s4", cycle, phase, in_flight());
+      $display("cycle %0d: %s, %0d operations in s0 to s5", cycle, phase, in_flight());
       reset_and_init(3);
     end
     plan_init_sweep(0, NUM_SETS - 1);

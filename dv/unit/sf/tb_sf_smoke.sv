@@ -18,10 +18,11 @@ module tb_sf_smoke;
   pipe_op_t     op_s2;
   pipe_op_t     op_s3;
   pipe_op_t     op_s4;
+  pipe_op_t     op_s5;
   way_vec_t     locked_ways = '0;
   cport_vec_t   domain = ALL_PORTS;
-  sf_lookup_t   lookup_s3;
-  sf_write_t    write_s4 = '0;
+  sf_lookup_t   lookup_s4;
+  sf_write_t    write_s5 = '0;
   logic         init_done;
   slc_dbg_rsp_t dbg_rsp;
   logic         ce;
@@ -38,10 +39,11 @@ module tb_sf_smoke;
       .sf_op_s2             (op_s2),
       .sf_op_s3             (op_s3),
       .sf_op_s4             (op_s4),
-      .trk_sf_locked_ways_s1(locked_ways),
+      .sf_op_s5             (op_s5),
+      .trk_sf_locked_ways_s2(locked_ways),
       .regs_sf_domain       (domain),
-      .sf_dec_lookup_s3     (lookup_s3),
-      .dec_sf_write_s4      (write_s4),
+      .sf_dec_lookup_s4     (lookup_s4),
+      .dec_sf_write_s5      (write_s5),
       .sf_arb_init_done     (init_done),
       .sf_regs_dbg_rsp      (dbg_rsp),
       .sf_regs_ce           (ce),
@@ -258,8 +260,8 @@ module tb_sf_smoke;
   endfunction
 
   // OP DRIVER
-  // One op at a time: s0 in the cycle after the call, lookup sampled in s3, and
-  // the write of decide, when asked for, applied in s4.
+  // One op at a time: s0 in the cycle after the call, lookup sampled in s4, and
+  // the write of decide, when asked for, applied in s5.
   typedef enum logic [1:0] {
     WR_NONE,
     WR_HIT,
@@ -287,24 +289,26 @@ module tb_sf_smoke;
     if (op_s2 !== op) report($sformatf("s2 holds %p, expected %p", op_s2, op));
     @(negedge clk);
     if (op_s3 !== op) report($sformatf("s3 holds %p, expected %p", op_s3, op));
-    result = lookup_s3;
     @(negedge clk);
     if (op_s4 !== op) report($sformatf("s4 holds %p, expected %p", op_s4, op));
+    result = lookup_s4;
+    @(negedge clk);
+    if (op_s5 !== op) report($sformatf("s5 holds %p, expected %p", op_s5, op));
     if (write_kind != WR_NONE) begin
-      write_s4.valid = 1'b1;
-      write_s4.way = (write_kind == WR_HIT) ? result.way : result.victim_way;
-      write_s4.entry = entry;
-      write_s4.touch = touch;
-      model_entry[set][write_s4.way] = entry;
-      if (touch) model_touch(set, write_s4.way);
+      write_s5.valid = 1'b1;
+      write_s5.way = (write_kind == WR_HIT) ? result.way : result.victim_way;
+      write_s5.entry = entry;
+      write_s5.touch = touch;
+      model_entry[set][write_s5.way] = entry;
+      if (touch) model_touch(set, write_s5.way);
     end
     @(negedge clk);
     // Decide holds the rest of its last write, as its flops do
-    write_s4.valid = 1'b0;
-    if (op_s1.valid || op_s2.valid || op_s3.valid || op_s4.valid) begin
+    write_s5.valid = 1'b0;
+    if (op_s1.valid || op_s2.valid || op_s3.valid || op_s4.valid || op_s5.valid) begin
       report("pipeline not empty after one op");
     end
-    // The RAM write lands one cycle after s4
+    // The RAM write lands one cycle after s5
     @(negedge clk);
   endtask
 
@@ -438,7 +442,7 @@ module tb_sf_smoke;
     lookup("shareless way back in domain", SET_A, tag_t'('h200), WR_NONE, '0, 1'b0, 8, result);
 
     // BACK-TO-BACK OPS
-    // Four misses in four sets, one per cycle, each checked in its own s3 cycle.
+    // Four misses in four sets, one per cycle, each checked in its own s4 cycle.
     fork
       begin
         for (int unsigned i = 0; i < 4; i++) begin
@@ -454,12 +458,12 @@ module tb_sf_smoke;
       end
       begin
         @(negedge clk);
-        repeat (3) @(negedge clk);
+        repeat (4) @(negedge clk);
         for (int unsigned i = 0; i < 4; i++) begin
-          if (!op_s3.valid || op_s3.set !== set_t'(20 + i) || op_s3.tag !== tag_t'('h300 + i)) begin
-            report($sformatf("back-to-back op %0d not in s3 three cycles after s0", i));
+          if (!op_s4.valid || op_s4.set !== set_t'(20 + i) || op_s4.tag !== tag_t'('h300 + i)) begin
+            report($sformatf("back-to-back op %0d not in s4 four cycles after s0", i));
           end
-          compare("back-to-back", lookup_s3, model_lookup(
+          compare("back-to-back", lookup_s4, model_lookup(
                   set_t'(20 + i), tag_t'('h300 + i), '0, ALL_PORTS));
           @(negedge clk);
         end
@@ -469,7 +473,7 @@ module tb_sf_smoke;
 
     // CORRECTABLE ERRORS
     // A data bit of a hit way, a check bit of another way and a bit of the set-state
-    // word, each corrected in the lookup and written back in s4.
+    // word, each corrected in the lookup and written back in s5.
     peek(SET_A, codes, state);
     flip_way(SET_A, 4'd3, entry_code_t'(1) << 7);
     lookup("corrected hit", SET_A, TAG_BASE + tag_t'(3), WR_NONE, '0, 1'b0, -1, result);

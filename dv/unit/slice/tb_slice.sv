@@ -1301,17 +1301,17 @@ module tb_slice;
   int unsigned reruns = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_slice.dec_trk_start_s4.valid) begin
-      flow_count[int'(u_slice.dec_trk_start_s4.flow)]++;
-      if (u_slice.dec_trk_start_s4.vic_valid) begin
+    if (rst_n && u_slice.dec_trk_start_s5.valid) begin
+      flow_count[int'(u_slice.dec_trk_start_s5.flow)]++;
+      if (u_slice.dec_trk_start_s5.vic_valid) begin
         victims++;
-        if (!u_slice.dec_trk_start_s4.vic_snp_sent) begin
+        if (!u_slice.dec_trk_start_s5.vic_snp_sent) begin
           deferred_victims++;
         end
       end
     end
-    if (rst_n && u_slice.sf_op_s3.valid && u_slice.sf_dec_lookup_s3.lost
-        && (u_slice.sf_op_s3.kind inside {PK_NEW, PK_RERUN})) begin
+    if (rst_n && u_slice.sf_op_s4.valid && u_slice.sf_dec_lookup_s4.lost
+        && (u_slice.sf_op_s4.kind inside {PK_NEW, PK_RERUN})) begin
       lost_lookups++;
     end
     if (rst_n && u_slice.trk_arb_rerun_valid && u_slice.arb_trk_rerun_ready) begin
@@ -1406,10 +1406,10 @@ module tb_slice;
         accept_cycle[port_key(0, owned_line)];
 
     $display("latency: unloaded miss, acceptance to AR valid: %0d cycles (limit 6)", miss_cycles);
-    $display("latency: owned read, acceptance to snoop out of the slice: %0d cycles (limit 4)",
+    $display("latency: owned read, acceptance to snoop out of the slice: %0d cycles (limit 5)",
              owned_cycles);
     check(miss_cycles <= 6, "unloaded miss misses its latency target");
-    check(owned_cycles <= 4, "owned read misses its latency target");
+    check(owned_cycles <= 5, "owned read misses its latency target");
     quiesce("latency");
   endtask
 
@@ -2529,7 +2529,7 @@ module tb_slice;
     @(negedge clk);
     if (traffic_on && ue_pct != 0 && ($urandom % 1000) < ue_pct) begin
       #1;
-      if (!u_slice.sf_op_s4.valid && !u_slice.arb_sf_op_s0.valid && u_slice.sf_arb_init_done) begin
+      if (!u_slice.sf_op_s5.valid && !u_slice.arb_sf_op_s0.valid && u_slice.sf_arb_init_done) begin
         int unsigned set;
         int unsigned way;
         set = pool_set_base + ($urandom % pool_sets);
