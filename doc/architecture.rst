@@ -187,11 +187,15 @@ The rules that keep it coherent:
   while its comp-ack is still due stays in the comp-ack table, chain
   included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
-  never chosen as a victim. The mask is read in s2 and registered beside the
-  read data, three stages before the tracker starts in s5. When all 16 ways are locked the request replays
-  after a tracker of that set finishes. A replay also counts the releases of
-  its set in the four cycles before it starts waiting, so it cannot wait for
-  a release that has already happened.
+  never chosen as a victim. The mask is read for the operation in s2 and
+  registered beside the read data, three stages before the tracker starts in
+  s5. Every hold of a released way and every hand-over of a lock covers the
+  operation in s2. When all 16 ways are locked the request replays after a
+  tracker of that set finishes. A replay also counts the releases of its set
+  from the cycle after its s0 to its start in s5, both included, so it cannot
+  wait for a release that has already happened. A release in its s0 cycle
+  needs no count, because by the time its mask is read that way is either
+  free or locked by the woken request, whose own release comes later.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
   a victim. The way lock of the releasing tracker or comp-ack table entry
@@ -273,7 +277,7 @@ port and class, and the woken request that the tracker unit offers
 (``trk_arb_rerun_valid``, its index and request, all registered in the
 tracker unit). The choice then drives only the multiplexer of the set index
 into the filter RAMs' read registers. The set interlock compares the offered
-sets with the sets in s1 to s4 (s5 once the filter gets its extra stage), and
+sets with the sets in s1 to s5, and
 this compare is the longest part of s0 that is left.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
@@ -292,16 +296,18 @@ in four. Two rules keep it from being held up by the set interlock:
 
 * New requests and reruns wait while their set is one of the five sets ahead
   of the pointer, one for each stage that the interlock covers.
-* A debug read or lost-flag clear waits while its set is the pointer's set,
-  and the sweep may take a slot that such an operation, once overdue, cannot
-  use.
+* A debug read or lost-flag clear waits while its set is the pointer's set
+  or the one after it, and the sweep may take a slot that such an operation,
+  once overdue, cannot use. With only the pointer's set closed, a register
+  operation of the next set one cycle ahead of the sweep would hold the next
+  sweep operation back for five cycles.
 
 With these rules, consecutive sweep operations are at most four cycles apart
 under any load, and the first one of a pass is at most nine cycles after the
 port joins, so a pass takes about 4,100 cycles in the large build and 2,060
-in the small build against the specification's 8 cycles per set. The unit
-testbench measured 4 cycles as the longest gap under random traffic with
-register operations.
+in the small build against the specification's 8 cycles per set.
+``unit_arb_hazard`` seed 1 measured 4 cycles as the longest gap under random
+traffic with register operations, with the interlock over s1 to s5.
 
 In s4 the filter takes the swept ports (``sweep & ~domain`` of the slice
 configuration) and, in every valid way, clears their presence bits. A way
@@ -473,13 +479,13 @@ wake vector, and a request that links behind the entry in the cycle of its
 release is woken directly, as for a tracker. ``ihn_hazard`` also registers
 the release (``haz_trk_ack_release``, with the set, the line and the way
 lock) for the tracker unit. In the cycle after the release that register
-keeps the way locked in s1 and passes the lock to the woken request, and it
+keeps the way locked for the operation in s2 and passes the lock to the woken request, and it
 counts as a release in the set for requests that wait to replay. A move is
 not a release in the set, because the way stays locked in the table.
 
 **Victims and locks.** A tracker moves only after its victim has been handed
 back, so the table never holds a victim and the victim chains are not
-changed. A victim chosen in s2 can never be a line of the table, because the
+changed. A victim chosen in s3 can never be a line of the table, because the
 entry keeps the line's way locked until its release.
 
 **Link loss and exit.** An entry whose port's link is down is marked

@@ -113,7 +113,7 @@ and the final memory check). The harness holds these components:
   filter's write port and checks inclusion at every filter write (see
   below). ``ihn_tb_sweep_mon`` records the exit sweep of each port at the
   filter: the cycle its sweep bit rises, every set that a sweep operation
-  passes in s4, and the first and last such operation. ``ihn_tb_tracker_mon``
+  passes in s5, and the first and last such operation. ``ihn_tb_tracker_mon``
   records the cycle in which each tracker becomes free. The exit tests take
   the sweep's end and the tracker finish of the specification's exit bound
   from these two.
@@ -325,7 +325,8 @@ They are compiled into every test, top level and unit alike.
      - what it checks
    * - ``ihn_arb_chk``
      - stable port requests, one pipe operation per cycle per slice (one
-       filter lookup), the set interlock against s1 to s4, allocation of free
+       filter lookup), the set interlock against s1 to s5, register
+       operations kept out of the sweep's next two sets, allocation of free
        trackers only, RETRY, a granted re-send never retried, no tracker both
        free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
@@ -339,10 +340,11 @@ They are compiled into every test, top level and unit alike.
        sets, one tail per line, every waiting entry in a chain, at most one
        tail at a link, wake-ups of allocated entries only
    * - ``ihn_sf_chk``
-     - init, a consistent corrected view of the set, no duplicate tag, one hit
-       at most, victim choice among unlocked ways, a hit writes its own way and
-       a miss the victim, one filter write per transaction, error reports only
-       with an operation in s4
+     - init, no two operations of one set in s1 to s6 (s6 being the RAM
+       write), a consistent corrected view of the set, no duplicate tag, one
+       hit at most, victim choice among unlocked ways, a hit writes its own
+       way and a miss the victim, one filter write per transaction, error
+       reports only with an operation in s5
    * - ``ihn_decide_chk``
      - known outputs, snoop targets exclude the requester (but for the
        self-owned read once, which snoops the requester alone with SNP_CLEAN)
@@ -968,15 +970,15 @@ line.
 The arbiter's proof runs ``ihn_arb`` with its tracker pool, port
 arbitration and credit unit in a build of two ports (one caching, one I/O),
 two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
-ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
+ports using classes 0 and 3. The harness feeds s1 to s5 from the arbiter's
 own output, so that the set interlock is the real one. It is the only
 bounded proof: ``abc bmc3`` to 18 cycles (see Known issues).
 
 We took the bounds from the arbiter's rules. A request of a class below the
 top is promoted after A cycles of waiting (A the age limit). An op closes its
-set to the next op for 5 cycles (the interlock behind s1 to s4), so A must
-exceed 5 (P - 1) for a promoted request not to meet a promoted request of a
-higher class at every turn, and the proof uses A = 6. Once promoted, a
+set to the next op for 6 cycles (the interlock behind s1 to s5), so A must
+exceed 6 (P - 1) for a promoted request not to meet a promoted request of a
+higher class at every turn, and the proof uses A = 7. Once promoted, a
 request loses at most the interlock behind each port's op of its set, a
 RETRY and a CREDIT, for which we allow 4 cycles per port (A + 4P). A retried
 port and class waits for the two cycles in which a RETRY reaches the counts,
@@ -1437,15 +1439,15 @@ stated.
        to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
        at a time from every port, from acceptance at the slice's request
        input to AR valid, failing above 6
-     - met. 4 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
-       (6 from request valid at the port)
+     - met. 5 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
+       (7 from request valid at the port)
    * - owned read, at most 6 cycles from acceptance to the snoop
      - ``slice_flows``: a read of a line another cluster holds dirty, from
-       acceptance to the snoop leaving the slice, failing above 4 (the
-       crossbar and adapter add 2 cycles on the way to the owner).
+       acceptance to the snoop leaving the slice, failing above 5 (the
+       crossbar and adapter add 1 cycle on the way to the owner).
        ``tb_top_latency``: from acceptance at the slice to snoop valid at the
        owner's port, failing above 6
-     - met. 4 cycles in ``slice_flows``, 6 at the owner's port in
+     - met. 5 cycles in ``slice_flows``, 6 at the owner's port in
        ``tb_top_latency`` seed 1 (8 from request valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
@@ -2016,10 +2018,12 @@ Weaknesses:
   run in one call. Each build's part was run on its own (see Coverage).
 
 * The arbiter's progress proof is bounded at 18 cycles. At the proof's size
-  its bounds are A + 4P = 14 and A + 8P = 22 cycles. A wait past 14 cycles
-  can first be seen at step 16, so the admission bound is shown only for
-  requests that start waiting in the first two cycles after reset, and the
+  its bounds are A + 4P = 15 and A + 8P = 23 cycles. A wait past 15 cycles
+  can first be seen at step 17, so the admission bound is shown only for
+  requests that start waiting in the first cycle after reset, and the
   credit bound is not reached at all. Neither bound is proved in general.
+  With the six-cycle interlock the proof passed in 102 s of processor time
+  (its ``make formal`` task alone).
   The depth is what fits in about 100 s of processor time (95 s in
   ``make formal``, 97 s measured alone with the time command). On an
   earlier form of the harness with looser bounds, ``abc pdr`` reached frame
@@ -2033,7 +2037,7 @@ Weaknesses:
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the
-  set interlock, 5 cycles per op of a set, holds the other ports' requests
+  set interlock, 6 cycles per op of a set, holds the other ports' requests
   for the age limit or more. This was found by reasoning. Proof runs with
   age limits of 1 and 2 cycles found waits past A + 2 at two ports, behind
   the interlock of a class-3 port's ops of the same set. In
@@ -2299,7 +2303,7 @@ Weaknesses:
   its set is rebuilt.
 * ``tb_top_streaming`` and ``tb_top_slow_port`` make no final memory check.
 * The exit checks take the sweep's end and the tracker finish from the
-  slices, as the last sweep operation in s4 and the cycle the tracker's free
+  slices, as the last sweep operation in s5 and the cycle the tracker's free
   flag rises. Only the tracker that snooped the leaving port in the round is
   followed. The port's own requests are finished before each round, so none
   of its own trackers is waited for.

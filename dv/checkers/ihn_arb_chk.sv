@@ -341,6 +341,15 @@ module ihn_arb_chk
     $error;
   end
 
+  // Register operations keep out of the sweep's next two sets
+  a_reg_sweep_window :
+  assert property ((arb_regs_dbg_ack || arb_regs_lost_clr_ack) && sweep_pending
+                   |-> arb_sf_op_s0.set != sweep_window[0] && arb_sf_op_s0.set != sweep_window[1])
+  else begin
+    failures++;
+    $error;
+  end
+
   // ---------------------------------------------------------------------------
   // RESERVATIONS
   int unsigned free_sum;

@@ -267,9 +267,9 @@ module ihn_arb
   // has watched REG_WAIT_MAX grants go by stops every other op until it issues,
   // which may take until its set leaves the pipeline. A sweep step and a register
   // operation that are both overdue issue in that order. A register operation
-  // waits while its set is the sweep's next one, so that it never holds the
-  // sweep back, and the sweep may take a slot that an overdue register
-  // operation cannot use.
+  // waits while its set is one of the sweep's next two, so that it never holds
+  // a sweep step back more than four cycles, and the sweep may take a slot that
+  // an overdue register operation cannot use.
   logic [REG_WAIT_W-1:0] dbg_wait_q;
   logic [REG_WAIT_W-1:0] clr_wait_q;
   logic clr_first_q;  // the lost-flag clear goes first when both are ready
@@ -302,10 +302,11 @@ module ihn_arb
   assign dbg_urgent  = dbg_pending && dbg_wait_q == REG_WAIT_MAX;
   assign clr_urgent  = clr_pending && clr_wait_q == REG_WAIT_MAX;
   assign reg_urgent  = dbg_urgent || clr_urgent;
-  assign dbg_ready   = dbg_pending && dbg_clear
-      && !(sweep_pending && regs_arb_dbg_req.set == sweep_window[0]);
-  assign clr_ready   = clr_pending && clr_clear
-      && !(sweep_pending && regs_arb_lost_clr_req.set == sweep_window[0]);
+  assign dbg_ready   = dbg_pending && dbg_clear && !(sweep_pending
+      && (regs_arb_dbg_req.set == sweep_window[0] || regs_arb_dbg_req.set == sweep_window[1]));
+  assign clr_ready   = clr_pending && clr_clear && !(sweep_pending
+      && (regs_arb_lost_clr_req.set == sweep_window[0]
+          || regs_arb_lost_clr_req.set == sweep_window[1]));
 
   always_comb begin
     if (dbg_ready && clr_ready) begin
