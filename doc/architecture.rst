@@ -310,7 +310,7 @@ in the small build against the specification's 8 cycles per set.
 traffic with register operations, with the interlock over s1 to s5.
 
 In s4 the filter takes the swept ports (``sweep & ~domain`` of the slice
-configuration) and, in every valid way, clears their presence bits. A way
+configuration, registered in s3) and, in every valid way, clears their presence bits. A way
 left with no presence becomes I. Every way bank has its own write port, so
 the swept ways, the corrected ways and the invalidated ways are all written in
 the one s5 write, together with the set-state word when the lookup found an

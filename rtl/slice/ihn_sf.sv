@@ -383,8 +383,13 @@ module ihn_sf
   // S4 SWEEP
   // Every way that names a swept port loses those bits, and an entry left with no
   // presence becomes I. In a lost set presence is a superset of the holders by
-  // design, so naming a port there is no exit error.
+  // design, so naming a port there is no exit error. The masks are registered
+  // from the configuration, so a sweep in s4 uses the configuration of its s3
+  // cycle. A port joins the sweep a cycle after its bit rises, and its first
+  // sweep op reaches s4 four cycles later, so the mask is in force by then.
   logic                                 sweep_s4;
+  cport_vec_t                           sweep_mask_q;
+  cport_vec_t                           loud_mask_q;  // swept ports that report exit errors
   cport_vec_t                           sweep_mask_s4;
   cport_vec_t                           exerr_mask_s4;
   way_vec_t                             sweep_ways_s4;
@@ -396,9 +401,19 @@ module ihn_sf
   way_vec_t                             unused_exerr_onehot_s4;
   line_addr_t                           exerr_line_s4;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_mask_q <= '0;
+      loud_mask_q  <= '0;
+    end else begin
+      sweep_mask_q <= regs_sf_sweep & ~regs_sf_domain;
+      loud_mask_q  <= regs_sf_sweep & ~regs_sf_domain & ~regs_sf_silent;
+    end
+  end
+
   assign sweep_s4 = sf_op_s4.valid && (sf_op_s4.kind == PK_SWEEP);
-  assign sweep_mask_s4 = regs_sf_sweep & ~regs_sf_domain;
-  assign exerr_mask_s4 = set_state_s4_q.lost ? '0 : (sweep_mask_s4 & ~regs_sf_silent);
+  assign sweep_mask_s4 = sweep_mask_q;
+  assign exerr_mask_s4 = set_state_s4_q.lost ? '0 : loud_mask_q;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_sweep
     logic       named;

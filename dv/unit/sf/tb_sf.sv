@@ -269,8 +269,8 @@ module tb_sf;
     logic [63:0] stored_before[NUM_WAYS+1];  // stored words at issue, by word
     logic [63:0] raw_before[NUM_WAYS];       // entry RAMs at issue, by RAM
     bit          snapshot;
-    cport_vec_t  sweep_mask;  // swept ports seen in s4
-    cport_vec_t  sweep_silent;  // silent ports seen in s4
+    cport_vec_t  sweep_mask;  // swept ports seen in s3
+    cport_vec_t  sweep_silent;  // silent ports seen in s3
     way_vec_t    swept;       // ways whose entries named a swept port
     int          ce_ways;
     int          state_ce;
@@ -1475,9 +1475,11 @@ module tb_sf;
     if (stage[4].valid && stage[4].act.kind == ACT_LOOKUP) begin
       stage[4].write = check_lookup(stage[4]);
     end
-    if (stage[4].valid && stage[4].act.kind == ACT_SWEEP) begin
-      stage[4].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
-      stage[4].sweep_silent = regs_sf_silent;
+    // The filter registers the sweep masks, so a sweep in s4 next cycle uses
+    // the configuration driven now
+    if (stage[3].valid && stage[3].act.kind == ACT_SWEEP) begin
+      stage[3].sweep_mask = regs_sf_sweep & ~regs_sf_domain;
+      stage[3].sweep_silent = regs_sf_silent;
     end
     check_error_counts();
     check_sweep_report();
