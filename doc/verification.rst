@@ -1799,6 +1799,23 @@ Failing tests and missed targets:
   slot, so a 16-beat FIXED write fills all 16 slots and slows the writes of
   every ID to about a tenth of the rate for some 2,000 cycles (design review
   row R5-2, medium). Not fixed.
+* The filter synthesized alone misses the clock at the slow corner
+  (``make synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, setup, ideal
+  clocks, with the SDC's 30 % budgets on the unit's ports). With the read
+  data registered in s2 and the sweep masks registered, the worst setup
+  slack is -80.1 ps over 162 failing endpoints of 23,786: the write data
+  registers of the way banks from ``dec_sf_write_s5`` (-80.1 ps, through
+  the SECDED encoder and the write select, with 522 ps of input budget on a
+  signal that comes straight from a register of the decide stage), the s3
+  lookup register (-61.2 ps on the hit entry's presence bits, after SECDED,
+  the tag compare and the 16-way select) and the exit-error line register
+  of s4 (-11.0 ps). The s2 read data registers are not among the 220 worst
+  endpoints, whose slack reaches +31.5 ps. An earlier run with the sweep
+  masks still unregistered gave +5.4 ps on the s3 lookup register, so that
+  figure moves by tens of picoseconds between runs. Registering the hit
+  way and selecting the hit entry in s4, or comparing the uncorrected tags
+  while the syndrome is decoded, are the fixes we would try next. Neither
+  was done.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
