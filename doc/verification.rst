@@ -1803,7 +1803,7 @@ Failing tests and missed targets:
   (``make synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, setup, ideal
   clocks, with the SDC's 30 % budgets on the unit's ports). With the read
   data registered in s2 and the sweep masks registered, the worst setup
-  slack is -80.1 ps over 162 failing endpoints of 23,786: the write data
+  slack is -80.1 ps over 142 failing endpoints of 23,786: the write data
   registers of the way banks from ``dec_sf_write_s5`` (-80.1 ps, through
   the SECDED encoder and the write select, with 522 ps of input budget on a
   signal that comes straight from a register of the decide stage), the s3
