@@ -333,12 +333,17 @@ RTL.
        front of SECDED and the compare, against the requirements' stage
        plan.
      - medium
-     - Fixed. The macro output and the row select end in a read data
-       register in s2, and SECDED, the compare and the victim choice take s3.
-       The set interlock covers s1 to s5 and the sweep window five sets. The
-       owned-read snoop wins the extra cycle back because the crossbar's
-       snoop merge lost its register.
-     - ``unit_sf``, ``slice_flows``, ``tb_top_latency``
+     - Fixed in the stage plan. The macro output and the row select end in a
+       read data register in s2, and SECDED, the compare and the victim
+       choice take s3. The set interlock covers s1 to s5 and the sweep window
+       five sets. The owned-read snoop wins the extra cycle back because the
+       crossbar's snoop merge lost its register. The s3 lookup register
+       still misses the clock in the filter's own synthesis (a known issue).
+     - ``unit_sf`` seeds 1 to 3, ``slice_flows`` seeds 1 to 4 and
+       ``tb_top_latency`` seed 1 (5 cycles to AR valid, 6 to the snoop at
+       the owner's port) passed. ``make synth-large TOP=ihn_sf``: the s2
+       read data registers meet the clock, the s3 lookup register misses by
+       up to 61 ps
    * - R4-5
      - The text said a row's registers load only when the row is accessed.
        A held write enable would repeat the last write every cycle and meet
