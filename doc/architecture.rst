@@ -187,11 +187,15 @@ The rules that keep it coherent:
   while its comp-ack is still due stays in the comp-ack table, chain
   included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
-  never chosen as a victim. The mask is read in s2 and registered beside the
-  read data, three stages before the tracker starts in s5. When all 16 ways are locked the request replays
-  after a tracker of that set finishes. A replay also counts the releases of
-  its set in the four cycles before it starts waiting, so it cannot wait for
-  a release that has already happened.
+  never chosen as a victim. The mask is read for the operation in s2 and
+  registered beside the read data, three stages before the tracker starts in
+  s5. Every hold of a released way and every hand-over of a lock covers the
+  operation in s2. When all 16 ways are locked the request replays after a
+  tracker of that set finishes. A replay also counts the releases of its set
+  from the cycle after its s0 to its start in s5, both included, so it cannot
+  wait for a release that has already happened. A release in its s0 cycle
+  needs no count, because by the time its mask is read that way is either
+  free or locked by the woken request, whose own release comes later.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
   a victim. The way lock of the releasing tracker or comp-ack table entry
@@ -273,7 +277,7 @@ port and class, and the woken request that the tracker unit offers
 (``trk_arb_rerun_valid``, its index and request, all registered in the
 tracker unit). The choice then drives only the multiplexer of the set index
 into the filter RAMs' read registers. The set interlock compares the offered
-sets with the sets in s1 to s4 (s5 once the filter gets its extra stage), and
+sets with the sets in s1 to s5, and
 this compare is the longest part of s0 that is left.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
@@ -292,19 +296,21 @@ in four. Two rules keep it from being held up by the set interlock:
 
 * New requests and reruns wait while their set is one of the five sets ahead
   of the pointer, one for each stage that the interlock covers.
-* A debug read or lost-flag clear waits while its set is the pointer's set,
-  and the sweep may take a slot that such an operation, once overdue, cannot
-  use.
+* A debug read or lost-flag clear waits while its set is the pointer's set
+  or the one after it, and the sweep may take a slot that such an operation,
+  once overdue, cannot use. With only the pointer's set closed, a register
+  operation of the next set one cycle ahead of the sweep would hold the next
+  sweep operation back for five cycles.
 
 With these rules, consecutive sweep operations are at most four cycles apart
 under any load, and the first one of a pass is at most nine cycles after the
 port joins, so a pass takes about 4,100 cycles in the large build and 2,060
-in the small build against the specification's 8 cycles per set. The unit
-testbench measured 4 cycles as the longest gap under random traffic with
-register operations.
+in the small build against the specification's 8 cycles per set.
+``unit_arb_hazard`` seed 1 measured 4 cycles as the longest gap under random
+traffic with register operations, with the interlock over s1 to s5.
 
 In s4 the filter takes the swept ports (``sweep & ~domain`` of the slice
-configuration) and, in every valid way, clears their presence bits. A way
+configuration, registered in s3) and, in every valid way, clears their presence bits. A way
 left with no presence becomes I. Every way bank has its own write port, so
 the swept ways, the corrected ways and the invalidated ways are all written in
 the one s5 write, together with the set-state word when the lookup found an
@@ -473,13 +479,13 @@ wake vector, and a request that links behind the entry in the cycle of its
 release is woken directly, as for a tracker. ``ihn_hazard`` also registers
 the release (``haz_trk_ack_release``, with the set, the line and the way
 lock) for the tracker unit. In the cycle after the release that register
-keeps the way locked in s1 and passes the lock to the woken request, and it
+keeps the way locked for the operation in s2 and passes the lock to the woken request, and it
 counts as a release in the set for requests that wait to replay. A move is
 not a release in the set, because the way stays locked in the table.
 
 **Victims and locks.** A tracker moves only after its victim has been handed
 back, so the table never holds a victim and the victim chains are not
-changed. A victim chosen in s2 can never be a line of the table, because the
+changed. A victim chosen in s3 can never be a line of the table, because the
 entry keeps the line's way locked until its release.
 
 **Link loss and exit.** An entry whose port's link is down is marked
@@ -1012,3 +1018,133 @@ misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice
 input, 0.9 to 1.4 cycles on average and at most 27 cycles in the same run.
+
+Measured wait and lifetime
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accounting monitors (``ihn_tb_acct_*``, hooked to unit ports in
+``ihn_tb_acct_bind.sv``) split the wait of every caching request into the five
+parts of the budget above, and the life of every tracker into the parts of its
+flow. Every cycle goes to exactly one part, so the parts add up to the total.
+A tracker cycle with nothing outstanding goes to whatever the tracker does
+next. A credit grant is matched to the port's granted re-sends of its slice
+and class in order, since grants of one type cannot be told apart.
+``tb_top_saturation`` and ``tb_top_streaming`` print both splits per class,
+for the mean and for the worst request. The figures below are seed 1 of
+``make test TESTS=tb_top_saturation`` and ``make test TESTS=tb_top_streaming``
+on the RTL before the reworked request path and tracker release. Both tests
+still fail on the targets.
+
+Wait for a tracker in ``tb_top_saturation`` (cycles, mean and worst request):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 16 16 16
+
+   * - class
+     - adapter
+     - crossbar
+     - slice input
+     - RETRY to grant
+     - grant to allocation
+     - total
+   * - 3 mean
+     - 7.1
+     - 1.9
+     - 0.1
+     - 0
+     - 0
+     - 9.1
+   * - 3 worst
+     - 121
+     - 27
+     - 0
+     - 0
+     - 0
+     - 148
+   * - 0 mean
+     - 7.2
+     - 2.0
+     - 4.4
+     - 16.2
+     - 14.0
+     - 43.8
+   * - 0 worst
+     - 33
+     - 39
+     - 45
+     - 21
+     - 157
+     - 295
+
+Classes 1 and 2 lie between (22.1 and 12.3 mean, worst 251 and 197). The
+worst request of class 0 spent 93 of its 157 grant-to-allocation cycles with
+its re-send in the adapter and crossbar again. The mean re-send takes 3.1
+cycles from the grant to the port, 1.3 to 2.2 in the cluster, 7.9 to 10.1 in
+the adapter and crossbar and 0.4 to 5.8 at the slice input. Most of the
+highest class's wait is therefore spent in the port adapter's queue behind
+the port's other requests, and in the crossbar queue (the worst class 3
+request was held at the adapter output for 26 of its 121 adapter cycles). A
+retried request takes 13 to 21 cycles on average from its grant to its
+allocation, against the budget's 7 plus the slice input, mostly for the
+re-send's second pass through the adapter and crossbar.
+
+Tracker lifetime in ``tb_top_saturation`` (cycles, mean over all classes,
+which differ by less than 3 cycles):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 10 10 10 10 10 10 10
+
+   * - flow
+     - pipeline
+     - sleep
+     - memory
+     - snoops
+     - send
+     - comp-ack
+     - data before the port
+     - data from the port
+     - total
+   * - read (16,702)
+     - 4.0
+     - 3.8
+     - 36.9
+     - 6.0
+     - 5.0
+     - 5.5
+     - 33.6
+     - 8.1
+     - 103.9
+   * - write-back (30)
+     - 5.0
+     - 7.5
+     - 7.4
+     - 0
+     - 4.0
+     - 0
+     - 72.5
+     - 15.0
+     - 111.8
+
+A write unique (1,621 trackers, most of them from the I/O bridges) lives 58.8
+cycles, 33.2 of them waiting for its write data. That wait is not split,
+because a bridge's data does not pass a caching port. Inbound data is the
+largest part after memory. A read that snoops an owner waits 34 cycles on
+average before the owner's first beat reaches the port, and the adapters hold
+their DAT output for the crossbar in 45 to 50 % of the cycles in which they
+offer a beat, so their DAT credits return late. The longest lifetimes (491 to
+591 cycles) are sleeps of 248 to 392 cycles behind a pending line plus 150 to
+202 cycles of inbound data.
+
+In ``tb_top_streaming`` (81.0 % of the AXI read bandwidth) every tracker runs
+a read: 4.0 cycles of pipeline, 106.9 of memory, 12.1 of send, 2.4 of
+comp-ack and 0.3 else, 125.8 in all, which is under the 142 cycles. The wait
+for a tracker is 6.9 cycles for class 3 and 19.3, 36.6 and 55.2 for classes
+2, 1 and 0, of which 5.2, 18.4 and 30.8 are RETRY to grant and 6.3, 10.3 and
+14.4 grant to allocation. A granted re-send takes 12.5 to 16 cycles from the
+grant to its allocation (3.5 to the port, 1.5 to 2 in the cluster, 6.7 to 8.2
+in the adapter and crossbar, 0.3 to 2.3 at the slice input), and its reserved
+tracker idles meanwhile. The port round trip is 149.6 to 151.9 cycles on average
+against the 142 allowed. It is 141.8 to 146.5 for slices 2 and 3 and 151.7 to
+161.5 for slices 0 and 1, which wait 30.9 to 40.3 cycles for a tracker.
