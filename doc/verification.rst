@@ -15,14 +15,8 @@ directed top-level test with more than one, and two seeds of the random tests
 and of ``slice_flows``), and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
 The saturation test runs its first seed in CI. The other seeds run only under
-``make test``, and CI's summary counts them (71 runs). In a clean clone of
-the merged design with an empty HOME, on 8 cores, lint, test, elab and
-mutants took 89.8 minutes of processor time and 15.5 minutes on the clock,
-coverage about 48 minutes of processor time and formal 3.7, about 141 in
-all, so a 2-core machine needs somewhat over 70 minutes. That run of
-``.ci/run`` stopped at mutants, on three rows whose lines the merges had
-changed, and coverage and formal were run after it on the same clone. The
-whole ``.ci/run`` was not repeated after the rows were mended. A run passes when the
+``make test``, and CI's summary counts them (71 runs). The processor time
+of CI is given under Cost of CI below. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn
@@ -33,6 +27,42 @@ then a Verilator build of its own, and each bench of the top-level tests is
 one build per design build, so a full ``make test SIM=verilator`` builds the
 top level four times (the plain bench on both builds, the behavioural home
 and the I/O self-test on the large build) before any run.
+
+Cost of CI
+----------
+
+The last clean-clone ``.ci/run`` on 8 cores, before the tests shared their
+benches, took 59 minutes on the clock and 218 minutes of processor time, 22 of
+them in the Verilator build of the large build's coverage testbench. On 2
+cores that is about 110 minutes, against the limit of 120 and the aim of half
+an hour.
+
+Most of the time is simulation. ``tb_top_smoke`` seed 1 on the large build
+took 80 s of processor time (``make test TESTS=tb_top_smoke``), of which the
+simulator spent about 17 s compiling, as the same call stopped at 100 ns
+showed. With the bench of every top-level test the compile takes about 20 s. The simulator compiles on every call:
+its compile cache is not used for a design that imports DPI functions or runs
+a part in two states, and its batch mode refuses the harness. A binary built
+by the simulator's Verilator-compatible front end took 71 s of processor time
+to build and 174 s to run ``tb_top_smoke`` (against about 63 s in the plain
+simulator), so it saves nothing either. Sharing a bench therefore leaves the
+processor time of ``make test`` in the simulator about where it was, and it
+saves builds in Verilator (``SIM=verilator`` and ``make coverage``). A
+mutant's run stops at its first error.
+
+The targets of ``make ci`` were run one by one on the branch that shares the
+benches, under ``nice`` with ``JOBS=3`` (``JOBS=2`` for ``make mutants``), on
+an 8-core machine whose load average stayed between 25 and 52 from other
+jobs. Under that load no target of the simulator or Verilator finished in
+the time there was. ``make test SEEDS=ci`` had used 34 minutes of processor
+time after 54 minutes on the clock, with 65 of its 145 runs passed and the
+first three random runs stopped by their 1,200 s wall-clock limit
+(``tb_top_random`` seed 2 had reached its last phase). ``make lint`` had used 4.6 minutes, ``make mutants`` 5.1 minutes
+for its first 19 rows, and ``make coverage`` 14.5 minutes before the
+Verilator build of the large bench was killed for lack of memory. The
+processor time of a whole clean-clone ``make ci`` with shared benches was
+therefore not measured, and the figure of 218 minutes above is the last one
+measured for CI.
 
 Testbench
 ---------
@@ -1317,19 +1347,21 @@ every cover point of the plan hit at least once.
 
 Coverage is given per build. The runs of each build are merged and reported
 on their own, and each build must meet the line and branch targets. The cover
-points are counted on the small build's runs. We build each test below once,
-with the checkers and the cover modules, and run one seed of each. The I/O
-and non-caching variants of the random test run on one build of
-``tb_top_random_small``, with the plusargs ``+random_io`` and
-``+random_noncaching`` in place of their defines. The plain random run is left
-out of the small build, because both variants carry its caching traffic.
+points are counted on the small build's runs. Each bench of the top-level
+tests is built once per design build with the checkers and the cover modules,
+and every top-level run of that build shares the build, as does each unit test
+with its own. Only the RTL, the checkers and the cover modules are
+instrumented (``dv/cover/coverage.vlt``), since the figures read the RTL only.
+Each run below is one seed. The plain random run is left out of the small
+build, because both of its variants carry its caching traffic.
 
-The large build adds one run, ``tb_top_random`` seed 1, for the code that only
-the large build elaborates (six caching ports, four slices, 64 trackers). A
-Verilator build of the large design is the costliest step of the target, so
-the run is kept short: the plusarg ``+random_phase_cycles=1500`` cuts each of
-the four traffic phases from 6,000 to 1,500 cycles, and the C++ is compiled
-with ``-O0`` like the other coverage builds.
+The large build runs the code that only it elaborates (six caching ports, four
+slices, 64 trackers) with the random test and its I/O variant, and reaches the
+I/O bridges, the register block and the filter's victim classes with the exit
+tests and the unit benches of the registers and the filter. The random runs
+are kept short: the plusarg ``+random_phase_cycles=1500`` cuts each of the four
+traffic phases from 6,000 to 1,500 cycles. The C++ of every coverage build is
+compiled with ``-O0``.
 
 .. list-table::
    :header-rows: 1
@@ -1351,6 +1383,13 @@ with ``-O0`` like the other coverage builds.
        seed 1
      - the large build's ports, slices and trackers under random caching
        traffic
+   * - ``tb_top_random_io`` (large build) with ``+random_phase_cycles=1500``,
+       seed 1
+     - the large build's I/O bridges beside the caching traffic
+   * - ``tb_top_exit`` and ``tb_top_exit_snoops`` (large build), seed 1
+     - exits, with snoops in flight, on every port of the large build
+   * - ``unit_regs`` and ``unit_sf_smoke`` (large build), seed 1
+     - the large build's register block and filter, with its victim classes
 
 A run fails the target when it does not build, fails its own checks, times out
 (``COVERAGE_TIMEOUT``, 1,800 s) or leaves no coverage data. The report fails
@@ -1577,10 +1616,11 @@ Other make targets
      - line and branch coverage of the RTL and the cover points, measured in
        Verilator per build, five runs of the small build and one of the
        large (see Coverage)
-     - in CI. Small build met: 97.6 % of lines, 96.1 % of branch arms,
-       every cover point hit. Large build 91.6 % of lines, 81.1 % of branch
-       arms (missed, a known issue). About 48 minutes of processor time in
-       all (see Coverage)
+     - in CI. With the runs before the benches were shared: small build
+       met, 97.6 % of lines, 96.1 % of branch arms, every cover point hit.
+       Large build with its one run 91.6 % of lines, 81.1 % of branch arms
+       (missed, a known issue). About 48 minutes of processor time in all.
+       The large build's added runs have no figures yet (see known issues)
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
      - in CI. 19 tasks pass, 221 s of processor time in a clean clone
@@ -1620,20 +1660,25 @@ Other make targets
        laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
-     - 29 minutes on 8 cores for a clean-clone ``.ci/run``, using about 186
-       minutes of processor time, so a 2-core machine needs about 95 minutes.
-       That was measured before ``coverage`` and ``formal`` joined CI, which
-       add about 22 minutes and 271 s of processor time
+     - 59 minutes on 8 cores for the last clean-clone ``.ci/run`` before the
+       benches were shared, 218 minutes of processor time (see Cost of CI)
 
 Known issues
 ------------
 
 Failing tests and missed targets:
 
-* The large build's coverage misses the branch target: 81.1 % of arms against
-  90 % (``make coverage``, ``COVERAGE_KNOWN_large``). Its one run, the
-  shortened ``tb_top_random``, does not drive the I/O bridge, the register
-  block or the filter's victim classes as the small build's runs do.
+* The large build's coverage missed the branch target with its one run, the
+  shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
+  coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
+  I/O bridge, the register block or the filter's victim classes. The large
+  build now also runs the I/O variant of the random test, both exit tests and
+  the unit benches of the registers and the filter. Of these, only
+  ``unit_regs`` and ``unit_sf_smoke`` have been run with coverage (both
+  passed). The Verilator build of the large bench was killed for lack of
+  memory on a shared machine, so the new figures of the large build are not
+  known, and the miss stays listed until a run of ``make coverage`` shows
+  both figures at 90 % or more.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the
@@ -2021,8 +2066,18 @@ Weaknesses:
   passed ``unit_xbar`` and ``unit_xbar_small`` in Verilator and in the
   simulator, and the large build's shortened ``tb_top_random`` seed 1 in the
   coverage build. No other top-level test has been run in Verilator with it.
-* ``make coverage`` as it now stands, with both builds, has not completed a
-  run in one call. Each build's part was run on its own (see Coverage).
+* ``make coverage`` as it now stands, with one build of each bench and the
+  added runs of the large build, has not completed a run. The small build's
+  bench was built in Verilator, and the unit benches of both builds were
+  built and run with coverage.
+* Every top-level test of a bench shares its compile, so a test module that
+  does not compile stops every test of that bench and build, where it
+  stopped only its own test before.
+* A test module now runs beside the other test modules of its bench, so the
+  random streams of its processes differ from those of the same seed before
+  the benches were shared. A seed given in an earlier case (say in a known
+  issue) no longer replays the same traffic. ``tb_top_streaming`` seed 1
+  still reports 81.7 % of the read bandwidth.
 
 * The arbiter's progress proof is bounded at 18 cycles. At the proof's size
   its bounds are A + 4P = 14 and A + 8P = 22 cycles. A wait past 14 cycles

@@ -247,8 +247,9 @@ unit_memif_small.dut := ihn_memif
 # PORT ADAPTER, CROSSBAR AND REGISTERS
 # The adapter against cluster and crossbar models (link handshake, credits,
 # translation, protocol errors, resets of either side), the crossbar under random
-# traffic with its bound checkers, whose order checker also requires beat 1 of a
-# line right behind its beat 0 on a port, and the register block over APB.
+# traffic with its bound checkers (the order checker also holds a port for a
+# line's beat 1 when its slice offers it right behind beat 0), and the register
+# block over APB.
 TESTS += unit_cport
 unit_cport.build := large
 unit_cport.top := tb_cport
