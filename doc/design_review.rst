@@ -333,12 +333,17 @@ RTL.
        front of SECDED and the compare, against the requirements' stage
        plan.
      - medium
-     - Fixed. The macro output and the row select end in a read data
-       register in s2, and SECDED, the compare and the victim choice take s3.
-       The set interlock covers s1 to s5 and the sweep window five sets. The
-       owned-read snoop wins the extra cycle back because the crossbar's
-       snoop merge lost its register.
-     - ``unit_sf``, ``slice_flows``, ``tb_top_latency``
+     - Fixed in the stage plan. The macro output and the row select end in a
+       read data register in s2, and SECDED, the compare and the victim
+       choice take s3. The set interlock covers s1 to s5 and the sweep window
+       five sets. The owned-read snoop wins the extra cycle back because the
+       crossbar's snoop merge lost its register. The s3 lookup register
+       still misses the clock in the filter's own synthesis (a known issue).
+     - ``unit_sf`` seeds 1 to 3, ``slice_flows`` seeds 1 to 4 and
+       ``tb_top_latency`` seed 1 (5 cycles to AR valid, 6 to the snoop at
+       the owner's port) passed. ``make synth-large TOP=ihn_sf``: the s2
+       read data registers meet the clock, the s3 lookup register misses by
+       up to 61 ps
    * - R4-5
      - The text said a row's registers load only when the row is accessed.
        A held write enable would repeat the last write every cycle and meet
@@ -520,3 +525,161 @@ and tests of the changes were read or run only to confirm a case.
      - not a fault
      - None
      - ``tb_top_held``
+
+Review of the comp-ack table, the reworked request path and the filter's read stage
+-----------------------------------------------------------------------------------
+
+This review read, on paper, the architecture text of three changes written
+before their RTL: trackers that free at their last message while the line
+waits for its COMP_ACK in a comp-ack table, the request path with grants
+backed by free trackers only, class 3 granted first, aging by one class and
+adapter queues per slice (later given up for one buffer in arrival order,
+which R6-7 and R6-8 read), and the filter's tag RAM read in a stage of its
+own with the set interlock over s1 to s5. Cases were worked step by step through
+the merged text, cycle by cycle where the pipeline matters, and the RTL was
+read only to see what the text describes. The pipeline model was brought to
+the new stage plan and the comp-ack table and run (``make model``, see the
+model notes). No simulation was run for this review, and the tests named
+below were not run by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R6-1
+     - Entry E of the comp-ack table holds line L in way w of set X, and R2
+       sleeps behind it. E releases in cycle t. Op M of another line of X is
+       in s2 in t+1, where the locked-way mask is now read. E is gone, the
+       release register keeps w locked only for the op in s1, and R2 holds
+       the handed-over lock only from t+2, so M sees w unlocked, takes L as
+       its victim in s3 and back-invalidates its dirty holder. R2 reruns
+       without a CAM check, misses L and reads stale memory.
+     - high
+     - The architecture of the change now compares every source of the
+       mask (running trackers, a released tracker's way held one more cycle,
+       table entries and the table's release register) with the op in the
+       mask stage, and gives s3 for the victim choice. Not merged yet.
+     - ``model/ihn_pipe.m`` holds the rule and finds the case without it
+       (F6 of the model notes). ``unit_arb_hazard`` checks the table's lock
+       vector every cycle on the change. Planned: a slice-level case with a
+       table release in the cycle before another op of the set reads the
+       mask, every way shared so that pseudo-LRU can pick the released way
+   * - R6-2
+     - Op R of set X leaves s0 in cycle 0, reads every way locked in s2 and
+       starts waiting to replay in s5. A tracker of X releases in cycle 5.
+       The text counts releases in the four cycles before the start, and the
+       waiting entry sees releases only from cycle 6, so R waits for a later
+       release of X, up to a tracker lifetime.
+     - low
+     - The architecture of the changes now counts the releases from the
+       cycle after the op's s0 to its start in s5, both included (five
+       cycles), and those of the table one cycle later with their lock. The
+       RTL keeps five cycles. Not merged yet.
+     - ``model/ihn_pipe.m`` (the replay counts releases from its mask cycle
+       to its start cycle). Planned: a ``unit_arb_hazard`` case with a
+       release of the set in the replay's start cycle, which must rerun
+       without a further release
+   * - R6-3
+     - The sweep pointer is at set p, and a debug read of set p+1 leaves s0
+       in cycle t, which the rules allow. The sweep op of p leaves in t+1,
+       and that of p+1 waits until the debug read is out of s5, so it leaves
+       in t+6, five cycles after the one before, against the stated four.
+       The 4-cycle figure was measured with the interlock over s1 to s4.
+     - low
+     - A debug read or lost-flag clear now also waits while its set is the
+       one after the pointer's, with an assertion in the arbiter checker.
+       Not merged yet.
+     - ``unit_arb_hazard`` seed 1 on the change (longest gap 4 cycles).
+       Planned: a directed case with a debug read of the pointer's next set
+       one cycle before the sweep op, and the gap limit of its monitor at 4
+       (it checks the specification's 8)
+   * - R6-4
+     - Six caching ports send a class 3 read of one line of slice 0 in the
+       same cycle, with trackers free. With the interlock over s1 to s5 two
+       ops of one set leave s0 six cycles apart, so the sixth is allocated
+       30 cycles after it reaches the slice and 33 after its send, over the
+       32 of the highest class. The budget gives 0 to 4 cycles for the
+       interlock in all and leaves out reruns, internal ops and the sweep
+       window. A retried class 3 request adds up to 20 cycles plus the
+       release wait with the table's own terms, not about 15.
+     - medium
+     - Not a design fix. The budget of the change gives 0 to 5 cycles per op
+       of the set ahead, names reruns, internal ops and the sweep, adds up a
+       retried class 3 request to 20 cycles plus the release wait (see
+       R6-8), and states the hot set as a limit of the class 3 bound. Not
+       merged yet.
+     - planned: a top-level hot-line case, six ports of class 3 on one line,
+       against the 32-cycle figure
+   * - R6-5
+     - Ports 1 to 6 keep 32 class 2 reads each outstanding to slice 0, and
+       port 7's class 0 read there is retried and ages. With the reset
+       reservations an aged class 0 needs 7 unreserved free trackers and a
+       class 2 grant 5. If a grant passes over an oldest aged entry that is
+       not admitted, every release goes to a class 2 port and port 7 waits
+       without bound. If it does not, aged class 2 waits behind port 7 for
+       7 free trackers. The text says that no class waits behind an unbounded
+       stream of another.
+     - medium
+     - A grant never passes over the oldest aged port and class. Until the
+       free trackers reach its floor, no other grant below class 3 is made
+       and new requests below class 3 are retried. The text now says that a
+       stream of class 3 can hold every lower class back without bound, and
+       that the 128-cycle bound assumes class 3 leaves releases to the
+       others. Not merged yet.
+     - The change's ``unit_arb_hazard`` checks that no grant passes over the
+       oldest aged entry (its directed aging phase and a checker). Planned: a
+       phase with this load, checking port 7's grant against the stated
+       bound
+   * - R6-6
+     - Slice 0 has a retried class 3 request of port 1 and an aged class 0 of
+       port 2 when one tracker frees above the reservations. The
+       specification grants port 2 (an aged class first, at the floor of
+       class 2), the architecture grants port 1. The specification also keeps
+       the old reset values (``QOS_AGING`` 64, ``QOS_RESERVE`` 4, 4 and 8),
+       while the budget is computed with 48 and 2, 2 and 4.
+     - medium
+     - The specification of the change gives the architecture's rules and
+       the reset values ``QOS_AGING`` 0x30 and ``QOS_RESERVE`` 0x04020200
+       (large) and 0x02010100 (small). Not merged yet.
+     - ``unit_regs`` (reset values) and ``unit_arb_hazard`` (grant order) on
+       the change
+   * - R6-7
+     - The request path keeps the adapter's request buffer in arrival order.
+       Ports 0 to 5 read one lock line of slice 0 together, and port 0's read
+       leaves s0 sixth, 30 cycles after it reaches the slice. Two more
+       requests of port 0 to slice 0 fill its crossbar queue and the adapter
+       head. Port 0's next request, class 3 to slice 1 with trackers free,
+       waits behind them and is allocated about 34 cycles after its send,
+       over 32, though nothing of its set or slice is busy. The class 3 sum
+       of the budget counts no request of the port ahead of it, and the
+       hot-set limit names only the requests of the hot set.
+     - medium
+     - Not a design fix. The budget now states the class 3 sum only for a
+       port with no request waiting ahead of it in the adapter's buffer, and
+       says that a port with a request behind a hot set stalls its class 3
+       requests to every slice. Listed as a known issue. Not merged yet.
+     - planned: the top-level hot-line case of R6-4 with a class 3 request
+       of one of the ports to another slice behind it
+   * - R6-8
+     - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
+       plus the release wait, takes the grant round trip at its minimum of
+       7. The re-send passes the port's in-order adapter buffer again, and
+       the time from grant to allocation on the RTL before the change, whose
+       adapter path the change keeps, was 14 to 20 cycles on average
+       (``make test`` of ``tb_top_saturation`` and ``tb_top_streaming``,
+       seed 1, with request-path monitors not yet merged; 14.6 in the
+       streaming run). With 14.6 the sum is 27.6, which leaves about 2
+       releases of wait within the 32.
+     - medium
+     - Not a design fix. The budget now gives the round trip as a term
+       with no bound of its own, since it passes the adapter's buffer, and
+       says that the 32-cycle bound holds only while class 3 is rarely
+       retried. Listed as a known issue. Not merged yet.
+     - planned: a check of the grant to allocation time in
+       ``tb_top_saturation`` against the budget's figure, once the
+       request-path monitors are merged

@@ -152,7 +152,7 @@ the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
   filter's write port and checks inclusion at every filter write (see
   below). ``ihn_tb_sweep_mon`` records the exit sweep of each port at the
   filter: the cycle its sweep bit rises, every set that a sweep operation
-  passes in s4, and the first and last such operation. ``ihn_tb_tracker_mon``
+  passes in s5, and the first and last such operation. ``ihn_tb_tracker_mon``
   records the cycle in which each tracker becomes free. The exit tests take
   the sweep's end and the tracker finish of the specification's exit bound
   from these two.
@@ -364,7 +364,8 @@ They are compiled into every test, top level and unit alike.
      - what it checks
    * - ``ihn_arb_chk``
      - stable port requests, one pipe operation per cycle per slice (one
-       filter lookup), the set interlock against s1 to s4, allocation of free
+       filter lookup), the set interlock against s1 to s5, register
+       operations kept out of the sweep's next two sets, allocation of free
        trackers only, RETRY, a granted re-send never retried, no tracker both
        free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
@@ -378,10 +379,11 @@ They are compiled into every test, top level and unit alike.
        sets, one tail per line, every waiting entry in a chain, at most one
        tail at a link, wake-ups of allocated entries only
    * - ``ihn_sf_chk``
-     - init, a consistent corrected view of the set, no duplicate tag, one hit
-       at most, victim choice among unlocked ways, a hit writes its own way and
-       a miss the victim, one filter write per transaction, error reports only
-       with an operation in s4
+     - init, no two operations of one set in s1 to s6 (s6 being the RAM
+       write), a consistent corrected view of the set, no duplicate tag, one
+       hit at most, victim choice among unlocked ways, a hit writes its own
+       way and a miss the victim, one filter write per transaction, error
+       reports only with an operation in s5
    * - ``ihn_decide_chk``
      - known outputs, snoop targets exclude the requester (but for the
        self-owned read once, which snoops the requester alone with SNP_CLEAN)
@@ -563,6 +565,27 @@ A name with ``(_small)`` runs on both builds.
      - an atomic from an I/O port whose outbound data is held for 600 cycles
        after GO, long past its memory write. COMP must not reach the port
        before both beats of the old line
+   * - ``slice_slow_retry``
+     - more requests than trackers, with port 1 limited to 4 outstanding.
+       After 4,000 cycles at full speed, port 1 takes a response in only 5 %
+       of the cycles for 4,000 more, while its retried requests get credit
+       grants. At least one CREDIT must reach port 1 while it is slow, the
+       other ports must complete at least 90 % of their requests of the
+       full-speed window, and every RETRY and CREDIT that the arbiter hands
+       out must reach its port, with one granted re-send per CREDIT
+   * - ``slice_fwd_send``
+     - port 0 reads a line that misses (forwarded from R) and, 0 to 47
+       cycles later, a line dirty in port 1 (sent from the line buffer), with
+       fixed memory and snoop latencies. At least one forward to port 0 must
+       meet a line-buffer send offered to port 0 in the same cycle, and both
+       lines must arrive whole with the latest data
+   * - ``slice_retry_rsp``
+     - more requests than trackers while port 0 holds its responses 20 of
+       every 50 cycles, so that tracker responses (GRANT, GO, COMP) wait at
+       its output as its requests are retried. At least one RETRY must be
+       offered to port 0 in a cycle in which a tracker response to it is
+       offered, and every RETRY and CREDIT must reach the port, with one
+       granted re-send per CREDIT
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -1007,15 +1030,15 @@ line.
 The arbiter's proof runs ``ihn_arb`` with its tracker pool, port
 arbitration and credit unit in a build of two ports (one caching, one I/O),
 two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
-ports using classes 0 and 3. The harness feeds s1 to s4 from the arbiter's
+ports using classes 0 and 3. The harness feeds s1 to s5 from the arbiter's
 own output, so that the set interlock is the real one. It is the only
 bounded proof: ``abc bmc3`` to 18 cycles (see Known issues).
 
 We took the bounds from the arbiter's rules. A request of a class below the
 top is promoted after A cycles of waiting (A the age limit). An op closes its
-set to the next op for 5 cycles (the interlock behind s1 to s4), so A must
-exceed 5 (P - 1) for a promoted request not to meet a promoted request of a
-higher class at every turn, and the proof uses A = 6. Once promoted, a
+set to the next op for 6 cycles (the interlock behind s1 to s5), so A must
+exceed 6 (P - 1) for a promoted request not to meet a promoted request of a
+higher class at every turn, and the proof uses A = 7. Once promoted, a
 request loses at most the interlock behind each port's op of its set, a
 RETRY and a CREDIT, for which we allow 4 cycles per port (A + 4P). A retried
 port and class waits for the two cycles in which a RETRY reaches the counts,
@@ -1485,15 +1508,15 @@ stated.
        to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
        at a time from every port, from acceptance at the slice's request
        input to AR valid, failing above 6
-     - met. 4 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
-       (6 from request valid at the port)
+     - met. 5 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
+       (7 from request valid at the port)
    * - owned read, at most 6 cycles from acceptance to the snoop
      - ``slice_flows``: a read of a line another cluster holds dirty, from
-       acceptance to the snoop leaving the slice, failing above 4 (the
-       crossbar and adapter add 2 cycles on the way to the owner).
+       acceptance to the snoop leaving the slice, failing above 5 (the
+       crossbar and adapter add 1 cycle on the way to the owner).
        ``tb_top_latency``: from acceptance at the slice to snoop valid at the
        owner's port, failing above 6
-     - met. 4 cycles in ``slice_flows``, 6 at the owner's port in
+     - met. 5 cycles in ``slice_flows``, 6 at the owner's port in
        ``tb_top_latency`` seed 1 (8 from request valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
@@ -1851,6 +1874,23 @@ Failing tests and missed targets:
   slot, so a 16-beat FIXED write fills all 16 slots and slows the writes of
   every ID to about a tenth of the rate for some 2,000 cycles (design review
   row R5-2, medium). Not fixed.
+* The filter synthesized alone misses the clock at the slow corner
+  (``make synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, setup, ideal
+  clocks, with the SDC's 30 % budgets on the unit's ports). With the read
+  data registered in s2 and the sweep masks registered, the worst setup
+  slack is -80.1 ps over 142 failing endpoints of 23,786: the write data
+  registers of the way banks from ``dec_sf_write_s5`` (-80.1 ps, through
+  the SECDED encoder and the write select, with 522 ps of input budget on a
+  signal that comes straight from a register of the decide stage), the s3
+  lookup register (-61.2 ps on the hit entry's presence bits, after SECDED,
+  the tag compare and the 16-way select) and the exit-error line register
+  of s4 (-11.0 ps). The s2 read data registers are not among the 220 worst
+  endpoints, whose slack reaches +31.5 ps. An earlier run with the sweep
+  masks still unregistered gave +5.4 ps on the s3 lookup register, so that
+  figure moves by tens of picoseconds between runs. Registering the hit
+  way and selecting the hit entry in s4, or comparing the uncorrected tags
+  while the syndrome is decoded, are the fixes we would try next. Neither
+  was done.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
@@ -2080,10 +2120,12 @@ Weaknesses:
   still reports 81.7 % of the read bandwidth.
 
 * The arbiter's progress proof is bounded at 18 cycles. At the proof's size
-  its bounds are A + 4P = 14 and A + 8P = 22 cycles. A wait past 14 cycles
-  can first be seen at step 16, so the admission bound is shown only for
-  requests that start waiting in the first two cycles after reset, and the
+  its bounds are A + 4P = 15 and A + 8P = 23 cycles. A wait past 15 cycles
+  can first be seen at step 17, so the admission bound is shown only for
+  requests that start waiting in the first cycle after reset, and the
   credit bound is not reached at all. Neither bound is proved in general.
+  With the six-cycle interlock the proof passed in 102 s of processor time
+  (its ``make formal`` task alone).
   The depth is what fits in about 100 s of processor time (95 s in
   ``make formal``, 97 s measured alone with the time command). On an
   earlier form of the harness with looser bounds, ``abc pdr`` reached frame
@@ -2097,7 +2139,7 @@ Weaknesses:
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the
-  set interlock, 5 cycles per op of a set, holds the other ports' requests
+  set interlock, 6 cycles per op of a set, holds the other ports' requests
   for the age limit or more. This was found by reasoning. Proof runs with
   age limits of 1 and 2 cycles found waits past A + 2 at two ports, behind
   the interlock of a class-3 port's ops of the same set. In
@@ -2363,7 +2405,7 @@ Weaknesses:
   its set is rebuilt.
 * ``tb_top_streaming`` and ``tb_top_slow_port`` make no final memory check.
 * The exit checks take the sweep's end and the tracker finish from the
-  slices, as the last sweep operation in s4 and the cycle the tracker's free
+  slices, as the last sweep operation in s5 and the cycle the tracker's free
   flag rises. Only the tracker that snooped the leaving port in the round is
   followed. The port's own requests are finished before each round, so none
   of its own trackers is waited for.
