@@ -53,16 +53,48 @@ mutant's run stops at its first error.
 The targets of ``make ci`` were run one by one on the branch that shares the
 benches, under ``nice`` with ``JOBS=3`` (``JOBS=2`` for ``make mutants``), on
 an 8-core machine whose load average stayed between 25 and 52 from other
-jobs. Under that load no target of the simulator or Verilator finished in
-the time there was. ``make test SEEDS=ci`` had used 34 minutes of processor
-time after 54 minutes on the clock, with 65 of its 145 runs passed and the
-first three random runs stopped by their 1,200 s wall-clock limit
-(``tb_top_random`` seed 2 had reached its last phase). ``make lint`` had used 4.6 minutes, ``make mutants`` 5.1 minutes
-for its first 19 rows, and ``make coverage`` 14.5 minutes before the
-Verilator build of the large bench was killed for lack of memory. The
-processor time of a whole clean-clone ``make ci`` with shared benches was
+jobs, so every figure below is inflated by that load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - target
+     - processor time
+     - state
+   * - ``lint``
+     - 5.8 minutes
+     - finished, 50 minutes on the clock
+   * - ``elab``
+     - 0.5 minutes
+     - finished, 3.2 minutes on the clock
+   * - ``test``
+     - 43.4 minutes
+     - stopped after 70 minutes on the clock: 69 of 145 runs passed, the six
+       random runs of the large build reached their 1,200 s wall-clock
+       limit (``tb_top_random`` seed 2 in its last phase), and the runs
+       compiled after a merge could not compile the top bench (see known
+       issues)
+   * - ``mutants``
+     - 12.6 minutes
+     - 25 of 43 rows started in 44 minutes. Rows m17, m18, m19 and m21
+       reached the 600 s wall-clock limit of ``slice_flows``
+   * - ``coverage``
+     - 14.5 minutes
+     - the unit benches of both builds were built and run, and the
+       Verilator build of the large bench was killed for lack of memory
+   * - ``formal``
+     - 4.8 minutes
+     - 16 tasks passed, ``ihn_xbar`` requests and ``ihn_snoop`` prove
+       reached their wall-clock limits
+
+The processor time of a whole clean-clone ``make ci`` with shared benches was
 therefore not measured, and the figure of 218 minutes above is the last one
-measured for CI.
+measured for CI. From the parts that changed, we expect ``make test`` to stay
+close to its earlier share, ``make mutants`` to shrink by the runs that now
+stop at their first error, and ``make coverage`` to save one top-level build
+of the small build while it adds four runs and two unit builds to the large
+build. No estimate for 2 cores is given until a clean-clone run is measured.
 
 Testbench
 ---------
@@ -1691,6 +1723,11 @@ Known issues
 
 Failing tests and missed targets:
 
+* The top bench does not compile at this state of the design: the decide
+  stage's snoop output moved from s3 to s4, and the bind of the accounting
+  monitors (``dv/tb/ihn_tb_acct_bind.sv``) still names ``dec_snp_valid_s3``
+  and ``dec_snp_s3``. Every top-level test of the plain bench then ends as
+  could not run, which fails ``make test``.
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
   coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
