@@ -80,9 +80,11 @@ jobs, so every figure below is inflated by that load.
      - 25 of 43 rows started in 44 minutes. Rows m17, m18, m19 and m21
        reached the 600 s wall-clock limit of ``slice_flows``
    * - ``coverage``
-     - 14.5 minutes
-     - the unit benches of both builds were built and run, and the
-       Verilator build of the large bench was killed for lack of memory
+     - 19.8 minutes
+     - stopped after 68 minutes on the clock. The unit benches of both
+       builds were built and run, the Verilator build of the large bench was
+       killed for lack of memory, and the C++ of the small bench had 15 of
+       its 159 files compiled
    * - ``formal``
      - 4.8 minutes
      - 16 tasks passed, ``ihn_xbar`` requests and ``ihn_snoop`` prove
