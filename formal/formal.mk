@@ -39,8 +39,9 @@ formal:
 	done; \
 	echo "$$known proofs of listed known issues failed (doc/verification.rst)"; \
 	echo "$$passed passed, $$failed failed, $$total s of processor time"; \
-	} | tee $(FORMAL_DIR)/summary.txt; \
-	[ "$$failed" -eq 0 ]
+	} > $(FORMAL_DIR)/summary.txt; \
+	cat $(FORMAL_DIR)/summary.txt; \
+	grep -q ' passed, 0 failed,' $(FORMAL_DIR)/summary.txt
 
 formal-runs: $(FORMAL_RESULTS)
 
