@@ -76,9 +76,10 @@ jobs, so every figure below is inflated by that load.
        compiled after a merge could not compile the top bench (see known
        issues)
    * - ``mutants``
-     - 12.6 minutes
-     - 25 of 43 rows started in 44 minutes. Rows m17, m18, m19 and m21
-       reached the 600 s wall-clock limit of ``slice_flows``
+     - 16.1 minutes
+     - finished, 45 minutes on the clock. 36 rows killed, m14 and m39
+       waived, m17, m18, m19 and m21 at the 600 s wall-clock limit of
+       ``slice_flows``, and the eqy proof of m16 stopped at its 900 s limit
    * - ``coverage``
      - 19.8 minutes
      - stopped after 68 minutes on the clock. The unit benches of both
@@ -86,9 +87,12 @@ jobs, so every figure below is inflated by that load.
        killed for lack of memory, and the C++ of the small bench had 15 of
        its 159 files compiled
    * - ``formal``
-     - 4.8 minutes
-     - 16 tasks passed, ``ihn_xbar`` requests and ``ihn_snoop`` prove
-       reached their wall-clock limits
+     - 5.4 minutes
+     - finished, 23 minutes on the clock. 16 tasks passed, and ``ihn_xbar``
+       requests, ``ihn_snoop`` prove and ``ihn_arb`` bmc reached their
+       wall-clock limits. The target then exited 0, because its closing
+       check read a count that was kept in a subshell. It now fails on any
+       failed task
 
 The processor time of a whole clean-clone ``make ci`` with shared benches was
 therefore not measured, and the figure of 218 minutes above is the last one
