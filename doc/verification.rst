@@ -1729,11 +1729,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* The top bench does not compile at this state of the design: the decide
-  stage's snoop output moved from s3 to s4, and the bind of the accounting
-  monitors (``dv/tb/ihn_tb_acct_bind.sv``) still names ``dec_snp_valid_s3``
-  and ``dec_snp_s3``. Every top-level test of the plain bench then ends as
-  could not run, which fails ``make test``.
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
   coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
