@@ -88,15 +88,16 @@ elab-%: FORCE
 # Every run of a test of the selected builds leaves its log and a result word
 # (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
 # simulator exits 0 and the testbench printed its pass line.
-# SEEDS=ci runs only the seeds of NAME.ci_seeds where a test gives them, and no
-# run of a test with NAME.ci := no, to keep CI within its processor time on two
-# cores; SEEDS=all runs every seed of every test. It is ci for make ci and all
+# SEEDS=ci runs the first seed of every test, or the seeds of NAME.ci_seeds
+# where a test gives them, and no run of a test with NAME.ci := no, to keep CI
+# within its processor time on two cores; SEEDS=all runs every seed of every
+# test. It is ci for make ci and all
 # for make test. The runs that CI leaves to make test are counted in its summary.
 SEEDS ?= $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),ci,all)
 ifeq ($(filter ci all,$(SEEDS)),)
 $(error SEEDS must be ci or all)
 endif
-ci_seeds = $(if $(filter no,$($(1).ci)),,$(or $($(1).ci_seeds),$($(1).seeds)))
+ci_seeds = $(if $(filter no,$($(1).ci)),,$(or $($(1).ci_seeds),$(firstword $($(1).seeds))))
 test_seeds = $(if $(filter ci,$(SEEDS)),$(call ci_seeds,$(1)),$($(1).seeds))
 
 SELECTED_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t).build),$(BUILD)),$(t)))

@@ -10,12 +10,10 @@ the RTL disagree, the specification decides which one is fixed.
 
 Every test is listed in ``dv/tests.mk`` with its build, top module, sources and
 seeds, and ``make test`` runs every seed of every test. ``make ci`` runs the
-seeds of ``NAME.ci_seeds`` where a test gives them (the first seed of each
-directed top-level test with more than one, and two seeds of the random tests
-and of ``slice_flows``), and no run of a test marked ``NAME.ci := no`` (the
+first seed of every test, and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
-The saturation test runs its first seed in CI. The other seeds run only under
-``make test``, and CI's summary counts them (71 runs). The processor time
+The other seeds, eight of each random test among them, run only under ``make
+test``, and CI's summary counts them. The processor time
 of CI is given under Cost of CI below. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that

@@ -145,7 +145,6 @@ slice_flows.build := large
 slice_flows.top := tb_slice
 slice_flows.files := dv/unit/slice/tb_slice.sv
 slice_flows.seeds := 1 2 3 4
-slice_flows.ci_seeds := 1 2
 slice_flows.dut := ihn_slice
 
 # Cases of the design review, each alone on the slice bench
@@ -173,7 +172,6 @@ slice_cancel_merge.build := large
 slice_cancel_merge.top := tb_slice
 slice_cancel_merge.files := dv/unit/slice/tb_slice.sv
 slice_cancel_merge.seeds := 1 2
-slice_cancel_merge.ci_seeds := 1
 slice_cancel_merge.dut := ihn_slice
 slice_cancel_merge.defines := IHN_REVIEW_CANCEL_MERGE
 
@@ -355,7 +353,6 @@ tb_top_smoke.build := large
 tb_top_smoke.bench := top
 tb_top_smoke.test := tb_top_smoke
 tb_top_smoke.seeds := 1 2
-tb_top_smoke.ci_seeds := 1
 
 TESTS += tb_top_smoke_small
 tb_top_smoke_small.build := small
@@ -368,7 +365,6 @@ tb_top_random.build := large
 tb_top_random.bench := top
 tb_top_random.test := tb_top_random
 tb_top_random.seeds := 1 2 3 4 5 6 7 8
-tb_top_random.ci_seeds := 1 2
 tb_top_random.dut := ihn_top
 tb_top_random.timeout := 1200
 
@@ -377,7 +373,6 @@ tb_top_random_small.build := small
 tb_top_random_small.bench := top
 tb_top_random_small.test := tb_top_random
 tb_top_random_small.seeds := 1 2 3 4 5 6 7 8
-tb_top_random_small.ci_seeds := 1 2
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
 
@@ -388,7 +383,6 @@ tb_top_random_noncaching.bench := top
 tb_top_random_noncaching.test := tb_top_random
 tb_top_random_noncaching.plusargs := +random_noncaching
 tb_top_random_noncaching.seeds := 1 2 3 4 5 6 7 8
-tb_top_random_noncaching.ci_seeds := 1 2
 tb_top_random_noncaching.dut := ihn_top
 tb_top_random_noncaching.timeout := 1200
 
@@ -398,7 +392,6 @@ tb_top_random_noncaching_small.bench := top
 tb_top_random_noncaching_small.test := tb_top_random
 tb_top_random_noncaching_small.plusargs := +random_noncaching
 tb_top_random_noncaching_small.seeds := 1 2 3 4 5 6 7 8
-tb_top_random_noncaching_small.ci_seeds := 1 2
 tb_top_random_noncaching_small.dut := ihn_top
 tb_top_random_noncaching_small.timeout := 1200
 
@@ -409,7 +402,6 @@ tb_top_random_io.bench := top
 tb_top_random_io.test := tb_top_random
 tb_top_random_io.plusargs := +random_io
 tb_top_random_io.seeds := 1 2 3 4 5 6 7 8
-tb_top_random_io.ci_seeds := 1 2
 tb_top_random_io.dut := ihn_top
 tb_top_random_io.timeout := 1200
 
@@ -419,7 +411,6 @@ tb_top_random_io_small.bench := top
 tb_top_random_io_small.test := tb_top_random
 tb_top_random_io_small.plusargs := +random_io
 tb_top_random_io_small.seeds := 1 2 3 4 5 6 7 8
-tb_top_random_io_small.ci_seeds := 1 2
 tb_top_random_io_small.dut := ihn_top
 tb_top_random_io_small.timeout := 1200
 
@@ -428,7 +419,6 @@ tb_top_reset.build := large
 tb_top_reset.bench := top
 tb_top_reset.test := tb_top_reset
 tb_top_reset.seeds := 1 2
-tb_top_reset.ci_seeds := 1
 tb_top_reset.dut := ihn_top
 
 TESTS += tb_top_reset_small
@@ -449,7 +439,6 @@ tb_top_saturation.build := large
 tb_top_saturation.bench := top
 tb_top_saturation.test := tb_top_saturation
 tb_top_saturation.seeds := 1 2 3
-tb_top_saturation.ci_seeds := 1
 tb_top_saturation.timeout := 1200
 tb_top_saturation.known := yes
 
@@ -476,14 +465,12 @@ tb_top_wb_race.build := large
 tb_top_wb_race.bench := top
 tb_top_wb_race.test := tb_top_wb_race
 tb_top_wb_race.seeds := 1 2
-tb_top_wb_race.ci_seeds := 1
 
 TESTS += tb_top_backinv
 tb_top_backinv.build := large
 tb_top_backinv.bench := top
 tb_top_backinv.test := tb_top_backinv
 tb_top_backinv.seeds := 1 2
-tb_top_backinv.ci_seeds := 1
 
 TESTS += tb_top_backinv_small
 tb_top_backinv_small.build := small
@@ -496,7 +483,6 @@ tb_top_upgrades.build := large
 tb_top_upgrades.bench := top
 tb_top_upgrades.test := tb_top_upgrades
 tb_top_upgrades.seeds := 1 2
-tb_top_upgrades.ci_seeds := 1
 
 # Home resets, idle and in mid-traffic, each met by an APB read in the first cycle out
 # of reset that must complete in its first access cycle, with the memory port ready
@@ -505,7 +491,6 @@ tb_top_reset_first.build := large
 tb_top_reset_first.bench := top
 tb_top_reset_first.test := tb_top_reset_first
 tb_top_reset_first.seeds := 1 2
-tb_top_reset_first.ci_seeds := 1
 tb_top_reset_first.dut := ihn_top
 
 TESTS += tb_top_reset_first_small
@@ -527,7 +512,6 @@ tb_top_selftest.build := large
 tb_top_selftest.bench := top_refhome
 tb_top_selftest.test := tb_top_random
 tb_top_selftest.seeds := 1 3
-tb_top_selftest.ci_seeds := 1
 
 TESTS += tb_top_selftest_small
 tb_top_selftest_small.build := small
@@ -546,7 +530,6 @@ tb_top_lost_writeback.build := large
 tb_top_lost_writeback.bench := top
 tb_top_lost_writeback.test := tb_top_lost_writeback
 tb_top_lost_writeback.seeds := 1 2
-tb_top_lost_writeback.ci_seeds := 1
 
 TESTS += tb_top_lost_writeback_small
 tb_top_lost_writeback_small.build := small
@@ -560,14 +543,12 @@ tb_top_lost_upgrade.build := large
 tb_top_lost_upgrade.bench := top
 tb_top_lost_upgrade.test := tb_top_lost_upgrade
 tb_top_lost_upgrade.seeds := 1 2
-tb_top_lost_upgrade.ci_seeds := 1
 
 TESTS += tb_top_lost_owner
 tb_top_lost_owner.build := large
 tb_top_lost_owner.bench := top
 tb_top_lost_owner.test := tb_top_lost_owner
 tb_top_lost_owner.seeds := 1 2
-tb_top_lost_owner.ci_seeds := 1
 
 TESTS += tb_top_lost_owner_small
 tb_top_lost_owner_small.build := small
@@ -595,7 +576,6 @@ tb_top_amo.build := large
 tb_top_amo.bench := top
 tb_top_amo.test := tb_top_amo
 tb_top_amo.seeds := 1 2
-tb_top_amo.ci_seeds := 1
 
 TESTS += tb_top_amo_small
 tb_top_amo_small.build := small
@@ -615,7 +595,6 @@ tb_top_read_once_owner.build := large
 tb_top_read_once_owner.bench := top
 tb_top_read_once_owner.test := tb_top_read_once_owner
 tb_top_read_once_owner.seeds := 1 2
-tb_top_read_once_owner.ci_seeds := 1
 
 TESTS += tb_top_read_once_owner_small
 tb_top_read_once_owner_small.build := small
@@ -634,7 +613,6 @@ tb_top_exit.build := large
 tb_top_exit.bench := top
 tb_top_exit.test := tb_top_exit
 tb_top_exit.seeds := 1 2
-tb_top_exit.ci_seeds := 1
 
 TESTS += tb_top_exit_small
 tb_top_exit_small.build := small
@@ -647,7 +625,6 @@ tb_top_exit_snoops.build := large
 tb_top_exit_snoops.bench := top
 tb_top_exit_snoops.test := tb_top_exit_snoops
 tb_top_exit_snoops.seeds := 1 2
-tb_top_exit_snoops.ci_seeds := 1
 
 TESTS += tb_top_exit_snoops_small
 tb_top_exit_snoops_small.build := small
@@ -660,7 +637,6 @@ tb_top_link_loss.build := large
 tb_top_link_loss.bench := top
 tb_top_link_loss.test := tb_top_link_loss
 tb_top_link_loss.seeds := 1 2
-tb_top_link_loss.ci_seeds := 1
 
 TESTS += tb_top_link_loss_small
 tb_top_link_loss_small.build := small
@@ -673,7 +649,6 @@ tb_top_link_pending.build := large
 tb_top_link_pending.bench := top
 tb_top_link_pending.test := tb_top_link_pending
 tb_top_link_pending.seeds := 1 2
-tb_top_link_pending.ci_seeds := 1
 
 TESTS += tb_top_link_pending_small
 tb_top_link_pending_small.build := small
@@ -686,7 +661,6 @@ tb_top_stray.build := large
 tb_top_stray.bench := top
 tb_top_stray.test := tb_top_stray
 tb_top_stray.seeds := 1 2
-tb_top_stray.ci_seeds := 1
 
 TESTS += tb_top_stray_small
 tb_top_stray_small.build := small
@@ -699,7 +673,6 @@ tb_top_snoop_rules.build := large
 tb_top_snoop_rules.bench := top
 tb_top_snoop_rules.test := tb_top_snoop_rules
 tb_top_snoop_rules.seeds := 1 2
-tb_top_snoop_rules.ci_seeds := 1
 
 TESTS += tb_top_snoop_rules_small
 tb_top_snoop_rules_small.build := small
@@ -757,7 +730,6 @@ tb_top_f1.build := large
 tb_top_f1.bench := top
 tb_top_f1.test := tb_top_f1
 tb_top_f1.seeds := 1 2
-tb_top_f1.ci_seeds := 1
 
 TESTS += tb_top_f1_small
 tb_top_f1_small.build := small
@@ -770,14 +742,12 @@ tb_top_f2.build := large
 tb_top_f2.bench := top
 tb_top_f2.test := tb_top_f2
 tb_top_f2.seeds := 1 2
-tb_top_f2.ci_seeds := 1
 
 TESTS += tb_top_f4
 tb_top_f4.build := large
 tb_top_f4.bench := top
 tb_top_f4.test := tb_top_f4
 tb_top_f4.seeds := 1 2
-tb_top_f4.ci_seeds := 1
 
 TESTS += tb_top_f4_small
 tb_top_f4_small.build := small
@@ -790,7 +760,6 @@ tb_top_f3.build := large
 tb_top_f3.bench := top
 tb_top_f3.test := tb_top_f3
 tb_top_f3.seeds := 1 2
-tb_top_f3.ci_seeds := 1
 
 # I/O PORTS
 # AXI4 master models on every I/O port, with byte-level data checks in the reference model.
@@ -799,7 +768,6 @@ tb_top_io_smoke.build := large
 tb_top_io_smoke.bench := top
 tb_top_io_smoke.test := tb_top_io_smoke
 tb_top_io_smoke.seeds := 1 2
-tb_top_io_smoke.ci_seeds := 1
 
 TESTS += tb_top_io_smoke_small
 tb_top_io_smoke_small.build := small
@@ -813,7 +781,6 @@ tb_top_io_selftest.build := large
 tb_top_io_selftest.bench := top_io_selftest
 tb_top_io_selftest.test := tb_top_io_smoke
 tb_top_io_selftest.seeds := 1 2
-tb_top_io_selftest.ci_seeds := 1
 
 TESTS += tb_top_io_coherent
 tb_top_io_coherent.build := large
@@ -844,7 +811,6 @@ tb_top_io_reset.build := large
 tb_top_io_reset.bench := top
 tb_top_io_reset.test := tb_top_io_reset
 tb_top_io_reset.seeds := 1 2
-tb_top_io_reset.ci_seeds := 1
 tb_top_io_reset.dut := ihn_top
 
 TESTS += tb_top_io_reset_small
@@ -876,7 +842,6 @@ tb_top_maint.build := large
 tb_top_maint.bench := top
 tb_top_maint.test := tb_top_maint
 tb_top_maint.seeds := 1 2
-tb_top_maint.ci_seeds := 1
 
 TESTS += tb_top_maint_small
 tb_top_maint_small.build := small
@@ -895,7 +860,6 @@ tb_top_wu.build := large
 tb_top_wu.bench := top
 tb_top_wu.test := tb_top_wu
 tb_top_wu.seeds := 1 2
-tb_top_wu.ci_seeds := 1
 
 TESTS += tb_top_wu_small
 tb_top_wu_small.build := small
