@@ -520,3 +520,57 @@ and tests of the changes were read or run only to confirm a case.
      - not a fault
      - None
      - ``tb_top_held``
+
+Review of the inbound data queues and the timing changes
+--------------------------------------------------------
+
+This review read, on paper, the architecture and interface text of two
+changes: the crossbar's per-slice inbound data queues, and the edge registers
+of the memory interface with the register block's registered decode, write
+stage and event stages. Cases were worked cycle by cycle through the text, and
+the RTL of the two branches was read to confirm each case. No simulation or
+synthesis was run for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R7-1
+     - Slice 0 has an AR handshake in cycle N-1 and another in cycle N, and
+       ``CNT_CTRL.CLEAR`` is written with its access phase in cycle N. The
+       memory interface now registers the handshake once, and the register
+       block registers the slice status once more, so the handshake of N-1
+       reaches the counter in N+1, the cycle in which the clear lands, and is
+       lost. The handshake of N reaches it in N+2 and is counted.
+       ``CNT_MEM_READ`` reads 1 after the clear, where the rule that an event
+       in the cycle of a clear is lost gives 0. ``CNT_MEM_WRITE`` and
+       ``CNT_CTRL.ENABLE`` are shifted by the same cycle. Every other counter
+       has its event registered once and still matches the rule.
+     - low
+     - Open. Proposed: take the two memory events to the counters past the
+       status register, as they are flops already, or give their cycle in
+       the register map.
+     - planned: a top-level case that clears the counters between two AR
+       handshakes one cycle apart. ``unit_regs`` drives the slice status
+       directly and cannot see the memory interface's flop
+   * - R7-2
+     - An I/O port's AXI rule error is in ``io_regs_status`` in cycle N-1
+       only, and ``PERR_INFO`` is cleared with its access phase in cycle N.
+       The register block registers ``io_regs_status`` once more (on the
+       ground that the I/O events feed counters only, which ``axi_err`` does
+       not), and the error record has its own event stage, so the error
+       reaches the record in N+1 with the clear and starts the new record.
+       The record reads VALID with that error, where the clear, taken as if
+       in cycle N, leaves it empty. Slice errors and the caching ports'
+       errors pass one stage and match the rule.
+     - low
+     - Open. Proposed: feed the AXI rule error to the I/O port's record from
+       ``io_regs_status`` directly, which is a flop in the bridge, and
+       register only the request events.
+     - planned: a ``unit_regs`` case with ``axi_err`` in the cycle before
+       the clearing access, expecting ``PERR_INFO`` 0
