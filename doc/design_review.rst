@@ -574,3 +574,18 @@ synthesis was run for this review.
        register only the request events.
      - planned: a ``unit_regs`` case with ``axi_err`` in the cycle before
        the clearing access, expecting ``PERR_INFO`` 0
+   * - R7-3
+     - An I/O master sends 18 one-line read bursts back to back, and memory
+       answers after 100 cycles. Bursts 1 to 16 take the 16 burst entries.
+       ``ARREADY`` now follows only the room of the new two-entry edge queue,
+       so bursts 17 and 18 are accepted while every entry is taken, and the
+       bridge holds 18 accepted bursts that are not answered. The interface
+       states at most 16, with ``ARREADY`` low while the limit is reached.
+       The architecture's text on the read side still describes the bridge
+       without the edge queue and the splitter's fetch stage.
+     - low
+     - Open. Proposed: state the limit of 18 and the edge queue in the
+       interface and architecture, or take ``ARREADY`` low while the taken
+       entries and the queue reach 16.
+     - planned: an I/O case that sends 18 read bursts with memory stalled
+       and counts the bursts accepted. No checker counts them today
