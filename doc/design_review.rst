@@ -589,3 +589,59 @@ synthesis was run for this review.
        entries and the queue reach 16.
      - planned: an I/O case that sends 18 read bursts with memory stalled
        and counts the bursts accepted. No checker counts them today
+
+We found no fault in the inbound data queues. The cases worked were these:
+
+* Two beats of one transfer from port A to slice 0, with a beat of port B
+  for slice 0 merged between them. A's beats keep their order in A's queue,
+  and the tracker's check counts A's first beat before it judges the second,
+  so B's beat changes nothing and at most two beats are taken, in order.
+* Write data for slice 0 and snoop data for slice 1 from one port. The snoop
+  data may pass write data that waits for a full queue. The interface lets
+  beats of different transfers interleave, and beats of one line never leave
+  their queue out of order.
+* A full queue of port A while slice 0 takes port B. Port A waits at most one
+  turn of the ports, because the slice's merge register is drained in every
+  cycle and no inbound beat waits for outbound room, so the home still sinks
+  every inbound data message.
+* A link that drops with two beats queued for a slice. Their heads are hidden
+  from the merge in the first cycle of the loss and both are gone two cycles
+  later, before the link sequence can bring the link up again. The beats
+  already in the merge register and the inbound pipeline are as many as
+  before the change. The credits of the link are cleared with it, and the
+  queues are outside the credit loop, so no credit is lost or counted twice.
+* The extra cycle of inbound data. No figure of the requirements holds it,
+  and GO still waits for both beats of snoop data, so a merge always finds
+  the snoop data in the line buffer.
+
+The cases of the timing change that held were these:
+
+* The unloaded miss. The decide stage pushes the read into the AR queue in
+  cycle 4, and the queue's valid is its count, so AR is valid in cycle 5,
+  within the 6 cycles of the requirement.
+* Read data a cycle later. The forwarding check sees beat 0 in r1 and beat 1
+  in r0, the same pair as before one cycle later, and the tracker sees its
+  read and send done together with beat 1. Atomics and reads waiting for
+  snoop data still do not forward. A read holds its tracker one cycle longer,
+  which leaves about 0.53 lines per cycle per slice against the 0.45 needed
+  for streaming.
+* A write response a cycle later. The tracker sees its write done and
+  releases the line a cycle later, never earlier, so a read of that line
+  that follows still issues its AR after the B handshake. The slot of a
+  tracker's third write is written only after the tracker has seen a write
+  done, so the line of an error on B is still read from the right slot.
+* APB writes a cycle late. A write with its access in cycle N lands in N+1,
+  and the next access, no earlier than N+2, reads the new value. The refusal
+  checks use the state of the access cycle, and the coherence state machine
+  stays in OUT for the access cycle of a port write, so an accepted table
+  write lands before ENTERING.
+* The debug read and the lost-flag clear. ``BUSY`` covers the cycle of the
+  registered capture, so a read that sees ``BUSY`` clear sees the results,
+  and a second write in the capture cycle is refused.
+* Clears that meet an event. ``IRQ_STATUS``, the slice records, ``CE_COUNT``,
+  the protocol error records of the caching ports and every counter other
+  than the memory counters have one stage on their events and land the
+  clear one cycle late, so they keep or lose the same event as before.
+* The ALU's chunked add and compare, for 64-bit signed and unsigned operands
+  and for sign- and zero-extended 32-bit ones, and the line buffer's read
+  address, which selects the same entry as before.
