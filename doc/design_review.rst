@@ -529,7 +529,8 @@ changes: the crossbar's per-slice inbound data queues, and the edge registers
 of the memory interface with the register block's registered decode, write
 stage and event stages. Cases were worked cycle by cycle through the text, and
 the RTL of the two branches was read to confirm each case. No simulation or
-synthesis was run for this review.
+synthesis was run for this review. The three faults below are still present
+in the last version of the changes that was read, and their fixes are open.
 
 .. list-table::
    :header-rows: 1
