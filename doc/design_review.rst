@@ -683,3 +683,129 @@ below were not run by it.
      - planned: a check of the grant to allocation time in
        ``tb_top_saturation`` against the budget's figure, once the
        request-path monitors are merged
+
+Review of the inbound data queues and the timing changes
+--------------------------------------------------------
+
+This review read, on paper, the architecture and interface text of two
+changes: the crossbar's per-slice inbound data queues, and the edge registers
+of the memory interface with the register block's registered decode, write
+stage and event stages. Cases were worked cycle by cycle through the text, and
+the RTL of the two branches was read to confirm each case. No simulation or
+synthesis was run for this review. The three faults below are still present
+in the last version of the changes that was read, and their fixes are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R7-1
+     - Slice 0 has an AR handshake in cycle N-1 and another in cycle N, and
+       ``CNT_CTRL.CLEAR`` is written with its access phase in cycle N. The
+       memory interface now registers the handshake once, and the register
+       block registers the slice status once more, so the handshake of N-1
+       reaches the counter in N+1, the cycle in which the clear lands, and is
+       lost. The handshake of N reaches it in N+2 and is counted.
+       ``CNT_MEM_READ`` reads 1 after the clear, where the rule that an event
+       in the cycle of a clear is lost gives 0. ``CNT_MEM_WRITE`` and
+       ``CNT_CTRL.ENABLE`` are shifted by the same cycle. Every other counter
+       has its event registered once and still matches the rule.
+     - low
+     - Open. Proposed: take the two memory events to the counters past the
+       status register, as they are flops already, or give their cycle in
+       the register map.
+     - planned: a top-level case that clears the counters between two AR
+       handshakes one cycle apart. ``unit_regs`` drives the slice status
+       directly and cannot see the memory interface's flop
+   * - R7-2
+     - An I/O port's AXI rule error is in ``io_regs_status`` in cycle N-1
+       only, and ``PERR_INFO`` is cleared with its access phase in cycle N.
+       The register block registers ``io_regs_status`` once more (on the
+       ground that the I/O events feed counters only, which ``axi_err`` does
+       not), and the error record has its own event stage, so the error
+       reaches the record in N+1 with the clear and starts the new record.
+       The record reads VALID with that error, where the clear, taken as if
+       in cycle N, leaves it empty. Slice errors and the caching ports'
+       errors pass one stage and match the rule.
+     - low
+     - Open. Proposed: feed the AXI rule error to the I/O port's record from
+       ``io_regs_status`` directly, which is a flop in the bridge, and
+       register only the request events.
+     - planned: a ``unit_regs`` case with ``axi_err`` in the cycle before
+       the clearing access, expecting ``PERR_INFO`` 0
+   * - R7-3
+     - An I/O master sends 18 one-line read bursts back to back, and memory
+       answers after 100 cycles. Bursts 1 to 16 take the 16 burst entries.
+       ``ARREADY`` now follows only the room of the new two-entry edge queue,
+       so bursts 17 and 18 are accepted while every entry is taken, and the
+       bridge holds 18 accepted bursts that are not answered. The interface
+       states at most 16, with ``ARREADY`` low while the limit is reached.
+       The architecture's text on the read side still describes the bridge
+       without the edge queue and the splitter's fetch stage.
+     - low
+     - Open. Proposed: state the limit of 18 and the edge queue in the
+       interface and architecture, or take ``ARREADY`` low while the taken
+       entries and the queue reach 16.
+     - planned: an I/O case that sends 18 read bursts with memory stalled
+       and counts the bursts accepted. No checker counts them today
+
+We found no fault in the inbound data queues. The cases worked were these:
+
+* Two beats of one transfer from port A to slice 0, with a beat of port B
+  for slice 0 merged between them. A's beats keep their order in A's queue,
+  and the tracker's check counts A's first beat before it judges the second,
+  so B's beat changes nothing and at most two beats are taken, in order.
+* Write data for slice 0 and snoop data for slice 1 from one port. The snoop
+  data may pass write data that waits for a full queue. The interface lets
+  beats of different transfers interleave, and beats of one line never leave
+  their queue out of order.
+* A full queue of port A while slice 0 takes port B. Port A waits at most one
+  turn of the ports, because the slice's merge register is drained in every
+  cycle and no inbound beat waits for outbound room, so the home still sinks
+  every inbound data message.
+* A link that drops with two beats queued for a slice. Their heads are hidden
+  from the merge in the first cycle of the loss and both are gone two cycles
+  later, before the link sequence can bring the link up again. The beats
+  already in the merge register and the inbound pipeline are as many as
+  before the change. The credits of the link are cleared with it, and the
+  queues are outside the credit loop, so no credit is lost or counted twice.
+* The extra cycle of inbound data. No figure of the requirements holds it,
+  and GO still waits for both beats of snoop data, so a merge always finds
+  the snoop data in the line buffer.
+
+The cases of the timing change that held were these:
+
+* The unloaded miss. The decide stage pushes the read into the AR queue in
+  cycle 4, and the queue's valid is its count, so AR is valid in cycle 5,
+  within the 6 cycles of the requirement.
+* Read data a cycle later. The forwarding check sees beat 0 in r1 and beat 1
+  in r0, the same pair as before one cycle later, and the tracker sees its
+  read and send done together with beat 1. Atomics and reads waiting for
+  snoop data still do not forward. A read holds its tracker one cycle longer,
+  which leaves about 0.53 lines per cycle per slice against the 0.45 needed
+  for streaming.
+* A write response a cycle later. The tracker sees its write done and
+  releases the line a cycle later, never earlier, so a read of that line
+  that follows still issues its AR after the B handshake. The slot of a
+  tracker's third write is written only after the tracker has seen a write
+  done, so the line of an error on B is still read from the right slot.
+* APB writes a cycle late. A write with its access in cycle N lands in N+1,
+  and the next access, no earlier than N+2, reads the new value. The refusal
+  checks use the state of the access cycle, and the coherence state machine
+  stays in OUT for the access cycle of a port write, so an accepted table
+  write lands before ENTERING.
+* The debug read and the lost-flag clear. ``BUSY`` covers the cycle of the
+  registered capture, so a read that sees ``BUSY`` clear sees the results,
+  and a second write in the capture cycle is refused.
+* Clears that meet an event. ``IRQ_STATUS``, the slice records, ``CE_COUNT``,
+  the protocol error records of the caching ports and every counter other
+  than the memory counters have one stage on their events and land the
+  clear one cycle late, so they keep or lose the same event as before.
+* The ALU's chunked add and compare, for 64-bit signed and unsigned operands
+  and for sign- and zero-extended 32-bit ones, and the line buffer's read
+  address, which selects the same entry as before.
