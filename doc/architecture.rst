@@ -238,7 +238,9 @@ cycle of its oldest waiting request and starts again only when every retried
 request of it has a credit grant. Once it has aged ``QOS_AGING.LIMIT`` cycles
 (reset 48) it is promoted by one class, to at most class 2. It is admitted by
 the floor of the class it is promoted to and takes the next grant after
-class 3, the oldest aged port and class first. An aged class 0 thus takes
+class 3, the oldest aged port and class first. While it waits, no other port
+and class below class 3 gets a grant and new requests below class 3 are
+answered with RETRY, so the trackers that free build up to its floor. An aged class 0 thus takes
 class 1's reservation but never those of classes 2 and 3, and an aged class 1
 or 2 never takes class 3's. Classes 1 and 2 keep their reservations against
 aged class 0, and when they age themselves they join the same oldest-first

@@ -1085,9 +1085,7 @@ Retry, credit grants and quality of service
 A slice takes a request only if it can give it a tracker. Class 3 is the
 highest. A request of class ``c`` gets a tracker if the free trackers, less
 the number of trackers reserved for credit grants, outnumber the sum of
-``QOS_RESERVE.CLASSk`` over the classes ``k`` above ``c``. Every reservation
-counts, including one that only a tracker still waiting for its COMP_ACK can
-meet. The top class can
+``QOS_RESERVE.CLASSk`` over the classes ``k`` above ``c``. The top class can
 therefore take the last free tracker, and ``QOS_RESERVE.CLASS0`` has no effect.
 A request that gets no tracker is answered with RETRY, which names
 the credit type: its slice and class. The slice counts the retried requests of
@@ -1096,13 +1094,13 @@ each port and class.
 When retried requests are counted, the slice reserves a tracker for one port
 and class and sends CREDIT with that slice and class to the port. A
 reservation is a count per port and class, not a particular tracker. The
-slice grants one while the free trackers and the trackers that wait only for
-a requester's COMP_ACK, less the reservations already held, outnumber the
-reservations of the classes above the grant's class. The port re-sends one of
-its retried requests of that slice and class with ``granted`` set. That
-request takes any free tracker without the class check, uses up one
-reservation and is never retried again. If no tracker is free, the slice holds
-the re-send at its input until one frees. Its flow is the ordinary one.
+slice grants one by the same rule as it admits a new request of the grant's
+class, so the free trackers never fall below the reservations held. The port
+re-sends one of its retried requests of that slice and class with ``granted``
+set. That request takes any free tracker without the class check, uses up one
+reservation and is never retried again. It always finds a free tracker, and
+it goes ahead of every new request at the slice input. Its flow is the
+ordinary one.
 
 Rules for the port:
 
@@ -1116,23 +1114,28 @@ Rules for the port:
 * A CREDIT always follows, on the same channel, the RETRY that it answers.
 
 Arbitration. Each cycle a slice takes at most one operation. Woken and
-replayed requests win over new ones, and internal operations (debug read,
-lost-flag clear, exit sweep) get at least one slot in four. Among new requests
-at the slice input the highest class wins, with round robin between the ports
+replayed requests win over port requests, and internal operations (debug read,
+lost-flag clear, exit sweep) get at least one slot in four. Granted re-sends
+win over new requests. Among new requests at the slice input the highest class
+wins, with round robin between the ports
 of one class. A request that has waited at the slice input for
 ``QOS_AGING.LIMIT`` cycles or more promotes its class: promoted classes are
 served first, the highest of them first.
 
-Credit grants age too. A port and class with retried requests ages from the
-slice-input cycle of its oldest waiting request, and starts again only when
-every retried request of it has a credit grant. Once it has aged
-``QOS_AGING.LIMIT`` cycles, its class takes credit grants by the reservation
-rule of class 2 (only the reservation of class 3 is held back from it), and
-the oldest aged port and class gets the next credit grant ahead of every
-class, the lowest class and port first on a tie. Otherwise a credit grant goes
-to the highest class with retried requests that the reservation rule admits,
-with round robin between ports. A limit of 0 turns aging off for both. The
-order between requests beyond these rules is free.
+Credit grants go to class 3 first, with round robin between ports. Credit
+grants of the lower classes age. A port and class with retried requests ages
+from the slice-input cycle of its oldest waiting request, and starts again
+only when every retried request of it has a credit grant. Once it has aged
+``QOS_AGING.LIMIT`` cycles, it takes credit grants by the reservation rule of
+the class above its own, and by that of class 2 at most (an aged class 0 is
+held back from the reservations of classes 2 and 3, an aged class 1 or 2 from
+that of class 3). The oldest aged port and class gets the next credit grant
+after class 3, the lowest class and port first on a tie. While it waits, no
+other port and class below class 3 gets a credit grant and new requests below
+class 3 are answered with RETRY. Otherwise a credit grant goes to the highest
+class with retried requests that the reservation rule admits, with round
+robin between ports. A limit of 0 turns aging off for both. The order between
+requests beyond these rules is free.
 
 The targets for the waiting time are measured by the saturation test and are
 given in the verification plan.
@@ -1464,7 +1467,7 @@ LOST_CLEAR        0x050   9:0 SET            RW    set whose lost flag is cleare
 \                         31 BUSY            RO    clear in progress
 ================  ======  =================  ====  ==================================
 
-Reset values: ``IRQ_ENABLE`` 0, ``CNT_CTRL`` 0x1, ``QOS_AGING`` 0x40,
+Reset values: ``IRQ_ENABLE`` 0, ``CNT_CTRL`` 0x1, ``QOS_AGING`` 0x30,
 ``DBG_*`` and ``LOST_CLEAR`` 0. The build-dependent values are:
 
 ================  ============  ============
@@ -1473,7 +1476,7 @@ register          large build   small build
 ID                0x49480100    0x49480100
 BUILD0            0x10400426    0x10200213
 BUILD1            0x00160400    0x00180200
-QOS_RESERVE       0x08040400    0x04020200
+QOS_RESERVE       0x04020200    0x02010100
 ================  ============  ============
 
 Interrupts. ``hn_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is

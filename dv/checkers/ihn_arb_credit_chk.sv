@@ -25,6 +25,7 @@ module ihn_arb_credit_chk #(
     input logic [     PORT_W-1:0] use_port,
     input logic [    CLASS_W-1:0] use_class,
     input logic [    TOTAL_W-1:0] credit_total,
+    input logic                   aged_waiting,
 
     // Internal state
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][ RETRY_W-1:0] retry_cnt_q,
@@ -33,7 +34,11 @@ module ihn_arb_credit_chk #(
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]               credit_nz_q,
     input logic                                                credit_event_q,
     input logic [   PORT_W-1:0]                                credit_event_port_q,
-    input logic [  CLASS_W-1:0]                                credit_event_class_q
+    input logic [  CLASS_W-1:0]                                credit_event_class_q,
+    input logic [NUM_CLASSES-1:0]                              credit_rr_valid,
+    input logic                                                oldest_valid_q,
+    input logic [   PORT_W-1:0]                                oldest_port_q,
+    input logic [  CLASS_W-1:0]                                oldest_class_q
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -45,6 +50,33 @@ module ihn_arb_credit_chk #(
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
+  // The top class is granted first
+  a_top_first :
+  assert property (credit_rr_valid[NUM_CLASSES-1] |-> credit_fire
+                   && credit_class == CLASS_W'(NUM_CLASSES - 1))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // While an aged port and class waits, the classes below the top grant only to it
+  a_aged_first :
+  assert property (aged_waiting && credit_fire && credit_class != CLASS_W'(NUM_CLASSES - 1)
+                   |-> oldest_valid_q && credit_port == oldest_port_q
+                   && credit_class == oldest_class_q)
+  else begin
+    failures++;
+    $error;
+  end
+
+  // An aged port and class is never of the top class
+  a_aged_below_top :
+  assert property (oldest_valid_q |-> oldest_class_q != CLASS_W'(NUM_CLASSES - 1))
+  else begin
+    failures++;
+    $error;
+  end
+
   a_credit_known :
   assert property (!$isunknown({credit_fire, last_retry, last_use, use_valid}))
   else begin

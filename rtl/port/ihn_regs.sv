@@ -86,7 +86,7 @@ module ihn_regs
 
   localparam int unsigned RESERVE_W = 7;
   localparam int unsigned RESERVE_LIMIT = NUM_TRK / 2;
-  localparam logic [7:0] AGING_RESET = 8'h40;
+  localparam logic [7:0] AGING_RESET = 8'd48;
   localparam int unsigned SLICE_FIELD_W = 2;
   localparam int unsigned SET_FIELD_W = 10;
   localparam int unsigned SLICE_SEL_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
@@ -94,7 +94,7 @@ module ihn_regs
 
   // Reset reservation: an eighth of the trackers for class 3, a sixteenth for classes 2 and 1
   localparam logic [NUM_QOS-1:0][RESERVE_W-1:0] RESERVE_RESET = {
-    RESERVE_W'(NUM_TRK / 8), RESERVE_W'(NUM_TRK / 16), RESERVE_W'(NUM_TRK / 16), RESERVE_W'(0)
+    RESERVE_W'(NUM_TRK / 16), RESERVE_W'(NUM_TRK / 32), RESERVE_W'(NUM_TRK / 32), RESERVE_W'(0)
   };
 
   // APB

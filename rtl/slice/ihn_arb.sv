@@ -177,6 +177,7 @@ module ihn_arb
   class_vec_t class_admit_past_credit;
   class_vec_t credit_admit;
   class_vec_t class_aged;
+  logic aged_waiting;
   logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz;  // reservations held
   logic [FREE_W-1:0] credit_total;  // trackers reserved for credit grants, or just used
   logic credit_fire;
@@ -213,17 +214,23 @@ module ihn_arb
   // ---------------------------------------------------------------------------
   // PORT ADMISSION
   // Eligibility ignores this cycle's credit grant to keep it off the grant path.
-  // A granted re-send with a reservation waits while no tracker is free. Without
-  // a reservation it is a protocol error and is retried like an ordinary request.
+  // A granted re-send with a reservation always finds a free tracker, because
+  // grants and new requests are admitted from the same pool. Without a
+  // reservation it is a protocol error and is retried like an ordinary request.
+  // While an aged port and class waits for a grant, new requests below the top
+  // class are retried, so that the trackers that free go to the aged one.
   port_vec_t port_has_credit;
   port_vec_t port_takes_trk;
   port_vec_t port_eligible;
+  port_vec_t port_granted;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_has_credit[port] = credit_nz[port][port_class[port]];
+      port_granted[port] = xbar_arb_req[port].granted && port_has_credit[port];
       port_takes_trk[port] = xbar_arb_req[port].granted ? port_has_credit[port]
-          : class_admit[port_class[port]];
+          : class_admit[port_class[port]]
+          && (!aged_waiting || port_class[port] == CLASS_W'(NUM_QOS - 1));
       port_eligible[port] = port_valid[port] && (port_takes_trk[port]
           ? port_clear[port] && (!xbar_arb_req[port].granted || alloc_free)
           : trk_arb_rsp_ready[port]);
@@ -248,6 +255,7 @@ module ihn_arb
       .req_ready  (arb_xbar_req_ready),
       .valid      (port_valid),
       .eligible   (port_eligible),
+      .granted    (port_granted),
       .req_class  (port_class),
       .go         (port_go),
       .win_valid  (port_win_valid),
@@ -367,6 +375,7 @@ module ihn_arb
       .enable      (init_done_q),
       .age_limit   (regs_arb_cfg.age_limit),
       .class_aged  (class_aged),
+      .aged_waiting(aged_waiting),
       .class_admit (credit_admit),
       .rsp_ready   (trk_arb_rsp_ready),
       .port_drop   (port_drop),

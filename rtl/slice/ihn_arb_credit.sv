@@ -16,6 +16,7 @@ module ihn_arb_credit #(
     input logic enable,
     input logic [AGE_W-1:0] age_limit,  // 0 turns aging off
     output logic [NUM_CLASSES-1:0] class_aged,  // some port's retried requests of the class are old
+    output logic aged_waiting,  // an aged port and class below the top class waits for a grant
     input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
     input logic [NUM_PORTS-1:0] rsp_ready,
     input logic [NUM_PORTS-1:0] port_drop,  // link down: retried requests and reservations go
@@ -44,8 +45,10 @@ module ihn_arb_credit #(
 
   // ---------------------------------------------------------------------------
   // CREDIT CHOICE
-  // The oldest aged port and class first, else the highest class with round robin
-  // between the ports of a class
+  // The top class first, then the oldest aged port and class, then the highest
+  // class with round robin between the ports of a class. While an aged port and
+  // class below the top waits, the other classes below the top get no grant, so
+  // that the trackers that free build up to its floor.
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] retry_nz_q;  // retried requests left
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_req;
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_rr_grant;
@@ -56,6 +59,8 @@ module ihn_arb_credit #(
   logic [PORT_W-1:0] oldest_port_q;
   logic [CLASS_W-1:0] oldest_class_q;
   logic oldest_go;
+  logic top_go;
+  logic [NUM_CLASSES-1:0] class_open;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -80,14 +85,24 @@ module ihn_arb_credit #(
     );
   end
 
-  assign oldest_go   = oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
-  assign credit_fire = credit_rr_valid != '0;
+  assign top_go = credit_rr_valid[NUM_CLASSES-1];
+  assign oldest_go = !top_go && oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
+  assign aged_waiting = oldest_valid_q;
+
+  always_comb begin
+    class_open = credit_rr_valid;
+    if (oldest_valid_q) begin
+      class_open[NUM_CLASSES-2:0] = '0;
+    end
+  end
+
+  assign credit_fire = (class_open != '0) || oldest_go;
 
   always_comb begin
     credit_class = '0;
     credit_port  = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if (credit_rr_valid[c]) begin
+      if (class_open[c]) begin
         credit_class = CLASS_W'(c);
         credit_port  = credit_rr_idx[c];
       end
@@ -336,7 +351,7 @@ module ihn_arb_credit #(
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         leaf[c*(2**PORT_W)+port] = '{
-            valid: retry_nz_q[port][c] && age_over_q[port][c],
+            valid: retry_nz_q[port][c] && age_over_q[port][c] && c < NUM_CLASSES - 1,
             age: age_q[port][c],
             index: TYPE_W'(c * (2 ** PORT_W) + port)
         };
@@ -345,23 +360,48 @@ module ihn_arb_credit #(
     end
   end
 
-  // Oldest aged port and class, a tree of pairwise compares that ends in a register
+  // Oldest aged port and class, a tree of pairwise compares cut by a register
+  // after SPLIT levels. The choice is two cycles old when it is used, and the
+  // grant checks again that it still has retried requests and admission.
+  localparam int unsigned SPLIT = TYPE_W / 2;
+  localparam int unsigned NUM_MID = NUM_TYPES >> SPLIT;
+
   function automatic oldest_t older(oldest_t left, oldest_t right);
     return (right.valid && (!left.valid || right.age > left.age)) ? right : left;
   endfunction
 
-  oldest_t [TYPE_W:0][NUM_TYPES-1:0] level;
+  oldest_t [SPLIT:0][NUM_TYPES-1:0] low;
+  oldest_t [TYPE_W-SPLIT:0][NUM_MID-1:0] high;
+  oldest_t [NUM_MID-1:0] mid_q;
   oldest_t oldest;
 
   always_comb begin
-    level = '0;
-    level[0] = leaf;
-    for (int unsigned l = 1; l <= TYPE_W; l++) begin
+    low = '0;
+    low[0] = leaf;
+    for (int unsigned l = 1; l <= SPLIT; l++) begin
       for (int unsigned n = 0; n < (NUM_TYPES >> l); n++) begin
-        level[l][n] = older(level[l-1][2*n], level[l-1][2*n+1]);
+        low[l][n] = older(low[l-1][2*n], low[l-1][2*n+1]);
       end
     end
-    oldest = level[TYPE_W][0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_q <= '0;
+    end else begin
+      mid_q <= low[SPLIT][NUM_MID-1:0];
+    end
+  end
+
+  always_comb begin
+    high = '0;
+    high[0] = mid_q;
+    for (int unsigned l = 1; l <= TYPE_W - SPLIT; l++) begin
+      for (int unsigned n = 0; n < (NUM_MID >> l); n++) begin
+        high[l][n] = older(high[l-1][2*n], high[l-1][2*n+1]);
+      end
+    end
+    oldest = high[TYPE_W-SPLIT][0];
   end
 
   // The root's age has served its purpose in the compares

@@ -29,6 +29,11 @@ module ihn_arb_pool
     output logic      [NUM_QOS-1:0] credit_admit  // credit grants of the class get a reservation
 );
 
+  // Credit grants are backed by free trackers only
+  logic unused_ack_only;
+
+  assign unused_ack_only = ^trk_ack_only;
+
   localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus takes
   localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 3
   localparam int unsigned TAKE_W = 2;
@@ -38,30 +43,22 @@ module ihn_arb_pool
 
   // ---------------------------------------------------------------------------
   // COUNTS
-  // The pools are seen through registers so that no population count sits in
-  // the grant path. The open pool is the free trackers less the reservations.
-  // The credit pool adds the trackers that wait only for their comp-ack. The
-  // counts are two cycles old and the trackers taken since are taken off, so a
-  // pool is never overstated, except by a tracker that has had its comp-ack and
-  // waits for its release.
-  trk_vec_t credit_open;
+  // The pool is seen through registers so that no population count sits in the
+  // grant path. It is the free trackers less the reservations, two cycles old,
+  // less the trackers taken since, so it is never overstated. New requests and
+  // credit grants are admitted from the same pool, so the free trackers never
+  // fall below the reservations held.
   logic [FREE_W-1:0] free_count;
-  logic [FREE_W-1:0] credit_count;
   logic [FREE_W-1:0] free_count_q;
-  logic [FREE_W-1:0] credit_count_q;
   trk_slot_t free_low;
   trk_slot_t free_high;
   trk_slot_t free_low_q;
   trk_slot_t free_high_q;
 
-  assign credit_open = trk_free | trk_ack_only;
-
   always_comb begin
-    free_count   = '0;
-    credit_count = '0;
+    free_count = '0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      free_count   = free_count + FREE_W'(trk_free[trk]);
-      credit_count = credit_count + FREE_W'(credit_open[trk]);
+      free_count = free_count + FREE_W'(trk_free[trk]);
     end
   end
 
@@ -85,15 +82,13 @@ module ihn_arb_pool
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count_q   <= '0;
-      credit_count_q <= '0;
-      free_low_q     <= '0;
-      free_high_q    <= '0;
+      free_count_q <= '0;
+      free_low_q   <= '0;
+      free_high_q  <= '0;
     end else begin
-      free_count_q   <= free_count;
-      credit_count_q <= credit_count;
-      free_low_q     <= free_low;
-      free_high_q    <= free_high;
+      free_count_q <= free_count;
+      free_low_q   <= free_low;
+      free_high_q  <= free_high;
     end
   end
 
@@ -147,13 +142,10 @@ module ihn_arb_pool
   // together, so it leaves the pools as they were.
   limit_t [NUM_QOS-1:0][NUM_TAKE-1:0] class_limit_q;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_d;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_d;
   logic [NUM_QOS-1:0][NUM_TAKE-1:0] class_admit_q;
-  logic [NUM_QOS-1:0][NUM_TAKE-1:0] credit_admit_q;
   logic [NUM_TAKE-1:0] free_left_d;
   logic [NUM_TAKE-1:0] free_left_q;
   avail_t open_avail;
-  avail_t credit_avail;
   avail_t free_avail;
   logic [TAKE_W-1:0] take_q;  // trackers taken or reserved in the previous cycle
   logic [TAKE_W-1:0] alloc_take_q;  // trackers taken in the previous cycle
@@ -172,14 +164,11 @@ module ihn_arb_pool
 
   assign free_avail = avail_t'(free_count_q) - avail_t'(alloc_q);
   assign open_avail = free_avail - avail_t'(credit_total) + avail_t'(use_q);
-  assign credit_avail = avail_t'(credit_count_q) - avail_t'(alloc_q) - avail_t'(credit_total)
-      + avail_t'(use_q);
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
       for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-        class_admit_d[c][take]  = $signed(open_avail) > $signed({1'b0, class_limit_q[c][take]});
-        credit_admit_d[c][take] = $signed(credit_avail) > $signed({1'b0, class_limit_q[c][take]});
+        class_admit_d[c][take] = $signed(open_avail) > $signed({1'b0, class_limit_q[c][take]});
       end
     end
     for (int unsigned take = 0; take < NUM_TAKE; take++) begin
@@ -189,30 +178,32 @@ module ihn_arb_pool
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_admit_q  <= '0;
-      credit_admit_q <= '0;
-      free_left_q    <= '0;
-      take_q         <= '0;
-      alloc_take_q   <= '0;
+      class_admit_q <= '0;
+      free_left_q   <= '0;
+      take_q        <= '0;
+      alloc_take_q  <= '0;
     end else begin
-      class_admit_q  <= class_admit_d;
-      credit_admit_q <= credit_admit_d;
-      free_left_q    <= free_left_d;
-      take_q         <= TAKE_W'(alloc_valid && !granted_valid) + TAKE_W'(credit_fire);
-      alloc_take_q   <= TAKE_W'(alloc_valid);
+      class_admit_q <= class_admit_d;
+      free_left_q   <= free_left_d;
+      take_q        <= TAKE_W'(alloc_valid && !granted_valid) + TAKE_W'(credit_fire);
+      alloc_take_q  <= TAKE_W'(alloc_valid);
     end
   end
 
   assign alloc_free = free_left_q[alloc_take_q];
 
-  // An aged class takes credit grants by the rule of the class below the top, so
-  // the top class keeps its own reservation
+  // An aged class takes credit grants by the rule of the class above it, and
+  // never by that of the top class, so the top class keeps its reservation
+  localparam int unsigned PROMOTE_MAX = NUM_QOS - 2;
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
       class_admit[c] = class_admit_q[c][take_q];
       class_admit_past_credit[c] = class_admit_q[c][take_q+TAKE_W'(1)];
-      credit_admit[c] = credit_admit_q[c][take_q]
-          || (class_aged[c] && credit_admit_q[NUM_QOS-2][take_q]);
+      credit_admit[c] = class_admit_q[c][take_q];
+      if (c < PROMOTE_MAX) begin
+        credit_admit[c] = credit_admit[c] || (class_aged[c] && class_admit_q[c+1][take_q]);
+      end
     end
   end
 

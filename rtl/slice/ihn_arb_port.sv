@@ -1,4 +1,4 @@
-// Port arbitration of one slice: the highest class with round robin, aged classes first.
+// Port arbitration of one slice: granted re-sends, then aged classes, then the highest class.
 module ihn_arb_port
   import ihn_pkg::*;
 #(
@@ -15,6 +15,7 @@ module ihn_arb_port
     input port_vec_t                              req_ready,
     input port_vec_t                              valid,  // port served at all
     input port_vec_t                              eligible,  // port can be taken now
+    input port_vec_t                              granted,  // request is a granted re-send
     input logic      [NUM_PORTS-1:0][CLASS_W-1:0] req_class,
     input logic                                   go,  // the winner is taken
 
@@ -87,6 +88,28 @@ module ihn_arb_port
     );
   end
 
+  // GRANTED RE-SENDS
+  // A granted re-send holds a reserved tracker, so it goes ahead of every new
+  // request to keep the reservation's idle time short
+  port_vec_t granted_req;
+  port_vec_t granted_rr_grant;
+  logic [PORT_W-1:0] granted_rr_idx;
+  logic granted_rr_valid;
+
+  assign granted_req = eligible & granted;
+
+  ihn_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_granted_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (granted_req),
+      .advance    (go && granted_rr_valid),
+      .grant      (granted_rr_grant),
+      .grant_idx  (granted_rr_idx),
+      .grant_valid(granted_rr_valid)
+  );
+
   // Promoted classes first, then the highest class
   assign class_top = ((class_rr_valid & class_promoted) != '0) ? (class_rr_valid & class_promoted)
       : class_rr_valid;
@@ -104,12 +127,17 @@ module ihn_arb_port
         win_onehot = class_rr_grant[c];
       end
     end
+    if (granted_rr_valid) begin
+      win_class  = req_class[granted_rr_idx];
+      win        = granted_rr_idx;
+      win_onehot = granted_rr_grant;
+    end
   end
 
   // The winner keeps its turn when it is not taken
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_rr_advance[c] = go && win_class == CLASS_W'(c);
+      class_rr_advance[c] = go && !granted_rr_valid && win_class == CLASS_W'(c);
     end
   end
 

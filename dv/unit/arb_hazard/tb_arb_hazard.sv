@@ -234,7 +234,10 @@ module tb_arb_hazard;
   int start_cur[NUM_PORTS][NUM_QOS];
   int counted_prev[NUM_PORTS][NUM_QOS];
   int start_prev[NUM_PORTS][NUM_QOS];
+  int counted_prev2[NUM_PORTS][NUM_QOS];  // one cycle further back, for the oldest choice
+  int start_prev2[NUM_PORTS][NUM_QOS];
   int unsigned n_aged_credit;
+  bit aged_waiting_model;
 
   // Register operations
   int dbg_grants;
@@ -283,7 +286,6 @@ module tb_arb_hazard;
 
   // Statistics
   int unsigned n_alloc;
-  int unsigned n_ack_credit;  // credit grants that only ack-only trackers allowed
   int unsigned n_retry;
   int unsigned n_credit;
   int unsigned n_resend;
@@ -329,8 +331,25 @@ module tb_arb_hazard;
     return (age > 255) ? 255 : age;
   endfunction
 
+  // Aging registers only below the top class
   function automatic bit type_aged(int p, int c);
-    return regs_arb_cfg.age_limit != '0 && age_prev(p, c) >= int'(regs_arb_cfg.age_limit);
+    return regs_arb_cfg.age_limit != '0 && c < NUM_QOS - 1
+        && age_prev(p, c) >= int'(regs_arb_cfg.age_limit);
+  endfunction
+
+  // The same two cycles back, as the oldest choice sees it behind its two registers
+  function automatic int age_prev2(int p, int c);
+    int age;
+    if (counted_prev2[p][c] <= 0 || start_prev2[p][c] < 0) begin
+      return -1;
+    end
+    age = int'(cycle) - 3 - start_prev2[p][c];
+    return (age > 255) ? 255 : age;
+  endfunction
+
+  function automatic bit type_aged2(int p, int c);
+    return regs_arb_cfg.age_limit != '0 && c < NUM_QOS - 1
+        && age_prev2(p, c) >= int'(regs_arb_cfg.age_limit);
   endfunction
 
   function automatic bit class_aged(int c);
@@ -342,10 +361,11 @@ module tb_arb_hazard;
     return 1'b0;
   endfunction
 
-  // An aged class takes credit grants by the rule of the class below the top
+  // An aged class takes credit grants by the rule of the class above it, and at
+  // most by that of the class below the top
   function automatic int credit_floor(int c);
-    if (class_aged(c) && class_floor(NUM_QOS - 2) < class_floor(c)) begin
-      return class_floor(NUM_QOS - 2);
+    if (class_aged(c) && c < NUM_QOS - 2) begin
+      return class_floor(c + 1);
     end
     return class_floor(c);
   endfunction
@@ -358,9 +378,9 @@ module tb_arb_hazard;
     best_age = -1;
     for (int c = 0; c < NUM_QOS; c++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (type_aged(p, c) && age_prev(p, c) > best_age) begin
+        if (type_aged2(p, c) && age_prev2(p, c) > best_age) begin
           best = c * NUM_PORTS + p;
-          best_age = age_prev(p, c);
+          best_age = age_prev2(p, c);
         end
       end
     end
@@ -571,15 +591,17 @@ module tb_arb_hazard;
     // ARBITER OUTPUTS
     free_now = popcount(trk_arb_free);
     contfree = popcount(trk_arb_free & free_past1 & free_past2);
-    credit_now_pool = popcount(trk_arb_free | trk_arb_ack_only);
-    contcredit = popcount((trk_arb_free | trk_arb_ack_only) & credit_past1 & credit_past2);
+    credit_now_pool = free_now;
+    contcredit = contfree;
     reserved_before = reserved;
     credit_now = 1'b0;
     rsp_used = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned c = 0; c < NUM_QOS; c++) begin
-        counted_prev[p][c] = counted_cur[p][c];
-        start_prev[p][c]   = start_cur[p][c];
+        counted_prev2[p][c] = counted_prev[p][c];
+        start_prev2[p][c]   = start_prev[p][c];
+        counted_prev[p][c]  = counted_cur[p][c];
+        start_prev[p][c]    = start_cur[p][c];
         counted_cur[p][c]  = uncredited[p][c] - retried_last[p][c];
         start_cur[p][c]    = type_start[p][c];
       end
@@ -617,7 +639,7 @@ module tb_arb_hazard;
       end
       if (credit_now_pool - reserved_before <= credit_floor(c)) begin
         fail($sformatf(
-             "credit grant of class %0d with %0d free or ack-only unreserved trackers",
+             "credit grant of class %0d with %0d free unreserved trackers",
              c,
              credit_now_pool - reserved_before
              ));
@@ -625,22 +647,23 @@ module tb_arb_hazard;
       if (contcredit - reserved_before <= credit_floor(c)) begin
         fail($sformatf("credit grant of class %0d beyond the settled pool", c));
       end
-      if (free_now - reserved_before <= credit_floor(c)) begin
-        n_ack_credit++;
-      end
       if (credit_floor(c) != class_floor(c)) begin
         n_aged_credit++;
       end
-      // A lower class goes first only as the oldest aged port and class
+      // The top class goes first. Below it, a lower class goes first only as the
+      // oldest aged port and class, and while one is aged only it is granted.
       for (int q = 0; q < NUM_PORTS; q++) begin
         for (int k = c + 1; k < NUM_QOS; k++) begin
           if (uncredited[q][k] - retried_last[q][k] > 0 && trk_arb_rsp_ready[q]
               && contcredit - reserved_before > class_floor(
                   k
-              ) && oldest_type() != c * NUM_PORTS + p) begin
+              ) && (k == NUM_QOS - 1 || oldest_type() != c * NUM_PORTS + p)) begin
             fail($sformatf("credit grant of class %0d while port %0d class %0d waits", c, q, k));
           end
         end
+      end
+      if (c < NUM_QOS - 1 && oldest_type() >= 0 && oldest_type() != c * NUM_PORTS + p) begin
+        fail($sformatf("credit grant of port %0d class %0d while another is the oldest aged", p, c));
       end
       reserved++;
     end
@@ -653,17 +676,24 @@ module tb_arb_hazard;
       int k;
       bit admitted;
       bit granted;
+      bit top_waits;
       oldest = oldest_type();
+      top_waits = 1'b0;
+      for (int r = 0; r < NUM_PORTS; r++) begin
+        top_waits |= uncredited[r][NUM_QOS-1] > 0 && trk_arb_rsp_ready[r];
+      end
       q = (oldest < 0) ? 0 : oldest % NUM_PORTS;
       k = (oldest < 0) ? 0 : oldest / NUM_PORTS;
       admitted = oldest >= 0 && contcredit - reserved_before > credit_floor(k) + 4;
       granted = credit_now && int'(arb_trk_rsp_port) == q && int'(arb_trk_rsp.qos) == k;
-      if (admitted && counted_cur[q][k] > 0 && trk_arb_rsp_ready[q] && !granted) begin
+      if (admitted && !top_waits && counted_cur[q][k] > 0 && trk_arb_rsp_ready[q] && !granted) begin
         fail($sformatf("port %0d class %0d aged %0d cycles and passed over", q, k, age_prev(q, k)));
       end
     end
 
-    // Port requests
+    // Port requests. While an aged port and class waits, new requests below the
+    // top class are retried.
+    aged_waiting_model = oldest_type() >= 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (arb_xbar_req_ready[p]) begin
         creq_t req;
@@ -695,7 +725,8 @@ module tb_arb_hazard;
           if (cur_item[p].kind == K_RESEND) begin
             fail($sformatf("port %0d: granted re-send retried", p));
           end
-          if (cur_item[p].kind == K_NEW && contfree - reserved_before > class_floor(c)) begin
+          if (cur_item[p].kind == K_NEW && contfree - reserved_before > class_floor(c)
+              && !(c < NUM_QOS - 1 && aged_waiting_model)) begin
             fail($sformatf(
                  "port %0d class %0d retried with %0d settled unreserved trackers",
                  p,
@@ -1618,10 +1649,11 @@ module tb_arb_hazard;
   endtask
 
   // Retried requests age into the credit grants. Class 0 is retried before class 1
-  // while the pool is down to the top class's reservation. Once both are aged, the
-  // first tracker to free goes to class 0, the older, and the next to class 1.
-  // Without aging class 1 goes first, and only once its own rule admits it. Last, a
-  // class 0 request retried with one tracker above that reservation is promoted at
+  // while the pool is down to the top class's reservation. Once both are aged,
+  // class 0, the older, takes the first grant as soon as class 1's rule admits it,
+  // and class 1 waits for it although its own promoted rule admits it earlier.
+  // Without aging class 1 goes first, by the same count of freed trackers. Last, a
+  // class 0 request retried with one tracker above class 1's floor is promoted at
   // its age limit, neither earlier nor much later.
   function automatic int free_one_held();
     for (int n = 0; n < NUM_TRK; n++) begin
@@ -1669,7 +1701,7 @@ module tb_arb_hazard;
     int unaged_freed;  // trackers that class 1 needs without aging
     hold_new = 1'b1;
     set_reserves(0, 4, 4, 8);
-    unaged_freed = class_floor(1) - class_floor(NUM_QOS - 2) + 1;
+    unaged_freed = class_floor(1) - class_floor(NUM_QOS - 2) + 1;  // also class 0 aged
     regs_arb_cfg.age_limit = 8'(limit);
     wait_cycles(4);
     for (int n = 0; n < NUM_TRK - class_floor(NUM_QOS - 2); n++) begin
@@ -1694,7 +1726,7 @@ module tb_arb_hazard;
       freed++;
       credit_wait(12, port, qos, at);
     end
-    if (limit != 0 && !(port == 0 && qos == 0 && freed == 1)) begin
+    if (limit != 0 && !(port == 0 && qos == 0 && freed == unaged_freed)) begin
       fail($sformatf(
            "credit aging: first grant to port %0d class %0d after %0d trackers freed",
            port,
@@ -2042,6 +2074,8 @@ module tb_arb_hazard;
         start_cur[p][c] = -1;
         counted_prev[p][c] = 0;
         start_prev[p][c] = -1;
+        counted_prev2[p][c] = 0;
+        start_prev2[p][c] = -1;
       end
       for (int unsigned t = 0; t < 256; t++) begin
         trk_of_txn[p][t] = -1;
@@ -2119,10 +2153,8 @@ module tb_arb_hazard;
              n_wake, n_direct_wake, n_rerun, n_victim);
     $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,
              n_aged_credit);
-    $display("credit grants that only trackers waiting for their comp-ack allowed %0d",
-             n_ack_credit);
     if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0
-        || n_aged_credit == 0 || n_ack_credit == 0) begin
+        || n_aged_credit == 0) begin
       fail("a case of interest never happened");
     end
     errors += u_arb.u_chk.failures + u_arb.u_credit.u_chk.failures + u_hazard.u_chk.failures;

@@ -387,8 +387,8 @@ module tb_regs;
     expect_reg("IRQ_STATUS", IRQ_STATUS, 32'h0);
     expect_reg("IRQ_ENABLE", IRQ_ENABLE, 32'h0);
     expect_reg("CNT_CTRL", CNT_CTRL, 32'h1);
-    expect_reg("QOS_RESERVE", QOS_RESERVE, LARGE ? 32'h0804_0400 : 32'h0402_0200);
-    expect_reg("QOS_AGING", QOS_AGING, 32'h40);
+    expect_reg("QOS_RESERVE", QOS_RESERVE, LARGE ? 32'h0402_0200 : 32'h0201_0100);
+    expect_reg("QOS_AGING", QOS_AGING, 32'h30);
     expect_reg("DBG_CTRL", DBG_CTRL, 32'h0);
     expect_reg("DBG_ENTRY", DBG_ENTRY, 32'h0);
     expect_reg("DBG_ENTRY_CHECK", DBG_ENTRY_CHECK, 32'h0);
@@ -437,10 +437,10 @@ module tb_regs;
       end
     end
     check("domain", 32'(regs_slc_cfg.domain), 32'h0);
-    check("age limit", 32'(regs_slc_cfg.age_limit), 32'h40);
-    check("reserve 3", 32'(regs_slc_cfg.reserve[3]), NUM_TRK / 8);
-    check("reserve 2", 32'(regs_slc_cfg.reserve[2]), NUM_TRK / 16);
-    check("reserve 1", 32'(regs_slc_cfg.reserve[1]), NUM_TRK / 16);
+    check("age limit", 32'(regs_slc_cfg.age_limit), 32'h30);
+    check("reserve 3", 32'(regs_slc_cfg.reserve[3]), NUM_TRK / 16);
+    check("reserve 2", 32'(regs_slc_cfg.reserve[2]), NUM_TRK / 32);
+    check("reserve 1", 32'(regs_slc_cfg.reserve[1]), NUM_TRK / 32);
     check("reserve 0", 32'(regs_slc_cfg.reserve[0]), 0);
   endtask
 
@@ -465,7 +465,7 @@ module tb_regs;
     write_reg(port_addr(0, POLICY), 32'h0, 1'b1, 4'b0111);
     write_reg(16'h0026, 32'h0, 1'b1);
     expect_reg("POLICY after refused writes", port_addr(0, POLICY), reset_word(0, 1));
-    expect_reg("QOS_AGING after a misaligned write", QOS_AGING, 32'h40);
+    expect_reg("QOS_AGING after a misaligned write", QOS_AGING, 32'h30);
 
     // Read-only registers ignore writes without an error
     write_reg(ID, 32'h0);
@@ -1210,7 +1210,7 @@ module tb_regs;
     check("reserve copy", 32'(regs_slc_cfg.reserve[2]), NUM_TRK / 8);
     write_reg(QOS_RESERVE, {1'b0, 7'(NUM_TRK / 4), 1'b0, 7'(NUM_TRK / 4), 8'd1, 8'd0}, 1'b1);
     expect_reg("QOS_RESERVE after a refused write", QOS_RESERVE, value);
-    write_reg(QOS_RESERVE, LARGE ? 32'h0804_0400 : 32'h0402_0200);
+    write_reg(QOS_RESERVE, LARGE ? 32'h0402_0200 : 32'h0201_0100);
     write_reg(QOS_AGING, 32'hFFFF_FF17);
     expect_reg("QOS_AGING", QOS_AGING, 32'h17);
     check("age copy", 32'(regs_slc_cfg.age_limit), 32'h17);
@@ -1287,7 +1287,7 @@ module tb_regs;
     check("ack in reset", 32'(hn_cl_coh_ack), 32'h0);
     rst_n = 1'b1;
     apb(1'b0, QOS_AGING, '0, '0, data, slverr);
-    check("first read after reset", data, 32'h40);
+    check("first read after reset", data, 32'h30);
     check("first read error", 32'(slverr), 32'h0);
   endtask
 
