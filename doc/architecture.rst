@@ -52,16 +52,16 @@ Units
        next credit grant) and ``ihn_arb_sweep`` (exit sweep)
    * - ``ihn_hazard``
      - per slice
-     - pending-line CAM and wait chains, the one place where line releases
-       and new links are decided
+     - pending-line CAM, comp-ack table and wait chains, the one place where
+       line releases and new links are decided
    * - ``ihn_sf``
      - per slice
-     - way banks and set-state RAM, stages s1 and s2, SECDED, tag compare,
-       victim choice, init, the s4 write
+     - way banks and set-state RAM, stages s1 to s3, SECDED, tag compare,
+       victim choice, init, the s5 write
    * - ``ihn_decide``
      - per slice
-     - stage s3: the canonical action, grant state, memory read and snoop
-       launch, the filter write of s4
+     - stage s4: the canonical action, grant state, memory read and snoop
+       launch, the filter write of s5
    * - ``ihn_tracker``
      - per slice
      - one entry per tracker running one flow, victim slot, outbound response
@@ -93,8 +93,9 @@ SECDED encoder and decoder.
 Slice pipeline
 --------------
 
-Every filter access passes one five-stage pipeline, which takes one operation
-per cycle.
+Every filter access passes one six-stage pipeline, which takes one operation
+per cycle. The tag RAM read has a stage of its own (s2), and SECDED
+correction, the compare and the victim choice take the next (s3).
 
 .. list-table::
    :header-rows: 1
@@ -109,57 +110,64 @@ per cycle.
        or reserve its tracker or answer RETRY, record the line in the CAM,
        check the set interlock, load the set into the RAM read registers
    * - s1
-     - ``ihn_sf``, ``ihn_hazard``, ``ihn_tracker``
-     - RAM read from the read registers, CAM compare of the line against every
-       allocated tracker, mask of the ways locked by running trackers
+     - ``ihn_sf``, ``ihn_hazard``
+     - read address from the read registers to the macros, which read at the
+       end of s1, CAM compare of the line against every allocated tracker
+       and every comp-ack table entry
    * - s2
-     - ``ihn_sf``
-     - RAM read data, SECDED correction of 16 entries and the set-state word,
-       16-way tag compare, hit way and state, victim choice among the unlocked
-       ways
+     - ``ihn_sf``, ``ihn_tracker``
+     - macro output and row select into the read data register, mask of the
+       ways locked by running trackers and comp-ack table entries
    * - s3
-     - ``ihn_decide``
-     - decision and grant state from the lookup and the policy bits, memory
-       read and snoop launch into inputs that always accept
+     - ``ihn_sf``
+     - SECDED correction of 16 entries and the set-state word, 16-way tag
+       compare, hit way and state, victim choice among the unlocked ways, all
+       into the lookup register
    * - s4
+     - ``ihn_decide``, ``ihn_sf``
+     - decision and grant state from the lookup and the policy bits, memory
+       read and snoop launch into inputs that always accept, sweep and repair
+       of the set
+   * - s5
      - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
      - ECC encode of the one entry write and the set-state write, corrected
        and invalidated ways, all loaded into the RAM write registers, victim
-       recorded in the CAM, tracker start
-   * - s5
+       recorded in the CAM, tracker start, error reports
+   * - s6
      - ``ihn_ram_1r1w``
      - RAM write from the write registers. No other work is done here, and no
-       unit sees the operation in s5
+       unit sees the operation in s6
 
 The filter RAMs register their inputs inside the wrapper, one register set
 per row of macro tiles, so every macro pin is driven by a flop of its own row
 and no net of the pipeline fans out to all tiles of a RAM. The read registers
-load at the end of s0 and the macros read at the end of s1. The write
-registers load at the end of s4 and the macros write at the end of s5. A
-row's address and data registers load only when that row is accessed, which
-saves power. Its read and write enables are registered in every cycle and are
-low when the row is not accessed, so a row never repeats a write. Synthesis
-still merges the read-address registers of one row across the 17 RAMs of a
-slice, so each of them drives the same pin of 17 macros.
+load at the end of s0 and the macros read at the end of s1. In s2 the macro
+output passes the row select (an AND-OR of 8 rows in the large build and 4 in
+the small build) into the read data register, so s2 holds nothing but the
+macros' output delay and that select. The write registers load at the end of
+s5 and the macros write at the end of s6. A row's address and data registers
+load only when that row is accessed, which saves power. Its read and write
+enables are registered in every cycle and are low when the row is not
+accessed, so a row never repeats a write. Synthesis still merges the
+read-address registers of one row across the 17 RAMs of a slice, so each of
+them drives the same pin of 17 macros. The flop arrays of the simulation
+build keep the same cycle counts.
 
-This split departs from the stage plan of the requirements, in which the tag
-RAM read has a stage of its own and SECDED correction and the compare take
-the next. The macros now sample the set at the end of s1, so their output
-delay and the row select fall in s2, in front of SECDED and the compare. The
-read stage was moved because the arbitration of s0 could not also drive the
-set index to every macro of a slice in one cycle. Keeping the read at the end
-of s0 and registering only the write is the alternative. It needs the set
-interlock widened to s5 and the s0 fan-out mended in another way.
+The read stage costs one cycle of lookup latency against a split in which the
+macros' output delay and the row select shared a stage with SECDED and the
+compare. The unloaded miss stays within its limit with it, and the owned read
+wins the cycle back between the snoop engine and the port (see Budgets).
 
 The rules that keep it coherent:
 
 * **Set interlock.** An operation leaves s0 only if no operation to the same
-  set is in s1 to s4. There is no bypass. Both the read and the write are one
-  cycle behind their stage (read at the end of s1, write at the end of s5),
-  so an operation that leaves s0 in the cycle after the previous operation of
-  its set left s4 reads one cycle after that write, and every lookup reads
-  what the previous lookup of its set wrote.
-* **One write per request.** The entry is written once, in s4, with a state
+  set is in s1 to s5. There is no bypass. The read is at the end of s1 and the
+  write at the end of s6, so an operation that leaves s0 in the cycle after
+  the previous operation of its set left s5 reads one cycle after that write,
+  and every lookup reads what the previous lookup of its set wrote. Two
+  operations of one set therefore leave s0 at least six cycles apart, and no
+  two operations of one set are in s1 to s6 at once.
+* **One write per request.** The entry is written once, in s5, with a state
   that covers every outcome the snoop responses can bring. The presence vector
   may be a superset of the final holders, and an outcome that may be UC or UD
   is written as UD. No response ever sends a request back through the
@@ -167,23 +175,27 @@ The rules that keep it coherent:
 * **Pending lines.** The tracker is allocated when its operation leaves s0,
   past the interlock, and its line is recorded in the CAM in that cycle, so no
   younger request of the set is in the CAM while an older one is in s1 to
-  s4. In s1 the CAM compares the line with the line and victim of every
-  allocated tracker, running, sleeping or woken. On a hit the request writes
-  nothing and sleeps at the tail of the line's wait chain. When the head
-  finishes, ``ihn_hazard`` hands the line to the next request, which looks up
-  again without a CAM check because it already owns the line. Releases and
-  links are decided in the same unit, so a head that finishes in the cycle a
-  request links behind it wakes that request directly. A victim leaves the CAM
-  in the cycle its chain is handed on.
+  s5. In s1 the CAM compares the line with the line and victim of every
+  allocated tracker, running, sleeping or woken, and with the line of every
+  entry of the comp-ack table. On a hit the request writes nothing and
+  sleeps at the tail of the line's wait chain. When the head finishes,
+  ``ihn_hazard`` hands the line to the next request, which looks up again
+  without a CAM check because it already owns the line. Releases and links
+  are decided in the same unit, so a head that finishes in the cycle a
+  request links behind it wakes that request directly. A victim leaves the
+  CAM in the cycle its chain is handed on. A line whose tracker has freed
+  while its comp-ack is still due stays in the comp-ack table, chain
+  included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
-  never chosen as a victim. When all 16 ways are locked the request replays
+  never chosen as a victim. The mask is read in s2 and registered beside the
+  read data, three stages before the tracker starts in s5. When all 16 ways are locked the request replays
   after a tracker of that set finishes. A replay also counts the releases of
   its set in the four cycles before it starts waiting, so it cannot wait for
   a release that has already happened.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
-  a victim. The releasing tracker's way lock therefore passes to the woken
-  request until its rerun leaves s0.
+  a victim. The way lock of the releasing tracker or comp-ack table entry
+  therefore passes to the woken request until its rerun leaves s0.
 
 A woken or replayed request wins s0 over a new one, and internal operations
 (debug read, lost-flag clear, exit sweep) get at least one slot in four. An
@@ -201,7 +213,8 @@ answered with RETRY and counted per port and class. A credit grant is made by
 the same rule, from the same pool of free trackers. Trackers that still wait
 for a comp-ack are never counted, because the tracker unit frees a tracker
 when its last message to the requester has gone and keeps the line pending
-until the comp-ack in the hazard unit.
+until the comp-ack in the hazard unit. A tracker left allocated because the
+comp-ack table was full frees only on its comp-ack, a round trip to its port.
 
 A grant reserves a number, not a tracker. The arbiter keeps a reservation
 count per port and class and their total. Because a grant and a new request
@@ -267,40 +280,40 @@ this compare is the longest part of s0 that is left.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
-s4 under the set interlock. A port joins the sweep one cycle after the
+s5 under the set interlock. A port joins the sweep one cycle after the
 register block raises its sweep bit with the port already masked out of the
-domain, so the mask is in force in s3 before the first sweep operation gets
+domain, so the mask is in force in s4 before the first sweep operation gets
 there. From then on the port counts ``NUM_SETS`` sweep operations, which is a
 full pass from wherever the pointer stands. A second port that joins during a
 pass runs its own count, so the two passes overlap and the second one ends
 later. A port's done flag rises the cycle after the last operation of its
-pass has left s4 with its write.
+pass has left s5 with its write.
 
 The sweep uses the slots that nothing else wants and takes at least one slot
 in four. Two rules keep it from being held up by the set interlock:
 
-* New requests and reruns wait while their set is one of the four sets ahead
-  of the pointer.
+* New requests and reruns wait while their set is one of the five sets ahead
+  of the pointer, one for each stage that the interlock covers.
 * A debug read or lost-flag clear waits while its set is the pointer's set,
   and the sweep may take a slot that such an operation, once overdue, cannot
   use.
 
 With these rules, consecutive sweep operations are at most four cycles apart
-under any load, and the first one of a pass is at most eight cycles after the
+under any load, and the first one of a pass is at most nine cycles after the
 port joins, so a pass takes about 4,100 cycles in the large build and 2,060
 in the small build against the specification's 8 cycles per set. The unit
 testbench measured 4 cycles as the longest gap under random traffic with
 register operations.
 
-In s3 the filter takes the swept ports (``sweep & ~domain`` of the slice
+In s4 the filter takes the swept ports (``sweep & ~domain`` of the slice
 configuration) and, in every valid way, clears their presence bits. A way
 left with no presence becomes I. Every way bank has its own write port, so
 the swept ways, the corrected ways and the invalidated ways are all written in
-the one s4 write, together with the set-state word when the lookup found an
+the one s5 write, together with the set-state word when the lookup found an
 error there. An entry that still named a swept port whose ``silent_evict``
 policy bit is clear is an exit error, unless the set's lost flag was already
 set. The filter reports the errors per port and the line of the first of them
-in s4.
+in s5.
 
 The victim always shares its requester's set, so the tracker keeps only its
 tag, state and presence. The back-invalidation snoops every holder of the
@@ -310,7 +323,7 @@ own memory read and writes dirty victim data from its line buffer, which is
 free because memory read data never enters it.
 
 Errors in the filter are handled without a second pass. A correctable error is
-corrected in s2 and written back by the s4 write, since each way bank has its
+corrected in s3 and written back by the s5 write, since each way bank has its
 own write port. An uncorrectable entry invalidates its way and sets the set's
 sticky lost flag in the set-state word, which has its own check bits. An
 uncorrectable set-state word sets the flag and resets the pseudo-LRU bits.
@@ -325,16 +338,17 @@ lowers its request the port leaves the domain at once, and the sweep bit rises
 in the next cycle and stays up through EXITING. The acknowledge falls after
 every slice has reported the sweep done and no slice has reported the port
 busy for four cycles. That is 6 cycles after the last sweep operation
-leaves s4 (5 after its write reaches the RAM), or 5 cycles after the last
+leaves s5 (5 after its write reaches the RAM), or 5 cycles after the last
 busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
 request low until the sweep is done and no slice counts the port busy. A
 slice counts it busy from the allocation of each of its requests until the
-tracker has sent the last response or data, while a snoop answer or snoop data
-is expected from it, and while a message for it is still queued, so nothing of
-the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
+tracker has sent the last response or data, while a write data beat, a
+comp-ack (in a tracker or the comp-ack table), a snoop answer or snoop data
+is expected from it, and while a message for it is still queued, so nothing
+of the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
 gives its credit reservations back to the pool.
 
 Requests that no slice counts busy are reported by the adapter and the
@@ -355,7 +369,7 @@ lowest slice that reported one is kept as the first. A slice reports four
 kinds of protocol error apart: COMP_ACK tag errors from the trackers and snoop
 answers from the snoop engine (TAG, or SNOOPRSP for flags out of rule), each
 as a port vector with every port's home tag, and the one data beat of the
-beat check and the one HELD error of the decide stage in s3 that a cycle can
+beat check and the one HELD error of the decide stage in s4 that a cycle can
 have, with their ports and messages. The register
 block turns them into four error events per slice for each port, so a port
 with errors of several kinds in one cycle counts each. I/O ports count their
@@ -364,15 +378,136 @@ AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
 Trackers and snoops
 -------------------
 
-Each tracker runs one flow from s3 until its line is released, and every event
+Each tracker runs one flow from s4 until its line is released or moved to the
+comp-ack table, and every event
 it waits for (memory read data, memory write response, snoop responses, write
 data, comp-ack) is a bit in its entry. The tracker never has two data
 transfers into its line buffer at once, so a broadcast miss in a lost set
 drains its snoop data before it back-invalidates its victim.
 
+Comp-ack table
+~~~~~~~~~~~~~~
+
+A tracker frees when its last message to the requester has left it: its data
+has been read out of the line or read buffer (or forwarded from R) and its
+last response has entered the response queue, so only the requester's
+COMP_ACK is still due. The line itself must stay pending until that COMP_ACK
+arrives, because a later snoop of the line could otherwise reach the
+requester ahead of the data. ``ihn_hazard`` therefore keeps such lines in a
+comp-ack table of ``NUM_TRK / 4`` entries (16 in the large build, 8 in the
+small build), apart from the trackers' own CAM entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``valid``, ``acked``
+     - the entry holds a line, and its COMP_ACK has arrived (or was taken as
+       received)
+   * - ``port``
+     - the requester, always a caching port
+   * - ``trk``
+     - the tracker index that the COMP_ACK's home tag names
+   * - ``set``, ``tag``
+     - the line, compared in s1 like a tracker's line
+   * - ``lock``, ``way``
+     - the way lock that the tracker held, still in force
+   * - ``linked``, ``next``
+     - the wait chain behind the line, as in a tracker's entry
+
+A table entry behaves as the head of its line in every rule of the pending
+lines: a new request that matches it in s1 sleeps behind it, its locked way
+is never chosen as a victim, and its release wakes the next request of the
+chain and hands the way lock on to it.
+
+**Move.** A tracker is ack-only when its flow runs, a COMP_ACK is due and
+nothing else is: no snoop, memory access, send, response, write data, rerun
+or replay, and any victim already handed back. An ack-only tracker requests
+a release, and the release arbiter may pick it while the table shows room.
+The room flag is registered and is set only when at least one entry is free
+after the cycle's move and table release, and at most one move happens per
+cycle, so a picked move always finds an entry. A move is signalled as a
+release with ``trk_haz_release_ack`` set, together with the requester port,
+the way lock and ``trk_haz_release_acked``. In that cycle ``ihn_hazard``
+writes the lowest free table entry with the tracker's line, its chain (a
+request that links behind the tracker in the same cycle is carried over),
+the port, the way lock and the tracker index, and clears the tracker's main
+entry without waking anyone. The tracker clears itself and is free from the
+next cycle, together with its line-buffer and read-buffer entries. A
+COMP_ACK that reaches the tracker in the cycle of its move sets
+``trk_haz_release_acked``, and the entry is written as acknowledged. A move
+and a tracker's ordinary release share the release arbiter, so there is at
+most one of them per cycle, and a tracker's lifetime ends at either.
+
+**Table full.** While the table shows no room, an ack-only tracker is not
+moved. It stays allocated, takes its COMP_ACK itself and then releases, as
+every tracker did before the table existed.
+
+**Routing of a COMP_ACK.** The tracker index is reused at once, so a COMP_ACK
+whose home tag names tracker ``n`` may belong to the line in the table or to
+a new request in tracker ``n``. The table is searched first. Each port's
+COMP_ACK is compared with every entry that is valid and not yet
+acknowledged, on the port and the tracker index. A hit marks that entry
+acknowledged. A COMP_ACK that hits no entry goes to tracker ``n``, which takes
+it as before, only if it waits for a COMP_ACK and its requester is that
+port. A COMP_ACK that matches neither is dropped and recorded as a TAG error
+with its home tag, so a stray or duplicate COMP_ACK is recorded as before.
+
+The search is exact only if no two COMP_ACKs of one port under one tag can be
+due at once. While an unacknowledged table entry names tracker ``n``, tracker
+``n`` therefore holds back every message that a COMP_ACK would answer (a
+data send from the buffers, a forward from R and a GRANT), and only those.
+The hold comes from ``haz_trk_ack_held``, a registered vector of the
+tracker indices named by unacknowledged entries. Without it, a requester that
+received the new GRANT of tracker ``n`` (on RSP) before the old line's data
+(on DAT) could acknowledge the GRANT first, and the old line would be
+released while its data was still on the way. The hold lasts at most one
+COMP_ACK round trip of the old line, and it arises only when the index is
+handed out again before that COMP_ACK is in. The table then holds at most
+one unacknowledged entry per tracker index.
+
+**Release.** Acknowledged entries release one per cycle, picked in round
+robin, in the same cycle as any release of a tracker or victim. A release
+clears the entry and wakes the next request of its chain with the registered
+wake vector, and a request that links behind the entry in the cycle of its
+release is woken directly, as for a tracker. ``ihn_hazard`` also registers
+the release (``haz_trk_ack_release``, with the set, the line and the way
+lock) for the tracker unit. In the cycle after the release that register
+keeps the way locked in s1 and passes the lock to the woken request, and it
+counts as a release in the set for requests that wait to replay. A move is
+not a release in the set, because the way stays locked in the table.
+
+**Victims and locks.** A tracker moves only after its victim has been handed
+back, so the table never holds a victim and the victim chains are not
+changed. A victim chosen in s2 can never be a line of the table, because the
+entry keeps the line's way locked until its release.
+
+**Link loss and exit.** An entry whose port's link is down is marked
+acknowledged in the next cycle, as a tracker takes a lost requester's
+COMP_ACK as received. An unacknowledged entry counts its port busy
+(``haz_trk_busy``, merged into the slice's busy vector by the tracker unit),
+so a port that exits or restarts its link is held until its pending
+COMP_ACKs are in, exactly as when the trackers held them.
+
+Registered offers. The tracker unit offers one rerun to s0 and one victim
+back-invalidation to the snoop engine, each from a register that holds the
+tracker index and the message. The next rerun is picked in round robin among
+the trackers whose rerun flag is set or whose wake-up arrives in the cycle,
+leaving out the one on offer, and it is loaded when the offer is taken or
+empty. A woken request is therefore offered in the cycle after its wake-up,
+as before, and no tracker logic sits in front of the s0 arbitration. A
+request whose replay is ended by a release is offered one cycle later than
+before. The victim snoop is picked in the same way among the trackers whose
+back-invalidation is ready, so it reaches the snoop engine one cycle after it
+is ready. The free vector given to the arbiter is the trackers' valid flops.
+
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
-against the expected vector. It hands the tracker a summary (ports that had
+against the expected vector. Its queue heads feed the crossbar's snoop merge,
+which has no register, and the adapter registers the snoop after its snoop
+map, so a snoop is valid at the port one cycle after it leaves the slice. It hands the tracker a summary (ports that had
 the line, ports that kept it, data, dirty) when the last answer is in, with
 the ports that answered with data. Snoop data goes to the tracker's line
 buffer and is forwarded from there.
@@ -419,8 +554,9 @@ or atomic then reads memory. A tracker whose requester is down takes its
 acknowledge as received and its write data as cancelled. A write-back then
 completes without a write, and a write or atomic writes only the dirty snoop
 data already in its buffer. Messages to the port are still sent, and the port
-adapter drops them. ``busy`` covers snoop answers, snoop data owed by a port,
-and write data and acknowledges still due from the requester.
+adapter drops them. The comp-ack table does the same for its entries.
+``busy`` covers snoop answers, snoop data owed by a port, and write data and
+acknowledges still due from the requester, in a tracker or in the table.
 
 Inbound beat check. Before the data path writes a beat into the line buffer,
 the trackers judge it from its tracker, kind and source port. Snoop data is
@@ -556,7 +692,7 @@ has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
 against 6 cycles through the read buffer (cycle counts of the RTL, not a
 measurement).
 
-The memory interface issues reads straight from s3 and takes writes from the
+The memory interface issues reads straight from s4 and takes writes from the
 trackers. The tracker index is the AXI ID, so reads of different trackers may
 return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
@@ -593,7 +729,9 @@ Inbound responses go to the slice named in their home tag through one
 register per port. Inbound data beats are merged per slice in round robin and
 carry the port they came from. Outbound snoops, responses and data of each
 port are merged from the slices in round robin, and the two beats of a line
-from one slice go out back to back.
+from one slice go out back to back. Responses and data are registered in the
+crossbar. Snoops are not, because the snoop queues of the slices are
+registers already and the adapter registers the snoop again.
 
 I/O bridge
 ----------
@@ -685,10 +823,11 @@ RAMs
 Every RAM sits behind ``ihn_ram_1r1w``, one read and one write port. In the
 ASAP7 flow an array larger than 4,096 bits is tiled from the platform's
 register-file macros, with the tiling of least area. The wrapper can register
-its read inputs, its write inputs or both, once per row of tiles. The filter's
-way banks and set-state RAM use both, so their read data follows two cycles
-after the read and their write lands one cycle after it is presented. The
-buffers do not use them. The tile counts below
+its read inputs and its write inputs, once per row of tiles, and its read
+data after the row select. The filter's way banks and set-state RAM use all
+three, so their read data is in the read data register three cycles after
+the read is presented and their write lands one cycle after it is presented.
+The buffers use none of them. The tile counts below
 follow from that rule. They are not a layout result.
 
 .. list-table::
@@ -743,13 +882,14 @@ are named in the verification plan).
      - path
      - result
    * - unloaded miss, slice accept to AR valid, at most 6 cycles
-     - accept and s0 (cycle 0), s1 (1), s2 (2), s3 launch (3), memory
-       interface register, AR valid (4)
-     - 4 cycles (``slice_flows``)
+     - accept and s0 (cycle 0), s1 (1), s2 (2), s3 (3), s4 launch (4),
+       memory interface register, AR valid (5)
+     - 5 cycles (``slice_flows``, ``tb_top_latency``)
    * - owned read, slice accept to snoop, at most 6 cycles
-     - s0 (0) to s3 launch (3), snoop engine register (4), crossbar (5),
-       adapter output, SNP valid (6)
-     - 4 cycles to the slice output (``slice_flows``), 6 at the port
+     - s0 (0) to s4 launch (4), snoop engine register (5), crossbar merge
+       and adapter output register, SNP valid (6)
+     - 5 cycles to the slice output (``slice_flows``), 6 at the port
+       (``tb_top_latency``)
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
@@ -763,8 +903,9 @@ are named in the verification plan).
        tracker, highest class 108, 95 and 99 cycles, overall 232, 238 and
        226 cycles on three seeds (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
-     - RAM address and write word registered per row of tiles, tag RAM read
-       in s1, its data out, SECDED and compare in s2
+     - RAM address and write word registered per row of tiles, macro read at
+       the end of s1, its data out and row select in s2, SECDED and compare
+       in s3
      - missed at synthesis after two attempts, slow corner only: worst
        setup slack -243 ps on the large build, in the I/O bridge, and -714 ps
        on the small build, from s0 into the filter RAMs' read registers
@@ -835,7 +976,11 @@ tracker from its allocation (``arb_trk_alloc_valid``) to its release
 Seed 1 gave a mean of 124.2, 124.8, 124.4 and 125.3 cycles in slices 0 to 3,
 with a longest lifetime of 186 cycles. Before credit grants could count
 trackers that wait for their comp-ack, the same test gave 124.0 to 129.8
-cycles. The lifetime is therefore under the 142 cycles, and it is not what
+cycles. These figures were measured while a read's tracker still
+waited for its COMP_ACK. A move to the comp-ack table is a release on
+``trk_haz_release_valid``, so the monitor now ends a read's lifetime when its
+data has left the slice, and the line's wait for its COMP_ACK is spent in the
+table. The lifetime is therefore under the 142 cycles, and it is not what
 misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice

@@ -275,7 +275,8 @@ are high after the sequence below.
 A slice counts a caching port as busy while any of these holds:
 
 * a tracker of one of the port's own requests has not yet sent the port its
-  last response or data, or still expects its write data or COMP_ACK. This
+  last response or data, or still expects its write data, or the slice still
+  expects the port's COMP_ACK for one of them. This
   holds from allocation, so a request that sleeps in a wait chain or waits to
   replay counts as well.
 * a tracker expects a snoop answer or snoop data from the port.
@@ -1095,9 +1096,11 @@ When retried requests are counted, the slice reserves a tracker for one port
 and class and sends CREDIT with that slice and class to the port. A
 reservation is a count per port and class, not a particular tracker. The
 slice grants one by the same rule as it admits a new request of the grant's
-class, so the free trackers never fall below the reservations held. The port
-re-sends one of its retried requests of that slice and class with ``granted``
-set. That request takes any free tracker without the class check, uses up one
+class, so the free trackers never fall below the reservations held. A tracker
+normally frees once its last response or data has left it, without waiting
+for the COMP_ACK, whose line stays pending in the slice. The port re-sends one
+of its retried requests of that slice and class with ``granted`` set. That
+request takes any free tracker without the class check, uses up one
 reservation and is never retried again. It always finds a free tracker, and
 it goes ahead of every new request at the slice input. Its flow is the
 ordinary one.
