@@ -224,10 +224,11 @@ a free tracker in the cycle it reaches the slice input. The pool counts come
 from registers two cycles old, less the trackers taken since, so they can
 understate the free trackers but never overstate them. A granted re-send is
 therefore never retried and never waits for a tracker. It waits at the slice
-input only for the set interlock, which is at most 4 cycles behind one
-operation of its set, and for other granted re-sends, which win the port slot
-ahead of every new request. The slice input never holds a request that waits
-for a tracker. A request that cannot have one is answered with RETRY in the
+input for the set interlock (0 to 5 cycles behind each operation of its set
+that left s0 before it, with the interlock over s1 to s5), for reruns, which
+win s0 over port requests, for an overdue internal operation or sweep step,
+and for other granted re-sends, which win the port slot ahead of every new
+request. The slice input never holds a request that waits for a tracker. A request that cannot have one is answered with RETRY in the
 cycle it wins the slot.
 
 The price is the idle time of a reservation. From the CREDIT leaving the slice
@@ -251,13 +252,21 @@ cycle of its oldest waiting request and starts again only when every retried
 request of it has a credit grant. Once it has aged ``QOS_AGING.LIMIT`` cycles
 (reset 48) it is promoted by one class, to at most class 2. It is admitted by
 the floor of the class it is promoted to and takes the next grant after
-class 3, the oldest aged port and class first. While it waits, no other port
-and class below class 3 gets a grant and new requests below class 3 are
-answered with RETRY, so the trackers that free build up to its floor. An aged class 0 thus takes
-class 1's reservation but never those of classes 2 and 3, and an aged class 1
-or 2 never takes class 3's. Classes 1 and 2 keep their reservations against
-aged class 0, and when they age themselves they join the same oldest-first
-order, so no class waits behind an unbounded stream of another. The age tree
+class 3, the oldest aged port and class first. A grant never passes over the
+oldest aged port and class when its floor does not admit it yet. Until the
+free trackers admit it, no other port and class below class 3 gets a grant
+and new requests below class 3 are answered with RETRY, so the trackers that
+free build up to its floor. A full response path of its port does not hold
+the others back, since that would leave admitted trackers idle. An aged class 0 thus takes class 1's reservation but never those
+of classes 2 and 3, and an aged class 1 or 2 never takes class 3's. Other
+aged ports and classes, of any class below 3, wait behind the oldest one
+until the releases reach its floor, which is at most the sum of the
+reservations of classes 2 and 3 above what their own floor needs (6
+trackers with the reset values). Class 3 is granted first and is not
+limited, so a stream of class 3 requests that takes every release can hold
+every lower class back without bound. The bound of 128 cycles therefore
+assumes that class 3 leaves releases to the others, as it does in the
+saturation test's class mix. The age tree
 has two register stages, so the oldest aged port and class is two cycles old
 when it is used. A stale choice only costs a cycle, because the grant checks
 that the port and class still has retried requests and admission.
@@ -266,17 +275,20 @@ At the slice input, new requests are chosen after granted re-sends. A request
 that has waited ``QOS_AGING.LIMIT`` cycles at the input promotes its class,
 promoted classes go first, and then the highest class wins, with round robin
 between the ports of a class. The age of a request reaches the slice as its
-wait at the slice input. Its wait in the adapter is taken care of where it
-arises, by the adapter's own choice by class and age.
+wait at the slice input. Its wait in the adapter and the crossbar is not
+seen by any slice (see Crossbar).
 
-Timing of s0. Every input of the slot choice comes from a register: the pool
-counts and the first free trackers, the credit counts and flags, the aged
-port and class, and the woken request that the tracker unit offers
-(``trk_arb_rerun_valid``, its index and request, all registered in the
-tracker unit). The choice then drives only the multiplexer of the set index
-into the filter RAMs' read registers. The set interlock compares the offered
-sets with the sets in s1 to s4 (s5 once the filter gets its extra stage), and
-this compare is the longest part of s0 that is left.
+Timing of s0. The pool counts and the first free trackers, the credit counts
+and flags and the aged port and class reach the slot choice from registers.
+The oldest aged port and class leaves a tree of compares over every port and
+class, which is cut by a register after two of its levels. The woken request
+that the tracker unit offers (``trk_arb_rerun_valid``, its index and request)
+is not registered yet, so the path from a tracker entry through the rerun
+choice and the set interlock to the filter RAMs' read registers remains. It
+closes once the tracker unit offers the woken request from registers, held
+until it is taken, and the choice then drives only the multiplexer of the
+set index. The set interlock compares the offered sets with the sets in s1
+to s5.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -702,26 +714,25 @@ a second error of that cycle, and the slice's record sets ``OVERFLOW``.
 Crossbar
 --------
 
-The caching-port adapter sorts the requests of its link by slice as they
-arrive. Its request buffer holds one queue per slice, each as deep as the
-link's 8 request credits, and a credit is returned when a request leaves its
-queue, so an arrival always finds room and a request waits only behind
-earlier requests of its own port to its own slice. Every cycle the adapter
-offers the crossbar one head, chosen among the heads whose crossbar queue has
-room (``xbar_port_req_room``): the highest class first, then the oldest by
-arrival. Each entry carries a 4-bit arrival number, and because the buffer
-never holds more than 8 requests, the older of two heads is the one whose
-number is less than 8 behind the other's. Translation and the local answers
-(refused requests, silent evictions) follow the chosen head.
+The caching-port adapter keeps the requests of its link in one buffer in
+arrival order, as deep as the link's 8 request credits, and offers its head
+to the crossbar. A head whose crossbar queue is full holds back the requests
+behind it, whatever their class. One queue per slice in the adapter, each as
+deep as the credits, with the head chosen by class and then age among the
+heads whose crossbar queue has room (``xbar_cp_req_room``), was built and
+measured and is not kept (see the verification plan's known issues). A
+slice queue held behind a busy set or a starved lower-class head took all 8
+credits of the link in turn, so the port stalled as before, and with more of
+its requests queued inside the block.
 
 Each port has one request queue per slice in the crossbar, two entries deep,
 and a request enters the queue of the slice that its address hash names. The
 head of every queue is offered to its slice from the cycle after it enters,
 so a request that waits for a busy slice never holds back the same port's
-requests to the other slices. Requests of one port to one slice keep their
-order, and the order between slices is free. The port sees ready when the
-queue of its request's slice has room, and the caching-port adapters also see
-the room of every queue. The I/O bridge keeps its own request queue in order,
+requests to the other slices once they are in the crossbar. Requests of one
+port to one slice keep their order, and the order between slices is free. The
+port sees ready when the queue of its request's slice has room, and the
+caching-port adapters also see the room of every queue. The I/O bridge keeps its own request queue in order,
 and a request that waits there for a busy slice can hold back the bridge's
 requests to other slices.
 
@@ -926,14 +937,15 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
      - class 3
      - any class
    * - adapter queue, link to crossbar
-     - 2, plus at most 7 class 3 requests of the port ahead of it in its
-       slice queue
-     - 2, plus at most 7 requests of the port to the same slice
+     - 2, plus the requests of the port ahead of it in the buffer, each of
+       which waits for room in its own crossbar queue
+     - same
    * - crossbar queue
      - 1, plus one request of the port to the same slice
      - same
    * - slice input, arrival to tracker or RETRY
-     - 0 to 4 for the set interlock, plus granted re-sends ahead of it
+     - 0 to 5 for the set interlock per operation of its set ahead of it,
+       plus reruns and granted re-sends ahead of it
      - the same, plus at most one class round of 8 ports
    * - RETRY to credit grant
      - the wait for a tracker beyond the reservations held, at about one
@@ -942,12 +954,18 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
      - 1 to count the retry, ``QOS_AGING.LIMIT`` (48) to age, then the aged
        queue, oldest first
    * - credit grant to allocation
-     - at least 7 for the round trip, then 0 to 4 at the slice input
+     - at least 7 for the round trip, then 0 to 5 at the slice input
      - same
 
-For class 3 the parts add up to about 8 cycles when a tracker is free, and to
-about 15 plus the wait for a release when it is retried. That leaves at least
-15 cycles of release wait within the 32. For every class, 4 cycles to the
+For class 3 the parts add up to 3 to 8 cycles when a tracker is free and no
+other operation of its set is ahead, and to at most 2 + 1 + 5 + 7 + 5 = 20
+plus the wait for a release when it is retried. That leaves 12 cycles of
+release wait, about 6 releases, within the 32. Requests of one set queue
+behind each other at the interlock, 6 cycles apart. When more than five
+requests of one set reach the slice input together (a lock line shared by six
+ports, say), the sixth is allocated 30 cycles after it arrives and about 33
+after its send, which exceeds the class 3 bound without any retry. We state
+this as a limit of the bound rather than widen the pipeline. For every class, 4 cycles to the
 slice, 49 to age and about 11 for the round trip leave 64 cycles for the aged
 queue within the 128. Retries of classes 0 to 2 end earlier than that when a
 tracker frees above their floor before they age.

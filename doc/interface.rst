@@ -1133,9 +1133,10 @@ only when every retried request of it has a credit grant. Once it has aged
 the class above its own, and by that of class 2 at most (an aged class 0 is
 held back from the reservations of classes 2 and 3, an aged class 1 or 2 from
 that of class 3). The oldest aged port and class gets the next credit grant
-after class 3, the lowest class and port first on a tie. While it waits, no
-other port and class below class 3 gets a credit grant and new requests below
-class 3 are answered with RETRY. Otherwise a credit grant goes to the highest
+after class 3, the lowest class and port first on a tie. While the free
+trackers do not yet admit it, no other port and class below class 3 gets a
+credit grant and new requests below class 3 are answered with RETRY. A full
+response path of its port holds back no other grant. Otherwise a credit grant goes to the highest
 class with retried requests that the reservation rule admits, with round
 robin between ports. A limit of 0 turns aging off for both. The order between
 requests beyond these rules is free.

@@ -59,11 +59,10 @@ module ihn_arb_credit_chk #(
     $error;
   end
 
-  // While an aged port and class waits, the classes below the top grant only to it
+  // While the pool does not admit the oldest aged port and class, only the top
+  // class is granted
   a_aged_first :
-  assert property (aged_waiting && credit_fire && credit_class != CLASS_W'(NUM_CLASSES - 1)
-                   |-> oldest_valid_q && credit_port == oldest_port_q
-                   && credit_class == oldest_class_q)
+  assert property (aged_waiting && credit_fire |-> credit_class == CLASS_W'(NUM_CLASSES - 1))
   else begin
     failures++;
     $error;

@@ -16,7 +16,7 @@ module ihn_arb_credit #(
     input logic enable,
     input logic [AGE_W-1:0] age_limit,  // 0 turns aging off
     output logic [NUM_CLASSES-1:0] class_aged,  // some port's retried requests of the class are old
-    output logic aged_waiting,  // an aged port and class below the top class waits for a grant
+    output logic aged_waiting,  // the oldest aged port and class waits for trackers to free
     input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
     input logic [NUM_PORTS-1:0] rsp_ready,
     input logic [NUM_PORTS-1:0] port_drop,  // link down: retried requests and reservations go
@@ -46,9 +46,10 @@ module ihn_arb_credit #(
   // ---------------------------------------------------------------------------
   // CREDIT CHOICE
   // The top class first, then the oldest aged port and class, then the highest
-  // class with round robin between the ports of a class. While an aged port and
-  // class below the top waits, the other classes below the top get no grant, so
-  // that the trackers that free build up to its floor.
+  // class with round robin between the ports of a class. While the pool does not
+  // yet admit the oldest aged port and class, the other classes below the top
+  // get no grant, so that the trackers that free build up to its floor. A full
+  // response path of its port blocks nobody else.
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] retry_nz_q;  // retried requests left
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_req;
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_rr_grant;
@@ -87,11 +88,12 @@ module ihn_arb_credit #(
 
   assign top_go = credit_rr_valid[NUM_CLASSES-1];
   assign oldest_go = !top_go && oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
-  assign aged_waiting = oldest_valid_q;
+  assign aged_waiting = enable && oldest_valid_q && retry_nz_q[oldest_port_q][oldest_class_q]
+      && !class_admit[oldest_class_q] && !port_drop[oldest_port_q];
 
   always_comb begin
     class_open = credit_rr_valid;
-    if (oldest_valid_q) begin
+    if (aged_waiting || oldest_go) begin
       class_open[NUM_CLASSES-2:0] = '0;
     end
   end

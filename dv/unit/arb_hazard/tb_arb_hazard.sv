@@ -662,7 +662,11 @@ module tb_arb_hazard;
           end
         end
       end
-      if (c < NUM_QOS - 1 && oldest_type() >= 0 && oldest_type() != c * NUM_PORTS + p) begin
+      // Below the top, a grant to another than the oldest aged port and class is
+      // made only while that one's response path is full
+      if (c < NUM_QOS - 1 && oldest_type() >= 0 && oldest_type() != c * NUM_PORTS + p
+          && trk_arb_rsp_ready[oldest_type()%NUM_PORTS]
+          && counted_cur[oldest_type()%NUM_PORTS][oldest_type()/NUM_PORTS] > 0) begin
         fail($sformatf("credit grant of port %0d class %0d while another is the oldest aged", p, c));
       end
       reserved++;
@@ -678,7 +682,7 @@ module tb_arb_hazard;
       bit granted;
       bit top_waits;
       oldest = oldest_type();
-      top_waits = 1'b0;
+      top_waits = credit_now && int'(arb_trk_rsp.qos) == NUM_QOS - 1;
       for (int r = 0; r < NUM_PORTS; r++) begin
         top_waits |= uncredited[r][NUM_QOS-1] > 0 && trk_arb_rsp_ready[r];
       end
