@@ -904,15 +904,15 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 81.7 % (``tb_top_streaming``)
+     - missed, 82.4 % (``tb_top_streaming``, seed 1)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - grants backed by free trackers, class 3 granted first, aging by one
        class with the oldest first, adapter queues per slice, load held at
        256 transactions in flight (budget below)
      - missed. From the first send at the port to the allocation of the
-       tracker, highest class 108, 95 and 99 cycles, overall 232, 238 and
-       226 cycles on three seeds (``tb_top_saturation``)
+       tracker, highest class 99, 104 and 77 cycles, overall 236, 173 and
+       230 cycles on seeds 1 to 3 (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, macro read at
        the end of s1, its data out and row select in s2, SECDED and compare

@@ -1724,12 +1724,20 @@ Failing tests and missed targets:
   count as waiting until they are handed on.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight. Taken
-  to the allocation of the tracker, a request waits at most 232, 238 and 226
-  cycles against 128 on seeds 1 to 3, and the highest class 108, 95 and 99
-  cycles against 32. The mean wait on seed 1 is 36 cycles in class 0, 19 in
-  class 1, 10 in class 2 and 7 in class 3. Most of the highest class's wait
-  is spent between the port and the slice input, behind a request for a busy
-  slice or of a lower class, where no slice can see it and aging starts late.
+  to the allocation of the tracker, a request waits at most 236, 173 and 230
+  cycles against 128 on seeds 1 to 3, and the highest class 99, 104 and 77
+  cycles against 32 (before this rework 232, 238 and 226, and 108, 95 and
+  99). The runs had the request accounting monitors merged. The mean wait on
+  seed 1 is 27 cycles in class 0, 16 in class 1, 9 in class 2 and 7 in class
+  3. Class 3 is never retried, and its worst waits are spent between the port
+  and the slice input: 58 cycles in the adapter and 41 in the crossbar on
+  seed 1, 76 and 28 on seed 2, 76 in the adapter on seed 3, behind requests
+  of the same port for a slice whose crossbar queue is full or whose head
+  waits at the slice input (up to 51 cycles there, the lower classes until
+  their promotion at ``QOS_AGING.LIMIT``). The worst waits of the lower
+  classes are the RETRY to grant time (208 cycles for a class 0 request on
+  seed 3) and a granted re-send's way back through the same adapter and
+  crossbar queues (110 cycles for a class 1 re-send on seed 1).
 * ``tb_top_saturation`` reported reference model errors with the earlier
   model (back-invalidations tied to a request of another set, and dirty
   values that never reached memory at the quiet point). With the present
@@ -1748,15 +1756,23 @@ Failing tests and missed targets:
   the port's last re-send and left out the wait behind the crossbar and at
   the slice input.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  81.7 % of the AXI read bandwidth against 90 % (seed 1). Every port keeps 64
-  requests outstanding, so 90 % needs a mean read latency of at most 142
-  cycles. A tracker is held 124 to 125 cycles on average per slice (at most
-  186), from allocation to release, so the rest of the latency is spent
-  without a tracker (see the architecture's budgets). About a fifth of the requests, almost all of class 0, are retried,
-  because the reset ``QOS_RESERVE`` holds 16 trackers per slice back from class
-  0 and the test sends a quarter of its traffic in each class, and the
-  comp-ack of every data response holds a tracker about 7 cycles longer than
-  the budget allowed. With every request in class 3 a trial reached about 81
+  82.4 % of the AXI read bandwidth against 90 % (seed 1, with the credit
+  grants from free trackers only, class 3 granted first and the reset
+  reservations of 2, 2 and 4 trackers, run with the request accounting
+  monitors). Slices 0 to 2 serve their reads in 125 to 130 cycles at the
+  port, under the 142 cycles. Slice 3, which gets about 3 % more lines than
+  the others, makes its reads wait about 100 cycles for a tracker (222 to
+  235 at the port), and half of the requests of classes 0 and 1 there are
+  retried. Slice 3 reads 0.42 lines per cycle with trackers held 127 cycles,
+  so about 11 of its 64 trackers are free on average. We take it that the
+  floors of the lower classes (8 for class 0) and the reservations idle
+  during the grant round trip keep them unused, which was not traced. The
+  long waits at slice 3 take up each port's 64 reads, and that costs the
+  other slices their bandwidth. Before this rework the figure was 81.7 %.
+  Every port keeps 64 requests outstanding, so 90 % needs a mean read latency of at most 142
+  cycles. With the earlier reset reservations (16 trackers per slice held
+  back from class 0) about a fifth of the requests, almost all of class 0,
+  were retried. With every request in class 3 a trial reached about 81
   %. Three attempts were made (credit aging, whole-line grants in the crossbar
   and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
   queues in the crossbar, 78.4 %, then credit grants that count trackers
@@ -2217,26 +2233,46 @@ Weaknesses:
   it cannot run against another home model. A request allocated just before
   the window and answered in it counts in the port's figure only, so that
   figure can be higher than the one taken to the allocation.
-* The credit pool counts every tracker that waits only for its comp-ack,
-  including one whose data still sits in the slice's outbound queue behind a
-  slow port. A re-send counted against such a tracker waits at the slice
-  input until some tracker of the slice frees, and holds back its own port's
-  requests meanwhile. Counting a tracker only once its data has left the
-  outbound queue would bound this, and it is not built. ``tb_top_slow_port``
-  passes, but no test keeps one slice full while the fast ports are retried
-  there.
-* The credit pool also counts a tracker between its comp-ack and its release,
-  because the tracker clears its ack-only flag before its free bit rises.
-  ``ihn_arb_chk`` counts such a tracker as backing a reservation until it is
-  free.
-* New requests are admitted by the free trackers less every reservation, so
-  while reservations rest on ack-only trackers, new requests of the lower
-  classes are retried. With that rule the port's own saturation figure rose
-  from 147, 189 and 146 cycles (grants tied to one tracker each) to 167, 214
-  and 242 cycles. Admitting by the free trackers less the reservations that
-  the ack-only trackers cannot meet was not tried.
-* ``unit_arb_hazard`` drives ack-only trackers only in its random phases. No
-  directed case holds a re-send at the slice input while a tracker frees.
+* Credit grants and new requests are admitted from the free trackers alone,
+  so a reserved tracker is idle from its grant until the re-send arrives.
+  ``tb_top_streaming`` seed 1 measured that round trip at 8.0 to 10.4 cycles
+  on average per class (3.1 to the port, 1.3 to 1.6 in the cluster, 3.6 to
+  5.3 in the adapter and crossbar, 0.1 at the slice input), and 14.6 cycles
+  before this rework, when a re-send could wait at the slice input. Grants
+  are still frequent there (see ``tb_top_streaming`` above).
+* A granted re-send never waits for a tracker (``a_granted_finds_tracker``
+  in ``ihn_arb_chk``), but it still waits at the slice input behind the set
+  interlock, reruns and overdue internal operations, and meanwhile holds its
+  port's crossbar queue for the slice.
+* The highest class's bound of 32 cycles does not hold when more than five
+  requests of one filter set reach the slice input together. They leave s0
+  6 cycles apart behind the interlock over s1 to s5, so the sixth is
+  allocated about 33 cycles after its send without any retry (design review
+  row R6-4). No top-level test drives this case.
+* Class 3 is granted first and has no limit of its own, so a stream of class
+  3 requests that takes every release holds every lower class back without
+  bound. While the free trackers do not admit the oldest aged port and
+  class, every other grant below class 3 waits for it (design review row
+  R6-5). ``unit_arb_hazard`` checks that rule in ``test_credit_aging`` with
+  one aged class 0 and one aged class 1, and has no directed case of a
+  class 2 stream against an aged class 0.
+* The caching-port adapter keeps its requests in one buffer in arrival
+  order, so a request waits behind one for a slice whose crossbar queue is
+  full, of any class. One queue per slice in the adapter, the head chosen by
+  class and then age among the heads with room, was built and measured on
+  the arbiter changes merged with the request accounting monitors
+  (``tb_top_saturation`` seeds 1 to 3): highest class 259, 189 and 200
+  cycles, every class 396, 358 and 366. A slice queue held behind a busy set
+  or behind a lower-class head at the slice input, which waits there up to
+  the promotion at ``QOS_AGING.LIMIT``, took all 8 request credits of the
+  link, so the port stalled as before with more of its requests inside the
+  block. Adding a RETRY for a new request that waited 8 cycles at the slice
+  input for a busy set gave 230, 230 and 82 cycles, and 472, 426 and 191.
+  Neither is kept.
+* The I/O bridge sends its line requests to the crossbar from one in-order
+  queue, so a request for a slice whose crossbar queue is full holds back the
+  bridge's requests to the other slices. The saturation figures leave this
+  out, since they measure the caching ports only.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits
