@@ -520,3 +520,36 @@ and tests of the changes were read or run only to confirm a case.
      - not a fault
      - None
      - ``tb_top_held``
+   * - R6-4
+     - Six caching ports each send one class 3 READ_SHARED to the same line
+       of slice 0 in the same cycle, with trackers free. Behind the set
+       interlock over s1 to s5 they leave s0 6 cycles apart, so the sixth is
+       allocated 30 cycles after it reaches the slice and about 33 after its
+       send, over the class 3 bound without any retry.
+     - medium
+     - No design change. The budget gives 0 to 5 cycles per operation of the
+       set ahead and names reruns, overdue internal operations and the sweep
+       as slice-input waits. More than five requests of one set at once are
+       stated as a limit of the class 3 bound and listed as a weakness.
+     - none yet; a directed top-level hot-line case is proposed
+   * - R6-5
+     - Ports 1 to 6 keep class 2 reads of slice 0 outstanding, port 7 sends
+       one class 0 read there and is retried. If grants pass over an aged
+       entry that its floor does not admit, port 7 waits as long as the class
+       2 stream lasts. If they do not, aged class 2 waits for port 7.
+     - medium
+     - Grants do not pass over it: while the free trackers do not admit the
+       oldest aged port and class, no other grant below class 3 is made and
+       new requests below class 3 are retried. A full response path of its
+       port holds nobody back. The text now says that class 3, granted first,
+       can hold every lower class back without bound.
+     - ``unit_arb_hazard`` (``test_credit_aging``, random phases), checker
+       ``a_aged_first``
+   * - R6-6
+     - The specification still gave aging by the rule of class 2, the
+       oldest aged ahead of every class, and reset values of 64 and 4, 4, 8,
+       against the architecture's aging by one class after class 3 and 48
+       and 2, 2, 4.
+     - medium
+     - The specification follows the architecture, rules and reset values.
+     - ``unit_regs`` (reset values), ``unit_arb_hazard``
