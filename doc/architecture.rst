@@ -957,10 +957,16 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
      - at least 7 for the round trip, then 0 to 5 at the slice input
      - same
 
-For class 3 the parts add up to 3 to 8 cycles when a tracker is free and no
-other operation of its set is ahead, and to at most 2 + 1 + 5 + 7 + 5 = 20
-plus the wait for a release when it is retried. That leaves 12 cycles of
-release wait, about 6 releases, within the 32. Requests of one set queue
+For class 3 the parts add up to 3 to 8 cycles when a tracker is free, no
+other operation of its set is ahead and no request of its port waits ahead
+of it in the adapter's buffer. The adapter's buffer has no bound of its own,
+since each request in it waits for room in its own crossbar queue, so a port
+with a request behind a hot set stalls its class 3 requests to every slice.
+When class 3 is retried, the sum is 2 + 1 + 5 plus the grant round trip plus
+5 plus the wait for a release. The round trip is at least 7 cycles, was
+8.0 to 10.4 cycles on average in ``tb_top_streaming`` and also passes the
+adapter's buffer, so the bound of 32 cycles holds only while class 3 is
+rarely retried. In ``tb_top_saturation`` it was never retried. Requests of one set queue
 behind each other at the interlock, 6 cycles apart. When more than five
 requests of one set reach the slice input together (a lock line shared by six
 ports, say), the sixth is allocated 30 cycles after it arrives and about 33

@@ -2267,7 +2267,10 @@ Weaknesses:
   class 2 stream against an aged class 0.
 * The caching-port adapter keeps its requests in one buffer in arrival
   order, so a request waits behind one for a slice whose crossbar queue is
-  full, of any class. One queue per slice in the adapter, the head chosen by
+  full, of any class. A port with a request behind a hot set therefore
+  stalls its class 3 requests and its granted re-sends to every slice
+  (design review rows R6-7 and R6-8), and this is where the worst class 3
+  waits of ``tb_top_saturation`` are spent. One queue per slice in the adapter, the head chosen by
   class and then age among the heads with room, was built and measured on
   the arbiter changes merged with the request accounting monitors
   (``tb_top_saturation`` seeds 1 to 3): highest class 259, 189 and 200
