@@ -43,7 +43,6 @@ module ihn_xbar_formal
 
   logic     [ NUM_PORTS-1:0]                 xbar_port_req_ready;
   logic     [ NUM_PORTS-1:0]                 xbar_port_dat_ready;
-  logic     [NUM_CPORTS-1:0][NUM_SLICES-1:0] unused_req_room;
   logic     [NUM_CPORTS-1:0]                 xbar_cp_snp_valid;
   csnp_t    [NUM_CPORTS-1:0]                 xbar_cp_snp;
   logic     [ NUM_PORTS-1:0]                 xbar_port_rsp_valid;
@@ -67,7 +66,6 @@ module ihn_xbar_formal
       .port_xbar_req_valid(port_xbar_req_valid),
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
-      .xbar_cp_req_room   (unused_req_room),
       .cp_xbar_link_up    (cp_xbar_link_up),
       .xbar_regs_req_pending(unused_req_pending),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),

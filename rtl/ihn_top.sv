@@ -83,7 +83,6 @@ module ihn_top
   logic      [ NUM_PORTS-1:0] port_xbar_req_valid;
   creq_t     [ NUM_PORTS-1:0] port_xbar_req;
   logic      [ NUM_PORTS-1:0] xbar_port_req_ready;
-  logic      [NUM_CPORTS-1:0][NUM_SLICES-1:0] xbar_cp_req_room;
   logic      [NUM_CPORTS-1:0] cp_xbar_rsp_valid;
   rsp_in_t   [NUM_CPORTS-1:0] cp_xbar_rsp;
   logic      [ NUM_PORTS-1:0] port_xbar_dat_valid;
@@ -186,7 +185,6 @@ module ihn_top
         .cp_xbar_req_valid(port_xbar_req_valid[port]),
         .cp_xbar_req      (port_xbar_req[port]),
         .xbar_cp_req_ready(xbar_port_req_ready[port]),
-        .xbar_cp_req_room (xbar_cp_req_room[port]),
         .cp_xbar_rsp_valid(cp_xbar_rsp_valid[port]),
         .cp_xbar_rsp      (cp_xbar_rsp[port]),
         .cp_xbar_dat_valid(port_xbar_dat_valid[port]),
@@ -255,7 +253,6 @@ module ihn_top
       .port_xbar_req_valid(port_xbar_req_valid),
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
-      .xbar_cp_req_room   (xbar_cp_req_room),
       .cp_xbar_link_up    (cp_regs_link_up),
       .xbar_regs_req_pending(xbar_regs_req_pending),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),

@@ -49,7 +49,6 @@ module ihn_cport
     output logic    cp_xbar_req_valid,
     output creq_t   cp_xbar_req,
     input  logic    xbar_cp_req_ready,
-    input  logic    [NUM_SLICES-1:0] xbar_cp_req_room,  // crossbar queue of each slice has room
     output logic    cp_xbar_rsp_valid,
     output rsp_in_t cp_xbar_rsp,
     output logic    cp_xbar_dat_valid,
@@ -312,11 +311,6 @@ module ihn_cport
   assign local_rsp.htag = '0;
   assign local_rsp.slice = '0;
   assign local_rsp.qos = '0;
-
-  // The room of each slice queue is read once the request buffer is kept per slice
-  logic unused_req_room;
-
-  assign unused_req_room = ^xbar_cp_req_room;
 
   assign req_rx_ready = !link_up || (req_local ? local_ready : xbar_cp_req_ready);
   assign req_take = local_push || (cp_xbar_req_valid && xbar_cp_req_ready);

@@ -9,7 +9,6 @@ module ihn_xbar
     input  logic    [ NUM_PORTS-1:0] port_xbar_req_valid,
     input  creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     output logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
-    output logic    [NUM_CPORTS-1:0][NUM_SLICES-1:0] xbar_cp_req_room,  // queue of port and slice has room
     input  logic    [NUM_CPORTS-1:0] cp_xbar_link_up,     // a port whose link is down loses its requests
     output logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,  // requests of the port still queued
     input  logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
@@ -70,7 +69,6 @@ module ihn_xbar
     if (port < NUM_CPORTS) begin : g_link
       assign port_live = cp_xbar_link_up[port];
       assign xbar_regs_req_pending[port] = |queue_valid;
-      assign xbar_cp_req_room[port] = queue_ready;
     end else begin : g_io
       logic unused_queue_valid;
 

@@ -13,7 +13,6 @@ module tb_xbar;
   logic     [ NUM_PORTS-1:0]                 port_xbar_req_valid;
   creq_t    [ NUM_PORTS-1:0]                 port_xbar_req;
   logic     [ NUM_PORTS-1:0]                 xbar_port_req_ready;
-  logic     [NUM_CPORTS-1:0][NUM_SLICES-1:0] xbar_cp_req_room;
   logic     [NUM_CPORTS-1:0]                 cp_xbar_rsp_valid;
   rsp_in_t  [NUM_CPORTS-1:0]                 cp_xbar_rsp;
   logic     [ NUM_PORTS-1:0]                 port_xbar_dat_valid;
@@ -52,7 +51,6 @@ module tb_xbar;
       .port_xbar_req_valid(port_xbar_req_valid),
       .port_xbar_req      (port_xbar_req),
       .xbar_port_req_ready(xbar_port_req_ready),
-      .xbar_cp_req_room   (xbar_cp_req_room),
       .cp_xbar_link_up    ('1),
       .xbar_regs_req_pending(xbar_regs_req_pending),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
