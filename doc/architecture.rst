@@ -719,8 +719,8 @@ arrival order, as deep as the link's 8 request credits, and offers its head
 to the crossbar. A head whose crossbar queue is full holds back the requests
 behind it, whatever their class. One queue per slice in the adapter, each as
 deep as the credits, with the head chosen by class and then age among the
-heads whose crossbar queue has room (``xbar_cp_req_room``), was built and
-measured and is not kept (see the verification plan's known issues). A
+heads whose crossbar queue has room, was built and measured and is not
+kept (see the verification plan's known issues). A
 slice queue held behind a busy set or a starved lower-class head took all 8
 credits of the link in turn, so the port stalled as before, and with more of
 its requests queued inside the block.
@@ -731,8 +731,8 @@ head of every queue is offered to its slice from the cycle after it enters,
 so a request that waits for a busy slice never holds back the same port's
 requests to the other slices once they are in the crossbar. Requests of one
 port to one slice keep their order, and the order between slices is free. The
-port sees ready when the queue of its request's slice has room, and the
-caching-port adapters also see the room of every queue. The I/O bridge keeps its own request queue in order,
+port sees ready when the queue of its request's slice has room. The I/O
+bridge keeps its own request queue in order,
 and a request that waits there for a busy slice can hold back the bridge's
 requests to other slices.
 
