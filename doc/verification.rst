@@ -1778,6 +1778,11 @@ Failing tests and missed targets:
   during the grant round trip keep them unused, which was not traced. The
   long waits at slice 3 take up each port's 64 reads, and that costs the
   other slices their bandwidth. Before this rework the figure was 81.7 %.
+  A probe with reset reservations of 1, 1 and 2 trackers (not committed)
+  reached 86.9 % on seed 1, with more of the class 0 and 1 requests retried
+  than before, and ``tb_top_saturation`` gave 76, 86 and 72 cycles for the
+  highest class and 172, 288 and 129 for every class on seeds 1 to 3. The
+  reset values were left at 2, 2 and 4.
   Every port keeps 64 requests outstanding, so 90 % needs a mean read latency of at most 142
   cycles. With the earlier reset reservations (16 trackers per slice held
   back from class 0) about a fifth of the requests, almost all of class 0,
