@@ -18,7 +18,6 @@ module ihn_arb_chk
     input logic         arb_regs_lost_clr_ack,
 
     input trk_vec_t trk_arb_free,
-    input trk_vec_t trk_arb_ack_only,
     input logic     arb_trk_alloc_valid,
     input trk_idx_t arb_trk_alloc_idx,
     input creq_t    arb_trk_alloc_req,
@@ -341,60 +340,17 @@ module ihn_arb_chk
   // ---------------------------------------------------------------------------
   // RESERVATIONS
   int unsigned free_sum;
-  int unsigned ack_only_sum;
 
   always_comb begin
     free_sum = 0;
-    ack_only_sum = 0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
       free_sum = free_sum + int'(trk_arb_free[trk]);
-      ack_only_sum = ack_only_sum + int'(trk_arb_ack_only[trk]);
     end
   end
 
-  a_trackers_known :
-  assert property (!$isunknown(trk_arb_ack_only))
-  else begin
-    failures++;
-    $error;
-  end
-  a_ack_only_busy :
-  assert property ((trk_arb_ack_only & trk_arb_free) == '0)
-  else begin
-    failures++;
-    $error;
-  end
-
-  // Every reservation has a tracker that is free or frees on its comp-ack. A
-  // tracker that has had its ack but is not yet released counts as well.
-  trk_vec_t ack_only_q;
-  trk_vec_t releasing_q;
-  trk_vec_t releasing;
-  int unsigned releasing_sum;
-
-  assign releasing = (releasing_q | (ack_only_q & ~trk_arb_ack_only)) & ~trk_arb_free
-      & ~trk_arb_ack_only;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_only_q  <= '0;
-      releasing_q <= '0;
-    end else begin
-      ack_only_q  <= trk_arb_ack_only;
-      releasing_q <= releasing;
-    end
-  end
-
-  always_comb begin
-    releasing_sum = 0;
-    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      releasing_sum = releasing_sum + int'(releasing[trk]);
-    end
-  end
-
+  // Every reservation has a free tracker
   a_reserved_backed :
-  assert property (free_sum + ack_only_sum + releasing_sum + int'(use_event_q)
-                   >= int'(credit_total))
+  assert property (free_sum + int'(use_event_q) >= int'(credit_total))
   else begin
     failures++;
     $error;

@@ -24,7 +24,6 @@ module ihn_arb
 
     // Tracker pool
     input  trk_vec_t trk_arb_free,
-    input  trk_vec_t trk_arb_ack_only,
     output logic     arb_trk_alloc_valid,
     output trk_idx_t arb_trk_alloc_idx,
     output creq_t    arb_trk_alloc_req,
@@ -195,7 +194,6 @@ module ihn_arb
       .clk                    (clk),
       .rst_n                  (rst_n),
       .trk_free               (trk_arb_free),
-      .trk_ack_only           (trk_arb_ack_only),
       .credit_total           (credit_total),
       .reserve                (regs_arb_cfg.reserve),
       .class_aged             (class_aged),

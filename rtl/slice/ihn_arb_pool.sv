@@ -9,7 +9,6 @@ module ihn_arb_pool
 
     // Tracker state
     input trk_vec_t   trk_free,
-    input trk_vec_t   trk_ack_only,  // frees on its comp-ack with no other work
     input logic [FREE_W-1:0] credit_total,  // reserved for credit grants, or just used
 
     // Configuration
@@ -40,10 +39,9 @@ module ihn_arb_pool
   // COUNTS
   // The pools are seen through registers so that no population count sits in
   // the grant path. The open pool is the free trackers less the reservations.
-  // The credit pool adds the trackers that wait only for their comp-ack. The
-  // counts are two cycles old and the trackers taken since are taken off, so a
-  // pool is never overstated, except by a tracker that has had its comp-ack and
-  // waits for its release.
+  // The credit pool counts the free trackers too. The counts are two cycles
+  // old and the trackers taken since are taken off, so a pool is never
+  // overstated.
   trk_vec_t credit_open;
   logic [FREE_W-1:0] free_count;
   logic [FREE_W-1:0] credit_count;
@@ -54,7 +52,7 @@ module ihn_arb_pool
   trk_slot_t free_low_q;
   trk_slot_t free_high_q;
 
-  assign credit_open = trk_free | trk_ack_only;
+  assign credit_open = trk_free;
 
   always_comb begin
     free_count   = '0;

@@ -69,7 +69,6 @@ module ihn_slice
 
   // ARBITER AND TRACKERS
   trk_vec_t      trk_arb_free;
-  trk_vec_t      trk_arb_ack_only;
   logic          arb_trk_alloc_valid;
   trk_idx_t      arb_trk_alloc_idx;
   creq_t         arb_trk_alloc_req;
@@ -223,7 +222,6 @@ module ihn_slice
       .regs_arb_lost_clr_req(regs_slc_lost_clr_req),
       .arb_regs_lost_clr_ack(slc_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
-      .trk_arb_ack_only     (trk_arb_ack_only),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
@@ -335,7 +333,6 @@ module ihn_slice
       .rst_n                    (rst_n),
       .regs_trk_cfg             (regs_slc_cfg),
       .trk_arb_free             (trk_arb_free),
-      .trk_arb_ack_only         (trk_arb_ack_only),
       .arb_trk_alloc_valid      (arb_trk_alloc_valid),
       .arb_trk_alloc_idx        (arb_trk_alloc_idx),
       .arb_trk_alloc_req        (arb_trk_alloc_req),

@@ -15,7 +15,6 @@ module ihn_tracker
 
     // Allocation and reruns
     output trk_vec_t trk_arb_free,
-    output trk_vec_t trk_arb_ack_only,
     input  logic     arb_trk_alloc_valid,
     input  trk_idx_t arb_trk_alloc_idx,
     input  creq_t    arb_trk_alloc_req,
@@ -165,7 +164,6 @@ module ihn_tracker
   // verilator lint_on UNUSEDSIGNAL
 
   assign trk_arb_free = trk_vec_t'(~entry_valid);
-  assign trk_arb_ack_only = trk_vec_t'(entry_ack_only);
 
   // REQUESTERS WHOSE DESTINATION HAS ROOM
   port_vec_t               rsp_room;

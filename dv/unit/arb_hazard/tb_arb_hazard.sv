@@ -34,7 +34,6 @@ module tb_arb_hazard;
   slc_dbg_req_t                 regs_arb_lost_clr_req;
   logic                         arb_regs_lost_clr_ack;
   trk_vec_t                     trk_arb_free;
-  trk_vec_t                     trk_arb_ack_only;
   logic                         arb_trk_alloc_valid;
   trk_idx_t                     arb_trk_alloc_idx;
   creq_t                        arb_trk_alloc_req;
@@ -81,7 +80,6 @@ module tb_arb_hazard;
       .regs_arb_lost_clr_req(regs_arb_lost_clr_req),
       .arb_regs_lost_clr_ack(arb_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
-      .trk_arb_ack_only     (trk_arb_ack_only),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
@@ -243,14 +241,11 @@ module tb_arb_hazard;
   // Tracker pool history for the admission rule
   trk_vec_t free_past1;
   trk_vec_t free_past2;
-  trk_vec_t credit_past1;  // free or ack-only
+  trk_vec_t credit_past1;  // free
   trk_vec_t credit_past2;
 
   // Trackers that wait only for their comp-ack. A tracker enters the state in
   // the last ack_tail cycles of its run and leaves it when it is free again.
-  bit tack[NUM_TRK];
-  int tack_tail[NUM_TRK];
-  int ack_pct;  // chance that a run ends waiting only for its comp-ack
 
   // Knobs
   bit random_on;
@@ -283,7 +278,6 @@ module tb_arb_hazard;
 
   // Statistics
   int unsigned n_alloc;
-  int unsigned n_ack_credit;  // credit grants that only ack-only trackers allowed
   int unsigned n_retry;
   int unsigned n_credit;
   int unsigned n_resend;
@@ -406,7 +400,6 @@ module tb_arb_hazard;
   // Samples every output of the cycle that ends at this edge, checks it against
   // the rules and drives the inputs of the next cycle.
   trk_vec_t free_next;
-  trk_vec_t ack_next;
   logic next_release_valid;
   int next_release_trk;
   logic next_victim_done_valid;
@@ -560,7 +553,6 @@ module tb_arb_hazard;
         end else begin
           tstate[t] = T_RUN;
           ttimer[t] = int'($urandom_range(run_max, run_min));
-          tack_tail[t] = (int'($urandom_range(99, 0)) < ack_pct) ? int'($urandom_range(30, 0)) : -1;
           if (tvictim[t]) begin
             tvictim_at[t] = int'($urandom_range(ttimer[t], 0));
           end
@@ -571,8 +563,8 @@ module tb_arb_hazard;
     // ARBITER OUTPUTS
     free_now = popcount(trk_arb_free);
     contfree = popcount(trk_arb_free & free_past1 & free_past2);
-    credit_now_pool = popcount(trk_arb_free | trk_arb_ack_only);
-    contcredit = popcount((trk_arb_free | trk_arb_ack_only) & credit_past1 & credit_past2);
+    credit_now_pool = popcount(trk_arb_free);
+    contcredit = popcount(trk_arb_free & credit_past1 & credit_past2);
     reserved_before = reserved;
     credit_now = 1'b0;
     rsp_used = 1'b0;
@@ -617,16 +609,13 @@ module tb_arb_hazard;
       end
       if (credit_now_pool - reserved_before <= credit_floor(c)) begin
         fail($sformatf(
-             "credit grant of class %0d with %0d free or ack-only unreserved trackers",
+             "credit grant of class %0d with %0d free unreserved trackers",
              c,
              credit_now_pool - reserved_before
              ));
       end
       if (contcredit - reserved_before <= credit_floor(c)) begin
         fail($sformatf("credit grant of class %0d beyond the settled pool", c));
-      end
-      if (free_now - reserved_before <= credit_floor(c)) begin
-        n_ack_credit++;
       end
       if (credit_floor(c) != class_floor(c)) begin
         n_aged_credit++;
@@ -855,19 +844,8 @@ module tb_arb_hazard;
     free_past2   <= free_past1;
     free_past1   <= trk_arb_free;
     trk_arb_free <= free_next;
-
-    // Ack-only trackers, low again from the cycle their free bit rises
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      if (free_next[i]) begin
-        tack[i] = 1'b0;
-      end else if (tstate[i] == T_RUN && !thold[i] && !tvictim[i] && ttimer[i] <= tack_tail[i]) begin
-        tack[i] = 1'b1;
-      end
-      ack_next[i] = tack[i] && !free_next[i];
-    end
     credit_past2     <= credit_past1;
-    credit_past1     <= trk_arb_free | trk_arb_ack_only;
-    trk_arb_ack_only <= ack_next;
+    credit_past1     <= trk_arb_free;
 
     // Pipeline
     s3 = sf_op_s3;
@@ -1976,11 +1954,9 @@ module tb_arb_hazard;
     replay_pct = 5;
     rsp_ready_pct = 90;
     reg_pct = 20;
-    ack_pct = 50;
     wait_cycles(cycles);
     rsp_ready_pct = 100;
     drain(phase);
-    ack_pct = 0;
   endtask
 
   // Model state and inputs as after a reset of the units
@@ -1995,7 +1971,6 @@ module tb_arb_hazard;
     trk_arb_free = '1;
     free_past1 = '1;
     free_past2 = '1;
-    trk_arb_ack_only = '0;
     credit_past1 = '1;
     credit_past2 = '1;
     trk_arb_rerun_valid = 1'b0;
@@ -2019,8 +1994,6 @@ module tb_arb_hazard;
     trk_haz_victim_done_idx = '0;
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       tstate[i] = T_FREE;
-      tack[i] = 1'b0;
-      tack_tail[i] = -1;
       thold[i] = 1'b0;
       tvictim[i] = 1'b0;
       toffered[i] = 1'b0;
@@ -2119,10 +2092,8 @@ module tb_arb_hazard;
              n_wake, n_direct_wake, n_rerun, n_victim);
     $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,
              n_aged_credit);
-    $display("credit grants that only trackers waiting for their comp-ack allowed %0d",
-             n_ack_credit);
     if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0
-        || n_aged_credit == 0 || n_ack_credit == 0) begin
+        || n_aged_credit == 0) begin
       fail("a case of interest never happened");
     end
     errors += u_arb.u_chk.failures + u_arb.u_credit.u_chk.failures + u_hazard.u_chk.failures;
