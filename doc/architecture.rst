@@ -188,10 +188,16 @@ The rules that keep it coherent:
   included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
   never chosen as a victim. The mask is read in s2 and registered beside the
-  read data, three stages before the tracker starts in s5. When all 16 ways are locked the request replays
-  after a tracker of that set finishes. A replay also counts the releases of
-  its set in the four cycles before it starts waiting, so it cannot wait for
-  a release that has already happened.
+  read data, three stages before the tracker starts in s5. Every source of
+  the mask (running trackers, a released tracker's way held for one more
+  cycle, comp-ack table entries and the register of a table release) is
+  compared with the set of the one operation in the mask stage, so a lock
+  that ends in cycle ``t`` is still seen by the operation whose mask is read
+  in ``t``. When all 16 ways are locked the request replays after a tracker
+  of that set finishes. A replay also counts the releases of its set from
+  the cycle of its mask read to the cycle of its start, both included (five
+  cycles), so it cannot wait for a release that has already happened. It
+  sees every later release directly.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
   a victim. The way lock of the releasing tracker or comp-ack table entry
@@ -471,15 +477,19 @@ robin, in the same cycle as any release of a tracker or victim. A release
 clears the entry and wakes the next request of its chain with the registered
 wake vector, and a request that links behind the entry in the cycle of its
 release is woken directly, as for a tracker. ``ihn_hazard`` also registers
-the release (``haz_trk_ack_release``, with the set, the line and the way
-lock) for the tracker unit. In the cycle after the release that register
-keeps the way locked in s1 and passes the lock to the woken request, and it
-counts as a release in the set for requests that wait to replay. A move is
-not a release in the set, because the way stays locked in the table.
+the release (``haz_trk_ack_rel_valid``, with the set, the tag and the way
+lock) for the tracker unit. The entry's way is locked for the mask stage up
+to the cycle of the release, and the register keeps it locked for the mask
+stage in the next cycle, in which the woken request takes the lock over, as
+after a tracker's release. The register also counts as a release in the set
+for requests that wait to replay. Because it comes one cycle after the
+release, the replay window of table releases is one cycle later, like the
+lock it follows. A move is not a release in the set, because the way stays
+locked in the table.
 
 **Victims and locks.** A tracker moves only after its victim has been handed
 back, so the table never holds a victim and the victim chains are not
-changed. A victim chosen in s2 can never be a line of the table, because the
+changed. A victim chosen in s3 can never be a line of the table, because the
 entry keeps the line's way locked until its release.
 
 **Link loss and exit.** An entry whose port's link is down is marked
@@ -497,9 +507,11 @@ leaving out the one on offer, and it is loaded when the offer is taken or
 empty. A woken request is therefore offered in the cycle after its wake-up,
 as before, and no tracker logic sits in front of the s0 arbitration. A
 request whose replay is ended by a release is offered one cycle later than
-before. The victim snoop is picked in the same way among the trackers whose
-back-invalidation is ready, so it reaches the snoop engine one cycle after it
-is ready. The free vector given to the arbiter is the trackers' valid flops.
+before. The victim snoop is picked in the same way from a registered copy of
+the trackers' ready flags, so it reaches the snoop engine two cycles after the
+back-invalidation is ready. A tracker whose back-invalidation is ready keeps
+it ready until it is taken. The free vector given to the arbiter is the
+trackers' valid flops.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
