@@ -195,9 +195,9 @@ The rules that keep it coherent:
   that ends in cycle ``t`` is still seen by the operation whose mask is read
   in ``t``. When all 16 ways are locked the request replays after a tracker
   of that set finishes. A replay also counts the releases of its set from
-  the cycle of its mask read to the cycle of its start, both included (five
-  cycles), so it cannot wait for a release that has already happened. It
-  sees every later release directly.
+  the cycle after its s0 to its start in s5, both included (five cycles),
+  so it cannot wait for a release that has already happened. It sees every
+  later release directly.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
   its wake-up and its rerun another request of the set could pick its line as
   a victim. The way lock of the releasing tracker or comp-ack table entry
@@ -499,19 +499,19 @@ COMP_ACK as received. An unacknowledged entry counts its port busy
 so a port that exits or restarts its link is held until its pending
 COMP_ACKs are in, exactly as when the trackers held them.
 
-Registered offers. The tracker unit offers one rerun to s0 and one victim
-back-invalidation to the snoop engine, each from a register that holds the
-tracker index and the message. The next rerun is picked in round robin among
-the trackers whose rerun flag is set or whose wake-up arrives in the cycle,
-leaving out the one on offer, and it is loaded when the offer is taken or
-empty. A woken request is therefore offered in the cycle after its wake-up,
-as before, and no tracker logic sits in front of the s0 arbitration. A
-request whose replay is ended by a release is offered one cycle later than
-before. The victim snoop is picked in the same way from a registered copy of
-the trackers' ready flags, so it reaches the snoop engine two cycles after the
-back-invalidation is ready. A tracker whose back-invalidation is ready keeps
-it ready until it is taken. The free vector given to the arbiter is the
-trackers' valid flops.
+Registered offers. The tracker unit offers one victim back-invalidation to
+the snoop engine from a register that holds the tracker index and the
+message. The next one is picked in round robin from a registered copy of the
+trackers' ready flags, leaving out the one on offer, and is loaded when the
+offer is taken or empty, so a back-invalidation reaches the snoop engine two
+cycles after it is ready. A tracker whose back-invalidation is ready keeps it
+ready until it is taken. The rerun offer to s0 is still picked in the cycle
+it is offered, from the trackers' rerun flags, and held until taken. A
+registered rerun offer, loaded with the next pick in the cycle the current
+one is taken, changed the order of the reruns enough that ``slice_flows``
+seed 1 failed the arbiter checker's admission bound in its hot-set phase
+(see the known issues), so it is not merged. The free vector given to the
+arbiter is the trackers' valid flops.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers

@@ -470,7 +470,14 @@ A name with ``(_small)`` runs on both builds.
        operations (every set swept once per port after its mask, a second
        port joining a pass and getting a full pass of its own, the done flag
        only after the last set is written, at most 8 cycles between sweep
-       operations, the interlock), three random mixes, reset in mid-traffic
+       operations, the interlock), three random mixes, reset in mid-traffic.
+       The random mixes move half of the caching requests' lines to the
+       comp-ack table and answer them 1 to 40 cycles later, with stray
+       COMP_ACKs between, and the model checks the sleeps behind table lines,
+       their wake-ups and lock hand-over, the busy ports, the table's way
+       locks and the held tracker indices in every cycle. A directed case
+       mutes one port's COMP_ACKs and drops its link, which must release its
+       table lines
    * - ``slice_flows``
      - the caching flows of one slice between cluster and memory models: the
        latency of a miss and an owned read, two racing upgrades, a write-back
@@ -1280,8 +1287,9 @@ Besides the cover points, the tests report what they exercised:
   (``ihn_tb_life_mon``) and the mean and longest wait of granted re-sends at
   the slice input (``ihn_tb_resend_mon``). Neither fails a test.
 * Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
-  link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
-  lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
+  link-cycle wake-up, retry, credit grant, aged credit grant, debug read,
+  lost-flag clear, move to the comp-ack table, table release, wake-up behind
+  a table line or stray COMP_ACK. ``tb_top_backinv`` fails with no back-invalidation and
   ``tb_top_lost_owner`` with no dirty victim.
 
 Coverage
@@ -1860,6 +1868,14 @@ Failing tests and missed targets:
   traced in the small build come from the s0 arbitration of a slice, whose
   events reach the counters in the same cycle.
 
+  With the comp-ack table the trackers' victim snoop offer comes from
+  registers and is picked from a registered copy of the ready flags, which
+  takes the ``ctl_q`` to ``u_snp_arb`` mask path out (-221 ps). The rerun
+  offer into s0 (-228 ps large, -714 ps small) is still picked in the cycle
+  it is offered, because a registered offer failed ``slice_flows`` seed 1
+  (see the architecture's trackers). Synthesis was not run again after
+  these changes.
+
   The small build misses by more, and there the synthesis estimate too
   misses the clock, by 243 ps on the atomic ALU. Its worst path runs from a tracker entry through the s0
   arbitration to a read address register of a filter RAM (-714 ps), followed
@@ -2235,8 +2251,17 @@ Weaknesses:
   from 147, 189 and 146 cycles (grants tied to one tracker each) to 167, 214
   and 242 cycles. Admitting by the free trackers less the reservations that
   the ack-only trackers cannot meet was not tried.
-* ``unit_arb_hazard`` drives ack-only trackers only in its random phases. No
-  directed case holds a re-send at the slice input while a tracker frees.
+* ``unit_arb_hazard`` drives moves to the comp-ack table only in its random
+  phases and the muted-port case. No directed case holds a re-send at the
+  slice input while a tracker frees, releases a table line in the cycle
+  before another op of its set reads its mask, or releases a line of a
+  replay's set in the replay's start cycle.
+* The proof of the pending-line CAM (``formal/ihn_hazard_formal.sv``) moves
+  no tracker to the comp-ack table and asserts that the table stays empty,
+  so the table's chains and wake-ups are checked only in simulation.
+* A stray or duplicate COMP_ACK that reaches a reused tracker index while
+  that tracker waits for its own COMP_ACK from the same port is taken as
+  the tracker's, as before the table.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits

@@ -1,6 +1,7 @@
 // Proof harness of the pending-line CAM: one owner per line and no lost wake-up.
 module ihn_hazard_formal
   import ihn_pkg::*;
+  import ihn_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -33,9 +34,31 @@ module ihn_hazard_formal
   logic     haz_dec_sleep_s1;
   trk_vec_t haz_trk_wake;
 
+  // The comp-ack table is left out of this proof: no tracker moves to it, so
+  // every release is a line release as before the table.
+  slc_cfg_t                    regs_haz_cfg;
+  logic                        haz_trk_ack_room;
+  cport_vec_t                  haz_trk_ack_hit;
+  trk_vec_t                    haz_trk_ack_held;
+  cport_vec_t                  haz_trk_busy;
+  ack_vec_t                    haz_trk_ack_lock;
+  set_t       [NUM_ACK-1:0]    haz_trk_ack_lock_set;
+  way_t       [NUM_ACK-1:0]    haz_trk_ack_lock_way;
+  logic                        haz_trk_ack_rel_valid;
+  logic                        haz_trk_ack_rel_lock;
+  set_t                        haz_trk_ack_rel_set;
+  tag_t                        haz_trk_ack_rel_tag;
+  way_t                        haz_trk_ack_rel_way;
+
+  always_comb begin
+    regs_haz_cfg = '0;
+    regs_haz_cfg.link_up = '1;
+  end
+
   ihn_hazard u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .regs_haz_cfg             (regs_haz_cfg),
       .arb_haz_alloc_valid      (arb_haz_alloc_valid),
       .arb_haz_alloc_idx        (arb_haz_alloc_idx),
       .arb_haz_alloc_line       (arb_haz_alloc_line),
@@ -46,8 +69,27 @@ module ihn_hazard_formal
       .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (1'b0),
+      .trk_haz_release_port     ('0),
+      .trk_haz_release_lock     (1'b0),
+      .trk_haz_release_way      ('0),
+      .trk_haz_release_acked    (1'b0),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        ('0),
+      .trk_haz_ack_trk          ('0),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .haz_trk_wake             (haz_trk_wake)
   );
 
@@ -290,6 +332,10 @@ module ihn_hazard_formal
       chain_ends[trk] = ends;
     end
   end
+
+  // Nothing moves to the comp-ack table here, so it stays empty
+  a_table_empty :
+  assert property (@(posedge clk) !rst_n || (u_dut.ack_valid_q == '0));
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inv_trk
     a_main_valid :

@@ -1,6 +1,7 @@
 // Assertions of the pending-line CAM and its wait chains.
 module ihn_hazard_chk
   import ihn_pkg::*;
+  import ihn_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,12 @@ module ihn_hazard_chk
     input logic       trk_haz_victim_done_valid,
     input trk_idx_t   trk_haz_victim_done_idx,
     input trk_vec_t   haz_trk_wake,
+    input logic       trk_haz_release_ack,
+    input logic       haz_trk_ack_room,
+    input cport_vec_t trk_haz_ack_valid,
+    input cport_vec_t haz_trk_ack_hit,
+    input cport_vec_t haz_trk_busy,
+    input slc_cfg_t   regs_haz_cfg,
 
     // Internal state
     input trk_vec_t                          main_valid_q,
@@ -32,10 +39,22 @@ module ihn_hazard_chk
     input logic                              op_new,
     input logic     [  TRK_W-1:0]            op_trk,
     input trk_vec_t                          main_tail,
-    input trk_vec_t                          victim_tail
+    input trk_vec_t                          victim_tail,
+    input ack_vec_t                          ack_valid_q,
+    input ack_vec_t                          ack_acked_q,
+    input ack_vec_t                          ack_linked_q,
+    input port_idx_t [NUM_ACK-1:0]           ack_port_q,
+    input logic     [NUM_ACK-1:0][TRK_W-1:0] ack_trk_q,
+    input set_t     [NUM_ACK-1:0]            ack_set_q,
+    input tag_t     [NUM_ACK-1:0]            ack_tag_q,
+    input logic     [NUM_ACK-1:0][TRK_W-1:0] ack_next_q,
+    input ack_vec_t                          ack_tail,
+    input ack_vec_t                          ack_release_onehot,
+    input logic [NUM_CPORTS-1:0][NUM_ACK-1:0] port_hit
 );
 
-  localparam int unsigned NUM_ENTRIES = 2 * NUM_TRK;  // main entries, then victim entries
+  // Main entries, then victim entries, then comp-ack table entries
+  localparam int unsigned NUM_ENTRIES = 2 * NUM_TRK + NUM_ACK;
 
   int unsigned failures = 0;  // read by testbenches
 
@@ -173,7 +192,7 @@ module ihn_hazard_chk
     $error;
   end
   a_one_tail_at_link :
-  assert property (haz_dec_sleep_s1 |-> $onehot({main_tail, victim_tail}))
+  assert property (haz_dec_sleep_s1 |-> $onehot({main_tail, victim_tail, ack_tail}))
   else begin
     failures++;
     $error;
@@ -206,6 +225,12 @@ module ihn_hazard_chk
       entry_linked[NUM_TRK+trk] = victim_linked_q[trk];
       entry_next[NUM_TRK+trk] = victim_next_q[trk];
       entry_line[NUM_TRK+trk] = {main_set_q[trk], victim_tag_q[trk]};
+    end
+    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+      entry_valid[2*NUM_TRK+entry] = ack_valid_q[entry];
+      entry_linked[2*NUM_TRK+entry] = ack_linked_q[entry];
+      entry_next[2*NUM_TRK+entry] = ack_next_q[entry];
+      entry_line[2*NUM_TRK+entry] = {ack_set_q[entry], ack_tag_q[entry]};
     end
   end
 
@@ -256,6 +281,134 @@ module ihn_hazard_chk
   else begin
     failures++;
     $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMP-ACK TABLE
+  logic move;
+  logic [TRK_W-1:0] move_trk;
+  logic table_line_owned;
+  logic table_tag_shared;
+  logic acked_dropped;
+
+  assign move = trk_haz_release_valid && trk_haz_release_ack;
+  assign move_trk = TRK_W'(trk_haz_release_idx);
+
+  // A line in the table is owned by its entry alone: every main entry of that
+  // line is a sleeper that some entry points to, or the new request in s1.
+  always_comb begin
+    table_line_owned = 1'b1;
+    table_tag_shared = 1'b0;
+    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+      if (ack_valid_q[entry]) begin
+        for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+          if (entry_valid[trk] && entry_line[trk] == {ack_set_q[entry], ack_tag_q[entry]}) begin
+            logic pointed;
+            pointed = 1'b0;
+            for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
+              if (entry_valid[other] && entry_linked[other] && entry_next[other] == TRK_W'(trk)
+                  && entry_line[other] == entry_line[trk]) begin
+                pointed = 1'b1;
+              end
+            end
+            if (!pointed) begin
+              table_line_owned = 1'b0;
+            end
+          end
+        end
+        for (int unsigned other = 0; other < NUM_ACK; other++) begin
+          if (other != entry && ack_valid_q[other] && !ack_acked_q[other] && !ack_acked_q[entry]
+              && ack_trk_q[other] == ack_trk_q[entry]) begin
+            table_tag_shared = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // An entry is acknowledged only by its COMP_ACK or a lost link
+  always_comb begin
+    acked_dropped = 1'b0;
+    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+      if (ack_valid_q[entry] && !ack_acked_q[entry] && ack_release_onehot[entry]) begin
+        acked_dropped = 1'b1;
+      end
+    end
+  end
+
+  a_move_has_room :
+  assert property (move |-> haz_trk_ack_room && ack_valid_q != '1)
+  else begin
+    failures++;
+    $error;
+  end
+  a_move_owns_line :
+  assert property (move |-> main_valid_q[move_trk] && !victim_valid_q[move_trk])
+  else begin
+    failures++;
+    $error;
+  end
+  a_table_line_alone :
+  assert property (table_line_owned)
+  else begin
+    failures++;
+    $error;
+  end
+  a_one_wait_per_tag :
+  assert property (!table_tag_shared)
+  else begin
+    failures++;
+    $error;
+  end
+  a_release_acknowledged :
+  assert property (!acked_dropped)
+  else begin
+    failures++;
+    $error;
+  end
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_port
+    logic owes;
+
+    always_comb begin
+      owes = 1'b0;
+      for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+        if (ack_valid_q[entry] && !ack_acked_q[entry] && ack_port_q[entry] == port_idx_t'(port)) begin
+          owes = 1'b1;
+        end
+      end
+    end
+
+    a_ack_one_entry :
+    assert property ($onehot0(port_hit[port]))
+    else begin
+      failures++;
+      $error;
+    end
+    a_ack_hit_valid :
+    assert property (haz_trk_ack_hit[port] |-> trk_haz_ack_valid[port])
+    else begin
+      failures++;
+      $error;
+    end
+    a_busy_while_owed :
+    assert property (haz_trk_busy[port] == owes)
+    else begin
+      failures++;
+      $error;
+    end
+  end
+
+  // A lost link acknowledges the port's entries in the next cycle
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : g_entry
+    a_link_loss_acks :
+    assert property (ack_valid_q[entry] && !ack_acked_q[entry]
+                     && !regs_haz_cfg.link_up[ack_port_q[entry][$clog2(NUM_CPORTS)-1:0]]
+                     |=> ack_acked_q[entry])
+    else begin
+      failures++;
+      $error;
+    end
   end
 
 endmodule

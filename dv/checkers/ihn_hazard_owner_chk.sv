@@ -1,6 +1,7 @@
 // Line ownership assertions of the pending-line CAM, at its ports.
 module ihn_hazard_owner_chk
   import ihn_pkg::*;
+  import ihn_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,16 @@ module ihn_hazard_owner_chk
     input trk_idx_t   trk_haz_release_idx,
     input logic       trk_haz_victim_done_valid,
     input trk_idx_t   trk_haz_victim_done_idx,
-    input trk_vec_t   haz_trk_wake
+    input trk_vec_t   haz_trk_wake,
+    input logic       trk_haz_release_ack,
+
+    // Comp-ack table lines, owners until their release
+    input ack_vec_t             ack_valid_q,
+    input set_t [NUM_ACK-1:0]   ack_set_q,
+    input tag_t [NUM_ACK-1:0]   ack_tag_q,
+    input ack_vec_t             ack_release_onehot,
+    input logic                 ack_release,
+    input logic [ACK_W-1:0]     ack_release_idx
 );
 
   typedef enum logic [1:0] {
@@ -30,7 +40,9 @@ module ihn_hazard_owner_chk
   // TRACKER VIEW
   // A tracker owns its line from a lookup that does not sleep, or from its
   // wake-up, until its release, and owns its victim from s4 until the victim
-  // is done. The set and tag of a line name it, as in the CAM.
+  // is done. A tracker that moves to the comp-ack table hands its line to the
+  // table entry, which owns it until the entry's release. The set and tag of
+  // a line name it, as in the CAM.
   trk_state_e [NUM_TRK-1:0] state_q;
   line_addr_t [NUM_TRK-1:0] line_q;
   logic       [NUM_TRK-1:0] victim_q;
@@ -40,26 +52,35 @@ module ihn_hazard_owner_chk
   trk_slot_t  lookup_trk;
   line_addr_t lookup_line;
   trk_slot_t  release_trk;
+  logic       line_release;
+  line_addr_t table_line;
   trk_slot_t  victim_done_trk;
 
   assign lookup          = sf_op_s1.valid && (sf_op_s1.kind == PK_NEW);
   assign lookup_trk      = trk_slot(sf_op_s1.trk);
   assign lookup_line     = line_of(sf_op_s1.req.addr);
   assign release_trk     = trk_slot(trk_haz_release_idx);
+  assign line_release    = trk_haz_release_valid && !trk_haz_release_ack;
+  assign table_line      = line_from_parts(ack_set_q[ack_release_idx], ack_tag_q[ack_release_idx]);
   assign victim_done_trk = trk_slot(trk_haz_victim_done_idx);
 
   function automatic logic same_line(line_addr_t a, line_addr_t b);
     return (set_of(a) == set_of(b)) && (tag_of(a) == tag_of(b));
   endfunction
 
+  // A line of the table's set and tag, with the slice bits left zero
+  function automatic line_addr_t line_from_parts(set_t set, tag_t tag);
+    return line_from('0, set, tag);
+  endfunction
+
   // Trackers other than skip that own the line after this cycle's releases
-  function automatic trk_vec_t owners_of(line_addr_t line, trk_slot_t skip);
+  function automatic trk_vec_t owners_of(line_addr_t line, trk_slot_t skip, logic skip_valid = 1'b1);
     trk_vec_t owners;
     owners = '0;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      if (trk_slot_t'(trk) != skip) begin
+      if (!skip_valid || trk_slot_t'(trk) != skip) begin
         if ((state_q[trk] == TRK_OWNER) && same_line(line_q[trk], line)
-            && !(trk_haz_release_valid && (release_trk == trk_slot_t'(trk)))) begin
+            && !(line_release && (release_trk == trk_slot_t'(trk)))) begin
           owners[trk] = 1'b1;
         end
         if (victim_q[trk] && same_line(victim_line_q[trk], line)
@@ -67,6 +88,16 @@ module ihn_hazard_owner_chk
           owners[trk] = 1'b1;
         end
       end
+    end
+    return owners;
+  endfunction
+
+  // Table entries that own the line after this cycle's table release
+  function automatic ack_vec_t table_owners_of(line_addr_t line);
+    ack_vec_t owners;
+    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+      owners[entry] = ack_valid_q[entry] && !ack_release_onehot[entry]
+          && (ack_set_q[entry] == set_of(line)) && (ack_tag_q[entry] == tag_of(line));
     end
     return owners;
   endfunction
@@ -132,16 +163,19 @@ module ihn_hazard_owner_chk
   // victim, so each start is checked against every other owner.
   a_lookup_owner_alone :
   assert property (lookup && !haz_dec_sleep_s1 && (state_q[lookup_trk] == TRK_LOOKUP)
-                   |-> owners_of(lookup_line, lookup_trk) == '0);
+                   |-> owners_of(lookup_line, lookup_trk) == '0
+                       && table_owners_of(lookup_line) == '0);
   a_victim_owner_alone :
   assert property (dec_haz_victim_valid_s4
-                   |-> owners_of(dec_haz_victim_line_s4, trk_slot(dec_haz_victim_idx_s4)) == '0);
+                   |-> owners_of(dec_haz_victim_line_s4, trk_slot(dec_haz_victim_idx_s4)) == '0
+                       && table_owners_of(dec_haz_victim_line_s4) == '0);
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_wake
     a_wake_sleeper :
     assert property (haz_trk_wake[trk] |-> state_q[trk] == TRK_SLEEPING);
     a_wake_owner_alone :
-    assert property (haz_trk_wake[trk] |-> owners_of(line_q[trk], trk_slot_t'(trk)) == '0);
+    assert property (haz_trk_wake[trk] |-> owners_of(line_q[trk], trk_slot_t'(trk)) == '0
+                     && table_owners_of(line_q[trk]) == '0);
   end
 
   // NO LOST WAKE-UP
@@ -149,6 +183,7 @@ module ihn_hazard_owner_chk
   // request links behind a leaving owner, one of them is woken within two
   // cycles. The sleepers due a wake-up are held in registers for two cycles.
   logic     release_leaves;
+  logic     table_leaves;
   logic     victim_leaves;
   logic     link_leaves;
   trk_vec_t release_due_d;
@@ -161,15 +196,19 @@ module ihn_hazard_owner_chk
   trk_vec_t victim_late_q;
   trk_vec_t link_late_q;
 
-  assign release_leaves = trk_haz_release_valid && (state_q[release_trk] == TRK_OWNER)
-      && (owners_of(line_q[release_trk], release_trk) == '0);
+  assign release_leaves = line_release && (state_q[release_trk] == TRK_OWNER)
+      && (owners_of(line_q[release_trk], release_trk) == '0)
+      && (table_owners_of(line_q[release_trk]) == '0);
+  assign table_leaves = ack_release && (owners_of(table_line, '0, 1'b0) == '0)
+      && (table_owners_of(table_line) == '0);
   assign victim_leaves = trk_haz_victim_done_valid
       && (owners_of(victim_line_q[victim_done_trk], victim_done_trk) == '0);
   assign link_leaves = lookup && haz_dec_sleep_s1 && (state_q[lookup_trk] == TRK_LOOKUP)
-      && (owners_of(lookup_line, lookup_trk) == '0)
+      && (owners_of(lookup_line, lookup_trk) == '0) && (table_owners_of(lookup_line) == '0)
       && ((sleepers_of(lookup_line) & ~(trk_vec_t'(1) << lookup_trk)) == '0);
 
-  assign release_due_d = release_leaves ? sleepers_of(line_q[release_trk]) : '0;
+  assign release_due_d = (release_leaves ? sleepers_of(line_q[release_trk]) : '0)
+      | (table_leaves ? sleepers_of(table_line) : '0);
   assign victim_due_d = victim_leaves ? sleepers_of(victim_line_q[victim_done_trk]) : '0;
   assign link_due_d = link_leaves ? (trk_vec_t'(1) << lookup_trk) : '0;
 

@@ -12,6 +12,16 @@ module ihn_tracker_chk
     input trk_idx_t                 arb_trk_alloc_idx,
     input logic                     trk_haz_release_valid,
     input trk_idx_t                 trk_haz_release_idx,
+    input logic                     trk_haz_release_ack,
+    input trk_vec_t                 haz_trk_ack_held,
+    input cport_vec_t               haz_trk_ack_hit,
+    input logic       [NUM_CPORTS-1:0] ack_ok,
+    input logic       [NUM_TRK-1:0] ack_hold,
+    input logic       [NUM_TRK-1:0] entry_ack_only,
+    input logic       [NUM_TRK-1:0] entry_ack_wait,
+    input logic       [NUM_TRK-1:0] entry_snp,
+    input logic                     snp_offer_q,
+    input logic       [ SLOT_W-1:0] snp_offer_idx_q,
     input logic                     trk_haz_victim_done_valid,
     input logic                     trk_dp_send_valid,
     input dp_send_t                 trk_dp_send,
@@ -106,8 +116,27 @@ module ihn_tracker_chk
 
   // RELEASE
   a_release_idle :
-  assert property (trk_haz_release_valid |-> entry_active[SLOT_W'(trk_haz_release_idx)]
-                   && !entry_pending[SLOT_W'(trk_haz_release_idx)]);
+  assert property (trk_haz_release_valid && !trk_haz_release_ack
+                   |-> entry_active[SLOT_W'(trk_haz_release_idx)]
+                       && !entry_pending[SLOT_W'(trk_haz_release_idx)]);
+  // A move leaves only the COMP_ACK behind
+  a_move_ack_only :
+  assert property (trk_haz_release_valid && trk_haz_release_ack
+                   |-> entry_ack_only[SLOT_W'(trk_haz_release_idx)]);
+
+  // COMP-ACK TABLE
+  // A reused index never waits for a COMP_ACK while the table waits under its
+  // tag, and a COMP_ACK goes to the table or to a tracker, never both.
+  a_one_ack_per_tag :
+  assert property ((entry_ack_wait & ack_hold) == '0);
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack
+    a_ack_routed_once :
+    assert property (!(ack_ok[port] && haz_trk_ack_hit[port]));
+  end
+
+  // The snoop offer stays wanted until it is taken
+  a_snp_offer_wanted :
+  assert property (snp_offer_q |-> entry_snp[snp_offer_idx_q]);
 
   // GRANTS
   a_send_after_snoops :

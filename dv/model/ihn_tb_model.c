@@ -153,6 +153,7 @@ static int htag_epoch[256];
 /* Victims finished before the request of their tracker was answered, waiting for its set */
 #define MAX_DEFERRED 64
 static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED], deferred_drops[MAX_DEFERRED];
+static int deferred_epoch[MAX_DEFERRED]; /* epoch of its own home tag when deferred, or -1 */
 static int deferred_len;
 
 /* LINK LOSS: ports whose link fell with work outstanding and is not up again. A lookup that
@@ -690,9 +691,11 @@ static void io_note_line(int index);
 static void check_deferred(int htag, int index) {
   int i, p;
   for (i = 0, p = 0; i < deferred_len; i++) {
-    if (deferred_htag[i] != htag) {
+    /* one deferred while this request is placed waits for the tracker's next request */
+    if (deferred_htag[i] != htag || deferred_epoch[i] == htag_epoch[htag]) {
       deferred_htag[p] = deferred_htag[i];
       deferred_index[p] = deferred_index[i];
+      deferred_epoch[p] = deferred_epoch[i];
       deferred_drops[p++] = deferred_drops[i];
       continue;
     }
@@ -761,10 +764,13 @@ static void finish_victim(int index, int htag, int set_check) {
       ok = 1;
     if (s->line_after < 0 && s->line_before < 0 && set_check == 1) ok = 1;
     if (s->drops != forced_drops) ok = 1;
-    if (!ok && s->line_after < 0 && set_check == 2 && deferred_len < MAX_DEFERRED) {
-      /* the tracker's request is not answered yet: its next request decides */
+    /* The tracker's request is not answered yet, or, since a tracker frees once its last
+       message has left the slice, a later request of the tracker was answered first (a GO
+       or COMP can pass the data of the request before it): its next request decides */
+    if (!ok && s->line_after < 0 && set_check != 0 && deferred_len < MAX_DEFERRED) {
       deferred_htag[deferred_len] = htag;
       deferred_index[deferred_len] = index;
+      deferred_epoch[deferred_len] = set_check == 1 ? htag_epoch[htag] : -1;
       deferred_drops[deferred_len++] = s->drops;
       ok = 1;
     }
@@ -2216,12 +2222,18 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
 
     /* Snoops of this tracker answered before its previous grant belong to earlier requests,
        and so does any snoop of this line by another tracker: each is a maintenance request
-       not yet placed, or else a back-invalidation */
+       not yet placed, or else a back-invalidation. A tracker frees once its last message has
+       left the slice, so its next request may snoop before the previous request's answer
+       reaches the port. A snoop of this request's own line from that window is its own: the
+       previous request's snoops were all answered before the tracker freed, and a victim
+       line is never the line of the tracker's next request. */
     for (;;) {
       int victim = -1;
       for (i = 0; i < snoops_len; i++)
         if (!snoops[i].taken &&
-            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
+            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag] &&
+              !(snoops[i].index == q->index && snoops[i].epoch == htag_epoch[htag] - 1 &&
+                htag_line[htag] != q->index)) ||
              (snoops[i].index == q->index && snoops[i].htag != htag))) {
           victim = i;
           break;

@@ -97,6 +97,25 @@ module ihn_slice
   logic          trk_haz_victim_done_valid;
   trk_idx_t      trk_haz_victim_done_idx;
   trk_vec_t      haz_trk_wake;
+  logic          trk_haz_release_ack;
+  port_idx_t     trk_haz_release_port;
+  logic          trk_haz_release_lock;
+  way_t          trk_haz_release_way;
+  logic          trk_haz_release_acked;
+  logic          haz_trk_ack_room;
+  cport_vec_t    trk_haz_ack_valid;
+  trk_idx_t      [NUM_CPORTS-1:0] trk_haz_ack_trk;
+  cport_vec_t    haz_trk_ack_hit;
+  trk_vec_t      haz_trk_ack_held;
+  cport_vec_t    haz_trk_busy;
+  ack_vec_t      haz_trk_ack_lock;
+  set_t          [NUM_ACK-1:0] haz_trk_ack_lock_set;
+  way_t          [NUM_ACK-1:0] haz_trk_ack_lock_way;
+  logic          haz_trk_ack_rel_valid;
+  logic          haz_trk_ack_rel_lock;
+  set_t          haz_trk_ack_rel_set;
+  tag_t          haz_trk_ack_rel_tag;
+  way_t          haz_trk_ack_rel_way;
 
   // FILTER AND DECIDE
   way_vec_t      trk_sf_locked_ways_s1;
@@ -248,6 +267,7 @@ module ihn_slice
   ihn_hazard u_hazard (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .regs_haz_cfg             (regs_slc_cfg),
       .arb_haz_alloc_valid      (arb_haz_alloc_valid),
       .arb_haz_alloc_idx        (arb_haz_alloc_idx),
       .arb_haz_alloc_line       (arb_haz_alloc_line),
@@ -258,8 +278,27 @@ module ihn_slice
       .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (trk_haz_release_ack),
+      .trk_haz_release_port     (trk_haz_release_port),
+      .trk_haz_release_lock     (trk_haz_release_lock),
+      .trk_haz_release_way      (trk_haz_release_way),
+      .trk_haz_release_acked    (trk_haz_release_acked),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        (trk_haz_ack_valid),
+      .trk_haz_ack_trk          (trk_haz_ack_trk),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .haz_trk_wake             (haz_trk_wake)
   );
 
@@ -350,8 +389,27 @@ module ihn_slice
       .haz_trk_wake             (haz_trk_wake),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (trk_haz_release_ack),
+      .trk_haz_release_port     (trk_haz_release_port),
+      .trk_haz_release_lock     (trk_haz_release_lock),
+      .trk_haz_release_way      (trk_haz_release_way),
+      .trk_haz_release_acked    (trk_haz_release_acked),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        (trk_haz_ack_valid),
+      .trk_haz_ack_trk          (trk_haz_ack_trk),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .trk_snp_req_valid        (trk_snp_req_valid),
       .trk_snp_req              (trk_snp_req),
       .snp_trk_req_ready        (snp_trk_req_ready),

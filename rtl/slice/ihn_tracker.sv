@@ -39,11 +39,32 @@ module ihn_tracker
     input trk_start_t dec_trk_start_s4,
 
     // Hazard unit
-    input  trk_vec_t haz_trk_wake,
-    output logic     trk_haz_release_valid,
-    output trk_idx_t trk_haz_release_idx,
-    output logic     trk_haz_victim_done_valid,
-    output trk_idx_t trk_haz_victim_done_idx,
+    input  trk_vec_t  haz_trk_wake,
+    output logic      trk_haz_release_valid,
+    output trk_idx_t  trk_haz_release_idx,
+    output logic      trk_haz_release_ack,    // moves its line to the comp-ack table
+    output port_idx_t trk_haz_release_port,
+    output logic      trk_haz_release_lock,
+    output way_t      trk_haz_release_way,
+    output logic      trk_haz_release_acked,
+    output logic      trk_haz_victim_done_valid,
+    output trk_idx_t  trk_haz_victim_done_idx,
+    input  logic      haz_trk_ack_room,
+
+    // Comp-ack table
+    output cport_vec_t                  trk_haz_ack_valid,
+    output trk_idx_t   [NUM_CPORTS-1:0] trk_haz_ack_trk,
+    input  cport_vec_t                  haz_trk_ack_hit,
+    input  trk_vec_t                    haz_trk_ack_held,
+    input  cport_vec_t                  haz_trk_busy,
+    input  ack_vec_t                    haz_trk_ack_lock,
+    input  set_t       [NUM_ACK-1:0]    haz_trk_ack_lock_set,
+    input  way_t       [NUM_ACK-1:0]    haz_trk_ack_lock_way,
+    input  logic                        haz_trk_ack_rel_valid,
+    input  logic                        haz_trk_ack_rel_lock,
+    input  set_t                        haz_trk_ack_rel_set,
+    input  tag_t                        haz_trk_ack_rel_tag,
+    input  way_t                        haz_trk_ack_rel_way,
 
     // Snoop engine
     output logic         trk_snp_req_valid,
@@ -166,9 +187,13 @@ module ihn_tracker
   assign trk_arb_free = trk_vec_t'(~entry_valid);
 
   // REQUESTERS WHOSE DESTINATION HAS ROOM
+  // A tracker whose index an unacknowledged table line still names holds back
+  // the messages that a COMP_ACK answers, so that one port never owes two
+  // COMP_ACKs under one home tag.
   port_vec_t               rsp_room;
   logic      [NUM_TRK-1:0] send_ready;
   logic      [NUM_TRK-1:0] rsp_ready;
+  logic      [NUM_TRK-1:0] ack_hold;
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_room
     port_idx_t send_port;
@@ -176,12 +201,14 @@ module ihn_tracker
 
     assign send_port = entry_send_req[trk].port;
     assign rsp_port = entry_req[trk].src;
-    assign send_ready[trk] = entry_send[trk] && port_in_range(
+    assign ack_hold[trk] = haz_trk_ack_held[trk] && (rsp_port < port_idx_t'(NUM_CPORTS));
+    assign send_ready[trk] = entry_send[trk] && !ack_hold[trk] && port_in_range(
         send_port
     ) && dp_trk_send_ready[PORT_SEL_W'(send_port)];
     assign rsp_ready[trk] = entry_rsp[trk] && port_in_range(
         rsp_port
-    ) && rsp_room[PORT_SEL_W'(rsp_port)];
+    ) && rsp_room[PORT_SEL_W'(rsp_port)]
+        && !(ack_hold[trk] && (entry_rsp_req[trk].kind == RSPO_GRANT));
   end
 
   // ARBITERS
@@ -211,9 +238,27 @@ module ihn_tracker
   logic      [NUM_TRK-1:0] release_grant;
   trk_slot_t               release_pick;
   logic                    release_any;
+  logic      [NUM_TRK-1:0] release_or_move;
+  logic                    line_release;
   logic      [NUM_TRK-1:0] vic_grant;
   trk_slot_t               vic_pick;
   logic                    vic_any;
+
+  // The snoop offer is picked a cycle ahead from flops, leaving out the offer
+  // in place, so no tracker logic sits in front of the snoop engine.
+  logic     [NUM_TRK-1:0] snp_cand;
+  logic     [NUM_TRK-1:0] snp_want_q;  // back-invalidation ready, seen a cycle late
+  logic                   snp_offer_q;
+  trk_slot_t              snp_offer_idx_q;
+  snp_req_t               snp_offer_req_q;
+  logic                   snp_load;
+
+  always_comb begin
+    snp_cand = snp_want_q;
+    if (snp_offer_q) begin
+      snp_cand[snp_offer_idx_q] = 1'b0;
+    end
+  end
 
   ihn_rr_arb #(
       .N(NUM_TRK)
@@ -232,8 +277,8 @@ module ihn_tracker
   ) u_snp_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (entry_snp),
-      .advance    (snp_taken),
+      .req        (snp_cand),
+      .advance    (snp_load && snp_any),
       .grant      (snp_grant),
       .grant_idx  (snp_pick),
       .grant_valid(snp_any)
@@ -287,12 +332,15 @@ module ihn_tracker
       .grant_valid(rsp_any)
   );
 
+  // An ack-only tracker moves to the comp-ack table while it has room
+  assign release_or_move = entry_release | (entry_ack_only & {NUM_TRK{haz_trk_ack_room}});
+
   ihn_rr_arb #(
       .N(NUM_TRK)
   ) u_release_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (entry_release),
+      .req        (release_or_move),
       .advance    (release_any),
       .grant      (release_grant),
       .grant_idx  (release_pick),
@@ -316,8 +364,6 @@ module ihn_tracker
   logic rerun_hold_q;
   trk_slot_t rerun_hold_idx_q;
   trk_slot_t rerun_idx;
-  logic snp_hold_q;
-  trk_slot_t snp_hold_idx_q;
   trk_slot_t snp_idx;
   logic wr_hold_q;
   trk_slot_t wr_hold_idx_q;
@@ -329,10 +375,30 @@ module ihn_tracker
   assign trk_arb_rerun_req = entry_req[rerun_idx];
   assign rerun_taken = trk_arb_rerun_valid && arb_trk_rerun_ready;
 
-  assign snp_idx = snp_hold_q ? snp_hold_idx_q : snp_pick;
-  assign trk_snp_req_valid = snp_hold_q || snp_any;
-  assign trk_snp_req = entry_snp_req[snp_idx];
-  assign snp_taken = trk_snp_req_valid && snp_trk_req_ready;
+  assign snp_idx = snp_offer_idx_q;
+  assign trk_snp_req_valid = snp_offer_q;
+  assign trk_snp_req = snp_offer_req_q;
+  assign snp_taken = snp_offer_q && snp_trk_req_ready;
+  assign snp_load = !snp_offer_q || snp_trk_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_offer_q <= 1'b0;
+      snp_want_q  <= '0;
+    end else begin
+      if (snp_load) begin
+        snp_offer_q <= snp_any;
+      end
+      snp_want_q <= entry_snp & ~(snp_taken ? (NUM_TRK'(1) << snp_offer_idx_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_load && snp_any) begin
+      snp_offer_idx_q <= snp_pick;
+      snp_offer_req_q <= entry_snp_req[snp_pick];
+    end
+  end
 
   assign trk_mem_rd_valid = rd_any;
   assign trk_mem_rd = '{trk: trk_idx_t'(rd_pick), line: line_of(entry_req[rd_pick].addr)};
@@ -345,11 +411,9 @@ module ihn_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rerun_hold_q <= 1'b0;
-      snp_hold_q   <= 1'b0;
       wr_hold_q    <= 1'b0;
     end else begin
       rerun_hold_q <= trk_arb_rerun_valid && !arb_trk_rerun_ready;
-      snp_hold_q   <= trk_snp_req_valid && !snp_trk_req_ready;
       wr_hold_q    <= trk_mem_wr_valid && !mem_trk_wr_ready;
     end
   end
@@ -357,9 +421,6 @@ module ihn_tracker
   always_ff @(posedge clk) begin
     if (trk_arb_rerun_valid) begin
       rerun_hold_idx_q <= rerun_idx;
-    end
-    if (trk_snp_req_valid) begin
-      snp_hold_idx_q <= snp_idx;
     end
     if (trk_mem_wr_valid) begin
       wr_hold_idx_q <= wr_idx;
@@ -370,11 +431,17 @@ module ihn_tracker
   assign trk_dp_send = entry_send_req[send_pick];
 
   // Forward flag and send record of the tracker whose memory data is in r1
-  assign trk_dp_fwd_ok = entry_fwd_ok[trk_slot(dp_trk_fwd_trk)];
+  assign trk_dp_fwd_ok = entry_fwd_ok[trk_slot(dp_trk_fwd_trk)]
+      && !ack_hold[trk_slot(dp_trk_fwd_trk)];
   assign trk_dp_fwd = entry_send_req[trk_slot(dp_trk_fwd_trk)];
 
+  assign line_release = release_any && !entry_ack_only[release_pick];
   assign trk_haz_release_valid = release_any;
   assign trk_haz_release_idx = trk_idx_t'(release_pick);
+  assign trk_haz_release_ack = entry_ack_only[release_pick];
+  assign trk_haz_release_port = entry_req[release_pick].src;
+  assign trk_haz_release_lock = entry_lock[release_pick];
+  assign trk_haz_release_way = entry_lock_way[release_pick];
   assign trk_haz_victim_done_valid = vic_any;
   assign trk_haz_victim_done_idx = trk_idx_t'(vic_pick);
 
@@ -409,9 +476,12 @@ module ihn_tracker
   end
 
   // COMPLETION ACKNOWLEDGES
+  // The comp-ack table is searched first. Only a COMP_ACK that finds no line
+  // there goes to the tracker its home tag names.
   logic [NUM_CPORTS-1:0] ack_seen;
   logic [NUM_CPORTS-1:0] ack_ok;
   trk_slot_t [NUM_CPORTS-1:0] ack_slot;
+  logic [NUM_TRK-1:0] entry_ack_here;
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack
     logic in_range;
@@ -420,9 +490,13 @@ module ihn_tracker
     assign ack_slot[port] = trk_slot(xbar_trk_rsp[port].htag.trk);
     assign in_range = (int'(xbar_trk_rsp[port].htag.trk) < NUM_TRK)
         && (xbar_trk_rsp[port].htag.slice == slice_idx_t'(SLICE_ID));
-    assign ack_ok[port] = ack_seen[port] && in_range && entry_ack_wait[ack_slot[port]]
-        && (entry_req[ack_slot[port]].src == port_idx_t'(port));
+    assign trk_haz_ack_valid[port] = ack_seen[port] && in_range;
+    assign trk_haz_ack_trk[port] = xbar_trk_rsp[port].htag.trk;
+    assign ack_ok[port] = ack_seen[port] && in_range && !haz_trk_ack_hit[port]
+        && entry_ack_wait[ack_slot[port]] && (entry_req[ack_slot[port]].src == port_idx_t'(port));
   end
+
+  assign trk_haz_release_acked = entry_ack_here[release_pick];
 
   // INBOUND BEAT CHECK
   // A beat is taken only from a port that still owes this tracker snoop data, or
@@ -467,7 +541,7 @@ module ihn_tracker
   assign trk_regs_dat_err_kind = 4'(dp_trk_dat_check.kind);
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack_err
-    assign trk_regs_ack_err_ports[port] = ack_seen[port] && !ack_ok[port];
+    assign trk_regs_ack_err_ports[port] = ack_seen[port] && !ack_ok[port] && !haz_trk_ack_hit[port];
     assign trk_regs_ack_err_htag[port] = xbar_trk_rsp[port].htag;
   end
 
@@ -480,6 +554,8 @@ module ihn_tracker
   // Releases from then on reach it directly.
   logic      [HISTORY-1:0] history_valid_q;
   set_t      [HISTORY-1:0] history_set_q;
+  logic      [HISTORY-1:0] ack_history_valid_q;  // comp-ack table releases
+  set_t      [HISTORY-1:0] ack_history_set_q;
   set_t                    release_set;
   logic                    recheck_q;
   trk_slot_t               recheck_slot_q;
@@ -495,21 +571,27 @@ module ihn_tracker
       if (history_valid_q[age] && (history_set_q[age] == recheck_set)) begin
         recheck_hit = recheck_q;
       end
+      if (ack_history_valid_q[age] && (ack_history_set_q[age] == recheck_set)) begin
+        recheck_hit = recheck_q;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
+      ack_history_valid_q <= '0;
       recheck_q <= 1'b0;
     end else begin
-      history_valid_q <= {history_valid_q[HISTORY-2:0], release_any};
+      history_valid_q <= {history_valid_q[HISTORY-2:0], line_release};
+      ack_history_valid_q <= {ack_history_valid_q[HISTORY-2:0], haz_trk_ack_rel_valid};
       recheck_q <= dec_trk_start_s4.valid && (dec_trk_start_s4.flow == FLOW_REPLAY);
     end
   end
 
   always_ff @(posedge clk) begin
     history_set_q <= {history_set_q[HISTORY-2:0], release_set};
+    ack_history_set_q <= {ack_history_set_q[HISTORY-2:0], haz_trk_ack_rel_set};
   end
 
   always_ff @(posedge clk) begin
@@ -521,18 +603,20 @@ module ihn_tracker
   // LOCK HAND-OVER
   // A request woken by a release reruns without a pending-line check, so the way
   // of its line stays locked until its rerun leaves s0. The releasing tracker's
-  // lock is held here for the cycle of the wake-up and then moves to the woken one.
+  // lock is held here for the cycle of the wake-up and then moves to the woken
+  // one. A comp-ack table release arrives registered in that same cycle.
   logic                     released_q;
   set_t                     released_set_q;
   way_t                     released_way_q;
   line_addr_t               released_line_q;
   logic       [NUM_TRK-1:0] inherit;
+  logic       [NUM_TRK-1:0] inherit_table;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       released_q <= 1'b0;
     end else begin
-      released_q <= release_any && entry_lock[release_pick];
+      released_q <= line_release && entry_lock[release_pick];
     end
   end
 
@@ -545,15 +629,21 @@ module ihn_tracker
   end
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inherit
-    assign inherit[trk] = haz_trk_wake[trk] && released_q && (line_of(
-        entry_req[trk].addr
-    ) == released_line_q);
+    line_addr_t line;
+
+    assign line = line_of(entry_req[trk].addr);
+    assign inherit_table[trk] = haz_trk_wake[trk] && haz_trk_ack_rel_lock
+        && (set_of(line) == haz_trk_ack_rel_set) && (tag_of(line) == haz_trk_ack_rel_tag);
+    assign inherit[trk] = (haz_trk_wake[trk] && released_q && (line == released_line_q))
+        || inherit_table[trk];
   end
 
   // ENTRIES
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry
     logic ack_here;
     logic io_sent_here;
+
+    assign entry_ack_here[trk] = ack_here;
 
     always_comb begin
       ack_here = 1'b0;
@@ -583,9 +673,11 @@ module ihn_tracker
         .replay_recheck (recheck_hit && (recheck_slot_q == trk_slot_t'(trk))),
         .wake           (haz_trk_wake[trk]),
         .inherit_valid  (inherit[trk]),
-        .inherit_way    (released_way_q),
-        .release_valid  (release_any),
+        .inherit_way    (inherit_table[trk] ? haz_trk_ack_rel_way : released_way_q),
+        .release_valid  (line_release),
         .release_set    (release_set),
+        .ack_rel_valid  (haz_trk_ack_rel_valid),
+        .ack_rel_set    (haz_trk_ack_rel_set),
         .rerun_taken    (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
         .link_up        (regs_trk_cfg.link_up),
         .valid          (entry_valid[trk]),
@@ -655,10 +747,18 @@ module ihn_tracker
   // LOCKED WAYS AND BUSY PORTS
   always_comb begin
     trk_sf_locked_ways_s1 = '0;
+    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+      if (haz_trk_ack_lock[entry] && (haz_trk_ack_lock_set[entry] == sf_op_s1.set)) begin
+        trk_sf_locked_ways_s1[haz_trk_ack_lock_way[entry]] = 1'b1;
+      end
+    end
     if (released_q && (released_set_q == sf_op_s1.set)) begin
       trk_sf_locked_ways_s1[released_way_q] = 1'b1;
     end
-    trk_regs_busy = '0;
+    if (haz_trk_ack_rel_lock && (haz_trk_ack_rel_set == sf_op_s1.set)) begin
+      trk_sf_locked_ways_s1[haz_trk_ack_rel_way] = 1'b1;
+    end
+    trk_regs_busy = haz_trk_busy;
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
       trk_sf_locked_ways_s1 = trk_sf_locked_ways_s1 | entry_locked[trk];
       trk_regs_busy = trk_regs_busy | entry_busy[trk];

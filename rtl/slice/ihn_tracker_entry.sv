@@ -22,6 +22,8 @@ module ihn_tracker_entry
     input  way_t       inherit_way,
     input  logic       release_valid,
     input  set_t       release_set,
+    input  logic       ack_rel_valid,   // a comp-ack table line left a cycle ago
+    input  set_t       ack_rel_set,
     input  logic       rerun_taken,
     input  cport_vec_t link_up,         // a port whose link is down is answered for
     output logic       valid,
@@ -420,7 +422,8 @@ module ihn_tracker_entry
       ctl_d.lock = 1'b1;
       ctl_d.way  = inherit_way;
     end
-    if (ctl_q.replay && (replay_recheck || (release_valid && (release_set == set)))) begin
+    if (ctl_q.replay && (replay_recheck || (release_valid && (release_set == set))
+        || (ack_rel_valid && (ack_rel_set == set)))) begin
       ctl_d.replay = 1'b0;
       ctl_d.rerun  = 1'b1;
     end
@@ -632,7 +635,8 @@ module ihn_tracker_entry
       || send_done_valid || send_fwd_valid || io_sent_valid || ack_valid || snp_req_taken
       || vic_done_taken
       || release_taken
-      || (ctl_q.replay && (release_valid || replay_recheck)) || dat_claim || (lb_void != '0)
+      || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck)) || dat_claim
+      || (lb_void != '0)
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 

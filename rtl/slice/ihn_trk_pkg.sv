@@ -1,4 +1,4 @@
-// Decision record handed from the decide stage to the tracker.
+// Decision record handed from the decide stage to the tracker, and the comp-ack table size.
 package ihn_trk_pkg;
 
   import ihn_pkg::*;
@@ -15,6 +15,13 @@ package ihn_trk_pkg;
     FLOW_ATOMIC     = 4'd7,  // old line to the requester, then GO, operand and write
     FLOW_MAINT      = 4'd8   // clean or invalidate: snoops, dirty data written, COMP
   } flow_e;
+
+  // COMP-ACK TABLE
+  localparam int unsigned NUM_ACK = NUM_TRK / 4;  // lines that wait only for their COMP_ACK
+  localparam int unsigned ACK_W = (NUM_ACK > 1) ? $clog2(NUM_ACK) : 1;
+
+  typedef logic [NUM_ACK-1:0] ack_vec_t;
+  typedef logic [ACK_W-1:0] ack_slot_t;
 
   // START RECORD
   typedef struct packed {

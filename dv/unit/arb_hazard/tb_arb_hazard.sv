@@ -1,6 +1,7 @@
 // Unit testbench of the request arbiter and the hazard unit of one slice.
 module tb_arb_hazard;
   import ihn_pkg::*;
+  import ihn_trk_pkg::*;
 
   localparam int unsigned SLICE = 1;
   localparam int unsigned NUM_TEST_SETS = 8;
@@ -11,6 +12,8 @@ module tb_arb_hazard;
   localparam int unsigned STALL_LIMIT = 20000;
   localparam int unsigned DRAIN_LIMIT = 100000;
   localparam int unsigned NO_TRK = NUM_TRK;  // victim entries are numbered after the trackers
+  localparam int unsigned ACK_BASE = 2 * NUM_TRK;  // then the comp-ack table lines
+  localparam int unsigned ACK_DELAY_MAX = 40;  // cycles from a move to its COMP_ACK
 
   // ---------------------------------------------------------------------------
   // CLOCK AND RESET
@@ -64,6 +67,25 @@ module tb_arb_hazard;
   logic                         trk_haz_victim_done_valid;
   trk_idx_t                     trk_haz_victim_done_idx;
   trk_vec_t                     haz_trk_wake;
+  logic                         trk_haz_release_ack;
+  port_idx_t                    trk_haz_release_port;
+  logic                         trk_haz_release_lock;
+  way_t                         trk_haz_release_way;
+  logic                         trk_haz_release_acked;
+  logic                         haz_trk_ack_room;
+  cport_vec_t                   trk_haz_ack_valid;
+  trk_idx_t    [NUM_CPORTS-1:0] trk_haz_ack_trk;
+  cport_vec_t                   haz_trk_ack_hit;
+  trk_vec_t                     haz_trk_ack_held;
+  cport_vec_t                   haz_trk_busy;
+  ack_vec_t                     haz_trk_ack_lock;
+  set_t        [NUM_ACK-1:0]    haz_trk_ack_lock_set;
+  way_t        [NUM_ACK-1:0]    haz_trk_ack_lock_way;
+  logic                         haz_trk_ack_rel_valid;
+  logic                         haz_trk_ack_rel_lock;
+  set_t                         haz_trk_ack_rel_set;
+  tag_t                         haz_trk_ack_rel_tag;
+  way_t                         haz_trk_ack_rel_way;
 
   ihn_arb #(
       .SLICE_ID(SLICE)
@@ -106,6 +128,7 @@ module tb_arb_hazard;
   ihn_hazard u_hazard (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .regs_haz_cfg             (regs_arb_cfg),
       .arb_haz_alloc_valid      (arb_haz_alloc_valid),
       .arb_haz_alloc_idx        (arb_haz_alloc_idx),
       .arb_haz_alloc_line       (arb_haz_alloc_line),
@@ -116,8 +139,27 @@ module tb_arb_hazard;
       .dec_haz_victim_line_s4   (dec_haz_victim_line_s4),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (trk_haz_release_ack),
+      .trk_haz_release_port     (trk_haz_release_port),
+      .trk_haz_release_lock     (trk_haz_release_lock),
+      .trk_haz_release_way      (trk_haz_release_way),
+      .trk_haz_release_acked    (trk_haz_release_acked),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        (trk_haz_ack_valid),
+      .trk_haz_ack_trk          (trk_haz_ack_trk),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .haz_trk_wake             (haz_trk_wake)
   );
 
@@ -192,6 +234,32 @@ module tb_arb_hazard;
   bit waiting[NUM_TRK];
   int wake_due[NUM_TRK];
   int wake_log[$];
+
+  // Comp-ack table model: lines moved from trackers until their release
+  typedef struct {
+    int id;
+    int port;
+    int trk;
+    int li;
+    line_addr_t line;
+    bit lock;
+    way_t way;
+    bit acked;
+    int due;     // cycle of its COMP_ACK
+    int since;   // first cycle in the table
+  } ack_item_t;
+
+  ack_item_t ack_q[$];
+  int ack_next_id;
+  int move_pct;  // chance that a release of a caching request moves to the table
+  bit ack_mute[NUM_CPORTS];  // the port sends no COMP_ACK
+  bit ack_sent[NUM_CPORTS];  // a COMP_ACK was driven in this cycle
+  int ack_sent_id[NUM_CPORTS];
+  bit stray_sent[NUM_CPORTS];
+  int unsigned n_move;
+  int unsigned n_ack_release;
+  int unsigned n_ack_wake;
+  int unsigned n_stray;
 
   // Pipeline sideband
   logic slept_s2;
@@ -395,6 +463,61 @@ module tb_arb_hazard;
     end
   endfunction
 
+  function automatic int ack_find(int id);
+    foreach (ack_q[i]) begin
+      if (ack_q[i].id == id) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A port and tracker index that an unacknowledged line still waits on
+  function automatic bit ack_owed(int port, int trk);
+    foreach (ack_q[i]) begin
+      if (!ack_q[i].acked && ack_q[i].port == port && ack_q[i].trk == trk) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Table release seen one cycle late, ahead of the wake-ups it causes
+  function automatic void ack_release_seen();
+    int k;
+    int li;
+    k = -1;
+    foreach (ack_q[i]) begin
+      if (k < 0 && set_of(ack_q[i].line) == haz_trk_ack_rel_set
+          && tag_of(ack_q[i].line) == haz_trk_ack_rel_tag) begin
+        k = i;
+      end
+    end
+    if (k < 0) begin
+      fail("comp-ack table released a line it does not hold");
+      return;
+    end
+    if (!ack_q[k].acked) begin
+      fail($sformatf("table line of tracker %0d released before its COMP_ACK", ack_q[k].trk));
+    end
+    if (haz_trk_ack_rel_lock !== ack_q[k].lock
+        || (ack_q[k].lock && haz_trk_ack_rel_way !== ack_q[k].way)) begin
+      fail("table release with the wrong way lock");
+    end
+    li = ack_q[k].li;
+    if (line_q[li].size() == 0 || line_q[li][0] != ACK_BASE + ack_q[k].id) begin
+      fail("table line released while not the head of its line");
+    end else begin
+      void'(line_q[li].pop_front());
+      if (line_q[li].size() != 0 && line_q[li][0] < NO_TRK) begin
+        n_ack_wake++;
+      end
+      head_changed(li);
+    end
+    ack_q.delete(k);
+    n_ack_release++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // CYCLE MODEL
   // Samples every output of the cycle that ends at this edge, checks it against
@@ -422,6 +545,68 @@ module tb_arb_hazard;
     int contcredit;
     int credit_now_pool;
     bit rsp_used;
+
+    // COMP-ACK TABLE
+    // Outputs first, from the table as it stands after the cycles before
+    if (haz_trk_ack_rel_valid) begin
+      ack_release_seen();
+    end
+    for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+      bit owes;
+      owes = 1'b0;
+      foreach (ack_q[i]) begin
+        if (ack_q[i].port == int'(p) && !ack_q[i].acked && ack_q[i].since <= int'(cycle)) begin
+          owes = 1'b1;
+        end
+      end
+      if (haz_trk_busy[p] !== owes) begin
+        fail($sformatf("port %0d busy %b in the table, expected %b", p, haz_trk_busy[p], owes));
+      end
+      if (ack_sent[p]) begin
+        int k;
+        k = ack_find(ack_sent_id[p]);
+        if (haz_trk_ack_hit[p] !== 1'b1) begin
+          fail($sformatf("COMP_ACK of port %0d found no table line", p));
+        end
+        if (k >= 0) begin
+          ack_q[k].acked = 1'b1;
+        end
+      end else if (stray_sent[p] && haz_trk_ack_hit[p] !== 1'b0) begin
+        fail($sformatf("stray COMP_ACK of port %0d hit the table", p));
+      end
+      if (!regs_arb_cfg.link_up[p]) begin
+        foreach (ack_q[i]) begin
+          if (ack_q[i].port == int'(p)) begin
+            ack_q[i].acked = 1'b1;
+          end
+        end
+      end
+    end
+    foreach (ack_q[i]) begin
+      if (!ack_q[i].acked && ack_q[i].since < int'(cycle) && !haz_trk_ack_held[ack_q[i].trk]) begin
+        fail($sformatf("tracker %0d not held while the table waits under its tag", ack_q[i].trk));
+      end
+    end
+    if (sf_op_s1.valid) begin
+      way_vec_t locked;
+      way_vec_t table_locked;
+      table_locked = '0;
+      for (int unsigned e = 0; e < NUM_ACK; e++) begin
+        if (haz_trk_ack_lock[e] && haz_trk_ack_lock_set[e] == sf_op_s1.set) begin
+          table_locked[haz_trk_ack_lock_way[e]] = 1'b1;
+        end
+      end
+      locked = '0;
+      foreach (ack_q[i]) begin
+        if (ack_q[i].lock && ack_q[i].since <= int'(cycle)
+            && set_of(ack_q[i].line) == sf_op_s1.set) begin
+          locked[ack_q[i].way] = 1'b1;
+        end
+      end
+      if (table_locked !== locked) begin
+        fail($sformatf("table locks ways %h in s1, expected %h", table_locked, locked));
+      end
+    end
 
     // WAKE-UPS
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
@@ -503,6 +688,24 @@ module tb_arb_hazard;
       li = tline[r];
       if (line_q[li].size() == 0 || line_q[li][0] != r) begin
         fail($sformatf("tracker %0d released while not the head of its line", r));
+      end else if (trk_haz_release_ack) begin
+        ack_item_t item;
+        if (!haz_trk_ack_room) begin
+          fail("move to the comp-ack table without room");
+        end
+        item.id = ack_next_id++;
+        item.port = int'(trk_haz_release_port);
+        item.trk = r;
+        item.li = li;
+        item.line = line_of(tsreq[r].addr);
+        item.lock = trk_haz_release_lock;
+        item.way = trk_haz_release_way;
+        item.acked = trk_haz_release_acked;
+        item.due = int'(cycle) + int'($urandom_range(ACK_DELAY_MAX, 1));
+        item.since = int'(cycle) + 1;
+        ack_q.push_back(item);
+        line_q[li][0] = ACK_BASE + item.id;
+        n_move++;
       end else begin
         void'(line_q[li].pop_front());
         if (line_q[li].size() != 0 && line_q[li][0] == int'(sf_op_s1.trk) && sf_op_s1.valid
@@ -928,6 +1131,54 @@ module tb_arb_hazard;
     end
     trk_haz_release_valid <= rel >= 0;
     trk_haz_release_idx <= trk_idx_t'(rel >= 0 ? rel : 0);
+
+    // A release of a caching request may move its line to the comp-ack table,
+    // unless an unacknowledged table line still names the tracker
+    begin
+      bit mv;
+      // A tracker moves only after its victim was handed back
+      mv = rel >= 0 && vd != rel && int'(tsreq[rel].src) < NUM_CPORTS && ack_q.size() < NUM_ACK
+          && int'($urandom_range(99, 0)) < move_pct;
+      if (mv) begin
+        foreach (ack_q[i]) begin
+          if (!ack_q[i].acked && ack_q[i].trk == rel) begin
+            mv = 1'b0;
+          end
+        end
+      end
+      trk_haz_release_ack <= mv;
+      trk_haz_release_port <= mv ? tsreq[rel].src : '0;
+      trk_haz_release_lock <= mv && $urandom_range(3, 0) != 0;
+      trk_haz_release_way <= way_t'($urandom_range(NUM_WAYS - 1, 0));
+      trk_haz_release_acked <= mv && $urandom_range(15, 0) == 0;
+    end
+
+    // COMP_ACKs that are due, and now and then a stray one
+    for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+      int k;
+      k = -1;
+      foreach (ack_q[i]) begin
+        if (k < 0 && ack_q[i].port == int'(p) && !ack_q[i].acked && ack_q[i].since <= int'(cycle)
+            && ack_q[i].due <= int'(cycle) && regs_arb_cfg.link_up[p] && !ack_mute[p]) begin
+          k = i;
+        end
+      end
+      ack_sent[p] = k >= 0;
+      ack_sent_id[p] = k >= 0 ? ack_q[k].id : -1;
+      stray_sent[p] = 1'b0;
+      trk_haz_ack_valid[p] <= k >= 0;
+      trk_haz_ack_trk[p] <= trk_idx_t'(k >= 0 ? ack_q[k].trk : 0);
+      if (k < 0 && move_pct != 0 && $urandom_range(199, 0) == 0) begin
+        int t;
+        t = int'($urandom_range(NUM_TRK - 1, 0));
+        if (!ack_owed(int'(p), t)) begin
+          stray_sent[p] = 1'b1;
+          trk_haz_ack_valid[p] <= 1'b1;
+          trk_haz_ack_trk[p] <= trk_idx_t'(t);
+          n_stray++;
+        end
+      end
+    end
     trk_haz_victim_done_valid <= vd >= 0;
     trk_haz_victim_done_idx <= trk_idx_t'(vd >= 0 ? vd : 0);
 
@@ -1186,6 +1437,9 @@ module tb_arb_hazard;
       if (line_q[li].size() != 0) begin
         return 1'b0;
       end
+    end
+    if (ack_q.size() != 0) begin
+      return 1'b0;
     end
     return !regs_arb_dbg_req.valid && !regs_arb_lost_clr_req.valid;
   endfunction
@@ -1852,6 +2106,70 @@ module tb_arb_hazard;
     drain("link loss");
   endtask
 
+  // A port that sends no COMP_ACK holds its table lines and the requests that
+  // sleep behind them until its link falls, which takes the COMP_ACKs as received
+  task automatic test_ack_link_loss();
+    int port;
+    int owed;
+    bit busy;
+    port = 1;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = 8'hff;
+    regs_arb_cfg.link_up = '1;
+    wait_cycles(4);
+    ack_mute[port] = 1'b1;
+    random_on = 1'b1;
+    run_min = 1;
+    run_max = 8;
+    hot_pct = 50;
+    hot_lines = 4;
+    gen_pm = 100 / NUM_PORTS;
+    move_pct = 100;
+    wait_cycles(150);
+    random_on = 1'b0;
+    busy = 1'b1;
+    for (int n = 0; n < 5000 && busy; n++) begin
+      busy = 1'b0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (cur_valid[p] || pend_q[p].size() != 0) begin
+          busy = 1'b1;
+        end
+        for (int unsigned c = 0; c < NUM_QOS; c++) begin
+          if (retried_q[p][c].size() != 0) begin
+            busy = 1'b1;
+          end
+        end
+      end
+      @(negedge clk);
+    end
+    wait_cycles(ACK_DELAY_MAX + 20);
+    owed = 0;
+    foreach (ack_q[i]) begin
+      owed += int'(ack_q[i].port == port && !ack_q[i].acked);
+    end
+    if (owed == 0) begin
+      fail("comp-ack link loss: no table line waits for the muted port");
+    end
+    if (haz_trk_busy[port] !== 1'b1) begin
+      fail("comp-ack link loss: the muted port is not busy");
+    end
+    regs_arb_cfg.link_up[port] = 1'b0;
+    wait_cycles(20);
+    foreach (ack_q[i]) begin
+      if (ack_q[i].port == port) begin
+        fail("comp-ack link loss: a table line of the lost port is still held");
+      end
+    end
+    if (haz_trk_busy[port] !== 1'b0) begin
+      fail("comp-ack link loss: the lost port is still busy");
+    end
+    regs_arb_cfg.link_up[port] = 1'b1;
+    ack_mute[port] = 1'b0;
+    $display("comp-ack link loss: %0d table lines taken as acknowledged", owed);
+    drain("comp-ack link loss");
+    move_pct = 0;
+  endtask
+
   // Exit sweeps under random traffic and register operations: a second port
   // joins in the middle of the first one's pass, and a third pass runs alone.
   task automatic test_sweep();
@@ -1954,9 +2272,11 @@ module tb_arb_hazard;
     replay_pct = 5;
     rsp_ready_pct = 90;
     reg_pct = 20;
+    move_pct = 50;
     wait_cycles(cycles);
     rsp_ready_pct = 100;
     drain(phase);
+    move_pct = 0;
   endtask
 
   // Model state and inputs as after a reset of the units
@@ -1989,6 +2309,21 @@ module tb_arb_hazard;
     dec_haz_victim_idx_s4 = '0;
     dec_haz_victim_line_s4 = '0;
     trk_haz_release_valid = 1'b0;
+    trk_haz_release_ack = 1'b0;
+    trk_haz_release_port = '0;
+    trk_haz_release_lock = 1'b0;
+    trk_haz_release_way = '0;
+    trk_haz_release_acked = 1'b0;
+    trk_haz_ack_valid = '0;
+    trk_haz_ack_trk = '0;
+    ack_q.delete();
+    ack_next_id = 0;
+    move_pct = 0;
+    for (int unsigned p = 0; p < NUM_CPORTS; p++) begin
+      ack_mute[p] = 1'b0;
+      ack_sent[p] = 1'b0;
+      stray_sent[p] = 1'b0;
+    end
     trk_haz_release_idx = '0;
     trk_haz_victim_done_valid = 1'b0;
     trk_haz_victim_done_idx = '0;
@@ -2080,6 +2415,7 @@ module tb_arb_hazard;
     test_credit_aging(40);
     test_rsp_full();
     test_link_loss();
+    test_ack_link_loss();
     test_sweep();
     test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
     test_random("random, hot lines", 15000, 1, 20, 70, 3, 300);
@@ -2092,6 +2428,11 @@ module tb_arb_hazard;
              n_wake, n_direct_wake, n_rerun, n_victim);
     $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,
              n_aged_credit);
+    $display("comp-ack table: moves %0d, releases %0d, wake-ups %0d, stray COMP_ACKs %0d", n_move,
+             n_ack_release, n_ack_wake, n_stray);
+    if (n_move == 0 || n_ack_release == 0 || n_ack_wake == 0 || n_stray == 0) begin
+      fail("a case of interest of the comp-ack table never happened");
+    end
     if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0
         || n_aged_credit == 0) begin
       fail("a case of interest never happened");
