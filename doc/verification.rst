@@ -1629,6 +1629,19 @@ Known issues
 
 Failing tests and missed targets:
 
+* ``tb_top_random`` seed 1 (large) fails with one reference-model error
+  since trackers free at their last message: "victim line 0x341f26 is not
+  in the set of a request served by htag 0xc5" at cycle 21443. A freed
+  tracker's home tag goes to a new request while the old request's data is
+  still on its way to its port, so the new request's snoops, GO or COMP can
+  reach the ports first. The model orders the requests of one home tag by
+  the arrival of their answers and takes such a snoop for a
+  back-invalidation of the wrong request. The interface allows this order.
+  The model now takes a snoop of the answered request's own line from that
+  window as the request's own, and a further change for a later request
+  answered first was tried and not finished. ``tb_top_random_small`` seed 1
+  passes.
+
 * The large build's coverage misses the branch target: 81.1 % of arms against
   90 % (``make coverage``, ``COVERAGE_KNOWN_large``). Its one run, the
   shortened ``tb_top_random``, does not drive the I/O bridge, the register
