@@ -990,7 +990,11 @@ cycles. These figures were measured while a read's tracker still
 waited for its COMP_ACK. A move to the comp-ack table is a release on
 ``trk_haz_release_valid``, so the monitor now ends a read's lifetime when its
 data has left the slice, and the line's wait for its COMP_ACK is spent in the
-table. The lifetime is therefore under the 142 cycles, and it is not what
+table. With the table, seed 1 gave a mean of 116.1, 116.0, 116.5 and 118.7
+cycles in slices 0 to 3, with a longest lifetime of 187 cycles, and 83.2 % of
+the AXI read bandwidth (``tb_top_streaming``). ``tb_top_saturation`` seed 1
+gave a highest-class wait of 103 cycles and an overall wait of 210 cycles,
+with mean tracker lifetimes of 94.6 to 98.9 cycles. The lifetime is therefore under the 142 cycles, and it is not what
 misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice
