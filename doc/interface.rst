@@ -1080,6 +1080,15 @@ COMP_ACK arrives. A later snoop to that line is therefore launched only after
 the requester has its data. COMP, GO, RETRY, CREDIT and ERR are never
 acknowledged.
 
+A home tag is free for a new request once its tracker has sent its last
+response or data, before that request's COMP_ACK has arrived. The new
+request's snoops, back-invalidations included, can therefore reach a port
+while a COMP_ACK under the same home tag is still owed, and its GO or COMP can
+reach a port ahead of the older request's data. The home never owes a port two
+COMP_ACKs under one home tag: no data response or dataless GRANT goes to a
+port under a home tag while that port still owes a COMP_ACK for it. The home
+matches a COMP_ACK to its request by port and home tag.
+
 Retry, credit grants and quality of service
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
