@@ -228,15 +228,22 @@ Snoops and their requests
 
 The reference model sees a snoop when the cluster answers it. It ties snoops
 to requests by home tag and line, from these facts of the specification: a
-tracker serves one request at a time, a request's answer is sent only after
-its snoops are answered, and a line stays pending until its request has its
-comp-ack and every snoop answered. Home tags are reused, so a home tag alone
-does not name a request.
+request's answer is sent only after its snoops are answered, a line stays
+pending until its request has its comp-ack and every snoop answered, and a
+home tag can name a new request before the previous request under it has its
+COMP_ACK, but a port never owes two COMP_ACKs under one home tag. Home tags
+are reused, so a home tag alone does not name a request, and the answers of
+two requests under one home tag can reach the model in either order.
 
 * The snoops that carry a caching request's home tag and line are its own.
   Where two of them reached one port, the request owns the later one, because
   every snoop of the line answered before the answer belongs to the request
   or to an earlier request of the line.
+* A snoop of a home tag to the line of a caching request that was sent before
+  the snoop and is not answered yet is left to that request, which is the
+  request open for snoops under the tag. Answers under the tag that reach the
+  model first do not claim it, because their requests are older and take no
+  more snoops once their tracker has moved on.
 * Snoops of a home tag to another line are back-invalidations, checked
   against that line's entry. One that is found before its tracker's request
   is answered is checked against that request's set when it is.

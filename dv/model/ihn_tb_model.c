@@ -143,6 +143,7 @@ typedef struct {
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
   int taken;       /* token of the request that took it, while it is being serialized */
   int drops;       /* forced link drops before the snoop was answered */
+  int held;        /* left to a newer request of its home tag and line, not yet answered */
 } snoop_t;
 
 static snoop_t *snoops;
@@ -2201,6 +2202,25 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
   return 0;
 }
 
+/* A home tag can name a new request before the previous request under it has its COMP_ACK,
+   and the new request's snoops can reach the ports before the old request's answer. A snoop
+   of the tag to the line of a request that was sent before the snoop and is not answered yet
+   is left to that request, which is the one open for snoops under the tag. */
+static int snoop_held(snoop_t *s) {
+  int p, t;
+  if (s->held) return 1;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++) {
+      const req_t *r = &reqs[p][t];
+      if (r->valid && !r->serialized && !r->retry_wait && r->index == s->index &&
+          r->last_send >= 0 && r->last_send < s->cycle) {
+        s->held = 1;
+        return 1;
+      }
+    }
+  return 0;
+}
+
 static int serialize_core(int port, int txn, int htag, int answer, int native_state,
                           unsigned data_id, int data_ok, int placing, int token) {
   req_t *q = &reqs[port][txn];
@@ -2220,6 +2240,15 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
   if (htag >= 0 && !placing) {
     io_before_victims(htag, q->index);
 
+    /* A back-invalidation of this tag answered after this request was sent, in the set of
+       its line, may be this request's own even where an older request of the tag was
+       answered in between, because the tag was reused before the old answer arrived */
+    for (i = 0; i < snoops_len; i++)
+      if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index != q->index &&
+          q->last_send >= 0 && q->last_send < snoops[i].cycle &&
+          set_of(lines[snoops[i].index].line) == set_of(l->line))
+        snoops[i].line_after = q->index;
+
     /* Snoops of this tracker answered before its previous grant belong to earlier requests,
        and so does any snoop of this line by another tracker: each is a maintenance request
        not yet placed, or else a back-invalidation. A tracker frees once its last message has
@@ -2233,7 +2262,9 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
         if (!snoops[i].taken &&
             ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag] &&
               !(snoops[i].index == q->index && snoops[i].epoch == htag_epoch[htag] - 1 &&
-                htag_line[htag] != q->index)) ||
+                htag_line[htag] != q->index) &&
+              !(snoops[i].index == q->index && snoops[i].held) &&
+              !(snoops[i].index != q->index && snoop_held(&snoops[i]))) ||
              (snoops[i].index == q->index && snoops[i].htag != htag))) {
           victim = i;
           break;
@@ -2491,6 +2522,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->epoch = htag_epoch[htag & 0xFF];
   s->taken = 0;
   s->drops = htag_drops[htag & 0xFF];
+  s->held = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   if (!io_take_snoop(s)) snoop_append(s);
