@@ -768,7 +768,9 @@ static void finish_victim(int index, int htag, int set_check) {
     /* The tracker's request is not answered yet, or, since a tracker frees once its last
        message has left the slice, a later request of the tracker was answered first (a GO
        or COMP can pass the data of the request before it): its next request decides */
-    if (!ok && s->line_after < 0 && set_check != 0 && deferred_len < MAX_DEFERRED) {
+    /* the next answer of the tag may also be an older request's, whose answer came after a
+       newer request under the reused tag had snooped, so the request after it decides */
+    if (!ok && set_check != 0 && deferred_len < MAX_DEFERRED) {
       deferred_htag[deferred_len] = htag;
       deferred_index[deferred_len] = index;
       deferred_epoch[deferred_len] = set_check == 1 ? htag_epoch[htag] : -1;
@@ -1897,11 +1899,22 @@ static void io_take_held(int htag, int index) {
 /* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
    of it on the line or on the tracker are placed first */
 static void io_before_victims(int htag, int index) {
-  int i;
+  int i, j, newer;
+  long long last_own = -1;
   io_take_held(htag, index);
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == index &&
+        snoops[i].cycle > last_own)
+      last_own = snoops[i].cycle;
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->htag < 0 || (k->placed && !k->open)) continue;
+    /* An I/O request with a snoop after this request's own snoops came to the tracker after
+       it, since the tag is reused before the old answer arrives, and may still snoop */
+    newer = 0;
+    for (j = 0; j < k->snoops_held; j++)
+      if (last_own >= 0 && k->snoop[j].cycle > last_own) newer = 1;
+    if (k->htag == htag && k->index != index && newer) continue;
     if (k->htag == htag && k->index != index) io_tracker_moves(k);
     else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
   }
