@@ -1744,19 +1744,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_random`` seed 1 (large) fails with one reference-model error
-  since trackers free at their last message: "victim line 0x341f26 is not
-  in the set of a request served by htag 0xc5" at cycle 21443. A freed
-  tracker's home tag goes to a new request while the old request's data is
-  still on its way to its port, so the new request's snoops, GO or COMP can
-  reach the ports first. The model orders the requests of one home tag by
-  the arrival of their answers and takes such a snoop for a
-  back-invalidation of the wrong request. The interface allows this order.
-  The model now takes a snoop of the answered request's own line from that
-  window as the request's own, and a further change for a later request
-  answered first was tried and not finished. ``tb_top_random_small`` seed 1
-  passes.
-
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
   coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
@@ -2143,6 +2130,18 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* Under a reused home tag the reference model ties a snoop by send times
+  and sets, not by the tracker's own order, which it cannot see. A snoop to
+  the line of a caching request that was sent before it and is not answered
+  yet is left to that request, so a back-invalidation of such a line is
+  checked only at that request's answer. A back-invalidation passes the set
+  check if its line is in the set of a request of its home tag that was sent
+  before it and answered after it, and one that fits no such request yet is
+  checked once more, against the tag's next answer. An I/O request stays open
+  for snoops at the answer of a caching request of its home tag only if it
+  snooped after that request's own snoops, so where the caching request had
+  no snoop the model still takes its answer as the end of the I/O request's
+  snoops.
 * ``make test SIM=verilator`` has not been run in full. Run in Verilator, and
   passing, at this state of the design: ``unit_sf`` and ``unit_sf_small``
   seeds 1 to 3, ``unit_arb_hazard`` seeds 1 to 3, ``unit_arb_hazard_small``
