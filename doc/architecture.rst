@@ -187,13 +187,17 @@ The rules that keep it coherent:
   while its comp-ack is still due stays in the comp-ack table, chain
   included, until the comp-ack arrives (see "Comp-ack table" below).
 * **Locked ways.** A way that holds the line or victim of an active tracker is
-  never chosen as a victim. The mask is read for the operation in s2 and
-  registered beside the read data, three stages before the tracker starts in
-  s5. Every hold of a released way and every hand-over of a lock covers the
-  operation in s2. When all 16 ways are locked the request replays after a
-  tracker of that set finishes. A replay also counts the releases of its set
-  from the cycle after its s0 to its start in s5, both included, so it cannot
-  wait for a release that has already happened. A release in its s0 cycle
+  never chosen as a victim. The mask is read in s2 and registered beside the
+  read data, three stages before the tracker starts in s5. Every source of
+  the mask (running trackers, a released tracker's way held for one more
+  cycle, comp-ack table entries and the register of a table release) is
+  compared with the set of the one operation in the mask stage, so a lock
+  that ends in cycle ``t`` is still seen by the operation whose mask is read
+  in ``t``. When all 16 ways are locked the request replays after a tracker
+  of that set finishes. A replay also counts the releases of its set from
+  the cycle after its s0 to its start in s5, both included (five cycles),
+  so it cannot wait for a release that has already happened. It sees every
+  later release directly. A release in its s0 cycle
   needs no count, because by the time its mask is read that way is either
   free or locked by the woken request, whose own release comes later.
 * **Lock hand-over.** A woken request reruns without a CAM check, so between
@@ -491,11 +495,15 @@ robin, in the same cycle as any release of a tracker or victim. A release
 clears the entry and wakes the next request of its chain with the registered
 wake vector, and a request that links behind the entry in the cycle of its
 release is woken directly, as for a tracker. ``ihn_hazard`` also registers
-the release (``haz_trk_ack_release``, with the set, the line and the way
-lock) for the tracker unit. In the cycle after the release that register
-keeps the way locked for the operation in s2 and passes the lock to the woken request, and it
-counts as a release in the set for requests that wait to replay. A move is
-not a release in the set, because the way stays locked in the table.
+the release (``haz_trk_ack_rel_valid``, with the set, the tag and the way
+lock) for the tracker unit. The entry's way is locked for the mask stage up
+to the cycle of the release, and the register keeps it locked for the mask
+stage in the next cycle, in which the woken request takes the lock over, as
+after a tracker's release. The register also counts as a release in the set
+for requests that wait to replay. Because it comes one cycle after the
+release, the replay window of table releases is one cycle later, like the
+lock it follows. A move is not a release in the set, because the way stays
+locked in the table.
 
 **Victims and locks.** A tracker moves only after its victim has been handed
 back, so the table never holds a victim and the victim chains are not
@@ -509,17 +517,19 @@ COMP_ACK as received. An unacknowledged entry counts its port busy
 so a port that exits or restarts its link is held until its pending
 COMP_ACKs are in, exactly as when the trackers held them.
 
-Registered offers. The tracker unit offers one rerun to s0 and one victim
-back-invalidation to the snoop engine, each from a register that holds the
-tracker index and the message. The next rerun is picked in round robin among
-the trackers whose rerun flag is set or whose wake-up arrives in the cycle,
-leaving out the one on offer, and it is loaded when the offer is taken or
-empty. A woken request is therefore offered in the cycle after its wake-up,
-as before, and no tracker logic sits in front of the s0 arbitration. A
-request whose replay is ended by a release is offered one cycle later than
-before. The victim snoop is picked in the same way among the trackers whose
-back-invalidation is ready, so it reaches the snoop engine one cycle after it
-is ready. The free vector given to the arbiter is the trackers' valid flops.
+Registered offers. The tracker unit offers one victim back-invalidation to
+the snoop engine from a register that holds the tracker index and the
+message. The next one is picked in round robin from a registered copy of the
+trackers' ready flags, leaving out the one on offer, and is loaded when the
+offer is taken or empty, so a back-invalidation reaches the snoop engine two
+cycles after it is ready. A tracker whose back-invalidation is ready keeps it
+ready until it is taken. The rerun offer to s0 is still picked in the cycle
+it is offered, from the trackers' rerun flags, and held until taken. A
+registered rerun offer, loaded with the next pick in the cycle the current
+one is taken, changed the order of the reruns enough that ``slice_flows``
+seed 1 failed the arbiter checker's admission bound in its hot-set phase
+(see the known issues), so it is not merged. The free vector given to the
+arbiter is the trackers' valid flops.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers
@@ -1039,7 +1049,11 @@ cycles. These figures were measured while a read's tracker still
 waited for its COMP_ACK. A move to the comp-ack table is a release on
 ``trk_haz_release_valid``, so the monitor now ends a read's lifetime when its
 data has left the slice, and the line's wait for its COMP_ACK is spent in the
-table. The lifetime is therefore under the 142 cycles, and it is not what
+table. With the table, seed 1 gave a mean of 116.1, 116.0, 116.5 and 118.7
+cycles in slices 0 to 3, with a longest lifetime of 187 cycles, and 83.2 % of
+the AXI read bandwidth (``tb_top_streaming``). ``tb_top_saturation`` seed 1
+gave a highest-class wait of 103 cycles and an overall wait of 210 cycles,
+with mean tracker lifetimes of 94.6 to 98.9 cycles. The lifetime is therefore under the 142 cycles, and it is not what
 misses the target. The rest of the port latency is spent without a tracker:
 RETRY and the credit round trip of the requests that the class reservations
 keep out (mostly class 0), and the wait of a granted re-send at the slice

@@ -226,15 +226,22 @@ Snoops and their requests
 
 The reference model sees a snoop when the cluster answers it. It ties snoops
 to requests by home tag and line, from these facts of the specification: a
-tracker serves one request at a time, a request's answer is sent only after
-its snoops are answered, and a line stays pending until its request has its
-comp-ack and every snoop answered. Home tags are reused, so a home tag alone
-does not name a request.
+request's answer is sent only after its snoops are answered, a line stays
+pending until its request has its comp-ack and every snoop answered, and a
+home tag can name a new request before the previous request under it has its
+COMP_ACK, but a port never owes two COMP_ACKs under one home tag. Home tags
+are reused, so a home tag alone does not name a request, and the answers of
+two requests under one home tag can reach the model in either order.
 
 * The snoops that carry a caching request's home tag and line are its own.
   Where two of them reached one port, the request owns the later one, because
   every snoop of the line answered before the answer belongs to the request
   or to an earlier request of the line.
+* A snoop of a home tag to the line of a caching request that was sent before
+  the snoop and is not answered yet is left to that request, which is the
+  request open for snoops under the tag. Answers under the tag that reach the
+  model first do not claim it, because their requests are older and take no
+  more snoops once their tracker has moved on.
 * Snoops of a home tag to another line are back-invalidations, checked
   against that line's entry. One that is found before its tracker's request
   is answered is checked against that request's set when it is.
@@ -548,7 +555,14 @@ A name with ``(_small)`` runs on both builds.
        operations (every set swept once per port after its mask, a second
        port joining a pass and getting a full pass of its own, the done flag
        only after the last set is written, at most 8 cycles between sweep
-       operations, the interlock), three random mixes, reset in mid-traffic
+       operations, the interlock), three random mixes, reset in mid-traffic.
+       The random mixes move half of the caching requests' lines to the
+       comp-ack table and answer them 1 to 40 cycles later, with stray
+       COMP_ACKs between, and the model checks the sleeps behind table lines,
+       their wake-ups and lock hand-over, the busy ports, the table's way
+       locks and the held tracker indices in every cycle. A directed case
+       mutes one port's COMP_ACKs and drops its link, which must release its
+       table lines
    * - ``slice_flows``
      - the caching flows of one slice between cluster and memory models: the
        latency of a miss and an owned read, two racing upgrades, a write-back
@@ -1383,8 +1397,9 @@ Besides the cover points, the tests report what they exercised:
   (``ihn_tb_life_mon``) and the mean and longest wait of granted re-sends at
   the slice input (``ihn_tb_resend_mon``). Neither fails a test.
 * Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
-  link-cycle wake-up, retry, credit grant, aged credit grant, debug read or
-  lost-flag clear. ``tb_top_backinv`` fails with no back-invalidation and
+  link-cycle wake-up, retry, credit grant, aged credit grant, debug read,
+  lost-flag clear, move to the comp-ack table, table release, wake-up behind
+  a table line or stray COMP_ACK. ``tb_top_backinv`` fails with no back-invalidation and
   ``tb_top_lost_owner`` with no dirty victim.
 
 Coverage
@@ -2016,6 +2031,14 @@ Failing tests and missed targets:
   traced in the small build come from the s0 arbitration of a slice, whose
   events reach the counters in the same cycle.
 
+  With the comp-ack table the trackers' victim snoop offer comes from
+  registers and is picked from a registered copy of the ready flags, which
+  takes the ``ctl_q`` to ``u_snp_arb`` mask path out (-221 ps). The rerun
+  offer into s0 (-228 ps large, -714 ps small) is still picked in the cycle
+  it is offered, because a registered offer failed ``slice_flows`` seed 1
+  (see the architecture's trackers). Synthesis was not run again after
+  these changes.
+
   The small build misses by more, and there the synthesis estimate too
   misses the clock, by 243 ps on the atomic ALU. Its worst path runs from a tracker entry through the s0
   arbitration to a read address register of a filter RAM (-714 ps), followed
@@ -2131,6 +2154,18 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* Under a reused home tag the reference model ties a snoop by send times
+  and sets, not by the tracker's own order, which it cannot see. A snoop to
+  the line of a caching request that was sent before it and is not answered
+  yet is left to that request, so a back-invalidation of such a line is
+  checked only at that request's answer. A back-invalidation passes the set
+  check if its line is in the set of a request of its home tag that was sent
+  before it and answered after it, and one that fits no such request yet is
+  checked once more, against the tag's next answer. An I/O request stays open
+  for snoops at the answer of a caching request of its home tag only if it
+  snooped after that request's own snoops, so where the caching request had
+  no snoop the model still takes its answer as the end of the I/O request's
+  snoops.
 * ``make test SIM=verilator`` has not been run in full. Run in Verilator, and
   passing, at this state of the design: ``unit_sf`` and ``unit_sf_small``
   seeds 1 to 3, ``unit_arb_hazard`` seeds 1 to 3, ``unit_arb_hazard_small``
@@ -2428,6 +2463,17 @@ Weaknesses:
   queue, so a request for a slice whose crossbar queue is full holds back the
   bridge's requests to the other slices. The saturation figures leave this
   out, since they measure the caching ports only.
+* ``unit_arb_hazard`` drives moves to the comp-ack table only in its random
+  phases and the muted-port case. No directed case holds a re-send at the
+  slice input while a tracker frees, releases a table line in the cycle
+  before another op of its set reads its mask, or releases a line of a
+  replay's set in the replay's start cycle.
+* The proof of the pending-line CAM (``formal/ihn_hazard_formal.sv``) moves
+  no tracker to the comp-ack table and asserts that the table stays empty,
+  so the table's chains and wake-ups are checked only in simulation.
+* A stray or duplicate COMP_ACK that reaches a reused tracker index while
+  that tracker waits for its own COMP_ACK from the same port is taken as
+  the tracker's, as before the table.
 * The wait of an I/O line request for a tracker is not measured, because the
   bridge retries line requests inside the block and the AXI port shows only
   the burst. The saturation target is checked on the caching ports' waits

@@ -365,6 +365,7 @@ module ihn_arb_chk
     end
   end
 
+  // Every reservation has a free tracker
   a_reserved_backed :
   assert property (free_sum + int'(use_event_q) >= int'(credit_total))
   else begin

@@ -143,6 +143,7 @@ typedef struct {
   int epoch;       /* requests serialized on this home tag before the snoop was answered */
   int taken;       /* token of the request that took it, while it is being serialized */
   int drops;       /* forced link drops before the snoop was answered */
+  int held;        /* left to a newer request of its home tag and line, not yet answered */
 } snoop_t;
 
 static snoop_t *snoops;
@@ -153,6 +154,7 @@ static int htag_epoch[256];
 /* Victims finished before the request of their tracker was answered, waiting for its set */
 #define MAX_DEFERRED 64
 static int deferred_htag[MAX_DEFERRED], deferred_index[MAX_DEFERRED], deferred_drops[MAX_DEFERRED];
+static int deferred_epoch[MAX_DEFERRED]; /* epoch of its own home tag when deferred, or -1 */
 static int deferred_len;
 
 /* LINK LOSS: ports whose link fell with work outstanding and is not up again. A lookup that
@@ -690,9 +692,11 @@ static void io_note_line(int index);
 static void check_deferred(int htag, int index) {
   int i, p;
   for (i = 0, p = 0; i < deferred_len; i++) {
-    if (deferred_htag[i] != htag) {
+    /* one deferred while this request is placed waits for the tracker's next request */
+    if (deferred_htag[i] != htag || deferred_epoch[i] == htag_epoch[htag]) {
       deferred_htag[p] = deferred_htag[i];
       deferred_index[p] = deferred_index[i];
+      deferred_epoch[p] = deferred_epoch[i];
       deferred_drops[p++] = deferred_drops[i];
       continue;
     }
@@ -761,10 +765,15 @@ static void finish_victim(int index, int htag, int set_check) {
       ok = 1;
     if (s->line_after < 0 && s->line_before < 0 && set_check == 1) ok = 1;
     if (s->drops != forced_drops) ok = 1;
-    if (!ok && s->line_after < 0 && set_check == 2 && deferred_len < MAX_DEFERRED) {
-      /* the tracker's request is not answered yet: its next request decides */
+    /* The tracker's request is not answered yet, or, since a tracker frees once its last
+       message has left the slice, a later request of the tracker was answered first (a GO
+       or COMP can pass the data of the request before it): its next request decides */
+    /* the next answer of the tag may also be an older request's, whose answer came after a
+       newer request under the reused tag had snooped, so the request after it decides */
+    if (!ok && set_check != 0 && deferred_len < MAX_DEFERRED) {
       deferred_htag[deferred_len] = htag;
       deferred_index[deferred_len] = index;
+      deferred_epoch[deferred_len] = set_check == 1 ? htag_epoch[htag] : -1;
       deferred_drops[deferred_len++] = s->drops;
       ok = 1;
     }
@@ -1890,11 +1899,22 @@ static void io_take_held(int htag, int index) {
 /* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
    of it on the line or on the tracker are placed first */
 static void io_before_victims(int htag, int index) {
-  int i;
+  int i, j, newer;
+  long long last_own = -1;
   io_take_held(htag, index);
+  for (i = 0; i < snoops_len; i++)
+    if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == index &&
+        snoops[i].cycle > last_own)
+      last_own = snoops[i].cycle;
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     if (!k->valid || k->htag < 0 || (k->placed && !k->open)) continue;
+    /* An I/O request with a snoop after this request's own snoops came to the tracker after
+       it, since the tag is reused before the old answer arrives, and may still snoop */
+    newer = 0;
+    for (j = 0; j < k->snoops_held; j++)
+      if (last_own >= 0 && k->snoop[j].cycle > last_own) newer = 1;
+    if (k->htag == htag && k->index != index && newer) continue;
     if (k->htag == htag && k->index != index) io_tracker_moves(k);
     else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
   }
@@ -2195,6 +2215,25 @@ static int maintenance_first(int port, req_t *q, int htag, int answer, int nativ
   return 0;
 }
 
+/* A home tag can name a new request before the previous request under it has its COMP_ACK,
+   and the new request's snoops can reach the ports before the old request's answer. A snoop
+   of the tag to the line of a request that was sent before the snoop and is not answered yet
+   is left to that request, which is the one open for snoops under the tag. */
+static int snoop_held(snoop_t *s) {
+  int p, t;
+  if (s->held) return 1;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++) {
+      const req_t *r = &reqs[p][t];
+      if (r->valid && !r->serialized && !r->retry_wait && r->index == s->index &&
+          r->last_send >= 0 && r->last_send < s->cycle) {
+        s->held = 1;
+        return 1;
+      }
+    }
+  return 0;
+}
+
 static int serialize_core(int port, int txn, int htag, int answer, int native_state,
                           unsigned data_id, int data_ok, int placing, int token) {
   req_t *q = &reqs[port][txn];
@@ -2214,14 +2253,31 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
   if (htag >= 0 && !placing) {
     io_before_victims(htag, q->index);
 
+    /* A back-invalidation of this tag answered after this request was sent, in the set of
+       its line, may be this request's own even where an older request of the tag was
+       answered in between, because the tag was reused before the old answer arrived */
+    for (i = 0; i < snoops_len; i++)
+      if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index != q->index &&
+          q->last_send >= 0 && q->last_send < snoops[i].cycle &&
+          set_of(lines[snoops[i].index].line) == set_of(l->line))
+        snoops[i].line_after = q->index;
+
     /* Snoops of this tracker answered before its previous grant belong to earlier requests,
        and so does any snoop of this line by another tracker: each is a maintenance request
-       not yet placed, or else a back-invalidation */
+       not yet placed, or else a back-invalidation. A tracker frees once its last message has
+       left the slice, so its next request may snoop before the previous request's answer
+       reaches the port. A snoop of this request's own line from that window is its own: the
+       previous request's snoops were all answered before the tracker freed, and a victim
+       line is never the line of the tracker's next request. */
     for (;;) {
       int victim = -1;
       for (i = 0; i < snoops_len; i++)
         if (!snoops[i].taken &&
-            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag]) ||
+            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag] &&
+              !(snoops[i].index == q->index && snoops[i].epoch == htag_epoch[htag] - 1 &&
+                htag_line[htag] != q->index) &&
+              !(snoops[i].index == q->index && snoops[i].held) &&
+              !(snoops[i].index != q->index && snoop_held(&snoops[i]))) ||
              (snoops[i].index == q->index && snoops[i].htag != htag))) {
           victim = i;
           break;
@@ -2479,6 +2535,7 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->epoch = htag_epoch[htag & 0xFF];
   s->taken = 0;
   s->drops = htag_drops[htag & 0xFF];
+  s->held = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
   if (data && dirty) expect_memory(&lines[index], id);
   if (!io_take_snoop(s)) snoop_append(s);

@@ -9,7 +9,6 @@ module ihn_arb_pool
 
     // Tracker state
     input trk_vec_t   trk_free,
-    input trk_vec_t   trk_ack_only,  // frees on its comp-ack with no other work
     input logic [FREE_W-1:0] credit_total,  // reserved for credit grants, or just used
 
     // Configuration
@@ -28,11 +27,6 @@ module ihn_arb_pool
     output logic      [NUM_QOS-1:0] class_admit_past_credit,  // even with this cycle's grant
     output logic      [NUM_QOS-1:0] credit_admit  // credit grants of the class get a reservation
 );
-
-  // Credit grants are backed by free trackers only
-  logic unused_ack_only;
-
-  assign unused_ack_only = ^trk_ack_only;
 
   localparam int unsigned LIMIT_W = TRK_IDX_W + 4;  // sums of class reserves plus takes
   localparam int unsigned NUM_TAKE = 4;  // trackers taken since the pool was counted, 0 to 3

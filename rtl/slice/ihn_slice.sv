@@ -70,7 +70,6 @@ module ihn_slice
 
   // ARBITER AND TRACKERS
   trk_vec_t      trk_arb_free;
-  trk_vec_t      trk_arb_ack_only;
   logic          arb_trk_alloc_valid;
   trk_idx_t      arb_trk_alloc_idx;
   creq_t         arb_trk_alloc_req;
@@ -99,6 +98,25 @@ module ihn_slice
   logic          trk_haz_victim_done_valid;
   trk_idx_t      trk_haz_victim_done_idx;
   trk_vec_t      haz_trk_wake;
+  logic          trk_haz_release_ack;
+  port_idx_t     trk_haz_release_port;
+  logic          trk_haz_release_lock;
+  way_t          trk_haz_release_way;
+  logic          trk_haz_release_acked;
+  logic          haz_trk_ack_room;
+  cport_vec_t    trk_haz_ack_valid;
+  trk_idx_t      [NUM_CPORTS-1:0] trk_haz_ack_trk;
+  cport_vec_t    haz_trk_ack_hit;
+  trk_vec_t      haz_trk_ack_held;
+  cport_vec_t    haz_trk_busy;
+  ack_vec_t      haz_trk_ack_lock;
+  set_t          [NUM_ACK-1:0] haz_trk_ack_lock_set;
+  way_t          [NUM_ACK-1:0] haz_trk_ack_lock_way;
+  logic          haz_trk_ack_rel_valid;
+  logic          haz_trk_ack_rel_lock;
+  set_t          haz_trk_ack_rel_set;
+  tag_t          haz_trk_ack_rel_tag;
+  way_t          haz_trk_ack_rel_way;
 
   // FILTER AND DECIDE
   way_vec_t      trk_sf_locked_ways_s2;
@@ -224,7 +242,6 @@ module ihn_slice
       .regs_arb_lost_clr_req(regs_slc_lost_clr_req),
       .arb_regs_lost_clr_ack(slc_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
-      .trk_arb_ack_only     (trk_arb_ack_only),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
@@ -252,6 +269,7 @@ module ihn_slice
   ihn_hazard u_hazard (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .regs_haz_cfg             (regs_slc_cfg),
       .arb_haz_alloc_valid      (arb_haz_alloc_valid),
       .arb_haz_alloc_idx        (arb_haz_alloc_idx),
       .arb_haz_alloc_line       (arb_haz_alloc_line),
@@ -262,8 +280,27 @@ module ihn_slice
       .dec_haz_victim_line_s4   (dec_haz_victim_line_s5),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (trk_haz_release_ack),
+      .trk_haz_release_port     (trk_haz_release_port),
+      .trk_haz_release_lock     (trk_haz_release_lock),
+      .trk_haz_release_way      (trk_haz_release_way),
+      .trk_haz_release_acked    (trk_haz_release_acked),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        (trk_haz_ack_valid),
+      .trk_haz_ack_trk          (trk_haz_ack_trk),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .haz_trk_wake             (haz_trk_wake)
   );
 
@@ -341,7 +378,6 @@ module ihn_slice
       .rst_n                    (rst_n),
       .regs_trk_cfg             (regs_slc_cfg),
       .trk_arb_free             (trk_arb_free),
-      .trk_arb_ack_only         (trk_arb_ack_only),
       .arb_trk_alloc_valid      (arb_trk_alloc_valid),
       .arb_trk_alloc_idx        (arb_trk_alloc_idx),
       .arb_trk_alloc_req        (arb_trk_alloc_req),
@@ -359,8 +395,27 @@ module ihn_slice
       .haz_trk_wake             (haz_trk_wake),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
+      .trk_haz_release_ack      (trk_haz_release_ack),
+      .trk_haz_release_port     (trk_haz_release_port),
+      .trk_haz_release_lock     (trk_haz_release_lock),
+      .trk_haz_release_way      (trk_haz_release_way),
+      .trk_haz_release_acked    (trk_haz_release_acked),
       .trk_haz_victim_done_valid(trk_haz_victim_done_valid),
       .trk_haz_victim_done_idx  (trk_haz_victim_done_idx),
+      .haz_trk_ack_room         (haz_trk_ack_room),
+      .trk_haz_ack_valid        (trk_haz_ack_valid),
+      .trk_haz_ack_trk          (trk_haz_ack_trk),
+      .haz_trk_ack_hit          (haz_trk_ack_hit),
+      .haz_trk_ack_held         (haz_trk_ack_held),
+      .haz_trk_busy             (haz_trk_busy),
+      .haz_trk_ack_lock         (haz_trk_ack_lock),
+      .haz_trk_ack_lock_set     (haz_trk_ack_lock_set),
+      .haz_trk_ack_lock_way     (haz_trk_ack_lock_way),
+      .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
+      .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
+      .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
+      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .trk_snp_req_valid        (trk_snp_req_valid),
       .trk_snp_req              (trk_snp_req),
       .snp_trk_req_ready        (snp_trk_req_ready),
