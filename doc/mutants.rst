@@ -210,7 +210,8 @@ seed 1 kills m13, and m14 survives as waived. When reservations became counts
 again, the register was named ``alloc_idx_q`` and both rows were set to their
 statements' new lines. The mutants were not run again after that change.
 When the arbiter gained the fifth interlock stage, m13's statement moved down
-one line and was set to its new line. Row m13 was not run after that move.
+one line and was set to its new line, and when the tracker's ack-only input
+left the arbiter it moved back up to line 79, where it now stands.
 
 .. list-table::
    :header-rows: 1
