@@ -692,7 +692,9 @@ changes: the crossbar's per-slice inbound data queues, and the edge registers
 of the memory interface with the register block's registered decode, write
 stage and event stages. Cases were worked cycle by cycle through the text, and
 the RTL of the two branches was read to confirm each case. No simulation or
-synthesis was run for this review. The three faults below are still present
+synthesis was run for this review. The timing changes were not merged
+into the design afterwards (see the known issues of the verification plan),
+so rows R7-1 to R7-3 read a version that the design does not contain. The three faults below are still present
 in the last version of the changes that was read, and their fixes are open.
 
 .. list-table::

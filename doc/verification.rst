@@ -2620,3 +2620,64 @@ Weaknesses:
 * The APB access in the first cycle out of reset is a read, in
   ``tb_top_reset_first`` (of ``ID``) and in ``unit_regs`` (of
   ``QOS_AGING``). No test writes a register in that cycle.
+* ``tb_top_link_loss`` seed 1 failed with 17 inclusion errors ("port 1 holds
+  line 0xa0df5d in LS_S 4001 cycles after a filter write left out its
+  presence bit", from cycle 6700, long before the link is dropped) on two
+  intermediate states of the design: the inbound data queues merged without
+  the admission rework and the comp-ack table, and the inbound data queues
+  with the admission rework. It passed on the filter's six-stage pipeline
+  alone and passes on the final design. The failure was not traced, so a
+  race between a filter write and a grant that only some timings expose may
+  still be in the design.
+* The timing fixes outside the filter, tracker and arbiter were built and
+  not merged: AXI edge registers in the memory interface, the register
+  block's read data from the setup-phase decode and its registered events,
+  the I/O bridge's registered AR, early burst fetch and grouped issue pick
+  with its constant flops removed, the data path's line-buffer address
+  beside the send pick, the atomic ALU's 16-bit stages, and the layout SDC's
+  virtual clock with 150 ps of insertion delay. Synthesized alone, each of
+  these units met 1.739 ns at the slow corner on both builds except the
+  large data path (-10.3 ps on 48 line-buffer address pins), and
+  ``ihn_memif`` and ``ihn_cport`` of the small build then laid out with no
+  setup or hold violation. On that design ``tb_top_io_coherent`` seed 1
+  failed on the reference model's known fault in placing an I/O READ_ONCE
+  and an I/O WRITE_PARTIAL of one line. The model's fix (placing the I/O
+  requests of a line in the order of their first snoops) made
+  ``tb_top_io_coherent`` pass, but ``tb_top_random_io`` seed 1 then left the
+  simulator's two-state trial at its first phase ("differs from the plain
+  run") and ran on in the plain form, far slower than CI's time limit
+  allows. The same design with the model as it was, and the model's fix on
+  the design without the timing fixes, both ran in the fast form. The cause
+  was not found, so neither change is in the design, and the second review
+  of this round (rows R7-1 to R7-3) reads faults of the timing fixes that
+  the design does not contain.
+* The directed tests that design review rows R6-1 to R6-4 plan are not
+  written: a comp-ack table release in the cycle before another operation of
+  its set reads the locked-way mask, a release of a replay's set in the
+  replay's start cycle, a debug read of the set after the sweep pointer, and
+  six class 3 reads of one line at once. The pipeline model of ``make model``
+  covers the first two rules, and ``unit_arb_hazard`` measures the sweep's
+  gap in its random phases.
+* The arbiter checker's bound on a port's wait at the slice input was widened
+  to 18 cycles per port for the six-cycle interlock, and it counts waits only
+  above an age limit of 43, so benches that set a lower age limit count no
+  waits.
+* The crossbar's snoop merge has no output register, so the path from a
+  slice's snoop queue through the merge and the adapter's snoop map to its
+  output register is one cycle. It has not been timed in synthesis of the
+  whole design.
+* The tracker unit still picks the woken request that it offers to s0 in the
+  cycle of the offer, so the path from a tracker entry through the s0 choice
+  to the filter RAMs' read registers (-228 ps large, -714 ps small in the
+  last whole-build synthesis) is open. A registered offer changed the rerun
+  order and failed ``slice_flows`` seed 1 on the arbiter checker's wait
+  bound, and it was not kept.
+* With the inbound data queues, a slice's data input is busy in 71 to 81 %
+  of the cycles of ``tb_top_saturation`` seed 1, so one beat per cycle into a
+  slice is the next limit of the tracker lifetime. A slice is still idle in
+  11 to 16 % of the cycles while a beat for it waits in an adapter's receive
+  buffer behind a beat for a full crossbar queue.
+* The top-level tests now share one compile per bench and build, so a seed
+  draws a different random stream than it did when each test compiled on its
+  own, and seeds quoted in older cases do not replay the same traffic. A test
+  module that does not compile stops every test of its bench and build.
