@@ -71,11 +71,21 @@ AXI memory models:
   set-state word, pseudo-LRU replacement that prefers lines with no holder in
   the domain, back-invalidation of victims, the sticky lost flag with
   broadcast on a miss, init and debug read
+- a filter pipeline with the tag RAM read in a stage of its own (s1 read,
+  s2 read data register after the row select, s3 SECDED, compare and victim
+  choice, s4 decision and launch, s5 write registers, s6 macro write)
 - per-line serialization with the pending-line CAM and wait chains, the set
   interlock, locked ways and the all-locked replay
-- QoS classes with tracker reservations, aging, retry with a credit type and
-  credit grants on a reserved tracker, and a crossbar with one request queue
-  per port and slice
+- trackers that free once their last response or data has left the slice,
+  with the line kept pending until the requester's COMP_ACK in a comp-ack
+  table of the hazard unit
+- QoS classes with tracker reservations, retry with a credit type, and
+  credit grants made only from free trackers, so that a granted re-send never
+  waits for a tracker; class 3 is granted first and an aged class is
+  promoted by one class
+- a crossbar with one request queue and one inbound data queue per port and
+  slice, so that a request or data beat for a busy slice does not hold back a
+  port's traffic to the other slices
 - multicast snoops with direct cache-to-cache forwarding, and read data that
   never holds the AXI R channel for a busy port
 - every inbound data beat checked against its tracker and its source port
@@ -102,9 +112,13 @@ cover-point coverage of the RTL, measured in Verilator and given per build)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes,
 and a bounded run of the slice arbiter's progress harness.
-CI runs one or two seeds of each test and leaves the caching-only
-saturation test out (`NAME.ci_seeds` and `NAME.ci` in `dv/tests.mk`), and
-`make test` runs every seed, eight of each random test among them.
+CI runs the first seed of every test and leaves the caching-only
+saturation test out (`NAME.ci` in `dv/tests.mk`), and `make test` runs every
+seed, eight of each random test among them. The top-level tests of one bench
+and build share one compile and are chosen at run time with `+test=NAME`
+(see the head of `dv/tests.mk`). `tb_top_saturation` and `tb_top_streaming`
+print where each request's wait for a tracker and each tracker's lifetime are
+spent.
 `make model` runs the protocol models,
 `make synth` the synthesis and timing run and `make pnr` the layout, its
 equivalence proof and the gate-level tests (all outside CI). Which tool runs
