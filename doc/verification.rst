@@ -1856,21 +1856,26 @@ Failing tests and missed targets:
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
-  targets are missed at the full load of 256 transactions in flight. Taken
-  to the allocation of the tracker, a request waits at most 236, 173 and 230
-  cycles against 128 on seeds 1 to 3, and the highest class 99, 104 and 77
+  targets are missed at the full load of 256 transactions in flight, after
+  two attempts at the reworked request path (the adapter's queues per slice,
+  then a RETRY for a request held at the slice input; see the weaknesses).
+  On the design as merged (the filter's read stage, the comp-ack table, the
+  credit grants from free trackers and the inbound data queues), taken to
+  the allocation of the tracker, a request waits at most 219, 195 and 240
+  cycles against 128 on seeds 1 to 3, and the highest class 96, 93 and 105
   cycles against 32 (before this rework 232, 238 and 226, and 108, 95 and
-  99). The runs had the request accounting monitors merged. The mean wait on
-  seed 1 is 27 cycles in class 0, 16 in class 1, 9 in class 2 and 7 in class
-  3. Class 3 is never retried, and its worst waits are spent between the port
-  and the slice input: 58 cycles in the adapter and 41 in the crossbar on
-  seed 1, 76 and 28 on seed 2, 76 in the adapter on seed 3, behind requests
-  of the same port for a slice whose crossbar queue is full or whose head
-  waits at the slice input (up to 51 cycles there, the lower classes until
-  their promotion at ``QOS_AGING.LIMIT``). The worst waits of the lower
-  classes are the RETRY to grant time (208 cycles for a class 0 request on
-  seed 3) and a granted re-send's way back through the same adapter and
-  crossbar queues (110 cycles for a class 1 re-send on seed 1).
+  99). The slices allocate 18,548, 19,120 and 18,734 requests in the
+  10,000 measured cycles, against about 15,400 before, and a tracker lives
+  84 to 88 cycles on average, against about 105. On seed 1 the mean wait is
+  18.5 cycles in class 0, 9.4 in class 1, 6.4 in class 2 and 5.2 in class 3.
+  Class 3 is never retried, and its worst request (96 cycles) spent 87 of
+  them in its port's adapter, 48 of those at the adapter's output with the
+  crossbar not ready, behind requests of the same port for a slice whose
+  crossbar queue was full. The worst request of class 0 (219 cycles) spent
+  90 from RETRY to its credit grant and 59 from the grant to its
+  allocation, 54 of those with its re-send in the adapter and crossbar
+  again (``make test TESTS=tb_top_saturation``, which prints both
+  breakdowns).
 * ``tb_top_saturation`` reported reference model errors with the earlier
   model (back-invalidations tied to a request of another set, and dirty
   values that never reached memory at the quiet point). With the present

@@ -128,11 +128,11 @@ each step, and the tool versions, are given in `tools/README.rst`.
 
 | target | required | measured | measured by |
 |---|---|---|---|
-| unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 4 cycles | `slice_flows` (`make test`) |
-| owned read, acceptance at the slice to its snoop | at most 6 cycles | 4 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
+| unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles | `slice_flows`, `tb_top_latency` (`make test`) |
+| owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
 | streaming reads from four ports | 90 % of AXI read bandwidth | 81.7 % (missed) | `tb_top_streaming` (`make test`) |
-| highest QoS class wait for a tracker | at most 32 cycles | 108, 95 and 99 cycles on seeds 1 to 3 with 256 in flight, and 93, 73 and 65 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 232, 238 and 226 cycles on seeds 1 to 3 with 256 in flight, and 190, 144 and 141 with the caching ports alone (missed), first send at the port to the allocation of the tracker | `tb_top_saturation`, `tb_top_saturation_caching` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | 96, 93 and 105 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts at the reworked request path; 108, 95 and 99 before it), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 219, 195 and 240 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 232, 238 and 226 before), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.869 (large) and 0.805 (small), W 1.000 on both (R missed) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed) | `make coverage` |
