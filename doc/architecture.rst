@@ -953,11 +953,12 @@ are named in the verification plan).
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - grants backed by free trackers, class 3 granted first, aging by one
-       class with the oldest first, adapter queues per slice, load held at
-       256 transactions in flight (budget below)
+       class with the oldest first, trackers freed at their last message,
+       inbound data queued per port and slice, load held at 256
+       transactions in flight (budget below)
      - missed. From the first send at the port to the allocation of the
-       tracker, highest class 99, 104 and 77 cycles, overall 236, 173 and
-       230 cycles on seeds 1 to 3 (``tb_top_saturation``)
+       tracker, highest class 96, 93 and 105 cycles, overall 219, 195 and
+       240 cycles on seeds 1 to 3 (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, macro read at
        the end of s1, its data out and row select in s2, SECDED and compare
