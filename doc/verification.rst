@@ -1880,7 +1880,11 @@ Failing tests and missed targets:
   model (back-invalidations tied to a request of another set, and dirty
   values that never reached memory at the quiet point). With the present
   model no seed finds one.
-* ``tb_top_saturation_caching`` fails on every seed since its wait is taken
+* ``tb_top_saturation_caching`` was not run to its end on the merged design
+  of this round: its three seeds reached the 1,200 s wall-clock limit on a
+  machine loaded by a CI run. The figures below are those of the design
+  before the request path rework.
+  ``tb_top_saturation_caching`` fails on every seed since its wait is taken
   to the allocation of the tracker: a request waits at most 190, 144 and 141
   cycles against 128, and the highest class 93, 73 and 65 cycles against 32.
   The port's own figure, first send to last re-send, is 123, 108 and 123
