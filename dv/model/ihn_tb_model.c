@@ -1647,15 +1647,38 @@ static void io_claim_held(io_req_t *k);
 static int io_take_snoop(const snoop_t *s);
 static void io_place(io_req_t *k);
 
-/* Snoops of the line that wait in the list and were answered before the request's first own
-   snoop belong to earlier requests of the line, because a line is pending until every snoop of
-   its request is answered. Those that bind to another I/O request place it first. */
-static void io_place_earlier(io_req_t *k) {
+static long long io_first_snoop(const io_req_t *k) {
   long long first = -1;
-  int i, j, moved;
+  int i;
   for (i = 0; i < k->snoops_held; i++)
     if (first < 0 || k->snoop[i].cycle < first) first = k->snoop[i].cycle;
+  return first;
+}
+
+/* Snoops of the line that were answered before the request's first own snoop belong to earlier
+   requests of the line, because a line is pending until every snoop of its request is
+   answered. Another I/O request of the line that already holds such a snoop is placed first,
+   oldest snoop first, as are those that snoops waiting in the list bind to. */
+static void io_place_earlier(io_req_t *k) {
+  long long first = io_first_snoop(k);
+  int i, j, moved;
   if (first < 0) return;
+  do {
+    io_req_t *earliest = NULL;
+    long long when = first;
+    for (j = 0; j < MAX_IO_REQS; j++) {
+      io_req_t *c = &io_reqs[j];
+      long long start;
+      if (c == k || !c->valid || c->placed || c->htag < 0 || c->index != k->index) continue;
+      start = io_first_snoop(c);
+      if (start >= 0 && start < when) {
+        earliest = c;
+        when = start;
+      }
+    }
+    if (!earliest) break;
+    io_place(earliest);
+  } while (1);
   do {
     moved = 0;
     for (i = 0; i < snoops_len && !moved; i++) {
