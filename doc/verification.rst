@@ -1949,7 +1949,11 @@ Failing tests and missed targets:
   ``tb_top_io_coherent`` and ``tb_top_io_reset`` then failed on reference
   model errors: the model placed an I/O READ_ONCE and an I/O WRITE_PARTIAL
   of one line, both answered while their snoops waited behind a caching
-  request's answer, in the wrong order. The model was not changed.
+  request's answer, in the wrong order. The model bound both requests to
+  their snoops at that answer and then placed them in the order of its own
+  request table. It now places an I/O request of the line that holds a snoop
+  answered before the first snoop of the request being placed ahead of it.
+  That attempt was not run again with the model's fix.
 * A read burst that has started on R holds R until its last beat, so a slow
   later line of that burst holds back the read data of every other ID
   (design review row R5-1, high). A 16-beat FIXED read keeps R for about
@@ -2657,9 +2661,12 @@ Weaknesses:
   run") and ran on in the plain form, far slower than CI's time limit
   allows. The same design with the model as it was, and the model's fix on
   the design without the timing fixes, both ran in the fast form. The cause
-  was not found, so neither change is in the design, and the second review
-  of this round (rows R7-1 to R7-3) reads faults of the timing fixes that
-  the design does not contain.
+  was not found, so the timing fixes are not in the design, and the second
+  review of this round (rows R7-1 to R7-3) reads faults of the timing fixes
+  that the design does not contain. The model's fix is in, because the
+  merged design without the timing fixes met the same model fault in
+  ``tb_top_io_reset`` seed 1, which passes with the fix, and
+  ``tb_top_random_io`` seed 1 runs in the fast form with it.
 * The directed tests that design review rows R6-1 to R6-4 plan are not
   written: a comp-ack table release in the cycle before another operation of
   its set reads the locked-way mask, a release of a replay's set in the
