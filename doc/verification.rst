@@ -1855,6 +1855,19 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
+* ``tb_top_snoop_rules`` seed 1 (large build) fails since trackers free at
+  their last message: port 1 records 311 protocol errors where its cluster
+  sent 310 snoop answers out of rule (``make test
+  TESTS=tb_top_snoop_rules``, cycle 13631). Seed 2 and the small build's
+  seed 1 pass, and the test passed on every seed before the comp-ack table.
+  The likely cause, read from the snoop engine and not confirmed by a trace,
+  is design review row R5-7: the beats of data that a port sends after
+  SNP_INVALID are sunk only until the tracker's next snoop, and a tracker
+  that now frees at its last message can be reused and snoop again before a
+  late beat of the old answer arrives, so that beat is judged against the
+  new snoop and counted as a second error. The row's fix (a sink that ends
+  only when both beats are in, and no snoop to that port while it is set)
+  is not built. The test is marked as a known issue.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
