@@ -949,7 +949,7 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 82.4 % (``tb_top_streaming``, seed 1)
+     - missed, 88.0 % (``tb_top_streaming``, seed 1)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - grants backed by free trackers, class 3 granted first, aging by one

@@ -1911,19 +1911,20 @@ Failing tests and missed targets:
   the port's last re-send and left out the wait behind the crossbar and at
   the slice input.
 * ``tb_top_streaming`` fails because the streaming target is missed, at
-  82.4 % of the AXI read bandwidth against 90 % (seed 1, with the credit
-  grants from free trackers only, class 3 granted first and the reset
-  reservations of 2, 2 and 4 trackers, run with the request accounting
-  monitors). Slices 0 to 2 serve their reads in 125 to 130 cycles at the
-  port, under the 142 cycles. Slice 3, which gets about 3 % more lines than
-  the others, makes its reads wait about 100 cycles for a tracker (222 to
-  235 at the port), and half of the requests of classes 0 and 1 there are
-  retried. Slice 3 reads 0.42 lines per cycle with trackers held 127 cycles,
-  so about 11 of its 64 trackers are free on average. We take it that the
-  floors of the lower classes (8 for class 0) and the reservations idle
-  during the grant round trip keep them unused, which was not traced. The
-  long waits at slice 3 take up each port's 64 reads, and that costs the
-  other slices their bandwidth. Before this rework the figure was 81.7 %.
+  88.0 % of the AXI read bandwidth against 90 % (seed 1, on the merged design:
+  the filter's read stage, trackers freed at their last message, credit
+  grants from free trackers only, class 3 granted first and reservations of
+  2, 2 and 4 trackers at reset, inbound data queued per port and slice; the
+  clean-clone run of ``make ci``). A tracker lives 118.6 to 120.3 cycles on
+  average per slice, of which 107.6 to 108.2 are the memory read, and the
+  port's round trip is 136.5 to 150.8 cycles per slice against the 142 that
+  64 reads outstanding allow at 90 %. The rest is the wait for a tracker:
+  1,730 of 2,654 class 0 requests and 1,277 of 2,633 class 1 requests were
+  retried, and a class 0 request waited 22.4 cycles on average from RETRY to
+  its grant and 5.9 from the grant to its allocation, 34.9 in all. This is
+  the second attempt at the reworked request path, so the miss stands with
+  this figure. Earlier in this round the figure was 82.4 % with the credit
+  grant changes alone, and 81.7 % before the rework.
   A probe with reset reservations of 1, 1 and 2 trackers (not committed)
   reached 86.9 % on seed 1, with more of the class 0 and 1 requests retried
   than before, and ``tb_top_saturation`` gave 76, 86 and 72 cycles for the

@@ -130,7 +130,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles | `slice_flows`, `tb_top_latency` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 81.7 % (missed) | `tb_top_streaming` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 88.0 % (missed after two attempts at the reworked request path; 81.7 % before it), trackers held 118.6 to 120.3 cycles on average per slice | `tb_top_streaming` (`make test`) |
 | highest QoS class wait for a tracker | at most 32 cycles | 96, 93 and 105 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts at the reworked request path; 108, 95 and 99 before it), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | any request's wait for a tracker | at most 128 cycles | 219, 195 and 240 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 232, 238 and 226 before), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
