@@ -141,7 +141,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed) | `make synth` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed). Neither build was synthesized again on this round's design: both whole-build runs were stopped by the out-of-memory killer. `ihn_sf` alone (large): the new s2 read data registers meet the clock, the s3 lookup register misses by up to 61 ps and the way-bank write data by 80 ps | `make synth`, `make synth-large TOP=ihn_sf` |
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
