@@ -435,9 +435,11 @@ module ihn_hazard
 
   always_comb begin
     held_d = '0;
-    for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
-      if (ack_valid_q[entry] && !ack_acked_q[entry]) begin
-        held_d[ack_trk_q[entry]] = 1'b1;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      for (int unsigned entry = 0; entry < NUM_ACK; entry++) begin
+        if (ack_valid_q[entry] && !ack_acked_q[entry] && ack_trk_q[entry] == trk_slot_t'(trk)) begin
+          held_d[trk] = 1'b1;
+        end
       end
     end
     haz_trk_busy = '0;
