@@ -92,13 +92,18 @@ jobs, so every figure below is inflated by that load.
        check read a count that was kept in a subshell. It now fails on any
        failed task
 
-The processor time of a whole clean-clone ``make ci`` with shared benches was
-therefore not measured, and the figure of 218 minutes above is the last one
-measured for CI. From the parts that changed, we expect ``make test`` to stay
-close to its earlier share, ``make mutants`` to shrink by the runs that now
-stop at their first error, and ``make coverage`` to save one top-level build
-of the small build while it adds four runs and two unit builds to the large
-build. No estimate for 2 cores is given until a clean-clone run is measured.
+A clean-clone ``.ci/run`` of the merged design, with an empty HOME, on 8 cores
+and with CI's rule of the first seed of every test (114 runs), took 26.2
+minutes on the clock and 163.1 minutes of processor time (157.8 user, 5.3
+system) for ``make tools-check``, ``make lint`` and ``make test`` alone, where
+it stopped on the two failures that are now listed as known issues
+(``tb_top_snoop_rules`` seed 1 and ``tb_top_io_reset`` seed 1, the second
+fixed in the model since). ``make elab``, ``make mutants``, ``make formal``
+and ``make coverage`` were then run in clean clones while other jobs used the
+machine, so their times are not given here. CI therefore misses the aim of
+150 minutes of processor time: the simulation of the top-level tests alone
+takes more, and on 2 cores the whole of ``make ci`` would need about two
+hours, against the limit of 120 minutes.
 
 Testbench
 ---------
