@@ -16,7 +16,6 @@ module ihn_arb_formal
     input logic       [        7:0] cfg_age_limit,
 
     input trk_vec_t trk_release,
-    input trk_vec_t trk_arb_ack_only,
 
     input logic     trk_arb_rerun_valid,
     input trk_idx_t trk_arb_rerun_idx,
@@ -86,7 +85,6 @@ module ihn_arb_formal
       .regs_arb_lost_clr_req('0),
       .arb_regs_lost_clr_ack(arb_regs_lost_clr_ack),
       .trk_arb_free         (trk_arb_free),
-      .trk_arb_ack_only     (trk_arb_ack_only),
       .arb_trk_alloc_valid  (arb_trk_alloc_valid),
       .arb_trk_alloc_idx    (arb_trk_alloc_idx),
       .arb_trk_alloc_req    (arb_trk_alloc_req),
@@ -179,10 +177,8 @@ module ihn_arb_formal
 
   // TRACKERS
   // A tracker is busy from its allocation until the environment releases it,
-  // within HOLD_MAX cycles. A tracker that waits only for its comp-ack stays
-  // so until it is released.
+  // within HOLD_MAX cycles.
   trk_vec_t busy_q;
-  trk_vec_t ack_only_q;
   trk_vec_t rerun_done_q;  // the one rerun of this allocation has been taken
   set_t [NUM_TRK-1:0] trk_set_q;  // set of the request that holds the tracker
   cnt_t [NUM_TRK-1:0] hold_q;
@@ -203,12 +199,10 @@ module ihn_arb_formal
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy_q[trk]       <= 1'b0;
-        ack_only_q[trk]   <= 1'b0;
         rerun_done_q[trk] <= 1'b0;
         trk_set_q[trk]    <= '0;
         hold_q[trk]       <= '0;
       end else begin
-        ack_only_q[trk] <= trk_arb_ack_only[trk];
         if (alloc_here) begin
           trk_set_q[trk]    <= set_of(line_of(arb_trk_alloc_req.addr));
           busy_q[trk]       <= 1'b1;
@@ -232,8 +226,6 @@ module ihn_arb_formal
       if (rst_n) begin
         assume (!trk_release[trk] || busy_q[trk]);
         assume (!busy_q[trk] || trk_release[trk] || (int'(hold_q[trk]) < HOLD_MAX));
-        assume (!trk_arb_ack_only[trk] || busy_q[trk]);
-        assume (!ack_only_q[trk] || !busy_q[trk] || trk_arb_ack_only[trk]);
         assume (!trk_release[trk] || !trk_arb_rerun_valid || (rerun_slot != trk_slot_t'(trk)));
       end
     end

@@ -16,8 +16,8 @@ module ihn_snoop_formal
     input logic          dp_snp_dat_valid,
     input dp_dat_event_t dp_snp_dat,
 
-    input logic     dec_snp_valid_s3,
-    input snp_req_t dec_snp_s3,
+    input logic     dec_snp_valid_s4,
+    input snp_req_t dec_snp_s4,
     input logic     trk_snp_req_valid,
     input snp_req_t trk_snp_req,
 
@@ -55,8 +55,8 @@ module ihn_snoop_formal
       .regs_snp_domain      (regs_snp_domain),
       .regs_snp_link_up     (regs_snp_link_up),
       .regs_snp_can_hold_s  (regs_snp_can_hold_s),
-      .dec_snp_valid_s3     (dec_snp_valid_s3),
-      .dec_snp_s3           (dec_snp_s3),
+      .dec_snp_valid_s4     (dec_snp_valid_s4),
+      .dec_snp_s4           (dec_snp_s4),
       .trk_snp_req_valid    (trk_snp_req_valid),
       .trk_snp_req          (trk_snp_req),
       .snp_trk_req_ready    (snp_trk_req_ready),
@@ -120,11 +120,11 @@ module ihn_snoop_formal
 
   always_comb begin
     if (rst_n) begin
-      assume (!dec_snp_valid_s3 || (int'(dec_snp_s3.trk) < NUM_TRK));
+      assume (!dec_snp_valid_s4 || (int'(dec_snp_s4.trk) < NUM_TRK));
       assume (!trk_snp_req_valid || (int'(trk_snp_req.trk) < NUM_TRK));
-      assume (!dec_snp_valid_s3 || !outstanding_q[trk_slot(dec_snp_s3.trk)]);
+      assume (!dec_snp_valid_s4 || !outstanding_q[trk_slot(dec_snp_s4.trk)]);
       assume (!trk_snp_req_valid || !outstanding_q[trk_slot(trk_snp_req.trk)]);
-      assume (!dec_snp_valid_s3 || !trk_snp_req_valid || (dec_snp_s3.trk != trk_snp_req.trk));
+      assume (!dec_snp_valid_s4 || !trk_snp_req_valid || (dec_snp_s4.trk != trk_snp_req.trk));
     end
   end
 
@@ -148,7 +148,7 @@ module ihn_snoop_formal
   logic [NUM_TRK-1:0] done_slot;
 
   for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_slot
-    assign dec_start[slot] = dec_snp_valid_s3 && (trk_slot(dec_snp_s3.trk) == trk_slot_t'(slot));
+    assign dec_start[slot] = dec_snp_valid_s4 && (trk_slot(dec_snp_s4.trk) == trk_slot_t'(slot));
     assign trk_start[slot] = trk_snp_req_valid && (trk_slot(trk_snp_req.trk) == trk_slot_t'(slot));
     assign done_slot[slot] = snp_trk_done_valid && (trk_slot(snp_trk_done_idx) == trk_slot_t'(slot));
 
@@ -200,7 +200,7 @@ module ihn_snoop_formal
   cport_vec_t            legal_q;
 
   assign start = dec_start[track_slot] || trk_start[track_slot];
-  assign req = dec_start[track_slot] ? dec_snp_s3 : trk_snp_req;
+  assign req = dec_start[track_slot] ? dec_snp_s4 : trk_snp_req;
   assign done = done_slot[track_slot];
   assign tracked_out = outstanding_q[track_slot];
 
