@@ -135,13 +135,17 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | 219, 195 and 240 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 232, 238 and 226 before), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.869 (large) and 0.805 (small), W 1.000 on both (R missed) | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed) | `make coverage` |
-| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass: FIFO, round-robin arbiter, crossbar, snoop engine, credit links and the pending-line CAM in full, the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
-| mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed). Both measured before this round's changes; the new coverage runs of the large build and the shared coverage benches have not yet finished a run (see the known issues) | `make coverage` |
+| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass on the merged design: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty), the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
+| mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent (m16 on the final design in a run of its own, 597 s), 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed). Neither build was synthesized again on this round's design: both whole-build runs were stopped by the out-of-memory killer. `ihn_sf` alone (large): the new s2 read data registers meet the clock, the s3 lookup register misses by up to 61 ps and the way-bank write data by 80 ps | `make synth`, `make synth-large TOP=ihn_sf` |
+
+A clean-clone run of `.ci/run` on 8 cores took 26 minutes and 163 minutes of
+processor time for lint and test alone, so CI misses the aim of 150
+processor-minutes (see Cost of CI in `doc/verification.rst`).
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
