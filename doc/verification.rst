@@ -1759,10 +1759,12 @@ Failing tests and missed targets:
   build now also runs the I/O variant of the random test, both exit tests and
   the unit benches of the registers and the filter. Of these, only
   ``unit_regs`` and ``unit_sf_smoke`` have been run with coverage (both
-  passed). The Verilator build of the large bench was killed for lack of
-  memory on a shared machine, so the new figures of the large build are not
-  known, and the miss stays listed until a run of ``make coverage`` shows
-  both figures at 90 % or more.
+  passed). On the merged design of this round the small build's five
+  coverage runs passed in a clean clone, but the Verilator build of the
+  large bench had not finished after 25 minutes when the figures were
+  written, so neither build's new figures are known, and the miss stays
+  listed until a run of ``make coverage`` shows both figures at 90 % or
+  more.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the
