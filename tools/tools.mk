@@ -36,3 +36,15 @@ ELAB_MACRO_MODEL := --ours
 SYNTH := gatesyn
 PNR_EXE := laypnr
 EQCHECK := eqcheck
+
+# MANY RUNS OF ONE COMPILE
+# The simulator's batch mode compiles once and runs one row of plusargs per
+# run, in a folder of its own, at most SIM_BATCH_JOBS at once. Seed, defines
+# and the random start state are those of the whole batch. tools/sim_batch_row
+# reads a row's outcome from the batch's output folder.
+SIM_BATCH = poppy batch --plain --threads 1 --build-threads 1 --stop-after-errors $(SIM_ERROR_LIMIT)
+SIM_BATCH_ROWS := --lanes
+SIM_BATCH_OUT := --out
+SIM_BATCH_JOBS := -j
+SIM_BATCH_TIMEOUT := --timeout
+SIM_BATCH_ROW := tools/sim_batch_row
