@@ -43,7 +43,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
-.PHONY: all ci tools-check lint elab test test-runs model synth pnr pnr-gates verilator-faults clean FORCE
+.PHONY: all ci tools-check lint elab test test-runs test-batches model synth pnr pnr-gates verilator-faults clean FORCE
 .DELETE_ON_ERROR:
 
 all: ci
@@ -89,8 +89,9 @@ elab-%: FORCE
 # (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
 # simulator exits 0 and the testbench printed its pass line.
 # SEEDS=ci runs the first seed of every test, or the seeds of NAME.ci_seeds
-# where a test gives them, and no run of a test with NAME.ci := no, to keep CI
-# within its processor time on two cores; SEEDS=all runs every seed of every
+# where a test gives them, with the plusargs of NAME.ci_plusargs added, and no
+# run of a test with NAME.ci := no, to keep CI within its processor time on two
+# cores; SEEDS=all runs every seed of every
 # test. It is ci for make ci and all
 # for make test. The runs that CI leaves to make test are counted in its summary.
 SEEDS ?= $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),ci,all)
@@ -138,7 +139,9 @@ test_files = $(if $($(1).bench),$($($(1).bench).files) \
 	$(patsubst %,dv/tests/%.sv,$(call bench_modules,$($(1).bench),$($(1).build))) \
 	$(call bench_top_file,$($(1).bench),$($(1).build)),$($(1).files))
 test_defines = $(if $($(1).bench),$($($(1).bench).defines),$($(1).defines))
-test_plusargs = $(if $($(1).bench),+test=$($(1).test) $($(1).plusargs))
+# CI runs add NAME.ci_plusargs, and coverage runs take the plusargs of make test
+bench_plusargs = $(if $($(1).bench),+test=$($(1).test) $($(1).plusargs))
+test_plusargs = $(call bench_plusargs,$(1)) $(if $(filter ci,$(SEEDS)),$($(1).ci_plusargs))
 # Tests that share a compile share its folder
 test_build_key = $(if $($(1).bench),$($(1).bench)_$($(1).build),$(1))
 
@@ -229,6 +232,56 @@ $(foreach s,$(call test_seeds,$(1)),$(TEST_DIR)/$(1)_$(s).result): FORCE \
 endef
 
 $(foreach t,$(SELECTED_TESTS),$(eval $(call test_rules,$(t))))
+
+# BATCHES OF THE TOP-LEVEL TESTS
+# In the team simulator, make test runs the top-level tests of one bench, build,
+# seed and random start state as one batch: one compile, then one run per test.
+# Batches run one after another, each with JOBS runs at once, the tests with the
+# longest time limit first. A run's log and result are those of a single run.
+# TEST_BATCH=no runs every test on its own.
+TEST_BATCH ?= yes
+batch_key = $($(1).bench)_$($(1).build)_$(2)_$(or $($(1).dut),all)
+BATCHED := $(if $(and $(filter default,$(SIM)),$(filter yes,$(TEST_BATCH)),$(SIM_BATCH)),yes)
+BATCH_RUNS := $(if $(BATCHED),$(foreach r,$(RUNS),$(if $($(firstword $(subst @, ,$(r))).bench),$(r))))
+SINGLE_RUNS := $(filter-out $(BATCH_RUNS),$(RUNS))
+BATCH_DIR := $(TEST_DIR)/batch
+BATCH_KEYS := $(sort $(foreach r,$(BATCH_RUNS),$(call batch_key,$(firstword $(subst @, ,$(r))),$(lastword $(subst @, ,$(r))))))
+# Runs of batch $(1), the longest time limit first
+batch_runs = $(shell printf '%s %s\n' $(foreach r,$(BATCH_RUNS),$(if $(filter $(1),$(call batch_key,$(firstword $(subst @, ,$(r))),$(lastword $(subst @, ,$(r))))),\
+	$(call test_timeout,$(firstword $(subst @, ,$(r)))) $(r))) | sort -s -k1,1nr | cut -d' ' -f2)
+
+# Batch $(1): its first test $(2) gives the bench and build, $(3) the seed
+define batch_rule
+$(BATCH_DIR)/$(1).done: FORCE $(call bench_top_file,$($(2).bench),$($(2).build))
+	@rm -rf $(BATCH_DIR)/$(1); mkdir -p $(BATCH_DIR)/$(1)
+	@: > $(BATCH_DIR)/$(1)/rows.txt
+	@$$(foreach r,$$(BATCH_ORDER_$(1)),echo '$$(strip $$(call test_plusargs,$$(firstword $$(subst @, ,$$(r)))))' >> $(BATCH_DIR)/$(1)/rows.txt;)
+	@$(SIM_BATCH) $(SIM_TIMESCALE) $(addprefix $(SIM_DEFINE),$(call test_defines,$(2))) \
+		$(call test_sources,$(2),$(SIM_FILELIST)) $(SIM_TOP) $(BENCH_TOP) $(SIM_SEED) $(3) \
+		$(if $($(2).dut),$(call SIM_RANDOM_INIT,$(3),$($(2).dut))) \
+		$(SIM_BATCH_ROWS) $(BATCH_DIR)/$(1)/rows.txt $(SIM_BATCH_OUT) $(BATCH_DIR)/$(1)/out \
+		$(SIM_BATCH_JOBS) $(JOBS) $(SIM_BATCH_TIMEOUT) $$(call test_timeout,$$(firstword $$(subst @, ,$$(firstword $$(BATCH_ORDER_$(1)))))) \
+		> $(BATCH_DIR)/$(1)/batch.log 2>&1 || true
+	@row=0; for run in $$(BATCH_ORDER_$(1)); do \
+		name=$$$${run%@*}; seed=$$$${run##*@}; log=$(TEST_DIR)/$$$${name}_$$$${seed}.log; \
+		set -- $$$$($(SIM_BATCH_ROW) $(BATCH_DIR)/$(1)/out $$$$row "$$$$log"); rc=$$$$1; ran=$$$$2; \
+		$$(call classify_batch); row=$$$$((row + 1)); \
+	done
+	@touch $$@
+endef
+
+# Classify a run of a batch, as classify does a single run
+define classify_batch
+	if [ "$$rc" = 124 ]; then result=timeout; \
+		elif [ "$$ran" != yes ]; then result=norun; \
+		elif [ "$$rc" = 0 ] && grep -q '^$(PASS_LINE)' "$$log"; then result=pass; \
+		else result=fail; fi; \
+		echo "$$result" > $(TEST_DIR)/$${name}_$${seed}.result; \
+		echo "$$result: $$name seed $$seed ($$log)"
+endef
+
+$(foreach k,$(BATCH_KEYS),$(eval BATCH_ORDER_$(k) := $(call batch_runs,$(k))))
+$(foreach k,$(BATCH_KEYS),$(eval $(call batch_rule,$(k),$(firstword $(subst @, ,$(firstword $(BATCH_ORDER_$(k))))),$(lastword $(subst @, ,$(firstword $(BATCH_ORDER_$(k))))))))
 # One build rule for each folder of Verilator builds
 VERILATOR_BUILD_TESTS := $(foreach k,$(sort $(foreach t,$(SELECTED_TESTS),$(call test_build_key,$(t)))),\
 	$(firstword $(foreach t,$(SELECTED_TESTS),$(if $(filter $(k),$(call test_build_key,$(t))),$(t)))))
@@ -238,6 +291,7 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs SEEDS=$(SEEDS) || true
+	$(if $(BATCH_KEYS),@$(MAKE) --no-print-directory -k -j1 test-batches SEEDS=$(SEEDS) || true)
 	@passed=0; failed=0; broken=0; \
 	for run in $(RUNS); do \
 		name=$${run%@*}; seed=$${run##*@}; file=$(TEST_DIR)/$${name}_$${seed}.result; \
@@ -267,7 +321,9 @@ test:
 
 KNOWN_TESTS := $(foreach t,$(TESTS),$(if $($(t).known),$(t)))
 
-test-runs: $(RESULTS)
+test-runs: $(foreach r,$(SINGLE_RUNS),$(TEST_DIR)/$(subst @,_,$(r)).result)
+
+test-batches: $(addprefix $(BATCH_DIR)/,$(addsuffix .done,$(BATCH_KEYS)))
 
 # VERILATOR FAULTS
 # Each file of dv/verilator is a minimal case of a Verilator fault that the

@@ -12,8 +12,14 @@ Every test is listed in ``dv/tests.mk`` with its build, top module, sources and
 seeds, and ``make test`` runs every seed of every test. ``make ci`` runs the
 first seed of every test, and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
-The other seeds, eight of each random test among them, run only under ``make
-test``, and CI's summary counts them. The processor time
+CI runs the random tests (``tb_top_random`` and its variants and self-tests)
+with 1,500 cycles of traffic in each of their four phases, set by
+``NAME.ci_plusargs`` in ``dv/tests.mk``, and ``make test`` runs them at their
+full 6,000 cycles a phase. The other seeds, eight of each random test among
+them, run only under ``make test``, and CI's summary counts them. In the team
+simulator the top-level tests of one bench, build, seed and random start
+state are compiled once and run as one batch (``TEST_BATCH=no`` compiles
+each run on its own, as a single run and the mutants always do). The processor time
 of CI is given under Cost of CI below. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that

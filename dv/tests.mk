@@ -38,7 +38,8 @@
 # defines (NAME.defines of the bench).
 #
 # Optional: NAME.ci_seeds (the seeds that make ci runs), NAME.ci := no (a test
-# that only make test runs), NAME.dut (module that starts from a random state),
+# that only make test runs), NAME.ci_plusargs (plusargs added to the CI runs
+# of a top-level test, such as a shorter length), NAME.dut (module that starts from a random state),
 # NAME.defines (unit tests), NAME.plusargs (top-level tests), NAME.timeout
 # (seconds) and NAME.known (set while the test is a known issue).
 
@@ -360,10 +361,15 @@ tb_top_smoke_small.bench := top
 tb_top_smoke_small.test := tb_top_smoke
 tb_top_smoke_small.seeds := 1
 
+# CI runs the random tests with a quarter of the traffic of each phase (1,500
+# cycles against 6,000), to keep CI within its processor time
+RANDOM_CI_LENGTH := +random_phase_cycles=1500
+
 TESTS += tb_top_random
 tb_top_random.build := large
 tb_top_random.bench := top
 tb_top_random.test := tb_top_random
+tb_top_random.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random.seeds := 1 2 3 4 5 6 7 8
 tb_top_random.dut := ihn_top
 tb_top_random.timeout := 1200
@@ -372,6 +378,7 @@ TESTS += tb_top_random_small
 tb_top_random_small.build := small
 tb_top_random_small.bench := top
 tb_top_random_small.test := tb_top_random
+tb_top_random_small.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_small.dut := ihn_top
 tb_top_random_small.timeout := 1200
@@ -381,6 +388,7 @@ TESTS += tb_top_random_noncaching
 tb_top_random_noncaching.build := large
 tb_top_random_noncaching.bench := top
 tb_top_random_noncaching.test := tb_top_random
+tb_top_random_noncaching.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random_noncaching.plusargs := +random_noncaching
 tb_top_random_noncaching.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching.dut := ihn_top
@@ -390,6 +398,7 @@ TESTS += tb_top_random_noncaching_small
 tb_top_random_noncaching_small.build := small
 tb_top_random_noncaching_small.bench := top
 tb_top_random_noncaching_small.test := tb_top_random
+tb_top_random_noncaching_small.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random_noncaching_small.plusargs := +random_noncaching
 tb_top_random_noncaching_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_noncaching_small.dut := ihn_top
@@ -400,6 +409,7 @@ TESTS += tb_top_random_io
 tb_top_random_io.build := large
 tb_top_random_io.bench := top
 tb_top_random_io.test := tb_top_random
+tb_top_random_io.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random_io.plusargs := +random_io
 tb_top_random_io.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io.dut := ihn_top
@@ -409,6 +419,7 @@ TESTS += tb_top_random_io_small
 tb_top_random_io_small.build := small
 tb_top_random_io_small.bench := top
 tb_top_random_io_small.test := tb_top_random
+tb_top_random_io_small.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_random_io_small.plusargs := +random_io
 tb_top_random_io_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_random_io_small.dut := ihn_top
@@ -511,12 +522,14 @@ TESTS += tb_top_selftest
 tb_top_selftest.build := large
 tb_top_selftest.bench := top_refhome
 tb_top_selftest.test := tb_top_random
+tb_top_selftest.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_selftest.seeds := 1 3
 
 TESTS += tb_top_selftest_small
 tb_top_selftest_small.build := small
 tb_top_selftest_small.bench := top_refhome
 tb_top_selftest_small.test := tb_top_random
+tb_top_selftest_small.ci_plusargs := $(RANDOM_CI_LENGTH)
 tb_top_selftest_small.seeds := 1
 
 TESTS += tb_top_memerr
