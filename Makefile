@@ -43,7 +43,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 
-.PHONY: all ci tools-check lint elab test test-runs test-batches model synth pnr pnr-gates verilator-faults clean FORCE
+.PHONY: all ci ci-targets tools-check lint elab test test-runs test-batches model synth pnr pnr-gates verilator-faults clean FORCE
 .DELETE_ON_ERROR:
 
 all: ci
@@ -51,8 +51,12 @@ all: ci
 # The test summary is repeated last, so that it closes the output of a passing run.
 # Its closing line counts as failed only the runs that fail CI; runs of listed
 # known issues are counted on the line before it.
-ci: lint test elab mutants coverage formal
+CI_TARGETS := lint test elab mutants coverage formal
+ci: $(CI_TARGETS)
 	@cat $(TEST_DIR)/summary.txt
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 # Every command that lint, test and elab call (the simulator builds DPI C with cc)
 CI_COMMANDS = $(VERILATOR) $(SLANG) $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)) $(CC) \
