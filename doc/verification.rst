@@ -1448,10 +1448,12 @@ build, because both of its variants carry its caching traffic.
 The large build runs the code that only it elaborates (six caching ports, four
 slices, 64 trackers) with the random test and its I/O variant, and reaches the
 I/O bridges, the register block and the filter's victim classes with the exit
-tests and the unit benches of the registers and the filter. The random runs
-are kept short: the plusarg ``+random_phase_cycles=1500`` cuts each of the four
-traffic phases from 6,000 to 1,500 cycles. The C++ of every coverage build is
-compiled with ``-O0``.
+tests and the unit benches of the registers, the filter and the I/O bridge.
+The random runs are kept short: the plusarg ``+random_phase_cycles=1500`` cuts
+each of the four traffic phases from 6,000 to 1,500 cycles. The C++ of every
+coverage build is compiled with ``-O0``, split into files of about 20,000
+statements (``--output-split``) that Verilator's make compiles
+``COVERAGE_BUILD_JOBS`` at a time (4, or ``JOBS`` when that is 1 or 2).
 
 .. list-table::
    :header-rows: 1
@@ -1480,6 +1482,10 @@ compiled with ``-O0``.
      - exits, with snoops in flight, on every port of the large build
    * - ``unit_regs`` and ``unit_sf_smoke`` (large build), seed 1
      - the large build's register block and filter, with its victim classes
+   * - ``unit_sf`` and ``unit_iobridge`` (large build), seed 1
+     - the filter pipeline against its C model, with errors injected into its
+       RAMs, and the I/O bridge under AXI bursts that include ones breaking
+       the AXI rules, against a model of the slices' line requests
 
 A run fails the target when it does not build, fails its own checks, times out
 (``COVERAGE_TIMEOUT``, 1,800 s) or leaves no coverage data. The report fails

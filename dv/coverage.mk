@@ -12,7 +12,7 @@ COVERAGE_BUILDS := small large
 COVERAGE_RUNS_small ?= tb_top_random_noncaching_small@1 tb_top_random_io_small@1 \
 	tb_top_exit_snoops_small@1 unit_regs_small@1 unit_sf_smoke_small@1
 COVERAGE_RUNS_large ?= cov_random_large@1 cov_random_io_large@1 tb_top_exit@1 \
-	tb_top_exit_snoops@1 unit_regs@1 unit_sf_smoke@1
+	tb_top_exit_snoops@1 unit_regs@1 unit_sf_smoke@1 unit_sf@1 unit_iobridge@1
 COVERAGE_RUNS := $(foreach b,$(COVERAGE_BUILDS),$(COVERAGE_RUNS_$(b)))
 # The large build's random tests with a quarter of their traffic per phase, to
 # keep the coverage target within its share of CI
@@ -33,7 +33,12 @@ COVERAGE_POINTS := dv/cover/cover_points.txt
 # The plan's cover points are counted over the runs of these builds
 COVERAGE_POINTS_BUILDS := small
 VERILATOR_COVERAGE ?= verilator_coverage
-VERILATOR_COV_FLAGS := --coverage-line --coverage-user --build-jobs 1 \
+# The C++ of a build is split into files of about 20,000 statements, which its
+# own make compiles COVERAGE_BUILD_JOBS at a time. Unsplit, the large bench was
+# one serial compile of more than half an hour.
+COVERAGE_BUILD_JOBS ?= $(if $(filter 1 2,$(JOBS)),$(JOBS),4)
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user --build-jobs $(COVERAGE_BUILD_JOBS) \
+	--output-split 20000 --output-split-cfuncs 2000 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 cov_test = $(or $($(1).base),$(1))
@@ -67,7 +72,7 @@ define coverage_run_rule
 $(COV_DIR)/$(1)_$(2).dat: $(call cov_binary,$(1))
 	@rm -f $$@; log=$(COV_DIR)/$(1)_$(2).log; start=$$$$(date +%s); \
 	timeout $(COVERAGE_TIMEOUT) $$< +verilator+seed+$(2) +verilator+rand+reset+2 \
-		$(call test_plusargs,$(call cov_test,$(1))) $(if $($(1).base),$($(1).plusargs)) \
+		$(call bench_plusargs,$(call cov_test,$(1))) $(if $($(1).base),$($(1).plusargs)) \
 		+verilator+coverage+file+$$@.tmp > $$$$log 2>&1; rc=$$$$?; \
 	took=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$rc = 124 ]; then echo "coverage: $(1) seed $(2) timed out, see $$$$log"; exit 1; fi; \
