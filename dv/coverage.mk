@@ -26,7 +26,7 @@ COVERAGE_KNOWN_small :=
 # The large build's runs miss the branch target (doc/verification.rst)
 COVERAGE_KNOWN_large := yes
 COVERAGE_FILES := $(sort $(wildcard dv/cover/*.sv))
-# Only the RTL, the checkers and the cover modules are instrumented
+# Only the RTL, the cover modules and the checker with cover points are instrumented
 COVERAGE_CONFIG := dv/cover/coverage.vlt
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 COVERAGE_POINTS := dv/cover/cover_points.txt
