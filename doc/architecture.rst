@@ -672,10 +672,12 @@ Bytes of a memory write beat whose strobe is low are driven as zero.
 The ALU takes one operation per cycle, with its result three cycles after its
 operands. Stage 1 selects the operand's 64-bit word and, for a 32-bit operand,
 its half, moved to the low half with the sign extended for MIN and MAX. Stage
-2 forms the low 32-bit sum and the upper sums for both carries in, with 32-bit
-compares of each half. Stage 3 picks the upper sum by the low carry, combines
-the compares and selects the result, so no stage holds more than one 32-bit
-add (about 1.1 ns of the 1.739 ns period at the slow corner).
+2 forms the sum of each 16-bit chunk for both carries in, and compares each
+chunk on its own (signed in the top chunk for MIN and MAX). Stage 3 passes the
+carry along the four chunks by selecting their sums, combines the compares
+from the top chunk down and selects the result. No stage holds an add wider
+than 16 bits. With 32-bit adds in stage 2 the small build's synthesis
+estimate missed the clock by 243 ps.
 
 Each slice has an outbound data queue of four beats per port, fed by tracker
 send commands from either RAM and by direct forwarding. The crossbar serves
@@ -687,10 +689,11 @@ tracker raises a forward flag while it runs a read (``FLOW_READ``) whose
 memory read is out, whose send is still to do, with no own snoop outstanding
 and no snoop data in the line buffer. The grant is fixed at the start, so the
 send record is complete by then. The memory interface registers each R beat
-once (stage r1). A line is forwarded when, in the cycle its beat 0 is in r1:
+at its edge (stage r0) and once more (stage r1). A line is forwarded when, in
+the cycle its beat 0 is in r1:
 
 - the beat's tracker raises the forward flag,
-- beat 1 of the same ID is on R in that cycle, and both beats are OKAY,
+- beat 1 of the same ID is in r0 in that cycle, and both beats are OKAY,
 - the send queue of the requester's port is empty, no engine is filling its
   outbound queue, and the queue has room for both beats.
 
@@ -716,8 +719,8 @@ behind the check:
 
 A link that goes down changes nothing here. The beats are sent, and the port
 adapter drops them, as it does for a send from the buffer. An unloaded miss
-has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
-against 6 cycles through the read buffer (cycle counts of the RTL, not a
+has beat 1 in its outbound queue 3 cycles after the R handshake of beat 0,
+against 7 cycles through the read buffer (cycle counts of the RTL, not a
 measurement).
 
 The memory interface issues reads straight from s4 and takes writes from the
@@ -726,6 +729,18 @@ return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
 B with its line. An error on B in the cycle of one on R is reported with it as
 a second error of that cycle, and the slice's record sets ``OVERFLOW``.
+
+Every AXI channel is registered at the edge of the interface, so that no
+input of the memory port reaches logic beyond one flop:
+
+- AR leaves a two-entry queue that is itself the output register. A read
+  goes into it in the cycle the AR register took it before, and the queue's
+  room comes from its own count, so ``mem_hn_ar_ready`` reaches only the
+  queue's pointers and never the pending reads.
+- AW and W leave their queues, whose room also comes from their counts.
+- R is registered in r0 and r1 (above), and B once, so the trackers see a
+  write done, and the error record its line, a cycle after the B handshake.
+- The address handshakes reach the traffic counters a cycle late.
 
 Crossbar
 --------
@@ -939,7 +954,8 @@ are named in the verification plan).
      - result
    * - unloaded miss, slice accept to AR valid, at most 6 cycles
      - accept and s0 (cycle 0), s1 (1), s2 (2), s3 (3), s4 launch (4),
-       memory interface register, AR valid (5)
+       memory interface AR queue, which is the output register, AR valid (5).
+       The edge registers of the memory interface add no cycle here
      - 5 cycles (``slice_flows``, ``tb_top_latency``)
    * - owned read, slice accept to snoop, at most 6 cycles
      - s0 (0) to s4 launch (4), snoop engine register (5), crossbar merge
@@ -966,7 +982,12 @@ are named in the verification plan).
      - missed at synthesis after two attempts, slow corner only: worst
        setup slack -243 ps on the large build, in the I/O bridge, and -714 ps
        on the small build, from s0 into the filter RAMs' read registers
-       (``make synth``). Layout and the fast corner are not run
+       (``make synth``). After the third attempt the memory interface, the
+       register block, the I/O bridge and the atomic ALU meet the clock when
+       synthesized alone on both builds, and the data path misses by
+       10.3 ps on the large build (``make synth-large TOP=unit``). The whole
+       builds were not synthesized again (see the known issues). Layout and
+       the fast corner are not run on the whole builds
 
 "Accepted at the slice" is the handshake at the slice's request input.
 

@@ -159,6 +159,23 @@ Field positions, from bit 0 up: ``mem_ax_t`` is BURST 1:0, SIZE 4:2, LEN 12:5,
 ADDR 52:13, ID 58:53. ``mem_w_t`` is as ``io_w_t``. ``mem_b_t`` is RESP 1:0,
 ID 7:2. ``mem_r_t`` is LAST 0, RESP 2:1, DATA 258:3, ID 264:259.
 
+Port timing
+-----------
+
+The partner of every port is taken to launch from and capture into its own
+flops. We give each partner 30 % of the period (522 ps) on its
+side of a port, and require the data to hold for at least 2 % of the period
+(35 ps) after the clock edge at the partner's flops. Both figures count from
+the partner's clock at its flops, which is taken to arrive 150 ps after the
+clock edge at ``clk``, the insertion delay that we expect of both clock trees.
+Layout constrains the ports that way (``syn/ihn_top_layout.sdc``, used by
+``make pnr``). Synthesis times them against the ideal clock
+(``syn/ihn_top.sdc``), where the insertion delay does not arise.
+
+The AXI master ports of the slices (``hn_mem_*`` and ``mem_hn_*``) are
+registered at the block's edge on every channel. ``hn_mem_*_valid`` never
+depends on a ready input, and each input ends at a flop.
+
 Reset and start-up
 ------------------
 
@@ -1390,7 +1407,12 @@ address (``apb_hn_paddr``). Every access completes in its first access-phase
 cycle, so ``hn_apb_pready`` is high in every cycle once reset has been
 released. While ``rst_n`` is low, and until the synchronized reset is released,
 ``hn_apb_pready`` is low. The registers are served during snoop filter init.
-``apb_hn_pprot`` is ignored. Reads have no side effects.
+``apb_hn_pprot`` is ignored. Reads have no side effects. The address is
+decoded and registered in the setup phase, and the read data comes from those
+flops in the access phase. A write takes effect in the cycle after its access
+phase, so the next access, which can come no earlier, sees it. An event in
+the access cycle of a write that clears its record or status bit is kept, as
+if the write had taken effect in that cycle.
 
 An access completes with ``hn_apb_pslverr`` high, and a write is then ignored,
 in these cases:

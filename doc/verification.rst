@@ -1648,7 +1648,10 @@ stated.
        ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
-     - missed at synthesis after two attempts. Large build, as merged:
+     - missed at synthesis after two attempts, and not measured on the
+       whole builds after the third, whose reworked units, synthesized alone, meet the
+       clock but for 10.3 ps in the large build's data path (see Known
+       issues). Large build after the second attempt, as merged:
        worst setup slack -243 ps, total -863,414 ps over 21,884 of 380,023
        endpoints, and the synthesis tool's own estimate of the layout meets
        the clock with 29 ps to spare. Small build, synthesized with the RAM
@@ -1659,13 +1662,14 @@ stated.
        out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``,
        ``ihn_snoop`` and ``ihn_regs`` meet setup and hold at both corners
        (worst 12.7 ps setup at the slow corner, 9.9 ps hold at the fast
-       one), ``ihn_cport`` misses hold by 99.6 ps, ``ihn_iobridge`` misses
-       hold by 285.2 ps and setup by 2.8 ps, ``ihn_tracker`` misses setup
-       by
-       50.4 ps and ``ihn_arb`` by 48.8 ps at the slow corner, ``ihn_memif``
-       meets setup and misses hold by 100.4 ps (slow corner) and 63.3 ps
-       (fast corner), and ``ihn_sf`` was left with 5,526 router DRC
-       violations, so its routed design was not extracted or timed
+       one), and so do ``ihn_memif`` and ``ihn_cport`` since the layout SDC
+       gives the port delays against a virtual clock (setup 349.7 and
+       163.2 ps at the slow corner, hold 15.9 and 9.9 ps at the fast one).
+       ``ihn_iobridge`` misses hold by 285.2 ps and setup by 2.8 ps (laid
+       out before that SDC), ``ihn_tracker`` misses setup by 50.4 ps and
+       ``ihn_arb`` by 48.8 ps at the slow corner, and ``ihn_sf`` was left
+       with 5,526 router DRC violations, so its routed design was not
+       extracted or timed
 
 Other make targets
 ------------------
@@ -2002,68 +2006,111 @@ Failing tests and missed targets:
   way and selecting the hit entry in s4, or comparing the uncorrected tags
   while the syndrome is decoded, are the fixes we would try next. Neither
   was done.
-* The 575 MHz target is missed at synthesis on both builds (``make synth``,
-  slow corner, setup) after the second attempt. The first attempt ended at
-  -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
-  macros, where one net drove the same bit of all 8 tiles of a RAM. The filter
-  RAMs now register their inputs per row of tiles (see the slice pipeline in
-  the architecture), and the register block decodes the APB address in the
-  setup phase. No path of the large build ends at a macro pin any more. The
-  design as merged, with direct forwarding and the counted credit grants,
-  was synthesized once more for the large build: worst setup slack -243 ps,
-  total -863,414 ps over 21,884 of 380,023 endpoints, with the worst paths
-  from ``g_iobridge[0].u_iobridge.u_rd.r_slot_q`` into the read burst
-  registers of the I/O bridge (-243 to -195 ps) and from its retried-request
-  types into its credit count. The table below and the grouping after it are
-  those of the timing change alone (worst -370 ps), taken before the merge:
+* The 575 MHz target at synthesis (``make synth``, slow corner, setup). The
+  second attempt ended at -243 ps on the large build, with the worst paths in
+  the read side of the I/O bridge, the memory interface (-279 ps from
+  ``mem_hn_ar_ready`` into the pending reads) and the register block (-217 ps
+  from ``apb_hn_paddr`` into the setup-phase read data), and at -714 ps on the
+  small build, where the synthesis estimate also missed by 243 ps on stage a1
+  of the atomic ALU. The third attempt registered or split every failing path
+  that synthesis showed in these units:
+
+  - memory interface: every AXI channel is registered at its edge (see the
+    memory interface in the architecture), and the pending reads are picked
+    in groups of 16 trackers with the round-robin pointer in a flop
+  - register block: the APB read data comes from the setup-phase decode in
+    the access phase, a write lands a cycle after its access, the slices'
+    status, the port request and I/O events and the error records' events
+    are registered once, the debug answer is registered before its capture,
+    and the error counters saturate on a carry found beside their add
+  - I/O bridge: AR is registered at its edge, the head burst is fetched a
+    cycle before it is split, the issue pick searches groups of 16 slots,
+    the line change of the R beat is kept in a flop, and the stage and queue
+    registers that held constants are gone
+  - data path: the line-buffer address of every port's head is formed beside
+    the send pick, and the forward check is made per port
+  - atomic ALU: stage a1 adds and compares 16-bit chunks
+
+  Each unit synthesized alone (``make synth-large TOP=unit
+  SYNTH_DIR=build/synth_unit`` and ``synth-small``), with the block's port
+  budget of 30 % of the period on the unit's own ports:
 
   .. list-table::
      :header-rows: 1
-     :widths: 34 44 10 12
+     :widths: 22 10 16 16 14
 
-     * - start
-       - end
-       - slack (ps)
-       - unit
-     * - ``g_iobridge[1].u_iobridge.u_rd.r_slot_q[5]``
-       - ``u_rd.r_left_q[3]`` and the other read burst registers
-       - -370
-       - ``ihn_iobridge_rd``
-     * - input ``mem_hn_ar_ready[3]``
-       - ``g_slice[3].u_slice.u_memif.rd_pend_q[33]``
-       - -279
-       - ``ihn_memif``
-     * - ``g_slice[0].u_slice.u_tracker`` entry 9 ``ctl_q[54]``
-       - ``u_sf.g_way[0].u_bank`` row 6 read address register, through
-         ``ihn_arb``
-       - -228
-       - s0, ``ihn_tracker`` and ``ihn_arb`` to ``ihn_ram_1r1w``
-     * - ``g_slice[2].u_slice.u_tracker`` entry 0 ``ctl_q[20]``
-       - ``u_tracker.u_snp_arb`` mask
-       - -221
-       - ``ihn_tracker``
-     * - ``g_slice[2].u_slice.u_arb.u_credit.age_q[25]``
-       - ``u_arb.u_credit.oldest_port_q[0]``
-       - -218
-       - ``ihn_arb_credit``
-     * - input ``apb_hn_paddr[7]``
-       - ``u_regs.prdata_q[20]`` (read data taken in the setup phase)
-       - -217
-       - ``ihn_regs``
+     * - unit
+       - build
+       - worst setup slack (ps)
+       - failing endpoints
+       - cells
+     * - ``ihn_memif``
+       - large
+       - 30.2
+       - 0
+       - 36,585
+     * - ``ihn_memif``
+       - small
+       - 48.9
+       - 0
+       - 21,677
+     * - ``ihn_regs``
+       - large
+       - 30.7
+       - 0
+       - 19,014
+     * - ``ihn_regs``
+       - small
+       - 113.8
+       - 0
+       - 9,374
+     * - ``ihn_iobridge``
+       - large
+       - 26.0
+       - 0
+       - 160,498
+     * - ``ihn_iobridge``
+       - small
+       - 15.5 (*)
+       - 0
+       - 160,108
+     * - ``ihn_datapath``
+       - large
+       - -10.3
+       - 48
+       - 71,849
+     * - ``ihn_datapath``
+       - small
+       - 134.4
+       - 0
+       - 42,545
+     * - ``ihn_amo_alu``
+       - both
+       - 439.2
+       - 0
+       - 2,997
 
-  A second timing of the written large netlist, grouped by unit, puts the
-  33,371 failing endpoints in ``ihn_tracker`` (9,761, to -221 ps),
-  ``ihn_memif`` (8,907, to -279 ps), the read side of the I/O bridge (7,648,
-  to -370 ps), ``ihn_datapath`` (2,324), the write side of the I/O bridge
-  (1,443), ``ihn_snoop`` (936), ``ihn_sf`` (768, to -228 ps), ``ihn_hazard``
-  (546), the register block (429, to -217 ps) and a few hundred more in the
-  I/O bridge's queues and ``ihn_arb``. In ``ihn_sf`` these are the read
-  address and enable registers of the filter RAMs, loaded at the end of s0,
-  and 106 bits of the s2 lookup register (to -95 ps), which now holds the
-  macros' read time as well. In the register block they are the read data of
-  the setup phase from ``apb_hn_paddr`` and counters. The counter paths
-  traced in the small build come from the s0 arbitration of a slice, whose
-  events reach the counters in the same cycle.
+  (*) Measured before the bridge's request queue kept its operation in one
+  bit, the last change to the bridge.
+
+  The data path's large build misses by 10.3 ps on 48 endpoints, all the read
+  address pins of the line buffer's macros, from a send queue's read pointer
+  through the send pick. The last gate drives the same address pin of all 8
+  macros of the line buffer, 293 ps of the path before any buffering. Layout
+  buffers that net, but the data path has not been laid out, so whether the
+  miss closes there is not known. An earlier run of
+  the same unit, before the forward check was made per port, gave 37.7 ps.
+
+  The whole builds were not synthesized again. Two runs of ``make synth
+  SYNTH_BUILD=large`` on this attempt were stopped by the machine's
+  out-of-memory killer while other jobs held most of its 24 GB: the first
+  at 5.3 GB, in the step that optimizes words, and the second, on the
+  design merged with the filter's new stage plan, after 23 minutes at
+  9.9 GB. The small build was not started, because only one whole-build
+  synthesis could run at a time. The figures of the whole builds above
+  (-243 ps and -714 ps) are therefore those of the second attempt, and the
+  paths of the other units in them (the filter, the tracker and the
+  arbiter) are not traced here.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
@@ -2133,28 +2180,29 @@ Failing tests and missed targets:
   ``arb_sf_op_s0`` (-48.8 to -43.5 ps), again input to output through the
   unit, with 30 % of the period at each end. Hold is met (6.9 ps at the
   fast corner, from ``regs_arb_cfg`` into ``link_up_q``).
-* ``ihn_memif`` of the small build meets setup (26.9 ps) but misses hold by
-  100.4 ps at the slow corner and 63.3 ps at the fast one, on 21 endpoints
-  (``make pnr PNR_TOP=ihn_memif``). Each runs from an input of the AXI R
-  channel (``mem_hn_r[214]``, ``[254]``, ``[98]``, ``[129]``, ``[220]``)
-  straight into the read register ``r_q``. The port's minimum input delay is
-  2 % of the period (35 ps) against the ideal clock, while the clock tree
-  brings the capturing flop's clock 154 ps later (``r_q[254]``, slow
-  corner), to which 20 ps of hold uncertainty and the flop's 25 ps of hold
-  time are added. Hold repair stopped at its buffer limit (RSZ-0508, 4,798
-  buffers) with these left.
-  These are ports of the whole top as well, so the fault stays there unless
-  the port delays are given against the clock tree's latency, which the
-  interface specification would have to state.
-* ``ihn_cport`` (port 0) of the small build meets setup but misses hold by
+* ``ihn_memif`` of the small build missed hold after layout by 100.4 ps
+  at the slow corner and 63.3 ps at the fast one, on 21 endpoints from the
+  AXI R inputs straight into the read register, because the ports' minimum
+  input delay of 2 % of the period (35 ps) was given against the ideal
+  clock while the clock tree brought the capturing flop's clock some 154 ps
+  later, and hold repair stopped at its buffer limit (RSZ-0508). The layout
+  SDC now gives the port delays against a virtual clock whose source latency
+  is the expected insertion delay of 150 ps (see the port timing in the
+  interface specification). With it and the memory interface's edge
+  registers, ``make pnr PNR_BUILD=small PNR_TOP=ihn_memif`` meets setup and
+  hold at both corners: setup 349.7 ps and hold 29.7 ps at the slow corner,
+  setup 759.5 ps and hold 15.9 ps at the fast one, no failing endpoint,
+  24,370 cells, no routing violation, and the routed netlist proved
+  equivalent to the RTL.
+* ``ihn_cport`` (port 0) of the small build missed hold after layout by
   99.6 ps at the slow corner and 58.0 ps at the fast one, on 157 endpoints
-  (``make pnr PNR_TOP=ihn_cport``). They run from the crossbar's data
-  inputs ``xbar_cp_dat[*]`` straight into the outbound data register
-  ``u_dat_tx.out_data_q``, the same fault as in ``ihn_memif``: a minimum
-  input delay of 35 ps against a clock tree of some 150 ps. In the whole
-  top these inputs come from the crossbar's own flops, behind the same
-  tree, so this miss belongs to the unit's port budget rather than to the
-  design.
+  from the crossbar's data inputs ``xbar_cp_dat[*]`` into the outbound data
+  register ``u_dat_tx.out_data_q``, the same fault of the port budget as in
+  ``ihn_memif``. With the virtual clock of the layout SDC, ``make pnr
+  PNR_BUILD=small PNR_TOP=ihn_cport`` meets setup and hold at both corners:
+  setup 163.2 ps and hold 13.6 ps at the slow corner, setup 414.7 ps and
+  hold 9.9 ps at the fast one, no failing endpoint, 15,323 cells, no routing
+  violation, and the routed netlist proved equivalent to the RTL.
 * ``ihn_iobridge`` (port 0) of the small build, 161,553 cells after layout
   with 4 register-file macros (``make pnr PNR_TOP=ihn_iobridge``), routes
   clean but misses hold by 285.2 ps at the slow corner and 167.2 ps at the
@@ -2165,7 +2213,9 @@ Failing tests and missed targets:
   (-167.2 to -164.5 ps at the fast corner). Its clock tree has a latency of
   160 to 388 ps (228 ps of skew), and hold repair stopped at its buffer
   limit (RSZ-0508) after 27,638 buffers, which are most of the growth from
-  126,868 cells at synthesis.
+  126,868 cells at synthesis. That layout was made with the port delays
+  against the ideal clock, before the layout SDC's virtual clock, and the
+  bridge has not been laid out again.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
   ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
   iterations the router still had 4,685 violations after iteration 7, and

@@ -29,8 +29,8 @@ module ihn_memif_chk
     input logic     trk_mem_wr_valid,
     input mem_req_t trk_mem_wr,
     input logic     mem_trk_wr_ready,
-    input logic     mem_hn_b_valid,
-    input mem_b_t   mem_hn_b,
+    input logic     b_valid_q,
+    input mem_b_t   b_q,
     input trk_vec_t wr_head_q,
     input trk_vec_t wr_tail_q,
     input logic     mem_regs_err,
@@ -107,7 +107,7 @@ module ihn_memif_chk
       mem_dp_rd_valid && !mem_dp_rd_beat && !mem_dp_rd_pair);
 
   // WRITES IN FLIGHT
-  // At most two per tracker, from the request to the write response
+  // At most two per tracker, from the request to the write response's edge register
   logic [NUM_TRK-1:0][1:0] writing_q;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_writing
@@ -117,7 +117,7 @@ module ihn_memif_chk
     assign write_start = trk_mem_wr_valid && mem_trk_wr_ready && (trk_slot(
         trk_mem_wr.trk
     ) == trk_slot_t'(t));
-    assign write_end = mem_hn_b_valid && (trk_slot(mem_hn_b.id) == trk_slot_t'(t));
+    assign write_end = b_valid_q && (trk_slot(b_q.id) == trk_slot_t'(t));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) writing_q[t] <= '0;

@@ -52,6 +52,9 @@ module ihn_regs_dbg
   logic                               dbg_ack;
   slc_dbg_rsp_t                       dbg_rsp;
   logic                               dbg_capture;
+  logic                               dbg_capture_q;
+  logic         [   ENTRY_CODE_W-1:0] dbg_rsp_entry_q;
+  logic         [SETSTATE_CODE_W-1:0] dbg_rsp_state_q;
   logic         [   ENTRY_CODE_W-1:0] dbg_entry_q;
   logic         [SETSTATE_CODE_W-1:0] dbg_state_code_q;
 
@@ -107,13 +110,29 @@ module ihn_regs_dbg
     end
   end
 
+  // The answer comes with the slice's acknowledge in its s0 cycle, so it is
+  // registered once, without an enable, before the capture, and the read stays
+  // busy until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbg_capture_q <= 1'b0;
+    end else begin
+      dbg_capture_q <= dbg_capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dbg_rsp_entry_q <= dbg_rsp.entry_code;
+    dbg_rsp_state_q <= dbg_rsp.state_code;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbg_entry_q      <= '0;
       dbg_state_code_q <= '0;
-    end else if (dbg_capture) begin
-      dbg_entry_q      <= dbg_rsp.entry_code;
-      dbg_state_code_q <= dbg_rsp.state_code;
+    end else if (dbg_capture_q) begin
+      dbg_entry_q      <= dbg_rsp_entry_q;
+      dbg_state_code_q <= dbg_rsp_state_q;
     end
   end
 
@@ -127,7 +146,7 @@ module ihn_regs_dbg
   assign dbg_set        = dbg_set_q;
   assign dbg_way        = dbg_way_q;
   assign dbg_slice      = dbg_slice_q;
-  assign dbg_busy       = (dbg_state_q != DBG_IDLE);
+  assign dbg_busy       = (dbg_state_q != DBG_IDLE) || dbg_capture_q;
   assign dbg_entry_code = dbg_entry_q;
   assign dbg_state_code = dbg_state_code_q;
 

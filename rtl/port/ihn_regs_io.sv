@@ -8,7 +8,7 @@ module ihn_regs_io
     // Register access, offsets within the port block
     input  logic        reg_write,
     input  logic [ 7:0] reg_offset,       // access phase
-    input  logic [ 7:0] reg_read_offset,  // setup phase
+    input  logic [ 7:0] reg_read_offset,  // access phase
     input  logic        reg_wdata_lsb,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped,

@@ -17,7 +17,7 @@ module ihn_regs_perr #(
     // Register access, offsets within the port block
     input  logic        reg_write,
     input  logic [ 7:0] reg_offset,       // access phase
-    input  logic [ 7:0] reg_read_offset,  // setup phase
+    input  logic [ 7:0] reg_read_offset,  // access phase
     input  logic        reg_wdata_lsb,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped
@@ -38,21 +38,31 @@ module ihn_regs_perr #(
   logic [              3:0] first_opcode;
   logic [              7:0] first_tag;
   logic [EVENT_COUNT_W-1:0] event_count;
+  logic                     any_event_q;
+  logic [              3:0] first_kind_q;
+  logic [              2:0] first_channel_q;
+  logic [              3:0] first_opcode_q;
+  logic [              7:0] first_tag_q;
+  logic [EVENT_COUNT_W-1:0] event_count_q;
   logic                     valid_q;
   logic                     valid_en;
   logic                     record_load;
+  // A kind bit that none of a port's events sets stays zero, and synthesis
+  // drops its flops (bit 2 of the I/O ports' kinds)
   logic [              3:0] kind_q;
   logic [              2:0] channel_q;
   logic [              3:0] opcode_q;
   logic [              7:0] tag_q;
   logic [      COUNT_W-1:0] count_q;
-  logic [      COUNT_W-1:0] count_base;
-  logic [        COUNT_W:0] count_sum;
+  logic [      COUNT_W-1:0] count_sum;
+  logic [    EVENT_COUNT_W:0] count_low_sum;
+  logic                     count_overflow;
   logic [      COUNT_W-1:0] count_d;
   logic                     count_en;
 
   // CLEAR BY SOFTWARE
-  // An error in the cycle of the clearing write starts the new record.
+  // An error in the access cycle of the clearing write starts the new record,
+  // because both the error and the write land a cycle later.
   assign clear = reg_write && (reg_offset == OFFSET_INFO) && reg_wdata_lsb;
 
   // FIRST ERROR
@@ -78,14 +88,45 @@ module ihn_regs_perr #(
     end
   end
 
-  assign record_load = any_event && (!valid_q || clear);
-  assign valid_en    = clear || any_event;
+  // COUNT
+  always_comb begin
+    event_count = '0;
+    for (int unsigned i = 0; i < NUM_EVENTS; i++) begin
+      event_count = event_count + EVENT_COUNT_W'(event_valid[i]);
+    end
+  end
+
+  // EVENT STAGE
+  // The first error and the count of the cycle are registered once, since the
+  // errors come from the ports and slices in the cycle they are found.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_event_q   <= 1'b0;
+      event_count_q <= '0;
+    end else begin
+      any_event_q   <= any_event;
+      event_count_q <= event_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_event) begin
+      first_kind_q    <= first_kind;
+      first_channel_q <= first_channel;
+      first_opcode_q  <= first_opcode;
+      first_tag_q     <= first_tag;
+    end
+  end
+
+  // RECORD
+  assign record_load = any_event_q && (!valid_q || clear);
+  assign valid_en    = clear || any_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
     end else if (valid_en) begin
-      valid_q <= any_event;
+      valid_q <= any_event_q;
     end
   end
 
@@ -96,25 +137,21 @@ module ihn_regs_perr #(
       opcode_q  <= '0;
       tag_q     <= '0;
     end else if (record_load || clear) begin
-      kind_q    <= first_kind;
-      channel_q <= first_channel;
-      opcode_q  <= first_opcode;
-      tag_q     <= first_tag;
+      kind_q    <= any_event_q ? first_kind_q : '0;
+      channel_q <= any_event_q ? first_channel_q : '0;
+      opcode_q  <= any_event_q ? first_opcode_q : '0;
+      tag_q     <= any_event_q ? first_tag_q : '0;
     end
   end
 
-  // COUNT
-  always_comb begin
-    event_count = '0;
-    for (int unsigned i = 0; i < NUM_EVENTS; i++) begin
-      event_count = event_count + EVENT_COUNT_W'(event_valid[i]);
-    end
-  end
-
-  assign count_base = clear ? '0 : count_q;
-  assign count_sum  = {1'b0, count_base} + (COUNT_W + 1)'(event_count);
-  assign count_d    = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
-  assign count_en   = clear || any_event;
+  // The clear selects after the add, to keep the write decode off the carry
+  // chain, and the count saturates on a carry found from the low bits and the
+  // all-ones test of the others, beside the add rather than after it.
+  assign count_sum = count_q + COUNT_W'(event_count_q);
+  assign count_low_sum = {1'b0, count_q[EVENT_COUNT_W-1:0]} + {1'b0, event_count_q};
+  assign count_overflow = count_low_sum[EVENT_COUNT_W] && (&count_q[COUNT_W-1:EVENT_COUNT_W]);
+  assign count_d = clear ? COUNT_W'(event_count_q) : count_overflow ? COUNT_MAX : count_sum;
+  assign count_en   = clear || any_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,8 +10,9 @@ module ihn_regs_port
 
     // Register access, offsets within the port block
     input  logic        reg_write,
+    input  logic        reg_write_access,  // a write to this block in its access cycle
     input  logic [ 7:0] reg_offset,       // access phase
-    input  logic [ 7:0] reg_read_offset,  // setup phase
+    input  logic [ 7:0] reg_read_offset,  // access phase
     input  logic [31:0] reg_wdata,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped,
@@ -138,8 +139,10 @@ module ihn_regs_port
             coh_state_d = COH_OUT;
           end
         end
+        // A write accepted in its access cycle lands in the next one, so the
+        // table stays writable for that cycle.
         COH_OUT: begin
-          if (cl_hn_coh_req && init_done) begin
+          if (cl_hn_coh_req && init_done && !reg_write_access) begin
             coh_state_d = COH_ENTERING;
           end
         end

@@ -8,7 +8,7 @@ module ihn_regs_slice
     // Register access, offsets within the slice block
     input  logic        reg_write,
     input  logic [ 7:0] reg_offset,       // access phase
-    input  logic [ 7:0] reg_read_offset,  // setup phase
+    input  logic [ 7:0] reg_read_offset,  // access phase
     input  logic        reg_wdata_lsb,
     output logic [31:0] reg_rdata,
     output logic        reg_mapped,
@@ -28,6 +28,7 @@ module ihn_regs_slice
   localparam int unsigned NUM_COUNTERS = $bits(slc_events_t);
   localparam int unsigned COUNTER_IDX_W = $clog2(NUM_COUNTERS);
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned CE_ADD_W = WAY_W + 1;  // width of a lookup's corrected ways
 
   localparam logic [7:0] OFFSET_STATUS = 8'h00;
   localparam logic [7:0] OFFSET_CE_COUNT = 8'h10;
@@ -69,18 +70,23 @@ module ihn_regs_slice
   // Every corrected word of a lookup counts. A report without a count is one.
   logic [COUNT_W-1:0] ce_count_q;
   logic               ce_clear;
-  logic [COUNT_W-1:0] ce_count_base;
   logic [COUNT_W-1:0] ce_added;
-  logic [  COUNT_W:0] ce_count_sum;
+  logic [COUNT_W-1:0] ce_count_sum;
+  logic [  CE_ADD_W:0] ce_low_sum;
+  logic               ce_overflow;
   logic [COUNT_W-1:0] ce_count_d;
   logic               ce_count_en;
 
   assign ce_clear = reg_write && (reg_offset == OFFSET_CE_COUNT);
   assign ce_added = !slc_regs_status.ce ? '0 : (slc_regs_status.ce_ways == '0) ? COUNT_W'(1)
       : COUNT_W'(slc_regs_status.ce_ways);
-  assign ce_count_base = ce_clear ? '0 : ce_count_q;
-  assign ce_count_sum = {1'b0, ce_count_base} + {1'b0, ce_added};
-  assign ce_count_d = ce_count_sum[COUNT_W] ? COUNT_MAX : ce_count_sum[COUNT_W-1:0];
+  // The clear selects after the add, to keep the write decode off the carry
+  // chain, and the count saturates on a carry found from the low bits and the
+  // all-ones test of the others, beside the add rather than after it.
+  assign ce_count_sum = ce_count_q + ce_added;
+  assign ce_low_sum = {1'b0, ce_count_q[CE_ADD_W-1:0]} + {1'b0, ce_added[CE_ADD_W-1:0]};
+  assign ce_overflow = ce_low_sum[CE_ADD_W] && (&ce_count_q[COUNT_W-1:CE_ADD_W]);
+  assign ce_count_d = ce_clear ? ce_added : ce_overflow ? COUNT_MAX : ce_count_sum;
   assign ce_count_en = ce_clear || slc_regs_status.ce;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -101,28 +101,47 @@ module ihn_amo_alu
     end
   end
 
-  // STAGE A1: HALF-WIDTH ADDS AND COMPARES
-  // The upper sum is formed for both carries in, so the next stage only selects.
-  word_t            old_ext;
-  word_t            operand_ext;
-  half_t            old_high;
-  half_t            operand_high;
-  logic  [HALF_W:0] sum_low;
-  half_t            sum_high_carry0;
-  half_t            sum_high_carry1;
-  logic             low_less;
-  logic             high_less;
-  logic             high_equal;
+  // STAGE A1: CHUNK ADDS AND COMPARES
+  // Each 16-bit chunk is added for both carries in and compared on its own, so
+  // the next stage only selects along four chunks.
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = WORD_W / CHUNK_W;
+
+  typedef logic [CHUNK_W-1:0] chunk_t;
+  typedef logic [CHUNK_W:0] chunk_sum_t;
+
+  word_t                         old_ext;
+  word_t                         operand_ext;
+  chunk_t                        old_high;
+  chunk_t                        operand_high;
+  chunk_sum_t [CHUNKS-1:0]       sum_carry0;
+  chunk_sum_t [CHUNKS-1:0]       sum_carry1;
+  logic       [CHUNKS-1:0]       chunk_less;
+  logic       [CHUNKS-1:0]       chunk_equal;
+  logic                          high_less;
 
   assign old_ext = stage_a1_q.old_ext;
   assign operand_ext = stage_a1_q.operand_ext;
-  assign old_high = old_ext[WORD_W-1:HALF_W];
-  assign operand_high = operand_ext[WORD_W-1:HALF_W];
-  assign sum_low = {1'b0, old_ext[HALF_W-1:0]} + {1'b0, operand_ext[HALF_W-1:0]};
-  assign sum_high_carry0 = old_high + operand_high;
-  assign sum_high_carry1 = old_high + operand_high + half_t'(1);
-  assign low_less = old_ext[HALF_W-1:0] < operand_ext[HALF_W-1:0];
-  assign high_equal = old_high == operand_high;
+
+  for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
+    chunk_t old_chunk;
+    chunk_t operand_chunk;
+
+    assign old_chunk = old_ext[chunk*CHUNK_W+:CHUNK_W];
+    assign operand_chunk = operand_ext[chunk*CHUNK_W+:CHUNK_W];
+    assign sum_carry0[chunk] = {1'b0, old_chunk} + {1'b0, operand_chunk};
+    assign sum_carry1[chunk] = {1'b0, old_chunk} + {1'b0, operand_chunk} + chunk_sum_t'(1);
+    assign chunk_equal[chunk] = old_chunk == operand_chunk;
+    if (chunk == CHUNKS - 1) begin : g_top
+      assign chunk_less[chunk] = high_less;
+    end else begin : g_lower
+      assign chunk_less[chunk] = old_chunk < operand_chunk;
+    end
+  end
+
+  // Only the top chunk carries the sign
+  assign old_high = old_ext[WORD_W-1-:CHUNK_W];
+  assign operand_high = operand_ext[WORD_W-1-:CHUNK_W];
   assign high_less = stage_a1_q.extend_sign ? ($signed(
       old_high
   ) < $signed(
@@ -130,18 +149,15 @@ module ihn_amo_alu
   )) : (old_high < operand_high);
 
   typedef struct packed {
-    amo_e      amo;
-    logic      wide;
-    half_sel_t half_sel;
-    word_t     old_ext;
-    word_t     operand_ext;
-    half_t     sum_low;
-    logic      carry_low;
-    half_t     sum_high_carry0;
-    half_t     sum_high_carry1;
-    logic      low_less;
-    logic      high_less;
-    logic      high_equal;
+    amo_e                    amo;
+    logic                    wide;
+    half_sel_t               half_sel;
+    word_t                   old_ext;
+    word_t                   operand_ext;
+    chunk_sum_t [CHUNKS-1:0] sum_carry0;
+    chunk_sum_t [CHUNKS-1:0] sum_carry1;
+    logic [CHUNKS-1:0]       chunk_less;
+    logic [CHUNKS-1:0]       chunk_equal;
   } stage_a2_t;
 
   logic      valid_a2_q;
@@ -163,29 +179,40 @@ module ihn_amo_alu
           half_sel: stage_a1_q.half_sel,
           old_ext: old_ext,
           operand_ext: operand_ext,
-          sum_low: sum_low[HALF_W-1:0],
-          carry_low: sum_low[HALF_W],
-          sum_high_carry0: sum_high_carry0,
-          sum_high_carry1: sum_high_carry1,
-          low_less: low_less,
-          high_less: high_less,
-          high_equal: high_equal
+          sum_carry0: sum_carry0,
+          sum_carry1: sum_carry1,
+          chunk_less: chunk_less,
+          chunk_equal: chunk_equal
       };
     end
   end
 
   // STAGE A2: CARRY SELECT, COMPARE AND RESULT
-  word_t    sum;
-  logic     old_less;
-  word_t    result;
-  word_t    word_new;
-  byte_en_t byte_en;
+  word_t               sum;
+  // The carry out of the word is dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CHUNKS:0]     carry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CHUNKS:0]     less_below;  // old below operand in the chunks under this one
+  logic                old_less;
+  word_t               result;
+  word_t               word_new;
+  byte_en_t            byte_en;
 
-  assign sum = {
-    stage_a2_q.carry_low ? stage_a2_q.sum_high_carry1 : stage_a2_q.sum_high_carry0,
-    stage_a2_q.sum_low
-  };
-  assign old_less = stage_a2_q.high_less || (stage_a2_q.high_equal && stage_a2_q.low_less);
+  assign carry[0] = 1'b0;
+  assign less_below[0] = 1'b0;
+
+  for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_select
+    chunk_sum_t chunk_sum;
+
+    assign chunk_sum = carry[chunk] ? stage_a2_q.sum_carry1[chunk] : stage_a2_q.sum_carry0[chunk];
+    assign sum[chunk*CHUNK_W+:CHUNK_W] = chunk_sum[CHUNK_W-1:0];
+    assign carry[chunk+1] = chunk_sum[CHUNK_W];
+    assign less_below[chunk+1] = stage_a2_q.chunk_less[chunk]
+        || (stage_a2_q.chunk_equal[chunk] && less_below[chunk]);
+  end
+
+  assign old_less = less_below[CHUNKS];
 
   always_comb begin
     case (stage_a2_q.amo)

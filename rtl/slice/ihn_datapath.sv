@@ -78,8 +78,8 @@ module ihn_datapath
   data_t      lbuf_wr_data;
   buf_addr_t  wdata_addr;
   byte_en_t   wdata_strb;
-  buf_addr_t  out_lbuf_rd_addr;
-  logic       out_held;
+  lbuf_addr_t           out_lbuf_rd_addr;
+  logic [BUF_DEPTH-1:0] hold_spare;
 
   ihn_dp_inbound u_inbound (
       .clk                   (clk),
@@ -103,8 +103,7 @@ module ihn_datapath
       .lbuf_wr_data          (lbuf_wr_data),
       .mask_rd_addr          (wdata_addr),
       .mask_rd_data          (wdata_strb),
-      .hold_query_addr       (out_lbuf_rd_addr),
-      .hold_query_hit        (out_held)
+      .hold_spare            (hold_spare)
   );
 
   // OUTBOUND DATA
@@ -143,6 +142,7 @@ module ihn_datapath
       .dp_trk_io_sent_idx    (dp_trk_io_sent_idx),
       .lbuf_in_read          (lbuf_in_read),
       .rbuf_in_read          (rbuf_in_read),
+      .hold_spare            (hold_spare),
       .out_lbuf_rd_en        (out_lbuf_rd_en),
       .out_lbuf_rd_addr      (out_lbuf_rd_addr),
       .lbuf_rd_data          (lbuf_rd_data),
@@ -166,15 +166,7 @@ module ihn_datapath
 
   assign lbuf_rd_en = lbuf_in_read || out_lbuf_rd_en;
 
-  always_comb begin
-    if (lbuf_in_read) begin
-      lbuf_rd_addr = lbuf_addr_t'(in_addr_i0);
-    end else if (out_held) begin
-      lbuf_rd_addr = lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(out_lbuf_rd_addr[TRK_W:1]);
-    end else begin
-      lbuf_rd_addr = lbuf_addr_t'(out_lbuf_rd_addr);
-    end
-  end
+  assign lbuf_rd_addr = lbuf_in_read ? lbuf_addr_t'(in_addr_i0) : out_lbuf_rd_addr;
 
   assign rbuf_rd_en   = rbuf_in_read || out_rbuf_rd_en;
   assign rbuf_rd_addr = rbuf_in_read ? in_addr_i0 : out_rbuf_rd_addr;

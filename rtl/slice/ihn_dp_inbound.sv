@@ -32,9 +32,8 @@ module ihn_dp_inbound
     input  logic     [                          TRK_W:0] mask_rd_addr,
     output byte_en_t                                     mask_rd_data,
 
-    // Write beat held in the spare entry of a tracker, for reads of its line
-    input  logic [TRK_W:0] hold_query_addr,
-    output logic           hold_query_hit
+    // Beats whose reads go to their tracker's spare entry
+    output logic [NUM_TRK*BEATS-1:0] hold_spare
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
@@ -411,11 +410,10 @@ module ihn_dp_inbound
     end
   end
 
-  hold_t hold_query_entry;
-
-  assign hold_query_entry = hold_q[hold_query_addr[TRK_W:1]];
-  assign hold_query_hit = hold_query_entry.held && (&hold_query_entry.seen)
-      && (hold_query_entry.beat == hold_query_addr[0]);
+  for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_spare
+    assign hold_spare[entry] = hold_q[entry/BEATS].held && (&hold_q[entry/BEATS].seen)
+        && (hold_q[entry/BEATS].beat == 1'(entry % BEATS));
+  end
 
   assign dp_trk_dat_valid = in_valid_i4_q;
   assign dp_trk_dat = '{

@@ -41,8 +41,9 @@ module ihn_dp_outbound
     // Buffer reads left over by the inbound beats
     input  logic            lbuf_in_read,
     input  logic            rbuf_in_read,
+    input  logic [NUM_TRK*BEATS-1:0] hold_spare,  // beats read from the spare entry
     output logic            out_lbuf_rd_en,
-    output logic  [TRK_W:0] out_lbuf_rd_addr,
+    output logic  [$clog2(NUM_TRK*(BEATS+1))-1:0] out_lbuf_rd_addr,
     input  data_t           lbuf_rd_data,
     output logic            out_rbuf_rd_en,
     output logic  [TRK_W:0] out_rbuf_rd_addr,
@@ -59,10 +60,19 @@ module ihn_dp_outbound
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1);
   localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
+  localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
+  localparam int unsigned LBUF_ADDR_W = $clog2(NUM_TRK * (BEATS + 1));
+
   typedef logic [TRK_W:0] buf_addr_t;
+  typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
 
   function automatic buf_addr_t buf_addr(trk_idx_t trk, logic beat);
     return {trk_slot(trk), beat};
+  endfunction
+
+  // A beat that a merge or atomic keeps in its tracker's spare entry, after the entries of every tracker
+  function automatic lbuf_addr_t lbuf_addr(buf_addr_t addr, logic spare);
+    return spare ? lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(addr[TRK_W:1]) : lbuf_addr_t'(addr);
   endfunction
 
   // SEND QUEUES PER PORT
@@ -246,12 +256,34 @@ module ihn_dp_outbound
 
   assign out_rbuf_rd_en = rbuf_start || rbuf_second;
   assign out_rbuf_rd_addr = buf_addr(rbuf_read.send.trk, rbuf_read.beat);
+  // Line-buffer address. The first beat of every port's head is looked up in
+  // parallel with the pick, which then only selects, so the lookup of the spare
+  // entry stays off the path from the send queues to the RAM.
+  lbuf_addr_t [NUM_PORTS-1:0] lbuf_head_addr;
+  lbuf_addr_t                 lbuf_start_addr;
+  lbuf_addr_t                 lbuf_second_addr;
+  lbuf_addr_t                 lbuf_mem_addr;
+  buf_addr_t                  second_beat;
+  buf_addr_t                  mem_beat;
+
+  always_comb begin
+    lbuf_start_addr = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      lbuf_head_addr[port] = lbuf_addr(buf_addr(send_head[port].trk, 1'b0),
+                                       hold_spare[buf_addr(send_head[port].trk, 1'b0)]);
+      lbuf_start_addr = lbuf_start_addr | (lbuf_grant[port] ? lbuf_head_addr[port] : '0);
+    end
+  end
+
+  assign second_beat = buf_addr(lbuf_eng_q.send.trk, 1'b1);
+  assign mem_beat = buf_addr(mem_dp_wdata_req_trk, mem_dp_wdata_req_beat);
+  assign lbuf_second_addr = lbuf_addr(second_beat, hold_spare[second_beat]);
+  assign lbuf_mem_addr = lbuf_addr(mem_beat, hold_spare[mem_beat]);
+
   assign out_lbuf_rd_en = lbuf_start || lbuf_second || lbuf_slot_mem;
-  assign out_lbuf_rd_addr = (lbuf_start || lbuf_second) ? buf_addr(
-      lbuf_read.send.trk, lbuf_read.beat
-  ) : buf_addr(
-      mem_dp_wdata_req_trk, mem_dp_wdata_req_beat
-  );
+  assign out_lbuf_rd_addr = lbuf_eng_q.active ? lbuf_second_addr
+      : (lbuf_pick_valid && !(lbuf_prefer_mem_q && mem_dp_wdata_req_valid)) ? lbuf_start_addr
+      : lbuf_mem_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +328,7 @@ module ihn_dp_outbound
   } fwd_t;
 
   logic                      fwd_start;
+  logic     [ NUM_PORTS-1:0] fwd_start_port;
   logic     [PORT_SEL_W-1:0] fwd_port;
   dp_send_t                  fwd_send;
   logic                      fwd_second_valid_q;
@@ -303,8 +336,15 @@ module ihn_dp_outbound
 
   assign dp_trk_fwd_trk = mem_dp_rd_trk;
   assign fwd_port = PORT_SEL_W'(trk_dp_fwd.port);
-  assign fwd_start = mem_dp_rd_valid && mem_dp_rd_pair && trk_dp_fwd_ok
-      && (int'(trk_dp_fwd.port) < NUM_PORTS) && !send_head_valid[fwd_port] && port_room[fwd_port];
+
+  // The check is made per port, so the tracker's port field meets the flops'
+  // conditions in one decode and goes straight to the queue's push
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fwd_start
+    assign fwd_start_port[port] = mem_dp_rd_valid && mem_dp_rd_pair && trk_dp_fwd_ok
+        && (trk_dp_fwd.port == port_idx_t'(port)) && !send_head_valid[port] && port_room[port];
+  end
+
+  assign fwd_start = |fwd_start_port;
 
   always_comb begin
     fwd_send = trk_dp_fwd;
@@ -387,7 +427,7 @@ module ihn_dp_outbound
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       rbuf_push[port] = rbuf_data_valid_q && (rbuf_out_q.port == PORT_SEL_W'(port));
       lbuf_push[port] = lbuf_data_valid_q && (lbuf_out_q.port == PORT_SEL_W'(port));
-      fwd_push[port] = (fwd_start && (fwd_port == PORT_SEL_W'(port)))
+      fwd_push[port] = fwd_start_port[port]
           || (fwd_second_valid_q && (fwd_second_q.port == PORT_SEL_W'(port)));
       out_push[port] = rbuf_push[port] || lbuf_push[port] || fwd_push[port];
       if (rbuf_push[port]) begin

@@ -64,6 +64,7 @@ module ihn_memif
 );
 
   localparam int unsigned WR_QUEUE_DEPTH = 4;
+  localparam int unsigned AR_QUEUE_DEPTH = 2;
   localparam int unsigned W_QUEUE_DEPTH = 4;
   localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
 
@@ -81,39 +82,116 @@ module ihn_memif
   endfunction
 
   // READ ADDRESS
-  // A read goes straight into the AR register when nothing waits; otherwise it
+  // A read goes straight into the AR queue when nothing waits; otherwise it
   // parks as a pending bit of its tracker, since every tracker has at most one read.
+  // The queue is the AR output register. Its room comes from its own count, so
+  // AR ready reaches only the queue's pointers and the pending logic never sees it.
   trk_vec_t                         rd_pend_q;
   trk_vec_t                         rd_pend_set;
   trk_vec_t                         rd_pend_clr;
   line_addr_t                       rd_line_q    [NUM_TRK];
 
-  logic                             ar_valid_q;
-  mem_req_t                         ar_req_q;
+  logic                             ar_room;
   logic                             ar_load;
+  logic                             ar_push;
+  mem_req_t                         ar_req;
   logic                             ar_load_pend;
   logic                             ar_load_dec;
   logic                             ar_load_trk;
   mem_req_t                         ar_req_d;
 
   logic                             pend_any;
-  trk_idx_t                         pend_idx;
-  logic       [$clog2(NUM_TRK)-1:0] pend_pick;
+  trk_vec_t                         pend_grant;
+  trk_slot_t                        pend_slot;
+  line_addr_t                       pend_line;
 
-  ihn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_pend_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rd_pend_q),
-      .advance    (ar_load_pend),
-      .grant      (),
-      .grant_idx  (pend_pick),
-      .grant_valid(pend_any)
-  );
+  // PENDING PICK
+  // Round robin over the pending reads. Each search runs over groups of
+  // PICK_GROUP_W trackers and then over the groups, so no carry chain spans all
+  // the trackers, and the pointer is the last tracker taken, held in a flop,
+  // so the mask needs no arithmetic on the grant.
+  localparam int unsigned PICK_GROUP_W = (NUM_TRK > 16) ? 16 : NUM_TRK;
+  localparam int unsigned PICK_GROUPS = NUM_TRK / PICK_GROUP_W;
+  localparam int unsigned PICK_IDX_W = (PICK_GROUP_W > 1) ? $clog2(PICK_GROUP_W) : 1;
+  localparam int unsigned PICK_SEL_W = (PICK_GROUPS > 1) ? $clog2(PICK_GROUPS) : 1;
 
-  assign pend_idx = trk_idx_t'(pend_pick);
-  assign ar_load = !ar_valid_q || mem_hn_ar_ready;
+  trk_slot_t                pend_last_q;
+  trk_vec_t                 pend_above;
+  logic      [1:0][NUM_TRK-1:0] search_vec;
+  logic      [1:0]          search_found;
+  trk_slot_t [1:0]          search_slot;
+  logic      [1:0][NUM_TRK-1:0] search_onehot;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TRK; t++) begin
+      pend_above[t] = trk_slot_t'(t) > pend_last_q;
+    end
+  end
+
+  assign search_vec[0] = rd_pend_q & pend_above;
+  assign search_vec[1] = rd_pend_q;
+
+  for (genvar search = 0; search < 2; search++) begin : g_search
+    logic [PICK_GROUPS-1:0]                 group_found;
+    logic [PICK_GROUPS-1:0][PICK_IDX_W-1:0] group_idx;
+    logic [PICK_GROUPS-1:0][PICK_GROUP_W-1:0] group_onehot;
+    logic [PICK_SEL_W-1:0]                  group_sel;
+    logic [PICK_GROUPS-1:0]                 group_sel_onehot;
+
+    for (genvar group = 0; group < PICK_GROUPS; group++) begin : g_group
+      ihn_first_set #(
+          .N(PICK_GROUP_W)
+      ) u_group_first (
+          .vec   (search_vec[search][group*PICK_GROUP_W+:PICK_GROUP_W]),
+          .found (group_found[group]),
+          .idx   (group_idx[group]),
+          .onehot(group_onehot[group])
+      );
+
+      assign search_onehot[search][group*PICK_GROUP_W+:PICK_GROUP_W] =
+          group_sel_onehot[group] ? group_onehot[group] : '0;
+    end
+
+    ihn_first_set #(
+        .N(PICK_GROUPS)
+    ) u_group_pick (
+        .vec   (group_found),
+        .found (search_found[search]),
+        .idx   (group_sel),
+        .onehot(group_sel_onehot)
+    );
+
+    if (PICK_GROUPS > 1) begin : g_grouped
+      assign search_slot[search] = trk_slot_t'({group_sel, group_idx[group_sel]});
+    end else begin : g_single
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_group_sel;
+      // verilator lint_on UNUSEDSIGNAL
+      assign unused_group_sel = ^group_sel;
+      assign search_slot[search] = trk_slot_t'(group_idx[0]);
+    end
+  end
+
+  assign pend_any   = search_found[1];
+  assign pend_grant = search_found[0] ? search_onehot[0] : search_onehot[1];
+  assign pend_slot  = search_found[0] ? search_slot[0] : search_slot[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_last_q <= trk_slot_t'(NUM_TRK - 1);
+    end else if (ar_load_pend) begin
+      pend_last_q <= pend_slot;
+    end
+  end
+
+  // The line is read by the one-hot grant, beside the encode
+  always_comb begin
+    pend_line = '0;
+    for (int unsigned t = 0; t < NUM_TRK; t++) begin
+      pend_line = pend_line | (pend_grant[t] ? rd_line_q[t] : '0);
+    end
+  end
+  assign ar_load = ar_room;
   assign ar_load_pend = ar_load && pend_any;
   assign ar_load_dec = ar_load && !pend_any && dec_mem_rd_valid_s3;
   assign ar_load_trk = ar_load && !pend_any && !dec_mem_rd_valid_s3 && trk_mem_rd_valid;
@@ -121,8 +199,8 @@ module ihn_memif
   always_comb begin
     ar_req_d = '0;
     if (pend_any) begin
-      ar_req_d.trk  = pend_idx;
-      ar_req_d.line = rd_line_q[trk_slot(pend_idx)];
+      ar_req_d.trk  = trk_idx_t'(pend_slot);
+      ar_req_d.line = pend_line;
     end else if (dec_mem_rd_valid_s3) begin
       ar_req_d = dec_mem_rd_s3;
     end else begin
@@ -139,8 +217,9 @@ module ihn_memif
     if (trk_mem_rd_valid && !ar_load_trk) begin
       rd_pend_set[trk_slot(trk_mem_rd.trk)] = 1'b1;
     end
+    // The one-hot grant clears the bit, to keep the encode and decode off the loop
     if (ar_load_pend) begin
-      rd_pend_clr[trk_slot(pend_idx)] = 1'b1;
+      rd_pend_clr = pend_grant;
     end
   end
 
@@ -166,26 +245,31 @@ module ihn_memif
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= ar_load_pend || ar_load_dec || ar_load_trk;
-    end
-  end
+  assign ar_push = ar_load_pend || ar_load_dec || ar_load_trk;
 
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_req_q <= ar_req_d;
-    end
-  end
+  ihn_fifo #(
+      .WIDTH($bits(mem_req_t)),
+      .DEPTH(AR_QUEUE_DEPTH)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push),
+      .in_ready (ar_room),
+      .in_data  (ar_req_d),
+      .out_valid(hn_mem_ar_valid),
+      .out_ready(mem_hn_ar_ready),
+      .out_data (ar_req),
+      .count    ()
+  );
 
-  assign hn_mem_ar_valid = ar_valid_q;
-  assign hn_mem_ar = line_burst(ar_req_q);
-  assign mem_regs_read = ar_valid_q && mem_hn_ar_ready;
+  assign hn_mem_ar = line_burst(ar_req);
 
   // READ DATA
-  // Beats are registered once (r1) and always taken by the data path, so R never waits.
+  // Beats are registered at the edge (r0) and once more (r1), and always taken
+  // by the data path, so R never waits. The pair check compares r1 with r0, so
+  // no input reaches the forwarding decision.
+  logic     r_in_valid_q;
+  mem_r_t   r_in_q;
   logic     r_valid_q;
   mem_r_t   r_q;
   trk_vec_t r_beat_q;  // second beat expected next
@@ -196,15 +280,20 @@ module ihn_memif
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_q <= 1'b0;
+      r_in_valid_q <= 1'b0;
+      r_valid_q    <= 1'b0;
     end else begin
-      r_valid_q <= mem_hn_r_valid;
+      r_in_valid_q <= mem_hn_r_valid;
+      r_valid_q    <= r_in_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (mem_hn_r_valid) begin
-      r_q <= mem_hn_r;
+      r_in_q <= mem_hn_r;
+    end
+    if (r_in_valid_q) begin
+      r_q <= r_in_q;
     end
   end
 
@@ -226,8 +315,8 @@ module ihn_memif
   assign mem_dp_rd_data = r_q.data;
 
   // A line may be forwarded only when it is whole and clean at beat 0
-  assign mem_dp_rd_pair = r_valid_q && !mem_dp_rd_beat && !r_err && mem_hn_r_valid
-      && (mem_hn_r.id == r_q.id) && mem_hn_r.last && (mem_hn_r.resp == AXI_OKAY);
+  assign mem_dp_rd_pair = r_valid_q && !mem_dp_rd_beat && !r_err && r_in_valid_q
+      && (r_in_q.id == r_q.id) && r_in_q.last && (r_in_q.resp == AXI_OKAY);
 
   assign mem_trk_rd_done_valid = r_valid_q && r_q.last;
   assign mem_trk_rd_done = '{trk: r_q.id, err: r_err_q[trk_slot(r_q.id)] || r_err};
@@ -262,7 +351,6 @@ module ihn_memif
   );
 
   assign hn_mem_aw = line_burst(aw_req);
-  assign mem_regs_write = hn_mem_aw_valid && mem_hn_aw_ready;
 
   // Data fetch jobs, one per line, two line-buffer reads each
   ihn_fifo #(
@@ -290,14 +378,36 @@ module ihn_memif
   trk_vec_t wr_tail_flip;
   trk_vec_t wr_head_flip;
 
+  // WRITE RESPONSE INPUT
+  // B is registered at the edge, so write done and the error record take it a
+  // cycle after the handshake.
+  logic   b_valid_q;
+  mem_b_t b_q;
+
+  assign hn_mem_b_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= mem_hn_b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_hn_b_valid) begin
+      b_q <= mem_hn_b;
+    end
+  end
+
   always_comb begin
     wr_tail_flip = '0;
     wr_head_flip = '0;
     if (aw_push) begin
       wr_tail_flip[trk_slot(trk_mem_wr.trk)] = 1'b1;
     end
-    if (mem_hn_b_valid) begin
-      wr_head_flip[trk_slot(mem_hn_b.id)] = 1'b1;
+    if (b_valid_q) begin
+      wr_head_flip[trk_slot(b_q.id)] = 1'b1;
     end
   end
 
@@ -331,11 +441,11 @@ module ihn_memif
   line_addr_t b_line;
 
   assign b_line = wr_head_q[trk_slot(
-      mem_hn_b.id
+      b_q.id
   )] ? wr_line_odd_q[trk_slot(
-      mem_hn_b.id
+      b_q.id
   )] : wr_line_even_q[trk_slot(
-      mem_hn_b.id
+      b_q.id
   )];
 
   // WRITE DATA
@@ -396,10 +506,22 @@ module ihn_memif
   // WRITE RESPONSE
   logic b_err;
 
-  assign hn_mem_b_ready = 1'b1;
-  assign b_err = (mem_hn_b.resp != AXI_OKAY);
-  assign mem_trk_wr_done_valid = mem_hn_b_valid;
-  assign mem_trk_wr_done = '{trk: mem_hn_b.id, err: b_err};
+  assign b_err = (b_q.resp != AXI_OKAY);
+  assign mem_trk_wr_done_valid = b_valid_q;
+  assign mem_trk_wr_done = '{trk: b_q.id, err: b_err};
+
+  // TRAFFIC EVENTS
+  // The counters take the address handshakes a cycle late, so the ready inputs
+  // end at these flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_regs_read  <= 1'b0;
+      mem_regs_write <= 1'b0;
+    end else begin
+      mem_regs_read  <= hn_mem_ar_valid && mem_hn_ar_ready;
+      mem_regs_write <= hn_mem_aw_valid && mem_hn_aw_ready;
+    end
+  end
 
   // ERROR RECORD
   // Errors on R and B in one cycle are both reported, the read given whole and
@@ -408,7 +530,7 @@ module ihn_memif
   logic wr_err_report;
 
   assign rd_err_report = r_valid_q && r_err;
-  assign wr_err_report = mem_hn_b_valid && b_err;
+  assign wr_err_report = b_valid_q && b_err;
 
   always_comb begin
     mem_regs_err = rd_err_report || wr_err_report;
@@ -420,7 +542,7 @@ module ihn_memif
       mem_regs_err_resp = r_q.resp;
       mem_regs_err_addr = {rd_line_q[trk_slot(r_q.id)], LINE_OFFSET_W'(0)};
     end else if (wr_err_report) begin
-      mem_regs_err_resp = mem_hn_b.resp;
+      mem_regs_err_resp = b_q.resp;
       mem_regs_err_addr = {b_line, LINE_OFFSET_W'(0)};
     end
   end

@@ -149,7 +149,13 @@ module tb_memif;
   int unsigned b_ordered = 0;
   int unsigned b_sent            [NUM_TRK];
 
-  // Error reports due: one in the cycle of an error on B, one a cycle after an error on R
+  // Responses reach the trackers and the error record a cycle after B and two
+  // cycles after R, through the edge registers
+  logic        b_seen_valid;
+  mem_b_t      b_seen;
+  logic        read_err_next;
+  line_addr_t  read_err_next_line;
+  axi_resp_e   read_err_next_resp;
   logic        read_err_due;
   line_addr_t  read_err_line;
   axi_resp_e   read_err_resp;
@@ -258,19 +264,24 @@ module tb_memif;
     // Error report of this cycle
     write_err_now  = 1'b0;
     write_err_line = '0;
-    if (b_valid) begin
-      int unsigned trk = b.id;
+    if (b_seen_valid) begin
+      int unsigned trk = b_seen.id;
       if (writes[trk].size() == 0) begin
         report($sformatf("write response for tracker %0d with no write", trk));
       end else begin
         write_err_line = writes[trk].pop_front();
-        write_err_now  = (b.resp != AXI_OKAY);
+        write_err_now  = (b_seen.resp != AXI_OKAY);
         b_sent[trk]++;
       end
-      if (!wr_done_valid || wr_done.trk !== b.id || wr_done.err !== (b.resp != AXI_OKAY)) begin
+      if (!wr_done_valid || wr_done.trk !== b_seen.id
+          || wr_done.err !== (b_seen.resp != AXI_OKAY)) begin
         report($sformatf("write done of tracker %0d not passed on", trk));
       end
+    end else if (wr_done_valid) begin
+      report("write done with no write response");
     end
+    b_seen_valid = b_valid;
+    b_seen = b;
     // An error on B that meets a read error is reported in the same cycle as
     // the second error of the read's report
     if (read_err_due) begin
@@ -308,17 +319,24 @@ module tb_memif;
       report("memory error reported with none due");
     end
 
-    read_err_due = 1'b0;
+    read_err_due  = read_err_next;
+    read_err_line = read_err_next_line;
+    read_err_resp = read_err_next_resp;
+    read_err_next = 1'b0;
     if (r_valid) begin
       int unsigned trk = r.id;
       if (!reading[trk]) begin
         report($sformatf("read data for tracker %0d with no read", trk));
       end else if (r.resp != AXI_OKAY) begin
-        read_err_due  = 1'b1;
-        read_err_line = read_line[trk];
-        read_err_resp = r.resp;
+        read_err_next      = 1'b1;
+        read_err_next_line = read_line[trk];
+        read_err_next_resp = r.resp;
       end
-      if (r.last) reading[trk] = 1'b0;
+    end
+
+    // A tracker reads again only once its read is done
+    if (rd_done_valid) begin
+      reading[rd_done.trk] = 1'b0;
     end
 
     // New requests
@@ -417,6 +435,9 @@ module tb_memif;
     r_valid = 1'b0;
     r = '0;
     read_err_due = 1'b0;
+    read_err_next = 1'b0;
+    b_seen_valid = 1'b0;
+    b_seen = '0;
     for (int unsigned t = 0; t < NUM_TRK; t++) begin
       reading[t] = 1'b0;
       b_sent[t]  = 0;
