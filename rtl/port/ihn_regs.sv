@@ -98,12 +98,13 @@ module ihn_regs
   };
 
   // APB
-  // Read data is taken in the setup phase, so the access phase needs no wait state.
   // The address and write data hold from setup to access, so their decode is
-  // registered in the setup phase too, and the access phase sees the address only
-  // through flops. Errors and writes use the state of the access cycle itself.
+  // registered in the setup phase, and the access phase sees the address only
+  // through flops. Read data and errors come from those flops in the access
+  // phase, which needs no wait state. A write is registered in its access cycle
+  // and lands in the next one, before the earliest next access can see it.
   typedef struct packed {
-    logic       mapped;        // a register of this build, word aligned
+    logic       aligned;       // word address
     logic       sel_global;
     logic       sel_port;
     logic       sel_slice;
@@ -123,14 +124,16 @@ module ihn_regs
   logic        sel_port;
   logic        sel_slice;
   logic        addr_mapped;
+  logic        mapped;
   logic        reserve_over;
   logic        target_ok;
   apb_decode_t decode_q;
   logic        write_refused;
   logic        slverr;
+  logic        access_write;
   logic        reg_write;
+  logic [31:0] reg_wdata;
   logic [31:0] read_data;
-  logic [31:0] prdata_q;
   logic        unused_pprot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,7 +160,7 @@ module ihn_regs
       decode_q <= '0;
     end else if (setup) begin
       decode_q <= '{
-          mapped: addr_mapped && (apb_hn_paddr[1:0] == 2'b00),
+          aligned: apb_hn_paddr[1:0] == 2'b00,
           sel_global: sel_global,
           sel_port: sel_port,
           sel_slice: sel_slice,
@@ -169,21 +172,93 @@ module ihn_regs
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      prdata_q <= read_data;
+  // Access phase
+  assign mapped = addr_mapped && decode_q.aligned;
+  assign slverr = access && (!mapped
+                             || (apb_hn_pwrite && ((apb_hn_pstrb != 4'b1111) || write_refused)));
+  assign access_write = access && apb_hn_pwrite && !slverr;
+
+  // Write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_write <= 1'b0;
+    end else begin
+      reg_write <= access_write;
     end
   end
 
-  // Access phase
-  assign slverr = access && (!decode_q.mapped
-                             || (apb_hn_pwrite && ((apb_hn_pstrb != 4'b1111) || write_refused)));
-  assign reg_write = access && apb_hn_pwrite && !slverr;
+  always_ff @(posedge clk) begin
+    if (access_write) begin
+      reg_wdata <= apb_hn_pwdata;
+    end
+  end
 
   assign hn_apb_pready  = pready_q;
-  assign hn_apb_prdata  = prdata_q;
+  assign hn_apb_prdata  = read_data;
   assign hn_apb_pslverr = slverr;
   assign unused_pprot   = ^apb_hn_pprot;
+
+  // SLICE STATUS
+  // Events and error reports are registered once, because some come from the
+  // s0 arbitration of the slice in the same cycle. The busy, sweep and init
+  // flags stay direct, since the coherence and sweep handshakes wait on them,
+  // and so do the protocol errors, which the error records register. The
+  // memory read and write events stay direct too: the memory interface
+  // registers its handshakes already, and a second stage would move them a
+  // cycle past the rule that a counter loses the event of its clear's cycle.
+  slc_status_t [NUM_SLICES-1:0] status_q;
+  slc_status_t [NUM_SLICES-1:0] slice_status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+    end else begin
+      status_q <= slc_regs_status;
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_status
+    always_comb begin
+      slice_status[slice]            = status_q[slice];
+      slice_status[slice].init_done  = slc_regs_status[slice].init_done;
+      slice_status[slice].busy       = slc_regs_status[slice].busy;
+      slice_status[slice].sweep_done = slc_regs_status[slice].sweep_done;
+      slice_status[slice].events.mem_read  = slc_regs_status[slice].events.mem_read;
+      slice_status[slice].events.mem_write = slc_regs_status[slice].events.mem_write;
+    end
+  end
+
+  // PORT EVENTS
+  // The request events and the bridge's AR and AW counts feed counters only,
+  // so they are registered once too. The bridge's AXI rule error goes to the
+  // error record direct, because it leaves a flop of the bridge and the
+  // record has its own event stage.
+  cport_vec_t                   cp_req_q;
+  logic       [NUM_IOPORTS-1:0] io_ar_taken_q;
+  logic       [NUM_IOPORTS-1:0] io_aw_taken_q;
+  io_status_t [NUM_IOPORTS-1:0] io_status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_req_q      <= '0;
+      io_ar_taken_q <= '0;
+      io_aw_taken_q <= '0;
+    end else begin
+      cp_req_q <= cp_regs_req;
+      for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
+        io_ar_taken_q[io] <= io_regs_status[io].ar_taken;
+        io_aw_taken_q[io] <= io_regs_status[io].aw_taken;
+      end
+    end
+  end
+
+  for (genvar io = 0; io < NUM_IOPORTS; io++) begin : g_io_status
+    always_comb begin
+      io_status[io]          = io_regs_status[io];
+      io_status[io].ar_taken = io_ar_taken_q[io];
+      io_status[io].aw_taken = io_aw_taken_q[io];
+    end
+  end
 
   // INIT
   logic init_done_q;
@@ -192,7 +267,7 @@ module ihn_regs
   always_comb begin
     init_done_all = 1'b1;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      init_done_all = init_done_all && slc_regs_status[slice].init_done;
+      init_done_all = init_done_all && slice_status[slice].init_done;
     end
   end
 
@@ -217,21 +292,22 @@ module ihn_regs
   logic [7:0] aging_q;
 
   assign global_write = reg_write && decode_q.sel_global;
-  assign cnt_clear    = global_write && (decode_q.offset == OFFSET_CNT_CTRL) && apb_hn_pwdata[1];
+  assign cnt_clear    = global_write && (decode_q.offset == OFFSET_CNT_CTRL) && reg_wdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_enable_q <= 1'b1;
     end else if (global_write && (decode_q.offset == OFFSET_CNT_CTRL)) begin
-      cnt_enable_q <= apb_hn_pwdata[0];
+      cnt_enable_q <= reg_wdata[0];
     end
   end
 
+  // The sum is checked in the setup phase and the value written a cycle after access
   always_comb begin
     reserve_sum = '0;
     for (int unsigned class_idx = 0; class_idx < NUM_QOS; class_idx++) begin
-      reserve_wdata[class_idx] = apb_hn_pwdata[8*class_idx+:RESERVE_W];
-      reserve_sum = reserve_sum + (RESERVE_W + 2)'(reserve_wdata[class_idx]);
+      reserve_wdata[class_idx] = reg_wdata[8*class_idx+:RESERVE_W];
+      reserve_sum = reserve_sum + (RESERVE_W + 2)'(apb_hn_pwdata[8*class_idx+:RESERVE_W]);
     end
   end
 
@@ -249,7 +325,7 @@ module ihn_regs
     if (!rst_n) begin
       aging_q <= AGING_RESET;
     end else if (global_write && (decode_q.offset == OFFSET_QOS_AGING)) begin
-      aging_q <= apb_hn_pwdata[7:0];
+      aging_q <= reg_wdata[7:0];
     end
   end
 
@@ -276,7 +352,7 @@ module ihn_regs
       .rst_n                (rst_n),
       .dbg_start            (global_write && (decode_q.offset == OFFSET_DBG_CTRL)),
       .lost_start           (global_write && (decode_q.offset == OFFSET_LOST_CLEAR)),
-      .reg_wdata            (apb_hn_pwdata),
+      .reg_wdata            (reg_wdata),
       .dbg_set              (dbg_set),
       .dbg_way              (dbg_way),
       .dbg_slice            (dbg_slice),
@@ -307,7 +383,8 @@ module ihn_regs
 
   // Protocol errors that the slices find, by port. Acknowledge and snoop answer
   // errors come with every port's home tag, and a slice finds at most one data
-  // beat and one held request per cycle.
+  // beat and one held request per cycle. They are taken from the slices
+  // directly, because the error record registers its events itself.
   localparam int unsigned SLC_ERR_KINDS = 4;
   localparam logic [3:0] ERR_TAG = 4'd3;
   localparam logic [3:0] ERR_SNOOPRSP = 4'd8;
@@ -373,25 +450,25 @@ module ihn_regs
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_err
-    assign exerr_line[slice] = slc_regs_status[slice].exerr_line;
+    assign exerr_line[slice] = slice_status[slice].exerr_line;
   end
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sweep
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      assign sweep_done[port][slice] = slc_regs_status[slice].sweep_done[port];
-      assign exerr_count[port][slice] = slc_regs_status[slice].exerr_count[port];
+      assign sweep_done[port][slice] = slice_status[slice].sweep_done[port];
+      assign exerr_count[port][slice] = slice_status[slice].exerr_count[port];
     end
   end
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_retry
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      assign retry[port][slice] = slc_regs_status[slice].retry_port[port];
+      assign retry[port][slice] = slice_status[slice].retry_port[port];
     end
   end
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_busy
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
-      assign busy[port][slice] = slc_regs_status[slice].busy[port];
+      assign busy[port][slice] = slice_status[slice].busy[port];
     end
   end
 
@@ -406,9 +483,11 @@ module ihn_regs
         .clk              (clk),
         .rst_n            (rst_n),
         .reg_write        (port_write[port]),
+        .reg_write_access (access && apb_hn_pwrite && decode_q.sel_port
+                           && (decode_q.index == 4'(port))),
         .reg_offset       (decode_q.offset),
-        .reg_read_offset  (addr_offset),
-        .reg_wdata        (apb_hn_pwdata),
+        .reg_read_offset  (decode_q.offset),
+        .reg_wdata        (reg_wdata),
         .reg_rdata        (port_rdata[port]),
         .reg_mapped       (port_mapped[port]),
         .reg_protected    (port_protected[port]),
@@ -423,7 +502,7 @@ module ihn_regs
         .cp_regs_err      (cp_regs_err[port]),
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
-        .cp_regs_req      (cp_regs_req[port]),
+        .cp_regs_req      (cp_req_q[port]),
         .port_regs_pending(port_regs_pending[port]),
         .regs_cp_link_hold(regs_cp_link_hold[port]),
         .slc_busy         (busy[port]),
@@ -447,7 +526,7 @@ module ihn_regs
     logic [NUM_SLICES-1:0] retry_any;
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_retry_by_slice
-      assign retry_any[slice] = slc_regs_status[slice].retry_port[Port];
+      assign retry_any[slice] = slice_status[slice].retry_port[Port];
     end
 
     ihn_regs_io u_io (
@@ -455,13 +534,13 @@ module ihn_regs
         .rst_n             (rst_n),
         .reg_write         (port_write[Port]),
         .reg_offset        (decode_q.offset),
-        .reg_read_offset   (addr_offset),
-        .reg_wdata_lsb     (apb_hn_pwdata[0]),
+        .reg_read_offset   (decode_q.offset),
+        .reg_wdata_lsb     (reg_wdata[0]),
         .reg_rdata         (port_rdata[Port]),
         .reg_mapped        (port_mapped[Port]),
         .cnt_enable        (cnt_enable_q),
         .cnt_clear         (cnt_clear),
-        .io_regs_status    (io_regs_status[io]),
+        .io_regs_status    (io_status[io]),
         .slc_dat_err       (dat_err[Port]),
         .slc_retry         (retry_any),
         .perr_event        (io_perr_event[io])
@@ -483,13 +562,13 @@ module ihn_regs
         .rst_n          (rst_n),
         .reg_write      (reg_write && decode_q.sel_slice && (decode_q.index == 4'(slice))),
         .reg_offset     (decode_q.offset),
-        .reg_read_offset(addr_offset),
-        .reg_wdata_lsb  (apb_hn_pwdata[0]),
+        .reg_read_offset(decode_q.offset),
+        .reg_wdata_lsb  (reg_wdata[0]),
         .reg_rdata      (slice_rdata[slice]),
         .reg_mapped     (slice_mapped[slice]),
         .cnt_enable     (cnt_enable_q),
         .cnt_clear      (cnt_clear),
-        .slc_regs_status(slc_regs_status[slice]),
+        .slc_regs_status(slice_status[slice]),
         .ce_event       (slice_ce_event[slice]),
         .ue_event       (slice_ue_event[slice]),
         .merr_event     (slice_merr_event[slice])
@@ -527,8 +606,20 @@ module ihn_regs
   assign irq_event[IRQ_LINK] = |port_link_event;
   assign irq_event[IRQ_COH] = |port_coh_event;
 
+  // The clear lands a cycle after its access, and spares the bits whose event
+  // came in the access cycle, as if it had landed then.
+  logic [NUM_IRQ-1:0] irq_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_event_q <= '0;
+    end else begin
+      irq_event_q <= irq_event;
+    end
+  end
+
   assign irq_clear     = (global_write && (decode_q.offset == OFFSET_IRQ_STATUS)) ?
-                         apb_hn_pwdata[NUM_IRQ-1:0] : '0;
+                         reg_wdata[NUM_IRQ-1:0] & ~irq_event_q : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
   assign irq_status_en = (irq_clear != '0) || (irq_event != '0);
 
@@ -544,7 +635,7 @@ module ihn_regs
     if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (global_write && (decode_q.offset == OFFSET_IRQ_ENABLE)) begin
-      irq_enable_q <= apb_hn_pwdata[NUM_IRQ-1:0];
+      irq_enable_q <= reg_wdata[NUM_IRQ-1:0];
     end
   end
 
@@ -557,7 +648,7 @@ module ihn_regs
   always_comb begin
     global_mapped = 1'b1;
     global_rdata  = '0;
-    case (addr_offset)
+    case (decode_q.offset)
       OFFSET_ID: begin
         global_rdata = ID_VALUE;
       end
@@ -616,15 +707,15 @@ module ihn_regs
   always_comb begin
     addr_mapped = 1'b0;
     read_data   = '0;
-    if (sel_global) begin
+    if (decode_q.sel_global) begin
       addr_mapped = global_mapped;
       read_data   = global_rdata;
-    end else if (sel_port) begin
-      addr_mapped = port_mapped[addr_index[PORT_SEL_W-1:0]];
-      read_data   = port_rdata[addr_index[PORT_SEL_W-1:0]];
-    end else if (sel_slice) begin
-      addr_mapped = slice_mapped[addr_index[SLICE_SEL_W-1:0]];
-      read_data   = slice_rdata[addr_index[SLICE_SEL_W-1:0]];
+    end else if (decode_q.sel_port) begin
+      addr_mapped = port_mapped[decode_q.index[PORT_SEL_W-1:0]];
+      read_data   = port_rdata[decode_q.index[PORT_SEL_W-1:0]];
+    end else if (decode_q.sel_slice) begin
+      addr_mapped = slice_mapped[decode_q.index[SLICE_SEL_W-1:0]];
+      read_data   = slice_rdata[decode_q.index[SLICE_SEL_W-1:0]];
     end
   end
 

@@ -1199,6 +1199,70 @@ module tb_regs;
     expect_reg("CNT_CTRL after clear", CNT_CTRL, 32'h1);
   endtask
 
+  // Events beside a clearing write. The memory events at this port are the
+  // memory interface's flops, a cycle after the handshake, so the handshake of
+  // the access cycle is lost and the one before it is counted and then
+  // cleared. The lookup event comes from s0, so the one of the access cycle
+  // is lost and the next one counts. An I/O AXI error of the setup cycle goes
+  // with the cleared record, and one of the access cycle starts a new record.
+  task automatic test_clear_edges();
+    int unsigned slice;
+    int unsigned io;
+    slice = $urandom_range(NUM_SLICES - 1);
+    io = $urandom_range(NUM_IOPORTS - 1);
+    write_reg(CNT_CTRL, 32'h1);
+    @(negedge clk);
+    fork
+      write_reg(CNT_CTRL, 32'h3);
+      begin
+        @(negedge clk);
+        repeat (2) begin
+          slc_regs_status[slice].events.lookup = 1'b1;
+          slc_regs_status[slice].events.mem_read = 1'b1;
+          slc_regs_status[slice].events.mem_write = 1'b1;
+          @(negedge clk);
+        end
+        idle_inputs();
+      end
+    join
+    pulse_cycle();
+    expect_reg("CNT_LOOKUP after a clear between two events", slice_addr(slice, CNT_LOOKUP),
+               32'h1);
+    expect_reg("CNT_MEM_READ after a clear between two handshakes",
+               slice_addr(slice, CNT_LOOKUP + 8'h10), 32'h0);
+    expect_reg("CNT_MEM_WRITE after a clear between two handshakes",
+               slice_addr(slice, CNT_LOOKUP + 8'h14), 32'h0);
+
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+    @(negedge clk);
+    fork
+      write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+      begin
+        io_regs_status[io].axi_err = 1'b1;
+        io_regs_status[io].axi_err_id = 8'h2D;
+        pulse_cycle();
+      end
+    join
+    pulse_cycle();
+    expect_reg("I/O PERR_INFO after a clear that followed an AXI error",
+               port_addr(NUM_CPORTS + io, PERR_INFO), 32'h0);
+    @(negedge clk);
+    fork
+      write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+      begin
+        @(negedge clk);
+        io_regs_status[io].axi_err = 1'b1;
+        io_regs_status[io].axi_err_id = 8'h2D;
+        pulse_cycle();
+      end
+    join
+    pulse_cycle();
+    expect_reg("I/O PERR_INFO after a clear that met an AXI error",
+               port_addr(NUM_CPORTS + io, PERR_INFO), 32'h0000_00B1);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
   // QoS registers and their copies
   task automatic test_qos();
     logic [31:0] value;
@@ -1358,6 +1422,7 @@ module tb_regs;
     test_protocol_errors();
     test_slice_records();
     test_counters();
+    test_clear_edges();
     test_qos();
     repeat (12) test_debug(1'b1);
     if (dbg_started != dbg_accepted || lost_started != lost_accepted) begin
