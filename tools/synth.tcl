@@ -75,6 +75,9 @@ synthesize -stages $out_dir/stages
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
 
+# The fate of every register bit, so that constant and removed bits can be traced
+write_register_record -declared $out_dir/registers.tsv
+
 # REPORTS
 puts "== RESULTS"
 report_results
