@@ -638,8 +638,17 @@ cycle when they collide. A read in i0 cannot see the writes of the four beats
 ahead of it. A merge therefore takes the write of i4 and the write just done
 in i1, and the later ones in i2 and i3 (only the bytes not in its write data
 are replaced). An atomic takes its old word in i1, so only the i4 and
-just-done writes are forwarded to it. Writes by the one or two beats ahead
-would need a duplicate beat, and a checker asserts that none happens.
+just-done writes are forwarded to it, and not those of the two beats in i2
+and i3. No request can bring a write of the operand's entry that close. Only
+the tracker's own beats write its entries, and the operand is write data,
+which is taken only after GO. An atomic's GO waits until every snoop has
+answered, any snoop data is written and both beats of the old line have left,
+and snoop data is refused after GO. The other beat of the write data has
+another entry and is never written. A duplicate of the operand beat would
+read the old word without the first copy's result, but the trackers refuse
+it in i3, so it is never written. The inbound checker asserts that no operand
+beat that reaches i4 followed a write of its entry by the beat one or two
+ahead.
 
 The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
 

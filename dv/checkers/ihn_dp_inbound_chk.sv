@@ -40,11 +40,14 @@ module ihn_dp_inbound_chk
       in_valid_i4 && in_operand_i4 |-> alu_dp_valid_a3);
 
   // The ALU takes its old word in i1, so a write of the same entry by the one or
-  // two beats ahead would be missed. Only a duplicate beat can do that.
+  // two beats ahead would be missed. Only a duplicate beat can do that, and the
+  // trackers refuse it in i3, so the check is made on the operand beats that
+  // reach i4.
   a_atomic_old_word_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(lbuf_wr_en && ((in_valid_i2 && in_operand_i2 && in_addr_i2 == in_addr_i4)
-      || (in_valid_i3 && in_operand_i3 && in_addr_i3 == in_addr_i4))));
+      in_valid_i4 && in_operand_i4
+      |-> !$past(lbuf_wr_en && in_valid_i3 && in_operand_i3 && in_addr_i3 == in_addr_i4)
+      && !$past(lbuf_wr_en && in_valid_i2 && in_operand_i2 && in_addr_i2 == in_addr_i4, 2));
 
   // Own entries and one spare entry per tracker, nothing past them
   a_wr_addr_in_buffer :
