@@ -692,10 +692,10 @@ changes: the crossbar's per-slice inbound data queues, and the edge registers
 of the memory interface with the register block's registered decode, write
 stage and event stages. Cases were worked cycle by cycle through the text, and
 the RTL of the two branches was read to confirm each case. No simulation or
-synthesis was run for this review. The timing changes were not merged
-into the design afterwards (see the known issues of the verification plan),
-so rows R7-1 to R7-3 read a version that the design does not contain. The three faults below are still present
-in the last version of the changes that was read, and their fixes are open.
+synthesis was run for this review. The timing changes of the memory
+interface and the register block were merged into the design afterwards,
+with the fixes of rows R7-1 and R7-2. Row R7-3 concerns the I/O bridge's
+part of the changes.
 
 .. list-table::
    :header-rows: 1
@@ -718,12 +718,15 @@ in the last version of the changes that was read, and their fixes are open.
        ``CNT_CTRL.ENABLE`` are shifted by the same cycle. Every other counter
        has its event registered once and still matches the rule.
      - low
-     - Open. Proposed: take the two memory events to the counters past the
-       status register, as they are flops already, or give their cycle in
-       the register map.
-     - planned: a top-level case that clears the counters between two AR
-       handshakes one cycle apart. ``unit_regs`` drives the slice status
-       directly and cannot see the memory interface's flop
+     - Fixed. The memory read and write events go to the counters past the
+       register block's status register, as they leave flops of the memory
+       interface already.
+     - ``unit_regs`` (both builds), ``test_clear_edges``: the memory events at
+       the register block's port in the access cycle and the cycle after it
+       (the handshakes of the cycle before the access and of the access),
+       ``CNT_MEM_READ`` and ``CNT_MEM_WRITE`` expected 0. Fails on the RTL
+       before the fix (1 each). The bench drives the memory interface's flop
+       output, not the handshake itself
    * - R7-2
      - An I/O port's AXI rule error is in ``io_regs_status`` in cycle N-1
        only, and ``PERR_INFO`` is cleared with its access phase in cycle N.
@@ -735,11 +738,12 @@ in the last version of the changes that was read, and their fixes are open.
        in cycle N, leaves it empty. Slice errors and the caching ports'
        errors pass one stage and match the rule.
      - low
-     - Open. Proposed: feed the AXI rule error to the I/O port's record from
-       ``io_regs_status`` directly, which is a flop in the bridge, and
-       register only the request events.
-     - planned: a ``unit_regs`` case with ``axi_err`` in the cycle before
-       the clearing access, expecting ``PERR_INFO`` 0
+     - Fixed. The AXI rule error goes to the I/O port's record from
+       ``io_regs_status`` directly, which is a flop in the bridge, and only
+       the AR and AW events are registered.
+     - ``unit_regs`` (both builds), ``test_clear_edges``: ``axi_err`` in the
+       setup cycle of the clearing write, ``PERR_INFO`` expected 0 (0xB1 on
+       the RTL before the fix), and in its access cycle, expected 0xB1
    * - R7-3
      - An I/O master sends 18 one-line read bursts back to back, and memory
        answers after 100 cycles. Bursts 1 to 16 take the 16 burst entries.
