@@ -2713,31 +2713,17 @@ Weaknesses:
   alone and passes on the final design. The failure was not traced, so a
   race between a filter write and a grant that only some timings expose may
   still be in the design.
-* The timing fixes outside the filter, tracker and arbiter were built and
-  not merged: AXI edge registers in the memory interface, the register
-  block's read data from the setup-phase decode and its registered events,
-  the I/O bridge's registered AR, early burst fetch and grouped issue pick
-  with its constant flops removed, the data path's line-buffer address
-  beside the send pick, the atomic ALU's 16-bit stages, and the layout SDC's
-  virtual clock with 150 ps of insertion delay. Synthesized alone, each of
-  these units met 1.739 ns at the slow corner on both builds except the
-  large data path (-10.3 ps on 48 line-buffer address pins), and
-  ``ihn_memif`` and ``ihn_cport`` of the small build then laid out with no
-  setup or hold violation. On that design ``tb_top_io_coherent`` seed 1
-  failed on the reference model's known fault in placing an I/O READ_ONCE
-  and an I/O WRITE_PARTIAL of one line. The model's fix (placing the I/O
-  requests of a line in the order of their first snoops) made
-  ``tb_top_io_coherent`` pass, but ``tb_top_random_io`` seed 1 then left the
+* The timing fixes of the memory interface, the register block, the data
+  path and the atomic ALU, and the layout SDC's virtual clock, are in the
+  design. The I/O bridge's part of the same changes is not. An earlier
+  merge of all of them made ``tb_top_random_io`` seed 1 leave the
   simulator's two-state trial at its first phase ("differs from the plain
-  run") and ran on in the plain form, far slower than CI's time limit
-  allows. The same design with the model as it was, and the model's fix on
-  the design without the timing fixes, both ran in the fast form. The cause
-  was not found, so the timing fixes are not in the design, and the second
-  review of this round (rows R7-1 to R7-3) reads faults of the timing fixes
-  that the design does not contain. The model's fix is in, because the
-  merged design without the timing fixes met the same model fault in
-  ``tb_top_io_reset`` seed 1, which passes with the fix, and
-  ``tb_top_random_io`` seed 1 runs in the fast form with it.
+  run") and run on far slower than its time limit. On the present design
+  the same test, with and without the bridge's part, passed phase 0 in the
+  fast form and gave no such note (``make test TESTS=tb_top_random_io
+  SEEDS=ci BUILD=large``). The register whose start value reached behaviour
+  in the earlier merge was not found, and which later change took it away
+  was not traced.
 * The directed tests that design review rows R6-1 to R6-4 plan are not
   written: a comp-ack table release in the cycle before another operation of
   its set reads the locked-way mask, a release of a replay's set in the
