@@ -2054,16 +2054,16 @@ Failing tests and missed targets:
        - 48.9
        - 0
        - 21,677
-     * - ``ihn_regs``
+     * - ``ihn_regs`` (*)
        - large
-       - 30.7
+       - 64.2
        - 0
-       - 19,014
-     * - ``ihn_regs``
+       - 18,983
+     * - ``ihn_regs`` (*)
        - small
-       - 113.8
+       - 26.5
        - 0
-       - 9,374
+       - 9,278
      * - ``ihn_iobridge``
        - large
        - 26.0
@@ -2090,8 +2090,12 @@ Failing tests and missed targets:
        - 0
        - 2,997
 
-  (*) Measured before the bridge's request queue kept its operation in one
-  bit, the last change to the bridge.
+  (*) ``ihn_iobridge`` small: measured before the bridge's request queue kept
+  its operation in one bit, the last change to the bridge. ``ihn_regs``:
+  measured after the fixes of design review rows R7-1 and R7-2 (``make
+  synth-large TOP=ihn_regs SYNTH_DIR=build/synth_regs`` and
+  ``synth-small``), on the design that holds the other units' timing fixes
+  but not the bridge's.
 
   The data path's large build misses by 10.3 ps on 48 endpoints, all the read
   address pins of the line buffer's macros, from a send queue's read pointer
