@@ -131,7 +131,9 @@ module ihn_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (core_rd_en) begin
-        rd_data_q <= word_q[core_rd_addr];
+        // Depths that are not a power of two read zero past the last word, so the
+        // netlist and the simulation agree on an address the checker refuses.
+        rd_data_q <= (int'(core_rd_addr) < DEPTH) ? word_q[core_rd_addr] : '0;
 `ifndef SYNTHESIS
         // A read of the word being written returns unknown data, as the macros do
         if (core_wr_en && (core_wr_addr == core_rd_addr)) begin

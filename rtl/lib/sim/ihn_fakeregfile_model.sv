@@ -18,27 +18,34 @@ module ihn_fakeregfile_model #(
   logic [WIDTH-1:0] word_q[DEPTH];
 
   // WRITE
-  // An unknown write enable, or an unknown address of a write, corrupts every word.
   always @(posedge wclk) begin
-    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        word_q[i] <= 'x;
-      end
-    end else if (wen_in) begin
+    if (wen_in && (int'(waddr_in) < DEPTH)) begin
       word_q[waddr_in] <= (word_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
+`ifndef SYNTHESIS
+  // An unknown write enable, or an unknown address of a write, is an error of the
+  // user, which the unknown values of a four-state simulation would otherwise hide.
+  always @(posedge wclk) begin
+    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
+      $error("%m: write with an unknown enable or address");
+    end
+  end
+`endif
+
   // READ
-  // The data is unknown in a cycle without a read, and when the word read is being
-  // written. The collision check assumes that both ports run on one clock.
+  // The output holds in a cycle without a read. A read of the word being written
+  // returns the old word inverted, so a design that uses such a read sees wrong
+  // data and, behind SECDED, an error. The collision check assumes that both ports
+  // run on one clock.
   always @(posedge rclk) begin
-    if (ren_in !== 1'b1) begin
-      rdata_out <= 'x;
-    end else if (wen_in !== 1'b0 && waddr_in == raddr_in) begin
-      rdata_out <= 'x;
-    end else begin
-      rdata_out <= word_q[raddr_in];
+    if (ren_in && (int'(raddr_in) < DEPTH)) begin
+      if (wen_in && (waddr_in == raddr_in)) begin
+        rdata_out <= ~word_q[raddr_in];
+      end else begin
+        rdata_out <= word_q[raddr_in];
+      end
     end
   end
 
