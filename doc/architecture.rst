@@ -121,13 +121,15 @@ correction, the compare and the victim choice take the next (s3).
    * - s3
      - ``ihn_sf``
      - SECDED correction of 16 entries and the set-state word, 16-way tag
-       compare, hit way and state, victim choice among the unlocked ways, all
-       into the lookup register
+       compare, hit way, victim choice among the unlocked ways, all into the
+       lookup register with the corrected entries and the hit and victim
+       ways one-hot
    * - s4
      - ``ihn_decide``, ``ihn_sf``
-     - decision and grant state from the lookup and the policy bits, memory
-       read and snoop launch into inputs that always accept, sweep and repair
-       of the set
+     - hit and victim entries picked from the registered entries, decision
+       and grant state from the lookup and the policy bits, memory read and
+       snoop launch into inputs that always accept, sweep and repair of the
+       set
    * - s5
      - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
      - ECC encode of the one entry write and the set-state write, corrected
@@ -152,6 +154,17 @@ accessed, so a row never repeats a write. Synthesis still merges the
 read-address registers of one row across the 17 RAMs of a slice, so each of
 them drives the same pin of 17 macros. The flop arrays of the simulation
 build keep the same cycle counts.
+
+In s3 the hit and victim ways are registered one-hot beside the 16 corrected
+entries, and the two entries are picked from those registers at the start of
+s4, because SECDED correction, the compare or the victim choice and a 16-way
+select do not fit in one cycle. In s5 the entry that decide writes is encoded
+once, ahead of the way select, and the encoder takes the overall parity
+straight from the data bits. The filter synthesized alone then meets the
+clock at the slow corner with 2.4 ps to spare and no failing endpoint (``make
+synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, ideal clocks, with the
+SDC's 30 % budgets on the unit's ports), against -80.1 ps on the write data
+registers and -61.2 ps on the lookup register before.
 
 The read stage costs one cycle of lookup latency against a split in which the
 macros' output delay and the row select shared a stage with SECDED and the

@@ -33,6 +33,18 @@ module ihn_secded_enc #(
     return mask;
   endfunction
 
+  // Data bits whose position has an even number of ones reach the overall
+  // parity an odd number of times, counting the Hamming bits they feed
+  function automatic logic [DATA_W-1:0] parity_mask();
+    logic [DATA_W-1:0] mask;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      mask[i] = !(^data_position(i));
+    end
+    return mask;
+  endfunction
+
+  localparam logic [DATA_W-1:0] PARITY_MASK = parity_mask();
+
   logic [HAMMING_W-1:0] hamming;
 
   for (genvar j = 0; j < HAMMING_W; j++) begin : g_check
@@ -40,6 +52,8 @@ module ihn_secded_enc #(
     assign hamming[j] = ^(data & MASK);
   end
 
-  assign code = {^{hamming, data}, hamming, data};
+  // The overall parity is taken from the data directly, so it is no deeper than
+  // a Hamming bit.
+  assign code = {^(data & PARITY_MASK), hamming, data};
 
 endmodule

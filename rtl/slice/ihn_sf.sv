@@ -145,24 +145,38 @@ module ihn_sf
   entry_code_t [NUM_WAYS-1:0] bank_rd_code;
   way_vec_t                   bank_wr_en;
   set_t                       wr_set;
-  sf_entry_t   [NUM_WAYS-1:0] bank_wr_entry;
+  sf_entry_t   [NUM_WAYS-1:0] fix_wr_entry;
+  way_vec_t                   dec_wr_ways;
+  entry_code_t                dec_wr_code;
   state_code_t                state_rd_code;
   logic                       state_wr_en;
   set_state_t                 state_wr_word;
   state_code_t                state_wr_code;
 
+  // Decide's entry is encoded once, ahead of the way select, so the encoder
+  // and the way decode of the s5 write run side by side.
+  ihn_secded_enc #(
+      .DATA_W(ENTRY_DATA_W)
+  ) u_dec_enc (
+      .data(entry_data_t'(dec_sf_write_s5.entry)),
+      .code(dec_wr_code)
+  );
+
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-    entry_data_t wr_data;
+    entry_data_t fix_data;
+    entry_code_t fix_code;
     entry_code_t wr_code;
 
-    assign wr_data = entry_data_t'(bank_wr_entry[w]);
+    assign fix_data = entry_data_t'(fix_wr_entry[w]);
 
     ihn_secded_enc #(
         .DATA_W(ENTRY_DATA_W)
     ) u_enc (
-        .data(wr_data),
-        .code(wr_code)
+        .data(fix_data),
+        .code(fix_code)
     );
+
+    assign wr_code = dec_wr_ways[w] ? dec_wr_code : fix_code;
 
     ihn_ram_1r1w #(
         .DEPTH      (NUM_SETS),
@@ -269,7 +283,6 @@ module ihn_sf
   way_vec_t  hit_ways_s3;
   way_vec_t  shareless_ways_s3;
   way_t      hit_way_s3;
-  sf_entry_t hit_entry_s3;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_compare
     assign valid_ways_s3[w] = !ue_ways_s3[w] && (entry_s3[w].state != ST_I);
@@ -277,14 +290,12 @@ module ihn_sf
     assign shareless_ways_s3[w] = ((entry_s3[w].presence & domain_s3_q) == '0);
   end
 
-  // At most one way hits, so the hit way and entry are ORed together
+  // At most one way hits, so the hit way is ORed together
   always_comb begin
-    hit_way_s3   = '0;
-    hit_entry_s3 = '0;
+    hit_way_s3 = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       if (hit_ways_s3[w]) begin
-        hit_way_s3   = hit_way_s3 | way_t'(w);
-        hit_entry_s3 = hit_entry_s3 | entry_s3[w];
+        hit_way_s3 = hit_way_s3 | way_t'(w);
       end
     end
   end
@@ -294,7 +305,7 @@ module ihn_sf
   logic       victim_free_s3;
   way_t       victim_way_s3;
   way_vec_t   victim_onehot_s3;
-  sf_entry_t  victim_entry_s3;
+  way_vec_t   victim_pick_s3;
   sf_lookup_t lookup_s3;
 
   ihn_sf_victim u_victim (
@@ -308,27 +319,25 @@ module ihn_sf
       .victim_onehot (victim_onehot_s3)
   );
 
-  always_comb begin
-    victim_entry_s3 = '0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot_s3[w] && !victim_free_s3) begin
-        victim_entry_s3 = victim_entry_s3 | entry_s3[w];
-      end
-    end
-  end
+  assign victim_pick_s3 = victim_free_s3 ? '0 : victim_onehot_s3;
 
+  // The hit and victim entries are picked in s4 from the registered ways,
+  // because correction, compare or victim choice and a 16-way select do not fit
+  // in one cycle.
   assign lookup_s3 = '{
           hit: |hit_ways_s3,
           way: hit_way_s3,
-          entry: hit_entry_s3,
+          entry: '0,
           lost: set_lost_s3 || (|ue_ways_s3),
           victim_ok: victim_ok_s3,
           victim_way: victim_way_s3,
-          victim_entry: victim_entry_s3
+          victim_entry: '0
       };
 
   // S3 TO S4
   sf_lookup_t                lookup_s4_q;
+  way_vec_t                  hit_ways_s4_q;
+  way_vec_t                  victim_pick_s4_q;
   sf_entry_t  [NUM_WAYS-1:0] entry_s4_q;
   way_vec_t                  ce_ways_s4_q;
   way_vec_t                  ue_ways_s4_q;
@@ -339,6 +348,8 @@ module ihn_sf
   always_ff @(posedge clk) begin
     if (sf_op_s3.valid) begin
       lookup_s4_q    <= lookup_s3;
+      hit_ways_s4_q  <= hit_ways_s3;
+      victim_pick_s4_q <= victim_pick_s3;
       entry_s4_q     <= entry_s3;
       ce_ways_s4_q   <= ce_ways_s3;
       ue_ways_s4_q   <= ue_ways_s3;
@@ -348,7 +359,28 @@ module ihn_sf
     end
   end
 
-  assign sf_dec_lookup_s4 = lookup_s4_q;
+  // S4 HIT AND VICTIM ENTRIES
+  sf_entry_t hit_entry_s4;
+  sf_entry_t victim_entry_s4;
+
+  always_comb begin
+    hit_entry_s4 = '0;
+    victim_entry_s4 = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (hit_ways_s4_q[w]) begin
+        hit_entry_s4 = hit_entry_s4 | entry_s4_q[w];
+      end
+      if (victim_pick_s4_q[w]) begin
+        victim_entry_s4 = victim_entry_s4 | entry_s4_q[w];
+      end
+    end
+  end
+
+  always_comb begin
+    sf_dec_lookup_s4 = lookup_s4_q;
+    sf_dec_lookup_s4.entry = hit_entry_s4;
+    sf_dec_lookup_s4.victim_entry = victim_entry_s4;
+  end
 
   // DEBUG READ
   // The raw code words go out one cycle after s3, uncorrected.
@@ -573,8 +605,8 @@ module ihn_sf
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_write
     assign bank_wr_en[w] = init_active || dec_ways_s5[w] || fix_ways_s5_q[w];
-    assign bank_wr_entry[w] = init_active ? '0 :
-        dec_ways_s5[w] ? dec_sf_write_s5.entry : fix_entry_s5_q[w];
+    assign dec_wr_ways[w] = !init_active && dec_ways_s5[w];
+    assign fix_wr_entry[w] = init_active ? '0 : fix_entry_s5_q[w];
   end
 
   assign state_wr_en = init_active || touch_s5 || state_fix_s5_q;
