@@ -486,9 +486,14 @@ and tests of the changes were read or run only to confirm a case.
        the I/O bridges issue no atomics, so no top-level run can reach this
        branch.
      - low
-     - Keep the hold, assert in the slice that an atomic never names an I/O
-       port, and give the branch a coverage exclusion with that reason.
-     - ``slice_atomic_comp`` at slice level only
+     - Fixed as proposed. The hold is kept, ``a_atomic_from_cport`` of
+       ``ihn_slice_atomic_chk`` asserts at the top level that no slice
+       receives an atomic on an I/O port's request input, and the branch is
+       excluded from coverage with that reason in ``dv/cover/exclusions.txt``.
+       The slice bench drives atomics from its I/O ports on purpose, so the
+       assertion is bound into the top level only.
+     - ``slice_atomic_comp`` at slice level only, the assertion in every
+       top-level test
    * - R5-6
      - A port outside the domain sends READ_ONCE, gets its data and sends
        COMP_ACK in cycle t. It drops its link acknowledge in cycle t+1, which
@@ -510,11 +515,17 @@ and tests of the changes were read or run only to confirm a case.
        arrive, are taken as port 1's data for B and reach the requester as
        line B. The true beats of B become TAG errors.
      - low
-     - The sink of a port ends only when its two beats are in, and while it
-       is set the tracker sends no snoop to that port. The fault needs a port
-       that breaks the snoop rules, and containment is later work.
-     - planned: a ``tb_top_stray`` case with a port that answers
-       SNP_INVALID with late data
+     - Fixed. The snoop engine counts the beats it sinks per tracker and
+       port, and the sink of a port ends only when both beats are in, or
+       when the port loses its link or leaves the domain. While it is set,
+       a snoop of that tracker that names the port waits in its slot. A port
+       that never sends its beats therefore holds back that tracker's later
+       snoops to it, and containment of such a port is later work.
+     - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``
+       seed 1 pass with the fix (seed 1 counted one error too many before,
+       a late beat judged against the tracker's next snoop). Planned: a
+       ``tb_top_stray`` case with a port that answers SNP_INVALID with late
+       data
    * - R5-8
      - A HELD error was sought for a port whose copy a snoop had just
        invalidated and that then writes the line. Its WRITE_FULL meets the

@@ -1862,19 +1862,6 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
-* ``tb_top_snoop_rules`` seed 1 (large build) fails since trackers free at
-  their last message: port 1 records 311 protocol errors where its cluster
-  sent 310 snoop answers out of rule (``make test
-  TESTS=tb_top_snoop_rules``, cycle 13631). Seed 2 and the small build's
-  seed 1 pass, and the test passed on every seed before the comp-ack table.
-  The likely cause, read from the snoop engine and not confirmed by a trace,
-  is design review row R5-7: the beats of data that a port sends after
-  SNP_INVALID are sunk only until the tracker's next snoop, and a tracker
-  that now frees at its last message can be reused and snoop again before a
-  late beat of the old answer arrives, so that beat is judged against the
-  new snoop and counted as a second error. The row's fix (a sink that ends
-  only when both beats are in, and no snoop to that port while it is set)
-  is not built. The test is marked as a known issue.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
@@ -1985,23 +1972,6 @@ Failing tests and missed targets:
   slot, so a 16-beat FIXED write fills all 16 slots and slows the writes of
   every ID to about a tenth of the rate for some 2,000 cycles (design review
   row R5-2, medium). Not fixed.
-* The filter synthesized alone misses the clock at the slow corner
-  (``make synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, setup, ideal
-  clocks, with the SDC's 30 % budgets on the unit's ports). With the read
-  data registered in s2 and the sweep masks registered, the worst setup
-  slack is -80.1 ps over 142 failing endpoints of 23,786: the write data
-  registers of the way banks from ``dec_sf_write_s5`` (-80.1 ps, through
-  the SECDED encoder and the write select, with 522 ps of input budget on a
-  signal that comes straight from a register of the decide stage), the s3
-  lookup register (-61.2 ps on the hit entry's presence bits, after SECDED,
-  the tag compare and the 16-way select) and the exit-error line register
-  of s4 (-11.0 ps). The s2 read data registers are not among the 220 worst
-  endpoints, whose slack reaches +31.5 ps. An earlier run with the sweep
-  masks still unregistered gave +5.4 ps on the s3 lookup register, so that
-  figure moves by tens of picoseconds between runs. Registering the hit
-  way and selecting the hit entry in s4, or comparing the uncorrected tags
-  while the syndrome is decoded, are the fixes we would try next. Neither
-  was done.
 * The 575 MHz target is missed at synthesis on both builds (``make synth``,
   slow corner, setup) after the second attempt. The first attempt ended at
   -2,692 ps (large) and -1,168 ps (small), on the s4 writes into the filter
@@ -2377,9 +2347,10 @@ Weaknesses:
   beat beside a kept one leaves the flag set. Only a cluster that breaks the
   protocol can send such a beat, and no test makes the owner's beat land
   first.
-* The beats of data after SNP_INVALID are sunk until the tracker's next
-  snoop. A beat that comes later is a TAG error, and if that next snoop is a
-  data snoop to the same port, it is taken as that snoop's data.
+* A port that answers SNP_INVALID with data and never sends its two beats
+  keeps the snoop engine's sink of that tracker set, so the tracker's later
+  snoops to that port wait for ever (design review row R5-7). Only a port
+  that breaks the snoop rules does this, and containment is later work.
 * The port adapter records 0 in ``PERR_MSG.OPCODE`` for its request errors,
   where the specification gives the native opcode, and it keeps one waiting
   record per error source, so a second error of a source in the cycles before

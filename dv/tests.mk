@@ -673,8 +673,6 @@ tb_top_snoop_rules.build := large
 tb_top_snoop_rules.bench := top
 tb_top_snoop_rules.test := tb_top_snoop_rules
 tb_top_snoop_rules.seeds := 1 2
-# Seed 1 counts one SNOOPRSP error more than its ports sent (doc/verification.rst)
-tb_top_snoop_rules.known := yes
 
 TESTS += tb_top_snoop_rules_small
 tb_top_snoop_rules_small.build := small

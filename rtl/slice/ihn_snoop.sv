@@ -64,7 +64,7 @@ module ihn_snoop
   cport_vec_t [NUM_TRK-1:0] answered_q;
   snp_summary_t [NUM_TRK-1:0] summary_q;
   cport_vec_t [NUM_TRK-1:0] data_ports_q;
-  cport_vec_t [NUM_TRK-1:0] sink_q;  // answered with data after SNP_INVALID
+  cport_vec_t [NUM_TRK-1:0] sink_q;  // answered with data after SNP_INVALID, beats still due
   snp_e [NUM_TRK-1:0] op_q;
 
   // QUEUE ROOM
@@ -117,14 +117,17 @@ module ihn_snoop
   trk_slot_t                issue_slot;
   cport_vec_t               issue_targets;
 
+  // A snoop waits while one of its targets still owes this slot the beats of an
+  // earlier answer, so no late beat can pass for the new snoop's data.
   assign dec_targets = dec_snp_s4.targets & regs_snp_domain;
-  assign dec_fits = dec_snp_valid_s4 && ((dec_targets & ~room) == '0);
+  assign dec_fits = dec_snp_valid_s4
+      && ((dec_targets & (~room | sink_q[trk_slot(dec_snp_s4.trk)])) == '0);
   assign dec_direct = dec_fits && !(pend_any && pend_turn_q);
   assign dec_park = dec_snp_valid_s4 && !dec_direct;
 
   for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_fits
     assign pend_fits[slot] = pend_q[slot]
-        && ((pend_req_q[slot].targets & regs_snp_domain & ~room) == '0);
+        && ((pend_req_q[slot].targets & regs_snp_domain & (~room | sink_q[slot])) == '0);
   end
 
   ihn_rr_arb #(
@@ -240,18 +243,22 @@ module ihn_snoop
 
   // DATA OUT OF RULE
   // Beats of data after SNP_INVALID are taken from a target that has not answered
-  // or that answered with data, and dropped. This lasts until the tracker's next
-  // snoop, so late beats do not count as tag errors either.
+  // or that answered with data, and dropped. A port that answered with data stays
+  // in the sink until both of its beats are in, across the end of the snoop and
+  // the reuse of the tracker, so late beats count as tag errors of no snoop.
   trk_slot_t  sink_slot;
   cport_vec_t sink_src;
+  logic       sink_beat;
 
   assign sink_slot = trk_slot(dp_snp_dat_check.trk);
   assign sink_src = (dp_snp_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
       (cport_vec_t'(1) << dp_snp_dat_check.src) : '0;
-  assign snp_trk_dat_sink = dp_snp_dat_check_valid && (dp_snp_dat_check.kind == DATI_SNOOP)
-      && (int'(dp_snp_dat_check.trk) < NUM_TRK) && (op_q[sink_slot] == SNP_INVALID)
-      && |(sink_src & expect_q[sink_slot]
-           & (sink_q[sink_slot] | (coll_q[sink_slot] ? ~answered_q[sink_slot] : '0)));
+  assign sink_beat = dp_snp_dat_check_valid && (dp_snp_dat_check.kind == DATI_SNOOP)
+      && (int'(dp_snp_dat_check.trk) < NUM_TRK);
+  assign snp_trk_dat_sink = sink_beat
+      && |(sink_src & (sink_q[sink_slot]
+                       | ((coll_q[sink_slot] && (op_q[sink_slot] == SNP_INVALID)) ?
+                          (expect_q[sink_slot] & ~answered_q[sink_slot]) : '0)));
 
   // EARLY BEATS
   // Snoop data may come before its answer. The source port of every beat that
@@ -400,6 +407,43 @@ module ihn_snoop
 
     assign snp_trk_lb_void[slot] = lb_void;
 
+    // Beats sunk per port since its last snoop from this slot. The sink of a port
+    // ends with its second beat, and a port that leaves the domain or loses its
+    // link sends no more.
+    for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_sink
+      logic       beat_in;
+      logic       drop;
+      logic [1:0] count_q;
+      logic [1:0] count_next;
+      logic       sink_next;
+
+      assign beat_in = snp_trk_dat_sink && (sink_slot == trk_slot_t'(slot)) && sink_src[port];
+      assign drop = !regs_snp_link_up[port] || !regs_snp_domain[port]
+          || (issue_here && !sink_q[slot][port]);
+
+      always_comb begin
+        count_next = count_q;
+        if (drop) begin
+          count_next = '0;
+        end else if (beat_in && (count_q != 2'd2)) begin
+          count_next = count_q + 2'd1;
+        end
+      end
+
+      assign sink_next = !drop && (sink_q[slot][port] || answer_sink[port])
+          && (count_next != 2'd2);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= '0;
+          sink_q[slot][port] <= 1'b0;
+        end else begin
+          count_q <= count_next;
+          sink_q[slot][port] <= sink_next;
+        end
+      end
+    end
+
     assign pend_en = park || issue_here;
     assign coll_en = issue_here || done_grant[slot];
     assign answer_en = issue_here || |answer || |forced;
@@ -438,18 +482,15 @@ module ihn_snoop
         answered_q[slot]   <= '0;
         summary_q[slot]    <= '0;
         data_ports_q[slot] <= '0;
-        sink_q[slot]       <= '0;
       end else if (answer_en) begin
         if (issue_here) begin
           expect_q[slot]     <= issue_targets;
           answered_q[slot]   <= '0;
           summary_q[slot]    <= '0;
           data_ports_q[slot] <= '0;
-          sink_q[slot]       <= '0;
         end else begin
           answered_q[slot]         <= answered_q[slot] | answer | forced;
           data_ports_q[slot]       <= data_ports_q[slot] | answer_data_ports;
-          sink_q[slot]             <= sink_q[slot] | answer_sink;
           summary_q[slot].had_line <= summary_q[slot].had_line | answer_had;
           summary_q[slot].kept     <= summary_q[slot].kept | answer_kept;
           summary_q[slot].data     <= summary_q[slot].data | answer_data;
