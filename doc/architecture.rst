@@ -385,6 +385,19 @@ LINK error of that loss, once. A port that leaves cleanly never sees busy in
 that time, because nothing of its own is in flight and no snoop targets it
 outside the domain.
 
+A port outside the domain may drop its acknowledge in the cycle after its last
+COMP_ACK. That COMP_ACK is then still in the adapter's receive buffer or the
+crossbar's response register, and the tracker or comp-ack table entry that
+waits for it shows the port busy until the cycle after it reaches the slice.
+The adapter and the crossbar therefore report, per port, whether they hold a
+COMP_ACK that they have taken and not yet delivered, and the LINK check in the
+cycle of the drop leaves busy out while one is held. Requests in the adapter
+and the crossbar are still checked in that cycle, and busy that outlasts the
+drop is still the late LINK error. A tracker that owes the port something
+other than that COMP_ACK and is answered for at the drop is missed when a
+COMP_ACK is held in the same cycle, because the slices report busy per port
+and not per reason.
+
 The error records add up what the slices report each cycle. Exit errors of
 all slices add into the port's saturating ``EXERR`` count, and the line of the
 lowest slice that reported one is kept as the first. A slice reports four

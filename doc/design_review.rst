@@ -499,9 +499,14 @@ and tests of the changes were read or run only to confirm a case.
      - medium
      - The adapter and the crossbar count the COMP_ACKs of a port that they
        have taken and not yet delivered. The LINK check leaves out busy that
-       is only a tracker waiting for one of those.
-     - planned: a ``tb_top_link_pending`` case that drops the acknowledge in
-       the cycle after the last COMP_ACK and expects no PERR
+       is only a tracker waiting for one of those. Fixed: the LINK check in
+       the cycle of the drop leaves out all busy of the port while one is
+       held, which also misses other busy of trackers answered for at the drop
+       (see the architecture's LINK rules).
+     - ``unit_cport`` and ``unit_xbar`` check the held counts every cycle.
+       Planned: a ``tb_top_link_pending`` case that drops the acknowledge in
+       the cycle after the last COMP_ACK and expects no PERR. The fix is not
+       yet shown end to end
    * - R5-7
      - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
        SNP_INVALID with ``data`` set but holds the two beats. The tracker

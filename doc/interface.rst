@@ -1640,6 +1640,16 @@ request, the kind of a response or data message, the canonical request of a
 HELD error, and 0 otherwise. ``TAG`` holds the home tag of a TAG or SNOOPRSP
 error, the ``txn`` of a HELD error and the AXI ID of an AXI error.
 
+The port adapter reports its own errors from eight sources: a credit error on
+each of REQ, RSP and DAT, a refused request (OPCODE, DOMAIN or ATOMIC), a
+response of an unknown kind or tag, a data beat of an unknown tag, and a grant
+of a state whose ``HOLDABLE`` bit is clear on RSP and on DAT. Each source keeps
+one waiting error, and the sources report one error per cycle in turn, so an
+error waits at most eight cycles. A second error of a source whose first one
+is still waiting is dropped. It is neither recorded nor counted in
+``PERR_COUNT``, so the count can be low while a port sends malformed messages
+in bursts.
+
 A slice reports four sources of protocol error apart: COMP_ACK tag errors,
 snoop answers (TAG or SNOOPRSP), data beat tag errors and HELD errors. Every
 error carries its own message and counts once, so a port with errors from

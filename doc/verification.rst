@@ -2380,17 +2380,15 @@ Weaknesses:
 * The beats of data after SNP_INVALID are sunk until the tracker's next
   snoop. A beat that comes later is a TAG error, and if that next snoop is a
   data snoop to the same port, it is taken as that snoop's data.
-* The port adapter records 0 in ``PERR_MSG.OPCODE`` for its request errors,
-  where the specification gives the native opcode, and it keeps one waiting
-  record per error source, so a second error of a source in the cycles before
-  the first is reported is lost and ``PERR_COUNT`` undercounts.
-* A port outside the domain that drops its link acknowledge in the cycle
-  after its last COMP_ACK, as the cluster rules allow, is recorded with a
-  PERR LINK error, because the COMP_ACK is still in the adapter or the
-  crossbar and its tracker counts the port busy (design review row R5-6).
-  It was found on paper and has not been run. The fix (counting the
-  COMP_ACKs that the adapter and the crossbar hold, and leaving them out of
-  the LINK check) is not built.
+* The port adapter keeps one waiting error per source, so a second error of a
+  source in the cycles before the first is reported is dropped and
+  ``PERR_COUNT`` undercounts (see the interface's error records).
+* The LINK check in the cycle of a link drop leaves out all busy of the port
+  while the adapter or the crossbar holds a COMP_ACK of it (design review row
+  R5-6). A tracker that owes the port something else and is answered for at
+  the drop is then not recorded. The fix is checked only by ``unit_cport`` and
+  ``unit_xbar`` (the held counts) and has not been shown at top level: no test
+  yet drops an acknowledge in the cycle after a COMP_ACK.
 * An atomic from a requester that sends no COMP_ACK holds its COMP until its
   old line has left the slice, but only I/O ports send no COMP_ACK and the
   bridges issue no atomics, so only ``slice_atomic_comp`` reaches that branch

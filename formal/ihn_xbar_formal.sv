@@ -59,6 +59,7 @@ module ihn_xbar_formal
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_rsp_ready;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready;
   logic     [NUM_CPORTS-1:0]                 unused_req_pending;
+  logic     [NUM_CPORTS-1:0]                 unused_acks;
 
   ihn_xbar u_dut (
       .clk                (clk),
@@ -68,6 +69,7 @@ module ihn_xbar_formal
       .xbar_port_req_ready(xbar_port_req_ready),
       .cp_xbar_link_up    (cp_xbar_link_up),
       .xbar_regs_req_pending(unused_req_pending),
+      .xbar_regs_acks     (unused_acks),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),

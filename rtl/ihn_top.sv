@@ -106,6 +106,11 @@ module ihn_top
   cport_vec_t                   cp_regs_err;
   prot_err_e    [NUM_CPORTS-1:0] cp_regs_err_kind;
   txn_t         [NUM_CPORTS-1:0] cp_regs_err_info;
+  logic [NUM_CPORTS-1:0][3:0]   cp_regs_err_opcode;
+  logic [NUM_CPORTS-1:0][2:0]   cp_regs_err_channel;
+  cport_vec_t                   cp_regs_acks;
+  cport_vec_t                   xbar_regs_acks;
+  cport_vec_t                   port_regs_acks;
   cport_vec_t                   cp_regs_req;
   cport_vec_t                   cp_regs_pending;
   cport_vec_t                   xbar_regs_req_pending;
@@ -179,6 +184,9 @@ module ihn_top
         .cp_regs_err      (cp_regs_err[port]),
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
+        .cp_regs_err_opcode(cp_regs_err_opcode[port]),
+        .cp_regs_err_channel(cp_regs_err_channel[port]),
+        .cp_regs_acks     (cp_regs_acks[port]),
         .cp_regs_req      (cp_regs_req[port]),
         .cp_regs_pending  (cp_regs_pending[port]),
         .regs_cp_link_hold(regs_cp_link_hold[port]),
@@ -246,6 +254,7 @@ module ihn_top
   // Requests of a port that are in the adapter, retried or still queued in the
   // crossbar
   assign port_regs_pending = cp_regs_pending | xbar_regs_req_pending;
+  assign port_regs_acks = cp_regs_acks | xbar_regs_acks;
 
   ihn_xbar u_xbar (
       .clk                (clk),
@@ -255,6 +264,7 @@ module ihn_top
       .xbar_port_req_ready(xbar_port_req_ready),
       .cp_xbar_link_up    (cp_regs_link_up),
       .xbar_regs_req_pending(xbar_regs_req_pending),
+      .xbar_regs_acks     (xbar_regs_acks),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),
@@ -358,6 +368,9 @@ module ihn_top
       .cp_regs_err          (cp_regs_err),
       .cp_regs_err_kind     (cp_regs_err_kind),
       .cp_regs_err_info     (cp_regs_err_info),
+      .cp_regs_err_opcode   (cp_regs_err_opcode),
+      .cp_regs_err_channel  (cp_regs_err_channel),
+      .port_regs_acks       (port_regs_acks),
       .cp_regs_req          (cp_regs_req),
       .port_regs_pending    (port_regs_pending),
       .regs_cp_link_hold    (regs_cp_link_hold),

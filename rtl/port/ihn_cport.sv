@@ -41,8 +41,11 @@ module ihn_cport
     output logic      cp_regs_err,
     output prot_err_e cp_regs_err_kind,
     output txn_t      cp_regs_err_info,
+    output logic [3:0] cp_regs_err_opcode,  // native opcode or message kind
+    output logic [2:0] cp_regs_err_channel,
     output logic      cp_regs_req,
     output logic      cp_regs_pending,  // requests outstanding that no slice counts busy
+    output logic      cp_regs_acks,  // COMP_ACKs taken and not yet passed to the crossbar
     input  logic      regs_cp_link_hold,  // trackers still expect messages from the port
 
     // Crossbar, towards the slices
@@ -98,6 +101,11 @@ module ihn_cport
 
   // Register-map kind of a malformed atomic, which ihn_pkg does not name
   localparam prot_err_e PERR_ATOMIC = prot_err_e'(3'd6);
+
+  // Channels of the error record
+  localparam logic [2:0] CHANNEL_REQ = 3'd0;
+  localparam logic [2:0] CHANNEL_RSP = 3'd1;
+  localparam logic [2:0] CHANNEL_DAT = 3'd2;
 
   link_state_e link_state_q;
   link_state_e link_state_d;
@@ -483,6 +491,31 @@ module ihn_cport
   assign cp_regs_pending = link_up && ((retried_q != '0) || !req_rx_empty || (local_count != '0)
                                        || xbar_cp_rsp_valid || xbar_cp_dat_valid);
 
+  // COMP_ACKS IN THE RECEIVE BUFFER
+  // A loss of the link empties the buffer, so the count restarts at zero.
+  localparam int unsigned ACK_COUNT_W = $clog2(RSP_DEPTH + 1);
+
+  logic [ACK_COUNT_W-1:0] acks_q;
+  logic [ACK_COUNT_W-1:0] acks_d;
+  logic                   acks_en;
+  logic                   ack_in;
+  logic                   ack_out;
+
+  assign ack_in  = link_up && cl_hn_rsp_valid && !rsp_credit_err && (cl_hn_rsp.kind == RSPI_COMP_ACK);
+  assign ack_out = rsp_rx_valid && (rsp_rx.kind == RSPI_COMP_ACK);
+  assign acks_d  = link_up ? acks_q + ACK_COUNT_W'(ack_in) - ACK_COUNT_W'(ack_out) : '0;
+  assign acks_en = !link_up || ack_in || ack_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acks_q <= '0;
+    end else if (acks_en) begin
+      acks_q <= acks_d;
+    end
+  end
+
+  assign cp_regs_acks = link_up && (acks_q != '0);
+
   // DRAIN BEFORE A NEW LINK
   // Outbound messages still arriving from the crossbar belong to the old session
   // and are dropped before the request rises.
@@ -496,11 +529,14 @@ module ihn_cport
   logic      [NUM_ERR_SOURCES-1:0] err_event;
   prot_err_e [NUM_ERR_SOURCES-1:0] err_event_kind;
   txn_t      [NUM_ERR_SOURCES-1:0] err_event_info;
+  logic      [NUM_ERR_SOURCES-1:0][3:0] err_event_opcode;
+  logic      [NUM_ERR_SOURCES-1:0][2:0] err_event_channel;
   logic      [NUM_ERR_SOURCES-1:0] err_pend_q;
   logic      [NUM_ERR_SOURCES-1:0] err_pend_d;
   logic      [NUM_ERR_SOURCES-1:0] err_pend_en;
   prot_err_e [NUM_ERR_SOURCES-1:0] err_kind_q;
   txn_t      [NUM_ERR_SOURCES-1:0] err_info_q;
+  logic      [NUM_ERR_SOURCES-1:0][3:0] err_opcode_q;
   logic      [NUM_ERR_SOURCES-1:0] err_load;
   logic                            err_found;
   logic      [   ERR_SOURCE_W-1:0] err_idx;
@@ -508,39 +544,57 @@ module ihn_cport
   logic                            err_out_q;
   prot_err_e                       err_out_kind_q;
   txn_t                            err_out_info_q;
+  logic      [                3:0] err_out_opcode_q;
+  logic      [                2:0] err_out_channel_q;
 
   assign err_event[ES_REQ_CREDIT] = req_credit_err;
   assign err_event_kind[ES_REQ_CREDIT] = PERR_CREDIT;
   assign err_event_info[ES_REQ_CREDIT] = cl_hn_req.txn;
+  assign err_event_opcode[ES_REQ_CREDIT] = 4'(cl_hn_req.opcode);
+  assign err_event_channel[ES_REQ_CREDIT] = CHANNEL_REQ;
 
   assign err_event[ES_RSP_CREDIT] = rsp_credit_err;
   assign err_event_kind[ES_RSP_CREDIT] = PERR_CREDIT;
   assign err_event_info[ES_RSP_CREDIT] = cl_hn_rsp.htag;
+  assign err_event_opcode[ES_RSP_CREDIT] = 4'(cl_hn_rsp.kind);
+  assign err_event_channel[ES_RSP_CREDIT] = CHANNEL_RSP;
 
   assign err_event[ES_DAT_CREDIT] = dat_credit_err;
   assign err_event_kind[ES_DAT_CREDIT] = PERR_CREDIT;
   assign err_event_info[ES_DAT_CREDIT] = cl_hn_dat.htag;
+  assign err_event_opcode[ES_DAT_CREDIT] = 4'(cl_hn_dat.kind);
+  assign err_event_channel[ES_DAT_CREDIT] = CHANNEL_DAT;
 
   assign err_event[ES_REQ_MAP] = local_push && !req_silent;
   assign err_event_kind[ES_REQ_MAP] = req_unmapped ? PERR_OPCODE :
                                       req_outside ? PERR_DOMAIN : PERR_ATOMIC;
   assign err_event_info[ES_REQ_MAP] = req_rx.txn;
+  assign err_event_opcode[ES_REQ_MAP] = 4'(req_rx.opcode);
+  assign err_event_channel[ES_REQ_MAP] = CHANNEL_REQ;
 
   assign err_event[ES_RSP_CHECK] = rsp_err;
   assign err_event_kind[ES_RSP_CHECK] = rsp_kind_ok ? PERR_TAG : PERR_OPCODE;
   assign err_event_info[ES_RSP_CHECK] = rsp_rx.htag;
+  assign err_event_opcode[ES_RSP_CHECK] = 4'(rsp_rx.kind);
+  assign err_event_channel[ES_RSP_CHECK] = CHANNEL_RSP;
 
   assign err_event[ES_DAT_TAG] = dat_tag_err;
   assign err_event_kind[ES_DAT_TAG] = PERR_TAG;
   assign err_event_info[ES_DAT_TAG] = dat_rx.htag;
+  assign err_event_opcode[ES_DAT_TAG] = 4'(dat_rx.kind);
+  assign err_event_channel[ES_DAT_TAG] = CHANNEL_DAT;
 
   assign err_event[ES_RSP_GRANT] = rsp_grant_err;
   assign err_event_kind[ES_RSP_GRANT] = PERR_GRANT;
   assign err_event_info[ES_RSP_GRANT] = xbar_cp_rsp.txn;
+  assign err_event_opcode[ES_RSP_GRANT] = 4'(xbar_cp_rsp.kind);
+  assign err_event_channel[ES_RSP_GRANT] = CHANNEL_RSP;
 
   assign err_event[ES_DAT_GRANT] = dat_grant_err;
   assign err_event_kind[ES_DAT_GRANT] = PERR_GRANT;
   assign err_event_info[ES_DAT_GRANT] = xbar_cp_dat.txn;
+  assign err_event_opcode[ES_DAT_GRANT] = '0;
+  assign err_event_channel[ES_DAT_GRANT] = CHANNEL_DAT;
 
   ihn_rr_arb #(
       .N(NUM_ERR_SOURCES)
@@ -571,6 +625,7 @@ module ihn_cport
       if (err_load[source]) begin
         err_kind_q[source] <= err_event_kind[source];
         err_info_q[source] <= err_event_info[source];
+        err_opcode_q[source] <= err_event_opcode[source];
       end
     end
   end
@@ -580,11 +635,15 @@ module ihn_cport
       err_out_q      <= 1'b0;
       err_out_kind_q <= PERR_NONE;
       err_out_info_q <= '0;
+      err_out_opcode_q <= '0;
+      err_out_channel_q <= CHANNEL_REQ;
     end else begin
       err_out_q <= err_found;
       if (err_found) begin
         err_out_kind_q <= err_kind_q[err_idx];
         err_out_info_q <= err_info_q[err_idx];
+        err_out_opcode_q <= err_opcode_q[err_idx];
+        err_out_channel_q <= err_event_channel[err_idx];
       end
     end
   end
@@ -592,5 +651,7 @@ module ihn_cport
   assign cp_regs_err      = err_out_q;
   assign cp_regs_err_kind = err_out_kind_q;
   assign cp_regs_err_info = err_out_info_q;
+  assign cp_regs_err_opcode = err_out_opcode_q;
+  assign cp_regs_err_channel = err_out_channel_q;
 
 endmodule

@@ -31,6 +31,9 @@ module ihn_regs
     input  cport_vec_t                  cp_regs_err,
     input  prot_err_e  [NUM_CPORTS-1:0] cp_regs_err_kind,
     input  txn_t       [NUM_CPORTS-1:0] cp_regs_err_info,
+    input  logic       [NUM_CPORTS-1:0][3:0] cp_regs_err_opcode,
+    input  logic       [NUM_CPORTS-1:0][2:0] cp_regs_err_channel,
+    input  cport_vec_t                  port_regs_acks,  // COMP_ACKs on their way to a slice
     input  cport_vec_t                  cp_regs_req,
     input  cport_vec_t                  port_regs_pending,  // requests that no slice counts busy
     output cport_vec_t                  regs_cp_link_hold,
@@ -423,6 +426,9 @@ module ihn_regs
         .cp_regs_err      (cp_regs_err[port]),
         .cp_regs_err_kind (cp_regs_err_kind[port]),
         .cp_regs_err_info (cp_regs_err_info[port]),
+        .cp_regs_err_opcode(cp_regs_err_opcode[port]),
+        .cp_regs_err_channel(cp_regs_err_channel[port]),
+        .port_regs_acks   (port_regs_acks[port]),
         .cp_regs_req      (cp_regs_req[port]),
         .port_regs_pending(port_regs_pending[port]),
         .regs_cp_link_hold(regs_cp_link_hold[port]),

@@ -32,8 +32,11 @@ module ihn_regs_port
     input  logic      cp_regs_err,
     input  prot_err_e cp_regs_err_kind,
     input  txn_t      cp_regs_err_info,
+    input  logic [3:0] cp_regs_err_opcode,
+    input  logic [2:0] cp_regs_err_channel,
     input  logic      cp_regs_req,
     input  logic      port_regs_pending,  // requests of the port that no slice counts busy
+    input  logic      port_regs_acks,  // COMP_ACKs of the port on their way to a slice
     output logic      regs_cp_link_hold,  // the link may not come up again yet
 
     // Slices
@@ -79,7 +82,6 @@ module ihn_regs_port
   // Register-map codes of errors, channels and port kinds
   localparam logic [3:0] ERR_LINK = 4'd9;
   localparam logic [3:0] ERR_COH = 4'd10;
-  localparam logic [2:0] CHANNEL_REQ = 3'd0;
   localparam logic [2:0] CHANNEL_LINK = 3'd3;
   localparam logic [2:0] CHANNEL_COH = 3'd4;
   localparam logic [1:0] KIND_MESI = 2'd1;
@@ -232,7 +234,10 @@ module ihn_regs_port
   // A link lost while the port is in or leaving the domain, or while it has any
   // request outstanding, is an error. A request on its way from the crossbar to
   // a tracker shows only as busy after the drop, so busy seen while the lost link
-  // is still down is an error of the same loss, once. So is a coherence request
+  // is still down is an error of the same loss, once. Busy in the cycle of the
+  // drop is left out while a COMP_ACK of the port is still on its way to a slice,
+  // because the tracker that waits for it is busy only until it arrives. So is a
+  // coherence request
   // that rises before the last exit finished or falls before its entry finished.
   logic link_fall;
   logic link_err_now;
@@ -245,8 +250,8 @@ module ihn_regs_port
   assign link_fall = link_up_q && !cp_regs_link_up;
   assign link_err_now = link_fall
                         && ((coh_state_q == COH_ENTERING) || (coh_state_q == COH_IN)
-                            || (coh_state_q == COH_EXITING) || busy_any || pending_q
-                            || port_regs_pending);
+                            || (coh_state_q == COH_EXITING) || (busy_any && !port_regs_acks)
+                            || pending_q || port_regs_pending);
   assign link_err_late = loss_q && !loss_err_q && busy_any;
   assign link_err = link_err_now || link_err_late;
   assign loss_en = link_fall || link_err_late || (loss_q && cp_regs_link_up);
@@ -361,12 +366,10 @@ module ihn_regs_port
   logic [              31:0]      perr_rdata;
   logic                           perr_mapped;
 
-  // The adapter reports kind and tag only, so the channel is known for request errors
-  // and the native opcode is not recorded.
   assign err_valid[0]   = cp_regs_err;
   assign err_kind[0]    = 4'(cp_regs_err_kind);
-  assign err_channel[0] = CHANNEL_REQ;
-  assign err_opcode[0]  = '0;
+  assign err_channel[0] = cp_regs_err_channel;
+  assign err_opcode[0]  = cp_regs_err_opcode;
   assign err_tag[0]     = cp_regs_err_info;
 
   assign err_valid[1]   = link_err;

@@ -11,6 +11,7 @@ module ihn_xbar
     output logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
     input  logic    [NUM_CPORTS-1:0] cp_xbar_link_up,     // a port whose link is down loses its requests
     output logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,  // requests of the port still queued
+    output logic    [NUM_CPORTS-1:0] xbar_regs_acks,  // a COMP_ACK of the port is on its way to a slice
     input  logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input  rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
     input  logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
@@ -140,6 +141,8 @@ module ihn_xbar
         rsp_q <= cp_xbar_rsp[port];
       end
     end
+
+    assign xbar_regs_acks[port] = (valid_q != '0) && (rsp_q.kind == RSPI_COMP_ACK);
   end
 
   // INBOUND DATA

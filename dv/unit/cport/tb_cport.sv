@@ -12,8 +12,10 @@ module tb_cport;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
   typedef struct {
-    prot_err_e kind;
-    txn_t      info;
+    prot_err_e  kind;
+    txn_t       info;
+    logic [3:0] opcode;
+    logic [2:0] channel;
   } err_t;
 
   // DUT SIGNALS
@@ -47,6 +49,9 @@ module tb_cport;
   logic            cp_regs_err;
   prot_err_e       cp_regs_err_kind;
   txn_t            cp_regs_err_info;
+  logic [3:0]      cp_regs_err_opcode;
+  logic [2:0]      cp_regs_err_channel;
+  logic            cp_regs_acks;
   logic            cp_regs_req;
   logic            cp_xbar_req_valid;
   creq_t           cp_xbar_req;
@@ -98,6 +103,9 @@ module tb_cport;
       .cp_regs_err      (cp_regs_err),
       .cp_regs_err_kind (cp_regs_err_kind),
       .cp_regs_err_info (cp_regs_err_info),
+      .cp_regs_err_opcode(cp_regs_err_opcode),
+      .cp_regs_err_channel(cp_regs_err_channel),
+      .cp_regs_acks     (cp_regs_acks),
       .cp_regs_req      (cp_regs_req),
       .regs_cp_link_hold(regs_cp_link_hold),
       .cp_xbar_req_valid(cp_xbar_req_valid),
@@ -209,15 +217,15 @@ module tb_cport;
     if (!entry.valid) begin
       rsp.kind = RSPO_ERR;
       exp_local_q.push_back(rsp);
-      exp_err_q.push_back('{kind: PERR_OPCODE, info: req.txn});
+      exp_err_q.push_back('{kind: PERR_OPCODE, info: req.txn, opcode: req.opcode, channel: 3'd0});
     end else if (is_caching(entry.op) && !regs_cp_in_domain) begin
       rsp.kind = RSPO_ERR;
       exp_local_q.push_back(rsp);
-      exp_err_q.push_back('{kind: PERR_DOMAIN, info: req.txn});
+      exp_err_q.push_back('{kind: PERR_DOMAIN, info: req.txn, opcode: req.opcode, channel: 3'd0});
     end else if (entry.op == OP_ATOMIC && !atomic_ok(req)) begin
       rsp.kind = RSPO_ERR;
       exp_local_q.push_back(rsp);
-      exp_err_q.push_back('{kind: prot_err_e'(3'd6), info: req.txn});
+      exp_err_q.push_back('{kind: prot_err_e'(3'd6), info: req.txn, opcode: req.opcode, channel: 3'd0});
     end else if (entry.op == OP_EVICT && regs_cp_table.policy.silent_evict) begin
       rsp.kind = RSPO_COMP;
       exp_local_q.push_back(rsp);
@@ -253,7 +261,7 @@ module tb_cport;
       cl_hn_req       <= req_tx_q[0];
       if (force_req) begin
         force_req = 1'b0;
-        exp_err_q.push_back('{kind: PERR_CREDIT, info: req_tx_q[0].txn});
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: req_tx_q[0].txn, opcode: req_tx_q[0].opcode, channel: 3'd0});
       end else begin
         cl_req_credits = cl_req_credits - 1;
         expect_request(req_tx_q[0]);
@@ -265,7 +273,7 @@ module tb_cport;
       cl_hn_rsp       <= rsp_tx_q[0];
       if (force_rsp) begin
         force_rsp = 1'b0;
-        exp_err_q.push_back('{kind: PERR_CREDIT, info: rsp_tx_q[0].htag});
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: rsp_tx_q[0].htag, opcode: 4'(rsp_tx_q[0].kind), channel: 3'd1});
       end else begin
         cl_rsp_credits = cl_rsp_credits - 1;
         exp_rsp_in_q.push_back(rsp_tx_q[0]);
@@ -277,7 +285,7 @@ module tb_cport;
       cl_hn_dat       <= dat_tx_q[0];
       if (force_dat) begin
         force_dat = 1'b0;
-        exp_err_q.push_back('{kind: PERR_CREDIT, info: dat_tx_q[0].htag});
+        exp_err_q.push_back('{kind: PERR_CREDIT, info: dat_tx_q[0].htag, opcode: 4'(dat_tx_q[0].kind), channel: 3'd2});
       end else begin
         cl_dat_credits = cl_dat_credits - 1;
         exp_dat_in_q.push_back(dat_tx_q[0]);
@@ -454,15 +462,41 @@ module tb_cport;
       found = -1;
       foreach (exp_err_q[i]) begin
         if (found < 0 && exp_err_q[i].kind == cp_regs_err_kind
-            && exp_err_q[i].info == cp_regs_err_info) begin
+            && exp_err_q[i].info == cp_regs_err_info && exp_err_q[i].opcode == cp_regs_err_opcode
+            && exp_err_q[i].channel == cp_regs_err_channel) begin
           found = i;
         end
       end
       if (found < 0) begin
-        report($sformatf("unexpected error %s info %0h", cp_regs_err_kind.name(), cp_regs_err_info
-               ));
+        report($sformatf("unexpected error %s info %0h opcode %0h channel %0d",
+                         cp_regs_err_kind.name(), cp_regs_err_info, cp_regs_err_opcode,
+                         cp_regs_err_channel));
       end else begin
         exp_err_q.delete(found);
+      end
+    end
+  end
+
+  // COMP_ACKS HELD FOR THE PORT
+  // The count must cover every COMP_ACK taken from the link until it leaves the
+  // receive buffer, so the register block can tell a clean leave from a loss.
+  int unsigned ack_model = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cp_regs_acks !== (cp_regs_link_up && ack_model != 0)) begin
+        report($sformatf("COMP_ACKs held %0b, expected %0d held with the link up %0b", cp_regs_acks,
+                         ack_model, cp_regs_link_up));
+      end
+      if (!cp_regs_link_up) begin
+        ack_model = 0;
+      end else begin
+        if (cl_hn_rsp_valid && cl_hn_rsp.kind == RSPI_COMP_ACK && !u_dut.rsp_credit_err) begin
+          ack_model++;
+        end
+        if (u_dut.rsp_rx_valid && u_dut.rsp_rx.kind == RSPI_COMP_ACK) begin
+          ack_model--;
+        end
       end
     end
   end
@@ -514,7 +548,7 @@ module tb_cport;
         if (xbar_cp_rsp.kind == RSPO_GRANT) begin
           rsp.state = map_state(xbar_cp_rsp.state, bad);
           if (bad) begin
-            exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_rsp.txn});
+            exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_rsp.txn, opcode: 4'(RSPO_GRANT), channel: 3'd1});
           end
         end
         exp_xrsp_q.push_back(rsp);
@@ -530,7 +564,7 @@ module tb_cport;
         dat.data  = xbar_cp_dat.data;
         dat.state = map_state(xbar_cp_dat.state, bad);
         if (bad && !xbar_cp_dat.beat) begin
-          exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_dat.txn});
+          exp_err_q.push_back('{kind: PERR_GRANT, info: xbar_cp_dat.txn, opcode: '0, channel: 3'd2});
         end
         exp_dat_q.push_back(dat);
       end
@@ -836,7 +870,7 @@ module tb_cport;
       rsp = random_rsp_in();
       rsp.kind = rsp_in_e'(kind);
       rsp_tx_q.push_back(rsp);
-      exp_err_q.push_back('{kind: PERR_OPCODE, info: rsp.htag});
+      exp_err_q.push_back('{kind: PERR_OPCODE, info: rsp.htag, opcode: 4'(rsp.kind), channel: 3'd1});
       while (rsp_tx_q.size() != 0) @(negedge clk);
       void'(exp_rsp_in_q.pop_back());
       repeat (2) @(negedge clk);
@@ -845,13 +879,13 @@ module tb_cport;
       rsp = random_rsp_in();
       rsp.htag.slice = slice_idx_t'(3);
       rsp_tx_q.push_back(rsp);
-      exp_err_q.push_back('{kind: PERR_TAG, info: rsp.htag});
+      exp_err_q.push_back('{kind: PERR_TAG, info: rsp.htag, opcode: 4'(rsp.kind), channel: 3'd1});
       while (rsp_tx_q.size() != 0) @(negedge clk);
       void'(exp_rsp_in_q.pop_back());
       dat = random_dat_in();
       dat.htag.trk = trk_idx_t'(63);
       dat_tx_q.push_back(dat);
-      exp_err_q.push_back('{kind: PERR_TAG, info: dat.htag});
+      exp_err_q.push_back('{kind: PERR_TAG, info: dat.htag, opcode: 4'(dat.kind), channel: 3'd2});
       while (dat_tx_q.size() != 0) @(negedge clk);
       void'(exp_dat_in_q.pop_back());
     end

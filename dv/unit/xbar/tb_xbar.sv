@@ -45,6 +45,7 @@ module tb_xbar;
   cdat_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] slc_xbar_dat;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] xbar_slc_dat_ready;
   logic     [NUM_CPORTS-1:0]                 xbar_regs_req_pending;
+  logic     [NUM_CPORTS-1:0]                 xbar_regs_acks;
 
   ihn_xbar u_dut (
       .clk                (clk),
@@ -54,6 +55,7 @@ module tb_xbar;
       .xbar_port_req_ready(xbar_port_req_ready),
       .cp_xbar_link_up    ('1),
       .xbar_regs_req_pending(xbar_regs_req_pending),
+      .xbar_regs_acks     (xbar_regs_acks),
       .cp_xbar_rsp_valid  (cp_xbar_rsp_valid),
       .cp_xbar_rsp        (cp_xbar_rsp),
       .port_xbar_dat_valid(port_xbar_dat_valid),
@@ -96,6 +98,30 @@ module tb_xbar;
       $error("%0t: %s", $time, message);
     end
   endfunction
+
+  // COMP_ACKS ON THEIR WAY TO A SLICE
+  // A COMP_ACK that a slice is offered in this cycle is still counted for its port,
+  // since its tracker shows the port busy until the cycle after.
+  int unsigned acks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NUM_CPORTS; port++) begin
+        logic expected;
+        expected = 1'b0;
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (xbar_slc_rsp_valid[slice][port] && xbar_slc_rsp[slice][port].kind == RSPI_COMP_ACK) begin
+            expected = 1'b1;
+          end
+        end
+        acks_seen += expected;
+        if (xbar_regs_acks[port] !== expected) begin
+          report($sformatf("port %0d COMP_ACK count %0b, expected %0b", port, xbar_regs_acks[port],
+                           expected));
+        end
+      end
+    end
+  end
 
   // TRAFFIC SETTINGS
   // Offer and ready rates in percent, and the slice every generated address hashes
@@ -528,6 +554,10 @@ module tb_xbar;
     @(negedge clk);
     rst_n = 1'b1;
     test_random("after reset", 80, 60);
+
+    if (acks_seen == 0) begin
+      report("no COMP_ACK crossed to a slice");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
