@@ -803,13 +803,25 @@ and data beat from the slices is taken in the cycle it arrives.
 
 Read side:
 
-* An accepted AR takes one of 16 burst entries and joins the split queue. Bursts that break the AXI rules leave the queue
-  unsplit and are answered with SLVERR beats only.
-* The splitter loads the head burst into its registers in one cycle and then
-  takes one line per cycle, into a free slot picked a cycle ahead. There are
-  128 reorder slots (two RAM entries, one per beat). The slots of one burst are
-  chained in split order, and the last line of a wrap points back at the
-  first. The splitter never waits for a line's issue.
+* AR is registered at the port in a two-entry edge queue. The head of the
+  queue takes one of 16 burst entries and joins the split queue. Bursts that
+  break the AXI rules leave the split queue unsplit and are answered with
+  SLVERR beats only.
+* A register counts the bursts that the bridge holds, in the edge queue or in
+  an entry, and its next value is compared with 16 into a second register.
+  ``ARREADY`` is low while that flag is set, so the bridge never holds more
+  than 16 read bursts, and the port's ready depends on flops only.
+* The splitter fetches the head burst from its entry into a fetch register,
+  loads it into the split registers with its line count, and then takes one
+  line per cycle into a free slot picked a cycle ahead. The fetch holds the
+  next burst while one is split, so bursts follow each other without a gap.
+  There are 128 reorder slots (two RAM entries, one per beat). The slots of
+  one burst are chained in split order, and the last line of a wrap points
+  back at the first. The splitter never waits for a line's issue.
+* A FIXED burst makes one line request, and every beat of the burst is read
+  from that line's slot. All beats of the burst return the same data, which a
+  master cannot tell from beats that read the location one after another with
+  no write between them.
 * The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A
   line whose ID and line match a slot that has not yet got both beats waits
   in its own slot for that one. Every other slot that is ready may go, picked
@@ -818,11 +830,14 @@ Read side:
 * The R engine starts the oldest burst that is the oldest of its ID and whose
   first line is in. That burst is picked a cycle ahead, and the done flag of
   the current line and the slot of the next line are kept in registers, so
-  the R handshake needs no slot lookup. A burst still being split starts only when no older burst
-  is left, because its later lines may need the slots that older bursts hold.
-  It returns one beat per cycle through a three-entry output queue, each beat
-  once both beats of its line are in, and frees a slot when its beats leave
-  the line. The first slot of a wrap is kept to the last beat.
+  the R handshake needs no slot lookup. A burst still being split starts only
+  when no older burst is left, because its later lines may need the slots
+  that older bursts hold. It returns one beat per cycle through a three-entry
+  output queue, each beat once both beats of its line are in, and frees a
+  slot when its beats leave the line. The first slot of a wrap is kept to the
+  last beat. A started burst holds R until its last beat, so a slow later
+  line of an INCR or WRAP burst holds back the read data of every ID (see the
+  known issues).
 
 Write side:
 
@@ -832,7 +847,9 @@ Write side:
   taken and dropped.
 * The walker follows the head burst beat by beat and merges each beat's
   strobed bytes into a line register. The line closes on the beat that leaves
-  it, on the last beat or on every beat of a FIXED burst. A closed line with a
+  it or on the last beat. Every beat of a FIXED burst stays in one line, so
+  its beats are merged in beat order, a later beat's strobed bytes replacing
+  an earlier one's, and the burst makes one line request on its last beat. A closed line with a
   strobe set takes one of 16 data slots (one RAM per beat, written whole in
   one cycle) and one of 64 entries. A wrap that starts inside a line holds
   that line aside until its last beat. WREADY waits for a free slot and entry
@@ -840,7 +857,9 @@ Write side:
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
   waits in place while an older entry of the same line is in flight, so the
   bridge never has two writes to one line in flight and writes of one line
-  keep AW order. Other entries pass it.
+  keep AW order. Other entries pass it. A waiting line keeps its data slot,
+  so 16 lines waiting behind earlier writes of their lines take every slot
+  (see the known issues).
 * GO queues the entry with its home tag. The sender reads beat 0 and beat 1
   from the data RAMs on consecutive cycles and frees the slot after beat 1.
   The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte

@@ -1263,12 +1263,10 @@ cache. An I/O port is never a holder and is never snooped.
 * **Bursts.** INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16
   beats with an address aligned to the size, and FIXED bursts of 1 to 16 beats.
   Every line that a burst touches becomes one line request. A FIXED burst
-  makes one line request per beat, in beat order. All of them name one line
-  and one ID, so under the read order rule below a FIXED read burst has one
-  line request outstanding at a time. That rule cannot be relaxed for a FIXED
-  burst, because two line requests of one line can reach a slice in either
-  order (a retried one is re-sent later), and a later beat could then return
-  an older value than an earlier beat of the same burst.
+  touches one line and makes one line request. The data of a FIXED read
+  answers every beat, and the beats of a FIXED write are merged in beat order,
+  a later beat's strobed bytes replacing an earlier one's, before the line is
+  sent.
 * **Sizes.** ``AxSIZE`` 0 to 5 (1 to 32 bytes per beat). Narrow beats use the
   byte lanes that AXI assigns to their address.
 * **Strobes.** A line whose bytes are all written by the burst with every
@@ -1316,7 +1314,7 @@ cache. An I/O port is never a holder and is never snooped.
   16 write lines whose data has not yet gone to the slices. ``ARREADY`` or
   ``AWREADY`` stays low while the burst or read line limit is reached.
   ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
-  the line, the last beat of the burst, or any beat of a FIXED burst) while
+  the line or the last beat of the burst) while
   the write line or write data limit is reached. A beat that stays inside its
   line is always taken once its burst's AW has been accepted. A read burst of
   more than 128 lines is taken, and its later lines are requested as its
