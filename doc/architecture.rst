@@ -849,17 +849,17 @@ Write side:
   strobed bytes into a line register. The line closes on the beat that leaves
   it or on the last beat. Every beat of a FIXED burst stays in one line, so
   its beats are merged in beat order, a later beat's strobed bytes replacing
-  an earlier one's, and the burst makes one line request on its last beat. A closed line with a
-  strobe set takes one of 16 data slots (one RAM per beat, written whole in
-  one cycle) and one of 64 entries. A wrap that starts inside a line holds
-  that line aside until its last beat. WREADY waits for a free slot and entry
+  an earlier one's, and the burst makes one line request on its last beat.
+  A closed line with a strobe set takes one of 64 entries and one of 64 data
+  slots (one RAM per beat, written whole in one cycle). There are as many
+  slots as entries, so a line that waits behind a write of its line holds no
+  slot that another line needs. A wrap that starts inside a line holds that
+  line aside until its last beat. WREADY waits for a free slot and entry
   only on a beat that closes a line.
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
   waits in place while an older entry of the same line is in flight, so the
   bridge never has two writes to one line in flight and writes of one line
-  keep AW order. Other entries pass it. A waiting line keeps its data slot,
-  so 16 lines waiting behind earlier writes of their lines take every slot
-  (see the known issues).
+  keep AW order. Other entries pass it.
 * GO queues the entry with its home tag. The sender reads beat 0 and beat 1
   from the data RAMs on consecutive cycles and frees the slot after beat 1.
   The beats go out as WRITE_DATA with ``dirty`` set and the strobes as byte
@@ -880,8 +880,9 @@ the issue.
 The 128 reorder slots and the 64 write entries each hold a line for about
 130 cycles at a memory latency of 100 cycles. The read side is therefore
 sized for one 32-byte beat per cycle (a line every two cycles), which needs
-about 65 lines in flight. The measured rate is lower (see the known issues). Writes need a line's entry only from the beat that closes it, and the
-16 write data slots are held only from that beat until GO.
+about 65 lines in flight. The measured rate is lower (see the known issues).
+Writes need a line's entry and slot only from the beat that closes it, and
+the slot is free again once the line's data has gone out after GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
 counts up its slice and class, and a marked transaction whose count is not
@@ -937,7 +938,8 @@ follow from that rule. They are not a layout result.
 
 That is 148 macros per slice and 592 in the large build, 76 per slice and 152
 in the small build. Each I/O bridge adds a read data RAM of 256 x 256 (8
-macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
+macros of 128x64) and two write data RAMs of 64 x 256 (4 macros of 64x64
+each). The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.

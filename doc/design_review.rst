@@ -438,9 +438,14 @@ and tests of the changes were read or run only to confirm a case.
        starts a burst once all its lines are in, or the specification states
        that a started burst holds R until its last beat.
      - ``tb_top_io_ids`` fails on the change (R at 0.869 beats per cycle,
-       and 0.928 in a traced run). Planned: a ``unit_iobridge`` case with a
-       FIXED read whose later lines are slow and a read of another ID, whose
-       R must come within one memory latency of its data
+       and 0.928 in a traced run). Partly fixed: a FIXED read burst now makes
+       one line request whose data answers every beat. R does not interleave
+       bursts at line boundaries, so a slow later line of a started INCR or
+       WRAP burst still holds R for every ID (a known issue).
+       ``unit_iobridge`` case ``fixed_read_other_id`` (16-beat FIXED read of
+       ID 0, then a read of ID 1, memory at 100 cycles) gives R of ID 1 22
+       cycles after its data, and 1,595 cycles on the bridge before the
+       change, where it fails
    * - R5-2
      - A FIXED write of ID 0, 16 beats on line A, then writes of ID 1. Every
        FIXED beat closes a line and takes a data slot, and lines 2 to 16 each
@@ -454,9 +459,16 @@ and tests of the changes were read or run only to confirm a case.
        64 x 256, 4 macros of 64x64 each), so a waiting line holds only its
        entry. Merging a waiting line into the unsent line of its own burst
        before it would also keep a FIXED burst to two slots.
-     - planned: a ``unit_iobridge`` case with a FIXED write of 16 beats and
-       the 100-cycle slice model, then writes of another ID, whose B must
-       come within a few round trips
+     - Fixed. Every write entry has a data slot of its own (two RAMs of
+       64 x 256), and the beats of a FIXED write merge into one line
+       request, sent on the last beat. ``unit_iobridge`` case
+       ``fixed_write_other_id`` (16-beat FIXED write of ID 0, then four
+       8-line writes of ID 1, COMP 100 cycles after the data) has every B
+       in 197 cycles against its limit of 280, and 1,815 cycles on the
+       bridge before the change, where it fails. Case
+       ``waiting_lines_other_id`` (two 16-line writes of ID 0 to the same
+       lines, then two 8-line writes of ID 1) takes the 32 W beats of ID 1
+       in 32 cycles against its limit of 48
    * - R5-3
      - The write budget was recomputed. By the architecture's own figure of
        about 130 cycles per line, 64 write entries carry 0.49 lines per cycle,
@@ -750,11 +762,13 @@ in the last version of the changes that was read, and their fixes are open.
        The architecture's text on the read side still describes the bridge
        without the edge queue and the splitter's fetch stage.
      - low
-     - Open. Proposed: state the limit of 18 and the edge queue in the
-       interface and architecture, or take ``ARREADY`` low while the taken
-       entries and the queue reach 16.
-     - planned: an I/O case that sends 18 read bursts with memory stalled
-       and counts the bursts accepted. No checker counts them today
+     - Fixed. A register counts the read bursts accepted and not yet
+       answered (to the last beat on R), and ``ARREADY`` is low while a
+       registered flag says that 16 are held. The architecture describes the
+       edge queue and the fetch stage.
+     - ``unit_iobridge`` case ``read_burst_limit`` (18 one-line reads with
+       their data held, 16 accepted), and the bound assertion
+       ``ihn_iobridge_chk.a_read_burst_limit`` counts the bursts at the port
 
 We found no fault in the inbound data queues. The cases worked were these:
 

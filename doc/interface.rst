@@ -1310,12 +1310,12 @@ cache. An I/O port is never a holder and is never snooped.
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
   it has accepted and not yet answered, 128 read line requests whose data has
-  not yet gone out on R, 64 write line requests without their completion, and
-  16 write lines whose data has not yet gone to the slices. ``ARREADY`` or
+  not yet gone out on R, and 64 write line requests without their
+  completion. ``ARREADY`` or
   ``AWREADY`` stays low while the burst or read line limit is reached.
   ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
   the line or the last beat of the burst) while
-  the write line or write data limit is reached. A beat that stays inside its
+  the write line limit is reached. A beat that stays inside its
   line is always taken once its burst's AW has been accepted. A read burst of
   more than 128 lines is taken, and its later lines are requested as its
   earlier ones go out on R.

@@ -692,8 +692,11 @@ A name with ``(_small)`` runs on both builds.
        slice model holds one line's data or GO for 400 cycles (a FIXED read
        and reads of three other IDs behind a held read line, B of another ID
        behind a held write, writes of other lines behind a write waiting for
-       the held one, and 33 beats taken with the 16 data slots full), and
-       streaming reads and
+       the held one, and 129 beats taken with the 64 data slots full), 18
+       one-line reads with their data held of which exactly 16 are taken, a
+       16-beat FIXED read, a FIXED write and two writes of the same 16 lines
+       each followed by traffic of another ID at the fixed memory latency,
+       and streaming reads and
        writes with read data and COMP 100 cycles after the request, which
        must reach 0.9 beats per cycle
    * - ``unit_regs(_small)``
@@ -1977,14 +1980,12 @@ Failing tests and missed targets:
   That attempt was not run again with the model's fix.
 * A read burst that has started on R holds R until its last beat, so a slow
   later line of that burst holds back the read data of every other ID
-  (design review row R5-1, high). A 16-beat FIXED read keeps R for about
-  1,650 cycles. The specification says that a slow burst holds back only the
-  later bursts of its own ID. The fix described in the entry above was built
-  and not merged.
-* A write line that waits behind an earlier write of its line keeps its data
-  slot, so a 16-beat FIXED write fills all 16 slots and slows the writes of
-  every ID to about a tenth of the rate for some 2,000 cycles (design review
-  row R5-2, medium). Not fixed.
+  (design review row R5-1, high). The specification says that a slow burst
+  holds back only the later bursts of its own ID. A FIXED read now makes one
+  line request, so the 16-beat FIXED read of the row no longer holds R
+  (``unit_iobridge``, case ``fixed_read_other_id``), but a started INCR or
+  WRAP burst with a slow later line, a retried one for example, still does.
+  R does not interleave the bursts of different IDs at line boundaries.
 * The filter synthesized alone misses the clock at the slow corner
   (``make synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, setup, ideal
   clocks, with the SDC's 30 % budgets on the unit's ports). With the read

@@ -112,6 +112,12 @@ module ihn_iobridge_chk
         b_count[hn_io_b.id]++;
         a_b_outstanding : assert (b_count[hn_io_b.id] <= aw_count[hn_io_b.id]);
       end
+      begin
+        int unsigned bursts_held;
+        bursts_held = 0;
+        foreach (ar_len[id]) bursts_held += ar_len[id].size();
+        a_read_burst_limit : assert (bursts_held <= ihn_io_pkg::RD_BURSTS);
+      end
     end
   end
 

@@ -18,7 +18,8 @@ module ihn_iobridge_rd_chk
     input logic                       stage_valid_q,
     input logic                       unused_out_in_ready,
     input logic                       split_take,
-    input logic  [RD_SLOT_W-1:0]      slot_free_idx
+    input logic  [RD_SLOT_W-1:0]      slot_free_idx,
+    input logic  [$clog2(RD_BURSTS+1)-1:0] ar_held_q
 );
 
   default clocking @(posedge clk);
@@ -34,6 +35,9 @@ module ihn_iobridge_rd_chk
   assert property (rsp_err_valid |-> slot_alloc_q[rsp_err_slot] && slot_got_q[rsp_err_slot] == '0);
   a_split_takes_free_slot :
   assert property (split_take |-> !slot_alloc_q[slot_free_idx]);
+
+  // BURST LIMIT
+  a_burst_count : assert property (ar_held_q <= RD_BURSTS);
 
   // R PIPELINE
   a_r_line_complete :

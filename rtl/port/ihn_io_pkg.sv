@@ -9,7 +9,9 @@ package ihn_io_pkg;
   localparam int unsigned RD_BURST_W = $clog2(RD_BURSTS);
   localparam int unsigned WR_ENTRIES = 64;  // write lines between close and COMP
   localparam int unsigned WR_ENTRY_W = $clog2(WR_ENTRIES);
-  localparam int unsigned WR_SLOTS = 16;  // write lines buffered until their data is sent
+  // One data slot per entry, so a line that waits behind a write of its line
+  // holds no slot that other lines need
+  localparam int unsigned WR_SLOTS = WR_ENTRIES;
   localparam int unsigned WR_SLOT_W = $clog2(WR_SLOTS);
   localparam int unsigned WR_BURSTS = 8;  // write bursts accepted and not yet answered
   localparam int unsigned WR_BURST_W = $clog2(WR_BURSTS);
@@ -120,7 +122,7 @@ package ihn_io_pkg;
     wrap_bytes  = 10'(ax.len + 8'd1) << ax.size;
     last_offset = {2'b00, ax.addr[11:0] & ~size_mask(ax.size) [11:0]} + (14'(ax.len) << ax.size);
     case (ax.burst)
-      AXI_BURST_FIXED: return 9'(ax.len) + 9'd1;
+      AXI_BURST_FIXED: return 9'd1;
       AXI_BURST_WRAP:
       return (wrap_bytes > 10'(LINE_BYTES)) ? 9'(wrap_bytes >> LINE_OFFSET_W) : 9'd1;
       default: return 9'(last_offset[13:LINE_OFFSET_W]) - 9'(ax.addr[11:LINE_OFFSET_W]) + 9'd1;

@@ -286,11 +286,23 @@ module ihn_iobridge
   // Re-sends go first, then new reads and writes take turns.
   logic req_in_valid;
   logic req_in_ready;
-  creq_t req_in;
+  // The queue holds only the fields that differ between requests, so no flop
+  // holds a field that is the same for every request of the bridge.
+  typedef struct packed {
+    logic                 full;   // WRITE_FULL, else WRITE_PARTIAL for a write
+    line_addr_t           line;
+    logic                 write;  // the transaction is a write entry, else a read slot
+    logic [RD_SLOT_W-1:0] idx;
+    qos_t                 qos;
+    logic                 granted;
+  } io_req_t;
+
+  io_req_t req_in;
+  io_req_t req_out;
   logic rd_turn_q;
   logic pick_rd;
   logic pick_wr;
-  logic [$bits(creq_t)-1:0] req_out_bits;
+  logic [$bits(io_req_t)-1:0] req_out_bits;
   logic [REQ_QUEUE_DEPTH == 1 ? 0 : $clog2(REQ_QUEUE_DEPTH):0] unused_req_count;
 
   assign pick_rd = !resend_found && rd_req_valid && (rd_turn_q || !wr_req_valid);
@@ -302,31 +314,29 @@ module ihn_iobridge
 
   always_comb begin
     req_in = '0;
-    req_in.src = port_idx_t'(PORT_ID);
-    req_in.amo = AMO_SWAP;
     if (resend_found) begin
       req_in.granted = 1'b1;
       if (resend_idx >= txn_idx_t'(RD_SLOTS)) begin
-        req_in.op   = wr_entry_op[resend_idx[WR_ENTRY_W-1:0]];
-        req_in.addr = {wr_entry_line[resend_idx[WR_ENTRY_W-1:0]], LINE_OFFSET_W'(0)};
+        req_in.full = wr_entry_op[resend_idx[WR_ENTRY_W-1:0]] == OP_WRITE_FULL;
+        req_in.line = wr_entry_line[resend_idx[WR_ENTRY_W-1:0]];
         req_in.qos  = wr_entry_qos[resend_idx[WR_ENTRY_W-1:0]];
-        req_in.txn  = {1'b1, (TXN_W - 1)'(resend_idx[WR_ENTRY_W-1:0])};
+        req_in.write = 1'b1;
+        req_in.idx  = RD_SLOT_W'(resend_idx[WR_ENTRY_W-1:0]);
       end else begin
-        req_in.op   = OP_READ_ONCE;
-        req_in.addr = {rd_slot_line[resend_idx[RD_SLOT_W-1:0]], LINE_OFFSET_W'(0)};
+        req_in.line = rd_slot_line[resend_idx[RD_SLOT_W-1:0]];
         req_in.qos  = rd_slot_qos[resend_idx[RD_SLOT_W-1:0]];
-        req_in.txn  = {1'b0, (TXN_W - 1)'(resend_idx[RD_SLOT_W-1:0])};
+        req_in.idx  = resend_idx[RD_SLOT_W-1:0];
       end
     end else if (pick_rd) begin
-      req_in.op   = OP_READ_ONCE;
-      req_in.addr = {rd_req_line, LINE_OFFSET_W'(0)};
+      req_in.line = rd_req_line;
       req_in.qos  = rd_req_qos;
-      req_in.txn  = {1'b0, (TXN_W - 1)'(rd_req_slot)};
+      req_in.idx  = rd_req_slot;
     end else begin
-      req_in.op   = wr_req_op;
-      req_in.addr = {wr_req_line, LINE_OFFSET_W'(0)};
+      req_in.full = wr_req_op == OP_WRITE_FULL;
+      req_in.line = wr_req_line;
       req_in.qos  = wr_req_qos;
-      req_in.txn  = {1'b1, (TXN_W - 1)'(wr_req_entry)};
+      req_in.write = 1'b1;
+      req_in.idx  = RD_SLOT_W'(wr_req_entry);
     end
   end
 
@@ -339,7 +349,7 @@ module ihn_iobridge
   end
 
   ihn_fifo #(
-      .WIDTH($bits(creq_t)),
+      .WIDTH($bits(io_req_t)),
       .DEPTH(REQ_QUEUE_DEPTH)
   ) u_req_queue (
       .clk      (clk),
@@ -353,7 +363,17 @@ module ihn_iobridge
       .count    (unused_req_count)
   );
 
-  assign io_xbar_req = creq_t'(req_out_bits);
+  assign req_out = io_req_t'(req_out_bits);
+  assign io_xbar_req = '{
+          op: !req_out.write ? OP_READ_ONCE : req_out.full ? OP_WRITE_FULL : OP_WRITE_PARTIAL,
+          addr: {req_out.line, LINE_OFFSET_W'(0)},
+          src: port_idx_t'(PORT_ID),
+          txn: {req_out.write, (TXN_W - 1)'(req_out.idx)},
+          qos: req_out.qos,
+          granted: req_out.granted,
+          size: 3'd0,
+          amo: AMO_SWAP
+      };
 
   // EVENTS FOR THE REGISTER BLOCK
   io_status_t status_d;

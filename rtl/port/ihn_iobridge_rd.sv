@@ -44,6 +44,14 @@ module ihn_iobridge_rd
   localparam int unsigned RAM_DEPTH = 2 * RD_SLOTS;
 
   typedef logic [RD_SLOT_W-1:0] slot_t;
+
+  // An R beat in the output queue, answered OKAY or SLVERR
+  typedef struct packed {
+    logic [IO_ID_W-1:0] id;
+    data_t              data;
+    logic               slverr;
+    logic               last;
+  } r_beat_t;
   typedef logic [RD_BURST_W-1:0] burst_t;
 
   // BURST TABLE
@@ -53,6 +61,8 @@ module ihn_iobridge_rd
   logic       [ RD_BURSTS-1:0]                burst_split_done_q;
   logic       [ RD_BURSTS-1:0]                burst_first_valid_q;
   slot_t      [ RD_BURSTS-1:0]                burst_first_slot_q;
+  // The diagonal of the age matrix is always zero and is kept for the plain
+  // indexing; synthesis removes its flops.
   logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
   logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q;
   logic       [ RD_BURSTS-1:0]                burst_first_in_q;  // first line has both beats
@@ -90,16 +100,61 @@ module ihn_iobridge_rd
       .onehot(burst_free_onehot)
   );
 
-  assign hn_io_ar_ready = regs_io_init_done && burst_free_found && split_in_ready;
-  assign ar_take = io_hn_ar_valid && hn_io_ar_ready;
-  assign ar_err = axi_rule_error(io_hn_ar);
+  // AR is registered at the edge in a two-entry queue whose room comes from its
+  // own count, so the rule check and the burst table see only flops.
+  logic   ar_room;
+  logic   ar_in_valid;
+  io_ax_t ar_in;
+  logic   ar_accept;
+
+  ihn_fifo #(
+      .WIDTH($bits(io_ax_t)),
+      .DEPTH(2)
+  ) u_ar_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_accept),
+      .in_ready (ar_room),
+      .in_data  (io_hn_ar),
+      .out_valid(ar_in_valid),
+      .out_ready(ar_take),
+      .out_data (ar_in),
+      .count    ()
+  );
+
+  // READ BURST LIMIT
+  // The bursts accepted and not yet answered are counted, and the limit flag
+  // is registered, so ARREADY comes from flops only.
+  localparam int unsigned HELD_W = $clog2(RD_BURSTS + 1);
+
+  logic              ar_finish;
+  logic [HELD_W-1:0] ar_held_q;
+  logic [HELD_W-1:0] ar_held_next;
+  logic              ar_full_q;
+
+  assign ar_accept = io_hn_ar_valid && hn_io_ar_ready;
+  assign ar_held_next = ar_held_q + HELD_W'(ar_accept) - HELD_W'(ar_finish);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= '0;
+      ar_full_q <= 1'b0;
+    end else begin
+      ar_held_q <= ar_held_next;
+      ar_full_q <= (ar_held_next == HELD_W'(RD_BURSTS));
+    end
+  end
+
+  assign hn_io_ar_ready = regs_io_init_done && ar_room && !ar_full_q;
+  assign ar_take = ar_in_valid && burst_free_found && split_in_ready;
+  assign ar_err = axi_rule_error(ar_in);
   // Every burst joins the split queue, and one that breaks the rules leaves it
   // unsplit, so the rule check stays off the queue's enables
   assign split_push = ar_take;
 
   assign rd_ar_taken = ar_take;
   assign rd_axi_err = ar_take && ar_err;
-  assign rd_axi_err_id = io_hn_ar.id;
+  assign rd_axi_err_id = ar_in.id;
 
   // Bursts are split in AR order, one at a time
   ihn_fifo #(
@@ -120,9 +175,17 @@ module ihn_iobridge_rd
   assign split_head = burst_t'(split_head_bits);
 
   // SPLITTER
-  // The head burst is loaded into the split registers in one cycle and split
-  // from there. The free slot is picked a cycle ahead, leaving out the one
-  // being taken.
+  // The head burst is fetched from the table into the fetch registers, loaded
+  // into the split registers with its line count, and split from there. The
+  // fetch holds the next burst while one is split, so bursts still follow each
+  // other without a gap. The free slot is picked a cycle ahead, leaving out the
+  // one being taken.
+  logic                      fetch_valid_q;
+  logic                      fetch_load;
+  logic                      fetch_move;
+  burst_t                    fetch_burst_q;
+  io_ax_t                    fetch_ax_q;
+  logic                      fetch_err_q;
   logic                      split_valid_q;
   logic                      split_load;
   burst_t                    split_burst_q;
@@ -142,10 +205,28 @@ module ihn_iobridge_rd
   slot_t                     slot_free_idx;
   logic       [RD_SLOTS-1:0] slot_free_onehot;
 
-  assign split_load = !split_valid_q && split_head_valid && !burst_err_q[split_head];
-  assign split_pop = !split_valid_q && split_head_valid;
+  assign fetch_move = fetch_valid_q && !split_valid_q;
+  assign fetch_load = split_head_valid && (!fetch_valid_q || fetch_move);
+  assign split_load = fetch_move && !fetch_err_q;
+  assign split_pop = fetch_load;
   assign split_last = (split_left == 9'd1);
   assign split_first_slot = split_started_q ? split_first_q : slot_free_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+    end else if (fetch_load || fetch_move) begin
+      fetch_valid_q <= fetch_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_load) begin
+      fetch_burst_q <= split_head;
+      fetch_ax_q    <= burst_ax_q[split_head];
+      fetch_err_q   <= burst_err_q[split_head];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,10 +238,10 @@ module ihn_iobridge_rd
 
   always_ff @(posedge clk) begin
     if (split_load) begin
-      split_burst_q   <= split_head;
-      split_ax        <= burst_ax_q[split_head];
-      split_line      <= line_of(burst_ax_q[split_head].addr);
-      split_left      <= burst_lines(burst_ax_q[split_head]);
+      split_burst_q   <= fetch_burst_q;
+      split_ax        <= fetch_ax_q;
+      split_line      <= line_of(fetch_ax_q.addr);
+      split_left      <= burst_lines(fetch_ax_q);
       split_started_q <= 1'b0;
     end else if (split_take) begin
       split_line      <= next_burst_line(split_line, split_ax);
@@ -268,29 +349,39 @@ module ihn_iobridge_rd
   burst_t                     r_start_idx;
   logic                       r_start;
   logic                       stage_valid_q;
-  io_r_t                      stage_q;
+  logic   [      IO_ID_W-1:0] stage_id_q;
+  logic                       stage_slverr_q;
+  logic                       stage_last_q;
   logic                       stage_zero_q;
   logic                       unused_out_in_ready;
   logic   [R_OUT_COUNT_W-1:0] out_count;
-  io_r_t                      out_entry;
+  r_beat_t                    out_entry;
+  r_beat_t                    out_head;
   logic   [       DATA_W-1:0] ram_rd_data;
-  logic   [$bits(io_r_t)-1:0] out_bits;
+  logic   [$bits(r_beat_t)-1:0] out_bits;
 
   assign r_half = r_addr_q[LINE_OFFSET_W-1];
   assign r_last = (r_left_q == '0);
   assign r_space = (32'(out_count) + 32'(stage_valid_q)) < R_OUT_DEPTH;
   // A burst never crosses a 4 KiB page, so the next beat address and the line
-  // change are found from the low 12 address bits
-  addr_t                         r_next_low;
-  logic  [11-LINE_OFFSET_W:0]    r_next_low_line;
+  // change are found from the low 12 address bits. The line change of the beat
+  // in r_addr_q is kept in a flop, found when the beat's address is loaded, so
+  // the handshake and the slot lookups that follow it start from flops.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic beat_line_change(logic [11:0] addr, logic [2:0] size,
+                                            logic [7:0] len, logic [1:0] burst);
+    addr_t next;
+    next = next_beat_addr(addr_t'(addr), size, len, burst);
+    return next[11:LINE_OFFSET_W] != addr[11:LINE_OFFSET_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  addr_t r_next_low;
+  logic  r_line_change_q;
+  logic  unused_next_low;
 
   assign r_next_low = next_beat_addr(addr_t'(r_addr_q[11:0]), r_size_q, r_len_q, r_burst_type_q);
-  assign r_next_low_line = r_next_low[11:LINE_OFFSET_W];
-  assign r_line_change = (r_burst_type_q == AXI_BURST_FIXED)
-      || (r_next_low_line != r_addr_q[11:LINE_OFFSET_W]);
-
-  logic unused_next_low;
-
+  assign r_line_change = r_line_change_q;
   assign unused_next_low = ^r_next_low[ADDR_W-1:12];
 
   // CURRENT AND NEXT SLOT
@@ -466,8 +557,15 @@ module ihn_iobridge_rd
       r_left_q  <= burst_ax_q[next_idx_q].len;
       r_slot_q  <= r_start_slot;
       r_first_q <= r_start_slot;
+      r_line_change_q <= beat_line_change(
+          burst_ax_q[next_idx_q].addr[11:0],
+          burst_ax_q[next_idx_q].size,
+          burst_ax_q[next_idx_q].len,
+          burst_ax_q[next_idx_q].burst
+      );
     end else if (r_fire) begin
       r_addr_q <= {r_addr_q[ADDR_W-1:12], r_next_low[11:0]};
+      r_line_change_q <= beat_line_change(r_next_low[11:0], r_size_q, r_len_q, r_burst_type_q);
       r_left_q <= r_left_q - 8'd1;
       if (r_line_change) begin
         r_slot_q <= r_nxt_slot_q;
@@ -510,21 +608,24 @@ module ihn_iobridge_rd
 
   always_ff @(posedge clk) begin
     if (r_fire) begin
-      stage_q.id   <= r_id_q;
-      stage_q.data <= '0;
-      stage_q.resp <= (r_err_q || slot_err_q[r_slot_q]) ? AXI_SLVERR : AXI_OKAY;
-      stage_q.last <= r_last;
+      stage_id_q   <= r_id_q;
+      stage_slverr_q <= r_err_q || slot_err_q[r_slot_q];
+      stage_last_q <= r_last;
       stage_zero_q <= r_err_q || slot_refused_q[r_slot_q];
     end
   end
 
   always_comb begin
-    out_entry = stage_q;
-    out_entry.data = stage_zero_q ? '0 : ram_rd_data;
+    out_entry = '{
+        id: stage_id_q,
+        data: stage_zero_q ? '0 : ram_rd_data,
+        slverr: stage_slverr_q,
+        last: stage_last_q
+    };
   end
 
   ihn_fifo #(
-      .WIDTH($bits(io_r_t)),
+      .WIDTH($bits(r_beat_t)),
       .DEPTH(R_OUT_DEPTH)
   ) u_r_out (
       .clk      (clk),
@@ -538,7 +639,15 @@ module ihn_iobridge_rd
       .count    (out_count)
   );
 
-  assign hn_io_r = io_r_t'(out_bits);
+  assign out_head = r_beat_t'(out_bits);
+  // A burst is answered once its last beat leaves on R
+  assign ar_finish = hn_io_r_valid && io_hn_r_ready && out_head.last;
+  assign hn_io_r = '{
+          id: out_head.id,
+          data: out_head.data,
+          resp: out_head.slverr ? AXI_SLVERR : AXI_OKAY,
+          last: out_head.last
+      };
 
   // BURST TABLE UPDATE
   logic [RD_BURSTS-1:0] split_head_onehot;
@@ -563,8 +672,8 @@ module ihn_iobridge_rd
           for (int unsigned i = 0; i < RD_BURSTS; i++) begin
             burst_older_q[i][j]   <= burst_valid_q[i] && !r_finish_onehot[i];
             burst_older_q[j][i]   <= 1'b0;
-            burst_same_id_q[i][j] <= (burst_ax_q[i].id == io_hn_ar.id);
-            burst_same_id_q[j][i] <= (burst_ax_q[i].id == io_hn_ar.id);
+            burst_same_id_q[i][j] <= (burst_ax_q[i].id == ar_in.id);
+            burst_same_id_q[j][i] <= (burst_ax_q[i].id == ar_in.id);
           end
         end else begin
           if (r_finish_onehot[j]) begin
@@ -586,7 +695,7 @@ module ihn_iobridge_rd
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < RD_BURSTS; j++) begin
       if (ar_take && burst_free_onehot[j]) begin
-        burst_ax_q[j]  <= io_hn_ar;
+        burst_ax_q[j]  <= ar_in;
         burst_err_q[j] <= ar_err;
       end
       if (split_head_onehot[j] && !split_started_q) begin

@@ -65,6 +65,8 @@ module ihn_iobridge_wr
   logic        [WR_BURSTS-1:0]                burst_slverr_q;
   line_count_t [WR_BURSTS-1:0]                burst_lines_q;  // line requests not yet completed
   logic        [WR_BURSTS-1:0][  IO_ID_W-1:0] burst_id_q;
+  // The diagonal of the age matrix is always zero and is kept for the plain
+  // indexing; synthesis removes its flops.
   logic        [WR_BURSTS-1:0][WR_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
   logic                                       burst_free_found;
   burst_t                                     burst_free_idx;
@@ -160,11 +162,8 @@ module ihn_iobridge_wr
   assign beat_next_addr = next_beat_addr(
       beat_addr, aw_head.ax.size, aw_head.ax.len, aw_head.ax.burst
   );
-  assign beat_close = beat_last || (aw_head.ax.burst == AXI_BURST_FIXED) || (line_of(
-      beat_next_addr
-  ) != line_of(
-      beat_addr
-  ));
+  // A FIXED burst stays in its line, so its beats merge and close on the last
+  assign beat_close = beat_last || (line_of(beat_next_addr) != line_of(beat_addr));
   assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
 
 
@@ -298,7 +297,7 @@ module ihn_iobridge_wr
   logic [WR_ENTRIES-1:0] entry_issued_q;
   line_addr_t [WR_ENTRIES-1:0] entry_line_q;
   qos_t [WR_ENTRIES-1:0] entry_qos_q;
-  op_e [WR_ENTRIES-1:0] entry_op_q;
+  logic [WR_ENTRIES-1:0] entry_full_q;  // WRITE_FULL, else WRITE_PARTIAL
   slot_t [WR_ENTRIES-1:0] entry_slot_q;
   burst_t [WR_ENTRIES-1:0] entry_burst_q;
   logic [WR_ENTRIES-1:0] entry_done;
@@ -343,7 +342,7 @@ module ihn_iobridge_wr
   assign wr_req_valid = issue_valid;
   assign wr_req_line  = entry_line_q[issue_entry];
   assign wr_req_qos   = entry_qos_q[issue_entry];
-  assign wr_req_op    = entry_op_q[issue_entry];
+  assign wr_req_op    = entry_full_q[issue_entry] ? OP_WRITE_FULL : OP_WRITE_PARTIAL;
   assign wr_req_entry = issue_entry;
   assign issue_take   = wr_req_valid && wr_req_ready;
   assign entry_issue_onehot = issue_take ? (WR_ENTRIES'(1) << issue_entry) : '0;
@@ -373,7 +372,7 @@ module ihn_iobridge_wr
       if (close_line && entry_free_onehot[entry]) begin
         entry_line_q[entry]  <= line_of(beat_addr);
         entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
-        entry_op_q[entry]    <= close_full ? OP_WRITE_FULL : OP_WRITE_PARTIAL;
+        entry_full_q[entry]  <= close_full;
         entry_slot_q[entry]  <= slot_free_idx;
         entry_burst_q[entry] <= burst_walk;
       end
@@ -382,7 +381,9 @@ module ihn_iobridge_wr
 
   assign wr_entry_line = entry_line_q;
   assign wr_entry_qos  = entry_qos_q;
-  assign wr_entry_op   = entry_op_q;
+  for (genvar entry = 0; entry < WR_ENTRIES; entry++) begin : g_entry_op
+    assign wr_entry_op[entry] = entry_full_q[entry] ? OP_WRITE_FULL : OP_WRITE_PARTIAL;
+  end
 
   // DATA STORE
   // One RAM per beat, so a closing line is written whole in one cycle
@@ -421,13 +422,24 @@ module ihn_iobridge_wr
   logic                            send_space;
   logic                            go_pop;
   logic                            send_stage_valid_q;
-  dat_in_t                         send_stage_q;
+  htag_t                           send_stage_htag_q;
+  byte_en_t                        send_stage_byte_en_q;
   logic                            send_stage_beat_q;
-  dat_in_t                         send_out;
+  // The queue holds the fields that change, and the kind and flags of a write
+  // beat are added at its output
+  typedef struct packed {
+    htag_t    htag;
+    logic     beat;
+    byte_en_t byte_en;
+    data_t    data;
+  } send_beat_t;
+
+  send_beat_t                      send_out;
+  send_beat_t                      send_head;
   logic    [  DAT_OUT_COUNT_W-1:0] send_count;
   logic                            unused_send_in_ready;
   logic                            unused_go_in_ready;
-  logic    [  $bits(dat_in_t)-1:0] send_bits;
+  logic    [$bits(send_beat_t)-1:0] send_bits;
 
   ihn_fifo #(
       .WIDTH(WR_SLOT_W + HTAG_W),
@@ -479,25 +491,24 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (send_fire) begin
-      send_stage_q.kind <= DATI_WRITE;
-      send_stage_q.htag <= go_htag;
-      send_stage_q.beat <= send_beat_q;
-      send_stage_q.dirty <= 1'b1;
-      send_stage_q.cancel <= 1'b0;
-      send_stage_q.byte_en <= send_beat_q ? slot_be_q[ram_rd_addr][2*BYTE_EN_W-1:BYTE_EN_W]
+      send_stage_htag_q <= go_htag;
+      send_stage_byte_en_q <= send_beat_q ? slot_be_q[ram_rd_addr][2*BYTE_EN_W-1:BYTE_EN_W]
                                           : slot_be_q[ram_rd_addr][BYTE_EN_W-1:0];
-      send_stage_q.data <= '0;
       send_stage_beat_q <= send_beat_q;
     end
   end
 
   always_comb begin
-    send_out = send_stage_q;
-    send_out.data = ram_rd_data[send_stage_beat_q];
+    send_out = '{
+        htag: send_stage_htag_q,
+        beat: send_stage_beat_q,
+        byte_en: send_stage_byte_en_q,
+        data: ram_rd_data[send_stage_beat_q]
+    };
   end
 
   ihn_fifo #(
-      .WIDTH($bits(dat_in_t)),
+      .WIDTH($bits(send_beat_t)),
       .DEPTH(DAT_OUT_DEPTH)
   ) u_dat_out (
       .clk      (clk),
@@ -511,7 +522,16 @@ module ihn_iobridge_wr
       .count    (send_count)
   );
 
-  assign wr_dat = dat_in_t'(send_bits);
+  assign send_head = send_beat_t'(send_bits);
+  assign wr_dat = '{
+          kind: DATI_WRITE,
+          htag: send_head.htag,
+          beat: send_head.beat,
+          dirty: 1'b1,
+          cancel: 1'b0,
+          byte_en: send_head.byte_en,
+          data: send_head.data
+      };
 
   // BURST TABLE UPDATE
   logic [WR_BURSTS-1:0] burst_line_inc;
@@ -576,7 +596,8 @@ module ihn_iobridge_wr
   burst_t                 b_idx;
   logic   [WR_BURSTS-1:0] b_onehot;
   logic                   b_out_valid_q;
-  io_b_t                  b_out_q;
+  logic   [  IO_ID_W-1:0] b_out_id_q;
+  logic                   b_out_slverr_q;
   logic                   b_load;
   logic                   b_fire;
 
@@ -619,12 +640,12 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (b_fire) begin
-      b_out_q.id   <= burst_id_q[b_idx];
-      b_out_q.resp <= burst_slverr_q[b_idx] ? AXI_SLVERR : AXI_OKAY;
+      b_out_id_q     <= burst_id_q[b_idx];
+      b_out_slverr_q <= burst_slverr_q[b_idx];
     end
   end
 
   assign hn_io_b_valid = b_out_valid_q;
-  assign hn_io_b = b_out_q;
+  assign hn_io_b = '{id: b_out_id_q, resp: b_out_slverr_q ? AXI_SLVERR : AXI_OKAY};
 
 endmodule

@@ -111,6 +111,7 @@ module tb_iobridge;
     logic            err;       // answered with an error
     logic            refused;   // answered ERR, no data
     logic            done;      // data delivered, or COMP sent
+    int unsigned     done_cycle;
     int unsigned     id;
   } line_rec_t;
 
@@ -118,7 +119,7 @@ module tb_iobridge;
     logic            write;
     io_ax_t          ax;
     logic            rule_err;
-    int unsigned     recs[$];       // record per line, or per beat of a FIXED burst
+    int unsigned     recs[$];       // record per line
     longint unsigned beat_addr[$];
     int unsigned     beat_rec[$];
     logic [255:0]    wdata[$];
@@ -217,7 +218,7 @@ module tb_iobridge;
         longint unsigned line;
         int unsigned rec;
         line = b.beat_addr[n] >> 6;
-        if (ax.burst == 2'b00 || !line_rec.exists(line)) begin
+        if (!line_rec.exists(line)) begin
           line_rec_t r;
           r.burst = index;
           r.write = write;
@@ -725,6 +726,7 @@ module tb_iobridge;
         htag_beats[{1'b1, xbar_io_dat.txn}][xbar_io_dat.beat] = 1'b1;
         if (htag_beats[{1'b1, xbar_io_dat.txn}] == 3) begin
           recs[rec].done = 1'b1;
+          recs[rec].done_cycle = cycle;
           txn_rec.delete(xbar_io_dat.txn);
           htag_beats.delete({1'b1, xbar_io_dat.txn});
         end
@@ -876,8 +878,10 @@ module tb_iobridge;
   // RULE-BREAK EVENTS
   int unsigned rule_errs_seen = 0;
   int unsigned rule_errs_expected = 0;
+  int unsigned ar_handshakes = 0;
 
   always @(posedge clk) begin
+    if (rst_n && io_hn_ar_valid && hn_io_ar_ready) ar_handshakes++;
     if (rst_n && io_regs_status.axi_err) rule_errs_seen++;
     if (rst_n && io_hn_ar_valid && hn_io_ar_ready && rule_error(io_hn_ar)) rule_errs_expected++;
     if (rst_n && io_hn_aw_valid && hn_io_aw_ready && rule_error(io_hn_aw)) rule_errs_expected++;
@@ -1043,10 +1047,14 @@ module tb_iobridge;
     int unsigned start;
     int unsigned lines;
     base  = REGION_BASE + 64'h5000;
-    lines = ihn_io_pkg::WR_SLOTS + 4;
+    lines = ihn_io_pkg::WR_SLOTS;
+    // The slots are filled by one burst within a 4 KiB page, and the next
+    // burst starts on the page after it
     for (int unsigned l = 0; l < lines; l++) hold_count[(base>>6)+l] = 1;
+    for (int unsigned l = 0; l < 4; l++) hold_count[((base+64'h1000)>>6)+l] = 1;
     start = w_beats_total;
     aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 2 * lines - 1));
+    aw_queue.push_back(directed_burst(1'b1, 0, base + 64'h1000, AXI_BURST_INCR, 7));
     repeat (HOLD_CYCLES) @(posedge clk);
     if (w_beats_total - start != 2 * ihn_io_pkg::WR_SLOTS + 1) begin
       report($sformatf("%0d W beats taken with the data slots full, expected %0d",
@@ -1054,6 +1062,117 @@ module tb_iobridge;
     end
     release_held();
     drain();
+  endtask
+
+  // Eighteen one-line reads with their data held: the bridge takes 16 and
+  // holds ARREADY low for the rest until data comes back.
+  task automatic read_burst_limit();
+    longint unsigned base;
+    int unsigned start;
+    base  = REGION_BASE + 64'h8000;
+    start = ar_handshakes;
+    for (int unsigned n = 0; n < ihn_io_pkg::RD_BURSTS + 2; n++) begin
+      hold_count[(base>>6)+n] = 1;
+      ar_queue.push_back(directed_burst(1'b0, n % NUM_IDS, base + 64 * n, AXI_BURST_INCR, 0));
+    end
+    repeat (HOLD_CYCLES) @(posedge clk);
+    if (ar_handshakes - start != ihn_io_pkg::RD_BURSTS) begin
+      report($sformatf("%0d read bursts accepted with their data held, limit %0d",
+                       ar_handshakes - start, ihn_io_pkg::RD_BURSTS));
+    end
+    release_held();
+    drain();
+  endtask
+
+  // A FIXED read of ID 0 with a read of ID 1 behind it, at the fixed memory
+  // latency. R of ID 1 must follow its data within one memory latency.
+  task automatic fixed_read_other_id();
+    longint unsigned base;
+    int unsigned waited;
+    int burst;
+    int unsigned rec;
+    base  = REGION_BASE + 64'h6000;
+    burst = -1;
+    stream_mode = 1'b1;
+    ar_queue.push_back(directed_burst(1'b0, 0, base, 2'b00, 15));
+    ar_queue.push_back(directed_burst(1'b0, 1, base + 64'h400, AXI_BURST_INCR, 1));
+    waited = 0;
+    while (waited < DRAIN_LIMIT && (burst < 0 || rd_order[1].size() != 0)) begin
+      @(posedge clk);
+      waited++;
+      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
+    end
+    if (burst < 0 || rd_order[1].size() != 0) begin
+      report("FIXED read: the read of ID 1 was not answered");
+    end else begin
+      rec = bursts[burst].recs[0];
+      $display("FIXED read: R of ID 1 %0d cycles after its data", cycle - recs[rec].done_cycle);
+      if (cycle - recs[rec].done_cycle > MEMORY_LATENCY) begin
+        report($sformatf("FIXED read: R of ID 1 %0d cycles after its data",
+                         cycle - recs[rec].done_cycle));
+      end
+    end
+    drain();
+    stream_mode = 1'b0;
+  endtask
+
+  // A FIXED write of ID 0, then four 8-line writes of ID 1, at the fixed memory
+  // latency. Every B must be in within two round trips of the W beats.
+  task automatic fixed_write_other_id();
+    int unsigned other_bursts = 4;
+    longint unsigned base;
+    int unsigned start;
+    int unsigned limit;
+    base = REGION_BASE + 64'h7000;
+    stream_mode = 1'b1;
+    aw_queue.push_back(directed_burst(1'b1, 0, base, 2'b00, 15));
+    for (int unsigned n = 0; n < other_bursts; n++) begin
+      aw_queue.push_back(directed_burst(1'b1, 1, base + 64'h400 + 64'h200 * n, AXI_BURST_INCR, 15));
+    end
+    start = cycle;
+    limit = 16 * (other_bursts + 1) + 2 * MEMORY_LATENCY;
+    drain();
+    $display("FIXED write: every B in %0d cycles", cycle - start);
+    if (cycle - start > limit) begin
+      report($sformatf("FIXED write: every B in %0d cycles, limit %0d", cycle - start, limit));
+    end
+    stream_mode = 1'b0;
+  endtask
+
+  // Two 16-line writes of ID 0 to the same lines, so the second one's lines
+  // wait behind the first one's until its COMPs, then two 8-line writes of ID 1
+  // to other lines, at the fixed memory latency. The W beats of ID 1 must be
+  // taken at about one per cycle while the lines of ID 0 wait.
+  task automatic waiting_lines_other_id();
+    longint unsigned base;
+    int unsigned start;
+    int unsigned waited;
+    int unsigned first;
+    int unsigned last;
+    base = REGION_BASE + 64'h9000;
+    stream_mode = 1'b1;
+    start = w_beats_total;
+    for (int unsigned n = 0; n < 2; n++) begin
+      aw_queue.push_back(directed_burst(1'b1, 0, base, AXI_BURST_INCR, 31));
+    end
+    for (int unsigned n = 0; n < 2; n++) begin
+      aw_queue.push_back(directed_burst(1'b1, 1, base + 64'h800 + 64'h200 * n, AXI_BURST_INCR, 15));
+    end
+    first = 0;
+    last = 0;
+    waited = 0;
+    while (waited < DRAIN_LIMIT && w_beats_total - start < 96) begin
+      @(posedge clk);
+      waited++;
+      if (first == 0 && w_beats_total - start >= 64) first = cycle;
+    end
+    last = cycle;
+    $display("waiting lines: 32 W beats of ID 1 in %0d cycles", last - first);
+    if (w_beats_total - start < 96 || last - first > 48) begin
+      report($sformatf("waiting lines: 32 W beats of ID 1 in %0d cycles, limit 48", last - first));
+    end
+    drain();
+    stream_mode = 1'b0;
   endtask
 
   task automatic check_complete();
@@ -1102,6 +1221,10 @@ module tb_iobridge;
     b_per_id();
     held_write_line();
     beat_without_slot();
+    read_burst_limit();
+    fixed_read_other_id();
+    fixed_write_other_id();
+    waiting_lines_other_id();
     check_complete();
     retry_rate = 15;
     err_rate   = 3;
