@@ -811,3 +811,214 @@ The cases of the timing change that held were these:
 * The ALU's chunked add and compare, for 64-bit signed and unsigned operands
   and for sign- and zero-extended 32-bit ones, and the line buffer's read
   address, which selects the same entry as before.
+
+Review of the tracker request store and the I/O bridge's read limit and FIXED bursts
+------------------------------------------------------------------------------------
+
+This review read, on paper, the text of two changes written before their
+RTL. The first is the tracker request store (commit ``a8655a1``): the
+"Request store" part of the architecture, which keeps each tracker's line in
+the pending-line CAM only, the victim's tag in the CAM's victim entry and a
+31-bit request word per tracker in flops, and its new text for rows R4-8 and
+R4-11. The second is the I/O bridge change (commit ``f278ff4``): the read
+side, write side and limits in the architecture's I/O bridge section and the
+interface's I/O ports section, with a registered limit of 16 read bursts, one
+line request per FIXED burst and the beats of a FIXED write merged in beat
+order. The same section was read again as it stood on its branch at 15:40
+UTC. Cases were worked through the text against the rest of the
+architecture, the interface and the requirements. The RTL of the merged
+design (``ihn_hazard``, ``ihn_tracker``, ``ihn_tracker_entry``,
+``ihn_decide``, ``ihn_snoop``, ``ihn_memif``, ``ihn_iobridge_rd`` and
+``ihn_ram_1r1w``) was read to see what the text changes and what it leaves.
+No simulation, proof or synthesis was run for this review, and none of the
+tests named below was run by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R8-1
+     - The request store says that a tracker's line is held once, in the
+       CAM, and rebuilt from it for every line the tracker sends. Tracker 9
+       of a large slice parks its memory read in the memory interface and
+       later gets SLVERR on the B of its victim's write-back. The memory
+       interface takes the AR line and both error addresses from copies of
+       its own: ``rd_line_q`` (64 x 34 bits, read by tracker index for a
+       parked read and for an error on R) and ``wr_line_even_q`` and
+       ``wr_line_odd_q`` (64 x 34 bits each, read by the B ID and the slot
+       bit). The snoop engine keeps every pending snoop with its line in
+       ``pend_req_q`` (64 x 48 bits, read by index at issue). That is 8,704
+       bits of line copies per slice beside the CAM's 2,048, and the two
+       write slots, read together by one index, are 4,352 bits. The text
+       counts none of them, so neither "the line in the CAM alone" nor "no
+       flop array read by index over 4,096 bits" follows from it.
+     - medium
+     - Open. The text should name these copies and either drop them or
+       keep them and count them, with the two write slots as one 4,352-bit
+       array. A line is released and a victim handed back only after their
+       write responses, so the tracker is still allocated at the B of either
+       write and the error address could be rebuilt from the CAM, once the
+       text shows the same for the cycle in which an R error is recorded.
+     - planned: on the change, a slice case with SLVERR on R of a parked
+       read and on B of a victim write-back, checking the line in ``MERR``,
+       and a list of the flop arrays read by index with their sizes from the
+       elaborated design
+   * - R8-2
+     - The text has the CAM write the victim tag in s4, at the edge where the
+       tracker starts, and lets the tracker read it any time after s4. The
+       stage table puts the victim record and the tracker start in s5, and
+       the slice connects ``dec_haz_victim_*_s5`` to the hazard unit's
+       ports named ``_s4``. A tracker that read the victim tag in s5, as the
+       text allows, would get the word of the index's previous victim,
+       because the entry is written at the end of s5.
+     - low
+     - Open. The text should say that the victim tag is written at the end
+       of s5 and read from the cycle after the tracker's start.
+     - the hazard and tracker checkers on the change, with a victim
+       back-invalidation issued by the tracker in the first cycle it can
+   * - R8-3
+     - Rows R4-8 and R4-11 now give as their fix "the rebuilt change", in
+       the present tense, while the same commit says that the RTL still
+       holds the whole request in every tracker entry. R4-11 names
+       ``slice_review_relink`` "on the rebuilt change", a run that cannot
+       have been made.
+     - low
+     - Open. The rows should say that the fix is planned on the change and
+       that the test has run only on the merged design.
+     - none
+   * - R8-4
+     - An I/O master sends 19 one-beat reads (``ARLEN`` 0, one line each) back
+       to back and holds ``RREADY`` low. Bursts 1 to 16 are taken and the
+       registered flag drops ``ARREADY`` from cycle 16. At about cycle 110
+       the first line is in. Bursts 1, 2 and 3 each send their beat into the
+       output stage and queue (three places) on consecutive cycles, and each
+       frees its burst entry as it does (the text keeps the present rule,
+       which frees an entry when its last beat enters the output stage), so
+       the count falls to 13 and bursts 17, 18 and 19 are taken. The bridge
+       then holds 19 bursts accepted and not answered, against the
+       interface's limit of 16. The read line limit (128 lines whose data has
+       not gone out on R) is passed by three in the same way, because a slot
+       is freed as the last beat of its line enters the stage.
+     - low
+     - Open. The count should keep a burst until its ``RLAST`` handshake,
+       or the interface should state the limit as 16 bursts and 128 lines
+       beside the three beats in the R output queue.
+     - planned: a ``unit_iobridge`` case with ``RREADY`` low and 20
+       one-beat reads, with a checker that counts bursts accepted and not
+       answered (no checker counts them today)
+   * - R8-5
+     - ID 0 reads two lines, A and B, in one INCR burst, and the slice holds
+       B's data for 400 cycles. ID 1 reads line C, whose data is in at about
+       cycle 110. By the architecture, R starts ID 0 with A's beats and holds
+       R until B is in, so C's beats wait about 400 cycles. The interface
+       still says that a slow burst holds back only the later bursts of its
+       own ID, so C must not wait. Row R5-1 asked either that R interleave
+       bursts of different IDs at line boundaries or that the specification
+       state the hold. The change does neither: the specification and the
+       architecture now disagree. The one line request of a FIXED read
+       closes R5-1's FIXED case only.
+     - high
+     - Open. R5-1 stays open. Either R interleaves bursts of different IDs
+       at line boundaries, or the interface's order rule says that a started
+       burst holds R until its last beat and that a slow line of it holds
+       back every ID.
+     - planned: the ``unit_iobridge`` case of R5-1 (a read of another ID
+       behind a held later line, whose R must come within one memory
+       latency of its data), and ``tb_top_io_ids``
+   * - R8-6
+     - A 4-beat FIXED read of line A, ``ARSIZE`` 5, with ``RREADY`` low
+       between beats. The text says that every beat is read from the one
+       line's slot but not when that slot is freed. The R engine now counts
+       every FIXED beat as leaving its line: a beat that leaves its line goes
+       only once the next slot of the burst is known, and frees its slot as
+       it goes. With one line per burst there is no next slot, so beat 0
+       waits for ever. If only that wait is dropped, beat 0 frees the slot,
+       the slot is split to a later line, and beats 1 to 3 return that
+       line's data.
+     - medium
+     - Open. The text should say that no beat of a FIXED burst leaves its
+       line, and that its slot is kept to the last beat, as the first slot
+       of a wrap is.
+     - planned: a ``unit_iobridge`` FIXED read of 16 beats with ``RREADY``
+       throttled and reads of other lines split behind it
+   * - R8-7
+     - Row R5-2 is closed for a FIXED write, which now closes one line on its
+       last beat and takes one data slot. It stays open for every other
+       burst: a line that waits behind an earlier write of its line keeps
+       its data slot, as the change says, and R5-2's fix (a data slot per
+       write entry) is not taken. The known issues of the verification plan
+       and rows R5-1 and R5-2 still give the 16-beat FIXED read and write
+       as their cases, which the change removes, so they no longer describe
+       a case that the design has.
+     - low
+     - Open. The known issues and the R5 rows should give the cases that
+       stay (a slow later line of an INCR or WRAP read, lines waiting behind
+       earlier writes of their lines) and say that the FIXED cases are gone.
+     - the ``unit_iobridge`` cases planned in R5-1 and R5-2, rewritten
+       without FIXED bursts
+
+The argument that no field of the request store needs to move behind the RAM
+wrapper holds. The wrapper maps an array to macros only above 4,096 bits and
+otherwise builds it from flops with registered read data, so a 1,984-bit
+store behind it is the same flops with the data a cycle later. The wrapper
+also has one read port, while the word is read in one cycle by the rerun
+offer, the response pick, the send pick, the forward and the release pick,
+and its ``src`` field by every tracker at once, so a store behind it would
+need a copy per reader, the fault of R4-8. Keeping the word in flops meets
+the requirement that RAMs sit behind wrappers. It does not meet the aim of
+moving the fields read by index into stores behind the wrapper, which the
+text declines in so many words. The line is not kept in the CAM alone
+(R8-1).
+
+The cases of the request store that held were these:
+
+* Release. The released line is read from the releasing tracker's CAM entry
+  in the cycle of the release and registered for the lock hand-over, while
+  that tracker is still allocated.
+* Move to the comp-ack table. The table copies the set and tag from the main
+  entry in the cycle of the move, and every later reader of that line (the
+  s1 compare, the way lock, the registered table release) reads the table's
+  copy, so a reuse of the index cannot change it.
+* Tracker reuse. The free vector comes from the trackers' valid flops, so an
+  index is allocated again at the earliest one cycle after its release or
+  move, and its new line is written at the same edge as its request word.
+* Rerun and replay. A woken or replayed request reads its own line, and its
+  CAM entry is written only at its allocation.
+* The comp-ack table's hold on a reused index. The table names the index and
+  port only, the held vector is in place by the cycle after the move, and
+  the new request of that index starts no earlier than five cycles after its
+  allocation, so no message of it can pass the hold.
+* Link loss. A forced completion sends the same messages with the same
+  lines, and the table's entries need no line of a tracker.
+* Back-invalidation of a victim. The victim snoop and write issued by the
+  tracker read the victim tag and the tracker's set while the victim entry
+  is valid, and the hand-back waits for the victim's write response.
+* Widths. The word is 31 bits (4 + 6 + 3 + 8 + 2 + 1 + 3 + 4), the line words
+  are 32 and 33 bits (tags of 22 and 24 bits), and the array sizes in the
+  text follow from them. The slice bits are rebuilt exactly, because the
+  slice hash is an XOR of the line's low bits with the tag's low bits.
+
+The cases of the I/O bridge change that held were these:
+
+* The registered limit with an AR and a burst release in the same cycle. The
+  flag is the next count compared with 16, so it equals "count is 16" in
+  every cycle, and an AR taken at 15 with a release in the same cycle leaves
+  the count at 15 and ``ARREADY`` high. The split queue is 16 deep, so the
+  head of the edge queue always finds room.
+* A FIXED read of memory. One line request answers every beat with one
+  snapshot of the line, which no master can tell from reads back to back
+  with no write between them, because AXI orders no beat of a burst against
+  a write on the other channel. Narrow beats take the lanes of their
+  address in the same half of the line. An error on the line makes every
+  beat SLVERR, as for every beat of an errored line today. A later same-ID
+  read of the line waits for it by the order rule.
+* A FIXED write of memory. The merged line holds the last strobed value of
+  every byte, which is what the beats written one after another leave in
+  memory. The burst writes at most 32 bytes, so it is always WRITE_PARTIAL,
+  a burst with no strobe set makes no request, and later writes of the line
+  keep AW order by the write hold.
