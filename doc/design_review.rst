@@ -961,6 +961,22 @@ tests named below was run by it.
        earlier writes of their lines) and say that the FIXED cases are gone.
      - the ``unit_iobridge`` cases planned in R5-1 and R5-2, rewritten
        without FIXED bursts
+   * - R8-8
+     - IDs 0 and 1 each read 4 KiB from a page boundary (INCR, 128 beats of
+       32 bytes, 64 lines each), and memory is slow. After about 130 cycles
+       of splitting the 128 reorder slots are taken, so the read line limit
+       is reached, and ID 2 then sends a one-line AR. The interface says that
+       ``ARREADY`` stays low while the burst or read line limit is reached.
+       The architecture now says that ``ARREADY`` is low only while the burst
+       count flag is set, and the count is 2, so the AR is taken. The
+       interface also speaks of a read burst of more than 128 lines, which
+       the 4 KiB rule rules out (64 lines at most).
+     - low
+     - Open. The interface should say that ``ARREADY`` follows the burst
+       limit only and that the splitter waits for a free slot, and drop the
+       burst of more than 128 lines.
+     - planned: a ``unit_iobridge`` case with two 4 KiB reads, slow slices
+       and a third AR, expecting it to be taken
 
 The argument that no field of the request store needs to move behind the RAM
 wrapper holds. The wrapper maps an array to macros only above 4,096 bits and
