@@ -35,81 +35,142 @@ and the I/O self-test on the large build) before any run.
 Cost of CI
 ----------
 
-The last clean-clone ``.ci/run`` on 8 cores, before the tests shared their
-benches, took 59 minutes on the clock and 218 minutes of processor time, 22 of
-them in the Verilator build of the large build's coverage testbench. On 2
-cores that is about 110 minutes, against the limit of 120 and the aim of half
-an hour.
+The aim is 150 minutes of processor time for the whole of ``.ci/run``, every
+check of CI kept, and the limit is 120 minutes on the clock on a machine of 2
+cores. The last clean-clone ``.ci/run`` of the merged design (empty HOME, 8
+cores) took 5,437 s on the clock. Of that run, ``make lint`` and ``make test``
+(114 runs, the first seed of every test) took 26.2 minutes on the clock and
+163.1 minutes of processor time, ``make elab`` and ``make mutants`` about 17
+minutes, the Verilator build of the small build's coverage bench 373 s, that
+of the large build's more than 30 minutes with its C++ compiled on one core,
+and ``make formal`` about 4 minutes. ``.ci/run`` now runs the targets of
+``make ci`` one at a time and writes each target's time on the clock and its
+user and system time to ``build/ci_times.txt``, so that the next run gives
+every figure of the table below.
 
-Most of the time is simulation. ``tb_top_smoke`` seed 1 on the large build
-took 80 s of processor time (``make test TESTS=tb_top_smoke``), of which the
-simulator spent about 17 s compiling, as the same call stopped at 100 ns
-showed. With the bench of every top-level test the compile takes about 20 s. The simulator compiles on every call:
-its compile cache is not used for a design that imports DPI functions or runs
-a part in two states, and its batch mode refuses the harness. A binary built
-by the simulator's Verilator-compatible front end took 71 s of processor time
-to build and 174 s to run ``tb_top_smoke`` (against about 63 s in the plain
-simulator), so it saves nothing either. Sharing a bench therefore leaves the
-processor time of ``make test`` in the simulator about where it was, and it
-saves builds in Verilator (``SIM=verilator`` and ``make coverage``). A
-mutant's run stops at its first error.
+Three changes cut the processor time:
 
-The targets of ``make ci`` were run one by one on the branch that shares the
-benches, under ``nice`` with ``JOBS=3`` (``JOBS=2`` for ``make mutants``), on
-an 8-core machine whose load average stayed between 25 and 52 from other
-jobs, so every figure below is inflated by that load.
+* The simulator compiles the top-level bench once per batch (see the head of
+  this plan). A compile of the large build's bench, stopped at time 0, took
+  16.8 s of processor time, and a batch of four such runs 19.7 s, so each run
+  of a batch after its first saves about 16 s. CI's 78 top-level runs fall
+  into 7 batches (bench, build, seed and ``dut``), which saves 71 compiles,
+  about 19 minutes of processor time by this figure.
+* CI runs the random tests at 1,500 cycles of traffic per phase. This cuts
+  ``tb_top_random`` seed 1 of the large build from 57,800 to 38,000 cycles to
+  its last inclusion check, because the exits, quiet points and checks
+  between the phases keep their length.
+* The C++ of each coverage build is compiled from split files,
+  ``COVERAGE_BUILD_JOBS`` at a time. This saves time on the clock, not
+  processor time.
+
+Figures measured on this branch, under ``nice`` on the shared 8-core machine
+(load average 8 to 23 from other jobs, which inflates processor time too):
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 24 60
+   :widths: 44 18 18 20
+
+   * - what ran
+     - processor time
+     - on the clock
+     - measured by
+   * - compile of the large build's top bench alone (a run with a
+       ``+test`` that names no test)
+     - 16.8 s
+     - 16.9 s
+     - the simulator's single-run command of ``make test``
+   * - the same compile as a batch of four runs
+     - 19.7 s
+     - 19.0 s
+     - the batch command of ``make test``
+   * - ``tb_top_smoke`` seed 1, large build, compiled on its own
+     - 103.6 s
+     - 175 s
+     - ``make test TEST_BATCH=no``
+   * - ``tb_top_smoke`` and ``tb_top_reset`` seed 1 compiled on their own
+     - 274.8 s
+     - 237 s (two at once)
+     - ``make test TEST_BATCH=no JOBS=2``
+   * - the same two runs as one batch
+     - 268.3 s
+     - 214 s
+     - ``poppy batch`` by hand, as ``make test`` calls it
+   * - the batch ``top_large_1_ihn_top`` of CI: ``tb_top_random``, its
+       ``+random_noncaching`` and ``+random_io`` variants at CI's length,
+       ``tb_top_reset``, ``tb_top_reset_first``, ``tb_top_home_reset`` and
+       ``tb_top_io_reset``, seed 1, all passed
+     - 14.2 minutes
+     - 17.0 minutes (``JOBS=2``)
+     - ``make test SEEDS=ci BUILD=large JOBS=2``
+   * - ``tb_top_smoke_small``, and ``tb_top_random_small`` at CI's length
+       with ``tb_top_reset_small``, seed 1, in two batches, all passed
+     - 2.3 minutes
+     - 2.4 minutes (``JOBS=2``)
+     - ``make test SEEDS=ci BUILD=small JOBS=2``
+   * - ``tb_top_random`` seed 1, large build, full length (6,000 cycles a
+       phase), compiled on its own, passed
+     - 4.7 minutes
+     - 7.2 minutes
+     - ``make test TESTS=tb_top_random`` (one run)
+   * - coverage builds of ``unit_iobridge`` and ``unit_sf`` (large build)
+     - 3.3 minutes
+     - 3.9 minutes (both at once)
+     - ``make coverage`` rules, one build each
+   * - coverage builds of ``unit_regs`` and ``unit_sf_smoke`` with the four
+       unit runs of the large build (all passed)
+     - 4.0 minutes
+     - 4.9 minutes
+     - ``make coverage`` rules, one at a time
+
+Projected per target, from the clean-clone figures above and the savings
+measured here (not measured as a whole):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 28 32
 
    * - target
      - processor time
-     - state
+     - on the clock, 8 cores
+     - on the clock, 2 cores (projected)
    * - ``lint``
-     - 5.8 minutes
-     - finished, 50 minutes on the clock
-   * - ``elab``
-     - 0.5 minutes
-     - finished, 3.2 minutes on the clock
+     - 5.8 minutes (earlier state, loaded machine)
+     - about 6 minutes: its four Verilator and two slang calls run one after
+       another
+     - about 6 minutes
    * - ``test``
-     - 43.4 minutes
-     - stopped after 70 minutes on the clock: 69 of 145 runs passed, the six
-       random runs of the large build reached their 1,200 s wall-clock
-       limit (``tb_top_random`` seed 2 in its last phase), and the runs
-       compiled after a merge could not compile the top bench (see known
-       issues)
+     - about 128 minutes: 157 before, less 19 for the compiles and about 10
+       for the shorter random runs
+     - about 18 minutes: the unit runs JOBS at a time, then the seven batches
+       one after another
+     - about 66 minutes
+   * - ``elab``
+     - 0.5 minutes (earlier state, loaded machine)
+     - 3.2 minutes on the loaded machine, its four calls one after another
+     - about 3 minutes
    * - ``mutants``
-     - 16.1 minutes
-     - finished, 45 minutes on the clock. 36 rows killed, m14 and m39
-       waived, m17, m18, m19 and m21 at the 600 s wall-clock limit of
-       ``slice_flows``, and the eqy proof of m16 stopped at its 900 s limit
+     - 16.1 minutes (earlier state, loaded machine)
+     - about 15 minutes, held by the longest ``slice_flows`` runs (600 s limit)
+     - about 15 minutes
    * - ``coverage``
-     - 19.8 minutes
-     - stopped after 68 minutes on the clock. The unit benches of both
-       builds were built and run, the Verilator build of the large bench was
-       killed for lack of memory, and the C++ of the small bench had 15 of
-       its 159 files compiled
+     - about 48 minutes with one random run of the large build (earlier
+       state, loaded machine), more with the runs added since (not measured
+       as a whole)
+     - 24.4 minutes for the larger of the two parts of the earlier
+       measurement. Here the large bench's Verilator run took 18.5 minutes
+       on one core before its C++ compile began
+     - about 50 minutes: 18.5 for the large bench's Verilator run on one
+       core, then half of the rest
    * - ``formal``
-     - 5.4 minutes
-     - finished, 23 minutes on the clock. 16 tasks passed, and ``ihn_xbar``
-       requests, ``ihn_snoop`` prove and ``ihn_arb`` bmc reached their
-       wall-clock limits. The target then exited 0, because its closing
-       check read a count that was kept in a subshell. It now fails on any
-       failed task
-
-A clean-clone ``.ci/run`` of the merged design, with an empty HOME, on 8 cores
-and with CI's rule of the first seed of every test (114 runs), took 26.2
-minutes on the clock and 163.1 minutes of processor time (157.8 user, 5.3
-system) for ``make tools-check``, ``make lint`` and ``make test`` alone, where
-it stopped on the two failures that are now listed as known issues
-(``tb_top_snoop_rules`` seed 1 and ``tb_top_io_reset`` seed 1, the second
-fixed in the model since). ``make elab``, ``make mutants``, ``make formal``
-and ``make coverage`` were then run in clean clones while other jobs used the
-machine, so their times are not given here. CI therefore misses the aim of
-150 minutes of processor time: the simulation of the top-level tests alone
-takes more, and on 2 cores the whole of ``make ci`` would need about two
-hours, against the limit of 120 minutes.
+     - 5.4 minutes (earlier state, loaded machine)
+     - about 4 minutes in the clean-clone run (two tasks at a time)
+     - about 4 minutes
+   * - ``ci``
+     - about 204 minutes (the sum of the rows above), against the aim of
+       150 (missed)
+     - about 71 minutes, the targets one after another
+     - about 145 minutes, against the limit of 120 (missed)
 
 Testbench
 ---------
@@ -1443,8 +1504,10 @@ on their own, and each build must meet the line and branch targets. The cover
 points are counted on the small build's runs. Each bench of the top-level
 tests is built once per design build with the checkers and the cover modules,
 and every top-level run of that build shares the build, as does each unit test
-with its own. Only the RTL, the checkers and the cover modules are
-instrumented (``dv/cover/coverage.vlt``), since the figures read the RTL only.
+with its own. Only the RTL, the cover modules and ``ihn_dp_outbound_chk``,
+which holds two of the cover points, are instrumented
+(``dv/cover/coverage.vlt``), since the figures read the RTL only. The other
+checkers run their assertions uninstrumented.
 Each run below is one seed. The plain random run is left out of the small
 build, because both of its variants carry its caching traffic.
 
@@ -1763,13 +1826,31 @@ Other make targets
        laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
-     - 59 minutes on 8 cores for the last clean-clone ``.ci/run`` before the
-       benches were shared, 218 minutes of processor time (see Cost of CI)
+     - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
+       batches and the CI length of the random tests. About 204 minutes of
+       processor time projected with them, against the aim of 150 (missed,
+       see Cost of CI). ``.ci/run`` writes each target's times to
+       ``build/ci_times.txt``
 
 Known issues
 ------------
 
 Failing tests and missed targets:
+
+* CI misses its aim of 150 minutes of processor time: about 204 minutes are
+  projected for ``.ci/run`` with the batches and the CI length of the random
+  tests, and about 145 minutes on the clock on 2 cores against the limit of
+  120 (see Cost of CI). The projection rests on the clean-clone figures of
+  ``lint`` and ``test``, on earlier figures of the other targets taken on a
+  loaded machine, and on the savings measured here. The large build's
+  coverage bench is the largest single step: its Verilator run took 18.5
+  minutes on one core, and its C++ at ``-O0`` is about 880 MB. Not tried for
+  lack of time: Verilator's ``-fno-inline`` or a coverage bench holding only
+  the test modules of its runs, both to shrink that C++, and the
+  simulator's ``--check off``, which cut ``tb_top_smoke_small`` from 31.8 to
+  24.2 s of processor time but is not described in its help, so it is not
+  known which checks it drops. ``tb_top_saturation`` runs at full length in
+  CI, because it reads no length plusarg.
 
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
