@@ -33,12 +33,15 @@ COVERAGE_POINTS := dv/cover/cover_points.txt
 # The plan's cover points are counted over the runs of these builds
 COVERAGE_POINTS_BUILDS := small
 VERILATOR_COVERAGE ?= verilator_coverage
-# The C++ of a build is split into files of about 20,000 statements, which its
-# own make compiles COVERAGE_BUILD_JOBS at a time. Unsplit, the large bench was
-# one serial compile of more than half an hour.
+# The C++ of a build is split into files of about 20,000 statements, joined
+# into eight groups, which its own make compiles COVERAGE_BUILD_JOBS at a time.
+# On one core the large bench took more than half an hour. A group of the large
+# bench takes 2 to 3.5 GB to compile when there are four of them, so the count
+# of groups is fixed rather than taken from the jobs, which would make fewer and
+# larger groups on two cores.
 COVERAGE_BUILD_JOBS ?= $(if $(filter 1 2,$(JOBS)),$(JOBS),4)
 VERILATOR_COV_FLAGS := --coverage-line --coverage-user --build-jobs $(COVERAGE_BUILD_JOBS) \
-	--output-split 20000 --output-split-cfuncs 2000 \
+	--output-split 20000 --output-split-cfuncs 2000 --output-groups 8 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 cov_test = $(or $($(1).base),$(1))
