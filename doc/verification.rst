@@ -1518,8 +1518,10 @@ tests and the unit benches of the registers, the filter and the I/O bridge.
 The random runs are kept short: the plusarg ``+random_phase_cycles=1500`` cuts
 each of the four traffic phases from 6,000 to 1,500 cycles. The C++ of every
 coverage build is compiled with ``-O0``, split into files of about 20,000
-statements (``--output-split``) that Verilator's make compiles
-``COVERAGE_BUILD_JOBS`` at a time (4, or ``JOBS`` when that is 1 or 2).
+statements (``--output-split``) and joined into eight groups
+(``--output-groups``), which Verilator's make compiles ``COVERAGE_BUILD_JOBS``
+at a time (4, or ``JOBS`` when that is 1 or 2). With four groups a group of
+the large bench took 2 to 3.5 GB to compile.
 
 .. list-table::
    :header-rows: 1
