@@ -241,8 +241,9 @@ $(foreach t,$(SELECTED_TESTS),$(eval $(call test_rules,$(t))))
 # In the team simulator, make test runs the top-level tests of one bench, build,
 # seed and random start state as one batch: one compile, then one run per test.
 # Batches run one after another, each with JOBS runs at once, the tests with the
-# longest time limit first. A run's log and result are those of a single run.
-# TEST_BATCH=no runs every test on its own.
+# longest time limit first, and every run of a batch has the longest limit of
+# its runs. A run's log and result are those of a single run. TEST_BATCH=no
+# runs every test on its own.
 TEST_BATCH ?= yes
 batch_key = $($(1).bench)_$($(1).build)_$(2)_$(or $($(1).dut),all)
 BATCHED := $(if $(and $(filter default,$(SIM)),$(filter yes,$(TEST_BATCH)),$(SIM_BATCH)),yes)
