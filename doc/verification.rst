@@ -29,8 +29,8 @@ does not fail ``make test``. ``SIM=verilator`` runs the same tests in
 Verilator, from a random start state of the whole design. Each unit test is
 then a Verilator build of its own, and each bench of the top-level tests is
 one build per design build, so a full ``make test SIM=verilator`` builds the
-top level four times (the plain bench on both builds, the behavioural home
-and the I/O self-test on the large build) before any run.
+top level five times (the plain bench and the behavioural home on both
+builds, and the I/O self-test on the large build) before any run.
 
 Cost of CI
 ----------
