@@ -1853,6 +1853,17 @@ Failing tests and missed targets:
   24.2 s of processor time but is not described in its help, so it is not
   known which checks it drops. ``tb_top_saturation`` runs at full length in
   CI, because it reads no length plusarg.
+* ``make test SIM=verilator`` has been run on the unit tests only, one run
+  at a time, and not to its end, for lack of time and memory on the shared
+  machine. Passed, every seed: ``unit_fifo``, ``unit_first_set``,
+  ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``, ``unit_rr_arb``,
+  ``unit_secded``, ``unit_sf``, ``unit_sf_small``, ``unit_sf_smoke`` and
+  ``unit_sf_smoke_small``. ``unit_datapath_small`` seed 1 fails in Verilator
+  in cycle 34 ("strobed bytes differ from the model" for a store-conditional
+  line), where it passes in the simulator; the cause is not known. Not run:
+  the other unit tests (``unit_arb_hazard`` onwards in ``dv/tests.mk``) and
+  every top-level bench, whose Verilator builds would each take the one
+  top-level Verilator build that the machine allows at a time.
 
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
