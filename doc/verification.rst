@@ -1859,8 +1859,8 @@ Failing tests and missed targets:
   ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``, ``unit_rr_arb``,
   ``unit_secded``, ``unit_sf``, ``unit_sf_small``, ``unit_sf_smoke`` and
   ``unit_sf_smoke_small``. ``unit_datapath_small`` seed 1 fails in Verilator
-  in cycle 34 ("strobed bytes differ from the model" for a store-conditional
-  line), where it passes in the simulator; the cause is not known. Not run:
+  in cycle 34 ("strobed bytes differ from the model" in its plain write
+  scenario), where it passes in the simulator; the cause is not known. Not run:
   the other unit tests (``unit_arb_hazard`` onwards in ``dv/tests.mk``) and
   every top-level bench, whose Verilator builds would each take the one
   top-level Verilator build that the machine allows at a time.
