@@ -122,6 +122,12 @@ Figures measured on this branch, under ``nice`` on the shared 8-core machine
      - 4.0 minutes
      - 4.9 minutes
      - ``make coverage`` rules, one at a time
+   * - coverage build of the large build's top bench (four groups of C++
+       compiled four at a time), before the checkers' instrumentation was
+       taken off
+     - 51.6 minutes (18.5 of them Verilator's own run, on one core)
+     - 61.1 minutes
+     - ``make coverage`` rule of ``top_large``
 
 Projected per target, from the clean-clone figures above and the savings
 measured here (not measured as a whole):
@@ -147,30 +153,30 @@ measured here (not measured as a whole):
      - about 66 minutes
    * - ``elab``
      - 0.5 minutes (earlier state, loaded machine)
-     - 3.2 minutes on the loaded machine, its four calls one after another
+     - about 17 minutes for ``elab`` and ``mutants`` together in the
+       clean-clone run
      - about 3 minutes
    * - ``mutants``
      - 16.1 minutes (earlier state, loaded machine)
-     - about 15 minutes, held by the longest ``slice_flows`` runs (600 s limit)
+     - (with ``elab``), held by the longest ``slice_flows`` runs (600 s limit)
      - about 15 minutes
    * - ``coverage``
-     - about 48 minutes with one random run of the large build (earlier
-       state, loaded machine), more with the runs added since (not measured
-       as a whole)
-     - 24.4 minutes for the larger of the two parts of the earlier
-       measurement. Here the large bench's Verilator run took 18.5 minutes
-       on one core before its C++ compile began
-     - about 50 minutes: 18.5 for the large bench's Verilator run on one
-       core, then half of the rest
+     - about 80 minutes: 51.6 for the large bench's build measured here,
+       about 16 for the small bench's build and runs and about 12 for the
+       large build's runs (earlier state, loaded machine)
+     - about 43 minutes in the clean-clone run (its 5,437 s less the other
+       targets), less with the C++ now compiled four groups at a time
+     - about 60 minutes: 18.5 for the large bench's Verilator run on one
+       core, then about 33 minutes of C++ on two cores, then the runs
    * - ``formal``
      - 5.4 minutes (earlier state, loaded machine)
      - about 4 minutes in the clean-clone run (two tasks at a time)
      - about 4 minutes
    * - ``ci``
-     - about 204 minutes (the sum of the rows above), against the aim of
+     - about 236 minutes (the sum of the rows above), against the aim of
        150 (missed)
-     - about 71 minutes, the targets one after another
-     - about 145 minutes, against the limit of 120 (missed)
+     - about 88 minutes, the targets one after another
+     - about 155 minutes, against the limit of 120 (missed)
 
 Testbench
 ---------
@@ -1829,7 +1835,7 @@ Other make targets
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
-       batches and the CI length of the random tests. About 204 minutes of
+       batches and the CI length of the random tests. About 236 minutes of
        processor time projected with them, against the aim of 150 (missed,
        see Cost of CI). ``.ci/run`` writes each target's times to
        ``build/ci_times.txt``
@@ -1839,9 +1845,9 @@ Known issues
 
 Failing tests and missed targets:
 
-* CI misses its aim of 150 minutes of processor time: about 204 minutes are
+* CI misses its aim of 150 minutes of processor time: about 236 minutes are
   projected for ``.ci/run`` with the batches and the CI length of the random
-  tests, and about 145 minutes on the clock on 2 cores against the limit of
+  tests, and about 155 minutes on the clock on 2 cores against the limit of
   120 (see Cost of CI). The projection rests on the clean-clone figures of
   ``lint`` and ``test``, on earlier figures of the other targets taken on a
   loaded machine, and on the savings measured here. The large build's
