@@ -48,7 +48,7 @@ and ``make formal`` about 4 minutes. ``.ci/run`` now runs the targets of
 user and system time to ``build/ci_times.txt``, so that the next run gives
 every figure of the table below.
 
-Three changes cut the processor time:
+Four changes cut the processor time:
 
 * The simulator compiles the top-level bench once per batch (see the head of
   this plan). A compile of the large build's bench, stopped at time 0, took
@@ -63,6 +63,10 @@ Three changes cut the processor time:
 * The C++ of each coverage build is compiled from split files,
   ``COVERAGE_BUILD_JOBS`` at a time. This saves time on the clock, not
   processor time.
+* The checkers are no longer instrumented for coverage, but for the one with
+  two cover points. In the small build's data path bench this took the
+  coverage points from 2,634 to 2,410 and the C++ by 2 %. Its effect on the
+  top-level benches was not measured.
 
 Figures measured on this branch, under ``nice`` on the shared 8-core machine
 (load average 8 to 23 from other jobs, which inflates processor time too):
