@@ -33,6 +33,8 @@ module ihn_memif_chk
     input mem_b_t   b_q,
     input trk_vec_t wr_head_q,
     input trk_vec_t wr_tail_q,
+    input logic     wr_rec_valid_q,
+    input trk_idx_t wr_rec_trk_q,
     input logic     mem_regs_err,
     input logic     mem_regs_err_write,
     input logic     mem_regs_err_both,
@@ -129,9 +131,19 @@ module ihn_memif_chk
         write_start |-> (writing_q[t] < 2'd2) || write_end);
     a_response_expected :
     assert property (@(posedge clk) disable iff (!rst_n) write_end |-> writing_q[t] != 2'd0);
+    // The slot turns a cycle after the request, when the line is recorded,
+    // and the write's B never comes before that. A B in that cycle belongs to
+    // the tracker's other write.
+    logic recording;
+
+    assign recording = wr_rec_valid_q && (trk_slot(wr_rec_trk_q) == trk_slot_t'(t));
+
     a_slots_in_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (wr_head_q[t] ^ wr_tail_q[t]) == writing_q[t][0]);
+        (wr_head_q[t] ^ wr_tail_q[t]) == (writing_q[t][0] ^ recording));
+    a_line_recorded_before_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_end && recording |-> writing_q[t] == 2'd2);
   end
 
   a_both_errors_reported :

@@ -378,6 +378,29 @@ module ihn_memif
   trk_vec_t wr_tail_flip;
   trk_vec_t wr_head_flip;
 
+  // The line of a new write is recorded a cycle after its request, so the
+  // tracker's write pick does not reach the line slots of every tracker in one
+  // cycle. Its B is registered three cycles after the request at the earliest
+  // (AW queue, memory, B edge register).
+  logic       wr_rec_valid_q;
+  trk_idx_t   wr_rec_trk_q;
+  line_addr_t wr_rec_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_rec_valid_q <= 1'b0;
+    end else begin
+      wr_rec_valid_q <= aw_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_push) begin
+      wr_rec_trk_q  <= trk_mem_wr.trk;
+      wr_rec_line_q <= trk_mem_wr.line;
+    end
+  end
+
   // WRITE RESPONSE INPUT
   // B is registered at the edge, so write done and the error record take it a
   // cycle after the handshake.
@@ -403,8 +426,8 @@ module ihn_memif
   always_comb begin
     wr_tail_flip = '0;
     wr_head_flip = '0;
-    if (aw_push) begin
-      wr_tail_flip[trk_slot(trk_mem_wr.trk)] = 1'b1;
+    if (wr_rec_valid_q) begin
+      wr_tail_flip[trk_slot(wr_rec_trk_q)] = 1'b1;
     end
     if (b_valid_q) begin
       wr_head_flip[trk_slot(b_q.id)] = 1'b1;
@@ -430,10 +453,10 @@ module ihn_memif
 
     always_ff @(posedge clk) begin
       if (wr_line_even_en) begin
-        wr_line_even_q[t] <= trk_mem_wr.line;
+        wr_line_even_q[t] <= wr_rec_line_q;
       end
       if (wr_line_odd_en) begin
-        wr_line_odd_q[t] <= trk_mem_wr.line;
+        wr_line_odd_q[t] <= wr_rec_line_q;
       end
     end
   end
