@@ -777,6 +777,12 @@ input of the memory port reaches logic beyond one flop:
   write done, and the error record its line, a cycle after the B handshake.
 - The address handshakes reach the traffic counters a cycle late.
 
+For the error record, each tracker keeps the lines of its two writes in
+flight in two slots used in turn. A write's line is written into its slot a
+cycle after the tracker's request, so the write pick does not reach the slots
+of every tracker in the same cycle. The write's B comes at least three cycles
+after the request, so the slot is always written before it is read.
+
 Crossbar
 --------
 
