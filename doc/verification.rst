@@ -2082,16 +2082,24 @@ Failing tests and missed targets:
   miss closes there is not known. An earlier run of
   the same unit, before the forward check was made per port, gave 37.7 ps.
 
-  The whole builds were not synthesized again. Two runs of ``make synth
-  SYNTH_BUILD=large`` on this attempt were stopped by the machine's
-  out-of-memory killer while other jobs held most of its 24 GB: the first
-  at 5.3 GB, in the step that optimizes words, and the second, on the
-  design merged with the filter's new stage plan, after 23 minutes at
-  9.9 GB. The small build was not started, because only one whole-build
-  synthesis could run at a time. The figures of the whole builds above
-  (-243 ps and -714 ps) are therefore those of the second attempt, and the
-  paths of the other units in them (the filter, the tracker and the
-  arbiter) are not traced here.
+  The small build was synthesized on the design that holds these fixes, the
+  bridge's timing changes and the memory interface's registered write line
+  (``make synth SYNTH_BUILD=small``): worst setup slack -330.4 ps, total
+  -90,302 ps over 1,956 of 133,434 endpoints, 547,812 cells, 112,379 flops
+  and 168 macros in 122,492 um2 (45,498 um2 of it macros). The worst paths
+  run in the write side of the I/O bridge, from ``u_wr.slot_busy_q`` into
+  ``u_wr.entry_slot_q`` (-330.4 ps) and into the write address pins of its
+  data macros (-223.6 ps), and in the memory interface, from ``rd_pend_q``
+  back into ``rd_pend_q`` (-233.0 ps), a path that the memory interface
+  alone meets. Of the 200 worst endpoints, 102 are in the bridge's write
+  side, 55 in ``ihn_tracker``, 31 in ``ihn_memif``, 6 in ``ihn_hazard`` and
+  3 in ``ihn_datapath``. An earlier run of the same build, before the
+  bridge's changes were merged (-196.5 ps), had 136 of its 200 worst
+  endpoints in the memory interface's write line slots, loaded from a
+  tracker entry through the write pick (-133 ps). The line is now recorded
+  a cycle after the request, and those endpoints are gone. Synthesis finds
+  2,283 register bits constant in this build. The large build was not
+  synthesized on this design.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
