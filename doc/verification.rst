@@ -2346,7 +2346,15 @@ Weaknesses:
   line buffer also keeps one dirty flag for both beats, so a forgotten dirty
   beat beside a kept one leaves the flag set. Only a cluster that breaks the
   protocol can send such a beat, and no test makes the owner's beat land
-  first.
+  first. Read from the RTL and not run: the stale beat counts as one of the
+  tracker's two claims, so after the owner's beat of the same index (written
+  to the buffer, refused at landing) the owner's other beat is refused at the
+  check and the line never completes. A stale beat that comes after the
+  owner's beat of its index overwrites it in the buffer, and when its port
+  answers without data that index is forgotten, which also leaves the line
+  incomplete. The fix needs a claim and a landing that a beat of an
+  unanswered target does not hold against the owner, and a dirty flag per
+  beat, in the tracker entry.
 * A port that answers SNP_INVALID with data and never sends its two beats
   keeps the snoop engine's sink of that tracker set, so the tracker's later
   snoops to that port wait for ever (design review row R5-7). Only a port
