@@ -522,8 +522,9 @@ and tests of the changes were read or run only to confirm a case.
        that never sends its beats therefore holds back that tracker's later
        snoops to it, and containment of such a port is later work.
      - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``
-       seed 1 pass with the fix (seed 1 counted one error too many before,
-       a late beat judged against the tracker's next snoop). Planned: a
+       seed 1 pass with the fix. Seed 1 counted one error too many before,
+       and seed 2 passed in a run with a 1,800 s limit after reaching the
+       600 s limit once on a machine with a load of 30. Planned: a
        ``tb_top_stray`` case with a port that answers SNP_INVALID with late
        data
    * - R5-8
