@@ -159,6 +159,23 @@ Field positions, from bit 0 up: ``mem_ax_t`` is BURST 1:0, SIZE 4:2, LEN 12:5,
 ADDR 52:13, ID 58:53. ``mem_w_t`` is as ``io_w_t``. ``mem_b_t`` is RESP 1:0,
 ID 7:2. ``mem_r_t`` is LAST 0, RESP 2:1, DATA 258:3, ID 264:259.
 
+Port timing
+-----------
+
+The partner of every port is taken to launch from and capture into its own
+flops. We give each partner 30 % of the period (522 ps) on its
+side of a port, and require the data to hold for at least 2 % of the period
+(35 ps) after the clock edge at the partner's flops. Both figures count from
+the partner's clock at its flops, which is taken to arrive 150 ps after the
+clock edge at ``clk``, the insertion delay that we expect of both clock trees.
+Layout constrains the ports that way (``syn/ihn_top_layout.sdc``, used by
+``make pnr``). Synthesis times them against the ideal clock
+(``syn/ihn_top.sdc``), where the insertion delay does not arise.
+
+The AXI master ports of the slices (``hn_mem_*`` and ``mem_hn_*``) are
+registered at the block's edge on every channel. ``hn_mem_*_valid`` never
+depends on a ready input, and each input ends at a flop.
+
 Reset and start-up
 ------------------
 
@@ -1263,12 +1280,10 @@ cache. An I/O port is never a holder and is never snooped.
 * **Bursts.** INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16
   beats with an address aligned to the size, and FIXED bursts of 1 to 16 beats.
   Every line that a burst touches becomes one line request. A FIXED burst
-  makes one line request per beat, in beat order. All of them name one line
-  and one ID, so under the read order rule below a FIXED read burst has one
-  line request outstanding at a time. That rule cannot be relaxed for a FIXED
-  burst, because two line requests of one line can reach a slice in either
-  order (a retried one is re-sent later), and a later beat could then return
-  an older value than an earlier beat of the same burst.
+  touches one line and makes one line request. The data of a FIXED read
+  answers every beat, and the beats of a FIXED write are merged in beat order,
+  a later beat's strobed bytes replacing an earlier one's, before the line is
+  sent.
 * **Sizes.** ``AxSIZE`` 0 to 5 (1 to 32 bytes per beat). Narrow beats use the
   byte lanes that AXI assigns to their address.
 * **Strobes.** A line whose bytes are all written by the burst with every
@@ -1312,12 +1327,12 @@ cache. An I/O port is never a holder and is never snooped.
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
   it has accepted and not yet answered, 128 read line requests whose data has
-  not yet gone out on R, 64 write line requests without their completion, and
-  16 write lines whose data has not yet gone to the slices. ``ARREADY`` or
+  not yet gone out on R, and 64 write line requests without their
+  completion. ``ARREADY`` or
   ``AWREADY`` stays low while the burst or read line limit is reached.
   ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
-  the line, the last beat of the burst, or any beat of a FIXED burst) while
-  the write line or write data limit is reached. A beat that stays inside its
+  the line or the last beat of the burst) while
+  the write line limit is reached. A beat that stays inside its
   line is always taken once its burst's AW has been accepted. A read burst of
   more than 128 lines is taken, and its later lines are requested as its
   earlier ones go out on R.
@@ -1390,7 +1405,12 @@ address (``apb_hn_paddr``). Every access completes in its first access-phase
 cycle, so ``hn_apb_pready`` is high in every cycle once reset has been
 released. While ``rst_n`` is low, and until the synchronized reset is released,
 ``hn_apb_pready`` is low. The registers are served during snoop filter init.
-``apb_hn_pprot`` is ignored. Reads have no side effects.
+``apb_hn_pprot`` is ignored. Reads have no side effects. The address is
+decoded and registered in the setup phase, and the read data comes from those
+flops in the access phase. A write takes effect in the cycle after its access
+phase, so the next access, which can come no earlier, sees it. An event in
+the access cycle of a write that clears its record or status bit is kept, as
+if the write had taken effect in that cycle.
 
 An access completes with ``hn_apb_pslverr`` high, and a write is then ignored,
 in these cases:
@@ -1639,6 +1659,16 @@ handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the native opcode of a
 request, the kind of a response or data message, the canonical request of a
 HELD error, and 0 otherwise. ``TAG`` holds the home tag of a TAG or SNOOPRSP
 error, the ``txn`` of a HELD error and the AXI ID of an AXI error.
+
+The port adapter reports its own errors from eight sources: a credit error on
+each of REQ, RSP and DAT, a refused request (OPCODE, DOMAIN or ATOMIC), a
+response of an unknown kind or tag, a data beat of an unknown tag, and a grant
+of a state whose ``HOLDABLE`` bit is clear on RSP and on DAT. Each source keeps
+one waiting error, and the sources report one error per cycle in turn, so an
+error waits at most eight cycles. A second error of a source whose first one
+is still waiting is dropped. It is neither recorded nor counted in
+``PERR_COUNT``, so the count can be low while a port sends malformed messages
+in bursts.
 
 A slice reports four sources of protocol error apart: COMP_ACK tag errors,
 snoop answers (TAG or SNOOPRSP), data beat tag errors and HELD errors. Every
