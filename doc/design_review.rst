@@ -535,7 +535,9 @@ and tests of the changes were read or run only to confirm a case.
      - Fixed. The snoop engine counts the beats it sinks per tracker and
        port, and the sink of a port ends only when both beats are in, or
        when the port loses its link or leaves the domain. While it is set,
-       a snoop of that tracker that names the port waits in its slot. A port
+       a snoop of that tracker that names the port waits in its slot, and
+       the port's snoop beats to that tracker are dropped, also once the
+       collection has ended and the tracker waits for other data. A port
        that never sends its beats therefore holds back that tracker's later
        snoops to it, and containment of such a port is later work.
      - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``

@@ -378,9 +378,12 @@ module ihn_snoop
 
     // Snoop data is taken from a target that has not answered yet or answered
     // with data, and not from one that answers without data in this cycle.
-    // Outside a collection the tracker's own state decides.
-    assign snp_trk_data_open[slot] = coll_q[slot] ?
-        (expect_q[slot] & ((~answered_q[slot] & ~answer_nodata) | data_ports_q[slot])) : '1;
+    // Outside a collection the tracker's own state decides. A port in the sink
+    // is never open, so its late beats are dropped and not taken by the
+    // tracker's next transfer.
+    assign snp_trk_data_open[slot] = (coll_q[slot] ?
+        (expect_q[slot] & ((~answered_q[slot] & ~answer_nodata) | data_ports_q[slot])) : '1)
+        & ~sink_q[slot];
 
     // Beats of a port that answers without data, also one landing now
     for (genvar beat = 0; beat < 2; beat++) begin : g_beat
