@@ -543,9 +543,11 @@ and tests of the changes were read or run only to confirm a case.
      - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``
        seed 1 pass with the fix. Seed 1 counted one error too many before,
        and seed 2 passed in a run with a 1,800 s limit after reaching the
-       600 s limit once on a machine with a load of 30. Planned: a
-       ``tb_top_stray`` case with a port that answers SNP_INVALID with late
-       data
+       600 s limit once on a machine with a load of 30. The ``tb_top_stray``
+       case with a port that answers SNP_INVALID with late data
+       (``+stray_late``) passes seed 1 on both builds with the closed data
+       check, run on this design with that test before its merge (344 and 97
+       late pairs, none released by a later snoop of its tag)
    * - R5-8
      - A HELD error was sought for a port whose copy a snoop had just
        invalidated and that then writes the line. Its WRITE_FULL meets the
