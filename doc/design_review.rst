@@ -535,14 +535,19 @@ and tests of the changes were read or run only to confirm a case.
      - Fixed. The snoop engine counts the beats it sinks per tracker and
        port, and the sink of a port ends only when both beats are in, or
        when the port loses its link or leaves the domain. While it is set,
-       a snoop of that tracker that names the port waits in its slot. A port
+       a snoop of that tracker that names the port waits in its slot, and
+       the port's snoop beats to that tracker are dropped, also once the
+       collection has ended and the tracker waits for other data. A port
        that never sends its beats therefore holds back that tracker's later
        snoops to it, and containment of such a port is later work.
      - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``
-       seed 1 pass with the fix (seed 1 counted one error too many before,
-       a late beat judged against the tracker's next snoop). Planned: a
-       ``tb_top_stray`` case with a port that answers SNP_INVALID with late
-       data
+       seed 1 pass with the fix. Seed 1 counted one error too many before,
+       and seed 2 passed in a run with a 1,800 s limit after reaching the
+       600 s limit once on a machine with a load of 30. The ``tb_top_stray``
+       case with a port that answers SNP_INVALID with late data
+       (``+stray_late``) passes seed 1 on both builds with the closed data
+       check, run on this design with that test before its merge (344 and 97
+       late pairs, none released by a later snoop of its tag)
    * - R5-8
      - A HELD error was sought for a port whose copy a snoop had just
        invalidated and that then writes the line. Its WRITE_FULL meets the
