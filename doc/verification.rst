@@ -2724,7 +2724,13 @@ Weaknesses:
   to the filter RAMs' read registers (-228 ps large, -714 ps small in the
   last whole-build synthesis) is open. A registered offer changed the rerun
   order and failed ``slice_flows`` seed 1 on the arbiter checker's wait
-  bound, and it was not kept.
+  bound, and it was not kept. An arbiter that chooses the other slots as if
+  no rerun went and applies the rerun decision last, the same function, was
+  tried next and not kept either. In synthesis of ``ihn_arb`` alone at
+  1,739 ps (``make synth-netlist-large TOP=ihn_arb``, 30 % of the period for
+  inputs and outputs) its worst slack was -266 ps against -295 ps before,
+  but a path report from the rerun offer to the s0 output, run by hand
+  outside the make targets, gave -152 ps against -110 ps before.
 * With the inbound data queues, a slice's data input is busy in 71 to 81 %
   of the cycles of ``tb_top_saturation`` seed 1, so one beat per cycle into a
   slice is the next limit of the tracker lifetime. A slice is still idle in
