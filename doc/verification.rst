@@ -2298,6 +2298,14 @@ Weaknesses:
   harness with the admission bound set to A + 4 failed at step 15 (77 s of
   processor time), with a class-0 request behind two class-3 ops of its set,
   a RETRY and a CREDIT, so the bound can be no tighter than A + 5.
+  A k-induction run of the harness as it stands, with no added invariants
+  (task ``prove`` of ``formal/ihn_arb.sby``, smtbmc with yices, depth 32,
+  which ``make formal`` does not run), was stopped undecided after 30
+  minutes on the clock on a loaded machine. Its base case had been checked
+  to step 15 and its induction step had not been decided, so it is no
+  result. ``abc bmc3`` with a depth of 32, run alone on the same machine,
+  had finished step 18 after 1,728 s of processor time. The credit bound
+  of 23 cycles is therefore still not reached by any proof run.
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the

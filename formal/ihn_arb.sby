@@ -1,12 +1,16 @@
 [tasks]
 bmc
+prove
 
 [options]
-mode bmc
-depth 18
+bmc: mode bmc
+bmc: depth 18
+prove: mode prove
+prove: depth 32
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+prove: smtbmc yices
 
 [script]
 read_slang --top ihn_arb_formal ihn_cfg_arb_formal.sv ihn_pkg.sv ihn_first_set.sv ihn_rr_arb.sv ihn_arb_pool.sv ihn_arb_port.sv ihn_arb_credit.sv ihn_arb_sweep.sv ihn_arb.sv ihn_arb_formal.sv
