@@ -304,12 +304,16 @@ and flags and the aged port and class reach the slot choice from registers.
 The oldest aged port and class leaves a tree of compares over every port and
 class, which is cut by a register after two of its levels. The woken request
 that the tracker unit offers (``trk_arb_rerun_valid``, its index and request)
-is not registered yet, so the path from a tracker entry through the rerun
-choice and the set interlock to the filter RAMs' read registers remains. It
-closes once the tracker unit offers the woken request from registers, held
-until it is taken, and the choice then drives only the multiplexer of the
-set index. The set interlock compares the offered sets with the sets in s1
-to s5.
+is not registered yet. The arbiter therefore keeps the set of every
+tracker's request from its allocation, because a woken or replayed request
+keeps its line, and it compares every tracker's set with the sets in s1 to
+s5 and the sweep's window from registers. The offered index then selects
+one interlock flag and one set, and neither the offered request nor a
+compare lies on the path from a tracker entry through the rerun choice to
+the filter RAMs' read registers. That path still holds the tracker unit's
+choice of the offer and the arbiter's slot choice. It closes once the
+tracker unit offers the woken request from registers, held until it is
+taken. Port requests are compared with the sets in s1 to s5 as they arrive.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to

@@ -2738,7 +2738,19 @@ Weaknesses:
   1,739 ps (``make synth-netlist-large TOP=ihn_arb``, 30 % of the period for
   inputs and outputs) its worst slack was -266 ps against -295 ps before,
   but a path report from the rerun offer to the s0 output, run by hand
-  outside the make targets, gave -152 ps against -110 ps before.
+  outside the make targets, gave -152 ps against -110 ps before. The
+  arbiter now keeps every tracker's set from its allocation and decides the
+  rerun interlock per tracker from registers (the architecture's timing of
+  s0, with ``a_rerun_set_kept`` of ``ihn_arb_chk`` checking that a rerun's
+  set is the kept one). Path reports run by hand on the small build's slice
+  synthesized alone at 1,739 ps gave -27.7 ps for the worst path from a
+  tracker register to a filter RAM's read address register, which now
+  starts at the tracker unit's rerun hold flag, against -46.5 ps before,
+  whose worst path started at a response queue count. The rerun path
+  itself was not reported apart before the change, and the whole builds
+  were not synthesized again. The kept sets cost 640 flops in the large
+  build: ``make synth-netlist-large TOP=ihn_arb`` gives an area of 2,000
+  against 1,587 before, with a worst slack of -292 ps against -295 ps.
 * With the inbound data queues, a slice's data input is busy in 71 to 81 %
   of the cycles of ``tb_top_saturation`` seed 1, so one beat per cycle into a
   slice is the next limit of the tracker lifetime. A slice is still idle in

@@ -61,7 +61,8 @@ module ihn_arb_chk
     input slc_cfg_t   regs_arb_cfg,
     input logic [NUM_QOS-1:0] credit_admit,
     input port_vec_t port_valid,
-    input logic alloc_free
+    input logic alloc_free,
+    input set_t rerun_set
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -107,6 +108,15 @@ module ihn_arb_chk
       failures++;
       $error;
     end
+  end
+
+  // The set kept for the offered tracker since its allocation is the set of
+  // the offered request, which the arbiter's rerun interlock relies on
+  a_rerun_set_kept :
+  assert property (trk_arb_rerun_valid |-> rerun_set == set_of(line_of(trk_arb_rerun_req.addr)))
+  else begin
+    failures++;
+    $error;
   end
 
   a_rerun_stable :

@@ -164,10 +164,25 @@ module ihn_arb
   logic dbg_clear;
   logic clr_clear;
 
-  assign rerun_set   = set_of(line_of(trk_arb_rerun_req.addr));
+  // The offered rerun comes late in the cycle from the tracker unit. Its set
+  // is the set of its tracker's request at allocation, so the set and the
+  // interlock of every tracker are taken from registers here and the offered
+  // index only selects them.
+  trk_slot_t            rerun_slot;
+  set_t [NUM_TRK-1:0]   trk_set_q;  // set of each tracker's request
+  logic [NUM_TRK-1:0]   trk_clear;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      trk_clear[trk] = !set_in_flight(trk_set_q[trk], stage_valid, stage_set)
+          && !set_ahead_of_sweep(trk_set_q[trk], sweep_pending, sweep_window);
+    end
+  end
+
+  assign rerun_slot  = trk_slot(trk_arb_rerun_idx);
+  assign rerun_set   = trk_set_q[rerun_slot];
   assign rerun_tag   = tag_of(line_of(trk_arb_rerun_req.addr));
-  assign rerun_clear = !set_in_flight(rerun_set, stage_valid, stage_set)
-      && !set_ahead_of_sweep(rerun_set, sweep_pending, sweep_window);
+  assign rerun_clear = trk_clear[rerun_slot];
   assign dbg_clear   = !set_in_flight(regs_arb_dbg_req.set, stage_valid, stage_set);
   assign clr_clear   = !set_in_flight(regs_arb_lost_clr_req.set, stage_valid, stage_set);
 
@@ -458,6 +473,20 @@ module ihn_arb
   assign arb_trk_rerun_ready = rerun_go;
   assign arb_regs_dbg_ack = dbg_go;
   assign arb_regs_lost_clr_ack = clr_go;
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk_set
+    logic set_en;
+
+    assign set_en = port_alloc_go && (alloc_pick == trk_slot_t'(trk));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trk_set_q[trk] <= '0;
+      end else if (set_en) begin
+        trk_set_q[trk] <= port_op.set;
+      end
+    end
+  end
 
   assign arb_trk_alloc_valid = port_alloc_go;
   assign arb_trk_alloc_idx = trk_idx_t'(alloc_pick);
