@@ -521,9 +521,11 @@ and tests of the changes were read or run only to confirm a case.
        held, which also misses other busy of trackers answered for at the drop
        (see the architecture's LINK rules).
      - ``unit_cport`` and ``unit_xbar`` check the held counts every cycle.
-       Planned: a ``tb_top_link_pending`` case that drops the acknowledge in
-       the cycle after the last COMP_ACK and expects no PERR. The fix is not
-       yet shown end to end
+       The ``tb_top_link_pending`` case with ``+link_pending_ack``, which
+       drops the acknowledge in the cycle after the last COMP_ACK and
+       expects no PERR, failed before the fix and passed seed 1 with it in
+       both builds (24 drops each) when run from its files before they were
+       merged
    * - R5-7
      - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
        SNP_INVALID with ``data`` set but holds the two beats. The tracker

@@ -2426,9 +2426,8 @@ Weaknesses:
 * The LINK check in the cycle of a link drop leaves out all busy of the port
   while the adapter or the crossbar holds a COMP_ACK of it (design review row
   R5-6). A tracker that owes the port something else and is answered for at
-  the drop is then not recorded. The fix is checked only by ``unit_cport`` and
-  ``unit_xbar`` (the held counts) and has not been shown at top level: no test
-  yet drops an acknowledge in the cycle after a COMP_ACK.
+  the drop is then not recorded. No test drops a link with a COMP_ACK held
+  and another debt of the port outstanding.
 * An atomic from a requester that sends no COMP_ACK holds its COMP until its
   old line has left the slice, but only I/O ports send no COMP_ACK and the
   bridges issue no atomics, so only ``slice_atomic_comp`` reaches that branch
