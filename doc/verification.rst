@@ -2416,6 +2416,14 @@ Weaknesses:
   harness with the admission bound set to A + 4 failed at step 15 (77 s of
   processor time), with a class-0 request behind two class-3 ops of its set,
   a RETRY and a CREDIT, so the bound can be no tighter than A + 5.
+  A k-induction run of the harness as it stands, with no added invariants
+  (task ``prove`` of ``formal/ihn_arb.sby``, smtbmc with yices, depth 32,
+  which ``make formal`` does not run), was stopped undecided after 30
+  minutes on the clock on a loaded machine. Its base case had been checked
+  to step 15 and its induction step had not been decided, so it is no
+  result. ``abc bmc3`` with a depth of 32, run alone on the same machine,
+  had finished step 18 after 1,728 s of processor time. The credit bound
+  of 23 cycles is therefore still not reached by any proof run.
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the
@@ -2544,9 +2552,8 @@ Weaknesses:
 * The LINK check in the cycle of a link drop leaves out all busy of the port
   while the adapter or the crossbar holds a COMP_ACK of it (design review row
   R5-6). A tracker that owes the port something else and is answered for at
-  the drop is then not recorded. The fix is checked only by ``unit_cport`` and
-  ``unit_xbar`` (the held counts) and has not been shown at top level: no test
-  yet drops an acknowledge in the cycle after a COMP_ACK.
+  the drop is then not recorded. No test drops a link with a COMP_ACK held
+  and another debt of the port outstanding.
 * An atomic from a requester that sends no COMP_ACK holds its COMP until its
   old line has left the slice, but only I/O ports send no COMP_ACK and the
   bridges issue no atomics, so only ``slice_atomic_comp`` reaches that branch
@@ -2850,7 +2857,25 @@ Weaknesses:
   to the filter RAMs' read registers (-228 ps large, -714 ps small in the
   last whole-build synthesis) is open. A registered offer changed the rerun
   order and failed ``slice_flows`` seed 1 on the arbiter checker's wait
-  bound, and it was not kept.
+  bound, and it was not kept. An arbiter that chooses the other slots as if
+  no rerun went and applies the rerun decision last, the same function, was
+  tried next and not kept either. In synthesis of ``ihn_arb`` alone at
+  1,739 ps (``make synth-netlist-large TOP=ihn_arb``, 30 % of the period for
+  inputs and outputs) its worst slack was -266 ps against -295 ps before,
+  but a path report from the rerun offer to the s0 output, run by hand
+  outside the make targets, gave -152 ps against -110 ps before. The
+  arbiter now keeps every tracker's set from its allocation and decides the
+  rerun interlock per tracker from registers (the architecture's timing of
+  s0, with ``a_rerun_set_kept`` of ``ihn_arb_chk`` checking that a rerun's
+  set is the kept one). Path reports run by hand on the small build's slice
+  synthesized alone at 1,739 ps gave -27.7 ps for the worst path from a
+  tracker register to a filter RAM's read address register, which now
+  starts at the tracker unit's rerun hold flag, against -46.5 ps before,
+  whose worst path started at a response queue count. The rerun path
+  itself was not reported apart before the change, and the whole builds
+  were not synthesized again. The kept sets cost 640 flops in the large
+  build: ``make synth-netlist-large TOP=ihn_arb`` gives an area of 2,000
+  against 1,587 before, with a worst slack of -292 ps against -295 ps.
 * With the inbound data queues, a slice's data input is busy in 71 to 81 %
   of the cycles of ``tb_top_saturation`` seed 1, so one beat per cycle into a
   slice is the next limit of the tracker lifetime. A slice is still idle in
