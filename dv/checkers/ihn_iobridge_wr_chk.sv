@@ -11,7 +11,6 @@ module ihn_iobridge_wr_chk
     input logic       [WR_ENTRIES-1:0]                entry_busy_q,
     input logic       [WR_ENTRIES-1:0]                entry_issued_q,
     input line_addr_t [WR_ENTRIES-1:0]                entry_line_q,
-    input logic       [WR_ENTRIES-1:0][WR_SLOT_W-1:0] entry_slot_q,
     input logic       [  WR_SLOTS-1:0]                slot_busy_q,
     input logic                                       rsp_valid,
     input rsp_out_e                                   rsp_kind,
@@ -56,7 +55,9 @@ module ihn_iobridge_wr_chk
   assert property (close_line |-> beat_close);
   a_request_buffered :
   assert property (issue_take |-> entry_busy_q[issue_entry] && !entry_issued_q[issue_entry]
-                   && slot_busy_q[entry_slot_q[issue_entry]]);
+                   && slot_busy_q[issue_entry]);
+  a_slot_within_entry :
+  assert property ((slot_busy_q & ~entry_busy_q) == '0);
   a_close_has_room :
   assert property (close_line |-> beat_closes && slot_free_found && entry_free_found);
   a_close_taken :

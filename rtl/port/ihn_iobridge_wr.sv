@@ -263,18 +263,15 @@ module ihn_iobridge_wr
   end
 
   // DATA SLOTS
+  // Each entry has the slot of its own index. A slot is freed once its data
+  // has gone, before its entry's COMP, so a free entry always has a free slot.
   logic [WR_SLOTS-1:0] slot_busy_q;
   line_be_t [WR_SLOTS-1:0] slot_be_q;
   logic [WR_SLOTS-1:0] slot_release;
 
-  ihn_first_set #(
-      .N(WR_SLOTS)
-  ) u_slot_free (
-      .vec   (~slot_busy_q),
-      .found (slot_free_found),
-      .idx   (slot_free_idx),
-      .onehot(slot_free_onehot)
-  );
+  assign slot_free_found  = entry_free_found;
+  assign slot_free_idx    = slot_t'(entry_free_idx);
+  assign slot_free_onehot = entry_free_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +295,6 @@ module ihn_iobridge_wr
   line_addr_t [WR_ENTRIES-1:0] entry_line_q;
   qos_t [WR_ENTRIES-1:0] entry_qos_q;
   logic [WR_ENTRIES-1:0] entry_full_q;  // WRITE_FULL, else WRITE_PARTIAL
-  slot_t [WR_ENTRIES-1:0] entry_slot_q;
   burst_t [WR_ENTRIES-1:0] entry_burst_q;
   logic [WR_ENTRIES-1:0] entry_done;
   logic [WR_ENTRIES-1:0] entry_issue_onehot;
@@ -373,7 +369,6 @@ module ihn_iobridge_wr
         entry_line_q[entry]  <= line_of(beat_addr);
         entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
         entry_full_q[entry]  <= close_full;
-        entry_slot_q[entry]  <= slot_free_idx;
         entry_burst_q[entry] <= burst_walk;
       end
     end
@@ -449,7 +444,7 @@ module ihn_iobridge_wr
       .rst_n    (rst_n),
       .in_valid (rsp_go),
       .in_ready (unused_go_in_ready),
-      .in_data  ({entry_slot_q[rsp_entry], rsp_htag}),
+      .in_data  ({slot_t'(rsp_entry), rsp_htag}),
       .out_valid(go_head_valid),
       .out_ready(go_pop),
       .out_data (go_head_bits),
@@ -469,7 +464,7 @@ module ihn_iobridge_wr
       slot_release[go_slot] = 1'b1;
     end
     if (rsp_err) begin
-      slot_release[entry_slot_q[rsp_entry]] = 1'b1;
+      slot_release[rsp_entry] = 1'b1;
     end
   end
 
