@@ -851,9 +851,10 @@ Write side:
   its beats are merged in beat order, a later beat's strobed bytes replacing
   an earlier one's, and the burst makes one line request on its last beat.
   A closed line with a strobe set takes one of 64 entries and one of 64 data
-  slots (one RAM per beat, written whole in one cycle). There are as many
-  slots as entries, so a line that waits behind a write of its line holds no
-  slot that another line needs. A wrap that starts inside a line holds that
+  slots (one RAM per beat, with the beat's byte enables beside its data,
+  written whole in one cycle). Each entry has the slot of its own index, so
+  a line that waits behind a write of its line holds no slot that another
+  line needs. A wrap that starts inside a line holds that
   line aside until its last beat. WREADY waits for a free slot and entry
   only on a beat that closes a line.
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
@@ -938,8 +939,8 @@ follow from that rule. They are not a layout result.
 
 That is 148 macros per slice and 592 in the large build, 76 per slice and 152
 in the small build. Each I/O bridge adds a read data RAM of 256 x 256 (8
-macros of 128x64) and two write data RAMs of 64 x 256 (4 macros of 64x64
-each). The way banks use 39 of every 64 macro bits. The large
+macros of 128x64) and two write data RAMs of 64 x 288, one per beat with
+its byte enables beside the data (5 macros of 64x64 each). The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.

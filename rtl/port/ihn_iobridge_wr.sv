@@ -266,7 +266,6 @@ module ihn_iobridge_wr
   // Each entry has the slot of its own index. A slot is freed once its data
   // has gone, before its entry's COMP, so a free entry always has a free slot.
   logic [WR_SLOTS-1:0] slot_busy_q;
-  line_be_t [WR_SLOTS-1:0] slot_be_q;
   logic [WR_SLOTS-1:0] slot_release;
 
   assign slot_free_found  = entry_free_found;
@@ -281,13 +280,6 @@ module ihn_iobridge_wr
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < WR_SLOTS; slot++) begin
-      if (close_line && slot_free_onehot[slot]) begin
-        slot_be_q[slot] <= merge_be;
-      end
-    end
-  end
 
   // ENTRIES
   logic [WR_ENTRIES-1:0] entry_busy_q;
@@ -381,10 +373,12 @@ module ihn_iobridge_wr
   end
 
   // DATA STORE
-  // One RAM per beat, so a closing line is written whole in one cycle
+  // One RAM per beat, so a closing line is written whole in one cycle. The
+  // byte enables of a beat are stored beside its data.
   logic  [1:0] ram_rd_en;
   slot_t       ram_rd_addr;
   data_t [1:0] ram_rd_data;
+  byte_en_t [1:0] ram_rd_be;
   logic        ram_wr_en;
 
   assign ram_wr_en = close_line;
@@ -392,16 +386,16 @@ module ihn_iobridge_wr
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_ram
     ihn_ram_1r1w #(
         .DEPTH(WR_SLOTS),
-        .WIDTH(DATA_W)
+        .WIDTH(BYTE_EN_W + DATA_W)
     ) u_data (
         .clk    (clk),
         .rst_n  (rst_n),
         .rd_en  (ram_rd_en[beat]),
         .rd_addr(ram_rd_addr),
-        .rd_data(ram_rd_data[beat]),
+        .rd_data({ram_rd_be[beat], ram_rd_data[beat]}),
         .wr_en  (ram_wr_en),
         .wr_addr(slot_free_idx),
-        .wr_data(merge_data[beat])
+        .wr_data({merge_be[beat*BYTE_EN_W+:BYTE_EN_W], merge_data[beat]})
     );
   end
 
@@ -418,7 +412,6 @@ module ihn_iobridge_wr
   logic                            go_pop;
   logic                            send_stage_valid_q;
   htag_t                           send_stage_htag_q;
-  byte_en_t                        send_stage_byte_en_q;
   logic                            send_stage_beat_q;
   // The queue holds the fields that change, and the kind and flags of a write
   // beat are added at its output
@@ -487,8 +480,6 @@ module ihn_iobridge_wr
   always_ff @(posedge clk) begin
     if (send_fire) begin
       send_stage_htag_q <= go_htag;
-      send_stage_byte_en_q <= send_beat_q ? slot_be_q[ram_rd_addr][2*BYTE_EN_W-1:BYTE_EN_W]
-                                          : slot_be_q[ram_rd_addr][BYTE_EN_W-1:0];
       send_stage_beat_q <= send_beat_q;
     end
   end
@@ -497,7 +488,7 @@ module ihn_iobridge_wr
     send_out = '{
         htag: send_stage_htag_q,
         beat: send_stage_beat_q,
-        byte_en: send_stage_byte_en_q,
+        byte_en: ram_rd_be[send_stage_beat_q],
         data: ram_rd_data[send_stage_beat_q]
     };
   end
