@@ -894,6 +894,52 @@ for the next pick. New reads and writes
 take turns. The bridge reports AR and AW handshakes and rule breaks on
 ``io_regs_status`` one cycle later.
 
+The bridge was synthesized alone for the small build at 1,739 ps, one
+synthesis per part (``make synth-netlist-small TOP=<part>
+SYNTH_DIR=build/synth_<part>``, slow corner, with the SDC's 30 % budgets on
+the part's ports). The parts do not add up exactly, because each is
+optimized on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - part
+     - top
+     - cells
+     - flops
+   * - whole bridge, 18 macros
+     - ``ihn_iobridge``
+     - 128,745
+     - 21,184
+   * - read side, with its issue logic, 8 macros
+     - ``ihn_iobridge_rd``
+     - 77,166
+     - 12,353
+   * - write side, with its issue logic, 10 macros
+     - ``ihn_iobridge_wr``
+     - 40,897
+     - 7,411
+   * - write issue logic (64 entries)
+     - ``ihn_iobridge_issue``
+     - 10,711
+     - 816
+
+The whole bridge less its two sides, about 10,700 cells, is the store of
+retried requests with its re-send pick and the request queue. By the
+synthesis tool's own rough count, 16 % of the read side's gates are the
+release of waiting slots in its issue logic (each of the 128 slots selects
+its blocker's done flag from 128), 11 % are the slots' line registers and
+5 % the key compares. The split queue is a 16-entry queue of 4-bit burst
+numbers and was not synthesized apart. The 128 read slots stay, because
+the throughput case holds 16 bursts of eight lines in flight, which is 128
+lines, and a burst takes 267 cycles on average from AR to its last R beat
+(``tb_top_io_ids``). Fewer slots would cap R below what the burst limit
+allows. The synthesis report gives a worst setup slack of -344 ps on 323
+endpoints by ideal clocks before repair, from the write entries' free search
+into the write issue logic. The tool's estimate of the layout meets the
+clock with 36 ps to spare.
+
 RAMs
 ----
 

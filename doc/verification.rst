@@ -1956,14 +1956,28 @@ Failing tests and missed targets:
   back to back, because it interleaves the beats of different IDs, and that
   22 to 38 % of the lines per slice were forwarded. The others found the
   port's send queue in use or its outbound queue without room for a line.
-* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries 0.869
-  (large) and 0.805 (small) beats per cycle against the specification's one,
-  with four IDs interleaved in bursts of eight lines (seed 1). W carries 1.000
-  on both builds. In the R window only 762 read data beats reached the bridge
-  from the slices on either build (in 886 and 956 cycles), so R ran at the
-  rate its data came in. Whether the slices, the crossbar or the testbench
-  memory hold that rate back was not traced. An earlier build of the bridge
-  with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
+* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries
+  0.937 (large) and 0.805 (small) beats per cycle against the
+  specification's one, with four IDs interleaved in bursts of eight lines
+  (seed 1, ``make test TESTS=tb_top_io_ids`` and ``TESTS=tb_top_io_ids_small``
+  on the bridge with the 16-burst limit and one line request per FIXED
+  burst). W carries 1.000 on both. Before that change the figures were 0.869
+  and 0.805. A build of the test with counters (not committed) shows that
+  read data reaches the bridge only as fast as its lines are requested, and
+  that the requests are bounded by the read burst limit. The master and the
+  bridge both hold at most 16 read bursts, so with bursts of eight lines one
+  beat per cycle needs a burst to go from AR to its last R beat in 256
+  cycles on average. On the large build that took 267 cycles on average,
+  and a line took 179 cycles on average (228 at most) from leaving the
+  bridge to both of its beats being in, against a memory latency of 100.
+  No line was retried, the bridge never held ``ARREADY`` low, and R was idle
+  for 52 of 822 cycles, 24 of them waiting for a later line of a started
+  burst. On the small build 109 line requests were retried in the R window,
+  because its two slices have 64 trackers in all for up to 128 lines in
+  flight, so a line took 147 cycles on average and 353 at most, and a burst
+  311. Where the 79 cycles go that a line spends in the crossbar, the slices
+  and the memory interface beyond the memory latency was not traced.
+  An earlier build of the bridge with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
   with its slots and burst entries all in use, which is why the read side now
   has 128 slots.
   A second attempt let R interleave the bursts of different IDs at line
