@@ -1992,6 +1992,15 @@ Failing tests and missed targets:
   request table. It now places an I/O request of the line that holds a snoop
   answered before the first snoop of the request being placed ahead of it.
   That attempt was not run again with the model's fix.
+* A trial change of the bridge's write side that picks the free write entry
+  a cycle ahead (to take the entry search off the path into the write issue
+  logic) made ``unit_iobridge`` seed 2 see a READ_ONCE from reorder slot 1
+  for a line of ID 1 whose two expected requests had both been sent and
+  answered (cycle 5454, "unexpected request"). Seeds 1 and 3 passed. The
+  change only moves when write lines are taken, so the traffic of that seed
+  changed, and the fault may lie in the read side and be possible on the
+  design as it is under other traffic. It was not traced, and the change
+  was not kept.
 * A read burst that has started on R holds R until its last beat, so a slow
   later line of that burst holds back the read data of every other ID
   (design review row R5-1, high). The specification says that a slow burst
