@@ -1957,12 +1957,14 @@ Failing tests and missed targets:
   22 to 38 % of the lines per slice were forwarded. The others found the
   port's send queue in use or its outbound queue without room for a line.
 * ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries
-  0.937 (large) and 0.805 (small) beats per cycle against the
+  0.958 (large) and 0.805 (small) beats per cycle against the
   specification's one, with four IDs interleaved in bursts of eight lines
   (seed 1, ``make test TESTS=tb_top_io_ids`` and ``TESTS=tb_top_io_ids_small``
   on the bridge with the 16-burst limit and one line request per FIXED
   burst). W carries 1.000 on both. Before that change the figures were 0.869
-  and 0.805. A build of the test with counters (not committed) shows that
+  and 0.805. A build of the test with counters (not committed, R at 0.937
+  on the large build, before the write data slots were merged with the
+  entries) shows that
   read data reaches the bridge only as fast as its lines are requested, and
   that the requests are bounded by the read burst limit. The master and the
   bridge both hold at most 16 read bursts, so with bursts of eight lines one
