@@ -857,10 +857,12 @@ Read side:
   queue takes one of 16 burst entries and joins the split queue. Bursts that
   break the AXI rules leave the split queue unsplit and are answered with
   SLVERR beats only.
-* A register counts the bursts that the bridge holds, in the edge queue or in
-  an entry, and its next value is compared with 16 into a second register.
-  ``ARREADY`` is low while that flag is set, so the bridge never holds more
-  than 16 read bursts, and the port's ready depends on flops only.
+* A register counts the bursts accepted and not yet answered, each from its
+  AR handshake to the R handshake of its last beat, and its next value is
+  compared with 16 into a second register. ``ARREADY`` is low while that
+  flag is set, so the bridge never holds more than 16 read bursts, and the
+  port's ready depends on flops only. The read slots do not hold ``ARREADY``
+  low. A burst whose lines find no free slot waits in the split queue.
 * The splitter fetches the head burst from its entry into a fetch register,
   loads it into the split registers with its line count, and then takes one
   line per cycle into a free slot picked a cycle ahead. The fetch holds the
@@ -869,7 +871,8 @@ Read side:
   one burst are chained in split order, and the last line of a wrap points
   back at the first. The splitter never waits for a line's issue.
 * A FIXED burst makes one line request, and every beat of the burst is read
-  from that line's slot. All beats of the burst return the same data, which a
+  from that line's slot. No beat of a FIXED burst leaves its line, so the
+  slot is kept to the last beat, as the first slot of a wrap is. All beats of the burst return the same data, which a
   master cannot tell from beats that read the location one after another with
   no write between them.
 * The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A

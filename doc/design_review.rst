@@ -939,9 +939,13 @@ tests named below was run by it.
        not gone out on R) is passed by three in the same way, because a slot
        is freed as the last beat of its line enters the stage.
      - low
-     - Open. The count should keep a burst until its ``RLAST`` handshake,
-       or the interface should state the limit as 16 bursts and 128 lines
-       beside the three beats in the R output queue.
+     - Fixed for bursts: the count keeps a burst until the R handshake of
+       its last beat, and the bound assertion
+       ``ihn_iobridge_chk.a_read_burst_limit`` counts the bursts at the port
+       in every bench. The line part is stated in the interface (128 lines
+       beside the R output queue of three beats). The planned case with
+       ``RREADY`` low was not written; ``unit_iobridge`` case
+       ``read_burst_limit`` runs with ``RREADY`` high.
      - planned: a ``unit_iobridge`` case with ``RREADY`` low and 20
        one-beat reads, with a checker that counts bursts accepted and not
        answered (no checker counts them today)
@@ -975,9 +979,11 @@ tests named below was run by it.
        the slot is split to a later line, and beats 1 to 3 return that
        line's data.
      - medium
-     - Open. The text should say that no beat of a FIXED burst leaves its
-       line, and that its slot is kept to the last beat, as the first slot
-       of a wrap is.
+     - Fixed. The RTL counts no line change within a FIXED burst and frees
+       its slot on the last beat, and the architecture now says so. The
+       planned case with ``RREADY`` throttled was not written; the random
+       phases of ``unit_iobridge`` throttle ``RREADY`` with FIXED reads
+       among their bursts.
      - planned: a ``unit_iobridge`` FIXED read of 16 beats with ``RREADY``
        throttled and reads of other lines split behind it
    * - R8-7
@@ -990,9 +996,8 @@ tests named below was run by it.
        as their cases, which the change removes, so they no longer describe
        a case that the design has.
      - low
-     - Open. The known issues and the R5 rows should give the cases that
-       stay (a slow later line of an INCR or WRAP read, lines waiting behind
-       earlier writes of their lines) and say that the FIXED cases are gone.
+     - Fixed. Every write entry has a data slot of its own, and the R5 rows
+       and the known issues give the cases that stay.
      - the ``unit_iobridge`` cases planned in R5-1 and R5-2, rewritten
        without FIXED bursts
    * - R8-8
@@ -1006,9 +1011,10 @@ tests named below was run by it.
        interface also speaks of a read burst of more than 128 lines, which
        the 4 KiB rule rules out (64 lines at most).
      - low
-     - Open. The interface should say that ``ARREADY`` follows the burst
-       limit only and that the splitter waits for a free slot, and drop the
-       burst of more than 128 lines.
+     - Fixed in the text. The interface now says that ``ARREADY`` follows
+       the burst limit only and that a burst whose lines find no free slot
+       waits inside the bridge, and the burst of more than 128 lines is
+       gone. The planned case was not written.
      - planned: a ``unit_iobridge`` case with two 4 KiB reads, slow slices
        and a third AR, expecting it to be taken
 

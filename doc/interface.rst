@@ -1326,16 +1326,16 @@ cache. An I/O port is never a holder and is never snooped.
   low while its buffers are full, and during reset and init. ``RVALID`` and
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
-  it has accepted and not yet answered, 128 read line requests whose data has
-  not yet gone out on R, and 64 write line requests without their
-  completion. ``ARREADY`` or
-  ``AWREADY`` stays low while the burst or read line limit is reached.
+  it has accepted and not yet answered (a read burst until the handshake of
+  its last beat on R), 128 read line requests whose beats have not yet left
+  for the R output queue of three beats, and 64 write line requests without
+  their completion. ``ARREADY`` or ``AWREADY`` stays low while the burst
+  limit is reached. A read burst whose lines find the read line limit
+  reached is taken and waits inside the bridge.
   ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
   the line or the last beat of the burst) while
   the write line limit is reached. A beat that stays inside its
-  line is always taken once its burst's AW has been accepted. A read burst of
-  more than 128 lines is taken, and its later lines are requested as its
-  earlier ones go out on R.
+  line is always taken once its burst's AW has been accepted.
 * **Throughput.** A bridge carries one beat per cycle on R and one on W with
   four IDs interleaved, in bursts of eight full lines (``AxSIZE`` 5), with a
   line held behind an earlier access of its own among them, no stall at the
