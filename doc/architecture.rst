@@ -867,10 +867,12 @@ Read side:
   queue takes one of 16 burst entries and joins the split queue. Bursts that
   break the AXI rules leave the split queue unsplit and are answered with
   SLVERR beats only.
-* A register counts the bursts that the bridge holds, in the edge queue or in
-  an entry, and its next value is compared with 16 into a second register.
-  ``ARREADY`` is low while that flag is set, so the bridge never holds more
-  than 16 read bursts, and the port's ready depends on flops only.
+* A register counts the bursts accepted and not yet answered, each from its
+  AR handshake to the R handshake of its last beat, and its next value is
+  compared with 16 into a second register. ``ARREADY`` is low while that
+  flag is set, so the bridge never holds more than 16 read bursts, and the
+  port's ready depends on flops only. The read slots do not hold ``ARREADY``
+  low. A burst whose lines find no free slot waits in the split queue.
 * The splitter fetches the head burst from its entry into a fetch register,
   loads it into the split registers with its line count, and then takes one
   line per cycle into a free slot picked a cycle ahead. The fetch holds the
@@ -879,7 +881,8 @@ Read side:
   one burst are chained in split order, and the last line of a wrap points
   back at the first. The splitter never waits for a line's issue.
 * A FIXED burst makes one line request, and every beat of the burst is read
-  from that line's slot. All beats of the burst return the same data, which a
+  from that line's slot. No beat of a FIXED burst leaves its line, so the
+  slot is kept to the last beat, as the first slot of a wrap is. All beats of the burst return the same data, which a
   master cannot tell from beats that read the location one after another with
   no write between them.
 * The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A
@@ -911,9 +914,10 @@ Write side:
   its beats are merged in beat order, a later beat's strobed bytes replacing
   an earlier one's, and the burst makes one line request on its last beat.
   A closed line with a strobe set takes one of 64 entries and one of 64 data
-  slots (one RAM per beat, written whole in one cycle). There are as many
-  slots as entries, so a line that waits behind a write of its line holds no
-  slot that another line needs. A wrap that starts inside a line holds that
+  slots (one RAM per beat, with the beat's byte enables beside its data,
+  written whole in one cycle). Each entry has the slot of its own index, so
+  a line that waits behind a write of its line holds no slot that another
+  line needs. A wrap that starts inside a line holds that
   line aside until its last beat. WREADY waits for a free slot and entry
   only on a beat that closes a line.
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
@@ -952,6 +956,52 @@ sent, and a picked transaction whose count has fallen to zero meanwhile waits
 for the next pick. New reads and writes
 take turns. The bridge reports AR and AW handshakes and rule breaks on
 ``io_regs_status`` one cycle later.
+
+The bridge was synthesized alone for the small build at 1,739 ps, one
+synthesis per part (``make synth-netlist-small TOP=<part>
+SYNTH_DIR=build/synth_<part>``, slow corner, with the SDC's 30 % budgets on
+the part's ports). The parts do not add up exactly, because each is
+optimized on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - part
+     - top
+     - cells
+     - flops
+   * - whole bridge, 18 macros
+     - ``ihn_iobridge``
+     - 128,745
+     - 21,184
+   * - read side, with its issue logic, 8 macros
+     - ``ihn_iobridge_rd``
+     - 77,166
+     - 12,353
+   * - write side, with its issue logic, 10 macros
+     - ``ihn_iobridge_wr``
+     - 40,897
+     - 7,411
+   * - write issue logic (64 entries)
+     - ``ihn_iobridge_issue``
+     - 10,711
+     - 816
+
+The whole bridge less its two sides, about 10,700 cells, is the store of
+retried requests with its re-send pick and the request queue. By the
+synthesis tool's own rough count, 16 % of the read side's gates are the
+release of waiting slots in its issue logic (each of the 128 slots selects
+its blocker's done flag from 128), 11 % are the slots' line registers and
+5 % the key compares. The split queue is a 16-entry queue of 4-bit burst
+numbers and was not synthesized apart. The 128 read slots stay, because
+the throughput case holds 16 bursts of eight lines in flight, which is 128
+lines, and a burst takes 267 cycles on average from AR to its last R beat
+(``tb_top_io_ids``). Fewer slots would cap R below what the burst limit
+allows. The synthesis report gives a worst setup slack of -344 ps on 323
+endpoints by ideal clocks before repair, from the write entries' free search
+into the write issue logic. The tool's estimate of the layout meets the
+clock with 36 ps to spare.
 
 RAMs
 ----
@@ -998,8 +1048,8 @@ follow from that rule. They are not a layout result.
 
 That is 148 macros per slice and 592 in the large build, 76 per slice and 152
 in the small build. Each I/O bridge adds a read data RAM of 256 x 256 (8
-macros of 128x64) and two write data RAMs of 64 x 256 (4 macros of 64x64
-each). The way banks use 39 of every 64 macro bits. The large
+macros of 128x64) and two write data RAMs of 64 x 288, one per beat with
+its byte enables beside the data (5 macros of 64x64 each). The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.
