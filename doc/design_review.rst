@@ -500,8 +500,9 @@ and tests of the changes were read or run only to confirm a case.
      - The adapter and the crossbar count the COMP_ACKs of a port that they
        have taken and not yet delivered. The LINK check leaves out busy that
        is only a tracker waiting for one of those.
-     - planned: a ``tb_top_link_pending`` case that drops the acknowledge in
-       the cycle after the last COMP_ACK and expects no PERR
+     - ``tb_top_link_pending_ack(_small)``: the acknowledge dropped in the
+       cycle after the last COMP_ACK, no PERR expected (a known issue until
+       the fix is in)
    * - R5-7
      - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
        SNP_INVALID with ``data`` set but holds the two beats. The tracker
@@ -513,8 +514,9 @@ and tests of the changes were read or run only to confirm a case.
      - The sink of a port ends only when its two beats are in, and while it
        is set the tracker sends no snoop to that port. The fault needs a port
        that breaks the snoop rules, and containment is later work.
-     - planned: a ``tb_top_stray`` case with a port that answers
-       SNP_INVALID with late data
+     - ``tb_top_stray_late(_small)``: ports that answer SNP_INVALID with data
+       whose beats come after the tag's next snoop (a known issue until the
+       fix is in)
    * - R5-8
      - A HELD error was sought for a port whose copy a snoop had just
        invalidated and that then writes the line. Its WRITE_FULL meets the
@@ -566,9 +568,9 @@ below were not run by it.
        mask stage, and gives s3 for the victim choice. Not merged yet.
      - ``model/ihn_pipe.m`` holds the rule and finds the case without it
        (F6 of the model notes). ``unit_arb_hazard`` checks the table's lock
-       vector every cycle on the change. Planned: a slice-level case with a
-       table release in the cycle before another op of the set reads the
-       mask, every way shared so that pseudo-LRU can pick the released way
+       vector every cycle on the change. ``slice_table_release``: the
+       release swept over 16 cycles around another op of the full set, whose
+       ways are dirty in one port rather than shared
    * - R6-2
      - Op R of set X leaves s0 in cycle 0, reads every way locked in s2 and
        starts waiting to replay in s5. A tracker of X releases in cycle 5.
@@ -613,8 +615,8 @@ below were not run by it.
        retried class 3 request to 20 cycles plus the release wait (see
        R6-8), and states the hot set as a limit of the class 3 bound. Not
        merged yet.
-     - planned: a top-level hot-line case, six ports of class 3 on one line,
-       against the 32-cycle figure
+     - ``tb_top_hot_line``: six ports of class 3 on one line, against the
+       32-cycle figure
    * - R6-5
      - Ports 1 to 6 keep 32 class 2 reads each outstanding to slice 0, and
        port 7's class 0 read there is retried and ages. With the reset
@@ -663,8 +665,8 @@ below were not run by it.
        port with no request waiting ahead of it in the adapter's buffer, and
        says that a port with a request behind a hot set stalls its class 3
        requests to every slice. Listed as a known issue. Not merged yet.
-     - planned: the top-level hot-line case of R6-4 with a class 3 request
-       of one of the ports to another slice behind it
+     - ``tb_top_hot_line_behind``: the case of R6-4 with a class 3 read of
+       port 0 to another slice behind its hot read
    * - R6-8
      - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
        plus the release wait, takes the grant round trip at its minimum of

@@ -282,14 +282,16 @@ two requests under one home tag can reach the model in either order.
   the next quiet point. The snoops of one home tag to its line that are
   answered after it was last sent and before its port's link is up again,
   by a tracker of the line's slice, are its own when they match its row on
-  the present entry exactly and are no back-invalidation of that entry. The
-  entry then takes the row's write without the dropped port, because the
-  exit sweep of the loss came after the lookup. Every snoop of such a
-  request is answered before the link comes up again, since the home holds
-  the link down while a tracker still owes the port an answer. Snoops that
-  also fit a back-invalidation are checked as one. The rows whose snoops
-  look alike (SNP_INVALID to every sharer, SNP_UNIQUE to the owner) leave
-  the requester as the only holder or no holder at all, so with the dropped
+  the present entry exactly. The entry then takes the row's write without
+  the dropped port, because the exit sweep of the loss came after the
+  lookup. Every snoop of such a request is answered before the link comes
+  up again, since the home holds the link down while a tracker still owes
+  the port an answer. Snoops that also fit a back-invalidation of the entry
+  are checked as one only where a request of their tracker just before or
+  after them lies in the line's set, and are otherwise the dropped
+  request's. The rows whose snoops look alike (SNP_INVALID to every sharer,
+  SNP_UNIQUE to the owner, or the invalidation of an MEI owner) leave the
+  requester as the only holder or no holder at all, so with the dropped
   port swept both leave the entry invalid.
 * Requests of one line and kind cannot be told apart at the ports, and two
   bridges serve theirs in any order. A request answered without snoops
@@ -642,6 +644,20 @@ A name with ``(_small)`` runs on both builds.
        offered to port 0 in a cycle in which a tracker response to it is
        offered, and every RETRY and CREDIT must reach the port, with one
        granted re-send per CREDIT
+   * - ``slice_stale_beat``
+     - a read of a line in a lost set broadcasts to the owner, port 1, and to port 2, which holds nothing.
+       The owner's beat 0 reaches the slice before port 2's answer without
+       data, once before the owner's own answer and once after it, and beat
+       1 comes last. Each read must finish within 3,000 cycles with the
+       owner's line, and no TAG error is expected
+   * - ``slice_table_release``
+     - design review row R6-1: in a set full of port 2's dirty lines, port 0
+       reads line L unique and stores to it with its COMP_ACK held back, so
+       L waits in the comp-ack table, and port 1's read of L sleeps behind
+       it. Port 3 then reads a new line of the set, which needs a victim,
+       and port 0's COMP_ACK is let go 0 to 15 cycles after that read is
+       issued, one offset per round and set. Port 1 must get port 0's data
+       and both reads must finish
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -871,6 +887,32 @@ the large build only.
        full of class 0 requests), and again with one read just sent. Each
        drop is one PERR LINK, the port relinks, enters the domain and works
        with the others
+   * - ``tb_top_link_pending_ack(_small)``
+     - design review row R5-6: a port outside the domain sends READ_ONCE
+       under the other ports' traffic and drops its link acknowledge in the
+       cycle after its COMP_ACK is on the wire, 24 times. A clean leave is
+       expected, so no protocol error may be recorded. With ``+ack_gap=N``
+       the drop comes N cycles later, as a control of the check
+   * - ``tb_top_link_loss_answered(_small)``
+     - the dropper's READ_SHARED of a line that the reader holds dirty has
+       its snoop answered, and the link falls at the edge that takes that
+       answer, while the data is still on its way. The reference model must
+       place the dropped read by its snoops (it counts such placements), one
+       PERR LINK is recorded, and the filter and final memory checks pass
+   * - ``tb_top_stray_late(_small)``
+     - design review row R5-7: every cluster answers a quarter of its snoops
+       out of rule for 12,000 cycles, as in ``tb_top_snoop_rules``, and holds
+       the two beats of an answer to SNP_INVALID with ``data`` set until a
+       later snoop of the same home tag reaches it (they go out ahead of
+       that snoop's answer) or for 400 cycles. Each such answer is one
+       SNOOPRSP error, and no beat may be a TAG error or be taken as the data
+       of a later snoop
+   * - ``tb_top_hot_line``, ``tb_top_hot_line_behind``
+     - design review rows R6-4 and R6-7: in 16 rounds every caching port
+       sends a class 3 READ_SHARED of one fresh line in the same cycle, and
+       each must be allocated a tracker within 32 cycles of its first send.
+       The second test adds a class 3 read of another slice from port 0
+       behind its hot read, held to the same 32 cycles
    * - ``tb_top_held(_small)``
      - a MESI port takes a line clean, drops it without telling the home and
        then sends WRITE_FULL, WRITE_PARTIAL, ATOMIC, CLEAN_INVALID and
@@ -1875,6 +1917,22 @@ Failing tests and missed targets:
   new snoop and counted as a second error. The row's fix (a sink that ends
   only when both beats are in, and no snoop to that port while it is set)
   is not built. The test is marked as a known issue.
+* ``tb_top_link_pending_ack`` and ``tb_top_link_pending_ack_small`` fail on
+  design review row R5-6, whose fix is not in the design. A port outside the
+  domain that drops its link acknowledge in the cycle after its last COMP_ACK
+  is recorded as a PERR LINK, although it leaves cleanly. On the small build's
+  seed 1 every one of the 24 rounds records it (first COMP_ACK on the wire in
+  cycle 1652, the acknowledge low from cycle 1653, ``PERR_INFO`` 0x91). Both
+  tests are marked as known issues.
+* ``tb_top_stray_late`` and ``tb_top_stray_late_small`` fail on design review
+  row R5-7, whose fix is not in the design. Beats of data that a port sends
+  after an answer to SNP_INVALID with ``data`` set, held until a later snoop
+  of the same home tag reaches that port, are taken as the data of that
+  snoop. On the small build's seed 1, 87 of 117 late pairs came after such a
+  snoop, and from cycle 2564 requesters got mixed lines (port 2, line
+  0x2066bc, with line 0xe14c6c's data in beat 0), 20 reads in all. The
+  SNOOPRSP counts were right and no TAG error was recorded. Both tests are
+  marked as known issues.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
@@ -2439,8 +2497,18 @@ Weaknesses:
   each were all still reported: SNP_CLEAN instead of SNP_SHARED, a snoop of a
   port that holds nothing, the snoop at a non-holder instead of the owner, a
   snoop answered before the read was sent or after the link was up again,
-  and a tracker of another slice. The program is not kept in the project,
-  so no committed test covers the case.
+  and a tracker of another slice. The program is not kept in the project.
+  ``tb_top_link_loss_answered`` now meets the case in the testbench: the link
+  falls at the edge that takes the owner's answer to the dropper's
+  READ_SHARED. On the small build's seed 1 the owner was an MEI port, whose
+  answer to that read is the same invalidation as a back-invalidation's, and
+  the model took it for one, which passed only because the entry it left is
+  the same. The model now ties snoops that would also make a
+  back-invalidation to a dropped request that fits them, unless a request
+  of their tracker just before or after them lies in the line's set, and
+  that seed places the dropped read (``make test
+  TESTS=tb_top_link_loss_answered_small``, "1 requests dropped with a link
+  placed by their snoops").
 * A back-invalidation of a line that has a dropped request, whose snoops are
   wrong in exactly the way that request's row would send them (SNP_SHARED or
   SNP_CLEAN to the owner), passes as the dropped request's own, if it was
@@ -2449,6 +2517,12 @@ Weaknesses:
   and line takes are split from that request's own only at its last send,
   and a dropped request's snoops that an I/O or maintenance request of the
   line can own are tied to those first.
+* A back-invalidation of a line that has a dropped request, answered between
+  that request's last send and the return of its port's link, whose tracker's
+  requests before and after it are not yet known to lie in the line's set,
+  is tied to the dropped request when that request's row would send the same
+  snoops (a read unique, or any read of a line that an MEI port owns). Its
+  set check is then skipped. The entry it leaves is the same either way.
 * The saturation test sees a request's first send on the port's own wires and
   its allocation at the arbiter of the slice, by hierarchical reference, so
   it cannot run against another home model. A request allocated just before

@@ -218,6 +218,16 @@ slice_retry_rsp.seeds := 1
 slice_retry_rsp.dut := ihn_slice
 slice_retry_rsp.defines := IHN_REVIEW_RETRY_RSP
 
+# Design review row R6-1: a comp-ack table release as another op of the set
+# reads the locked-way mask, the set full
+TESTS += slice_table_release
+slice_table_release.build := large
+slice_table_release.top := tb_slice
+slice_table_release.files := dv/unit/slice/tb_slice.sv
+slice_table_release.seeds := 1
+slice_table_release.dut := ihn_slice
+slice_table_release.defines := IHN_REVIEW_TABLE_RELEASE
+
 # FAR-ATOMIC ALU
 # Every operation at both widths and every legal offset against a C model of the
 # atomic table, with edge values and random operands streamed one per cycle.
@@ -644,6 +654,14 @@ tb_top_link_loss_small.bench := top
 tb_top_link_loss_small.test := tb_top_link_loss
 tb_top_link_loss_small.seeds := 1
 
+# The snoop of a dropped read answered before the drop, placed by the model
+TESTS += tb_top_link_loss_answered_small
+tb_top_link_loss_answered_small.build := small
+tb_top_link_loss_answered_small.bench := top
+tb_top_link_loss_answered_small.test := tb_top_link_loss
+tb_top_link_loss_answered_small.plusargs := +link_loss_answered
+tb_top_link_loss_answered_small.seeds := 1 2
+
 TESTS += tb_top_link_pending
 tb_top_link_pending.build := large
 tb_top_link_pending.bench := top
@@ -656,6 +674,25 @@ tb_top_link_pending_small.bench := top
 tb_top_link_pending_small.test := tb_top_link_pending
 tb_top_link_pending_small.seeds := 1
 
+# Design review row R5-6: the link falls the cycle after the last COMP_ACK
+TESTS += tb_top_link_pending_ack
+tb_top_link_pending_ack.build := large
+tb_top_link_pending_ack.bench := top
+tb_top_link_pending_ack.test := tb_top_link_pending
+tb_top_link_pending_ack.plusargs := +link_pending_ack
+tb_top_link_pending_ack.seeds := 1 2
+# Design review row R5-6 is not fixed (doc/verification.rst)
+tb_top_link_pending_ack.known := yes
+
+TESTS += tb_top_link_pending_ack_small
+tb_top_link_pending_ack_small.build := small
+tb_top_link_pending_ack_small.bench := top
+tb_top_link_pending_ack_small.test := tb_top_link_pending
+tb_top_link_pending_ack_small.plusargs := +link_pending_ack
+tb_top_link_pending_ack_small.seeds := 1
+# Design review row R5-6 is not fixed (doc/verification.rst)
+tb_top_link_pending_ack_small.known := yes
+
 TESTS += tb_top_stray
 tb_top_stray.build := large
 tb_top_stray.bench := top
@@ -667,6 +704,32 @@ tb_top_stray_small.build := small
 tb_top_stray_small.bench := top
 tb_top_stray_small.test := tb_top_stray
 tb_top_stray_small.seeds := 1
+
+# Design review row R5-7: beats after SNP_INVALID that come after the tag's next snoop
+TESTS += tb_top_stray_late
+tb_top_stray_late.build := large
+tb_top_stray_late.bench := top
+tb_top_stray_late.test := tb_top_stray
+tb_top_stray_late.plusargs := +stray_late
+tb_top_stray_late.seeds := 1 2
+# Design review row R5-7 is not fixed (doc/verification.rst)
+tb_top_stray_late.known := yes
+
+TESTS += tb_top_stray_late_small
+tb_top_stray_late_small.build := small
+tb_top_stray_late_small.bench := top
+tb_top_stray_late_small.test := tb_top_stray
+tb_top_stray_late_small.plusargs := +stray_late
+tb_top_stray_late_small.seeds := 1
+# Design review row R5-7 is not fixed (doc/verification.rst)
+tb_top_stray_late_small.known := yes
+
+# Design review rows R6-4 and R6-7: six class 3 reads of one line, and a read behind them
+TESTS += tb_top_hot_line
+tb_top_hot_line.build := large
+tb_top_hot_line.bench := top
+tb_top_hot_line.test := tb_top_hot_line
+tb_top_hot_line.seeds := 1 2
 
 TESTS += tb_top_snoop_rules
 tb_top_snoop_rules.build := large

@@ -1495,12 +1495,33 @@ static int dropped_place(int index, int htag, long long before) {
   return 0;
 }
 
-/* Snoops that no later request owns: a back-invalidation, or the snoops of a dropped request
-   where they are not a back-invalidation's */
+/* A request of the group's tracker, just before or after it, lies in the set of its line */
+static int victim_set_seen(int index, int htag) {
+  int i;
+  for (i = 0; i < snoops_len; i++) {
+    snoop_t *s = &snoops[i];
+    if (s->taken || s->index != index || s->htag != htag) continue;
+    if (s->line_before >= 0 && s->line_before != index &&
+        set_of(lines[s->line_before].line) == set_of(lines[index].line))
+      return 1;
+    if (s->line_after >= 0 && s->line_after != index &&
+        set_of(lines[s->line_after].line) == set_of(lines[index].line))
+      return 1;
+    return 0;
+  }
+  return 0;
+}
+
+/* Snoops that no later request owns: a back-invalidation, or the snoops of a dropped request.
+   Snoops that would also make a back-invalidation (those of a read of a line an MEI port owns,
+   or of a read unique) go to a dropped request that fits them unless a request of their
+   tracker lies in the line's set. */
 static void finish_group(int index, int htag, int set_check) {
   int seen[MAX_PORTS];
   group_seen(index, htag, seen);
-  if (!looks_like_victim(&lines[index], seen) && dropped_place(index, htag, LLONG_MAX)) return;
+  if ((!looks_like_victim(&lines[index], seen) || !victim_set_seen(index, htag)) &&
+      dropped_place(index, htag, LLONG_MAX))
+    return;
   finish_victim(index, htag, set_check);
 }
 
@@ -2653,6 +2674,9 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
          slice, id, (unsigned long long)l->line, l->expect_len);
   return errors - before;
 }
+
+/* Requests dropped with a link that the model has placed by their snoops */
+int ihn_model_dropped_placed(void) { return (int)count_dropped_placed; }
 
 int ihn_model_link_down(int port, long long cycle) {
   int t;

@@ -121,6 +121,12 @@ module ihn_tb_cluster
   dat_entry_t  dat_buf [$];
   rsp_in_t     out_rsp [$];
   dat_in_t     out_dat [$];
+  typedef struct {
+    dat_in_t beats [2];
+    longint  due;
+    bit      reused;
+  } late_dat_t;
+  late_dat_t   late_dat [$];  // beats of an answer out of rule, held back
 
   // NATIVE ENCODING
   function automatic int native_op(kind_e kind);
@@ -228,6 +234,7 @@ module ihn_tb_cluster
     dat_buf.delete();
     out_rsp.delete();
     out_dat.delete();
+    late_dat.delete();
     for (int ch = 0; ch < 3; ch++) begin
       owed[ch].delete();
       rx_granted[ch] = 0;
@@ -276,6 +283,7 @@ module ihn_tb_cluster
     foreach (snp_buf[i]) if (int'(snp_buf[i].msg.htag) == htag) return 1'b1;
     foreach (out_rsp[i]) if (int'(out_rsp[i].htag) == htag) return 1'b1;
     foreach (out_dat[i]) if (int'(out_dat[i].htag) == htag) return 1'b1;
+    foreach (late_dat[i]) if (int'(late_dat[i].beats[0].htag) == htag) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -759,7 +767,23 @@ module ihn_tb_cluster
         dirty: wire_dirty,
         keep: wire_keep
     });
-    if (wire_data) begin
+    if (wire_data && !data && cfg_late_bad_data[PORT] != 0) begin
+      late_dat_t late;
+      for (int beat = 0; beat < 2; beat++) begin
+        late.beats[beat] = '{
+            kind: DATI_SNOOP,
+            htag: msg.htag,
+            beat: beat[0],
+            dirty: 1'b0,
+            cancel: 1'b0,
+            byte_en: '1,
+            data: value_beat(line, id, beat)
+        };
+      end
+      late.due = longint'(cycle) + longint'(cfg_late_bad_data[PORT]);
+      late.reused = 1'b0;
+      late_dat.push_back(late);
+    end else if (wire_data) begin
       for (int beat = 0; beat < 2; beat++) begin
         out_dat.push_back('{
             kind: DATI_SNOOP,
@@ -1137,6 +1161,13 @@ module ihn_tb_cluster
             ready: longint'(cycle) + $urandom_range(cfg_snoop_delay_max) + snoop_hold[PORT]
         });
         snoops_seen[PORT]++;
+        for (int i = late_dat.size() - 1; i >= 0; i--) begin
+          if (late_dat[i].beats[0].htag == hn_cl_snp.htag) begin
+            late_dat[i].due = longint'(cycle);
+            late_dat[i].reused = 1'b1;
+            late_bad_reused[PORT]++;
+          end
+        end
         last_snoop_cycle[PORT] = longint'(cycle);
         last_snoop_htag[PORT] = int'(hn_cl_snp.htag);
         if (pool_index.exists(line_of(hn_cl_snp.addr))) begin
@@ -1309,6 +1340,16 @@ module ihn_tb_cluster
         cl_hn_rsp_valid <= 1'b1;
         cl_hn_rsp <= out_rsp.pop_front();
         tx_credit_rsp--;
+      end
+      // Held beats go out ahead of any answer to the snoop that released them
+      for (int i = 0; i < late_dat.size(); i++) begin
+        if (late_dat[i].due <= longint'(cycle)) begin
+          if (!late_dat[i].reused) late_bad_timed[PORT]++;
+          out_dat.push_back(late_dat[i].beats[0]);
+          out_dat.push_back(late_dat[i].beats[1]);
+          late_dat.delete(i);
+          i--;
+        end
       end
       if (tx_credit_dat != 0 && out_dat.size() != 0) begin
         cl_hn_dat_valid <= 1'b1;

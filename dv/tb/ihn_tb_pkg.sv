@@ -100,6 +100,7 @@ package ihn_tb_pkg;
     input int     port,
     input longint cycle
   );
+  import "DPI-C" function int ihn_model_dropped_placed();
   import "DPI-C" function int ihn_model_home_reset(input longint cycle);
   import "DPI-C" function void ihn_model_epoch_line(
     input int          index,
@@ -441,6 +442,11 @@ package ihn_tb_pkg;
   int unsigned bad_snoop_sent [NUM_CPORTS] = '{default: 0};
   int unsigned bad_snoop_data [NUM_CPORTS] = '{default: 0};  // of them with data after SNP_INVALID
   int          bad_snoop_first_htag [NUM_CPORTS] = '{default: -1};
+  // With cfg_late_bad_data set, the two beats after SNP_INVALID wait at the cluster until a
+  // later snoop of the same home tag reaches the port, or for cfg_late_bad_data cycles
+  int unsigned cfg_late_bad_data [NUM_CPORTS] = '{default: 0};
+  int unsigned late_bad_reused [NUM_CPORTS] = '{default: 0};  // released by a snoop of their tag
+  int unsigned late_bad_timed [NUM_CPORTS] = '{default: 0};  // released by the wait
   longint      last_snoop_answer_cycle [NUM_CPORTS] = '{default: -1};
   int          pending_snoop_htag [NUM_CPORTS] = '{default: -1};  // oldest snoop a cluster holds
   longint      coh_req_fall_cycle [NUM_CPORTS] = '{default: -1};

@@ -13,10 +13,106 @@ module tb_top_link_loss;
   localparam int unsigned READER = 0;
   localparam int unsigned WB_LINE = 300;  // outside the hot lines
 
+  localparam int unsigned OWNED_LINE = 301;
+
   // Runs when +test names this module
   bit selected = test_selected("tb_top_link_loss");
+  // +link_loss_answered: the dropper's read of a line the reader owns has had its snoop
+  // answered, and its data is still on the way, when the link falls
+  bit answered_case = $test$plusargs("link_loss_answered");
+  bit arm_drop = 1'b0;
+  int owner_htag = -1;
+  longint answer_cycle = -1;
 
-  initial if (selected) begin
+  always @(negedge u_tb.clk) if (selected && answered_case && arm_drop) begin
+    if (owner_htag >= 0 && u_tb.g_cluster[READER].u_cluster.cl_hn_rsp_valid === 1'b1
+        && u_tb.g_cluster[READER].u_cluster.cl_hn_rsp.kind == RSPI_SNP_RESP
+        && int'(u_tb.g_cluster[READER].u_cluster.cl_hn_rsp.htag) == owner_htag) begin
+      cfg_drop_link[DROPPER] = 1'b1;
+      arm_drop = 1'b0;
+      answer_cycle = longint'(cycle);
+    end
+  end
+
+  // SNOOPS OF A DROPPED REQUEST ANSWERED BEFORE THE DROP
+  initial if (selected && answered_case) begin
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    bit          slverr;
+    longint      limit;
+    int unsigned snoops_before;
+    int          placed_before;
+
+    pool_random(512, 0);
+    cfg_issue_percent = 30;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 8;
+    u_tb.set_timeout(INIT_CYCLES + 200000);
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_cycles(1500);
+
+    // The reader owns the line dirty, and the dropper has nothing outstanding
+    directed[READER].push_back('{op: D_READ_UNIQUE, index: OWNED_LINE});
+    directed[READER].push_back('{op: D_STORE, index: OWNED_LINE});
+    limit = longint'(cycle) + 20000;
+    while (line_state[READER][OWNED_LINE] != LS_M && longint'(cycle) < limit) @(posedge u_tb.clk);
+    cfg_traffic[DROPPER] = 1'b0;
+    while (outstanding[DROPPER] != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (longint'(cycle) >= limit) fail("setup: the reader does not own the line, or the dropper is busy");
+
+    // The link falls at the edge that takes the reader's answer to the read's snoop
+    placed_before = ihn_model_dropped_placed();
+    snoops_before = snoops_to_line[READER].exists(OWNED_LINE) ? snoops_to_line[READER][OWNED_LINE] : 0;
+    arm_drop = 1'b1;
+    directed[DROPPER].push_back('{op: D_READ_SHARED, index: OWNED_LINE});
+    while (arm_drop && longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+      if (snoops_to_line[READER].exists(OWNED_LINE) && snoops_to_line[READER][OWNED_LINE] != snoops_before
+          && owner_htag < 0) begin
+        owner_htag = last_snoop_htag[READER];
+      end
+    end
+    if (arm_drop) begin
+      arm_drop = 1'b0;
+      fail($sformatf("setup: port %0d never answered a snoop of line 0x%0h", READER, pool_line[OWNED_LINE]));
+    end
+    $display("cycle %0d: port %0d drops its link as port %0d answers htag 0x%02h", answer_cycle + 1,
+             DROPPER, READER, owner_htag);
+    cfg_traffic[READER] = 1'b1;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = (p != DROPPER);
+    u_tb.wait_cycles(2000);
+    u_tb.quiesce(300, 40000);
+    foreach (dropped_lines[i]) restart_dropped_line(dropped_lines[i]);
+    u_tb.wait_links(20000);
+    if (ihn_model_dropped_placed() == placed_before) begin
+      fail($sformatf("the model placed no dropped request by its snoops (htag 0x%02h)", owner_htag));
+    end
+
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), info, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 4), message, slverr);
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 8), count, slverr);
+    if (info[0] !== 1'b1 || info[7:4] !== 4'(PERR_LINK) || count !== 32'd1) begin
+      fail($sformatf("port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected one LINK error",
+                     DROPPER, info, message, count));
+    end
+    u_tb.apb_write(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), 32'h1, slverr);
+
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_cycles(3000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_filter(24);
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_link_loss");
+    u_tb.finish_test("tb_top_link_loss");
+  end
+
+  // DROP WITH A WRITE-BACK AND A HELD SNOOP
+  initial if (selected && !answered_case) begin
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;

@@ -10,8 +10,18 @@ module tb_top_link_pending;
   localparam int unsigned DROPPER = NUM_CPORTS - 1;
   localparam int unsigned ROUNDS = 400;
 
+  localparam int unsigned ACK_ROUNDS = 24;
+
   // Runs when +test names this module
   bit selected = test_selected("tb_top_link_pending");
+  // +link_pending_ack: the link falls the cycle after the last COMP_ACK, a clean leave
+  bit ack_case = $test$plusargs("link_pending_ack");
+  bit drop_after_ack = 1'b0;
+  longint ack_cycle = -1;
+  longint drop_at = -1;
+  // +ack_gap=N drops N cycles later instead, a control run of the check
+  int unsigned ack_gap = 0;
+  initial void'($value$plusargs("ack_gap=%d", ack_gap));
 
   // Every request of the dropper waits for a credit grant, and none has a tracker
   function automatic bit only_retried();
@@ -63,7 +73,91 @@ module tb_top_link_pending;
     end
   endtask
 
-  initial if (selected) begin
+  // The cluster drives a message for the whole cycle before the edge that takes it, so a drop
+  // requested here happens at that same edge and the acknowledge is low from the next cycle
+  always @(negedge u_tb.clk) if (selected && ack_case && drop_after_ack) begin
+    if (u_tb.g_cluster[DROPPER].u_cluster.cl_hn_rsp_valid === 1'b1
+        && u_tb.g_cluster[DROPPER].u_cluster.cl_hn_rsp.kind == RSPI_COMP_ACK
+        && outstanding[DROPPER] == 0 && directed[DROPPER].size() == 0
+        && u_tb.g_cluster[DROPPER].u_cluster.out_rsp.size() == 0) begin
+      if (ack_gap == 0) cfg_drop_link[DROPPER] = 1'b1;
+      else drop_at = longint'(cycle) + longint'(ack_gap);
+      drop_after_ack = 1'b0;
+      ack_cycle = longint'(cycle);
+    end
+  end
+
+  always @(negedge u_tb.clk) if (selected && ack_case && drop_at >= 0 && longint'(cycle) >= drop_at) begin
+    cfg_drop_link[DROPPER] = 1'b1;
+    drop_at = -1;
+  end
+
+  task automatic expect_no_link_error(string what);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    bit          slverr;
+    u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), info, slverr);
+    if (info[0] !== 1'b0) begin
+      u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 4), message, slverr);
+      u_tb.apb_read(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO + 8), count, slverr);
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected no protocol error",
+                     what, DROPPER, info, message, count));
+      u_tb.apb_write(16'(16'h1000 + 16'h100 * DROPPER + REG_PERR_INFO), 32'h1, slverr);
+    end
+  endtask
+
+  // CLEAN LEAVE AFTER THE LAST COMP_ACK
+  initial if (selected && ack_case) begin
+    longint limit;
+
+    pool_random(512, 0);
+    cfg_issue_percent = 40;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 16;
+    cfg_want_coh[DROPPER] = 1'b0;
+    u_tb.set_timeout(INIT_CYCLES + 400000);
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    while (!link_up[DROPPER]) @(posedge u_tb.clk);
+
+    // The other ports load the crossbar, so the COMP_ACK is still on its way when the link falls
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = (p != DROPPER);
+    u_tb.wait_cycles(1000);
+    for (int round = 0; round < ACK_ROUNDS; round++) begin
+      directed[DROPPER].push_back('{op: D_READ_ONCE, index: $urandom_range(pool_line.size() - 1)});
+      drop_after_ack = 1'b1;
+      limit = longint'(cycle) + 4000;
+      while (drop_after_ack && longint'(cycle) < limit) @(posedge u_tb.clk);
+      if (drop_after_ack) begin
+        drop_after_ack = 1'b0;
+        fail($sformatf("round %0d: port %0d sent no COMP_ACK for its read", round, DROPPER));
+        break;
+      end
+      $display("cycle %0d: port %0d drops its link %0d cycles after its last COMP_ACK",
+               ack_cycle + 1 + ack_gap, DROPPER, ack_gap + 1);
+      while (link_drop_cycle[DROPPER] <= ack_cycle) @(posedge u_tb.clk);
+      relink(20000);
+      expect_no_link_error($sformatf("round %0d, COMP_ACK in cycle %0d", round, ack_cycle));
+      u_tb.wait_cycles($urandom_range(200));
+    end
+
+    u_tb.quiesce(300, 60000);
+    cfg_want_coh[DROPPER] = 1'b1;
+    for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
+    u_tb.wait_links(20000);
+    u_tb.wait_cycles(2000);
+    u_tb.quiesce(300, 60000);
+    u_tb.check_filter(24);
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(300, 40000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_link_pending");
+    u_tb.finish_test("tb_top_link_pending");
+  end
+
+  // RETRIED AND JUST-SENT REQUESTS
+  initial if (selected && !ack_case) begin
     longint limit;
     bit     dropped;
 

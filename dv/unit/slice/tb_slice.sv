@@ -359,7 +359,13 @@ module tb_slice;
 
   dat_in_t held_dat[NUM_PORTS][$];
 
+  bit divert_snoop_dat[NUM_PORTS];  // snoop beats of the port wait in held_dat
+
   function automatic void push_dat(int src, dat_in_t beat);
+    if (beat.kind == DATI_SNOOP && divert_snoop_dat[src]) begin
+      held_dat[src].push_back(beat);
+      return;
+    end
     if (beat.kind == DATI_WRITE && hold_write[src]) begin
       held_dat[src].push_back(beat);
       return;
@@ -2453,6 +2459,118 @@ module tb_slice;
     quiesce("early beat");
   endtask
 
+  // The owner's beat 0 comes before a false target's answer without data, and before or
+  // after the owner's own answer. That beat must not be forgotten with the false target's
+  // slot: the read gets the owner's line and finishes.
+  task automatic review_stale_beat(bit answer_first);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned limit;
+    csnp_t owner_snoop;
+    rsp_in_t owner_answer;
+    line = make_line(16, answer_first ? 'h1131 : 'h1130);
+    own(1, line);
+    quiesce("stale beat setup");
+    find_way(line, way);
+    check(way >= 0, "stale beat: no entry to corrupt");
+    inject_ue(set_of(line), way_t'(way));
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0) @(posedge clk);
+    check(snoop_jobs[1][0].msg.htag == snoop_jobs[2][0].msg.htag,
+          "stale beat: the broadcast has two home tags");
+
+    // The owner answers, its answer and beat 1 held back
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(rsp_queue[1].size() != 0 && held_dat[1].size() == BEATS,
+          "stale beat: the owner gave no data");
+    owner_answer = rsp_queue[1].pop_back();
+    if (answer_first) begin
+      rsp_queue[1].push_back(owner_answer);
+      wait_cycles(10);
+    end
+    push_dat(1, held_dat[1].pop_front());
+    wait_cycles(10);
+
+    // The false target answers without data, then the owner's answer and last beat
+    hold_snoops[2] = 0;
+    wait_cycles(10);
+    if (!answer_first) rsp_queue[1].push_back(owner_answer);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+    limit = 0;
+    while (txns[0][txn].valid && limit < 3000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(!txns[0][txn].valid, "stale beat: the read did not finish within 3000 cycles");
+    check(txns[0][txn].data_ok, "stale beat: the read did not get the owner's line");
+    check(tag_errors.size() == 0, $sformatf(
+          "stale beat: %0d tag errors, expected none", tag_errors.size()));
+    expect_tag_errors = 0;
+    if (!txns[0][txn].valid) quiesce("stale beat");
+  endtask
+
+  // A comp-ack table entry of line L releases as another op of L's set reads the locked-way
+  // mask. Port 0 holds L dirty with its COMP_ACK held back, and port 1's read of L sleeps
+  // behind the entry. Port 3 then reads a new line of the full set, whose victim may be L's
+  // way, while the COMP_ACK is let go 0 to 15 cycles after that read is issued. Port 1 must
+  // get port 0's data whichever way the victim falls.
+  task automatic review_table_release();
+    localparam int unsigned OFFSETS = 16;
+    line_addr_t line;
+    line_addr_t other;
+    int unsigned owner_txn;
+    int unsigned waiter;
+    int unsigned reader;
+    int unsigned set;
+    int unsigned limit;
+    for (int unsigned round = 0; round < OFFSETS; round++) begin
+      set = 70 + round;
+      fill_set(2, set, 'h500, NUM_WAYS);
+      quiesce("table release fill");
+      line = make_line(set, 'h500 + (round % NUM_WAYS));
+      other = make_line(set, 'h5ff);
+
+      // L goes to port 0 and its COMP_ACK waits at the port
+      hold_rsp[0] = 1;
+      owner_txn = issue(0, OP_READ_UNIQUE, line);
+      limit = 0;
+      while (state_of(0, line) == ST_I && limit < 2000) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(state_of(0, line) != ST_I, $sformatf("table release %0d: port 0 did not get the line", round));
+      store(0, line);
+      waiter = issue(1, OP_READ_SHARED, line);
+      wait_cycles(20);
+      check(txns[1][waiter].valid, $sformatf("table release %0d: the read of L did not wait", round));
+
+      // The mask read of port 3's miss meets the release
+      reader = issue(3, OP_READ_SHARED, other);
+      wait_cycles(round);
+      hold_rsp[0] = 0;
+      limit = 0;
+      while ((txns[1][waiter].valid || txns[3][reader].valid) && limit < 4000) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(!txns[1][waiter].valid && !txns[3][reader].valid,
+            $sformatf("table release %0d: the reads did not finish within 4000 cycles", round));
+      check(txns[1][waiter].data_ok, $sformatf(
+            "table release %0d: port 1 did not get port 0's data of line %h", round, line));
+      quiesce("table release");
+    end
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_on = 0;
   int unsigned pool_set_base = 20;
@@ -3035,6 +3153,13 @@ module tb_slice;
 `elsif IHN_REVIEW_RETRY_RSP
     review_retry_with_response();
     finish_review("review, RETRY and a tracker response in one cycle");
+`elsif IHN_REVIEW_TABLE_RELEASE
+    review_table_release();
+    finish_review("review, comp-ack table release at the mask read");
+`elsif IHN_REVIEW_STALE_BEAT
+    review_stale_beat(1'b0);
+    review_stale_beat(1'b1);
+    finish_review("review, owner's beat before a false target's answer");
 `endif
 
     test_latency();
