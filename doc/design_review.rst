@@ -541,7 +541,8 @@ and tests of the changes were read or run only to confirm a case.
        seed 1 pass with the fix (seed 1 counted one error too many before,
        a late beat judged against the tracker's next snoop).
        ``tb_top_stray_late(_small)``: ports that answer SNP_INVALID with data
-       whose beats come after the tag's next snoop
+       whose beats come 400 cycles late. It fails with the fix, because the
+       late data still reaches requesters, and is a known issue
    * - R5-8
      - A HELD error was sought for a port whose copy a snoop had just
        invalidated and that then writes the line. Its WRITE_FULL meets the

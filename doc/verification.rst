@@ -1917,22 +1917,27 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
-* ``tb_top_link_pending_ack`` and ``tb_top_link_pending_ack_small`` fail on
-  design review row R5-6, whose fix is not in the design. A port outside the
-  domain that drops its link acknowledge in the cycle after its last COMP_ACK
-  is recorded as a PERR LINK, although it leaves cleanly. On the small build's
-  seed 1 every one of the 24 rounds records it (first COMP_ACK on the wire in
-  cycle 1652, the acknowledge low from cycle 1653, ``PERR_INFO`` 0x91). Both
+* ``tb_top_link_pending_ack`` failed before the fix of design review row
+  R5-6 was merged: a port outside the domain that dropped its link
+  acknowledge in the cycle after its last COMP_ACK was recorded as a PERR
+  LINK, although it left cleanly (small build's seed 1, every one of 24
+  rounds, ``PERR_INFO`` 0x91). On the design with the fix the small build's
+  seed 1 passes. The large build's test stays marked as a known issue until
+  its run on the fixed design passes.
+* ``tb_top_stray_late`` and ``tb_top_stray_late_small`` fail. Beats of data
+  that a port sends after an answer to SNP_INVALID with ``data`` set, held at
+  the cluster for 400 cycles, are still taken as the data of a later
+  transfer. Before the fix of design review row R5-7, 87 of 117 late pairs
+  on the small build's seed 1 came after a later snoop of the same home tag
+  to that port, and requesters got mixed lines from cycle 2564. With the
+  fix (a sink that ends only when both beats are in, and the tracker's
+  snoops to that port held back meanwhile), no late pair meets such a snoop
+  (362 pairs on the large build's seed 1, 110 on the small one's), yet from
+  cycle 1830 (large: port 2, line 0x5af429, with line 0x7c6ffc's value in
+  beat 0) and cycle 1771 (small) requesters still get late data, 16 and 18
+  reads in all (``make test TESTS=tb_top_stray_late``). The SNOOPRSP counts
+  are right and no TAG error is recorded. The cause was not traced. Both
   tests are marked as known issues.
-* ``tb_top_stray_late`` and ``tb_top_stray_late_small`` fail on design review
-  row R5-7, whose fix is not in the design. Beats of data that a port sends
-  after an answer to SNP_INVALID with ``data`` set, held until a later snoop
-  of the same home tag reaches that port, are taken as the data of that
-  snoop. On the small build's seed 1, 87 of 117 late pairs came after such a
-  snoop, and from cycle 2564 requesters got mixed lines (port 2, line
-  0x2066bc, with line 0xe14c6c's data in beat 0), 20 reads in all. The
-  SNOOPRSP counts were right and no TAG error was recorded. Both tests are
-  marked as known issues.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,

@@ -219,6 +219,16 @@ slice_retry_rsp.seeds := 1
 slice_retry_rsp.dut := ihn_slice
 slice_retry_rsp.defines := IHN_REVIEW_RETRY_RSP
 
+# A lost-set broadcast whose owner's beat 0 comes before a false target's
+# answer without data
+TESTS += slice_stale_beat
+slice_stale_beat.build := large
+slice_stale_beat.top := tb_slice
+slice_stale_beat.files := dv/unit/slice/tb_slice.sv
+slice_stale_beat.seeds := 1
+slice_stale_beat.dut := ihn_slice
+slice_stale_beat.defines := IHN_REVIEW_STALE_BEAT
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release
@@ -703,8 +713,6 @@ tb_top_link_pending_ack_small.bench := top
 tb_top_link_pending_ack_small.test := tb_top_link_pending
 tb_top_link_pending_ack_small.plusargs := +link_pending_ack
 tb_top_link_pending_ack_small.seeds := 1
-# Design review row R5-6 is not fixed (doc/verification.rst)
-tb_top_link_pending_ack_small.known := yes
 
 TESTS += tb_top_stray
 tb_top_stray.build := large
