@@ -1917,13 +1917,6 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
-* ``tb_top_link_pending_ack`` failed before the fix of design review row
-  R5-6 was merged: a port outside the domain that dropped its link
-  acknowledge in the cycle after its last COMP_ACK was recorded as a PERR
-  LINK, although it left cleanly (small build's seed 1, every one of 24
-  rounds, ``PERR_INFO`` 0x91). On the design with the fix the small build's
-  seed 1 passes. The large build's test stays marked as a known issue until
-  its run on the fixed design passes.
 * ``tb_top_stray_late`` and ``tb_top_stray_late_small`` fail. Beats of data
   that a port sends after an answer to SNP_INVALID with ``data`` set, held at
   the cluster for 400 cycles, are still taken as the data of a later

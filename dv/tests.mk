@@ -704,8 +704,6 @@ tb_top_link_pending_ack.bench := top
 tb_top_link_pending_ack.test := tb_top_link_pending
 tb_top_link_pending_ack.plusargs := +link_pending_ack
 tb_top_link_pending_ack.seeds := 1 2
-# Design review row R5-6 is not fixed (doc/verification.rst)
-tb_top_link_pending_ack.known := yes
 
 TESTS += tb_top_link_pending_ack_small
 tb_top_link_pending_ack_small.build := small

@@ -1166,6 +1166,10 @@ module ihn_tb_cluster
             late_dat[i].due = longint'(cycle);
             late_dat[i].reused = 1'b1;
             late_bad_reused[PORT]++;
+            if (late_bad_reused[PORT] <= 4) begin
+              $display("cycle %0d: port %0d: snoop of htag 0x%02h while the late beats of its last answer are held",
+                       cycle, PORT, hn_cl_snp.htag);
+            end
           end
         end
         last_snoop_cycle[PORT] = longint'(cycle);
