@@ -522,7 +522,8 @@ and tests of the changes were read or run only to confirm a case.
        (see the architecture's LINK rules).
      - ``unit_cport`` and ``unit_xbar`` check the held counts every cycle.
        ``tb_top_link_pending_ack(_small)`` drops the acknowledge in the cycle
-       after the last COMP_ACK and expects no PERR
+       after the last COMP_ACK and expects no PERR. It failed in every round
+       before the fix and passes on both builds with it (seed 1)
    * - R5-7
      - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
        SNP_INVALID with ``data`` set but holds the two beats. The tracker
@@ -642,7 +643,10 @@ below were not run by it.
        R6-8), and states the hot set as a limit of the class 3 bound. Not
        merged yet.
      - ``tb_top_hot_line``: six ports of class 3 on one line, against the
-       32-cycle figure
+       32-cycle figure. On seed 1, before the merge of the adapter and
+       snoop engine fixes, the longest wait from first send to allocation
+       was 32 cycles over 16 rounds, so the case of the row (33 cycles) was
+       not met
    * - R6-5
      - Ports 1 to 6 keep 32 class 2 reads each outstanding to slice 0, and
        port 7's class 0 read there is retried and ages. With the reset

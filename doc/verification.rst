@@ -212,7 +212,9 @@ the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
   illegal bursts (``AxSIZE`` above 5, INCR over 4 KiB, bad WRAP, FIXED over 16
   beats) and exclusive accesses. Others limit the reads and writes
   outstanding together and make every random burst one line of two full
-  beats, as the saturation test does. Tests also queue directed bursts. The master
+  beats, as the saturation test does. Tests also queue directed bursts. The
+  master tells the reference model of one line request per line that a burst
+  touches, so a FIXED burst is one request. The master
   shares the home's reset and drops what it has in flight.
 * **I/O data**. Each line request of an I/O write writes its own value, whose
   bytes are a hash of a fresh id, the line and the byte offset. The reference
@@ -1820,6 +1822,49 @@ Failing tests and missed targets:
   written, so neither build's new figures are known, and the miss stays
   listed until a run of ``make coverage`` shows both figures at 90 % or
   more.
+* In this round the random top-level tests were run on seeds 2 and up, one
+  run per seed (``make`` result targets of each test and seed, at most one
+  large-build run beside one small-build run, on a machine whose load
+  average reached 50), on main as merged at the time of each run: 38e1ab6,
+  then 8e0fce4 (the adapter, snoop engine, I/O bridge and timing fixes).
+  The table gives each seed's last result. Seeds not named were not run in
+  this round, so their last results are those of the entries below.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 36 32 32
+
+     * - test
+       - passed
+       - failed
+     * - ``tb_top_random``
+       - 2, 3 (38e1ab6)
+       - none
+     * - ``tb_top_random_small``
+       - 2, 3, 4 (38e1ab6), 5 (8e0fce4)
+       - none
+     * - ``tb_top_random_io``
+       - 2 (38e1ab6)
+       - none
+     * - ``tb_top_random_io_small``
+       - 2, 3, 4 (38e1ab6), 5 (8e0fce4, with the master's fix below)
+       - none
+     * - ``tb_top_random_noncaching``
+       - 2 (38e1ab6)
+       - none
+     * - ``tb_top_random_noncaching_small``
+       - 2, 3 (38e1ab6), 4 (8e0fce4)
+       - none
+
+  Seed 5 of ``tb_top_random_io_small`` failed on the testbench, not the
+  design: 65 reference model errors, the first at the quiet point of cycle
+  7026 ("I/O port 0 READ_ONCE line 0xe68438, entry UD {2}: no snoop seen
+  where the entry needs them", five times for that line). Since 8e0fce4 a
+  FIXED burst makes one line request, as the interface specifies, but the
+  I/O master still opened one line request per beat of a FIXED burst, so
+  every beat after the first was a request that the home never made. The
+  master now opens one request per line for every kind of burst, and seed
+  5 passes with it on 8e0fce4.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the

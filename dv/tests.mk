@@ -678,6 +678,13 @@ tb_top_link_loss_small.test := tb_top_link_loss
 tb_top_link_loss_small.seeds := 1
 
 # The snoop of a dropped read answered before the drop, placed by the model
+TESTS += tb_top_link_loss_answered
+tb_top_link_loss_answered.build := large
+tb_top_link_loss_answered.bench := top
+tb_top_link_loss_answered.test := tb_top_link_loss
+tb_top_link_loss_answered.plusargs := +link_loss_answered
+tb_top_link_loss_answered.seeds := 1 2
+
 TESTS += tb_top_link_loss_answered_small
 tb_top_link_loss_answered_small.build := small
 tb_top_link_loss_answered_small.bench := top

@@ -146,7 +146,7 @@ module ihn_tb_io
       lanes = io_beat_lanes(b, i);
       if (t.illegal) begin
         part = -1;
-      end else if (b.burst == IO_FIXED || !part_of_line.exists(line)) begin
+      end else if (!part_of_line.exists(line)) begin
         part = t.part_index.size();
         part_of_line[line] = part;
         t.part_index.push_back(pool_index.exists(line) ? pool_index[line] : -1);
