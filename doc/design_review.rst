@@ -696,7 +696,10 @@ below were not run by it.
        says that a port with a request behind a hot set stalls its class 3
        requests to every slice. Listed as a known issue. Not merged yet.
      - ``tb_top_hot_line_behind``: the case of R6-4 with a class 3 read of
-       port 0 to another slice behind its hot read
+       port 0 to another slice behind its hot read. Seed 1 passes, with 2
+       cycles for that read, because the test does not fill port 0's
+       crossbar queue and adapter head with two more requests to slice 0, so
+       the case of the row is not met
    * - R6-8
      - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
        plus the release wait, takes the grant round trip at its minimum of

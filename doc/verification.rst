@@ -923,7 +923,9 @@ the large build only.
        sends a class 3 READ_SHARED of one fresh line in the same cycle, and
        each must be allocated a tracker within 32 cycles of its first send.
        The second test adds a class 3 read of another slice from port 0
-       behind its hot read, held to the same 32 cycles
+       behind its hot read, held to the same 32 cycles. It does not queue
+       the two further requests of port 0 to slice 0 that the review row
+       R6-7 needs, so it does not meet that row's case
    * - ``tb_top_held(_small)``
      - a MESI port takes a line clean, drops it without telling the home and
        then sends WRITE_FULL, WRITE_PARTIAL, ATOMIC, CLEAN_INVALID and

@@ -757,6 +757,13 @@ tb_top_hot_line.bench := top
 tb_top_hot_line.test := tb_top_hot_line
 tb_top_hot_line.seeds := 1 2
 
+TESTS += tb_top_hot_line_behind
+tb_top_hot_line_behind.build := large
+tb_top_hot_line_behind.bench := top
+tb_top_hot_line_behind.test := tb_top_hot_line
+tb_top_hot_line_behind.plusargs := +hot_line_behind
+tb_top_hot_line_behind.seeds := 1
+
 TESTS += tb_top_snoop_rules
 tb_top_snoop_rules.build := large
 tb_top_snoop_rules.bench := top
