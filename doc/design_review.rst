@@ -521,11 +521,9 @@ and tests of the changes were read or run only to confirm a case.
        held, which also misses other busy of trackers answered for at the drop
        (see the architecture's LINK rules).
      - ``unit_cport`` and ``unit_xbar`` check the held counts every cycle.
-       The ``tb_top_link_pending`` case with ``+link_pending_ack``, which
-       drops the acknowledge in the cycle after the last COMP_ACK and
-       expects no PERR, failed before the fix and passed seed 1 with it in
-       both builds (24 drops each) when run from its files before they were
-       merged
+       ``tb_top_link_pending_ack(_small)`` drops the acknowledge in the cycle
+       after the last COMP_ACK and expects no PERR. It failed in every round
+       before the fix and passes on both builds with it (seed 1)
    * - R5-7
      - Tracker 5 serves a WRITE_FULL of line A, and port 1 answers its
        SNP_INVALID with ``data`` set but holds the two beats. The tracker
@@ -545,9 +543,8 @@ and tests of the changes were read or run only to confirm a case.
      - ``tb_top_snoop_rules`` seeds 1 and 2 and ``tb_top_snoop_rules_small``
        seed 1 pass with the fix. Seed 1 counted one error too many before,
        and seed 2 passed in a run with a 1,800 s limit after reaching the
-       600 s limit once on a machine with a load of 30. The ``tb_top_stray``
-       case with a port that answers SNP_INVALID with late data
-       (``+stray_late``) passes seed 1 on both builds with the closed data
+       600 s limit once on a machine with a load of 30. ``tb_top_stray_late``
+       (ports that answer SNP_INVALID with data whose beats come late) passes seed 1 on both builds with the closed data
        check, run on this design with that test before its merge (344 and 97
        late pairs, none released by a later snoop of its tag)
    * - R5-8
@@ -601,9 +598,9 @@ below were not run by it.
        mask stage, and gives s3 for the victim choice. Not merged yet.
      - ``model/ihn_pipe.m`` holds the rule and finds the case without it
        (F6 of the model notes). ``unit_arb_hazard`` checks the table's lock
-       vector every cycle on the change. Planned: a slice-level case with a
-       table release in the cycle before another op of the set reads the
-       mask, every way shared so that pseudo-LRU can pick the released way
+       vector every cycle on the change. ``slice_table_release``: the
+       release swept over 16 cycles around another op of the full set, whose
+       ways are dirty in one port rather than shared
    * - R6-2
      - Op R of set X leaves s0 in cycle 0, reads every way locked in s2 and
        starts waiting to replay in s5. A tracker of X releases in cycle 5.
@@ -648,8 +645,11 @@ below were not run by it.
        retried class 3 request to 20 cycles plus the release wait (see
        R6-8), and states the hot set as a limit of the class 3 bound. Not
        merged yet.
-     - planned: a top-level hot-line case, six ports of class 3 on one line,
-       against the 32-cycle figure
+     - ``tb_top_hot_line``: six ports of class 3 on one line, against the
+       32-cycle figure. On seed 1, before the merge of the adapter and
+       snoop engine fixes, the longest wait from first send to allocation
+       was 32 cycles over 16 rounds, so the case of the row (33 cycles) was
+       not met
    * - R6-5
      - Ports 1 to 6 keep 32 class 2 reads each outstanding to slice 0, and
        port 7's class 0 read there is retried and ages. With the reset
@@ -698,8 +698,11 @@ below were not run by it.
        port with no request waiting ahead of it in the adapter's buffer, and
        says that a port with a request behind a hot set stalls its class 3
        requests to every slice. Listed as a known issue. Not merged yet.
-     - planned: the top-level hot-line case of R6-4 with a class 3 request
-       of one of the ports to another slice behind it
+     - ``tb_top_hot_line_behind``: the case of R6-4 with a class 3 read of
+       port 0 to another slice behind its hot read. Seed 1 passes, with 2
+       cycles for that read, because the test does not fill port 0's
+       crossbar queue and adapter head with two more requests to slice 0, so
+       the case of the row is not met
    * - R6-8
      - The retried class 3 sum of the budget, 2 + 1 + 5 + 7 + 5 = 20 cycles
        plus the release wait, takes the grant round trip at its minimum of
