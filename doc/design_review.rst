@@ -858,14 +858,25 @@ R4-11. The second is the I/O bridge change (commit ``f278ff4``): the read
 side, write side and limits in the architecture's I/O bridge section and the
 interface's I/O ports section, with a registered limit of 16 read bursts, one
 line request per FIXED burst and the beats of a FIXED write merged in beat
-order. The same section was read again as it stood on its branch at 15:40
-UTC. Cases were worked through the text against the rest of the
-architecture, the interface and the requirements. The RTL of the merged
-design (``ihn_hazard``, ``ihn_tracker``, ``ihn_tracker_entry``,
-``ihn_decide``, ``ihn_snoop``, ``ihn_memif``, ``ihn_iobridge_rd`` and
-``ihn_ram_1r1w``) was read to see what the text changes and what it leaves.
-No simulation, proof or synthesis was run for this review, and none of the
-tests named below was run by it.
+order. Cases were worked through the text against the rest of the
+architecture, the interface and the requirements. The RTL of the design
+before both changes (``ihn_hazard``, ``ihn_tracker``,
+``ihn_tracker_entry``, ``ihn_decide``, ``ihn_snoop``, ``ihn_memif``,
+``ihn_iobridge_rd`` and ``ihn_ram_1r1w``) was read to see what the text
+changes and what it leaves.
+
+Both texts moved while they were read, and the rows give the state of each
+fault in the later versions too. For the request store, commits ``7317214``
+(the store marked as not built) and ``f4c0e33`` (the CAM read by pick inside
+``ihn_hazard``, the victim tag written in s5, and the line copies of other
+units) were read. For the I/O bridge, commit ``5684015`` (the change built,
+with the burst count kept to the last beat on R and a data slot per write
+entry), ``356b074`` (no change to the text) and ``ad2c90c`` (the byte
+enables kept beside the data in the write RAMs) were read, the last being the
+I/O bridge section as it stood at 15:40 UTC, and the RTL of ``5684015`` was
+read where a row names it. ``unit_iobridge`` was run once, on all three seeds, on
+``5684015`` and passed. No other simulation, proof or synthesis was run for
+this review, and none of the other tests named below was run by it.
 
 .. list-table::
    :header-rows: 1
@@ -892,12 +903,13 @@ tests named below was run by it.
        counts none of them, so neither "the line in the CAM alone" nor "no
        flop array read by index over 4,096 bits" follows from it.
      - medium
-     - Open. The text should name these copies and either drop them or
-       keep them and count them, with the two write slots as one 4,352-bit
-       array. A line is released and a victim handed back only after their
+     - Partly taken. Commit ``f4c0e33`` names the copies and says that the
+       write slots are over the limit, and leaves them. Still open: its first
+       sentence still says that the line is held once, and the known issues
+       list only the 4,160-bit request store, not the 4,352 bits of write
+       slots. A line is released and a victim handed back only after their
        write responses, so the tracker is still allocated at the B of either
-       write and the error address could be rebuilt from the CAM, once the
-       text shows the same for the cycle in which an R error is recorded.
+       write and the B error address could be rebuilt from the CAM.
      - planned: on the change, a slice case with SLVERR on R of a parked
        read and on B of a victim write-back, checking the line in ``MERR``,
        and a list of the flop arrays read by index with their sizes from the
@@ -911,8 +923,8 @@ tests named below was run by it.
        text allows, would get the word of the index's previous victim,
        because the entry is written at the end of s5.
      - low
-     - Open. The text should say that the victim tag is written at the end
-       of s5 and read from the cycle after the tracker's start.
+     - Fixed in ``f4c0e33``: the victim tag is written at the end of s5 and
+       read from the cycle after the tracker's start.
      - the hazard and tracker checkers on the change, with a victim
        back-invalidation issued by the tracker in the first cycle it can
    * - R8-3
@@ -922,8 +934,8 @@ tests named below was run by it.
        ``slice_review_relink`` "on the rebuilt change", a run that cannot
        have been made.
      - low
-     - Open. The rows should say that the fix is planned on the change and
-       that the test has run only on the merged design.
+     - Fixed in ``7317214``: the rows say that the change is not built and
+       that their tests passed on a build of it that is not merged.
      - none
    * - R8-4
      - An I/O master sends 19 one-beat reads (``ARLEN`` 0, one line each) back
@@ -939,9 +951,13 @@ tests named below was run by it.
        not gone out on R) is passed by three in the same way, because a slot
        is freed as the last beat of its line enters the stage.
      - low
-     - Open. The count should keep a burst until its ``RLAST`` handshake,
-       or the interface should state the limit as 16 bursts and 128 lines
-       beside the three beats in the R output queue.
+     - Partly fixed. The RTL of ``5684015`` keeps a burst in the count
+       until the handshake of its last beat on R, which closes the burst
+       case, and row R7-3 says so. The architecture still says that the count
+       covers the edge queue and the entries, and should say the same as the
+       RTL. The read line limit is still passed by three. Either a slot is
+       counted to its last beat's handshake, or the interface gives the 128
+       lines beside the three beats of the R output queue.
      - planned: a ``unit_iobridge`` case with ``RREADY`` low and 20
        one-beat reads, with a checker that counts bursts accepted and not
        answered (no checker counts them today)
@@ -957,10 +973,10 @@ tests named below was run by it.
        architecture now disagree. The one line request of a FIXED read
        closes R5-1's FIXED case only.
      - high
-     - Open. R5-1 stays open. Either R interleaves bursts of different IDs
-       at line boundaries, or the interface's order rule says that a started
-       burst holds R until its last beat and that a slow line of it holds
-       back every ID.
+     - Open. R5-1 stays open, and ``5684015`` lists it as a known issue.
+       Either R interleaves bursts of different IDs at line boundaries, or
+       the interface's order rule says that a started burst holds R until
+       its last beat and that a slow line of it holds back every ID.
      - planned: the ``unit_iobridge`` case of R5-1 (a read of another ID
        behind a held later line, whose R must come within one memory
        latency of its data), and ``tb_top_io_ids``
@@ -975,9 +991,10 @@ tests named below was run by it.
        the slot is split to a later line, and beats 1 to 3 return that
        line's data.
      - medium
-     - Open. The text should say that no beat of a FIXED burst leaves its
-       line, and that its slot is kept to the last beat, as the first slot
-       of a wrap is.
+     - Fixed in the RTL of ``5684015``: the next beat address of a FIXED
+       beat is its own, so no FIXED beat changes line and the slot is freed
+       on the last beat. Open in the text, which should say so beside the
+       rule for the first slot of a wrap.
      - planned: a ``unit_iobridge`` FIXED read of 16 beats with ``RREADY``
        throttled and reads of other lines split behind it
    * - R8-7
@@ -990,11 +1007,12 @@ tests named below was run by it.
        as their cases, which the change removes, so they no longer describe
        a case that the design has.
      - low
-     - Open. The known issues and the R5 rows should give the cases that
-       stay (a slow later line of an INCR or WRAP read, lines waiting behind
-       earlier writes of their lines) and say that the FIXED cases are gone.
-     - the ``unit_iobridge`` cases planned in R5-1 and R5-2, rewritten
-       without FIXED bursts
+     - Fixed in ``5684015``. Every write entry has a data slot of its own,
+       which closes R5-2, and the known issues and the R5 rows give the
+       cases that stay.
+     - ``unit_iobridge`` cases ``fixed_write_other_id`` and
+       ``waiting_lines_other_id``, which passed on ``5684015`` (seeds 1 to
+       3, run for this review)
    * - R8-8
      - IDs 0 and 1 each read 4 KiB from a page boundary (INCR, 128 beats of
        32 bytes, 64 lines each), and memory is slow. After about 130 cycles
@@ -1023,7 +1041,10 @@ need a copy per reader, the fault of R4-8. Keeping the word in flops meets
 the requirement that RAMs sit behind wrappers. It does not meet the aim of
 moving the fields read by index into stores behind the wrapper, which the
 text declines in so many words. The line is not kept in the CAM alone
-(R8-1).
+(R8-1). The later text of ``f4c0e33`` also states that the trackers' flow
+state (69 bits a tracker, 4,416 bits) is not counted as an array read by
+index, and that a stricter reading of the limit would count it. We read it
+the same way: the picks select records built from it, never the word.
 
 The cases of the request store that held were these:
 
@@ -1048,6 +1069,12 @@ The cases of the request store that held were these:
 * Back-invalidation of a victim. The victim snoop and write issued by the
   tracker read the victim tag and the tracker's set while the victim entry
   is valid, and the hand-back waits for the victim's write response.
+* The reads by pick of ``f4c0e33``. Six reads (five lines of 34 bits and
+  one 10-bit set) and five compare vectors of 64 bits give the 500 output
+  bits stated, and every reader that the tracker had of its own line
+  (rerun, memory read and write, victim snoop, release, replay recheck,
+  lock mask, release sets and the two released lines of the lock
+  hand-over) is among them.
 * Widths. The word is 31 bits (4 + 6 + 3 + 8 + 2 + 1 + 3 + 4), the line words
   are 32 and 33 bits (tags of 22 and 24 bits), and the array sizes in the
   text follow from them. The slice bits are rebuilt exactly, because the
@@ -1072,3 +1099,10 @@ The cases of the I/O bridge change that held were these:
   memory. The burst writes at most 32 bytes, so it is always WRITE_PARTIAL,
   a burst with no strobe set makes no request, and later writes of the line
   keep AW order by the write hold.
+* A data slot per write entry (``5684015`` and ``ad2c90c``). A waiting line
+  holds the slot of its own entry only, so the 64 entries bound the write
+  lines as before and no waiting line takes a slot from another. The write
+  RAMs of 64 x 288 bits (data and byte enables of one beat) are over 4,096
+  bits and go to macros, and the wrapper's least-area tiling gives 5 macros
+  of 64x64 each, as the text says. A line is written whole once it closes,
+  so the macros' lack of a write mask does not matter.
