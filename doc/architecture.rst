@@ -407,6 +407,77 @@ data, comp-ack) is a bit in its entry. The tracker never has two data
 transfers into its line buffer at once, so a broadcast miss in a lost set
 drains its snoop data before it back-invalidates its victim.
 
+Request store
+~~~~~~~~~~~~~
+
+A tracker's line is held once, in its entry of the pending-line CAM in
+``ihn_hazard`` (``main_set_q`` and ``main_tag_q``), and its victim's tag once,
+in the CAM's victim entry (``victim_tag_q``). The CAM writes the line in the
+cycle the arbiter allocates the tracker and the victim tag in s4, in the same
+clock edges at which the tracker writes its request and starts its flow.
+``ihn_hazard`` hands both arrays to the tracker unit (``haz_trk_line_set``,
+``haz_trk_line_tag`` and ``haz_trk_victim_tag``), and the tracker rebuilds
+every line it sends from them and the slice number: the snoop and the
+memory read and write, the rerun request, the line of a release and the
+compare of a woken request with the released line. The CAM entries keep
+their words after a release or a move to the comp-ack table, and a tracker
+index is handed out again only after the tracker has freed, so the words a
+tracker reads are its own for as long as it is allocated. The victim tag
+is read only while the victim is live, which is after s4 and before the
+hand-back.
+
+The rest of the request stays in the tracker, one word per tracker in flops,
+written at allocation and never changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - field
+     - bits
+     - read by
+   * - ``op``
+     - 4
+     - the rerun request
+   * - line offset (address bits 5:0)
+     - 6
+     - the rerun request, the write mode of an atomic
+   * - ``src``
+     - 3
+     - every tracker in parallel (room, COMP_ACK and beat checks), the
+       response and release picks
+   * - ``txn``
+     - 8
+     - the rerun request, the response, send and forward records
+   * - ``qos``
+     - 2
+     - the rerun request, the response record
+   * - ``granted``
+     - 1
+     - the rerun request
+   * - ``size``, ``amo``
+     - 3, 4
+     - the rerun request, the write mode
+
+The word is 31 bits, so the request array is 1,984 bits in the large build
+(64 trackers) and 992 bits in the small build, against 4,160 and 2,080
+before. The CAM's line words are 32 bits (1,024 sets, 22 tag bits) and 33
+bits (512 sets, 24 tag bits), which gives 2,048 and 1,056 bits, and its
+victim tags 1,408 and 768 bits. The CAM is compared in parallel, and the
+tracker also reads it by index, so each of these arrays is held to the
+4,096-bit limit as well, and each is under it.
+
+No field moves into a store behind ``ihn_ram_1r1w``. The wrapper builds an
+array of 4,096 bits or less from flops in both builds, so a request store
+behind it would be the same flops with one more read cycle, and every reader
+above (the rerun offer to s0, the response and send picks and the forward in
+the cycle of beat 0's check) would take that cycle on its path or queue its
+message a cycle after the pick. Keeping the word in flops leaves every reader
+as it was. No new macro model is needed.
+
+Not built yet: the RTL still holds the whole request, line included, in each
+tracker entry (4,160 bits in the large build).
+
 Comp-ack table
 ~~~~~~~~~~~~~~
 
