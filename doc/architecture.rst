@@ -467,6 +467,13 @@ victim tags 1,408 and 768 bits. The CAM is compared in parallel, and the
 tracker also reads it by index, so each of these arrays is held to the
 4,096-bit limit as well, and each is under it.
 
+The flow state of a tracker (``ctl_q`` of ``ihn_tracker_entry``, 69 bits) is
+not counted as such an array. It is each tracker's own state machine, read
+whole only by that tracker's logic, and the picks select the records built
+from it (send, response, snoop and memory requests), never the word. Over 64
+trackers it is 4,416 bits, so a stricter reading of the limit would take it
+in.
+
 No field moves into a store behind ``ihn_ram_1r1w``. The wrapper builds an
 array of 4,096 bits or less from flops in both builds, so a request store
 behind it would be the same flops with one more read cycle, and every reader
@@ -475,8 +482,20 @@ the cycle of beat 0's check) would take that cycle on its path or queue its
 message a cycle after the pick. Keeping the word in flops leaves every reader
 as it was. No new macro model is needed.
 
-Not built yet: the RTL still holds the whole request, line included, in each
-tracker entry (4,160 bits in the large build).
+This request store is not built. The RTL still holds the whole request, line
+included, in each tracker entry (4,160 bits in the large build, over the
+limit), and the victim tag in the entry as well as in the CAM. A build of the
+text above passed its unit, slice and first top-level tests, but it gives
+``ihn_hazard`` 3,456 more output bits (the line and victim tag of every
+tracker), and the equivalence proof of mutant m16 partitions each output bit
+on its own. The proof then has 5,573 partitions against 2,117 without them,
+and at the 4 to 5 partitions a second of its run it cannot finish within
+its 900 s. The next build will therefore keep the words
+inside ``ihn_hazard`` and give the tracker unit only what it needs from them:
+the line of each pick (rerun, memory read and write, victim snoop, release),
+read by index, and the compares that every tracker makes in parallel (its
+set against the locked-way set and the release sets, and its line against
+the released line), as one bit per tracker. That is about 520 output bits.
 
 Comp-ack table
 ~~~~~~~~~~~~~~

@@ -2414,16 +2414,18 @@ Weaknesses:
   ALU's operand would have to wait two more stages.
 * The request store of the trackers is 4,160 flop bits read by index, over the
   4,096-bit limit for flop arrays, and each tracker's line is held both in the
-  tracker and in the pending-line CAM. A change that moves the fields read by
-  index into three stores behind the RAM wrapper, and keeps the line in the
-  CAM alone, was built and reviewed but not merged: with it,
-  ``tb_top_link_loss`` failed on both seeds on a reference-model gap that the
-  model has since closed (below), and the equivalence proof of mutant m16
-  (the CAM) no longer finishes within its 900 s. The change has not been run
-  against the present model.
+  tracker and in the pending-line CAM. A change that keeps the line and the
+  victim tag in the CAM alone, and the rest of the request in a 31-bit word
+  per tracker (1,984 bits), was built again on the present tracker (see the
+  request store in the architecture) and passed ``unit_arb_hazard`` and
+  ``unit_arb_hazard_small`` on every seed, the ``slice_*`` tests, the hazard
+  proof and cover, and ``tb_top_random`` seed 1. It is not merged, because it
+  gives ``ihn_hazard`` 3,456 more output bits and the equivalence proof of
+  mutant m16 then has 5,573 partitions, which it cannot finish within its
+  900 s.
 * The reference model used to forget a port's requests when its link
   dropped, so a snoop that such a request's tracker sent was checked as a
-  back-invalidation. The tracker store change above met this in
+  back-invalidation. An earlier, unmerged tracker store change met this in
   ``tb_top_link_loss`` (seed 1, READ_SHARED of port 1 to line 0x2f9b3 on
   tracker 5 of slice 0, snooped at port 0 before port 1's link fell). The
   model now ties such snoops to the dropped request (see "Snoops and their
