@@ -121,13 +121,15 @@ correction, the compare and the victim choice take the next (s3).
    * - s3
      - ``ihn_sf``
      - SECDED correction of 16 entries and the set-state word, 16-way tag
-       compare, hit way and state, victim choice among the unlocked ways, all
-       into the lookup register
+       compare, hit way, victim choice among the unlocked ways, all into the
+       lookup register with the corrected entries and the hit and victim
+       ways one-hot
    * - s4
      - ``ihn_decide``, ``ihn_sf``
-     - decision and grant state from the lookup and the policy bits, memory
-       read and snoop launch into inputs that always accept, sweep and repair
-       of the set
+     - hit and victim entries picked from the registered entries, decision
+       and grant state from the lookup and the policy bits, memory read and
+       snoop launch into inputs that always accept, sweep and repair of the
+       set
    * - s5
      - ``ihn_decide``, ``ihn_sf``, ``ihn_tracker``
      - ECC encode of the one entry write and the set-state write, corrected
@@ -152,6 +154,17 @@ accessed, so a row never repeats a write. Synthesis still merges the
 read-address registers of one row across the 17 RAMs of a slice, so each of
 them drives the same pin of 17 macros. The flop arrays of the simulation
 build keep the same cycle counts.
+
+In s3 the hit and victim ways are registered one-hot beside the 16 corrected
+entries, and the two entries are picked from those registers at the start of
+s4, because SECDED correction, the compare or the victim choice and a 16-way
+select do not fit in one cycle. In s5 the entry that decide writes is encoded
+once, ahead of the way select, and the encoder takes the overall parity
+straight from the data bits. The filter synthesized alone then meets the
+clock at the slow corner with 2.4 ps to spare and no failing endpoint (``make
+synth-large TOP=ihn_sf SYNTH_DIR=build/synth_sf``, ideal clocks, with the
+SDC's 30 % budgets on the unit's ports), against -80.1 ps on the write data
+registers and -61.2 ps on the lookup register before.
 
 The read stage costs one cycle of lookup latency against a split in which the
 macros' output delay and the row select shared a stage with SECDED and the
@@ -384,6 +397,19 @@ register block also takes busy seen while the lost link is still down as the
 LINK error of that loss, once. A port that leaves cleanly never sees busy in
 that time, because nothing of its own is in flight and no snoop targets it
 outside the domain.
+
+A port outside the domain may drop its acknowledge in the cycle after its last
+COMP_ACK. That COMP_ACK is then still in the adapter's receive buffer or the
+crossbar's response register, and the tracker or comp-ack table entry that
+waits for it shows the port busy until the cycle after it reaches the slice.
+The adapter and the crossbar therefore report, per port, whether they hold a
+COMP_ACK that they have taken and not yet delivered, and the LINK check in the
+cycle of the drop leaves busy out while one is held. Requests in the adapter
+and the crossbar are still checked in that cycle, and busy that outlasts the
+drop is still the late LINK error. A tracker that owes the port something
+other than that COMP_ACK and is answered for at the drop is missed when a
+COMP_ACK is held in the same cycle, because the slices report busy per port
+and not per reason.
 
 The error records add up what the slices report each cycle. Exit errors of
 all slices add into the port's saturating ``EXERR`` count, and the line of the
@@ -728,8 +754,17 @@ cycle when they collide. A read in i0 cannot see the writes of the four beats
 ahead of it. A merge therefore takes the write of i4 and the write just done
 in i1, and the later ones in i2 and i3 (only the bytes not in its write data
 are replaced). An atomic takes its old word in i1, so only the i4 and
-just-done writes are forwarded to it. Writes by the one or two beats ahead
-would need a duplicate beat, and a checker asserts that none happens.
+just-done writes are forwarded to it, and not those of the two beats in i2
+and i3. No request can bring a write of the operand's entry that close. Only
+the tracker's own beats write its entries, and the operand is write data,
+which is taken only after GO. An atomic's GO waits until every snoop has
+answered, any snoop data is written and both beats of the old line have left,
+and snoop data is refused after GO. The other beat of the write data has
+another entry and is never written. A duplicate of the operand beat would
+read the old word without the first copy's result, but the trackers refuse
+it in i3, so it is never written. The inbound checker asserts that no operand
+beat that reaches i4 followed a write of its entry by the beat one or two
+ahead.
 
 The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
 
@@ -762,10 +797,12 @@ Bytes of a memory write beat whose strobe is low are driven as zero.
 The ALU takes one operation per cycle, with its result three cycles after its
 operands. Stage 1 selects the operand's 64-bit word and, for a 32-bit operand,
 its half, moved to the low half with the sign extended for MIN and MAX. Stage
-2 forms the low 32-bit sum and the upper sums for both carries in, with 32-bit
-compares of each half. Stage 3 picks the upper sum by the low carry, combines
-the compares and selects the result, so no stage holds more than one 32-bit
-add (about 1.1 ns of the 1.739 ns period at the slow corner).
+2 forms the sum of each 16-bit chunk for both carries in, and compares each
+chunk on its own (signed in the top chunk for MIN and MAX). Stage 3 passes the
+carry along the four chunks by selecting their sums, combines the compares
+from the top chunk down and selects the result. No stage holds an add wider
+than 16 bits. With 32-bit adds in stage 2 the small build's synthesis
+estimate missed the clock by 243 ps.
 
 Each slice has an outbound data queue of four beats per port, fed by tracker
 send commands from either RAM and by direct forwarding. The crossbar serves
@@ -777,10 +814,11 @@ tracker raises a forward flag while it runs a read (``FLOW_READ``) whose
 memory read is out, whose send is still to do, with no own snoop outstanding
 and no snoop data in the line buffer. The grant is fixed at the start, so the
 send record is complete by then. The memory interface registers each R beat
-once (stage r1). A line is forwarded when, in the cycle its beat 0 is in r1:
+at its edge (stage r0) and once more (stage r1). A line is forwarded when, in
+the cycle its beat 0 is in r1:
 
 - the beat's tracker raises the forward flag,
-- beat 1 of the same ID is on R in that cycle, and both beats are OKAY,
+- beat 1 of the same ID is in r0 in that cycle, and both beats are OKAY,
 - the send queue of the requester's port is empty, no engine is filling its
   outbound queue, and the queue has room for both beats.
 
@@ -806,8 +844,8 @@ behind the check:
 
 A link that goes down changes nothing here. The beats are sent, and the port
 adapter drops them, as it does for a send from the buffer. An unloaded miss
-has beat 1 in its outbound queue 2 cycles after the R handshake of beat 0,
-against 6 cycles through the read buffer (cycle counts of the RTL, not a
+has beat 1 in its outbound queue 3 cycles after the R handshake of beat 0,
+against 7 cycles through the read buffer (cycle counts of the RTL, not a
 measurement).
 
 The memory interface issues reads straight from s4 and takes writes from the
@@ -816,6 +854,18 @@ return in any order. A tracker has at most two writes out, answered in order,
 so the interface keeps two line addresses per tracker and reports an error on
 B with its line. An error on B in the cycle of one on R is reported with it as
 a second error of that cycle, and the slice's record sets ``OVERFLOW``.
+
+Every AXI channel is registered at the edge of the interface, so that no
+input of the memory port reaches logic beyond one flop:
+
+- AR leaves a two-entry queue that is itself the output register. A read
+  goes into it in the cycle the AR register took it before, and the queue's
+  room comes from its own count, so ``mem_hn_ar_ready`` reaches only the
+  queue's pointers and never the pending reads.
+- AW and W leave their queues, whose room also comes from their counts.
+- R is registered in r0 and r1 (above), and B once, so the trackers see a
+  write done, and the error record its line, a cycle after the B handshake.
+- The address handshakes reach the traffic counters a cycle late.
 
 Crossbar
 --------
@@ -893,13 +943,25 @@ and data beat from the slices is taken in the cycle it arrives.
 
 Read side:
 
-* An accepted AR takes one of 16 burst entries and joins the split queue. Bursts that break the AXI rules leave the queue
-  unsplit and are answered with SLVERR beats only.
-* The splitter loads the head burst into its registers in one cycle and then
-  takes one line per cycle, into a free slot picked a cycle ahead. There are
-  128 reorder slots (two RAM entries, one per beat). The slots of one burst are
-  chained in split order, and the last line of a wrap points back at the
-  first. The splitter never waits for a line's issue.
+* AR is registered at the port in a two-entry edge queue. The head of the
+  queue takes one of 16 burst entries and joins the split queue. Bursts that
+  break the AXI rules leave the split queue unsplit and are answered with
+  SLVERR beats only.
+* A register counts the bursts that the bridge holds, in the edge queue or in
+  an entry, and its next value is compared with 16 into a second register.
+  ``ARREADY`` is low while that flag is set, so the bridge never holds more
+  than 16 read bursts, and the port's ready depends on flops only.
+* The splitter fetches the head burst from its entry into a fetch register,
+  loads it into the split registers with its line count, and then takes one
+  line per cycle into a free slot picked a cycle ahead. The fetch holds the
+  next burst while one is split, so bursts follow each other without a gap.
+  There are 128 reorder slots (two RAM entries, one per beat). The slots of
+  one burst are chained in split order, and the last line of a wrap points
+  back at the first. The splitter never waits for a line's issue.
+* A FIXED burst makes one line request, and every beat of the burst is read
+  from that line's slot. All beats of the burst return the same data, which a
+  master cannot tell from beats that read the location one after another with
+  no write between them.
 * The issue logic (``ihn_iobridge_issue``) sends the lines as READ_ONCE. A
   line whose ID and line match a slot that has not yet got both beats waits
   in its own slot for that one. Every other slot that is ready may go, picked
@@ -908,11 +970,14 @@ Read side:
 * The R engine starts the oldest burst that is the oldest of its ID and whose
   first line is in. That burst is picked a cycle ahead, and the done flag of
   the current line and the slot of the next line are kept in registers, so
-  the R handshake needs no slot lookup. A burst still being split starts only when no older burst
-  is left, because its later lines may need the slots that older bursts hold.
-  It returns one beat per cycle through a three-entry output queue, each beat
-  once both beats of its line are in, and frees a slot when its beats leave
-  the line. The first slot of a wrap is kept to the last beat.
+  the R handshake needs no slot lookup. A burst still being split starts only
+  when no older burst is left, because its later lines may need the slots
+  that older bursts hold. It returns one beat per cycle through a three-entry
+  output queue, each beat once both beats of its line are in, and frees a
+  slot when its beats leave the line. The first slot of a wrap is kept to the
+  last beat. A started burst holds R until its last beat, so a slow later
+  line of an INCR or WRAP burst holds back the read data of every ID (see the
+  known issues).
 
 Write side:
 
@@ -922,10 +987,14 @@ Write side:
   taken and dropped.
 * The walker follows the head burst beat by beat and merges each beat's
   strobed bytes into a line register. The line closes on the beat that leaves
-  it, on the last beat or on every beat of a FIXED burst. A closed line with a
-  strobe set takes one of 16 data slots (one RAM per beat, written whole in
-  one cycle) and one of 64 entries. A wrap that starts inside a line holds
-  that line aside until its last beat. WREADY waits for a free slot and entry
+  it or on the last beat. Every beat of a FIXED burst stays in one line, so
+  its beats are merged in beat order, a later beat's strobed bytes replacing
+  an earlier one's, and the burst makes one line request on its last beat.
+  A closed line with a strobe set takes one of 64 entries and one of 64 data
+  slots (one RAM per beat, written whole in one cycle). There are as many
+  slots as entries, so a line that waits behind a write of its line holds no
+  slot that another line needs. A wrap that starts inside a line holds that
+  line aside until its last beat. WREADY waits for a free slot and entry
   only on a beat that closes a line.
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
   waits in place while an older entry of the same line is in flight, so the
@@ -951,8 +1020,9 @@ the issue.
 The 128 reorder slots and the 64 write entries each hold a line for about
 130 cycles at a memory latency of 100 cycles. The read side is therefore
 sized for one 32-byte beat per cycle (a line every two cycles), which needs
-about 65 lines in flight. The measured rate is lower (see the known issues). Writes need a line's entry only from the beat that closes it, and the
-16 write data slots are held only from that beat until GO.
+about 65 lines in flight. The measured rate is lower (see the known issues).
+Writes need a line's entry and slot only from the beat that closes it, and
+the slot is free again once the line's data has gone out after GO.
 
 RETRY marks the transaction and records its slice and class. Each CREDIT
 counts up its slice and class, and a marked transaction whose count is not
@@ -1008,7 +1078,8 @@ follow from that rule. They are not a layout result.
 
 That is 148 macros per slice and 592 in the large build, 76 per slice and 152
 in the small build. Each I/O bridge adds a read data RAM of 256 x 256 (8
-macros of 128x64) and two write data RAMs of 16 x 256, which stay in flops. The way banks use 39 of every 64 macro bits. The large
+macros of 128x64) and two write data RAMs of 64 x 256 (4 macros of 64x64
+each). The way banks use 39 of every 64 macro bits. The large
 build's entry is a 22-bit tag, two state bits and six presence bits, padded to
 32 bits for the (39,32) code. Trackers, the CAM, byte masks, outbound queues
 and the tables are flops.
@@ -1029,7 +1100,8 @@ are named in the verification plan).
      - result
    * - unloaded miss, slice accept to AR valid, at most 6 cycles
      - accept and s0 (cycle 0), s1 (1), s2 (2), s3 (3), s4 launch (4),
-       memory interface register, AR valid (5)
+       memory interface AR queue, which is the output register, AR valid (5).
+       The edge registers of the memory interface add no cycle here
      - 5 cycles (``slice_flows``, ``tb_top_latency``)
    * - owned read, slice accept to snoop, at most 6 cycles
      - s0 (0) to s4 launch (4), snoop engine register (5), crossbar merge
@@ -1056,7 +1128,12 @@ are named in the verification plan).
      - missed at synthesis after two attempts, slow corner only: worst
        setup slack -243 ps on the large build, in the I/O bridge, and -714 ps
        on the small build, from s0 into the filter RAMs' read registers
-       (``make synth``). Layout and the fast corner are not run
+       (``make synth``). After the third attempt the memory interface, the
+       register block, the I/O bridge and the atomic ALU meet the clock when
+       synthesized alone on both builds, and the data path misses by
+       10.3 ps on the large build (``make synth-large TOP=unit``). The whole
+       builds were not synthesized again (see the known issues). Layout and
+       the fast corner are not run on the whole builds
 
 "Accepted at the slice" is the handshake at the slice's request input.
 
