@@ -438,19 +438,26 @@ Request store
 
 A tracker's line is held once, in its entry of the pending-line CAM in
 ``ihn_hazard`` (``main_set_q`` and ``main_tag_q``), and its victim's tag once,
-in the CAM's victim entry (``victim_tag_q``). The CAM writes the line in the
-cycle the arbiter allocates the tracker and the victim tag in s4, in the same
-clock edges at which the tracker writes its request and starts its flow.
-``ihn_hazard`` hands both arrays to the tracker unit (``haz_trk_line_set``,
-``haz_trk_line_tag`` and ``haz_trk_victim_tag``), and the tracker rebuilds
-every line it sends from them and the slice number: the snoop and the
-memory read and write, the rerun request, the line of a release and the
-compare of a woken request with the released line. The CAM entries keep
-their words after a release or a move to the comp-ack table, and a tracker
-index is handed out again only after the tracker has freed, so the words a
-tracker reads are its own for as long as it is allocated. The victim tag
-is read only while the victim is live, which is after s4 and before the
-hand-back.
+in the CAM's victim entry (``victim_tag_q``). The CAM writes the line at the
+end of s0, at the edge at which the arbiter allocates the tracker, and the
+victim tag at the end of s5, at the edge at which the tracker starts
+(``dec_haz_victim_*_s5`` and ``dec_trk_start_s5``). The tracker reads the
+victim tag only from the cycle after its start and until it hands the victim
+back.
+
+The words stay inside ``ihn_hazard``. The tracker unit presents the index of
+each pick, and ``ihn_hazard`` returns the line in the same cycle from a read
+by index: the rerun offer, the memory read, the memory write (own or victim
+line), the victim snoop, the release and the set of a replay's recheck. The
+compares that every tracker makes in parallel come back as one bit per
+tracker: its set against the set whose locked ways are read, against the set
+of a release and against the set of a comp-ack table release, and its line
+against the released line and against the table's released line. That is
+six reads (five lines of 34 bits and one set) and five vectors of 64 bits,
+500 output bits in the large build. The CAM entries keep their words after a
+release or a move to the comp-ack table, and a tracker index is handed out
+again only after the tracker has freed, so the words a tracker reads are its
+own for as long as it is allocated.
 
 The rest of the request stays in the tracker, one word per tracker in flops,
 written at allocation and never changed.
@@ -508,20 +515,23 @@ the cycle of beat 0's check) would take that cycle on its path or queue its
 message a cycle after the pick. Keeping the word in flops leaves every reader
 as it was. No new macro model is needed.
 
+Other units keep line copies of their own, read by index, which this change
+leaves as they are: the memory interface's parked reads (``rd_line_q``,
+64 x 34 bits) and write slots (``wr_line_even_q`` and ``wr_line_odd_q``,
+64 x 34 bits each, read together by one index, so 4,352 bits), and the snoop
+engine's pending snoops (``pend_req_q``, 64 x 48 bits). The write slots are
+over the 4,096-bit limit.
+
 This request store is not built. The RTL still holds the whole request, line
 included, in each tracker entry (4,160 bits in the large build, over the
-limit), and the victim tag in the entry as well as in the CAM. A build of the
-text above passed its unit, slice and first top-level tests, but it gives
-``ihn_hazard`` 3,456 more output bits (the line and victim tag of every
-tracker), and the equivalence proof of mutant m16 partitions each output bit
-on its own. The proof then has 5,573 partitions against 2,117 without them,
-and at the 4 to 5 partitions a second of its run it cannot finish within
-its 900 s. The next build will therefore keep the words
-inside ``ihn_hazard`` and give the tracker unit only what it needs from them:
-the line of each pick (rerun, memory read and write, victim snoop, release),
-read by index, and the compares that every tracker makes in parallel (its
-set against the locked-way set and the release sets, and its line against
-the released line), as one bit per tracker. That is about 520 output bits.
+limit), and the victim tag in the entry as well as in the CAM. A first build
+handed the three arrays to the tracker unit whole, and rebuilt every line in
+the tracker. It passed its unit, slice and first top-level tests, but it gave
+``ihn_hazard`` 3,456 more output bits, and the equivalence proof of mutant
+m16 partitions each output bit on its own. The proof then had 5,573
+partitions against 2,117 without them, and it was stopped at its 900 s
+limit with 3,309 of them proved. The reads and compares above replace those
+outputs, and ``ihn_hazard`` alone with them has 2,455 partitions.
 
 Comp-ack table
 ~~~~~~~~~~~~~~
