@@ -2447,12 +2447,14 @@ Weaknesses:
   tracker and in the pending-line CAM. A change that keeps the line and the
   victim tag in the CAM alone, and the rest of the request in a 31-bit word
   per tracker (1,984 bits), was built again on the present tracker (see the
-  request store in the architecture) and passed ``unit_arb_hazard`` and
-  ``unit_arb_hazard_small`` on every seed, the ``slice_*`` tests, the hazard
-  proof and cover, and ``tb_top_random`` seed 1. It is not merged, because it
-  gives ``ihn_hazard`` 3,456 more output bits and the equivalence proof of
-  mutant m16 then has 5,573 partitions, which it cannot finish within its
-  900 s.
+  request store in the architecture). With the CAM's words as outputs of
+  ``ihn_hazard`` it passed ``unit_arb_hazard`` and ``unit_arb_hazard_small``
+  on every seed, the ``slice_*`` tests, the hazard proof and cover, and
+  ``tb_top_random`` and ``tb_top_link_loss`` seed 1, while the equivalence
+  proof of mutant m16 had 5,573 partitions and was stopped at its 900 s.
+  With reads by pick and compares per tracker instead, ``ihn_hazard`` has
+  2,455 partitions, and that proof was also stopped at 900 s (2,044
+  proved) under a load average of 30 to 47. Neither build is merged.
 * The reference model used to forget a port's requests when its link
   dropped, so a snoop that such a request's tracker sent was checked as a
   back-invalidation. An earlier, unmerged tracker store change met this in
