@@ -531,12 +531,14 @@ the tracker. It passed its unit, slice and first top-level tests, but it gave
 m16 partitions each output bit on its own. The proof then had 5,573
 partitions against 2,117 without them, and it was stopped at its 900 s
 limit with 3,309 of them proved. The reads and compares above replace those
-outputs, and ``ihn_hazard`` with them has 2,455 partitions. Its proof was
-also stopped at 900 s, with 2,044 proved, on a machine with a load average
-of 30 to 47 on 8 cores. The merged design's 2,117 partitions took 597 s in
-a run of their own, so the proof's time depends on the load as much as on
-the partitions, and a build of this text must show m16 proved within the
-limit before it is merged.
+outputs, and ``ihn_hazard`` with them has 2,455 partitions. A build of this
+text passed the hazard proof and cover, the unit, slice and first top-level
+tests, and ``make mutants`` proved m16 on it in 759 s of its 900 s. An
+earlier run of the same proof was stopped at 900 s with 2,044 partitions
+proved, on a machine with a load average of 30 to 47 on 8 cores, so the
+proof's time depends on the load as much as on the partitions. That build
+is not merged, because its saturation and streaming runs were not finished
+in time.
 
 Comp-ack table
 ~~~~~~~~~~~~~~

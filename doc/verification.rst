@@ -2453,8 +2453,11 @@ Weaknesses:
   ``tb_top_random`` and ``tb_top_link_loss`` seed 1, while the equivalence
   proof of mutant m16 had 5,573 partitions and was stopped at its 900 s.
   With reads by pick and compares per tracker instead, ``ihn_hazard`` has
-  2,455 partitions, and that proof was also stopped at 900 s (2,044
-  proved) under a load average of 30 to 47. Neither build is merged.
+  2,455 partitions. That build passed the same tests and
+  ``tb_top_random_small`` seed 1, and the proof of m16 passed in 759 s of
+  its 900 s at a load average of about 20, after an earlier run was
+  stopped at 900 s (2,044 proved) at a load average of 30 to 47. Neither
+  build is merged.
 * The reference model used to forget a port's requests when its link
   dropped, so a snoop that such a request's tracker sent was checked as a
   back-invalidation. An earlier, unmerged tracker store change met this in
