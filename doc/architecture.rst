@@ -437,6 +437,113 @@ data, comp-ack) is a bit in its entry. The tracker never has two data
 transfers into its line buffer at once, so a broadcast miss in a lost set
 drains its snoop data before it back-invalidates its victim.
 
+Request store
+~~~~~~~~~~~~~
+
+A tracker's line is held once, in its entry of the pending-line CAM in
+``ihn_hazard`` (``main_set_q`` and ``main_tag_q``), and its victim's tag once,
+in the CAM's victim entry (``victim_tag_q``). The CAM writes the line at the
+end of s0, at the edge at which the arbiter allocates the tracker, and the
+victim tag at the end of s5, at the edge at which the tracker starts
+(``dec_haz_victim_*_s5`` and ``dec_trk_start_s5``). The tracker reads the
+victim tag only from the cycle after its start and until it hands the victim
+back.
+
+The words stay inside ``ihn_hazard``. The tracker unit presents the index of
+each pick, and ``ihn_hazard`` returns the line in the same cycle from a read
+by index: the rerun offer, the memory read, the memory write (own or victim
+line), the victim snoop, the release and the set of a replay's recheck. The
+compares that every tracker makes in parallel come back as one bit per
+tracker: its set against the set whose locked ways are read, against the set
+of a release and against the set of a comp-ack table release, and its line
+against the released line and against the table's released line. That is
+six reads (five lines of 34 bits and one set) and five vectors of 64 bits,
+500 output bits in the large build. The CAM entries keep their words after a
+release or a move to the comp-ack table, and a tracker index is handed out
+again only after the tracker has freed, so the words a tracker reads are its
+own for as long as it is allocated.
+
+The rest of the request stays in the tracker, one word per tracker in flops,
+written at allocation and never changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - field
+     - bits
+     - read by
+   * - ``op``
+     - 4
+     - the rerun request
+   * - line offset (address bits 5:0)
+     - 6
+     - the rerun request, the write mode of an atomic
+   * - ``src``
+     - 3
+     - every tracker in parallel (room, COMP_ACK and beat checks), the
+       response and release picks
+   * - ``txn``
+     - 8
+     - the rerun request, the response, send and forward records
+   * - ``qos``
+     - 2
+     - the rerun request, the response record
+   * - ``granted``
+     - 1
+     - the rerun request
+   * - ``size``, ``amo``
+     - 3, 4
+     - the rerun request, the write mode
+
+The word is 31 bits, so the request array is 1,984 bits in the large build
+(64 trackers) and 992 bits in the small build, against 4,160 and 2,080
+before. The CAM's line words are 32 bits (1,024 sets, 22 tag bits) and 33
+bits (512 sets, 24 tag bits), which gives 2,048 and 1,056 bits, and its
+victim tags 1,408 and 768 bits. The CAM is compared in parallel, and the
+tracker also reads it by index, so each of these arrays is held to the
+4,096-bit limit as well, and each is under it.
+
+The flow state of a tracker (``ctl_q`` of ``ihn_tracker_entry``, 69 bits) is
+not counted as such an array. It is each tracker's own state machine, read
+whole only by that tracker's logic, and the picks select the records built
+from it (send, response, snoop and memory requests), never the word. Over 64
+trackers it is 4,416 bits, so a stricter reading of the limit would take it
+in.
+
+No field moves into a store behind ``ihn_ram_1r1w``. The wrapper builds an
+array of 4,096 bits or less from flops in both builds, so a request store
+behind it would be the same flops with one more read cycle, and every reader
+above (the rerun offer to s0, the response and send picks and the forward in
+the cycle of beat 0's check) would take that cycle on its path or queue its
+message a cycle after the pick. Keeping the word in flops leaves every reader
+as it was. No new macro model is needed.
+
+Other units keep line copies of their own, read by index, which this change
+leaves as they are: the memory interface's parked reads (``rd_line_q``,
+64 x 34 bits) and write slots (``wr_line_even_q`` and ``wr_line_odd_q``,
+64 x 34 bits each, read together by one index, so 4,352 bits), and the snoop
+engine's pending snoops (``pend_req_q``, 64 x 48 bits). The write slots are
+over the 4,096-bit limit.
+
+This request store is not built. The RTL still holds the whole request, line
+included, in each tracker entry (4,160 bits in the large build, over the
+limit), and the victim tag in the entry as well as in the CAM. A first build
+handed the three arrays to the tracker unit whole, and rebuilt every line in
+the tracker. It passed its unit, slice and first top-level tests, but it gave
+``ihn_hazard`` 3,456 more output bits, and the equivalence proof of mutant
+m16 partitions each output bit on its own. The proof then had 5,573
+partitions against 2,117 without them, and it was stopped at its 900 s
+limit with 3,309 of them proved. The reads and compares above replace those
+outputs, and ``ihn_hazard`` with them has 2,455 partitions. A build of this
+text passed the hazard proof and cover, the unit, slice and first top-level
+tests, and ``make mutants`` proved m16 on it in 759 s of its 900 s. An
+earlier run of the same proof was stopped at 900 s with 2,044 partitions
+proved, on a machine with a load average of 30 to 47 on 8 cores, so the
+proof's time depends on the load as much as on the partitions. That build
+is not merged, because its saturation and streaming runs were not finished
+in time.
+
 Comp-ack table
 ~~~~~~~~~~~~~~
 
