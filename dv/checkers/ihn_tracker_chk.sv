@@ -10,6 +10,9 @@ module ihn_tracker_chk
     input trk_start_t               dec_trk_start_s4,
     input logic                     arb_trk_alloc_valid,
     input trk_idx_t                 arb_trk_alloc_idx,
+    input creq_t                    arb_trk_alloc_req,
+    input creq_t                    trk_arb_rerun_req,
+    input logic       [ SLOT_W-1:0] rerun_idx,
     input logic                     trk_haz_release_valid,
     input trk_idx_t                 trk_haz_release_idx,
     input logic                     trk_haz_release_ack,
@@ -44,7 +47,7 @@ module ihn_tracker_chk
     input port_idx_t                arb_trk_rsp_port,
     input port_vec_t                trk_arb_rsp_ready,
     input logic       [NUM_TRK-1:0] entry_valid,
-    input creq_t      [NUM_TRK-1:0] entry_req,
+    input trk_req_t   [NUM_TRK-1:0] entry_req,
     input logic       [NUM_TRK-1:0] entry_active,
     input logic       [NUM_TRK-1:0] entry_own_snp_wait,
     input logic       [NUM_TRK-1:0] entry_write_open,
@@ -60,6 +63,15 @@ module ihn_tracker_chk
     input state_e     [NUM_TRK-1:0] entry_grant
 );
 
+  // Line of each tracker, as allocated
+  line_addr_t [NUM_TRK-1:0] alloc_line_q;
+
+  always_ff @(posedge clk) begin
+    if (arb_trk_alloc_valid) begin
+      alloc_line_q[SLOT_W'(arb_trk_alloc_idx)] <= line_of(arb_trk_alloc_req.addr);
+    end
+  end
+
   // Two running flows never own one line
   logic line_shared;
 
@@ -67,11 +79,7 @@ module ihn_tracker_chk
     line_shared = 1'b0;
     for (int unsigned a = 0; a < NUM_TRK; a++) begin
       for (int unsigned b = a + 1; b < NUM_TRK; b++) begin
-        if (entry_active[a] && entry_active[b] && (line_of(
-                entry_req[a].addr
-            ) == line_of(
-                entry_req[b].addr
-            ))) begin
+        if (entry_active[a] && entry_active[b] && (alloc_line_q[a] == alloc_line_q[b])) begin
           line_shared = 1'b1;
         end
       end
@@ -105,6 +113,12 @@ module ihn_tracker_chk
   assert property (dec_trk_start_s4.valid |-> entry_valid[SLOT_W'(dec_trk_start_s4.trk)]
                    && !entry_active[SLOT_W'(dec_trk_start_s4.trk)]
                    && !entry_rerun[SLOT_W'(dec_trk_start_s4.trk)]);
+
+  // LINES READ FROM THE CAM
+  a_rerun_line :
+  assert property (trk_arb_rerun_valid |-> (line_of(trk_arb_rerun_req.addr) == alloc_line_q[rerun_idx]));
+  a_mem_rd_line :
+  assert property (trk_mem_rd_valid |-> (trk_mem_rd.line == alloc_line_q[SLOT_W'(trk_mem_rd.trk)]));
 
   // One data transfer into a line buffer at a time
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry

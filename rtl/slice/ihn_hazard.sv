@@ -2,7 +2,9 @@
 module ihn_hazard
   import ihn_pkg::*;
   import ihn_trk_pkg::*;
-(
+#(
+    parameter int unsigned SLICE_ID = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -57,7 +59,30 @@ module ihn_hazard
     output way_t haz_trk_ack_rel_way,
 
     // Requests handed their line
-    output trk_vec_t haz_trk_wake
+    output trk_vec_t haz_trk_wake,
+
+    // Lines read by index for the tracker unit's picks
+    input  trk_idx_t   trk_haz_rerun_idx,
+    output line_addr_t haz_trk_rerun_line,
+    input  trk_idx_t   trk_haz_rd_idx,
+    output line_addr_t haz_trk_rd_line,
+    input  trk_idx_t   trk_haz_wr_idx,
+    input  logic       trk_haz_wr_victim,
+    output line_addr_t haz_trk_wr_line,
+    input  trk_idx_t   trk_haz_snp_idx,
+    output line_addr_t haz_trk_snp_line,
+    output line_addr_t haz_trk_release_line,
+    input  trk_idx_t   trk_haz_recheck_idx,
+    output set_t       haz_trk_recheck_set,
+
+    // Compares every tracker makes with its own line
+    input  set_t       trk_haz_mask_set,
+    output trk_vec_t   haz_trk_mask_set_hit,
+    output trk_vec_t   haz_trk_release_set_hit,
+    output trk_vec_t   haz_trk_ack_rel_set_hit,
+    input  line_addr_t trk_haz_released_line,
+    output trk_vec_t   haz_trk_released_hit,
+    output trk_vec_t   haz_trk_ack_rel_line_hit
 );
 
   // ---------------------------------------------------------------------------
@@ -161,6 +186,36 @@ module ihn_hazard
   // mask it reads
   assign haz_trk_ack_lock = ack_valid_q & ack_lock_q;
   assign haz_trk_ack_lock_set = ack_set_q;
+
+  // A word stays in place after its release, and its index is handed out
+  // again only after the tracker has freed
+  function automatic line_addr_t main_line(trk_idx_t trk);
+    return line_from(slice_idx_t'(SLICE_ID), main_set_q[trk_slot(trk)], main_tag_q[trk_slot(trk)]);
+  endfunction
+
+  function automatic line_addr_t victim_line(trk_idx_t trk);
+    return line_from(slice_idx_t'(SLICE_ID), main_set_q[trk_slot(trk)],
+                     victim_tag_q[trk_slot(trk)]);
+  endfunction
+
+  assign haz_trk_rerun_line = main_line(trk_haz_rerun_idx);
+  assign haz_trk_rd_line = main_line(trk_haz_rd_idx);
+  assign haz_trk_wr_line = trk_haz_wr_victim ? victim_line(trk_haz_wr_idx) : main_line(trk_haz_wr_idx);
+  assign haz_trk_snp_line = victim_line(trk_haz_snp_idx);
+  assign haz_trk_release_line = main_line(trk_haz_release_idx);
+  assign haz_trk_recheck_set = main_set_q[trk_slot(trk_haz_recheck_idx)];
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      haz_trk_mask_set_hit[trk] = main_set_q[trk] == trk_haz_mask_set;
+      haz_trk_release_set_hit[trk] = main_set_q[trk] == main_set_q[release_idx];
+      haz_trk_ack_rel_set_hit[trk] = main_set_q[trk] == haz_trk_ack_rel_set;
+      haz_trk_released_hit[trk] = main_set_q[trk] == set_of(trk_haz_released_line)
+          && main_tag_q[trk] == tag_of(trk_haz_released_line);
+      haz_trk_ack_rel_line_hit[trk] = main_set_q[trk] == haz_trk_ack_rel_set
+          && main_tag_q[trk] == haz_trk_ack_rel_tag;
+    end
+  end
   assign haz_trk_ack_lock_way = ack_way_q;
 
   // ---------------------------------------------------------------------------

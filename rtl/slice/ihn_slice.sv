@@ -98,6 +98,25 @@ module ihn_slice
   logic          trk_haz_victim_done_valid;
   trk_idx_t      trk_haz_victim_done_idx;
   trk_vec_t      haz_trk_wake;
+  trk_idx_t      trk_haz_rerun_idx;
+  line_addr_t    haz_trk_rerun_line;
+  trk_idx_t      trk_haz_rd_idx;
+  line_addr_t    haz_trk_rd_line;
+  trk_idx_t      trk_haz_wr_idx;
+  logic          trk_haz_wr_victim;
+  line_addr_t    haz_trk_wr_line;
+  trk_idx_t      trk_haz_snp_idx;
+  line_addr_t    haz_trk_snp_line;
+  line_addr_t    haz_trk_release_line;
+  trk_idx_t      trk_haz_recheck_idx;
+  set_t          haz_trk_recheck_set;
+  set_t          trk_haz_mask_set;
+  trk_vec_t      haz_trk_mask_set_hit;
+  trk_vec_t      haz_trk_release_set_hit;
+  trk_vec_t      haz_trk_ack_rel_set_hit;
+  line_addr_t    trk_haz_released_line;
+  trk_vec_t      haz_trk_released_hit;
+  trk_vec_t      haz_trk_ack_rel_line_hit;
   logic          trk_haz_release_ack;
   port_idx_t     trk_haz_release_port;
   logic          trk_haz_release_lock;
@@ -115,7 +134,6 @@ module ihn_slice
   logic          haz_trk_ack_rel_valid;
   logic          haz_trk_ack_rel_lock;
   set_t          haz_trk_ack_rel_set;
-  tag_t          haz_trk_ack_rel_tag;
   way_t          haz_trk_ack_rel_way;
 
   // FILTER AND DECIDE
@@ -266,7 +284,9 @@ module ihn_slice
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
-  ihn_hazard u_hazard (
+  ihn_hazard #(
+      .SLICE_ID(SLICE_ID)
+  ) u_hazard (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .regs_haz_cfg             (regs_slc_cfg),
@@ -299,9 +319,28 @@ module ihn_slice
       .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
       .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
       .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
-      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
+      .haz_trk_ack_rel_tag      (),
       .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
-      .haz_trk_wake             (haz_trk_wake)
+      .haz_trk_wake             (haz_trk_wake),
+      .trk_haz_rerun_idx        (trk_haz_rerun_idx),
+      .haz_trk_rerun_line       (haz_trk_rerun_line),
+      .trk_haz_rd_idx           (trk_haz_rd_idx),
+      .haz_trk_rd_line          (haz_trk_rd_line),
+      .trk_haz_wr_idx           (trk_haz_wr_idx),
+      .trk_haz_wr_victim        (trk_haz_wr_victim),
+      .haz_trk_wr_line          (haz_trk_wr_line),
+      .trk_haz_snp_idx          (trk_haz_snp_idx),
+      .haz_trk_snp_line         (haz_trk_snp_line),
+      .haz_trk_release_line     (haz_trk_release_line),
+      .trk_haz_recheck_idx      (trk_haz_recheck_idx),
+      .haz_trk_recheck_set      (haz_trk_recheck_set),
+      .trk_haz_mask_set         (trk_haz_mask_set),
+      .haz_trk_mask_set_hit     (haz_trk_mask_set_hit),
+      .haz_trk_release_set_hit  (haz_trk_release_set_hit),
+      .haz_trk_ack_rel_set_hit  (haz_trk_ack_rel_set_hit),
+      .trk_haz_released_line    (trk_haz_released_line),
+      .haz_trk_released_hit     (haz_trk_released_hit),
+      .haz_trk_ack_rel_line_hit (haz_trk_ack_rel_line_hit)
   );
 
   always_comb begin
@@ -393,6 +432,25 @@ module ihn_slice
       .trk_sf_locked_ways_s1    (trk_sf_locked_ways_s2),
       .dec_trk_start_s4         (dec_trk_start_s5),
       .haz_trk_wake             (haz_trk_wake),
+      .trk_haz_rerun_idx        (trk_haz_rerun_idx),
+      .haz_trk_rerun_line       (haz_trk_rerun_line),
+      .trk_haz_rd_idx           (trk_haz_rd_idx),
+      .haz_trk_rd_line          (haz_trk_rd_line),
+      .trk_haz_wr_idx           (trk_haz_wr_idx),
+      .trk_haz_wr_victim        (trk_haz_wr_victim),
+      .haz_trk_wr_line          (haz_trk_wr_line),
+      .trk_haz_snp_idx          (trk_haz_snp_idx),
+      .haz_trk_snp_line         (haz_trk_snp_line),
+      .haz_trk_release_line     (haz_trk_release_line),
+      .trk_haz_recheck_idx      (trk_haz_recheck_idx),
+      .haz_trk_recheck_set      (haz_trk_recheck_set),
+      .trk_haz_mask_set         (trk_haz_mask_set),
+      .haz_trk_mask_set_hit     (haz_trk_mask_set_hit),
+      .haz_trk_release_set_hit  (haz_trk_release_set_hit),
+      .haz_trk_ack_rel_set_hit  (haz_trk_ack_rel_set_hit),
+      .trk_haz_released_line    (trk_haz_released_line),
+      .haz_trk_released_hit     (haz_trk_released_hit),
+      .haz_trk_ack_rel_line_hit (haz_trk_ack_rel_line_hit),
       .trk_haz_release_valid    (trk_haz_release_valid),
       .trk_haz_release_idx      (trk_haz_release_idx),
       .trk_haz_release_ack      (trk_haz_release_ack),
@@ -414,7 +472,6 @@ module ihn_slice
       .haz_trk_ack_rel_valid    (haz_trk_ack_rel_valid),
       .haz_trk_ack_rel_lock     (haz_trk_ack_rel_lock),
       .haz_trk_ack_rel_set      (haz_trk_ack_rel_set),
-      .haz_trk_ack_rel_tag      (haz_trk_ack_rel_tag),
       .haz_trk_ack_rel_way      (haz_trk_ack_rel_way),
       .trk_snp_req_valid        (trk_snp_req_valid),
       .trk_snp_req              (trk_snp_req),

@@ -60,10 +60,28 @@ module ihn_tracker
     input  ack_vec_t                    haz_trk_ack_lock,
     input  set_t       [NUM_ACK-1:0]    haz_trk_ack_lock_set,
     input  way_t       [NUM_ACK-1:0]    haz_trk_ack_lock_way,
+    output trk_idx_t                    trk_haz_rerun_idx,
+    input  line_addr_t                  haz_trk_rerun_line,
+    output trk_idx_t                    trk_haz_rd_idx,
+    input  line_addr_t                  haz_trk_rd_line,
+    output trk_idx_t                    trk_haz_wr_idx,
+    output logic                        trk_haz_wr_victim,
+    input  line_addr_t                  haz_trk_wr_line,
+    output trk_idx_t                    trk_haz_snp_idx,
+    input  line_addr_t                  haz_trk_snp_line,
+    input  line_addr_t                  haz_trk_release_line,
+    output trk_idx_t                    trk_haz_recheck_idx,
+    input  set_t                        haz_trk_recheck_set,
+    output set_t                        trk_haz_mask_set,
+    input  trk_vec_t                    haz_trk_mask_set_hit,
+    input  trk_vec_t                    haz_trk_release_set_hit,
+    input  trk_vec_t                    haz_trk_ack_rel_set_hit,
+    output line_addr_t                  trk_haz_released_line,
+    input  trk_vec_t                    haz_trk_released_hit,
+    input  trk_vec_t                    haz_trk_ack_rel_line_hit,
     input  logic                        haz_trk_ack_rel_valid,
     input  logic                        haz_trk_ack_rel_lock,
     input  set_t                        haz_trk_ack_rel_set,
-    input  tag_t                        haz_trk_ack_rel_tag,
     input  way_t                        haz_trk_ack_rel_way,
 
     // Snoop engine
@@ -141,8 +159,7 @@ module ihn_tracker
 
   // ENTRY OUTPUTS
   logic       [NUM_TRK-1:0]      entry_valid;
-  creq_t      [NUM_TRK-1:0]      entry_req;
-  set_t       [NUM_TRK-1:0]      entry_set;
+  trk_req_t   [NUM_TRK-1:0]      entry_req;
   logic       [NUM_TRK-1:0]      entry_rerun;
   way_vec_t   [NUM_TRK-1:0]      entry_locked;
   logic       [NUM_TRK-1:0]      entry_lock;
@@ -151,7 +168,7 @@ module ihn_tracker
   snp_req_t   [NUM_TRK-1:0]      entry_snp_req;
   logic       [NUM_TRK-1:0]      entry_rd;
   logic       [NUM_TRK-1:0]      entry_wr;
-  line_addr_t [NUM_TRK-1:0]      entry_wr_line;
+  logic       [NUM_TRK-1:0]      entry_wr_victim;
   logic       [NUM_TRK-1:0]      entry_lb_open_snoop;
   logic       [NUM_TRK-1:0]      entry_lb_open_write;
   logic       [NUM_TRK-1:0][1:0] entry_lb_beats;
@@ -185,6 +202,11 @@ module ihn_tracker
   // verilator lint_on UNUSEDSIGNAL
 
   assign trk_arb_free = trk_vec_t'(~entry_valid);
+
+  // LINES
+  // Each tracker's line is held in the pending-line CAM alone, which is read
+  // at every pick and compares every tracker's set and line
+  assign trk_haz_mask_set = sf_op_s1.set;
 
   // REQUESTERS WHOSE DESTINATION HAS ROOM
   // A tracker whose index an unacknowledged table line still names holds back
@@ -372,7 +394,8 @@ module ihn_tracker
   assign rerun_idx = rerun_hold_q ? rerun_hold_idx_q : rerun_pick;
   assign trk_arb_rerun_valid = rerun_hold_q || rerun_any;
   assign trk_arb_rerun_idx = trk_idx_t'(rerun_idx);
-  assign trk_arb_rerun_req = entry_req[rerun_idx];
+  assign trk_haz_rerun_idx = trk_idx_t'(rerun_idx);
+  assign trk_arb_rerun_req = creq_of(entry_req[rerun_idx], haz_trk_rerun_line);
   assign rerun_taken = trk_arb_rerun_valid && arb_trk_rerun_ready;
 
   assign snp_idx = snp_offer_idx_q;
@@ -396,16 +419,25 @@ module ihn_tracker
   always_ff @(posedge clk) begin
     if (snp_load && snp_any) begin
       snp_offer_idx_q <= snp_pick;
-      snp_offer_req_q <= entry_snp_req[snp_pick];
+      snp_offer_req_q <= '{
+          trk: entry_snp_req[snp_pick].trk,
+          op: entry_snp_req[snp_pick].op,
+          targets: entry_snp_req[snp_pick].targets,
+          line: haz_trk_snp_line
+      };
     end
   end
 
   assign trk_mem_rd_valid = rd_any;
-  assign trk_mem_rd = '{trk: trk_idx_t'(rd_pick), line: line_of(entry_req[rd_pick].addr)};
+  assign trk_haz_snp_idx = trk_idx_t'(snp_pick);
+  assign trk_haz_rd_idx = trk_idx_t'(rd_pick);
+  assign trk_mem_rd = '{trk: trk_idx_t'(rd_pick), line: haz_trk_rd_line};
 
   assign wr_idx = wr_hold_q ? wr_hold_idx_q : wr_pick;
   assign trk_mem_wr_valid = wr_hold_q || wr_any;
-  assign trk_mem_wr = '{trk: trk_idx_t'(wr_idx), line: entry_wr_line[wr_idx]};
+  assign trk_haz_wr_idx = trk_idx_t'(wr_idx);
+  assign trk_haz_wr_victim = entry_wr_victim[wr_idx];
+  assign trk_mem_wr = '{trk: trk_idx_t'(wr_idx), line: haz_trk_wr_line};
   assign wr_taken = trk_mem_wr_valid && mem_trk_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,8 +594,9 @@ module ihn_tracker
   set_t                    recheck_set;
   logic                    recheck_hit;
 
-  assign release_set = entry_set[release_pick];
-  assign recheck_set = entry_set[recheck_slot_q];
+  assign release_set = set_of(haz_trk_release_line);
+  assign trk_haz_recheck_idx = trk_idx_t'(recheck_slot_q);
+  assign recheck_set = haz_trk_recheck_set;
 
   always_comb begin
     recheck_hit = 1'b0;
@@ -622,19 +655,18 @@ module ihn_tracker
 
   always_ff @(posedge clk) begin
     if (release_any) begin
-      released_set_q  <= entry_set[release_pick];
+      released_set_q  <= release_set;
       released_way_q  <= entry_lock_way[release_pick];
-      released_line_q <= line_of(entry_req[release_pick].addr);
+      released_line_q <= haz_trk_release_line;
     end
   end
 
-  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inherit
-    line_addr_t line;
+  assign trk_haz_released_line = released_line_q;
 
-    assign line = line_of(entry_req[trk].addr);
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_inherit
     assign inherit_table[trk] = haz_trk_wake[trk] && haz_trk_ack_rel_lock
-        && (set_of(line) == haz_trk_ack_rel_set) && (tag_of(line) == haz_trk_ack_rel_tag);
-    assign inherit[trk] = (haz_trk_wake[trk] && released_q && (line == released_line_q))
+        && haz_trk_ack_rel_line_hit[trk];
+    assign inherit[trk] = (haz_trk_wake[trk] && released_q && haz_trk_released_hit[trk])
         || inherit_table[trk];
   end
 
@@ -675,16 +707,15 @@ module ihn_tracker
         .inherit_valid  (inherit[trk]),
         .inherit_way    (inherit_table[trk] ? haz_trk_ack_rel_way : released_way_q),
         .release_valid  (line_release),
-        .release_set    (release_set),
+        .release_set_hit(haz_trk_release_set_hit[trk]),
         .ack_rel_valid  (haz_trk_ack_rel_valid),
-        .ack_rel_set    (haz_trk_ack_rel_set),
+        .ack_rel_set_hit(haz_trk_ack_rel_set_hit[trk]),
         .rerun_taken    (rerun_taken && (rerun_idx == trk_slot_t'(trk))),
         .link_up        (regs_trk_cfg.link_up),
         .valid          (entry_valid[trk]),
         .req            (entry_req[trk]),
-        .set            (entry_set[trk]),
         .rerun_req      (entry_rerun[trk]),
-        .s1_set         (sf_op_s1.set),
+        .s1_set_hit     (haz_trk_mask_set_hit[trk]),
         .locked_ways    (entry_locked[trk]),
         .lock           (entry_lock[trk]),
         .lock_way       (entry_lock_way[trk]),
@@ -699,7 +730,7 @@ module ihn_tracker
         .rd_done_valid  (mem_trk_rd_done_valid && (mem_trk_rd_done.trk == trk_idx_t'(trk))),
         .rd_done_err    (mem_trk_rd_done.err),
         .wr_req_valid   (entry_wr[trk]),
-        .wr_line        (entry_wr_line[trk]),
+        .wr_victim      (entry_wr_victim[trk]),
         .wr_taken       (wr_taken && (wr_idx == trk_slot_t'(trk))),
         .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
         .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),

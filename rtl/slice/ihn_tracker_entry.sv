@@ -17,22 +17,21 @@ module ihn_tracker_entry
     input  trk_start_t start,           // decoded into start_valid outside
     // verilator lint_on UNUSEDSIGNAL
     input  logic       replay_recheck,  // a release in the set between the lookup and the start
+    input  logic       release_set_hit, // the release is in this tracker's set
+    input  logic       ack_rel_set_hit, // the table release is in this tracker's set
     input  logic       wake,
     input  logic       inherit_valid,   // woken behind a release that locked this line's way
     input  way_t       inherit_way,
     input  logic       release_valid,
-    input  set_t       release_set,
     input  logic       ack_rel_valid,   // a comp-ack table line left a cycle ago
-    input  set_t       ack_rel_set,
     input  logic       rerun_taken,
     input  cport_vec_t link_up,         // a port whose link is down is answered for
     output logic       valid,
-    output creq_t      req,
-    output set_t       set,
+    output trk_req_t   req,
     output logic       rerun_req,
 
     // Locked way for the set in s1
-    input  set_t     s1_set,
+    input  logic     s1_set_hit,  // the CAM's set of this tracker is the masked set
     output way_vec_t locked_ways,
     output logic     lock,
     output way_t     lock_way,
@@ -53,7 +52,7 @@ module ihn_tracker_entry
     input  logic       rd_done_valid,
     input  logic       rd_done_err,
     output logic       wr_req_valid,
-    output line_addr_t wr_line,
+    output logic       wr_victim,       // the write is the victim's line
     input  logic       wr_taken,
     input  logic       wr_done_valid,
 
@@ -155,16 +154,10 @@ module ihn_tracker_entry
   ctl_t       ctl_q;
   ctl_t       ctl_d;
   logic       ctl_en;
-  creq_t      req_q;
-  tag_t       vic_tag_q;
-  line_addr_t own_line;
-  line_addr_t vic_line;
+  trk_req_t   req_q;
   cport_vec_t src_vec;
   logic       beats_done;
 
-  assign own_line = line_of(req_q.addr);
-  assign set = set_of(own_line);
-  assign vic_line = line_from(slice_idx_t'(SLICE_ID), set, vic_tag_q);
   assign src_vec = (req_q.src < port_idx_t'(NUM_CPORTS)) ? (cport_vec_t'(1) << req_q.src) : '0;
   assign beats_done = (ctl_q.lb_beats == 2'b11);
 
@@ -235,7 +228,7 @@ module ihn_tracker_entry
     wr_cfg.full_line = ctl_q.own_data && ctl_q.lb_dirty;
     wr_cfg.amo = req_q.amo;
     wr_cfg.size = req_q.size;
-    wr_cfg.offset = req_q.addr[LINE_OFFSET_W-1:0];
+    wr_cfg.offset = req_q.offset;
   end
 
   // The victim may use the line buffer only when the own data has left it
@@ -248,14 +241,14 @@ module ihn_tracker_entry
   assign rerun_req = ctl_q.rerun;
   assign rd_req_valid = ctl_q.rd_need;
   assign wr_req_valid = ctl_q.wr_need;
-  assign wr_line = ctl_q.wr_vic ? vic_line : own_line;
+  assign wr_victim = ctl_q.wr_vic;
 
   assign snp_req_valid = ctl_q.vic_snp_need && drain_done;
   assign snp_req = '{
           trk: trk_idx_t'(INDEX),
           op: ctl_q.vic_op,
           targets: ctl_q.vic_targets,
-          line: vic_line
+          line: '0  // the CAM supplies the victim line
       };
 
   assign send_req_valid = ctl_q.send_need && !ctl_q.snp_pend
@@ -349,7 +342,7 @@ module ihn_tracker_entry
 
   always_comb begin
     locked_ways = '0;
-    if (ctl_q.lock && (set == s1_set)) begin
+    if (ctl_q.lock && s1_set_hit) begin
       locked_ways[ctl_q.way] = 1'b1;
     end
   end
@@ -422,8 +415,8 @@ module ihn_tracker_entry
       ctl_d.lock = 1'b1;
       ctl_d.way  = inherit_way;
     end
-    if (ctl_q.replay && (replay_recheck || (release_valid && (release_set == set))
-        || (ack_rel_valid && (ack_rel_set == set)))) begin
+    if (ctl_q.replay && (replay_recheck || (release_valid && release_set_hit)
+        || (ack_rel_valid && ack_rel_set_hit))) begin
       ctl_d.replay = 1'b0;
       ctl_d.rerun  = 1'b1;
     end
@@ -648,16 +641,10 @@ module ihn_tracker_entry
     end
   end
 
-  // REQUEST AND VICTIM TAG
+  // REQUEST WORD
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      req_q <= alloc_req;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_valid) begin
-      vic_tag_q <= start.vic_tag;
+      req_q <= trk_req_of(alloc_req);
     end
   end
 

@@ -42,6 +42,45 @@ package ihn_trk_pkg;
     tag_t        vic_tag;
   } trk_start_t;
 
+  // REQUEST WORD
+  // The request less its line, which the pending-line CAM holds
+  typedef struct packed {
+    op_e                      op;
+    logic [LINE_OFFSET_W-1:0] offset;
+    port_idx_t                src;
+    txn_t                     txn;
+    qos_t                     qos;
+    logic                     granted;
+    logic [2:0]               size;
+    amo_e                     amo;
+  } trk_req_t;
+
+  function automatic trk_req_t trk_req_of(creq_t req);
+    return '{
+        op: req.op,
+        offset: req.addr[LINE_OFFSET_W-1:0],
+        src: req.src,
+        txn: req.txn,
+        qos: req.qos,
+        granted: req.granted,
+        size: req.size,
+        amo: req.amo
+    };
+  endfunction
+
+  function automatic creq_t creq_of(trk_req_t word, line_addr_t line);
+    return '{
+        op: word.op,
+        addr: {line, word.offset},
+        src: word.src,
+        txn: word.txn,
+        qos: word.qos,
+        granted: word.granted,
+        size: word.size,
+        amo: word.amo
+    };
+  endfunction
+
   // Snoops that can bring a line of data back
   function automatic logic snoop_returns_data(snp_e op);
     return op != SNP_INVALID;
