@@ -2074,20 +2074,6 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
-* ``tb_top_stray_late`` and ``tb_top_stray_late_small`` fail. Beats of data
-  that a port sends after an answer to SNP_INVALID with ``data`` set, held at
-  the cluster for 400 cycles, are still taken as the data of a later
-  transfer. Before the fix of design review row R5-7, 87 of 117 late pairs
-  on the small build's seed 1 came after a later snoop of the same home tag
-  to that port, and requesters got mixed lines from cycle 2564. With the
-  fix (a sink that ends only when both beats are in, and the tracker's
-  snoops to that port held back meanwhile), no late pair meets such a snoop
-  (362 pairs on the large build's seed 1, 110 on the small one's), yet from
-  cycle 1830 (large: port 2, line 0x5af429, with line 0x7c6ffc's value in
-  beat 0) and cycle 1771 (small) requesters still get late data, 16 and 18
-  reads in all (``make test TESTS=tb_top_stray_late``). The SNOOPRSP counts
-  are right and no TAG error is recorded. The cause was not traced. Both
-  tests are marked as known issues.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,

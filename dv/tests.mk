@@ -738,8 +738,6 @@ tb_top_stray_late.bench := top
 tb_top_stray_late.test := tb_top_stray
 tb_top_stray_late.plusargs := +stray_late
 tb_top_stray_late.seeds := 1 2
-# Design review row R5-7 is not fixed (doc/verification.rst)
-tb_top_stray_late.known := yes
 
 TESTS += tb_top_stray_late_small
 tb_top_stray_late_small.build := small
@@ -747,8 +745,6 @@ tb_top_stray_late_small.bench := top
 tb_top_stray_late_small.test := tb_top_stray
 tb_top_stray_late_small.plusargs := +stray_late
 tb_top_stray_late_small.seeds := 1
-# Design review row R5-7 is not fixed (doc/verification.rst)
-tb_top_stray_late_small.known := yes
 
 # Design review rows R6-4 and R6-7: six class 3 reads of one line, and a read behind them
 TESTS += tb_top_hot_line
