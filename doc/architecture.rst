@@ -526,23 +526,16 @@ leaves as they are: the memory interface's parked reads (``rd_line_q``,
 engine's pending snoops (``pend_req_q``, 64 x 48 bits). The write slots are
 over the 4,096-bit limit.
 
-This request store is not built. The RTL still holds the whole request, line
-included, in each tracker entry (4,160 bits in the large build, over the
-limit), and the victim tag in the entry as well as in the CAM. A first build
-handed the three arrays to the tracker unit whole, and rebuilt every line in
-the tracker. It passed its unit, slice and first top-level tests, but it gave
-``ihn_hazard`` 3,456 more output bits, and the equivalence proof of mutant
-m16 partitions each output bit on its own. The proof then had 5,573
-partitions against 2,117 without them, and it was stopped at its 900 s
-limit with 3,309 of them proved. The reads and compares above replace those
-outputs, and ``ihn_hazard`` with them has 2,455 partitions. A build of this
-text passed the hazard proof and cover, the unit, slice and first top-level
-tests, and ``make mutants`` proved m16 on it in 759 s of its 900 s. An
-earlier run of the same proof was stopped at 900 s with 2,044 partitions
-proved, on a machine with a load average of 30 to 47 on 8 cores, so the
-proof's time depends on the load as much as on the partitions. That build
-is not merged, because its saturation and streaming runs were not finished
-in time.
+A first build of this change handed the three CAM arrays to the tracker unit
+whole and rebuilt every line in the tracker. It gave ``ihn_hazard`` 3,456
+more output bits, and the equivalence proof of mutant m16, which partitions
+each output bit on its own, was stopped at its 900 s limit with 3,309 of
+5,573 partitions proved. The reads and compares above replace those outputs,
+and ``ihn_hazard`` with them has 2,455 partitions. m16 was proved on this
+design in 759 s of its 900 s (``make mutants``, on a machine with other
+jobs), and an earlier run of the same proof at a load average of 30 to 47 on
+8 cores was stopped at its limit, so the proof's time depends on the load as
+much as on the partitions.
 
 Comp-ack table
 ~~~~~~~~~~~~~~

@@ -378,15 +378,13 @@ RTL.
        cycle beat 0 is checked, but the tracker store change gave the send
        store one read port, owned by the data send arbiter.
      - medium
-     - The rebuilt change (see the request store in the architecture, not
-       built yet) keeps the request word (31 bits a tracker, 1,984 bits in
+     - The request store (see the architecture) keeps the request word (31 bits a tracker, 1,984 bits in
        the large build) in flops and takes the line from the CAM, so
        no store has a single read port. The forward reads the send record of
        the beat's tracker in the cycle of beat 0's check, beside the send
        pick, as in the merged design.
      - ``slice_fwd_send`` (memory data forwarded to a port as a line-buffer
-       send to it is picked), passed on a build of the rebuilt change that
-       is not merged
+       send to it is picked)
    * - R4-9
      - With a tracker's response queued a cycle after its pick, a RETRY or
        CREDIT of the arbiter to the same port could take the last place of
@@ -402,12 +400,11 @@ RTL.
        counted the port idle for that cycle, so after a lost link a message
        of the old session could reach the new one.
      - high
-     - The rebuilt change (not built yet) queues every message of a tracker
+     - The request store queues every message of a tracker
        in the cycle of its pick, as the merged design does, so there is no
        cycle between the pick and the queue in which the port could count as
        idle.
-     - ``slice_review_relink``, passed on a build of the rebuilt change that
-       is not merged
+     - ``slice_review_relink``
 
 Review of the I/O bridge holds, the spare line-buffer entries and the protocol error records
 --------------------------------------------------------------------------------------------

@@ -2689,22 +2689,22 @@ Weaknesses:
   the beat in i2 may itself be an atomic operand whose result is known only
   in i4, and whether either beat is accepted is decided only in i3, so the
   ALU's operand would have to wait two more stages.
-* The request store of the trackers is 4,160 flop bits read by index, over the
-  4,096-bit limit for flop arrays, and each tracker's line is held both in the
-  tracker and in the pending-line CAM. A change that keeps the line and the
-  victim tag in the CAM alone, and the rest of the request in a 31-bit word
-  per tracker (1,984 bits), was built again on the present tracker (see the
-  request store in the architecture). With the CAM's words as outputs of
-  ``ihn_hazard`` it passed ``unit_arb_hazard`` and ``unit_arb_hazard_small``
-  on every seed, the ``slice_*`` tests, the hazard proof and cover, and
-  ``tb_top_random`` and ``tb_top_link_loss`` seed 1, while the equivalence
-  proof of mutant m16 had 5,573 partitions and was stopped at its 900 s.
-  With reads by pick and compares per tracker instead, ``ihn_hazard`` has
-  2,455 partitions. That build passed the same tests and
-  ``tb_top_random_small`` seed 1, and the proof of m16 passed in 759 s of
-  its 900 s at a load average of about 20, after an earlier run was
-  stopped at 900 s (2,044 proved) at a load average of 30 to 47. Neither
-  build is merged.
+* The tracker request store keeps each tracker's line and victim tag in the
+  pending-line CAM alone and the rest of the request in a 31-bit word per
+  tracker (1,984 bits in the large build, from 4,160). Before its merge it
+  passed ``unit_arb_hazard`` and ``unit_arb_hazard_small``, the ``slice_*``
+  tests, the hazard proof and cover, and ``tb_top_random``,
+  ``tb_top_random_small`` and ``tb_top_link_loss`` seed 1, and mutant m16
+  was proved on it in 759 s of its 900 s. Its other tests ran first in the
+  CI run of the merged design. The proof of m16 has only 141 s to spare and
+  was once stopped at its limit at a load average of 30 to 47, so on a
+  loaded machine m16 can end undecided. The memory interface's write slots
+  (``wr_line_even_q`` and ``wr_line_odd_q``, read together by one index,
+  4,352 bits in the large build) are still over the 4,096-bit limit for flop
+  arrays, and the memory interface and the snoop engine keep line copies of
+  their own (design review row R8-1). The trackers' flow state (69 bits
+  each, 4,416 bits in the large build) is not counted as an array read by
+  index (see the request store in the architecture).
 * The reference model used to forget a port's requests when its link
   dropped, so a snoop that such a request's tracker sent was checked as a
   back-invalidation. An earlier, unmerged tracker store change met this in
