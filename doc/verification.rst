@@ -1880,14 +1880,18 @@ Failing tests and missed targets:
   coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
   I/O bridge, the register block or the filter's victim classes. The large
   build now also runs the I/O variant of the random test, both exit tests and
-  the unit benches of the registers and the filter. Of these, only
-  ``unit_regs`` and ``unit_sf_smoke`` have been run with coverage (both
-  passed). On the merged design of this round the small build's five
-  coverage runs passed in a clean clone, but the Verilator build of the
-  large bench had not finished after 25 minutes when the figures were
-  written, so neither build's new figures are known, and the miss stays
-  listed until a run of ``make coverage`` shows both figures at 90 % or
-  more.
+  the unit benches of the registers, the filter and the I/O bridge. On the
+  design as it stood before this round's last merges (the RTL of commit
+  38e1ab6), six of its eight runs were run with coverage, all passed:
+  ``cov_random_large`` and ``cov_random_io_large`` (919 and 932 s on the
+  clock, 19.6 minutes of processor time together), ``unit_regs``,
+  ``unit_sf_smoke``, ``unit_sf`` and ``unit_iobridge``. Their data merged and
+  read by ``dv/cover/coverage_report.py`` give 96.4 % of lines (1,557 of
+  1,615) and 94.2 % of branch arms (1,128 of 1,198), both over 90 %, with
+  ``ihn_decide`` (73.1 % of arms), ``ihn_arb_credit`` (70.0 %) and
+  ``ihn_arb`` (78.1 %) the lowest. ``tb_top_exit`` and
+  ``tb_top_exit_snoops`` were not run. The miss stays listed until ``make
+  coverage`` shows both figures at 90 % or more on the present design.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the
