@@ -165,9 +165,10 @@ measured here (not measured as a whole):
      - (with ``elab``), held by the longest ``slice_flows`` runs (600 s limit)
      - about 15 minutes
    * - ``coverage``
-     - about 80 minutes: 51.6 for the large bench's build measured here,
-       about 16 for the small bench's build and runs and about 12 for the
-       large build's runs (earlier state, loaded machine)
+     - about 97 minutes: 51.6 for the large bench's build and 19.6 for its
+       two random runs measured here, about 8 for its other runs, and about
+       16 for the small bench's build and runs (earlier state, loaded
+       machine)
      - about 43 minutes in the clean-clone run (its 5,437 s less the other
        targets), less with the C++ now compiled four groups at a time
      - about 60 minutes: 18.5 for the large bench's Verilator run on one
@@ -177,7 +178,7 @@ measured here (not measured as a whole):
      - about 4 minutes in the clean-clone run (two tasks at a time)
      - about 4 minutes
    * - ``ci``
-     - about 236 minutes (the sum of the rows above), against the aim of
+     - about 253 minutes (the sum of the rows above), against the aim of
        150 (missed)
      - about 88 minutes, the targets one after another
      - about 155 minutes, against the limit of 120 (missed)
@@ -1839,7 +1840,7 @@ Other make targets
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
-       batches and the CI length of the random tests. About 236 minutes of
+       batches and the CI length of the random tests. About 253 minutes of
        processor time projected with them, against the aim of 150 (missed,
        see Cost of CI). ``.ci/run`` writes each target's times to
        ``build/ci_times.txt``
@@ -1849,7 +1850,7 @@ Known issues
 
 Failing tests and missed targets:
 
-* CI misses its aim of 150 minutes of processor time: about 236 minutes are
+* CI misses its aim of 150 minutes of processor time: about 253 minutes are
   projected for ``.ci/run`` with the batches and the CI length of the random
   tests, and about 155 minutes on the clock on 2 cores against the limit of
   120 (see Cost of CI). The projection rests on the clean-clone figures of
