@@ -165,9 +165,10 @@ measured here (not measured as a whole):
      - (with ``elab``), held by the longest ``slice_flows`` runs (600 s limit)
      - about 15 minutes
    * - ``coverage``
-     - about 80 minutes: 51.6 for the large bench's build measured here,
-       about 16 for the small bench's build and runs and about 12 for the
-       large build's runs (earlier state, loaded machine)
+     - about 97 minutes: 51.6 for the large bench's build and 19.6 for its
+       two random runs measured here, about 8 for its other runs, and about
+       16 for the small bench's build and runs (earlier state, loaded
+       machine)
      - about 43 minutes in the clean-clone run (its 5,437 s less the other
        targets), less with the C++ now compiled four groups at a time
      - about 60 minutes: 18.5 for the large bench's Verilator run on one
@@ -177,7 +178,7 @@ measured here (not measured as a whole):
      - about 4 minutes in the clean-clone run (two tasks at a time)
      - about 4 minutes
    * - ``ci``
-     - about 236 minutes (the sum of the rows above), against the aim of
+     - about 253 minutes (the sum of the rows above), against the aim of
        150 (missed)
      - about 88 minutes, the targets one after another
      - about 155 minutes, against the limit of 120 (missed)
@@ -1885,7 +1886,7 @@ Other make targets
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
-       batches and the CI length of the random tests. About 236 minutes of
+       batches and the CI length of the random tests. About 253 minutes of
        processor time projected with them, against the aim of 150 (missed,
        see Cost of CI). ``.ci/run`` writes each target's times to
        ``build/ci_times.txt``
@@ -1895,7 +1896,7 @@ Known issues
 
 Failing tests and missed targets:
 
-* CI misses its aim of 150 minutes of processor time: about 236 minutes are
+* CI misses its aim of 150 minutes of processor time: about 253 minutes are
   projected for ``.ci/run`` with the batches and the CI length of the random
   tests, and about 155 minutes on the clock on 2 cores against the limit of
   120 (see Cost of CI). The projection rests on the clean-clone figures of
@@ -1926,14 +1927,18 @@ Failing tests and missed targets:
   coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
   I/O bridge, the register block or the filter's victim classes. The large
   build now also runs the I/O variant of the random test, both exit tests and
-  the unit benches of the registers and the filter. Of these, only
-  ``unit_regs`` and ``unit_sf_smoke`` have been run with coverage (both
-  passed). On the merged design of this round the small build's five
-  coverage runs passed in a clean clone, but the Verilator build of the
-  large bench had not finished after 25 minutes when the figures were
-  written, so neither build's new figures are known, and the miss stays
-  listed until a run of ``make coverage`` shows both figures at 90 % or
-  more.
+  the unit benches of the registers, the filter and the I/O bridge. On the
+  design as it stood before this round's last merges (the RTL of commit
+  38e1ab6), six of its eight runs were run with coverage, all passed:
+  ``cov_random_large`` and ``cov_random_io_large`` (919 and 932 s on the
+  clock, 19.6 minutes of processor time together), ``unit_regs``,
+  ``unit_sf_smoke``, ``unit_sf`` and ``unit_iobridge``. Their data merged and
+  read by ``dv/cover/coverage_report.py`` give 96.4 % of lines (1,557 of
+  1,615) and 94.2 % of branch arms (1,128 of 1,198), both over 90 %, with
+  ``ihn_decide`` (73.1 % of arms), ``ihn_arb_credit`` (70.0 %) and
+  ``ihn_arb`` (78.1 %) the lowest. ``tb_top_exit`` and
+  ``tb_top_exit_snoops`` were not run. The miss stays listed until ``make
+  coverage`` shows both figures at 90 % or more on the present design.
 * In this round the random top-level tests were run on seeds 2 and up, one
   run per seed (``make`` result targets of each test and seed, at most one
   large-build run beside one small-build run, on a machine whose load
