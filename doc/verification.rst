@@ -1965,7 +1965,7 @@ Failing tests and missed targets:
        - 2 (38e1ab6)
        - none
      * - ``tb_top_random_noncaching_small``
-       - 2, 3 (38e1ab6), 4 (8e0fce4)
+       - 2, 3 (38e1ab6), 4, 5 (8e0fce4)
        - none
 
   Seed 5 of ``tb_top_random_io_small`` failed on the testbench, not the
@@ -1977,9 +1977,10 @@ Failing tests and missed targets:
   every beat after the first was a request that the home never made. The
   master now opens one request per line for every kind of burst, and seed
   5 passes with it on 8e0fce4, as does seed 1, which had failed in the same
-  way on 8e0fce4 at cycle 2535. Seeds 4 to 8 of the large build's tests and
-  6 to 8 of the small build's were not run in this round, because the
-  directed tests took the simulation slots.
+  way on 8e0fce4 at cycle 2535. Not run in this round: seeds 4 to 8 of
+  ``tb_top_random``, 3 to 8 of ``tb_top_random_io`` and
+  ``tb_top_random_noncaching``, and 6 to 8 of the three small-build tests,
+  because the directed tests took the simulation slots.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the
