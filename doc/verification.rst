@@ -1953,7 +1953,7 @@ Failing tests and missed targets:
        - 2, 3 (38e1ab6)
        - none
      * - ``tb_top_random_small``
-       - 2, 3, 4 (38e1ab6), 5 (8e0fce4)
+       - 2, 3, 4 (38e1ab6), 5, 6 (8e0fce4)
        - none
      * - ``tb_top_random_io``
        - 2 (38e1ab6)
@@ -1979,7 +1979,8 @@ Failing tests and missed targets:
   5 passes with it on 8e0fce4, as does seed 1, which had failed in the same
   way on 8e0fce4 at cycle 2535. Not run in this round: seeds 4 to 8 of
   ``tb_top_random``, 3 to 8 of ``tb_top_random_io`` and
-  ``tb_top_random_noncaching``, and 6 to 8 of the three small-build tests,
+  ``tb_top_random_noncaching``, 7 and 8 of ``tb_top_random_small``, and 6 to
+  8 of the other two small-build tests,
   because the directed tests took the simulation slots.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
