@@ -2090,9 +2090,9 @@ Failing tests and missed targets:
   one's), but requesters still got late data from cycle 1830 (large: port
   2, line 0x5af429, with line 0x7c6ffc's value in beat 0) and cycle 1771
   (small), 16 and 18 reads. With the sink also closing the tracker's data
-  check (main 9241361), ``tb_top_stray_late_small`` seed 1 passes (97 late
-  pairs, none meeting a later snoop of its tag, ``make test
-  TESTS=tb_top_stray_late_small``). The known marks were left in
+  check (main 9241361), seed 1 passes on both builds (``make test
+  TESTS=tb_top_stray_late`` and ``TESTS=tb_top_stray_late_small``, no late
+  pair meeting a later snoop of its tag). The known marks were left in
   ``dv/tests.mk`` because the test list was frozen when this run finished.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
