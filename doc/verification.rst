@@ -1958,7 +1958,7 @@ Failing tests and missed targets:
        - 2, 3 (38e1ab6)
        - none
      * - ``tb_top_random_small``
-       - 2, 3, 4 (38e1ab6), 5 (8e0fce4)
+       - 2, 3, 4 (38e1ab6), 5, 6 (8e0fce4)
        - none
      * - ``tb_top_random_io``
        - 2 (38e1ab6)
@@ -1970,7 +1970,7 @@ Failing tests and missed targets:
        - 2 (38e1ab6)
        - none
      * - ``tb_top_random_noncaching_small``
-       - 2, 3 (38e1ab6), 4 (8e0fce4)
+       - 2, 3 (38e1ab6), 4, 5 (8e0fce4)
        - none
 
   Seed 5 of ``tb_top_random_io_small`` failed on the testbench, not the
@@ -1981,7 +1981,12 @@ Failing tests and missed targets:
   I/O master still opened one line request per beat of a FIXED burst, so
   every beat after the first was a request that the home never made. The
   master now opens one request per line for every kind of burst, and seed
-  5 passes with it on 8e0fce4.
+  5 passes with it on 8e0fce4, as does seed 1, which had failed in the same
+  way on 8e0fce4 at cycle 2535. Not run in this round: seeds 4 to 8 of
+  ``tb_top_random``, 3 to 8 of ``tb_top_random_io`` and
+  ``tb_top_random_noncaching``, 7 and 8 of ``tb_top_random_small``, and 6 to
+  8 of the other two small-build tests,
+  because the directed tests took the simulation slots.
 * The random top-level tests were last run on seeds 1 to 8 of both builds
   (``make test`` rows, one run per seed, at most three at once) with the RTL
   as merged with direct forwarding and counted credit grants, and with the
