@@ -2098,8 +2098,13 @@ Failing tests and missed targets:
   endpoints in the memory interface's write line slots, loaded from a
   tracker entry through the write pick (-133 ps). The line is now recorded
   a cycle after the request, and those endpoints are gone. Synthesis finds
-  2,283 register bits constant in this build. The large build was not
-  synthesized on this design.
+  2,283 register bits constant in this build. The large build, on the same
+  design (``make synth SYNTH_BUILD=large``), misses by -416.7 ps, total
+  -839,497 ps over 18,726 of 424,977 endpoints, with 1,753,570 cells,
+  351,382 flops and 624 macros in 418,744 um2 (170,984 um2 of it macros).
+  Its 200 worst endpoints all lie in the bridge's ``u_wr.entry_slot_q``,
+  from ``u_wr.slot_busy_q``. Synthesis finds 4,612 register bits constant
+  in it.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
