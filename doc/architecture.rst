@@ -1181,7 +1181,7 @@ are named in the verification plan).
    * - streaming reads from four ports at 90% of AXI read bandwidth
      - 0.45 lines per cycle per slice are needed, 64 trackers held about 120
        cycles give 0.53, and one lookup per cycle per slice
-     - missed, 88.0 % (``tb_top_streaming``, seed 1)
+     - missed, 87.5 % on the final design (``tb_top_streaming``, seed 1)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - grants backed by free trackers, class 3 granted first, aging by one
@@ -1189,8 +1189,8 @@ are named in the verification plan).
        inbound data queued per port and slice, load held at 256
        transactions in flight (budget below)
      - missed. From the first send at the port to the allocation of the
-       tracker, highest class 96, 93 and 105 cycles, overall 219, 195 and
-       240 cycles on seeds 1 to 3 (``tb_top_saturation``)
+       tracker, highest class 79, 113 and 107 cycles, overall 179, 251 and
+       239 cycles on seeds 1 to 3 on the final design (``tb_top_saturation``)
    * - 575 MHz at the slow and fast corners
      - RAM address and write word registered per row of tiles, macro read at
        the end of s1, its data out and row select in s2, SECDED and compare

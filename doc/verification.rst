@@ -2088,7 +2088,12 @@ Failing tests and missed targets:
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
   then a RETRY for a request held at the slice input; see the weaknesses).
-  On the design as merged (the filter's read stage, the comp-ack table, the
+  On the final design of this round (with the tracker request store, the
+  arbiter's kept sets and the snoop sink fix), the same measure gives 179,
+  251 and 239 cycles for every request and 79, 113 and 107 for the highest
+  class (``make test TESTS=tb_top_saturation``), and ``tb_top_streaming``
+  seed 1 reaches 87.5 %. The figures and split that follow are those of the
+  design at the start of this round. On the design as merged (the filter's read stage, the comp-ack table, the
   credit grants from free trackers and the inbound data queues), taken to
   the allocation of the tracker, a request waits at most 219, 195 and 240
   cycles against 128 on seeds 1 to 3, and the highest class 96, 93 and 105

@@ -23,7 +23,7 @@ a fixed protocol.
    | ihn_slice | | ihn_slice | | ihn_slice | | ihn_slice |
    |  arb      | |           | |           | |           |
    |  hazard   | |  (same)   | |  (same)   | |  (same)   |
-   |  sf s0-s4 | |           | |           | |           |
+   |  sf s0-s6 | |           | |           | |           |
    |  decide   | |           | |           | |           |
    |  tracker  | |           | |           | |           |
    |  snoop    | |           | |           | |           |
@@ -78,7 +78,10 @@ AXI memory models:
   interlock, locked ways and the all-locked replay
 - trackers that free once their last response or data has left the slice,
   with the line kept pending until the requester's COMP_ACK in a comp-ack
-  table of the hazard unit
+  table of the hazard unit, and each tracker's line held once, in the
+  pending-line CAM, beside a 31-bit request word
+- a snoop-data sink that drops the late beats of an answer to SNP_INVALID
+  and holds back the tracker's next snoop to that port until both are in
 - QoS classes with tracker reservations, retry with a credit type, and
   credit grants made only from free trackers, so that a granted re-send never
   waits for a tracker; class 3 is granted first and an aged class is
@@ -94,10 +97,12 @@ AXI memory models:
   by the sweep and by lookups, and forced completion of every tracker that
   waits on a cluster whose link is lost
 - AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
-  read-once and write-unique line requests, write data gathered per line
-  before its request, a read reorder buffer that keeps AXI ID order, B
-  returned per ID, a line held by the same-line rules waiting in its own slot
-  while other lines go on, and retry handled inside the block
+  read-once and write-unique line requests (one for a whole FIXED burst),
+  write data gathered per line before its request in a data slot of its own
+  write entry, a read reorder buffer that keeps AXI ID order, B returned per
+  ID, a line held by the same-line rules waiting in its own slot while other
+  lines go on, at most 16 read bursts held, and retry handled inside the
+  block
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
 
@@ -130,11 +135,11 @@ each step, and the tool versions, are given in `tools/README.rst`.
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles | `slice_flows`, `tb_top_latency` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 88.0 % (missed after two attempts at the reworked request path; 81.7 % before it), trackers held 118.6 to 120.3 cycles on average per slice | `tb_top_streaming` (`make test`) |
-| highest QoS class wait for a tracker | at most 32 cycles | 96, 93 and 105 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts at the reworked request path; 108, 95 and 99 before it), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 219, 195 and 240 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 232, 238 and 226 before), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 87.5 % on the final design (missed after two attempts at the reworked request path; 88.0 % at the start of this round, 81.7 % before the rework), trackers held 119.0 to 120.6 cycles on average per slice | `tb_top_streaming` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | 79, 113 and 107 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts at the reworked request path; 96, 93 and 105 at the start of this round), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 179, 251 and 239 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 219, 195 and 240 at the start of this round), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
-| one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.869 (large) and 0.805 (small), W 1.000 on both (R missed) | `tb_top_io_ids` (`make test`) |
+| one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.805 (small), W 1.000 on both (R missed; read data arrives only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed). Both measured before this round's changes; the new coverage runs of the large build and the shared coverage benches have not yet finished a run (see the known issues) | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass on the merged design: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty), the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
 | mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent (m16 on the final design in a run of its own, 597 s), 2 waived | `make mutants` |
