@@ -143,10 +143,10 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed). Both measured before this round's changes; the new coverage runs of the large build and the shared coverage benches have not yet finished a run (see the known issues) | `make coverage` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass on the merged design: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty), the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
 | mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent (m16 on the final design in a run of its own, 597 s), 2 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop` and `ihn_regs` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup, `ihn_memif` -100.4 ps, `ihn_cport` -99.6 ps and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup), `ihn_sf` left with 5,526 router DRC violations (all missed; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop`, `ihn_regs`, `ihn_memif` and `ihn_cport` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup, laid out before the virtual-clock SDC and not again), `ihn_sf` left with 5,526 router DRC violations (all missed, all laid out before this round's RTL changes; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | large build -243 ps worst, -863,414 ps total (missed after two attempts); small build -714 ps worst, -4,990,156 ps total, taken before forwarding and the counted grants were merged (missed). Neither build was synthesized again on this round's design: both whole-build runs were stopped by the out-of-memory killer. `ihn_sf` alone (large): the new s2 read data registers meet the clock, the s3 lookup register misses by up to 61 ps and the way-bank write data by 80 ps | `make synth`, `make synth-large TOP=ihn_sf` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -498.2 ps worst, -123,516 ps total over 1,167 of 125,585 endpoints, all 200 worst endpoints in the I/O bridge's write side (entry busy flags into the write issue logic); large build -416.7 ps worst, -839,497 ps total over 18,726 of 424,977 endpoints, synthesized before the bridge's write slot and tracker store changes, with all 200 worst endpoints in the bridge's write slot pick (missed after more than two attempts). Alone: `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
 A clean-clone run of `.ci/run` on 8 cores took 26 minutes and 163 minutes of
 processor time for lint and test alone, so CI misses the aim of 150
@@ -155,18 +155,14 @@ processor-minutes (see Cost of CI in `doc/verification.rst`).
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
 synthesized netlist, before the buffers of wide nets that synthesis leaves to
-layout. Synthesis's own estimate of the layout meets the clock with 29 ps to
-spare on the large build and misses it by 243 ps on the small one, on the
-atomic ALU. The known
-issues in `doc/verification.rst` list the worst paths.
+layout. The known issues in `doc/verification.rst` list the worst paths and
+the register bits that synthesis finds constant (2,283 in the small build
+and 4,612 in the large one, traced by unit and not removed).
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large | 1,517,158 | 376,461 | 160,710 | 312,736 | 584 |
-| small | 476,641 | 109,308 | 42,196 | 101,165 | 156 |
-
-The flops include the input registers of the filter RAMs, 24,768 in the large
-build and 6,064 in the small one.
+| large (before the bridge's write slot and tracker store changes) | 1,753,570 | 418,744 | 170,984 | not recorded | 624 |
+| small (final design) | 517,339 | 118,847 | 45,956 | 104,346 | 170 |
 
 ## Layout
 
@@ -182,20 +178,23 @@ builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
 (`PNR_TOP=unit`) from the same config and SDC. The whole small build was
 tried and did not get through global placement on the shared machine (see
 the known issues), and so far ten units of the small build have been
-laid out. Four of them (`ihn_hazard`, `ihn_decide`, `ihn_snoop`,
-`ihn_regs`) pass every check of `make pnr`. Power is the vectorless estimate of the final report. The cell count
+laid out. Six of them (`ihn_hazard`, `ihn_decide`, `ihn_snoop`,
+`ihn_regs`, and `ihn_memif` and `ihn_cport` since the layout SDC times the
+ports against a virtual clock with the expected insertion delay) pass every
+check of `make pnr`; area, utilization and power of those two runs were not
+recorded. Power is the vectorless estimate of the final report. The cell count
 of `ihn_sf` is that of synthesis, because its final report did not run.
 
 | `make pnr PNR_BUILD=small PNR_TOP=` | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
 | `ihn_tracker` | 46,803 | 0 | 11,397 | 50.9 % | -50.4 / 295.3 ps (missed) | 50.1 / 10.5 ps | 11.6 / 18.9 mW | all nets, 0 | proved |
 | `ihn_arb` | 7,805 | 0 | 1,975 | 50.5 % | -48.8 / 302.5 ps (missed) | 24.5 / 6.9 ps | 2.2 / 3.6 mW | all nets, 0 | proved |
-| `ihn_memif` | 27,764 | 0 | 6,622 | 53.7 % | 26.9 / 359.6 ps | -100.4 / -63.3 ps (missed) | 5.8 / 9.5 mW | all nets, 0 | proved |
+| `ihn_memif` | 24,370 | 0 | not recorded | not recorded | 349.7 / 759.5 ps | 29.7 / 15.9 ps | not recorded | all nets, 0 | proved |
 | `ihn_hazard` | 11,391 | 0 | 3,190 | 47.4 % | 26.2 / 347.6 ps | 38.2 / 9.9 ps | 2.0 / 3.3 mW | all nets, 0 | proved |
 | `ihn_decide` | 1,399 | 0 | 225 | 65.9 % | 79.9 / 369.6 ps | 16.7 / 11.0 ps | 0.17 / 0.28 mW | all nets, 0 | proved |
 | `ihn_snoop` | 13,487 | 0 | 3,700 | 49.1 % | 12.9 / 632.1 ps | 47.7 / 14.0 ps | 6.2 / 10.2 mW | all nets, 0 | proved |
 | `ihn_regs` | 11,791 | 0 | 2,786 | 55.3 % | 12.7 / 536.5 ps | 36.7 / 11.4 ps | 1.8 / 2.9 mW | all nets, 0 | proved |
-| `ihn_cport` | 18,529 | 0 | 4,248 | 54.9 % | 151.6 / 409.0 ps | -99.6 / -58.0 ps (missed) | 3.5 / 5.7 mW | all nets, 0 | proved |
+| `ihn_cport` | 15,323 | 0 | not recorded | not recorded | 163.2 / 414.7 ps | 13.6 / 9.9 ps | not recorded | all nets, 0 | proved |
 | `ihn_iobridge` | 161,553 | 4 | 39,834 | 53.0 % | -2.8 / 571.8 ps (missed) | -285.2 / -167.2 ps (missed) | 53.8 / 79.8 mW | all nets, 0 | proved |
 | `ihn_sf` | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps at WC, estimated at global routing) | not timed | not measured | 5,526 DRC violations (missed) | proved, with an x of the RTL taken as any value |
 
