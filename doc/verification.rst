@@ -2343,7 +2343,22 @@ Failing tests and missed targets:
   351,382 flops and 624 macros in 418,744 um2 (170,984 um2 of it macros).
   Its 200 worst endpoints all lie in the bridge's ``u_wr.entry_slot_q``,
   from ``u_wr.slot_busy_q``. Synthesis finds 4,612 register bits constant
-  in it.
+  in it. The constant bits were traced by unit (the memory interface's
+  queues and the data path's queues hold tracker and port bits that are
+  constant per slice, the status register has 25 bits that no slice sets,
+  and the filter's write stage, the bridge, the snoop and response queues
+  and the adapter hold the rest) and none was removed.
+
+  The final design (the bridge's data slot per write entry, the tracker
+  request store, the arbiter's kept sets) was synthesized for the small
+  build only (``make synth SYNTH_BUILD=small``): worst setup slack
+  -498.2 ps, total -123,516 ps over 1,167 of 125,585 endpoints, 517,339
+  cells, 104,346 flops and 170 macros in 118,847 um2 (45,956 um2 of it
+  macros). All of its 200 worst endpoints lie in the bridge's write issue
+  logic (``u_wr.u_issue.wait_q``, ``issued_q`` and ``tail_q``), from the
+  entry busy flags ``u_wr.entry_busy_q``, the path that the bridge alone
+  misses by 344 ps. The large build was not synthesized on the final
+  design. The clock is missed on both builds after more than two attempts.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
