@@ -2084,6 +2084,19 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
+* ``tb_top_io_coherent_small`` seed 1 fails on the design of this round: the
+  reference model reports "victim line 0xb068 is not in the set of a request
+  served by htag 0x1" at cycle 8786 (cycle 6325, htag 0x9, on an earlier
+  merge), and then a read of line 0xb06a by port 2 that it cannot place. It
+  passed on the design at the start of this round (the runs were made with
+  ``make test TESTS=tb_top_io_coherent_small TEST_BATCH=no`` on each merge),
+  and it fails from the merge of the timing fixes, the snoop engine's sink,
+  the adapter's COMP_ACK count and the arbiter's kept sets onward, before
+  the bridge's FIXED burst change and the tracker request store. The check
+  that fires is the model's rule that ties a back-invalidation under a
+  reused home tag to the set of the tracker's next request, which is a
+  listed weakness of the model, so the fault may lie in the model or in the
+  block. It was not traced further.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
