@@ -2086,17 +2086,23 @@ Failing tests and missed targets:
   count as waiting until they are handed on.
 * ``tb_top_io_coherent_small`` seed 1 fails on the design of this round: the
   reference model reports "victim line 0xb068 is not in the set of a request
-  served by htag 0x1" at cycle 8786 (cycle 6325, htag 0x9, on an earlier
-  merge), and then a read of line 0xb06a by port 2 that it cannot place. It
-  passed on the design at the start of this round (the runs were made with
-  ``make test TESTS=tb_top_io_coherent_small TEST_BATCH=no`` on each merge),
-  and it fails from the merge of the timing fixes, the snoop engine's sink,
-  the adapter's COMP_ACK count and the arbiter's kept sets onward, before
-  the bridge's FIXED burst change and the tracker request store. The check
-  that fires is the model's rule that ties a back-invalidation under a
-  reused home tag to the set of the tracker's next request, which is a
-  listed weakness of the model, so the fault may lie in the model or in the
-  block. It was not traced further.
+  served by htag 0x1" at cycle 8786, and then a read of line 0xb06a by port 2
+  that it cannot place. The test passed on the design at the start of this
+  round and on the test-infrastructure change alone, and fails from the
+  merge of the timing fixes of the memory interface, register block, data
+  path and atomic ALU onward (runs of ``make test
+  TESTS=tb_top_io_coherent_small TEST_BATCH=no`` on each merge), which move
+  the memory's timing by the edge registers. A run with ``+model_verbose``
+  shows the sequence: at cycle 8654 the model took the snoop of line 0xb068
+  to port 1, which tracker 0x1 sent for port 0's READ_SHARED of that line
+  (entry UD {1}), as a back-invalidation, then placed the READ_SHARED itself
+  as granted UC with no snoop of its own, and deferred the victim's set check
+  to the tracker's next request, port 2's READ_UNIQUE of line 0xb06a, whose
+  set differs. The block's grant and entry (UC, {0}) are those the read gets
+  with port 1's copy invalidated, so the fault most likely lies in the
+  model's rule that ties snoops under a reused home tag to requests, a
+  listed weakness. The model was not changed, and the block was not ruled
+  out by a waveform.
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
