@@ -117,11 +117,15 @@ cover-point coverage of the RTL, measured in Verilator and given per build)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes,
 and a bounded run of the slice arbiter's progress harness.
-CI runs the first seed of every test and leaves the caching-only
-saturation test out (`NAME.ci` in `dv/tests.mk`), and `make test` runs every
-seed, eight of each random test among them. The top-level tests of one bench
-and build share one compile and are chosen at run time with `+test=NAME`
-(see the head of `dv/tests.mk`). `tb_top_saturation` and `tb_top_streaming`
+CI runs the first seed of every test, the random tests at 1,500 cycles of
+traffic per phase, and leaves the caching-only saturation test out
+(`NAME.ci` and `NAME.ci_plusargs` in `dv/tests.mk`); `make test` runs every
+seed, eight of each random test among them, at 6,000 cycles a phase. The
+top-level tests of one bench and build share one compile and are chosen at
+run time with `+test=NAME` (see the head of `dv/tests.mk`), and in the
+simulator the runs of one bench, build and seed go as one batch of one
+compile. `.ci/run` runs the targets of `make ci` one after another and
+writes each one's time to `build/ci_times.txt`. `tb_top_saturation` and `tb_top_streaming`
 print where each request's wait for a tracker and each tracker's lifetime are
 spent.
 `make model` runs the protocol models,
