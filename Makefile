@@ -102,7 +102,11 @@ SEEDS ?= $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),ci,all)
 ifeq ($(filter ci all,$(SEEDS)),)
 $(error SEEDS must be ci or all)
 endif
-ci_seeds = $(if $(filter no,$($(1).ci)),,$(or $($(1).ci_seeds),$(firstword $($(1).seeds))))
+# A top-level test of the large build that has a small-build twin (NAME_small)
+# runs in CI on the small build alone, but for the tests of CI_LARGE_TESTS,
+# which carry the large build's traffic in CI. make test runs both builds.
+ci_twin_left = $(and $($(1).bench),$(filter large,$($(1).build)),$(filter $(1)_small,$(TESTS)),$(filter-out $(CI_LARGE_TESTS),$(1)))
+ci_seeds = $(if $(or $(filter no,$($(1).ci)),$(call ci_twin_left,$(1))),,$(or $($(1).ci_seeds),$(firstword $($(1).seeds))))
 test_seeds = $(if $(filter ci,$(SEEDS)),$(call ci_seeds,$(1)),$($(1).seeds))
 
 SELECTED_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t).build),$(BUILD)),$(t)))

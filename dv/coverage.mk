@@ -8,7 +8,12 @@
 # missed target fails it too, unless COVERAGE_KNOWN_<build> is set while the miss
 # stands in the known issues of doc/verification.rst.
 COV_DIR := $(BUILD_DIR)/coverage
-COVERAGE_BUILDS := small large
+# CI measures the small build alone. The large build's top bench takes about 50
+# minutes of processor time to build with coverage, more than CI's share on a
+# machine of two cores, so its figures come from make coverage outside CI.
+COVERAGE_BUILDS_ALL := small large
+COVERAGE_BUILDS_CI := small
+COVERAGE_BUILDS ?= $(if $(filter ci,$(SEEDS)),$(COVERAGE_BUILDS_CI),$(COVERAGE_BUILDS_ALL))
 COVERAGE_RUNS_small ?= tb_top_random_noncaching_small@1 tb_top_random_io_small@1 \
 	tb_top_exit_snoops_small@1 unit_regs_small@1 unit_sf_smoke_small@1
 COVERAGE_RUNS_large ?= cov_random_large@1 cov_random_io_large@1 tb_top_exit@1 \

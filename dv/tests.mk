@@ -43,6 +43,10 @@
 # NAME.defines (unit tests), NAME.plusargs (top-level tests), NAME.timeout
 # (seconds) and NAME.known (set while the test is a known issue).
 
+# The large build's top-level tests that CI runs although they have a
+# small-build twin (see ci_seeds in the Makefile)
+CI_LARGE_TESTS := tb_top_smoke tb_top_random tb_top_random_io tb_top_random_noncaching tb_top_reset
+
 # LIBRARY
 TESTS += unit_secded
 unit_secded.build := large
