@@ -1906,20 +1906,22 @@ static void snoop_append(const snoop_t *s) {
 }
 
 /* Snoops that waited for a caching answer and are not the own snoops of that request (tracker
-   htag, line index): those of the line from other trackers, those of the tracker to other
-   lines, and those of the tracker and line that an answer of the same port follows. They are
-   taken out of the list first, because placing a request pulls its own snoops from it. */
-static void io_take_held(int htag, int index) {
+   htag, line index, last sent in cycle sent): those of the line from other trackers, those of
+   the tracker to other lines, those of the tracker and line that an answer of the same port
+   follows, and those of the tracker and line answered before the request was last sent. They
+   are taken out of the list first, because placing a request pulls its own snoops from it. */
+static void io_take_held(int htag, int index, long long sent) {
   snoop_t *held;
-  int i, p, n = 0;
+  int i, j, p, n = 0;
   held = (snoop_t *)malloc(sizeof(snoop_t) * (size_t)(snoops_len + 1));
   for (i = 0, p = 0; i < snoops_len; i++) {
-    int later = 0, j;
+    int later = 0;
     if (snoops[i].htag == htag && snoops[i].index == index)
       for (j = i + 1; j < snoops_len; j++)
         if (!snoops[j].taken && snoops[j].htag == htag && snoops[j].index == index &&
             snoops[j].port == snoops[i].port)
           later = 1;
+    if (snoops[i].htag == htag && snoops[i].index == index && snoops[i].cycle < sent) later = 1;
     if (!snoops[i].taken && snoops[i].htag >= 0 &&
         ((snoops[i].index == index) != (snoops[i].htag == htag) || later))
       held[n++] = snoops[i];
@@ -1940,12 +1942,12 @@ static void io_take_held(int htag, int index) {
   free(held);
 }
 
-/* Before a caching request of tracker htag on line index is served: I/O requests that ran ahead
-   of it on the line or on the tracker are placed first */
-static void io_before_victims(int htag, int index) {
+/* Before a caching request of tracker htag on line index, last sent in cycle sent, is served:
+   I/O requests that ran ahead of it on the line or on the tracker are placed first */
+static void io_before_victims(int htag, int index, long long sent) {
   int i, j, newer;
   long long last_own = -1;
-  io_take_held(htag, index);
+  io_take_held(htag, index, sent);
   for (i = 0; i < snoops_len; i++)
     if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == index &&
         snoops[i].cycle > last_own)
@@ -1998,12 +2000,15 @@ static void io_before_own(int port, req_t *q, int htag, int answer, int native_s
     l->presence = presence;
   }
   /* a snoop of the I/O request at a port that a later snoop of the tracker and line also
-     reached was answered before that one was sent, so the I/O request went first */
-  for (i = 0; i < k->snoops_held; i++)
+     reached was answered before that one was sent, so the I/O request went first, as it did
+     when its snoop came before the caching request was last sent */
+  for (i = 0; i < k->snoops_held; i++) {
+    if (q->last_send >= 0 && k->snoop[i].cycle < q->last_send) forced = 1;
     for (p = 0; p < snoops_len; p++)
       if (!snoops[p].taken && snoops[p].htag == htag && snoops[p].index == q->index &&
           snoops[p].port == k->snoop[i].port && snoops[p].cycle > k->snoop[i].cycle)
         forced = 1;
+  }
   if (forced || (ok_first && !ok_own)) {
     io_claim_off = 1;
     io_place(k);
@@ -2112,7 +2117,7 @@ static void io_settle(int victims_finished) {
   char pres[64];
   if (!victims_finished)
     for (i = 0; i < MAX_IO_REQS; i++)
-      if (io_reqs[i].valid && !io_reqs[i].placed) io_take_held(-1, io_reqs[i].index);
+      if (io_reqs[i].valid && !io_reqs[i].placed) io_take_held(-1, io_reqs[i].index, -1);
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *k = &io_reqs[i];
     line_t *l;
@@ -2295,7 +2300,7 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
     report("port %d txn %d line 0x%llx: home tag 0x%x names slice %d, the line hashes to slice %d",
            port, txn, (unsigned long long)l->line, htag, htag >> 6, slice_of(l->line));
   if (htag >= 0 && !placing) {
-    io_before_victims(htag, q->index);
+    io_before_victims(htag, q->index, q->last_send);
 
     /* A back-invalidation of this tag answered after this request was sent, in the set of
        its line, may be this request's own even where an older request of the tag was
@@ -2312,25 +2317,51 @@ static int serialize_core(int port, int txn, int htag, int answer, int native_st
        left the slice, so its next request may snoop before the previous request's answer
        reaches the port. A snoop of this request's own line from that window is its own: the
        previous request's snoops were all answered before the tracker freed, and a victim
-       line is never the line of the tracker's next request. */
+       line is never the line of the tracker's next request. A snoop of this tracker and line
+       answered before the request was last sent is never its own either, because the lookup
+       of a retried request follows its last send. */
     for (;;) {
-      int victim = -1;
-      for (i = 0; i < snoops_len; i++)
-        if (!snoops[i].taken &&
-            ((snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag] &&
-              !(snoops[i].index == q->index && snoops[i].epoch == htag_epoch[htag] - 1 &&
-                htag_line[htag] != q->index) &&
-              !(snoops[i].index == q->index && snoops[i].held) &&
-              !(snoops[i].index != q->index && snoop_held(&snoops[i]))) ||
-             (snoops[i].index == q->index && snoops[i].htag != htag))) {
+      int victim = -1, early = 0, kept;
+      snoop_t own[MAX_PORTS * 4];
+      for (i = 0; i < snoops_len; i++) {
+        if (snoops[i].taken) continue;
+        early = snoops[i].htag == htag && snoops[i].index == q->index && q->last_send >= 0 &&
+                snoops[i].cycle < q->last_send;
+        if (early ||
+            (snoops[i].htag == htag && snoops[i].epoch < htag_epoch[htag] &&
+             !(snoops[i].index == q->index && snoops[i].epoch == htag_epoch[htag] - 1 &&
+               htag_line[htag] != q->index) &&
+             !(snoops[i].index == q->index && snoops[i].held) &&
+             !(snoops[i].index != q->index && snoop_held(&snoops[i]))) ||
+            (snoops[i].index == q->index && snoops[i].htag != htag)) {
           victim = i;
           break;
         }
+      }
       if (victim < 0) break;
+
+      /* keep this request's own snoops out of the earlier request's group */
+      kept = 0;
+      if (early) {
+        for (i = 0, p = 0; i < snoops_len; i++) {
+          if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == q->index &&
+              snoops[i].cycle >= q->last_send && kept < MAX_PORTS * 4)
+            own[kept++] = snoops[i];
+          else
+            snoops[p++] = snoops[i];
+        }
+        snoops_len = p;
+        victim = -1;
+        for (i = 0; i < snoops_len && victim < 0; i++)
+          if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == q->index)
+            victim = i;
+      }
+
       /* Another tracker's back-invalidation may come ahead of its own request's answer (a
          write unique to the victim line needs no memory read and can get its GO first), so
          the set of that tracker's request is checked when it is answered */
       claim_group(snoops[victim].index, snoops[victim].htag, snoops[victim].htag == htag ? 1 : 2);
+      for (i = 0; i < kept; i++) snoop_append(&own[i]);
     }
     for (i = 0; i < snoops_len; i++)
       if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].line_after < 0 &&
