@@ -1911,7 +1911,7 @@ static void snoop_append(const snoop_t *s) {
    follows, and those of the tracker and line answered before the request was last sent. They
    are taken out of the list first, because placing a request pulls its own snoops from it. */
 static void io_take_held(int htag, int index, long long sent) {
-  snoop_t *held;
+  snoop_t *held, s;
   int i, j, p, n = 0;
   held = (snoop_t *)malloc(sizeof(snoop_t) * (size_t)(snoops_len + 1));
   for (i = 0, p = 0; i < snoops_len; i++) {
@@ -1929,6 +1929,15 @@ static void io_take_held(int htag, int index, long long sent) {
       snoops[p++] = snoops[i];
   }
   snoops_len = p;
+
+  /* Hand them on in the order they were answered. Placing a request first places the requests
+     of its line whose snoops came earlier, and it finds those only among snoops already handed
+     on, while the list itself is not kept in answer order. */
+  for (i = 1; i < n; i++) {
+    s = held[i];
+    for (j = i; j > 0 && held[j - 1].cycle > s.cycle; j--) held[j] = held[j - 1];
+    held[j] = s;
+  }
   io_after_answer = 1;
   /* a request released while the snoops behind this one are out of the list would lose them */
   for (i = 0; i < n; i++) {
