@@ -194,6 +194,7 @@ static int verbose;
 static long long now;
 static long long count_checked, count_snoops, count_victims, count_mem_writes, count_evict_orders;
 static long long count_atomics, count_atomic_go_first;
+static long long count_before_send; /* own-line snoops from before a re-send */
 
 static void report(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 static void io_reset(void);
@@ -1921,7 +1922,11 @@ static void io_take_held(int htag, int index, long long sent) {
         if (!snoops[j].taken && snoops[j].htag == htag && snoops[j].index == index &&
             snoops[j].port == snoops[i].port)
           later = 1;
-    if (snoops[i].htag == htag && snoops[i].index == index && snoops[i].cycle < sent) later = 1;
+    if (!snoops[i].taken && snoops[i].htag == htag && snoops[i].index == index &&
+        snoops[i].cycle < sent) {
+      later = 1;
+      count_before_send++;
+    }
     if (!snoops[i].taken && snoops[i].htag >= 0 &&
         ((snoops[i].index == index) != (snoops[i].htag == htag) || later))
       held[n++] = snoops[i];
@@ -2950,6 +2955,8 @@ int ihn_model_finish(void) {
   printf("model: %lld I/O line requests placed by their snoops\n", count_io_placed);
   printf("model: %lld requests dropped with a link placed by their snoops\n",
          count_dropped_placed);
+  printf("model: %lld snoops of a request's home tag and line answered before it was last sent\n",
+         count_before_send);
   ihn_io_figures();
   return errors;
 }
