@@ -321,7 +321,13 @@ two requests under one home tag can reach the model in either order.
 * The snoops that carry a caching request's home tag and line are its own.
   Where two of them reached one port, the request owns the later one, because
   every snoop of the line answered before the answer belongs to the request
-  or to an earlier request of the line.
+  or to an earlier request of the line. A snoop answered before the request
+  was last sent is never its own, because a retried request is looked up
+  only after its re-send. Such a snoop is offered to the I/O requests of the
+  line first, and is otherwise placed ahead of the request as an earlier
+  request's (a maintenance request, a dropped request or a
+  back-invalidation). The model prints the count of such snoops (7 in
+  ``tb_top_io_coherent_small`` seed 1).
 * A snoop of a home tag to the line of a caching request that was sent before
   the snoop and is not answered yet is left to that request, which is the
   request open for snoops under the tag. Answers under the tag that reach the
@@ -347,7 +353,9 @@ two requests under one home tag can reach the model in either order.
   bridge sends no line request before it has the burst's address. The request is placed in the line's order when
   the snoops of its row are in, after the requests that own the snoops of
   its line answered before its first one, and the snoops are checked against
-  that row.
+  that row. Snoops that waited for a caching request's answer are handed to
+  the I/O requests in the order in which they were answered, so those
+  earlier requests are already known when one is placed.
 * Snoops that a caching request of the same line and home tag could also own
   are its own when its row matches them, unless a later snoop of that home
   tag and line reached the same port, in which case the I/O request went
@@ -2084,25 +2092,52 @@ Failing tests and missed targets:
   because its own snoop was out of the list at that moment, and that snoop
   was then checked as a back-invalidation. Snoops taken out of the list now
   count as waiting until they are handed on.
-* ``tb_top_io_coherent_small`` seed 1 fails on the design of this round: the
-  reference model reports "victim line 0xb068 is not in the set of a request
-  served by htag 0x1" at cycle 8786, and then a read of line 0xb06a by port 2
-  that it cannot place. The test passed on the design at the start of this
-  round and on the test-infrastructure change alone, and fails from the
-  merge of the timing fixes of the memory interface, register block, data
-  path and atomic ALU onward (runs of ``make test
-  TESTS=tb_top_io_coherent_small TEST_BATCH=no`` on each merge), which move
-  the memory's timing by the edge registers. A run with ``+model_verbose``
-  shows the sequence: at cycle 8654 the model took the snoop of line 0xb068
-  to port 1, which tracker 0x1 sent for port 0's READ_SHARED of that line
-  (entry UD {1}), as a back-invalidation, then placed the READ_SHARED itself
-  as granted UC with no snoop of its own, and deferred the victim's set check
-  to the tracker's next request, port 2's READ_UNIQUE of line 0xb06a, whose
-  set differs. The block's grant and entry (UC, {0}) are those the read gets
-  with port 1's copy invalidated, so the fault most likely lies in the
-  model's rule that ties snoops under a reused home tag to requests, a
-  listed weakness. The model was not changed, and the block was not ruled
-  out by a waveform.
+* ``tb_top_io_coherent_small`` seed 1 failed from the merge of the timing
+  fixes of the memory interface, register block, data path and atomic ALU
+  onward, with "victim line 0xb068 is not in the set of a request served by
+  htag 0x1" at cycle 8786. The reference model was at fault, not the block.
+  Port 0's READ_SHARED of line 0xb068 (first sent in cycle 8431) was retried
+  and sent again in cycle 8539. Before that, tracker 0x1 served a
+  WRITE_PARTIAL of I/O port 0 to the line (entry UD {1}). Its SNP_UNIQUE was
+  answered by port 1 with clean data in cycle 8482, the merged line was
+  written to memory in cycle 8513 and the bridge answered the burst in
+  cycle 8525. The tracker then served the read, which found no entry and
+  was granted UC, with entry UC {0}. The model took the write's snoop for
+  the read's own, because it carried the read's home tag and line. The read's
+  row did not match it, so the model checked it as a back-invalidation
+  whose set no request of the tracker shared. The model now ties no snoop
+  answered before a request was last sent to that request (see "Snoops and
+  their requests"). It offers such a snoop to the I/O requests of the line
+  first, and the seed places the write with it. With the present model
+  (runs of ``make test``, with the test's ``.seeds`` set on the command line,
+  at most two at once, on the design of commit 35dd8aa) these runs pass:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 44 28 28
+
+     * - test
+       - seeds passed
+       - seeds failed
+     * - ``tb_top_io_coherent``
+       - 1, 2, 3
+       - none
+     * - ``tb_top_io_coherent_small``
+       - 1, 2, 3
+       - none
+     * - ``tb_top_io_reset_small``
+       - 1
+       - none
+     * - ``tb_top_link_loss_answered_small``
+       - 1, 2
+       - none
+     * - ``tb_top_random_io_small``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_small``
+       - 1 to 4
+       - none
+
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
   two attempts at the reworked request path (the adapter's queues per slice,
@@ -2223,7 +2258,14 @@ Failing tests and missed targets:
   their snoops at that answer and then placed them in the order of its own
   request table. It now places an I/O request of the line that holds a snoop
   answered before the first snoop of the request being placed ahead of it.
-  That attempt was not run again with the model's fix.
+  That rule is sound, because a line is pending until every snoop of its
+  request is answered, so the snoops of two requests of one line never
+  interleave. The model found such an earlier request only among the snoops
+  already handed on, though, and it handed the snoops that waited for a
+  caching answer on in the order of its list, which is not the order in
+  which they were answered once a snoop has gone back into it. It now hands
+  them on in the order in which they were answered. That attempt was not
+  run again with either fix.
 * A trial change of the bridge's write side that picks the free write entry
   a cycle ahead (to take the entry search off the path into the write issue
   logic) made ``unit_iobridge`` seed 2 see a READ_ONCE from reorder slot 1

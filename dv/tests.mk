@@ -885,8 +885,6 @@ tb_top_io_coherent_small.build := small
 tb_top_io_coherent_small.bench := top
 tb_top_io_coherent_small.test := tb_top_io_coherent
 tb_top_io_coherent_small.seeds := 1
-# A victim that the reference model does not place in its request's set (doc/verification.rst)
-tb_top_io_coherent_small.known := yes
 
 TESTS += tb_top_io_errors
 tb_top_io_errors.build := large
