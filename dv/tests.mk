@@ -878,13 +878,13 @@ TESTS += tb_top_io_coherent
 tb_top_io_coherent.build := large
 tb_top_io_coherent.bench := top
 tb_top_io_coherent.test := tb_top_io_coherent
-tb_top_io_coherent.seeds := 1
+tb_top_io_coherent.seeds := 1 2 3
 
 TESTS += tb_top_io_coherent_small
 tb_top_io_coherent_small.build := small
 tb_top_io_coherent_small.bench := top
 tb_top_io_coherent_small.test := tb_top_io_coherent
-tb_top_io_coherent_small.seeds := 1
+tb_top_io_coherent_small.seeds := 1 2 3
 
 TESTS += tb_top_io_errors
 tb_top_io_errors.build := large
