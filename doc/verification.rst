@@ -2125,6 +2125,9 @@ Failing tests and missed targets:
      * - ``tb_top_io_coherent_small``
        - 1, 2, 3
        - none
+     * - ``tb_top_io_reset``
+       - 1
+       - none
      * - ``tb_top_io_reset_small``
        - 1
        - none
@@ -2137,6 +2140,13 @@ Failing tests and missed targets:
      * - ``tb_top_random_small``
        - 1 to 4
        - none
+     * - ``tb_top_random_noncaching_small``
+       - 1, 2
+       - none
+
+  ``tb_top_saturation`` seed 1 was also run with the present model. It fails
+  on its tracker-wait targets alone (79 and 179 cycles, as listed below),
+  and the model finds no error in it.
 
 * ``tb_top_saturation`` fails on every seed, because both tracker-wait
   targets are missed at the full load of 256 transactions in flight, after
