@@ -2108,7 +2108,11 @@ Failing tests and missed targets:
   whose set no request of the tracker shared. The model now ties no snoop
   answered before a request was last sent to that request (see "Snoops and
   their requests"). It offers such a snoop to the I/O requests of the line
-  first, and the seed places the write with it. With the present model
+  first, and the seed places the write with it. A short program that calls
+  the model's entry points in the order of this case (not kept in the
+  project) gets the same message from the earlier model and none from the
+  present one, which still reports the case with the read granted S or the
+  write's snoop of the wrong kind. With the present model
   (runs of ``make test``, with the test's ``.seeds`` set on the command line,
   at most two at once, on the design of commit 35dd8aa) these runs pass:
 
@@ -2274,8 +2278,13 @@ Failing tests and missed targets:
   already handed on, though, and it handed the snoops that waited for a
   caching answer on in the order of its list, which is not the order in
   which they were answered once a snoop has gone back into it. It now hands
-  them on in the order in which they were answered. That attempt was not
-  run again with either fix.
+  them on in the order in which they were answered. A short program that
+  calls the model's entry points (not kept in the project), with a read's
+  SNP_CLEAN and then a write's SNP_UNIQUE of one line held for a caching
+  answer and their list order swapped, made the earlier model place the
+  write first and report the read's snoop as a back-invalidation of no
+  entry. The present model places the read first. That attempt was not run
+  again with either fix.
 * A trial change of the bridge's write side that picks the free write entry
   a cycle ahead (to take the entry search off the path into the write issue
   logic) made ``unit_iobridge`` seed 2 see a READ_ONCE from reorder slot 1
