@@ -2281,7 +2281,8 @@ Failing tests and missed targets:
   them on in the order in which they were answered. A short program that
   calls the model's entry points (not kept in the project), with a read's
   SNP_CLEAN and then a write's SNP_UNIQUE of one line held for a caching
-  answer and their list order swapped, made the earlier model place the
+  answer and their order in its list swapped by hand, as a snoop that went
+  back into the list leaves it, made the earlier model place the
   write first and report the read's snoop as a back-invalidation of no
   entry. The present model places the read first. That attempt was not run
   again with either fix.
