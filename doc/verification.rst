@@ -12,6 +12,13 @@ Every test is listed in ``dv/tests.mk`` with its build, top module, sources and
 seeds, and ``make test`` runs every seed of every test. ``make ci`` runs the
 first seed of every test, and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
+A directed top-level test that has a small-build twin (``NAME_small``) runs
+in CI on the small build only, and its large-build run is left to ``make
+test``. The large build's smoke, reset and random tests
+(``CI_LARGE_TESTS`` in ``dv/tests.mk``) and its tests without a twin stay in
+CI, so that CI still drives every port, slice and I/O bridge of the large
+build. ``make coverage`` measures both builds, and CI's coverage run
+measures the small build only (see Cost of CI).
 CI runs the random tests (``tb_top_random`` and its variants and self-tests)
 with 1,500 cycles of traffic in each of their four phases, set by
 ``NAME.ci_plusargs`` in ``dv/tests.mk``, and ``make test`` runs them at their

@@ -1,7 +1,8 @@
 # MUTANTS
 # Every row of the table is applied to its own copy of rtl/ and run against its
-# test with the test's first seed, by the same rules as make test. A run stops
-# at its first error, since one error already kills the mutant.
+# test with the test's first seed, or the seed that ID.seed names, by the same
+# rules as make test. A run stops at its first error, since one error already
+# kills the mutant.
 MUTANT_DIR := $(BUILD_DIR)/mutants
 MUTANT_TABLE := mutants/table.tsv
 MUTANT_MAKEFILE := $(firstword $(MAKEFILE_LIST))
@@ -9,6 +10,12 @@ MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 "@" $$7}' $(MUT
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(firstword $(subst @, ,$(r))))
 MUTANT_PROOFS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' mutants/proofs.tsv)
 EQY ?= eqy
+
+# The released way's lock lasts one cycle, and slice_flows seed 1 puts no
+# victim choice of that set into it
+m20.seed := 2
+
+mutant_seed = $(or $($(1).seed),$(firstword $($(2).seeds)))
 
 .PHONY: mutants mutant-runs
 
@@ -27,12 +34,12 @@ mutant-runs: $(addprefix $(MUTANT_DIR)/,$(addsuffix /done,$(MUTANT_IDS)))
 define mutant_rules
 $(MUTANT_DIR)/$(1)/done: FORCE
 	@if mutants/run apply $(1) $(MUTANT_DIR)/$(1); then \
-		$(MAKE) --no-print-directory -f $(MUTANT_MAKEFILE) BUILD=$($(2).build) SIM_ERROR_LIMIT=1 \
+		$(MAKE) --no-print-directory -f $(MUTANT_MAKEFILE) BUILD=$($(2).build) SEEDS=all SIM_ERROR_LIMIT=1 \
 			RTL_ROOT=$(MUTANT_DIR)/$(1)/rtl TEST_DIR=$(MUTANT_DIR)/$(1)/test \
-			$(MUTANT_DIR)/$(1)/test/$(2)_$(firstword $($(2).seeds)).result \
+			$(MUTANT_DIR)/$(1)/test/$(2)_$(call mutant_seed,$(1),$(2)).result \
 			> $(MUTANT_DIR)/$(1)/test.log 2>&1; \
 		$(if $(filter $(1),$(MUTANT_PROOFS)),\
-		if grep -qx pass $(MUTANT_DIR)/$(1)/test/$(2)_$(firstword $($(2).seeds)).result \
+		if grep -qx pass $(MUTANT_DIR)/$(1)/test/$(2)_$(call mutant_seed,$(1),$(2)).result \
 			&& mutants/run prove $(1) $(MUTANT_DIR)/$(1) \
 			&& (cd $(MUTANT_DIR)/$(1) && timeout 900 $(EQY) -f equiv.eqy > equiv.log 2>&1); then \
 			touch $(MUTANT_DIR)/$(1)/proved; fi;) \

@@ -198,11 +198,15 @@ module ihn_hazard
                      victim_tag_q[trk_slot(trk)]);
   endfunction
 
-  assign haz_trk_rerun_line = main_line(trk_haz_rerun_idx);
-  assign haz_trk_rd_line = main_line(trk_haz_rd_idx);
-  assign haz_trk_wr_line = trk_haz_wr_victim ? victim_line(trk_haz_wr_idx) : main_line(trk_haz_wr_idx);
-  assign haz_trk_snp_line = victim_line(trk_haz_snp_idx);
-  assign haz_trk_release_line = main_line(trk_haz_release_idx);
+  // The functions read the words themselves, so the reads sit in an always_comb
+  // block, which follows them as a continuous assignment would not
+  always_comb begin
+    haz_trk_rerun_line = main_line(trk_haz_rerun_idx);
+    haz_trk_rd_line = main_line(trk_haz_rd_idx);
+    haz_trk_wr_line = trk_haz_wr_victim ? victim_line(trk_haz_wr_idx) : main_line(trk_haz_wr_idx);
+    haz_trk_snp_line = victim_line(trk_haz_snp_idx);
+    haz_trk_release_line = main_line(trk_haz_release_idx);
+  end
   assign haz_trk_recheck_set = main_set_q[trk_slot(trk_haz_recheck_idx)];
 
   always_comb begin
