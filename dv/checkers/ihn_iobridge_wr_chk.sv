@@ -23,8 +23,10 @@ module ihn_iobridge_wr_chk
     input logic                                       beat_close,
     input logic                                       beat_closes,
     input logic                                       w_take,
-    input logic                                       slot_free_found,
-    input logic                                       entry_free_found
+    input logic                                       close_valid_q,
+    input logic                                       entry_room,
+    input logic                                       entry_free_found,
+    input logic       [WR_ENTRY_W-1:0]                entry_free_idx
 );
 
   logic two_writes_one_line;
@@ -59,7 +61,10 @@ module ihn_iobridge_wr_chk
   a_slot_within_entry :
   assert property ((slot_busy_q & ~entry_busy_q) == '0);
   a_close_has_room :
-  assert property (close_line |-> beat_closes && slot_free_found && entry_free_found);
+  assert property (close_line |-> beat_closes && entry_room);
+  a_close_stage_entry_free :
+  assert property (close_valid_q |-> entry_free_found && !entry_busy_q[entry_free_idx]
+                   && !slot_busy_q[entry_free_idx]);
   a_close_taken :
   assert property (close_line |-> w_take);
 

@@ -139,12 +139,12 @@ module ihn_iobridge_wr
   logic                      beat_close;
   byte_en_t                  beat_strb;
   logic                      w_take;
-  logic                      slot_free_found;
   slot_t                     slot_free_idx;
   logic     [  WR_SLOTS-1:0] slot_free_onehot;
   logic                      entry_free_found;
   entry_t                    entry_free_idx;
   logic     [WR_ENTRIES-1:0] entry_free_onehot;
+  logic                      entry_room;
   logic                      beat_closes;
 
   // LINE ASSEMBLY
@@ -155,6 +155,11 @@ module ihn_iobridge_wr
   line_be_t                  merge_be;
   logic                      close_line;
   logic                      close_full;
+  logic                      close_valid_q;  // line closed in the cycle before
+  line_addr_t                close_line_q;
+  qos_t                      close_qos_q;
+  logic                      close_full_q;
+  burst_t                    close_burst_q;
 
   assign beat_addr = walk_started_q ? walk_addr_q : aw_head.ax.addr;
   assign beat_left = walk_started_q ? walk_left_q : aw_head.ax.len;
@@ -207,8 +212,7 @@ module ihn_iobridge_wr
   // Only a beat that closes a line needs a data slot and an entry. The first
   // line of a wrap is held aside instead, and the last beat closes it.
   assign beat_closes = beat_close && !(hold_burst && in_first_line && !beat_last);
-  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes
-      || (slot_free_found && entry_free_found));
+  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes || entry_room);
   assign w_take = io_hn_w_valid && hn_io_w_ready;
 
   assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
@@ -255,10 +259,31 @@ module ihn_iobridge_wr
     end
   end
 
+  // The line register also keeps a closed line for the cycle after its last
+  // beat, in which the line is written to its entry and data slot. A beat in
+  // that cycle starts a new line and does not read the register.
   always_ff @(posedge clk) begin
-    if (w_take && !aw_head.drop && !beat_close) begin
+    if (w_take && !aw_head.drop) begin
       asm_data_q <= merge_data;
       asm_be_q   <= merge_be;
+    end
+  end
+
+  // LINE CLOSE STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= close_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_line) begin
+      close_line_q  <= line_of(beat_addr);
+      close_qos_q   <= aw_head.ax.qos[3:2];
+      close_full_q  <= close_full;
+      close_burst_q <= burst_walk;
     end
   end
 
@@ -268,7 +293,6 @@ module ihn_iobridge_wr
   logic [WR_SLOTS-1:0] slot_busy_q;
   logic [WR_SLOTS-1:0] slot_release;
 
-  assign slot_free_found  = entry_free_found;
   assign slot_free_idx    = slot_t'(entry_free_idx);
   assign slot_free_onehot = entry_free_onehot;
 
@@ -276,7 +300,7 @@ module ihn_iobridge_wr
     if (!rst_n) begin
       slot_busy_q <= '0;
     end else begin
-      slot_busy_q <= (slot_busy_q & ~slot_release) | (close_line ? slot_free_onehot : '0);
+      slot_busy_q <= (slot_busy_q & ~slot_release) | (close_valid_q ? slot_free_onehot : '0);
     end
   end
 
@@ -291,14 +315,44 @@ module ihn_iobridge_wr
   logic [WR_ENTRIES-1:0] entry_done;
   logic [WR_ENTRIES-1:0] entry_issue_onehot;
 
+  // FREE ENTRY
+  // The entry of the next closed line is picked a cycle ahead and held in
+  // flops, so WREADY and the entry writes see no search over the busy flags.
+  // The search leaves out the held entry, and its result is loaded when the
+  // close stage takes the held entry or when none is held. A beat that closes
+  // a line while the stage takes the held entry needs a second free entry.
+  logic                  entry_pick_found;
+  entry_t                entry_pick_idx;
+  logic [WR_ENTRIES-1:0] entry_pick_onehot;
+  logic                  entry_free_load;
+
   ihn_first_set #(
       .N(WR_ENTRIES)
   ) u_entry_free (
-      .vec   (~entry_busy_q),
-      .found (entry_free_found),
-      .idx   (entry_free_idx),
-      .onehot(entry_free_onehot)
+      .vec   (~entry_busy_q & ~entry_free_onehot),
+      .found (entry_pick_found),
+      .idx   (entry_pick_idx),
+      .onehot(entry_pick_onehot)
   );
+
+  assign entry_free_load = close_valid_q || !entry_free_found;
+  assign entry_room = close_valid_q ? entry_pick_found : entry_free_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free_found  <= 1'b0;
+      entry_free_onehot <= '0;
+    end else if (entry_free_load) begin
+      entry_free_found  <= entry_pick_found;
+      entry_free_onehot <= entry_pick_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_free_load) begin
+      entry_free_idx <= entry_pick_idx;
+    end
+  end
 
   // LINE ISSUE
   // A line waits in its entry while an earlier write of its line is in flight,
@@ -316,9 +370,9 @@ module ihn_iobridge_wr
   ) u_issue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .new_valid  (close_line),
+      .new_valid  (close_valid_q),
       .new_idx    (entry_free_idx),
-      .new_key    (line_of(beat_addr)),
+      .new_key    (close_line_q),
       .slot_key   (entry_line_q),
       .slot_live  (entry_busy_q),
       .slot_done  (entry_idle),
@@ -350,18 +404,18 @@ module ihn_iobridge_wr
       entry_busy_q   <= '0;
       entry_issued_q <= '0;
     end else begin
-      entry_busy_q   <= (entry_busy_q & ~entry_done) | (close_line ? entry_free_onehot : '0);
+      entry_busy_q   <= (entry_busy_q & ~entry_done) | (close_valid_q ? entry_free_onehot : '0);
       entry_issued_q <= (entry_issued_q & ~entry_done) | entry_issue_onehot;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (close_line && entry_free_onehot[entry]) begin
-        entry_line_q[entry]  <= line_of(beat_addr);
-        entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
-        entry_full_q[entry]  <= close_full;
-        entry_burst_q[entry] <= burst_walk;
+      if (close_valid_q && entry_free_onehot[entry]) begin
+        entry_line_q[entry]  <= close_line_q;
+        entry_qos_q[entry]   <= close_qos_q;
+        entry_full_q[entry]  <= close_full_q;
+        entry_burst_q[entry] <= close_burst_q;
       end
     end
   end
@@ -381,7 +435,7 @@ module ihn_iobridge_wr
   byte_en_t [1:0] ram_rd_be;
   logic        ram_wr_en;
 
-  assign ram_wr_en = close_line;
+  assign ram_wr_en = close_valid_q;
 
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_ram
     ihn_ram_1r1w #(
@@ -395,7 +449,7 @@ module ihn_iobridge_wr
         .rd_data({ram_rd_be[beat], ram_rd_data[beat]}),
         .wr_en  (ram_wr_en),
         .wr_addr(slot_free_idx),
-        .wr_data({merge_be[beat*BYTE_EN_W+:BYTE_EN_W], merge_data[beat]})
+        .wr_data({asm_be_q[beat*BYTE_EN_W+:BYTE_EN_W], asm_data_q[beat]})
     );
   end
 
