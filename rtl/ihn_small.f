@@ -5,6 +5,7 @@ rtl/lib/ihn_reset_sync.sv
 rtl/lib/ihn_fifo.sv
 rtl/lib/ihn_rr_arb.sv
 rtl/lib/ihn_first_set.sv
+rtl/lib/ihn_rr_pick.sv
 rtl/lib/ihn_secded_enc.sv
 rtl/lib/ihn_secded_dec.sv
 rtl/lib/ihn_ram_1r1w.sv

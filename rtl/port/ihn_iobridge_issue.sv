@@ -98,12 +98,6 @@ module ihn_iobridge_issue #(
   logic [N-1:0] ready;
   logic [N-1:0] ready_q;
   logic [N-1:0] above_q;  // slots after the last one picked
-  logic         above_found;
-  idx_t         above_idx;
-  logic [N-1:0] above_onehot;
-  logic         any_found;
-  idx_t         any_idx;
-  logic [N-1:0] any_onehot;
   logic         pick_valid;
   idx_t         pick_idx;
   logic [N-1:0] pick_onehot;
@@ -126,72 +120,15 @@ module ihn_iobridge_issue #(
     end
   end
 
-  // Each search runs over groups of GROUP_W slots and then over the groups, so
-  // no carry chain spans all the slots.
-  localparam int unsigned GROUP_W = (N > 16) ? 16 : N;
-  localparam int unsigned GROUPS = N / GROUP_W;
-  localparam int unsigned GROUP_IDX_W = (GROUP_W > 1) ? $clog2(GROUP_W) : 1;
-  localparam int unsigned GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-
-  logic [1:0][N-1:0] search_vec;
-  logic [1:0]        search_found;
-  idx_t [1:0]        search_idx;
-  logic [1:0][N-1:0] search_onehot;
-
-  assign search_vec[0] = ready_q & above_q;
-  assign search_vec[1] = ready_q;
-
-  for (genvar search = 0; search < 2; search++) begin : g_search
-    logic [GROUPS-1:0]                  group_found;
-    logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_idx;
-    logic [GROUPS-1:0][    GROUP_W-1:0] group_onehot;
-    logic [GROUP_SEL_W-1:0]             group_sel;
-    logic [GROUPS-1:0]                  group_sel_onehot;
-
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      ihn_first_set #(
-          .N(GROUP_W)
-      ) u_group_first (
-          .vec   (search_vec[search][group*GROUP_W+:GROUP_W]),
-          .found (group_found[group]),
-          .idx   (group_idx[group]),
-          .onehot(group_onehot[group])
-      );
-
-      assign search_onehot[search][group*GROUP_W+:GROUP_W] =
-          group_sel_onehot[group] ? group_onehot[group] : '0;
-    end
-
-    ihn_first_set #(
-        .N(GROUPS)
-    ) u_group_pick (
-        .vec   (group_found),
-        .found (search_found[search]),
-        .idx   (group_sel),
-        .onehot(group_sel_onehot)
-    );
-
-    if (GROUPS > 1) begin : g_grouped
-      assign search_idx[search] = idx_t'({group_sel, group_idx[group_sel]});
-    end else begin : g_single
-      // verilator lint_off UNUSEDSIGNAL
-      logic unused_group_sel;
-      // verilator lint_on UNUSEDSIGNAL
-      assign unused_group_sel = ^group_sel;
-      assign search_idx[search] = idx_t'(group_idx[0]);
-    end
-  end
-
-  assign above_found  = search_found[0];
-  assign above_idx    = search_idx[0];
-  assign above_onehot = search_onehot[0];
-  assign any_found    = search_found[1];
-  assign any_idx      = search_idx[1];
-  assign any_onehot   = search_onehot[1];
-
-  assign pick_valid  = any_found;
-  assign pick_idx    = above_found ? above_idx : any_idx;
-  assign pick_onehot = above_found ? above_onehot : any_onehot;
+  ihn_rr_pick #(
+      .N(N)
+  ) u_pick (
+      .req   (ready_q),
+      .above (above_q),
+      .found (pick_valid),
+      .idx   (pick_idx),
+      .onehot(pick_onehot)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

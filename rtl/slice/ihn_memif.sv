@@ -106,21 +106,10 @@ module ihn_memif
   line_addr_t                       pend_line;
 
   // PENDING PICK
-  // Round robin over the pending reads. Each search runs over groups of
-  // PICK_GROUP_W trackers and then over the groups, so no carry chain spans all
-  // the trackers, and the pointer is the last tracker taken, held in a flop,
-  // so the mask needs no arithmetic on the grant.
-  localparam int unsigned PICK_GROUP_W = (NUM_TRK > 16) ? 16 : NUM_TRK;
-  localparam int unsigned PICK_GROUPS = NUM_TRK / PICK_GROUP_W;
-  localparam int unsigned PICK_IDX_W = (PICK_GROUP_W > 1) ? $clog2(PICK_GROUP_W) : 1;
-  localparam int unsigned PICK_SEL_W = (PICK_GROUPS > 1) ? $clog2(PICK_GROUPS) : 1;
-
-  trk_slot_t                pend_last_q;
-  trk_vec_t                 pend_above;
-  logic      [1:0][NUM_TRK-1:0] search_vec;
-  logic      [1:0]          search_found;
-  trk_slot_t [1:0]          search_slot;
-  logic      [1:0][NUM_TRK-1:0] search_onehot;
+  // Round robin over the pending reads. The pointer is the last tracker
+  // taken, held in a flop, so the mask needs no arithmetic on the grant.
+  trk_slot_t pend_last_q;
+  trk_vec_t  pend_above;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TRK; t++) begin
@@ -128,53 +117,15 @@ module ihn_memif
     end
   end
 
-  assign search_vec[0] = rd_pend_q & pend_above;
-  assign search_vec[1] = rd_pend_q;
-
-  for (genvar search = 0; search < 2; search++) begin : g_search
-    logic [PICK_GROUPS-1:0]                 group_found;
-    logic [PICK_GROUPS-1:0][PICK_IDX_W-1:0] group_idx;
-    logic [PICK_GROUPS-1:0][PICK_GROUP_W-1:0] group_onehot;
-    logic [PICK_SEL_W-1:0]                  group_sel;
-    logic [PICK_GROUPS-1:0]                 group_sel_onehot;
-
-    for (genvar group = 0; group < PICK_GROUPS; group++) begin : g_group
-      ihn_first_set #(
-          .N(PICK_GROUP_W)
-      ) u_group_first (
-          .vec   (search_vec[search][group*PICK_GROUP_W+:PICK_GROUP_W]),
-          .found (group_found[group]),
-          .idx   (group_idx[group]),
-          .onehot(group_onehot[group])
-      );
-
-      assign search_onehot[search][group*PICK_GROUP_W+:PICK_GROUP_W] =
-          group_sel_onehot[group] ? group_onehot[group] : '0;
-    end
-
-    ihn_first_set #(
-        .N(PICK_GROUPS)
-    ) u_group_pick (
-        .vec   (group_found),
-        .found (search_found[search]),
-        .idx   (group_sel),
-        .onehot(group_sel_onehot)
-    );
-
-    if (PICK_GROUPS > 1) begin : g_grouped
-      assign search_slot[search] = trk_slot_t'({group_sel, group_idx[group_sel]});
-    end else begin : g_single
-      // verilator lint_off UNUSEDSIGNAL
-      logic unused_group_sel;
-      // verilator lint_on UNUSEDSIGNAL
-      assign unused_group_sel = ^group_sel;
-      assign search_slot[search] = trk_slot_t'(group_idx[0]);
-    end
-  end
-
-  assign pend_any   = search_found[1];
-  assign pend_grant = search_found[0] ? search_onehot[0] : search_onehot[1];
-  assign pend_slot  = search_found[0] ? search_slot[0] : search_slot[1];
+  ihn_rr_pick #(
+      .N(NUM_TRK)
+  ) u_pend_pick (
+      .req   (rd_pend_q),
+      .above (pend_above),
+      .found (pend_any),
+      .idx   (pend_slot),
+      .onehot(pend_grant)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
