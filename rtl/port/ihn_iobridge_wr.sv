@@ -326,10 +326,13 @@ module ihn_iobridge_wr
   logic [WR_ENTRIES-1:0] entry_pick_onehot;
   logic                  entry_free_load;
 
-  ihn_first_set #(
+  // Any free entry will do. The grouped search, with no pointer, finds the
+  // lowest one without a carry chain over all 64 entries.
+  ihn_rr_pick #(
       .N(WR_ENTRIES)
   ) u_entry_free (
-      .vec   (~entry_busy_q & ~entry_free_onehot),
+      .req   (~entry_busy_q & ~entry_free_onehot),
+      .above ('0),
       .found (entry_pick_found),
       .idx   (entry_pick_idx),
       .onehot(entry_pick_onehot)
