@@ -137,6 +137,9 @@ module ihn_iobridge_wr
   logic                      beat_last;
   addr_t                     beat_next_addr;
   logic                      beat_close;
+  logic                      wrap_lines;  // the wrap spans more than one line
+  logic [ LINE_OFFSET_W:0]   beat_end;
+  logic                      beat_cross;
   byte_en_t                  beat_strb;
   logic                      w_take;
   slot_t                     slot_free_idx;
@@ -167,8 +170,25 @@ module ihn_iobridge_wr
   assign beat_next_addr = next_beat_addr(
       beat_addr, aw_head.ax.size, aw_head.ax.len, aw_head.ax.burst
   );
-  // A FIXED burst stays in its line, so its beats merge and close on the last
-  assign beat_close = beat_last || (line_of(beat_next_addr) != line_of(beat_addr));
+
+  // LINE END
+  // The next beat leaves the line when the aligned offset plus the beat size
+  // passes the line end. That holds for INCR, and for WRAP when the wrap spans
+  // more than one line, since its next line or its wrap point is then another
+  // line. The test reads only the low address bits and stays off the 40-bit
+  // address add, because it sets WREADY. A FIXED burst stays in its line, so
+  // its beats merge and close on the last.
+  assign wrap_lines = (10'(aw_head.ax.len + 8'd1) << aw_head.ax.size) > 10'(LINE_BYTES);
+  assign beat_end = {1'b0, beat_addr[LINE_OFFSET_W-1:0] & ~size_mask(aw_head.ax.size)
+      [LINE_OFFSET_W-1:0]} + ((LINE_OFFSET_W + 1)'(1) << aw_head.ax.size);
+  always_comb begin
+    case (aw_head.ax.burst)
+      AXI_BURST_FIXED: beat_cross = 1'b0;
+      AXI_BURST_WRAP:  beat_cross = beat_end[LINE_OFFSET_W] && wrap_lines;
+      default:         beat_cross = beat_end[LINE_OFFSET_W];
+    endcase
+  end
+  assign beat_close = beat_last || beat_cross;
   assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
 
 
@@ -205,9 +225,8 @@ module ihn_iobridge_wr
   line_be_t         hold_be_q;
   logic             hold_base;
 
-  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && (burst_lines(
-      aw_head.ax
-  ) > 9'd1) && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
+  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && wrap_lines
+      && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
   assign in_first_line = !walk_started_q || walk_in_first_q;
   // Only a beat that closes a line needs a data slot and an entry. The first
   // line of a wrap is held aside instead, and the last beat closes it.
