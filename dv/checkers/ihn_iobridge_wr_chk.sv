@@ -24,7 +24,9 @@ module ihn_iobridge_wr_chk
     input logic                                       beat_closes,
     input logic                                       w_take,
     input logic                                       close_valid_q,
-    input logic                                       entry_room,
+    input logic                                       entry_room_q,
+    input logic       [  WR_ENTRY_W:0]                entry_free_count_q,
+    input logic                                       entry_pick_found,
     input logic                                       entry_free_found,
     input logic       [WR_ENTRY_W-1:0]                entry_free_idx
 );
@@ -61,7 +63,11 @@ module ihn_iobridge_wr_chk
   a_slot_within_entry :
   assert property ((slot_busy_q & ~entry_busy_q) == '0);
   a_close_has_room :
-  assert property (close_line |-> beat_closes && entry_room);
+  assert property (close_line |-> beat_closes && entry_room_q);
+  a_free_count :
+  assert property (entry_free_count_q == (WR_ENTRY_W + 1)'($countones(~entry_busy_q)));
+  a_room_has_entry :
+  assert property (entry_room_q |-> entry_pick_found || (!close_valid_q && entry_free_found));
   a_close_stage_entry_free :
   assert property (close_valid_q |-> entry_free_found && !entry_busy_q[entry_free_idx]
                    && !slot_busy_q[entry_free_idx]);

@@ -52,6 +52,10 @@ module ihn_iobridge_wr
   localparam int unsigned DAT_OUT_DEPTH = 3;
   localparam int unsigned DAT_OUT_COUNT_W = $clog2(DAT_OUT_DEPTH + 1);
   localparam int unsigned LINE_COUNT_W = WR_ENTRY_W + 1;
+  localparam int unsigned PAGE_OFFSET_W = 12;  // 4 KiB
+  // A wrap covers at most 16 beats of 32 bytes, so its lines differ only in
+  // the low WRAP_LINE_W bits of the line address
+  localparam int unsigned WRAP_LINE_W = $clog2(16 * BYTE_EN_W / LINE_BYTES);
 
   typedef logic [WR_ENTRY_W-1:0] entry_t;
   typedef logic [WR_SLOT_W-1:0] slot_t;
@@ -130,12 +134,12 @@ module ihn_iobridge_wr
 
   // W WALKER
   logic                      walk_started_q;
-  addr_t                     walk_addr_q;
+  logic [PAGE_OFFSET_W-1:0]  walk_offset_q;  // beat address within the page
   logic     [           7:0] walk_left_q;
   addr_t                     beat_addr;
   logic     [           7:0] beat_left;
   logic                      beat_last;
-  addr_t                     beat_next_addr;
+  logic [PAGE_OFFSET_W-1:0]  beat_next_offset;
   logic                      beat_close;
   logic                      wrap_lines;  // the wrap spans more than one line
   logic [ LINE_OFFSET_W:0]   beat_end;
@@ -147,7 +151,7 @@ module ihn_iobridge_wr
   logic                      entry_free_found;
   entry_t                    entry_free_idx;
   logic     [WR_ENTRIES-1:0] entry_free_onehot;
-  logic                      entry_room;
+  logic                      entry_room_q;  // a closing beat can be taken
   logic                      beat_closes;
 
   // LINE ASSEMBLY
@@ -164,12 +168,15 @@ module ihn_iobridge_wr
   logic                      close_full_q;
   burst_t                    close_burst_q;
 
-  assign beat_addr = walk_started_q ? walk_addr_q : aw_head.ax.addr;
+  // A burst that keeps the rules stays in the 4 KiB page of its first beat, so
+  // the walker keeps and steps only the offset in the page
+  assign beat_addr = walk_started_q ? {aw_head.ax.addr[ADDR_W-1:PAGE_OFFSET_W], walk_offset_q}
+      : aw_head.ax.addr;
   assign beat_left = walk_started_q ? walk_left_q : aw_head.ax.len;
   assign beat_last = (beat_left == '0);
-  assign beat_next_addr = next_beat_addr(
+  assign beat_next_offset = PAGE_OFFSET_W'(next_beat_addr(
       beat_addr, aw_head.ax.size, aw_head.ax.len, aw_head.ax.burst
-  );
+  ));
 
   // LINE END
   // The next beat leaves the line when the aligned offset plus the beat size
@@ -208,7 +215,7 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (w_take) begin
-      walk_addr_q <= beat_next_addr;
+      walk_offset_q <= beat_next_offset;
       walk_left_q <= beat_left - 8'd1;
     end
   end
@@ -220,7 +227,7 @@ module ihn_iobridge_wr
   logic             in_first_line;
   logic             to_hold;
   logic             hold_valid_q;
-  line_addr_t       hold_line_q;
+  logic [WRAP_LINE_W-1:0] hold_line_q;
   data_t      [1:0] hold_data_q;
   line_be_t         hold_be_q;
   logic             hold_base;
@@ -231,12 +238,15 @@ module ihn_iobridge_wr
   // Only a beat that closes a line needs a data slot and an entry. The first
   // line of a wrap is held aside instead, and the last beat closes it.
   assign beat_closes = beat_close && !(hold_burst && in_first_line && !beat_last);
-  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes || entry_room);
+  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes || entry_room_q);
   assign w_take = io_hn_w_valid && hn_io_w_ready;
 
   assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
       && hold_burst;
-  assign hold_base = !asm_valid_q && hold_valid_q && (hold_line_q == line_of(beat_addr));
+  // The held line belongs to the burst being walked, so the low bits of the
+  // line address tell it from the other lines of the wrap
+  assign hold_base = !asm_valid_q && hold_valid_q
+      && (hold_line_q == beat_addr[LINE_OFFSET_W+:WRAP_LINE_W]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +260,7 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (to_hold) begin
-      hold_line_q <= line_of(beat_addr);
+      hold_line_q <= beat_addr[LINE_OFFSET_W+:WRAP_LINE_W];
       hold_data_q <= merge_data;
       hold_be_q   <= merge_be;
     end
@@ -338,8 +348,7 @@ module ihn_iobridge_wr
   // The entry of the next closed line is picked a cycle ahead and held in
   // flops, so WREADY and the entry writes see no search over the busy flags.
   // The search leaves out the held entry, and its result is loaded when the
-  // close stage takes the held entry or when none is held. A beat that closes
-  // a line while the stage takes the held entry needs a second free entry.
+  // close stage takes the held entry or when none is held.
   logic                  entry_pick_found;
   entry_t                entry_pick_idx;
   logic [WR_ENTRIES-1:0] entry_pick_onehot;
@@ -358,7 +367,6 @@ module ihn_iobridge_wr
   );
 
   assign entry_free_load = close_valid_q || !entry_free_found;
-  assign entry_room = close_valid_q ? entry_pick_found : entry_free_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,6 +428,31 @@ module ihn_iobridge_wr
   assign rsp_comp = rsp_valid && (rsp_kind == RSPO_COMP);
   assign rsp_err = rsp_valid && (rsp_kind == RSPO_ERR);
   assign entry_done = (rsp_comp || rsp_err) ? (WR_ENTRIES'(1) << rsp_entry) : '0;
+
+  // ROOM FOR A CLOSING BEAT
+  // The free entries are counted, and whether the next cycle can take a
+  // closing beat is kept in a flop, so WREADY does not wait on the close
+  // stage's wide enable net. A closing beat needs one free entry, or two while
+  // the close stage takes the held one. The count includes the held entry,
+  // which stays free until the close stage writes it.
+  typedef logic [WR_ENTRY_W:0] entry_count_t;
+
+  entry_count_t entry_free_count_q;
+  entry_count_t entry_free_count_next;
+
+  assign entry_free_count_next = entry_free_count_q - entry_count_t'(close_valid_q)
+      + entry_count_t'(rsp_comp || rsp_err);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free_count_q <= entry_count_t'(WR_ENTRIES);
+      entry_room_q       <= 1'b1;
+    end else begin
+      entry_free_count_q <= entry_free_count_next;
+      entry_room_q       <= close_line ? (entry_free_count_next >= entry_count_t'(2))
+                                       : (entry_free_count_next != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
