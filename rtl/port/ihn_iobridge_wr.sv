@@ -307,8 +307,10 @@ module ihn_iobridge_wr
     end
   end
 
+  // The fields load with every beat that has its burst, so the late close
+  // decision drives only the valid flop
   always_ff @(posedge clk) begin
-    if (close_line) begin
+    if (aw_head_valid) begin
       close_line_q  <= line_of(beat_addr);
       close_qos_q   <= aw_head.ax.qos[3:2];
       close_full_q  <= close_full;
@@ -637,8 +639,28 @@ module ihn_iobridge_wr
   logic [WR_BURSTS-1:0] b_fire_onehot;
 
   assign burst_aw_onehot = aw_take ? burst_free_onehot : '0;
-  assign burst_pop_onehot = aw_pop ? (WR_BURSTS'(1) << burst_walk) : '0;
-  assign burst_line_inc = close_line ? (WR_BURSTS'(1) << burst_walk) : '0;
+  // A burst's lines are counted in the close stage, and its open flag clears
+  // in the same cycle, one after its last beat, so B cannot see the burst
+  // closed before its last line is counted.
+  logic   pop_valid_q;
+  burst_t pop_burst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid_q <= 1'b0;
+    end else begin
+      pop_valid_q <= aw_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_pop) begin
+      pop_burst_q <= burst_walk;
+    end
+  end
+
+  assign burst_pop_onehot = pop_valid_q ? (WR_BURSTS'(1) << pop_burst_q) : '0;
+  assign burst_line_inc = close_valid_q ? (WR_BURSTS'(1) << close_burst_q) : '0;
   assign burst_line_dec = (rsp_comp || rsp_err) ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
   assign burst_slverr_set = rsp_err ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
 
@@ -705,8 +727,8 @@ module ihn_iobridge_wr
           older_same_id = 1'b1;
         end
       end
-      // A line closing or an ERR in this cycle always finds its burst open or
-      // with a line outstanding, so B never misses it
+      // A line in the close stage or an ERR in this cycle always finds its
+      // burst open or with a line outstanding, so B never misses it
       b_complete[j] = burst_valid_q[j] && !burst_open_q[j] && (burst_lines_q[j] == '0)
           && !older_same_id;
     end
