@@ -87,8 +87,10 @@ Units
      - instantiate and connect only
 
 The library units in ``rtl/lib`` are the RAM wrapper ``ihn_ram_1r1w``, the
-reset synchronizer, FIFOs, round-robin arbiters, a first-set finder and the
-SECDED encoder and decoder.
+reset synchronizer, FIFOs, round-robin arbiters, a first-set finder, a
+round-robin pick over wide vectors (``ihn_rr_pick``, searched in groups of
+16 so that no carry chain spans the vector) and the SECDED encoder and
+decoder.
 
 Slice pipeline
 --------------
@@ -1020,6 +1022,26 @@ Write side:
   line needs. A wrap that starts inside a line holds that
   line aside until its last beat. WREADY waits for a free slot and entry
   only on a beat that closes a line.
+* A closed line is written into its entry and data slot in the cycle after
+  its last beat (the close stage). Its address, class and kind wait in close
+  registers, and its data stays in the line register, which the next beat
+  does not read because it starts a new line. The close stage adds one cycle
+  between the last W beat of a line and its write request. The burst's line
+  count and the flag that all its beats are in are both updated in the close
+  stage, so B never finds a burst complete before its last line is counted.
+* The entry of the next closed line is picked a cycle ahead from the free
+  entries and held in flops. The close stage takes the held entry and loads
+  the next pick, which leaves the held entry out.
+* A counter of free entries sets a room flag one cycle ahead, and WREADY on a
+  closing beat reads that flag. A closing beat needs one free entry, or two
+  while the close stage takes the held one, so the 64 entries still all fill
+  and W keeps one beat per cycle.
+* The walker finds the end of a line from the low six address bits of the
+  beat and its size: a beat closes its line when its aligned offset plus its
+  size reaches the line end (INCR, and WRAP when the wrap spans more than one
+  line), or on the last beat. Because a burst that keeps the rules stays in
+  its 4 KiB page, the walker steps only the page offset, and the line held
+  aside for a wrap is matched on its three low line address bits.
 * The issue logic sends the entries as WRITE_FULL or WRITE_PARTIAL. An entry
   waits in place while an older entry of the same line is in flight, so the
   bridge never has two writes to one line in flight and writes of one line
@@ -1035,11 +1057,16 @@ Write side:
 Both sides share ``ihn_iobridge_issue``. Each slot or entry has a key (ID and
 line for reads, line for writes) and a tail flag that marks the latest slot
 of its key. A slot is compared with every other slot one cycle after it is
-taken, and slots are compared in the order they are taken, so the compare
-finds at most one tail. The new slot then waits for that tail, if it is not
-yet done, and becomes the tail itself. A waiting slot watches only its
-blocker's done flag, and no wide compare sits in the cycle of the split or of
-the issue.
+taken (for writes, one cycle after the close stage), and slots are compared
+in the order they are taken, so the compare finds at most one tail. The new
+slot then waits for that tail, if it is not yet done, and becomes the tail
+itself. A waiting slot watches only its blocker's done flag, and no wide
+compare sits in the cycle of the split or of the issue. The ready slots are
+picked in round robin by ``ihn_rr_pick``, the grouped search that the memory
+interface also uses for its pending reads. On the write side every input of
+the issue logic comes from flops. With no other line waiting, a write
+request is valid in the fifth cycle after its line's last W beat: the close
+stage, the compare, the ready register, then the pick into the issue stage.
 
 The 128 reorder slots and the 64 write entries each hold a line for about
 130 cycles at a memory latency of 100 cycles. The read side is therefore
@@ -1073,16 +1100,16 @@ optimized on its own.
      - flops
    * - whole bridge, 18 macros
      - ``ihn_iobridge``
-     - 128,745
-     - 21,184
+     - 128,688
+     - 21,256
    * - read side, with its issue logic, 8 macros
      - ``ihn_iobridge_rd``
      - 77,166
      - 12,353
    * - write side, with its issue logic, 10 macros
      - ``ihn_iobridge_wr``
-     - 40,897
-     - 7,411
+     - 39,698
+     - 7,476
    * - write issue logic (64 entries)
      - ``ihn_iobridge_issue``
      - 10,711
@@ -1098,10 +1125,17 @@ numbers and was not synthesized apart. The 128 read slots stay, because
 the throughput case holds 16 bursts of eight lines in flight, which is 128
 lines, and a burst takes 267 cycles on average from AR to its last R beat
 (``tb_top_io_ids``). Fewer slots would cap R below what the burst limit
-allows. The synthesis report gives a worst setup slack of -344 ps on 323
-endpoints by ideal clocks before repair, from the write entries' free search
-into the write issue logic. The tool's estimate of the layout meets the
-clock with 36 ps to spare.
+allows.
+
+The write issue logic used to miss the clock by up to 389 ps (write side
+alone), because the search of the free entries and the beat that closed a
+line reached its registers in one cycle. The close stage, the entry picked a
+cycle ahead, the room flag and the line-end test from the low address bits
+take those paths apart, at the cost of one cycle on each write request. The
+write side alone now meets the clock with 70.9 ps to spare. The whole bridge
+misses it by 63.0 ps on 4 endpoints, 3 of them the read side's R start pick
+(``next_idx_q``) and one the re-send pick, and the synthesis tool's estimate
+of its layout meets the clock with 6 ps to spare.
 
 RAMs
 ----
