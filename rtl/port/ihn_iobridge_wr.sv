@@ -52,6 +52,10 @@ module ihn_iobridge_wr
   localparam int unsigned DAT_OUT_DEPTH = 3;
   localparam int unsigned DAT_OUT_COUNT_W = $clog2(DAT_OUT_DEPTH + 1);
   localparam int unsigned LINE_COUNT_W = WR_ENTRY_W + 1;
+  localparam int unsigned PAGE_OFFSET_W = 12;  // 4 KiB
+  // A wrap covers at most 16 beats of 32 bytes, so its lines differ only in
+  // the low WRAP_LINE_W bits of the line address
+  localparam int unsigned WRAP_LINE_W = $clog2(16 * BYTE_EN_W / LINE_BYTES);
 
   typedef logic [WR_ENTRY_W-1:0] entry_t;
   typedef logic [WR_SLOT_W-1:0] slot_t;
@@ -130,21 +134,24 @@ module ihn_iobridge_wr
 
   // W WALKER
   logic                      walk_started_q;
-  addr_t                     walk_addr_q;
+  logic [PAGE_OFFSET_W-1:0]  walk_offset_q;  // beat address within the page
   logic     [           7:0] walk_left_q;
   addr_t                     beat_addr;
   logic     [           7:0] beat_left;
   logic                      beat_last;
-  addr_t                     beat_next_addr;
+  logic [PAGE_OFFSET_W-1:0]  beat_next_offset;
   logic                      beat_close;
+  logic                      wrap_lines;  // the wrap spans more than one line
+  logic [ LINE_OFFSET_W:0]   beat_end;
+  logic                      beat_cross;
   byte_en_t                  beat_strb;
   logic                      w_take;
-  logic                      slot_free_found;
   slot_t                     slot_free_idx;
   logic     [  WR_SLOTS-1:0] slot_free_onehot;
   logic                      entry_free_found;
   entry_t                    entry_free_idx;
   logic     [WR_ENTRIES-1:0] entry_free_onehot;
+  logic                      entry_room_q;  // a closing beat can be taken
   logic                      beat_closes;
 
   // LINE ASSEMBLY
@@ -155,15 +162,40 @@ module ihn_iobridge_wr
   line_be_t                  merge_be;
   logic                      close_line;
   logic                      close_full;
+  logic                      close_valid_q;  // line closed in the cycle before
+  line_addr_t                close_line_q;
+  qos_t                      close_qos_q;
+  logic                      close_full_q;
+  burst_t                    close_burst_q;
 
-  assign beat_addr = walk_started_q ? walk_addr_q : aw_head.ax.addr;
+  // A burst that keeps the rules stays in the 4 KiB page of its first beat, so
+  // the walker keeps and steps only the offset in the page
+  assign beat_addr = walk_started_q ? {aw_head.ax.addr[ADDR_W-1:PAGE_OFFSET_W], walk_offset_q}
+      : aw_head.ax.addr;
   assign beat_left = walk_started_q ? walk_left_q : aw_head.ax.len;
   assign beat_last = (beat_left == '0);
-  assign beat_next_addr = next_beat_addr(
+  assign beat_next_offset = PAGE_OFFSET_W'(next_beat_addr(
       beat_addr, aw_head.ax.size, aw_head.ax.len, aw_head.ax.burst
-  );
-  // A FIXED burst stays in its line, so its beats merge and close on the last
-  assign beat_close = beat_last || (line_of(beat_next_addr) != line_of(beat_addr));
+  ));
+
+  // LINE END
+  // The next beat leaves the line when the aligned offset plus the beat size
+  // passes the line end. That holds for INCR, and for WRAP when the wrap spans
+  // more than one line, since its next line or its wrap point is then another
+  // line. The test reads only the low address bits and stays off the 40-bit
+  // address add, because it sets WREADY. A FIXED burst stays in its line, so
+  // its beats merge and close on the last.
+  assign wrap_lines = (10'(aw_head.ax.len + 8'd1) << aw_head.ax.size) > 10'(LINE_BYTES);
+  assign beat_end = {1'b0, beat_addr[LINE_OFFSET_W-1:0] & ~size_mask(aw_head.ax.size)
+      [LINE_OFFSET_W-1:0]} + ((LINE_OFFSET_W + 1)'(1) << aw_head.ax.size);
+  always_comb begin
+    case (aw_head.ax.burst)
+      AXI_BURST_FIXED: beat_cross = 1'b0;
+      AXI_BURST_WRAP:  beat_cross = beat_end[LINE_OFFSET_W] && wrap_lines;
+      default:         beat_cross = beat_end[LINE_OFFSET_W];
+    endcase
+  end
+  assign beat_close = beat_last || beat_cross;
   assign beat_strb = io_hn_w.strb & beat_lanes(beat_addr, aw_head.ax.size);
 
 
@@ -183,7 +215,7 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (w_take) begin
-      walk_addr_q <= beat_next_addr;
+      walk_offset_q <= beat_next_offset;
       walk_left_q <= beat_left - 8'd1;
     end
   end
@@ -195,25 +227,26 @@ module ihn_iobridge_wr
   logic             in_first_line;
   logic             to_hold;
   logic             hold_valid_q;
-  line_addr_t       hold_line_q;
+  logic [WRAP_LINE_W-1:0] hold_line_q;
   data_t      [1:0] hold_data_q;
   line_be_t         hold_be_q;
   logic             hold_base;
 
-  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && (burst_lines(
-      aw_head.ax
-  ) > 9'd1) && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
+  assign hold_burst = (aw_head.ax.burst == AXI_BURST_WRAP) && wrap_lines
+      && (aw_head.ax.addr[LINE_OFFSET_W-1:0] != '0);
   assign in_first_line = !walk_started_q || walk_in_first_q;
   // Only a beat that closes a line needs a data slot and an entry. The first
   // line of a wrap is held aside instead, and the last beat closes it.
   assign beat_closes = beat_close && !(hold_burst && in_first_line && !beat_last);
-  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes
-      || (slot_free_found && entry_free_found));
+  assign hn_io_w_ready = aw_head_valid && (aw_head.drop || !beat_closes || entry_room_q);
   assign w_take = io_hn_w_valid && hn_io_w_ready;
 
   assign to_hold = w_take && !aw_head.drop && beat_close && !beat_last && in_first_line
       && hold_burst;
-  assign hold_base = !asm_valid_q && hold_valid_q && (hold_line_q == line_of(beat_addr));
+  // The held line belongs to the burst being walked, so the low bits of the
+  // line address tell it from the other lines of the wrap
+  assign hold_base = !asm_valid_q && hold_valid_q
+      && (hold_line_q == beat_addr[LINE_OFFSET_W+:WRAP_LINE_W]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +260,7 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (to_hold) begin
-      hold_line_q <= line_of(beat_addr);
+      hold_line_q <= beat_addr[LINE_OFFSET_W+:WRAP_LINE_W];
       hold_data_q <= merge_data;
       hold_be_q   <= merge_be;
     end
@@ -255,10 +288,33 @@ module ihn_iobridge_wr
     end
   end
 
+  // The line register also keeps a closed line for the cycle after its last
+  // beat, in which the line is written to its entry and data slot. A beat in
+  // that cycle starts a new line and does not read the register.
   always_ff @(posedge clk) begin
-    if (w_take && !aw_head.drop && !beat_close) begin
+    if (w_take && !aw_head.drop) begin
       asm_data_q <= merge_data;
       asm_be_q   <= merge_be;
+    end
+  end
+
+  // LINE CLOSE STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= close_line;
+    end
+  end
+
+  // The fields load with every beat that has its burst, so the late close
+  // decision drives only the valid flop
+  always_ff @(posedge clk) begin
+    if (aw_head_valid) begin
+      close_line_q  <= line_of(beat_addr);
+      close_qos_q   <= aw_head.ax.qos[3:2];
+      close_full_q  <= close_full;
+      close_burst_q <= burst_walk;
     end
   end
 
@@ -268,7 +324,6 @@ module ihn_iobridge_wr
   logic [WR_SLOTS-1:0] slot_busy_q;
   logic [WR_SLOTS-1:0] slot_release;
 
-  assign slot_free_found  = entry_free_found;
   assign slot_free_idx    = slot_t'(entry_free_idx);
   assign slot_free_onehot = entry_free_onehot;
 
@@ -276,7 +331,7 @@ module ihn_iobridge_wr
     if (!rst_n) begin
       slot_busy_q <= '0;
     end else begin
-      slot_busy_q <= (slot_busy_q & ~slot_release) | (close_line ? slot_free_onehot : '0);
+      slot_busy_q <= (slot_busy_q & ~slot_release) | (close_valid_q ? slot_free_onehot : '0);
     end
   end
 
@@ -291,14 +346,45 @@ module ihn_iobridge_wr
   logic [WR_ENTRIES-1:0] entry_done;
   logic [WR_ENTRIES-1:0] entry_issue_onehot;
 
-  ihn_first_set #(
+  // FREE ENTRY
+  // The entry of the next closed line is picked a cycle ahead and held in
+  // flops, so WREADY and the entry writes see no search over the busy flags.
+  // The search leaves out the held entry, and its result is loaded when the
+  // close stage takes the held entry or when none is held.
+  logic                  entry_pick_found;
+  entry_t                entry_pick_idx;
+  logic [WR_ENTRIES-1:0] entry_pick_onehot;
+  logic                  entry_free_load;
+
+  // Any free entry will do. The grouped search, with no pointer, finds the
+  // lowest one without a carry chain over all 64 entries.
+  ihn_rr_pick #(
       .N(WR_ENTRIES)
   ) u_entry_free (
-      .vec   (~entry_busy_q),
-      .found (entry_free_found),
-      .idx   (entry_free_idx),
-      .onehot(entry_free_onehot)
+      .req   (~entry_busy_q & ~entry_free_onehot),
+      .above ('0),
+      .found (entry_pick_found),
+      .idx   (entry_pick_idx),
+      .onehot(entry_pick_onehot)
   );
+
+  assign entry_free_load = close_valid_q || !entry_free_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free_found  <= 1'b0;
+      entry_free_onehot <= '0;
+    end else if (entry_free_load) begin
+      entry_free_found  <= entry_pick_found;
+      entry_free_onehot <= entry_pick_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_free_load) begin
+      entry_free_idx <= entry_pick_idx;
+    end
+  end
 
   // LINE ISSUE
   // A line waits in its entry while an earlier write of its line is in flight,
@@ -316,9 +402,9 @@ module ihn_iobridge_wr
   ) u_issue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .new_valid  (close_line),
+      .new_valid  (close_valid_q),
       .new_idx    (entry_free_idx),
-      .new_key    (line_of(beat_addr)),
+      .new_key    (close_line_q),
       .slot_key   (entry_line_q),
       .slot_live  (entry_busy_q),
       .slot_done  (entry_idle),
@@ -345,23 +431,48 @@ module ihn_iobridge_wr
   assign rsp_err = rsp_valid && (rsp_kind == RSPO_ERR);
   assign entry_done = (rsp_comp || rsp_err) ? (WR_ENTRIES'(1) << rsp_entry) : '0;
 
+  // ROOM FOR A CLOSING BEAT
+  // The free entries are counted, and whether the next cycle can take a
+  // closing beat is kept in a flop, so WREADY does not wait on the close
+  // stage's wide enable net. A closing beat needs one free entry, or two while
+  // the close stage takes the held one. The count includes the held entry,
+  // which stays free until the close stage writes it.
+  typedef logic [WR_ENTRY_W:0] entry_count_t;
+
+  entry_count_t entry_free_count_q;
+  entry_count_t entry_free_count_next;
+
+  assign entry_free_count_next = entry_free_count_q - entry_count_t'(close_valid_q)
+      + entry_count_t'(rsp_comp || rsp_err);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free_count_q <= entry_count_t'(WR_ENTRIES);
+      entry_room_q       <= 1'b1;
+    end else begin
+      entry_free_count_q <= entry_free_count_next;
+      entry_room_q       <= close_line ? (entry_free_count_next >= entry_count_t'(2))
+                                       : (entry_free_count_next != '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_busy_q   <= '0;
       entry_issued_q <= '0;
     end else begin
-      entry_busy_q   <= (entry_busy_q & ~entry_done) | (close_line ? entry_free_onehot : '0);
+      entry_busy_q   <= (entry_busy_q & ~entry_done) | (close_valid_q ? entry_free_onehot : '0);
       entry_issued_q <= (entry_issued_q & ~entry_done) | entry_issue_onehot;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < WR_ENTRIES; entry++) begin
-      if (close_line && entry_free_onehot[entry]) begin
-        entry_line_q[entry]  <= line_of(beat_addr);
-        entry_qos_q[entry]   <= aw_head.ax.qos[3:2];
-        entry_full_q[entry]  <= close_full;
-        entry_burst_q[entry] <= burst_walk;
+      if (close_valid_q && entry_free_onehot[entry]) begin
+        entry_line_q[entry]  <= close_line_q;
+        entry_qos_q[entry]   <= close_qos_q;
+        entry_full_q[entry]  <= close_full_q;
+        entry_burst_q[entry] <= close_burst_q;
       end
     end
   end
@@ -381,7 +492,7 @@ module ihn_iobridge_wr
   byte_en_t [1:0] ram_rd_be;
   logic        ram_wr_en;
 
-  assign ram_wr_en = close_line;
+  assign ram_wr_en = close_valid_q;
 
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_ram
     ihn_ram_1r1w #(
@@ -395,7 +506,7 @@ module ihn_iobridge_wr
         .rd_data({ram_rd_be[beat], ram_rd_data[beat]}),
         .wr_en  (ram_wr_en),
         .wr_addr(slot_free_idx),
-        .wr_data({merge_be[beat*BYTE_EN_W+:BYTE_EN_W], merge_data[beat]})
+        .wr_data({asm_be_q[beat*BYTE_EN_W+:BYTE_EN_W], asm_data_q[beat]})
     );
   end
 
@@ -528,8 +639,28 @@ module ihn_iobridge_wr
   logic [WR_BURSTS-1:0] b_fire_onehot;
 
   assign burst_aw_onehot = aw_take ? burst_free_onehot : '0;
-  assign burst_pop_onehot = aw_pop ? (WR_BURSTS'(1) << burst_walk) : '0;
-  assign burst_line_inc = close_line ? (WR_BURSTS'(1) << burst_walk) : '0;
+  // A burst's lines are counted in the close stage, and its open flag clears
+  // in the same cycle, one after its last beat, so B cannot see the burst
+  // closed before its last line is counted.
+  logic   pop_valid_q;
+  burst_t pop_burst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid_q <= 1'b0;
+    end else begin
+      pop_valid_q <= aw_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_pop) begin
+      pop_burst_q <= burst_walk;
+    end
+  end
+
+  assign burst_pop_onehot = pop_valid_q ? (WR_BURSTS'(1) << pop_burst_q) : '0;
+  assign burst_line_inc = close_valid_q ? (WR_BURSTS'(1) << close_burst_q) : '0;
   assign burst_line_dec = (rsp_comp || rsp_err) ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
   assign burst_slverr_set = rsp_err ? (WR_BURSTS'(1) << entry_burst_q[rsp_entry]) : '0;
 
@@ -596,8 +727,8 @@ module ihn_iobridge_wr
           older_same_id = 1'b1;
         end
       end
-      // A line closing or an ERR in this cycle always finds its burst open or
-      // with a line outstanding, so B never misses it
+      // A line in the close stage or an ERR in this cycle always finds its
+      // burst open or with a line outstanding, so B never misses it
       b_complete[j] = burst_valid_q[j] && !burst_open_q[j] && (burst_lines_q[j] == '0)
           && !older_same_id;
     end
