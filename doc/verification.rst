@@ -3108,6 +3108,14 @@ Weaknesses:
   to 18 cycles per port for the six-cycle interlock, and it counts waits only
   above an age limit of 43, so benches that set a lower age limit count no
   waits.
+* ``slice_flows`` seed 3 fails in ``make test`` (CI runs seed 1) on the
+  arbiter checker's admission bound: ``a_admit_in_time`` of port 7 fails from
+  137,335 ns on, 32 times, in the hot-set phase after the random traffic, and
+  the read, write and filter checks of the run report no error. It fails so on
+  the design as merged before this round's changes (``make test
+  TESTS=slice_flows``, seeds 1, 2 and 4 pass). Whether the arbiter starves
+  that port past the bound or the bound is too tight for the hot set was not
+  traced.
 * The crossbar's snoop merge has no output register, so the path from a
   slice's snoop queue through the merge and the adapter's snoop map to its
   output register is one cycle. It has not been timed in synthesis of the
