@@ -229,6 +229,16 @@ slice_stale_beat.seeds := 1
 slice_stale_beat.dut := ihn_slice
 slice_stale_beat.defines := IHN_REVIEW_STALE_BEAT
 
+# Stale snoop beats of a false target before and after the owner's beat of the
+# same index, and a dirty one beside a clean owner line (also run by slice_flows)
+TESTS += slice_stale_owner
+slice_stale_owner.build := large
+slice_stale_owner.top := tb_slice
+slice_stale_owner.files := dv/unit/slice/tb_slice.sv
+slice_stale_owner.seeds := 1
+slice_stale_owner.dut := ihn_slice
+slice_stale_owner.defines := IHN_REVIEW_STALE_OWNER
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release

@@ -2459,6 +2459,110 @@ module tb_slice;
     quiesce("early beat");
   endtask
 
+  // STALE BEATS BESIDE THE OWNER'S
+  // A lost-set read of a line that port 1 owns broadcasts to port 2 as well, which
+  // holds nothing but sends a snoop beat before it answers without data. The owner
+  // answers with its data and its beats are released one at a time around the
+  // stale beat and port 2's answer.
+  typedef enum int {
+    STALE_BEFORE_OWNER,  // stale beat 0, owner's beat 0, port 2's answer, owner's beat 1
+    STALE_AFTER_OWNER,   // owner's beat 0, stale beat 0, port 2's answer, owner's beat 1
+    STALE_DIRTY_BESIDE   // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
+  } stale_case_e;
+
+  task automatic stale_owner_case(stale_case_e kind);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned limit;
+    int unsigned writes;
+    bit clean;
+    string what;
+    htag_t htag;
+    csnp_t owner_snoop;
+    what = kind.name();
+    clean = (kind == STALE_DIRTY_BESIDE);
+    line = make_line(33 + int'(kind), 'h1140);
+
+    // Owner: dirty, or clean in UC with no store
+    if (clean) begin
+      store_pct = 0;
+      run(1, OP_READ_UNIQUE, line);
+      store_pct = 50;
+      check(state_of(1, line) == ST_UC, $sformatf("%s: the owner did not get the line clean", what));
+    end else begin
+      own(1, line);
+    end
+    quiesce({what, " setup"});
+    find_way(line, way);
+    check(way >= 0, $sformatf("%s: no entry to corrupt", what));
+    inject_ue(set_of(line), way_t'(way));
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    writes = mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
+
+    // The owner answers at once and its beats are held
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
+
+    if (kind == STALE_BEFORE_OWNER) begin
+      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                    byte_en: '1, data: '1});
+      wait_cycles(10);
+      push_dat(1, held_dat[1].pop_front());
+    end else begin
+      push_dat(1, held_dat[1].pop_front());
+      wait_cycles(10);
+      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: clean, dirty: 1'b1, cancel: 1'b0,
+                    byte_en: '1, data: '1});
+    end
+    wait_cycles(10);
+
+    // Port 2 answers without data, then the owner's last beat
+    hold_snoops[2] = 0;
+    wait_cycles(10);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+    limit = 0;
+    while (txns[0][txn].valid && limit < 3000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(!txns[0][txn].valid, $sformatf("%s: the read did not finish within 3000 cycles", what));
+    check(txns[0][txn].data_ok, $sformatf("%s: the read did not get the owner's line", what));
+    check(tag_errors.size() == 0, $sformatf(
+          "%s: %0d tag errors, expected none", what, tag_errors.size()));
+    expect_tag_errors = 0;
+    if (txns[0][txn].valid) return;
+    quiesce(what);
+
+    // Dirty data reaches memory, and a clean line is not written
+    if (clean) begin
+      check((mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0) == writes,
+            $sformatf("%s: the clean line was written to memory", what));
+    end
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line))
+          && mem_read(line, 1) == make_data(line, 1, gold_of(line)), $sformatf(
+          "%s: memory holds version %0d, latest is %0d", what, data_version(mem_read(line, 0)),
+          gold_of(line)));
+  endtask
+
+  task automatic test_stale_owner_beats();
+    stale_owner_case(STALE_BEFORE_OWNER);
+    stale_owner_case(STALE_AFTER_OWNER);
+    stale_owner_case(STALE_DIRTY_BESIDE);
+  endtask
+
   // The owner's beat 0 comes before a false target's answer without data, and before or
   // after the owner's own answer. That beat must not be forgotten with the false target's
   // slot: the read gets the owner's line and finishes.
@@ -3160,6 +3264,9 @@ module tb_slice;
     review_stale_beat(1'b0);
     review_stale_beat(1'b1);
     finish_review("review, owner's beat before a false target's answer");
+`elsif IHN_REVIEW_STALE_OWNER
+    test_stale_owner_beats();
+    finish_review("stale beats beside the owner's");
 `endif
 
     test_latency();
@@ -3185,6 +3292,7 @@ module tb_slice;
     test_stray_port();
     test_stray_answered();
     test_early_beat();
+    test_stale_owner_beats();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
