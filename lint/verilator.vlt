@@ -40,3 +40,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_regs.sv" -match "*'io_regs_stat
 // The burst helpers of the I/O package take whole AXI address words and read only
 // the fields their rule needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_io_pkg.sv"
+
+// The snoop engine judges the beat under check by its tracker, kind and source,
+// and leaves its beat index to the trackers' claims.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/ihn_snoop.sv" -match "*'dp_snp_dat_check'*"

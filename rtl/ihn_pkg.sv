@@ -364,6 +364,7 @@ package ihn_pkg;
   typedef struct packed {
     trk_idx_t  trk;
     dat_in_e   kind;
+    logic      beat;
     port_idx_t src;
   } dp_dat_check_t;
 

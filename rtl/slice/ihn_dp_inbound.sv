@@ -302,6 +302,7 @@ module ihn_dp_inbound
   assign dp_trk_dat_check = '{
           trk: in_beat_i3_q.trk,
           kind: in_beat_i3_q.kind,
+          beat: in_beat_i3_q.beat,
           src: in_beat_i3_q.src
       };
 

@@ -171,9 +171,9 @@ module ihn_tracker
   logic       [NUM_TRK-1:0]      entry_wr_victim;
   logic       [NUM_TRK-1:0]      entry_lb_open_snoop;
   logic       [NUM_TRK-1:0]      entry_lb_open_write;
-  logic       [NUM_TRK-1:0][1:0] entry_lb_beats;
   cport_vec_t [NUM_TRK-1:0]      entry_snoop_due;
   logic       [NUM_TRK-1:0]      entry_write_due;
+  logic       [NUM_TRK-1:0][1:0] entry_lb_closed;
   dp_wr_cfg_t [NUM_TRK-1:0]      entry_wr_cfg;
   logic       [NUM_TRK-1:0]      entry_send;
   logic       [NUM_TRK-1:0]      entry_fwd_ok;
@@ -512,31 +512,39 @@ module ihn_tracker
   // there goes to the tracker its home tag names.
   logic [NUM_CPORTS-1:0] ack_seen;
   logic [NUM_CPORTS-1:0] ack_ok;
-  trk_slot_t [NUM_CPORTS-1:0] ack_slot;
+  logic [NUM_CPORTS-1:0] answer_data;  // snoop answers with data, for the beat claims
+  trk_slot_t [NUM_CPORTS-1:0] rsp_slot;
   logic [NUM_TRK-1:0] entry_ack_here;
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack
     logic in_range;
 
     assign ack_seen[port] = xbar_trk_rsp_valid[port] && (xbar_trk_rsp[port].kind == RSPI_COMP_ACK);
-    assign ack_slot[port] = trk_slot(xbar_trk_rsp[port].htag.trk);
+    assign rsp_slot[port] = trk_slot(xbar_trk_rsp[port].htag.trk);
     assign in_range = (int'(xbar_trk_rsp[port].htag.trk) < NUM_TRK)
         && (xbar_trk_rsp[port].htag.slice == slice_idx_t'(SLICE_ID));
     assign trk_haz_ack_valid[port] = ack_seen[port] && in_range;
     assign trk_haz_ack_trk[port] = xbar_trk_rsp[port].htag.trk;
     assign ack_ok[port] = ack_seen[port] && in_range && !haz_trk_ack_hit[port]
-        && entry_ack_wait[ack_slot[port]] && (entry_req[ack_slot[port]].src == port_idx_t'(port));
+        && entry_ack_wait[rsp_slot[port]] && (entry_req[rsp_slot[port]].src == port_idx_t'(port));
+    assign answer_data[port] = xbar_trk_rsp_valid[port]
+        && (xbar_trk_rsp[port].kind == RSPI_SNP_RESP) && xbar_trk_rsp[port].data && in_range;
   end
 
   assign trk_haz_release_acked = entry_ack_here[release_pick];
 
   // INBOUND BEAT CHECK
   // A beat is taken only from a port that still owes this tracker snoop data, or
-  // from the requester after GO. A target that answered without data owes none.
-  // The data path drops every other beat.
+  // from the requester after GO, and only for a beat index that is not closed.
+  // A target that answered without data owes none. The data path drops every
+  // other beat. A snoop beat of a target that has not answered, for an index
+  // that already holds the beat of a port that answered with data, is dropped
+  // without a tag error.
   trk_slot_t  check_slot;
   logic       check_in_range;
   cport_vec_t check_src_vec;
+  logic       check_due;
+  logic       check_closed;
   logic       check_ok;
   logic       check_bad;
 
@@ -544,11 +552,14 @@ module ihn_tracker
   assign check_in_range = (int'(dp_trk_dat_check.trk) < NUM_TRK);
   assign check_src_vec = (dp_trk_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
       (cport_vec_t'(1) << dp_trk_dat_check.src) : '0;
-  assign check_ok = dp_trk_dat_check_valid && check_in_range
+  assign check_due = dp_trk_dat_check_valid && check_in_range
       && ((dp_trk_dat_check.kind == DATI_SNOOP) ?
           |(entry_snoop_due[check_slot] & snp_trk_data_open[check_slot] & check_src_vec)
           : (entry_write_due[check_slot] && (entry_req[check_slot].src == dp_trk_dat_check.src)));
-  assign check_bad = dp_trk_dat_check_valid && !check_ok;
+  assign check_closed = entry_lb_closed[check_slot][dp_trk_dat_check.beat];
+  assign check_ok = check_due && !check_closed;
+  assign check_bad = dp_trk_dat_check_valid && !check_ok
+      && !(check_due && (dp_trk_dat_check.kind == DATI_SNOOP));
   assign trk_dp_dat_ok = check_ok;
 
   // INBOUND DATA BEATS
@@ -560,7 +571,7 @@ module ihn_tracker
 
   assign dat_slot = trk_slot(dp_trk_dat.trk);
   assign dat_in_range = (int'(dp_trk_dat.trk) < NUM_TRK);
-  assign dat_ok = dp_trk_dat_valid && dat_in_range && !entry_lb_beats[dat_slot][dp_trk_dat.beat]
+  assign dat_ok = dp_trk_dat_valid && dat_in_range
       && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[dat_slot]
                                           : entry_lb_open_write[dat_slot]);
 
@@ -674,15 +685,18 @@ module ihn_tracker
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_entry
     logic ack_here;
     logic io_sent_here;
+    cport_vec_t answer_data_here;
 
     assign entry_ack_here[trk] = ack_here;
 
     always_comb begin
       ack_here = 1'b0;
+      answer_data_here = '0;
       for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
-        if (ack_ok[port] && (ack_slot[port] == trk_slot_t'(trk))) begin
+        if (ack_ok[port] && (rsp_slot[port] == trk_slot_t'(trk))) begin
           ack_here = 1'b1;
         end
+        answer_data_here[port] = answer_data[port] && (rsp_slot[port] == trk_slot_t'(trk));
       end
       io_sent_here = 1'b0;
       for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
@@ -722,6 +736,7 @@ module ihn_tracker
         .snp_done_valid (snp_trk_done_valid && (snp_trk_done_idx == trk_idx_t'(trk))),
         .snp_done       (snp_trk_done),
         .snp_done_ports (snp_trk_data_ports),
+        .snp_answer_data(answer_data_here),
         .snp_req_valid  (entry_snp[trk]),
         .snp_req        (entry_snp_req[trk]),
         .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),
@@ -737,10 +752,11 @@ module ihn_tracker
         .dat            (dp_trk_dat),
         .lb_open_snoop  (entry_lb_open_snoop[trk]),
         .lb_open_write  (entry_lb_open_write[trk]),
-        .lb_beats       (entry_lb_beats[trk]),
         .snoop_due      (entry_snoop_due[trk]),
         .write_due      (entry_write_due[trk]),
+        .lb_closed      (entry_lb_closed[trk]),
         .dat_claim      (check_ok && (check_slot == trk_slot_t'(trk))),
+        .dat_check      (dp_trk_dat_check),
         .lb_void        (snp_trk_lb_void[trk]),
         .wr_cfg         (entry_wr_cfg[trk]),
         .send_req_valid (entry_send[trk]),

@@ -42,6 +42,7 @@ module ihn_tracker_entry
     input  snp_summary_t snp_done,        // the flows need only the data flag
     // verilator lint_on UNUSEDSIGNAL
     input  cport_vec_t   snp_done_ports,
+    input  cport_vec_t   snp_answer_data, // ports answering the snoop with data now
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -63,10 +64,13 @@ module ihn_tracker_entry
     // verilator lint_on UNUSEDSIGNAL
     output logic                lb_open_snoop,
     output logic                lb_open_write,
-    output logic          [1:0] lb_beats,
     output cport_vec_t          snoop_due,       // ports whose snoop data may still come
     output logic                write_due,       // write data of the requester after GO
+    output logic          [1:0] lb_closed,       // beat indexes that take no more data
     input  logic                dat_claim,       // a beat passed the check in this cycle
+    // verilator lint_off UNUSEDSIGNAL
+    input  dp_dat_check_t       dat_check,       // tracker and kind are checked outside
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          [1:0] lb_void,         // snoop beats of a target that owes no data
     output dp_wr_cfg_t          wr_cfg,
     output logic                send_req_valid,
@@ -134,13 +138,14 @@ module ihn_tracker_entry
     logic        comp_need;     // COMP sent when every event is done
     logic        old_dirty;     // dirty snoop data under the write data
     cport_vec_t  data_ports;    // ports that answered the current snoop with data
-    logic [1:0]  lb_claims;     // beats passed by the check
+    logic [1:0]  lb_claim;      // beat indexes passed by the check
+    port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
     logic        wr_need;
     logic        wr_pend;
     logic        wr_vic;        // the memory write is the victim's line
     logic        lb_vic;        // line buffer belongs to the victim transfer
     logic [1:0]  lb_beats;
-    logic        lb_dirty;
+    logic [1:0]  lb_dirty;
     logic        lb_cancel;
     logic        vic;           // live victim to back-invalidate
     logic        vic_snp_need;
@@ -160,6 +165,17 @@ module ihn_tracker_entry
 
   assign src_vec = (req_q.src < port_idx_t'(NUM_CPORTS)) ? (cport_vec_t'(1) << req_q.src) : '0;
   assign beats_done = (ctl_q.lb_beats == 2'b11);
+
+  // BEAT CLAIMS
+  // A snoop beat is final once its port has answered with data. Until then a
+  // beat of the same index from another target replaces it, because either
+  // may turn out to be the owner's. A write beat is final when it is claimed.
+  logic [1:0] beat_answered;
+
+  for (genvar beat = 0; beat < 2; beat++) begin : g_claim
+    assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << ctl_q.lb_src[beat]));
+    assign lb_closed[beat] = ctl_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]);
+  end
 
   // FORCED COMPLETION
   // A port whose link went down answers nothing more. Its acknowledge counts as
@@ -188,12 +204,11 @@ module ihn_tracker_entry
   )) || (ctl_q.vic_data && !beats_done)) :
       ((ctl_q.snp_pend && ctl_q.snp_data) || (ctl_q.own_data && !beats_done)));
   assign lb_open_write = ctl_q.wb_wait;
-  assign lb_beats = ctl_q.lb_beats;
 
   // Beats the check may still pass
   always_comb begin
     snoop_due = '0;
-    if (ctl_q.active && (ctl_q.lb_claims != 2'd2)) begin
+    if (ctl_q.active) begin
       if (ctl_q.lb_vic) begin
         if (ctl_q.vic_snp_pend && snoop_returns_data(ctl_q.vic_op)) begin
           snoop_due = snoop_due | ctl_q.vic_targets;
@@ -212,7 +227,7 @@ module ihn_tracker_entry
     end
   end
 
-  assign write_due = ctl_q.wb_wait && (ctl_q.lb_claims != 2'd2);
+  assign write_due = ctl_q.wb_wait;
 
   // Write mode sent with GO
   always_comb begin
@@ -221,11 +236,11 @@ module ihn_tracker_entry
     wr_cfg.mode = DPW_PLAIN;
     if (ctl_q.flow == FLOW_ATOMIC) begin
       wr_cfg.mode = DPW_ATOMIC;
-    end else if ((ctl_q.flow == FLOW_WRITE) && ctl_q.own_data && ctl_q.lb_dirty) begin
+    end else if ((ctl_q.flow == FLOW_WRITE) && ctl_q.own_data && |ctl_q.lb_dirty) begin
       wr_cfg.mode = DPW_MERGE;
     end
     wr_cfg.old_rbuf = !ctl_q.own_data;
-    wr_cfg.full_line = ctl_q.own_data && ctl_q.lb_dirty;
+    wr_cfg.full_line = ctl_q.own_data && |ctl_q.lb_dirty;
     wr_cfg.amo = req_q.amo;
     wr_cfg.size = req_q.size;
     wr_cfg.offset = req_q.offset;
@@ -390,13 +405,13 @@ module ihn_tracker_entry
       ctl_d.comp_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC, FLOW_MAINT};
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
-      ctl_d.lb_claims = '0;
+      ctl_d.lb_claim = '0;
       ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
       ctl_d.lb_vic = start.vic_snp_sent;
       ctl_d.lb_beats = '0;
-      ctl_d.lb_dirty = 1'b0;
+      ctl_d.lb_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
       ctl_d.vic = start.vic_valid;
       ctl_d.vic_snp_need = start.vic_valid && !start.vic_snp_sent;
@@ -439,14 +454,19 @@ module ihn_tracker_entry
       // The buffer now takes the write data, merged over any old line in it
       ctl_d.go_need   = 1'b0;
       ctl_d.wb_wait   = 1'b1;
-      ctl_d.old_dirty = ctl_q.own_data && ctl_q.lb_dirty;
+      ctl_d.old_dirty = ctl_q.own_data && |ctl_q.lb_dirty;
       ctl_d.own_data  = 1'b0;
       ctl_d.lb_beats  = '0;
-      ctl_d.lb_claims = '0;
-      ctl_d.lb_dirty  = 1'b0;
+      ctl_d.lb_claim  = '0;
+      ctl_d.lb_dirty  = '0;
       ctl_d.lb_cancel = 1'b0;
     end else if (rsp_taken) begin
       ctl_d.comp_need = 1'b0;
+    end
+
+    // Ports answering with data while the snoop is out, kept until its end
+    if (ctl_q.snp_pend || ctl_q.vic_snp_pend) begin
+      ctl_d.data_ports = ctl_q.data_ports | snp_answer_data;
     end
 
     // Snoop answers, taken after the start so an empty snoop may finish at once
@@ -462,11 +482,19 @@ module ihn_tracker_entry
           ctl_d.rd_need = 1'b1;
         end
       end
-      // Beats taken before an answer without data were never owed
-      if (!snp_done.data) begin
-        ctl_d.lb_beats  = '0;
-        ctl_d.lb_claims = '0;
-        ctl_d.lb_dirty  = 1'b0;
+      // Beats taken before an answer without data were never owed, and only the
+      // beats of ports that answered with data are kept
+      for (int unsigned beat = 0; beat < 2; beat++) begin
+        if (!snp_done.data || !beat_answered[beat]) begin
+          ctl_d.lb_beats[beat] = 1'b0;
+          ctl_d.lb_claim[beat] = 1'b0;
+          ctl_d.lb_dirty[beat] = 1'b0;
+        end
+      end
+      // A line already whole goes to memory now if it is dirty
+      if (snp_done.data && (ctl_d.lb_beats == 2'b11) && |ctl_d.lb_dirty && !write_flow) begin
+        ctl_d.wr_need = 1'b1;
+        ctl_d.wr_vic  = ctl_q.lb_vic;
       end
     end
 
@@ -475,8 +503,8 @@ module ihn_tracker_entry
       ctl_d.own_data   = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_beats   = '0;
-      ctl_d.lb_claims  = '0;
-      ctl_d.lb_dirty   = 1'b0;
+      ctl_d.lb_claim   = '0;
+      ctl_d.lb_dirty   = '0;
       if ((ctl_q.flow inside {FLOW_READ, FLOW_ATOMIC}) && !ctl_q.rd_pend && !ctl_q.rd_full) begin
         ctl_d.rd_need = 1'b1;
       end
@@ -485,12 +513,19 @@ module ihn_tracker_entry
       ctl_d.vic_data   = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_beats   = '0;
-      ctl_d.lb_claims  = '0;
-      ctl_d.lb_dirty   = 1'b0;
+      ctl_d.lb_claim   = '0;
+      ctl_d.lb_dirty   = '0;
     end
 
-    if (dat_claim && (ctl_q.lb_claims != 2'd2)) begin
-      ctl_d.lb_claims = ctl_q.lb_claims + 2'd1;
+    // Snoop beats whose target then answered without data are forgotten. A beat
+    // landing in that cycle has replaced the forgotten one and is kept, since it
+    // passed the check after the beat its index held.
+    for (int unsigned beat = 0; beat < 2; beat++) begin
+      if (lb_void[beat] && !(dat_valid && (dat.beat == 1'(beat)))) begin
+        ctl_d.lb_beats[beat] = 1'b0;
+        ctl_d.lb_claim[beat] = 1'b0;
+        ctl_d.lb_dirty[beat] = 1'b0;
+      end
     end
 
     // Memory read
@@ -504,10 +539,11 @@ module ihn_tracker_entry
       ctl_d.rd_err  = rd_done_err;
     end
 
-    // Line buffer beats
-    if (dat_valid) begin
+    // Line buffer beats. A beat that lands over an earlier one of its index
+    // replaces it, dirty flag included.
+    if (dat_valid && ctl_d.lb_claim[dat.beat]) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
-      ctl_d.lb_dirty = ctl_q.lb_dirty | dat.dirty;
+      ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
       if (ctl_d.lb_beats == 2'b11) begin
         if (ctl_q.wb_wait && write_flow) begin
@@ -519,30 +555,28 @@ module ihn_tracker_entry
         end else if (ctl_q.wb_wait) begin
           // Write-back data goes to memory unless a snoop took it first
           ctl_d.wb_wait = 1'b0;
-          if (ctl_d.lb_dirty && !ctl_d.lb_cancel) begin
+          if (|ctl_d.lb_dirty && !ctl_d.lb_cancel) begin
             ctl_d.wr_need = 1'b1;
             ctl_d.wr_vic  = 1'b0;
           end else begin
             ctl_d.rsp_need = 1'b1;
             ctl_d.rsp_kind = RSPO_COMP;
           end
-        end else if (ctl_d.lb_dirty && !write_flow) begin
-          // Dirty data under a write or an atomic goes out with the new bytes
+        end else if (|ctl_d.lb_dirty && !write_flow
+            && !(ctl_q.lb_vic ? ctl_d.vic_snp_pend : ctl_d.snp_pend)) begin
+          // Dirty snoop data goes to memory once its snoop has ended, since a beat
+          // may be replaced until then. Under a write or an atomic it goes out
+          // with the new bytes.
           ctl_d.wr_need = 1'b1;
           ctl_d.wr_vic  = ctl_q.lb_vic;
         end
       end
     end
 
-    // Snoop beats whose target then answered without data are forgotten, so that
-    // the owner's beats of the same index are taken
-    if (lb_void != '0) begin
-      ctl_d.lb_beats = ctl_d.lb_beats & ~lb_void;
-      ctl_d.lb_claims = (ctl_d.lb_claims > 2'(lb_void[0]) + 2'(lb_void[1])) ?
-          ctl_d.lb_claims - 2'(lb_void[0]) - 2'(lb_void[1]) : '0;
-      if (ctl_d.lb_beats == '0) begin
-        ctl_d.lb_dirty = 1'b0;
-      end
+    // Claims of the beats that passed the check
+    if (dat_claim) begin
+      ctl_d.lb_claim[dat_check.beat] = 1'b1;
+      ctl_d.lb_src[dat_check.beat]   = dat_check.src;
     end
 
     // Memory write
@@ -594,7 +628,7 @@ module ihn_tracker_entry
     if (src_down && ctl_q.wb_wait) begin
       ctl_d.wb_wait   = 1'b0;
       ctl_d.lb_beats  = '0;
-      ctl_d.lb_claims = '0;
+      ctl_d.lb_claim  = '0;
       if (!write_flow) begin
         ctl_d.rsp_need = 1'b1;
         ctl_d.rsp_kind = RSPO_COMP;
@@ -609,9 +643,10 @@ module ihn_tracker_entry
       ctl_d.vic_snp_need = 1'b0;
       ctl_d.vic_snp_pend = 1'b1;
       ctl_d.lb_vic = 1'b1;
+      ctl_d.data_ports = '0;
       ctl_d.lb_beats = '0;
-      ctl_d.lb_claims = '0;
-      ctl_d.lb_dirty = 1'b0;
+      ctl_d.lb_claim = '0;
+      ctl_d.lb_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
     end
     if (vic_done_taken) begin
@@ -629,7 +664,7 @@ module ihn_tracker_entry
       || vic_done_taken
       || release_taken
       || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck)) || dat_claim
-      || (lb_void != '0)
+      || (lb_void != '0) || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
