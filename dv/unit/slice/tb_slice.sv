@@ -3292,7 +3292,6 @@ module tb_slice;
     test_stray_port();
     test_stray_answered();
     test_early_beat();
-    test_stale_owner_beats();
 
     // Mixed traffic over three sets, with backpressure and slow snoops
     snp_delay_min = 1;
@@ -3335,6 +3334,10 @@ module tb_slice;
     ue_pct = 5;
     test_random("lost sets", random_cycles);
     ue_pct = 0;
+
+    // Stale beats beside the owner's, run last so that the random phases keep
+    // the traffic of their seed
+    test_stale_owner_beats();
 
     check_memory();
     check_inclusion();
