@@ -58,6 +58,7 @@ module ihn_tracker_chk
     input logic       [NUM_TRK-1:0] entry_own_xfer,
     input logic       [NUM_TRK-1:0] entry_vic_xfer,
     input logic       [NUM_TRK-1:0] entry_lb_open_write,
+    input logic       [NUM_TRK-1:0][1:0] entry_lb_closed,
     input logic       [NUM_TRK-1:0] entry_pending,
     input logic       [NUM_TRK-1:0] entry_rerun,
     input state_e     [NUM_TRK-1:0] entry_grant
@@ -187,12 +188,12 @@ module ihn_tracker_chk
   // No memory write while write data is still due, so both beats are in first
   a_write_after_beats :
   assert property (trk_mem_wr_valid |-> !entry_write_open[SLOT_W'(trk_mem_wr.trk)]);
-  // Snoop data goes to memory only once its transfer into the line buffer has
-  // ended, because until then a beat of a target that has not answered may be
-  // replaced
-  a_write_after_snoop_data :
-  assert property (trk_mem_wr_valid |-> !entry_own_xfer[SLOT_W'(trk_mem_wr.trk)]
-                   && !entry_vic_xfer[SLOT_W'(trk_mem_wr.trk)]);
+  // Snoop data goes to memory only from beats whose ports answered with data,
+  // which no later beat may replace
+  a_write_final_beats :
+  assert property (trk_mem_wr_valid
+                   && (entry_flow[SLOT_W'(trk_mem_wr.trk)] inside {FLOW_READ, FLOW_MAINT})
+                   |-> entry_lb_closed[SLOT_W'(trk_mem_wr.trk)] == 2'b11);
   // COMP only once the last memory write has its response
   a_comp_after_write :
   assert property (rsp_any && (flow_rsp.kind == RSPO_COMP) |-> !entry_wr_open[rsp_pick]);

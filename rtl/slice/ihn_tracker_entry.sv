@@ -192,6 +192,22 @@ module ihn_tracker_entry
       && ((ctl_q.data_ports & link_up) == '0);
   assign write_flow = ctl_q.flow inside {FLOW_WRITE, FLOW_ATOMIC};
 
+  // Flows whose dirty snoop data is written to memory on its own
+  logic snoop_flow;
+  logic snoop_write_ready;
+
+  assign snoop_flow = !write_flow && (ctl_q.flow != FLOW_WRITE_BACK);
+  assign snoop_write_ready = snoop_flow && beats_done && (beat_answered == 2'b11)
+      && |ctl_q.lb_dirty;
+
+  // Claims that end in this cycle, so that a beat landing now is refused
+  logic [1:0] beat_dropped;
+
+  for (genvar beat = 0; beat < 2; beat++) begin : g_drop
+    assign beat_dropped[beat] = own_data_lost || vic_data_lost
+        || (snp_done_valid && (!snp_done.data || !beat_answered[beat]));
+  end
+
   // REQUESTS OUT
   logic drain_done;
   logic vic_xfer_done;
@@ -491,11 +507,6 @@ module ihn_tracker_entry
           ctl_d.lb_dirty[beat] = 1'b0;
         end
       end
-      // A line already whole goes to memory now if it is dirty
-      if (snp_done.data && (ctl_d.lb_beats == 2'b11) && |ctl_d.lb_dirty && !write_flow) begin
-        ctl_d.wr_need = 1'b1;
-        ctl_d.wr_vic  = ctl_q.lb_vic;
-      end
     end
 
     // Snoop data given up when its port went down
@@ -541,7 +552,7 @@ module ihn_tracker_entry
 
     // Line buffer beats. A beat that lands over an earlier one of its index
     // replaces it, dirty flag included.
-    if (dat_valid && ctl_d.lb_claim[dat.beat]) begin
+    if (dat_valid && ctl_q.lb_claim[dat.beat] && !beat_dropped[dat.beat]) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
       ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
@@ -562,15 +573,18 @@ module ihn_tracker_entry
             ctl_d.rsp_need = 1'b1;
             ctl_d.rsp_kind = RSPO_COMP;
           end
-        end else if (|ctl_d.lb_dirty && !write_flow
-            && !(ctl_q.lb_vic ? ctl_d.vic_snp_pend : ctl_d.snp_pend)) begin
-          // Dirty snoop data goes to memory once its snoop has ended, since a beat
-          // may be replaced until then. Under a write or an atomic it goes out
-          // with the new bytes.
-          ctl_d.wr_need = 1'b1;
-          ctl_d.wr_vic  = ctl_q.lb_vic;
         end
       end
+    end
+
+    // Dirty snoop data goes to memory once the line is whole and both beats come
+    // from ports that answered with data, because until then a beat may still be
+    // replaced or forgotten. Its dirty flags are cleared, so it is written once.
+    // Under a write or an atomic it goes out with the new bytes.
+    if (snoop_flow && (ctl_d.lb_beats == 2'b11) && (beat_answered == 2'b11) && |ctl_d.lb_dirty) begin
+      ctl_d.wr_need  = 1'b1;
+      ctl_d.wr_vic   = ctl_q.lb_vic;
+      ctl_d.lb_dirty = '0;
     end
 
     // Claims of the beats that passed the check
@@ -665,6 +679,7 @@ module ihn_tracker_entry
       || release_taken
       || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck)) || dat_claim
       || (lb_void != '0) || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
+      || snoop_write_ready
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
