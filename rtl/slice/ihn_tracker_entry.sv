@@ -581,7 +581,8 @@ module ihn_tracker_entry
     // from ports that answered with data, because until then a beat may still be
     // replaced or forgotten. Its dirty flags are cleared, so it is written once.
     // Under a write or an atomic it goes out with the new bytes.
-    if (snoop_flow && (ctl_d.lb_beats == 2'b11) && (beat_answered == 2'b11) && |ctl_d.lb_dirty) begin
+    if (snoop_flow && (ctl_d.lb_beats == 2'b11) && (beat_answered == 2'b11)
+        && |ctl_d.lb_dirty) begin
       ctl_d.wr_need  = 1'b1;
       ctl_d.wr_vic   = ctl_q.lb_vic;
       ctl_d.lb_dirty = '0;
