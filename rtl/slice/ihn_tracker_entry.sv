@@ -138,8 +138,6 @@ module ihn_tracker_entry
     logic        comp_need;     // COMP sent when every event is done
     logic        old_dirty;     // dirty snoop data under the write data
     cport_vec_t  data_ports;    // ports that answered the current snoop with data
-    logic [1:0]  lb_claim;      // beat indexes passed by the check
-    port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
     logic        wr_need;
     logic        wr_pend;
     logic        wr_vic;        // the memory write is the victim's line
@@ -156,9 +154,18 @@ module ihn_tracker_entry
     cport_vec_t  vic_targets;
   } ctl_t;
 
+  // Claims stand apart, so that only they take the check's timing
+  typedef struct packed {
+    logic [1:0]      lb_claim;  // beat indexes passed by the check
+    port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
+  } claim_t;
+
   ctl_t       ctl_q;
   ctl_t       ctl_d;
   logic       ctl_en;
+  claim_t     claim_q;
+  claim_t     claim_d;
+  logic       claim_en;
   trk_req_t   req_q;
   cport_vec_t src_vec;
   logic       beats_done;
@@ -173,8 +180,8 @@ module ihn_tracker_entry
   logic [1:0] beat_answered;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_claim
-    assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << ctl_q.lb_src[beat]));
-    assign lb_closed[beat] = ctl_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]);
+    assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
+    assign lb_closed[beat] = claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]);
   end
 
   // FORCED COMPLETION
@@ -380,11 +387,13 @@ module ihn_tracker_entry
 
   // NEXT STATE
   always_comb begin
-    ctl_d = ctl_q;
+    ctl_d   = ctl_q;
+    claim_d = claim_q;
 
     if (alloc_valid) begin
       ctl_d = '0;
       ctl_d.valid = 1'b1;
+      claim_d = '0;
     end
 
     if (start_valid) begin
@@ -421,7 +430,7 @@ module ihn_tracker_entry
       ctl_d.comp_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC, FLOW_MAINT};
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
-      ctl_d.lb_claim = '0;
+      claim_d.lb_claim = '0;
       ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
@@ -473,9 +482,9 @@ module ihn_tracker_entry
       ctl_d.old_dirty = ctl_q.own_data && |ctl_q.lb_dirty;
       ctl_d.own_data  = 1'b0;
       ctl_d.lb_beats  = '0;
-      ctl_d.lb_claim  = '0;
       ctl_d.lb_dirty  = '0;
       ctl_d.lb_cancel = 1'b0;
+      claim_d.lb_claim = '0;
     end else if (rsp_taken) begin
       ctl_d.comp_need = 1'b0;
     end
@@ -503,7 +512,7 @@ module ihn_tracker_entry
       for (int unsigned beat = 0; beat < 2; beat++) begin
         if (!snp_done.data || !beat_answered[beat]) begin
           ctl_d.lb_beats[beat] = 1'b0;
-          ctl_d.lb_claim[beat] = 1'b0;
+          claim_d.lb_claim[beat] = 1'b0;
           ctl_d.lb_dirty[beat] = 1'b0;
         end
       end
@@ -514,8 +523,8 @@ module ihn_tracker_entry
       ctl_d.own_data   = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_beats   = '0;
-      ctl_d.lb_claim   = '0;
       ctl_d.lb_dirty   = '0;
+      claim_d.lb_claim = '0;
       if ((ctl_q.flow inside {FLOW_READ, FLOW_ATOMIC}) && !ctl_q.rd_pend && !ctl_q.rd_full) begin
         ctl_d.rd_need = 1'b1;
       end
@@ -524,8 +533,8 @@ module ihn_tracker_entry
       ctl_d.vic_data   = 1'b0;
       ctl_d.data_ports = '0;
       ctl_d.lb_beats   = '0;
-      ctl_d.lb_claim   = '0;
       ctl_d.lb_dirty   = '0;
+      claim_d.lb_claim = '0;
     end
 
     // Snoop beats whose target then answered without data are forgotten. A beat
@@ -534,7 +543,7 @@ module ihn_tracker_entry
     for (int unsigned beat = 0; beat < 2; beat++) begin
       if (lb_void[beat] && !(dat_valid && (dat.beat == 1'(beat)))) begin
         ctl_d.lb_beats[beat] = 1'b0;
-        ctl_d.lb_claim[beat] = 1'b0;
+        claim_d.lb_claim[beat] = 1'b0;
         ctl_d.lb_dirty[beat] = 1'b0;
       end
     end
@@ -552,7 +561,7 @@ module ihn_tracker_entry
 
     // Line buffer beats. A beat that lands over an earlier one of its index
     // replaces it, dirty flag included.
-    if (dat_valid && ctl_q.lb_claim[dat.beat] && !beat_dropped[dat.beat]) begin
+    if (dat_valid && claim_q.lb_claim[dat.beat] && !beat_dropped[dat.beat]) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
       ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
@@ -590,8 +599,8 @@ module ihn_tracker_entry
 
     // Claims of the beats that passed the check
     if (dat_claim) begin
-      ctl_d.lb_claim[dat_check.beat] = 1'b1;
-      ctl_d.lb_src[dat_check.beat]   = dat_check.src;
+      claim_d.lb_claim[dat_check.beat] = 1'b1;
+      claim_d.lb_src[dat_check.beat]   = dat_check.src;
     end
 
     // Memory write
@@ -643,7 +652,7 @@ module ihn_tracker_entry
     if (src_down && ctl_q.wb_wait) begin
       ctl_d.wb_wait   = 1'b0;
       ctl_d.lb_beats  = '0;
-      ctl_d.lb_claim  = '0;
+      claim_d.lb_claim = '0;
       if (!write_flow) begin
         ctl_d.rsp_need = 1'b1;
         ctl_d.rsp_kind = RSPO_COMP;
@@ -660,7 +669,7 @@ module ihn_tracker_entry
       ctl_d.lb_vic = 1'b1;
       ctl_d.data_ports = '0;
       ctl_d.lb_beats = '0;
-      ctl_d.lb_claim = '0;
+      claim_d.lb_claim = '0;
       ctl_d.lb_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
     end
@@ -669,7 +678,8 @@ module ihn_tracker_entry
     end
 
     if (release_taken) begin
-      ctl_d = '0;
+      ctl_d   = '0;
+      claim_d = '0;
     end
   end
 
@@ -678,17 +688,27 @@ module ihn_tracker_entry
       || send_done_valid || send_fwd_valid || io_sent_valid || ack_valid || snp_req_taken
       || vic_done_taken
       || release_taken
-      || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck)) || dat_claim
+      || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck))
       || (lb_void != '0) || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
       || snoop_write_ready
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
+
+  assign claim_en = ctl_en || dat_claim;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_q <= '0;
     end else if (ctl_en) begin
       ctl_q <= ctl_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= '0;
+    end else if (claim_en) begin
+      claim_q <= claim_d;
     end
   end
 
