@@ -207,13 +207,26 @@ module ihn_tracker_entry
   assign snoop_write_ready = snoop_flow && beats_done && (beat_answered == 2'b11)
       && |ctl_q.lb_dirty;
 
-  // Claims that end in this cycle, so that a beat landing now is refused
+  // Claims that end in this cycle, so that a beat landing now is refused, and
+  // the beats that land or stay
   logic [1:0] beat_dropped;
+  logic [1:0] beat_lands;
+  logic [1:0] beat_stays;
+  logic       snoop_write;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
     assign beat_dropped[beat] = own_data_lost || vic_data_lost
         || (snp_done_valid && (!snp_done.data || !beat_answered[beat]));
+    assign beat_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_claim[beat]
+        && !beat_dropped[beat];
+    assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat] && !lb_void[beat];
   end
+
+  // Dirty snoop data goes to memory once the line is whole and both beats come
+  // from ports that answered with data, because until then a beat may still be
+  // replaced or forgotten
+  assign snoop_write = snoop_flow && (beat_answered == 2'b11) && (&(beat_lands | beat_stays))
+      && (|(beat_lands & {2{dat.dirty}}) || |(beat_stays & ctl_q.lb_dirty));
 
   // REQUESTS OUT
   logic drain_done;
@@ -541,7 +554,7 @@ module ihn_tracker_entry
     // landing in that cycle has replaced the forgotten one and is kept, since it
     // passed the check after the beat its index held.
     for (int unsigned beat = 0; beat < 2; beat++) begin
-      if (lb_void[beat] && !(dat_valid && (dat.beat == 1'(beat)))) begin
+      if (lb_void[beat] && !beat_lands[beat]) begin
         ctl_d.lb_beats[beat] = 1'b0;
         claim_d.lb_claim[beat] = 1'b0;
         ctl_d.lb_dirty[beat] = 1'b0;
@@ -561,7 +574,7 @@ module ihn_tracker_entry
 
     // Line buffer beats. A beat that lands over an earlier one of its index
     // replaces it, dirty flag included.
-    if (dat_valid && claim_q.lb_claim[dat.beat] && !beat_dropped[dat.beat]) begin
+    if (|beat_lands) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
       ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
@@ -586,12 +599,9 @@ module ihn_tracker_entry
       end
     end
 
-    // Dirty snoop data goes to memory once the line is whole and both beats come
-    // from ports that answered with data, because until then a beat may still be
-    // replaced or forgotten. Its dirty flags are cleared, so it is written once.
-    // Under a write or an atomic it goes out with the new bytes.
-    if (snoop_flow && (ctl_d.lb_beats == 2'b11) && (beat_answered == 2'b11)
-        && |ctl_d.lb_dirty) begin
+    // Dirty snoop data is written once, so its dirty flags are cleared. Under a
+    // write or an atomic it goes out with the new bytes.
+    if (snoop_write) begin
       ctl_d.wr_need  = 1'b1;
       ctl_d.wr_vic   = ctl_q.lb_vic;
       ctl_d.lb_dirty = '0;
