@@ -717,13 +717,47 @@ adapter drops them. The comp-ack table does the same for its entries.
 acknowledges still due from the requester, in a tracker or in the table.
 
 Inbound beat check. Before the data path writes a beat into the line buffer,
-the trackers judge it from its tracker, kind and source port. Snoop data is
-taken only from a port that was snooped and may still owe data, write data
-only from the requester after GO, and at most two beats per transfer. Other
-beats are dropped and reported as tag errors, except the beats of data after
-SNP_INVALID. The snoop engine sinks those from a target that has not
-answered or that answered with data, until the tracker's next snoop, so they
-are dropped without a tag error and the answer is recorded as SNOOPRSP.
+the trackers judge it from its tracker, kind, beat index and source port.
+Snoop data is taken only from a port that was snooped and may still owe
+data, write data only from the requester after GO, and each beat only while
+its index is open (below). Other beats are dropped and reported as tag
+errors, with two exceptions. The beats of data after SNP_INVALID are sunk by
+the snoop engine, from a target that has not answered or that answered with
+data, until the tracker's next snoop, so they are dropped without a tag
+error and the answer is recorded as SNOOPRSP. A snoop beat that is owed but
+finds its index closed is dropped without a tag error as well.
+
+Snoop data landing. Snoop data may reach the slice before its answer, and in
+a lost-set broadcast every port of the domain is a target, so a beat can
+come from a port that then answers without data. Such a port breaks the
+protocol, but its beat must not cost the owner's line, because the home
+cannot tell the two apart until they answer. Each entry keeps per beat
+index a claim, the source port of the claimed beat, a landed flag and a
+dirty flag, and collects the ports that answer its snoop with data while the
+snoop is out. The tracker unit decodes those answers from the response
+channel beside the COMP_ACKs.
+
+* A beat that passes the check claims its index and records its port. It
+  lands a cycle later, when the data path writes it, and its own dirty flag
+  replaces the one of the beat before it.
+* An index is closed once its beat comes from a port that has answered with
+  data, and a write beat closes its index when it is claimed. Until then a
+  later snoop beat of that index replaces the earlier one in the buffer and
+  in the entry, since either may turn out to be the owner's.
+* When a port answers without data, the snoop engine names the indexes whose
+  last beat came from it, and the entry forgets them, unless a later beat of
+  that index lands in the same cycle.
+* When the snoop ends with data, only the beats of ports that answered with
+  data are kept.
+* Dirty snoop data goes to memory once the line is whole and both of its
+  beats come from ports that answered with data, which may be before the
+  last answer is in. Its dirty flags are then cleared, so it is written
+  once.
+
+Because the dirty flag is kept per beat, a forgotten dirty beat leaves no
+dirty line behind. Two targets that have not answered and send beats of one
+index are told apart only by their answers, so the later beat is kept (see
+the known issues in the verification plan).
 
 Data path and memory interface
 ------------------------------

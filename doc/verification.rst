@@ -673,8 +673,9 @@ A name with ``(_small)`` runs on both builds.
        taken and the read must get the owner's line. Then random traffic over
        three sets
        with full-line writes and cleans, one hot set, more requests than
-       trackers, and lost sets with errors injected. It ends with the memory
-       and inclusion checks, read by backdoor
+       trackers, and lost sets with errors injected, then the cases of
+       ``slice_stale_owner``. It ends with the memory and inclusion checks,
+       read by backdoor
    * - ``slice_review_relink``
      - design review case on the slice bench: a CLEAN_INVALID whose owner
        holds its snoop answer, then a WRITE_FULL and an atomic whose memory
@@ -730,6 +731,17 @@ A name with ``(_small)`` runs on both builds.
        data, once before the owner's own answer and once after it, and beat
        1 comes last. Each read must finish within 3,000 cycles with the
        owner's line, and no TAG error is expected
+   * - ``slice_stale_owner``
+     - a read of a line in a lost set broadcasts to the owner, port 1, and to
+       port 2, which holds nothing but sends a snoop beat before it answers
+       without data. The owner answers at once and its beats are let go one
+       at a time: port 2's beat 0, the owner's beat 0, port 2's answer, the
+       owner's beat 1; then the owner's beat 0, port 2's beat 0, port 2's
+       answer, the owner's beat 1; then, with the owner's line clean, the
+       owner's beat 0, a dirty beat 1 of port 2, port 2's answer, the owner's
+       beat 1. Each read must finish within 3,000 cycles with the owner's
+       line and no TAG error. Memory must then hold the owner's line, and the
+       clean line must not be written. ``slice_flows`` runs the same cases
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -1910,6 +1922,20 @@ Failing tests and missed targets:
   24.2 s of processor time but is not described in its help, so it is not
   known which checks it drops. ``tb_top_saturation`` runs at full length in
   CI, because it reads no length plusarg.
+* ``slice_flows`` seed 3 fails in its hot-set phase on the arbiter
+  checker's admission bound (``a_admit_in_time`` of port 7, 32 reports from
+  cycle 13,733). The run fails the same way without the tracker's beat
+  claims and the stale-beat cases, so the cause lies outside them. Not
+  traced.
+* ``ihn_tracker`` synthesized alone on the large build (``make synth-large
+  TOP=ihn_tracker SYNTH_DIR=build/synth_tracker``, slow corner, 30 % port
+  budgets) misses setup by 390.0 ps with the beat claims (68,703 cells,
+  8,817 flops, 3,919 failing endpoints), against 326.0 ps without them
+  (63,778 cells, 8,369 flops, 2,277 failing endpoints). In both, the worst
+  paths run from the comp-ack table inputs (``haz_trk_ack_room``,
+  ``haz_trk_ack_held``) into the entries and the response queues, which the
+  claims do not change, and four runs of intermediate versions of the
+  claims gave -361 to -372 ps.
 * ``make test SIM=verilator`` has been run on the unit tests only, one run
   at a time, and not to its end, for lack of time and memory on the shared
   machine. Passed, every seed: ``unit_fifo``, ``unit_first_set``,
@@ -2693,23 +2719,19 @@ Weaknesses:
   1,606 cells of the small build's synthesized netlist. The equivalence
   proof compares the routed netlist without them.
 
-* A snoop data beat from a target that has not answered yet is taken, and
-  forgotten when that target answers without data (``test_early_beat`` of
-  ``slice_flows``). If the owner's beat of the same index lands before that
-  answer, the owner's beat is refused at landing, and the transfer can wait
-  forever or, with both indexes present, be used with the stale beat. The
-  line buffer also keeps one dirty flag for both beats, so a forgotten dirty
-  beat beside a kept one leaves the flag set. Only a cluster that breaks the
-  protocol can send such a beat, and no test makes the owner's beat land
-  first. Read from the RTL and not run: the stale beat counts as one of the
-  tracker's two claims, so after the owner's beat of the same index (written
-  to the buffer, refused at landing) the owner's other beat is refused at the
-  check and the line never completes. A stale beat that comes after the
-  owner's beat of its index overwrites it in the buffer, and when its port
-  answers without data that index is forgotten, which also leaves the line
-  incomplete. The fix needs a claim and a landing that a beat of an
-  unanswered target does not hold against the owner, and a dirty flag per
-  beat, in the tracker entry.
+* A snoop beat of a target that has not answered yet replaces, in the line
+  buffer, an earlier beat of the same index whose port has not answered
+  with data either. If the earlier beat was the owner's and the later port
+  then answers without data, the owner's beat is gone and the read waits
+  for ever. This needs the owner's beat to land before its answer with data
+  reaches the tracker, and a second target that breaks the protocol with a
+  beat of that index before that answer. The owner's answer normally comes
+  first, because beats take the five inbound stages. No test sends the
+  owner's answer after its beat with a stale beat between them.
+* A snoop beat that a target still owes but whose index already holds the
+  beat of a port that answered with data is dropped without a TAG error, so
+  a stale beat after the owner's, or a second beat of one index from the
+  owner, is not reported. The interface specification does not yet say so.
 * A port that answers SNP_INVALID with data and never sends its two beats
   keeps the snoop engine's sink of that tracker set, so the tracker's later
   snoops to that port wait for ever (design review row R5-7). Only a port
