@@ -537,9 +537,9 @@ module ihn_tracker
   // A beat is taken only from a port that still owes this tracker snoop data, or
   // from the requester after GO, and only for a beat index that is not closed.
   // A target that answered without data owes none. The data path drops every
-  // other beat. A snoop beat of a target that has not answered, for an index
-  // that already holds the beat of a port that answered with data, is dropped
-  // without a tag error.
+  // other beat. A snoop beat that is still owed, for an index that already
+  // holds the beat of a port that answered with data, is dropped without a
+  // tag error.
   trk_slot_t  check_slot;
   logic       check_in_range;
   cport_vec_t check_src_vec;
