@@ -1937,11 +1937,6 @@ Failing tests and missed targets:
   24.2 s of processor time but is not described in its help, so it is not
   known which checks it drops. ``tb_top_saturation`` runs at full length in
   CI, because it reads no length plusarg.
-* ``slice_flows`` seed 3 fails in its hot-set phase on the arbiter
-  checker's admission bound (``a_admit_in_time`` of port 7, 32 reports from
-  cycle 13,733). The run fails the same way without the tracker's beat
-  claims and the stale-beat cases, so the cause lies outside them. Not
-  traced.
 * ``ihn_tracker`` synthesized alone on the large build (``make synth-large
   TOP=ihn_tracker SYNTH_DIR=build/synth_tracker``, slow corner, 30 % port
   budgets) misses setup by 390.0 ps with the beat claims (68,703 cells,
@@ -3132,10 +3127,11 @@ Weaknesses:
   waits.
 * ``slice_flows`` seed 3 fails in ``make test`` (CI runs seed 1) on the
   arbiter checker's admission bound: ``a_admit_in_time`` of port 7 fails from
-  137,335 ns on, 32 times, in the hot-set phase after the random traffic, and
-  the read, write and filter checks of the run report no error. It fails so on
-  the design as merged before this round's changes (``make test
-  TESTS=slice_flows``, seeds 1, 2 and 4 pass). Whether the arbiter starves
+  cycle 13,733 on, 32 times, in the hot-set phase after the random traffic,
+  and the read, write and filter checks of the run report no error. It fails
+  so on the design as merged before this round's changes and with the
+  tracker's beat claims (``make test TESTS=slice_flows``, seeds 1, 2 and 4
+  pass). Whether the arbiter starves
   that port past the bound or the bound is too tight for the hot set was not
   traced.
 * The crossbar's snoop merge has no output register, so the path from a
