@@ -1856,9 +1856,10 @@ Failing tests and missed targets:
 
 * CI's processor time rests on a projection from the measured parts (see
   Cost of CI) until a complete run of ``.ci/run`` with the rules of today
-  gives it. CI drops no check, but two are moved out of it to ``make test``
-  and ``make coverage``: the large-build runs of the directed tests that
-  have a small-build twin, and the large build's coverage.
+  gives it. Two sets of runs left CI for ``make test`` and ``make
+  coverage`` to bring it within its time: the large-build runs of the
+  directed tests that have a small-build twin, and the large build's
+  coverage, whose miss of the branch target is listed below.
 * ``make test SIM=verilator`` has been run on the unit tests only, one run
   at a time, and not to its end, for lack of time and memory on the shared
   machine. Passed, every seed: ``unit_fifo``, ``unit_first_set``,
