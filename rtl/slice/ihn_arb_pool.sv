@@ -117,13 +117,24 @@ module ihn_arb_pool
 
   // ---------------------------------------------------------------------------
   // FLOORS
-  // class_floor[c] is the number of trackers held back for the classes above c
+  // class_floor[c] is the number of trackers held back for the classes above c.
+  // The sums are registered, because the reserves come from the register block
+  // across the whole die, so a new reserve takes effect a cycle later.
   limit_t [NUM_QOS-1:0] class_floor;
+  limit_t [NUM_QOS-1:0] class_floor_q;
 
   always_comb begin
     class_floor[NUM_QOS-1] = '0;
     for (int c = NUM_QOS - 2; c >= 0; c--) begin
       class_floor[c] = class_floor[c+1] + limit_t'(reserve[c+1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_floor_q <= '0;
+    end else begin
+      class_floor_q <= class_floor;
     end
   end
 
@@ -150,7 +161,7 @@ module ihn_arb_pool
     end else begin
       for (int unsigned c = 0; c < NUM_QOS; c++) begin
         for (int unsigned take = 0; take < NUM_TAKE; take++) begin
-          class_limit_q[c][take] <= class_floor[c] + limit_t'(take);
+          class_limit_q[c][take] <= class_floor_q[c] + limit_t'(take);
         end
       end
     end
