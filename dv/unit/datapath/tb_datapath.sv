@@ -164,6 +164,14 @@ module tb_datapath;
   int unsigned stray_refused = 0;
   int unsigned sends_checked = 0;
   int unsigned per_scenario[5];
+  string labels[NUM_TRK];  // each tracker's scenario, for reports
+
+  // Workers poll their counters at this event, raised after each drive and each
+  // observe, where every counter changes. A wait on a task's own variables would
+  // share them between the workers in Verilator (dv/verilator/wait_task_local.sv),
+  // and so would a string local kept across a wait (string_task_local.sv), hence
+  // the labels above.
+  event model_step;
 
   function automatic data_t random_beat();
     data_t beat;
@@ -412,14 +420,16 @@ module tb_datapath;
     @(negedge clk);
     if (rst_n) begin
       drive();
+      ->model_step;
       #1;
       observe();
+      ->model_step;
     end
   end
 
   // TRANSACTIONS
   task automatic wait_events(int unsigned slot, int unsigned target);
-    wait (events[slot] >= target);
+    while (events[slot] < target) @(model_step);
   endtask
 
   task automatic push_line(int unsigned slot, dat_in_e kind, data_t data[BEATS],
@@ -460,22 +470,22 @@ module tb_datapath;
     cfg_queue.push_back('{trk: trk_idx_t'(slot), mode: mode, old_rbuf: old_rbuf,
                         full_line: full_line, amo: amo_e'(amo), size: 3'(size),
                         offset: LINE_OFFSET_W'(offset)});
-    wait (cfg_sent[slot] >= target);
+    while (cfg_sent[slot] < target) @(model_step);
   endtask
 
   // Both beats through the memory write port, compared with the model
-  task automatic fetch_and_compare(int unsigned slot, string name);
+  task automatic fetch_and_compare(int unsigned slot);
     int unsigned target = fetch_count[slot] + BEATS;
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       fetch_queue.push_back(slot * 2 + beat);
     end
-    wait (fetch_count[slot] >= target);
+    while (fetch_count[slot] < target) @(model_step);
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       checks++;
       if (fetched_strb[slot][beat] !== mask[slot][beat]) begin
         report($sformatf(
                "%s tracker %0d beat %0d: strobes %h, expected %h",
-               name,
+               labels[slot],
                slot,
                beat,
                fetched_strb[slot][beat],
@@ -487,7 +497,11 @@ module tb_datapath;
               mask[slot][beat], lbuf[slot][beat], '0
           )) begin
         report($sformatf(
-               "%s tracker %0d beat %0d: strobed bytes differ from the model", name, slot, beat));
+               "%s tracker %0d beat %0d: strobed bytes differ from the model",
+               labels[slot],
+               slot,
+               beat
+               ));
       end
     end
   endtask
@@ -513,7 +527,7 @@ module tb_datapath;
       expect_out[port].push_back(want);
     end
     send_queue.push_back(line_send);
-    wait (sends_done[slot] >= target);
+    while (sends_done[slot] < target) @(model_step);
   endtask
 
   task automatic run_txn(int unsigned slot);
@@ -523,9 +537,9 @@ module tb_datapath;
     byte_en_t    ones                                      [BEATS];
     logic        swap = 1'($urandom_range(1));
     int unsigned base = events[slot];
-    string       name = scenario.name();
 
     per_scenario[scenario]++;
+    labels[slot] = scenario.name();
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       data[beat] = random_beat();
       byte_en[beat] = random_byte_en();
@@ -567,7 +581,7 @@ module tb_datapath;
             rd_queue.push_back(slot * 2 + beat);
             rd_data_queue.push_back(old[beat]);
           end
-          wait (rd_sent[slot] >= target);
+          while (rd_sent[slot] < target) @(model_step);
         end else begin
           push_line(slot, DATI_SNOOP, old, ones, 1'b0);
           wait_events(slot, base + 2);
@@ -576,12 +590,12 @@ module tb_datapath;
         send_cfg(slot, DPW_ATOMIC, from_rbuf, full_line, amo, size, offset);
         push_line(slot, DATI_WRITE, data, byte_en, swap);
         wait_events(slot, base + 2);
-        name = $sformatf("%s amo %0d size %0d offset %0d full %0d", name, amo, size, offset,
-                         full_line);
+        labels[slot] = $sformatf("%s amo %0d size %0d offset %0d full %0d", labels[slot], amo, size,
+                                 offset, full_line);
       end
     endcase
 
-    fetch_and_compare(slot, name);
+    fetch_and_compare(slot);
 
     // A line whose every byte is modelled can be sent
     if ($urandom_range(1) == 0) begin
