@@ -39,6 +39,8 @@ MODEL_TIMEOUT ?= 300
 PASS_LINE := TEST PASSED
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique
+# C++ compiles at once in each Verilator build of make test SIM=verilator
+VERILATOR_BUILD_JOBS ?= 1
 
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
@@ -222,7 +224,8 @@ endef
 define verilator_build_rule
 $(call verilator_binary,$(1)): FORCE $(if $($(1).bench),$(call bench_top_file,$($(1).bench),$($(1).build)))
 	@mkdir -p $(call verilator_dir,$(1))
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(addprefix -D,$(call test_defines,$(1))) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --build-jobs $(VERILATOR_BUILD_JOBS) \
+		$(addprefix -D,$(call test_defines,$(1))) \
 		$(call test_sources,$(1),-f) --top-module $(call test_top,$(1)) \
 		-Mdir $(call verilator_dir,$(1)) > $(call verilator_dir,$(1)).log 2>&1 \
 		|| { echo "Verilator build of $(call test_build_key,$(1)) failed"; rm -f $$@; }
