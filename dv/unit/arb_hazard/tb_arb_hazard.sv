@@ -2152,9 +2152,19 @@ module tb_arb_hazard;
 
   // A port that sends no COMP_ACK holds its table lines and the requests that
   // sleep behind them until its link falls, which takes the COMP_ACKs as received
+  function automatic bit owes_ack(int port);
+    foreach (ack_q[i]) begin
+      if (ack_q[i].port == port && !ack_q[i].acked) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic test_ack_link_loss();
     int port;
     int owed;
+    int extra;
     bit busy;
     port = 1;
     set_reserves(0, 0, 0, 0);
@@ -2170,6 +2180,17 @@ module tb_arb_hazard;
     gen_pm = 100 / NUM_PORTS;
     move_pct = 100;
     wait_cycles(150);
+
+    // At this rate a seed can leave the muted port without a caching request
+    // for 150 cycles, so the traffic runs on until the port owes a COMP_ACK
+    extra = 0;
+    while (extra < 3000 && !owes_ack(port)) begin
+      wait_cycles(1);
+      extra++;
+    end
+    if (extra != 0) begin
+      $display("comp-ack link loss: %0d more cycles of traffic", extra);
+    end
     random_on = 1'b0;
     busy = 1'b1;
     for (int n = 0; n < 5000 && busy; n++) begin
