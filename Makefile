@@ -41,6 +41,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--timescale 1ns/1ps --x-assign unique --x-initial unique
 # C++ compiles at once in each Verilator build of make test SIM=verilator
 VERILATOR_BUILD_JOBS ?= 1
+# C++ optimization of those builds in place of Verilator's own (say -O0)
+VERILATOR_BUILD_OPT ?=
 
 MODEL_SRC_DIR ?= model
 MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
@@ -225,6 +227,7 @@ define verilator_build_rule
 $(call verilator_binary,$(1)): FORCE $(if $($(1).bench),$(call bench_top_file,$($(1).bench),$($(1).build)))
 	@mkdir -p $(call verilator_dir,$(1))
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --build-jobs $(VERILATOR_BUILD_JOBS) \
+		$(if $(VERILATOR_BUILD_OPT),$(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(VERILATOR_BUILD_OPT))) \
 		$(addprefix -D,$(call test_defines,$(1))) \
 		$(call test_sources,$(1),-f) --top-module $(call test_top,$(1)) \
 		-Mdir $(call verilator_dir,$(1)) > $(call verilator_dir,$(1)).log 2>&1 \
