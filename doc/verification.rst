@@ -31,6 +31,9 @@ then a Verilator build of its own, and each bench of the top-level tests is
 one build per design build, so a full ``make test SIM=verilator`` builds the
 top level five times (the plain bench and the behavioural home on both
 builds, and the I/O self-test on the large build) before any run.
+``VERILATOR_BUILD_JOBS`` sets how many C++ files of a build compile at once
+(1 by default), and ``VERILATOR_BUILD_OPT`` their optimization in place of
+Verilator's own.
 
 Cost of CI
 ----------
@@ -1910,17 +1913,122 @@ Failing tests and missed targets:
   24.2 s of processor time but is not described in its help, so it is not
   known which checks it drops. ``tb_top_saturation`` runs at full length in
   CI, because it reads no length plusarg.
-* ``make test SIM=verilator`` has been run on the unit tests only, one run
-  at a time, and not to its end, for lack of time and memory on the shared
-  machine. Passed, every seed: ``unit_fifo``, ``unit_first_set``,
-  ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``, ``unit_rr_arb``,
-  ``unit_secded``, ``unit_sf``, ``unit_sf_small``, ``unit_sf_smoke`` and
-  ``unit_sf_smoke_small``. ``unit_datapath_small`` seed 1 fails in Verilator
-  in cycle 34 ("strobed bytes differ from the model" in its plain write
-  scenario), where it passes in the simulator; the cause is not known. Not run:
-  the other unit tests (``unit_arb_hazard`` onwards in ``dv/tests.mk``) and
-  every top-level bench, whose Verilator builds would each take the one
-  top-level Verilator build that the machine allows at a time.
+* ``make test SIM=verilator`` has not been run to its end. We ran each unit
+  and slice test from ``unit_arb_hazard`` onwards in ``dv/tests.mk`` with
+  every seed, one test at a time, on a machine loaded by other jobs. The builds after ``unit_arb_hazard`` compiled four C++ files
+  at a time at ``-O0`` (``VERILATOR_BUILD_JOBS=4 VERILATOR_BUILD_OPT=-O0``).
+  The results, on this branch with the bench changes below:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 20 40
+
+     * - test
+       - seeds
+       - result
+     * - ``unit_arb_hazard``
+       - 1 to 3
+       - pass (seed 1 failed before its bench change)
+     * - ``unit_arb_hazard_small``
+       - 1 and 2
+       - pass
+     * - ``unit_amo``, ``unit_amo_small``
+       - 1 and 2, 1
+       - pass
+     * - ``unit_datapath``, ``unit_datapath_small``
+       - 1 to 3, 1
+       - pass (``unit_datapath_small`` failed before its bench change)
+     * - ``unit_memif``, ``unit_memif_small``
+       - 1 and 2, 1
+       - pass
+     * - ``unit_cport``, ``unit_cport_small``
+       - 1 to 3, 1 and 2
+       - pass
+     * - ``unit_xbar``, ``unit_xbar_small``
+       - 1 and 2, 1
+       - pass
+     * - ``unit_iobridge``
+       - 1 to 3
+       - seed 1 passes, seeds 2 and 3 fail at the first clock edge
+     * - ``unit_iobridge_small``
+       - 1
+       - fails in cycle 7873
+     * - ``unit_regs``, ``unit_regs_small``
+       - 1 and 2, 1 and 2
+       - pass
+     * - ``slice_flows``
+       - 1 to 4
+       - pass (about 150 s a run at ``-O0``)
+     * - ``slice_review_relink``
+       - 1
+       - pass
+     * - ``slice_review_atomic_go``
+       - 1
+       - pass
+     * - ``slice_cancel_merge``
+       - 1 and 2
+       - not run (time)
+     * - ``slice_atomic_memerr``
+       - 1
+       - not run (time)
+     * - ``slice_atomic_comp``
+       - 1
+       - not run (time)
+     * - ``slice_slow_retry``
+       - 1
+       - not run (time)
+     * - ``slice_fwd_send``
+       - 1
+       - not run (time)
+     * - ``slice_retry_rsp``
+       - 1
+       - not run (time)
+     * - ``slice_stale_beat``
+       - 1
+       - not run (time)
+     * - ``slice_table_release``
+       - 1
+       - not run (time)
+
+  ``unit_datapath_small`` seed 1 failed in cycle 34 with "strobed bytes
+  differ from the model" because of a Verilator fault (see the weaknesses
+  below): every worker that had waited in ``send_cfg`` then sent its line to
+  tracker 31, the last worker's. ``unit_arb_hazard`` seed 1 failed in cycle
+  2870 with "no table line waits for the muted port". Verilator's random
+  stream gave the muted port no caching request in the 150 cycles of traffic
+  of that case, where a port makes about 12 new requests in 1,000 cycles.
+  The bench now runs the traffic on, at most 3,000 more cycles,
+  until the port owes a COMP_ACK. Seed 1 needed 56 more cycles, and none of
+  the simulator's runs needed any.
+
+  ``unit_iobridge`` seeds 2 and 3 fail in the bench. It leaves ``rst_n``
+  and ``regs_io_init_done`` undriven until its first falling edge, so from a
+  random start state the bound checkers run at the first rising edge over
+  random flops (``a_burst_count`` of ``ihn_iobridge_rd_chk`` in seed 2,
+  ``a_count_range`` of the split queue's ``ihn_fifo_chk`` in seed 3). With
+  both driven low from time 0, seed 2 passes and seed 3 fails the bench's
+  own "ready high in reset or init" at that edge, where the flops first take
+  the reset. The bench already leaves that edge out of its check of B and R
+  valid, and its ready check needs the same. The bench was not changed here.
+
+  ``unit_iobridge_small`` seed 1 fails with "unexpected request op
+  OP_READ_ONCE addr 1234568080" in cycle 7873 (15,747 ns). A FIXED read
+  burst (ID 2, 15 beats of 32 bytes at ``0x12_3456_8089``) made its one line
+  request as transaction ``0x3a`` in cycle 7821, and both beats came back in
+  cycles 7866 and 7867. In cycle 7873 the bridge sent a second READ_ONCE of
+  line ``0x12_3456_8080`` as transaction ``0x3c``, without a credit grant,
+  from a reorder slot holding ID 2. No later burst touches that line, and a
+  FIXED burst makes one line request (see I/O ports in the interface
+  specification), so the failure points at the bridge. It has not been traced
+  further.
+
+  Not run in this round: the unit tests before ``unit_arb_hazard``, which
+  passed every seed in Verilator in the round before (``unit_fifo``,
+  ``unit_first_set``, ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``,
+  ``unit_rr_arb``, ``unit_secded``, ``unit_sf``, ``unit_sf_small``,
+  ``unit_sf_smoke`` and ``unit_sf_smoke_small``), and every top-level bench, so neither
+  ``tb_top_smoke_small`` nor ``tb_top_random_small`` has been run in a plain
+  Verilator build of this state of the design.
 
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
@@ -2517,13 +2625,10 @@ Weaknesses:
   snooped after that request's own snoops, so where the caching request had
   no snoop the model still takes its answer as the end of the I/O request's
   snoops.
-* ``make test SIM=verilator`` has not been run in full. Run in Verilator, and
-  passing, at this state of the design: ``unit_sf`` and ``unit_sf_small``
-  seeds 1 to 3, ``unit_arb_hazard`` seeds 1 to 3, ``unit_arb_hazard_small``
-  seeds 1 and 2, ``unit_xbar`` seeds 1 and 2, ``unit_xbar_small`` seed 1 and
-  ``unit_iobridge`` seed 1.
-  Before the crossbar checker's change, ``tb_top_random_small`` seed 1 (plain
-  and with either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
+* The top-level benches have been run in Verilator only in coverage builds
+  (see the known issue on ``make test SIM=verilator`` above). Before the
+  crossbar checker's change, ``tb_top_random_small`` seed 1 (plain and with
+  either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
   ``unit_sf_smoke_small`` and ``unit_cport_small`` passed, seed 1 each, with
   coverage. Of the large build's top-level tests only the shortened coverage
   run of ``tb_top_random`` seed 1 has been run in Verilator, and it passed.
@@ -2554,6 +2659,21 @@ Weaknesses:
   passed ``unit_xbar`` and ``unit_xbar_small`` in Verilator and in the
   simulator, and the large build's shortened ``tb_top_random`` seed 1 in the
   coverage build. No other top-level test has been run in Verilator with it.
+* Verilator 5.052 keeps one copy of a task's local variable for every call
+  of the task in two cases: a variable that a ``wait`` reads, and a string.
+  A task that several processes run at once then reads the values of
+  another call after it resumes. ``dv/verilator/wait_task_local.sv`` and
+  ``dv/verilator/string_task_local.sv`` are the minimal cases, which
+  Verilator fails and the simulator passes (``make verilator-faults``). The
+  data path bench, whose workers each run one tracker's transactions through
+  the same tasks, now waits for its counters by testing them at an event
+  that its driver raises after each drive and each observe, and keeps the
+  label of each tracker's transaction in an array indexed by tracker. In the
+  simulator its runs make the same checks as before (10,012 checks, 765
+  refused beats and 824 beats sent in ``unit_datapath_small`` seed 1, before
+  and after). In no other unit bench do two processes run the same task
+  call at once. A task written so, with a ``wait`` on its own variables or a
+  string kept across a wait, will again go wrong in Verilator.
 * ``make coverage`` as it now stands, with one build of each bench and the
   added runs of the large build, has not completed a run. The small build's
   bench was built in Verilator, and the unit benches of both builds were
