@@ -1959,36 +1959,10 @@ Failing tests and missed targets:
      * - ``slice_flows``
        - 1 to 4
        - pass (about 150 s a run at ``-O0``)
-     * - ``slice_review_relink``
-       - 1
+     * - the other ten slice tests, ``slice_review_relink`` to
+         ``slice_table_release``
+       - 1 (``slice_cancel_merge`` 1 and 2)
        - pass
-     * - ``slice_review_atomic_go``
-       - 1
-       - pass
-     * - ``slice_cancel_merge``
-       - 1 and 2
-       - not run (time)
-     * - ``slice_atomic_memerr``
-       - 1
-       - not run (time)
-     * - ``slice_atomic_comp``
-       - 1
-       - not run (time)
-     * - ``slice_slow_retry``
-       - 1
-       - not run (time)
-     * - ``slice_fwd_send``
-       - 1
-       - not run (time)
-     * - ``slice_retry_rsp``
-       - 1
-       - not run (time)
-     * - ``slice_stale_beat``
-       - 1
-       - not run (time)
-     * - ``slice_table_release``
-       - 1
-       - not run (time)
 
   ``unit_datapath_small`` seed 1 failed in cycle 34 with "strobed bytes
   differ from the model" because of a Verilator fault (see the weaknesses
