@@ -1996,12 +1996,25 @@ Failing tests and missed targets:
   specification), so the failure points at the bridge. It has not been traced
   further.
 
+  The small build's top-level bench was then built once (190 s, six C++
+  files at a time at ``-O0``), and each of its 31 tests ran seed 1 from that
+  build with the plusargs of ``dv/tests.mk``, outside ``make``, in full
+  length (``tb_top_random_small`` 153 s, 639 us of simulated time). 29 pass.
+  ``tb_top_io_ids_small`` fails as in the simulator, a listed known issue,
+  with R at 0.786 beats per cycle. ``tb_top_held_small`` fails in cycle 3446
+  with "PERR_COUNT 4, expected 5 HELD errors, the first on REQ for
+  WRITE_FULL txn 133". Its first record is the expected one, and one of the
+  five requests that break the rule was not counted. Verilator's random
+  traffic before those requests differs from the simulator's, and the case
+  has not been traced.
+
   Not run in this round: the unit tests before ``unit_arb_hazard``, which
   passed every seed in Verilator in the round before (``unit_fifo``,
   ``unit_first_set``, ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``,
   ``unit_rr_arb``, ``unit_secded``, ``unit_sf``, ``unit_sf_small``,
-  ``unit_sf_smoke`` and ``unit_sf_smoke_small``), and every top-level bench, so neither
-  ``tb_top_smoke_small`` nor ``tb_top_random_small`` has been run in a plain
+  ``unit_sf_smoke`` and ``unit_sf_smoke_small``), the small build's
+  top-level tests on seeds other than 1, and the large build's top-level
+  bench, the behavioural home and the I/O self-test, none of which has a
   Verilator build of this state of the design.
 
 * The large build's coverage missed the branch target with its one run, the
@@ -2599,8 +2612,9 @@ Weaknesses:
   snooped after that request's own snoops, so where the caching request had
   no snoop the model still takes its answer as the end of the I/O request's
   snoops.
-* The top-level benches have been run in Verilator only in coverage builds
-  (see the known issue on ``make test SIM=verilator`` above). Before the
+* Of the top-level benches only the small build's has been run in a plain
+  Verilator build (see the known issue on ``make test SIM=verilator``
+  above). Before the
   crossbar checker's change, ``tb_top_random_small`` seed 1 (plain and with
   either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
   ``unit_sf_smoke_small`` and ``unit_cport_small`` passed, seed 1 each, with
