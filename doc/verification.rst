@@ -1865,9 +1865,10 @@ Failing tests and missed targets:
   coverage, whose miss of the branch target is listed below.
 * ``make test SIM=verilator`` has not been run to its end. We ran each unit
   and slice test from ``unit_arb_hazard`` onwards in ``dv/tests.mk`` with
-  every seed, one test at a time, on a machine loaded by other jobs. The builds after ``unit_arb_hazard`` compiled four C++ files
+  every seed, one test at a time, on a machine loaded by other jobs. The
+  builds after ``unit_arb_hazard`` compiled four C++ files
   at a time at ``-O0`` (``VERILATOR_BUILD_JOBS=4 VERILATOR_BUILD_OPT=-O0``).
-  The results, on this branch with the bench changes below:
+  The results, with the bench changes below:
 
   .. list-table::
      :header-rows: 1
