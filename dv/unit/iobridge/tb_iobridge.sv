@@ -767,8 +767,11 @@ module tb_iobridge;
   end
 
   // R AND B CHECKS
-  int r_burst = -1;
-  int unsigned r_beat = 0;
+  // Beats of one burst come in order. Bursts of different IDs may interleave,
+  // but a burst yields R to another ID only after a beat that leaves its line.
+  int r_burst[NUM_IDS];
+  int unsigned r_beat[NUM_IDS];
+  int r_open = -1;  // burst of the last R beat, until its last beat
   int unsigned r_beats_total = 0;
   int unsigned w_beats_total = 0;
   int unsigned b_count = 0;
@@ -776,40 +779,62 @@ module tb_iobridge;
   int unsigned r_last_cycle = 0;
   int unsigned w_first_cycle = 0;
   int unsigned w_last_cycle = 0;
+  int unsigned r_switches = 0;
+
+  initial foreach (r_burst[id]) r_burst[id] = -1;
+
+  function automatic logic leaves_line(int burst, int unsigned beat);
+    if (bursts[burst].rule_err || beat + 1 >= bursts[burst].beat_addr.size()) return 1'b0;
+    return (bursts[burst].beat_addr[beat] >> 6) != (bursts[burst].beat_addr[beat+1] >> 6);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && hn_io_r_valid && io_hn_r_ready) begin
       int unsigned id;
+      int burst;
       id = hn_io_r.id;
       r_beats_total++;
-      if (r_burst < 0) begin
-        if (id >= NUM_IDS || rd_order[id].size() == 0) begin
-          report($sformatf("R beat with ID %0d and no burst outstanding", id));
-        end else begin
-          r_burst = rd_order[id][0];
-          r_beat  = 0;
-        end
-      end else if (bursts[r_burst].ax.id != id) begin
-        report($sformatf("R beat of ID %0d inside a burst of ID %0d", id, bursts[r_burst].ax.id));
+      burst = -1;
+      if (id >= NUM_IDS) begin
+        report($sformatf("R beat with ID %0d", id));
+      end else if (r_burst[id] >= 0) begin
+        burst = r_burst[id];
+      end else if (rd_order[id].size() == 0) begin
+        report($sformatf("R beat with ID %0d and no burst outstanding", id));
+      end else begin
+        burst = rd_order[id][0];
+        r_burst[id] = burst;
+        r_beat[id] = 0;
       end
-      if (r_burst >= 0) begin
+      if (r_open >= 0 && burst != r_open) begin
+        int unsigned open_id;
+        open_id = bursts[r_open].ax.id;
+        if (!leaves_line(r_open, r_beat[open_id] - 1)) begin
+          report($sformatf("R beat of ID %0d inside a line of the burst of ID %0d (beat %0d)", id,
+                           open_id, r_beat[open_id] - 1));
+        end
+        r_switches++;
+      end
+      if (burst >= 0) begin
         burst_t b;
         logic   last;
-        b = bursts[r_burst];
-        last = (r_beat == b.ax.len);
+        int unsigned beat;
+        b = bursts[burst];
+        beat = r_beat[id];
+        last = (beat == b.ax.len);
         if (hn_io_r.last != last)
-          report($sformatf("RLAST %0d on beat %0d of %0d", hn_io_r.last, r_beat, b.ax.len + 1));
+          report($sformatf("RLAST %0d on beat %0d of %0d", hn_io_r.last, beat, b.ax.len + 1));
         if (b.rule_err) begin
           if (hn_io_r.resp != AXI_SLVERR)
             report("burst that breaks the AXI rules not answered SLVERR");
         end else begin
           int unsigned rec;
           logic [31:0] lanes;
-          rec = b.beat_rec[r_beat];
+          rec = b.beat_rec[beat];
           if (!recs[rec].done) begin
             report(
                 $sformatf(
-                "R beat %0d before line %0h data arrived (burst %p)", r_beat, recs[rec].line, b.ax
+                "R beat %0d before line %0h data arrived (burst %p)", beat, recs[rec].line, b.ax
                 ));
           end
           if (hn_io_r.resp != (recs[rec].err ? AXI_SLVERR : AXI_OKAY)) begin
@@ -817,15 +842,15 @@ module tb_iobridge;
                    "line %0h: RRESP %0d, error %0d", recs[rec].line, hn_io_r.resp, recs[rec].err));
           end
           lanes = lanes_of(
-            b.beat_addr[r_beat],
+            b.beat_addr[beat],
             b.ax.size,
-            r_beat == 0 || b.ax.burst == 2'b00,
+            beat == 0 || b.ax.burst == 2'b00,
             (longint'(b.ax.addr) >> b.ax.size) << b.ax.size
           );
           if (!recs[rec].refused) begin
             for (int unsigned lane = 0; lane < 32; lane++) begin
               int unsigned byte_idx;
-              byte_idx = (b.beat_addr[r_beat][5] ? 32 : 0) + lane;
+              byte_idx = (b.beat_addr[beat][5] ? 32 : 0) + lane;
               if (lanes[lane] && hn_io_r.data[8*lane+:8] != memory_byte(
                       recs[rec].line, byte_idx
                   )) begin
@@ -835,10 +860,12 @@ module tb_iobridge;
             end
           end
         end
-        r_beat++;
+        r_beat[id]++;
+        r_open = burst;
         if (last) begin
           void'(rd_order[id].pop_front());
-          r_burst = -1;
+          r_burst[id] = -1;
+          r_open = -1;
         end
       end
     end
@@ -937,7 +964,8 @@ module tb_iobridge;
       credits_sent[t]  = 0;
       retried_count[t] = 0;
     end
-    r_burst = -1;
+    foreach (r_burst[id]) r_burst[id] = -1;
+    r_open = -1;
   endtask
 
   task automatic reset_dut(int unsigned init_cycles);
@@ -1116,6 +1144,53 @@ module tb_iobridge;
     stream_mode = 1'b0;
   endtask
 
+  // A two-line INCR read of ID 0 whose second line is held, a one-line read of
+  // ID 1 and a one-line read of ID 0 behind it, at the fixed memory latency.
+  // R of ID 1 must follow its data within one memory latency, while the later
+  // read of ID 0 waits for the held burst.
+  task automatic held_later_line_other_id();
+    longint unsigned base;
+    int unsigned waited;
+    int burst;
+    int unsigned rec;
+    base = REGION_BASE + 64'ha000;
+    burst = -1;
+    stream_mode = 1'b1;
+    hold_count[(base>>6)+1] = 1;
+    ar_queue.push_back(directed_burst(1'b0, 0, base, AXI_BURST_INCR, 3));
+    ar_queue.push_back(directed_burst(1'b0, 1, base + 64'h400, AXI_BURST_INCR, 1));
+    ar_queue.push_back(directed_burst(1'b0, 0, base + 64'h800, AXI_BURST_INCR, 1));
+    waited = 0;
+    while (waited < HOLD_CYCLES && (burst < 0 || rd_order[1].size() != 0)) begin
+      @(posedge clk);
+      waited++;
+      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
+    end
+    if (rd_order[0].size() != 2) begin
+      report($sformatf("held later line: %0d bursts of ID 0 open while its line is held, expected 2",
+                       rd_order[0].size()));
+    end
+    release_held();
+    while (waited < DRAIN_LIMIT && (burst < 0 || rd_order[1].size() != 0)) begin
+      @(posedge clk);
+      waited++;
+      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
+    end
+    if (burst < 0 || rd_order[1].size() != 0) begin
+      report("held later line: the read of ID 1 was not answered");
+    end else begin
+      rec = bursts[burst].recs[0];
+      $display("held later line: R of ID 1 %0d cycles after its data",
+               cycle - recs[rec].done_cycle);
+      if (cycle - recs[rec].done_cycle > MEMORY_LATENCY) begin
+        report($sformatf("held later line: R of ID 1 %0d cycles after its data",
+                         cycle - recs[rec].done_cycle));
+      end
+    end
+    drain();
+    stream_mode = 1'b0;
+  endtask
+
   // A FIXED write of ID 0, then four 8-line writes of ID 1, at the fixed memory
   // latency. Every B must be in within two round trips of the W beats.
   task automatic fixed_write_other_id();
@@ -1199,8 +1274,8 @@ module tb_iobridge;
       report($sformatf(
              "%0d AXI rule errors reported, %0d expected", rule_errs_seen, rule_errs_expected));
     end
-    $display("random: %0d bursts, %0d line records, %0d R beats, %0d W beats, %0d B",
-             bursts.size(), recs.size(), r_beats_total, w_beats_total, b_count);
+    $display("random: %0d bursts, %0d line records, %0d R beats, %0d W beats, %0d B, %0d R switches",
+             bursts.size(), recs.size(), r_beats_total, w_beats_total, b_count, r_switches);
 
     // Reset in mid-traffic, then an access in the first cycle after init
     bursts_sent  = 0;
@@ -1223,6 +1298,7 @@ module tb_iobridge;
     beat_without_slot();
     read_burst_limit();
     fixed_read_other_id();
+    held_later_line_other_id();
     fixed_write_other_id();
     waiting_lines_other_id();
     check_complete();
