@@ -71,12 +71,11 @@ module ihn_iobridge_chk
   assert property (io_xbar_rsp_ready && io_xbar_dat_ready);
 
   // ORDER PER ID
-  // R beats of one ID finish the bursts of that ID in AR order, RLAST on the
-  // burst's own length, and one burst's beats are never interleaved with another's.
+  // R beats of one ID finish the bursts of that ID in AR order, with RLAST on
+  // the burst's own length. Bursts of different IDs may interleave; where they
+  // may switch is checked by the testbenches, which know the beat addresses.
   int unsigned ar_len    [NUM_IDS] [$];
-  int unsigned r_count;
-  logic        r_open;
-  int unsigned r_open_id;
+  int unsigned r_count   [NUM_IDS];
   int unsigned aw_count  [NUM_IDS];
   int unsigned b_count   [NUM_IDS];
 
@@ -86,26 +85,21 @@ module ihn_iobridge_chk
       foreach (aw_count[id]) begin
         aw_count[id] = 0;
         b_count[id]  = 0;
+        r_count[id]  = 0;
       end
-      r_count = 0;
-      r_open  = 1'b0;
     end else begin
       if (io_hn_ar_valid && hn_io_ar_ready) ar_len[io_hn_ar.id].push_back(io_hn_ar.len);
       if (io_hn_aw_valid && hn_io_aw_ready) aw_count[io_hn_aw.id]++;
       if (hn_io_r_valid && io_hn_r_ready) begin
-        a_r_not_interleaved : assert (!r_open || r_open_id == hn_io_r.id);
         a_r_outstanding : assert (ar_len[hn_io_r.id].size() != 0);
         if (ar_len[hn_io_r.id].size() != 0) begin
-          a_r_last : assert (hn_io_r.last == (r_count == ar_len[hn_io_r.id][0]));
+          a_r_last : assert (hn_io_r.last == (r_count[hn_io_r.id] == ar_len[hn_io_r.id][0]));
         end
-        r_open_id = hn_io_r.id;
         if (hn_io_r.last) begin
           if (ar_len[hn_io_r.id].size() != 0) void'(ar_len[hn_io_r.id].pop_front());
-          r_count = 0;
-          r_open  = 1'b0;
+          r_count[hn_io_r.id] = 0;
         end else begin
-          r_count++;
-          r_open = 1'b1;
+          r_count[hn_io_r.id]++;
         end
       end
       if (hn_io_b_valid && io_hn_b_ready) begin

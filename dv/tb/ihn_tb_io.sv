@@ -433,9 +433,15 @@ module ihn_tb_io
         foreach (reads_open[i]) begin
           if (found < 0 && reads_open[i].burst.id == int'(hn_io_r.id)) found = i;
         end
+        // Another ID may take R only after a beat that leaves its line
         if (r_current != null && r_current.burst.id != int'(hn_io_r.id)) begin
-          rule($sformatf("R beat of ID %0d interleaved into the burst of ID %0d (%s)", hn_io_r.id,
-                         r_current.burst.id, describe(r_current)));
+          int unsigned sent;
+          sent = r_current.rdata.size();
+          if (r_current.illegal || line_of(io_beat_addr(r_current.burst, sent - 1))
+              == line_of(io_beat_addr(r_current.burst, sent))) begin
+            rule($sformatf("R beat of ID %0d inside a line of the burst of ID %0d (%s)", hn_io_r.id,
+                           r_current.burst.id, describe(r_current)));
+          end
         end
         if (found < 0) begin
           rule($sformatf("R beat for ID %0d, which has no read outstanding", hn_io_r.id));

@@ -42,6 +42,7 @@ module ihn_iobridge_rd
   localparam int unsigned R_OUT_DEPTH = 3;
   localparam int unsigned R_OUT_COUNT_W = $clog2(R_OUT_DEPTH + 1);
   localparam int unsigned RAM_DEPTH = 2 * RD_SLOTS;
+  localparam int unsigned PAGE_OFFSET_W = 12;
 
   typedef logic [RD_SLOT_W-1:0] slot_t;
 
@@ -54,6 +55,14 @@ module ihn_iobridge_rd
   } r_beat_t;
   typedef logic [RD_BURST_W-1:0] burst_t;
 
+  // Where R goes on in a burst: the next beat's address within its page, the
+  // beats after it, and whether that beat leaves its line
+  typedef struct packed {
+    logic [PAGE_OFFSET_W-1:0] addr;
+    logic [7:0]               left;
+    logic                     line_change;
+  } r_pos_t;
+
   // BURST TABLE
   logic       [ RD_BURSTS-1:0]                burst_valid_q;
   io_ax_t     [ RD_BURSTS-1:0]                burst_ax_q;
@@ -65,7 +74,9 @@ module ihn_iobridge_rd
   // indexing; synthesis removes its flops.
   logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q;  // [i][j]: i is older than j
   logic       [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q;
-  logic       [ RD_BURSTS-1:0]                burst_first_in_q;  // first line has both beats
+  slot_t      [ RD_BURSTS-1:0]                burst_cur_slot_q;  // line of the next R beat
+  r_pos_t     [ RD_BURSTS-1:0]                burst_pos_q;
+  logic       [ RD_BURSTS-1:0]                burst_cur_in_q;  // that line has both beats
 
   // REORDER SLOTS
   logic       [  RD_SLOTS-1:0]                slot_alloc_q;
@@ -348,6 +359,10 @@ module ihn_iobridge_rd
   logic                       r_start_found;
   burst_t                     r_start_idx;
   logic                       r_start;
+  logic                       r_park;
+  logic                       r_switch;
+  logic                       r_other_ready_q;
+  logic   [    RD_BURSTS-1:0] r_park_onehot;
   logic                       stage_valid_q;
   logic   [      IO_ID_W-1:0] stage_id_q;
   logic                       stage_slverr_q;
@@ -387,15 +402,15 @@ module ihn_iobridge_rd
   // CURRENT AND NEXT SLOT
   // The done flag of the current slot and the slot of the next line are held in
   // registers, so the R handshake does not wait on a slot lookup. Both are
-  // looked up for the current slot, the next slot and the next burst's first
-  // slot, and picked late by the handshake.
+  // looked up for the current slot, the next slot and the slot where the next
+  // burst goes on, and picked late by the handshake.
   logic  r_cur_done_q;
   logic  r_nxt_valid_q;
   slot_t r_nxt_slot_q;
   slot_t r_start_slot;
   logic  r_move;
 
-  assign r_start_slot = burst_first_slot_q[next_idx_q];
+  assign r_start_slot = burst_cur_slot_q[next_idx_q];
   assign r_move = r_fire && r_line_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -456,13 +471,28 @@ module ihn_iobridge_rd
 
   assign r_finish_onehot = (r_fire && r_last) ? (RD_BURSTS'(1) << r_burst_q) : '0;
 
+  // PARK
+  // A burst whose next line is not in yet gives R up at the line boundary when
+  // a burst of another ID can go, and keeps its slots. Its position goes back
+  // to the burst table, and it is picked again once that line is in. The
+  // current line is never partly sent, because its done flag only rises.
+  logic next_other_id;
+
+  assign next_other_id = burst_ax_q[next_idx_q].id != r_id_q;
+  assign r_park = r_active_q && !r_err_q && !r_cur_done_q && r_other_ready_q;
+  // The held pick treated the parked burst as finished, so only a fully split
+  // burst of another ID may take its place at once. Any other pick is redone.
+  assign r_switch = r_park && next_valid_q && next_other_id && burst_split_done_q[next_idx_q];
+  assign r_park_onehot = r_park ? (RD_BURSTS'(1) << r_burst_q) : '0;
+
   // NEXT BURST
   // The burst to start after the active one is picked a cycle ahead and held in
   // next_idx_q, so the start of a burst depends on the R handshake only. The pick
-  // treats the active burst and the held one as finished, because both end first.
-  // A burst starts when it is the oldest of its ID and its first line is in. A
-  // burst still being split starts only when no older burst is left, because its
-  // later lines may need slots that older bursts hold.
+  // treats the active burst and the held one as finished, because both end first
+  // or the active one parks and the pick is redone. A burst starts, or goes on
+  // after a park, when it is the oldest of its ID and the line of its next beat
+  // is in. A burst still being split starts only when no older burst is left,
+  // because its later lines may need slots that older bursts hold.
   logic                 next_load;
   logic [RD_BURSTS-1:0] burst_leaving;
 
@@ -480,7 +510,7 @@ module ihn_iobridge_rd
     for (int unsigned j = 0; j < RD_BURSTS; j++) begin
       logic older_any;
       logic older_same_id;
-      logic first_in;
+      logic line_in;
       older_any = 1'b0;
       older_same_id = 1'b0;
       for (int unsigned i = 0; i < RD_BURSTS; i++) begin
@@ -491,9 +521,9 @@ module ihn_iobridge_rd
           end
         end
       end
-      first_in = burst_first_in_q[j];
+      line_in = burst_cur_in_q[j];
       r_eligible[j] = burst_valid_q[j] && !burst_leaving[j] && !older_same_id
-          && (burst_split_done_q[j] || !older_any) && (burst_err_q[j] || first_in);
+          && (burst_split_done_q[j] || !older_any) && (burst_err_q[j] || line_in);
     end
   end
 
@@ -520,14 +550,14 @@ module ihn_iobridge_rd
       .onehot()
   );
 
-  assign r_start   = next_valid_q && (!r_active_q || (r_fire && r_last));
-  assign next_load = !next_valid_q || r_start;
+  assign r_start   = next_valid_q && (!r_active_q || (r_fire && r_last) || r_switch);
+  assign next_load = !next_valid_q || r_start || r_park;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= 1'b0;
     end else if (next_load) begin
-      next_valid_q <= r_start_found;
+      next_valid_q <= r_start_found && !r_park;
     end
   end
 
@@ -540,8 +570,24 @@ module ihn_iobridge_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_active_q <= 1'b0;
-    end else if (r_start || (r_fire && r_last)) begin
+    end else if (r_start || (r_fire && r_last) || r_park) begin
       r_active_q <= r_start;
+    end
+  end
+
+  // Another ID has a fully split burst that can go
+  logic [RD_BURSTS-1:0] r_other_id;
+  logic                 r_other_ready;
+
+  assign r_other_id = ~burst_same_id_q[r_burst_q];
+  assign r_other_ready = |(r_eligible & r_other_id & burst_split_done_q)
+      || (next_valid_q && next_other_id && burst_split_done_q[next_idx_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_other_ready_q <= 1'b0;
+    end else begin
+      r_other_ready_q <= r_other_ready;
     end
   end
 
@@ -553,16 +599,11 @@ module ihn_iobridge_rd
       r_size_q  <= burst_ax_q[next_idx_q].size;
       r_burst_type_q <= burst_ax_q[next_idx_q].burst;
       r_err_q   <= burst_err_q[next_idx_q];
-      r_addr_q  <= burst_ax_q[next_idx_q].addr;
-      r_left_q  <= burst_ax_q[next_idx_q].len;
+      r_addr_q  <= {burst_ax_q[next_idx_q].addr[ADDR_W-1:PAGE_OFFSET_W], burst_pos_q[next_idx_q].addr};
+      r_left_q  <= burst_pos_q[next_idx_q].left;
       r_slot_q  <= r_start_slot;
-      r_first_q <= r_start_slot;
-      r_line_change_q <= beat_line_change(
-          burst_ax_q[next_idx_q].addr[11:0],
-          burst_ax_q[next_idx_q].size,
-          burst_ax_q[next_idx_q].len,
-          burst_ax_q[next_idx_q].burst
-      );
+      r_first_q <= burst_first_slot_q[next_idx_q];
+      r_line_change_q <= burst_pos_q[next_idx_q].line_change;
     end else if (r_fire) begin
       r_addr_q <= {r_addr_q[ADDR_W-1:12], r_next_low[11:0]};
       r_line_change_q <= beat_line_change(r_next_low[11:0], r_size_q, r_len_q, r_burst_type_q);
@@ -661,14 +702,14 @@ module ihn_iobridge_rd
       burst_first_valid_q <= '0;
       burst_older_q       <= '0;
       burst_same_id_q     <= '0;
-      burst_first_in_q    <= '0;
+      burst_cur_in_q      <= '0;
     end else begin
       for (int unsigned j = 0; j < RD_BURSTS; j++) begin
         if (ar_take && burst_free_onehot[j]) begin
           burst_valid_q[j]       <= 1'b1;
           burst_split_done_q[j]  <= ar_err;
           burst_first_valid_q[j] <= 1'b0;
-          burst_first_in_q[j]    <= 1'b0;
+          burst_cur_in_q[j]      <= 1'b0;
           for (int unsigned i = 0; i < RD_BURSTS; i++) begin
             burst_older_q[i][j]   <= burst_valid_q[i] && !r_finish_onehot[i];
             burst_older_q[j][i]   <= 1'b0;
@@ -679,8 +720,8 @@ module ihn_iobridge_rd
           if (r_finish_onehot[j]) begin
             burst_valid_q[j] <= 1'b0;
           end
-          burst_first_in_q[j] <= burst_first_valid_q[j]
-              && (slot_got_q[burst_first_slot_q[j]] == 2'b11);
+          burst_cur_in_q[j] <= burst_first_valid_q[j] && !r_park_onehot[j]
+              && (slot_got_q[burst_cur_slot_q[j]] == 2'b11);
           if (split_head_onehot[j]) begin
             burst_first_valid_q[j] <= 1'b1;
             if (split_last) begin
@@ -697,9 +738,23 @@ module ihn_iobridge_rd
       if (ar_take && burst_free_onehot[j]) begin
         burst_ax_q[j]  <= ar_in;
         burst_err_q[j] <= ar_err;
+        burst_pos_q[j] <= '{
+            addr: ar_in.addr[PAGE_OFFSET_W-1:0],
+            left: ar_in.len,
+            line_change: beat_line_change(ar_in.addr[11:0], ar_in.size, ar_in.len, ar_in.burst)
+        };
       end
       if (split_head_onehot[j] && !split_started_q) begin
         burst_first_slot_q[j] <= slot_free_idx;
+        burst_cur_slot_q[j]   <= slot_free_idx;
+      end
+      if (r_park_onehot[j]) begin
+        burst_cur_slot_q[j] <= r_slot_q;
+        burst_pos_q[j] <= '{
+            addr: r_addr_q[PAGE_OFFSET_W-1:0],
+            left: r_left_q,
+            line_change: r_line_change_q
+        };
       end
     end
   end
