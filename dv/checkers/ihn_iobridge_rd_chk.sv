@@ -30,7 +30,9 @@ module ihn_iobridge_rd_chk
     input logic  [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q,
     input logic  [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q,
     input logic  [ RD_BURSTS-1:0]     r_finish_onehot,
-    input logic  [ RD_BURSTS-1:0]     r_park_onehot
+    input logic  [ RD_BURSTS-1:0]     r_park_onehot,
+    input logic                       fetch_load,
+    input logic  [RD_BURST_W-1:0]     split_head
 );
 
   default clocking @(posedge clk);
@@ -46,6 +48,14 @@ module ihn_iobridge_rd_chk
   assert property (rsp_err_valid |-> slot_alloc_q[rsp_err_slot] && slot_got_q[rsp_err_slot] == '0);
   a_split_takes_free_slot :
   assert property (split_take |-> !slot_alloc_q[slot_free_idx]);
+
+  // SPLIT QUEUE
+  // Every burst number in the split queue names a live burst that is not yet
+  // done, and no burst ends before it has left the queue
+  a_fetch_live :
+  assert property (fetch_load |-> burst_valid_q[split_head] && !burst_split_done_q[split_head]);
+  a_finish_split_done :
+  assert property (r_finish_onehot != '0 |-> (r_finish_onehot & ~burst_split_done_q) == '0);
 
   // BURST LIMIT
   a_burst_count : assert property (ar_held_q <= RD_BURSTS);

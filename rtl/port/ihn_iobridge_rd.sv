@@ -523,7 +523,8 @@ module ihn_iobridge_rd
       end
       line_in = burst_cur_in_q[j];
       r_eligible[j] = burst_valid_q[j] && !burst_leaving[j] && !older_same_id
-          && (burst_split_done_q[j] || !older_any) && (burst_err_q[j] || line_in);
+          && (burst_split_done_q[j] || (!older_any && !burst_err_q[j]))
+          && (burst_err_q[j] || line_in);
     end
   end
 
@@ -707,7 +708,7 @@ module ihn_iobridge_rd
       for (int unsigned j = 0; j < RD_BURSTS; j++) begin
         if (ar_take && burst_free_onehot[j]) begin
           burst_valid_q[j]       <= 1'b1;
-          burst_split_done_q[j]  <= ar_err;
+          burst_split_done_q[j]  <= 1'b0;
           burst_first_valid_q[j] <= 1'b0;
           burst_cur_in_q[j]      <= 1'b0;
           for (int unsigned i = 0; i < RD_BURSTS; i++) begin
@@ -722,6 +723,12 @@ module ihn_iobridge_rd
           end
           burst_cur_in_q[j] <= burst_first_valid_q[j] && !r_park_onehot[j]
               && (slot_got_q[burst_cur_slot_q[j]] == 2'b11);
+          // A burst that breaks the rules is done once it leaves the split
+          // queue. Its entry must not be freed and taken again while its
+          // number still waits there, or the new burst would be split twice.
+          if (fetch_load && split_head == burst_t'(j) && burst_err_q[j]) begin
+            burst_split_done_q[j] <= 1'b1;
+          end
           if (split_head_onehot[j]) begin
             burst_first_valid_q[j] <= 1'b1;
             if (split_last) begin
