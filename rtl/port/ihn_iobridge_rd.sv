@@ -362,6 +362,7 @@ module ihn_iobridge_rd
   logic                       r_park;
   logic                       r_switch;
   logic                       r_other_ready_q;
+  logic                       next_load;
   logic   [    RD_BURSTS-1:0] r_park_onehot;
   logic                       stage_valid_q;
   logic   [      IO_ID_W-1:0] stage_id_q;
@@ -482,7 +483,20 @@ module ihn_iobridge_rd
   assign r_park = r_active_q && !r_err_q && !r_cur_done_q && r_other_ready_q;
   // The held pick treated the parked burst as finished, so only a fully split
   // burst of another ID may take its place at once. Any other pick is redone.
-  assign r_switch = r_park && next_valid_q && next_other_id && burst_split_done_q[next_idx_q];
+  // That test is registered, and it is cleared whenever the held pick or the
+  // active burst changes, to keep the ID compare off the start path.
+  logic next_switch_ok_q;
+
+  assign r_switch = r_park && next_switch_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_switch_ok_q <= 1'b0;
+    end else begin
+      next_switch_ok_q <= next_valid_q && !next_load && next_other_id
+          && burst_split_done_q[next_idx_q];
+    end
+  end
   assign r_park_onehot = r_park ? (RD_BURSTS'(1) << r_burst_q) : '0;
 
   // NEXT BURST
@@ -493,7 +507,6 @@ module ihn_iobridge_rd
   // after a park, when it is the oldest of its ID and the line of its next beat
   // is in. A burst still being split starts only when no older burst is left,
   // because its later lines may need slots that older bursts hold.
-  logic                 next_load;
   logic [RD_BURSTS-1:0] burst_leaving;
 
   always_comb begin
