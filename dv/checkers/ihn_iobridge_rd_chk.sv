@@ -6,33 +6,33 @@ module ihn_iobridge_rd_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                       dat_valid,
-    input cdat_t                      dat,
-    input logic                       rsp_err_valid,
-    input logic  [RD_SLOT_W-1:0]      rsp_err_slot,
-    input logic  [ RD_SLOTS-1:0]      slot_alloc_q,
-    input logic  [ RD_SLOTS-1:0][1:0] slot_got_q,
-    input logic                       r_fire,
-    input logic                       r_err_q,
-    input logic  [RD_SLOT_W-1:0]      r_slot_q,
-    input logic                       stage_valid_q,
-    input logic                       unused_out_in_ready,
-    input logic                       split_take,
-    input logic  [RD_SLOT_W-1:0]      slot_free_idx,
-    input logic  [$clog2(RD_BURSTS+1)-1:0] ar_held_q,
-    input logic                       r_active_q,
-    input logic                       r_start,
-    input logic                       r_park,
-    input logic  [RD_BURST_W-1:0]     r_burst_q,
-    input logic  [RD_BURST_W-1:0]     next_idx_q,
-    input logic  [ RD_BURSTS-1:0]     burst_valid_q,
-    input logic  [ RD_BURSTS-1:0]     burst_split_done_q,
-    input logic  [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q,
-    input logic  [ RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q,
-    input logic  [ RD_BURSTS-1:0]     r_finish_onehot,
-    input logic  [ RD_BURSTS-1:0]     r_park_onehot,
-    input logic                       fetch_load,
-    input logic  [RD_BURST_W-1:0]     split_head
+    input logic                                           dat_valid,
+    input cdat_t                                          dat,
+    input logic                                           rsp_err_valid,
+    input logic  [          RD_SLOT_W-1:0]                rsp_err_slot,
+    input logic  [           RD_SLOTS-1:0]                slot_alloc_q,
+    input logic  [           RD_SLOTS-1:0][          1:0] slot_got_q,
+    input logic                                           r_fire,
+    input logic                                           r_err_q,
+    input logic  [          RD_SLOT_W-1:0]                r_slot_q,
+    input logic                                           stage_valid_q,
+    input logic                                           unused_out_in_ready,
+    input logic                                           split_take,
+    input logic  [          RD_SLOT_W-1:0]                slot_free_idx,
+    input logic  [$clog2(RD_BURSTS+1)-1:0]                ar_held_q,
+    input logic                                           r_active_q,
+    input logic                                           r_start,
+    input logic                                           r_park,
+    input logic  [         RD_BURST_W-1:0]                r_burst_q,
+    input logic  [         RD_BURST_W-1:0]                next_idx_q,
+    input logic  [          RD_BURSTS-1:0]                burst_valid_q,
+    input logic  [          RD_BURSTS-1:0]                burst_split_done_q,
+    input logic  [          RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q,
+    input logic  [          RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q,
+    input logic  [          RD_BURSTS-1:0]                r_finish_onehot,
+    input logic  [          RD_BURSTS-1:0]                r_park_onehot,
+    input logic                                           fetch_load,
+    input logic  [         RD_BURST_W-1:0]                split_head
 );
 
   default clocking @(posedge clk);
@@ -58,7 +58,8 @@ module ihn_iobridge_rd_chk
   assert property (r_finish_onehot != '0 |-> (r_finish_onehot & ~burst_split_done_q) == '0);
 
   // BURST LIMIT
-  a_burst_count : assert property (ar_held_q <= RD_BURSTS);
+  a_burst_count :
+  assert property (ar_held_q <= RD_BURSTS);
 
   // R PIPELINE
   a_r_line_complete :
@@ -70,7 +71,8 @@ module ihn_iobridge_rd_chk
   // A burst parks only before the first beat of a line, which is then not yet in
   a_park_line_not_sent :
   assert property (r_park |-> r_active_q && slot_alloc_q[r_slot_q] && !r_err_q);
-  a_park_no_fire : assert property (r_park |-> !r_fire);
+  a_park_no_fire :
+  assert property (r_park |-> !r_fire);
 
   // A burst starts or goes on only as the oldest of its ID, counting a parked
   // burst and leaving out the one that ends in this cycle
@@ -83,8 +85,10 @@ module ihn_iobridge_rd_chk
     end
   end
 
-  a_start_oldest_of_id : assert property (r_start |-> older_same_id_left == '0);
-  a_start_valid : assert property (r_start |-> burst_valid_q[next_idx_q]);
+  a_start_oldest_of_id :
+  assert property (r_start |-> older_same_id_left == '0);
+  a_start_valid :
+  assert property (r_start |-> burst_valid_q[next_idx_q]);
   a_start_not_active :
   assert property (r_start && r_active_q |-> next_idx_q != r_burst_q);
 
@@ -102,7 +106,8 @@ module ihn_iobridge_rd_chk
 
   a_start_split_oldest :
   assert property (r_start && !burst_split_done_q[next_idx_q] |-> !older_left);
-  a_park_onehot : assert property ($onehot0(r_park_onehot));
+  a_park_onehot :
+  assert property ($onehot0(r_park_onehot));
 
 endmodule
 

@@ -288,10 +288,10 @@ module ihn_iobridge_rd
   assign split_take = split_valid_q && slot_free_found;
 
   // LINE ISSUE
-  logic [RD_SLOTS-1:0]                       slot_done;
-  logic [RD_SLOTS-1:0][IO_ID_W+LINE_ADDR_W-1:0] slot_key;
-  logic                                      issue_valid;
-  slot_t                                     issue_slot;
+  logic  [RD_SLOTS-1:0]                          slot_done;
+  logic  [RD_SLOTS-1:0][IO_ID_W+LINE_ADDR_W-1:0] slot_key;
+  logic                                          issue_valid;
+  slot_t                                         issue_slot;
 
   always_comb begin
     for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
@@ -332,60 +332,60 @@ module ihn_iobridge_rd
   end
 
   // R ENGINE
-  logic                       next_valid_q;  // burst to start after the active one
-  burst_t                     next_idx_q;
-  logic                       r_active_q;
-  burst_t                     r_burst_q;
-  logic   [      IO_ID_W-1:0] r_id_q;
-  logic   [              7:0] r_len_q;
-  logic   [              2:0] r_size_q;
-  logic   [              1:0] r_burst_type_q;
-  logic                       r_err_q;
-  addr_t                      r_addr_q;
-  logic   [              7:0] r_left_q;
-  slot_t                      r_slot_q;
-  slot_t                      r_first_q;
-  logic                       r_half;
-  logic                       r_ready;
-  logic                       r_space;
-  logic                       r_fire;
-  logic                       r_last;
-  logic                       r_line_change;
-  logic                       r_free_cur;
-  logic                       r_free_first;
-  logic   [     RD_SLOTS-1:0] slot_free_mask;
-  logic   [    RD_BURSTS-1:0] r_finish_onehot;
-  logic   [    RD_BURSTS-1:0] r_eligible;
-  logic                       r_start_found;
-  burst_t                     r_start_idx;
-  logic                       r_start;
-  logic                       r_park;
-  logic                       r_switch;
-  logic                       r_other_ready_q;
-  logic                       next_load;
-  logic   [    RD_BURSTS-1:0] r_park_onehot;
-  logic                       stage_valid_q;
-  logic   [      IO_ID_W-1:0] stage_id_q;
-  logic                       stage_slverr_q;
-  logic                       stage_last_q;
-  logic                       stage_zero_q;
-  logic                       unused_out_in_ready;
-  logic   [R_OUT_COUNT_W-1:0] out_count;
-  r_beat_t                    out_entry;
-  r_beat_t                    out_head;
-  logic   [       DATA_W-1:0] ram_rd_data;
-  logic   [$bits(r_beat_t)-1:0] out_bits;
+  logic                          next_valid_q;  // burst to start after the active one
+  burst_t                        next_idx_q;
+  logic                          r_active_q;
+  burst_t                        r_burst_q;
+  logic    [        IO_ID_W-1:0] r_id_q;
+  logic    [                7:0] r_len_q;
+  logic    [                2:0] r_size_q;
+  logic    [                1:0] r_burst_type_q;
+  logic                          r_err_q;
+  addr_t                         r_addr_q;
+  logic    [                7:0] r_left_q;
+  slot_t                         r_slot_q;
+  slot_t                         r_first_q;
+  logic                          r_half;
+  logic                          r_ready;
+  logic                          r_space;
+  logic                          r_fire;
+  logic                          r_last;
+  logic                          r_line_change;
+  logic                          r_free_cur;
+  logic                          r_free_first;
+  logic    [       RD_SLOTS-1:0] slot_free_mask;
+  logic    [      RD_BURSTS-1:0] r_finish_onehot;
+  logic    [      RD_BURSTS-1:0] r_eligible;
+  logic                          r_start_found;
+  burst_t                        r_start_idx;
+  logic                          r_start;
+  logic                          r_park;
+  logic                          r_switch;
+  logic                          r_other_ready_q;
+  logic                          next_load;
+  logic    [      RD_BURSTS-1:0] r_park_onehot;
+  logic                          stage_valid_q;
+  logic    [        IO_ID_W-1:0] stage_id_q;
+  logic                          stage_slverr_q;
+  logic                          stage_last_q;
+  logic                          stage_zero_q;
+  logic                          unused_out_in_ready;
+  logic    [  R_OUT_COUNT_W-1:0] out_count;
+  r_beat_t                       out_entry;
+  r_beat_t                       out_head;
+  logic    [         DATA_W-1:0] ram_rd_data;
+  logic    [$bits(r_beat_t)-1:0] out_bits;
 
-  assign r_half = r_addr_q[LINE_OFFSET_W-1];
-  assign r_last = (r_left_q == '0);
+  assign r_half  = r_addr_q[LINE_OFFSET_W-1];
+  assign r_last  = (r_left_q == '0);
   assign r_space = (32'(out_count) + 32'(stage_valid_q)) < R_OUT_DEPTH;
   // A burst never crosses a 4 KiB page, so the next beat address and the line
   // change are found from the low 12 address bits. The line change of the beat
   // in r_addr_q is kept in a flop, found when the beat's address is loaded, so
   // the handshake and the slot lookups that follow it start from flops.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic beat_line_change(logic [11:0] addr, logic [2:0] size,
-                                            logic [7:0] len, logic [1:0] burst);
+  function automatic logic beat_line_change(logic [11:0] addr, logic [2:0] size, logic [7:0] len,
+                                            logic [1:0] burst);
     addr_t next;
     next = next_beat_addr(addr_t'(addr), size, len, burst);
     return next[11:LINE_OFFSET_W] != addr[11:LINE_OFFSET_W];
@@ -444,7 +444,7 @@ module ihn_iobridge_rd
   // either beat makes every beat of the line SLVERR. The next line's slot must be
   // known before the beat that leaves this line.
   assign r_ready = r_err_q || (r_cur_done_q && (r_last || !r_line_change || r_nxt_valid_q));
-  assign r_fire = r_active_q && r_ready && r_space;
+  assign r_fire  = r_active_q && r_ready && r_space;
 
   always_comb begin
     r_free_cur   = 1'b0;
@@ -608,14 +608,16 @@ module ihn_iobridge_rd
   always_ff @(posedge clk) begin
     if (r_start) begin
       r_burst_q <= next_idx_q;
-      r_id_q    <= burst_ax_q[next_idx_q].id;
-      r_len_q   <= burst_ax_q[next_idx_q].len;
-      r_size_q  <= burst_ax_q[next_idx_q].size;
+      r_id_q <= burst_ax_q[next_idx_q].id;
+      r_len_q <= burst_ax_q[next_idx_q].len;
+      r_size_q <= burst_ax_q[next_idx_q].size;
       r_burst_type_q <= burst_ax_q[next_idx_q].burst;
-      r_err_q   <= burst_err_q[next_idx_q];
-      r_addr_q  <= {burst_ax_q[next_idx_q].addr[ADDR_W-1:PAGE_OFFSET_W], burst_pos_q[next_idx_q].addr};
-      r_left_q  <= burst_pos_q[next_idx_q].left;
-      r_slot_q  <= r_start_slot;
+      r_err_q <= burst_err_q[next_idx_q];
+      r_addr_q <= {
+        burst_ax_q[next_idx_q].addr[ADDR_W-1:PAGE_OFFSET_W], burst_pos_q[next_idx_q].addr
+      };
+      r_left_q <= burst_pos_q[next_idx_q].left;
+      r_slot_q <= r_start_slot;
       r_first_q <= burst_first_slot_q[next_idx_q];
       r_line_change_q <= burst_pos_q[next_idx_q].line_change;
     end else if (r_fire) begin
@@ -663,7 +665,7 @@ module ihn_iobridge_rd
 
   always_ff @(posedge clk) begin
     if (r_fire) begin
-      stage_id_q   <= r_id_q;
+      stage_id_q <= r_id_q;
       stage_slverr_q <= r_err_q || slot_err_q[r_slot_q];
       stage_last_q <= r_last;
       stage_zero_q <= r_err_q || slot_refused_q[r_slot_q];
@@ -756,7 +758,7 @@ module ihn_iobridge_rd
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < RD_BURSTS; j++) begin
       if (ar_take && burst_free_onehot[j]) begin
-        burst_ax_q[j]  <= ar_in;
+        burst_ax_q[j] <= ar_in;
         burst_err_q[j] <= ar_err;
         burst_pos_q[j] <= '{
             addr: ar_in.addr[PAGE_OFFSET_W-1:0],
