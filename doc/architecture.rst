@@ -966,7 +966,10 @@ Read side:
 * AR is registered at the port in a two-entry edge queue. The head of the
   queue takes one of 16 burst entries and joins the split queue. Bursts that
   break the AXI rules leave the split queue unsplit and are answered with
-  SLVERR beats only.
+  SLVERR beats only. Such a burst counts as split once it has left the split
+  queue, and it is answered only after that. If it were answered earlier, its
+  entry could be freed and taken by a new burst while the old entry number
+  still waited in the queue, and the new burst would be split twice.
 * A register counts the bursts accepted and not yet answered, each from its
   AR handshake to the R handshake of its last beat, and its next value is
   compared with 16 into a second register. ``ARREADY`` is low while that
@@ -990,17 +993,27 @@ Read side:
   in its own slot for that one. Every other slot that is ready may go, picked
   in round robin from the ready slots of the cycle before into a one-entry
   issue stage.
-* The R engine starts the oldest burst that is the oldest of its ID and whose
-  first line is in. That burst is picked a cycle ahead, and the done flag of
-  the current line and the slot of the next line are kept in registers, so
-  the R handshake needs no slot lookup. A burst still being split starts only
-  when no older burst is left, because its later lines may need the slots
-  that older bursts hold. It returns one beat per cycle through a three-entry
-  output queue, each beat once both beats of its line are in, and frees a
-  slot when its beats leave the line. The first slot of a wrap is kept to the
-  last beat. A started burst holds R until its last beat, so a slow later
-  line of an INCR or WRAP burst holds back the read data of every ID (see the
-  known issues).
+* The R engine serves one burst at a time and interleaves bursts of
+  different IDs at line boundaries. It starts the oldest burst that is the
+  oldest of its ID and whose next line is in. That burst is picked a cycle
+  ahead, and the done flag of the current line and the slot of the next line
+  are kept in registers, so the R handshake needs no slot lookup. A burst
+  still being split starts only when no older burst is left, because its
+  later lines may need the slots that older bursts hold. The burst returns
+  one beat per cycle through a three-entry output queue, each beat once both
+  beats of its line are in, and frees a slot when its beats leave the line.
+  The first slot of a wrap is kept to the last beat.
+* When the active burst reaches a line that is not in yet, and a fully split
+  burst of another ID can go, the active burst parks. Its next beat address,
+  beats left and current slot are written back to its burst entry, it keeps
+  all its slots, and R goes to the held pick if that has been a fully split
+  burst of another ID since the cycle before, or else to a new pick two
+  cycles later. A parked burst stays
+  the oldest of its ID, so no later burst of that ID starts before it ends,
+  and it is picked again like any other burst once its line is in. The hint
+  that another ID can go is registered, so a park depends on flops only. A
+  line is never left half sent, because its done flag only rises, and a
+  burst that breaks the rules never parks.
 
 Write side:
 
@@ -1073,12 +1086,12 @@ optimized on its own.
      - flops
    * - whole bridge, 18 macros
      - ``ihn_iobridge``
-     - 128,745
-     - 21,184
+     - 130,660
+     - 21,657
    * - read side, with its issue logic, 8 macros
      - ``ihn_iobridge_rd``
-     - 77,166
-     - 12,353
+     - 79,240
+     - 12,819
    * - write side, with its issue logic, 10 macros
      - ``ihn_iobridge_wr``
      - 40,897
@@ -1088,7 +1101,7 @@ optimized on its own.
      - 10,711
      - 816
 
-The whole bridge less its two sides, about 10,700 cells, is the store of
+The whole bridge less its two sides, about 10,500 cells, is the store of
 retried requests with its re-send pick and the request queue. By the
 synthesis tool's own rough count, 16 % of the read side's gates are the
 release of waiting slots in its issue logic (each of the 128 slots selects
@@ -1098,10 +1111,13 @@ numbers and was not synthesized apart. The 128 read slots stay, because
 the throughput case holds 16 bursts of eight lines in flight, which is 128
 lines, and a burst takes 267 cycles on average from AR to its last R beat
 (``tb_top_io_ids``). Fewer slots would cap R below what the burst limit
-allows. The synthesis report gives a worst setup slack of -344 ps on 323
+allows. The synthesis report gives a worst setup slack of -309 ps on 477
 endpoints by ideal clocks before repair, from the write entries' free search
 into the write issue logic. The tool's estimate of the layout meets the
-clock with 36 ps to spare.
+clock with 45 ps to spare. The read side alone has a worst setup slack of
+56 ps by ideal clocks, on the R engine's pick of the next burst, and 48 ps by
+the estimate of the layout. Parking added about 2,100 cells and 470 flops to
+it, most of them the position and slot of every burst entry.
 
 RAMs
 ----

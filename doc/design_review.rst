@@ -439,18 +439,21 @@ and tests of the changes were read or run only to confirm a case.
        other bursts came in. Why those lines were slow was not traced.
      - high
      - A FIXED read burst makes one line request, and its data answers every
-       beat (no master can tell this from reads back to back). The R engine
-       starts a burst once all its lines are in, or the specification states
-       that a started burst holds R until its last beat.
-     - ``tb_top_io_ids`` fails on the change (R at 0.869 beats per cycle,
-       and 0.928 in a traced run). Partly fixed: a FIXED read burst now makes
-       one line request whose data answers every beat. R does not interleave
-       bursts at line boundaries, so a slow later line of a started INCR or
-       WRAP burst still holds R for every ID (a known issue).
-       ``unit_iobridge`` case ``fixed_read_other_id`` (16-beat FIXED read of
+       beat (no master can tell this from reads back to back). Fixed for
+       every burst type: R interleaves bursts of different IDs at line
+       boundaries. A burst whose next line is not in parks in its burst
+       entry with its slots, and R goes to a fully split burst of another ID
+       whose line is in. Bursts of one ID keep their order, and ``RLAST``
+       marks each burst's own last beat.
+     - ``unit_iobridge`` case ``fixed_read_other_id`` (16-beat FIXED read of
        ID 0, then a read of ID 1, memory at 100 cycles) gives R of ID 1 22
-       cycles after its data, and 1,595 cycles on the bridge before the
-       change, where it fails
+       cycles after its data, and 1,595 cycles on the bridge before the one
+       line request. Case ``held_later_line_other_id`` (R8-5) gives 10
+       cycles, and 296 on the bridge before interleaving, where it fails.
+       Both pass, as does ``unit_iobridge_small``. ``tb_top_io_ids`` still
+       fails on its rate, R at 0.958 beats per cycle (0.815 on the small
+       build), because read data reaches the bridge no faster (a known
+       issue)
    * - R5-2
      - A FIXED write of ID 0, 16 beats on line A, then writes of ID 1. Every
        FIXED beat closes a line and takes a data slot, and lines 2 to 16 each
@@ -988,13 +991,15 @@ this review, and none of the other tests named below was run by it.
        architecture now disagree. The one line request of a FIXED read
        closes R5-1's FIXED case only.
      - high
-     - Open. R5-1 stays open, and ``5684015`` lists it as a known issue.
-       Either R interleaves bursts of different IDs at line boundaries, or
-       the interface's order rule says that a started burst holds R until
-       its last beat and that a slow line of it holds back every ID.
-     - planned: the ``unit_iobridge`` case of R5-1 (a read of another ID
-       behind a held later line, whose R must come within one memory
-       latency of its data), and ``tb_top_io_ids``
+     - Fixed as in R5-1: R interleaves bursts of different IDs at line
+       boundaries. The interface now states where R may switch between IDs,
+       and the I/O master of the top-level testbench and the unit bench check
+       that a burst gives R up only after a beat that leaves its line.
+     - ``unit_iobridge`` case ``held_later_line_other_id`` (ID 0 reads two
+       lines with the second held 400 cycles, ID 1 reads one line, then ID 0
+       reads one more) gives R of ID 1 10 cycles after its data and keeps
+       the later read of ID 0 behind the held burst. It passes, and fails on
+       the bridge before the change with 296 cycles
    * - R8-6
      - A 4-beat FIXED read of line A, ``ARSIZE`` 5, with ``RREADY`` low
        between beats. The text says that every beat is read from the one

@@ -1296,8 +1296,13 @@ cache. An I/O port is never a holder and is never snooped.
 * **Order.** Read data of one ID returns in request order, and write responses
   of one ID in request order. Different IDs complete in any order on R and on
   B, so a slow burst holds back only the later bursts of its own ID. The beats
-  of one read burst are returned together, never interleaved with another
-  burst. Two rules hold a line request back, and no other does:
+  of one read burst return in beat order. Read bursts of different IDs may
+  interleave on R, but only at line boundaries. A burst gives R to another
+  ID only after a beat whose next beat lies in another 64-byte line, so no
+  beat of another ID comes between two beats of one line of a burst. A FIXED
+  burst and a burst that breaks the rules are never interleaved. ``RLAST``
+  marks the last beat of each burst. Two rules hold a line request back, and
+  no other does:
 
   - A read line request waits while an earlier read with the same ID to the
     same line is outstanding (until both beats of that earlier line have
@@ -1887,6 +1892,9 @@ Where requests meet
      - in request order
    * - two I/O reads to one line with different IDs
      - order free. Neither waits for the other
+   * - read bursts of different IDs on one I/O port, whose data is in
+     - their R beats interleave at line boundaries only. Which burst goes
+       first is free
    * - an I/O line request held behind an earlier one of its line, and the
        other line requests of its bridge
      - the others go on. Their order against it is free

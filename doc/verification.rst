@@ -441,7 +441,8 @@ Checks of the harness
      - nothing moves in reset, ready and valid low until init can have ended,
        R and B payload stable while valid waits, RLAST on the last beat only,
        no R or B for an ID with nothing outstanding, no B before the last W
-       beat, beats of one read burst never interleaved, RRESP and BRESP as
+       beat, R of another ID only after a beat that leaves its line (never
+       inside a FIXED burst or one that breaks the rules), RRESP and BRESP as
        predicted (SLVERR for an illegal burst and on the beats of a line that
        memory answers with SLVERR, OKAY for exclusives and everything else)
    * - final memory
@@ -561,11 +562,14 @@ They are compiled into every test, top level and unit alike.
        ``ihn_iobridge_issue_chk``
      - R, B, line requests and write data stable while waiting, ready low in
        init, RLAST on the burst's own length and R bursts of one ID in AR
-       order and never interleaved, never two writes to one line in flight, a
+       order, never two writes to one line in flight, a
        write request only with its line closed in a data slot, a closing beat
        only with a free data slot and entry, data only into allocated read
-       slots, R only from a complete line, at most one tail per key, and a
-       line issued only when it is not waiting
+       slots, R only from a complete line, at most one tail per key, a
+       line issued only when it is not waiting, a burst number in the split
+       queue naming a live burst that is not yet split, a park only before a
+       line is sent, and a burst that starts or resumes on R the oldest of
+       its ID (and of all bursts while it is still being split)
    * - ``ihn_iobridge_wr_burst_chk``
      - a free write burst slot of the I/O bridge counts no line requests
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
@@ -783,8 +787,9 @@ A name with ``(_small)`` runs on both builds.
        bursts of every size, narrow, unaligned and strobed, exclusives and
        rule breaks, over 96 lines and four IDs. The bench predicts every line
        request, its byte enables and data, R data and responses per ID and B
-       per ID from the specification, and checks the same-ID line hold and one
-       write per line. Then a reset in mid-traffic, directed cases whose
+       per ID from the specification, and checks the same-ID line hold, one
+       write per line and that R switches between IDs only at line
+       boundaries. Then a reset in mid-traffic, directed cases whose
        slice model holds one line's data or GO for 400 cycles (a FIXED read
        and reads of three other IDs behind a held read line, B of another ID
        behind a held write, writes of other lines behind a write waiting for
@@ -792,6 +797,8 @@ A name with ``(_small)`` runs on both builds.
        one-line reads with their data held of which exactly 16 are taken, a
        16-beat FIXED read, a FIXED write and two writes of the same 16 lines
        each followed by traffic of another ID at the fixed memory latency,
+       a two-line read whose second line is held with a read of another ID
+       behind it, whose R must follow its data within one memory latency,
        and streaming reads and
        writes with read data and COMP 100 cycles after the request, which
        must reach 0.9 beats per cycle
