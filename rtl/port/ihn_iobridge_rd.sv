@@ -493,7 +493,7 @@ module ihn_iobridge_rd
     if (!rst_n) begin
       next_switch_ok_q <= 1'b0;
     end else begin
-      next_switch_ok_q <= next_valid_q && !next_load && next_other_id
+      next_switch_ok_q <= r_active_q && next_valid_q && !next_load && next_other_id
           && burst_split_done_q[next_idx_q];
     end
   end
@@ -594,8 +594,9 @@ module ihn_iobridge_rd
   logic                 r_other_ready;
 
   assign r_other_id = ~burst_same_id_q[r_burst_q];
-  assign r_other_ready = |(r_eligible & r_other_id & burst_split_done_q)
-      || (next_valid_q && next_other_id && burst_split_done_q[next_idx_q]);
+  // Gated by the active flag, because r_burst_q and r_id_q have no reset value
+  assign r_other_ready = r_active_q && (|(r_eligible & r_other_id & burst_split_done_q)
+      || (next_valid_q && next_other_id && burst_split_done_q[next_idx_q]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
