@@ -536,8 +536,8 @@ module ihn_iobridge_rd
       end
       line_in = burst_cur_in_q[j];
       r_eligible[j] = burst_valid_q[j] && !burst_leaving[j] && !older_same_id
-          && (burst_split_done_q[j] || (!older_any && !burst_err_q[j]))
-          && (burst_err_q[j] || line_in);
+          && (burst_split_done_q[j] || !older_any)
+          && ((burst_err_q[j] && burst_split_done_q[j]) || line_in);
     end
   end
 
