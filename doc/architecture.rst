@@ -1086,11 +1086,11 @@ optimized on its own.
      - flops
    * - whole bridge, 18 macros
      - ``ihn_iobridge``
-     - 130,660
+     - 130,373
      - 21,657
    * - read side, with its issue logic, 8 macros
      - ``ihn_iobridge_rd``
-     - 79,240
+     - 79,073
      - 12,819
    * - write side, with its issue logic, 10 macros
      - ``ihn_iobridge_wr``
@@ -1101,7 +1101,7 @@ optimized on its own.
      - 10,711
      - 816
 
-The whole bridge less its two sides, about 10,500 cells, is the store of
+The whole bridge less its two sides, about 10,400 cells, is the store of
 retried requests with its re-send pick and the request queue. By the
 synthesis tool's own rough count, 16 % of the read side's gates are the
 release of waiting slots in its issue logic (each of the 128 slots selects
@@ -1111,12 +1111,12 @@ numbers and was not synthesized apart. The 128 read slots stay, because
 the throughput case holds 16 bursts of eight lines in flight, which is 128
 lines, and a burst takes 267 cycles on average from AR to its last R beat
 (``tb_top_io_ids``). Fewer slots would cap R below what the burst limit
-allows. The synthesis report gives a worst setup slack of -309 ps on 477
+allows. The synthesis report gives a worst setup slack of -354 ps on 443
 endpoints by ideal clocks before repair, from the write entries' free search
 into the write issue logic. The tool's estimate of the layout meets the
-clock with 45 ps to spare. The read side alone has a worst setup slack of
-56 ps by ideal clocks, on the R engine's pick of the next burst, and 48 ps by
-the estimate of the layout. Parking added about 2,100 cells and 470 flops to
+clock with 28 ps to spare. The read side alone has a worst setup slack of
+35 ps by ideal clocks, on the R engine's pick of the next burst, and 23 ps by
+the estimate of the layout. Parking added about 1,900 cells and 470 flops to
 it, most of them the position and slot of every burst entry.
 
 RAMs
