@@ -2281,7 +2281,7 @@ Failing tests and missed targets:
   22 to 38 % of the lines per slice were forwarded. The others found the
   port's send queue in use or its outbound queue without room for a line.
 * ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries
-  0.958 (large) and 0.805 (small) beats per cycle against the
+  0.958 (large) and 0.815 (small) beats per cycle against the
   specification's one, with four IDs interleaved in bursts of eight lines
   (seed 1, ``make test TESTS=tb_top_io_ids`` and ``TESTS=tb_top_io_ids_small``
   on the bridge with the 16-burst limit and one line request per FIXED
@@ -2306,48 +2306,25 @@ Failing tests and missed targets:
   An earlier build of the bridge with 64 reorder slots and 4-line bursts reached 0.789 on the small build,
   with its slots and burst entries all in use, which is why the read side now
   has 128 slots.
-  A second attempt let R interleave the bursts of different IDs at line
-  boundaries (design review row R5-1). It reached 0.947 on the large build
-  and 0.804 on the small one, still below one beat per cycle because the
-  read data reached the bridge no faster, and it was not merged, because
-  ``tb_top_io_coherent`` and ``tb_top_io_reset`` then failed on reference
-  model errors: the model placed an I/O READ_ONCE and an I/O WRITE_PARTIAL
-  of one line, both answered while their snoops waited behind a caching
-  request's answer, in the wrong order. The model bound both requests to
-  their snoops at that answer and then placed them in the order of its own
-  request table. It now places an I/O request of the line that holds a snoop
-  answered before the first snoop of the request being placed ahead of it.
-  That rule is sound, because a line is pending until every snoop of its
-  request is answered, so the snoops of two requests of one line never
-  interleave. The model found such an earlier request only among the snoops
-  already handed on, though, and it handed the snoops that waited for a
-  caching answer on in the order of its list, which is not the order in
-  which they were answered once a snoop has gone back into it. It now hands
-  them on in the order in which they were answered. A short program that
-  calls the model's entry points (not kept in the project), with a read's
-  SNP_CLEAN and then a write's SNP_UNIQUE of one line held for a caching
-  answer and their order in its list swapped by hand, as a snoop that went
-  back into the list leaves it, made the earlier model place the
-  write first and report the read's snoop as a back-invalidation of no
-  entry. The present model places the read first. That attempt was not run
-  again with either fix.
-* A trial change of the bridge's write side that picks the free write entry
-  a cycle ahead (to take the entry search off the path into the write issue
-  logic) made ``unit_iobridge`` seed 2 see a READ_ONCE from reorder slot 1
-  for a line of ID 1 whose two expected requests had both been sent and
-  answered (cycle 5454, "unexpected request"). Seeds 1 and 3 passed. The
-  change only moves when write lines are taken, so the traffic of that seed
-  changed, and the fault may lie in the read side and be possible on the
-  design as it is under other traffic. It was not traced, and the change
-  was not kept.
-* A read burst that has started on R holds R until its last beat, so a slow
-  later line of that burst holds back the read data of every other ID
-  (design review row R5-1, high). The specification says that a slow burst
-  holds back only the later bursts of its own ID. A FIXED read now makes one
-  line request, so the 16-beat FIXED read of the row no longer holds R
-  (``unit_iobridge``, case ``fixed_read_other_id``), but a started INCR or
-  WRAP burst with a slow later line, a retried one for example, still does.
-  R does not interleave the bursts of different IDs at line boundaries.
+  R now interleaves the bursts of different IDs at line boundaries (design
+  review rows R5-1 and R8-5), and the figures above are with it (0.805 on
+  the small build before), because the read data reaches the bridge no
+  faster. A build of the test with a monitor on the R engine (not committed)
+  counted 4 cycles on the large build and 157 on the small one in which the
+  active burst waited for a line, and 1 and 5 parks, because no burst of
+  another ID had its line in. ``tb_top_io_coherent`` and
+  ``tb_top_io_reset_small`` pass with the change. The reference model fault
+  that stopped an earlier attempt at the change is described under
+  ``tb_top_io_coherent_small`` above: the model handed the snoops that
+  waited for a caching answer on in the order of its list, not in the
+  order in which they were answered, and it now hands them on in answer
+  order.
+* The second READ_ONCE seen after a trial change of the write side was traced
+  with R interleaving (``unit_iobridge`` seed 3, cycle 2560). A read burst
+  that broke the AXI rules was answered on R while its number still waited
+  in the split queue, its entry was taken by the next AR, and the stale
+  number split that burst a second time. The read side now counts such a
+  burst as split only once it has left the split queue.
 * The 575 MHz target at synthesis (``make synth``, slow corner, setup). The
   second attempt ended at -243 ps on the large build, with the worst paths in
   the read side of the I/O bridge, the memory interface (-279 ps from
