@@ -335,3 +335,15 @@ table, killed 36 rows, proved m16 and m18 equivalent, left m14 and m39 as
 waived survivors and found the lines of m38, m40 and m43 gone. The rows m38,
 m47 and m48 were then run alone (``make build/mutants/ID/done``), and all
 three are killed.
+
+The timing work on the memory interface removed the line of m27 (a pending
+read's clear, now done by group), and the top-up m49 was drawn for it from
+the memory interface's new grouped pick. That pick then moved, unchanged,
+into the library module ``ihn_rr_pick``, which the bridge's write issue
+logic uses too, so m49's row follows its text there and its fault now
+reaches both users. The row keeps its unit and its test, and it is still
+killed by ``slice_flows``. m20, the lock of a released way in the cycle
+after its release, survived ``slice_flows`` seed 1 on the merged design,
+whose traffic puts no victim choice of that set into that cycle. Seed 2
+kills it through ``a_victim_new_line`` of the hazard checker, so
+``mutants/mutants.mk`` runs m20 on seed 2 (``m20.seed``).

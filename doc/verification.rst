@@ -517,8 +517,11 @@ They are compiled into every test, top level and unit alike.
        slots, R only from a complete line, at most one tail per key, a
        line issued only when it is not waiting, a burst number in the split
        queue naming a live burst that is not yet split, a park only before a
-       line is sent, and a burst that starts or resumes on R the oldest of
-       its ID (and of all bursts while it is still being split)
+       line is sent, a burst that starts or resumes on R the oldest of
+       its ID (and of all bursts while it is still being split), a free
+       write entry for the line in the close stage, the count of free write
+       entries equal to the free flags, and the room flag only with a free
+       entry
    * - ``ihn_iobridge_wr_burst_chk``
      - a free write burst slot of the I/O bridge counts no line requests
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
