@@ -92,17 +92,20 @@ AXI memory models:
 - multicast snoops with direct cache-to-cache forwarding, and read data that
   never holds the AXI R channel for a busy port
 - every inbound data beat checked against its tracker and its source port
-  before it is written, and stray beats dropped and recorded
+  before it is written, and stray beats dropped and recorded; snoop beats
+  claimed per beat index with their source port, so that a beat of a target
+  that has not answered never holds an index against the owner's beat, and a
+  dirty flag kept per beat
 - the exit sweep of every slice, interleaved with traffic, exit errors found
   by the sweep and by lookups, and forced completion of every tracker that
   waits on a cluster whose link is lost
 - AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
   read-once and write-unique line requests (one for a whole FIXED burst),
   write data gathered per line before its request in a data slot of its own
-  write entry, a read reorder buffer that keeps AXI ID order, B returned per
-  ID, a line held by the same-line rules waiting in its own slot while other
-  lines go on, at most 16 read bursts held, and retry handled inside the
-  block
+  write entry, a read reorder buffer that keeps AXI ID order and interleaves
+  the bursts of different IDs on R at line boundaries, B returned per ID, a
+  line held by the same-line rules waiting in its own slot while other lines
+  go on, at most 16 read bursts held, and retry handled inside the block
 - the APB register map with error records, counters and the interrupt, and
   the register header `include/ihn_regs.h`
 
@@ -113,12 +116,14 @@ The known issues (failing tests, missed targets and weaknesses) are listed in
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
 and `make mutants` on both builds, then `make coverage` (line, branch and
-cover-point coverage of the RTL, measured in Verilator and given per build)
+cover-point coverage of the RTL, measured in Verilator; CI measures the small
+build, and `make coverage` outside CI gives both builds' figures)
 and `make formal`, the SymbiYosys proofs of the FIFO, round-robin arbiter,
 crossbar, snoop engine, credit links and pending-line CAM at small sizes,
 and a bounded run of the slice arbiter's progress harness.
 CI runs the first seed of every test, the random tests at 1,500 cycles of
-traffic per phase, and leaves the caching-only saturation test out
+traffic per phase, each directed top-level test that has a small-build twin
+on the small build only, and leaves the caching-only saturation test out
 (`NAME.ci` and `NAME.ci_plusargs` in `dv/tests.mk`); `make test` runs every
 seed, eight of each random test among them, at 6,000 cycles a phase. The
 top-level tests of one bench and build share one compile and are chosen at
