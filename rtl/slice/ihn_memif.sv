@@ -106,14 +106,15 @@ module ihn_memif
   line_addr_t                       pend_line;
 
   // PENDING PICK
-  // Round robin over the pending reads. The pointer is the last tracker
-  // taken, held in a flop, so the mask needs no arithmetic on the grant.
-  trk_slot_t pend_last_q;
-  trk_vec_t  pend_above;
+  // Round robin over the pending reads. The mask of trackers after the last
+  // one taken is decoded when the pick is loaded and held in flops, so the
+  // pick starts from a register.
+  trk_vec_t pend_above_q;
+  trk_vec_t pend_above_d;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TRK; t++) begin
-      pend_above[t] = trk_slot_t'(t) > pend_last_q;
+      pend_above_d[t] = trk_slot_t'(t) > pend_slot;
     end
   end
 
@@ -121,7 +122,7 @@ module ihn_memif
       .N(NUM_TRK)
   ) u_pend_pick (
       .req   (rd_pend_q),
-      .above (pend_above),
+      .above (pend_above_q),
       .found (pend_any),
       .idx   (pend_slot),
       .onehot(pend_grant)
@@ -129,9 +130,9 @@ module ihn_memif
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_last_q <= trk_slot_t'(NUM_TRK - 1);
+      pend_above_q <= '0;
     end else if (ar_load_pend) begin
-      pend_last_q <= pend_slot;
+      pend_above_q <= pend_above_d;
     end
   end
 
@@ -174,10 +175,13 @@ module ihn_memif
     end
   end
 
+  // The grant is one-hot whenever a pending read loads, so the load itself
+  // stands for the clear in the enable, which keeps a reduction of the grant
+  // off the pick path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_pend_q <= '0;
-    end else if (|rd_pend_set || |rd_pend_clr) begin
+    end else if (|rd_pend_set || ar_load_pend) begin
       rd_pend_q <= (rd_pend_q & ~rd_pend_clr) | rd_pend_set;
     end
   end
