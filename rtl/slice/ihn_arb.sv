@@ -455,17 +455,18 @@ module ihn_arb
     end
   end
 
+  // The four go signals are exclusive. The sweep step is the default, so the
+  // late port grant selects the payload and the sweep's own go only its valid.
   always_comb begin
-    if (sweep_go) begin
-      arb_sf_op_s0 = sweep_op;
-    end else if (rerun_go) begin
+    if (rerun_go) begin
       arb_sf_op_s0 = rerun_op;
     end else if (reg_go) begin
       arb_sf_op_s0 = reg_op;
     end else if (port_alloc_go) begin
       arb_sf_op_s0 = port_op;
     end else begin
-      arb_sf_op_s0 = '0;
+      arb_sf_op_s0 = sweep_op;
+      arb_sf_op_s0.valid = sweep_go;
     end
   end
 
