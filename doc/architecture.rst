@@ -142,21 +142,19 @@ correction, the compare and the victim choice take the next (s3).
      - RAM write from the write registers. No other work is done here, and no
        unit sees the operation in s6
 
-The filter RAMs take their read inputs from the pipeline's s1 register,
-whose payload loads in every cycle, and the macros read at the end of s1. The
-s0 valid and set come late out of arbitration (the sweep window, the port
-pick and the op select), so they reach no flop enable, only the s1 register's
-data pins. The row decode of the read enable then takes a gate in s1, and the
-set bits of the s1 register fan out to every row of the 17 RAMs of a slice
-through a buffer tree that has the whole of s1. The write inputs are
-registered inside the wrapper, one register set per row of macro tiles. In s2 the macro
+The filter RAMs register their inputs inside the wrapper, one register set
+per row of macro tiles, so every macro pin is driven by a flop of its own row
+and no net of the pipeline fans out to all tiles of a RAM. The read registers
+load at the end of s0 and the macros read at the end of s1. In s2 the macro
 output passes the row select (an AND-OR of 8 rows in the large build and 4 in
 the small build) into the read data register, so s2 holds nothing but the
 macros' output delay and that select. The write registers load at the end of
 s5 and the macros write at the end of s6. A row's address and data registers
 load only when that row is accessed, which saves power. Its read and write
 enables are registered in every cycle and are low when the row is not
-accessed, so a row never repeats a write. The flop arrays of the simulation
+accessed, so a row never repeats a write. Synthesis still merges the
+read-address registers of one row across the 17 RAMs of a slice, so each of
+them drives the same pin of 17 macros. The flop arrays of the simulation
 build keep the same cycle counts.
 
 In s3 the hit and victim ways are registered one-hot beside the 16 corrected
@@ -314,14 +312,13 @@ keeps its line, and it compares every tracker's set with the sets in s1 to
 s5 and the sweep's window from registers. The offered index then selects
 one interlock flag and one set, and neither the offered request nor a
 compare lies on the path from a tracker entry through the rerun choice to
-the filter's s1 register. That path still holds the tracker unit's
+the filter RAMs' read registers. That path still holds the tracker unit's
 choice of the offer and the arbiter's slot choice. It closes once the
 tracker unit offers the woken request from registers, held until it is
 taken. Port requests are compared with the sets in s1 to s5 as they arrive.
 The slot choice's go signals are exclusive, and the sweep operation is the
 default of the op select, so the late port grant selects the op and the
-sweep's own go sets only its valid bit. Neither reaches a flop enable, since
-the filter's s1 register loads its payload in every cycle.
+sweep's own go sets only its valid bit.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -1156,11 +1153,9 @@ Every RAM sits behind ``ihn_ram_1r1w``, one read and one write port. In the
 ASAP7 flow an array larger than 4,096 bits is tiled from the platform's
 register-file macros, with the tiling of least area. The wrapper can register
 its read inputs and its write inputs, once per row of tiles, and its read
-data after the row select. The filter's way banks and set-state RAM register
-their write inputs and read data there and are presented the read from the
-pipeline's s1 register, so their read data is in the read data register two
-cycles after the read is presented (three after s0) and their write lands
-one cycle after it is presented.
+data after the row select. The filter's way banks and set-state RAM use all
+three, so their read data is in the read data register three cycles after
+the read is presented and their write lands one cycle after it is presented.
 The buffers use none of them. The tile counts below
 follow from that rule. They are not a layout result.
 

@@ -138,9 +138,9 @@ module ihn_sf
   assign sf_op_s5 = stage_op[5];
 
   // RAMS
-  // The macros read at the end of s1 from the s1 registers, which load in every
-  // cycle, so the late s0 valid enables no address flop. The wrappers register
-  // the code words after the row select at the end of s2. They register the write inputs at the end of s5 and write one cycle later,
+  // The wrappers register the read inputs at the end of s0, so the macros read at
+  // the end of s1, and register the code words after the row select at the end of
+  // s2. They register the write inputs at the end of s5 and write one cycle later,
   // which the set interlock allows for.
   entry_code_t [NUM_WAYS-1:0] bank_rd_code;
   way_vec_t                   bank_wr_en;
@@ -181,14 +181,14 @@ module ihn_sf
     ihn_ram_1r1w #(
         .DEPTH      (NUM_SETS),
         .WIDTH      (ENTRY_CODE_W),
-        .READ_STAGE (1'b0),
+        .READ_STAGE (1'b1),
         .DATA_STAGE (1'b1),
         .WRITE_STAGE(1'b1)
     ) u_bank (
         .clk    (clk),
         .rst_n  (rst_n),
-        .rd_en  (sf_op_s1.valid),
-        .rd_addr(sf_op_s1.set),
+        .rd_en  (arb_sf_op_s0.valid),
+        .rd_addr(arb_sf_op_s0.set),
         .rd_data(bank_rd_code[w]),
         .wr_en  (bank_wr_en[w]),
         .wr_addr(wr_set),
@@ -206,14 +206,14 @@ module ihn_sf
   ihn_ram_1r1w #(
       .DEPTH      (NUM_SETS),
       .WIDTH      (SETSTATE_CODE_W),
-      .READ_STAGE (1'b0),
+      .READ_STAGE (1'b1),
       .DATA_STAGE (1'b1),
       .WRITE_STAGE(1'b1)
   ) u_state_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (sf_op_s1.valid),
-      .rd_addr(sf_op_s1.set),
+      .rd_en  (arb_sf_op_s0.valid),
+      .rd_addr(arb_sf_op_s0.set),
       .rd_data(state_rd_code),
       .wr_en  (state_wr_en),
       .wr_addr(wr_set),
