@@ -316,6 +316,9 @@ the filter RAMs' read registers. That path still holds the tracker unit's
 choice of the offer and the arbiter's slot choice. It closes once the
 tracker unit offers the woken request from registers, held until it is
 taken. Port requests are compared with the sets in s1 to s5 as they arrive.
+The slot choice's go signals are exclusive, and the sweep operation is the
+default of the op select, so the late port grant selects the op and the
+sweep's own go sets only its valid bit.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
@@ -912,6 +915,12 @@ input of the memory port reaches logic beyond one flop:
   goes into it in the cycle the AR register took it before, and the queue's
   room comes from its own count, so ``mem_hn_ar_ready`` reaches only the
   queue's pointers and never the pending reads.
+- A read that finds the queue full, or meets another read or a pending one,
+  waits as its tracker's pending bit. The pending bits are picked in round
+  robin, and the mask of trackers after the last one taken is decoded when a
+  pick loads and kept in flops, so the pick runs from flops to flops. The
+  pending bits load on a new read or on the pick's load, not on a reduction
+  of the one-hot grant.
 - AW and W leave their queues, whose room also comes from their counts.
 - R is registered in r0 and r1 (above), and B once, so the trackers see a
   write done, and the error record its line, a cycle after the B handshake.
