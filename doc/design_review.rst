@@ -1121,3 +1121,240 @@ The cases of the I/O bridge change that held were these:
   bits and go to macros, and the wrapper's least-area tiling gives 5 macros
   of 64x64 each, as the text says. A line is written whole once it closes,
   so the macros' lack of a write mask does not matter.
+
+Review of R interleaving, snoop beat claims and the write close stage
+---------------------------------------------------------------------
+
+This review read, on paper, three changes made on their own branches. The
+first interleaves read bursts of different IDs on R at line boundaries in the
+I/O bridge (the interface's I/O ports and meeting table, the architecture's
+I/O bridge read side, rows R5-1 and R8-5 and the test plan, read at
+``aa4c530``). The second claims snoop data beats per index with their source
+port in the tracker entry, closes an index once its port has answered with
+data, keeps a dirty flag per beat and writes dirty snoop data to memory once
+the line is whole from ports that answered with data (the architecture's
+inbound beat check and snoop data landing, and the test plan and its
+weaknesses, read at ``a177c76``). The third picks the bridge's next free write
+entry a cycle ahead, writes a closed line to its entry and data slot in a
+close stage one cycle after its last beat, finds the end of a line from the
+low address bits of the beat, and moves the grouped round-robin pick of the
+memory interface and the bridge's issue logic into one library module (read
+at ``989352c``, which has no text). Cases were worked through the text
+against the rest of the architecture, the interface and the requirements,
+and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
+``ihn_tracker_entry``, ``ihn_snoop``, ``ihn_iobridge_wr``, ``ihn_rr_pick``)
+was read where the text leaves a case open. ``slice_stale_owner`` was run
+twice on a copy of ``a177c76``: unchanged, it passed, and with its second
+case changed so that the owner's answer is held until after port 2's answer,
+it failed (row R9-3). No other simulation, proof or synthesis was run for
+this review, and none of the other tests named below was run by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R9-1
+     - ID 0 reads a 4-beat WRAP burst (``ARSIZE`` 5) that starts at byte 32
+       of line X, so its beats are X1, Y0, Y1 and X0, and line Y is held.
+       After X1 the next beat lies in another line, so the burst parks and
+       R goes to a read of ID 1 whose line is in. X0 then follows Y1, and
+       beats of ID 1 lie between the two beats of line X. The interface says
+       that no beat of another ID comes between two beats of one line of a
+       burst, and the architecture that a line is never left half sent.
+       Both are false for the first line of a wrap. The rule that R changes
+       ID only after a beat whose next beat lies in another line holds, and
+       that is what the harness checks.
+     - low
+     - Open. The interface and the architecture state that the first line
+       of a wrap that starts inside it may be split around a park, or the
+       R engine does not park a wrap before its first line is whole. No
+       master is harmed, because each beat carries its ID.
+     - planned: a ``unit_iobridge`` case with that WRAP read, its second
+       line held 400 cycles, and a read of another ID behind it
+   * - R9-2
+     - IDs 0 and 2 each read 4 KiB from a page boundary (INCR, 128 beats of
+       32 bytes, 64 lines), and the slices hold the second line of each for
+       400 cycles. The two bursts take all 128 reorder slots. ID 0 sends
+       its first line and stalls, parks once ID 2 is split and its first
+       line is in, and ID 2 sends its first line and stalls, which frees two
+       slots. ID 1 then reads four lines. Two of them take the free slots and
+       get their data about 110 cycles later, and the other two wait for
+       slots. A burst still being split starts only when no older burst is
+       left and is never a park target, so ID 1's R waits about 400 cycles
+       for the held lines of IDs 0 and 2. The interface still says that a
+       slow burst holds back only the later bursts of its own ID. Without
+       the slot limit the same rule delays another ID only until its burst
+       is split, at most 64 cycles.
+     - low
+     - Open. The interface's order rule says that while the read line limit
+       is reached, a burst that has not found a slot for every line also
+       waits for R of every older burst. The rule that a burst still being
+       split waits for older bursts is needed, because its later lines may
+       need the slots those bursts hold.
+     - planned: a ``unit_iobridge`` case with the two 4 KiB reads, their
+       second lines held, and a four-line read of a third ID, expecting its
+       R after a held line is in
+   * - R9-3
+     - A lost-set read broadcasts to the owner, port 1, and to port 2, which
+       holds nothing. Port 1 sends beat 0 of its dirty line before its
+       answer, which the interface allows, because SNP_RESP and snoop data
+       may arrive in either order. Port 2 then sends a beat 0, which breaks
+       the protocol. Neither port has answered with data, so index 0 is not
+       closed and port 2's beat replaces port 1's in the line buffer and in
+       the claim. Port 2 answers without data, the snoop engine names index
+       0 (its last beat came from port 2), and the entry forgets it. Port 1
+       then answers with data and sends beat 1, and beat 0 never comes
+       again, so the read and its line wait for ever. The same happens when
+       port 1 answers first but in the cycle in which port 2's beat is
+       checked, because the check reads the answers collected up to the
+       cycle before. The change lists this as a weakness and says that the
+       owner's answer normally comes first because beats take the five
+       inbound stages. The interface does not order the two channels, and a
+       port whose response credits are used up sends its data first.
+     - medium
+     - Open. A beat of a second target that has not answered needs a second
+       place to land (for example the tracker's spare line-buffer entry,
+       which a read takes no write data into), kept until one of the two
+       ports answers, so that the forgotten beat is not the only copy. Until
+       then the case is a known hang, not only a weakness, and it needs a
+       failing test in the known issues.
+     - run: ``slice_stale_owner`` on a copy of ``a177c76`` with case
+       ``STALE_AFTER_OWNER`` changed to hold port 1's answer until 10 cycles
+       after port 2's answer fails ("the read did not finish within 3000
+       cycles", cycle 4,109), and the unchanged test passes. Planned: that
+       case as a test of its own, listed as a known issue
+   * - R9-4
+     - Port 1 answers a lost-set read with data and sends beat 0 twice while
+       port 2 has not answered. The second copy is still owed by the check,
+       finds index 0 closed by port 1's own beat, and is dropped without a
+       TAG error. A stale beat of port 2 after port 1's beat is dropped the
+       same way. The interface says that a data beat with a home tag that
+       expects nothing from the port is a TAG error, and names the beats
+       after SNP_INVALID as the only snoop beats that are not. The change
+       lists this as a weakness.
+     - low
+     - Open. The tracker can tell the duplicate apart, because the closed
+       index holds a beat of the same port, which has answered with data, so
+       that beat can be reported as TAG. The stale beat of a port that has not
+       answered cannot be judged yet, and the interface's error table says
+       that it is dropped without a report.
+     - planned: a slice case in which the owner sends beat 0 twice after its
+       answer, expecting one TAG error and the owner's line
+   * - R9-5
+     - The write close stage changes what the architecture's I/O bridge
+       write side says and adds no text to it. A closed line now takes its
+       entry and data slot in the cycle after its last beat, from an entry
+       picked a cycle ahead, ``WREADY`` on a closing beat reads a registered
+       room flag from a count of free entries that asks for two free
+       entries while the close stage holds one, and a burst's lines are
+       counted and the burst closed in the close stage. The checker's new
+       assertions are not in the plan's checker list. The architecture's
+       synthesis paragraph still names the write entries' free search as
+       the worst path (-344 ps by ideal clocks, and -309 ps in the text of
+       the R interleaving branch, measured without this change).
+     - low
+     - Open. The change describes the close stage, the pick a cycle ahead,
+       the room flag and the shared pick module in the architecture, lists
+       the checker's assertions, and the bridge is synthesized again once
+       both branches are merged.
+     - ``unit_iobridge`` with ``ihn_iobridge_wr_chk`` (``a_free_count``,
+       ``a_room_has_entry``, ``a_close_stage_entry_free``), and planned: a
+       synthesis of ``ihn_iobridge`` alone after both merges
+
+The cases of R interleaving that held were these:
+
+* Two IDs with INCR bursts of several lines where ID 0's second line is
+  late. The park test is made in every cycle while the active burst waits at
+  its line boundary, so a read of ID 1 whose line comes in after ID 0
+  stalled still takes R. When ID 1 in turn reaches a missing line and ID 0's
+  line is in, ID 1 parks and ID 0 resumes.
+* Two bursts of one ID where the first is parked. The parked burst stays
+  valid and older, so the second is never eligible, and a held pick of the
+  same ID is dropped and the pick redone when the active burst parks.
+* A burst being split never parks. It starts only when no older burst is
+  left, and bursts are split in AR order, so no other burst is fully split
+  while it is active.
+* A FIXED burst never leaves its line and a burst that breaks the rules
+  never parks. Both may be the burst that takes R from a parked one.
+* An error line. A line answered with ERR is marked as in with both beats,
+  and a line with a memory error is in once both beats are, so every beat of
+  it goes out SLVERR as before and no park depends on the error.
+* ``RREADY`` low for long. A park happens only after the beat that leaves
+  its line has entered the output stage, and the queue keeps beat order, so
+  R shows the switch at a line boundary however long the master stalls.
+* The 16-burst limit. A parked burst keeps its entry and is counted until
+  the handshake of its last beat, so 16 parked bursts hold ``ARREADY`` low,
+  and each resumes when its line comes in.
+* A reset of the I/O port in mid-traffic clears the burst valid flags and
+  the active flag. The parked position and slot are data flops that are
+  written before they are read.
+* The hand-over to the held pick in the park cycle. The flag that allows it
+  is registered from the same held pick and is cleared by every load of the
+  pick, so the burst started is always the one tested, of another ID and
+  fully split.
+
+The cases of the snoop beat claims that held were these:
+
+* The stale beat before the owner's beat of its index, and between the
+  owner's two beats when the owner has answered. The owner's beat replaces
+  the stale one, or the stale one finds the index closed and is dropped,
+  and the later answer of the stale port names no index, because the last
+  beat of the index came from the owner.
+* Both beats from the owner and a stale beat. Once the owner has answered
+  with data, both indexes are closed and the stale beat is dropped.
+* A dirty stale beat beside a clean owner line. The stale beat's dirty flag
+  is its index's own, and is forgotten with the beat, so the clean line is
+  not written.
+* Two false targets. Each later beat of an index replaces the earlier one
+  until the owner's beat lands, and the two no-data answers name no index
+  whose last beat was the owner's.
+* The owner answering without data. The snoop ends without data, every
+  claimed beat is dropped in that cycle, a beat landing in it is refused,
+  and the read goes to memory.
+* Link loss of the false target in the middle. Its forced answer counts as
+  an answer without data, and its landed beat is forgotten as above.
+* A stale beat that lands in the cycle of its own port's answer without
+  data is kept by the entry, which keeps a landing over a void, but it is
+  dropped when the snoop ends, because its port is not among those that
+  answered with data.
+* Dirty snoop data written before the last answer. Both indexes are closed,
+  no later beat lands in them, and the dirty flags are cleared, so the line
+  is written once and the buffer does not change under the write.
+* An answer with data after SNP_INVALID enters the entry's collected ports
+  while the snoop is out, though the snoop engine counts it as an answer
+  without data. No beat of that port is claimed, and the end of the snoop
+  replaces the collected ports, so nothing follows from it.
+
+The cases of the write close stage that held were these:
+
+* Back-to-back single-beat write bursts. The close stage writes the first
+  line from the line register in the cycle in which the second beat starts a
+  new line without reading it, and the close registers hold the first
+  burst's line, class and burst number.
+* A burst that ends a line in its last beat closes one line, and the burst
+  is counted and closed in the same close stage cycle, so B never sees it
+  closed before its last line is counted.
+* A 16-beat FIXED write merges every beat in the line register and closes
+  once on the last beat.
+* ``WLAST`` with a partial line. The burst ends on its ``AWLEN`` count, and
+  its last line closes with the strobes it has, as before.
+* A write that waits behind an earlier write of its line. The new entry is
+  compared one cycle after the close stage writes it, in the order entries
+  are taken, so it finds the tail of its line as before.
+* The free-entry count is exact. A closing beat right after another needs
+  two free entries, one of which the close stage is taking, so ``WREADY``
+  falls exactly when 64 lines are held, as the interface's limit states.
+* The line end from the low address bits agrees with the line compare for
+  INCR with unaligned and narrow beats, for a WRAP within one line, and for a
+  WRAP over several lines, whose wrap point is at a line end. The held wrap
+  line is told apart by the low three bits of its line, which are the only
+  bits in which the lines of a wrap of at most 512 bytes differ, and the
+  hold is cleared on the wrap's last beat.
+* The shared pick module is the search that the memory interface and the
+  issue logic had, and every use has a width that is a multiple of 16 or at
+  most 16.
