@@ -1146,8 +1146,11 @@ and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
 was read where the text leaves a case open. ``slice_stale_owner`` was run
 twice on a copy of ``a177c76``: unchanged, it passed, and with its second
 case changed so that the owner's answer is held until after port 2's answer,
-it failed (row R9-3). No other simulation, proof or synthesis was run for
-this review, and none of the other tests named below was run by it.
+it failed (row R9-3). ``unit_iobridge`` seed 1 was run on a copy of
+``aa4c530`` with the two cases of rows R9-1 and R9-2 added after
+``held_later_line_other_id``, and passed, printing the outcomes given in
+those rows. No other simulation, proof or synthesis was run for this review,
+and none of the other tests named below was run by it.
 
 .. list-table::
    :header-rows: 1
@@ -1174,8 +1177,12 @@ this review, and none of the other tests named below was run by it.
        of a wrap that starts inside it may be split around a park, or the
        R engine does not park a wrap before its first line is whole. No
        master is harmed, because each beat carries its ID.
-     - planned: a ``unit_iobridge`` case with that WRAP read, its second
-       line held 400 cycles, and a read of another ID behind it
+     - run: that WRAP read with its second line held 400 cycles and a
+       one-line read of ID 1 behind it, added to ``unit_iobridge`` on a copy
+       of ``aa4c530``. ID 1 is answered 125 cycles into the hold, after one
+       beat of the wrap and before its other three, and the bench passes.
+       Planned: the case kept in ``unit_iobridge``, with the interface's
+       rule as it is then written
    * - R9-2
      - IDs 0 and 2 each read 4 KiB from a page boundary (INCR, 128 beats of
        32 bytes, 64 lines), and the slices hold the second line of each for
@@ -1196,9 +1203,11 @@ this review, and none of the other tests named below was run by it.
        waits for R of every older burst. The rule that a burst still being
        split waits for older bursts is needed, because its later lines may
        need the slots those bursts hold.
-     - planned: a ``unit_iobridge`` case with the two 4 KiB reads, their
-       second lines held, and a four-line read of a third ID, expecting its
-       R after a held line is in
+     - run: the two 4 KiB reads with their second lines held and, 200
+       cycles later, a four-line read of ID 1, added to ``unit_iobridge`` on
+       a copy of ``aa4c530``. ID 1 is not answered in the 400 cycles of the
+       hold, and is answered 271 cycles after the release. Planned: the case kept in ``unit_iobridge``, with the
+       expectation that the interface then states
    * - R9-3
      - A lost-set read broadcasts to the owner, port 1, and to port 2, which
        holds nothing. Port 1 sends beat 0 of its dirty line before its
