@@ -1134,12 +1134,15 @@ port in the tracker entry, closes an index once its port has answered with
 data, keeps a dirty flag per beat and writes dirty snoop data to memory once
 the line is whole from ports that answered with data (the architecture's
 inbound beat check and snoop data landing, and the test plan and its
-weaknesses, read at ``a177c76``). The third picks the bridge's next free write
-entry a cycle ahead, writes a closed line to its entry and data slot in a
-close stage one cycle after its last beat, finds the end of a line from the
-low address bits of the beat, and moves the grouped round-robin pick of the
-memory interface and the bridge's issue logic into one library module (read
-at ``989352c``, which has no text). Cases were worked through the text
+weaknesses, read at ``a177c76`` and again at ``6b10217``, which changes a
+comment only). The third picks the bridge's next free write entry a cycle
+ahead, writes a closed line to its entry and data slot in a close stage one
+cycle after its last beat, finds the end of a line from the low address bits
+of the beat, and moves the grouped round-robin pick of the memory interface
+and the bridge's issue logic into one library module (RTL read at
+``989352c``, which had no text, and the architecture's write side and
+synthesis figures read at ``5fd9335``). The second and third changes were
+merged into the design while they were read. Cases were worked through the text
 against the rest of the architecture, the interface and the requirements,
 and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
 ``ihn_tracker_entry``, ``ihn_snoop``, ``ihn_iobridge_wr``, ``ihn_rr_pick``)
@@ -1255,22 +1258,23 @@ and none of the other tests named below was run by it.
      - planned: a slice case in which the owner sends beat 0 twice after its
        answer, expecting one TAG error and the owner's line
    * - R9-5
-     - The write close stage changes what the architecture's I/O bridge
-       write side says and adds no text to it. A closed line now takes its
-       entry and data slot in the cycle after its last beat, from an entry
-       picked a cycle ahead, ``WREADY`` on a closing beat reads a registered
-       room flag from a count of free entries that asks for two free
-       entries while the close stage holds one, and a burst's lines are
-       counted and the burst closed in the close stage. The checker's new
-       assertions are not in the plan's checker list. The architecture's
-       synthesis paragraph still names the write entries' free search as
-       the worst path (-344 ps by ideal clocks, and -309 ps in the text of
-       the R interleaving branch, measured without this change).
+     - Up to ``989352c`` the write close stage had no text, and the
+       architecture's write side and synthesis paragraph described the
+       bridge before it. ``5fd9335`` describes the close stage, the entry
+       picked a cycle ahead, the room flag, the line end from the low
+       address bits and the shared pick, and gives new synthesis figures
+       (the whole bridge misses the clock by 63.0 ps on 4 endpoints, 3 of
+       them the R engine's start pick). Two things stay. The plan's checker
+       list does not name the write checker's new assertions. The whole
+       bridge figure was measured without R interleaving, which adds about
+       2,100 cells to the read side and works on the same start pick, and
+       the R interleaving branch still carries its own figures for the same
+       table and a sentence that names the free search as the worst path,
+       which the close stage removes.
      - low
-     - Open. The change describes the close stage, the pick a cycle ahead,
-       the room flag and the shared pick module in the architecture, lists
-       the checker's assertions, and the bridge is synthesized again once
-       both branches are merged.
+     - Partly fixed in ``5fd9335``. Still open: the checker list names the
+       new assertions, and when R interleaving is merged its stale sentence
+       goes and the bridge is synthesized again with both changes.
      - ``unit_iobridge`` with ``ihn_iobridge_wr_chk`` (``a_free_count``,
        ``a_room_has_entry``, ``a_close_stage_entry_free``), and planned: a
        synthesis of ``ihn_iobridge`` alone after both merges
