@@ -1142,9 +1142,9 @@ of the beat, and moves the grouped round-robin pick of the memory interface
 and the bridge's issue logic into one library module (RTL read at
 ``989352c``, which had no text, and the architecture's write side and
 synthesis figures read at ``5fd9335``). The second and third changes were
-merged into the design while they were read. Cases were worked through the text
-against the rest of the architecture, the interface and the requirements,
-and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
+merged into the design while they were read. Cases were worked through
+the text against the rest of the architecture, the interface and the
+requirements, and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
 ``ihn_tracker_entry``, ``ihn_snoop``, ``ihn_iobridge_wr``, ``ihn_rr_pick``)
 was read where the text leaves a case open. ``slice_stale_owner`` was run
 twice on a copy of ``a177c76``: unchanged, it passed, and with its second
