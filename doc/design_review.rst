@@ -1209,8 +1209,9 @@ and none of the other tests named below was run by it.
      - run: the two 4 KiB reads with their second lines held and, 200
        cycles later, a four-line read of ID 1, added to ``unit_iobridge`` on
        a copy of ``aa4c530``. ID 1 is not answered in the 400 cycles of the
-       hold, and is answered 271 cycles after the release. Planned: the case kept in ``unit_iobridge``, with the
-       expectation that the interface then states
+       hold, and is answered 271 cycles after the release. Planned: the
+       case kept in ``unit_iobridge``, with the expectation that the
+       interface then states
    * - R9-3
      - A lost-set read broadcasts to the owner, port 1, and to port 2, which
        holds nothing. Port 1 sends beat 0 of its dirty line before its
