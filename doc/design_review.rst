@@ -1235,7 +1235,10 @@ and none of the other tests named below was run by it.
        which a read takes no write data into), kept until one of the two
        ports answers, so that the forgotten beat is not the only copy. Until
        then the case is a known hang, not only a weakness, and it needs a
-       failing test in the known issues.
+       failing test in the known issues. It is rated above R5-7, whose
+       hang also needs a port that breaks the protocol, because this change
+       exists to tolerate such a port and the owner's part of the case is
+       legal.
      - run: ``slice_stale_owner`` on a copy of ``a177c76`` with case
        ``STALE_AFTER_OWNER`` changed to hold port 1's answer until 10 cycles
        after port 2's answer fails ("the read did not finish within 3000
