@@ -1129,7 +1129,9 @@ This review read, on paper, three changes made on their own branches. The
 first interleaves read bursts of different IDs on R at line boundaries in the
 I/O bridge (the interface's I/O ports and meeting table, the architecture's
 I/O bridge read side, rows R5-1 and R8-5 and the test plan, read at
-``aa4c530``). The second claims snoop data beats per index with their source
+``aa4c530`` and again at ``c552b2c``, whose changes are a rule-break term of
+the start pick and new synthesis figures and leave the cases below as
+they were). The second claims snoop data beats per index with their source
 port in the tracker entry, closes an index once its port has answered with
 data, keeps a dirty flag per beat and writes dirty snoop data to memory once
 the line is whole from ports that answered with data (the architecture's
@@ -1271,7 +1273,7 @@ and none of the other tests named below was run by it.
        them the R engine's start pick). Two things stay. The plan's checker
        list does not name the write checker's new assertions. The whole
        bridge figure was measured without R interleaving, which adds about
-       2,100 cells to the read side and works on the same start pick, and
+       1,900 cells to the read side and works on the same start pick, and
        the R interleaving branch still carries its own figures for the same
        table and a sentence that names the free search as the worst path,
        which the close stage removes.
