@@ -1143,8 +1143,9 @@ cycle after its last beat, finds the end of a line from the low address bits
 of the beat, and moves the grouped round-robin pick of the memory interface
 and the bridge's issue logic into one library module (RTL read at
 ``989352c``, which had no text, and the architecture's write side and
-synthesis figures read at ``5fd9335``). The second and third changes were
-merged into the design while they were read. Cases were worked through
+synthesis figures read at ``5fd9335``). All three changes were merged into
+the design while they were read, the first at ``a9294c3``, and the merged
+text was read at ``8d2fedb``. Cases were worked through
 the text against the rest of the architecture, the interface and the
 requirements, and the RTL of each change (``ihn_iobridge_rd``, ``ihn_tracker``,
 ``ihn_tracker_entry``, ``ihn_snoop``, ``ihn_iobridge_wr``, ``ihn_rr_pick``)
@@ -1270,20 +1271,20 @@ and none of the other tests named below was run by it.
        picked a cycle ahead, the room flag, the line end from the low
        address bits and the shared pick, and gives new synthesis figures
        (the whole bridge misses the clock by 63.0 ps on 4 endpoints, 3 of
-       them the R engine's start pick). Two things stay. The plan's checker
-       list does not name the write checker's new assertions. The whole
-       bridge figure was measured without R interleaving, which adds about
-       1,900 cells to the read side and works on the same start pick, and
-       the R interleaving branch still carries its own figures for the same
-       table and a sentence that names the free search as the worst path,
-       which the close stage removes.
+       them the R engine's start pick). That figure was measured without R
+       interleaving, which adds about 1,900 cells to the read side and works
+       on the same start pick, and the R interleaving branch carried its own
+       figures for the same table and a sentence naming the free search as
+       the worst path, which the close stage removes.
      - low
-     - Partly fixed in ``5fd9335``. Still open: the checker list names the
-       new assertions, and when R interleaving is merged its stale sentence
-       goes and the bridge is synthesized again with both changes.
+     - Partly fixed. The merge of R interleaving (``a9294c3``) keeps the
+       close stage's text, gives the read side's figures with R
+       interleaving and says that the whole bridge was synthesized before
+       it, and ``6ec5e7b`` names the new write checks in the checker list.
+       Still open: the whole bridge is synthesized with both changes.
      - ``unit_iobridge`` with ``ihn_iobridge_wr_chk`` (``a_free_count``,
        ``a_room_has_entry``, ``a_close_stage_entry_free``), and planned: a
-       synthesis of ``ihn_iobridge`` alone after both merges
+       synthesis of ``ihn_iobridge`` alone with both changes
 
 The cases of R interleaving that held were these:
 
