@@ -2799,13 +2799,26 @@ Weaknesses:
   then answers without data, the owner's beat is gone and the read waits
   for ever. This needs the owner's beat to land before its answer with data
   reaches the tracker, and a second target that breaks the protocol with a
-  beat of that index before that answer. The owner's answer normally comes
-  first, because beats take the five inbound stages. No test sends the
-  owner's answer after its beat with a stale beat between them.
+  beat of that index before that answer. The interface does not order a
+  port's answer and its data, so the owner's part of the case is legal
+  (design review row R9-3, medium). A copy of ``slice_stale_owner`` whose
+  case ``STALE_AFTER_OWNER`` held port 1's answer until 10 cycles after
+  port 2's answer failed ("the read did not finish within 3000 cycles",
+  cycle 4,109). That case is not yet a test of the project. The fix needs a
+  second place for a beat of a second unanswered target to land.
 * A snoop beat that a target still owes but whose index already holds the
   beat of a port that answered with data is dropped without a TAG error, so
   a stale beat after the owner's, or a second beat of one index from the
-  owner, is not reported. The interface specification does not yet say so.
+  owner, is not reported. The interface specification does not yet say so
+  (design review row R9-4).
+* The bridge's R engine may split the first line of a WRAP burst that starts
+  inside it around a park, so beats of another ID come between the two
+  beats of that line, against the interface's rule and the architecture's
+  text (design review row R9-1, run on a copy of the bench, not kept). While
+  the 128 read slots are full, a burst still being split is never a park
+  target, so a slow line of one ID can hold back R of another ID for as
+  long as the slots stay full (row R9-2, run the same way). The interface's
+  order rule does not yet state either case.
 * A port that answers SNP_INVALID with data and never sends its two beats
   keeps the snoop engine's sink of that tracker set, so the tracker's later
   snoops to that port wait for ever (design review row R5-7). Only a port
