@@ -2463,8 +2463,37 @@ Failing tests and missed targets:
   macros). All of its 200 worst endpoints lie in the bridge's write issue
   logic (``u_wr.u_issue.wait_q``, ``issued_q`` and ``tail_q``), from the
   entry busy flags ``u_wr.entry_busy_q``, the path that the bridge alone
-  misses by 344 ps. The large build was not synthesized on the final
-  design. The clock is missed on both builds after more than two attempts.
+  misses by 344 ps. The clock is missed on both builds after more than two
+  attempts.
+
+  A fourth attempt took the paths of that run apart: the bridge's free
+  write entry is picked a cycle ahead in groups of 16, a closed line is
+  written to its entry in a close stage, the line end comes from the
+  beat's low address bits and ``WREADY`` reads a room register (the write
+  side alone now meets with 70.9 ps to spare); the memory interface keeps
+  the mask of its pending pick in a register; the tracker pool registers
+  its class floors, whose sums of the register block's reserves were the
+  large build's worst path (-209.0 ps) in a run between these changes.
+  The final design of this work (with R interleaving and the tracker's beat
+  claims as well) gives, by ``make synth SYNTH_BUILD=small``, a worst setup
+  slack of -142.2 ps, total -21,240 ps over 876 of 126,547 endpoints,
+  527,705 cells, 105,308 flops and 170 macros in 119,569 um2 (45,956 um2
+  of it macros). Its worst paths run from the AXI input ``io_hn_aw`` of
+  the I/O port through the bridge's rule check into its status register
+  (-142.2 ps, the 10 worst endpoints), an input that is not registered at
+  the block's edge, and from the snoop engine's collection registers into
+  the tracker entries (-95.7 ps). By ``make synth SYNTH_BUILD=large`` it
+  gives -210.2 ps, total -764,185 ps over 18,228 of 406,583 endpoints,
+  1,702,546 cells, 332,620 flops and 628 macros in 412,203 um2
+  (171,901 um2 of it macros), with the worst paths from a tracker entry's
+  state through the read request into the memory interface's line
+  registers (``rd_line_q``). The filter's read address from the sweep
+  window (-62.6 ps in a run of the small build) is open: registering the
+  filter's RAM reads on s1 took it out on the small build but made the s1
+  set bits drive every macro of the large build (-213 ps on 29,970
+  endpoints), and that change was not kept. Runs of different RTL move the
+  slack of untouched units by 30 to 50 ps, so a single run measures a
+  local fix only roughly.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
