@@ -144,9 +144,9 @@ each step, and the tool versions, are given in `tools/README.rst`.
 |---|---|---|---|
 | unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles | `slice_flows`, `tb_top_latency` (`make test`) |
 | owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 87.5 % on the final design (missed after two attempts at the reworked request path; 88.0 % at the start of this round, 81.7 % before the rework), trackers held 119.0 to 120.6 cycles on average per slice | `tb_top_streaming` (`make test`) |
-| highest QoS class wait for a tracker | at most 32 cycles | 79, 113 and 107 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts at the reworked request path; 96, 93 and 105 at the start of this round), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 179, 251 and 239 cycles on seeds 1 to 3 with 256 in flight (missed after two attempts; 219, 195 and 240 at the start of this round), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | 87.5 % on the final design, seed 1 (missed after two attempts at the reworked request path; 88.0 % at the start of the request path work, 81.7 % before it) | `tb_top_streaming` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | 103 cycles on seed 1 with 256 in flight on the final design (missed after two attempts at the reworked request path; 79, 113 and 107 on seeds 1 to 3 before the bridge, tracker and timing changes of the last work, whose seeds 2 and 3 were not run), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
+| any request's wait for a tracker | at most 128 cycles | 164 cycles on seed 1 with 256 in flight on the final design (missed after two attempts; 179, 251 and 239 on seeds 1 to 3 before the last work), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed). Both measured before this round's changes; the new coverage runs of the large build and the shared coverage benches have not yet finished a run (see the known issues) | `make coverage` |
