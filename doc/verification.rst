@@ -2208,7 +2208,10 @@ Failing tests and missed targets:
   arbiter's kept sets and the snoop sink fix), the same measure gives 179,
   251 and 239 cycles for every request and 79, 113 and 107 for the highest
   class (``make test TESTS=tb_top_saturation``), and ``tb_top_streaming``
-  seed 1 reaches 87.5 %. The figures and split that follow are those of the
+  seed 1 reaches 87.5 %. With this work's bridge, tracker and timing changes
+  seed 1 gives 164 cycles for every request and 103 for the highest class,
+  and streaming stays at 87.5 % (CI's run of seed 1; seeds 2 and 3 were not
+  run on it). The figures and split that follow are those of the
   design at the start of this round. On the design as merged (the filter's read stage, the comp-ack table, the
   credit grants from free trackers and the inbound data queues), taken to
   the allocation of the tracker, a request waits at most 219, 195 and 240
