@@ -119,9 +119,43 @@ Two changes of CI's rules followed from these figures:
   which alone would take most of CI's time on 2 cores. ``make coverage``
   still measures both builds.
 
-With ``mutants`` at its earlier 16 minutes, CI comes to about 92 minutes of
-processor time by these figures. The figures of the last complete run are
-in the README.
+With ``mutants`` at its earlier 16 minutes, CI came to about 92 minutes of
+processor time by these figures. A clean-clone ``.ci/run`` of the final
+design with these rules then passed (empty HOME, 8 cores, one synthesis
+run beside it for its first ten minutes):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - target
+     - processor time
+     - on the clock, 8 cores
+   * - ``lint``
+     - 5.4 minutes
+     - 5.3 minutes
+   * - ``test``, 98 runs, 141 left to ``make test``
+     - 54.9 minutes
+     - 11.7 minutes
+   * - ``elab``
+     - 0.4 minutes
+     - 0.4 minutes
+   * - ``mutants``, 43 rows
+     - 20.0 minutes
+     - 3.2 minutes
+   * - ``coverage``, small build
+     - 13.6 minutes
+     - 6.1 minutes
+   * - ``formal``, 19 tasks
+     - 3.4 minutes
+     - 1.7 minutes
+   * - ``.ci/run`` in all
+     - 97.7 minutes
+     - 28.3 minutes
+
+We have not run it on a machine of 2 cores. ``lint`` runs on one core, and
+the other targets keep both cores busy for most of their time, so by these
+figures such a machine needs about 55 minutes, within the limit of 120.
 
 
 Testbench
@@ -1867,12 +1901,11 @@ Known issues
 
 Failing tests and missed targets:
 
-* CI's processor time rests on a projection from the measured parts (see
-  Cost of CI) until a complete run of ``.ci/run`` with the rules of today
-  gives it. Two sets of runs left CI for ``make test`` and ``make
-  coverage`` to bring it within its time: the large-build runs of the
-  directed tests that have a small-build twin, and the large build's
-  coverage, whose miss of the branch target is listed below.
+* Two sets of runs left CI for ``make test`` and ``make coverage`` to bring
+  it within its time (see Cost of CI): the large-build runs of the directed
+  tests that have a small-build twin, and the large build's coverage, whose
+  miss of the branch target is listed below. CI was not run on a machine of
+  2 cores, so its time there is an estimate.
 * ``make test SIM=verilator`` has not been run to its end. We ran each unit
   and slice test from ``unit_arb_hazard`` onwards in ``dv/tests.mk`` with
   every seed, one test at a time, on a machine loaded by other jobs. The

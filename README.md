@@ -149,17 +149,19 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | 164 cycles on seed 1 with 256 in flight on the final design (missed after two attempts; 179, 251 and 239 on seeds 1 to 3 before the last work), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build: 97.6 % of lines, 96.1 % of branch arms, all 9 cover points hit; large build (one shortened random run): 91.6 % of lines, 81.1 % of branch arms (branches missed). Both measured before this round's changes; the new coverage runs of the large build and the shared coverage benches have not yet finished a run (see the known issues) | `make coverage` |
-| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass on the merged design: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty), the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
-| mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 4 whose lines the rework removed, and their 4 top-ups): 39 killed, 2 proved equivalent (m16 on the final design in a run of its own, 597 s), 2 waived | `make mutants` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, final design: 97.6 % of lines (1,685 of 1,727), 95.4 % of branch arms (1,219 of 1,278), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build: 96.4 % of lines and 94.2 % of branch arms on six of its eight runs, measured on an earlier design, not on the final one (see the known issues) | `make coverage` |
+| formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 19 tasks pass on the final design: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty), the slice arbiter bounded at 18 cycles, which shows its admission bound for early requests only and does not reach its credit bound | `make formal` |
+| mutants | 30 drawn, killed or proved | 43 rows (30, 2 of the atomic ALU, 11 for files of more than 150 lines that had none, less 5 whose lines the rework removed, and their 5 top-ups): on the final design 39 killed (m20 on `slice_flows` seed 2), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop`, `ihn_regs`, `ihn_memif` and `ihn_cport` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup, laid out before the virtual-clock SDC and not again), `ihn_sf` left with 5,526 router DRC violations (all missed, all laid out before this round's RTL changes; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -142.2 ps worst, -21,240 ps total over 876 of 126,547 endpoints, worst paths from the I/O port's AW input into the bridge's status register and from the snoop engine into the tracker entries; large build: -210.2 ps worst, -764,185 ps total over 18,228 of 406,583 endpoints, worst paths from a tracker entry into the memory interface's read line registers (missed after four attempts; the bridge's write issue paths of -498.2 ps are gone). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
-A clean-clone run of `.ci/run` on 8 cores took 26 minutes and 163 minutes of
-processor time for lint and test alone, so CI misses the aim of 150
-processor-minutes (see Cost of CI in `doc/verification.rst`).
+A clean-clone run of `.ci/run` of the final design with an empty HOME passed
+in 28.3 minutes on 8 cores and took 97.7 minutes of processor time, within
+the aim of 150: lint 5.4, test 54.9, elab 0.4, mutants 20.0, coverage 13.6
+and formal 3.4 (`build/ci_times.txt`; see Cost of CI in
+`doc/verification.rst`). It was not run on a machine of 2 cores.
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
 times it at the slow corner, outside CI. The slack above is that of the
