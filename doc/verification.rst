@@ -1429,7 +1429,7 @@ and every sleeper named or being woken), which fails the target. The arbiter's h
 arbiter that takes a request without its RETRY.
 
 Every property is also written as a concurrent assertion in a bound checker,
-so that it runs in every Poppy test that contains the unit:
+so that it runs in every simulation test that contains the unit:
 
 .. list-table::
    :header-rows: 1
