@@ -2459,6 +2459,22 @@ module tb_slice;
     quiesce("early beat");
   endtask
 
+  // Port 0's read of a line whose owner sent its beats around a stale one must
+  // finish with the owner's line and no tag error
+  task automatic finish_owner_read(int unsigned txn, string what);
+    int unsigned limit;
+    limit = 0;
+    while (txns[0][txn].valid && limit < 3000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(!txns[0][txn].valid, $sformatf("%s: the read did not finish within 3000 cycles", what));
+    check(txns[0][txn].data_ok, $sformatf("%s: the read did not get the owner's line", what));
+    check(tag_errors.size() == 0, $sformatf(
+          "%s: %0d tag errors, expected none", what, tag_errors.size()));
+    expect_tag_errors = 0;
+  endtask
+
   // STALE BEATS BESIDE THE OWNER'S
   // A lost-set read of a line that port 1 owns broadcasts to port 2 as well, which
   // holds nothing but sends a snoop beat before it answers without data. The owner
@@ -2474,7 +2490,6 @@ module tb_slice;
     line_addr_t line;
     int way;
     int unsigned txn;
-    int unsigned limit;
     int unsigned writes;
     bit clean;
     string what;
@@ -2533,16 +2548,7 @@ module tb_slice;
     wait_cycles(10);
     push_dat(1, held_dat[1].pop_front());
     hold_snoops[1] = 0;
-    limit = 0;
-    while (txns[0][txn].valid && limit < 3000) begin
-      @(posedge clk);
-      limit++;
-    end
-    check(!txns[0][txn].valid, $sformatf("%s: the read did not finish within 3000 cycles", what));
-    check(txns[0][txn].data_ok, $sformatf("%s: the read did not get the owner's line", what));
-    check(tag_errors.size() == 0, $sformatf(
-          "%s: %0d tag errors, expected none", what, tag_errors.size()));
-    expect_tag_errors = 0;
+    finish_owner_read(txn, what);
     if (txns[0][txn].valid) return;
     quiesce(what);
 
@@ -2570,7 +2576,6 @@ module tb_slice;
     line_addr_t line;
     int way;
     int unsigned txn;
-    int unsigned limit;
     csnp_t owner_snoop;
     rsp_in_t owner_answer;
     line = make_line(16, answer_first ? 'h1131 : 'h1130);
@@ -2610,16 +2615,7 @@ module tb_slice;
     if (!answer_first) rsp_queue[1].push_back(owner_answer);
     push_dat(1, held_dat[1].pop_front());
     hold_snoops[1] = 0;
-    limit = 0;
-    while (txns[0][txn].valid && limit < 3000) begin
-      @(posedge clk);
-      limit++;
-    end
-    check(!txns[0][txn].valid, "stale beat: the read did not finish within 3000 cycles");
-    check(txns[0][txn].data_ok, "stale beat: the read did not get the owner's line");
-    check(tag_errors.size() == 0, $sformatf(
-          "stale beat: %0d tag errors, expected none", tag_errors.size()));
-    expect_tag_errors = 0;
+    finish_owner_read(txn, "stale beat");
     if (!txns[0][txn].valid) quiesce("stale beat");
   endtask
 
