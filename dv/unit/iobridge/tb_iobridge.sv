@@ -1112,34 +1112,45 @@ module tb_iobridge;
     drain();
   endtask
 
+  // Waits until the one-line read of ID 1 has been answered, or until the limit
+  task automatic wait_other_id(inout int burst, inout int unsigned waited,
+                               input int unsigned limit);
+    while (waited < limit && (burst < 0 || rd_order[1].size() != 0)) begin
+      @(posedge clk);
+      waited++;
+      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
+    end
+  endtask
+
+  // R of the read of ID 1 must follow its data within one memory latency
+  task automatic check_other_id(int burst, string what);
+    int unsigned rec;
+    if (burst < 0 || rd_order[1].size() != 0) begin
+      report($sformatf("%s: the read of ID 1 was not answered", what));
+    end else begin
+      rec = bursts[burst].recs[0];
+      $display("%s: R of ID 1 %0d cycles after its data", what, cycle - recs[rec].done_cycle);
+      if (cycle - recs[rec].done_cycle > MEMORY_LATENCY) begin
+        report($sformatf("%s: R of ID 1 %0d cycles after its data", what,
+                         cycle - recs[rec].done_cycle));
+      end
+    end
+  endtask
+
   // A FIXED read of ID 0 with a read of ID 1 behind it, at the fixed memory
   // latency. R of ID 1 must follow its data within one memory latency.
   task automatic fixed_read_other_id();
     longint unsigned base;
     int unsigned waited;
     int burst;
-    int unsigned rec;
     base  = REGION_BASE + 64'h6000;
     burst = -1;
     stream_mode = 1'b1;
     ar_queue.push_back(directed_burst(1'b0, 0, base, 2'b00, 15));
     ar_queue.push_back(directed_burst(1'b0, 1, base + 64'h400, AXI_BURST_INCR, 1));
     waited = 0;
-    while (waited < DRAIN_LIMIT && (burst < 0 || rd_order[1].size() != 0)) begin
-      @(posedge clk);
-      waited++;
-      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
-    end
-    if (burst < 0 || rd_order[1].size() != 0) begin
-      report("FIXED read: the read of ID 1 was not answered");
-    end else begin
-      rec = bursts[burst].recs[0];
-      $display("FIXED read: R of ID 1 %0d cycles after its data", cycle - recs[rec].done_cycle);
-      if (cycle - recs[rec].done_cycle > MEMORY_LATENCY) begin
-        report($sformatf("FIXED read: R of ID 1 %0d cycles after its data",
-                         cycle - recs[rec].done_cycle));
-      end
-    end
+    wait_other_id(burst, waited, DRAIN_LIMIT);
+    check_other_id(burst, "FIXED read");
     drain();
     stream_mode = 1'b0;
   endtask
@@ -1152,7 +1163,6 @@ module tb_iobridge;
     longint unsigned base;
     int unsigned waited;
     int burst;
-    int unsigned rec;
     base = REGION_BASE + 64'ha000;
     burst = -1;
     stream_mode = 1'b1;
@@ -1161,32 +1171,14 @@ module tb_iobridge;
     ar_queue.push_back(directed_burst(1'b0, 1, base + 64'h400, AXI_BURST_INCR, 1));
     ar_queue.push_back(directed_burst(1'b0, 0, base + 64'h800, AXI_BURST_INCR, 1));
     waited = 0;
-    while (waited < HOLD_CYCLES && (burst < 0 || rd_order[1].size() != 0)) begin
-      @(posedge clk);
-      waited++;
-      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
-    end
+    wait_other_id(burst, waited, HOLD_CYCLES);
     if (rd_order[0].size() != 2) begin
       report($sformatf("held later line: %0d bursts of ID 0 open while its line is held, expected 2",
                        rd_order[0].size()));
     end
     release_held();
-    while (waited < DRAIN_LIMIT && (burst < 0 || rd_order[1].size() != 0)) begin
-      @(posedge clk);
-      waited++;
-      if (burst < 0 && rd_order[1].size() != 0) burst = rd_order[1][0];
-    end
-    if (burst < 0 || rd_order[1].size() != 0) begin
-      report("held later line: the read of ID 1 was not answered");
-    end else begin
-      rec = bursts[burst].recs[0];
-      $display("held later line: R of ID 1 %0d cycles after its data",
-               cycle - recs[rec].done_cycle);
-      if (cycle - recs[rec].done_cycle > MEMORY_LATENCY) begin
-        report($sformatf("held later line: R of ID 1 %0d cycles after its data",
-                         cycle - recs[rec].done_cycle));
-      end
-    end
+    wait_other_id(burst, waited, DRAIN_LIMIT);
+    check_other_id(burst, "held later line");
     drain();
     stream_mode = 1'b0;
   endtask
