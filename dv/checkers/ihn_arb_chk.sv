@@ -433,9 +433,18 @@ module ihn_arb_chk
   // A granted re-send counts only while some tracker is free, and a retried
   // port and class only while its class admits a credit grant. A new age
   // limit starts every count again. The bound allows 18 cycles per port past
-  // the age limit (the interlock behind an op and a rerun of the set, a RETRY
-  // and a CREDIT, and margin), looser than the proof's, which holds for two
-  // ports only.
+  // the age limit (the interlock behind two ops of the set, one of a promoted
+  // higher class and one of the request's own class in its round robin, a
+  // RETRY and a CREDIT, and margin), looser than the proof's, which holds for
+  // two ports only.
+  //
+  // After its promotion a request can still be passed, as often as they come,
+  // by reruns and, from a port already taken since then, by a granted re-send
+  // or a request of a higher class that an aged request has promoted. Their
+  // number is not bounded by the ports (a hot set's woken chains take many of
+  // its slots, and the ports taken early age again behind them), so each one
+  // adds its cost to the bound, the interlock in the request's set and one
+  // cycle in another.
   localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
   localparam int unsigned AGE_MIN = INTERLOCK * (NUM_PORTS - 1) + 1;
   localparam int unsigned WAIT_PER_PORT = 2 * INTERLOCK + 6;
@@ -458,6 +467,35 @@ module ihn_arb_chk
 
   // Retried requests and unused credit grants of each port, from below
   port_vec_t one_open;
+
+  // Cycles each port's request has waited at the slice input, as the arbiter
+  // counts them for promotion
+  int unsigned port_wait_q[NUM_PORTS];
+  port_vec_t port_promoted;
+  logic [NUM_QOS-1:0] class_promoted;
+
+  always_comb begin
+    class_promoted = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (port_valid[port] && port_promoted[port]) begin
+        class_promoted[xbar_arb_req[port].qos] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
+    assign port_promoted[port] = port_wait_q[port] >= int'(regs_arb_cfg.age_limit);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_wait_q[port] <= 0;
+      end else if (!xbar_arb_req_valid[port] || arb_xbar_req_ready[port]) begin
+        port_wait_q[port] <= 0;
+      end else begin
+        port_wait_q[port] <= port_wait_q[port] + 1;
+      end
+    end
+  end
 
   // Trackers that have taken more than one rerun since their allocation
   trk_vec_t rerun_once_q;
@@ -566,9 +604,45 @@ module ihn_arb_chk
       end
     end
 
+    // Ops that pass the promoted request beyond the ports' own share
+    port_vec_t passed_q;  // ports taken since the request was promoted
+    logic passed_again;
+    logic same_set;
+    int unsigned pass_cost;
+    int unsigned extra_q;
+
+    always_comb begin
+      passed_again = 1'b0;
+      for (int unsigned other = 0; other < NUM_PORTS; other++) begin
+        passed_again = passed_again | (arb_xbar_req_ready[other] && passed_q[other]
+            && ((xbar_arb_req[other].granted && port_has_credit[other])
+                || (class_promoted[xbar_arb_req[other].qos]
+                    && xbar_arb_req[other].qos > xbar_arb_req[port].qos)));
+      end
+    end
+
+    assign same_set = arb_sf_op_s0.valid && arb_sf_op_s0.set == set_of(
+        line_of(xbar_arb_req[port].addr)
+    );
+    assign pass_cost = (admit_counts && port_promoted[port]
+        && (arb_trk_rerun_ready || passed_again)) ? (same_set ? INTERLOCK : 1) : 0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+        extra_q  <= 0;
+      end else if (!xbar_arb_req_valid[port] || arb_xbar_req_ready[port] || age_changed) begin
+        passed_q <= '0;
+        extra_q  <= 0;
+      end else begin
+        passed_q <= passed_q | (port_promoted[port] ? arb_xbar_req_ready : '0);
+        extra_q  <= extra_q + pass_cost;
+      end
+    end
+
     // Every request is taken within the bound
     a_admit_in_time :
-    assert property (admit_wait_q <= wait_max)
+    assert property (admit_wait_q <= wait_max + extra_q)
     else begin
       failures++;
       $error;
