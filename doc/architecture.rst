@@ -301,6 +301,18 @@ between the ports of a class. The age of a request reaches the slice as its
 wait at the slice input. Its wait in the adapter and the crossbar is not
 seen by any slice (see Crossbar).
 
+After its promotion, a request loses at most two turns to each other port
+before that port ages again, one to a promoted request of a higher class and
+one to a port ahead of it in its class's round robin. Other ops can pass it
+again and again, and their number is not bounded by the ports. Reruns win s0
+over every port, granted re-sends win over new requests, and a port that was
+taken early in the wait can age again and promote a higher class, which then
+goes first. In a hot set the woken requests of long chains take many of the
+set's slots, each closing the set for the interlock, and the ports taken
+early age again behind them. The wait at the slice input then grows with the
+reruns of its set rather than with the number of ports, so the arbiter
+checker counts these ops one by one in its bound.
+
 Timing of s0. The pool counts and the first free trackers, the credit counts
 and flags and the aged port and class reach the slot choice from registers.
 The oldest aged port and class leaves a tree of compares over every port and
@@ -1325,7 +1337,9 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
    * - slice input, arrival to tracker or RETRY
      - 0 to 5 for the set interlock per operation of its set ahead of it,
        plus reruns and granted re-sends ahead of it
-     - the same, plus at most one class round of 8 ports
+     - the same, plus ``QOS_AGING.LIMIT`` until promoted, one round of the
+       8 ports after it, and one op more for each port of a higher class that
+       ages again meanwhile
    * - RETRY to credit grant
      - the wait for a tracker beyond the reservations held, at about one
        release per 2 cycles per slice, shared by round robin among the ports
