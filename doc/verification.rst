@@ -1456,8 +1456,12 @@ so that it runs in every simulation test that contains the unit:
        which the proof's restrictions hold (no register operation or sweep
        pending, every link up and response path ready, no port with more
        than one retried request or unused grant open, no tracker rerun twice
-       in one allocation, an age limit above 5 (P - 1) cycles). The bound is
-       A + 16P for both waits, looser than the proof's
+       in one allocation, an age limit above 6 (P - 1) cycles). The bound is
+       A + 18P for both waits, looser than the proof's. The admission bound
+       also adds 6 cycles (1 outside the request's set) for each rerun that
+       passes a promoted request, and for each granted re-send or promoted
+       request of a higher class that passes it from a port already taken
+       since its promotion
    * - ``ihn_hazard_owner_chk``
      - the CAM properties above, for every line. Each start of ownership
        (a lookup that does not sleep, a wake-up, a victim) is checked against
@@ -3213,15 +3217,32 @@ Weaknesses:
   to 18 cycles per port for the six-cycle interlock, and it counts waits only
   above an age limit of 43, so benches that set a lower age limit count no
   waits.
-* ``slice_flows`` seed 3 fails in ``make test`` (CI runs seed 1) on the
-  arbiter checker's admission bound: ``a_admit_in_time`` of port 7 fails from
-  cycle 13,733 on, 32 times, in the hot-set phase after the random traffic,
-  and the read, write and filter checks of the run report no error. It fails
-  so on the design as merged before this round's changes and with the
-  tracker's beat claims (``make test TESTS=slice_flows``, seeds 1, 2 and 4
-  pass). Whether the arbiter starves
-  that port past the bound or the bound is too tight for the hot set was not
-  traced.
+* ``slice_flows`` seed 3 failed the arbiter checker's admission bound
+  (``a_admit_in_time`` of port 7, 32 times from cycle 13,733, in the hot-set
+  phase), on the design as merged and before the last round's changes. We
+  traced it. A class 0 read once from the I/O port 7 reached the slice input
+  in cycle 13,524, while all eight ports waited on the hot set. It was
+  promoted after the bench's age limit of 64 cycles and taken in cycle
+  13,764, after 240 counted cycles against the bound of A + 18P = 208. In
+  the 176 cycles after its promotion 29 ops of its set went ahead of it, one
+  per 6 cycles: 9 reruns (woken or replayed requests of the set), 16
+  requests of classes 1 to 3 while their class was promoted, and 4 class 0
+  requests of ports ahead of it in the class round robin. Ports 0 to 4 were
+  taken three or four times each, because a port taken early in the wait
+  aged again behind the reruns and promoted a higher class again. Every
+  choice keeps the specification's rules (reruns first, promoted classes
+  first and the highest of them first, round robin in a class), and the
+  bench keeps every restriction under which the checker counts a wait, so
+  neither the RTL nor the bench is at fault. The bound allowed one op and
+  one rerun per port, which the rules do not give. It now also counts every
+  rerun, and every granted re-send or promoted request of a higher class
+  from a port already taken, that passes a promoted request. The
+  architecture states the same rule. Seeds 1 to 4 pass (``make test
+  TESTS=slice_flows``), and port 7's request had 114 cycles of such ops
+  against a bound of 322. The wait of a promoted request at the slice input
+  is therefore bounded by the reruns of its set and not by the number of
+  ports, and a hot set with long chains can hold a low class past the
+  128-cycle target.
 * The crossbar's snoop merge has no output register, so the path from a
   slice's snoop queue through the merge and the adapter's snoop map to its
   output register is one cycle. It has not been timed in synthesis of the
