@@ -1337,9 +1337,9 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
    * - slice input, arrival to tracker or RETRY
      - 0 to 5 for the set interlock per operation of its set ahead of it,
        plus reruns and granted re-sends ahead of it
-     - the same, plus ``QOS_AGING.LIMIT`` until promoted, one round of the
-       8 ports after it, and one op more for each port of a higher class that
-       ages again meanwhile
+     - the same, plus ``QOS_AGING.LIMIT`` until promoted, then up to two
+       turns lost to each other port, and one op more for each port of a
+       higher class that ages again meanwhile
    * - RETRY to credit grant
      - the wait for a tracker beyond the reservations held, at about one
        release per 2 cycles per slice, shared by round robin among the ports
