@@ -28,7 +28,10 @@ module ihn_arb_formal
   // for ever. A request then loses at most the interlock behind each port's
   // op of its set. A retried type loses at most the count and age latency
   // and one grant to each other port's open request, within its class's
-  // admitted cycles.
+  // admitted cycles. Granted re-sends go ahead of promoted requests, so the
+  // admission bound does not hold in fact. Another port's cycle of RETRY,
+  // CREDIT and granted re-send on the same set can pass over a promoted
+  // request for ever.
   localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
   localparam int unsigned AGE_LIMIT = INTERLOCK * (NUM_PORTS - 1) + 1;
   localparam int unsigned ADMIT_SLACK = 4 * NUM_PORTS;
@@ -389,6 +392,128 @@ module ihn_arb_formal
   // Ops that the harness never offers
   a_no_register_op :
   assert property (@(posedge clk) !rst_n || (!arb_regs_dbg_ack && !arb_regs_lost_clr_ack));
+
+  // INVARIANTS
+  // The credit unit counts each RETRY, credit grant and used reservation one
+  // cycle after its response, so its counts equal the harness's less the
+  // event still on its way. With these, every property but the two bounds
+  // closes by k-induction.
+  logic retry_event;
+  logic use_event;
+  logic credit_event;
+  int unsigned free_sum;
+  int unsigned reserved_sum;
+
+  assign retry_event  = u_dut.retry_event_q;
+  assign use_event    = u_dut.use_event_q;
+  assign credit_event = u_dut.u_credit.credit_event_q;
+
+  always_comb begin
+    free_sum = 0;
+    reserved_sum = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      free_sum = free_sum + int'(!busy_q[trk]);
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        reserved_sum = reserved_sum + int'(u_dut.u_credit.credit_cnt_q[port][c]);
+      end
+    end
+  end
+
+  // Reservations and their total
+  a_total :
+  assert property (@(posedge clk) !rst_n
+                   || (int'(u_dut.u_credit.credit_total_q) == reserved_sum + int'(credit_event)));
+
+  a_reserved_backed :
+  assert property (@(posedge clk) !rst_n
+                   || (free_sum + int'(use_event) >= int'(u_dut.u_credit.credit_total_q)));
+
+  // The arbiter's tracker sets
+  a_trk_set :
+  assert property (@(posedge clk) !rst_n || (u_dut.trk_set_q == trk_set_q));
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk_inv
+    a_hold_bound :
+    assert property (@(posedge clk) !rst_n || !busy_q[trk] || (int'(hold_q[trk]) <= HOLD_MAX));
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_inv
+    int unsigned open_sum;
+
+    always_comb begin
+      open_sum = 0;
+      for (int unsigned c = 0; c < NUM_QOS; c++) begin
+        open_sum = open_sum + int'(retried_q[port][c]) + int'(credits_q[port][c]);
+      end
+    end
+
+    a_open_bound :
+    assert property (@(posedge clk) !rst_n || (open_sum <= OUT_MAX));
+
+    // A held request was offered with nothing open, or as a granted re-send
+    a_held_open :
+    assert property (@(posedge clk) !rst_n || !hold_req_q[port] || (open_sum == 0)
+                     || (req_q[port].granted && (credits_q[port][req_q[port].qos] != '0)));
+
+    // Input waits
+    a_wait_held :
+    assert property (@(posedge clk) !rst_n
+                     || ((u_dut.u_port.wait_q[port] != '0) == hold_req_q[port]));
+
+    a_wait_below :
+    assert property (@(posedge clk) !rst_n || (wait_q[port] <= u_dut.u_port.wait_q[port]));
+
+    a_wait_plain :
+    assert property (@(posedge clk) !rst_n || !hold_req_q[port] || req_q[port].granted
+                     || (wait_q[port] == u_dut.u_port.wait_q[port]));
+
+    for (genvar c = 0; c < NUM_QOS; c++) begin : g_class_inv
+      logic here;
+      logic retry_pending;
+      logic credit_pending;
+      logic use_pending;
+
+      assign here = (int'(u_dut.event_port_q) == port) && (u_dut.event_class_q == qos_t'(c));
+      assign retry_pending = retry_event && here;
+      assign use_pending = use_event && here;
+      assign credit_pending = credit_event && (int'(u_dut.u_credit.credit_event_port_q) == port)
+          && (u_dut.u_credit.credit_event_class_q == qos_t'(c));
+
+      a_retry_count :
+      assert property (@(posedge clk) !rst_n || (int'(retried_q[port][c])
+          == int'(u_dut.u_credit.retry_cnt_q[port][c]) + int'(retry_pending) - int'(credit_pending)));
+
+      a_retry_nz :
+      assert property (@(posedge clk) !rst_n || (u_dut.u_credit.retry_nz_q[port][c]
+          == (int'(retried_q[port][c]) != int'(retry_pending))));
+
+      a_credit_count :
+      assert property (@(posedge clk) !rst_n || (int'(credits_q[port][c])
+          == int'(u_dut.u_credit.credit_cnt_q[port][c]) + int'(credit_pending) - int'(use_pending)));
+
+      a_credit_nz :
+      assert property (@(posedge clk) !rst_n
+                       || (u_dut.u_credit.credit_nz_q[port][c] == (credits_q[port][c] != '0)));
+
+      // Classes the ports never use
+      if (!CLASSES[c]) begin : g_unused
+        a_class_unused :
+        assert property (@(posedge clk) !rst_n
+                         || ((retried_q[port][c] == '0) && (credits_q[port][c] == '0)));
+      end
+
+      // Credit waits
+      a_credit_wait_open :
+      assert property (@(posedge clk) !rst_n || (retried_q[port][c] != '0)
+                       || (credit_wait_q[port][c] == '0));
+
+      a_credit_wait_age :
+      assert property (@(posedge clk) !rst_n
+                       || (credit_wait_q[port][c] <= u_dut.u_credit.age_q[port][c]));
+    end
+  end
 
   // Outputs the properties do not use
   logic unused_outputs;
