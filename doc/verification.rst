@@ -1191,9 +1191,10 @@ progress of the slice's request arbiter. Each unit has a proof
 harness in ``formal/`` that drives its ports freely, restricts them only by
 the rules of the specification, and states its properties on the ports. The
 harnesses read the RTL unchanged. Proofs run in SymbiYosys with ``abc pdr``
-and are full proofs, except the slice arbiter's, which is bounded. The CAM's proof is a k-induction in ``smtbmc``
+and are full proofs, except the slice arbiter's two progress bounds, which
+fail (see Known issues). The CAM's proof is a k-induction in ``smtbmc``
 instead, because ``abc pdr`` had not closed it after 8 minutes of processor
-time. Cover tasks run with ``smtbmc`` to the
+time. The arbiter's proof uses both. Cover tasks run with ``smtbmc`` to the
 depth given, to show that the restricted inputs still reach the interesting
 states (a full FIFO, a request passed over N-1 times, a snoop answered with
 data by both ports, a full receive buffer, the outbound credit limit).
@@ -1220,8 +1221,11 @@ The arbiter's proof runs ``ihn_arb`` with its tracker pool, port
 arbitration and credit unit in a build of two ports (one caching, one I/O),
 two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
 ports using classes 0 and 3. The harness feeds s1 to s5 from the arbiter's
-own output, so that the set interlock is the real one. It is the only
-bounded proof: ``abc bmc3`` to 18 cycles (see Known issues).
+own output, so that the set interlock is the real one. Its properties that
+hold in every cycle are proved by k-induction at depth 6, and again with
+``abc pdr`` together with the credit bound of class 3. The credit bound of
+the other classes is proved to 44 cycles with ``abc bmc3``, and the
+admission bound fails at 20 cycles.
 
 We took the bounds from the arbiter's rules. A request of a class below the
 top is promoted after A cycles of waiting (A the age limit). An op closes its
@@ -1234,7 +1238,38 @@ port and class waits for the two cycles in which a RETRY reaches the counts,
 the two cycles of the age compare, and one grant to each other port's open
 request. We allow 8 admitted cycles per port (A + 8P), counting only the
 cycles in which its class admits a credit grant, because a grant needs a
-tracker that only the environment frees.
+tracker that only the environment frees. Both bounds are wrong (see Known
+issues). The admission bound overlooks the granted re-sends, which win the
+port slot ahead of promoted requests. The credit bound overlooks that a port
+can open a retried class-3 type again as soon as it has used its grant, and
+it holds for class 3 alone.
+
+Invariants of the arbiter. The k-induction closes at depth 6 with these
+invariants, which the harness asserts along with its properties. The
+harness counts the RETRY and CREDIT responses and the used credit grants of
+every port and class, and the credit unit sees each of them one cycle later:
+
+* the credit unit's retry and reservation counts equal the harness's counts
+  less the RETRY, CREDIT or used grant of the previous cycle that has not
+  reached them yet, and its non-zero flags follow from them
+* the reservation total is the sum of the reservation counts plus the
+  CREDIT of the previous cycle, and the free trackers plus the reservation
+  used in the previous cycle cover it
+* the arbiter's set of every tracker is the harness's, and a busy tracker
+  has been held for at most 3 cycles
+* a port keeps at most one retried request or unused credit grant, none of
+  a class it does not use, and a request it holds was offered with nothing
+  open or as a granted re-send of a class it holds a grant for
+* the arbiter's input wait of a port is non-zero exactly while the port
+  holds a request, never below the harness's wait, and equal to it for a
+  request that is not a granted re-send
+* a port and class without retried requests has no credit wait, and its
+  credit wait never exceeds its age in the credit unit
+
+The credit bound is not inductive with these. Its wait counts only the
+cycles in which the class admits a credit grant, so the induction step can
+start from a wait at the bound with the grant still some admitted cycles
+away, however deep it looks back.
 
 Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
 these invariants, which the harness asserts along with its properties. The
@@ -1282,7 +1317,7 @@ assume:
   rerun per allocation, of its own set, held until taken. No register
   operation or sweep is requested, every link is up, every response path
   is ready, the reservations keep to the register's limit, and the age
-  limit is 6 cycles
+  limit is 7 cycles
 
 .. list-table::
    :header-rows: 1
@@ -1317,7 +1352,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 33
+     - 32
    * - ``ihn_xbar``
      - every inbound response reaches the slice of its home tag in the next
        cycle, once. Inbound data beats of one port to one slice reach it in
@@ -1329,7 +1364,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 47
+     - 24
    * - ``ihn_xbar``
      - a snoop, response or data beat taken from a slice is the next message
        on its port's link, one per cycle, never over a message not yet taken,
@@ -1337,7 +1372,7 @@ assume:
      - full
      - abc pdr
      - pass
-     - 3
+     - 7
    * - ``ihn_xbar``
      - after a slice's beat 0 is taken, while that slice offers its beat 1 no
        other slice's beat is taken for that port
@@ -1345,7 +1380,7 @@ assume:
      - abc pdr
      - pass since the merge holds a port for a line's second beat. It failed
        before, with a trace of 4 cycles
-     - 4
+     - 7
    * - ``ihn_snoop``
      - one message per expected port with the snoop's operation and line,
        done reported once per snoop and only when every expected port has
@@ -1356,14 +1391,14 @@ assume:
      - full
      - abc pdr
      - pass
-     - 66
+     - 59
    * - ``ihn_cport_tx``
      - no message on the link without a credit held, one source at a time,
        a sent message on the link in the next cycle with its value
      - full
      - abc pdr
      - pass
-     - 3
+     - 1
    * - ``ihn_cport_rx``
      - credits held by the sender plus messages buffered never exceed the
        depth, a credit only on a link that stays up, a message refused exactly
@@ -1381,36 +1416,55 @@ assume:
      - full (k-induction, depth 4)
      - smtbmc bitwuzla
      - pass
-     - 3
+     - 4
    * - ``ihn_arb``
      - a request taken from the slice input gets a tracker or a RETRY in
        that cycle, a re-send that uses a credit grant gets a tracker, a
        CREDIT answers a retried request of its port and class, a tracker is
-       allocated only when free. Every request is taken within A + 4P
-       cycles of waiting, and a port and class with retried requests gets a
-       CREDIT within A + 8P cycles in which its class admits a credit grant
-       (A the age limit, P the ports). A granted re-send's wait counts only
-       while some tracker is free
-     - bounded, depth 18
+       allocated only when free
+     - full (k-induction, depth 6)
+     - smtbmc yices
+     - pass
+     - 3
+   * - ``ihn_arb``
+     - a port and class with retried requests gets a CREDIT within A + 8P
+       cycles in which its class admits a credit grant (A the age limit, P
+       the ports)
+     - bounded, depth 44
      - abc bmc3
-     - pass. The credit bound is not reached at this depth
-     - 95
+     - pass. The bound does not hold below class 3 (see Known issues)
+     - 84
+   * - ``ihn_arb``
+     - the same for class 3, with the properties above
+     - full
+     - abc pdr
+     - pass
+     - 33
+   * - ``ihn_arb``
+     - every request is taken within A + 4P cycles of waiting. A granted
+       re-send's wait counts only while some tracker is free
+     - bounded, depth 21
+     - abc bmc3
+     - fails at step 20, a known issue
+     - 30
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
      - depth 10 to 16
      - smtbmc yices
      - pass
-     - 0
+     - 2
 
 The times are processor seconds of each task as sby reports them, from one
 run of ``make formal`` with two tasks at a time on an 8-core machine with a
-load of about 25 (211 s in all). The whole target, sby and Yosys included,
-took 228 s of processor time (223 user, 5 system) and 220 s of wall time,
-within the budget of 10 minutes of processor time on a 2-core machine. A run
-before the CAM's proof became a k-induction and the arbiter's run was added,
-on a more heavily loaded machine, took 271 s of processor time and 534 s of
-wall time.
+load of about 15 (287 s in all). The whole target, sby and Yosys included,
+took 307 s of processor time (296 user, 10 system) and 217 s of wall time,
+within the budget of 10 minutes of processor time on a 2-core machine. With
+the arbiter's one bounded task of 18 cycles in place of its four tasks, the
+target had taken 228 s of processor time and 220 s of wall time at a load
+of about 25. A run before the CAM's proof became a k-induction and the
+arbiter's run was added, on a more heavily loaded machine, took 271 s of
+processor time and 534 s of wall time.
 
 A task passes only on the status PASS. A known-issue task must end in FAIL.
 An error, a time-out (``FORMAL_TIMEOUT``, 600 s a task), an undecided proof
@@ -2732,31 +2786,54 @@ Weaknesses:
   issue) no longer replays the same traffic. ``tb_top_streaming`` seed 1
   still reports 81.7 % of the read bandwidth.
 
-* The arbiter's progress proof is bounded at 18 cycles. At the proof's size
-  its bounds are A + 4P = 15 and A + 8P = 23 cycles. A wait past 15 cycles
-  can first be seen at step 17, so the admission bound is shown only for
-  requests that start waiting in the first cycle after reset, and the
-  credit bound is not reached at all. Neither bound is proved in general.
-  With the six-cycle interlock the proof passed in 102 s of processor time
-  (its ``make formal`` task alone).
-  The depth is what fits in about 100 s of processor time (95 s in
-  ``make formal``, 97 s measured alone with the time command). On an
-  earlier form of the harness with looser bounds, ``abc pdr`` reached frame
-  13 in 19 minutes on the clock without closing, and ``abc bmc3`` depth 16
-  in 20 minutes on the clock with no failure, both on a loaded machine. With
-  the properties that hold in every cycle alone, ``abc pdr`` reached frame
-  16 in 317 s of processor time and had not closed. A run of the present
-  harness with the admission bound set to A + 4 failed at step 15 (77 s of
-  processor time), with a class-0 request behind two class-3 ops of its set,
-  a RETRY and a CREDIT, so the bound can be no tighter than A + 5.
-  A k-induction run of the harness as it stands, with no added invariants
-  (task ``prove`` of ``formal/ihn_arb.sby``, smtbmc with yices, depth 32,
-  which ``make formal`` does not run), was stopped undecided after 30
-  minutes on the clock on a loaded machine. Its base case had been checked
-  to step 15 and its induction step had not been decided, so it is no
-  result. ``abc bmc3`` with a depth of 32, run alone on the same machine,
-  had finished step 18 after 1,728 s of processor time. The credit bound
-  of 23 cycles is therefore still not reached by any proof run.
+* The arbiter's admission bound does not hold, and no bound does. Granted
+  re-sends win the port slot ahead of every new request, promoted ones
+  included, so another port that keeps re-sending on the set of a waiting
+  request passes over it for as long as it keeps doing so.
+  ``ihn_arb@admit`` (``abc bmc3``, depth 21, 30 s of processor time)
+  fails at step 20. Port 0's class-0 request waits 16 cycles, past
+  A + 4P = 15, while port 1 takes a class-3 op of the same set and then,
+  twice, has a class-0 request retried, takes the CREDIT and wins the slot
+  with its granted re-send as soon as the set is clear. A run with
+  re-sends only under a credit grant and a bound of A + 33, on a copy of the
+  harness that was not kept, failed at step 45 (202 s of processor time).
+  Port 1's class-3 request waited 41 cycles while port 0 repeated the same
+  loop every 6 cycles, six times over, with its class-0 requests retried
+  because a reservation of 1 for class 1 kept class 0 out. Nothing in that
+  loop grows but the waiting port's own wait, which saturates, so it can
+  repeat for ever. The rule is the interface specification's (Arbitration),
+  so a fix changes the specification and the RTL together, for example by
+  letting a promoted request go ahead of granted re-sends. The tracker-wait
+  target is exposed to the same loop wherever two ports share a set, and
+  the checker's admission bound can be exceeded in simulation in the same
+  way, though no test has shown it.
+* The arbiter's credit bound does not hold below class 3. Credit grants go
+  to class 3 first, so a port that keeps a class-3 type retried takes the
+  admitted cycles that a waiting lower class needs. A copy of the harness
+  that counted the admitted cycles in which port 0's aged class-0 type was
+  the oldest and still had no grant (bound 3, not kept) failed at step 25
+  (64 s of processor time). Every 4 cycles port 1 had a class-3 request
+  retried while the pool admitted no class, took the CREDIT in the one cycle in
+  which class 0 was admitted as well, and used it at once. Each loop adds
+  one admitted cycle to the class-0 wait, so A + 8P is passed after about
+  24 loops, some 100 cycles, beyond any run. ``ihn_arb@bmc`` (depth 44)
+  therefore shows the bound only for types retried in about the first 18
+  cycles. For class 3 the bound holds, and ``ihn_arb@credit3`` proves it
+  with ``abc pdr``. Class 3 first is again the interface specification's
+  rule (Arbitration), so a fix changes both, for example by bounding the
+  class-3 grants that may pass over an aged type that its class admits.
+  The checker's credit bound can be exceeded in simulation in the same way.
+* k-induction with the arbiter's invariants closes at depth 6 for every
+  property but the two bounds (``ihn_arb@prove``). For the credit bound it
+  fails at depth 10 at ``g_port[0].g_class[0].a_credit_in_time``, and no
+  depth can help. The trace starts with port 0's class-0 wait at 23 and its
+  type aged and the oldest. Class 0 is not admitted in the first 8 cycles,
+  and in the first admitted cycle port 1's retried class-3 type takes the
+  CREDIT, so the wait reaches 24. Those 8 cycles could be any number.
+  ``abc pdr`` had not closed two of the invariants (the input wait never
+  below the harness's, and the credit wait never above the age) after 4
+  minutes on the clock on a loaded machine, so ``ihn_arb@credit3`` leaves
+  them to the k-induction.
 * By the specification's rule that promoted classes go first, highest first,
   a promoted request of a low class can be passed over for ever by requests
   of a higher class that are promoted themselves. That happens whenever the
