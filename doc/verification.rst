@@ -1911,7 +1911,8 @@ Other make targets
        The large build's added runs have no figures yet (see known issues)
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
-     - in CI. 19 tasks pass, 221 s of processor time in a clean clone
+     - in CI. 21 tasks pass and the arbiter's admission bound fails as a
+       known issue, 307 s of processor time (see Formal proofs)
    * - ``synth``
      - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
        both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
@@ -2849,7 +2850,9 @@ Weaknesses:
   (hot-line phase, four ports on one set, age limit 16), a class-0 request
   waited 68 cycles while class-2 and class-3 requests of the same set were
   taken, over the A + 4P bound of the two-port proof. The checker therefore
-  counts a wait only for age limits above 5 (P - 1) and allows A + 16P.
+  counts a wait only for age limits above 6 (P - 1) and allows A + 18P, plus
+  the cost of every rerun and repeated pass after the promotion (see the
+  ``slice_flows`` seed 3 entry below).
   Neither the proof nor the checker gives the requirement's tracker-wait
   target a bound at full load, where ``tb_top_saturation`` measures it.
 * Credit grants age by port and class, and an aged port and class keeps its
