@@ -732,6 +732,13 @@ A name with ``(_small)`` runs on both builds.
        beat 1. Each read must finish within 3,000 cycles with the owner's
        line and no TAG error. Memory must then hold the owner's line, and the
        clean line must not be written. ``slice_flows`` runs the same cases
+   * - ``slice_stale_owner_swap``
+     - the read of ``slice_stale_owner`` with the owner's answer held back:
+       the owner's beat 0, port 2's beat 0, port 2's answer without data, the
+       owner's answer and then its beat 1, so neither port has answered when
+       port 2's beat arrives. The read must finish within 3,000 cycles with
+       the owner's line and no TAG error, and memory must hold the owner's
+       line (design review row R9-3)
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -2358,6 +2365,15 @@ Failing tests and missed targets:
   waited for a caching answer on in the order of its list, not in the
   order in which they were answered, and it now hands them on in answer
   order.
+* ``slice_stale_owner_swap`` fails ("the read did not finish within 3000
+  cycles", cycle 4,109). A snoop beat of a target that has not answered
+  replaces, in the line buffer and in the claim, an earlier beat of the
+  same index whose port has not answered either. Here the earlier beat is
+  the owner's, the later port answers without data and its beat is
+  forgotten, so beat 0 of the owner's line is gone and the read waits for
+  ever. The owner's part of the case is legal, because the interface does
+  not order a port's answer and its data, and the second target breaks the
+  protocol (design review row R9-3, medium).
 * The second READ_ONCE seen after a trial change of the write side was traced
   with R interleaving (``unit_iobridge`` seed 3, cycle 2560). A read burst
   that broke the AXI rules was answered on R while its number still waited
@@ -2858,19 +2874,6 @@ Weaknesses:
   1,606 cells of the small build's synthesized netlist. The equivalence
   proof compares the routed netlist without them.
 
-* A snoop beat of a target that has not answered yet replaces, in the line
-  buffer, an earlier beat of the same index whose port has not answered
-  with data either. If the earlier beat was the owner's and the later port
-  then answers without data, the owner's beat is gone and the read waits
-  for ever. This needs the owner's beat to land before its answer with data
-  reaches the tracker, and a second target that breaks the protocol with a
-  beat of that index before that answer. The interface does not order a
-  port's answer and its data, so the owner's part of the case is legal
-  (design review row R9-3, medium). A copy of ``slice_stale_owner`` whose
-  case ``STALE_AFTER_OWNER`` held port 1's answer until 10 cycles after
-  port 2's answer failed ("the read did not finish within 3000 cycles",
-  cycle 4,109). That case is not yet a test of the project. The fix needs a
-  second place for a beat of a second unanswered target to land.
 * A snoop beat that a target still owes but whose index already holds the
   beat of a port that answered with data is dropped without a TAG error, so
   a stale beat after the owner's, or a second beat of one index from the

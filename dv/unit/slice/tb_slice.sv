@@ -2483,7 +2483,8 @@ module tb_slice;
   typedef enum int {
     STALE_BEFORE_OWNER,  // stale beat 0, owner's beat 0, port 2's answer, owner's beat 1
     STALE_AFTER_OWNER,   // owner's beat 0, stale beat 0, port 2's answer, owner's beat 1
-    STALE_DIRTY_BESIDE   // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
+    STALE_DIRTY_BESIDE,  // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
+    STALE_BEFORE_ANSWER  // owner's beat 0, stale beat 0, port 2's answer, owner's answer, beat 1
   } stale_case_e;
 
   task automatic stale_owner_case(stale_case_e kind);
@@ -2495,6 +2496,7 @@ module tb_slice;
     string what;
     htag_t htag;
     csnp_t owner_snoop;
+    rsp_in_t owner_answer;
     what = kind.name();
     clean = (kind == STALE_DIRTY_BESIDE);
     line = make_line(33 + int'(kind), 'h1140);
@@ -2530,6 +2532,13 @@ module tb_slice;
     divert_snoop_dat[1] = 0;
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
 
+    // The owner's answer waits until after port 2's, so that neither port has
+    // answered when the stale beat takes index 0
+    if (kind == STALE_BEFORE_ANSWER) begin
+      check(rsp_queue[1].size() != 0, $sformatf("%s: the owner gave no answer", what));
+      owner_answer = rsp_queue[1].pop_back();
+    end
+
     if (kind == STALE_BEFORE_OWNER) begin
       push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
                     byte_en: '1, data: '1});
@@ -2546,6 +2555,10 @@ module tb_slice;
     // Port 2 answers without data, then the owner's last beat
     hold_snoops[2] = 0;
     wait_cycles(10);
+    if (kind == STALE_BEFORE_ANSWER) begin
+      rsp_queue[1].push_back(owner_answer);
+      wait_cycles(10);
+    end
     push_dat(1, held_dat[1].pop_front());
     hold_snoops[1] = 0;
     finish_owner_read(txn, what);
@@ -3263,6 +3276,9 @@ module tb_slice;
 `elsif IHN_REVIEW_STALE_OWNER
     test_stale_owner_beats();
     finish_review("stale beats beside the owner's");
+`elsif IHN_STALE_BEFORE_ANSWER
+    stale_owner_case(STALE_BEFORE_ANSWER);
+    finish_review("stale beat before the owner's answer");
 `endif
 
     test_latency();
