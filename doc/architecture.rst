@@ -730,48 +730,69 @@ errors, with two exceptions. The beats of data after SNP_INVALID are sunk by
 the snoop engine, from a target that has not answered or that answered with
 data, until the tracker's next snoop, so they are dropped without a tag
 error and the answer is recorded as SNOOPRSP. A snoop beat that is owed but
-finds its index closed is dropped without a tag error as well.
+finds its index closed is dropped without a tag error as well. The check also
+names the place that a taken beat is written to (below).
 
 Snoop data landing. Snoop data may reach the slice before its answer, and in
 a lost-set broadcast every port of the domain is a target, so a beat can
 come from a port that then answers without data. Such a port breaks the
 protocol, but its beat must not cost the owner's line, because the home
-cannot tell the two apart until they answer. Each entry keeps per beat
-index a claim, the source port of the claimed beat, a landed flag and a
-dirty flag, and collects the ports that answer its snoop with data while the
-snoop is out. The tracker unit decodes those answers from the response
-channel beside the COMP_ACKs.
+cannot tell the two apart until they answer. Each beat index therefore has
+two places in the line buffer, the tracker's own entry and the matching
+entry of its spare line. Per index the entry keeps a place bit and two
+claims, the kept beat in the place that the bit names and a second beat in
+the other place. Each claim holds the source port, a landed flag and a dirty
+flag. The entry also collects the ports that answer its snoop with data
+while the snoop is out. The tracker unit decodes those answers from the
+response channel beside the COMP_ACKs, and registers the answers without
+data, which reach the entries a cycle later.
 
 * A beat that passes the check claims its index and records its port. It
   lands a cycle later, when the data path writes it, and its own dirty flag
-  replaces the one of the beat before it.
-* An index is closed once its beat comes from a port that has answered with
-  data, and a write beat closes its index when it is claimed. Until then a
-  later snoop beat of that index replaces the earlier one in the buffer and
-  in the entry, since either may turn out to be the owner's.
-* When a port answers without data, the snoop engine names the indexes whose
-  last beat came from it, and the entry forgets them, unless a later beat of
-  that index lands in the same cycle.
-* When the snoop ends with data, only the beats of ports that answered with
-  data are kept.
-* Dirty snoop data goes to memory once the line is whole and both of its
-  beats come from ports that answered with data, which may be before the
-  last answer is in. Its dirty flags are then cleared, so it is written
-  once.
+  replaces the one of the beat before it in that place.
+* The first beat of an index is the kept beat. A later beat of the same port
+  replaces its own claim in the same place. A beat of another port becomes
+  the second beat, in the other place, so that neither copy is written over
+  while neither port has answered.
+* A beat of a third port, while both places hold beats of two other ports
+  that have not answered, is refused and recorded as a TAG error of its
+  port. Only one target may send data, so two of the three ports have broken
+  the protocol, and the home tolerates one such port per snoop.
+* An index is closed once either of its beats comes from a port that has
+  answered with data, and a write beat closes its index when it is claimed.
+* In the cycle after a port answers without data, and while the link of a
+  port that has not answered is down, the entry forgets that port's beats.
+  If the kept beat goes and the second stays, the second becomes the kept
+  beat and the place bit flips. The snoop engine already refuses the port's
+  later beats in the cycle of the answer, and a snoop ends no earlier than
+  the cycle after its last answer.
+* When the snoop ends with data, the kept beat stays if its port answered
+  with data, and otherwise a second beat of such a port becomes the kept
+  beat. Every other claim is dropped.
+* Dirty snoop data goes to memory once the line is whole and both kept beats
+  come from ports that answered with data, which may be before the last
+  answer is in. Its dirty flags are then cleared, so it is written once.
 
-Because the dirty flag is kept per beat, a forgotten dirty beat leaves no
-dirty line behind. Two targets that have not answered and send beats of one
-index are told apart only by their answers, so the later beat is kept (see
-the known issues in the verification plan).
+A beat of a port that then answers without data is forgotten without an
+error, because it could not be judged when it came. A later beat of that
+port is refused by the check and recorded as a TAG error. The place bits go
+to the data path, which reads every beat of the line from its kept place
+(sends, memory writes and the old beat of a merge or an atomic). They are
+cleared when the flow starts and kept across GO, because the write data is
+merged over the kept beats. Because the dirty flag is kept per beat and per
+claim, a forgotten dirty beat leaves no dirty line behind.
 
 Data path and memory interface
 ------------------------------
 
 Tracker ``n`` of a slice owns entries ``2n`` and ``2n+1`` of two RAMs: the
 line buffer, written only by inbound data (snoop data and write data), and the
-read buffer, written only by memory read data. It also owns a spare entry of
-the line buffer, placed after the entries of every tracker. Each line-buffer beat has a
-byte mask in flops, which becomes the strobes of its memory write. Memory read
+read buffer, written only by memory read data. It also owns a spare line of
+the line buffer, entries ``2n`` and ``2n+1`` after the entries of every
+tracker, which doubles the line buffer to 256 entries in the large build and
+128 in the small one. Each beat index has one byte mask in flops, written by
+every beat of that index in either place, which becomes the strobes of its
+memory write. Memory read
 data either goes straight to the requester (below) or has a place in the read
 buffer, so ``hn_mem_r_ready`` never falls after reset and a slow port never
 holds R for the other ports.
@@ -835,15 +856,17 @@ The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
 
 A merge or a full-line atomic writes over dirty snoop data, which memory still
 needs if the requester's link is lost before its second write beat. The first
-write beat to reach i4 is therefore written to the tracker's spare entry, and
-the second one in place. Per tracker, flops record which write beats have
-been written and which beat sits in the spare entry. Once both are in, every
-read of that beat (memory write or send) is taken from the spare entry, and
-before that from the tracker's own entry, which still holds the snooped beat.
+write beat to reach i4 is therefore written to the place of its index that
+does not hold the kept snoop beat, and the second one over its kept beat.
+Per tracker, flops record which write beats have been written and which beat
+sits in the other place. Once both are in, every read of that beat (memory
+write or send) is taken from the other place, and before that from the kept
+place, which still holds the snooped beat.
 The next write mode or snoop beat of the tracker clears the record. The
 forwarding into i1, i2 and i3 still compares the beat's own entry, so the
-lookup of the record stays off the path into the ALU. A write to a spare entry
-can only meet a later beat of the same entry if that beat is a duplicate.
+lookup of the record stays off the path into the ALU. A write to the other
+place can only meet a later beat of the same index if that beat is a
+duplicate.
 
 Bytes of a memory write beat whose strobe is low are driven as zero.
 
@@ -1232,9 +1255,9 @@ follow from that rule. They are not a layout result.
      - 512 x 22
      - 4 x 128x64
    * - line buffer
-     - 192 x 256
+     - 256 x 256
      - 8 x 128x64
-     - 96 x 256
+     - 128 x 256
      - 4 x 128x64
    * - read buffer
      - 128 x 256
