@@ -755,9 +755,10 @@ data, which reach the entries a cycle later.
   the second beat, in the other place, so that neither copy is written over
   while neither port has answered.
 * A beat of a third port, while both places hold beats of two other ports
-  that have not answered, is refused and recorded as a TAG error of its
-  port. Only one target may send data, so two of the three ports have broken
-  the protocol, and the home tolerates one such port per snoop.
+  that have not answered, replaces the second beat. Only one target may
+  send data, so two of the three ports have broken the protocol. The
+  owner's beat then survives if it came first or last, and the home
+  tolerates one such port per snoop in any order.
 * An index is closed once either of its beats comes from a port that has
   answered with data, and a write beat closes its index when it is claimed.
 * In the cycle after a port answers without data, and while the link of a
