@@ -243,10 +243,9 @@ slice_stale_owner.seeds := 1
 slice_stale_owner.dut := ihn_slice
 slice_stale_owner.defines := IHN_REVIEW_STALE_OWNER
 
-# A stale beat 0 of a false target after the owner's beat 0, both before either
-# port answers, then the false target's answer without data and the owner's
-# answer. Known issue: the stale beat replaces the owner's, which is then
-# forgotten, and the read hangs (design review row R9-3).
+# Stale snoop beats of false targets beside the owner's beats, all before any of
+# them answers, then the false targets' answers without data and the owner's
+# answer (design review row R9-3)
 TESTS += slice_stale_owner_swap
 slice_stale_owner_swap.build := large
 slice_stale_owner_swap.top := tb_slice
@@ -254,7 +253,6 @@ slice_stale_owner_swap.files := dv/unit/slice/tb_slice.sv
 slice_stale_owner_swap.seeds := 1
 slice_stale_owner_swap.dut := ihn_slice
 slice_stale_owner_swap.defines := IHN_STALE_BEFORE_ANSWER
-slice_stale_owner_swap.known := yes
 
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full

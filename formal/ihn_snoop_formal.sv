@@ -12,9 +12,6 @@ module ihn_snoop_formal
     input cport_vec_t regs_snp_can_hold_s,
     input logic          dp_snp_dat_check_valid,
     input dp_dat_check_t dp_snp_dat_check,
-    input logic          trk_snp_dat_ok,
-    input logic          dp_snp_dat_valid,
-    input dp_dat_event_t dp_snp_dat,
 
     input logic     dec_snp_valid_s4,
     input snp_req_t dec_snp_s4,
@@ -44,7 +41,6 @@ module ihn_snoop_formal
   cport_vec_t                      snp_regs_err_ports;
   cport_vec_t                      snp_regs_rule_ports;
   logic                            snp_trk_dat_sink;
-  logic         [   NUM_TRK-1:0][1:0] snp_trk_lb_void;
   logic                            snp_regs_snoop;
 
   ihn_snoop #(
@@ -73,10 +69,6 @@ module ihn_snoop_formal
       .dp_snp_dat_check_valid(dp_snp_dat_check_valid),
       .dp_snp_dat_check     (dp_snp_dat_check),
       .snp_trk_dat_sink     (snp_trk_dat_sink),
-      .trk_snp_dat_ok       (trk_snp_dat_ok),
-      .dp_snp_dat_valid     (dp_snp_dat_valid),
-      .dp_snp_dat           (dp_snp_dat),
-      .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_err_ports   (snp_regs_err_ports),

@@ -11,7 +11,6 @@ module ihn_dp_inbound_chk
     input dp_wr_cfg_t           trk_dp_wr_cfg,
     input logic                 alu_dp_valid_a3,
     input logic                 lbuf_wr_en,
-    input logic [$clog2(NUM_TRK * (BEATS + 1))-1:0] lbuf_wr_addr,
     input logic       [TRK_W:0] in_addr_i2,
     input logic       [TRK_W:0] in_addr_i3,
     input logic       [TRK_W:0] in_addr_i4,
@@ -48,11 +47,6 @@ module ihn_dp_inbound_chk
       in_valid_i4 && in_operand_i4
       |-> !$past(lbuf_wr_en && in_valid_i3 && in_operand_i3 && in_addr_i3 == in_addr_i4)
       && !$past(lbuf_wr_en && in_valid_i2 && in_operand_i2 && in_addr_i2 == in_addr_i4, 2));
-
-  // Own entries and one spare entry per tracker, nothing past them
-  a_wr_addr_in_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lbuf_wr_en |-> int'(lbuf_wr_addr) < NUM_TRK * (BEATS + 1));
 
   // WRITE MODES
   a_wr_cfg_mode :

@@ -13,8 +13,11 @@ module ihn_datapath
     output logic          dp_trk_dat_check_valid,
     output dp_dat_check_t dp_trk_dat_check,
     input  logic          trk_dp_dat_ok,
+    input  logic          trk_dp_dat_spare,
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
+    output logic          dp_trk_dat_spare,
+    input  logic          [NUM_TRK*BEATS-1:0] trk_dp_lb_spare,  // kept beats in the spare line
 
     // Write mode of each tracker's write data
     input logic       trk_dp_wr_cfg_valid,
@@ -57,7 +60,7 @@ module ihn_datapath
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
-  localparam int unsigned LBUF_DEPTH = BUF_DEPTH + NUM_TRK;  // a spare entry per tracker
+  localparam int unsigned LBUF_DEPTH = 2 * BUF_DEPTH;  // a spare line per tracker
   localparam int unsigned LBUF_ADDR_W = $clog2(LBUF_DEPTH);
 
   typedef logic [TRK_W:0] buf_addr_t;
@@ -71,6 +74,7 @@ module ihn_datapath
   logic       lbuf_in_read;
   logic       rbuf_in_read;
   buf_addr_t  in_addr_i0;
+  logic       in_spare_i0;
   data_t      lbuf_rd_data;
   data_t      rbuf_rd_data;
   logic       lbuf_wr_en;
@@ -79,7 +83,7 @@ module ihn_datapath
   buf_addr_t  wdata_addr;
   byte_en_t   wdata_strb;
   lbuf_addr_t           out_lbuf_rd_addr;
-  logic [BUF_DEPTH-1:0] hold_spare;
+  logic [BUF_DEPTH-1:0] read_spare;
 
   ihn_dp_inbound u_inbound (
       .clk                   (clk),
@@ -89,13 +93,17 @@ module ihn_datapath
       .dp_trk_dat_check_valid(dp_trk_dat_check_valid),
       .dp_trk_dat_check      (dp_trk_dat_check),
       .trk_dp_dat_ok         (trk_dp_dat_ok),
+      .trk_dp_dat_spare      (trk_dp_dat_spare),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .dp_trk_dat_spare      (dp_trk_dat_spare),
+      .trk_dp_lb_spare       (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),
       .trk_dp_wr_cfg         (trk_dp_wr_cfg),
       .lbuf_in_read          (lbuf_in_read),
       .rbuf_in_read          (rbuf_in_read),
       .in_addr_i0            (in_addr_i0),
+      .in_spare_i0           (in_spare_i0),
       .lbuf_rd_data          (lbuf_rd_data),
       .rbuf_rd_data          (rbuf_rd_data),
       .lbuf_wr_en            (lbuf_wr_en),
@@ -103,7 +111,7 @@ module ihn_datapath
       .lbuf_wr_data          (lbuf_wr_data),
       .mask_rd_addr          (wdata_addr),
       .mask_rd_data          (wdata_strb),
-      .hold_spare            (hold_spare)
+      .read_spare            (read_spare)
   );
 
   // OUTBOUND DATA
@@ -142,7 +150,7 @@ module ihn_datapath
       .dp_trk_io_sent_idx    (dp_trk_io_sent_idx),
       .lbuf_in_read          (lbuf_in_read),
       .rbuf_in_read          (rbuf_in_read),
-      .hold_spare            (hold_spare),
+      .read_spare            (read_spare),
       .out_lbuf_rd_en        (out_lbuf_rd_en),
       .out_lbuf_rd_addr      (out_lbuf_rd_addr),
       .lbuf_rd_data          (lbuf_rd_data),
@@ -156,7 +164,7 @@ module ihn_datapath
 
   // BUFFER RAMS
   // Inbound reads take the read ports first, and sends and memory writes wait.
-  // A line read takes a held write beat from its tracker's spare entry.
+  // A beat is read from its tracker's spare line where its kept copy sits.
   // A forwarded beat skips the read buffer.
   logic       lbuf_rd_en;
   lbuf_addr_t lbuf_rd_addr;
@@ -166,7 +174,7 @@ module ihn_datapath
 
   assign lbuf_rd_en = lbuf_in_read || out_lbuf_rd_en;
 
-  assign lbuf_rd_addr = lbuf_in_read ? lbuf_addr_t'(in_addr_i0) : out_lbuf_rd_addr;
+  assign lbuf_rd_addr = lbuf_in_read ? {in_spare_i0, in_addr_i0} : out_lbuf_rd_addr;
 
   assign rbuf_rd_en   = rbuf_in_read || out_rbuf_rd_en;
   assign rbuf_rd_addr = rbuf_in_read ? in_addr_i0 : out_rbuf_rd_addr;

@@ -11,8 +11,13 @@ module ihn_dp_inbound
     output logic          dp_trk_dat_check_valid,
     output dp_dat_check_t dp_trk_dat_check,
     input  logic          trk_dp_dat_ok,
+    input  logic          trk_dp_dat_spare,  // the beat goes to the spare line
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
+    output logic          dp_trk_dat_spare,
+
+    // Kept snoop beats that sit in the spare line
+    input logic [NUM_TRK*BEATS-1:0] trk_dp_lb_spare,
 
     // Write mode of each tracker's write data
     input logic       trk_dp_wr_cfg_valid,
@@ -22,23 +27,24 @@ module ihn_dp_inbound
     output logic            lbuf_in_read,
     output logic            rbuf_in_read,
     output logic  [TRK_W:0] in_addr_i0,
+    output logic            in_spare_i0,
     input  data_t           lbuf_rd_data,
     input  data_t           rbuf_rd_data,
 
     // Line-buffer write and byte masks
     output logic                                         lbuf_wr_en,
-    output logic     [$clog2(NUM_TRK * (BEATS + 1))-1:0] lbuf_wr_addr,
+    output logic     [$clog2(2 * NUM_TRK * BEATS)-1:0]   lbuf_wr_addr,
     output data_t                                        lbuf_wr_data,
     input  logic     [                          TRK_W:0] mask_rd_addr,
     output byte_en_t                                     mask_rd_data,
 
-    // Beats whose reads go to their tracker's spare entry
-    output logic [NUM_TRK*BEATS-1:0] hold_spare
+    // Beats whose reads go to their tracker's spare line
+    output logic [NUM_TRK*BEATS-1:0] read_spare
 );
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int unsigned LBUF_ADDR_W = $clog2(NUM_TRK * (BEATS + 1));
+  localparam int unsigned LBUF_ADDR_W = $clog2(2 * BUF_DEPTH);
 
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
   typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
@@ -47,9 +53,9 @@ module ihn_dp_inbound
     return {trk_slot(trk), beat};
   endfunction
 
-  // Own entries first, then one spare entry per tracker
-  function automatic lbuf_addr_t spare_addr(trk_idx_t trk);
-    return lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(trk_slot(trk));
+  // Own entries first, then the spare line of every tracker
+  function automatic lbuf_addr_t lbuf_addr(buf_addr_t addr, logic spare);
+    return {spare, addr};
   endfunction
 
 
@@ -124,6 +130,7 @@ module ihn_dp_inbound
   logic     in_valid_i3_q;
   in_beat_t in_beat_i3_q;
   logic     in_valid_i4_q;
+  logic     in_spare_i4_q;
   // verilator lint_off UNUSEDSIGNAL
   in_beat_t in_beat_i4_q;  // the source port is used by the check in i3 only
   // verilator lint_on UNUSEDSIGNAL
@@ -169,6 +176,7 @@ module ihn_dp_inbound
   end
 
   assign in_addr_i0 = buf_addr(in_beat_i0.trk, in_beat_i0.beat);
+  assign in_spare_i0 = trk_dp_lb_spare[in_addr_i0];
   assign lbuf_in_read = in_valid_i0_q && ((in_beat_i0.mode == DPW_MERGE)
       || (in_beat_i0.operand && !in_cfg_i0.old_rbuf));
   assign rbuf_in_read = in_valid_i0_q && in_beat_i0.operand && in_cfg_i0.old_rbuf;
@@ -316,17 +324,21 @@ module ihn_dp_inbound
 
   always_ff @(posedge clk) begin
     if (in_valid_i3_q) begin
-      in_beat_i4_q <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+      in_beat_i4_q  <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
+      in_spare_i4_q <= trk_dp_dat_spare;
     end
   end
 
   // Stage i4
-  // The atomic's other beat is not written, only its strobes are set.
+  // The atomic's other beat is not written, only its strobes are set. A held
+  // write beat goes to the place that does not hold the kept snoop beat.
   byte_en_t in_mask_i4;
   logic     in_hold_i4;
+  logic     in_spare_i4;
 
   assign lbuf_wr_en = in_valid_i4_q && !((in_beat_i4_q.mode == DPW_ATOMIC) && !in_beat_i4_q.operand);
-  assign lbuf_wr_addr = in_hold_i4 ? spare_addr(in_beat_i4_q.trk) : lbuf_addr_t'(in_addr_i4);
+  assign in_spare_i4 = in_spare_i4_q ^ in_hold_i4;
+  assign lbuf_wr_addr = lbuf_addr(in_addr_i4, in_spare_i4);
   assign lbuf_wr_data = in_beat_i4_q.operand ? merge_bytes(
       alu_dp_byte_en_a3, alu_dp_data_a3, in_beat_i4_q.data
   ) : in_beat_i4_q.data;
@@ -365,13 +377,14 @@ module ihn_dp_inbound
   // HELD WRITE BEATS
   // A merge or a full-line atomic writes over dirty snoop data that memory must
   // still get if the requester's link is lost before the other beat. The first
-  // write beat therefore goes to the tracker's spare entry, and the second one
-  // in place. Only when both are in do reads of the line take the spare entry.
+  // write beat therefore goes to the other place of its index, and the second
+  // one over its kept beat. Only when both are in do reads of the line take
+  // the other place.
   // Forwarding into i1 to i3 still names the beat's own entry, which keeps the
   // hold lookup off the path into the ALU, and only a duplicate beat could tell.
   typedef struct packed {
     logic [BEATS-1:0] seen;  // write beats taken since GO
-    logic             held;  // a write beat sits in the spare entry
+    logic             held;  // a write beat sits in the other place
     logic             beat;  // its beat index
   } hold_t;
 
@@ -412,11 +425,12 @@ module ihn_dp_inbound
   end
 
   for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_spare
-    assign hold_spare[entry] = hold_q[entry/BEATS].held && (&hold_q[entry/BEATS].seen)
-        && (hold_q[entry/BEATS].beat == 1'(entry % BEATS));
+    assign read_spare[entry] = trk_dp_lb_spare[entry] ^ (hold_q[entry/BEATS].held
+        && (&hold_q[entry/BEATS].seen) && (hold_q[entry/BEATS].beat == 1'(entry % BEATS)));
   end
 
   assign dp_trk_dat_valid = in_valid_i4_q;
+  assign dp_trk_dat_spare = in_spare_i4;
   assign dp_trk_dat = '{
           trk: in_beat_i4_q.trk,
           kind: in_beat_i4_q.kind,

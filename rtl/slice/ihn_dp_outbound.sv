@@ -41,7 +41,7 @@ module ihn_dp_outbound
     // Buffer reads left over by the inbound beats
     input  logic            lbuf_in_read,
     input  logic            rbuf_in_read,
-    input  logic [NUM_TRK*BEATS-1:0] hold_spare,  // beats read from the spare entry
+    input  logic [NUM_TRK*BEATS-1:0] read_spare,  // beats read from the spare line
     output logic            out_lbuf_rd_en,
     output logic  [$clog2(NUM_TRK*(BEATS+1))-1:0] out_lbuf_rd_addr,
     input  data_t           lbuf_rd_data,
@@ -61,7 +61,7 @@ module ihn_dp_outbound
   localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   localparam int unsigned BUF_DEPTH = NUM_TRK * BEATS;
-  localparam int unsigned LBUF_ADDR_W = $clog2(NUM_TRK * (BEATS + 1));
+  localparam int unsigned LBUF_ADDR_W = $clog2(2 * BUF_DEPTH);
 
   typedef logic [TRK_W:0] buf_addr_t;
   typedef logic [LBUF_ADDR_W-1:0] lbuf_addr_t;
@@ -70,9 +70,9 @@ module ihn_dp_outbound
     return {trk_slot(trk), beat};
   endfunction
 
-  // A beat that a merge or atomic keeps in its tracker's spare entry, after the entries of every tracker
+  // The spare lines follow the entries of every tracker
   function automatic lbuf_addr_t lbuf_addr(buf_addr_t addr, logic spare);
-    return spare ? lbuf_addr_t'(BUF_DEPTH) + lbuf_addr_t'(addr[TRK_W:1]) : lbuf_addr_t'(addr);
+    return {spare, addr};
   endfunction
 
   // SEND QUEUES PER PORT
@@ -258,7 +258,7 @@ module ihn_dp_outbound
   assign out_rbuf_rd_addr = buf_addr(rbuf_read.send.trk, rbuf_read.beat);
   // Line-buffer address. The first beat of every port's head is looked up in
   // parallel with the pick, which then only selects, so the lookup of the spare
-  // entry stays off the path from the send queues to the RAM.
+  // line stays off the path from the send queues to the RAM.
   lbuf_addr_t [NUM_PORTS-1:0] lbuf_head_addr;
   lbuf_addr_t                 lbuf_start_addr;
   lbuf_addr_t                 lbuf_second_addr;
@@ -270,15 +270,15 @@ module ihn_dp_outbound
     lbuf_start_addr = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       lbuf_head_addr[port] = lbuf_addr(buf_addr(send_head[port].trk, 1'b0),
-                                       hold_spare[buf_addr(send_head[port].trk, 1'b0)]);
+                                       read_spare[buf_addr(send_head[port].trk, 1'b0)]);
       lbuf_start_addr = lbuf_start_addr | (lbuf_grant[port] ? lbuf_head_addr[port] : '0);
     end
   end
 
   assign second_beat = buf_addr(lbuf_eng_q.send.trk, 1'b1);
   assign mem_beat = buf_addr(mem_dp_wdata_req_trk, mem_dp_wdata_req_beat);
-  assign lbuf_second_addr = lbuf_addr(second_beat, hold_spare[second_beat]);
-  assign lbuf_mem_addr = lbuf_addr(mem_beat, hold_spare[mem_beat]);
+  assign lbuf_second_addr = lbuf_addr(second_beat, read_spare[second_beat]);
+  assign lbuf_mem_addr = lbuf_addr(mem_beat, read_spare[mem_beat]);
 
   assign out_lbuf_rd_en = lbuf_start || lbuf_second || lbuf_slot_mem;
   assign out_lbuf_rd_addr = lbuf_eng_q.active ? lbuf_second_addr

@@ -170,7 +170,6 @@ module ihn_slice
   // verilator lint_on UNUSEDSIGNAL
   cport_vec_t    snp_regs_rule_ports;
   logic          snp_trk_dat_sink;
-  logic          [NUM_TRK-1:0][1:0] snp_trk_lb_void;
   cport_vec_t    can_hold_s;
   logic          snp_regs_snoop;
 
@@ -201,6 +200,9 @@ module ihn_slice
   logic          dp_trk_dat_check_valid;
   dp_dat_check_t dp_trk_dat_check;
   logic          trk_dp_dat_ok;
+  logic          trk_dp_dat_spare;
+  logic          dp_trk_dat_spare;
+  logic          [NUM_TRK-1:0][1:0] trk_dp_lb_spare;
   logic          trk_dp_wr_cfg_valid;
   dp_wr_cfg_t    trk_dp_wr_cfg;
   logic          trk_dp_send_valid;
@@ -482,7 +484,6 @@ module ihn_slice
       .snp_trk_data_ports       (snp_trk_data_ports),
       .snp_trk_data_open        (snp_trk_data_open),
       .snp_trk_dat_sink         (snp_trk_dat_sink),
-      .snp_trk_lb_void          (snp_trk_lb_void),
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
@@ -495,8 +496,11 @@ module ihn_slice
       .dp_trk_dat_check_valid   (dp_trk_dat_check_valid),
       .dp_trk_dat_check         (dp_trk_dat_check),
       .trk_dp_dat_ok            (trk_dp_dat_ok),
+      .trk_dp_dat_spare         (trk_dp_dat_spare),
       .dp_trk_dat_valid         (dp_trk_dat_valid),
       .dp_trk_dat               (dp_trk_dat),
+      .dp_trk_dat_spare         (dp_trk_dat_spare),
+      .trk_dp_lb_spare          (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid      (trk_dp_wr_cfg_valid),
       .trk_dp_wr_cfg            (trk_dp_wr_cfg),
       .trk_dp_send_valid        (trk_dp_send_valid),
@@ -557,10 +561,6 @@ module ihn_slice
       .dp_snp_dat_check_valid(dp_trk_dat_check_valid),
       .dp_snp_dat_check     (dp_trk_dat_check),
       .snp_trk_dat_sink     (snp_trk_dat_sink),
-      .trk_snp_dat_ok       (trk_dp_dat_ok),
-      .dp_snp_dat_valid     (dp_trk_dat_valid),
-      .dp_snp_dat           (dp_trk_dat),
-      .snp_trk_lb_void      (snp_trk_lb_void),
       .snp_regs_busy        (snp_regs_busy),
       .snp_regs_tag_err     (snp_regs_tag_err),
       .snp_regs_err_ports   (snp_regs_err_ports),
@@ -579,8 +579,11 @@ module ihn_slice
       .dp_trk_dat_check_valid(dp_trk_dat_check_valid),
       .dp_trk_dat_check      (dp_trk_dat_check),
       .trk_dp_dat_ok         (trk_dp_dat_ok),
+      .trk_dp_dat_spare      (trk_dp_dat_spare),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .dp_trk_dat_spare      (dp_trk_dat_spare),
+      .trk_dp_lb_spare       (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),
       .trk_dp_wr_cfg         (trk_dp_wr_cfg),
       .mem_dp_rd_valid       (mem_dp_rd_valid),

@@ -37,12 +37,6 @@ module ihn_snoop
     input  logic          dp_snp_dat_check_valid,
     input  dp_dat_check_t dp_snp_dat_check,
     output logic          snp_trk_dat_sink,  // a beat of data out of rule, taken and dropped
-    input  logic          trk_snp_dat_ok,    // the beat under check is taken
-    input  logic          dp_snp_dat_valid,  // a taken beat lands, a cycle after its check
-    // verilator lint_off UNUSEDSIGNAL
-    input  dp_dat_event_t dp_snp_dat,  // tracker, kind and beat only
-    // verilator lint_on UNUSEDSIGNAL
-    output logic [NUM_TRK-1:0][1:0] snp_trk_lb_void,  // line buffer beats to forget
 
     output cport_vec_t snp_regs_busy,
     output logic       snp_regs_tag_err,
@@ -260,32 +254,6 @@ module ihn_snoop
                        | ((coll_q[sink_slot] && (op_q[sink_slot] == SNP_INVALID)) ?
                           (expect_q[sink_slot] & ~answered_q[sink_slot]) : '0)));
 
-  // EARLY BEATS
-  // Snoop data may come before its answer. The source port of every beat that
-  // lands in a line buffer is kept, and when that port then answers without
-  // data its beats are forgotten, so that the owner's beats are taken.
-  logic      land_valid;
-  port_idx_t land_src_q;
-  logic      land_take_q;
-  trk_slot_t land_slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      land_take_q <= 1'b0;
-    end else begin
-      land_take_q <= trk_snp_dat_ok && (dp_snp_dat_check.kind == DATI_SNOOP);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dp_snp_dat_check_valid) begin
-      land_src_q <= dp_snp_dat_check.src;
-    end
-  end
-
-  assign land_valid = land_take_q && dp_snp_dat_valid && (dp_snp_dat.kind == DATI_SNOOP);
-  assign land_slot  = trk_slot(dp_snp_dat.trk);
-
   // COMPLETION
   logic      [NUM_TRK-1:0] complete;
   logic      [NUM_TRK-1:0] done_grant;
@@ -330,10 +298,6 @@ module ihn_snoop
     logic       coll_en;
     logic       answer_en;
     cport_vec_t answer_nodata;
-    logic [1:0] land_here;
-    logic [1:0] beat_src_valid_q;
-    port_idx_t [1:0] beat_src_q;
-    logic [1:0] lb_void;
 
     assign dec_here = dec_snp_valid_s4 && (trk_slot(dec_snp_s4.trk) == trk_slot_t'(slot));
     assign trk_here = trk_snp_req_valid && (trk_slot(trk_snp_req.trk) == trk_slot_t'(slot));
@@ -384,31 +348,6 @@ module ihn_snoop
     assign snp_trk_data_open[slot] = (coll_q[slot] ?
         (expect_q[slot] & ((~answered_q[slot] & ~answer_nodata) | data_ports_q[slot])) : '1)
         & ~sink_q[slot];
-
-    // Beats of a port that answers without data, also one landing now
-    for (genvar beat = 0; beat < 2; beat++) begin : g_beat
-      assign land_here[beat] = land_valid && (land_slot == trk_slot_t'(slot))
-          && (dp_snp_dat.beat == 1'(beat));
-      assign lb_void[beat] = (beat_src_valid_q[beat]
-                              && |(answer_nodata & (cport_vec_t'(1) << beat_src_q[beat])))
-          || (land_here[beat] && |(answer_nodata & (cport_vec_t'(1) << land_src_q)));
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          beat_src_valid_q[beat] <= 1'b0;
-        end else if (issue_here || land_here[beat] || lb_void[beat]) begin
-          beat_src_valid_q[beat] <= !issue_here && land_here[beat] && !lb_void[beat];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (land_here[beat]) begin
-          beat_src_q[beat] <= land_src_q;
-        end
-      end
-    end
-
-    assign snp_trk_lb_void[slot] = lb_void;
 
     // Beats sunk per port since its last snoop from this slot. The sink of a port
     // ends with its second beat, and a port that leaves the domain or loses its

@@ -94,7 +94,6 @@ module ihn_tracker
     input  cport_vec_t   snp_trk_data_ports,
     input  cport_vec_t   [NUM_TRK-1:0] snp_trk_data_open,
     input  logic         snp_trk_dat_sink,  // the beat under check is taken and dropped
-    input  logic         [NUM_TRK-1:0][1:0] snp_trk_lb_void,  // snoop beats to forget
 
     // Memory interface
     output logic      trk_mem_rd_valid,
@@ -113,8 +112,11 @@ module ihn_tracker
     input  logic          dp_trk_dat_check_valid,
     input  dp_dat_check_t dp_trk_dat_check,
     output logic          trk_dp_dat_ok,
+    output logic          trk_dp_dat_spare,  // the beat goes to the spare line
     input  logic          dp_trk_dat_valid,
     input  dp_dat_event_t dp_trk_dat,
+    input  logic          dp_trk_dat_spare,
+    output logic          [NUM_TRK-1:0][1:0] trk_dp_lb_spare,  // kept beats in the spare line
     output logic          trk_dp_wr_cfg_valid,
     output dp_wr_cfg_t    trk_dp_wr_cfg,
     output logic          trk_dp_send_valid,
@@ -174,6 +176,7 @@ module ihn_tracker
   cport_vec_t [NUM_TRK-1:0]      entry_snoop_due;
   logic       [NUM_TRK-1:0]      entry_write_due;
   logic       [NUM_TRK-1:0][1:0] entry_lb_closed;
+  logic       [NUM_TRK-1:0]      entry_check_spare;
   dp_wr_cfg_t [NUM_TRK-1:0]      entry_wr_cfg;
   logic       [NUM_TRK-1:0]      entry_send;
   logic       [NUM_TRK-1:0]      entry_fwd_ok;
@@ -513,6 +516,7 @@ module ihn_tracker
   logic [NUM_CPORTS-1:0] ack_seen;
   logic [NUM_CPORTS-1:0] ack_ok;
   logic [NUM_CPORTS-1:0] answer_data;  // snoop answers with data, for the beat claims
+  logic [NUM_CPORTS-1:0] answer_nodata;
   trk_slot_t [NUM_CPORTS-1:0] rsp_slot;
   logic [NUM_TRK-1:0] entry_ack_here;
 
@@ -529,6 +533,29 @@ module ihn_tracker
         && entry_ack_wait[rsp_slot[port]] && (entry_req[rsp_slot[port]].src == port_idx_t'(port));
     assign answer_data[port] = xbar_trk_rsp_valid[port]
         && (xbar_trk_rsp[port].kind == RSPI_SNP_RESP) && xbar_trk_rsp[port].data && in_range;
+    assign answer_nodata[port] = xbar_trk_rsp_valid[port]
+        && (xbar_trk_rsp[port].kind == RSPI_SNP_RESP) && !xbar_trk_rsp[port].data && in_range;
+  end
+
+  // Snoop answers without data reach the entries a cycle later, which keeps
+  // their decode off the paths from the response inputs
+  logic      [NUM_CPORTS-1:0] nodata_valid_q;
+  trk_slot_t [NUM_CPORTS-1:0] nodata_slot_q;
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_nodata
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nodata_valid_q[port] <= 1'b0;
+      end else begin
+        nodata_valid_q[port] <= answer_nodata[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (answer_nodata[port]) begin
+        nodata_slot_q[port] <= rsp_slot[port];
+      end
+    end
   end
 
   assign trk_haz_release_acked = entry_ack_here[release_pick];
@@ -561,6 +588,7 @@ module ihn_tracker
   assign check_bad = dp_trk_dat_check_valid && !check_ok
       && !(check_due && (dp_trk_dat_check.kind == DATI_SNOOP));
   assign trk_dp_dat_ok = check_ok;
+  assign trk_dp_dat_spare = entry_check_spare[check_slot];
 
   // INBOUND DATA BEATS
   // Beats that passed the check are gated again when they land, because a link
@@ -686,6 +714,7 @@ module ihn_tracker
     logic ack_here;
     logic io_sent_here;
     cport_vec_t answer_data_here;
+    cport_vec_t answer_nodata_here;
 
     assign entry_ack_here[trk] = ack_here;
 
@@ -697,6 +726,8 @@ module ihn_tracker
           ack_here = 1'b1;
         end
         answer_data_here[port] = answer_data[port] && (rsp_slot[port] == trk_slot_t'(trk));
+        answer_nodata_here[port] = nodata_valid_q[port]
+            && (nodata_slot_q[port] == trk_slot_t'(trk));
       end
       io_sent_here = 1'b0;
       for (int unsigned io = 0; io < NUM_IOPORTS; io++) begin
@@ -737,6 +768,7 @@ module ihn_tracker
         .snp_done       (snp_trk_done),
         .snp_done_ports (snp_trk_data_ports),
         .snp_answer_data(answer_data_here),
+        .snp_answer_nodata(answer_nodata_here),
         .snp_req_valid  (entry_snp[trk]),
         .snp_req        (entry_snp_req[trk]),
         .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),
@@ -750,6 +782,7 @@ module ihn_tracker
         .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
         .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),
         .dat            (dp_trk_dat),
+        .dat_spare      (dp_trk_dat_spare),
         .lb_open_snoop  (entry_lb_open_snoop[trk]),
         .lb_open_write  (entry_lb_open_write[trk]),
         .snoop_due      (entry_snoop_due[trk]),
@@ -757,7 +790,8 @@ module ihn_tracker
         .lb_closed      (entry_lb_closed[trk]),
         .dat_claim      (check_ok && (check_slot == trk_slot_t'(trk))),
         .dat_check      (dp_trk_dat_check),
-        .lb_void        (snp_trk_lb_void[trk]),
+        .check_spare    (entry_check_spare[trk]),
+        .lb_spare       (trk_dp_lb_spare[trk]),
         .wr_cfg         (entry_wr_cfg[trk]),
         .send_req_valid (entry_send[trk]),
         .send_req       (entry_send_req[trk]),

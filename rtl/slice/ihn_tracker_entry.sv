@@ -43,6 +43,7 @@ module ihn_tracker_entry
     // verilator lint_on UNUSEDSIGNAL
     input  cport_vec_t   snp_done_ports,
     input  cport_vec_t   snp_answer_data, // ports answering the snoop with data now
+    input  cport_vec_t   snp_answer_nodata, // ports that answered it without data a cycle ago
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -62,6 +63,7 @@ module ihn_tracker_entry
     // verilator lint_off UNUSEDSIGNAL
     input  dp_dat_event_t       dat,             // tracker and kind are checked outside
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                dat_spare,       // the beat was written to the spare line
     output logic                lb_open_snoop,
     output logic                lb_open_write,
     output cport_vec_t          snoop_due,       // ports whose snoop data may still come
@@ -71,7 +73,8 @@ module ihn_tracker_entry
     // verilator lint_off UNUSEDSIGNAL
     input  dp_dat_check_t       dat_check,       // tracker and kind are checked outside
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [1:0] lb_void,         // snoop beats of a target that owes no data
+    output logic                check_spare,     // place of a beat that the check takes
+    output logic          [1:0] lb_spare,        // kept beats that sit in the spare line
     output dp_wr_cfg_t          wr_cfg,
     output logic                send_req_valid,
     output dp_send_t            send_req,
@@ -144,6 +147,8 @@ module ihn_tracker_entry
     logic        lb_vic;        // line buffer belongs to the victim transfer
     logic [1:0]  lb_beats;
     logic [1:0]  lb_dirty;
+    logic [1:0]  second_beats;  // second snoop beats landed
+    logic [1:0]  second_dirty;
     logic        lb_cancel;
     logic        vic;           // live victim to back-invalidate
     logic        vic_snp_need;
@@ -156,8 +161,11 @@ module ihn_tracker_entry
 
   // Claims stand apart, so that only they take the check's timing
   typedef struct packed {
-    logic [1:0]      lb_claim;  // beat indexes passed by the check
-    port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
+    logic [1:0]      lb_claim;    // beat indexes passed by the check
+    port_idx_t [1:0] lb_src;      // source port of each claimed snoop beat
+    logic [1:0]      lb_second;   // a beat of another port in the other place
+    port_idx_t [1:0] second_src;
+    logic [1:0]      lb_spare;    // the kept beat sits in the spare line
   } claim_t;
 
   ctl_t       ctl_q;
@@ -175,14 +183,25 @@ module ihn_tracker_entry
 
   // BEAT CLAIMS
   // A snoop beat is final once its port has answered with data. Until then a
-  // beat of the same index from another target replaces it, because either
-  // may turn out to be the owner's. A write beat is final when it is claimed.
+  // beat of the same index from another target goes to the other place, because
+  // either may turn out to be the owner's. A write beat is final when it is
+  // claimed.
   logic [1:0] beat_answered;
+  logic [1:0] second_answered;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_claim
     assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
-    assign lb_closed[beat] = claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]);
+    assign second_answered[beat] = claim_q.lb_second[beat]
+        && |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.second_src[beat]));
+    assign lb_closed[beat] = (claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]))
+        || second_answered[beat];
   end
+
+  assign lb_spare = claim_q.lb_spare;
+
+  // Place of the beat under check. A third port's beat replaces the second.
+  assign check_spare = claim_q.lb_spare[dat_check.beat] ^ (claim_q.lb_claim[dat_check.beat]
+      && (claim_q.lb_src[dat_check.beat] != dat_check.src));
 
   // FORCED COMPLETION
   // A port whose link went down answers nothing more. Its acknowledge counts as
@@ -208,18 +227,42 @@ module ihn_tracker_entry
       && |ctl_q.lb_dirty;
 
   // Claims that end in this cycle, so that a beat landing now is refused, and
-  // the beats that land or stay
+  // the beats that land or stay. While the snoop is out, the beats of a port
+  // that answered without data a cycle ago, or of an unanswered port whose
+  // link is down, are forgotten. A second beat whose kept beat goes takes its
+  // place.
+  logic       snoop_out;
+  cport_vec_t gone_ports;
+  logic [1:0] kept_gone;
+  logic [1:0] second_gone;
   logic [1:0] beat_dropped;
+  logic [1:0] second_dropped;
+  logic [1:0] promote;
   logic [1:0] beat_lands;
+  logic [1:0] second_lands;
   logic [1:0] beat_stays;
   logic       snoop_write;
 
+  assign snoop_out  = ctl_q.snp_pend || ctl_q.vic_snp_pend;
+  assign gone_ports = snp_answer_nodata | (~link_up & ~ctl_q.data_ports);
+
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
-    assign beat_dropped[beat] = own_data_lost || vic_data_lost
+    assign kept_gone[beat] = snoop_out && claim_q.lb_claim[beat]
+        && |(gone_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
+    assign second_gone[beat] = snoop_out && claim_q.lb_second[beat]
+        && |(gone_ports & (cport_vec_t'(1) << claim_q.second_src[beat]));
+    assign beat_dropped[beat] = own_data_lost || vic_data_lost || kept_gone[beat]
         || (snp_done_valid && (!snp_done.data || !beat_answered[beat]));
+    assign second_dropped[beat] = own_data_lost || vic_data_lost || second_gone[beat]
+        || (snp_done_valid && (!snp_done.data || beat_answered[beat] || !second_answered[beat]));
+    assign promote[beat] = beat_dropped[beat] && claim_q.lb_second[beat] && !second_dropped[beat];
     assign beat_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_claim[beat]
+        && ((dat.kind == DATI_WRITE) || (dat_spare == claim_q.lb_spare[beat]))
         && !beat_dropped[beat];
-    assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat] && !lb_void[beat];
+    assign second_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_second[beat]
+        && (dat.kind == DATI_SNOOP) && (dat_spare != claim_q.lb_spare[beat])
+        && !second_dropped[beat];
+    assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat];
   end
 
   // Dirty snoop data goes to memory once the line is whole and both beats come
@@ -443,13 +486,15 @@ module ihn_tracker_entry
       ctl_d.comp_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC, FLOW_MAINT};
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
-      claim_d.lb_claim = '0;
+      claim_d = '0;
       ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
       ctl_d.lb_vic = start.vic_snp_sent;
       ctl_d.lb_beats = '0;
       ctl_d.lb_dirty = '0;
+      ctl_d.second_beats = '0;
+      ctl_d.second_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
       ctl_d.vic = start.vic_valid;
       ctl_d.vic_snp_need = start.vic_valid && !start.vic_snp_sent;
@@ -498,6 +543,7 @@ module ihn_tracker_entry
       ctl_d.lb_dirty  = '0;
       ctl_d.lb_cancel = 1'b0;
       claim_d.lb_claim = '0;
+      claim_d.lb_second = '0;
     end else if (rsp_taken) begin
       ctl_d.comp_need = 1'b0;
     end
@@ -518,15 +564,6 @@ module ihn_tracker_entry
         ctl_d.own_data = snp_done.data;
         if (ctl_d.snp_data && !snp_done.data && (ctl_d.flow inside {FLOW_READ, FLOW_ATOMIC})) begin
           ctl_d.rd_need = 1'b1;
-        end
-      end
-      // Beats taken before an answer without data were never owed, and only the
-      // beats of ports that answered with data are kept
-      for (int unsigned beat = 0; beat < 2; beat++) begin
-        if (!snp_done.data || !beat_answered[beat]) begin
-          ctl_d.lb_beats[beat] = 1'b0;
-          claim_d.lb_claim[beat] = 1'b0;
-          ctl_d.lb_dirty[beat] = 1'b0;
         end
       end
     end
@@ -550,14 +587,27 @@ module ihn_tracker_entry
       claim_d.lb_claim = '0;
     end
 
-    // Snoop beats whose target then answered without data are forgotten. A beat
-    // landing in that cycle has replaced the forgotten one and is kept, since it
-    // passed the check after the beat its index held.
+    // Claims that end, and second beats that become kept. Beats taken before an
+    // answer without data were never owed, and at the end of the snoop only the
+    // beats of ports that answered with data are kept.
     for (int unsigned beat = 0; beat < 2; beat++) begin
-      if (lb_void[beat] && !beat_lands[beat]) begin
+      if (promote[beat]) begin
+        ctl_d.lb_beats[beat] = ctl_q.second_beats[beat] || second_lands[beat];
+        ctl_d.lb_dirty[beat] = second_lands[beat] ? dat.dirty : ctl_q.second_dirty[beat];
+        claim_d.lb_src[beat] = claim_q.second_src[beat];
+        claim_d.lb_spare[beat] = !claim_q.lb_spare[beat];
+      end else if (beat_dropped[beat]) begin
         ctl_d.lb_beats[beat] = 1'b0;
         claim_d.lb_claim[beat] = 1'b0;
         ctl_d.lb_dirty[beat] = 1'b0;
+      end
+      if (promote[beat] || second_dropped[beat]) begin
+        ctl_d.second_beats[beat] = 1'b0;
+        ctl_d.second_dirty[beat] = 1'b0;
+        claim_d.lb_second[beat] = 1'b0;
+      end else if (second_lands[beat]) begin
+        ctl_d.second_beats[beat] = 1'b1;
+        ctl_d.second_dirty[beat] = dat.dirty;
       end
     end
 
@@ -607,10 +657,19 @@ module ihn_tracker_entry
       ctl_d.lb_dirty = '0;
     end
 
-    // Claims of the beats that passed the check
+    // Claims of the beats that passed the check. A beat whose index has lost its
+    // kept beat in this cycle becomes the kept beat in the place it was given.
     if (dat_claim) begin
-      claim_d.lb_claim[dat_check.beat] = 1'b1;
-      claim_d.lb_src[dat_check.beat]   = dat_check.src;
+      if (!claim_d.lb_claim[dat_check.beat]) begin
+        claim_d.lb_claim[dat_check.beat] = 1'b1;
+        claim_d.lb_src[dat_check.beat]   = dat_check.src;
+        claim_d.lb_spare[dat_check.beat] = check_spare;
+      end else if (check_spare == claim_d.lb_spare[dat_check.beat]) begin
+        claim_d.lb_src[dat_check.beat] = dat_check.src;
+      end else begin
+        claim_d.lb_second[dat_check.beat]  = 1'b1;
+        claim_d.second_src[dat_check.beat] = dat_check.src;
+      end
     end
 
     // Memory write
@@ -680,7 +739,10 @@ module ihn_tracker_entry
       ctl_d.data_ports = '0;
       ctl_d.lb_beats = '0;
       claim_d.lb_claim = '0;
+      claim_d.lb_second = '0;
       ctl_d.lb_dirty = '0;
+      ctl_d.second_beats = '0;
+      ctl_d.second_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
     end
     if (vic_done_taken) begin
@@ -699,7 +761,8 @@ module ihn_tracker_entry
       || vic_done_taken
       || release_taken
       || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck))
-      || (lb_void != '0) || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
+      || (kept_gone != '0) || (second_gone != '0)
+      || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
       || snoop_write_ready
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));

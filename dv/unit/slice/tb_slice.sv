@@ -2484,7 +2484,10 @@ module tb_slice;
     STALE_BEFORE_OWNER,  // stale beat 0, owner's beat 0, port 2's answer, owner's beat 1
     STALE_AFTER_OWNER,   // owner's beat 0, stale beat 0, port 2's answer, owner's beat 1
     STALE_DIRTY_BESIDE,  // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
-    STALE_BEFORE_ANSWER  // owner's beat 0, stale beat 0, port 2's answer, owner's answer, beat 1
+    STALE_BEFORE_ANSWER,  // owner's beat 0, stale beat 0, port 2's answer, owner's answer, beat 1
+    STALE_LINE_AFTER,     // owner's line, stale line, port 2's answer, owner's answer
+    STALE_LINE_BEFORE,    // stale line, owner's line, port 2's answer, owner's answer
+    STALE_TWO_FALSE       // stale beats 0 of ports 2 and 3, owner's beat 0, their answers, owner's
   } stale_case_e;
 
   task automatic stale_owner_case(stale_case_e kind);
@@ -2497,7 +2500,11 @@ module tb_slice;
     htag_t htag;
     csnp_t owner_snoop;
     rsp_in_t owner_answer;
+    bit hold_answer;
+    dat_in_t stale_beat;
     what = kind.name();
+    hold_answer = kind inside {STALE_BEFORE_ANSWER, STALE_LINE_AFTER, STALE_LINE_BEFORE,
+                               STALE_TWO_FALSE};
     clean = (kind == STALE_DIRTY_BESIDE);
     line = make_line(33 + int'(kind), 'h1140);
 
@@ -2516,6 +2523,7 @@ module tb_slice;
     inject_ue(set_of(line), way_t'(way));
     hold_snoops[1] = 1;
     hold_snoops[2] = 1;
+    hold_snoops[3] = (kind == STALE_TWO_FALSE);
     tag_errors.delete();
     expect_tag_errors = 1;
     writes = mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0;
@@ -2533,33 +2541,63 @@ module tb_slice;
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
 
     // The owner's answer waits until after port 2's, so that neither port has
-    // answered when the stale beat takes index 0
-    if (kind == STALE_BEFORE_ANSWER) begin
+    // answered when the stale beats arrive
+    if (hold_answer) begin
       check(rsp_queue[1].size() != 0, $sformatf("%s: the owner gave no answer", what));
       owner_answer = rsp_queue[1].pop_back();
     end
 
-    if (kind == STALE_BEFORE_OWNER) begin
-      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
-                    byte_en: '1, data: '1});
-      wait_cycles(10);
-      push_dat(1, held_dat[1].pop_front());
-    end else begin
-      push_dat(1, held_dat[1].pop_front());
-      wait_cycles(10);
-      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: clean, dirty: 1'b1, cancel: 1'b0,
-                    byte_en: '1, data: '1});
-    end
+    stale_beat = '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                   byte_en: '1, data: '1};
+    case (kind)
+      STALE_BEFORE_OWNER: begin
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+      end
+      STALE_LINE_AFTER: begin
+        push_dat(1, held_dat[1].pop_front());
+        push_dat(1, held_dat[1].pop_front());
+        wait_cycles(10);
+        push_dat(2, stale_beat);
+        stale_beat.beat = 1'b1;
+        push_dat(2, stale_beat);
+      end
+      STALE_LINE_BEFORE: begin
+        push_dat(2, stale_beat);
+        stale_beat.beat = 1'b1;
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+        push_dat(1, held_dat[1].pop_front());
+      end
+      STALE_TWO_FALSE: begin
+        check(snoop_jobs[3].size() != 0 && snoop_jobs[3][0].msg.htag == htag,
+              $sformatf("%s: port 3 was not snooped", what));
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(3, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+      end
+      default: begin
+        push_dat(1, held_dat[1].pop_front());
+        wait_cycles(10);
+        stale_beat.beat = clean;
+        push_dat(2, stale_beat);
+      end
+    endcase
     wait_cycles(10);
 
     // Port 2 answers without data, then the owner's last beat
     hold_snoops[2] = 0;
+    hold_snoops[3] = 0;
     wait_cycles(10);
-    if (kind == STALE_BEFORE_ANSWER) begin
+    if (hold_answer) begin
       rsp_queue[1].push_back(owner_answer);
       wait_cycles(10);
     end
-    push_dat(1, held_dat[1].pop_front());
+    if (held_dat[1].size() != 0) push_dat(1, held_dat[1].pop_front());
     hold_snoops[1] = 0;
     finish_owner_read(txn, what);
     if (txns[0][txn].valid) return;
@@ -3278,7 +3316,10 @@ module tb_slice;
     finish_review("stale beats beside the owner's");
 `elsif IHN_STALE_BEFORE_ANSWER
     stale_owner_case(STALE_BEFORE_ANSWER);
-    finish_review("stale beat before the owner's answer");
+    stale_owner_case(STALE_LINE_AFTER);
+    stale_owner_case(STALE_LINE_BEFORE);
+    stale_owner_case(STALE_TWO_FALSE);
+    finish_review("stale beats before the owner's answer");
 `endif
 
     test_latency();
