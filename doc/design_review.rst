@@ -1238,20 +1238,24 @@ and none of the other tests named below was run by it.
        inbound stages. The interface does not order the two channels, and a
        port whose response credits are used up sends its data first.
      - medium
-     - Open. A beat of a second target that has not answered needs a second
-       place to land (for example the tracker's spare line-buffer entry,
-       which a read takes no write data into), kept until one of the two
-       ports answers, so that the forgotten beat is not the only copy. Until
-       then the case is a known hang, not only a weakness, and it needs a
-       failing test in the known issues. It is rated above R5-7, whose
-       hang also needs a port that breaks the protocol, because this change
-       exists to tolerate such a port and the owner's part of the case is
-       legal.
-     - run: ``slice_stale_owner`` on a copy of ``a177c76`` with case
-       ``STALE_AFTER_OWNER`` changed to hold port 1's answer until 10 cycles
-       after port 2's answer fails ("the read did not finish within 3000
-       cycles", cycle 4,109), and the unchanged test passes. Planned: that
-       case as a test of its own, listed as a known issue
+     - Fixed. Each beat index has a second place, the matching entry of
+       the tracker's spare line (the spare entry became a line), and a beat
+       of a second port that has not answered is written there, so neither
+       copy is written over. When a port answers without data its beats are
+       forgotten a cycle later, and a second beat whose kept beat goes
+       becomes the kept beat. The data path reads each beat from its kept
+       place. A third port's beat replaces the second, so two false targets
+       can still lose the owner's beat (see the verification plan's known
+       issues). It was rated above R5-7, whose hang also needs a port that
+       breaks the protocol, because this change exists to tolerate such a
+       port and the owner's part of the case is legal.
+     - ``slice_stale_owner_swap``: the case above with the owner's answer
+       after port 2's, the owner's and port 2's whole lines in both orders,
+       and two false targets ahead of the owner's beat. Before the fix its
+       first case failed ("the read did not finish within 3000 cycles",
+       cycle 4,109), as did the whole-line case with the owner's line first.
+       The review's own run was ``slice_stale_owner`` on a copy of
+       ``a177c76`` with case ``STALE_AFTER_OWNER`` changed in the same way
    * - R9-4
      - Port 1 answers a lost-set read with data and sends beat 0 twice while
        port 2 has not answered. The second copy is still owed by the check,

@@ -733,12 +733,15 @@ A name with ``(_small)`` runs on both builds.
        line and no TAG error. Memory must then hold the owner's line, and the
        clean line must not be written. ``slice_flows`` runs the same cases
    * - ``slice_stale_owner_swap``
-     - the read of ``slice_stale_owner`` with the owner's answer held back:
-       the owner's beat 0, port 2's beat 0, port 2's answer without data, the
-       owner's answer and then its beat 1, so neither port has answered when
-       port 2's beat arrives. The read must finish within 3,000 cycles with
-       the owner's line and no TAG error, and memory must hold the owner's
-       line (design review row R9-3)
+     - the read of ``slice_stale_owner`` with the owner's answer held back
+       until the false targets have answered without data (design review row
+       R9-3), in four cases: the owner's beat 0, port 2's beat 0, the
+       answers, the owner's beat 1; the owner's line, then port 2's dirty
+       line, then the answers; port 2's line, then the owner's line, then the
+       answers; and port 2's beat 0, port 3's beat 0 and the owner's beat 0,
+       then the answers of ports 2 and 3, the owner's answer and its beat 1.
+       Each read must finish within 3,000 cycles with the owner's line and no
+       TAG error, and memory must hold the owner's line
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -2365,15 +2368,6 @@ Failing tests and missed targets:
   waited for a caching answer on in the order of its list, not in the
   order in which they were answered, and it now hands them on in answer
   order.
-* ``slice_stale_owner_swap`` fails ("the read did not finish within 3000
-  cycles", cycle 4,109). A snoop beat of a target that has not answered
-  replaces, in the line buffer and in the claim, an earlier beat of the
-  same index whose port has not answered either. Here the earlier beat is
-  the owner's, the later port answers without data and its beat is
-  forgotten, so beat 0 of the owner's line is gone and the read waits for
-  ever. The owner's part of the case is legal, because the interface does
-  not order a port's answer and its data, and the second target breaks the
-  protocol (design review row R9-3, medium).
 * The second READ_ONCE seen after a trial change of the write side was traced
   with R interleaving (``unit_iobridge`` seed 3, cycle 2560). A read burst
   that broke the AXI rules was answered on R while its number still waited
@@ -2874,6 +2868,20 @@ Weaknesses:
   1,606 cells of the small build's synthesized netlist. The equivalence
   proof compares the routed netlist without them.
 
+* With two false targets in one snoop, the owner's beat of an index is lost
+  when it is the second of three beats of that index from three ports that
+  have not answered, because the third replaces it in the spare line, and
+  the read then waits for ever. A false target's beat that is taken before
+  its answer without data and then forgotten records no error.
+* A beat index has one byte mask, written by every beat of that index in
+  either place. A false target's snoop beat with byte enables other than all
+  ones that lands after the owner's beat therefore sets the strobes with
+  which the owner's dirty beat is written to memory.
+* ``unit_datapath`` ties the trackers' place inputs to zero, so snoop beats
+  in the spare line are run only by the slice bench
+  (``slice_stale_owner_swap``). No test runs a merge or an atomic over a
+  kept snoop beat that sits in the spare line, which needs a lost-set write
+  or atomic whose owner's beat came after a false target's.
 * A snoop beat that a target still owes but whose index already holds the
   beat of a port that answered with data is dropped without a TAG error, so
   a stale beat after the owner's, or a second beat of one index from the
@@ -3156,14 +3164,15 @@ Weaknesses:
   may answer with an error, when GO comes first, until the old line tells
   whether it had an error. No test sends such an atomic to a line whose old
   line comes from a snoop, so that path of the model has not run.
-* The line buffer has 192 entries (96 in the small build) with the spare
-  entries, not a power of two. ``make elab`` warns that a read of the flop
-  array of the generic RAM model could pass its last entry. The data path
-  forms no such address. The data-path checker asserts it for writes, and
-  nothing checks it for reads.
+* The line buffer has 256 entries (128 in the small build) with the spare
+  lines, so every address names an entry, and the data-path checker no
+  longer bounds the write address. ``make elab`` has not been run since the
+  spare entries became spare lines, so its earlier warning that a read of
+  the generic RAM model's flop array could pass its last entry is not known
+  to be gone.
 * ``unit_datapath`` treats a line left by a merge or a full-line atomic as
   unknown once the tracker's next write mode or snoop beat arrives, because
-  the data path then gives up the spare entry that holds one of its beats.
+  the data path then gives up the spare place that holds one of its beats.
   The trackers never read a line of an earlier flow.
 * When the filter's sweep and a lookup find exit errors of different ports
   in one cycle, the slice reports one line for both, the sweep's, so the
