@@ -17,7 +17,9 @@ module ihn_datapath
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
     output logic          dp_trk_dat_spare,
-    input  logic          [NUM_TRK*BEATS-1:0] trk_dp_lb_spare,  // kept beats in the spare line
+
+    // Kept snoop beats that sit in the spare line
+    input logic [NUM_TRK*BEATS-1:0] trk_dp_lb_spare,
 
     // Write mode of each tracker's write data
     input logic       trk_dp_wr_cfg_valid,

@@ -11,7 +11,7 @@ module ihn_dp_inbound
     output logic          dp_trk_dat_check_valid,
     output dp_dat_check_t dp_trk_dat_check,
     input  logic          trk_dp_dat_ok,
-    input  logic          trk_dp_dat_spare,  // the beat goes to the spare line
+    input  logic          trk_dp_dat_spare,        // the beat goes to the spare line
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
     output logic          dp_trk_dat_spare,
@@ -32,11 +32,11 @@ module ihn_dp_inbound
     input  data_t           rbuf_rd_data,
 
     // Line-buffer write and byte masks
-    output logic                                         lbuf_wr_en,
-    output logic     [$clog2(2 * NUM_TRK * BEATS)-1:0]   lbuf_wr_addr,
-    output data_t                                        lbuf_wr_data,
-    input  logic     [                          TRK_W:0] mask_rd_addr,
-    output byte_en_t                                     mask_rd_data,
+    output logic                                       lbuf_wr_en,
+    output logic     [$clog2(2 * NUM_TRK * BEATS)-1:0] lbuf_wr_addr,
+    output data_t                                      lbuf_wr_data,
+    input  logic     [                        TRK_W:0] mask_rd_addr,
+    output byte_en_t                                   mask_rd_data,
 
     // Beats whose reads go to their tracker's spare line
     output logic [NUM_TRK*BEATS-1:0] read_spare

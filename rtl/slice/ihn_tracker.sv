@@ -768,7 +768,7 @@ module ihn_tracker
         .snp_done       (snp_trk_done),
         .snp_done_ports (snp_trk_data_ports),
         .snp_answer_data(answer_data_here),
-        .snp_answer_nodata(answer_nodata_here),
+        .snp_no_data    (answer_nodata_here),
         .snp_req_valid  (entry_snp[trk]),
         .snp_req        (entry_snp_req[trk]),
         .snp_req_taken  (snp_taken && (snp_idx == trk_slot_t'(trk))),

@@ -43,7 +43,7 @@ module ihn_tracker_entry
     // verilator lint_on UNUSEDSIGNAL
     input  cport_vec_t   snp_done_ports,
     input  cport_vec_t   snp_answer_data, // ports answering the snoop with data now
-    input  cport_vec_t   snp_answer_nodata, // ports that answered it without data a cycle ago
+    input  cport_vec_t   snp_no_data, // ports that answered it without data a cycle ago
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -244,7 +244,7 @@ module ihn_tracker_entry
   logic       snoop_write;
 
   assign snoop_out  = ctl_q.snp_pend || ctl_q.vic_snp_pend;
-  assign gone_ports = snp_answer_nodata | (~link_up & ~ctl_q.data_ports);
+  assign gone_ports = snp_no_data | (~link_up & ~ctl_q.data_ports);
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
     assign kept_gone[beat] = snoop_out && claim_q.lb_claim[beat]
@@ -592,9 +592,9 @@ module ihn_tracker_entry
     // beats of ports that answered with data are kept.
     for (int unsigned beat = 0; beat < 2; beat++) begin
       if (promote[beat]) begin
-        ctl_d.lb_beats[beat] = ctl_q.second_beats[beat] || second_lands[beat];
-        ctl_d.lb_dirty[beat] = second_lands[beat] ? dat.dirty : ctl_q.second_dirty[beat];
-        claim_d.lb_src[beat] = claim_q.second_src[beat];
+        ctl_d.lb_beats[beat]   = ctl_q.second_beats[beat] || second_lands[beat];
+        ctl_d.lb_dirty[beat]   = second_lands[beat] ? dat.dirty : ctl_q.second_dirty[beat];
+        claim_d.lb_src[beat]   = claim_q.second_src[beat];
         claim_d.lb_spare[beat] = !claim_q.lb_spare[beat];
       end else if (beat_dropped[beat]) begin
         ctl_d.lb_beats[beat] = 1'b0;
@@ -604,7 +604,7 @@ module ihn_tracker_entry
       if (promote[beat] || second_dropped[beat]) begin
         ctl_d.second_beats[beat] = 1'b0;
         ctl_d.second_dirty[beat] = 1'b0;
-        claim_d.lb_second[beat] = 1'b0;
+        claim_d.lb_second[beat]  = 1'b0;
       end else if (second_lands[beat]) begin
         ctl_d.second_beats[beat] = 1'b1;
         ctl_d.second_dirty[beat] = dat.dirty;
