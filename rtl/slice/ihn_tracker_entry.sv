@@ -147,8 +147,6 @@ module ihn_tracker_entry
     logic        lb_vic;        // line buffer belongs to the victim transfer
     logic [1:0]  lb_beats;
     logic [1:0]  lb_dirty;
-    logic [1:0]  second_beats;  // second snoop beats landed
-    logic [1:0]  second_dirty;
     logic        lb_cancel;
     logic        vic;           // live victim to back-invalidate
     logic        vic_snp_need;
@@ -161,12 +159,20 @@ module ihn_tracker_entry
 
   // Claims stand apart, so that only they take the check's timing
   typedef struct packed {
-    logic [1:0]      lb_claim;    // beat indexes passed by the check
-    port_idx_t [1:0] lb_src;      // source port of each claimed snoop beat
-    logic [1:0]      lb_second;   // a beat of another port in the other place
-    port_idx_t [1:0] second_src;
-    logic [1:0]      lb_spare;    // the kept beat sits in the spare line
+    logic [1:0]      lb_claim;  // beat indexes passed by the check
+    port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
   } claim_t;
+
+  // Second beats and places have their own enable, which leaves out the
+  // release and the responses, so that they add no load to those late nets.
+  // They are cleared when a flow starts.
+  typedef struct packed {
+    logic [1:0]      spare;  // the kept beat sits in the spare line
+    logic [1:0]      claim;  // a beat of another port in the other place
+    port_idx_t [1:0] src;
+    logic [1:0]      beats;  // landed
+    logic [1:0]      dirty;
+  } second_t;
 
   ctl_t       ctl_q;
   ctl_t       ctl_d;
@@ -174,6 +180,9 @@ module ihn_tracker_entry
   claim_t     claim_q;
   claim_t     claim_d;
   logic       claim_en;
+  second_t    second_q;
+  second_t    second_d;
+  logic       second_en;
   trk_req_t   req_q;
   cport_vec_t src_vec;
   logic       beats_done;
@@ -191,16 +200,16 @@ module ihn_tracker_entry
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_claim
     assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
-    assign second_answered[beat] = claim_q.lb_second[beat]
-        && |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.second_src[beat]));
+    assign second_answered[beat] = second_q.claim[beat]
+        && |(ctl_q.data_ports & (cport_vec_t'(1) << second_q.src[beat]));
     assign lb_closed[beat] = (claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]))
         || second_answered[beat];
   end
 
-  assign lb_spare = claim_q.lb_spare;
+  assign lb_spare = second_q.spare;
 
   // Place of the beat under check. A third port's beat replaces the second.
-  assign check_spare = claim_q.lb_spare[dat_check.beat] ^ (claim_q.lb_claim[dat_check.beat]
+  assign check_spare = second_q.spare[dat_check.beat] ^ (claim_q.lb_claim[dat_check.beat]
       && (claim_q.lb_src[dat_check.beat] != dat_check.src));
 
   // FORCED COMPLETION
@@ -249,18 +258,18 @@ module ihn_tracker_entry
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
     assign kept_gone[beat] = snoop_out && claim_q.lb_claim[beat]
         && |(gone_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
-    assign second_gone[beat] = snoop_out && claim_q.lb_second[beat]
-        && |(gone_ports & (cport_vec_t'(1) << claim_q.second_src[beat]));
+    assign second_gone[beat] = snoop_out && second_q.claim[beat]
+        && |(gone_ports & (cport_vec_t'(1) << second_q.src[beat]));
     assign beat_dropped[beat] = own_data_lost || vic_data_lost || kept_gone[beat]
         || (snp_done_valid && (!snp_done.data || !beat_answered[beat]));
     assign second_dropped[beat] = own_data_lost || vic_data_lost || second_gone[beat]
         || (snp_done_valid && (!snp_done.data || beat_answered[beat] || !second_answered[beat]));
-    assign promote[beat] = beat_dropped[beat] && claim_q.lb_second[beat] && !second_dropped[beat];
+    assign promote[beat] = beat_dropped[beat] && second_q.claim[beat] && !second_dropped[beat];
     assign beat_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_claim[beat]
-        && ((dat.kind == DATI_WRITE) || (dat_spare == claim_q.lb_spare[beat]))
+        && ((dat.kind == DATI_WRITE) || (dat_spare == second_q.spare[beat]))
         && !beat_dropped[beat];
-    assign second_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_second[beat]
-        && (dat.kind == DATI_SNOOP) && (dat_spare != claim_q.lb_spare[beat])
+    assign second_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && second_q.claim[beat]
+        && (dat.kind == DATI_SNOOP) && (dat_spare != second_q.spare[beat])
         && !second_dropped[beat];
     assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat];
   end
@@ -443,13 +452,15 @@ module ihn_tracker_entry
 
   // NEXT STATE
   always_comb begin
-    ctl_d   = ctl_q;
-    claim_d = claim_q;
+    ctl_d    = ctl_q;
+    claim_d  = claim_q;
+    second_d = second_q;
 
     if (alloc_valid) begin
       ctl_d = '0;
       ctl_d.valid = 1'b1;
       claim_d = '0;
+      second_d = '0;
     end
 
     if (start_valid) begin
@@ -486,15 +497,14 @@ module ihn_tracker_entry
       ctl_d.comp_need = start.flow inside {FLOW_WRITE, FLOW_ATOMIC, FLOW_MAINT};
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
-      claim_d = '0;
+      claim_d.lb_claim = '0;
+      second_d = '0;
       ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
       ctl_d.lb_vic = start.vic_snp_sent;
       ctl_d.lb_beats = '0;
       ctl_d.lb_dirty = '0;
-      ctl_d.second_beats = '0;
-      ctl_d.second_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
       ctl_d.vic = start.vic_valid;
       ctl_d.vic_snp_need = start.vic_valid && !start.vic_snp_sent;
@@ -543,7 +553,6 @@ module ihn_tracker_entry
       ctl_d.lb_dirty  = '0;
       ctl_d.lb_cancel = 1'b0;
       claim_d.lb_claim = '0;
-      claim_d.lb_second = '0;
     end else if (rsp_taken) begin
       ctl_d.comp_need = 1'b0;
     end
@@ -592,22 +601,22 @@ module ihn_tracker_entry
     // beats of ports that answered with data are kept.
     for (int unsigned beat = 0; beat < 2; beat++) begin
       if (promote[beat]) begin
-        ctl_d.lb_beats[beat]   = ctl_q.second_beats[beat] || second_lands[beat];
-        ctl_d.lb_dirty[beat]   = second_lands[beat] ? dat.dirty : ctl_q.second_dirty[beat];
-        claim_d.lb_src[beat]   = claim_q.second_src[beat];
-        claim_d.lb_spare[beat] = !claim_q.lb_spare[beat];
+        ctl_d.lb_beats[beat] = second_q.beats[beat] || second_lands[beat];
+        ctl_d.lb_dirty[beat] = second_lands[beat] ? dat.dirty : second_q.dirty[beat];
+        claim_d.lb_src[beat] = second_q.src[beat];
+        second_d.spare[beat] = !second_q.spare[beat];
       end else if (beat_dropped[beat]) begin
         ctl_d.lb_beats[beat] = 1'b0;
         claim_d.lb_claim[beat] = 1'b0;
         ctl_d.lb_dirty[beat] = 1'b0;
       end
       if (promote[beat] || second_dropped[beat]) begin
-        ctl_d.second_beats[beat] = 1'b0;
-        ctl_d.second_dirty[beat] = 1'b0;
-        claim_d.lb_second[beat]  = 1'b0;
+        second_d.beats[beat] = 1'b0;
+        second_d.dirty[beat] = 1'b0;
+        second_d.claim[beat] = 1'b0;
       end else if (second_lands[beat]) begin
-        ctl_d.second_beats[beat] = 1'b1;
-        ctl_d.second_dirty[beat] = dat.dirty;
+        second_d.beats[beat] = 1'b1;
+        second_d.dirty[beat] = dat.dirty;
       end
     end
 
@@ -663,12 +672,12 @@ module ihn_tracker_entry
       if (!claim_d.lb_claim[dat_check.beat]) begin
         claim_d.lb_claim[dat_check.beat] = 1'b1;
         claim_d.lb_src[dat_check.beat]   = dat_check.src;
-        claim_d.lb_spare[dat_check.beat] = check_spare;
-      end else if (check_spare == claim_d.lb_spare[dat_check.beat]) begin
+        second_d.spare[dat_check.beat] = check_spare;
+      end else if (check_spare == second_d.spare[dat_check.beat]) begin
         claim_d.lb_src[dat_check.beat] = dat_check.src;
       end else begin
-        claim_d.lb_second[dat_check.beat]  = 1'b1;
-        claim_d.second_src[dat_check.beat] = dat_check.src;
+        second_d.claim[dat_check.beat] = 1'b1;
+        second_d.src[dat_check.beat]   = dat_check.src;
       end
     end
 
@@ -739,10 +748,7 @@ module ihn_tracker_entry
       ctl_d.data_ports = '0;
       ctl_d.lb_beats = '0;
       claim_d.lb_claim = '0;
-      claim_d.lb_second = '0;
       ctl_d.lb_dirty = '0;
-      ctl_d.second_beats = '0;
-      ctl_d.second_dirty = '0;
       ctl_d.lb_cancel = 1'b0;
     end
     if (vic_done_taken) begin
@@ -768,6 +774,8 @@ module ihn_tracker_entry
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
   assign claim_en = ctl_en || dat_claim;
+  assign second_en = alloc_valid || start_valid || snp_done_valid || own_data_lost || vic_data_lost
+      || (kept_gone != '0) || (second_gone != '0) || dat_valid || dat_claim;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -782,6 +790,14 @@ module ihn_tracker_entry
       claim_q <= '0;
     end else if (claim_en) begin
       claim_q <= claim_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= '0;
+    end else if (second_en) begin
+      second_q <= second_d;
     end
   end
 
