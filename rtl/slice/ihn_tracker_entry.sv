@@ -756,8 +756,7 @@ module ihn_tracker_entry
     end
 
     if (release_taken) begin
-      ctl_d   = '0;
-      claim_d = '0;
+      ctl_d = '0;
     end
   end
 
@@ -773,7 +772,11 @@ module ihn_tracker_entry
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
-  assign claim_en = ctl_en || dat_claim;
+  // Claims are cleared when a flow starts rather than at its release, so that
+  // their enable leaves out the release and the acknowledges
+  assign claim_en = alloc_valid || start_valid || rsp_taken || snp_done_valid || own_data_lost
+      || vic_data_lost || (kept_gone != '0) || (src_down && ctl_q.wb_wait) || snp_req_taken
+      || dat_claim;
   assign second_en = alloc_valid || start_valid || snp_done_valid || own_data_lost || vic_data_lost
       || (kept_gone != '0) || (second_gone != '0) || dat_valid || dat_claim;
 
