@@ -1255,7 +1255,12 @@ and none of the other tests named below was run by it.
        first case failed ("the read did not finish within 3000 cycles",
        cycle 4,109), as did the whole-line case with the owner's line first.
        The review's own run was ``slice_stale_owner`` on a copy of
-       ``a177c76`` with case ``STALE_AFTER_OWNER`` changed in the same way
+       ``a177c76`` with case ``STALE_AFTER_OWNER`` changed in the same way.
+       The tracker alone (``make synth-large TOP=ihn_tracker
+       SYNTH_DIR=build/synth_trk`` and ``synth-small``) gives -377.6 ps and
+       81,551 cells in the large build and -180.2 ps and 37,100 cells in the
+       small one, against -390.0 ps and 68,703 cells, and -157.9 ps and
+       32,357 cells, before the fix
    * - R9-4
      - Port 1 answers a lost-set read with data and sends beat 0 twice while
        port 2 has not answered. The second copy is still owed by the check,
