@@ -509,11 +509,11 @@ victim tags 1,408 and 768 bits. The CAM is compared in parallel, and the
 tracker also reads it by index, so each of these arrays is held to the
 4,096-bit limit as well, and each is under it.
 
-The flow state of a tracker (``ctl_q`` of ``ihn_tracker_entry``, 72 bits in
+The flow state of a tracker (``ctl_q`` of ``ihn_tracker_entry``, 68 bits in
 the large build) is not counted as such an array. It is each tracker's own state machine, read
 whole only by that tracker's logic, and the picks select the records built
 from it (send, response, snoop and memory requests), never the word. Over 64
-trackers it is 4,608 bits, so a stricter reading of the limit would take it
+trackers it is 4,352 bits, so a stricter reading of the limit would take it
 in.
 
 No field moves into a store behind ``ihn_ram_1r1w``. The wrapper builds an
