@@ -3164,12 +3164,6 @@ Weaknesses:
   may answer with an error, when GO comes first, until the old line tells
   whether it had an error. No test sends such an atomic to a line whose old
   line comes from a snoop, so that path of the model has not run.
-* The line buffer has 256 entries (128 in the small build) with the spare
-  lines, so every address names an entry, and the data-path checker no
-  longer bounds the write address. ``make elab`` has not been run since the
-  spare entries became spare lines, so its earlier warning that a read of
-  the generic RAM model's flop array could pass its last entry is not known
-  to be gone.
 * ``unit_datapath`` treats a line left by a merge or a full-line atomic as
   unknown once the tracker's next write mode or snoop beat arrives, because
   the data path then gives up the spare place that holds one of its beats.
