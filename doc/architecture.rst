@@ -761,8 +761,9 @@ data, which reach the entries a cycle later.
   tolerates one such port per snoop in any order.
 * An index is closed once either of its beats comes from a port that has
   answered with data, and a write beat closes its index when it is claimed.
-* In the cycle after a port answers without data, and while the link of a
-  port that has not answered is down, the entry forgets that port's beats.
+* In the cycle after a port answers without data, and while its link is
+  down, the entry forgets that port's beats, unless the port has already
+  answered with data (a repeated answer must not cost the owner's beats).
   If the kept beat goes and the second stays, the second becomes the kept
   beat and the place bit flips. The snoop engine already refuses the port's
   later beats in the cycle of the answer, and a snoop ends no earlier than

@@ -1257,10 +1257,13 @@ and none of the other tests named below was run by it.
        The review's own run was ``slice_stale_owner`` on a copy of
        ``a177c76`` with case ``STALE_AFTER_OWNER`` changed in the same way.
        The tracker alone (``make synth-large TOP=ihn_tracker
-       SYNTH_DIR=build/synth_trk`` and ``synth-small``) gives -377.6 ps and
-       81,551 cells in the large build and -180.2 ps and 37,100 cells in the
+       SYNTH_DIR=build/synth_trk`` and ``synth-small``) gives -334.3 ps and
+       81,869 cells in the large build and -178.1 ps and 37,079 cells in the
        small one, against -390.0 ps and 68,703 cells, and -157.9 ps and
-       32,357 cells, before the fix
+       32,357 cells, before the fix. The worst paths start at the comp-ack
+       table inputs and end in the release pick and the response queues,
+       outside the new logic. A change of one gate in the entry moved the
+       large build's figure by 43 ps
    * - R9-4
      - Port 1 answers a lost-set read with data and sends beat 0 twice while
        port 2 has not answered. The second copy is still owed by the check,

@@ -237,8 +237,9 @@ module ihn_tracker_entry
 
   // Claims that end in this cycle, so that a beat landing now is refused, and
   // the beats that land or stay. While the snoop is out, the beats of a port
-  // that answered without data a cycle ago, or of an unanswered port whose
-  // link is down, are forgotten. A second beat whose kept beat goes takes its
+  // that answered without data a cycle ago, or whose link is down, are
+  // forgotten unless it has answered with data, so a repeated answer cannot
+  // cost the owner's beats. A second beat whose kept beat goes takes its
   // place.
   logic       snoop_out;
   cport_vec_t gone_ports;
@@ -253,7 +254,7 @@ module ihn_tracker_entry
   logic       snoop_write;
 
   assign snoop_out  = ctl_q.snp_pend || ctl_q.vic_snp_pend;
-  assign gone_ports = snp_no_data | (~link_up & ~ctl_q.data_ports);
+  assign gone_ports = (snp_no_data | ~link_up) & ~ctl_q.data_ports;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
     assign kept_gone[beat] = snoop_out && claim_q.lb_claim[beat]
