@@ -1383,3 +1383,266 @@ The cases of the write close stage that held were these:
 * The shared pick module is the search that the memory interface and the
   issue logic had, and every use has a width that is a multiple of 16 or at
   most 16.
+
+Review of the second place for snoop beats
+------------------------------------------
+
+This review read, on paper, the change that gives every beat index of a
+tracker a second place in the line buffer (commit ``e905ba9``): the
+architecture's inbound beat check, snoop data landing, the data path's line
+buffer and merge paragraphs and the RAM table, together with row R9-3 and the
+known failing test ``slice_stale_owner_swap`` added for it (``4e5531b``).
+Cases were worked through the text, cycle by cycle where order matters,
+against the interface's rules for snoop answers and snoop data (channel
+order, the rules a cluster must keep, forced completion and the error
+table) and rows R9-1 to R9-5. The RTL of the design before the change
+(``ihn_tracker_entry``, ``ihn_dp_inbound`` and ``ihn_dp_outbound``) was read
+to see what the text keeps and what it leaves to the builder. The reference
+document (BlackParrot Deep Dive, the "Interfaces" slide and the slide on the
+programmable coherence controller) returns a dirty line in the response to
+the command itself, so it has no order between an answer and its data to
+compare with. The free order of SNP_RESP and snoop data is our own. The
+change is text only, and no simulation, proof or synthesis was run for this
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R10-1
+     - The text names the place of a snoop beat and of the first write beat
+       of a merge or a full-line atomic, and reads every beat from its kept
+       place, but it names no place for a plain write beat or for the result
+       of an atomic that is not full-line. Today both are written to the
+       tracker's own entry. A WRITE_PARTIAL to a line of a lost set sends
+       SNP_UNIQUE to every port. Port 2, which holds nothing, sends beat 0
+       first (kept, own entry), and the owner, port 1, which holds the line
+       clean, sends its beat 0 (second beat, spare entry). Port 2 answers
+       without data, so the owner's beat becomes the kept beat and the place
+       bit of index 0 flips. Port 1 answers with clean data, so the write
+       mode is plain. Write beat 0 lands in the own entry, and the memory
+       write reads beat 0 from the spare entry with the write's byte enables
+       as strobes, so the written bytes never reach memory and COMP is sent.
+       An ATOMIC in the same case with its operand in beat 0 takes its old
+       line from the line buffer (clean snoop data), computes from the kept
+       beat, writes the result to the own entry and writes the old value to
+       memory. With two ports that break the protocol, a flipped bit also
+       outlives a snoop that ends without data, and the memory write of a
+       plain write then takes a forgotten beat under the write's strobes.
+     - medium
+     - Open. Every write beat is written to the kept place of its index,
+       except the first beat of a merge or a full-line atomic, which goes to
+       the other place. Stale place bits are then harmless, because writes
+       and reads use the same bit.
+     - planned: ``slice_stale_swap_write``, a lost-set WRITE_PARTIAL and a
+       lost-set ATOMIC with port 2's beat 0 first, the clean owner's beat 0
+       second and port 2's answer without data before the owner's, checking
+       memory and the atomic's old value
+   * - R10-2
+     - There is one byte mask per index for both places, and a snoop beat
+       writes it with its own ``byte_en`` (snoop data is plain). The
+       interface does not say what ``byte_en`` holds on SNOOP_DATA, and every
+       bench sends all ones. In the R9-3 order, the dirty owner's beat 0 is
+       kept with a mask of all ones, and port 2's beat 0 lands second with
+       ``byte_en`` zero and sets the mask of index 0 to zero. Port 2 answers
+       without data and its claim is forgotten, but the mask stays. The
+       owner answers with data and the line is written with no strobe on
+       beat 0, so memory keeps the old beat 0 while the requester and the
+       owner hold the line as clean. Before the change this order hung the
+       read. After it, the line is sent right and the memory copy is
+       silently wrong. A mask per place would be 8,192 bits
+       of flops, over the limit for flop arrays.
+     - medium
+     - Open. A snoop beat writes an all-ones mask whatever its ``byte_en``,
+       and the interface states that ``byte_en`` is ignored on SNOOP_DATA.
+       The one mask per index is then right for every beat that can be
+       forgotten.
+     - planned: a ``slice_stale_owner`` case in which port 2's beats carry
+       ``byte_en`` zero after the dirty owner's, checking that memory holds
+       the owner's whole line, and one in which the owner's own snoop beats
+       carry ``byte_en`` zero
+   * - R10-3
+     - The text drops the old rule that kept a beat landing in the cycle in
+       which its index was forgotten, and gives none for a beat checked in
+       the cycle in which the entry forgets a kept beat or the snoop ends. A
+       lost-set READ_SHARED broadcasts to ports 1 and 2. Cycle 0: the owner,
+       port 1, answers with data (legal before its beats). Cycle 1: port 2's
+       beat 0 is checked. Index 0 is open, because no beat of it comes from
+       port 1, and port 2's beat becomes the kept beat. Cycle 5: port 2
+       answers without data, the last answer. Cycle 6: the entry forgets port
+       2's beat, the snoop ends with data, and the owner's beat 0 is checked.
+       The check reads the claims as they stood, finds port 2's beat kept
+       and makes the owner's beat the second beat in the other place. The
+       end keeps a kept beat of a port that answered with data, or promotes a
+       second beat of such a port, and drops every other claim. If it acts
+       on the claims that stood before cycle 6 and the new claim is written
+       after it, as the present RTL orders them, index 0 is left with no kept
+       beat and a second beat of the owner. No later rule promotes it, the line is never
+       whole and the read hangs, as in R9-3. When another port still has to
+       answer, the same collision leaves the index without a kept beat until
+       the snoop ends, which then promotes it.
+     - medium
+     - Open. Either the check treats the claims of ports whose answers
+       without data reach the entries in that cycle as already gone, so the
+       owner's beat is kept in the place that the bit names, or an index
+       with a second beat and no kept beat promotes it in the next cycle in
+       every state, after the end included. The first is the simpler,
+       because the registered answers are already at the entries.
+     - planned: ``slice_stale_collision``, port 2's beat 0 first and the
+       owner's beat 0 let go from 3 cycles before to 3 cycles after port 2's
+       answer without data, with that answer last and with port 3 still to
+       answer. Each read must finish with the owner's line
+   * - R10-4
+     - Two ports that hold nothing, ports 1 and 2, each send beat 0 of a
+       lost-set read before they answer, and the owner, port 3, sends its
+       beat 0 third. Both places hold beats of ports that have not answered,
+       so port 3's beat is refused and recorded as a TAG error of port 3.
+       Ports 1 and 2 answer without data and are forgotten, port 3 answers
+       with data and never sends beat 0 again, so the read hangs and port 3
+       counts busy until its link goes down. The error names the one port
+       that kept the protocol. The same refusal happens when a place holds a
+       beat of a port whose answer without data is still in its register,
+       one cycle before the place frees. The text states the limit of one
+       breaking port per snoop, but the interface's error table does not,
+       and no known issue lists the hang.
+     - low
+     - Open. The interface's error table gains the row (a third target's
+       beat of one index while two targets that have not answered hold beats
+       of it: dropped, TAG of that port, and the read waits until a link
+       goes down), and the verification plan lists it as a known issue. The
+       hang could also end without a link loss: the refused beat marks its
+       index, and once its port answers with data the read ends with
+       ``err`` on its beats, which the interface would then have to allow.
+     - planned: ``slice_stale_two_targets``, ports 1 and 2 sending beat 0
+       before their answers without data and the owner's beat 0 third,
+       expecting the TAG error of port 3, listed as a known failing test
+   * - R10-5
+     - The error outcome of a snoop beat from a target that answers without
+       data depends on when the beat reaches the check, not on when the port
+       sent it. A beat checked before the answer is forgotten without an
+       error, and one checked in or after the answer's cycle is refused as
+       TAG. Beats take five inbound stages and answers fewer, so a beat 0
+       that port 2 sends one cycle before its SNP_RESP with ``data`` 0 is
+       checked after the answer and reported, while one sent ten cycles
+       before it is forgotten. A testbench cannot tell from the interface
+       which to expect. The
+       interface's error table has no row for either case. Its only snoop
+       beats without a report are the beats after SNP_INVALID, and row R9-4's
+       reading that the table drops such a beat without a report does not
+       match the table.
+     - low
+     - Open. The interface states the outcome. We would report the port once,
+       as SNOOPRSP at its answer, whenever the answer forgets a beat of it,
+       and as TAG for a beat refused after the answer, so that every such
+       port is reported whatever the arrival order. ``slice_stale_owner``
+       then expects one SNOOPRSP error of port 2 instead of none.
+     - planned: the expectations of ``slice_stale_owner`` and
+       ``slice_stale_owner_swap`` with the stated outcome, and a case in
+       which port 2's beat follows its answer by 0 to 3 cycles
+   * - R10-6
+     - The text says only that the place bits go to the data path. The
+       outbound side can use them as it uses the record of held write beats
+       today, looked up in parallel with the send pick. The inbound side
+       cannot: the old beat of a merge or an atomic is read in i0 from an
+       address that is the beat's own index today, and with the change its
+       place bit must be looked up by tracker and beat from a 128-bit vector
+       on the path into the line buffer's read address, beside the lookup
+       of the write mode. The write to the other place in i4 needs the same
+       bit. No timing figure covers either path.
+     - low
+     - Open. The place bits are final in the cycle after the snoop's end,
+       and the write mode leaves no earlier, because it depends on the
+       snoop's registered outcome. The write mode therefore carries the two
+       place bits, and i0 and i4 read them from the stored write mode
+       rather than from the trackers.
+     - planned: a ``unit_datapath`` merge and full-line atomic with the
+       place bit of each index set, and a synthesis of the slice with the
+       change
+   * - R10-7
+     - The text describes a design that is not built in the present tense.
+       The RTL has one claim per index and one spare entry per tracker, so
+       the spare line, the place bits and the refusal of a third port exist
+       only on paper. Row R9-3 still gives its fix as open, and the known
+       issues still describe a line buffer of 192 entries that is not a
+       power of two and a data path that gives up a spare entry. The
+       sentence on forwarding into i1, i2 and i3 still speaks of the beat's
+       own entry, which now has two places.
+     - low
+     - Open. The text says that the change is not built, as the request
+       store's text did, until its RTL is merged. Then R9-3 is closed and the
+       two known issues are rewritten (the buffer is 256 entries, addressed
+       by place, tracker and beat), and the forwarding compares the tracker
+       and beat index whichever place they use.
+     - none
+
+The cases that held were these:
+
+* The R9-3 case. The owner's beat 0 is kept in the own entry, and port 2's
+  beat 0 becomes the second beat in the spare entry. Port 2's answer without
+  data forgets only port 2's claim a cycle later, the owner's answer closes
+  index 0, and beat 1 lands kept. The owner's line is sent and written from
+  the own entries.
+* The owner answering in the cycle of port 2's check. The check still reads
+  the owner as not answered and makes port 2's beat the second beat, which
+  costs nothing, because the kept beat is not written over. Index 0 closes in
+  the next cycle. A beat of port 2 checked in the cycle of its own answer is
+  refused by the snoop engine, so no claim is made after the answer.
+* The owner sending both beats before any answer and port 2 sending both
+  after them. Both indexes keep the owner's beats in the own entries and
+  port 2's in the spare line. When the owner answers first, its dirty line
+  is written before port 2 answers, from the kept places and with the dirty
+  flags of the kept claims only, and port 2's second claims can never become
+  kept, because the owner has answered with data.
+* Port 2's beats first and the owner's second. The owner's answer closes
+  each index through its second beat, but the early memory write waits,
+  because the kept beats are not of a port that answered with data. Port 2's
+  answer flips both place bits, or the end of the snoop promotes the
+  owner's beats. Mixed orders per index give mixed place bits, and every
+  read takes its own index's bit. The send waits for the snoop's end,
+  which the tracker sees registered, so it reads the bits after the flip.
+* Link loss. A port that has not answered and whose link is down has its
+  beats forgotten in every cycle while it is down, so a beat claimed after
+  the fall is forgotten too, and a second beat of the other port is
+  promoted. A port that answered with data keeps its landed beats, and snoop
+  data that it still owes is given up, and the read goes to memory as the
+  interface says.
+* A merge over dirty snoop data. The first write beat goes to the other
+  place of its index and the second over its kept beat, both merged over the
+  kept beats. If the requester's link falls between them, the memory write
+  reads the kept places and holds the snooped line alone. A write beat that
+  comes before GO, and so before the snoop is answered, is refused by the
+  check, is not written and leaves the record of held beats as it was.
+* A full-line atomic. The other beat of the write data is not written, and
+  the record marks a held beat only for a beat that is written. If the other
+  beat comes first, the operand beat is written over its kept beat with both
+  beats already in, so no link loss can fall between them.
+* Dirty flags. A dirty beat of a port that answers without data is forgotten
+  with its claim, so a clean owner line is not written. A promoted beat
+  brings its own dirty flag.
+* Place bits across GO, a reused tracker and a victim. The bits are frozen
+  once every snoop has answered and are kept across GO for the merge. A
+  tracker is freed only after its last read of the line buffer, and its new
+  flow clears the bits. The victim snoop of a lost-set miss starts after the
+  broadcast's line has left, and its claims start empty, so its beats use
+  the bits that the broadcast left for both write and read.
+
+The cost of the change is small. The line buffer grows from 192 to 256
+entries in the large build and from 96 to 128 in the small one, but 192 and
+96 entries already fill two rows and one row of 128x64 tiles, so both builds
+keep 8 and 4 tiles, and the address widths (8 and 7 bits) do not change.
+The spare line's address becomes the place bit above the tracker and beat
+index. The byte masks stay at 4,096 bits of flops per slice. The claims grow
+from 12 to 26 bits a tracker (two claims of a valid flag, three port bits,
+landed and dirty per index, and a place bit), 896 flops per slice in the
+large build. We found no cheaper scheme that keeps every legal owner's beat
+in every case. One spare entry per tracker, as before, is not enough when
+both ports send both beats before answering. The read buffer is idle while
+such a snoop is out, but its write port belongs to R in every cycle. The
+second claims could be held in a small pool per slice that only a lost-set
+broadcast takes, which saves under 900 flops at the cost of a wait at the
+snoop's issue and a second mechanism, and we do not recommend it.
