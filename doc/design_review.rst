@@ -1455,8 +1455,8 @@ review.
        beat 0, so memory keeps the old beat 0 while the requester and the
        owner hold the line as clean. Before the change this order hung the
        read. After it, the line is sent right and the memory copy is
-       silently wrong. A mask per place would be 8,192 bits
-       of flops, over the limit for flop arrays.
+       silently wrong. A mask per place would be 8,192 bits of flops, over
+       the limit for flop arrays.
      - medium
      - Open. A snoop beat writes an all-ones mask whatever its ``byte_en``,
        and the interface states that ``byte_en`` is ignored on SNOOP_DATA.
@@ -1475,17 +1475,18 @@ review.
        beat 0 is checked. Index 0 is open, because no beat of it comes from
        port 1, and port 2's beat becomes the kept beat. Cycle 5: port 2
        answers without data, the last answer. Cycle 6: the entry forgets port
-       2's beat, the snoop ends with data, and the owner's beat 0 is checked.
+       2's beat, the snoop ends with data (the earliest cycle the text
+       allows), and the owner's beat 0 is checked.
        The check reads the claims as they stood, finds port 2's beat kept
        and makes the owner's beat the second beat in the other place. The
        end keeps a kept beat of a port that answered with data, or promotes a
        second beat of such a port, and drops every other claim. If it acts
        on the claims that stood before cycle 6 and the new claim is written
        after it, as the present RTL orders them, index 0 is left with no kept
-       beat and a second beat of the owner. No later rule promotes it, the line is never
-       whole and the read hangs, as in R9-3. When another port still has to
-       answer, the same collision leaves the index without a kept beat until
-       the snoop ends, which then promotes it.
+       beat and a second beat of the owner. No later rule promotes it, the
+       line is never whole and the read hangs, as in R9-3. When another
+       port still has to answer, the same collision leaves the index
+       without a kept beat until the snoop ends, which then promotes it.
      - medium
      - Open. Either the check treats the claims of ports whose answers
        without data reach the entries in that cycle as already gone, so the
@@ -1530,17 +1531,16 @@ review.
        that port 2 sends one cycle before its SNP_RESP with ``data`` 0 is
        checked after the answer and reported, while one sent ten cycles
        before it is forgotten. A testbench cannot tell from the interface
-       which to expect. The
-       interface's error table has no row for either case. Its only snoop
-       beats without a report are the beats after SNP_INVALID, and row R9-4's
-       reading that the table drops such a beat without a report does not
-       match the table.
+       which to expect. The interface's error table has no row for either
+       case. Its only snoop beats without a report are the beats after
+       SNP_INVALID, and row R9-4's reading that the table drops such a beat
+       without a report does not match the table.
      - low
-     - Open. The interface states the outcome. We would report the port once,
-       as SNOOPRSP at its answer, whenever the answer forgets a beat of it,
-       and as TAG for a beat refused after the answer, so that every such
-       port is reported whatever the arrival order. ``slice_stale_owner``
-       then expects one SNOOPRSP error of port 2 instead of none.
+     - Open. The interface states the outcome. We would report every such
+       beat as TAG, at the answer for a beat that the answer forgets and at
+       the check for a beat refused after it, so that the outcome does not
+       depend on the arrival order. ``slice_stale_owner`` then expects one
+       TAG error of port 2 per stale beat instead of none.
      - planned: the expectations of ``slice_stale_owner`` and
        ``slice_stale_owner_swap`` with the stated outcome, and a case in
        which port 2's beat follows its answer by 0 to 3 cycles
@@ -1618,14 +1618,16 @@ The cases that held were these:
   comes before GO, and so before the snoop is answered, is refused by the
   check, is not written and leaves the record of held beats as it was.
 * A full-line atomic. The other beat of the write data is not written, and
-  the record marks a held beat only for a beat that is written. If the other
+  the record marks a held beat only for a beat that is written, as the RTL
+  does today (the text's first write beat to reach i4 must be read as the
+  first one written). If the other
   beat comes first, the operand beat is written over its kept beat with both
   beats already in, so no link loss can fall between them.
 * Dirty flags. A dirty beat of a port that answers without data is forgotten
   with its claim, so a clean owner line is not written. A promoted beat
   brings its own dirty flag.
-* Place bits across GO, a reused tracker and a victim. The bits are frozen
-  once every snoop has answered and are kept across GO for the merge. A
+* Place bits across GO, a reused tracker and a victim. The bits are final
+  in the cycle after the snoop's end and are kept across GO for the merge. A
   tracker is freed only after its last read of the line buffer, and its new
   flow clears the bits. The victim snoop of a lost-set miss starts after the
   broadcast's line has left, and its claims start empty, so its beats use
