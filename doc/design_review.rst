@@ -1620,9 +1620,9 @@ The cases that held were these:
 * A full-line atomic. The other beat of the write data is not written, and
   the record marks a held beat only for a beat that is written, as the RTL
   does today (the text's first write beat to reach i4 must be read as the
-  first one written). If the other
-  beat comes first, the operand beat is written over its kept beat with both
-  beats already in, so no link loss can fall between them.
+  first one written). If the other beat comes first, the operand beat is
+  written over its kept beat with both beats already in, so no link loss can
+  fall between them.
 * Dirty flags. A dirty beat of a port that answers without data is forgotten
   with its claim, so a clean owner line is not written. A promoted beat
   brings its own dirty flag.
