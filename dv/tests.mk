@@ -254,6 +254,17 @@ slice_stale_owner_swap.seeds := 1
 slice_stale_owner_swap.dut := ihn_slice
 slice_stale_owner_swap.defines := IHN_STALE_BEFORE_ANSWER
 
+# Snoop beats with no byte enable set, a false target's after the dirty owner's
+# beat and the dirty owner's own, whose line must reach memory whole (design
+# review row R10-2)
+TESTS += slice_stale_mask
+slice_stale_mask.build := large
+slice_stale_mask.top := tb_slice
+slice_stale_mask.files := dv/unit/slice/tb_slice.sv
+slice_stale_mask.seeds := 1
+slice_stale_mask.dut := ihn_slice
+slice_stale_mask.defines := IHN_REVIEW_STALE_MASK
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release

@@ -2487,7 +2487,9 @@ module tb_slice;
     STALE_BEFORE_ANSWER,  // owner's beat 0, stale beat 0, port 2's answer, owner's answer, beat 1
     STALE_LINE_AFTER,     // owner's line, stale line, port 2's answer, owner's answer
     STALE_LINE_BEFORE,    // stale line, owner's line, port 2's answer, owner's answer
-    STALE_TWO_FALSE       // stale beats 0 of ports 2 and 3, owner's beat 0, their answers, owner's
+    STALE_TWO_FALSE,      // stale beats 0 of ports 2 and 3, owner's beat 0, their answers, owner's
+    STALE_MASK_SECOND,    // as STALE_BEFORE_ANSWER, the stale beat with no byte enable set
+    STALE_MASK_OWNER      // as STALE_BEFORE_ANSWER, the owner's beats with no byte enable set
   } stale_case_e;
 
   task automatic stale_owner_case(stale_case_e kind);
@@ -2504,7 +2506,7 @@ module tb_slice;
     dat_in_t stale_beat;
     what = kind.name();
     hold_answer = kind inside {STALE_BEFORE_ANSWER, STALE_LINE_AFTER, STALE_LINE_BEFORE,
-                               STALE_TWO_FALSE};
+                               STALE_TWO_FALSE, STALE_MASK_SECOND, STALE_MASK_OWNER};
     clean = (kind == STALE_DIRTY_BESIDE);
     line = make_line(33 + int'(kind), 'h1140);
 
@@ -2539,6 +2541,9 @@ module tb_slice;
     answer_snoop(1, owner_snoop);
     divert_snoop_dat[1] = 0;
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
+    if (kind == STALE_MASK_OWNER) begin
+      for (int beat = 0; beat < BEATS; beat++) held_dat[1][beat].byte_en = '0;
+    end
 
     // The owner's answer waits until after port 2's, so that neither port has
     // answered when the stale beats arrive
@@ -2549,6 +2554,7 @@ module tb_slice;
 
     stale_beat = '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
                    byte_en: '1, data: '1};
+    if (kind == STALE_MASK_SECOND) stale_beat.byte_en = '0;
     case (kind)
       STALE_BEFORE_OWNER: begin
         push_dat(2, stale_beat);
@@ -3314,6 +3320,10 @@ module tb_slice;
 `elsif IHN_REVIEW_STALE_OWNER
     test_stale_owner_beats();
     finish_review("stale beats beside the owner's");
+`elsif IHN_REVIEW_STALE_MASK
+    stale_owner_case(STALE_MASK_SECOND);
+    stale_owner_case(STALE_MASK_OWNER);
+    finish_review("snoop beats with no byte enable set");
 `elsif IHN_STALE_BEFORE_ANSWER
     stale_owner_case(STALE_BEFORE_ANSWER);
     stale_owner_case(STALE_LINE_AFTER);
