@@ -2616,8 +2616,8 @@ module tb_slice;
     end
     check(mem_read(line, 0) == make_data(line, 0, gold_of(line))
           && mem_read(line, 1) == make_data(line, 1, gold_of(line)), $sformatf(
-          "%s: memory holds version %0d, latest is %0d", what, data_version(mem_read(line, 0)),
-          gold_of(line)));
+          "%s: memory holds versions %0d and %0d, latest is %0d", what,
+          data_version(mem_read(line, 0)), data_version(mem_read(line, 1)), gold_of(line)));
   endtask
 
   task automatic test_stale_owner_beats();
