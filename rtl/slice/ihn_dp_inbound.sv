@@ -331,7 +331,9 @@ module ihn_dp_inbound
 
   // Stage i4
   // The atomic's other beat is not written, only its strobes are set. A held
-  // write beat goes to the place that does not hold the kept snoop beat.
+  // write beat goes to the place that does not hold the kept snoop beat. A
+  // snoop beat sets every strobe whatever its byte enables, because the one
+  // mask of its index also serves a beat in the other place.
   byte_en_t in_mask_i4;
   logic     in_hold_i4;
   logic     in_spare_i4;
@@ -355,7 +357,7 @@ module ihn_dp_inbound
           in_mask_i4 = '0;
         end
       end
-      default:   in_mask_i4 = in_beat_i4_q.byte_en;
+      default:   in_mask_i4 = (in_beat_i4_q.kind == DATI_SNOOP) ? '1 : in_beat_i4_q.byte_en;
     endcase
   end
 
