@@ -265,6 +265,17 @@ slice_stale_mask.seeds := 1
 slice_stale_mask.dut := ihn_slice
 slice_stale_mask.defines := IHN_REVIEW_STALE_MASK
 
+# The owner's beat 0 checked around the cycle in which a false target's stale
+# beat 0 is forgotten, with that target's answer last or before port 3's (design
+# review row R10-3)
+TESTS += slice_stale_collision
+slice_stale_collision.build := large
+slice_stale_collision.top := tb_slice
+slice_stale_collision.files := dv/unit/slice/tb_slice.sv
+slice_stale_collision.seeds := 1
+slice_stale_collision.dut := ihn_slice
+slice_stale_collision.defines := IHN_REVIEW_STALE_COLLISION
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release

@@ -2626,6 +2626,119 @@ module tb_slice;
     stale_owner_case(STALE_DIRTY_BESIDE);
   endtask
 
+  // STALE BEAT AND OWNER'S BEAT AT A FORGET
+  // The owner, port 1, answers with data first and holds its beats. Port 2's stale
+  // beat 0 then takes index 0, and the owner's beat 0 is let go from OFFSET cycles
+  // before to OFFSET cycles after port 2's answer without data, so that one of them
+  // reaches the check in the cycle in which port 2's claim is forgotten. With that
+  // answer last, the snoop ends in the same cycle. With port 3 still to answer, it
+  // ends later. Every read must finish with the owner's line.
+  localparam int COLLISION_SPAN = 8;
+
+  task automatic stale_collision_case(int offset, bit port3_after);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    string what;
+    htag_t htag;
+    csnp_t owner_snoop;
+    csnp_t stale_snoop;
+    what = $sformatf("collision at %0d%s", offset, port3_after ? ", port 3 after" : "");
+    line = make_line(44 + (port3_after ? 2 * COLLISION_SPAN + 1 : 0) + offset + COLLISION_SPAN,
+                     'h1180);
+    own(1, line);
+    quiesce({what, " setup"});
+    find_way(line, way);
+    check(way >= 0, $sformatf("%s: no entry to corrupt", what));
+    inject_ue(set_of(line), way_t'(way));
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    hold_snoops[3] = port3_after;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0
+           || (port3_after && snoop_jobs[3].size() == 0)) begin
+      @(posedge clk);
+    end
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
+
+    // Owner's answer with data, its beats held
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
+    wait_cycles(10);
+
+    // Stale beat 0, then port 2's answer and the owner's beat 0 around each other
+    push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    stale_snoop = snoop_jobs[2][0].msg;
+    void'(snoop_jobs[2].pop_front());
+    if (offset < 0) begin
+      push_dat(1, held_dat[1].pop_front());
+      wait_cycles(-offset);
+      answer_snoop(2, stale_snoop);
+    end else begin
+      answer_snoop(2, stale_snoop);
+      wait_cycles(offset);
+      push_dat(1, held_dat[1].pop_front());
+    end
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    hold_snoops[3] = 0;
+    wait_cycles(10);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+    finish_owner_read(txn, what);
+    if (txns[0][txn].valid) return;
+    quiesce(what);
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line))
+          && mem_read(line, 1) == make_data(line, 1, gold_of(line)), $sformatf(
+          "%s: memory holds versions %0d and %0d, latest is %0d", what,
+          data_version(mem_read(line, 0)), data_version(mem_read(line, 1)), gold_of(line)));
+  endtask
+
+  // Claims made in the cycle in which the kept claim of their index is forgotten,
+  // and those of them in the cycle of the snoop's end
+  int unsigned collision_forgets;
+  int unsigned collision_ends;
+
+`ifdef IHN_REVIEW_STALE_COLLISION
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_collision
+    always @(posedge clk) begin
+      if (u_slice.u_tracker.g_entry[trk].u_entry.dat_claim
+          && u_slice.u_tracker.g_entry[trk].u_entry.kept_gone[
+             u_slice.u_tracker.g_entry[trk].u_entry.dat_check.beat]) begin
+        collision_forgets++;
+        if (u_slice.u_tracker.g_entry[trk].u_entry.snp_done_valid) collision_ends++;
+      end
+    end
+  end
+`endif
+
+  task automatic test_stale_collision();
+    int unsigned forgets;
+    int unsigned ends;
+    for (int offset = -COLLISION_SPAN; offset <= COLLISION_SPAN; offset++) begin
+      stale_collision_case(offset, 1'b0);
+    end
+    check(collision_ends != 0, "collision: no owner's beat was claimed at the snoop's end");
+    forgets = collision_forgets;
+    ends = collision_ends;
+    for (int offset = -COLLISION_SPAN; offset <= COLLISION_SPAN; offset++) begin
+      stale_collision_case(offset, 1'b1);
+    end
+    check(collision_forgets != forgets && collision_ends == ends,
+          "collision, port 3 after: no owner's beat was claimed at a forget alone");
+    $display("collision: %0d claims at a forget, %0d of them at the snoop's end",
+             collision_forgets, collision_ends);
+  endtask
+
   // The owner's beat 0 comes before a false target's answer without data, and before or
   // after the owner's own answer. That beat must not be forgotten with the false target's
   // slot: the read gets the owner's line and finishes.
@@ -3324,6 +3437,9 @@ module tb_slice;
     stale_owner_case(STALE_MASK_SECOND);
     stale_owner_case(STALE_MASK_OWNER);
     finish_review("snoop beats with no byte enable set");
+`elsif IHN_REVIEW_STALE_COLLISION
+    test_stale_collision();
+    finish_review("owner's beat at a false target's forget");
 `elsif IHN_STALE_BEFORE_ANSWER
     stale_owner_case(STALE_BEFORE_ANSWER);
     stale_owner_case(STALE_LINE_AFTER);
