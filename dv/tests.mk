@@ -254,6 +254,17 @@ slice_stale_owner_swap.seeds := 1
 slice_stale_owner_swap.dut := ihn_slice
 slice_stale_owner_swap.defines := IHN_STALE_BEFORE_ANSWER
 
+# A lost-set partial write and atomic whose clean owner's beat 0 follows a false
+# target's stale beat 0 and is kept in the other place once that target answers
+# without data (design review row R10-1)
+TESTS += slice_stale_swap_write
+slice_stale_swap_write.build := large
+slice_stale_swap_write.top := tb_slice
+slice_stale_swap_write.files := dv/unit/slice/tb_slice.sv
+slice_stale_swap_write.seeds := 1
+slice_stale_swap_write.dut := ihn_slice
+slice_stale_swap_write.defines := IHN_REVIEW_STALE_SWAP_WRITE
+
 # Snoop beats with no byte enable set, a false target's after the dirty owner's
 # beat and the dirty owner's own, whose line must reach memory whole (design
 # review row R10-2)

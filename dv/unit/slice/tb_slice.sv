@@ -2626,6 +2626,116 @@ module tb_slice;
     stale_owner_case(STALE_DIRTY_BESIDE);
   endtask
 
+  // STALE BEAT BEFORE A CLEAN OWNER'S, UNDER A WRITE
+  // A lost-set WRITE_PARTIAL, or an ATOMIC with its operand in beat 0, of a line that
+  // port 1 holds clean. Port 2's stale beat 0 comes first, then the owner's beat 0,
+  // and port 2's answer without data comes before the owner's answer, so that the
+  // owner's beat is kept in the other place. The write data and the atomic's result
+  // must reach memory, and the atomic's old line must be the owner's.
+  int unsigned swap_promotes;  // second beats that became kept
+
+`ifdef IHN_REVIEW_STALE_SWAP_WRITE
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_swap
+    always @(posedge clk) begin
+      if (u_slice.u_tracker.g_entry[trk].u_entry.promote[0]) swap_promotes++;
+    end
+  end
+`endif
+
+  task automatic stale_swap_write_case(bit atomic);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned limit;
+    int port;
+    string what;
+    htag_t htag;
+    csnp_t owner_snoop;
+    rsp_in_t owner_answer;
+    byte_en_t partial[2];
+    data_t old[2];
+    int unsigned promotes;
+    what = atomic ? "swap atomic" : "swap write";
+    port = atomic ? 6 : 7;
+    partial[0] = 32'h0f0f_00ff;
+    partial[1] = 32'h0000_8001;
+    line = make_line(80 + int'(atomic), 'h11a0);
+    store_pct = 0;
+    run(1, OP_READ_UNIQUE, line);
+    store_pct = 50;
+    check(state_of(1, line) == ST_UC, $sformatf("%s: the owner did not get the line clean", what));
+    quiesce({what, " setup"});
+    find_way(line, way);
+    check(way >= 0, $sformatf("%s: no entry to corrupt", what));
+    inject_ue(set_of(line), way_t'(way));
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    promotes = swap_promotes;
+    if (atomic) begin
+      txn = issue_amo(port, line, 6'd8, 3'd3, AMO_ADD);
+    end else begin
+      txn = issue(port, OP_WRITE_PARTIAL, line);
+      txns[port][txn].wr_en = partial;
+    end
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
+
+    // Stale beat 0, then the owner's beat 0 with its answer held
+    push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS && rsp_queue[1].size() != 0, $sformatf(
+          "%s: the owner gave no data", what));
+    owner_answer = rsp_queue[1].pop_back();
+    push_dat(1, held_dat[1].pop_front());
+    wait_cycles(10);
+
+    // Port 2's answer, then the owner's answer and beat 1
+    hold_snoops[2] = 0;
+    wait_cycles(10);
+    rsp_queue[1].push_back(owner_answer);
+    wait_cycles(10);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+
+    limit = 0;
+    while (txns[port][txn].valid && limit < 3000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(!txns[port][txn].valid, $sformatf("%s: not finished within 3000 cycles", what));
+    check(swap_promotes == promotes + 1, $sformatf(
+          "%s: the owner's beat 0 was not kept in the other place", what));
+    check(tag_errors.size() == 0, $sformatf(
+          "%s: %0d tag errors, expected none", what, tag_errors.size()));
+    expect_tag_errors = 0;
+    if (txns[port][txn].valid) return;
+    if (atomic) begin
+      check(txns[port][txn].got_data && txns[port][txn].data_ok, $sformatf(
+            "%s: the old line is not the owner's", what));
+      check(mem_read(line, 0) == amo_result(old[0], 6'd8, 3'd3, AMO_ADD)
+            && mem_read(line, 1) == old[1], $sformatf(
+            "%s: memory is not the owner's line with the result", what));
+    end else begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        check(mem_read(line, beat[0]) == merge_bytes(old[beat], make_data(line, beat[0], gold_of(
+              line)), partial[beat]), $sformatf("%s: beat %0d holds the wrong bytes", what, beat));
+      end
+    end
+    forget_line(line);
+    quiesce(what);
+  endtask
+
   // STALE BEAT AND OWNER'S BEAT AT A FORGET
   // The owner, port 1, answers with data first and holds its beats. Port 2's stale
   // beat 0 then takes index 0, and the owner's beat 0 is let go from OFFSET cycles
@@ -3440,6 +3550,10 @@ module tb_slice;
 `elsif IHN_REVIEW_STALE_COLLISION
     test_stale_collision();
     finish_review("owner's beat at a false target's forget");
+`elsif IHN_REVIEW_STALE_SWAP_WRITE
+    stale_swap_write_case(1'b0);
+    stale_swap_write_case(1'b1);
+    finish_review("stale beat before a clean owner's, under a write");
 `elsif IHN_STALE_BEFORE_ANSWER
     stale_owner_case(STALE_BEFORE_ANSWER);
     stale_owner_case(STALE_LINE_AFTER);
