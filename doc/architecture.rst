@@ -750,6 +750,11 @@ data, which reach the entries a cycle later.
 * A beat that passes the check claims its index and records its port. It
   lands a cycle later, when the data path writes it, and its own dirty flag
   replaces the one of the beat before it in that place.
+* The check gives the beat its place, and the claim is made on the claims
+  as they stand after that cycle's forgets, promotions and the snoop's end.
+  A beat checked in the cycle in which its index loses its kept beat, with
+  no second beat to promote, becomes the kept beat in the place that it was
+  given, and the place bit is set to that place.
 * The first beat of an index is the kept beat. A later beat of the same port
   replaces its own claim in the same place. A beat of another port becomes
   the second beat, in the other place, so that neither copy is written over
@@ -779,7 +784,11 @@ A beat of a port that then answers without data is forgotten without an
 error, because it could not be judged when it came. A later beat of that
 port is refused by the check and recorded as a TAG error. The place bits go
 to the data path, which reads every beat of the line from its kept place
-(sends, memory writes and the old beat of a merge or an atomic). They are
+(sends, memory writes and the old beat of a merge or an atomic). Write data
+is written to the kept place as well, plain beats and atomic results
+included, except the first write beat of a merge or a full-line atomic
+(below). Claims are empty after GO, so a write beat's claim leaves the
+place bit as it is. The bits are
 cleared when the flow starts and kept across GO, because the write data is
 merged over the kept beats. Because the dirty flag is kept per beat and per
 claim, a forgotten dirty beat leaves no dirty line behind.
@@ -794,7 +803,9 @@ the line buffer, entries ``2n`` and ``2n+1`` after the entries of every
 tracker, which doubles the line buffer to 256 entries in the large build and
 128 in the small one. Each beat index has one byte mask in flops, written by
 every beat of that index in either place, which becomes the strobes of its
-memory write. Memory read
+memory write. A snoop beat sets every bit of the mask whatever its
+``byte_en``, because snoop data is always a whole line and a beat in the
+other place must not narrow the strobes of the kept beat. Memory read
 data either goes straight to the requester (below) or has a place in the read
 buffer, so ``hn_mem_r_ready`` never falls after reset and a slow port never
 holds R for the other ports.
@@ -845,7 +856,7 @@ ahead.
 The tracker sends each write mode (``trk_dp_wr_cfg``) no later than its GO:
 
 - Plain. Beats are written as they come, and their byte enables become the
-  strobes. Snoop data is always plain.
+  strobes. Snoop data is always plain, with every strobe set.
 - Merge. The write data is merged over the dirty line already in the line
   buffer, and the strobes are all ones.
 - Atomic. The operand beat is run through the ALU with the old line from the

@@ -388,7 +388,7 @@ htag       298:291  home tag of the snoop or of the GO
 beat       290      beat index
 dirty      289      the data is dirty
 cancel     288      write-back cancelled by a snoop, WRITE_DATA only
-byte_en    287:256  byte enables of the beat
+byte_en    287:256  byte enables of the beat, ignored on SNOOP_DATA
 data       255:0    data
 =========  =======  ==============================================================
 
