@@ -382,8 +382,9 @@ module ihn_dp_inbound
   // write beat therefore goes to the other place of its index, and the second
   // one over its kept beat. Only when both are in do reads of the line take
   // the other place.
-  // Forwarding into i1 to i3 still names the beat's own entry, which keeps the
-  // hold lookup off the path into the ALU, and only a duplicate beat could tell.
+  // Forwarding into i1 to i3 compares the tracker and beat index whatever the
+  // place, which keeps the hold and place lookups off the path into the ALU, and
+  // only a duplicate beat could tell.
   typedef struct packed {
     logic [BEATS-1:0] seen;  // write beats taken since GO
     logic             held;  // a write beat sits in the other place
