@@ -876,10 +876,10 @@ sits in the other place. Once both are in, every read of that beat (memory
 write or send) is taken from the other place, and before that from the kept
 place, which still holds the snooped beat.
 The next write mode or snoop beat of the tracker clears the record. The
-forwarding into i1, i2 and i3 still compares the beat's own entry, so the
-lookup of the record stays off the path into the ALU. A write to the other
-place can only meet a later beat of the same index if that beat is a
-duplicate.
+forwarding into i1, i2 and i3 compares the tracker and beat index, whichever
+place the write used, so neither the record nor the place bits are looked up
+on the path into the ALU. A write to the other place can only meet a later
+beat of the same index if that beat is a duplicate.
 
 Bytes of a memory write beat whose strobe is low are driven as zero.
 

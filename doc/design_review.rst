@@ -1417,6 +1417,10 @@ compare with. The free order of SNP_RESP and snoop data is our own. The
 change is text only, and no simulation, proof or synthesis was run for this
 review.
 
+The fix and test columns were later brought up to the RTL of the change
+(``16933f3`` to ``b43e9e0``). Rows R10-1 and R10-3 do not apply to it, and
+each has a slice test that shows so.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -1447,14 +1451,20 @@ review.
        outlives a snoop that ends without data, and the memory write of a
        plain write then takes a forgotten beat under the write's strobes.
      - medium
-     - Open. Every write beat is written to the kept place of its index,
-       except the first beat of a merge or a full-line atomic, which goes to
-       the other place. Stale place bits are then harmless, because writes
-       and reads use the same bit.
-     - planned: ``slice_stale_swap_write``, a lost-set WRITE_PARTIAL and a
-       lost-set ATOMIC with port 2's beat 0 first, the clean owner's beat 0
-       second and port 2's answer without data before the owner's, checking
-       memory and the atomic's old value
+     - Does not apply to the RTL (``16933f3`` and later). A write beat takes
+       its place from the check as a snoop beat does, and with the claims
+       empty after GO that is the kept place of its index, so plain write
+       beats and atomic results are written where every read takes them.
+       The first beat of a merge or a full-line atomic goes to the other
+       place. A write beat's claim sets the place bit to the place it was
+       given, which is the bit's own value, so a stale bit is harmless. The
+       architecture now says so.
+     - ``slice_stale_swap_write``: the case above with port 7's
+       WRITE_PARTIAL and port 6's ADD with its operand in beat 0, checking
+       memory, the old line and that the owner's beat 0 was promoted. It
+       passes. On a copy of the data path whose write beats always go to
+       the own entry, both cases fail ("beat 0 holds the wrong bytes", "memory
+       is not the owner's line with the result")
    * - R10-2
      - There is one byte mask per index for both places, and a snoop beat
        writes it with its own ``byte_en`` (snoop data is plain). The
@@ -1470,14 +1480,15 @@ review.
        silently wrong. A mask per place would be 8,192 bits of flops, over
        the limit for flop arrays.
      - medium
-     - Open. A snoop beat writes an all-ones mask whatever its ``byte_en``,
-       and the interface states that ``byte_en`` is ignored on SNOOP_DATA.
-       The one mask per index is then right for every beat that can be
-       forgotten.
-     - planned: a ``slice_stale_owner`` case in which port 2's beats carry
-       ``byte_en`` zero after the dirty owner's, checking that memory holds
-       the owner's whole line, and one in which the owner's own snoop beats
-       carry ``byte_en`` zero
+     - Fixed. A snoop beat writes an all-ones mask whatever its
+       ``byte_en`` (stage i4 of ``ihn_dp_inbound``), and the interface
+       states that ``byte_en`` is ignored on SNOOP_DATA. The one mask per
+       index is then right for every beat that can be forgotten.
+     - ``slice_stale_mask``: the R9-3 order with port 2's beat 0 carrying
+       ``byte_en`` zero after the dirty owner's, and the same order with the
+       dirty owner's own beats carrying ``byte_en`` zero, each checking that
+       memory holds the owner's whole line. Before the fix both cases failed
+       their memory check (cycles 1,143 and 1,253)
    * - R10-3
      - The text drops the old rule that kept a beat landing in the cycle in
        which its index was forgotten, and gives none for a beat checked in
@@ -1500,16 +1511,21 @@ review.
        port still has to answer, the same collision leaves the index
        without a kept beat until the snoop ends, which then promotes it.
      - medium
-     - Open. Either the check treats the claims of ports whose answers
-       without data reach the entries in that cycle as already gone, so the
-       owner's beat is kept in the place that the bit names, or an index
-       with a second beat and no kept beat promotes it in the next cycle in
-       every state, after the end included. The first is the simpler,
-       because the registered answers are already at the entries.
-     - planned: ``slice_stale_collision``, port 2's beat 0 first and the
-       owner's beat 0 let go from 3 cycles before to 3 cycles after port 2's
-       answer without data, with that answer last and with port 3 still to
-       answer. Each read must finish with the owner's line
+     - Does not apply to the RTL (``16933f3`` and later). The entry makes
+       the claim on the claims as they stand after that cycle's forgets,
+       promotions and the snoop's end, so in the case above the owner's beat
+       finds index 0 empty and becomes the kept beat in the place that the
+       check gave it (the other place), and the place bit is set to that
+       place. No lookup was added to the check. The architecture now states
+       the order.
+     - ``slice_stale_collision``: port 2's beat 0 first and the owner's beat
+       0 let go from 8 cycles before to 8 cycles after port 2's answer
+       without data, with that answer last and with port 3 still to answer
+       (34 reads). The bench counts the claims made in the cycle of a
+       forget, and each variant hits it once, at the snoop's end and before
+       it. Every read finishes with the owner's line. On a copy of the entry
+       that makes the claim on the claims of the cycle before, the case at
+       -3 hangs ("the read did not finish within 3000 cycles", cycle 4,692)
    * - R10-4
      - Two ports that hold nothing, ports 1 and 2, each send beat 0 of a
        lost-set read before they answer, and the owner, port 3, sends its
@@ -1524,16 +1540,16 @@ review.
        breaking port per snoop, but the interface's error table does not,
        and no known issue lists the hang.
      - low
-     - Open. The interface's error table gains the row (a third target's
-       beat of one index while two targets that have not answered hold beats
-       of it: dropped, TAG of that port, and the read waits until a link
-       goes down), and the verification plan lists it as a known issue. The
-       hang could also end without a link loss: the refused beat marks its
-       index, and once its port answers with data the read ends with
-       ``err`` on its beats, which the interface would then have to allow.
-     - planned: ``slice_stale_two_targets``, ports 1 and 2 sending beat 0
-       before their answers without data and the owner's beat 0 third,
-       expecting the TAG error of port 3, listed as a known failing test
+     - Open in part. Since ``4431c42`` a third port's beat replaces the
+       second beat instead of being refused, so the case above (the owner's
+       beat third) ends with the owner's line and no TAG error. The owner's
+       beat is still lost when it is the second of the three, and the read
+       then waits until the owner's link goes down. The interface's error
+       table does not state this limit, and the verification plan lists the
+       hang as a known issue.
+     - ``slice_stale_owner_swap``, case ``STALE_TWO_FALSE``, for the owner's
+       beat third. Planned: ``slice_stale_two_targets`` with the owner's
+       beat between the two false targets' beats, as a known failing test
    * - R10-5
      - The error outcome of a snoop beat from a target that answers without
        data depends on when the beat reaches the check, not on when the port
@@ -1567,11 +1583,14 @@ review.
        of the write mode. The write to the other place in i4 needs the same
        bit. No timing figure covers either path.
      - low
-     - Open. The place bits are final in the cycle after the snoop's end,
-       and the write mode leaves no earlier, because it depends on the
-       snoop's registered outcome. The write mode therefore carries the two
-       place bits, and i0 and i4 read them from the stored write mode
-       rather than from the trackers.
+     - Open in part. The write in i4 takes its place from the check in i3,
+       registered with the beat (``trk_dp_dat_spare``), so it needs no
+       lookup. The read in i0 still selects the bit of the beat's tracker
+       and index from the trackers' vector (``trk_dp_lb_spare``) on the path
+       into the line buffer's read address, and no synthesis of the data
+       path has been run with the change. If that path misses, the write
+       mode can carry the two place bits, which are final in the cycle after
+       the snoop's end, no later than the write mode leaves.
      - planned: a ``unit_datapath`` merge and full-line atomic with the
        place bit of each index set, and a synthesis of the slice with the
        change
@@ -1585,11 +1604,11 @@ review.
        sentence on forwarding into i1, i2 and i3 still speaks of the beat's
        own entry, which now has two places.
      - low
-     - Open. The text says that the change is not built, as the request
-       store's text did, until its RTL is merged. Then R9-3 is closed and the
-       two known issues are rewritten (the buffer is 256 entries, addressed
-       by place, tracker and beat), and the forwarding compares the tracker
-       and beat index whichever place they use.
+     - Fixed. The change is built (``16933f3`` and later), row R9-3 gives
+       its fix and test, the known issues no longer speak of a buffer of
+       192 entries or of a data path that gives up a spare entry, and the
+       text on forwarding now says that it compares the tracker and beat
+       index whichever place they use.
      - none
 
 The cases that held were these:
