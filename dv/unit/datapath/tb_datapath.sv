@@ -20,8 +20,11 @@ module tb_datapath;
     SC_MERGE,
     SC_MERGE_TIGHT,
     SC_ATOMIC_LBUF,
-    SC_ATOMIC_RBUF
+    SC_ATOMIC_RBUF,
+    SC_SPARE
   } scenario_e;
+
+  localparam int unsigned SCENARIOS = SC_SPARE + 1;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -65,6 +68,8 @@ module tb_datapath;
   logic          [NUM_PORTS-1:0] out_valid;
   cdat_t         [NUM_PORTS-1:0] out_dat;
   logic          [NUM_PORTS-1:0] out_ready;
+  logic                          check_spare;
+  logic      [NUM_TRK*BEATS-1:0] place;  // kept beats in the spare line
 
   ihn_datapath #(
       .SLICE_ID(0)
@@ -76,11 +81,11 @@ module tb_datapath;
       .dp_trk_dat_check_valid(check_valid),
       .dp_trk_dat_check      (check),
       .trk_dp_dat_ok         (check_ok),
-      .trk_dp_dat_spare      (1'b0),
+      .trk_dp_dat_spare      (check_spare),
       .dp_trk_dat_valid      (event_valid),
       .dp_trk_dat            (event_msg),
       .dp_trk_dat_spare      (),
-      .trk_dp_lb_spare       ('0),
+      .trk_dp_lb_spare       (place),
       .trk_dp_wr_cfg_valid   (cfg_valid),
       .trk_dp_wr_cfg         (cfg),
       .mem_dp_rd_valid       (rd_valid),
@@ -130,6 +135,7 @@ module tb_datapath;
     dat_in_t   msg;
     port_idx_t src;
     logic      stray;  // refused by the check
+    logic      spare;  // place given by the check
   } in_job_t;
 
   typedef struct {
@@ -166,7 +172,7 @@ module tb_datapath;
   cdat_t expect_out[NUM_PORTS][$];
   int unsigned stray_refused = 0;
   int unsigned sends_checked = 0;
-  int unsigned per_scenario[5];
+  int unsigned per_scenario[SCENARIOS];
   string labels[NUM_TRK];  // each tracker's scenario, for reports
 
   // Workers poll their counters at this event, raised after each drive and each
@@ -226,7 +232,7 @@ module tb_datapath;
     mask[slot][beat] = mode.full_line ? '1 : operand_bytes;
   endfunction
 
-  // A merge or a full-line atomic keeps its first write beat in a spare entry,
+  // A merge or a full-line atomic keeps its first write beat in the other place,
   // which the next write mode or snoop beat of the tracker gives up. The line
   // such a write left is therefore no longer known.
   function automatic void forget_held(int unsigned slot);
@@ -247,7 +253,15 @@ module tb_datapath;
     if (job.msg.kind == DATI_SNOOP) begin
       forget_held(slot);
     end
-    if (job.msg.kind == DATI_SNOOP || mode.mode == DPW_PLAIN) begin
+    // Snoop beats strobe the whole beat, and one in the other place leaves the
+    // kept beat alone
+    if (job.msg.kind == DATI_SNOOP) begin
+      mask[slot][beat] = '1;
+      if (job.spare == place[slot*BEATS+beat]) begin
+        lbuf[slot][beat] = job.msg.data;
+        lbuf_known[slot][beat] = 1'b1;
+      end
+    end else if (mode.mode == DPW_PLAIN) begin
       lbuf[slot][beat] = job.msg.data;
       mask[slot][beat] = job.msg.byte_en;
       lbuf_known[slot][beat] = 1'b1;
@@ -328,6 +342,7 @@ module tb_datapath;
 
     // The check is answered from the beat at the head of the data path
     check_ok = 1'b0;
+    check_spare = 1'b0;
     if (check_valid) begin
       if (in_flight.size() == 0) begin
         report("beat offered with none in the data path");
@@ -346,6 +361,7 @@ module tb_datapath;
                  ));
         end
         check_ok = !job.stray;
+        check_spare = job.spare;
         if (job.stray) begin
           stray_refused++;
         end else begin
@@ -408,8 +424,9 @@ module tb_datapath;
           if (out_dat[port].htag.trk !== want.htag.trk || out_dat[port].beat !== want.beat
               || out_dat[port].data !== want.data) begin
             report($sformatf(
-                   "port %0d: tracker %0d beat %0d data differs from the model",
+                   "port %0d: %s tracker %0d beat %0d data differs from the model",
                    port,
+                   labels[trk_slot(want.htag.trk)],
                    want.htag.trk,
                    want.beat
                    ));
@@ -435,8 +452,9 @@ module tb_datapath;
     while (events[slot] < target) @(model_step);
   endtask
 
+  // Beats go to the kept place of their index, or to the other place
   task automatic push_line(int unsigned slot, dat_in_e kind, data_t data[BEATS],
-                           byte_en_t byte_en[BEATS], logic swap_order);
+                           byte_en_t byte_en[BEATS], logic swap_order, logic other = 1'b0);
     for (int unsigned n = 0; n < BEATS; n++) begin
       int unsigned beat = swap_order ? BEATS - 1 - n : n;
       in_queue.push_back('{
@@ -449,7 +467,8 @@ module tb_datapath;
                              byte_en: byte_en[beat],
                              data: data[beat]
                          },
-                         src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b0});
+                         src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b0,
+                         spare: place[slot*BEATS+beat] ^ other});
     end
   endtask
 
@@ -464,7 +483,8 @@ module tb_datapath;
                            byte_en: '1,
                            data: random_beat()
                        },
-                       src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b1});
+                       src: port_idx_t'($urandom_range(NUM_PORTS - 1)), stray: 1'b1,
+                       spare: 1'($urandom_range(1))});
   endtask
 
   task automatic send_cfg(int unsigned slot, dp_wr_mode_e mode, logic old_rbuf, logic full_line,
@@ -534,13 +554,21 @@ module tb_datapath;
   endtask
 
   task automatic run_txn(int unsigned slot);
-    scenario_e   scenario = scenario_e'($urandom_range(4));
+    scenario_e   scenario = scenario_e'($urandom_range(SCENARIOS - 1));
     data_t       data                                      [BEATS];
     byte_en_t    byte_en                                   [BEATS];
     byte_en_t    ones                                      [BEATS];
     logic        swap = 1'($urandom_range(1));
     int unsigned base = events[slot];
 
+    // A flow starts with random place bits, as a snoop without data may leave
+    // them, and every beat is read from the place they name. A beat whose bit
+    // changes is no longer known.
+    for (int unsigned beat = 0; beat < BEATS; beat++) begin
+      logic bit_now = 1'($urandom);
+      if (bit_now != place[slot*BEATS+beat]) lbuf_known[slot][beat] = 1'b0;
+      place[slot*BEATS+beat] = bit_now;
+    end
     per_scenario[scenario]++;
     labels[slot] = scenario.name();
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
@@ -569,6 +597,29 @@ module tb_datapath;
         end
         push_line(slot, DATI_WRITE, data, byte_en, swap);
         wait_events(slot, base + 4);
+      end
+      SC_SPARE: begin
+        // A false target's line in the other place, after the owner's line
+        // or before it. Before it, the false target's beats are kept until
+        // its answer flips the place bits.
+        data_t owner[BEATS];
+        logic  stale_first = 1'($urandom_range(1));
+        for (int unsigned beat = 0; beat < BEATS; beat++) owner[beat] = random_beat();
+        labels[slot] = $sformatf("%s place %b stale first %0d", labels[slot],
+                                 place[slot*BEATS+:BEATS], stale_first);
+        if (stale_first) begin
+          push_line(slot, DATI_SNOOP, data, byte_en, swap);
+          wait_events(slot, base + 2);
+          push_line(slot, DATI_SNOOP, owner, byte_en, 1'b0, 1'b1);
+          wait_events(slot, base + 4);
+          place[slot*BEATS+:BEATS] = ~place[slot*BEATS+:BEATS];
+          for (int unsigned beat = 0; beat < BEATS; beat++) lbuf[slot][beat] = owner[beat];
+        end else begin
+          push_line(slot, DATI_SNOOP, owner, ones, 1'b0);
+          wait_events(slot, base + 2);
+          push_line(slot, DATI_SNOOP, data, byte_en, swap, 1'b1);
+          wait_events(slot, base + 4);
+        end
       end
       default: begin
         int unsigned size = 2 + $urandom_range(1);
@@ -600,8 +651,9 @@ module tb_datapath;
 
     fetch_and_compare(slot);
 
-    // A line whose every byte is modelled can be sent
-    if ($urandom_range(1) == 0) begin
+    // A line whose every byte is modelled can be sent. A line in the spare
+    // line always is.
+    if (scenario == SC_SPARE || $urandom_range(1) == 0) begin
       if (scenario == SC_ATOMIC_RBUF && $urandom_range(1) == 0) begin
         send_line(slot, 1'b0);
       end else if (lbuf_known[slot][0] && lbuf_known[slot][1]) begin
@@ -617,6 +669,8 @@ module tb_datapath;
     dat_valid = 1'b0;
     dat = '0;
     check_ok = 1'b0;
+    check_spare = 1'b0;
+    place = '0;
     cfg_valid = 1'b0;
     cfg = '0;
     rd_valid = 1'b0;
@@ -668,7 +722,7 @@ module tb_datapath;
     if (in_flight.size() != 0 || event_queue.size() != 0) begin
       report("beats left in the data path");
     end
-    for (int unsigned s = 0; s < 5; s++) begin
+    for (int unsigned s = 0; s < SCENARIOS; s++) begin
       if (per_scenario[s] == 0) report($sformatf("scenario %0d never ran", s));
     end
     if (stray_refused == 0) report("no beat was refused");
