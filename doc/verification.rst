@@ -742,6 +742,29 @@ A name with ``(_small)`` runs on both builds.
        then the answers of ports 2 and 3, the owner's answer and its beat 1.
        Each read must finish within 3,000 cycles with the owner's line and no
        TAG error, and memory must hold the owner's line
+   * - ``slice_stale_swap_write``
+     - design review row R10-1: port 7's WRITE_PARTIAL, then port 6's ADD
+       with its operand in beat 0, to a line in a lost set that port 1 holds
+       clean. Port 2's beat 0 comes first, then the owner's beat 0, then
+       port 2's answer without data, the owner's answer and its beat 1, so
+       the owner's beat 0 is kept in the spare line. The owner's beat must
+       be promoted once, memory must hold the write's bytes over the owner's
+       line or the atomic's result, and the atomic's old line must be the
+       owner's
+   * - ``slice_stale_mask``
+     - design review row R10-2: the second case of
+       ``slice_stale_owner_swap`` with port 2's beat 0 carrying ``byte_en``
+       zero, then with the dirty owner's own beats carrying ``byte_en``
+       zero. Memory must hold the owner's whole line
+   * - ``slice_stale_collision``
+     - design review row R10-3: the owner, port 1, answers a lost-set read
+       with data, port 2's beat 0 comes next, and the owner's beat 0 is let
+       go from 8 cycles before to 8 cycles after port 2's answer without
+       data, with that answer last and then with port 3's answer after it
+       (34 reads). Each read must finish within 3,000 cycles with the
+       owner's line, memory must hold it, and each of the two sweeps must
+       make a claim in the cycle in which port 2's claim is forgotten, at
+       the snoop's end in the first and before it in the second
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -764,8 +787,13 @@ A name with ``(_small)`` runs on both builds.
        the full-line write, refused beats that must change nothing, and line
        sends from both buffers under outbound backpressure, all checked
        through the memory write data and strobes and the outbound beats.
-       Direct forwarding is tied off here and is run by ``slice_flows`` and
-       the top-level tests
+       Every flow starts with random place bits, so that every mode is run
+       over kept beats in the spare line. A further case writes a false
+       target's snoop line, with random byte enables, to the other place
+       after the owner's line, or before it with the place bits flipped
+       afterwards as at a promotion. The owner's line must then be read
+       whole with every strobe set. Direct forwarding is tied off here and
+       is run by ``slice_flows`` and the top-level tests
    * - ``unit_memif(_small)``
      - memory interface against an AXI memory model that answers IDs out of
        order after random delays with 15 % error responses: AW and W in
@@ -2871,17 +2899,25 @@ Weaknesses:
 * With two false targets in one snoop, the owner's beat of an index is lost
   when it is the second of three beats of that index from three ports that
   have not answered, because the third replaces it in the spare line, and
-  the read then waits for ever. A false target's beat that is taken before
-  its answer without data and then forgotten records no error.
-* A beat index has one byte mask, written by every beat of that index in
-  either place. A false target's snoop beat with byte enables other than all
-  ones that lands after the owner's beat therefore sets the strobes with
-  which the owner's dirty beat is written to memory.
-* ``unit_datapath`` ties the trackers' place inputs to zero, so snoop beats
-  in the spare line are run only by the slice bench
-  (``slice_stale_owner_swap``). No test runs a merge or an atomic over a
-  kept snoop beat that sits in the spare line, which needs a lost-set write
-  or atomic whose owner's beat came after a false target's.
+  the read then waits until the owner's link goes down (design review row
+  R10-4). No test runs this order.
+* A false target's beat that is checked before its answer without data is
+  forgotten and records no error, and one checked in or after the cycle of
+  that answer is refused as a TAG error. Beats take more inbound stages than
+  answers, so the outcome depends on arrival timing that the interface does
+  not let a port see, and the interface's error table states neither case
+  (design review row R10-5).
+* Stage i0 of the inbound data path selects the place bit of the beat's
+  tracker and index from the trackers' vector on the path into the line
+  buffer's read address. No synthesis of the data path has been run with
+  the second place, so that path has no timing figure (design review row
+  R10-6).
+* No slice test runs a merge or a full-line atomic over a kept snoop beat
+  that sits in the spare line, which needs a lost-set write or atomic over a
+  dirty owner whose beat came after a false target's. ``unit_datapath`` runs
+  both with random place bits, against its own model of the trackers'
+  place rules, and ``slice_stale_swap_write`` runs a plain write and an
+  atomic that is not full-line over a clean owner.
 * A snoop beat that a target still owes but whose index already holds the
   beat of a port that answered with data is dropped without a TAG error, so
   a stale beat after the owner's, or a second beat of one index from the
