@@ -1591,9 +1591,9 @@ each has a slice test that shows so.
        path has been run with the change. If that path misses, the write
        mode can carry the two place bits, which are final in the cycle after
        the snoop's end, no later than the write mode leaves.
-     - planned: a ``unit_datapath`` merge and full-line atomic with the
-       place bit of each index set, and a synthesis of the slice with the
-       change
+     - ``unit_datapath`` runs every write mode, merges and full-line
+       atomics included, with random place bits. Planned: a synthesis of
+       the data path with the change
    * - R10-7
      - The text describes a design that is not built in the present tense.
        The RTL has one claim per index and one spare entry per tracker, so
