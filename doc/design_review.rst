@@ -1419,7 +1419,9 @@ review.
 
 The fix and test columns were later brought up to the RTL of the change
 (``16933f3`` to ``b43e9e0``). Rows R10-1 and R10-3 do not apply to it, and
-each has a slice test that shows so.
+each has a slice test that shows so. R10-2 and R10-7 are fixed, R10-6 is
+closed by a synthesis of the data path, and R10-4 (in part) and R10-5 stay
+open.
 
 .. list-table::
    :header-rows: 1
@@ -1583,17 +1585,22 @@ each has a slice test that shows so.
        of the write mode. The write to the other place in i4 needs the same
        bit. No timing figure covers either path.
      - low
-     - Open in part. The write in i4 takes its place from the check in i3,
-       registered with the beat (``trk_dp_dat_spare``), so it needs no
-       lookup. The read in i0 still selects the bit of the beat's tracker
+     - Closed without a change. The write in i4 takes its place from the
+       check in i3, registered with the beat (``trk_dp_dat_spare``), so it
+       needs no lookup. The read in i0 selects the bit of the beat's tracker
        and index from the trackers' vector (``trk_dp_lb_spare``) on the path
-       into the line buffer's read address, and no synthesis of the data
-       path has been run with the change. If that path misses, the write
-       mode can carry the two place bits, which are final in the cycle after
-       the snoop's end, no later than the write mode leaves.
+       into the line buffer's read address, but that path is not near the
+       worst, even with the vector timed as an input that arrives at 30 % of
+       the period. The write mode can still carry the two place bits, which
+       are final in the cycle after the snoop's end, if a later change makes
+       the path critical.
      - ``unit_datapath`` runs every write mode, merges and full-line
-       atomics included, with random place bits. Planned: a synthesis of
-       the data path with the change
+       atomics included, with random place bits. ``make synth-large
+       TOP=ihn_datapath SYNTH_DIR=build/synth_dp`` gives +36.8 ps and 72,157
+       cells, against +33.1 ps and 71,991 cells on the design before the
+       change (``879870b``). The worst path ends at the line buffer's read
+       enable, and its read address pins are not among the 200 worst
+       endpoints (the last of which has +255.9 ps)
    * - R10-7
      - The text describes a design that is not built in the present tense.
        The RTL has one claim per index and one spare entry per tracker, so

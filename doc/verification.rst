@@ -2907,11 +2907,6 @@ Weaknesses:
   answers, so the outcome depends on arrival timing that the interface does
   not let a port see, and the interface's error table states neither case
   (design review row R10-5).
-* Stage i0 of the inbound data path selects the place bit of the beat's
-  tracker and index from the trackers' vector on the path into the line
-  buffer's read address. No synthesis of the data path has been run with
-  the second place, so that path has no timing figure (design review row
-  R10-6).
 * No slice test runs a merge or a full-line atomic over a kept snoop beat
   that sits in the spare line, which needs a lost-set write or atomic over a
   dirty owner whose beat came after a false target's. ``unit_datapath`` runs
