@@ -780,15 +780,14 @@ data, which reach the entries a cycle later.
   come from ports that answered with data, which may be before the last
   answer is in. Its dirty flags are then cleared, so it is written once.
 
-A beat of a port that then answers without data is forgotten without an
-error, because it could not be judged when it came. A later beat of that
-port is refused by the check and recorded as a TAG error. The place bits go
-to the data path, which reads every beat of the line from its kept place
-(sends, memory writes and the old beat of a merge or an atomic). Write data
-is written to the kept place as well, plain beats and atomic results
-included, except the first write beat of a merge or a full-line atomic
-(below). Claims are empty after GO, so a write beat's claim leaves the
-place bit as it is. The bits are
+A beat of a port that then answers without data is forgotten without an error,
+because it could not be judged when it came. A later beat of that port is
+refused by the check and recorded as a TAG error. The place bits go to the
+data path, which reads every beat of the line from its kept place (sends,
+memory writes and the old beat of a merge or an atomic). Write data is written
+to the kept place as well, plain beats and atomic results included, except the
+first write beat of a merge or a full-line atomic (below). Claims are empty
+after GO, so a write beat's claim leaves the place bit as it is. The bits are
 cleared when the flow starts and kept across GO, because the write data is
 merged over the kept beats. Because the dirty flag is kept per beat and per
 claim, a forgotten dirty beat leaves no dirty line behind.
