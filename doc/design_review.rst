@@ -197,7 +197,7 @@ Second review
      - ``tb_top_slow_port``, passes. The read buffer rules it out by design
 
 Review of the exit sweep, write unique, atomics and the I/O bridge
------------------------------------------------------------------
+------------------------------------------------------------------
 
 This review covered the exit sweep and its register side, forced completion
 after a lost link, exit errors on lookups, write unique, far atomics, the
