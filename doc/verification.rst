@@ -732,6 +732,39 @@ A name with ``(_small)`` runs on both builds.
        beat 1. Each read must finish within 3,000 cycles with the owner's
        line and no TAG error. Memory must then hold the owner's line, and the
        clean line must not be written. ``slice_flows`` runs the same cases
+   * - ``slice_stale_owner_swap``
+     - the read of ``slice_stale_owner`` with the owner's answer held back
+       until the false targets have answered without data (design review row
+       R9-3), in four cases: the owner's beat 0, port 2's beat 0, the
+       answers, the owner's beat 1; the owner's line, then port 2's dirty
+       line, then the answers; port 2's line, then the owner's line, then the
+       answers; and port 2's beat 0, port 3's beat 0 and the owner's beat 0,
+       then the answers of ports 2 and 3, the owner's answer and its beat 1.
+       Each read must finish within 3,000 cycles with the owner's line and no
+       TAG error, and memory must hold the owner's line
+   * - ``slice_stale_swap_write``
+     - design review row R10-1: port 7's WRITE_PARTIAL, then port 6's ADD
+       with its operand in beat 0, to a line in a lost set that port 1 holds
+       clean. Port 2's beat 0 comes first, then the owner's beat 0, then
+       port 2's answer without data, the owner's answer and its beat 1, so
+       the owner's beat 0 is kept in the spare line. The owner's beat must
+       be promoted once, memory must hold the write's bytes over the owner's
+       line or the atomic's result, and the atomic's old line must be the
+       owner's
+   * - ``slice_stale_mask``
+     - design review row R10-2: the second case of
+       ``slice_stale_owner_swap`` with port 2's beat 0 carrying ``byte_en``
+       zero, then with the dirty owner's own beats carrying ``byte_en``
+       zero. Memory must hold the owner's whole line
+   * - ``slice_stale_collision``
+     - design review row R10-3: the owner, port 1, answers a lost-set read
+       with data, port 2's beat 0 comes next, and the owner's beat 0 is let
+       go from 8 cycles before to 8 cycles after port 2's answer without
+       data, with that answer last and then with port 3's answer after it
+       (34 reads). Each read must finish within 3,000 cycles with the
+       owner's line, memory must hold it, and each of the two sweeps must
+       make a claim in the cycle in which port 2's claim is forgotten, at
+       the snoop's end in the first and before it in the second
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -754,8 +787,13 @@ A name with ``(_small)`` runs on both builds.
        the full-line write, refused beats that must change nothing, and line
        sends from both buffers under outbound backpressure, all checked
        through the memory write data and strobes and the outbound beats.
-       Direct forwarding is tied off here and is run by ``slice_flows`` and
-       the top-level tests
+       Every flow starts with random place bits, so that every mode is run
+       over kept beats in the spare line. A further case writes a false
+       target's snoop line, with random byte enables, to the other place
+       after the owner's line, or before it with the place bits flipped
+       afterwards as at a promotion. The owner's line must then be read
+       whole with every strobe set. Direct forwarding is tied off here and
+       is run by ``slice_flows`` and the top-level tests
    * - ``unit_memif(_small)``
      - memory interface against an AXI memory model that answers IDs out of
        order after random delays with 15 % error responses: AW and W in
@@ -2942,19 +2980,23 @@ Weaknesses:
   1,606 cells of the small build's synthesized netlist. The equivalence
   proof compares the routed netlist without them.
 
-* A snoop beat of a target that has not answered yet replaces, in the line
-  buffer, an earlier beat of the same index whose port has not answered
-  with data either. If the earlier beat was the owner's and the later port
-  then answers without data, the owner's beat is gone and the read waits
-  for ever. This needs the owner's beat to land before its answer with data
-  reaches the tracker, and a second target that breaks the protocol with a
-  beat of that index before that answer. The interface does not order a
-  port's answer and its data, so the owner's part of the case is legal
-  (design review row R9-3, medium). A copy of ``slice_stale_owner`` whose
-  case ``STALE_AFTER_OWNER`` held port 1's answer until 10 cycles after
-  port 2's answer failed ("the read did not finish within 3000 cycles",
-  cycle 4,109). That case is not yet a test of the project. The fix needs a
-  second place for a beat of a second unanswered target to land.
+* With two false targets in one snoop, the owner's beat of an index is lost
+  when it is the second of three beats of that index from three ports that
+  have not answered, because the third replaces it in the spare line, and
+  the read then waits until the owner's link goes down (design review row
+  R10-4). No test runs this order.
+* A false target's beat that is checked before its answer without data is
+  forgotten and records no error, and one checked in or after the cycle of
+  that answer is refused as a TAG error. Beats take more inbound stages than
+  answers, so the outcome depends on arrival timing that the interface does
+  not let a port see, and the interface's error table states neither case
+  (design review row R10-5).
+* No slice test runs a merge or a full-line atomic over a kept snoop beat
+  that sits in the spare line, which needs a lost-set write or atomic over a
+  dirty owner whose beat came after a false target's. ``unit_datapath`` runs
+  both with random place bits, against its own model of the trackers'
+  place rules, and ``slice_stale_swap_write`` runs a plain write and an
+  atomic that is not full-line over a clean owner.
 * A snoop beat that a target still owes but whose index already holds the
   beat of a port that answered with data is dropped without a TAG error, so
   a stale beat after the owner's, or a second beat of one index from the
@@ -3237,14 +3279,9 @@ Weaknesses:
   may answer with an error, when GO comes first, until the old line tells
   whether it had an error. No test sends such an atomic to a line whose old
   line comes from a snoop, so that path of the model has not run.
-* The line buffer has 192 entries (96 in the small build) with the spare
-  entries, not a power of two. ``make elab`` warns that a read of the flop
-  array of the generic RAM model could pass its last entry. The data path
-  forms no such address. The data-path checker asserts it for writes, and
-  nothing checks it for reads.
 * ``unit_datapath`` treats a line left by a merge or a full-line atomic as
   unknown once the tracker's next write mode or snoop beat arrives, because
-  the data path then gives up the spare entry that holds one of its beats.
+  the data path then gives up the spare place that holds one of its beats.
   The trackers never read a line of an earlier flow.
 * When the filter's sweep and a lookup find exit errors of different ports
   in one cycle, the slice reports one line for both, the sweep's, so the

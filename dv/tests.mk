@@ -243,6 +243,50 @@ slice_stale_owner.seeds := 1
 slice_stale_owner.dut := ihn_slice
 slice_stale_owner.defines := IHN_REVIEW_STALE_OWNER
 
+# Stale snoop beats of false targets beside the owner's beats, all before any of
+# them answers, then the false targets' answers without data and the owner's
+# answer (design review row R9-3)
+TESTS += slice_stale_owner_swap
+slice_stale_owner_swap.build := large
+slice_stale_owner_swap.top := tb_slice
+slice_stale_owner_swap.files := dv/unit/slice/tb_slice.sv
+slice_stale_owner_swap.seeds := 1
+slice_stale_owner_swap.dut := ihn_slice
+slice_stale_owner_swap.defines := IHN_STALE_BEFORE_ANSWER
+
+# A lost-set partial write and atomic whose clean owner's beat 0 follows a false
+# target's stale beat 0 and is kept in the other place once that target answers
+# without data (design review row R10-1)
+TESTS += slice_stale_swap_write
+slice_stale_swap_write.build := large
+slice_stale_swap_write.top := tb_slice
+slice_stale_swap_write.files := dv/unit/slice/tb_slice.sv
+slice_stale_swap_write.seeds := 1
+slice_stale_swap_write.dut := ihn_slice
+slice_stale_swap_write.defines := IHN_REVIEW_STALE_SWAP_WRITE
+
+# Snoop beats with no byte enable set, a false target's after the dirty owner's
+# beat and the dirty owner's own, whose line must reach memory whole (design
+# review row R10-2)
+TESTS += slice_stale_mask
+slice_stale_mask.build := large
+slice_stale_mask.top := tb_slice
+slice_stale_mask.files := dv/unit/slice/tb_slice.sv
+slice_stale_mask.seeds := 1
+slice_stale_mask.dut := ihn_slice
+slice_stale_mask.defines := IHN_REVIEW_STALE_MASK
+
+# The owner's beat 0 checked around the cycle in which a false target's stale
+# beat 0 is forgotten, with that target's answer last or before port 3's (design
+# review row R10-3)
+TESTS += slice_stale_collision
+slice_stale_collision.build := large
+slice_stale_collision.top := tb_slice
+slice_stale_collision.files := dv/unit/slice/tb_slice.sv
+slice_stale_collision.seeds := 1
+slice_stale_collision.dut := ihn_slice
+slice_stale_collision.defines := IHN_REVIEW_STALE_COLLISION
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release

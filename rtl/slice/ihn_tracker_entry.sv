@@ -43,6 +43,7 @@ module ihn_tracker_entry
     // verilator lint_on UNUSEDSIGNAL
     input  cport_vec_t   snp_done_ports,
     input  cport_vec_t   snp_answer_data, // ports answering the snoop with data now
+    input  cport_vec_t   snp_no_data, // ports that answered it without data a cycle ago
     output logic         snp_req_valid,
     output snp_req_t     snp_req,
     input  logic         snp_req_taken,
@@ -62,6 +63,7 @@ module ihn_tracker_entry
     // verilator lint_off UNUSEDSIGNAL
     input  dp_dat_event_t       dat,             // tracker and kind are checked outside
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                dat_spare,       // the beat was written to the spare line
     output logic                lb_open_snoop,
     output logic                lb_open_write,
     output cport_vec_t          snoop_due,       // ports whose snoop data may still come
@@ -71,7 +73,8 @@ module ihn_tracker_entry
     // verilator lint_off UNUSEDSIGNAL
     input  dp_dat_check_t       dat_check,       // tracker and kind are checked outside
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [1:0] lb_void,         // snoop beats of a target that owes no data
+    output logic                check_spare,     // place of a beat that the check takes
+    output logic          [1:0] lb_spare,        // kept beats that sit in the spare line
     output dp_wr_cfg_t          wr_cfg,
     output logic                send_req_valid,
     output dp_send_t            send_req,
@@ -160,12 +163,26 @@ module ihn_tracker_entry
     port_idx_t [1:0] lb_src;    // source port of each claimed snoop beat
   } claim_t;
 
+  // Second beats and places have their own enable, which leaves out the
+  // release and the responses, so that they add no load to those late nets.
+  // They are cleared when a flow starts.
+  typedef struct packed {
+    logic [1:0]      spare;  // the kept beat sits in the spare line
+    logic [1:0]      claim;  // a beat of another port in the other place
+    port_idx_t [1:0] src;
+    logic [1:0]      beats;  // landed
+    logic [1:0]      dirty;
+  } second_t;
+
   ctl_t       ctl_q;
   ctl_t       ctl_d;
   logic       ctl_en;
   claim_t     claim_q;
   claim_t     claim_d;
   logic       claim_en;
+  second_t    second_q;
+  second_t    second_d;
+  logic       second_en;
   trk_req_t   req_q;
   cport_vec_t src_vec;
   logic       beats_done;
@@ -175,14 +192,25 @@ module ihn_tracker_entry
 
   // BEAT CLAIMS
   // A snoop beat is final once its port has answered with data. Until then a
-  // beat of the same index from another target replaces it, because either
-  // may turn out to be the owner's. A write beat is final when it is claimed.
+  // beat of the same index from another target goes to the other place, because
+  // either may turn out to be the owner's. A write beat is final when it is
+  // claimed.
   logic [1:0] beat_answered;
+  logic [1:0] second_answered;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_claim
     assign beat_answered[beat] = |(ctl_q.data_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
-    assign lb_closed[beat] = claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]);
+    assign second_answered[beat] = second_q.claim[beat]
+        && |(ctl_q.data_ports & (cport_vec_t'(1) << second_q.src[beat]));
+    assign lb_closed[beat] = (claim_q.lb_claim[beat] && (ctl_q.wb_wait || beat_answered[beat]))
+        || second_answered[beat];
   end
+
+  assign lb_spare = second_q.spare;
+
+  // Place of the beat under check. A third port's beat replaces the second.
+  assign check_spare = second_q.spare[dat_check.beat] ^ (claim_q.lb_claim[dat_check.beat]
+      && (claim_q.lb_src[dat_check.beat] != dat_check.src));
 
   // FORCED COMPLETION
   // A port whose link went down answers nothing more. Its acknowledge counts as
@@ -208,18 +236,43 @@ module ihn_tracker_entry
       && |ctl_q.lb_dirty;
 
   // Claims that end in this cycle, so that a beat landing now is refused, and
-  // the beats that land or stay
+  // the beats that land or stay. While the snoop is out, the beats of a port
+  // that answered without data a cycle ago, or whose link is down, are
+  // forgotten unless it has answered with data, so a repeated answer cannot
+  // cost the owner's beats. A second beat whose kept beat goes takes its
+  // place.
+  logic       snoop_out;
+  cport_vec_t gone_ports;
+  logic [1:0] kept_gone;
+  logic [1:0] second_gone;
   logic [1:0] beat_dropped;
+  logic [1:0] second_dropped;
+  logic [1:0] promote;
   logic [1:0] beat_lands;
+  logic [1:0] second_lands;
   logic [1:0] beat_stays;
   logic       snoop_write;
 
+  assign snoop_out  = ctl_q.snp_pend || ctl_q.vic_snp_pend;
+  assign gone_ports = (snp_no_data | ~link_up) & ~ctl_q.data_ports;
+
   for (genvar beat = 0; beat < 2; beat++) begin : g_drop
-    assign beat_dropped[beat] = own_data_lost || vic_data_lost
+    assign kept_gone[beat] = snoop_out && claim_q.lb_claim[beat]
+        && |(gone_ports & (cport_vec_t'(1) << claim_q.lb_src[beat]));
+    assign second_gone[beat] = snoop_out && second_q.claim[beat]
+        && |(gone_ports & (cport_vec_t'(1) << second_q.src[beat]));
+    assign beat_dropped[beat] = own_data_lost || vic_data_lost || kept_gone[beat]
         || (snp_done_valid && (!snp_done.data || !beat_answered[beat]));
+    assign second_dropped[beat] = own_data_lost || vic_data_lost || second_gone[beat]
+        || (snp_done_valid && (!snp_done.data || beat_answered[beat] || !second_answered[beat]));
+    assign promote[beat] = beat_dropped[beat] && second_q.claim[beat] && !second_dropped[beat];
     assign beat_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && claim_q.lb_claim[beat]
+        && ((dat.kind == DATI_WRITE) || (dat_spare == second_q.spare[beat]))
         && !beat_dropped[beat];
-    assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat] && !lb_void[beat];
+    assign second_lands[beat] = dat_valid && (dat.beat == 1'(beat)) && second_q.claim[beat]
+        && (dat.kind == DATI_SNOOP) && (dat_spare != second_q.spare[beat])
+        && !second_dropped[beat];
+    assign beat_stays[beat] = ctl_q.lb_beats[beat] && !beat_dropped[beat];
   end
 
   // Dirty snoop data goes to memory once the line is whole and both beats come
@@ -400,13 +453,15 @@ module ihn_tracker_entry
 
   // NEXT STATE
   always_comb begin
-    ctl_d   = ctl_q;
-    claim_d = claim_q;
+    ctl_d    = ctl_q;
+    claim_d  = claim_q;
+    second_d = second_q;
 
     if (alloc_valid) begin
       ctl_d = '0;
       ctl_d.valid = 1'b1;
       claim_d = '0;
+      second_d = '0;
     end
 
     if (start_valid) begin
@@ -444,6 +499,7 @@ module ihn_tracker_entry
       ctl_d.old_dirty = 1'b0;
       ctl_d.data_ports = '0;
       claim_d.lb_claim = '0;
+      second_d = '0;
       ctl_d.wr_need = '0;
       ctl_d.wr_pend = 1'b0;
       ctl_d.wr_vic = 1'b0;
@@ -520,15 +576,6 @@ module ihn_tracker_entry
           ctl_d.rd_need = 1'b1;
         end
       end
-      // Beats taken before an answer without data were never owed, and only the
-      // beats of ports that answered with data are kept
-      for (int unsigned beat = 0; beat < 2; beat++) begin
-        if (!snp_done.data || !beat_answered[beat]) begin
-          ctl_d.lb_beats[beat] = 1'b0;
-          claim_d.lb_claim[beat] = 1'b0;
-          ctl_d.lb_dirty[beat] = 1'b0;
-        end
-      end
     end
 
     // Snoop data given up when its port went down
@@ -550,14 +597,27 @@ module ihn_tracker_entry
       claim_d.lb_claim = '0;
     end
 
-    // Snoop beats whose target then answered without data are forgotten. A beat
-    // landing in that cycle has replaced the forgotten one and is kept, since it
-    // passed the check after the beat its index held.
+    // Claims that end, and second beats that become kept. Beats taken before an
+    // answer without data were never owed, and at the end of the snoop only the
+    // beats of ports that answered with data are kept.
     for (int unsigned beat = 0; beat < 2; beat++) begin
-      if (lb_void[beat] && !beat_lands[beat]) begin
+      if (promote[beat]) begin
+        ctl_d.lb_beats[beat] = second_q.beats[beat] || second_lands[beat];
+        ctl_d.lb_dirty[beat] = second_lands[beat] ? dat.dirty : second_q.dirty[beat];
+        claim_d.lb_src[beat] = second_q.src[beat];
+        second_d.spare[beat] = !second_q.spare[beat];
+      end else if (beat_dropped[beat]) begin
         ctl_d.lb_beats[beat] = 1'b0;
         claim_d.lb_claim[beat] = 1'b0;
         ctl_d.lb_dirty[beat] = 1'b0;
+      end
+      if (promote[beat] || second_dropped[beat]) begin
+        second_d.beats[beat] = 1'b0;
+        second_d.dirty[beat] = 1'b0;
+        second_d.claim[beat] = 1'b0;
+      end else if (second_lands[beat]) begin
+        second_d.beats[beat] = 1'b1;
+        second_d.dirty[beat] = dat.dirty;
       end
     end
 
@@ -607,10 +667,19 @@ module ihn_tracker_entry
       ctl_d.lb_dirty = '0;
     end
 
-    // Claims of the beats that passed the check
+    // Claims of the beats that passed the check. A beat whose index has lost its
+    // kept beat in this cycle becomes the kept beat in the place it was given.
     if (dat_claim) begin
-      claim_d.lb_claim[dat_check.beat] = 1'b1;
-      claim_d.lb_src[dat_check.beat]   = dat_check.src;
+      if (!claim_d.lb_claim[dat_check.beat]) begin
+        claim_d.lb_claim[dat_check.beat] = 1'b1;
+        claim_d.lb_src[dat_check.beat]   = dat_check.src;
+        second_d.spare[dat_check.beat] = check_spare;
+      end else if (check_spare == second_d.spare[dat_check.beat]) begin
+        claim_d.lb_src[dat_check.beat] = dat_check.src;
+      end else begin
+        second_d.claim[dat_check.beat] = 1'b1;
+        second_d.src[dat_check.beat]   = dat_check.src;
+      end
     end
 
     // Memory write
@@ -688,8 +757,7 @@ module ihn_tracker_entry
     end
 
     if (release_taken) begin
-      ctl_d   = '0;
-      claim_d = '0;
+      ctl_d = '0;
     end
   end
 
@@ -699,12 +767,19 @@ module ihn_tracker_entry
       || vic_done_taken
       || release_taken
       || (ctl_q.replay && (release_valid || ack_rel_valid || replay_recheck))
-      || (lb_void != '0) || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
+      || (kept_gone != '0) || (second_gone != '0)
+      || ((ctl_q.snp_pend || ctl_q.vic_snp_pend) && (snp_answer_data != '0))
       || snoop_write_ready
       || own_data_lost
       || vic_data_lost || (src_down && (ctl_q.ack_pend || ctl_q.wb_wait));
 
-  assign claim_en = ctl_en || dat_claim;
+  // Claims are cleared when a flow starts rather than at its release, so that
+  // their enable leaves out the release and the acknowledges
+  assign claim_en = alloc_valid || start_valid || rsp_taken || snp_done_valid || own_data_lost
+      || vic_data_lost || (kept_gone != '0) || (src_down && ctl_q.wb_wait) || snp_req_taken
+      || dat_claim;
+  assign second_en = alloc_valid || start_valid || snp_done_valid || own_data_lost || vic_data_lost
+      || (kept_gone != '0) || (second_gone != '0) || dat_valid || dat_claim;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -719,6 +794,14 @@ module ihn_tracker_entry
       claim_q <= '0;
     end else if (claim_en) begin
       claim_q <= claim_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= '0;
+    end else if (second_en) begin
+      second_q <= second_d;
     end
   end
 

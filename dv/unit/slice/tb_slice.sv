@@ -2483,7 +2483,13 @@ module tb_slice;
   typedef enum int {
     STALE_BEFORE_OWNER,  // stale beat 0, owner's beat 0, port 2's answer, owner's beat 1
     STALE_AFTER_OWNER,   // owner's beat 0, stale beat 0, port 2's answer, owner's beat 1
-    STALE_DIRTY_BESIDE   // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
+    STALE_DIRTY_BESIDE,  // clean owner: owner's beat 0, dirty stale beat 1, answer, beat 1
+    STALE_BEFORE_ANSWER,  // owner's beat 0, stale beat 0, port 2's answer, owner's answer, beat 1
+    STALE_LINE_AFTER,     // owner's line, stale line, port 2's answer, owner's answer
+    STALE_LINE_BEFORE,    // stale line, owner's line, port 2's answer, owner's answer
+    STALE_TWO_FALSE,      // stale beats 0 of ports 2 and 3, owner's beat 0, their answers, owner's
+    STALE_MASK_SECOND,    // as STALE_BEFORE_ANSWER, the stale beat with no byte enable set
+    STALE_MASK_OWNER      // as STALE_BEFORE_ANSWER, the owner's beats with no byte enable set
   } stale_case_e;
 
   task automatic stale_owner_case(stale_case_e kind);
@@ -2495,7 +2501,12 @@ module tb_slice;
     string what;
     htag_t htag;
     csnp_t owner_snoop;
+    rsp_in_t owner_answer;
+    bit hold_answer;
+    dat_in_t stale_beat;
     what = kind.name();
+    hold_answer = kind inside {STALE_BEFORE_ANSWER, STALE_LINE_AFTER, STALE_LINE_BEFORE,
+                               STALE_TWO_FALSE, STALE_MASK_SECOND, STALE_MASK_OWNER};
     clean = (kind == STALE_DIRTY_BESIDE);
     line = make_line(33 + int'(kind), 'h1140);
 
@@ -2514,6 +2525,7 @@ module tb_slice;
     inject_ue(set_of(line), way_t'(way));
     hold_snoops[1] = 1;
     hold_snoops[2] = 1;
+    hold_snoops[3] = (kind == STALE_TWO_FALSE);
     tag_errors.delete();
     expect_tag_errors = 1;
     writes = mem_writes.exists(key_t'(line)) ? mem_writes[key_t'(line)] : 0;
@@ -2529,24 +2541,69 @@ module tb_slice;
     answer_snoop(1, owner_snoop);
     divert_snoop_dat[1] = 0;
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
-
-    if (kind == STALE_BEFORE_OWNER) begin
-      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
-                    byte_en: '1, data: '1});
-      wait_cycles(10);
-      push_dat(1, held_dat[1].pop_front());
-    end else begin
-      push_dat(1, held_dat[1].pop_front());
-      wait_cycles(10);
-      push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: clean, dirty: 1'b1, cancel: 1'b0,
-                    byte_en: '1, data: '1});
+    if (kind == STALE_MASK_OWNER) begin
+      for (int beat = 0; beat < BEATS; beat++) held_dat[1][beat].byte_en = '0;
     end
+
+    // The owner's answer waits until after port 2's, so that neither port has
+    // answered when the stale beats arrive
+    if (hold_answer) begin
+      check(rsp_queue[1].size() != 0, $sformatf("%s: the owner gave no answer", what));
+      owner_answer = rsp_queue[1].pop_back();
+    end
+
+    stale_beat = '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                   byte_en: '1, data: '1};
+    if (kind == STALE_MASK_SECOND) stale_beat.byte_en = '0;
+    case (kind)
+      STALE_BEFORE_OWNER: begin
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+      end
+      STALE_LINE_AFTER: begin
+        push_dat(1, held_dat[1].pop_front());
+        push_dat(1, held_dat[1].pop_front());
+        wait_cycles(10);
+        push_dat(2, stale_beat);
+        stale_beat.beat = 1'b1;
+        push_dat(2, stale_beat);
+      end
+      STALE_LINE_BEFORE: begin
+        push_dat(2, stale_beat);
+        stale_beat.beat = 1'b1;
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+        push_dat(1, held_dat[1].pop_front());
+      end
+      STALE_TWO_FALSE: begin
+        check(snoop_jobs[3].size() != 0 && snoop_jobs[3][0].msg.htag == htag,
+              $sformatf("%s: port 3 was not snooped", what));
+        push_dat(2, stale_beat);
+        wait_cycles(10);
+        push_dat(3, stale_beat);
+        wait_cycles(10);
+        push_dat(1, held_dat[1].pop_front());
+      end
+      default: begin
+        push_dat(1, held_dat[1].pop_front());
+        wait_cycles(10);
+        stale_beat.beat = clean;
+        push_dat(2, stale_beat);
+      end
+    endcase
     wait_cycles(10);
 
     // Port 2 answers without data, then the owner's last beat
     hold_snoops[2] = 0;
+    hold_snoops[3] = 0;
     wait_cycles(10);
-    push_dat(1, held_dat[1].pop_front());
+    if (hold_answer) begin
+      rsp_queue[1].push_back(owner_answer);
+      wait_cycles(10);
+    end
+    if (held_dat[1].size() != 0) push_dat(1, held_dat[1].pop_front());
     hold_snoops[1] = 0;
     finish_owner_read(txn, what);
     if (txns[0][txn].valid) return;
@@ -2559,14 +2616,237 @@ module tb_slice;
     end
     check(mem_read(line, 0) == make_data(line, 0, gold_of(line))
           && mem_read(line, 1) == make_data(line, 1, gold_of(line)), $sformatf(
-          "%s: memory holds version %0d, latest is %0d", what, data_version(mem_read(line, 0)),
-          gold_of(line)));
+          "%s: memory holds versions %0d and %0d, latest is %0d", what,
+          data_version(mem_read(line, 0)), data_version(mem_read(line, 1)), gold_of(line)));
   endtask
 
   task automatic test_stale_owner_beats();
     stale_owner_case(STALE_BEFORE_OWNER);
     stale_owner_case(STALE_AFTER_OWNER);
     stale_owner_case(STALE_DIRTY_BESIDE);
+  endtask
+
+  // STALE BEAT BEFORE A CLEAN OWNER'S, UNDER A WRITE
+  // A lost-set WRITE_PARTIAL, or an ATOMIC with its operand in beat 0, of a line that
+  // port 1 holds clean. Port 2's stale beat 0 comes first, then the owner's beat 0,
+  // and port 2's answer without data comes before the owner's answer, so that the
+  // owner's beat is kept in the other place. The write data and the atomic's result
+  // must reach memory, and the atomic's old line must be the owner's.
+  int unsigned swap_promotes;  // second beats that became kept
+
+`ifdef IHN_REVIEW_STALE_SWAP_WRITE
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_swap
+    always @(posedge clk) begin
+      if (u_slice.u_tracker.g_entry[trk].u_entry.promote[0]) swap_promotes++;
+    end
+  end
+`endif
+
+  task automatic stale_swap_write_case(bit atomic);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    int unsigned limit;
+    int port;
+    string what;
+    htag_t htag;
+    csnp_t owner_snoop;
+    rsp_in_t owner_answer;
+    byte_en_t partial[2];
+    data_t old[2];
+    int unsigned promotes;
+    what = atomic ? "swap atomic" : "swap write";
+    port = atomic ? 6 : 7;
+    partial[0] = 32'h0f0f_00ff;
+    partial[1] = 32'h0000_8001;
+    line = make_line(80 + int'(atomic), 'h11a0);
+    store_pct = 0;
+    run(1, OP_READ_UNIQUE, line);
+    store_pct = 50;
+    check(state_of(1, line) == ST_UC, $sformatf("%s: the owner did not get the line clean", what));
+    quiesce({what, " setup"});
+    find_way(line, way);
+    check(way >= 0, $sformatf("%s: no entry to corrupt", what));
+    inject_ue(set_of(line), way_t'(way));
+    old[0] = mem_read(line, 0);
+    old[1] = mem_read(line, 1);
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    promotes = swap_promotes;
+    if (atomic) begin
+      txn = issue_amo(port, line, 6'd8, 3'd3, AMO_ADD);
+    end else begin
+      txn = issue(port, OP_WRITE_PARTIAL, line);
+      txns[port][txn].wr_en = partial;
+    end
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0) @(posedge clk);
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
+
+    // Stale beat 0, then the owner's beat 0 with its answer held
+    push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS && rsp_queue[1].size() != 0, $sformatf(
+          "%s: the owner gave no data", what));
+    owner_answer = rsp_queue[1].pop_back();
+    push_dat(1, held_dat[1].pop_front());
+    wait_cycles(10);
+
+    // Port 2's answer, then the owner's answer and beat 1
+    hold_snoops[2] = 0;
+    wait_cycles(10);
+    rsp_queue[1].push_back(owner_answer);
+    wait_cycles(10);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+
+    limit = 0;
+    while (txns[port][txn].valid && limit < 3000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(!txns[port][txn].valid, $sformatf("%s: not finished within 3000 cycles", what));
+    check(swap_promotes == promotes + 1, $sformatf(
+          "%s: the owner's beat 0 was not kept in the other place", what));
+    check(tag_errors.size() == 0, $sformatf(
+          "%s: %0d tag errors, expected none", what, tag_errors.size()));
+    expect_tag_errors = 0;
+    if (txns[port][txn].valid) return;
+    if (atomic) begin
+      check(txns[port][txn].got_data && txns[port][txn].data_ok, $sformatf(
+            "%s: the old line is not the owner's", what));
+      check(mem_read(line, 0) == amo_result(old[0], 6'd8, 3'd3, AMO_ADD)
+            && mem_read(line, 1) == old[1], $sformatf(
+            "%s: memory is not the owner's line with the result", what));
+    end else begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        check(mem_read(line, beat[0]) == merge_bytes(old[beat], make_data(line, beat[0], gold_of(
+              line)), partial[beat]), $sformatf("%s: beat %0d holds the wrong bytes", what, beat));
+      end
+    end
+    forget_line(line);
+    quiesce(what);
+  endtask
+
+  // STALE BEAT AND OWNER'S BEAT AT A FORGET
+  // The owner, port 1, answers with data first and holds its beats. Port 2's stale
+  // beat 0 then takes index 0, and the owner's beat 0 is let go from OFFSET cycles
+  // before to OFFSET cycles after port 2's answer without data, so that one of them
+  // reaches the check in the cycle in which port 2's claim is forgotten. With that
+  // answer last, the snoop ends in the same cycle. With port 3 still to answer, it
+  // ends later. Every read must finish with the owner's line.
+  localparam int COLLISION_SPAN = 8;
+
+  task automatic stale_collision_case(int offset, bit port3_after);
+    line_addr_t line;
+    int way;
+    int unsigned txn;
+    string what;
+    htag_t htag;
+    csnp_t owner_snoop;
+    csnp_t stale_snoop;
+    what = $sformatf("collision at %0d%s", offset, port3_after ? ", port 3 after" : "");
+    line = make_line(44 + (port3_after ? 2 * COLLISION_SPAN + 1 : 0) + offset + COLLISION_SPAN,
+                     'h1180);
+    own(1, line);
+    quiesce({what, " setup"});
+    find_way(line, way);
+    check(way >= 0, $sformatf("%s: no entry to corrupt", what));
+    inject_ue(set_of(line), way_t'(way));
+    hold_snoops[1] = 1;
+    hold_snoops[2] = 1;
+    hold_snoops[3] = port3_after;
+    tag_errors.delete();
+    expect_tag_errors = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0 || snoop_jobs[2].size() == 0
+           || (port3_after && snoop_jobs[3].size() == 0)) begin
+      @(posedge clk);
+    end
+    htag = snoop_jobs[2][0].msg.htag;
+    check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
+
+    // Owner's answer with data, its beats held
+    owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
+    wait_cycles(10);
+
+    // Stale beat 0, then port 2's answer and the owner's beat 0 around each other
+    push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b1, cancel: 1'b0,
+                  byte_en: '1, data: '1});
+    wait_cycles(10);
+    stale_snoop = snoop_jobs[2][0].msg;
+    void'(snoop_jobs[2].pop_front());
+    if (offset < 0) begin
+      push_dat(1, held_dat[1].pop_front());
+      wait_cycles(-offset);
+      answer_snoop(2, stale_snoop);
+    end else begin
+      answer_snoop(2, stale_snoop);
+      wait_cycles(offset);
+      push_dat(1, held_dat[1].pop_front());
+    end
+    wait_cycles(10);
+    hold_snoops[2] = 0;
+    hold_snoops[3] = 0;
+    wait_cycles(10);
+    push_dat(1, held_dat[1].pop_front());
+    hold_snoops[1] = 0;
+    finish_owner_read(txn, what);
+    if (txns[0][txn].valid) return;
+    quiesce(what);
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line))
+          && mem_read(line, 1) == make_data(line, 1, gold_of(line)), $sformatf(
+          "%s: memory holds versions %0d and %0d, latest is %0d", what,
+          data_version(mem_read(line, 0)), data_version(mem_read(line, 1)), gold_of(line)));
+  endtask
+
+  // Claims made in the cycle in which the kept claim of their index is forgotten,
+  // and those of them in the cycle of the snoop's end
+  int unsigned collision_forgets;
+  int unsigned collision_ends;
+
+`ifdef IHN_REVIEW_STALE_COLLISION
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_collision
+    always @(posedge clk) begin
+      if (u_slice.u_tracker.g_entry[trk].u_entry.dat_claim
+          && u_slice.u_tracker.g_entry[trk].u_entry.kept_gone[
+             u_slice.u_tracker.g_entry[trk].u_entry.dat_check.beat]) begin
+        collision_forgets++;
+        if (u_slice.u_tracker.g_entry[trk].u_entry.snp_done_valid) collision_ends++;
+      end
+    end
+  end
+`endif
+
+  task automatic test_stale_collision();
+    int unsigned forgets;
+    int unsigned ends;
+    for (int offset = -COLLISION_SPAN; offset <= COLLISION_SPAN; offset++) begin
+      stale_collision_case(offset, 1'b0);
+    end
+    check(collision_ends != 0, "collision: no owner's beat was claimed at the snoop's end");
+    forgets = collision_forgets;
+    ends = collision_ends;
+    for (int offset = -COLLISION_SPAN; offset <= COLLISION_SPAN; offset++) begin
+      stale_collision_case(offset, 1'b1);
+    end
+    check(collision_forgets != forgets && collision_ends == ends,
+          "collision, port 3 after: no owner's beat was claimed at a forget alone");
+    $display("collision: %0d claims at a forget, %0d of them at the snoop's end",
+             collision_forgets, collision_ends);
   endtask
 
   // The owner's beat 0 comes before a false target's answer without data, and before or
@@ -3263,6 +3543,23 @@ module tb_slice;
 `elsif IHN_REVIEW_STALE_OWNER
     test_stale_owner_beats();
     finish_review("stale beats beside the owner's");
+`elsif IHN_REVIEW_STALE_MASK
+    stale_owner_case(STALE_MASK_SECOND);
+    stale_owner_case(STALE_MASK_OWNER);
+    finish_review("snoop beats with no byte enable set");
+`elsif IHN_REVIEW_STALE_COLLISION
+    test_stale_collision();
+    finish_review("owner's beat at a false target's forget");
+`elsif IHN_REVIEW_STALE_SWAP_WRITE
+    stale_swap_write_case(1'b0);
+    stale_swap_write_case(1'b1);
+    finish_review("stale beat before a clean owner's, under a write");
+`elsif IHN_STALE_BEFORE_ANSWER
+    stale_owner_case(STALE_BEFORE_ANSWER);
+    stale_owner_case(STALE_LINE_AFTER);
+    stale_owner_case(STALE_LINE_BEFORE);
+    stale_owner_case(STALE_TWO_FALSE);
+    finish_review("stale beats before the owner's answer");
 `endif
 
     test_latency();
