@@ -35,6 +35,8 @@ module ihn_iobridge_issue_chk #(
                    && (pick_onehot & (slot_live & checked_q & ~issued_q & ~holding)) == pick_onehot);
   a_new_slot_free :
   assert property (new_valid |-> !slot_live[new_idx]);
+  a_wait_after_compare :
+  assert property ((holding & ~checked_q) == '0);
 
   // ISSUE STAGE
   a_issue_live :
