@@ -545,12 +545,30 @@ tb_top_reset_first_small.test := tb_top_reset_first
 tb_top_reset_first_small.seeds := 1
 tb_top_reset_first_small.dut := ihn_top
 
+# A home reset with held credits, a dirty line and memory reads in flight
 TESTS += tb_top_home_reset
 tb_top_home_reset.build := large
 tb_top_home_reset.bench := top
 tb_top_home_reset.test := tb_top_home_reset
 tb_top_home_reset.seeds := 1
 tb_top_home_reset.dut := ihn_top
+
+# Coherence requests at the home from the first cycle after a home reset, idle and
+# in mid-traffic, and after a cluster reset, ignored while the link is down, then an
+# entry in the first cycle of the link
+TESTS += tb_top_reset_coh
+tb_top_reset_coh.build := large
+tb_top_reset_coh.bench := top
+tb_top_reset_coh.test := tb_top_reset_coh
+tb_top_reset_coh.seeds := 1 2
+tb_top_reset_coh.dut := ihn_top
+
+TESTS += tb_top_reset_coh_small
+tb_top_reset_coh_small.build := small
+tb_top_reset_coh_small.bench := top
+tb_top_reset_coh_small.test := tb_top_reset_coh
+tb_top_reset_coh_small.seeds := 1
+tb_top_reset_coh_small.dut := ihn_top
 
 TESTS += tb_top_selftest
 tb_top_selftest.build := large
@@ -824,6 +842,7 @@ tb_top_memerr_atomic.bench := top
 tb_top_memerr_atomic.test := tb_top_memerr_atomic
 tb_top_memerr_atomic.seeds := 1
 
+# A write-back answered with SLVERR, its error record and interrupt
 TESTS += tb_top_memerr_write
 tb_top_memerr_write.build := large
 tb_top_memerr_write.bench := top
