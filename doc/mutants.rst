@@ -10,8 +10,9 @@ part of the product.
 The block carries 30 mutants, half of them in control logic, and the atomic
 ALU, a unit added after the shares were set, carries 2 more. Every file of
 ``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic (lines that
-hold code once comments are removed) must also hold at least one mutant, so each such file that the first draws had missed became
-a unit of its own, with 11 more rows. Each unit holds a share, listed with its
+hold code once comments are removed) must also hold at least one mutant that
+a test kills or that is proved equivalent, so each such file that the first
+draws had missed became a unit of its own, with 15 more rows. Each unit holds a share, listed with its
 files in ``mutants/shares.tsv``. A unit's share is drawn
 once, in the landing where the unit's own tests first pass, so mutants do not
 wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
@@ -44,6 +45,9 @@ the old line, the new line and the test that must catch it.
    * - ``ihn_datapath_top`` (``ihn_datapath.sv`` alone)
      - 1
      - yes
+   * - ``ihn_iobridge_issue``, ``ihn_arb_pool`` (one file each)
+     - 2 each
+     - yes
 
 A one-file unit is named after its module, or after the module with ``_top``
 where the module's name is already that of a larger unit. Its file stays in
@@ -52,8 +56,105 @@ were never drawn. ``ihn_datapath.sv`` has three candidate lines, all control,
 so its share is one. The two one-file units of the I/O bridge's write side and
 of the register block were drawn last, while both files were being reworked,
 so their rows must be checked against the reworked files: a row whose line is
-gone leaves the table and is topped up. With these units the table holds 22
-control rows and 21 data rows.
+gone leaves the table and is topped up. ``ihn_iobridge_issue.sv`` was split
+out of the bridge's sides after their units were drawn, and the only row of
+``ihn_arb_pool.sv`` (m14) is waived, so both files became units of their own
+last. With these units the table holds 47 rows, 24 of control and 23 of
+data.
+
+The files of more than 150 lines of logic, counted with the comment
+stripping of ``mutants/draw``, and their rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - file
+     - lines of logic
+     - rows
+   * - ``rtl/port/ihn_cport.sv``
+     - 537
+     - m05, m06
+   * - ``rtl/port/ihn_iobridge.sv``
+     - 353
+     - m30
+   * - ``rtl/port/ihn_iobridge_issue.sv``
+     - 154
+     - m50, m51
+   * - ``rtl/port/ihn_iobridge_rd.sv``
+     - 682
+     - m45
+   * - ``rtl/port/ihn_iobridge_wr.sv``
+     - 602
+     - m42, m46
+   * - ``rtl/port/ihn_regs.sv``
+     - 623
+     - m44, m48
+   * - ``rtl/port/ihn_regs_dbg.sv``
+     - 158
+     - m09
+   * - ``rtl/port/ihn_regs_perr.sv``
+     - 152
+     - m10
+   * - ``rtl/port/ihn_regs_port.sv``
+     - 469
+     - m11
+   * - ``rtl/port/ihn_regs_slice.sv``
+     - 202
+     - m12
+   * - ``rtl/port/ihn_xbar.sv``
+     - 245
+     - m08, m29
+   * - ``rtl/slice/ihn_amo_alu.sv``
+     - 206
+     - m32, m33
+   * - ``rtl/slice/ihn_arb.sv``
+     - 480
+     - m13
+   * - ``rtl/slice/ihn_arb_credit.sv``
+     - 352
+     - m34, m35
+   * - ``rtl/slice/ihn_arb_pool.sv``
+     - 158
+     - m14 (waived), m52, m53
+   * - ``rtl/slice/ihn_datapath.sv``
+     - 176
+     - m38
+   * - ``rtl/slice/ihn_decide.sv``
+     - 426
+     - m17, m18 (proved)
+   * - ``rtl/slice/ihn_dp_inbound.sv``
+     - 353
+     - m36, m37
+   * - ``rtl/slice/ihn_dp_outbound.sv``
+     - 404
+     - m25, m26
+   * - ``rtl/slice/ihn_hazard.sv``
+     - 417
+     - m15, m16 (proved)
+   * - ``rtl/slice/ihn_memif.sv``
+     - 409
+     - m28
+   * - ``rtl/slice/ihn_sf.sv``
+     - 494
+     - m03, m04
+   * - ``rtl/slice/ihn_slice.sv``
+     - 668
+     - m39 (waived), m47
+   * - ``rtl/slice/ihn_snoop.sv``
+     - 395
+     - m23, m24
+   * - ``rtl/slice/ihn_tracker.sv``
+     - 664
+     - m19, m20
+   * - ``rtl/slice/ihn_tracker_entry.sv``
+     - 592
+     - m21, m22
+
+The other files of the two folders hold 69 to 116 lines of logic each
+(``ihn_cport_rx``, ``ihn_cport_tx``, ``ihn_io_pkg``, ``ihn_regs_io``,
+``ihn_xbar_merge``, ``ihn_arb_port``, ``ihn_arb_sweep``, ``ihn_rsp_queue``,
+``ihn_sf_victim`` and ``ihn_trk_pkg``).
 
 Drawing a unit
 --------------
@@ -347,3 +448,47 @@ after its release, survived ``slice_flows`` seed 1 on the merged design,
 whose traffic puts no victim choice of that set into that cycle. Seed 2
 kills it through ``a_victim_new_line`` of the hazard checker, so
 ``mutants/mutants.mk`` runs m20 on seed 2 (``m20.seed``).
+
+Rows m50 to m53 were drawn for ``ihn_iobridge_issue`` and ``ihn_arb_pool``
+and run alone (``make build/mutants/ID/done``), in the team simulator. Two of
+them first survived. m51 sets a slot's wait flag when the slot is taken, one
+cycle before its key compare overwrites the flag, and a slot that is not yet
+compared is never ready, so no output changes. m53 resets the pool's
+admission limits to all ones, which lasts one cycle after reset, while the
+free count is still zero and nothing can be admitted. Neither difference can
+be proved by eqy, whose partitions cut at the flag and at the limits and so
+compare them directly. The bound checkers now assert the invariants that the
+two rows break: a slot waits only after its compare
+(``ihn_iobridge_issue_chk``), and every admission limit stays within three
+reserves of the largest count plus a take of 3 (``ihn_arb_pool_chk``). Both
+rows are killed with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 22 22 14
+
+   * - row
+     - line
+     - test
+     - outcome
+     - processor time
+   * - m50
+     - ``ihn_iobridge_issue`` reset branch of the ready register negated
+     - ``unit_iobridge``
+     - killed (traffic does not drain)
+     - 7.9 s
+   * - m51
+     - ``ihn_iobridge_issue`` wait flag set when a slot is taken
+     - ``unit_iobridge``
+     - killed (slot waits before its compare)
+     - 1.2 s
+   * - m52
+     - ``ihn_arb_pool`` allocation index enable negated
+     - ``unit_arb_hazard``
+     - killed (tracker allocated while busy)
+     - 2.9 s
+   * - m53
+     - ``ihn_arb_pool`` reset value of the admission limits
+     - ``unit_arb_hazard``
+     - killed (limit out of range)
+     - 2.1 s

@@ -549,7 +549,8 @@ They are compiled into every test, top level and unit alike.
        write request only with its line closed in a data slot, a closing beat
        only with a free data slot and entry, data only into allocated read
        slots, R only from a complete line, at most one tail per key, a
-       line issued only when it is not waiting, a burst number in the split
+       line issued only when it is not waiting, a slot waiting only after
+       its key compare, a burst number in the split
        queue naming a live burst that is not yet split, a park only before a
        line is sent, a burst that starts or resumes on R the oldest of
        its ID (and of all bursts while it is still being split), a free
@@ -558,6 +559,10 @@ They are compiled into every test, top level and unit alike.
        entry
    * - ``ihn_iobridge_wr_burst_chk``
      - a free write burst slot of the I/O bridge counts no line requests
+   * - ``ihn_arb_pool_chk``
+     - every admission limit of the tracker pool within its sum, the
+       reserves of three classes of at most the largest count plus a take of
+       at most 3
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
        written in the domain, coherence handshake states
@@ -869,6 +874,15 @@ the large build only.
        cycle, and in that cycle the memory port must have both ready signals
        high, no request valid and no link request. ``STATUS.INIT_DONE`` must
        be clear and a debug read refused right after
+   * - ``tb_top_reset_coh(_small)``
+     - ``cl_hn_coh_req`` forced high at the home's input from the first cycle
+       after a reset of the home (at start-up and in mid-traffic) and from the
+       first cycle after a cluster's link falls, for the time of a
+       ``PORT_STATUS`` read of each forced port. The home must show the level
+       in ``COH_REQ``, stay in DOWN and never raise ``hn_cl_coh_ack``. Once
+       the force is released, every cluster requests entry in the first
+       cycle after its link is up and sends its first request in the first
+       cycle that entry and credits allow. No protocol error may be recorded
    * - ``tb_top_latency``
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
@@ -1144,6 +1158,12 @@ first cycle after its reset ends.
      - ``tb_top_io_reset(_small)`` (a read and a write valid from the first
        cycle, not accepted before init is done)
    * - home
+     - first cycle after, coherence handshake
+     - ``tb_top_reset_coh(_small)`` (a coherence request held from the first
+       cycle while the link is down is ignored, and an entry in the first
+       cycle of the link completes). The harness also checks
+       ``hn_cl_coh_ack`` low in every reset of every top-level test
+   * - home
      - first cycle after, memory port
      - ``tb_top_reset_first(_small)`` (both ready signals high in the first
        cycle). The harness also checks them from the third cycle after every
@@ -1164,8 +1184,10 @@ first cycle after its reset ends.
    * - cluster
      - first cycle after
      - ``tb_top_reset(_small)`` (the relinked port's first request in the
-       first cycle it is allowed), ``unit_cport(_small)`` (a response in the
-       first cycle of the link)
+       first cycle it is allowed), ``tb_top_reset_coh(_small)`` (a coherence
+       request held while the link is down, then an entry in the first cycle
+       of the link), ``unit_cport(_small)`` (a response in the first cycle of
+       the link)
 
 Planned tests
 ~~~~~~~~~~~~~
