@@ -882,7 +882,10 @@ the large build only.
        in ``COH_REQ``, stay in DOWN and never raise ``hn_cl_coh_ack``. Once
        the force is released, every cluster requests entry in the first
        cycle after its link is up and sends its first request in the first
-       cycle that entry and credits allow. No protocol error may be recorded
+       cycle that entry and credits allow. No protocol error may be recorded.
+       A register block planted in a copy of the RTL that leaves DOWN on a
+       coherence request while the link is down passed ``tb_top_reset_small``
+       and ``tb_top_reset_first_small`` (seed 1) and failed this test
    * - ``tb_top_latency``
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
