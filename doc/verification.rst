@@ -883,9 +883,10 @@ the large build only.
        the force is released, every cluster requests entry in the first
        cycle after its link is up and sends its first request in the first
        cycle that entry and credits allow. No protocol error may be recorded.
-       A register block planted in a copy of the RTL that leaves DOWN on a
-       coherence request while the link is down passed ``tb_top_reset_small``
-       and ``tb_top_reset_first_small`` (seed 1) and failed this test
+       A fault planted in a copy of the register block, which leaves DOWN on
+       a coherence request while the link is down, passed
+       ``tb_top_reset_small`` and ``tb_top_reset_first_small`` (seed 1) and
+       failed this test on ``a_down_without_link`` of ``ihn_regs_port_chk``
    * - ``tb_top_latency``
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
