@@ -297,8 +297,12 @@ changed to kill a mutant.
 Results
 -------
 
-Every row of the table (m01 to m48, without m07, m31, m40, m41 and m43) is
-run by ``make mutants`` on the committed design, in the team simulator. Row m07 left the table
+Every row of the table (m01 to m53, without m07, m27, m31, m40, m41 and m43)
+is run by ``make mutants`` on the committed design, in the team simulator.
+The outcomes below are those of ``make mutants JOBS=3`` on the design with
+rows m50 to m53 and their checker assertions, which passed in 8.5 minutes on
+the clock and 13.4 minutes of processor time, on a machine shared with other
+jobs. Row m07 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
 the sweep was added, and its text is no longer unique, so its line number was
@@ -321,8 +325,8 @@ left the arbiter it moved back up to line 79, where it now stands.
    * - outcome
      - rows
    * - killed
-     - 39: m01 to m06, m08 to m13, m15, m17, m19 to m30, m32 to m38, m42, m44
-       to m48
+     - 43: m01 to m06, m08 to m13, m15, m17, m19 to m26, m28 to m30, m32 to
+       m38, m42, m44 to m53
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by
