@@ -14,16 +14,15 @@ module tb_top_reset_coh;
 
   // FORCED COHERENCE REQUESTS
   // The clusters keep their own requests low while their links are down, so the
-  // request is forced at the home's input. The input is a net, so each bit can be
-  // forced alone.
+  // harness's request vector is forced to the clusters' own requests with the
+  // forced ports added. The vector is forced whole, because a bit of a variable
+  // cannot be forced.
   cport_vec_t forced = '0;
+  cport_vec_t cluster_coh_req;
   int unsigned forced_acks = 0;
 
-  for (genvar p = 0; p < NUM_CPORTS; p++) begin : g_force
-    always @(forced[p]) begin
-      if (forced[p]) force u_tb.u_dut.cl_hn_coh_req[p] = 1'b1;
-      else release u_tb.u_dut.cl_hn_coh_req[p];
-    end
+  for (genvar p = 0; p < NUM_CPORTS; p++) begin : g_own
+    assign cluster_coh_req[p] = u_tb.g_cluster[p].u_cluster.cl_hn_coh_req;
   end
 
   // No acknowledge for a forced port, whose link stays down meanwhile
@@ -45,15 +44,16 @@ module tb_top_reset_coh;
 
   always @(posedge u_tb.clk) if (selected) begin
     for (int p = 0; p < NUM_CPORTS; p++) begin
-      if (u_tb.cl_hn_coh_req[p] === 1'b1 && !coh_req_prev[p]) coh_req_rise[p] = longint'(cycle);
+      if (cluster_coh_req[p] === 1'b1 && !coh_req_prev[p]) coh_req_rise[p] = longint'(cycle);
     end
-    coh_req_prev <= u_tb.cl_hn_coh_req;
+    coh_req_prev <= cluster_coh_req;
   end
 
   // A request held on the given ports while their links are down: the home shows its
   // level and stays DOWN
   task automatic force_while_down(cport_vec_t ports, string when);
     forced = ports;
+    force u_tb.cl_hn_coh_req = cluster_coh_req | forced;
     for (int p = 0; p < NUM_CPORTS; p++) begin
       logic [31:0] status;
       bit          slverr;
@@ -65,6 +65,7 @@ module tb_top_reset_coh;
       end
     end
     u_tb.wait_cycles(8);
+    release u_tb.cl_hn_coh_req;
     forced = '0;
   endtask
 
