@@ -1669,10 +1669,20 @@ a line range, the kinds (``line``, ``branch`` or both) and the reason.
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
 
-Results of ``make coverage`` on the merged design, from a clean clone with an
-empty HOME, with ``ihn_xbar_order_chk`` in every Verilator build. The small
-build's runs meet every target. The large build's one run misses the branch
-target, which is listed as a known issue (``COVERAGE_KNOWN_large``).
+The small build's figures are those of ``make coverage SEEDS=ci``, the run
+that CI makes, and the large build's those of ``make coverage
+COVERAGE_BUILDS=large COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=2``, both on the
+present design. Every run of the small build passed, and its runs meet every
+target. On the large build ``cov_random_io_large`` seed 1 failed on a check
+of the reference model (see the known issues), and the target stopped before
+``tb_top_exit`` and ``tb_top_exit_snoops`` had started. Those two were then
+run on the target's build with the run rule's own command line, and the
+report was made with the target's own two commands (``verilator_coverage
+--write`` and ``dv/cover/coverage_report.py``) from the data of the seven
+runs that passed. They meet both targets. The failed run could only add
+hits, because every top-level run of a build shares one Verilator build and
+therefore one set of points. The large build's miss of the branch target is
+no longer a known issue, and ``COVERAGE_KNOWN_large`` is clear.
 
 .. list-table::
    :header-rows: 1
@@ -1684,32 +1694,38 @@ target, which is listed as a known issue (``COVERAGE_KNOWN_large``).
      - large build
    * - lines
      - 90 %
-     - met. 1,533 of 1,570 hit, 97.6 % (13 excluded)
-     - met. 1,438 of 1,570 hit, 91.6 % (13 excluded)
+     - met. 1,685 of 1,727 hit, 97.6 % (18 excluded)
+     - met. 1,658 of 1,727 hit, 96.0 % (18 excluded)
    * - branch arms
      - 90 %
-     - met. 1,092 of 1,136 hit, 96.1 % (8 excluded)
-     - missed. 921 of 1,136 hit, 81.1 % (8 excluded)
+     - met. 1,219 of 1,278 hit, 95.4 % (10 excluded)
+     - met. 1,208 of 1,278 hit, 94.5 % (10 excluded)
    * - cover points
      - every one hit
-     - met. Fewest hits: ``c_binv_dirty_mei_wait`` 2, ``c_ue_owned_set`` 3,
-       ``c_wb_snoop_cross`` 4, ``c_ce_written_back`` 4,
-       ``c_exit_snoops_in_flight`` 5, ``c_io_partial_dirty`` 7
-     - counted on the small build only
+     - met. Fewest hits: ``c_binv_dirty_mei_wait`` 1,
+       ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 3, ``c_ue_owned_set``
+       3, ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5
+     - counted on the small build only. The seven runs do not hit
+       ``c_io_partial_dirty`` or ``c_resend_granted`` on the large build
 
-The random test alone leaves out, on the large build, much of what the small
-build's other runs reach: the I/O bridge (52 to 56 % of the arms of
-``ihn_iobridge_rd`` and ``ihn_iobridge_wr``), the register block (30 to 78 %
-of arms), ``ihn_sf_victim`` (25 %) and ``ihn_decide`` (68 %). The points not
-hit are in ``build/coverage/missed_small.txt`` and ``missed_large.txt``.
+The units under 90 % on the large build are ``ihn_decide`` (75.9 % of lines,
+74.4 % of arms), ``ihn_tracker_entry`` (75.5 % of lines), ``ihn_arb_credit``
+(89.0 % of lines, 70.0 % of arms), ``ihn_datapath`` (4 of 6 arms),
+``ihn_arb`` (79.4 % of arms), ``ihn_amo_alu`` (83.3 % of lines, 82.1 % of
+arms) and ``ihn_dp_inbound`` (88.1 % of arms). The I/O bridge, the register
+block and the filter are at 90 % or more in both figures. The points not hit
+are in ``build/coverage/missed_small.txt`` and ``missed_large.txt``.
 
-The target's processor time was measured in two parts, because the first
-run's Verilator build of the large build was killed for lack of memory while
-other jobs ran on the machine: the second run, with the small build's
-Verilator builds already in place, took 32.4 minutes of processor time and
-24.4 minutes on the clock on 8 cores (the large build's build alone took
-19.2 minutes on the clock, mostly one C++ file), and the first run, up to the
-kill, took 15.6 minutes, most of it the small build's builds.
+On the large build the Verilator builds of the unit benches took 68 to 102 s
+on the clock, and that of the top-level bench 1,621 s, with three C++ groups
+compiled at a time on a machine shared with other jobs. The Verilator process
+of the top-level bench held 4.5 GB until its C++ compile ended, beside about
+2 GB for each group being compiled. The runs took 550 s on the clock
+(``cov_random_large``), 204 s (``tb_top_exit``, 70 s of processor time),
+334 s (``tb_top_exit_snoops``, 195 s of processor time) and at most 32 s for
+each unit bench. The small build's target took 483 s on the clock and 7.8
+minutes of processor time, with the Verilator builds of its two unit benches
+already in place from an earlier start (about 50 s each).
 
 The cover properties ``c_back_to_back``, ``c_engine_held``,
 ``c_forward_last_write``, ``c_forward_write``, ``c_refused_beat`` and
@@ -2037,23 +2053,30 @@ Failing tests and missed targets:
   bench, the behavioural home and the I/O self-test, none of which has a
   Verilator build of this state of the design.
 
-* The large build's coverage missed the branch target with its one run, the
-  shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
-  coverage``, ``COVERAGE_KNOWN_large``), because that run does not drive the
-  I/O bridge, the register block or the filter's victim classes. The large
-  build now also runs the I/O variant of the random test, both exit tests and
-  the unit benches of the registers, the filter and the I/O bridge. On the
-  design as it stood before this round's last merges (the RTL of commit
-  38e1ab6), six of its eight runs were run with coverage, all passed:
-  ``cov_random_large`` and ``cov_random_io_large`` (919 and 932 s on the
-  clock, 19.6 minutes of processor time together), ``unit_regs``,
-  ``unit_sf_smoke``, ``unit_sf`` and ``unit_iobridge``. Their data merged and
-  read by ``dv/cover/coverage_report.py`` give 96.4 % of lines (1,557 of
-  1,615) and 94.2 % of branch arms (1,128 of 1,198), both over 90 %, with
-  ``ihn_decide`` (73.1 % of arms), ``ihn_arb_credit`` (70.0 %) and
-  ``ihn_arb`` (78.1 %) the lowest. ``tb_top_exit`` and
-  ``tb_top_exit_snoops`` were not run. The miss stays listed until ``make
-  coverage`` shows both figures at 90 % or more on the present design.
+* The large build's coverage run ``cov_random_io_large`` (``tb_top_random``
+  with ``+random_io`` and ``+random_phase_cycles=1500``, in Verilator) fails
+  on seed 1 at cycle 12169 with "victim line 0x8bc50a is not in the set of a
+  request served by htag 0x80", so ``make coverage COVERAGE_BUILDS=large
+  COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=2`` fails. Its other seven runs pass,
+  and their data merged meet both targets on the present design (96.0 % of
+  lines, 94.5 % of branch arms, see Coverage), so the earlier miss of the
+  branch target is gone and ``COVERAGE_KNOWN_large`` is clear. The model's
+  trace (``+model_trace_from=10900``) points at the reference model, not the
+  block. I/O port 0's WRITE_PARTIAL of the line was accepted in cycle 11766
+  while port 4 held the line UC, and port 5 sent a READ_UNIQUE of it in
+  cycle 11805. Tracker 0x8a served the read first: its SNP_UNIQUE of port 4
+  (answered in cycle 11813) gave port 5 the line with UC. The model tied that
+  snoop to the write, which has the same line, port and snoop kind, and
+  placed the write with it. Tracker 0x80 then served the write: it snooped
+  port 5 (answered in cycle 11854), wrote the merged line to memory and let
+  the bridge answer the burst. The model took that snoop for a
+  back-invalidation and found no request of tracker 0x80 in the line's set.
+  Seed 2 of the same run fails the same way at cycle 30928 (line 0x32ca32,
+  trackers 0xbd for port 5's READ_UNIQUE and 0xb7 for the write). The
+  ports show a legal order in both (the read, then the write), but the model
+  has not been changed. In the team simulator ``tb_top_random_io`` seed 1
+  at the same length passes (``make build/test/tb_top_random_io_1.result
+  SEEDS=ci``), with another random stream.
 * In this round the random top-level tests were run on seeds 2 and up, one
   run per seed (``make`` result targets of each test and seed, at most one
   large-build run beside one small-build run, on a machine whose load

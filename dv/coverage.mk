@@ -19,8 +19,8 @@ COVERAGE_RUNS_small ?= tb_top_random_noncaching_small@1 tb_top_random_io_small@1
 COVERAGE_RUNS_large ?= cov_random_large@1 cov_random_io_large@1 tb_top_exit@1 \
 	tb_top_exit_snoops@1 unit_regs@1 unit_sf_smoke@1 unit_sf@1 unit_iobridge@1
 COVERAGE_RUNS := $(foreach b,$(COVERAGE_BUILDS),$(COVERAGE_RUNS_$(b)))
-# The large build's random tests with a quarter of their traffic per phase, to
-# keep the coverage target within its share of CI
+# The large build's random tests with a quarter of their traffic per phase, the
+# length that CI gives them
 cov_random_large.base := tb_top_random
 cov_random_large.plusargs := +random_phase_cycles=1500
 cov_random_io_large.base := tb_top_random_io
@@ -28,8 +28,7 @@ cov_random_io_large.plusargs := +random_phase_cycles=1500
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1800
 COVERAGE_KNOWN_small :=
-# The large build's runs miss the branch target (doc/verification.rst)
-COVERAGE_KNOWN_large := yes
+COVERAGE_KNOWN_large :=
 COVERAGE_FILES := $(sort $(wildcard dv/cover/*.sv))
 # Only the RTL, the cover modules and the checker with cover points are instrumented
 COVERAGE_CONFIG := dv/cover/coverage.vlt
