@@ -12,9 +12,9 @@ ALU, a unit added after the shares were set, carries 2 more. Every file of
 ``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic (lines that
 hold code once comments are removed) must also hold at least one mutant that
 a test kills or that is proved equivalent, so each such file that the first
-draws had missed became a unit of its own, with 15 more rows. Each unit holds a share, listed with its
-files in ``mutants/shares.tsv``. A unit's share is drawn
-once, in the landing where the unit's own tests first pass, so mutants do not
+draws had missed became a unit of its own, with 15 more rows. Each unit holds
+a share, listed with its files in ``mutants/shares.tsv``. A unit's share is
+drawn once, in the landing where the unit's own tests first pass, so mutants do not
 wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
 the old line, the new line and the test that must catch it.
 
@@ -57,7 +57,8 @@ so its share is one. The two one-file units of the I/O bridge's write side and
 of the register block were drawn last, while both files were being reworked,
 so their rows must be checked against the reworked files: a row whose line is
 gone leaves the table and is topped up. ``ihn_iobridge_issue.sv`` was split
-out of the bridge's sides after their units were drawn, and the only row of
+out of the bridge's sides after their units were drawn and was in no unit's
+file list, and the only row of
 ``ihn_arb_pool.sv`` (m14) is waived, so both files became units of their own
 last. With these units the table holds 47 rows, 24 of control and 23 of
 data.
