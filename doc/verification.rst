@@ -3372,13 +3372,12 @@ Weaknesses:
   SEEDS=ci BUILD=large``). The register whose start value reached behaviour
   in the earlier merge was not found, and which later change took it away
   was not traced.
-* The directed tests that design review rows R6-1 to R6-4 plan are not
-  written: a comp-ack table release in the cycle before another operation of
-  its set reads the locked-way mask, a release of a replay's set in the
-  replay's start cycle, a debug read of the set after the sweep pointer, and
-  six class 3 reads of one line at once. The pipeline model of ``make model``
-  covers the first two rules, and ``unit_arb_hazard`` measures the sweep's
-  gap in its random phases.
+* Two directed tests that design review rows R6-2 and R6-3 plan are not
+  written: a release of a replay's set in the replay's start cycle, and a
+  debug read of the set after the sweep pointer. The pipeline model of
+  ``make model`` covers the rule of R6-2, and ``unit_arb_hazard`` measures
+  the sweep's gap in its random phases. The cases of R6-1 and R6-4 run in
+  ``slice_table_release`` and ``tb_top_hot_line``.
 * The arbiter checker's bound on a port's wait at the slice input was widened
   to 18 cycles per port for the six-cycle interlock, and it counts waits only
   above an age limit of 43, so benches that set a lower age limit count no
