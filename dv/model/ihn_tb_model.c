@@ -1848,7 +1848,9 @@ static int io_take_snoop(const snoop_t *s) {
       if (!k->placed && io_all_in(k) && !caching_pending(k->index)) io_place(k);
       return 1;
     }
-  } else if (k) {
+  } else if (k && s->cycle > io_first_snoop(k)) {
+    /* a snoop answered before the request's first one is an older request's of the tracker,
+       and says nothing of the tracker moving on */
     io_tracker_moves(k);
   }
 
@@ -1974,6 +1976,9 @@ static void io_before_victims(int htag, int index, long long sent) {
     newer = 0;
     for (j = 0; j < k->snoops_held; j++)
       if (last_own >= 0 && k->snoop[j].cycle > last_own) newer = 1;
+    /* So is one that still lacks a snoop of its row. Had the tracker served it first, every
+       snoop of it would have been answered before this request's lookup. */
+    if (!k->placed && !io_all_in(k)) newer = 1;
     if (k->htag == htag && k->index != index && newer) continue;
     if (k->htag == htag && k->index != index) io_tracker_moves(k);
     else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
