@@ -1661,6 +1661,19 @@ static int caching_pending(int index) {
   return 0;
 }
 
+/* A caching request of the line, last sent before cycle and not answered yet, may own a snoop
+   answered in that cycle */
+static int caching_sent_before(int index, long long cycle) {
+  int p, t;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++)
+      if (reqs[p][t].valid && !reqs[p][t].serialized && !reqs[p][t].retry_wait &&
+          reqs[p][t].index == index && reqs[p][t].op != OP_EVICT && reqs[p][t].last_send >= 0 &&
+          reqs[p][t].last_send < cycle)
+        return 1;
+  return 0;
+}
+
 static void io_note_line(int index);
 
 /* Places request k in its line's order with the snoops tied to it */
@@ -1950,7 +1963,13 @@ static void io_take_held(int htag, int index, long long sent) {
   for (i = 0; i < n; i++) {
     io_held = &held[i + 1];
     io_held_len = n - i - 1;
-    if (!io_take_snoop(&held[i])) snoop_append(&held[i]);
+    /* The tag may have been reused before this answer arrived, so a snoop of the tracker to
+       another line stays with a caching request of that line that was waiting for it */
+    if (held[i].htag == htag && held[i].index != index &&
+        caching_sent_before(held[i].index, held[i].cycle))
+      snoop_append(&held[i]);
+    else if (!io_take_snoop(&held[i]))
+      snoop_append(&held[i]);
   }
   io_held = NULL;
   io_held_len = 0;
