@@ -330,7 +330,11 @@ two requests under one home tag can reach the model in either order.
   its line answered before its first one, and the snoops are checked against
   that row. Snoops that waited for a caching request's answer are handed to
   the I/O requests in the order in which they were answered, so those
-  earlier requests are already known when one is placed.
+  earlier requests are already known when one is placed. An I/O request
+  that still lacks a snoop of its row stays open on its tracker when an
+  older request under its home tag is answered, or when a snoop of the
+  tracker answered before its first one is handed on, because a tracker
+  moves on only once every snoop of its request is answered.
 * Snoops that a caching request of the same line and home tag could also own
   are its own when its row matches them, unless a later snoop of that home
   tag and line reached the same port, in which case the I/O request went
@@ -2028,63 +2032,16 @@ Failing tests and missed targets:
   ``ihn_arb`` (78.1 %) the lowest. ``tb_top_exit`` and
   ``tb_top_exit_snoops`` were not run. The miss stays listed until ``make
   coverage`` shows both figures at 90 % or more on the present design.
-* In this round the random top-level tests were run on seeds 2 and up, one
-  run per seed (``make`` result targets of each test and seed, at most one
-  large-build run beside one small-build run, on a machine whose load
-  average reached 50), on main as merged at the time of each run: 38e1ab6,
-  then 8e0fce4 (the adapter, snoop engine, I/O bridge and timing fixes).
-  The table gives each seed's last result. Seeds not named were not run in
-  this round, so their last results are those of the entries below.
+* The random top-level tests were last run at full length on seeds 1 to 8
+  of both builds, on the RTL of commit d8b44bd, as ``make test`` runs::
 
-  .. list-table::
-     :header-rows: 1
-     :widths: 36 32 32
+     make test TESTS="tb_top_random tb_top_random_io tb_top_random_noncaching" JOBS=1
+     make test TESTS="tb_top_random_small tb_top_random_io_small tb_top_random_noncaching_small" JOBS=1
 
-     * - test
-       - passed
-       - failed
-     * - ``tb_top_random``
-       - 2, 3 (38e1ab6)
-       - none
-     * - ``tb_top_random_small``
-       - 2, 3, 4 (38e1ab6), 5, 6 (8e0fce4)
-       - none
-     * - ``tb_top_random_io``
-       - 2 (38e1ab6)
-       - none
-     * - ``tb_top_random_io_small``
-       - 2, 3, 4 (38e1ab6), 5 (8e0fce4, with the master's fix below)
-       - none
-     * - ``tb_top_random_noncaching``
-       - 2 (38e1ab6)
-       - none
-     * - ``tb_top_random_noncaching_small``
-       - 2, 3 (38e1ab6), 4, 5 (8e0fce4)
-       - none
-
-  Seed 5 of ``tb_top_random_io_small`` failed on the testbench, not the
-  design: 65 reference model errors, the first at the quiet point of cycle
-  7026 ("I/O port 0 READ_ONCE line 0xe68438, entry UD {2}: no snoop seen
-  where the entry needs them", five times for that line). Since 8e0fce4 a
-  FIXED burst makes one line request, as the interface specifies, but the
-  I/O master still opened one line request per beat of a FIXED burst, so
-  every beat after the first was a request that the home never made. The
-  master now opens one request per line for every kind of burst, and seed
-  5 passes with it on 8e0fce4, as does seed 1, which had failed in the same
-  way on 8e0fce4 at cycle 2535. Not run in this round: seeds 4 to 8 of
-  ``tb_top_random``, 3 to 8 of ``tb_top_random_io`` and
-  ``tb_top_random_noncaching``, 7 and 8 of ``tb_top_random_small``, and 6 to
-  8 of the other two small-build tests,
-  because the directed tests took the simulation slots.
-* The random top-level tests were last run on seeds 1 to 8 of both builds
-  (``make test`` rows, one run per seed, at most three at once) with the RTL
-  as merged with direct forwarding and counted credit grants, and with the
-  reference model after the fixes below. Seed 5 of ``tb_top_random_io`` ran
-  with the model before the fix of seed 7, which changes only how I/O reads
-  are released. Several runs under heavy load of the machine reached the
-  1,200 s wall-clock limit, or the simulator restarted them in a slower
-  mode, and were run again with a limit of 3,600 s. The results below are
-  those reruns.
+  Each call set the tests' ``.seeds`` on the command line (for example
+  ``tb_top_random_io.seeds="2 3"``) and had a build folder of its own
+  (``BUILD_DIR``), so that at most three runs, two of them of the large
+  build, went at once. Every run passes:
 
   .. list-table::
      :header-rows: 1
@@ -2097,82 +2054,91 @@ Failing tests and missed targets:
        - 1 to 8
        - none
      * - ``tb_top_random_small``
-       - 1, 2, 3, 5, 6
-       - 4, 7, 8
-     * - ``tb_top_random_noncaching``
        - 1 to 8
        - none
-     * - ``tb_top_random_noncaching_small``
-       - 1, 2, 3, 5, 6, 8
-       - 4, 7
      * - ``tb_top_random_io``
        - 1 to 8
        - none
      * - ``tb_top_random_io_small``
-       - 1, 2, 3, 5, 6
-       - 4, 7, 8
+       - 1 to 8
+       - none
+     * - ``tb_top_random_noncaching``
+       - 1 to 8
+       - none
+     * - ``tb_top_random_noncaching_small``
+       - 1 to 8
+       - none
 
-* On the design as merged with the I/O bridge, error record and data path
-  changes, the corrected forward checker and the corrected cluster model,
-  seeds 1 to 8 of ``tb_top_random`` and ``tb_top_random_small`` and seeds 1
-  to 3 of ``tb_top_random_io`` pass, and seeds 1 and 2 of every random test
-  pass in the clean-clone run of ``make test`` with CI's seeds. The other
-  seeds were not run on that design. Before the cluster model was
-  corrected, seed 2 of ``tb_top_random_noncaching`` and of
-  ``tb_top_random_noncaching_small`` failed on a PERR SNOOPRSP of a MESI or
-  MEI port. The cluster model was at fault: it answered a snoop of a line in
-  its write-back buffer with ``dirty`` set and no data (SNP_INVALID), which
-  the specification's cluster rules forbid and the home now records. It now
-  sets ``dirty`` only with data, and both seeds pass, as does seed 7 of the
-  small build's variant.
-* ``tb_top_random_small``, ``tb_top_random_noncaching_small`` and
-  ``tb_top_random_io_small`` failed on the seeds in the table above, all on
-  the bound assertion ``ihn_slice_fwd_chk.a_forward_record`` and on nothing
-  else, for 3 to 16 cycles in a row between cycles 624 and 642, before the
-  first memory read returned. The checker was at fault. It compared the
-  tracker's offered send record with the tracker index of the memory
-  interface's R register (``dp_trk_fwd_trk``) in every cycle, but that
-  register holds no reset value until the first R beat, and the data path
-  uses the offer only with a valid R beat. With a random start state its
-  index could name a tracker that was waiting for its read, and on the small
-  build, whose 32 trackers use five of the six index bits, the unused top
-  bit then differed from the record's. The assertion now holds only with a
-  valid R beat. Seeds 4, 7 and 8 of ``tb_top_random_small``, seed 4 of
-  ``tb_top_random_noncaching_small``, seeds 7 and 8 of
-  ``tb_top_random_io_small``, seed 4 of ``tb_top_random`` and seed 1 of
-  ``slice_flows`` were run again with the corrected checker, on the RTL as
-  it was before the data path and error record changes were merged, and
-  all pass. Seed 7 of ``tb_top_random_noncaching_small`` was not run again.
-* ``tb_top_random_io`` failed on seed 3, before the model was fixed, at
-  cycle 34754 with "victim line 0xa23137 is not in the set of a request
-  served by htag 0x35". The
-  reference model was at fault. It had tied the WRITE_PARTIAL of I/O port 1
-  to line 0xa23137 to a back-invalidation of that line by tracker 0x02 (a
-  victim of port 0's READ_UNIQUE to 0x3b2136 in the same set), answered in
-  cycle 33389, 205 cycles before the write's burst was accepted. The write's
-  own SNP_UNIQUE to port 1, sent by tracker 0x35 and answered in cycle
-  33945, was then left over and checked as a back-invalidation of that
-  tracker, whose requests were all in other sets. The ports showed a legal
-  order: the victim snoop, port 1's READ_SHARED granted UC, then the write's
-  snoop of the owner and its merged line written to memory. The model now
-  ties no snoop to an I/O request whose burst was accepted after the snoop
-  was answered. The second message of that failure ("read data port 5 txn
-  232 line 0x7d3ddf") only names the event in which the model reported, the
-  answer to port 5's request on tracker 0x35. That request's data was not
-  found wrong.
-* ``tb_top_random_io`` failed on seed 7, before the model was fixed, at
-  cycle 1513 with "back-invalidation of line 0x72f224 (entry UC {3}) from
-  htag 0xd2: port 3 expected SNP_UNIQUE seen native snoop (native 1)". The
-  reference model was at
-  fault. Two READ_ONCE bursts of I/O ports 0 and 1 to that line were
-  accepted while its entry was invalid, and each snooped the owner, port 3,
-  with SNP_CLEAN (trackers 0xd1 and 0xd2) while port 0's READ_UNIQUE of the
-  line waited for its answer. When that answer came, the model took both
-  snoops out of its list and handed them on one at a time. Placing the
-  first read released the second, whose burst was already answered,
-  because its own snoop was out of the list at that moment, and that snoop
-  was then checked as a back-invalidation. Snoops taken out of the list now
-  count as waiting until they are handed on.
+  Both I/O variants and seed 8 of the other two large-build tests ran with
+  the reference model as corrected below. The other runs began before the
+  corrections, which change only how the model ties snoops to I/O line
+  requests, and these tests make none. A large-build run took 1.5 to 7.5
+  minutes on the clock and a small-build run 0.5 to 1.8 minutes, its compile
+  included, on a machine whose load average stood at 8 to 22 from other
+  jobs. No run reached its time limit.
+
+  Before the corrections ``tb_top_random_io`` failed on seeds 2, 3, 6 and 7,
+  and every other run passed. The reference model was at fault each time,
+  not the design. Both faults lay in how the model ties the snoops of a
+  reused home tag to I/O line requests. The interface specification frees
+  a home tag once its tracker has sent its last response or data, so the
+  snoops of the tracker's next request can be answered before the older
+  request's answer reaches its port. The cases below were traced with the
+  model's trace (``+model_trace_from=N`` added to the test's plusargs).
+
+  * Seed 3 failed in cycle 22213 with "I/O port 0 WRITE_PARTIAL line
+    0xc8fb83 htag 0xf, entry S {0,1}: port 0 expected SNP_INVALID seen
+    none", then in cycles 22395 and 22407 on a back-invalidation of that
+    line by htag 0xf that found no entry and lay in the set of none of the
+    tracker's requests. Tracker 0xf had served port 4's READ_SHARED of line
+    0x82ef06, a miss whose victim 0x48db81 port 5 gave up in cycle 21987.
+    It then served the write, whose burst was accepted in cycle 22190. Port
+    1 answered the write's SNP_INVALID in cycle 22213, the cycle in which
+    port 4 received its read data, and port 0 answered in cycle 22241. The
+    bridge answered the burst in cycle 22277. At port 4's answer the model
+    took the answer, and the victim's snoop handed on with it, as a sign
+    that the tracker had moved on from the write. It placed the write with
+    port 1's snoop alone and later checked port 0's snoop as a
+    back-invalidation. The model now keeps an I/O request open on its
+    tracker while a snoop of its row is missing, and a snoop of the tracker
+    answered before the request's first one no longer closes it.
+  * Seeds 2 (cycle 32896, WRITE_PARTIAL of I/O port 1 to line 0xc61570), 6
+    (cycle 53884, WRITE_FULL of I/O port 1 to line 0xd27152) and 7 (cycle
+    35613, WRITE_PARTIAL of I/O port 1 to line 0x3b87b7) failed with the
+    same three messages, each on an I/O write to a line shared by two
+    ports. The trace of seed 7 shows the same order of events, with port
+    0's READ_UNIQUE of line 0x91c0a answered under htag 0xc6 between the
+    write's two snoops. Seeds 2 and 6 were not traced.
+  * Seed 7 also failed in cycle 7239 with "victim line 0x16bab is not in
+    the set of a request served by htag 0x50". Port 3's READ_UNIQUE of that
+    line was sent, and a WRITE_PARTIAL of I/O port 0 to it accepted, in
+    cycle 6534, with the line held UC by port 1. Tracker 0x41 served the
+    read first. Port 1 answered its snoop in cycle 6556 and port 3 was
+    granted UC in cycle 6618. Tracker 0x50 then served the write, whose
+    SNP_UNIQUE port 3 answered with its data in cycle 6655, and the burst
+    was answered in cycle 6704. In cycle 6579 the answer of an older
+    request of tracker 0x41 (port 3's READ_SHARED of line 0x1c0375)
+    arrived, and the model gave the read's snoop to the write, although the
+    read had been sent before that snoop and was still open for it under
+    the reused tag (see "Snoops and their requests"). Port 3's snoop was
+    then left over. The model now leaves such a snoop to the caching
+    request.
+
+  Earlier rounds of these tests found and fixed these testbench faults,
+  none of them in the design:
+
+  * The I/O master opened one line request per beat of a FIXED burst. It
+    now opens one per line.
+  * The cluster model answered a snoop of a line in its write-back buffer
+    with ``dirty`` set and no data. It now sets ``dirty`` only with data.
+  * The bound assertion ``ihn_slice_fwd_chk.a_forward_record`` compared the
+    memory interface's R register before its first beat, which a random
+    start state leaves unset. It now holds only with a valid R beat.
+  * The reference model tied a snoop to an I/O request whose burst was
+    accepted after the snoop was answered, and it released an I/O read
+    whose snoop it had taken out of its list but not yet handed on. The
+    rules of "Snoops and their requests" cover both.
+
 * ``tb_top_io_coherent_small`` seed 1 failed from the merge of the timing
   fixes of the memory interface, register block, data path and atomic ALU
   onward, with "victim line 0xb068 is not in the set of a request served by
@@ -2217,15 +2183,6 @@ Failing tests and missed targets:
        - 1
        - none
      * - ``tb_top_link_loss_answered_small``
-       - 1, 2
-       - none
-     * - ``tb_top_random_io_small``
-       - 1 to 8
-       - none
-     * - ``tb_top_random_small``
-       - 1 to 4
-       - none
-     * - ``tb_top_random_noncaching_small``
        - 1, 2
        - none
 
