@@ -2124,6 +2124,13 @@ Failing tests and missed targets:
     then left over. The model now leaves such a snoop to the caching
     request.
 
+  With the corrected model the other tests that make I/O line requests were
+  run on every seed of ``make test``. ``tb_top_io_smoke``,
+  ``tb_top_io_coherent``, ``tb_top_io_errors`` and ``tb_top_io_reset`` pass
+  on both builds, and ``tb_top_saturation`` and ``tb_top_io_ids`` (both
+  builds) fail on their targets alone, as listed here, with no reference
+  model error.
+
   Earlier rounds of these tests found and fixed these testbench faults,
   none of them in the design:
 
