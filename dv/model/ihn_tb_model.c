@@ -1661,6 +1661,19 @@ static int caching_pending(int index) {
   return 0;
 }
 
+/* A caching request of the line, last sent before cycle and not answered yet, may own a snoop
+   answered in that cycle */
+static int caching_sent_before(int index, long long cycle) {
+  int p, t;
+  for (p = 0; p < num_cports; p++)
+    for (t = 0; t < NUM_TXN; t++)
+      if (reqs[p][t].valid && !reqs[p][t].serialized && !reqs[p][t].retry_wait &&
+          reqs[p][t].index == index && reqs[p][t].op != OP_EVICT && reqs[p][t].last_send >= 0 &&
+          reqs[p][t].last_send < cycle)
+        return 1;
+  return 0;
+}
+
 static void io_note_line(int index);
 
 /* Places request k in its line's order with the snoops tied to it */
@@ -1848,7 +1861,9 @@ static int io_take_snoop(const snoop_t *s) {
       if (!k->placed && io_all_in(k) && !caching_pending(k->index)) io_place(k);
       return 1;
     }
-  } else if (k) {
+  } else if (k && s->cycle > io_first_snoop(k)) {
+    /* a snoop answered before the request's first one is an older request's of the tracker,
+       and says nothing of the tracker moving on */
     io_tracker_moves(k);
   }
 
@@ -1948,7 +1963,13 @@ static void io_take_held(int htag, int index, long long sent) {
   for (i = 0; i < n; i++) {
     io_held = &held[i + 1];
     io_held_len = n - i - 1;
-    if (!io_take_snoop(&held[i])) snoop_append(&held[i]);
+    /* The tag may have been reused before this answer arrived, so a snoop of the tracker to
+       another line stays with a caching request of that line that was waiting for it */
+    if (held[i].htag == htag && held[i].index != index &&
+        caching_sent_before(held[i].index, held[i].cycle))
+      snoop_append(&held[i]);
+    else if (!io_take_snoop(&held[i]))
+      snoop_append(&held[i]);
   }
   io_held = NULL;
   io_held_len = 0;
@@ -1974,6 +1995,9 @@ static void io_before_victims(int htag, int index, long long sent) {
     newer = 0;
     for (j = 0; j < k->snoops_held; j++)
       if (last_own >= 0 && k->snoop[j].cycle > last_own) newer = 1;
+    /* So is one that still lacks a snoop of its row. Had the tracker served it first, every
+       snoop of it would have been answered before this request's lookup. */
+    if (!k->placed && !io_all_in(k)) newer = 1;
     if (k->htag == htag && k->index != index && newer) continue;
     if (k->htag == htag && k->index != index) io_tracker_moves(k);
     else if (k->htag != htag && k->index == index && !k->placed) io_place(k);
