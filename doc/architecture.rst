@@ -267,8 +267,10 @@ build), against 16 before.
 
 Credit grants go by class. Class 3 is granted first, then the oldest aged
 port and class, then classes 2, 1 and 0, with round robin between the ports
-of one class. Class 3 is never passed by an aged class, so its wait for a
-grant is only the wait for a tracker beyond the reservations already held.
+of one class. Class 3 is passed only by an aged port and class that has
+gone without a grant for ``QOS_AGING.LIMIT`` admitted cycles (see Aging), so
+its wait for a grant is the wait for a tracker beyond the reservations
+already held, plus at most one such grant per aged port and class.
 
 Aging. A port and class with retried requests ages from the slice-input
 cycle of its oldest waiting request and starts again only when every retried
@@ -285,11 +287,18 @@ of classes 2 and 3, and an aged class 1 or 2 never takes class 3's. Other
 aged ports and classes, of any class below 3, wait behind the oldest one
 until the releases reach its floor, which is at most the sum of the
 reservations of classes 2 and 3 above what their own floor needs (6
-trackers with the reset values). Class 3 is granted first and is not
-limited, so a stream of class 3 requests that takes every release can hold
-every lower class back without bound. The bound of 128 cycles therefore
-assumes that class 3 leaves releases to the others, as it does in the
-saturation test's class mix. The age tree
+trackers with the reset values).
+
+Class 3 goes first in normal operation, so a port that keeps a class 3 type
+retried could take every admitted cycle that an aged lower class needs. To
+bound that, the credit unit counts the cycles in which the oldest aged port
+and class is admitted and gets no grant. The count is one register beside the
+age tree, it starts again at every grant to the oldest, and a count that has
+reached ``QOS_AGING.LIMIT`` makes the oldest go ahead of class 3 at its next
+admitted cycle. The second threshold is the age limit again, so that class 3
+keeps its priority for as long as the lower class took to age. The wait of a
+retried lower class is then about twice the limit in admitted cycles, plus
+the two cycles of the age tree. The age tree
 has two register stages, so the oldest aged port and class is two cycles old
 when it is used. A stale choice only costs a cycle, because the grant checks
 that the port and class still has retried requests and admission.
@@ -297,7 +306,22 @@ that the port and class still has retried requests and admission.
 At the slice input, new requests are chosen after granted re-sends. A request
 that has waited ``QOS_AGING.LIMIT`` cycles at the input promotes its class,
 promoted classes go first, and then the highest class wins, with round robin
-between the ports of a class. The age of a request reaches the slice as its
+between the ports of a class.
+
+Starvation guard. Granted re-sends and promoted higher classes can pass a
+promoted request for as long as other ports keep sending them (see below), so
+a request that has waited twice ``QOS_AGING.LIMIT`` cycles (255 at most)
+becomes urgent. One urgent port at a time, in round robin, takes the port
+slot ahead of granted re-sends and every new request. While it waits for its
+set to clear, no other port request is taken, so no new op of its set
+reaches the interlock. Reruns and internal operations keep their turns. Its
+wait is then at most twice the limit, plus the interlock, the reruns of its
+set, the internal operations and one turn of each other urgent port. We
+chose twice the limit rather than the limit plus a fixed count because the
+limit is the software's choice of how long a request may wait, and the
+guard should scale with it (96 cycles with the reset value, which leaves
+room within the 128-cycle target). The guard stops the port slot only in the
+rare cycles in which an urgent request waits. The age of a request reaches the slice as its
 wait at the slice input. Its wait in the adapter and the crossbar is not
 seen by any slice (see Crossbar).
 
@@ -315,6 +339,9 @@ checker counts these ops one by one in its bound.
 
 Timing of s0. The pool counts and the first free trackers, the credit counts
 and flags and the aged port and class reach the slot choice from registers.
+The urgent flags are registered compares of each port's next wait, and the
+urgent port is chosen a cycle ahead into a one-hot register, so the port
+choice gains one two-way mux at its end and no compare.
 The oldest aged port and class leaves a tree of compares over every port and
 class, which is cut by a register after two of its levels. The woken request
 that the tracker unit offers (``trk_arb_rerun_valid``, its index and request)
@@ -1339,13 +1366,16 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
        plus reruns and granted re-sends ahead of it
      - the same, plus ``QOS_AGING.LIMIT`` until promoted, then up to two
        turns lost to each other port, and one op more for each port of a
-       higher class that ages again meanwhile
+       higher class that ages again meanwhile, but never past twice
+       ``QOS_AGING.LIMIT`` plus the interlock, the reruns and one turn of
+       each other urgent port
    * - RETRY to credit grant
      - the wait for a tracker beyond the reservations held, at about one
        release per 2 cycles per slice, shared by round robin among the ports
        with class 3 waiting
      - 1 to count the retry, ``QOS_AGING.LIMIT`` (48) to age, then the aged
-       queue, oldest first
+       queue, oldest first, and at most ``QOS_AGING.LIMIT`` admitted cycles
+       behind class 3 once it is the oldest
    * - credit grant to allocation
      - at least 7 for the round trip, then 0 to 5 at the slice input
      - same

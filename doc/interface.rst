@@ -1149,7 +1149,12 @@ win over new requests. Among new requests at the slice input the highest class
 wins, with round robin between the ports
 of one class. A request that has waited at the slice input for
 ``QOS_AGING.LIMIT`` cycles or more promotes its class: promoted classes are
-served first, the highest of them first.
+served first, the highest of them first. A request that has waited twice
+``QOS_AGING.LIMIT`` cycles (255 at most) becomes urgent. Urgent requests are
+served one port at a time, in round robin, ahead of granted re-sends,
+promoted classes and new requests. While the chosen urgent request waits for
+its set to clear, no other port request is taken. Reruns and internal
+operations keep their rules.
 
 Credit grants go to class 3 first, with round robin between ports. Credit
 grants of the lower classes age. A port and class with retried requests ages
@@ -1159,12 +1164,17 @@ only when every retried request of it has a credit grant. Once it has aged
 the class above its own, and by that of class 2 at most (an aged class 0 is
 held back from the reservations of classes 2 and 3, an aged class 1 or 2 from
 that of class 3). The oldest aged port and class gets the next credit grant
-after class 3, the lowest class and port first on a tie. While the free
+after class 3, the lowest class and port first on a tie. The oldest aged
+port and class counts the cycles in which its class admits a credit grant and
+it gets none. Once the count reaches ``QOS_AGING.LIMIT``, it takes the next
+credit grant that its class is admitted for, ahead of class 3, and the count
+starts again at every grant to the oldest aged port and class. While the free
 trackers do not yet admit it, no other port and class below class 3 gets a
 credit grant and new requests below class 3 are answered with RETRY. A full
 response path of its port holds back no other grant. Otherwise a credit grant goes to the highest
 class with retried requests that the reservation rule admits, with round
-robin between ports. A limit of 0 turns aging off for both. The order between
+robin between ports. A limit of 0 turns aging off for both, and with it
+urgent requests and the credit grants ahead of class 3. The order between
 requests beyond these rules is free.
 
 The targets for the waiting time are measured by the saturation test and are
