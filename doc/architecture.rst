@@ -267,10 +267,10 @@ build), against 16 before.
 
 Credit grants go by class. Class 3 is granted first, then the oldest aged
 port and class, then classes 2, 1 and 0, with round robin between the ports
-of one class. Class 3 is passed only by an aged port and class that has
-gone without a grant for ``QOS_AGING.LIMIT`` admitted cycles (see Aging), so
-its wait for a grant is the wait for a tracker beyond the reservations
-already held, plus at most one such grant per aged port and class.
+of one class. Class 3 is passed only by an overdue port and class (see
+Aging), so its wait for a grant is the wait for a tracker beyond the
+reservations already held, plus at most one grant to each overdue port and
+class.
 
 Aging. A port and class with retried requests ages from the slice-input
 cycle of its oldest waiting request and starts again only when every retried
@@ -291,14 +291,16 @@ trackers with the reset values).
 
 Class 3 goes first in normal operation, so a port that keeps a class 3 type
 retried could take every admitted cycle that an aged lower class needs. To
-bound that, the credit unit counts the cycles in which the oldest aged port
-and class is admitted and gets no grant. The count is one register beside the
-age tree, it starts again at every grant to the oldest, and a count that has
-reached ``QOS_AGING.LIMIT`` makes the oldest go ahead of class 3 at its next
-admitted cycle. The second threshold is the age limit again, so that class 3
-keeps its priority for as long as the lower class took to age. The wait of a
-retried lower class is then about twice the limit in admitted cycles, plus
-the two cycles of the age tree. The age tree
+bound that, a port and class that has aged twice ``QOS_AGING.LIMIT`` cycles
+(255 at most) is overdue, and an overdue oldest port and class goes ahead of
+class 3 at its next admitted cycle. The overdue flag is a second registered
+compare of the next age beside the first, and it travels through the age tree
+with the age, so the choice gains no compare. We use the age rather than a
+count of admitted cycles because the age is already kept per port and class
+and is never below the admitted cycles, so the bound in admitted cycles
+follows, and no counter is added. Class 3 keeps its priority for as long as
+the lower class took to age. An overdue port and class then waits for the
+overdue ones older than itself, one grant each. The age tree
 has two register stages, so the oldest aged port and class is two cycles old
 when it is used. A stale choice only costs a cycle, because the grant checks
 that the port and class still has retried requests and admission.
@@ -1374,8 +1376,8 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
        release per 2 cycles per slice, shared by round robin among the ports
        with class 3 waiting
      - 1 to count the retry, ``QOS_AGING.LIMIT`` (48) to age, then the aged
-       queue, oldest first, and at most ``QOS_AGING.LIMIT`` admitted cycles
-       behind class 3 once it is the oldest
+       queue, oldest first, and ahead of class 3 once it has aged twice
+       ``QOS_AGING.LIMIT``
    * - credit grant to allocation
      - at least 7 for the round trip, then 0 to 5 at the slice input
      - same

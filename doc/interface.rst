@@ -1164,11 +1164,10 @@ only when every retried request of it has a credit grant. Once it has aged
 the class above its own, and by that of class 2 at most (an aged class 0 is
 held back from the reservations of classes 2 and 3, an aged class 1 or 2 from
 that of class 3). The oldest aged port and class gets the next credit grant
-after class 3, the lowest class and port first on a tie. The oldest aged
-port and class counts the cycles in which its class admits a credit grant and
-it gets none. Once the count reaches ``QOS_AGING.LIMIT``, it takes the next
-credit grant that its class is admitted for, ahead of class 3, and the count
-starts again at every grant to the oldest aged port and class. While the free
+after class 3, the lowest class and port first on a tie. Once the oldest
+aged port and class has aged twice ``QOS_AGING.LIMIT`` cycles (255 at most),
+it is overdue and takes the next credit grant that its class is admitted
+for, ahead of class 3. While the free
 trackers do not yet admit it, no other port and class below class 3 gets a
 credit grant and new requests below class 3 are answered with RETRY. A full
 response path of its port holds back no other grant. Otherwise a credit grant goes to the highest
