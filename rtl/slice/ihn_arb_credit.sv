@@ -46,10 +46,12 @@ module ihn_arb_credit #(
   // ---------------------------------------------------------------------------
   // CREDIT CHOICE
   // The top class first, then the oldest aged port and class, then the highest
-  // class with round robin between the ports of a class. While the pool does not
-  // yet admit the oldest aged port and class, the other classes below the top
-  // get no grant, so that the trackers that free build up to its floor. A full
-  // response path of its port blocks nobody else.
+  // class with round robin between the ports of a class. While the pool does
+  // not yet admit the oldest aged port and class, the other classes below the
+  // top get no grant, so that the trackers that free build up to its floor. A
+  // full response path of its port blocks nobody else. An oldest aged port and
+  // class that has aged twice the limit goes ahead of the top class, so that a
+  // port that keeps a top-class request retried cannot hold it back for ever.
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] retry_nz_q;  // retried requests left
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_req;
   logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] credit_rr_grant;
@@ -59,8 +61,10 @@ module ihn_arb_credit #(
   logic oldest_valid_q;
   logic [PORT_W-1:0] oldest_port_q;
   logic [CLASS_W-1:0] oldest_class_q;
+  logic oldest_req;
   logic oldest_go;
   logic top_go;
+  logic oldest_overdue_q;
   logic [NUM_CLASSES-1:0] class_open;
 
   always_comb begin
@@ -86,13 +90,15 @@ module ihn_arb_credit #(
     );
   end
 
-  assign top_go = credit_rr_valid[NUM_CLASSES-1];
-  assign oldest_go = !top_go && oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
+  assign oldest_req = oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
+  assign oldest_go = oldest_req && (oldest_overdue_q || !credit_rr_valid[NUM_CLASSES-1]);
+  assign top_go = credit_rr_valid[NUM_CLASSES-1] && !oldest_go;
   assign aged_waiting = enable && oldest_valid_q && retry_nz_q[oldest_port_q][oldest_class_q]
       && !class_admit[oldest_class_q] && !port_drop[oldest_port_q];
 
   always_comb begin
     class_open = credit_rr_valid;
+    class_open[NUM_CLASSES-1] = top_go;
     if (aged_waiting || oldest_go) begin
       class_open[NUM_CLASSES-2:0] = '0;
     end
@@ -291,20 +297,24 @@ module ihn_arb_credit #(
 
   typedef struct packed {
     logic              valid;
+    logic              overdue;  // aged twice the limit
     age_t              age;
-    logic [TYPE_W-1:0] index;  // {class, port}
+    logic [TYPE_W-1:0] index;    // {class, port}
   } oldest_t;
 
   age_t    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] age_q;
   logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] age_over_q;  // aging on and age_q at the limit
+  logic    [  NUM_PORTS-1:0][NUM_CLASSES-1:0] age_overdue_q;  // the same at twice the limit
   logic    [NUM_CLASSES-1:0]                  class_aged_d;
   logic    [NUM_CLASSES-1:0]                  class_aged_q;
   oldest_t [  NUM_TYPES-1:0]                  leaf;
   logic                                       aging_on;
   age_t                                       age_seed;
+  age_t                                       overdue_limit;
 
-  assign aging_on   = age_limit != '0;
-  assign age_seed   = (last_wait == '1) ? last_wait : last_wait + AGE_W'(1);
+  assign aging_on = age_limit != '0;
+  assign overdue_limit = age_limit[AGE_W-1] ? '1 : {age_limit[AGE_W-2:0], 1'b0};
+  assign age_seed = (last_wait == '1) ? last_wait : last_wait + AGE_W'(1);
   assign class_aged = class_aged_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_age_port
@@ -343,6 +353,14 @@ module ihn_arb_credit #(
           age_over_q[port][c] <= aging_on && (age_en ? age_d : age_q[port][c]) >= age_limit;
         end
       end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_overdue_q[port][c] <= 1'b0;
+        end else begin
+          age_overdue_q[port][c] <= aging_on && (age_en ? age_d : age_q[port][c]) >= overdue_limit;
+        end
+      end
     end
   end
 
@@ -354,6 +372,7 @@ module ihn_arb_credit #(
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         leaf[c*(2**PORT_W)+port] = '{
             valid: retry_nz_q[port][c] && age_over_q[port][c] && c < NUM_CLASSES - 1,
+            overdue: age_overdue_q[port][c],
             age: age_q[port][c],
             index: TYPE_W'(c * (2 ** PORT_W) + port)
         };
@@ -413,14 +432,16 @@ module ihn_arb_credit #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_aged_q   <= '0;
+      class_aged_q <= '0;
       oldest_valid_q <= 1'b0;
-      oldest_port_q  <= '0;
+      oldest_overdue_q <= 1'b0;
+      oldest_port_q <= '0;
       oldest_class_q <= '0;
     end else begin
-      class_aged_q   <= class_aged_d;
+      class_aged_q <= class_aged_d;
       oldest_valid_q <= oldest.valid;
-      oldest_port_q  <= oldest.index[PORT_W-1:0];
+      oldest_overdue_q <= oldest.valid && oldest.overdue;
+      oldest_port_q <= oldest.index[PORT_W-1:0];
       oldest_class_q <= oldest.index[TYPE_W-1:PORT_W];
     end
   end

@@ -1,9 +1,9 @@
-// Port arbitration of one slice: granted re-sends, then aged classes, then the highest class.
+// Port arbitration of one slice: urgent ports, granted re-sends, aged classes, then the highest class.
 module ihn_arb_port
   import ihn_pkg::*;
 #(
-    parameter int unsigned WAIT_W = 8,
-    localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter  int unsigned WAIT_W  = 8,
+    localparam int unsigned PORT_W  = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned CLASS_W = QOS_W
 ) (
     input logic clk,
@@ -13,17 +13,17 @@ module ihn_arb_port
 
     input port_vec_t                              req_valid,  // at the slice input
     input port_vec_t                              req_ready,
-    input port_vec_t                              valid,  // port served at all
-    input port_vec_t                              eligible,  // port can be taken now
-    input port_vec_t                              granted,  // request is a granted re-send
+    input port_vec_t                              valid,      // port served at all
+    input port_vec_t                              eligible,   // port can be taken now
+    input port_vec_t                              granted,    // request is a granted re-send
     input logic      [NUM_PORTS-1:0][CLASS_W-1:0] req_class,
-    input logic                                   go,  // the winner is taken
+    input logic                                   go,         // the winner is taken
 
-    output logic                   win_valid,
-    output logic     [CLASS_W-1:0] win_class,
-    output logic     [ PORT_W-1:0] win,
-    output port_vec_t              win_onehot,
-    output logic     [ WAIT_W-1:0] win_wait  // cycles the winner has waited
+    output logic                    win_valid,
+    output logic      [CLASS_W-1:0] win_class,
+    output logic      [ PORT_W-1:0] win,
+    output port_vec_t               win_onehot,
+    output logic      [ WAIT_W-1:0] win_wait     // cycles the winner has waited
 );
 
   typedef logic [NUM_QOS-1:0] class_vec_t;
@@ -32,18 +32,39 @@ module ihn_arb_port
   // WAIT COUNTERS
   logic [NUM_PORTS-1:0][WAIT_W-1:0] wait_q;
 
+  logic [NUM_PORTS-1:0][WAIT_W-1:0] wait_more;  // the wait a cycle on, saturated
+  logic [WAIT_W-1:0] urgent_limit;
+  logic aging_on;
+  port_vec_t near_urgent;  // urgent in the next cycle unless taken now
+  port_vec_t urgent_q;
+
+  // Twice the age limit, saturated
+  assign aging_on = age_limit != '0;
+  assign urgent_limit = age_limit[WAIT_W-1] ? '1 : {age_limit[WAIT_W-2:0], 1'b0};
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
     logic waiting;
     logic wait_en;
 
     assign waiting = req_valid[port] && !req_ready[port];
     assign wait_en = waiting ? wait_q[port] != '1 : wait_q[port] != '0;
+    assign wait_more[port] = (wait_q[port] == '1) ? wait_q[port] : wait_q[port] + WAIT_W'(1);
+    assign near_urgent[port] = aging_on && req_valid[port] && wait_more[port] >= urgent_limit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_q[port] <= '0;
       end else if (wait_en) begin
-        wait_q[port] <= waiting ? wait_q[port] + WAIT_W'(1) : '0;
+        wait_q[port] <= waiting ? wait_more[port] : '0;
+      end
+    end
+
+    // The compare is made on the next wait, to keep it off the port choice
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        urgent_q[port] <= 1'b0;
+      end else begin
+        urgent_q[port] <= near_urgent[port] && !req_ready[port];
       end
     end
   end
@@ -88,6 +109,47 @@ module ihn_arb_port
     );
   end
 
+  // URGENT PORT
+  // The urgent port is chosen a cycle ahead and held while it stays urgent. A
+  // port taken in the cycle it is chosen is held one cycle more, with its
+  // urgent flag already down, so that no late grant reaches the choice.
+  port_vec_t urgent_rr_grant;
+  logic [PORT_W-1:0] urgent_rr_idx;
+  logic urgent_rr_valid;
+  logic urgent_hold;
+  port_vec_t urgent_pick_q;  // one-hot
+  logic [PORT_W-1:0] urgent_idx_q;
+  port_vec_t urgent_sel;
+  logic urgent_active;
+
+  assign urgent_hold = (urgent_pick_q & near_urgent) != '0;
+
+  ihn_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_urgent_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (near_urgent),
+      .advance    (!urgent_hold),
+      .grant      (urgent_rr_grant),
+      .grant_idx  (urgent_rr_idx),
+      .grant_valid(urgent_rr_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_pick_q <= '0;
+      urgent_idx_q  <= '0;
+    end else if (!urgent_hold) begin
+      urgent_pick_q <= urgent_rr_valid ? urgent_rr_grant : '0;
+      urgent_idx_q  <= urgent_rr_idx;
+    end
+  end
+
+  // While the urgent port waits for its set, no other port is taken
+  assign urgent_sel = urgent_pick_q & urgent_q & valid;
+  assign urgent_active = urgent_sel != '0;
+
   // GRANTED RE-SENDS
   // A granted re-send holds a reserved tracker, so it goes ahead of every new
   // request to keep the reservation's idle time short
@@ -104,7 +166,7 @@ module ihn_arb_port
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (granted_req),
-      .advance    (go && granted_rr_valid),
+      .advance    (go && !urgent_active && granted_rr_valid),
       .grant      (granted_rr_grant),
       .grant_idx  (granted_rr_idx),
       .grant_valid(granted_rr_valid)
@@ -132,12 +194,18 @@ module ihn_arb_port
       win        = granted_rr_idx;
       win_onehot = granted_rr_grant;
     end
+    if (urgent_active) begin
+      win_valid  = (urgent_sel & eligible) != '0;
+      win_class  = req_class[urgent_idx_q];
+      win        = urgent_idx_q;
+      win_onehot = urgent_pick_q;
+    end
   end
 
   // The winner keeps its turn when it is not taken
   always_comb begin
     for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_rr_advance[c] = go && !granted_rr_valid && win_class == CLASS_W'(c);
+      class_rr_advance[c] = go && !urgent_active && !granted_rr_valid && win_class == CLASS_W'(c);
     end
   end
 
