@@ -46,23 +46,23 @@ module ihn_arb_chk
     input logic arb_regs_retry,
 
     // Internal state
-    input logic                              init_done_q,
-    input logic [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
-    input logic [   FREE_W-1:0]              credit_total,
-    input logic                              use_event_q,
-    input port_vec_t                         port_has_credit,
-    input logic                              credit_fire,
-    input logic      sweep_go,
-    input logic      sweep_pending,
-    input logic      sweep_urgent,
-    input logic      sweep_clear,
-    input set_t [4:0] sweep_window,
-    input port_vec_t  port_drop,
-    input slc_cfg_t   regs_arb_cfg,
-    input logic [NUM_QOS-1:0] credit_admit,
-    input port_vec_t port_valid,
-    input logic alloc_free,
-    input set_t rerun_set
+    input logic                                   init_done_q,
+    input logic      [NUM_PORTS-1:0][NUM_QOS-1:0] credit_nz,
+    input logic      [   FREE_W-1:0]              credit_total,
+    input logic                                   use_event_q,
+    input port_vec_t                              port_has_credit,
+    input logic                                   credit_fire,
+    input logic                                   sweep_go,
+    input logic                                   sweep_pending,
+    input logic                                   sweep_urgent,
+    input logic                                   sweep_clear,
+    input set_t      [          4:0]              sweep_window,
+    input port_vec_t                              port_drop,
+    input slc_cfg_t                               regs_arb_cfg,
+    input logic      [  NUM_QOS-1:0]              credit_admit,
+    input port_vec_t                              port_valid,
+    input logic                                   alloc_free,
+    input set_t                                   rerun_set
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -429,29 +429,26 @@ module ihn_arb_chk
   // arbiter's progress proof holds: no register operation or sweep pending,
   // every link up, every response path ready, no port with more than one
   // retried request or unused credit grant, no tracker rerun twice in one
-  // allocation, and an age limit above the set interlock of every other port.
-  // A granted re-send counts only while some tracker is free, and a retried
-  // port and class only while its class admits a credit grant. A new age
-  // limit starts every count again. The bound allows 18 cycles per port past
-  // the age limit (the interlock behind two ops of the set, one of a promoted
-  // higher class and one of the request's own class in its round robin, a
-  // RETRY and a CREDIT, and margin), looser than the proof's, which holds for
-  // two ports only.
+  // allocation, and aging on. A granted re-send counts only while some
+  // tracker is free, and a retried port and class only while its class admits
+  // a credit grant. A new age limit starts every count again.
   //
-  // After its promotion a request can still be passed, as often as they come,
-  // by reruns and, from a port already taken since then, by a granted re-send
-  // or a request of a higher class that an aged request has promoted. Their
-  // number is not bounded by the ports (a hot set's woken chains take many of
-  // its slots, and the ports taken early age again behind them), so each one
-  // adds its cost to the bound, the interlock in the request's set and one
-  // cycle in another.
+  // A request is urgent after twice the age limit. It then waits at most for
+  // one turn of each other urgent port, the interlock and a credit grant in
+  // each, and for its own set to clear. Reruns still go first, as often as
+  // they come, so each one after the request became urgent adds the
+  // interlock to the bound. A retried port and class is overdue after twice
+  // the age limit, and then waits for the overdue ports and classes older
+  // than itself, one grant each.
   localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
-  localparam int unsigned AGE_MIN = INTERLOCK * (NUM_PORTS - 1) + 1;
-  localparam int unsigned WAIT_PER_PORT = 2 * INTERLOCK + 6;
+  localparam int unsigned WAIT_PER_PORT = INTERLOCK + 4;
 
+  int unsigned urgent_wait;
   int unsigned wait_max;
 
-  assign wait_max = int'(regs_arb_cfg.age_limit) + WAIT_PER_PORT * NUM_PORTS;
+  assign urgent_wait = (2 * int'(regs_arb_cfg.age_limit) > 255) ? 255
+      : 2 * int'(regs_arb_cfg.age_limit);
+  assign wait_max = urgent_wait + WAIT_PER_PORT * NUM_PORTS;
 
   logic [7:0] age_limit_q;
   logic age_changed;
@@ -466,26 +463,13 @@ module ihn_arb_chk
   end
 
   // Retried requests and unused credit grants of each port, from below
-  port_vec_t one_open;
+  port_vec_t   one_open;
 
   // Cycles each port's request has waited at the slice input, as the arbiter
   // counts them for promotion
   int unsigned port_wait_q[NUM_PORTS];
-  port_vec_t port_promoted;
-  logic [NUM_QOS-1:0] class_promoted;
-
-  always_comb begin
-    class_promoted = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (port_valid[port] && port_promoted[port]) begin
-        class_promoted[xbar_arb_req[port].qos] = 1'b1;
-      end
-    end
-  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
-    assign port_promoted[port] = port_wait_q[port] >= int'(regs_arb_cfg.age_limit);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         port_wait_q[port] <= 0;
@@ -525,7 +509,7 @@ module ihn_arb_chk
   assign age_changed = regs_arb_cfg.age_limit != age_limit_q;
   assign quiet = init_done_q && !sweep_pending && !regs_arb_dbg_req.valid
       && !regs_arb_lost_clr_req.valid && trk_arb_rsp_ready == '1 && port_drop == '0
-      && one_open == '1 && rerun_again_q == '0 && int'(regs_arb_cfg.age_limit) >= AGE_MIN;
+      && one_open == '1 && rerun_again_q == '0 && regs_arb_cfg.age_limit != '0;
 
   // ---------------------------------------------------------------------------
   // ANSWERS AS THE PORTS SEE THEM
@@ -604,39 +588,16 @@ module ihn_arb_chk
       end
     end
 
-    // Ops that pass the promoted request beyond the ports' own share
-    port_vec_t passed_q;  // ports taken since the request was promoted
-    logic passed_again;
-    logic same_set;
-    int unsigned pass_cost;
+    // Reruns that pass the urgent request
     int unsigned extra_q;
-
-    always_comb begin
-      passed_again = 1'b0;
-      for (int unsigned other = 0; other < NUM_PORTS; other++) begin
-        passed_again = passed_again | (arb_xbar_req_ready[other] && passed_q[other]
-            && ((xbar_arb_req[other].granted && port_has_credit[other])
-                || (class_promoted[xbar_arb_req[other].qos]
-                    && xbar_arb_req[other].qos > xbar_arb_req[port].qos)));
-      end
-    end
-
-    assign same_set = arb_sf_op_s0.valid && arb_sf_op_s0.set == set_of(
-        line_of(xbar_arb_req[port].addr)
-    );
-    assign pass_cost = (admit_counts && port_promoted[port]
-        && (arb_trk_rerun_ready || passed_again)) ? (same_set ? INTERLOCK : 1) : 0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        passed_q <= '0;
-        extra_q  <= 0;
+        extra_q <= 0;
       end else if (!xbar_arb_req_valid[port] || arb_xbar_req_ready[port] || age_changed) begin
-        passed_q <= '0;
-        extra_q  <= 0;
-      end else begin
-        passed_q <= passed_q | (port_promoted[port] ? arb_xbar_req_ready : '0);
-        extra_q  <= extra_q + pass_cost;
+        extra_q <= 0;
+      end else if (admit_counts && port_wait_q[port] >= urgent_wait && arb_trk_rerun_ready) begin
+        extra_q <= extra_q + INTERLOCK;
       end
     end
 
@@ -657,8 +618,7 @@ module ihn_arb_chk
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_wait_q[c] <= 0;
-        end else if (retried_q[c] == 0 || credit_here || port_drop[port] || age_changed)
-        begin
+        end else if (retried_q[c] == 0 || credit_here || port_drop[port] || age_changed) begin
           credit_wait_q[c] <= 0;
         end else if (quiet && credit_admit[c]) begin
           credit_wait_q[c] <= credit_wait_q[c] + 1;

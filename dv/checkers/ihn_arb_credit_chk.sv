@@ -28,17 +28,19 @@ module ihn_arb_credit_chk #(
     input logic                   aged_waiting,
 
     // Internal state
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][ RETRY_W-1:0] retry_cnt_q,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] credit_cnt_q,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]               retry_nz_q,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]               credit_nz_q,
-    input logic                                                credit_event_q,
-    input logic [   PORT_W-1:0]                                credit_event_port_q,
-    input logic [  CLASS_W-1:0]                                credit_event_class_q,
-    input logic [NUM_CLASSES-1:0]                              credit_rr_valid,
-    input logic                                                oldest_valid_q,
-    input logic [   PORT_W-1:0]                                oldest_port_q,
-    input logic [  CLASS_W-1:0]                                oldest_class_q
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][ RETRY_W-1:0] retry_cnt_q,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] credit_cnt_q,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]               retry_nz_q,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]               credit_nz_q,
+    input logic                                                  credit_event_q,
+    input logic [     PORT_W-1:0]                                credit_event_port_q,
+    input logic [    CLASS_W-1:0]                                credit_event_class_q,
+    input logic [NUM_CLASSES-1:0]                                credit_rr_valid,
+    input logic                                                  oldest_valid_q,
+    input logic [     PORT_W-1:0]                                oldest_port_q,
+    input logic [    CLASS_W-1:0]                                oldest_class_q,
+    input logic                                                  oldest_req,
+    input logic                                                  oldest_overdue_q
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -50,10 +52,20 @@ module ihn_arb_credit_chk #(
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
-  // The top class is granted first
+  // The top class is granted first, unless the oldest aged port and class is
+  // overdue
   a_top_first :
-  assert property (credit_rr_valid[NUM_CLASSES-1] |-> credit_fire
-                   && credit_class == CLASS_W'(NUM_CLASSES - 1))
+  assert property (credit_rr_valid[NUM_CLASSES-1] && !(oldest_overdue_q && oldest_req)
+                   |-> credit_fire && credit_class == CLASS_W'(NUM_CLASSES - 1))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // An overdue oldest aged port and class goes ahead of every other
+  a_overdue_first :
+  assert property (oldest_overdue_q && oldest_req |-> credit_fire && credit_port == oldest_port_q
+                   && credit_class == oldest_class_q)
   else begin
     failures++;
     $error;
