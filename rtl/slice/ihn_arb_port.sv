@@ -33,14 +33,23 @@ module ihn_arb_port
   logic [NUM_PORTS-1:0][WAIT_W-1:0] wait_q;
 
   logic [NUM_PORTS-1:0][WAIT_W-1:0] wait_more;  // the wait a cycle on, saturated
-  logic [WAIT_W-1:0] urgent_limit;
-  logic aging_on;
+  logic [WAIT_W-1:0] urgent_limit_q;
+  logic aging_on_q;
   port_vec_t near_urgent;  // urgent in the next cycle unless taken now
   port_vec_t urgent_q;
 
-  // Twice the age limit, saturated
-  assign aging_on = age_limit != '0;
-  assign urgent_limit = age_limit[WAIT_W-1] ? '1 : {age_limit[WAIT_W-2:0], 1'b0};
+  // Twice the age limit, saturated. It is registered to keep the register
+  // block's wires off the urgent choice, so a new limit takes effect a cycle
+  // later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aging_on_q     <= 1'b0;
+      urgent_limit_q <= '1;
+    end else begin
+      aging_on_q     <= age_limit != '0;
+      urgent_limit_q <= age_limit[WAIT_W-1] ? '1 : {age_limit[WAIT_W-2:0], 1'b0};
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_wait
     logic waiting;
@@ -49,7 +58,7 @@ module ihn_arb_port
     assign waiting = req_valid[port] && !req_ready[port];
     assign wait_en = waiting ? wait_q[port] != '1 : wait_q[port] != '0;
     assign wait_more[port] = (wait_q[port] == '1) ? wait_q[port] : wait_q[port] + WAIT_W'(1);
-    assign near_urgent[port] = aging_on && req_valid[port] && wait_more[port] >= urgent_limit;
+    assign near_urgent[port] = aging_on_q && req_valid[port] && wait_more[port] >= urgent_limit_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
