@@ -63,7 +63,6 @@ module ihn_arb_credit #(
   logic [CLASS_W-1:0] oldest_class_q;
   logic oldest_req;
   logic oldest_go;
-  logic top_go;
   logic oldest_overdue_q;
   logic [NUM_CLASSES-1:0] class_open;
 
@@ -92,13 +91,11 @@ module ihn_arb_credit #(
 
   assign oldest_req = oldest_valid_q && credit_req[oldest_class_q][oldest_port_q];
   assign oldest_go = oldest_req && (oldest_overdue_q || !credit_rr_valid[NUM_CLASSES-1]);
-  assign top_go = credit_rr_valid[NUM_CLASSES-1] && !oldest_go;
   assign aged_waiting = enable && oldest_valid_q && retry_nz_q[oldest_port_q][oldest_class_q]
       && !class_admit[oldest_class_q] && !port_drop[oldest_port_q];
 
   always_comb begin
     class_open = credit_rr_valid;
-    class_open[NUM_CLASSES-1] = top_go;
     if (aged_waiting || oldest_go) begin
       class_open[NUM_CLASSES-2:0] = '0;
     end
