@@ -452,6 +452,19 @@ module tb_arb_hazard;
     return best;
   endfunction
 
+  // The oldest aged port and class has aged twice the limit and goes ahead of
+  // the top class
+  function automatic bit oldest_overdue();
+    int oldest;
+    int limit;
+    oldest = oldest_type();
+    limit = 2 * int'(regs_arb_cfg.age_limit);
+    if (limit > 255) begin
+      limit = 255;
+    end
+    return oldest >= 0 && age_prev2(oldest % NUM_PORTS, oldest / NUM_PORTS) >= limit;
+  endfunction
+
   function automatic creq_t make_req(int port, int line_idx, int qos);
     creq_t req;
     req = '0;
@@ -849,14 +862,16 @@ module tb_arb_hazard;
       if (credit_floor(c) != class_floor(c)) begin
         n_aged_credit++;
       end
-      // The top class goes first. Below it, a lower class goes first only as the
-      // oldest aged port and class, and while one is aged only it is granted.
+      // The top class goes first, unless the oldest aged port and class is
+      // overdue. Below it, a lower class goes first only as the oldest aged port
+      // and class, and while one is aged only it is granted.
       for (int q = 0; q < NUM_PORTS; q++) begin
         for (int k = c + 1; k < NUM_QOS; k++) begin
           if (uncredited[q][k] - retried_last[q][k] > 0 && trk_arb_rsp_ready[q]
               && contcredit - reserved_before > class_floor(
                   k
-              ) && (k == NUM_QOS - 1 || oldest_type() != c * NUM_PORTS + p)) begin
+              ) && (oldest_type() != c * NUM_PORTS + p
+                    || (k == NUM_QOS - 1 && !oldest_overdue()))) begin
             fail($sformatf("credit grant of class %0d while port %0d class %0d waits", c, q, k));
           end
         end
@@ -889,7 +904,8 @@ module tb_arb_hazard;
       k = (oldest < 0) ? 0 : oldest / NUM_PORTS;
       admitted = oldest >= 0 && contcredit - reserved_before > credit_floor(k) + 4;
       granted = credit_now && int'(arb_trk_rsp_port) == q && int'(arb_trk_rsp.qos) == k;
-      if (admitted && !top_waits && counted_cur[q][k] > 0 && trk_arb_rsp_ready[q] && !granted) begin
+      if (admitted && (!top_waits || oldest_overdue()) && counted_cur[q][k] > 0
+          && trk_arb_rsp_ready[q] && !granted) begin
         fail($sformatf("port %0d class %0d aged %0d cycles and passed over", q, k, age_prev(q, k)));
       end
     end
