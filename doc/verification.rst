@@ -624,7 +624,8 @@ A name with ``(_small)`` runs on both builds.
        does not match its own chain), a head finishing in the link cycle on a
        line chain and on a victim chain, a victim chain of three, nothing taken
        before init, class priority with round robin, aging, reservations,
-       retries and credit grants in class order, a re-send without a credit
+       retries and credit grants in class order (an overdue aged port and
+       class ahead of class 3), a re-send without a credit
        grant (RESEND), retried requests aging into credit grants, a full
        response queue, a link lost with retried requests and credit grants
        held (reservations returned, no request taken until the link is up),
@@ -1223,26 +1224,20 @@ two trackers and two sets (``formal/ihn_cfg_arb_formal.sv``), with the
 ports using classes 0 and 3. The harness feeds s1 to s5 from the arbiter's
 own output, so that the set interlock is the real one. Its properties that
 hold in every cycle are proved by k-induction at depth 6, and again with
-``abc pdr`` together with the credit bound of class 3. The credit bound of
-the other classes is proved to 44 cycles with ``abc bmc3``, and the
-admission bound fails at 20 cycles.
+``abc pdr`` together with the credit bound of every class. The admission
+bound is shown to 36 cycles with ``abc bmc3``.
 
-We took the bounds from the arbiter's rules. A request of a class below the
-top is promoted after A cycles of waiting (A the age limit). An op closes its
-set to the next op for 6 cycles (the interlock behind s1 to s5), so A must
-exceed 6 (P - 1) for a promoted request not to meet a promoted request of a
-higher class at every turn, and the proof uses A = 7. Once promoted, a
-request loses at most the interlock behind each port's op of its set, a
-RETRY and a CREDIT, for which we allow 4 cycles per port (A + 4P). A retried
-port and class waits for the two cycles in which a RETRY reaches the counts,
-the two cycles of the age compare, and one grant to each other port's open
-request. We allow 8 admitted cycles per port (A + 8P), counting only the
-cycles in which its class admits a credit grant, because a grant needs a
-tracker that only the environment frees. Both bounds are wrong (see Known
-issues). The admission bound overlooks the granted re-sends, which win the
-port slot ahead of promoted requests. The credit bound overlooks that a port
-can open a retried class-3 type again as soon as it has used its grant, and
-it holds for class 3 alone.
+We took the bounds from the arbiter's rules, with A the age limit and P the
+ports. The proof keeps A = 7, above the interlock of the other port (6 (P -
+1) cycles), so that promotion alone serves most waits. A request that has
+waited 2A cycles is urgent. It then loses at most one turn of the other
+urgent port, the interlock behind the last op of its set and the reruns,
+which the harness keeps short by its bound on a tracker's hold. A retried
+port and class that has aged 2A cycles goes ahead of class 3, and its wait
+counts only the cycles in which its class admits a credit grant, which never
+exceed its age. It then loses the count and age latency and a grant to the
+other port. We allow 4 cycles per port past 2A for both waits (2A + 4P, 22
+cycles).
 
 Invariants of the arbiter. The k-induction closes at depth 6 with these
 invariants, which the harness asserts along with its properties. The
@@ -1257,6 +1252,7 @@ every port and class, and the credit unit sees each of them one cycle later:
   used in the previous cycle cover it
 * the arbiter's set of every tracker is the harness's, and a busy tracker
   has been held for at most 3 cycles
+* the urgent port register is one-hot or empty and matches its index
 * a port keeps at most one retried request or unused credit grant, none of
   a class it does not use, and a request it holds was offered with nothing
   open or as a granted re-send of a class it holds a grant for
@@ -1266,10 +1262,11 @@ every port and class, and the credit unit sees each of them one cycle later:
 * a port and class without retried requests has no credit wait, and its
   credit wait never exceeds its age in the credit unit
 
-The credit bound is not inductive with these. Its wait counts only the
+Neither bound is inductive with these. The credit wait counts only the
 cycles in which the class admits a credit grant, so the induction step can
 start from a wait at the bound with the grant still some admitted cycles
-away, however deep it looks back.
+away, however deep it looks back. ``abc pdr`` finds the missing invariants
+for the credit bound, and not within 5 minutes for the admission bound.
 
 Invariants of the CAM. The k-induction of the CAM closes at depth 4 with
 these invariants, which the harness asserts along with its properties. The
@@ -1427,26 +1424,20 @@ assume:
      - pass
      - 3
    * - ``ihn_arb``
-     - a port and class with retried requests gets a CREDIT within A + 8P
+     - a port and class with retried requests gets a CREDIT within 2A + 4P
        cycles in which its class admits a credit grant (A the age limit, P
-       the ports)
-     - bounded, depth 44
-     - abc bmc3
-     - pass. The bound does not hold below class 3 (see Known issues)
-     - 84
-   * - ``ihn_arb``
-     - the same for class 3, with the properties above
+       the ports), with the properties above
      - full
      - abc pdr
      - pass
-     - 33
+     - 154
    * - ``ihn_arb``
-     - every request is taken within A + 4P cycles of waiting. A granted
+     - every request is taken within 2A + 4P cycles of waiting. A granted
        re-send's wait counts only while some tracker is free
-     - bounded, depth 21
+     - bounded, depth 36
      - abc bmc3
-     - fails at step 20, a known issue
-     - 30
+     - pass
+     - 80
    * - covers
      - the states listed above, and a line with an owner and two sleeping
        requests
@@ -1510,12 +1501,9 @@ so that it runs in every simulation test that contains the unit:
        which the proof's restrictions hold (no register operation or sweep
        pending, every link up and response path ready, no port with more
        than one retried request or unused grant open, no tracker rerun twice
-       in one allocation, an age limit above 6 (P - 1) cycles). The bound is
-       A + 18P for both waits, looser than the proof's. The admission bound
-       also adds 6 cycles (1 outside the request's set) for each rerun that
-       passes a promoted request, and for each granted re-send or promoted
-       request of a higher class that passes it from a port already taken
-       since its promotion
+       in one allocation, aging on). The bound is 2A + 10P for both waits
+       (2A at most 255), looser than the proof's. The admission bound also
+       adds 6 cycles for each rerun that passes an urgent request
    * - ``ihn_hazard_owner_chk``
      - the CAM properties above, for every line. Each start of ownership
        (a lookup that does not sleep, a wake-up, a victim) is checked against
@@ -1911,8 +1899,8 @@ Other make targets
        The large build's added runs have no figures yet (see known issues)
    * - ``formal``
      - SymbiYosys proofs at small sizes (see Formal proofs)
-     - in CI. 21 tasks pass and the arbiter's admission bound fails as a
-       known issue, 307 s of processor time (see Formal proofs)
+     - in CI. 21 tasks pass, 351 s of processor time (see Formal
+       proofs)
    * - ``synth``
      - synthesis of ``SYNTH_BUILD`` (``large`` by default, or ``small``, or
        both) for ASAP7 with ``IHN_ASAP7`` defined, so that the RAM wrapper
@@ -2791,68 +2779,34 @@ Weaknesses:
   issue) no longer replays the same traffic. ``tb_top_streaming`` seed 1
   still reports 81.7 % of the read bandwidth.
 
-* The arbiter's admission bound does not hold, and no bound does. Granted
-  re-sends win the port slot ahead of every new request, promoted ones
-  included, so another port that keeps re-sending on the set of a waiting
-  request passes over it for as long as it keeps doing so.
-  ``ihn_arb@admit`` (``abc bmc3``, depth 21, 30 s of processor time)
-  fails at step 20. Port 0's class-0 request waits 16 cycles, past
-  A + 4P = 15, while port 1 takes a class-3 op of the same set and then,
-  twice, has a class-0 request retried, takes the CREDIT and wins the slot
-  with its granted re-send as soon as the set is clear. A run with
-  re-sends only under a credit grant and a bound of A + 33, on a copy of the
-  harness that was not kept, failed at step 45 (202 s of processor time).
-  Port 1's class-3 request waited 41 cycles while port 0 repeated the same
-  loop every 6 cycles, six times over, with its class-0 requests retried
-  because a reservation of 1 for class 1 kept class 0 out. Nothing in that
-  loop grows but the waiting port's own wait, which saturates, so it can
-  repeat for ever. The rule is the interface specification's (Arbitration),
-  so a fix changes the specification and the RTL together, for example by
-  letting a promoted request go ahead of granted re-sends. The tracker-wait
-  target is exposed to the same loop wherever two ports share a set, and
-  the checker's admission bound can be exceeded in simulation in the same
-  way, though no test has shown it.
-* The arbiter's credit bound does not hold below class 3. Credit grants go
-  to class 3 first, so a port that keeps a class-3 type retried takes the
-  admitted cycles that a waiting lower class needs. A copy of the harness
-  that counted the admitted cycles in which port 0's aged class-0 type was
-  the oldest and still had no grant (bound 3, not kept) failed at step 25
-  (64 s of processor time). Every 4 cycles port 1 had a class-3 request
-  retried while the pool admitted no class, took the CREDIT in the one cycle in
-  which class 0 was admitted as well, and used it at once. Each loop adds
-  one admitted cycle to the class-0 wait, so A + 8P is passed after about
-  24 loops, some 100 cycles, beyond any run. ``ihn_arb@bmc`` (depth 44)
-  therefore shows the bound only for types retried in about the first 18
-  cycles. For class 3 the bound holds, and ``ihn_arb@credit3`` proves it
-  with ``abc pdr``. Class 3 first is again the interface specification's
-  rule (Arbitration), so a fix changes both, for example by bounding the
-  class-3 grants that may pass over an aged type that its class admits.
-  The checker's credit bound can be exceeded in simulation in the same way.
+* The arbiter's admission bound is shown to 36 cycles by ``abc bmc3``
+  (``ihn_arb@admit``) and not proved. ``abc pdr`` had not closed it after 5
+  minutes on the clock, and k-induction fails for want of invariants on the
+  urgent choice. Before the starvation guard the bound did not hold at all:
+  another port that looped RETRY, CREDIT and granted re-send on the waiting
+  request's set passed it for ever (a failure at step 20), and a port that
+  kept a class 3 type retried took every admitted cycle that an aged lower
+  class needed. The interface specification now makes a request urgent after
+  twice the age limit and lets a port and class that has aged twice the
+  limit go ahead of class 3 (Arbitration).
 * k-induction with the arbiter's invariants closes at depth 6 for every
-  property but the two bounds (``ihn_arb@prove``). For the credit bound it
-  fails at depth 10 at ``g_port[0].g_class[0].a_credit_in_time``, and no
-  depth can help. The trace starts with port 0's class-0 wait at 23 and its
-  type aged and the oldest. Class 0 is not admitted in the first 8 cycles,
-  and in the first admitted cycle port 1's retried class-3 type takes the
-  CREDIT, so the wait reaches 24. Those 8 cycles could be any number.
-  ``abc pdr`` had not closed two of the invariants (the input wait never
-  below the harness's, and the credit wait never above the age) after 4
-  minutes on the clock on a loaded machine, so ``ihn_arb@credit3`` leaves
-  them to the k-induction.
+  property but the two bounds (``ihn_arb@prove``). ``abc pdr`` proves the
+  credit bound of every class with them (``ihn_arb@credit``), but had not
+  closed two of the invariants (the input wait never below the harness's,
+  and the credit wait never above the age) after 4 minutes on the clock on a
+  loaded machine, so that task leaves them to the k-induction.
 * By the specification's rule that promoted classes go first, highest first,
-  a promoted request of a low class can be passed over for ever by requests
-  of a higher class that are promoted themselves. That happens whenever the
-  set interlock, 6 cycles per op of a set, holds the other ports' requests
-  for the age limit or more. This was found by reasoning. Proof runs with
-  age limits of 1 and 2 cycles found waits past A + 2 at two ports, behind
-  the interlock of a class-3 port's ops of the same set. In
-  ``unit_arb_hazard_small`` seed 1
-  (hot-line phase, four ports on one set, age limit 16), a class-0 request
+  a promoted request of a low class can be passed over by requests of a
+  higher class that are promoted themselves, whenever the set interlock, 6
+  cycles per op of a set, holds the other ports' requests for the age limit
+  or more. This was found by reasoning. In ``unit_arb_hazard_small`` seed 1
+  (hot-line phase, four ports on one set, age limit 16) a class-0 request
   waited 68 cycles while class-2 and class-3 requests of the same set were
-  taken, over the A + 4P bound of the two-port proof. The checker therefore
-  counts a wait only for age limits above 6 (P - 1) and allows A + 18P, plus
-  the cost of every rerun and repeated pass after the promotion (see the
-  ``slice_flows`` seed 3 entry below).
+  taken. The urgent rule ends such a wait at twice the age limit plus the
+  interlock, the other urgent ports' turns and the reruns, so the checker
+  now counts waits for every age limit above 0. A hot set with long rerun
+  chains can still hold a request past the 128-cycle target, because reruns
+  win s0 over urgent requests.
   Neither the proof nor the checker gives the requirement's tracker-wait
   target a bound at full load, where ``tb_top_saturation`` measures it.
 * Credit grants age by port and class, and an aged port and class keeps its
@@ -3293,10 +3247,34 @@ Weaknesses:
   six class 3 reads of one line at once. The pipeline model of ``make model``
   covers the first two rules, and ``unit_arb_hazard`` measures the sweep's
   gap in its random phases.
-* The arbiter checker's bound on a port's wait at the slice input was widened
-  to 18 cycles per port for the six-cycle interlock, and it counts waits only
-  above an age limit of 43, so benches that set a lower age limit count no
-  waits.
+* The arbiter checker's bound on both waits is 2A + 10P, so with the age
+  limit of 64 in ``slice_flows`` it allows 208 cycles and leaves the
+  128-cycle target to ``tb_top_saturation``. Whether a test makes a request
+  urgent or a port and class overdue was not counted. ``tb_top_saturation``
+  seed 1 gives the same tracker waits as before the guard (164 cycles for
+  every request, 103 for class 3), and ``unit_arb_hazard`` seeds 2 and 3 and
+  ``unit_arb_hazard_small`` seed 1 made credit grants ahead of class 3 that
+  its model had to allow, so the overdue rule is exercised there.
+* While the chosen urgent request waits for its set to clear, no other port
+  request is taken, so a slice can leave its port slot idle for the
+  interlock (up to 5 cycles) and for every rerun of that set. This was found
+  by reasoning and was not measured. It happens only after a wait of twice
+  the age limit.
+* The starvation guard was synthesized with ``ihn_arb`` alone at 1,739 ps
+  (``make synth-netlist-large TOP=ihn_arb`` and ``synth-netlist-small``),
+  against the design before it in the same runs. The worst slack was
+  -246.6 ps against -307.4 ps (large) and -180.9 ps against -160.1 ps
+  (small), both on the path from a link-up input through the reservation
+  cancel to the reservation total, which the guard does not touch, so the
+  spread is the synthesis's own. The worst path to the s0 output was
+  -220.2 ps against -221.0 ps (large) and -113.0 ps against -113.2 ps
+  (small). The arbiter has 58 flops more in the large build (2,109) and 39
+  in the small (1,148).
+* An overdue port and class still waits behind every overdue port and class
+  older than itself, one grant each, and each of those grants waits until
+  its own class is admitted, so its bound in simulation depends on how fast
+  the trackers free. ``unit_arb_hazard`` models the overdue rule from its
+  own ages, two cycles late as the arbiter sees them.
 * ``slice_flows`` seed 3 failed the arbiter checker's admission bound
   (``a_admit_in_time`` of port 7, 32 times from cycle 13,733, in the hot-set
   phase), on the design as merged and before the last round's changes. We
@@ -3316,13 +3294,12 @@ Weaknesses:
   neither the RTL nor the bench is at fault. The bound allowed one op and
   one rerun per port, which the rules do not give. It now also counts every
   rerun, and every granted re-send or promoted request of a higher class
-  from a port already taken, that passes a promoted request. The
-  architecture states the same rule. Seeds 1 to 4 pass (``make test
-  TESTS=slice_flows``), and port 7's request had 114 cycles of such ops
-  against a bound of 322. The wait of a promoted request at the slice input
-  is therefore bounded by the reruns of its set and not by the number of
-  ports, and a hot set with long chains can hold a low class past the
-  128-cycle target.
+  from a port already taken, that passes a promoted request. With the
+  starvation guard the checker's bound is 2A + 10P plus 6 cycles for each
+  rerun that passes an urgent request, with no other per-pass term, and
+  seeds 1 to 4 pass under it (``make test TESTS=slice_flows``). A hot set
+  with long rerun chains can still hold a low class past the 128-cycle
+  target.
 * The crossbar's snoop merge has no output register, so the path from a
   slice's snoop queue through the merge and the adapter's snoop map to its
   output register is one cycle. It has not been timed in synthesis of the

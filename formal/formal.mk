@@ -15,8 +15,8 @@ FORMAL_TASKS := \
 	ihn_snoop@prove ihn_snoop@cover \
 	ihn_cport_credit@prove ihn_cport_credit@cover \
 	ihn_hazard@prove ihn_hazard@cover \
-	ihn_arb@prove ihn_arb@credit3 ihn_arb@bmc
-FORMAL_KNOWN := ihn_arb@admit
+	ihn_arb@prove ihn_arb@credit ihn_arb@admit
+FORMAL_KNOWN :=
 
 FORMAL_RESULTS := $(foreach t,$(FORMAL_TASKS) $(FORMAL_KNOWN),$(FORMAL_DIR)/$(t).result)
 

@@ -1,32 +1,29 @@
 [tasks]
 prove
-bmc
+credit
 admit
-credit3
 
 [options]
 prove: mode prove
 prove: depth 6
-bmc: mode bmc
-bmc: depth 44
+credit: mode prove
 admit: mode bmc
-admit: depth 21
-credit3: mode prove
+admit: depth 36
 
 [engines]
 prove: smtbmc yices
-bmc: abc bmc3
+credit: abc pdr
 admit: abc bmc3
-credit3: abc pdr
 
 [script]
 read_slang --top ihn_arb_formal ihn_cfg_arb_formal.sv ihn_pkg.sv ihn_first_set.sv ihn_rr_arb.sv ihn_arb_pool.sv ihn_arb_port.sv ihn_arb_credit.sv ihn_arb_sweep.sv ihn_arb.sv ihn_arb_formal.sv
 prep -top ihn_arb_formal
-# The admission bound fails (task admit), and the credit bound holds for
-# class 3 alone. Two invariants that pdr does not close are left to prove.
+# The bounds are not inductive. The credit bound closes by pdr, and the
+# admission bound is shown to a depth. Two invariants that pdr does not close
+# are left to prove.
 prove: chformal -assert -remove */*a_admit_in_time */*a_credit_in_time
-bmc: chformal -assert -remove */*a_admit_in_time
-credit3: chformal -assert -remove */*a_admit_in_time */*g_class?0?.a_credit_in_time */*a_wait_below */*a_credit_wait_age
+credit: chformal -assert -remove */*a_admit_in_time */*a_wait_below */*a_credit_wait_age
+admit: chformal -assert -remove */*a_credit_in_time
 
 [files]
 formal/ihn_cfg_arb_formal.sv

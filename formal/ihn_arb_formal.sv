@@ -23,19 +23,19 @@ module ihn_arb_formal
 );
 
   // BOUNDS
-  // The age limit must exceed the set interlock of every other port, or a
-  // promoted request of a higher class can pass over a promoted lower one
-  // for ever. A request then loses at most the interlock behind each port's
-  // op of its set. A retried type loses at most the count and age latency
-  // and one grant to each other port's open request, within its class's
-  // admitted cycles. Granted re-sends go ahead of promoted requests, so the
-  // admission bound does not hold in fact. Another port's cycle of RETRY,
-  // CREDIT and granted re-send on the same set can pass over a promoted
-  // request for ever.
+  // A request that has waited twice the age limit is urgent and goes ahead of
+  // every other port request. It then loses at most one turn of the other
+  // urgent port, the interlock behind the last op of its set and the reruns,
+  // which the hold bound keeps short. A retried type that has aged twice the
+  // age limit goes ahead of the top class, and its credit wait counts
+  // admitted cycles only, which never exceed its age. It then loses the count
+  // and age latency and one grant to the other port. We allow 4 cycles per
+  // port past twice the age limit for both waits. The age limit stays above
+  // the other port's interlock, so that promotion alone serves most waits.
   localparam int unsigned INTERLOCK = 6;  // cycles a taken op closes its set to the next
   localparam int unsigned AGE_LIMIT = INTERLOCK * (NUM_PORTS - 1) + 1;
   localparam int unsigned ADMIT_SLACK = 4 * NUM_PORTS;
-  localparam int unsigned CREDIT_SLACK = 8 * NUM_PORTS;
+  localparam int unsigned CREDIT_SLACK = 4 * NUM_PORTS;
 
   localparam int unsigned CNT_W = 4;
   localparam int unsigned WAIT_W = 8;
@@ -127,7 +127,7 @@ module ihn_arb_formal
 
   // CONFIGURATION
   // The reservations keep to the register's limit and hold for the whole
-  // proof. The age limit is the smallest that the bounds allow.
+  // proof. The age limit is fixed at AGE_LIMIT.
   trk_count_t  [NUM_QOS-1:0] reserve_q;
   logic        [        7:0] age_limit_q;
   int unsigned               reserve_sum;
@@ -367,7 +367,7 @@ module ihn_arb_formal
       // Every retried type gets a credit grant within the bound
       a_credit_in_time :
       assert property (@(posedge clk) !rst_n
-                       || (int'(credit_wait_q[port][c]) <= int'(age_limit_q) + CREDIT_SLACK));
+                       || (int'(credit_wait_q[port][c]) <= 2 * int'(age_limit_q) + CREDIT_SLACK));
     end
 
     // A request taken from the input gets a tracker or a RETRY in that cycle
@@ -382,7 +382,7 @@ module ihn_arb_formal
     // Every request is taken within the bound
     a_admit_in_time :
     assert property (@(posedge clk) !rst_n
-                     || (int'(wait_q[port]) <= int'(age_limit_q) + ADMIT_SLACK));
+                     || (int'(wait_q[port]) <= 2 * int'(age_limit_q) + ADMIT_SLACK));
   end
 
   // A tracker is allocated only when free
@@ -429,6 +429,11 @@ module ihn_arb_formal
   a_reserved_backed :
   assert property (@(posedge clk) !rst_n
                    || (free_sum + int'(use_event) >= int'(u_dut.u_credit.credit_total_q)));
+
+  // The urgent port is one-hot and matches its index
+  a_urgent_pick :
+  assert property (@(posedge clk) !rst_n || (u_dut.u_port.urgent_pick_q == '0)
+                   || (u_dut.u_port.urgent_pick_q == (port_vec_t'(1) << u_dut.u_port.urgent_idx_q)));
 
   // The arbiter's tracker sets
   a_trk_set :
