@@ -250,8 +250,8 @@ therefore never retried and never waits for a tracker. It waits at the slice
 input for the set interlock (0 to 5 cycles behind each operation of its set
 that left s0 before it, with the interlock over s1 to s5), for reruns, which
 win s0 over port requests, for an overdue internal operation or sweep step,
-and for other granted re-sends, which win the port slot ahead of every new
-request. The slice input never holds a request that waits for a tracker. A request that cannot have one is answered with RETRY in the
+for other granted re-sends, which win the port slot ahead of every new
+request, and for an urgent request (see Starvation guard). The slice input never holds a request that waits for a tracker. A request that cannot have one is answered with RETRY in the
 cycle it wins the slot.
 
 The price is the idle time of a reservation. From the CREDIT leaving the slice
@@ -335,9 +335,11 @@ over every port, granted re-sends win over new requests, and a port that was
 taken early in the wait can age again and promote a higher class, which then
 goes first. In a hot set the woken requests of long chains take many of the
 set's slots, each closing the set for the interlock, and the ports taken
-early age again behind them. The wait at the slice input then grows with the
-reruns of its set rather than with the number of ports, so the arbiter
-checker counts these ops one by one in its bound.
+early age again behind them. Without the starvation guard the wait at the
+slice input would grow with these ops without bound. With it, the wait ends
+at twice the limit plus the interlock, one turn of each other urgent port,
+and the reruns, which still win s0 and which the arbiter checker counts one
+by one in its bound.
 
 Timing of s0. The pool counts and the first free trackers, the credit counts
 and flags and the aged port and class reach the slot choice from registers.

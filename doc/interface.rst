@@ -1128,7 +1128,8 @@ for the COMP_ACK, whose line stays pending in the slice. The port re-sends one
 of its retried requests of that slice and class with ``granted`` set. That
 request takes any free tracker without the class check, uses up one
 reservation and is never retried again. It always finds a free tracker, and
-it goes ahead of every new request at the slice input. Its flow is the
+it goes ahead of every new request at the slice input that is not urgent
+(see Arbitration). Its flow is the
 ordinary one.
 
 Rules for the port:
