@@ -1,4 +1,4 @@
-// Port arbitration of one slice: urgent ports, granted re-sends, aged classes, then the highest class.
+// Port arbitration of one slice: urgent ports, granted re-sends, aged classes, highest class.
 module ihn_arb_port
   import ihn_pkg::*;
 #(
