@@ -1237,7 +1237,9 @@ port and class that has aged 2A cycles goes ahead of class 3, and its wait
 counts only the cycles in which its class admits a credit grant, which never
 exceed its age. It then loses the count and age latency and a grant to the
 other port. We allow 4 cycles per port past 2A for both waits (2A + 4P, 22
-cycles).
+cycles). On copies of the harness that were not kept, an admission bound of
+2A + 4 failed at step 23 and one of 2A + 6 held to depth 30, so the bound
+has about two cycles of margin.
 
 Invariants of the arbiter. The k-induction closes at depth 6 with these
 invariants, which the harness asserts along with its properties. The
