@@ -2343,8 +2343,11 @@ Failing tests and missed targets:
   class (``make test TESTS=tb_top_saturation``), and ``tb_top_streaming``
   seed 1 reaches 87.5 %. With this work's bridge, tracker and timing changes
   seed 1 gives 164 cycles for every request and 103 for the highest class,
-  and streaming stays at 87.5 % (CI's run of seed 1; seeds 2 and 3 were not
-  run on it). The figures and split that follow are those of the
+  and streaming stays at 87.5 % (CI's run of seed 1). On the same RTL
+  (commit d8b44bd) seeds 2 and 3 give 163 and 212 cycles for every request
+  and 86 and 136 for the highest class (``make test
+  TESTS=tb_top_saturation``). The starvation guard leaves seed 1 at 164
+  and 103 cycles. The figures and split that follow are those of the
   design at the start of this round. On the design as merged (the filter's read stage, the comp-ack table, the
   credit grants from free trackers and the inbound data queues), taken to
   the allocation of the tracker, a request waits at most 219, 195 and 240
