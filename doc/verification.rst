@@ -1762,17 +1762,14 @@ a line range, the kinds (``line``, ``branch`` or both) and the reason.
 The small build's figures are those of ``make coverage SEEDS=ci``, the run
 that CI makes, and the large build's those of ``make coverage
 COVERAGE_BUILDS=large COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=2``, both on the
-present design. Every run of the small build passed, and its runs meet every
-target. On the large build ``cov_random_io_large`` seed 1 failed on a check
-of the reference model (see the known issues), and the target stopped before
-``tb_top_exit`` and ``tb_top_exit_snoops`` had started. Those two were then
-run on the target's build with the run rule's own command line, and the
-report was made with the target's own two commands (``verilator_coverage
---write`` and ``dv/cover/coverage_report.py``) from the data of the seven
-runs that passed. They meet both targets. The failed run could only add
-hits, because every top-level run of a build shares one Verilator build and
-therefore one set of points. The large build's miss of the branch target is
-no longer a known issue, and ``COVERAGE_KNOWN_large`` is clear.
+present design. Every run of both builds passed, and the runs of each build
+meet every target that applies to it. The large build's figures are those of
+commit fd29105, with the reference model's fix of the snoop of a reused
+tracker (see the known issues), which ``cov_random_io_large`` needed. The
+target took 25 minutes on the clock and 36 minutes of processor time, 885 s
+of it on the clock in the build of the top-level bench. The large build's
+miss of the branch target is no longer a known issue, and
+``COVERAGE_KNOWN_large`` is clear.
 
 .. list-table::
    :header-rows: 1
@@ -1785,18 +1782,21 @@ no longer a known issue, and ``COVERAGE_KNOWN_large`` is clear.
    * - lines
      - 90 %
      - met. 1,685 of 1,727 hit, 97.6 % (18 excluded)
-     - met. 1,658 of 1,727 hit, 96.0 % (18 excluded)
+     - met. 1,698 of 1,753 hit, 96.9 % (18 excluded)
    * - branch arms
      - 90 %
      - met. 1,219 of 1,278 hit, 95.4 % (10 excluded)
-     - met. 1,208 of 1,278 hit, 94.5 % (10 excluded)
+     - met. 1,228 of 1,294 hit, 94.9 % (10 excluded)
    * - cover points
      - every one hit
      - met. Fewest hits: ``c_binv_dirty_mei_wait`` 1,
        ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 3, ``c_ue_owned_set``
        3, ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5
-     - counted on the small build only. The seven runs do not hit
-       ``c_io_partial_dirty`` or ``c_resend_granted`` on the large build
+     - counted on the small build only. The eight runs do not hit
+       ``c_resend_granted``, ``c_atomic_beat``, ``c_back_to_back``,
+       ``c_engine_held``, ``c_forward_last_write``, ``c_forward_write``,
+       ``c_narrow``, ``c_refused_beat``, ``c_two_writes`` or ``c_wide`` on
+       the large build
 
 The units under 90 % on the large build are ``ihn_decide`` (75.9 % of lines,
 74.4 % of arms), ``ihn_tracker_entry`` (75.5 % of lines), ``ihn_arb_credit``
@@ -2145,29 +2145,16 @@ Failing tests and missed targets:
   Verilator build of this state of the design.
 
 * The large build's coverage run ``cov_random_io_large`` (``tb_top_random``
-  with ``+random_io`` and ``+random_phase_cycles=1500``, in Verilator) fails
+  with ``+random_io`` and ``+random_phase_cycles=1500``, in Verilator) failed
   on seed 1 at cycle 12169 with "victim line 0x8bc50a is not in the set of a
-  request served by htag 0x80", so ``make coverage COVERAGE_BUILDS=large
-  COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=2`` fails. Its other seven runs pass,
-  and their data merged meet both targets on the present design (96.0 % of
-  lines, 94.5 % of branch arms, see Coverage), so the earlier miss of the
-  branch target is gone and ``COVERAGE_KNOWN_large`` is clear. The model's
-  trace (``+model_trace_from=10900``) points at the reference model, not the
-  block. I/O port 0's WRITE_PARTIAL of the line was accepted in cycle 11766
-  while port 4 held the line UC, and port 5 sent a READ_UNIQUE of it in
-  cycle 11805. Tracker 0x8a served the read first: its SNP_UNIQUE of port 4
-  (answered in cycle 11813) gave port 5 the line with UC. The model tied that
-  snoop to the write, which has the same line, port and snoop kind, and
-  placed the write with it. Tracker 0x80 then served the write: it snooped
-  port 5 (answered in cycle 11854), wrote the merged line to memory and let
-  the bridge answer the burst. The model took that snoop for a
-  back-invalidation and found no request of tracker 0x80 in the line's set.
-  Seed 2 of the same run fails the same way at cycle 30928 (line 0x32ca32,
-  trackers 0xbd for port 5's READ_UNIQUE and 0xb7 for the write). The
-  ports show a legal order in both (the read, then the write), but the model
-  has not been changed. In the team simulator ``tb_top_random_io`` seed 1
-  at the same length passes (``make build/test/tb_top_random_io_1.result
-  SEEDS=ci``), with another random stream.
+  request served by htag 0x80", and on seed 2 at cycle 30928 in the same
+  way. The model's trace pointed at the reference model: port 5's
+  READ_UNIQUE of the line was served on tracker 0x8a ahead of I/O port 0's
+  WRITE_PARTIAL, and the model tied the read's snoop of the owner to the
+  write. The fault is of the kind traced on seed 7 of ``tb_top_random_io``
+  in the entry below (cycle 7239), and with that fix seed 1 of the run
+  passes (``make coverage COVERAGE_BUILDS=large``
+  on commit fd29105). Seed 2 was not run again.
 * The random top-level tests were last run at full length on seeds 1 to 8
   of both builds, on the RTL of commit d8b44bd, as ``make test`` runs::
 
