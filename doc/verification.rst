@@ -2156,7 +2156,17 @@ Failing tests and missed targets:
   passes (``make coverage COVERAGE_BUILDS=large``
   on commit fd29105). Seed 2 was not run again.
 * The random top-level tests were last run at full length on seeds 1 to 8
-  of both builds, on the RTL of commit d8b44bd, as ``make test`` runs::
+  of both builds on the RTL of commit fd29105 (the second place per beat
+  index and the arbiter's starvation guard), with the corrected reference
+  model, and all 48 runs pass. Each call set the tests' ``.seeds`` on the
+  command line and had a build folder of its own, two calls at once at
+  ``JOBS=2`` and ``JOBS=1``: the small build's 24 runs took 0.5 to 2
+  minutes each and the large build's 24 runs 2 to 5 minutes each, on a
+  machine whose load average stood at 2 to 20. The table and the traces
+  below are those of the round before, on the RTL of commit d8b44bd, where
+  the model faults were found.
+
+  The runs on commit d8b44bd were made as ``make test`` runs::
 
      make test TESTS="tb_top_random tb_top_random_io tb_top_random_noncaching" JOBS=1
      make test TESTS="tb_top_random_small tb_top_random_io_small tb_top_random_noncaching_small" JOBS=1
