@@ -2162,7 +2162,7 @@ Failing tests and missed targets:
   command line and had a build folder of its own, two calls at once at
   ``JOBS=2`` and ``JOBS=1``: the small build's 24 runs took 0.5 to 2
   minutes each and the large build's 24 runs 2 to 5 minutes each, on a
-  machine whose load average stood at 2 to 20. The table and the traces
+  machine whose load average stood at 2 to 9. The table and the traces
   below are those of the round before, on the RTL of commit d8b44bd, where
   the model faults were found.
 
