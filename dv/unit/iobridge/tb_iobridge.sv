@@ -17,8 +17,8 @@ module tb_iobridge;
 
   // DUT SIGNALS
   logic       clk = 1'b0;
-  logic       rst_n;
-  logic       regs_io_init_done;
+  logic       rst_n = 1'b0;
+  logic       regs_io_init_done = 1'b0;
   io_status_t io_regs_status;
   logic       io_hn_aw_valid;
   io_ax_t     io_hn_aw;
@@ -915,11 +915,11 @@ module tb_iobridge;
   end
 
   // READY AND VALID IN RESET AND INIT
+  // The first edge is left out: with a random start state the flops take their reset there
   always @(posedge clk) begin
-    if (!rst_n || !regs_io_init_done) begin
+    if ((!rst_n || !regs_io_init_done) && cycle > 1) begin
       if (hn_io_aw_ready || hn_io_w_ready || hn_io_ar_ready) report("ready high in reset or init");
     end
-    // The first edge is left out: with a random start state the flops take their reset there
     if (!rst_n && cycle > 1 && (hn_io_b_valid || hn_io_r_valid)) report("B or R valid in reset");
   end
 
