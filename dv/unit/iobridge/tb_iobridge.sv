@@ -917,10 +917,10 @@ module tb_iobridge;
   // READY AND VALID IN RESET AND INIT
   // The first edge is left out: with a random start state the flops take their reset there
   always @(posedge clk) begin
-    if ((!rst_n || !regs_io_init_done) && cycle > 1) begin
+    if ((!rst_n || !regs_io_init_done) && cycle > 0) begin
       if (hn_io_aw_ready || hn_io_w_ready || hn_io_ar_ready) report("ready high in reset or init");
     end
-    if (!rst_n && cycle > 1 && (hn_io_b_valid || hn_io_r_valid)) report("B or R valid in reset");
+    if (!rst_n && cycle > 0 && (hn_io_b_valid || hn_io_r_valid)) report("B or R valid in reset");
   end
 
   // PHASES
