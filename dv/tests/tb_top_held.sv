@@ -14,11 +14,15 @@ module tb_top_held;
   // Runs when +test names this module
   bit selected = test_selected("tb_top_held");
 
-  // Take a line clean, drop it silently and send the request for it
+  // Take a line clean, drop it silently and send the request for it. A copy left at the holder
+  // by the random traffic is evicted first, so that the READ_SHARED starts from I and is over
+  // before the request is looked for.
   task automatic break_rule(directed_e op, int index, output int txn);
     longint limit;
     limit = longint'(cycle) + 20000;
+    directed[HOLDER].push_back('{op: D_EVICT, index: index});
     directed[HOLDER].push_back('{op: D_READ_SHARED, index: index});
+    while (directed[HOLDER].size() != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
     while (!(line_state[HOLDER][index] inside {LS_S, LS_E}) && longint'(cycle) < limit) begin
       @(posedge u_tb.clk);
     end
@@ -27,16 +31,16 @@ module tb_top_held;
       fail($sformatf("setup: port %0d holds line 0x%0h in %s", HOLDER, pool_line[index],
                      line_state[HOLDER][index].name()));
     end
+
+    // Sent once the queue has run dry, so it is the only request of its line
     directed[HOLDER].push_back('{op: D_SILENT_DROP, index: index});
     directed[HOLDER].push_back('{op: op, index: index});
+    while (directed[HOLDER].size() != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
     txn = -1;
-    while (txn < 0 && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-      for (int t = 0; t < 256; t++) begin
-        if (u_tb.g_cluster[HOLDER].u_cluster.reqs[t].valid
-            && u_tb.g_cluster[HOLDER].u_cluster.reqs[t].index == index) begin
-          txn = t;
-        end
+    for (int t = 0; t < 256; t++) begin
+      if (u_tb.g_cluster[HOLDER].u_cluster.reqs[t].valid
+          && u_tb.g_cluster[HOLDER].u_cluster.reqs[t].index == index) begin
+        txn = t;
       end
     end
     while (outstanding[HOLDER] != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
