@@ -1906,12 +1906,32 @@ Failing tests and missed targets:
   tests that have a small-build twin, and the large build's coverage, whose
   miss of the branch target is listed below. CI was not run on a machine of
   2 cores, so its time there is an estimate.
-* ``make test SIM=verilator`` has not been run to its end. We ran each unit
-  and slice test from ``unit_arb_hazard`` onwards in ``dv/tests.mk`` with
-  every seed, one test at a time, on a machine loaded by other jobs. The
-  builds after ``unit_arb_hazard`` compiled four C++ files
-  at a time at ``-O0`` (``VERILATOR_BUILD_JOBS=4 VERILATOR_BUILD_OPT=-O0``).
-  The results, with the bench changes below:
+* ``make test SIM=verilator`` has not been run to its end in one call. We
+  ran it in parts on a machine loaded by other jobs (load average 11 to 23
+  on 8 cores), every C++ build at ``-O0``. The unit tests ran every seed
+  through ``make test``, for example:
+
+  .. code-block:: sh
+
+     make test SIM=verilator TESTS="unit_fifo unit_first_set unit_ram ..." \
+         JOBS=2 VERILATOR_BUILD_JOBS=1 VERILATOR_BUILD_OPT=-O0
+
+  The top-level tests ran from one build of each bench and build, by naming
+  their result files to make: seed 1 of every test first, then every other
+  seed of the small build and some of the large. ``BUILD`` picks the build
+  and ``TESTS`` lists its top-level tests:
+
+  .. code-block:: sh
+
+     make -k -j3 SIM=verilator BUILD=large TESTS="tb_top_smoke tb_top_random ..." \
+         VERILATOR_BUILD_JOBS=2 VERILATOR_BUILD_OPT=-O0 \
+         build/test/tb_top_random_1.result build/test/tb_top_smoke_1.result ...
+
+  The rows from ``unit_arb_hazard`` to the slice tests are from the round
+  before this one, on the RTL as it stood before its last merges (the
+  filter RAMs' read registers, the registered class floors of the tracker
+  pool and the pending-pick mask of the memory interface). They were not
+  run again.
 
   .. list-table::
      :header-rows: 1
@@ -1920,6 +1940,21 @@ Failing tests and missed targets:
      * - test
        - seeds
        - result
+     * - ``unit_secded``, ``unit_rr_arb``, ``unit_ram``, ``unit_ram_asap7``
+       - 1 and 2 each
+       - pass
+     * - ``unit_fifo``
+       - 1 to 3
+       - pass
+     * - ``unit_first_set``, ``unit_reset_sync``
+       - 1
+       - pass
+     * - ``unit_sf_smoke``, ``unit_sf_smoke_small``
+       - 1 to 3, 1
+       - pass
+     * - ``unit_sf``, ``unit_sf_small``
+       - 1 to 3 each
+       - pass
      * - ``unit_arb_hazard``
        - 1 to 3
        - pass (seed 1 failed before its bench change)
@@ -1941,21 +1976,64 @@ Failing tests and missed targets:
      * - ``unit_xbar``, ``unit_xbar_small``
        - 1 and 2, 1
        - pass
-     * - ``unit_iobridge``
-       - 1 to 3
-       - seed 1 passes, seeds 2 and 3 fail at the first clock edge
-     * - ``unit_iobridge_small``
-       - 1
-       - fails in cycle 7873
      * - ``unit_regs``, ``unit_regs_small``
        - 1 and 2, 1 and 2
        - pass
      * - ``slice_flows``
        - 1 to 4
-       - pass (about 150 s a run at ``-O0``)
+       - pass (about 150 s a run)
      * - the other ten slice tests, ``slice_review_relink`` to
          ``slice_table_release``
        - 1 (``slice_cancel_merge`` 1 and 2)
+       - pass
+     * - ``unit_iobridge``
+       - 1 to 3
+       - pass (seeds 2 and 3 failed before the bench change below)
+     * - ``unit_iobridge_small``
+       - 1
+       - pass
+     * - ``tb_top_held_small``
+       - 1
+       - pass (failed before the bench change below)
+     * - ``tb_top_io_ids_small``
+       - 1
+       - fails as in the simulator, a listed known issue (R at 0.811 beats
+         per cycle)
+     * - the other 30 top-level tests of the small build
+       - 1
+       - pass
+     * - the small build's random tests (``tb_top_random_small`` and its
+         ``noncaching`` and ``io`` variants)
+       - 2 to 8 each
+       - pass (72 to 123 s a run)
+     * - ``tb_top_link_loss_answered_small``, ``tb_top_io_coherent_small``
+       - 2, 2 and 3
+       - pass
+     * - ``tb_top_random``, ``tb_top_random_noncaching``,
+         ``tb_top_random_io``
+       - 1
+       - pass (938 to 976 s a run, against the limit of 1,200 s)
+     * - ``tb_top_saturation``, ``tb_top_saturation_caching``
+       - 1
+       - fail as in the simulator, listed known issues (the highest class
+         waits 129 and 38 cycles against 32, and the longest wait is 220
+         and 91 cycles against 128)
+     * - ``tb_top_streaming``
+       - 1
+       - fails as in the simulator, a listed known issue (85.0 % of the
+         read bandwidth against 90 %)
+     * - ``tb_top_io_ids``
+       - 1
+       - fails as in the simulator, a listed known issue (R at 0.930 beats
+         per cycle)
+     * - ``tb_top_io_selftest``
+       - 1 and 2
+       - pass
+     * - ``tb_top_held``
+       - 1
+       - pass, from the build made before the test's change below
+     * - the other 46 top-level tests of the large build
+       - 1
        - pass
 
   ``unit_datapath_small`` seed 1 failed in cycle 34 with "strobed bytes
@@ -1969,47 +2047,77 @@ Failing tests and missed targets:
   until the port owes a COMP_ACK. Seed 1 needed 56 more cycles, and none of
   the simulator's runs needed any.
 
-  ``unit_iobridge`` seeds 2 and 3 fail in the bench. It leaves ``rst_n``
-  and ``regs_io_init_done`` undriven until its first falling edge, so from a
-  random start state the bound checkers run at the first rising edge over
-  random flops (``a_burst_count`` of ``ihn_iobridge_rd_chk`` in seed 2,
-  ``a_count_range`` of the split queue's ``ihn_fifo_chk`` in seed 3). With
-  both driven low from time 0, seed 2 passes and seed 3 fails the bench's
-  own "ready high in reset or init" at that edge, where the flops first take
-  the reset. The bench already leaves that edge out of its check of B and R
-  valid, and its ready check needs the same. The bench was not changed here.
+  ``unit_iobridge`` seeds 2 and 3 failed in the bench, which left ``rst_n``
+  and ``regs_io_init_done`` undriven until its first falling edge. From a
+  random start state the bound checkers then ran at the first rising edge
+  over random flops (``a_burst_count`` of ``ihn_iobridge_rd_chk`` in seed 2,
+  ``a_count_range`` of the split queue's ``ihn_fifo_chk`` in seed 3). Both
+  are now low from time 0. The flops take their reset at the first rising
+  edge, so the bench's checks of ready in reset or init and of B and R valid
+  in reset leave out that one edge. The valid check used to leave out two.
+  Every seed of ``unit_iobridge`` and ``unit_iobridge_small`` passes in
+  Verilator and in the simulator with the change. ``unit_iobridge_small``
+  seed 1, which failed in cycle 7873 with a second READ_ONCE of a FIXED
+  burst's line, passes on the present bridge.
 
-  ``unit_iobridge_small`` seed 1 fails with "unexpected request op
-  OP_READ_ONCE addr 1234568080" in cycle 7873 (15,747 ns). A FIXED read
-  burst (ID 2, 15 beats of 32 bytes at ``0x12_3456_8089``) made its one line
-  request as transaction ``0x3a`` in cycle 7821, and both beats came back in
-  cycles 7866 and 7867. In cycle 7873 the bridge sent a second READ_ONCE of
-  line ``0x12_3456_8080`` as transaction ``0x3c``, without a credit grant,
-  from a reorder slot holding ID 2. No later burst touches that line, and a
-  FIXED burst makes one line request (see I/O ports in the interface
-  specification), so the failure points at the bridge. It has not been traced
-  further.
+  ``tb_top_held_small`` seed 1 failed in cycle 3446 with "PERR_COUNT 4,
+  expected 5 HELD errors", a fault of the test. Port 0 had taken line
+  ``0xdd1a97`` with READ_UNIQUE in cycle 1221 of the random traffic and
+  still held it in E when the test chose it for MAKE_INVALID. The test's
+  wait for a clean copy then ended before its READ_SHARED was sent, and it
+  took that READ_SHARED for the rule-breaking request. It read the error
+  record as soon as the READ_SHARED completed, before the MAKE_INVALID had
+  reached the slice. The test now evicts any copy the holder has before
+  the READ_SHARED, and looks for the request only once the holder's
+  directed queue is empty. In the same run the holder now evicts the line
+  in cycle 3322, and the MAKE_INVALID is recorded. ``tb_top_held`` and
+  ``tb_top_held_small`` pass in the simulator with the change.
 
-  The small build's top-level bench was then built once (190 s, six C++
-  files at a time at ``-O0``), and each of its 31 tests ran seed 1 from that
-  build with the plusargs of ``dv/tests.mk``, outside ``make``, in full
-  length (``tb_top_random_small`` 153 s, 639 us of simulated time). 29 pass.
-  ``tb_top_io_ids_small`` fails as in the simulator, a listed known issue,
-  with R at 0.786 beats per cycle. ``tb_top_held_small`` fails in cycle 3446
-  with "PERR_COUNT 4, expected 5 HELD errors, the first on REQ for
-  WRITE_FULL txn 133". Its first record is the expected one, and one of the
-  five requests that break the rule was not counted. Verilator's random
-  traffic before those requests differs from the simulator's, and the case
-  has not been traced.
+  Make builds each bench and build once, as below (``VERILATOR_BUILD_JOBS=2``,
+  ``-O0``, times on the clock on the loaded machine). Verilator splits the
+  C++ of a build into as many files as it has build jobs, so the plain
+  large bench compiles as two files of about 170 modules each.
 
-  Not run in this round: the unit tests before ``unit_arb_hazard``, which
-  passed every seed in Verilator in the round before (``unit_fifo``,
-  ``unit_first_set``, ``unit_ram``, ``unit_ram_asap7``, ``unit_reset_sync``,
-  ``unit_rr_arb``, ``unit_secded``, ``unit_sf``, ``unit_sf_small``,
-  ``unit_sf_smoke`` and ``unit_sf_smoke_small``), the small build's
-  top-level tests on seeds other than 1, and the large build's top-level
-  bench, the behavioural home and the I/O self-test, none of which has a
-  Verilator build of this state of the design.
+  .. list-table::
+     :header-rows: 1
+     :widths: 28 24 22 26
+
+     * - bench and build
+       - Verilator
+       - C++ compile
+       - peak memory
+     * - plain bench, large build
+       - 26.3 minutes (12.1 minutes of processor time)
+       - 7.3 minutes
+       - 4.1 GB in Verilator, 7.8 GB in the compile
+     * - I/O self-test bench, large build
+       - 11.8 minutes
+       - 5.7 minutes
+       - 3.8 GB in Verilator, 7.3 GB in the compile
+     * - behavioural home, large build
+       - 11 s
+       - 2.8 minutes
+       - under 1 GB
+     * - plain bench, small build
+       - 69 s
+       - 2.8 minutes
+       - 3.5 GB
+
+  Verilator keeps its memory while its make compiles the C++, so a large
+  build made in one step needs the sum of both figures. The plain large
+  bench reached 10.2 GB six minutes into its compile. We stopped both large
+  builds once Verilator had written its C++ and ran the same make command
+  again. Verilator then found its output up to date and only compiled, which
+  gives the compile figures above. Two large builds at once, as ``make
+  test`` starts them with ``JOBS`` above 1, can need 20 GB.
+
+  Not run: the large build's random tests on seeds 2 to 8 (21 runs, each
+  about 16 minutes at ``-O0`` on the loaded machine), ``tb_top_saturation``
+  and ``tb_top_saturation_caching`` on seeds 2 and 3, the other 33 runs of the large build on seeds 2 and 3 and
+  ``tb_top_held`` on the large build with its changed test, because a new
+  build of the plain large bench takes about 35 minutes. The large runs
+  after that change were made from the build before it, with ``make -o
+  build/test/verilator/top_large/Vtb_run``.
 
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
