@@ -1927,11 +1927,11 @@ Failing tests and missed targets:
          VERILATOR_BUILD_JOBS=2 VERILATOR_BUILD_OPT=-O0 \
          build/test/tb_top_random_1.result build/test/tb_top_smoke_1.result ...
 
-  The rows from ``unit_arb_hazard`` to the slice tests are from the round
+  The rows from ``unit_amo`` to ``unit_regs_small`` are from the round
   before this one, on the RTL as it stood before its last merges (the
   filter RAMs' read registers, the registered class floors of the tracker
-  pool and the pending-pick mask of the memory interface). They were not
-  run again.
+  pool and the pending-pick mask of the memory interface), and were not run
+  again. Every other row is from this round.
 
   .. list-table::
      :header-rows: 1
@@ -1955,11 +1955,19 @@ Failing tests and missed targets:
      * - ``unit_sf``, ``unit_sf_small``
        - 1 to 3 each
        - pass
-     * - ``unit_arb_hazard``
-       - 1 to 3
-       - pass (seed 1 failed before its bench change)
-     * - ``unit_arb_hazard_small``
-       - 1 and 2
+     * - ``unit_arb_hazard``, ``unit_arb_hazard_small``
+       - 1 to 3, 1 and 2
+       - pass (``unit_arb_hazard`` seed 1 failed in the round before,
+         before its bench change)
+     * - ``unit_memif``, ``unit_memif_small``
+       - 1 and 2, 1
+       - pass
+     * - ``slice_flows``
+       - 1 to 4
+       - pass
+     * - the other ten slice tests, ``slice_review_relink`` to
+         ``slice_table_release``
+       - 1 (``slice_cancel_merge`` 1 and 2)
        - pass
      * - ``unit_amo``, ``unit_amo_small``
        - 1 and 2, 1
@@ -1967,9 +1975,6 @@ Failing tests and missed targets:
      * - ``unit_datapath``, ``unit_datapath_small``
        - 1 to 3, 1
        - pass (``unit_datapath_small`` failed before its bench change)
-     * - ``unit_memif``, ``unit_memif_small``
-       - 1 and 2, 1
-       - pass
      * - ``unit_cport``, ``unit_cport_small``
        - 1 to 3, 1 and 2
        - pass
@@ -1978,13 +1983,6 @@ Failing tests and missed targets:
        - pass
      * - ``unit_regs``, ``unit_regs_small``
        - 1 and 2, 1 and 2
-       - pass
-     * - ``slice_flows``
-       - 1 to 4
-       - pass (about 150 s a run)
-     * - the other ten slice tests, ``slice_review_relink`` to
-         ``slice_table_release``
-       - 1 (``slice_cancel_merge`` 1 and 2)
        - pass
      * - ``unit_iobridge``
        - 1 to 3
@@ -2034,6 +2032,14 @@ Failing tests and missed targets:
        - pass, from the build made before the test's change below
      * - the other 46 top-level tests of the large build
        - 1
+       - pass
+     * - ``tb_top_smoke``, ``tb_top_exit``, ``tb_top_f1`` to ``tb_top_f4``,
+         ``tb_top_stray``, ``tb_top_io_smoke``, ``tb_top_io_reset``,
+         ``tb_top_maint``, ``tb_top_reset_first``
+       - 2
+       - pass
+     * - ``tb_top_io_coherent``
+       - 2 and 3
        - pass
 
   ``unit_datapath_small`` seed 1 failed in cycle 34 with "strobed bytes
@@ -2105,19 +2111,27 @@ Failing tests and missed targets:
 
   Verilator keeps its memory while its make compiles the C++, so a large
   build made in one step needs the sum of both figures. The plain large
-  bench reached 10.2 GB six minutes into its compile. We stopped both large
-  builds once Verilator had written its C++ and ran the same make command
-  again. Verilator then found its output up to date and only compiled, which
-  gives the compile figures above. Two large builds at once, as ``make
-  test`` starts them with ``JOBS`` above 1, can need 20 GB.
+  bench reached 10.2 GB six minutes into its compile, where we stopped it.
+  The I/O self-test bench's build was stopped as its compile began. For
+  both we then ran the same make command again, and Verilator found its
+  output up to date and only compiled, which gives the compile figures
+  above. Two large builds at once, as ``make test`` starts them with
+  ``JOBS`` above 1, would need about twice as much.
 
-  Not run: the large build's random tests on seeds 2 to 8 (21 runs, each
-  about 16 minutes at ``-O0`` on the loaded machine), ``tb_top_saturation``
-  and ``tb_top_saturation_caching`` on seeds 2 and 3, the other 33 runs of the large build on seeds 2 and 3 and
-  ``tb_top_held`` on the large build with its changed test, because a new
-  build of the plain large bench takes about 35 minutes. The large runs
-  after that change were made from the build before it, with ``make -o
-  build/test/verilator/top_large/Vtb_run``.
+  The large build's plain bench was built before the change to
+  ``tb_top_held`` above, and every large run was made from that build
+  (``make -o build/test/verilator/top_large/Vtb_run`` after the change),
+  because a new build takes about 35 minutes. So ``tb_top_held`` has run in
+  Verilator on the large build with its old test only.
+
+  Not run: the large build's random tests on seeds 2 to 8 (21 runs of about
+  16 minutes each at ``-O0`` on the loaded machine), ``tb_top_saturation``
+  and ``tb_top_saturation_caching`` on seeds 2 and 3, and the 19 other runs
+  of the large build on seeds 2 and 3 (``tb_top_selftest`` seed 3 and seed 2
+  of ``tb_top_wu``, ``tb_top_wb_race``, ``tb_top_backinv`` and the others),
+  which were stopped or not started for lack of time. The rows of the round
+  before (``unit_amo`` to ``unit_regs_small``) were not run on the present
+  RTL.
 
 * The large build's coverage missed the branch target with its one run, the
   shortened ``tb_top_random``: 81.1 % of arms against 90 % (``make
