@@ -2891,16 +2891,12 @@ Weaknesses:
   snooped after that request's own snoops, so where the caching request had
   no snoop the model still takes its answer as the end of the I/O request's
   snoops.
-* Of the top-level benches only the small build's has been run in a plain
-  Verilator build (see the known issue on ``make test SIM=verilator``
-  above). Before the
-  crossbar checker's change, ``tb_top_random_small`` seed 1 (plain and with
-  either plusarg), ``tb_top_exit_snoops_small``, ``unit_regs_small``,
-  ``unit_sf_smoke_small`` and ``unit_cport_small`` passed, seed 1 each, with
-  coverage. Of the large build's top-level tests only the shortened coverage
-  run of ``tb_top_random`` seed 1 has been run in Verilator, and it passed.
-  The builds of ``unit_sf``, ``unit_arb_hazard`` and ``unit_xbar`` with their
-  eight runs took 9.1 minutes of processor time.
+* Every top-level bench of both builds now has a Verilator build, and the
+  large build's plain bench took 26 minutes on the clock in Verilator's
+  front end and 7 minutes of C++ compile at ``-O0``, with a peak of 10.2 GB
+  (see the known issue on ``make test SIM=verilator`` above). Its seeds 2 to
+  8 have not been run in Verilator, and at ``-O0`` on a loaded machine a
+  large random test takes 938 to 976 s against its limit of 1,200 s.
 * The cover points of ``dv/cover`` are checked by ``make coverage`` only, and
   they follow requests and snoops at the slice's boundary with records that
   may miss a hit (one record per tracker and port), never add one.
