@@ -2064,7 +2064,9 @@ Failing tests and missed targets:
   before this one, on the RTL as it stood before its last merges (the
   filter RAMs' read registers, the registered class floors of the tracker
   pool and the pending-pick mask of the memory interface), and were not run
-  again. Every other row is from this round.
+  again. Every other row is from this round, on the RTL of commit d8b44bd,
+  before the second place per beat index and the arbiter's starvation
+  guard were merged. Those two changes have not been run in Verilator.
 
   .. list-table::
      :header-rows: 1
