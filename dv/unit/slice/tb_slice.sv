@@ -2461,6 +2461,16 @@ module tb_slice;
 
   // Port 0's read of a line whose owner sent its beats around a stale one must
   // finish with the owner's line and no tag error
+  // Answer the owner's (port 1's) head snoop with its beats held back
+  function automatic csnp_t answer_owner_held();
+    csnp_t owner_snoop = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, owner_snoop);
+    divert_snoop_dat[1] = 0;
+    return owner_snoop;
+  endfunction
+
   task automatic finish_owner_read(int unsigned txn, string what);
     int unsigned limit;
     limit = 0;
@@ -2535,11 +2545,7 @@ module tb_slice;
     check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
 
     // The owner answers at once and its beats are held
-    owner_snoop = snoop_jobs[1][0].msg;
-    void'(snoop_jobs[1].pop_front());
-    divert_snoop_dat[1] = 1;
-    answer_snoop(1, owner_snoop);
-    divert_snoop_dat[1] = 0;
+    owner_snoop = answer_owner_held();
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
     if (kind == STALE_MASK_OWNER) begin
       for (int beat = 0; beat < BEATS; beat++) held_dat[1][beat].byte_en = '0;
@@ -2689,11 +2695,7 @@ module tb_slice;
     push_dat(2, '{kind: DATI_SNOOP, htag: htag, beat: 1'b0, dirty: 1'b0, cancel: 1'b0,
                   byte_en: '1, data: '1});
     wait_cycles(10);
-    owner_snoop = snoop_jobs[1][0].msg;
-    void'(snoop_jobs[1].pop_front());
-    divert_snoop_dat[1] = 1;
-    answer_snoop(1, owner_snoop);
-    divert_snoop_dat[1] = 0;
+    owner_snoop = answer_owner_held();
     check(held_dat[1].size() == BEATS && rsp_queue[1].size() != 0, $sformatf(
           "%s: the owner gave no data", what));
     owner_answer = rsp_queue[1].pop_back();
@@ -2775,11 +2777,7 @@ module tb_slice;
     check(snoop_jobs[1][0].msg.htag == htag, $sformatf("%s: the broadcast has two home tags", what));
 
     // Owner's answer with data, its beats held
-    owner_snoop = snoop_jobs[1][0].msg;
-    void'(snoop_jobs[1].pop_front());
-    divert_snoop_dat[1] = 1;
-    answer_snoop(1, owner_snoop);
-    divert_snoop_dat[1] = 0;
+    owner_snoop = answer_owner_held();
     check(held_dat[1].size() == BEATS, $sformatf("%s: the owner gave no data", what));
     wait_cycles(10);
 
@@ -2874,11 +2872,7 @@ module tb_slice;
           "stale beat: the broadcast has two home tags");
 
     // The owner answers, its answer and beat 1 held back
-    owner_snoop = snoop_jobs[1][0].msg;
-    void'(snoop_jobs[1].pop_front());
-    divert_snoop_dat[1] = 1;
-    answer_snoop(1, owner_snoop);
-    divert_snoop_dat[1] = 0;
+    owner_snoop = answer_owner_held();
     check(rsp_queue[1].size() != 0 && held_dat[1].size() == BEATS,
           "stale beat: the owner gave no data");
     owner_answer = rsp_queue[1].pop_back();
