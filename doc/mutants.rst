@@ -450,9 +450,14 @@ logic uses too, so m49's row follows its text there and its fault now
 reaches both users. The row keeps its unit and its test, and it is still
 killed by ``slice_flows``. m20, the lock of a released way in the cycle
 after its release, survived ``slice_flows`` seed 1 on the merged design,
-whose traffic puts no victim choice of that set into that cycle. Seed 2
-kills it through ``a_victim_new_line`` of the hazard checker, so
-``mutants/mutants.mk`` runs m20 on seed 2 (``m20.seed``).
+whose traffic puts no victim choice of that set into that cycle, and seed 2
+killed it through ``a_victim_new_line`` of the hazard checker. With the
+second place per beat index and the arbiter's starvation guard the traffic
+of both seeds changed: seed 2 no longer kills m20, and seed 1 kills it
+again through the same assertion (``slice_flows`` seeds 1, 3 and 4 kill it,
+``slice_table_release`` does not). ``mutants/mutants.mk`` therefore runs it
+on the test's first seed like every other row. Its kill rests on the random
+traffic of one seed, not on a directed case.
 
 Rows m50 to m53 were drawn for ``ihn_iobridge_issue`` and ``ihn_arb_pool``
 and run alone (``make build/mutants/ID/done``), in the team simulator. Two of

@@ -56,7 +56,7 @@ the times on the clock are long and the processor times somewhat
 inflated. The simulator's calls of ``make test`` were timed one by one.
 That run still had every directed top-level test on both builds and both
 coverage builds, and it stopped at ``make mutants``, where m20 survived
-its first seed (now run on seed 2, see ``mutants/mutants.mk``). Coverage
+its first seed (see the mutants' notes). Coverage
 and formal were then run alone on the same clone with CI's rules of
 today.
 

@@ -11,10 +11,6 @@ MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(firstword $(subst @, ,$(r))))
 MUTANT_PROOFS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1}' mutants/proofs.tsv)
 EQY ?= eqy
 
-# The released way's lock lasts one cycle, and slice_flows seed 1 puts no
-# victim choice of that set into it
-m20.seed := 2
-
 mutant_seed = $(or $($(1).seed),$(firstword $($(2).seeds)))
 
 .PHONY: mutants mutant-runs

@@ -152,7 +152,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, final design: 97.6 % of lines (1,685 of 1,727), 95.4 % of branch arms (1,219 of 1,278), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, final design: 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
-| mutants | 30 drawn, killed or proved | 47 rows (30, 2 of the atomic ALU, 15 for files of more than 150 lines that had no killed or proved row, less 6 whose lines the rework removed, and their 6 top-ups): on the final design 43 killed (m20 on `slice_flows` seed 2), 2 proved equivalent, 2 waived | `make mutants` |
+| mutants | 30 drawn, killed or proved | 47 rows (30, 2 of the atomic ALU, 15 for files of more than 150 lines that had no killed or proved row, less 6 whose lines the rework removed, and their 6 top-ups): on the final design 43 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop`, `ihn_regs`, `ihn_memif` and `ihn_cport` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup, laid out before the virtual-clock SDC and not again), `ihn_sf` left with 5,526 router DRC violations (all missed, all laid out before this round's RTL changes; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
