@@ -2755,6 +2755,20 @@ Failing tests and missed targets:
   slack of untouched units by 30 to 50 ps, so a single run measures a
   local fix only roughly.
 
+  With the second place per beat index and the arbiter's starvation guard
+  (the RTL of commit fd29105) the whole builds were synthesized once more.
+  ``make synth SYNTH_BUILD=small`` gives -140.5 ps, total -52,665 ps over
+  1,539 of 127,050 endpoints, 540,410 cells, 105,811 flops and 170 macros
+  in 120,954 um2, and ``make synth SYNTH_BUILD=large`` gives -329.1 ps,
+  total -2,321,911 ps over 34,024 of 408,559 endpoints, 1,772,995 cells,
+  334,596 flops and 628 macros in 419,575 um2. The worst paths of both
+  builds now run from a tracker entry's state register through the tracker
+  unit's read request choice, a chain of some 30 gates, into the memory
+  interface's line registers (``rd_line_q``), 119 ps worse than before on
+  the large build. The bridge's ``io_hn_aw`` path is no longer among the
+  small build's worst. Which of the two changes lengthened the read request
+  path was not traced, and the path was not registered in this round.
+
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which
   takes the ``ctl_q`` to ``u_snp_arb`` mask path out (-221 ps). The rerun

@@ -156,7 +156,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement); of ten units of the small build, `ihn_hazard`, `ihn_decide`, `ihn_snoop`, `ihn_regs`, `ihn_memif` and `ihn_cport` met, `ihn_tracker` -50.4 ps and `ihn_arb` -48.8 ps setup and `ihn_iobridge` -285.2 ps hold (and -2.8 ps setup, laid out before the virtual-clock SDC and not again), `ihn_sf` left with 5,526 router DRC violations (all missed, all laid out before this round's RTL changes; see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -142.2 ps worst, -21,240 ps total over 876 of 126,547 endpoints, worst paths from the I/O port's AW input into the bridge's status register and from the snoop engine into the tracker entries; large build: -210.2 ps worst, -764,185 ps total over 18,228 of 406,583 endpoints, worst paths from a tracker entry into the memory interface's read line registers (missed after four attempts; the bridge's write issue paths of -498.2 ps are gone). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -140.5 ps worst, -52,665 ps total over 1,539 of 127,050 endpoints; large build: -329.1 ps worst, -2,321,911 ps total over 34,024 of 408,559 endpoints; the worst paths of both run from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts; -142.2 and -210.2 ps before this round's second beat place and starvation guard). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
 A clean-clone run of `.ci/run` of the final design with an empty HOME passed
 in 28.3 minutes on 8 cores and took 97.7 minutes of processor time, within
