@@ -153,9 +153,45 @@ run beside it for its first ten minutes):
      - 97.7 minutes
      - 28.3 minutes
 
-We have not run it on a machine of 2 cores. ``lint`` runs on one core, and
-the other targets keep both cores busy for most of their time, so by these
-figures such a machine needs about 55 minutes, within the limit of 120.
+A clean-clone ``.ci/run`` of the design with the second place per beat
+index and the arbiter's starvation guard (commit e6532ec) was then run on 2
+cores (the run held to two processors with ``taskset -c 0,1``, so that
+``nproc`` gives 2, empty HOME), on a machine with no other load, and
+passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - target
+     - processor time
+     - on the clock, 2 cores
+   * - ``lint``
+     - 3.2 minutes
+     - 3.1 minutes
+   * - ``test``, 103 runs, 143 left to ``make test``
+     - 33.3 minutes
+     - 17.3 minutes
+   * - ``elab``
+     - 0.3 minutes
+     - 0.3 minutes
+   * - ``mutants``, 47 rows
+     - 11.1 minutes
+     - 5.6 minutes
+   * - ``coverage``, small build
+     - 6.9 minutes
+     - 4.1 minutes
+   * - ``formal``, 21 tasks
+     - 3.7 minutes
+     - 1.9 minutes
+   * - ``.ci/run`` in all
+     - 58.5 minutes
+     - 32.2 minutes
+
+The processor times are lower than those of the 8-core run because that
+machine was loaded by other jobs. The test target's 103 runs are 100
+passes and 3 failures of listed known issues (``tb_top_saturation``,
+``tb_top_streaming`` and ``tb_top_io_ids_small``).
 
 
 Testbench
@@ -1781,11 +1817,11 @@ miss of the branch target is no longer a known issue, and
      - large build
    * - lines
      - 90 %
-     - met. 1,685 of 1,727 hit, 97.6 % (18 excluded)
+     - met. 1,706 of 1,753 hit, 97.3 % (18 excluded)
      - met. 1,698 of 1,753 hit, 96.9 % (18 excluded)
    * - branch arms
      - 90 %
-     - met. 1,219 of 1,278 hit, 95.4 % (10 excluded)
+     - met. 1,229 of 1,294 hit, 95.0 % (10 excluded)
      - met. 1,228 of 1,294 hit, 94.9 % (10 excluded)
    * - cover points
      - every one hit
@@ -2036,9 +2072,8 @@ Failing tests and missed targets:
 
 * Two sets of runs left CI for ``make test`` and ``make coverage`` to bring
   it within its time (see Cost of CI): the large-build runs of the directed
-  tests that have a small-build twin, and the large build's coverage, whose
-  miss of the branch target is listed below. CI was not run on a machine of
-  2 cores, so its time there is an estimate.
+  tests that have a small-build twin, and the large build's coverage, which
+  meets both targets under ``make coverage`` (see Coverage).
 * ``make test SIM=verilator`` has not been run to its end in one call. We
   ran it in parts on a machine loaded by other jobs (load average 11 to 23
   on 8 cores), every C++ build at ``-O0``. The unit tests ran every seed
