@@ -319,6 +319,7 @@ module ihn_arb_credit #(
       logic opens;
       logic age_en;
       age_t age_d;
+      age_t age_next;
 
       assign opens = last_retry && !retry_nz_q[port][c] && last_port == PORT_W'(port)
           && last_class == CLASS_W'(c);
@@ -342,20 +343,16 @@ module ihn_arb_credit #(
         end
       end
 
-      // The compare with the limit is made on the next age, to keep it off the tree
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_over_q[port][c] <= 1'b0;
-        end else begin
-          age_over_q[port][c] <= aging_on && (age_en ? age_d : age_q[port][c]) >= age_limit;
-        end
-      end
+      // The compares with the limits are made on the next age, to keep them off the tree
+      assign age_next = age_en ? age_d : age_q[port][c];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          age_over_q[port][c]    <= 1'b0;
           age_overdue_q[port][c] <= 1'b0;
         end else begin
-          age_overdue_q[port][c] <= aging_on && (age_en ? age_d : age_q[port][c]) >= overdue_limit;
+          age_over_q[port][c]    <= aging_on && age_next >= age_limit;
+          age_overdue_q[port][c] <= aging_on && age_next >= overdue_limit;
         end
       end
     end
