@@ -452,6 +452,10 @@ package ihn_pkg;
     port_idx_t                 held_err_port;
     txn_t                      held_err_txn;
     op_e                       held_err_op;
+    logic                      resend_err;     // granted re-send with no credit grant held
+    port_idx_t                 resend_err_port;
+    txn_t                      resend_err_txn;
+    op_e                       resend_err_op;
     port_vec_t                 retry_port;   // ports sent a RETRY in this cycle
     logic [WAY_W:0]            ce_ways;      // corrected ways in this lookup
     logic                      ue_more;      // more than one uncorrectable error in this lookup
@@ -537,9 +541,10 @@ package ihn_pkg;
   typedef struct packed {
     logic               ar_taken;
     logic               aw_taken;
-    logic               axi_err;        // a burst broke the AXI rules
-    logic               axi_err_write;
-    logic [IO_ID_W-1:0] axi_err_id;
+    logic               rd_axi_err;     // an AR handshake of a burst that breaks the AXI rules
+    logic [IO_ID_W-1:0] rd_axi_err_id;
+    logic               wr_axi_err;     // an AW handshake of such a burst
+    logic [IO_ID_W-1:0] wr_axi_err_id;
   } io_status_t;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;

@@ -361,6 +361,8 @@ module ihn_top
       .hn_irq               (hn_irq),
       .cl_hn_coh_req        (cl_hn_coh_req),
       .hn_cl_coh_ack        (hn_cl_coh_ack),
+      .hn_cl_link_req       (hn_cl_link_req),
+      .cl_hn_link_ack       (cl_hn_link_ack),
       .regs_cp_init_done    (regs_cp_init_done),
       .regs_cp_table        (regs_cp_table),
       .regs_cp_in_domain    (regs_cp_in_domain),

@@ -75,8 +75,6 @@ module ihn_iobridge
   logic                        wr_aw_taken;
   logic                        wr_axi_err;
   logic       [   IO_ID_W-1:0] wr_axi_err_id;
-  logic                        wr_err_wait_q;
-  logic       [   IO_ID_W-1:0] wr_err_wait_id_q;
   logic                        aw_valid;
   logic                        aw_ready;
 
@@ -95,9 +93,8 @@ module ihn_iobridge
   assign rd_rsp_err_valid = xbar_io_rsp_valid && !rsp_write && (xbar_io_rsp.kind == RSPO_ERR);
   assign wr_rsp_valid = xbar_io_rsp_valid && rsp_write;
 
-  // A write rule break in the cycle of a read one is reported next, and AW waits for it
-  assign aw_valid = io_hn_aw_valid && !wr_err_wait_q;
-  assign hn_io_aw_ready = aw_ready && !wr_err_wait_q;
+  assign aw_valid = io_hn_aw_valid;
+  assign hn_io_aw_ready = aw_ready;
 
   ihn_iobridge_rd u_rd (
       .clk              (clk),
@@ -383,29 +380,17 @@ module ihn_iobridge
     status_d = '0;
     status_d.ar_taken = rd_ar_taken;
     status_d.aw_taken = wr_aw_taken;
-    if (rd_axi_err) begin
-      status_d.axi_err = 1'b1;
-      status_d.axi_err_id = rd_axi_err_id;
-    end else if (wr_axi_err || wr_err_wait_q) begin
-      status_d.axi_err = 1'b1;
-      status_d.axi_err_write = 1'b1;
-      status_d.axi_err_id = wr_err_wait_q ? wr_err_wait_id_q : wr_axi_err_id;
-    end
+    status_d.rd_axi_err = rd_axi_err;
+    status_d.rd_axi_err_id = rd_axi_err_id;
+    status_d.wr_axi_err = wr_axi_err;
+    status_d.wr_axi_err_id = wr_axi_err_id;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_err_wait_q <= 1'b0;
-      status_q      <= '0;
+      status_q <= '0;
     end else begin
-      wr_err_wait_q <= rd_axi_err && wr_axi_err;
-      status_q      <= status_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_axi_err) begin
-      wr_err_wait_id_q <= wr_axi_err_id;
+      status_q <= status_d;
     end
   end
 

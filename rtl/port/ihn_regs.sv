@@ -23,6 +23,10 @@ module ihn_regs
     input  cport_vec_t cl_hn_coh_req,
     output cport_vec_t hn_cl_coh_ack,
 
+    // Link handshake levels, read in PORT_STATUS
+    input cport_vec_t hn_cl_link_req,
+    input cport_vec_t cl_hn_link_ack,
+
     // Caching-port adapters
     output logic                        regs_cp_init_done,
     output table_t     [NUM_CPORTS-1:0] regs_cp_table,
@@ -499,6 +503,8 @@ module ihn_regs
         .init_done        (init_done_q),
         .cl_hn_coh_req    (cl_hn_coh_req[port]),
         .hn_cl_coh_ack    (hn_cl_coh_ack[port]),
+        .hn_cl_link_req   (hn_cl_link_req[port]),
+        .cl_hn_link_ack   (cl_hn_link_ack[port]),
         .regs_cp_table    (regs_cp_table[port]),
         .regs_cp_in_domain(regs_cp_in_domain[port]),
         .cp_regs_link_up  (cp_regs_link_up[port]),

@@ -33,10 +33,11 @@ module ihn_regs_io
   localparam logic [7:0] OFFSET_PORT_INFO = 8'h04;
   localparam logic [7:0] OFFSET_CNT_REQ = 8'h80;
   localparam logic [7:0] OFFSET_CNT_RETRY = 8'h84;
-  localparam int unsigned NUM_EVENTS = NUM_SLICES + 1;
+  localparam int unsigned NUM_EVENTS = NUM_SLICES + 2;
 
   // ERROR RECORD
-  // Tag errors of the slices and AXI rule breaks of the bridge share one record.
+  // AXI rule breaks of the bridge, the read first, and tag errors of the slices
+  // share one record.
   logic [NUM_EVENTS-1:0]      err_valid;
   logic [NUM_EVENTS-1:0][3:0] err_kind;
   logic [NUM_EVENTS-1:0][2:0] err_channel;
@@ -45,18 +46,24 @@ module ihn_regs_io
   logic [          31:0]      perr_rdata;
   logic                       perr_mapped;
 
-  assign err_valid[0] = io_regs_status.axi_err;
+  assign err_valid[0] = io_regs_status.rd_axi_err;
   assign err_kind[0] = ERR_AXI;
-  assign err_channel[0] = io_regs_status.axi_err_write ? CHANNEL_AXI_WRITE : CHANNEL_AXI_READ;
+  assign err_channel[0] = CHANNEL_AXI_READ;
   assign err_opcode[0] = '0;
-  assign err_tag[0] = 8'(io_regs_status.axi_err_id);
+  assign err_tag[0] = 8'(io_regs_status.rd_axi_err_id);
+
+  assign err_valid[1] = io_regs_status.wr_axi_err;
+  assign err_kind[1] = ERR_AXI;
+  assign err_channel[1] = CHANNEL_AXI_WRITE;
+  assign err_opcode[1] = '0;
+  assign err_tag[1] = 8'(io_regs_status.wr_axi_err_id);
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag
-    assign err_valid[1+slice] = slc_dat_err[slice].valid;
-    assign err_kind[1+slice] = slc_dat_err[slice].kind;
-    assign err_channel[1+slice] = slc_dat_err[slice].channel;
-    assign err_opcode[1+slice] = slc_dat_err[slice].opcode;
-    assign err_tag[1+slice] = slc_dat_err[slice].tag;
+    assign err_valid[2+slice] = slc_dat_err[slice].valid;
+    assign err_kind[2+slice] = slc_dat_err[slice].kind;
+    assign err_channel[2+slice] = slc_dat_err[slice].channel;
+    assign err_opcode[2+slice] = slc_dat_err[slice].opcode;
+    assign err_tag[2+slice] = slc_dat_err[slice].tag;
   end
 
   ihn_regs_perr #(

@@ -26,6 +26,10 @@ module ihn_regs_port
     input  logic cl_hn_coh_req,
     output logic hn_cl_coh_ack,
 
+    // Link handshake levels
+    input logic hn_cl_link_req,
+    input logic cl_hn_link_ack,
+
     // Port adapter
     output table_t    regs_cp_table,
     output logic      regs_cp_in_domain,
@@ -511,6 +515,8 @@ module ihn_regs_port
       OFFSET_STATUS: begin
         reg_rdata[0]    = cp_regs_link_up;
         reg_rdata[1]    = in_domain_q;
+        reg_rdata[2]    = hn_cl_link_req;
+        reg_rdata[3]    = cl_hn_link_ack;
         reg_rdata[4]    = cl_hn_coh_req;
         reg_rdata[5]    = coh_ack_q;
         reg_rdata[10:8] = coh_state_q;

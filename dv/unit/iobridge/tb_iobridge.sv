@@ -909,7 +909,7 @@ module tb_iobridge;
 
   always @(posedge clk) begin
     if (rst_n && io_hn_ar_valid && hn_io_ar_ready) ar_handshakes++;
-    if (rst_n && io_regs_status.axi_err) rule_errs_seen++;
+    if (rst_n) rule_errs_seen += int'(io_regs_status.rd_axi_err) + int'(io_regs_status.wr_axi_err);
     if (rst_n && io_hn_ar_valid && hn_io_ar_ready && rule_error(io_hn_ar)) rule_errs_expected++;
     if (rst_n && io_hn_aw_valid && hn_io_aw_ready && rule_error(io_hn_aw)) rule_errs_expected++;
   end

@@ -53,8 +53,7 @@ module tb_regs;
   localparam int unsigned IRQ_LINK = 5;
   localparam int unsigned IRQ_COH = 6;
 
-  // The register block does not receive the link request and acknowledge levels,
-  // so PORT_STATUS bits 3:2 are left out of the checks.
+  // The link levels of PORT_STATUS bits 3:2 are checked only where a case drives them
   localparam logic [31:0] LINK_LEVELS = 32'h0000_000C;
 
   localparam logic [2:0] COH_DOWN = 3'd0;
@@ -102,6 +101,8 @@ module tb_regs;
   logic                          hn_irq;
   cport_vec_t                    cl_hn_coh_req;
   cport_vec_t                    hn_cl_coh_ack;
+  cport_vec_t                    hn_cl_link_req = '0;
+  cport_vec_t                    cl_hn_link_ack = '0;
   logic                          regs_cp_init_done;
   table_t       [NUM_CPORTS-1:0] regs_cp_table;
   cport_vec_t                    regs_cp_in_domain;
@@ -138,6 +139,8 @@ module tb_regs;
       .hn_irq               (hn_irq),
       .cl_hn_coh_req        (cl_hn_coh_req),
       .hn_cl_coh_ack        (hn_cl_coh_ack),
+      .hn_cl_link_req       (hn_cl_link_req),
+      .cl_hn_link_ack       (cl_hn_link_ack),
       .regs_cp_init_done    (regs_cp_init_done),
       .regs_cp_table        (regs_cp_table),
       .regs_cp_in_domain    (regs_cp_in_domain),
@@ -1003,13 +1006,11 @@ module tb_regs;
     expect_reg("I/O CNT_REQ", port_addr(NUM_CPORTS + io, CNT_REQ), requests);
     write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
     @(negedge clk);
-    io_regs_status[io].axi_err = 1'b1;
-    io_regs_status[io].axi_err_write = 1'b1;
-    io_regs_status[io].axi_err_id = 8'h3C;
+    io_regs_status[io].wr_axi_err = 1'b1;
+    io_regs_status[io].wr_axi_err_id = 8'h3C;
     pulse_cycle();
-    io_regs_status[io].axi_err = 1'b1;
-    io_regs_status[io].axi_err_write = 1'b0;
-    io_regs_status[io].axi_err_id = 8'h01;
+    io_regs_status[io].rd_axi_err = 1'b1;
+    io_regs_status[io].rd_axi_err_id = 8'h01;
     pulse_cycle();
     expect_reg("I/O PERR_INFO AXI", port_addr(NUM_CPORTS + io, PERR_INFO), 32'h0000_00B1);
     expect_reg("I/O PERR_MSG AXI", port_addr(NUM_CPORTS + io, PERR_MSG), 32'h0000_603C);
@@ -1241,8 +1242,8 @@ module tb_regs;
     fork
       write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
       begin
-        io_regs_status[io].axi_err = 1'b1;
-        io_regs_status[io].axi_err_id = 8'h2D;
+        io_regs_status[io].rd_axi_err = 1'b1;
+        io_regs_status[io].rd_axi_err_id = 8'h2D;
         pulse_cycle();
       end
     join
@@ -1254,8 +1255,8 @@ module tb_regs;
       write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
       begin
         @(negedge clk);
-        io_regs_status[io].axi_err = 1'b1;
-        io_regs_status[io].axi_err_id = 8'h2D;
+        io_regs_status[io].rd_axi_err = 1'b1;
+        io_regs_status[io].rd_axi_err_id = 8'h2D;
         pulse_cycle();
       end
     join
