@@ -1205,7 +1205,8 @@ reaches it until then.
 
 The sweep of a slice visits every set once, through the pipeline and its set
 interlock, and takes at most 8 cycles per set (8,192 cycles in the large
-build, 4,096 in the small build). It starts only after the mask is in force
+build, 4,096 in the small build). It starts at most 8 cycles after the home
+samples ``cl_hn_coh_req`` low, and only after the mask is in force
 for every lookup that has not yet decided, so no lookup can give the port a
 presence bit in a set the sweep has already passed. When a second port starts
 to exit while a sweep is running, that port gets a full pass of its own, which
@@ -1309,7 +1310,9 @@ cache. An I/O port is never a holder and is never snooped.
   of one read burst return in beat order. Read bursts of different IDs may
   interleave on R, but only at line boundaries. A burst gives R to another
   ID only after a beat whose next beat lies in another 64-byte line, so no
-  beat of another ID comes between two beats of one line of a burst. A FIXED
+  beat of another ID comes between two beats of one line of a burst. The
+  first line of a WRAP burst that starts inside it may be split by beats of
+  another ID between its part before the wrap and its part after it. A FIXED
   burst and a burst that breaks the rules are never interleaved. ``RLAST``
   marks the last beat of each burst. Two rules hold a line request back, and
   no other does:
@@ -1342,9 +1345,9 @@ cache. An I/O port is never a holder and is never snooped.
   ``BVALID`` are low in reset.
 * **Limits.** Each bridge holds at most 16 read bursts and 8 write bursts that
   it has accepted and not yet answered (a read burst until the handshake of
-  its last beat on R), 128 read line requests whose beats have not yet left
-  for the R output queue of three beats, and 64 write line requests without
-  their completion. ``ARREADY`` or ``AWREADY`` stays low while the burst
+  its last beat on R, a write burst until its response is valid on B), 128
+  read line requests whose beats have not yet left for the R output queue of
+  three beats, and 64 write line requests without their completion. ``ARREADY`` or ``AWREADY`` stays low while the burst
   limit is reached. A read burst whose lines find the read line limit
   reached is taken and waits inside the bridge.
   ``WREADY`` stays low only on a beat that closes a line (the beat that leaves
@@ -1352,9 +1355,9 @@ cache. An I/O port is never a holder and is never snooped.
   the write line limit is reached. A beat that stays inside its
   line is always taken once its burst's AW has been accepted.
 * **Throughput.** A bridge carries one beat per cycle on R and one on W with
-  four IDs interleaved, in bursts of eight full lines (``AxSIZE`` 5), with a
-  line held behind an earlier access of its own among them, no stall at the
-  master and memory at a fixed latency of 100 cycles. The rate is counted
+  four IDs interleaved, in bursts of eight full lines (``AxSIZE`` 5) in
+  class 3, with a line held behind an earlier access of its own among them,
+  no stall at the master and memory at a fixed latency of 100 cycles. The rate is counted
   from the first beat on the channel to the last (``tb_top_io_ids``).
 * **Write beats.** A write burst ends after ``AWLEN + 1`` beats. ``WLAST`` is
   not checked. A wrapping write that starts inside a line and comes back to it
@@ -1403,8 +1406,9 @@ Each slice has an AXI4 master port with 256-bit data and 6-bit IDs.
 
 An error response (SLVERR or DECERR) on R or B is recorded in the slice's
 ``MERR`` record and raises the MERR interrupt. Read data with an error is still
-delivered, with ``err`` set on every outbound DAT beat whose R beat had an
-error (SLVERR on an I/O port), and the flow goes on as usual, except that an
+delivered, with ``err`` set on both outbound DAT beats of a line whose
+memory read had an error on either beat (SLVERR on every beat of that line at
+an I/O port), and the flow goes on as usual, except that an
 atomic whose old line had an error writes nothing (see ATOMIC). A write that
 gets an error completes as usual, and its line is released. The home keeps no
 copy of the data, so the line's content in memory is then whatever the memory
@@ -1417,10 +1421,9 @@ Register map
 
 The register block is an APB4 slave with 32-bit data and a 16-bit byte
 address (``apb_hn_paddr``). Every access completes in its first access-phase
-cycle, so ``hn_apb_pready`` is high in every cycle once reset has been
-released. While ``rst_n`` is low, and until the synchronized reset is released,
-``hn_apb_pready`` is low. The registers are served during snoop filter init.
-``apb_hn_pprot`` is ignored. Reads have no side effects. The address is
+cycle. ``hn_apb_pready`` is low until the third rising edge of ``clk`` after
+``rst_n`` rises, and high in every cycle from then on. The registers are
+served during snoop filter init. ``apb_hn_pprot`` is ignored. Reads have no side effects. The address is
 decoded and registered in the setup phase, and the read data comes from those
 flops in the access phase. A write takes effect in the cycle after its access
 phase, so the next access, which can come no earlier, sees it. An event in
@@ -1546,15 +1549,20 @@ bit  name   event
 
 QoS. Each slice holds back ``QOS_RESERVE.CLASSc`` trackers from the classes
 below ``c`` and ages waiting requests by ``QOS_AGING.LIMIT``. The rules are given under
-retry and quality of service. A write takes effect in every slice within two
-cycles and never takes back a tracker that a class already holds.
+retry and quality of service. A write takes effect in every slice from the
+fourth cycle after its access phase and never takes back a tracker that a
+class already holds.
 
 Debug read. A write to ``DBG_CTRL`` sends a read of one way and of the set-state
 word of one set through the named slice's pipeline, in order with the slice's
 other operations. ``BUSY`` is set by the write and clears when the four result
 registers hold the raw stored bits. The read neither corrects nor writes back
-an error, so software decodes the check bits itself (the code is extended
-Hamming over the data word, check bits above data). The data word of an entry
+an error, so software decodes the check bits itself. The code is extended
+Hamming over the data word, with the check bits above the data. Check bit
+``j`` below the top one is the parity of the data bits whose position in the
+Hamming word has bit ``j`` set, data bit ``i`` taking the ``i``-th position
+from 3 up that is not a power of two. The top check bit is the parity of the
+data word and the other check bits. The data word of an entry
 holds the presence vector in its low ``CPORTS`` bits, the canonical state in
 the next two bits, the tag in the next ``TAG_BITS`` bits and zeros above. An
 entry with state I is invalid, whatever its other bits say.
@@ -1672,8 +1680,10 @@ kind  name       error
 ``PERR_MSG.CHANNEL`` is 0 REQ, 1 RSP, 2 DAT, 3 link handshake, 4 coherence
 handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the native opcode of a
 request, the kind of a response or data message, the canonical request of a
-HELD error, and 0 otherwise. ``TAG`` holds the home tag of a TAG or SNOOPRSP
-error, the ``txn`` of a HELD error and the AXI ID of an AXI error.
+HELD error, and 0 otherwise. ``TAG`` holds the ``txn`` of a request error
+(OPCODE, DOMAIN, ATOMIC, RESEND, HELD, and CREDIT on REQ) and of a GRANT
+error, the home tag of a response or data beat (TAG, SNOOPRSP, and CREDIT on
+RSP or DAT), the AXI ID of an AXI error, and 0 for LINK and COH.
 
 The port adapter reports its own errors from eight sources: a credit error on
 each of REQ, RSP and DAT, a refused request (OPCODE, DOMAIN or ATOMIC), a
@@ -1753,7 +1763,9 @@ A lookup is counted for every port request and every woken or replayed
 request that reads the filter, so a request that sleeps once is counted twice.
 Init, debug, lost-flag and sweep operations are not counted. A snoop round is
 one multicast, whatever its number of targets. The records keep their first
-error. ``OVERFLOW`` and the counts tell that more came.
+error. ``OVERFLOW`` and the counts tell that more came. Each R beat with an
+error response is one error, so a read with both beats in error sets
+``OVERFLOW``.
 
 Errors
 ------
