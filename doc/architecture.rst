@@ -1394,7 +1394,7 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
      - class 3
      - any class
    * - adapter queue, link to crossbar
-     - 2, plus the requests of the port ahead of it in the buffer, each of
+     - 1, plus the requests of the port ahead of it in the buffer, each of
        which waits for room in its own crossbar queue
      - same
    * - crossbar queue
@@ -1419,23 +1419,23 @@ part's cycles in the design, with the reset values of ``QOS_RESERVE`` and
      - at least 7 for the round trip, then 0 to 5 at the slice input
      - same
 
-For class 3 the parts add up to 3 to 8 cycles when a tracker is free, no
+For class 3 the parts add up to 2 to 7 cycles when a tracker is free, no
 other operation of its set is ahead and no request of its port waits ahead
 of it in the adapter's buffer. The adapter's buffer has no bound of its own,
 since each request in it waits for room in its own crossbar queue, so a port
 with a request behind a hot set stalls its class 3 requests to every slice.
-When class 3 is retried, the sum is 2 + 1 + 5 plus the grant round trip plus
+When class 3 is retried, the sum is 1 + 1 + 5 plus the grant round trip plus
 5 plus the wait for a release. The round trip is at least 7 cycles, was
 8.0 to 10.4 cycles on average in ``tb_top_streaming`` and also passes the
 adapter's buffer, so the bound of 32 cycles holds only while class 3 is
 rarely retried. In ``tb_top_saturation`` it was never retried. Requests of one set queue
 behind each other at the interlock, 6 cycles apart. When more than five
 requests of one set reach the slice input together (a lock line shared by six
-ports, say), the sixth is allocated 30 cycles after it arrives and about 33
-after its send, which exceeds the class 3 bound without any retry. We state
-this as a limit of the bound rather than widen the pipeline. For every class, 4 cycles to the
-slice, 49 to age and about 11 for the round trip leave 64 cycles for the aged
-queue within the 128. Retries of classes 0 to 2 end earlier than that when a
+ports, say), the sixth is allocated 30 cycles after it arrives and 32 after
+its send, which uses up the class 3 bound without any retry. We state
+this as a limit of the bound rather than widen the pipeline. For every
+class, 2 cycles to the slice, 49 to age and about 11 for the round trip leave
+66 cycles for the aged queue within the 128. Retries of classes 0 to 2 end earlier than that when a
 tracker frees above their floor before they age.
 
 The saturation load of the tracker-wait target is 32 line requests

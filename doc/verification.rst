@@ -1862,10 +1862,10 @@ Targets
 -------
 
 The latency figures count from acceptance at the slice, the handshake at the
-slice's request input, as the requirement does. Measured at the ports they
-include the adapter and crossbar stages in front of the slice, which add 2
-cycles. All figures below are from ``make test``, on the large build unless
-stated.
+slice's request input, as the requirement does. An unloaded request is
+accepted at the slice in the second cycle after the one in which its REQ is
+valid at the port. All figures below are from ``make test``, on the large
+build unless stated.
 
 .. list-table::
    :header-rows: 1
