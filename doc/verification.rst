@@ -3140,14 +3140,11 @@ Weaknesses:
   a stale beat after the owner's, or a second beat of one index from the
   owner, is not reported. The interface specification does not yet say so
   (design review row R9-4).
-* The bridge's R engine may split the first line of a WRAP burst that starts
-  inside it around a park, so beats of another ID come between the two
-  beats of that line, against the interface's rule and the architecture's
-  text (design review row R9-1, run on a copy of the bench, not kept). While
-  the 128 read slots are full, a burst still being split is never a park
-  target, so a slow line of one ID can hold back R of another ID for as
-  long as the slots stay full (row R9-2, run the same way). The interface's
-  order rule does not yet state either case.
+* While the bridge's 128 read slots are full, a burst still being split is
+  never a park target, so a slow line of one ID can hold back R of another
+  ID for as long as the slots stay full (design review row R9-2, run on a
+  copy of the bench, not kept). The interface's order rule does not yet
+  state this case.
 * A port that answers SNP_INVALID with data and never sends its two beats
   keeps the snoop engine's sink of that tracker set, so the tracker's later
   snoops to that port wait for ever (design review row R5-7). Only a port
