@@ -1695,12 +1695,13 @@ is still waiting is dropped. It is neither recorded nor counted in
 ``PERR_COUNT``, so the count can be low while a port sends malformed messages
 in bursts.
 
-A slice reports four sources of protocol error apart: COMP_ACK tag errors,
-snoop answers (TAG or SNOOPRSP), data beat tag errors and HELD errors. Every
-error carries its own message and counts once, so a port with errors from
-several sources in one cycle counts each. Within one cycle the record takes
-the errors of the port adapter first, then LINK and COH, then those of slice
-0 in the order above, then those of the next slices.
+A slice reports five sources of protocol error apart: COMP_ACK tag errors,
+snoop answers (TAG or SNOOPRSP), data beat tag errors, HELD errors and RESEND
+errors. A slice finds at most one RESEND per cycle. Every error carries its
+own message and counts once, so a port with errors from several sources in
+one cycle counts each. Within one cycle the record takes the errors of the
+port adapter first, then LINK and COH, then those of slice 0 in the order
+above, then those of the next slices.
 
 Reset values of the per-port registers are 0 except those below. ``PORT_INFO``
 and the tables reset to the port's cluster type. In the large build ports 0
