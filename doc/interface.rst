@@ -1678,9 +1678,10 @@ kind  name       error
 ====  =========  ===============================================================
 
 ``PERR_MSG.CHANNEL`` is 0 REQ, 1 RSP, 2 DAT, 3 link handshake, 4 coherence
-handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the native opcode of a
-request, the kind of a response or data message, the canonical request of a
-HELD error, and 0 otherwise. ``TAG`` holds the ``txn`` of a request error
+handshake, 5 AXI read, 6 AXI write. ``OPCODE`` holds the canonical request of
+a HELD or a RESEND error, the native opcode of another request error
+(OPCODE, DOMAIN, ATOMIC, and CREDIT on REQ), the kind of a response or data
+message, and 0 otherwise. ``TAG`` holds the ``txn`` of a request error
 (OPCODE, DOMAIN, ATOMIC, RESEND, HELD, and CREDIT on REQ) and of a GRANT
 error, the home tag of a response or data beat (TAG, SNOOPRSP, and CREDIT on
 RSP or DAT), the AXI ID of an AXI error, and 0 for LINK and COH.
