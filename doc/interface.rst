@@ -1375,8 +1375,9 @@ slice refuses with ERR (a request type that the slices do not serve) is
 answered like a memory error: SLVERR with zero data on the beats of its line
 for a read, and a SLVERR write response for the burst of a write.
 
-When a read and a write burst both break the rules in one cycle, the read
-error is recorded first and the write error in the next cycle.
+When a read and a write burst both break the rules in one cycle, both errors
+are recorded in that cycle, the read ahead of the write, and both are
+counted.
 
 Memory ports
 ------------
