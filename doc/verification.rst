@@ -1771,8 +1771,9 @@ the large bench took 2 to 3.5 GB to compile.
 
 A run fails the target when it does not build, fails its own checks, times out
 (``COVERAGE_TIMEOUT``, 1,800 s) or leaves no coverage data. The report fails
-on an unparsed line of the data, an exclusion without a reason or one that
-matches no point, and a cover point missing from the data. A missed figure or
+on an unparsed line of the data, an exclusion without a reason, one whose
+lines no longer hold its text, one that matches no point of a kind it names,
+and a cover point missing from the data. A missed figure or
 a cover point with no hit fails the target too, unless ``COVERAGE_KNOWN`` is
 set for that build (``COVERAGE_KNOWN_small`` or ``COVERAGE_KNOWN_large`` in
 ``dv/coverage.mk``) while the miss stands in the known issues below. Both
@@ -1781,7 +1782,13 @@ reports are printed before the target fails. They are left in
 not hit in ``missed_small.txt`` and ``missed_large.txt``.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one a line, as the file,
-a line range, the kinds (``line``, ``branch`` or both) and the reason.
+a line range, the kinds (``line``, ``branch`` or both), a quoted part of the
+range's first line, for a range of several lines a quoted part of its last
+line, and the reason. The report reads each excluded file and fails when a
+line of the range no longer holds its text, so that an edit which moves the
+excluded code is caught before the figures are taken. The range is then
+moved, or the exclusion dropped, by hand. A kind that matches no point of
+its range fails the report as well.
 
 .. list-table::
    :header-rows: 1
@@ -1789,11 +1796,19 @@ a line range, the kinds (``line``, ``branch`` or both) and the reason.
 
    * - excluded
      - reason
-   * - ``ihn_secded_enc`` lines 15 to 34, lines and branches
-     - constant functions that compute the check masks at elaboration and
-       never run in simulation
+   * - ``ihn_secded_enc`` lines 15 to 44, lines and branches
+     - constant functions that compute the check and parity masks at
+       elaboration and never run in simulation
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
+   * - ``ihn_tracker_entry`` lines 705 and 706, branches
+     - the hold of an atomic's COMP for a requester that sends no COMP_ACK.
+       Only an I/O port is such a requester, and the I/O bridges issue no
+       atomics (``a_atomic_from_cport`` of ``ihn_slice_atomic_chk`` asserts
+       it at the top level, and only the slice bench drives the case). Both
+       arms of the ``if`` on line 705 are dropped, the else arm taken by
+       every other send to an I/O port included. The two lines hold no line
+       point of their own
 
 The small build's figures are those of ``make coverage SEEDS=ci``, the run
 that CI makes, and the large build's those of ``make coverage
@@ -1805,7 +1820,11 @@ tracker (see the known issues), which ``cov_random_io_large`` needed. The
 target took 25 minutes on the clock and 36 minutes of processor time, 885 s
 of it on the clock in the build of the top-level bench. The large build's
 miss of the branch target is no longer a known issue, and
-``COVERAGE_KNOWN_large`` is clear.
+``COVERAGE_KNOWN_large`` is clear. Both builds' figures were taken while the
+tracker entry's exclusion still named lines 636 and 637, so they leave out
+the two arms of the data path's ``if (|beat_lands)`` there and count the two
+arms of line 705 in their place. They have not been measured with the
+present exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -2074,6 +2093,9 @@ Failing tests and missed targets:
   it within its time (see Cost of CI): the large-build runs of the directed
   tests that have a small-build twin, and the large build's coverage, which
   meets both targets under ``make coverage`` (see Coverage).
+* The coverage figures of both builds have not been measured with the
+  present exclusions, in which the tracker entry's COMP hold is excluded at
+  its own lines (see Coverage).
 * ``make test SIM=verilator`` has not been run to its end in one call. We
   ran it in parts on a machine loaded by other jobs (load average 11 to 23
   on 8 cores), every C++ build at ``-O0``. The unit tests ran every seed

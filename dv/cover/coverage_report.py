@@ -54,32 +54,63 @@ def line_set(text, first):
     return result
 
 
+ROW = re.compile(r'^(\S+)\s+(\d+(?:-\d+)?)\s+(\S+)\s+"([^"]+)"(?:\s+"([^"]+)")?(?:\s+(.*))?$')
+
+
 def parse_exclusions(path):
-    """Rows of 'file first[-last] kinds reason', kinds a comma list of line and branch."""
+    """Rows of 'file first[-last] kinds "first text" ["last text"] reason', kinds a comma
+    list of line and branch, the texts parts of the range's first and last lines."""
     rows = []
+    moved = []
     for number, text in enumerate(open(path, encoding="utf-8").read().splitlines(), start=1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        parts = text.split(None, 3)
-        if len(parts) < 4 or not parts[3].strip():
-            raise Unusable(f"{path}:{number}: exclusion without a reason")
-        name, span, kinds, reason = parts
-        if not re.fullmatch(r"\d+(-\d+)?", span):
-            raise Unusable(f"{path}:{number}: bad line range {span}")
+        where = f"{path}:{number}"
+        match = ROW.match(text)
+        if not match:
+            raise Unusable(f"{where}: not a row of file, line range, kinds, quoted text and reason")
+        name, span, kinds, first_text, last_text, reason = match.groups()
+        if not reason or not reason.strip():
+            raise Unusable(f"{where}: exclusion without a reason")
         kinds = set(kinds.split(","))
         if not kinds <= {"line", "branch"}:
-            raise Unusable(f"{path}:{number}: bad kind {','.join(kinds)}")
+            raise Unusable(f"{where}: bad kind {','.join(sorted(kinds))}")
         low, _, high = span.partition("-")
-        rows.append({"file": name, "low": int(low), "high": int(high or low),
-                     "kinds": kinds, "reason": reason, "where": f"{path}:{number}", "used": 0})
+        low, high = int(low), int(high or low)
+        if high < low:
+            raise Unusable(f"{where}: bad line range {span}")
+        if (high > low) != (last_text is not None):
+            raise Unusable(f"{where}: a range of several lines gives the text of its first and last "
+                           "lines, a single line one text")
+        moved += check_text(where, name, low, high, first_text, last_text)
+        rows.append({"file": name, "low": low, "high": high, "kinds": kinds, "reason": reason,
+                     "where": where, "used": {kind: 0 for kind in kinds}})
+    if moved:
+        raise Unusable("\n".join(moved))
     return rows
+
+
+# A range that an edit of its file has moved no longer holds its texts
+def check_text(where, name, low, high, first_text, last_text):
+    faults = []
+    try:
+        source = open(name, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        raise Unusable(f"{where}: cannot read {name}: {error}")
+    if high > len(source):
+        raise Unusable(f"{where}: {name} has {len(source)} lines, fewer than {high}")
+    for line, wanted in ((low, first_text), (high, last_text)):
+        if wanted is not None and wanted not in source[line - 1]:
+            faults.append(f"{where}: line {line} of {name} no longer holds \"{wanted}\"; "
+                          f"it reads \"{source[line - 1].strip()}\"")
+    return faults
 
 
 def excluded(rows, kind, name, line):
     for row in rows:
         if kind in row["kinds"] and row["file"] == name and row["low"] <= line <= row["high"]:
-            row["used"] += 1
+            row["used"][kind] += 1
             return True
     return False
 
@@ -106,7 +137,8 @@ def main():
             wanted = [name.strip() for name in open(args.covers, encoding="utf-8").read().splitlines()
                       if name.strip() and not name.startswith("#")]
     except (Unusable, OSError) as error:
-        print(f"coverage: error: {error}")
+        for message in str(error).splitlines():
+            print(f"coverage: error: {message}")
         return 2
     if args.covers and not wanted:
         print("coverage: error: no cover points listed")
@@ -173,9 +205,9 @@ def main():
         else:
             missed.append(f"branch {name}:{line}:{column} {comment}")
 
-    stale = [row for row in rows if row["used"] == 0]
-    for row in stale:
-        print(f"coverage: error: {row['where']}: exclusion matches no point")
+    stale = [(row, kind) for row in rows for kind in sorted(row["kinds"]) if row["used"][kind] == 0]
+    for row, kind in stale:
+        print(f"coverage: error: {row['where']}: exclusion matches no {kind} point")
     if stale:
         return 2
 
