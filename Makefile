@@ -37,6 +37,7 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 MODEL_TIMEOUT ?= 300
 PASS_LINE := TEST PASSED
+MISSED_LINE := TEST MISSED ITS TARGET ONLY
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique
 # C++ compiles at once in each Verilator build of make test SIM=verilator
@@ -53,8 +54,8 @@ MODELS ?= $(MODEL_SRC_DIR)/ihn_msg.m $(MODEL_SRC_DIR)/ihn_pipe.m
 all: ci
 
 # The test summary is repeated last, so that it closes the output of a passing run.
-# Its closing line counts as failed only the runs that fail CI; runs of listed
-# known issues are counted on the line before it.
+# Its closing line counts as failed every run that fails CI. The runs of tests
+# marked known that missed only their targets are counted on the line before it.
 CI_TARGETS := lint test elab mutants coverage formal
 ci: $(CI_TARGETS)
 	@cat $(TEST_DIR)/summary.txt
@@ -94,8 +95,10 @@ elab-%: FORCE
 
 # TESTS
 # Every run of a test of the selected builds leaves its log and a result word
-# (pass, fail, timeout or norun) under $(TEST_DIR). A run passes only when the
-# simulator exits 0 and the testbench printed its pass line.
+# (pass, missed, fail, timeout or norun) under $(TEST_DIR). A run passes only
+# when the simulator exits 0 and the testbench printed its pass line, and is
+# missed when the simulator exits 0 and the testbench printed the line of a run
+# whose only fault was a missed target.
 # SEEDS=ci runs the first seed of every test, or the seeds of NAME.ci_seeds
 # where a test gives them, with the plusargs of NAME.ci_plusargs added, and no
 # run of a test with NAME.ci := no, to keep CI within its processor time on two
@@ -188,6 +191,7 @@ define classify
 	if [ "$$rc" = 124 ]; then result=timeout; \
 	elif [ "$$ran" != yes ]; then result=norun; \
 	elif [ "$$rc" = 0 ] && grep -q '^$(PASS_LINE)' "$$log"; then result=pass; \
+	elif [ "$$rc" = 0 ] && grep -q '^$(MISSED_LINE)' "$$log"; then result=missed; \
 	else result=fail; fi; \
 	echo "$$result" > $(TEST_DIR)/$(1)_$(2).result; \
 	echo "$$result: $(1) seed $(2) ($$log)"
@@ -290,6 +294,7 @@ define classify_batch
 	if [ "$$rc" = 124 ]; then result=timeout; \
 		elif [ "$$ran" != yes ]; then result=norun; \
 		elif [ "$$rc" = 0 ] && grep -q '^$(PASS_LINE)' "$$log"; then result=pass; \
+		elif [ "$$rc" = 0 ] && grep -q '^$(MISSED_LINE)' "$$log"; then result=missed; \
 		else result=fail; fi; \
 		echo "$$result" > $(TEST_DIR)/$${name}_$${seed}.result; \
 		echo "$$result: $$name seed $$seed ($$log)"
@@ -307,7 +312,7 @@ test:
 	@rm -f $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs SEEDS=$(SEEDS) || true
 	$(if $(BATCH_KEYS),@$(MAKE) --no-print-directory -k -j1 test-batches SEEDS=$(SEEDS) || true)
-	@passed=0; failed=0; broken=0; \
+	@passed=0; known=0; broken=0; \
 	for run in $(RUNS); do \
 		name=$${run%@*}; seed=$${run##*@}; file=$(TEST_DIR)/$${name}_$${seed}.result; \
 		result=$$(cat "$$file" 2>/dev/null || echo norun); \
@@ -315,22 +320,22 @@ test:
 		if [ "$$result" = pass ]; then \
 			passed=$$((passed + 1)); \
 			[ $$is_known = yes ] && echo "known issue now passes: $$name seed $$seed"; \
+		elif [ "$$result" = missed ] && [ $$is_known = yes ]; then \
+			known=$$((known + 1)); \
+			echo "known issue: $$name seed $$seed (missed its target only)"; \
 		else \
-			failed=$$((failed + 1)); \
-			if [ "$$result" = norun ]; then broken=$$((broken + 1)); \
-				echo "could not run: $$name seed $$seed"; \
-			elif [ $$is_known = yes ]; then \
-				echo "known issue: $$name seed $$seed ($$result)"; \
-			else broken=$$((broken + 1)); fi; \
+			broken=$$((broken + 1)); \
+			if [ "$$result" = norun ]; then echo "could not run: $$name seed $$seed"; \
+			elif [ "$$result" = missed ]; then echo "missed a target, not marked known: $$name seed $$seed"; \
+			elif [ $$is_known = yes ]; then echo "known issue failed beyond its target: $$name seed $$seed ($$result)"; fi; \
 		fi; \
 	done; \
 	skipped=$(words $(SKIPPED_RUNS)); \
 	left=$(words $(LEFT_TO_TEST_RUNS)); \
-	known=$$((failed - broken)); \
 	line="$$passed passed, $$broken failed"; \
 	[ "$$skipped" -gt 0 ] && line="$$line, $$skipped skipped"; \
 	{ [ "$$left" -gt 0 ] && echo "$$left runs of make test are left out of CI (dv/tests.mk)"; \
-	  echo "$$known runs of listed known issues failed (doc/verification.rst)"; \
+	  echo "$$known runs of listed known issues missed only their targets (doc/verification.rst)"; \
 	  echo "$$line"; } | tee $(TEST_DIR)/summary.txt; \
 	[ "$$broken" -eq 0 ]
 

@@ -31,8 +31,7 @@ of CI is given under Cost of CI below. A run passes when the
 simulator exits cleanly and the testbench has printed ``TEST PASSED``. The
 bound checkers of ``dv/checkers`` are compiled into every test. A test that
 names a module in ``NAME.dut`` starts that module from a random state drawn
-from the seed. A test marked ``NAME.known`` is reported as a known issue and
-does not fail ``make test``. ``SIM=verilator`` runs the same tests in
+from the seed. ``SIM=verilator`` runs the same tests in
 Verilator, from a random start state of the whole design. Each unit test is
 then a Verilator build of its own, and each bench of the top-level tests is
 one build per design build, so a full ``make test SIM=verilator`` builds the
@@ -41,6 +40,40 @@ builds, and the I/O self-test on the large build) before any run.
 ``VERILATOR_BUILD_JOBS`` sets how many C++ files of a build compile at once
 (1 by default), and ``VERILATOR_BUILD_OPT`` their optimization in place of
 Verilator's own.
+
+A test that measures a target reports a miss with the harness task
+``miss_target``, which is counted apart from the errors and raises none. At
+its end the harness prints one closing line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - closing line
+     - printed when
+     - result word of a run that exits cleanly
+   * - ``TEST PASSED``
+     - no error and no missed target
+     - ``pass``
+   * - ``TEST MISSED ITS TARGET ONLY``
+     - one or more missed targets and no error
+     - ``missed``
+   * - ``TEST FAILED``
+     - one or more errors of the testbench or the reference model
+     - ``fail`` (the run stops with ``$fatal``)
+
+Any other run is ``fail``, and a run stopped at its time limit is
+``timeout``. A failed assertion, an ``$error`` outside the harness's count
+or a watchdog expiry ends the run with a non-zero exit, so it is ``fail``
+whatever closing line was printed. A test marked ``NAME.known`` in
+``dv/tests.mk`` misses a target that stands in the known issues. Only its
+``missed`` runs are counted as known issues, on the line of the summary
+before its closing line, and do not fail ``make test``. Every other result
+of a marked test fails, as does a ``missed`` run of a test that is not
+marked. A marked test that passes is reported as a known issue that now
+passes, so that its mark can be removed. The closing line of the summary,
+``N passed, N failed`` (with ``N skipped`` where builds are left out),
+counts every run that fails CI.
 
 Cost of CI
 ----------

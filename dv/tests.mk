@@ -41,7 +41,13 @@
 # that only make test runs), NAME.ci_plusargs (plusargs added to the CI runs
 # of a top-level test, such as a shorter length), NAME.dut (module that starts from a random state),
 # NAME.defines (unit tests), NAME.plusargs (top-level tests), NAME.timeout
-# (seconds) and NAME.known (set while the test is a known issue).
+# (seconds) and NAME.known (set while the test misses a target, a known issue).
+#
+# A test reports a missed target with u_tb.miss_target in place of fail, and
+# u_tb.finish_test then closes the run with a line of its own. A run of a test
+# marked known that missed its targets and failed no other check is counted
+# apart and does not fail make test. Any other failure of that run fails make
+# test, and so does a missed target in a test not marked known.
 
 # The large build's top-level tests that CI runs although they have a
 # small-build twin (see ci_seeds in the Makefile)
@@ -412,7 +418,8 @@ unit_regs_small.dut := ihn_regs
 
 # TOP LEVEL
 # The top-level tests check the ports against the reference model in dv/model. A test
-# marked known fails today and stands in the known-issues list of doc/verification.rst.
+# marked known misses a target today and stands in the known-issues list of
+# doc/verification.rst.
 # The self-tests run the same testbench against a behavioural home written from the
 # specification.
 TOP_TB := dv/tb/tb_top.f

@@ -1146,6 +1146,16 @@ module tb_top
     end
   endtask
 
+  // RESULT
+  int unsigned target_misses = 0;
+
+  // A missed target is counted apart from the errors and raises no $error, so that
+  // a run which misses only its target exits cleanly and is told from a failure.
+  task automatic miss_target(string message);
+    target_misses++;
+    $display("TARGET MISSED: cycle %0d: %s", cycle, message);
+  endtask
+
   task automatic finish_test(string name);
     int model_errors;
     model_errors = ihn_model_finish();
@@ -1153,11 +1163,16 @@ module tb_top
       errors += model_errors;
       $error("%s: the reference model found %0d errors", name, model_errors);
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
+    if (errors != 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "%s: %0d errors, %0d missed targets", name, errors, target_misses);
+    end else if (target_misses != 0) begin
+      $display("%s: %0d missed targets", name, target_misses);
+      $display("TEST MISSED ITS TARGET ONLY");
       $finish;
     end else begin
-      $fatal(1, "%s: %0d errors", name, errors);
+      $display("TEST PASSED");
+      $finish;
     end
   endtask
 

@@ -92,8 +92,8 @@ module tb_top_io_ids;
     $display("tb_top_io_ids: %0d W beats in %0d cycles, %0.3f beats per cycle (target %0.2f)",
              w_beats, w_last - w_first + 1, w_rate, TARGET);
 
-    if (r_rate < TARGET) fail($sformatf("R carries %0.3f beats per cycle", r_rate));
-    if (w_rate < TARGET) fail($sformatf("W carries %0.3f beats per cycle", w_rate));
+    if (r_rate < TARGET) u_tb.miss_target($sformatf("R carries %0.3f beats per cycle", r_rate));
+    if (w_rate < TARGET) u_tb.miss_target($sformatf("W carries %0.3f beats per cycle", w_rate));
 
     u_tb.quiesce(300, 20000);
     u_tb.check_protocol_errors();

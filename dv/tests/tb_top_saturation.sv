@@ -104,9 +104,11 @@ module tb_top_saturation;
     if (requests == 0) fail("no request was answered in the measured window");
     if (with_io && load_io == 0) fail("no I/O line request was in flight in the measured window");
     if (accept_max[NUM_QOS-1] > TOP_CLASS_LIMIT) begin
-      fail($sformatf("highest class waited %0d cycles for a tracker", accept_max[NUM_QOS-1]));
+      u_tb.miss_target($sformatf("highest class waited %0d cycles for a tracker", accept_max[NUM_QOS-1]));
     end
-    if (overall > ANY_CLASS_LIMIT) fail($sformatf("a request waited %0d cycles for a tracker", overall));
+    if (overall > ANY_CLASS_LIMIT) begin
+      u_tb.miss_target($sformatf("a request waited %0d cycles for a tracker", overall));
+    end
 
     u_tb.exit_all(40000);
     u_tb.quiesce(300, 40000);

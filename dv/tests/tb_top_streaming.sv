@@ -61,7 +61,9 @@ module tb_top_streaming;
     fraction = real'(beats) / real'(MEASURE_CYCLES * NUM_SLICES);
     $display("tb_top_streaming: %0d ports reading, %0.1f%% of the slices' AXI read bandwidth (target %0.0f%%)",
              streams, 100.0 * fraction, 100.0 * TARGET);
-    if (fraction < TARGET) fail($sformatf("streaming reads reach %0.1f%% of the AXI read bandwidth", 100.0 * fraction));
+    if (fraction < TARGET) begin
+      u_tb.miss_target($sformatf("streaming reads reach %0.1f%% of the AXI read bandwidth", 100.0 * fraction));
+    end
 
     for (int p = 0; p < streams; p++) cfg_stream[p] = 1'b0;
     u_tb.quiesce(300, 20000);
