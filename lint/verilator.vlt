@@ -28,14 +28,9 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDPARAM -file "*rtl/ihn_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ihn_pkg.sv"
 
-// The I/O bridge is not built yet (a listed known issue). Its placeholder holds
-// every ready low and reads none of its inputs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_iobridge.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/port/ihn_iobridge.sv"
-
-// The I/O bridges report their AXI handshakes and rule breaks on io_regs_status,
-// which the I/O counters and the AXI protocol error record read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_regs.sv" -match "*'io_regs_status'*"
+// An I/O port takes no cache state, so the bridge leaves the grant state of its
+// responses (bits 13:12 of xbar_io_rsp) unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_iobridge.sv" -match "*'xbar_io_rsp'[13:12]*"
 
 // The burst helpers of the I/O package take whole AXI address words and read only
 // the fields their rule needs.
