@@ -34,6 +34,12 @@ module ihn_cport_chk
     input logic                  xbar_cp_dat_valid,
     input logic                  regs_cp_link_hold,
     input logic                  cp_regs_req,
+    input logic                  cl_hn_req_valid,
+    input logic                  cl_hn_rsp_valid,
+    input logic                  cl_hn_dat_valid,
+    input logic                  req_credit_err,
+    input logic                  rsp_credit_err,
+    input logic                  dat_credit_err,
     input logic            [1:0] link_state
 );
 
@@ -67,6 +73,22 @@ module ihn_cport_chk
                    && !xbar_cp_rsp_valid && !xbar_cp_dat_valid));
   a_no_init_no_req :
   assert property (!regs_cp_init_done && !hn_cl_link_req |=> !hn_cl_link_req);
+
+  // INBOUND CREDIT CHECK
+  // The link is up from the cycle in which the home samples both handshake
+  // signals high, and both sides start with no credit, so a message in that
+  // cycle is dropped as a credit error. Outside the link nothing is checked.
+  logic link_first;
+  logic link_live;
+
+  assign link_first = hn_cl_link_req && cl_hn_link_ack && !cp_regs_link_up;
+  assign link_live  = link_first || cp_regs_link_up;
+
+  a_first_cycle_credit :
+  assert property (link_first |-> req_credit_err == cl_hn_req_valid
+                   && rsp_credit_err == cl_hn_rsp_valid && dat_credit_err == cl_hn_dat_valid);
+  a_credit_err_on_link :
+  assert property (!link_live |-> !req_credit_err && !rsp_credit_err && !dat_credit_err);
 
   // NOTHING MOVES WHILE THE LINK IS DOWN
   a_quiet_credits :

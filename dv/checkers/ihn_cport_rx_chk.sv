@@ -42,8 +42,12 @@ module ihn_cport_rx_chk #(
   assert property (credit |-> link_up);
   a_credit_from_stay :
   assert property (credit |-> $past(link_stay));
+  // The link is up from the cycle in which both handshake signals are high, and
+  // the sender holds no credit in that cycle
   a_no_push_down :
   assert property (!link_up |-> !push && !credit_err);
+  a_first_cycle_checked :
+  assert property ($rose(link_up) && in_valid |-> credit_err);
   a_down_clears_held :
   assert property (!link_up |=> held_q == '0);
   a_error_is_drop :

@@ -114,6 +114,7 @@ module ihn_cport
   logic        link_up;
   logic        link_stay;
   logic        link_open;  // both handshake signals high, so credit pulses count
+  logic        link_live;  // link up from its first cycle
   logic        drained;
 
   // LINK HANDSHAKE
@@ -157,10 +158,13 @@ module ihn_cport
   assign link_up         = link_state_q[0];
   assign link_stay       = link_up && cl_hn_link_ack;
   assign link_open       = link_req && cl_hn_link_ack;
+  assign link_live       = link_up || link_open;
   assign hn_cl_link_req  = link_req;
   assign cp_regs_link_up = link_up;
 
   // INBOUND LINKS
+  // The receivers see the link up from its first cycle, one cycle before the
+  // state flop, so that a message sent in that cycle is found to hold no credit.
   logic        req_rx_valid;
   native_req_t req_rx;
   logic        req_rx_ready;
@@ -183,7 +187,7 @@ module ihn_cport
   ) u_req_rx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .link_up   (link_up),
+      .link_up   (link_live),
       .link_stay (link_stay),
       .in_valid  (cl_hn_req_valid),
       .in_data   (cl_hn_req),
@@ -201,7 +205,7 @@ module ihn_cport
   ) u_rsp_rx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .link_up   (link_up),
+      .link_up   (link_live),
       .link_stay (link_stay),
       .in_valid  (cl_hn_rsp_valid),
       .in_data   (cl_hn_rsp),
@@ -219,7 +223,7 @@ module ihn_cport
   ) u_dat_rx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .link_up   (link_up),
+      .link_up   (link_live),
       .link_stay (link_stay),
       .in_valid  (cl_hn_dat_valid),
       .in_data   (cl_hn_dat),

@@ -7,7 +7,7 @@ module ihn_cport_rx #(
     input logic clk,
     input logic rst_n,
 
-    input logic link_up,   // messages are taken from the link
+    input logic link_up,   // link up, from the first cycle with both handshake signals high
     input logic link_stay, // link up and staying up, so credits may be granted
 
     // Link
