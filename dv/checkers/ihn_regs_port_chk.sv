@@ -76,6 +76,8 @@ module ihn_regs_port_chk
                    |-> regs_slc_sweep);
   a_cleanup_holds_link :
   assert property (cleanup_q || slc_busy != '0 |-> regs_cp_link_hold);
+  a_loss_holds_at_once :
+  assert property ($fell(cp_regs_link_up) && engaged |-> regs_cp_link_hold);
   a_cleanup_ends_swept :
   assert property ($fell(cleanup_q) |-> $past(&slc_sweep_done && slc_busy == '0));
 

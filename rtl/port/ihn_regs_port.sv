@@ -236,7 +236,11 @@ module ihn_regs_port
   end
 
   assign regs_slc_sweep = sweep_q;
-  assign regs_cp_link_hold = cleanup_q || busy_any;
+
+  // The hold rises in the cycle in which the fall is seen, a cycle before
+  // cleanup_q, because the adapter decides in that cycle whether to raise its
+  // request again.
+  assign regs_cp_link_hold = cleanup_start || cleanup_q || busy_any;
 
   // A link lost while the port is in or leaving the domain, or while it has any
   // request outstanding, is an error. A request on its way from the crossbar to
