@@ -390,10 +390,12 @@ module ihn_regs
 
   // Protocol errors that the slices find, by port. Acknowledge and snoop answer
   // errors come with every port's home tag, and a slice finds at most one data
-  // beat and one held request per cycle. They are taken from the slices
-  // directly, because the error record registers its events itself.
-  localparam int unsigned SLC_ERR_KINDS = 4;
+  // beat, one held request and one re-send without a credit grant per cycle.
+  // They are taken from the slices directly, because the error record
+  // registers its events itself.
+  localparam int unsigned SLC_ERR_KINDS = 5;
   localparam logic [3:0] ERR_TAG = 4'd3;
+  localparam logic [3:0] ERR_RESEND = 4'd7;
   localparam logic [3:0] ERR_SNOOPRSP = 4'd8;
   localparam logic [3:0] ERR_HELD = 4'd12;
   localparam logic [2:0] CHANNEL_REQ = 3'd0;
@@ -427,9 +429,12 @@ module ihn_regs
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cport_err
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_by_slice
       logic held_here;
+      logic resend_here;
 
       assign held_here = slc_regs_status[slice].held_err
           && (slc_regs_status[slice].held_err_port == port_idx_t'(port));
+      assign resend_here = slc_regs_status[slice].resend_err
+          && (slc_regs_status[slice].resend_err_port == port_idx_t'(port));
 
       assign cport_slc_err[port][SLC_ERR_KINDS*slice] = '{
               valid: slc_regs_status[slice].ack_err_ports[port],
@@ -452,6 +457,13 @@ module ihn_regs
               channel: CHANNEL_REQ,
               opcode: 4'(slc_regs_status[slice].held_err_op),
               tag: 8'(slc_regs_status[slice].held_err_txn)
+          };
+      assign cport_slc_err[port][SLC_ERR_KINDS*slice+4] = '{
+              valid: resend_here,
+              kind: ERR_RESEND,
+              channel: CHANNEL_REQ,
+              opcode: 4'(slc_regs_status[slice].resend_err_op),
+              tag: 8'(slc_regs_status[slice].resend_err_txn)
           };
     end
   end
@@ -485,7 +497,8 @@ module ihn_regs
 
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_cport
     ihn_regs_port #(
-        .PORT_ID(port)
+        .PORT_ID      (port),
+        .SLC_ERR_KINDS(SLC_ERR_KINDS)
     ) u_port (
         .clk              (clk),
         .rst_n            (rst_n),

@@ -3,7 +3,7 @@ module ihn_regs_port
   import ihn_pkg::*;
 #(
     parameter int unsigned PORT_ID = 0,
-    parameter int unsigned SLC_ERR_KINDS = 4
+    parameter int unsigned SLC_ERR_KINDS = 5
 ) (
     input logic clk,
     input logic rst_n,
