@@ -1042,6 +1042,61 @@ module tb_cport;
     drain("early response");
   endtask
 
+  // Messages in the first cycle of a link, before either side holds a credit,
+  // are dropped and recorded as CREDIT on their channels, while the cluster's
+  // credit pulses of that cycle count
+  task automatic test_first_cycle_messages();
+    native_req_t req;
+    rsp_in_t     rsp;
+    dat_in_t     dat;
+    int          req_before;
+    int          rsp_before;
+    int          dat_before;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    demand_grant = 1'b0;
+    grant_pct = 0;
+    cl_hn_link_ack = 1'b0;
+    @(negedge clk);
+    while (!hn_cl_link_req) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    req = random_req(0);
+    rsp = random_rsp_in();
+    dat = random_dat_in();
+    @(posedge clk);
+    early_grant_now = 1'b1;
+    @(negedge clk);
+    #1;
+    cl_hn_link_ack  = 1'b1;
+    cl_hn_req_valid = 1'b1;
+    cl_hn_req       = req;
+    cl_hn_rsp_valid = 1'b1;
+    cl_hn_rsp       = rsp;
+    cl_hn_dat_valid = 1'b1;
+    cl_hn_dat       = dat;
+    exp_err_q.push_back('{kind: PERR_CREDIT, info: req.txn, opcode: req.opcode, channel: 3'd0});
+    exp_err_q.push_back('{kind: PERR_CREDIT, info: rsp.htag, opcode: 4'(rsp.kind), channel: 3'd1});
+    exp_err_q.push_back('{kind: PERR_CREDIT, info: dat.htag, opcode: 4'(dat.kind), channel: 3'd2});
+    expect_level("link_req in the first cycle", hn_cl_link_req, 1'b1);
+    expect_level("link_up flop in the first cycle", cp_regs_link_up, 1'b0);
+    req_before = req_credit_pulses;
+    rsp_before = rsp_credit_pulses;
+    dat_before = dat_credit_pulses;
+    @(negedge clk);
+    expect_level("link_up after the first cycle", cp_regs_link_up, 1'b1);
+    repeat (REQ_DEPTH + 3) @(negedge clk);
+    if (req_credit_pulses - req_before != int'(REQ_DEPTH) || rsp_credit_pulses - rsp_before != int'(RSP_DEPTH)
+        || dat_credit_pulses - dat_before != int'(DAT_DEPTH)) begin
+      report($sformatf(
+             "first cycle messages: credits after link up %0d %0d %0d",
+             req_credit_pulses - req_before,
+             rsp_credit_pulses - rsp_before,
+             dat_credit_pulses - dat_before
+             ));
+    end
+    check_held_credits("first cycle messages");
+  endtask
+
   // One cycle of random traffic on every channel
   task automatic random_step(logic mei);
     @(negedge clk);
@@ -1170,6 +1225,7 @@ module tb_cport;
     test_cluster_reset();
     test_home_reset();
     test_early_response();
+    test_first_cycle_messages();
     test_random(1'b0);
     test_random(1'b1);
     test_link_drops();
