@@ -53,9 +53,6 @@ module tb_regs;
   localparam int unsigned IRQ_LINK = 5;
   localparam int unsigned IRQ_COH = 6;
 
-  // The link levels of PORT_STATUS bits 3:2 are checked only where a case drives them
-  localparam logic [31:0] LINK_LEVELS = 32'h0000_000C;
-
   localparam logic [2:0] COH_DOWN = 3'd0;
   localparam logic [2:0] COH_OUT = 3'd1;
   localparam logic [2:0] COH_ENTERING = 3'd2;
@@ -373,6 +370,10 @@ module tb_regs;
       slc_regs_status[slice].held_err_port = '0;
       slc_regs_status[slice].held_err_txn = '0;
       slc_regs_status[slice].held_err_op = OP_READ_SHARED;
+      slc_regs_status[slice].resend_err = 1'b0;
+      slc_regs_status[slice].resend_err_port = '0;
+      slc_regs_status[slice].resend_err_txn = '0;
+      slc_regs_status[slice].resend_err_op = OP_READ_SHARED;
       slc_regs_status[slice].exerr = 1'b0;
       slc_regs_status[slice].exerr_count = '0;
     end
@@ -565,14 +566,26 @@ module tb_regs;
 
     write_reg(port_addr(port, PERR_INFO), 32'h1);
 
+    // The link levels read as they are driven, whatever the link state
+    hn_cl_link_req[port] = 1'b1;
+    expect_reg("PORT_STATUS with the request high", port_addr(port, PORT_STATUS), 32'h0000_0004);
+    hn_cl_link_req[port] = 1'b0;
+    cl_hn_link_ack[port] = 1'b1;
+    expect_reg("PORT_STATUS with a stale acknowledge", port_addr(port, PORT_STATUS),
+               32'h0000_0008);
+    cl_hn_link_ack[port] = 1'b0;
+    hn_cl_link_req[port] = 1'b1;
+
     // Requests while the link is down are ignored
     cl_hn_coh_req[port] = 1'b1;
     repeat (5) @(negedge clk);
     check("domain without link", 32'(regs_cp_in_domain[port]), 32'h0);
     check("ack without link", 32'(hn_cl_coh_ack[port]), 32'h0);
     cl_hn_coh_req[port]   = 1'b0;
+    cl_hn_link_ack[port]  = 1'b1;
     cp_regs_link_up[port] = 1'b1;
     wait_state(port, COH_OUT, "link up");
+    expect_reg("PORT_STATUS with the link up", port_addr(port, PORT_STATUS), 32'h0000_010D);
     test_table_access(port);
     restore_table(port);
 
@@ -589,7 +602,7 @@ module tb_regs;
     check("ack after entry", 32'(hn_cl_coh_ack[port]), 32'h1);
     wait_state(port, COH_IN, "entry");
     read_reg(port_addr(port, PORT_STATUS), data);
-    check("PORT_STATUS in", data & ~LINK_LEVELS, 32'h0000_0333);
+    check("PORT_STATUS in", data, 32'h0000_033F);
     expect_refused_table_write(port, "in the domain");
 
     // Exit: the domain at once, the acknowledge after the slices are quiet
@@ -688,13 +701,15 @@ module tb_regs;
     // The link falls in the domain
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     cp_regs_link_up[port] = 1'b0;
+    cl_hn_link_ack[port]  = 1'b0;
+    hn_cl_link_req[port]  = 1'b0;
     repeat (2) @(negedge clk);
     check("domain after link loss", 32'(regs_cp_in_domain[port]), 32'h0);
     check("ack after link loss", 32'(hn_cl_coh_ack[port]), 32'h0);
     expect_reg("PERR_INFO after link loss", port_addr(port, PERR_INFO), 32'h0000_0091);
     expect_reg("PERR_MSG after link loss", port_addr(port, PERR_MSG), 32'h0000_3000);
     read_reg(port_addr(port, PORT_STATUS), data);
-    check("PORT_STATUS after link loss", data & ~LINK_LEVELS, 32'h0000_0010);
+    check("PORT_STATUS after link loss", data, 32'h0000_0010);
     cl_hn_coh_req[port] = 1'b0;
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     write_reg(IRQ_STATUS, 32'h7F);
@@ -829,6 +844,45 @@ module tb_regs;
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     cp_regs_link_up[port] = 1'b1;
     wait_state(port, COH_OUT, "link up after the late busy");
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // A link lost in the domain with nothing outstanding is held down from the
+  // cycle in which the loss is seen, and until every slice has swept the port
+  task automatic test_link_loss_hold(int unsigned port);
+    logic [NUM_SLICES-1:0] swept;
+    int unsigned           waited;
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up before a quiet link loss");
+    cl_hn_coh_req[port] = 1'b1;
+    wait_state(port, COH_IN, "entry before a quiet link loss");
+    sweep_stall = 1'b1;
+    @(negedge clk);
+    cp_regs_link_up[port] = 1'b0;
+    cl_hn_coh_req[port] = 1'b0;
+    #1;
+    check("link held in the cycle the loss is seen", 32'(regs_cp_link_hold[port]), 32'h1);
+    repeat (20) begin
+      @(negedge clk);
+      check("link held while the sweep waits", 32'(regs_cp_link_hold[port]), 32'h1);
+    end
+    sweep_stall = 1'b0;
+    swept = '0;
+    waited = 0;
+    while (regs_cp_link_hold[port] && waited < 100) begin
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        swept[slice] = swept[slice] || slc_regs_status[slice].sweep_done[port];
+      end
+      @(negedge clk);
+      waited++;
+    end
+    check("link free after the quiet loss", 32'(regs_cp_link_hold[port]), 32'h0);
+    check("slices swept before the link was free", 32'(swept), 32'((1 << NUM_SLICES) - 1));
+    expect_reg("PERR_INFO after a quiet loss in the domain", port_addr(port, PERR_INFO),
+               32'h0000_0091);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    cp_regs_link_up[port] = 1'b1;
+    wait_state(port, COH_OUT, "link up after the quiet loss");
     write_reg(IRQ_STATUS, 32'h7F);
   endtask
 
@@ -1088,6 +1142,104 @@ module tb_regs;
     write_reg(IRQ_STATUS, 32'h7F);
     write_reg(port_addr(port, PERR_INFO), 32'h1);
     write_reg(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // AXI rule breaks of a read and a write in one cycle: the read is recorded,
+  // and both count, also in two such cycles back to back
+  task automatic test_axi_pairs();
+    int unsigned io;
+    io = $urandom_range(NUM_IOPORTS - 1);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+    @(negedge clk);
+    io_regs_status[io].rd_axi_err = 1'b1;
+    io_regs_status[io].rd_axi_err_id = 8'h3F;
+    io_regs_status[io].wr_axi_err = 1'b1;
+    io_regs_status[io].wr_axi_err_id = 8'h52;
+    pulse_cycle();
+    expect_reg("PERR_INFO of a read and a write", port_addr(NUM_CPORTS + io, PERR_INFO),
+               32'h0000_00B1);
+    expect_reg("PERR_MSG of a read and a write", port_addr(NUM_CPORTS + io, PERR_MSG),
+               32'h0000_503F);
+    expect_reg("PERR_COUNT of a read and a write", port_addr(NUM_CPORTS + io, PERR_COUNT),
+               32'h2);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+
+    @(negedge clk);
+    repeat (2) begin
+      io_regs_status[io].rd_axi_err = 1'b1;
+      io_regs_status[io].rd_axi_err_id = 8'h3F;
+      io_regs_status[io].wr_axi_err = 1'b1;
+      io_regs_status[io].wr_axi_err_id = 8'h52;
+      pulse_cycle();
+    end
+    expect_reg("PERR_MSG of two pairs", port_addr(NUM_CPORTS + io, PERR_MSG), 32'h0000_503F);
+    expect_reg("PERR_COUNT of two pairs", port_addr(NUM_CPORTS + io, PERR_COUNT), 32'h4);
+    write_reg(port_addr(NUM_CPORTS + io, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+  endtask
+
+  // A granted re-send without a credit grant is recorded as RESEND with its txn
+  // and canonical request. In one cycle the HELD error of a slice comes before
+  // its RESEND error, and every error of a slice before those of the next.
+  task automatic test_resend(int unsigned port);
+    int unsigned slice;
+    int unsigned other;
+    logic [31:0] data;
+    slice = $urandom_range(NUM_SLICES - 1);
+    other = (port + 1) % NUM_CPORTS;
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(port_addr(other, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+
+    @(negedge clk);
+    slc_regs_status[slice].resend_err = 1'b1;
+    slc_regs_status[slice].resend_err_port = port_idx_t'(port);
+    slc_regs_status[slice].resend_err_txn = txn_t'(8'h4E);
+    slc_regs_status[slice].resend_err_op = OP_READ_UNIQUE;
+    pulse_cycle();
+    expect_reg("PERR_INFO RESEND", port_addr(port, PERR_INFO), 32'h0000_0071);
+    expect_reg("PERR_MSG RESEND", port_addr(port, PERR_MSG), 32'h0000_014E);
+    expect_reg("PERR_COUNT RESEND", port_addr(port, PERR_COUNT), 32'h1);
+    expect_reg("PERR_COUNT of the other port after RESEND", port_addr(other, PERR_COUNT), 32'h0);
+    read_reg(IRQ_STATUS, data);
+    check("PERR interrupt after RESEND", 32'(data[IRQ_PERR]), 32'h1);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
+
+    @(negedge clk);
+    slc_regs_status[slice].held_err = 1'b1;
+    slc_regs_status[slice].held_err_port = port_idx_t'(port);
+    slc_regs_status[slice].held_err_txn = txn_t'(8'h21);
+    slc_regs_status[slice].held_err_op = OP_WRITE_FULL;
+    slc_regs_status[slice].resend_err = 1'b1;
+    slc_regs_status[slice].resend_err_port = port_idx_t'(port);
+    slc_regs_status[slice].resend_err_txn = txn_t'(8'h22);
+    slc_regs_status[slice].resend_err_op = OP_READ_SHARED;
+    pulse_cycle();
+    expect_reg("PERR_INFO of HELD and RESEND", port_addr(port, PERR_INFO), 32'h0000_00C1);
+    expect_reg("PERR_MSG of HELD and RESEND", port_addr(port, PERR_MSG), 32'h0000_0621);
+    expect_reg("PERR_COUNT of HELD and RESEND", port_addr(port, PERR_COUNT), 32'h2);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+
+    @(negedge clk);
+    slc_regs_status[0].resend_err = 1'b1;
+    slc_regs_status[0].resend_err_port = port_idx_t'(port);
+    slc_regs_status[0].resend_err_txn = txn_t'(8'h35);
+    slc_regs_status[0].resend_err_op = OP_READ_SHARED;
+    slc_regs_status[NUM_SLICES-1].held_err = 1'b1;
+    slc_regs_status[NUM_SLICES-1].held_err_port = port_idx_t'(port);
+    slc_regs_status[NUM_SLICES-1].held_err_txn = txn_t'(8'h36);
+    slc_regs_status[NUM_SLICES-1].held_err_op = OP_ATOMIC;
+    pulse_cycle();
+    expect_reg("PERR_INFO of RESEND in slice 0 and HELD in the last",
+               port_addr(port, PERR_INFO), 32'h0000_0071);
+    expect_reg("PERR_MSG of RESEND in slice 0 and HELD in the last",
+               port_addr(port, PERR_MSG), 32'h0000_0035);
+    expect_reg("PERR_COUNT of RESEND in slice 0 and HELD in the last",
+               port_addr(port, PERR_COUNT), 32'h2);
+    write_reg(port_addr(port, PERR_INFO), 32'h1);
+    write_reg(IRQ_STATUS, 32'h7F);
   endtask
 
   // Slice records, interrupt and the clear rules
@@ -1421,9 +1573,12 @@ module tb_regs;
     test_exit_sweep($urandom_range(NUM_CPORTS - 1), 1'b1);
     test_link_loss_cleanup($urandom_range(NUM_CPORTS - 1));
     test_link_pending($urandom_range(NUM_CPORTS - 1));
+    test_link_loss_hold($urandom_range(NUM_CPORTS - 1));
     test_exit_errors();
     test_more_records();
     test_protocol_errors();
+    test_axi_pairs();
+    test_resend($urandom_range(NUM_CPORTS - 1));
     test_slice_records();
     test_counters();
     test_clear_edges();
