@@ -430,7 +430,11 @@ busy tracker finishes, whichever is later,
 against the specification's 16.
 A link lost while the port is entering, in or leaving the domain runs the same
 cleanup in the DOWN state, records PERR LINK and holds the adapter's link
-request low until the sweep is done and no slice counts the port busy. A
+request low until the sweep is done and no slice counts the port busy. The
+register block sees the adapter's LINK_UP flop fall one cycle after the
+acknowledge, which is the cycle in which the adapter, now in LINK_DOWN,
+decides whether to raise its request again, so the hold is taken in that
+cycle from the fall itself and not from the cleanup flop a cycle later. A
 slice counts it busy from the allocation of each of its requests until the
 tracker has sent the last response or data, while a write data beat, a
 comp-ack (in a tracker or the comp-ack table), a snoop answer or snoop data
@@ -465,15 +469,20 @@ and not per reason.
 
 The error records add up what the slices report each cycle. Exit errors of
 all slices add into the port's saturating ``EXERR`` count, and the line of the
-lowest slice that reported one is kept as the first. A slice reports four
+lowest slice that reported one is kept as the first. A slice reports five
 kinds of protocol error apart: COMP_ACK tag errors from the trackers and snoop
 answers from the snoop engine (TAG, or SNOOPRSP for flags out of rule), each
 as a port vector with every port's home tag, and the one data beat of the
-beat check and the one HELD error of the decide stage in s4 that a cycle can
-have, with their ports and messages. The register
-block turns them into four error events per slice for each port, so a port
-with errors of several kinds in one cycle counts each. I/O ports count their
-AR and AW handshakes in ``CNT_REQ`` and record AXI rule breaks as PERR AXI.
+beat check, the one HELD error of the decide stage in s4 and the one RESEND
+error of the arbiter that a cycle can have, with their ports and messages.
+The arbiter raises RESEND, registered, when the port winner it answers with
+RETRY has ``granted`` set, which happens only when its port and class hold no
+credit grant, and passes the request's port, ``txn`` and canonical request.
+The register block turns them into five error events per slice for each
+port, so a port with errors of several kinds in one cycle counts each. I/O
+ports count their AR and AW handshakes in ``CNT_REQ`` and record AXI rule
+breaks as PERR AXI, a read's and a write's as two events of the same cycle
+when both bursts were handshaken in one cycle, the read first.
 
 Trackers and snoops
 -------------------
@@ -1015,7 +1024,11 @@ Crossbar
 
 The caching-port adapter keeps the requests of its link in one buffer in
 arrival order, as deep as the link's 8 request credits, and offers its head
-to the crossbar. A head whose crossbar queue is full holds back the requests
+to the crossbar. Its receivers take and check messages from the first cycle
+of the link, the one in which the request and the acknowledge are both high,
+a cycle before the adapter's LINK_UP flop is set. Both sides start with no
+credit, so a message in that cycle is a CREDIT error and is dropped, while the
+credit pulses of that cycle are counted. A head whose crossbar queue is full holds back the requests
 behind it, whatever their class. One queue per slice in the adapter, each as
 deep as the credits, with the head chosen by class and then age among the
 heads whose crossbar queue has room, was built and measured and is not
@@ -1215,8 +1228,11 @@ zero is re-sent with ``granted`` set, ahead of new lines. The re-send is
 picked one cycle ahead among the 192 transactions, leaving out the one being
 sent, and a picked transaction whose count has fallen to zero meanwhile waits
 for the next pick. New reads and writes
-take turns. The bridge reports AR and AW handshakes and rule breaks on
-``io_regs_status`` one cycle later.
+take turns. The bridge reports AR and AW handshakes on ``io_regs_status``
+one cycle later. Each side keeps a register of the rule fields of its last
+handshaken AR or AW, judges the rules on it in the next cycle and reports a
+rule break two cycles after the handshake, so no AR or AW input reaches the
+status register and a read and a write of one cycle arrive together.
 
 The bridge was synthesized alone for the small build at 1,739 ps, one
 synthesis per part (``make synth-netlist-small TOP=<part>
