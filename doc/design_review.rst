@@ -1686,3 +1686,162 @@ such a snoop is out, but its write port belongs to R in every cycle. The
 second claims could be held in a small pool per slice that only a lost-set
 broadcast takes, which saves under 900 flops at the cost of a wait at the
 snoop's issue and a second mechanism, and we do not recommend it.
+
+Review of the link hold, the first link cycle, RESEND and the bridge's rule breaks
+----------------------------------------------------------------------------------
+
+This review read, on paper, the architecture text of commit ``ff69c6d``: the
+hold of a lost link taken from the fall itself, the adapter's receivers from
+the first cycle of a link, RESEND as a fifth slice error, and the bridge's
+rule breaks reported two cycles after the handshake. Cases were worked cycle
+by cycle against the requirements, the rest of the architecture and the
+interface's link handshake, links and credits, retry rules, the ``PERR_INFO``,
+``PERR_MSG`` and ``PERR_COUNT`` text with the protocol error kinds, the I/O
+ports' rule-break sentences and the memory ports' row of the reset table, and
+the verification plan was read for the tests that it names. The RTL was not
+read, and no simulation, proof or synthesis was run. In the cases below the
+acknowledge is first low in cycle ``F``, and ``U`` is the first cycle in which
+the request and the acknowledge are both high. These cases were worked and
+held:
+
+* A fall in ENTERING, IN or EXITING with requests, snoops or a COMP_ACK
+  outstanding, and an acknowledge that falls in ``F`` and is high again in
+  ``F+1`` while the port is in the domain. The hold comes from the fall in
+  ``F+1`` and from the cleanup from ``F+2``, and the sweep of thousands of
+  cycles covers the few cycles by which busy lags a request taken in ``F``.
+  If the acknowledge is still high from ``F+1`` when the sweep ends, the
+  relink is the case of row R11-2. A loss in EXITING after the exit's sweep
+  has ended holds only if the DOWN cleanup keeps the exit's four cycles
+  without busy, which "the same cleanup" implies.
+* A message on REQ, on RSP and on DAT in ``U``, with and without credit
+  pulses in ``U``. Each is a CREDIT error of its own adapter source and is
+  dropped, so none enters a buffer or a LINK check, and ``PERR_COUNT`` counts
+  three. The cluster's pulses in ``U`` are counted, so the home's first
+  message can go in ``U+1``. A pulse of the home in ``U`` cannot serve a
+  message of the same cycle. No outbound message of the new session exists
+  in ``U``, because the port has no request and is outside the domain.
+* A link that comes up while a sweep of an earlier loss still runs. The
+  request stays low until the sweep is done, a loss outside the domain
+  starts no sweep, and another port's pass does not hold this one.
+* Two RESEND errors of one port from two slices in one cycle (two events,
+  slice 0's first, ``PERR_COUNT`` up by two), and a RESEND in the cycle of
+  a HELD error of the same slice and port. The two belong to different
+  requests, since a retried request never reaches s4, and HELD is recorded
+  first. Both messages carry the ``txn`` and the canonical request.
+* A granted re-send whose grant is given back because the link fell. The
+  crossbar drops the queued requests of a lost link and the arbiter takes
+  none until the link is up (the crossbar proof and the arbiter bench of the
+  verification plan), so the re-send is neither answered nor recorded. A
+  re-send taken in ``F`` gets a tracker if the reservations are given back
+  from ``F+1``, like the other effects of the fall, which the text does not
+  state in cycles (row R11-1 when the port is outside the domain).
+* A granted re-send between grant and use. The reservation is counted at
+  the grant, at least 7 cycles before the re-send can reach the slice, and
+  pool counts that understate the free trackers never retry it, so RETRY
+  with ``granted`` set means that no grant is held, as the interface defines
+  RESEND.
+* An AR rule break and an AW rule break in consecutive cycles (reported in
+  ``t+2`` and ``t+3``, the earlier one first) and in one cycle (both in
+  ``t+2``, the read first). A slice finds no data tag error of an I/O port
+  while the bridge keeps the protocol, because the bridge sends write data
+  only after GO, with its home tag, and has no link to lose.
+* A rule break in the last cycle before a reset. The bridge, the register
+  block and the I/O master are reset together, so the burst and its error go
+  with the reset, and no AR or AW is taken in reset or init, so the rule
+  register holds nothing old when handshakes start again.
+* The memory port's readies across a reset of the home with memory answers
+  in flight. The memory controller shares the home's reset, the readies are
+  low in reset and high from the first cycle after it, and no request is
+  issued before init ends, so no answer can arrive without a read. The
+  change does not touch this port.
+* The cycle counts of the text: the fall is seen in ``F+1`` and the adapter
+  decides in ``F+1`` for its request in ``F+2``, the LINK_UP flop is set in
+  ``U+1``, and a rule-field register loaded at the handshake's edge and
+  judged in the next cycle gives a report two cycles after the handshake.
+
+Row R11-3 predates the change and was met while working the RESEND cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R11-1
+     - Port 3 is outside the domain, and its only request, a READ_ONCE,
+       is at the head of its crossbar queue for slice 0. Its acknowledge
+       falls in ``F``, which is a LINK error, and slice 0 takes the read in
+       s0 in ``F``, the last cycle of the link. The tracker is allocated at
+       the end of ``F``, but the text says that such a request shows up as
+       busy only a few cycles later, so in ``F+1``, when the adapter
+       decides, the register block sees no busy. The text takes the hold
+       from the fall only for a loss in the domain, whose sweep covers the
+       lag. Outside the domain busy alone holds the request, so it rises in
+       ``F+2``, and a cluster that answers at once brings the link up in
+       ``F+2`` or ``F+3``. About 100 cycles later the read's data reaches
+       the port in its new session under a ``txn`` that the cluster may
+       have reused. The interface says that a request on its way to a
+       tracker keeps the link down. The exit, by contrast, lowers its
+       acknowledge only once no slice has reported the port busy for four
+       cycles.
+     - high
+     - After every loss, in the domain or outside it, keep the request low
+       from the fall until no slice has reported the port busy for four
+       cycles, as the exit does, or count the port busy in the slice from
+       the s0 cycle of the take. The architecture should give the cycles
+       from a take to busy at the register block, so that the window can be
+       checked against them.
+     - planned: a port outside the domain whose read is taken in s0 in the
+       last cycle of its link, with a cluster model that raises its
+       acknowledge in the cycle the request rises. The link request must
+       stay low until the read's tracker is free, and no beat of the read
+       may reach the port. ``unit_regs`` drives busy after a drop, but the
+       verification plan names only the LINK count as its check
+   * - R11-2
+     - Port 2 is outside the domain and idle. Its acknowledge is low in
+       ``F`` only, because the cluster's reset lasts one cycle and, having
+       seen the request still high in ``F``, it raises its acknowledge in
+       ``F+1``. The home lowers its request in ``F+1``, nothing holds it, and
+       it rises in ``F+2``, where the acknowledge is still high. The home
+       sampled the acknowledge low at the end of ``F``, so step 1 of the
+       handshake is met as written, and the link is up in ``F+2`` on an
+       acknowledge that answered the old request. The cluster saw the
+       request low in ``F+1``, so it must discard its credits and drop its
+       acknowledge, and it may do so many cycles later while the home grants
+       it credits. The link then falls again and comes back. Nothing is lost
+       and no error is recorded, but this is the stale acknowledge that step
+       1 excludes, and the text does not say whether ``F+2`` is a link cycle.
+     - low
+     - The adapter raises its request only after it has sampled the
+       acknowledge low in a cycle in which its own request was low
+       (``F+1`` or later), and step 1 of the interface says so. When the
+       acknowledge stays low in ``F+1``, as it does for every cluster that
+       keeps the handshake, the request still rises in ``F+2``.
+     - planned: ``unit_cport`` with an acknowledge low for one cycle and then
+       high for 20 cycles after the request falls. No link may come up until
+       the acknowledge has been sampled low with the request low
+   * - R11-3
+     - Port 2 is outside the domain, and its READ_ONCE is answered with
+       RETRY by slice 1. Software then rewrites ``REQ_MAP`` of port 2, which
+       it may do in OUT, and leaves that native opcode unmapped. Slice 1
+       grants a credit, which reserves a tracker for port 2 and the read's
+       class, and the cluster re-sends the read with ``granted`` set. The
+       adapter refuses it with ERR (OPCODE), so it never reaches the slice,
+       and the reservation is held until port 2's link next falls. Each
+       repeat takes one more tracker of slice 1 away from every new request,
+       and repeats can leave the slice no tracker for new requests of any
+       port. A cluster that exits, against the rules, with a retried caching
+       request does the same through DOMAIN. RESEND sees only re-sends that
+       reach a slice, so nothing shows the lost reservation.
+     - medium
+     - The adapter passes a refused request that has ``granted`` set to its
+       slice as a grant return, which uses up one reservation of its port
+       and class and takes no tracker. Forbidding table writes while the
+       port has retried requests would not do, because software cannot see
+       them.
+     - planned: a READ_ONCE retried at a port outside the domain, its opcode
+       unmapped before the credit, and a check that the slice's reservations
+       return to zero once the re-send is refused
