@@ -20,6 +20,7 @@ module ihn_memif_chk
     input logic     mem_hn_r_valid,
     input mem_r_t   mem_hn_r,
     input logic     hn_mem_r_ready,
+    input logic     hn_mem_b_ready,
     input logic     mem_dp_rd_valid,
     input trk_idx_t mem_dp_rd_trk,
     input logic     mem_dp_rd_beat,
@@ -91,9 +92,11 @@ module ihn_memif_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       hn_mem_ar_valid |-> hn_mem_ar.len == 8'd1 && hn_mem_ar.addr[LINE_OFFSET_W-1:0] == '0);
 
-  // R is never held, whatever the ports do
+  // R and B are low in reset and never held after it, whatever the ports do
   a_r_never_held :
-  assert property (@(posedge clk) disable iff (!rst_n) hn_mem_r_ready);
+  assert property (@(posedge clk) hn_mem_r_ready == rst_n);
+  a_b_never_held :
+  assert property (@(posedge clk) hn_mem_b_ready == rst_n);
 
   // A forwardable pair is beat 0 followed at once by beat 1 of its tracker
   a_pair_beat_one_next :

@@ -221,8 +221,8 @@ module ihn_memif
 
   // READ DATA
   // Beats are registered at the edge (r0) and once more (r1), and always taken
-  // by the data path, so R never waits. The pair check compares r1 with r0, so
-  // no input reaches the forwarding decision.
+  // by the data path, so R never waits once the slice is out of reset. The pair
+  // check compares r1 with r0, so no input reaches the forwarding decision.
   logic     r_in_valid_q;
   mem_r_t   r_in_q;
   logic     r_valid_q;
@@ -231,7 +231,9 @@ module ihn_memif
   trk_vec_t r_err_q;
   logic     r_err;
 
-  assign hn_mem_r_ready = 1'b1;
+  // R and B are refused while the slice is in reset, so both readies follow its
+  // synchronized reset
+  assign hn_mem_r_ready = rst_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,7 +364,7 @@ module ihn_memif
   logic   b_valid_q;
   mem_b_t b_q;
 
-  assign hn_mem_b_ready = 1'b1;
+  assign hn_mem_b_ready = rst_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -398,6 +398,20 @@ module tb_memif;
     end
   endtask
 
+  // R and B readies follow the reset: low in it, high from the first cycle after
+  int unsigned reset_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycles++;
+      if (r_ready !== 1'b0 || b_ready !== 1'b0) begin
+        report($sformatf("R ready %b and B ready %b in reset", r_ready, b_ready));
+      end
+    end else if (r_ready !== 1'b1 || b_ready !== 1'b1) begin
+      report($sformatf("R ready %b and B ready %b out of reset", r_ready, b_ready));
+    end
+  end
+
   // The line buffer answers a cycle after each request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,13 +460,15 @@ module tb_memif;
     rst_n = 1'b1;
 
     repeat (CYCLES) @(negedge clk);
-    if (write_errors == 0 || read_errors == 0 || two_writes == 0 || collisions == 0) begin
+    if (write_errors == 0 || read_errors == 0 || two_writes == 0 || collisions == 0
+        || reset_cycles == 0) begin
       report($sformatf(
-             "too little seen: %0d write errors, %0d read errors, %0d second writes, %0d collisions",
+             "too little seen: %0d write errors, %0d read errors, %0d second writes, %0d collisions, %0d reset cycles",
              write_errors,
              read_errors,
              two_writes,
-             collisions
+             collisions,
+             reset_cycles
              ));
     end
     $display("%0d writes, %0d with a second write out, %0d write errors, %0d read errors", aw_seen,
