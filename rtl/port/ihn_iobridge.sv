@@ -373,6 +373,8 @@ module ihn_iobridge
       };
 
   // EVENTS FOR THE REGISTER BLOCK
+  // A rule break leaves here two cycles after its handshake, for reads and
+  // writes alike
   io_status_t status_d;
   io_status_t status_q;
 

@@ -903,15 +903,74 @@ module tb_iobridge;
   end
 
   // RULE-BREAK EVENTS
+  // Each rule break is reported RULE_ERR_DELAY cycles after its handshake, for
+  // reads and writes alike, so that a read and a write handshaken together reach
+  // the register block together.
+  localparam int unsigned RULE_ERR_DELAY = 2;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned id;
+  } rule_event_t;
+
   int unsigned rule_errs_seen = 0;
   int unsigned rule_errs_expected = 0;
+  int unsigned rule_pairs_sent = 0;  // rule-breaking AR and AW in one cycle
+  int unsigned rule_pairs_seen = 0;
   int unsigned ar_handshakes = 0;
+  rule_event_t rd_rule_due[$];
+  rule_event_t wr_rule_due[$];
+
+  task automatic check_rule_event(string channel, logic valid, int unsigned id,
+                                  ref rule_event_t due[$]);
+    if (due.size() != 0 && due[0].due < cycle) begin
+      report($sformatf(
+             "%s rule break of ID %0d not reported %0d cycles after its handshake",
+             channel,
+             due[0].id,
+             RULE_ERR_DELAY
+             ));
+      void'(due.pop_front());
+    end
+    if (valid) begin
+      if (due.size() == 0 || due[0].due != cycle) begin
+        report($sformatf(
+               "%s rule break of ID %0d reported with no handshake %0d cycles before",
+               channel,
+               id,
+               RULE_ERR_DELAY
+               ));
+      end else begin
+        if (id != due[0].id) begin
+          report($sformatf(
+                 "%s rule break reported with ID %0d, expected %0d", channel, id, due[0].id));
+        end
+        void'(due.pop_front());
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
-    if (rst_n && io_hn_ar_valid && hn_io_ar_ready) ar_handshakes++;
-    if (rst_n) rule_errs_seen += int'(io_regs_status.rd_axi_err) + int'(io_regs_status.wr_axi_err);
-    if (rst_n && io_hn_ar_valid && hn_io_ar_ready && rule_error(io_hn_ar)) rule_errs_expected++;
-    if (rst_n && io_hn_aw_valid && hn_io_aw_ready && rule_error(io_hn_aw)) rule_errs_expected++;
+    if (!rst_n) begin
+      rd_rule_due.delete();
+      wr_rule_due.delete();
+    end else begin
+      logic rd_break;
+      logic wr_break;
+      rd_break = io_hn_ar_valid && hn_io_ar_ready && rule_error(io_hn_ar);
+      wr_break = io_hn_aw_valid && hn_io_aw_ready && rule_error(io_hn_aw);
+      if (io_hn_ar_valid && hn_io_ar_ready) ar_handshakes++;
+      rule_errs_seen += int'(io_regs_status.rd_axi_err) + int'(io_regs_status.wr_axi_err);
+      rule_errs_expected += int'(rd_break) + int'(wr_break);
+      if (rd_break && wr_break) rule_pairs_sent++;
+      if (io_regs_status.rd_axi_err && io_regs_status.wr_axi_err) rule_pairs_seen++;
+      check_rule_event("read", io_regs_status.rd_axi_err, io_regs_status.rd_axi_err_id,
+                       rd_rule_due);
+      check_rule_event("write", io_regs_status.wr_axi_err, io_regs_status.wr_axi_err_id,
+                       wr_rule_due);
+      if (rd_break) rd_rule_due.push_back('{due: cycle + RULE_ERR_DELAY, id: io_hn_ar.id});
+      if (wr_break) wr_rule_due.push_back('{due: cycle + RULE_ERR_DELAY, id: io_hn_aw.id});
+    end
   end
 
   // READY AND VALID IN RESET AND INIT
@@ -1242,6 +1301,44 @@ module tb_iobridge;
     stream_mode = 1'b0;
   endtask
 
+  // A read and a write of size 64 bytes handshaken in one cycle, and another
+  // such pair in the next cycle. Both breaks of each pair are reported in one
+  // cycle, and none is lost.
+  task automatic rule_breaks_together();
+    longint unsigned base;
+    int unsigned pairs_sent;
+    int unsigned pairs_seen;
+    int unsigned seen;
+    gen_t read_burst;
+    gen_t write_burst;
+    base = REGION_BASE + 64'hb000;
+    pairs_sent = rule_pairs_sent;
+    pairs_seen = rule_pairs_seen;
+    seen = rule_errs_seen;
+    stream_mode = 1'b1;
+    @(negedge clk);
+    for (int unsigned n = 0; n < 2; n++) begin
+      read_burst = directed_burst(1'b0, n, base, AXI_BURST_INCR, 0);
+      read_burst.ax.size = 3'd6;
+      write_burst = directed_burst(1'b1, n + 2, base + 64'h40, AXI_BURST_INCR, 0);
+      write_burst.ax.size = 3'd6;
+      ar_queue.push_back(read_burst);
+      aw_queue.push_back(write_burst);
+    end
+    drain();
+    repeat (RULE_ERR_DELAY + 1) @(posedge clk);
+    if (rule_pairs_sent - pairs_sent != 2 || rule_pairs_seen - pairs_seen != 2
+        || rule_errs_seen - seen != 4) begin
+      report($sformatf(
+             "rule breaks together: %0d pairs sent, %0d pairs and %0d breaks reported, expected 2, 2 and 4",
+             rule_pairs_sent - pairs_sent,
+             rule_pairs_seen - pairs_seen,
+             rule_errs_seen - seen
+             ));
+    end
+    stream_mode = 1'b0;
+  endtask
+
   task automatic check_complete();
     foreach (recs[i]) begin
       if (!recs[i].sent) begin
@@ -1262,7 +1359,7 @@ module tb_iobridge;
     // Random traffic with retries, errors and backpressure
     run_bursts(RANDOM_BURSTS);
     check_complete();
-    if (rule_errs_seen != rule_errs_expected) begin
+    if (rule_errs_seen != rule_errs_expected || rule_errs_expected == 0) begin
       report($sformatf(
              "%0d AXI rule errors reported, %0d expected", rule_errs_seen, rule_errs_expected));
     end
@@ -1293,6 +1390,7 @@ module tb_iobridge;
     held_later_line_other_id();
     fixed_write_other_id();
     waiting_lines_other_id();
+    rule_breaks_together();
     check_complete();
     retry_rate = 15;
     err_rate   = 3;
@@ -1316,6 +1414,13 @@ module tb_iobridge;
       report($sformatf("streaming below %.2f beats per cycle", STREAM_MIN_RATE));
     end
     check_complete();
+    if (rule_errs_seen != rule_errs_expected) begin
+      report($sformatf(
+             "%0d AXI rule errors reported after the reset, %0d expected",
+             rule_errs_seen,
+             rule_errs_expected
+             ));
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
