@@ -91,13 +91,14 @@ module ihn_arb_chk
     $error;
   end
 
-  // Port requests hold until taken
+  // Port requests hold until taken. Only a dropped port's request may leave
+  // untaken, withdrawn by the crossbar as the port's link is lost.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_req_stable :
     assert property (xbar_arb_req_valid[port] && !arb_xbar_req_ready[port]
-                     |=> xbar_arb_req_valid[port] && $stable(
+                     |=> xbar_arb_req_valid[port] ? $stable(
         xbar_arb_req[port]
-    ))
+    ) : port_drop[port])
     else begin
       failures++;
       $error;

@@ -2138,8 +2138,19 @@ module tb_arb_hazard;
                      reserved));
     end
 
-    // The cluster forgets everything with the link
+    // A new request of the port waits at the input, because the pool is held for
+    // the credit grants and its response path is full. The crossbar withdraws
+    // it in the cycle the link falls, and the cluster forgets everything.
+    rsp_ready_mask[port] = 1'b0;
+    inject(port, line_in_set(1, 2), 1);
+    wait_cycles(20);
+    if (!cur_valid[port] || !xbar_arb_req_valid[port]) begin
+      fail("link loss: no request waits at the input as the link falls");
+    end
     regs_arb_cfg.link_up[port] = 1'b0;
+    cur_valid[port] = 1'b0;
+    xbar_arb_req_valid[port] = 1'b0;
+    rsp_ready_mask[port] = 1'b1;
     for (int c = 0; c < NUM_QOS; c++) begin
       reserved -= credits[port][c];
       credits[port][c] = 0;
