@@ -223,6 +223,16 @@ slice_retry_rsp.seeds := 1
 slice_retry_rsp.dut := ihn_slice
 slice_retry_rsp.defines := IHN_REVIEW_RETRY_RSP
 
+# A granted request with no credit grant held, answered RETRY and recorded as a
+# RESEND error, and its re-send after the CREDIT, which is not
+TESTS += slice_resend_err
+slice_resend_err.build := large
+slice_resend_err.top := tb_slice
+slice_resend_err.files := dv/unit/slice/tb_slice.sv
+slice_resend_err.seeds := 1
+slice_resend_err.dut := ihn_slice
+slice_resend_err.defines := IHN_RESEND_ERR
+
 # A lost-set broadcast whose owner's beat 0 comes before a false target's
 # answer without data
 TESTS += slice_stale_beat

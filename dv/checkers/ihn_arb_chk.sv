@@ -43,7 +43,11 @@ module ihn_arb_chk
     input pipe_op_t sf_op_s4,
     input pipe_op_t sf_op_s5,
 
-    input logic arb_regs_retry,
+    input logic      arb_regs_retry,
+    input logic      arb_regs_resend_err,
+    input port_idx_t arb_regs_resend_port,
+    input txn_t      arb_regs_resend_txn,
+    input op_e       arb_regs_resend_op,
 
     // Internal state
     input logic                                   init_done_q,
@@ -415,6 +419,33 @@ module ihn_arb_chk
       failures++;
       $error;
     end
+  end
+
+  // A granted re-send answered RETRY is recorded in the next cycle, and
+  // nothing else is
+  creq_t retry_req;
+  logic  retry_granted;
+
+  assign retry_req = xbar_arb_req[arb_trk_rsp_port];
+  assign retry_granted = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY && retry_req.granted;
+
+  a_resend_err :
+  assert property (retry_granted |=> arb_regs_resend_err && arb_regs_resend_port == $past(
+      arb_trk_rsp_port
+  ) && arb_regs_resend_txn == $past(
+      retry_req.txn
+  ) && arb_regs_resend_op == $past(
+      retry_req.op
+  ))
+  else begin
+    failures++;
+    $error;
+  end
+  a_resend_err_cause :
+  assert property (arb_regs_resend_err |-> $past(retry_granted))
+  else begin
+    failures++;
+    $error;
   end
 
   a_credit_rsp :

@@ -54,6 +54,10 @@ module ihn_arb
     input  pipe_op_t sf_op_s5,
 
     output logic       arb_regs_retry,
+    output logic       arb_regs_resend_err,   // a granted re-send with no credit grant retried
+    output port_idx_t  arb_regs_resend_port,
+    output txn_t       arb_regs_resend_txn,
+    output op_e        arb_regs_resend_op,
     output cport_vec_t arb_regs_sweep_done
 );
 
@@ -551,6 +555,28 @@ module ihn_arb
       event_port_q  <= port_win;
       event_class_q <= port_win_class;
       event_wait_q  <= port_win_wait;
+    end
+  end
+
+  // RESEND ERROR
+  // A winner retried with granted set holds no credit grant for its port and class
+  logic resend_err;
+
+  assign resend_err = port_retry_go && port_go_granted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_regs_resend_err <= 1'b0;
+    end else begin
+      arb_regs_resend_err <= resend_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resend_err) begin
+      arb_regs_resend_port <= port_idx_t'(port_win);
+      arb_regs_resend_txn  <= port_win_req.txn;
+      arb_regs_resend_op   <= port_win_req.op;
     end
   end
 

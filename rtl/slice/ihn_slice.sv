@@ -83,6 +83,10 @@ module ihn_slice
   port_vec_t     trk_arb_rsp_ready;
   logic          sf_arb_init_done;
   logic          arb_regs_retry;
+  logic          arb_regs_resend_err;
+  port_idx_t     arb_regs_resend_port;
+  txn_t          arb_regs_resend_txn;
+  op_e           arb_regs_resend_op;
   cport_vec_t    arb_regs_sweep_done;
 
   // HAZARD UNIT
@@ -283,6 +287,10 @@ module ihn_slice
       .sf_op_s4             (sf_op_s4),
       .sf_op_s5             (sf_op_s5),
       .arb_regs_retry       (arb_regs_retry),
+      .arb_regs_resend_err  (arb_regs_resend_err),
+      .arb_regs_resend_port (arb_regs_resend_port),
+      .arb_regs_resend_txn  (arb_regs_resend_txn),
+      .arb_regs_resend_op   (arb_regs_resend_op),
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
@@ -705,6 +713,10 @@ module ihn_slice
     slc_regs_status.held_err_port = dec_regs_held_port;
     slc_regs_status.held_err_txn = dec_regs_held_txn;
     slc_regs_status.held_err_op = dec_regs_held_op;
+    slc_regs_status.resend_err = arb_regs_resend_err;
+    slc_regs_status.resend_err_port = arb_regs_resend_port;
+    slc_regs_status.resend_err_txn = arb_regs_resend_txn;
+    slc_regs_status.resend_err_op = arb_regs_resend_op;
     // A sweep in s4 and a lookup in s3 can both find exit errors in one cycle
     slc_regs_status.exerr = sf_regs_exerr || dec_regs_exerr;
     for (int unsigned port = 0; port < NUM_CPORTS; port++) begin

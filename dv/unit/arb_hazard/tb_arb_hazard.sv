@@ -58,6 +58,10 @@ module tb_arb_hazard;
   pipe_op_t                     sf_op_s4;
   pipe_op_t                     sf_op_s5;
   logic                         arb_regs_retry;
+  logic                         arb_regs_resend_err;
+  port_idx_t                    arb_regs_resend_port;
+  txn_t                         arb_regs_resend_txn;
+  op_e                          arb_regs_resend_op;
   cport_vec_t                   arb_regs_sweep_done;
   logic                         haz_dec_sleep_s1;
   logic                         dec_haz_victim_valid_s4;
@@ -124,6 +128,10 @@ module tb_arb_hazard;
       .sf_op_s4             (sf_op_s4),
       .sf_op_s5             (sf_op_s5),
       .arb_regs_retry       (arb_regs_retry),
+      .arb_regs_resend_err  (arb_regs_resend_err),
+      .arb_regs_resend_port (arb_regs_resend_port),
+      .arb_regs_resend_txn  (arb_regs_resend_txn),
+      .arb_regs_resend_op   (arb_regs_resend_op),
       .arb_regs_sweep_done  (arb_regs_sweep_done)
   );
 
@@ -362,6 +370,12 @@ module tb_arb_hazard;
   int unsigned n_dbg;
   int unsigned n_clr;
   int unsigned n_bad;
+  int unsigned n_resend_err;
+
+  // RESEND error due in this cycle, from a granted request retried in the one before
+  bit resend_due;
+  creq_t resend_due_req;
+  int resend_due_port;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -910,6 +924,27 @@ module tb_arb_hazard;
       end
     end
 
+    // A granted request retried in the previous cycle is a RESEND error, and
+    // nothing else is
+    if (arb_regs_resend_err !== resend_due) begin
+      fail($sformatf("RESEND error %b, expected %b", arb_regs_resend_err, resend_due));
+    end else if (resend_due && (int'(arb_regs_resend_port) != resend_due_port
+        || arb_regs_resend_txn != resend_due_req.txn || arb_regs_resend_op != resend_due_req.op)) begin
+      fail($sformatf(
+           "RESEND error of port %0d txn %0d op %s, expected port %0d txn %0d op %s",
+           arb_regs_resend_port,
+           arb_regs_resend_txn,
+           arb_regs_resend_op.name(),
+           resend_due_port,
+           resend_due_req.txn,
+           resend_due_req.op.name()
+           ));
+    end
+    if (arb_regs_resend_err) begin
+      n_resend_err++;
+    end
+    resend_due = 1'b0;
+
     // Port requests. While an aged port and class waits, new requests below the
     // top class are retried.
     aged_waiting_model = oldest_type() >= 0;
@@ -943,6 +978,11 @@ module tb_arb_hazard;
           end
           if (cur_item[p].kind == K_RESEND) begin
             fail($sformatf("port %0d: granted re-send retried", p));
+          end
+          if (req.granted) begin
+            resend_due = 1'b1;
+            resend_due_req = req;
+            resend_due_port = int'(p);
           end
           if (cur_item[p].kind == K_NEW && contfree - reserved_before > class_floor(c)
               && !(c < NUM_QOS - 1 && aged_waiting_model)) begin
@@ -1826,6 +1866,8 @@ module tb_arb_hazard;
     int inject_n [NUM_QOS];
     int allocs;
     int bad_port;
+    int unsigned bad_errors;
+    int unsigned bad_resends;
     bad_port = NUM_PORTS - 1;
     inject_n[0] = NUM_TRK - 8 + 3;
     inject_n[1] = 4;
@@ -1860,14 +1902,24 @@ module tb_arb_hazard;
       fail("class reservations: pool not used up");
     end
 
-    // Protocol error: a granted flag with no credit is retried
+    // Protocol error: a granted flag with no credit is retried and recorded as
+    // a RESEND error, and its proper re-send after the credit grant is not
+    bad_errors  = n_resend_err;
+    bad_resends = n_resend;
     inject(bad_port, 0, 2, K_BAD_RESEND);
     n_bad++;
     for (int n = 0; n < 200 && (pend_q[bad_port].size() != 0 || cur_valid[bad_port]); n++) begin
       @(negedge clk);
     end
+    wait_cycles(2);
     if (uncredited[bad_port][2] != 1) begin
       fail("granted re-send without a credit was not retried");
+    end
+    if (n_resend_err - bad_errors != 1) begin
+      fail($sformatf(
+           "granted re-send without a credit: %0d RESEND errors, expected 1",
+           n_resend_err - bad_errors
+           ));
     end
 
     // Credit grants follow class order as trackers come back, first a batch at once
@@ -1906,6 +1958,14 @@ module tb_arb_hazard;
     end
     resend_pct = 100;
     drain("reservations");
+    if (n_resend_err - bad_errors != 1 || n_resend == bad_resends
+        || uncredited[bad_port][2] != 0) begin
+      fail($sformatf(
+           "reservations: %0d RESEND errors over %0d proper re-sends, expected 1 and the bad one re-sent",
+           n_resend_err - bad_errors,
+           n_resend - bad_resends
+           ));
+    end
   endtask
 
   // Retried requests age into the credit grants. Class 0 is retried before class 1
@@ -2451,6 +2511,7 @@ module tb_arb_hazard;
       end
     end
     reserved = 0;
+    resend_due = 1'b0;
     random_on = 1'b0;
     hold_new = 1'b0;
     gen_pm = 0;
@@ -2517,8 +2578,12 @@ module tb_arb_hazard;
     test_random("random, short flows", 10000, 1, 6, 20, 8, 2400);
     test_reset();
 
-    $display("allocations %0d, retries %0d, credits %0d, re-sends %0d, protocol errors %0d",
-             n_alloc, n_retry, n_credit, n_resend, n_bad);
+    $display(
+        "allocations %0d, retries %0d, credits %0d, re-sends %0d, protocol errors %0d recorded %0d times",
+        n_alloc, n_retry, n_credit, n_resend, n_bad, n_resend_err);
+    if (n_resend_err != n_bad) begin
+      fail($sformatf("%0d RESEND errors recorded for %0d sent", n_resend_err, n_bad));
+    end
     $display("sleeps %0d, wake-ups %0d, link-cycle wake-ups %0d, reruns %0d, victims %0d", n_sleep,
              n_wake, n_direct_wake, n_rerun, n_victim);
     $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,

@@ -3483,6 +3483,69 @@ module tb_slice;
     check_inclusion();
   endtask
 
+  // RESEND ERRORS
+  // Only the resend case sends a granted request that holds no credit grant, so
+  // a RESEND error anywhere else is a failure. The error is recorded in the
+  // cycle after the request is taken.
+  int          resend_port = -1;
+  int unsigned resend_txn = 0;
+  longint      resend_taken = -1;
+  int unsigned resend_errors = 0;
+
+  always begin
+    @(negedge clk);
+    #1;
+    if (rst_n) begin
+      if (status.resend_err) begin
+        resend_errors++;
+        check(resend_port >= 0 && resend_taken == cycle - 1
+              && int'(status.resend_err_port) == resend_port
+              && int'(status.resend_err_txn) == resend_txn
+              && status.resend_err_op == OP_READ_SHARED, $sformatf(
+              "RESEND error of port %0d txn %0d op %s, expected only for port %0d txn %0d taken in cycle %0d",
+              status.resend_err_port, status.resend_err_txn, status.resend_err_op.name(),
+              resend_port, resend_txn, resend_taken + 1));
+      end
+      if (resend_port >= 0 && resend_taken < 0 && req_valid[resend_port] && req_ready[resend_port]
+          && req[resend_port].granted && int'(req[resend_port].txn) == resend_txn) begin
+        resend_taken = cycle;
+      end
+    end
+  end
+
+  // A READ_SHARED with granted set and no credit grant held for its port, slice
+  // and class is answered RETRY and recorded as a RESEND error with its port,
+  // txn and op. Its re-send after the CREDIT completes and records nothing.
+  task automatic test_resend_error();
+    localparam int unsigned PORT = 2;
+    int unsigned txn;
+    int unsigned credits_before;
+    int unsigned retries_before;
+    int unsigned granted_before;
+    longint start;
+    credits_before = port_credits[PORT];
+    retries_before = port_retries[PORT];
+    granted_before = granted_taken[PORT];
+    txn = issue(PORT, OP_READ_SHARED, make_line(70, 'h950));
+    req_queue[PORT][$].granted = 1'b1;
+    resend_port = PORT;
+    resend_txn = txn;
+    start = cycle;
+    while (txns[PORT][txn].valid && cycle - start < 2000) @(posedge clk);
+    check(!txns[PORT][txn].valid, "resend error: the read did not complete");
+    quiesce("resend error");
+    $display("resend error: RETRY %0d, CREDIT %0d, granted requests taken %0d, RESEND errors %0d",
+             port_retries[PORT] - retries_before, port_credits[PORT] - credits_before,
+             granted_taken[PORT] - granted_before, resend_errors);
+    check(txns[PORT][txn].retried && port_retries[PORT] - retries_before == 1
+          && port_credits[PORT] - credits_before == 1, "resend error: not one RETRY and one CREDIT");
+    check(granted_taken[PORT] - granted_before == 2,
+          "resend error: the request and its re-send were not both taken");
+    check(resend_errors == 1, $sformatf(
+          "resend error: %0d RESEND errors, expected 1", resend_errors));
+    resend_port = -1;
+  endtask
+
   task automatic finish_review(string what);
     $display("tb_slice %s: %0d checks, %0d errors", what, checks, errors);
     if (errors == 0) begin
@@ -3527,6 +3590,9 @@ module tb_slice;
 `elsif IHN_REVIEW_RETRY_RSP
     review_retry_with_response();
     finish_review("review, RETRY and a tracker response in one cycle");
+`elsif IHN_RESEND_ERR
+    test_resend_error();
+    finish_review("granted request with no credit grant");
 `elsif IHN_REVIEW_TABLE_RELEASE
     review_table_release();
     finish_review("review, comp-ack table release at the mask read");
