@@ -1399,6 +1399,17 @@ module ihn_tb_cluster
     end
   end
 
+  // LINK ANSWER AT ONCE
+  // The wait state is entered on the falling edge of the request's first cycle, so the next
+  // rising edge raises the acknowledge
+  always @(negedge clk) begin
+    if (cfg_link_ack_at_once[PORT] && link_state == LK_DOWN && hn_cl_link_req === 1'b1 &&
+        cfg_want_link[PORT] && !need_req_low) begin
+      link_delay = 0;
+      link_state = LK_RAISE;
+    end
+  end
+
   // Outstanding requests, for a hang report
   function automatic void dump();
     for (int t = 0; t < NUM_TXN; t++) begin

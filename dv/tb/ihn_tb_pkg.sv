@@ -428,6 +428,9 @@ package ihn_tb_pkg;
 
   bit          cfg_drop_link [NUM_CPORTS] = '{default: 1'b0};
   longint      link_drop_cycle [NUM_CPORTS] = '{default: -1};
+  // With cfg_link_ack_at_once set, a cluster raises its acknowledge in the cycle after the
+  // first one in which the link request is high, the earliest that a registered cluster can
+  bit          cfg_link_ack_at_once [NUM_CPORTS] = '{default: 1'b0};
   int          dropped_lines [$];  // lines a cluster held dirty when it dropped its link
   stray_t      stray_queue [NUM_CPORTS][$];
   int unsigned stray_sent [NUM_CPORTS] = '{default: 0};
