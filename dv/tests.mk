@@ -802,6 +802,19 @@ tb_top_link_pending_ack_small.test := tb_top_link_pending
 tb_top_link_pending_ack_small.plusargs := +link_pending_ack
 tb_top_link_pending_ack_small.seeds := 1
 
+# Design review row R11-1: a port outside the domain loses its link around the send of its only read
+TESTS += tb_top_loss_outside
+tb_top_loss_outside.build := large
+tb_top_loss_outside.bench := top
+tb_top_loss_outside.test := tb_top_loss_outside
+tb_top_loss_outside.seeds := 1 2
+
+TESTS += tb_top_loss_outside_small
+tb_top_loss_outside_small.build := small
+tb_top_loss_outside_small.bench := top
+tb_top_loss_outside_small.test := tb_top_loss_outside
+tb_top_loss_outside_small.seeds := 1 2
+
 TESTS += tb_top_stray
 tb_top_stray.build := large
 tb_top_stray.bench := top
