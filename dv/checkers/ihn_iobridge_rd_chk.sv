@@ -27,6 +27,8 @@ module ihn_iobridge_rd_chk
     input logic  [         RD_BURST_W-1:0]                next_idx_q,
     input logic  [          RD_BURSTS-1:0]                burst_valid_q,
     input logic  [          RD_BURSTS-1:0]                burst_split_done_q,
+    input logic  [          RD_BURSTS-1:0]                burst_first_valid_q,
+    input logic  [          RD_BURSTS-1:0]                burst_cur_in_q,
     input logic  [          RD_BURSTS-1:0][RD_BURSTS-1:0] burst_older_q,
     input logic  [          RD_BURSTS-1:0][RD_BURSTS-1:0] burst_same_id_q,
     input logic  [          RD_BURSTS-1:0]                r_finish_onehot,
@@ -108,6 +110,12 @@ module ihn_iobridge_rd_chk
   assert property (r_start && !burst_split_done_q[next_idx_q] |-> !older_left);
   a_park_onehot :
   assert property ($onehot0(r_park_onehot));
+
+  // BURST TABLE AFTER RESET
+  // Every flag of the burst table is clear in the first cycle out of reset
+  a_table_reset_clear :
+  assert property ($rose(rst_n) |-> burst_valid_q == '0 && burst_split_done_q == '0
+                   && burst_first_valid_q == '0 && burst_cur_in_q == '0);
 
 endmodule
 
