@@ -1760,6 +1760,8 @@ held:
   judged in the next cycle gives a report two cycles after the handshake.
 
 Row R11-3 predates the change and was met while working the RESEND cases.
+R11-2 and R11-3 are open and stand in the known issues of the verification
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -1794,12 +1796,13 @@ Row R11-3 predates the change and was met while working the RESEND cases.
        the s0 cycle of the take. The architecture should give the cycles
        from a take to busy at the register block, so that the window can be
        checked against them.
-     - planned: a port outside the domain whose read is taken in s0 in the
-       last cycle of its link, with a cluster model that raises its
-       acknowledge in the cycle the request rises. The link request must
-       stay low until the read's tracker is free, and no beat of the read
-       may reach the port. ``unit_regs`` drives busy after a drop, but the
-       verification plan names only the LINK count as its check
+     - ``tb_top_loss_outside(_small)`` passes: the fall is swept over the
+       eleven cycles around the read's send, with a cluster that answers the
+       request one cycle after it rises, and in the try where the slice took
+       the read in ``F`` the request stayed low until 6 cycles after the
+       read's last R beat and no beat reached the port. The RTL holds the
+       link, so the fault is one of the text, which still does not give the
+       cycles from a take to busy at the register block (open)
    * - R11-2
      - Port 2 is outside the domain and idle. Its acknowledge is low in
        ``F`` only, because the cluster's reset lasts one cycle and, having
