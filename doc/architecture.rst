@@ -1148,7 +1148,9 @@ Read side:
   the oldest of its ID, so no later burst of that ID starts before it ends,
   and it is picked again like any other burst once its line is in. The hint
   that another ID can go is registered, so a park depends on flops only. A
-  line is never left half sent, because its done flag only rises, and a
+  line is never left half sent, because its done flag only rises, except the
+  first line of a WRAP burst that starts inside it, whose part before the
+  wrap and part after it may be split by a park, as the interface allows. A
   burst that breaks the rules never parks.
 
 Write side:

@@ -1184,10 +1184,9 @@ and none of the other tests named below was run by it.
        ID only after a beat whose next beat lies in another line holds, and
        that is what the harness checks.
      - low
-     - Open. The interface and the architecture state that the first line
-       of a wrap that starts inside it may be split around a park, or the
-       R engine does not park a wrap before its first line is whole. No
-       master is harmed, because each beat carries its ID.
+     - The interface and the architecture now state that the first line of
+       a wrap that starts inside it may be split around a park. No master is
+       harmed, because each beat carries its ID.
      - run: that WRAP read with its second line held 400 cycles and a
        one-line read of ID 1 behind it, added to ``unit_iobridge`` on a copy
        of ``aa4c530``. ID 1 is answered 125 cycles into the hold, after one
