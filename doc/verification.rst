@@ -553,8 +553,10 @@ They are compiled into every test, top level and unit alike.
      - stable port requests, one pipe operation per cycle per slice (one
        filter lookup), the set interlock against s1 to s5, register
        operations kept out of the sweep's next two sets, allocation of free
-       trackers only, RETRY, a granted re-send never retried, no tracker both
-       free and ack-only, every reservation backed by a free or ack-only
+       trackers only, RETRY, a granted re-send never retried, a RESEND error
+       exactly in the cycle after a winner with ``granted`` set is retried,
+       a waiting request withdrawn only in a cycle in which its port is
+       dropped, no tracker both free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
        every reservation. The progress properties of the arbiter's proof
        (see Formal proofs)
@@ -604,11 +606,14 @@ They are compiled into every test, top level and unit alike.
        it, and the line is not sent again from the buffer
    * - ``ihn_memif_chk``
      - AR, AW and W stable while waiting, one read per tracker, read data
-       expected, one-line bursts, write queue room, ``hn_mem_r_ready`` never
-       low after reset, a forwardable pair followed at once by its beat 1
+       expected, one-line bursts, write queue room, ``hn_mem_r_ready`` and
+       ``hn_mem_b_ready`` low in reset and never low after it, a forwardable
+       pair followed at once by its beat 1
    * - ``ihn_cport_chk``, ``ihn_cport_rx_chk``, ``ihn_cport_tx_chk``
-     - link handshake, nothing moves while the link is down, translation,
-       every receive buffer slot accounted for, send credits never exceeded
+     - link handshake, nothing moves while the link is down, a message in
+       the first cycle of the link checked as a message without credit on its
+       own channel, no credit error outside the link, translation, every
+       receive buffer slot accounted for, send credits never exceeded
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
@@ -628,8 +633,9 @@ They are compiled into every test, top level and unit alike.
        line is sent, a burst that starts or resumes on R the oldest of
        its ID (and of all bursts while it is still being split), a free
        write entry for the line in the close stage, the count of free write
-       entries equal to the free flags, and the room flag only with a free
-       entry
+       entries equal to the free flags, the room flag only with a free
+       entry, and every flag of the read burst table clear in the first
+       cycle out of reset
    * - ``ihn_iobridge_wr_burst_chk``
      - a free write burst slot of the I/O bridge counts no line requests
    * - ``ihn_arb_pool_chk``
@@ -638,7 +644,8 @@ They are compiled into every test, top level and unit alike.
        at most 3
    * - ``ihn_regs_chk``, ``ihn_regs_port_chk``
      - APB protocol, interrupt, slice handshakes, tables frozen and never
-       written in the domain, coherence handshake states
+       written in the domain, coherence handshake states, a link lost in the
+       domain held from the cycle in which the register block sees the fall
    * - ``ihn_fifo_chk``, ``ihn_rr_arb_chk``, ``ihn_ram_1r1w_chk``
      - FIFO handshakes, flags and count, a one-hot grant of a requester only,
        RAM addresses in range
@@ -844,6 +851,13 @@ A name with ``(_small)`` runs on both builds.
        owner's line, memory must hold it, and each of the two sweeps must
        make a claim in the cycle in which port 2's claim is forgotten, at
        the snoop's end in the first and before it in the second
+   * - ``slice_resend_err``
+     - a READ_SHARED with ``granted`` set whose port and class hold no
+       credit grant is answered with one RETRY and later one CREDIT, and the
+       slice reports one RESEND error with the request's port, ``txn`` and
+       canonical request in the cycle after the request is taken. Its
+       re-send after the CREDIT completes with no error. Every other slice
+       test fails on any RESEND error
    * - ``slice_table_release``
      - design review row R6-1: in a set full of port 2's dirty lines, port 0
        reads line L unique and stores to it with its COMP_ACK held back, so
@@ -879,7 +893,9 @@ A name with ``(_small)`` runs on both builds.
        request order with the right line data, up to two writes per tracker,
        and the line, response and ``WRITE`` flag of every error record. An
        error on B in the cycle of one on R must be reported in that cycle as
-       the second error, and the run must see at least one such cycle
+       the second error, and the run must see at least one such cycle. Both
+       readies must be low in every cycle of reset and high from the first
+       cycle after it
    * - ``unit_cport(_small)``
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
@@ -887,8 +903,10 @@ A name with ``(_small)`` runs on both builds.
        without credit on every channel, a full local response queue, a cluster
        reset alone with the link held down by the register block, a home
        reset with the acknowledge left high, a response in
-       the first cycle of the link, random traffic, the acknowledge dropped in
-       mid-traffic again and again
+       the first cycle of the link, a REQ, a RSP and a DAT message with one
+       credit pulse per outbound channel in the first cycle of the link (three
+       CREDIT errors on channels 0 to 2, the pulses counted), random traffic,
+       the acknowledge dropped in mid-traffic again and again
    * - ``unit_xbar(_small)``
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
@@ -916,7 +934,10 @@ A name with ``(_small)`` runs on both builds.
        behind it, whose R must follow its data within one memory latency,
        and streaming reads and
        writes with read data and COMP 100 cycles after the request, which
-       must reach 0.9 beats per cycle
+       must reach 0.9 beats per cycle. Every rule-break event must come
+       exactly two cycles after its own AR or AW handshake with its ID, and
+       two rule-breaking read and write pairs handshaken in consecutive
+       cycles must give one pair of events per cycle, four in all
    * - ``unit_regs(_small)``
      - register block over APB: reset values, unmapped, misaligned and partial
        accesses, table protection, init slice by slice, entry and exit on every
@@ -932,7 +953,13 @@ A name with ``(_small)`` runs on both builds.
        with nothing outstanding, and with busy seen only after the drop
        (counted once), MERR WRITE, R and B errors in one cycle, CE_COUNT by
        words, UE OVERFLOW within one operation,
-       I/O CNT_REQ and PERR AXI, QoS registers, debug read and lost-flag
+       I/O CNT_REQ and PERR AXI, a read and a write rule break in one cycle
+       (the read recorded first, counted twice) and two such pairs in
+       consecutive cycles (counted four times), RESEND records of a slice
+       (KIND 7, the request's ``txn`` and canonical request, the interrupt)
+       and a HELD and a RESEND error in one cycle, ``PORT_STATUS`` with both
+       link levels driven, a link lost in the domain held low from the cycle
+       the fall is seen, QoS registers, debug read and lost-flag
        clear, reset in mid-operation with an access in the first cycle after
        it
 
@@ -1014,7 +1041,7 @@ the large build only.
      - one port returns a data credit every 4 cycles with twice the reads
        outstanding, and every other port must keep 90 % of its read rate
        alone
-   * - ``tb_top_wb_race``
+   * - ``tb_top_wb_race(_small)``
      - 24 rounds of a write-back held or sent while another port's read
        snoops the line, from MESI and MEI owners
    * - ``tb_top_backinv(_small)``
@@ -1105,6 +1132,15 @@ the large build only.
        full of class 0 requests), and again with one read just sent. Each
        drop is one PERR LINK, the port relinks, enters the domain and works
        with the others
+   * - ``tb_top_loss_outside(_small)``
+     - design review row R11-1: the last caching port, outside the domain,
+       sends one READ_ONCE, and its acknowledge falls 1 to 11 cycles later,
+       one try per offset, with a cluster that raises its acknowledge one
+       cycle after the request rises. The request must not rise before the
+       read's last R beat, no message of the lost session may reach the port
+       after the fall, and each try records one PERR LINK. The test prints
+       which tries met the window (the read taken by a slice and not yet
+       answered at the fall)
    * - ``tb_top_link_pending_ack(_small)``
      - design review row R5-6: a port outside the domain sends READ_ONCE
        under the other ports' traffic and drops its link acknowledge in the
