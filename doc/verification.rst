@@ -2912,74 +2912,125 @@ Failing tests and missed targets:
   build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
   its ports, which no slice-level budget has set, so its figures do not
   stand for the whole top.
-* ``ihn_tracker`` of the small build misses setup after layout by 50.4 ps
-  at the slow corner (-1,189 ps total over 84 endpoints, ``make pnr
-  PNR_TOP=ihn_tracker``). Every failing path found runs from the input
-  ``dp_trk_send_ready[0]`` to the outputs ``trk_dp_send[*]`` (-50.4 to
-  -33.2 ps), which in the unit alone takes 30 % of the period at each end.
-  In the whole top this is a path from the data path through the tracker
-  and back, whose real budget only a layout of the slice can give. Hold is
-  met at the fast corner with 10.5 ps (``history_set_q`` shift registers).
-* ``ihn_arb`` of the small build misses setup after layout by 48.8 ps at the
-  slow corner (-4,803 ps total over 151 endpoints, ``make pnr
-  PNR_TOP=ihn_arb``). The worst paths run from the inputs ``sf_op_s1[29]``
-  and ``xbar_arb_req[74]`` and ``[226]`` to the s0 operation
-  ``arb_sf_op_s0`` (-48.8 to -43.5 ps), again input to output through the
-  unit, with 30 % of the period at each end. Hold is met (6.9 ps at the
-  fast corner, from ``regs_arb_cfg`` into ``link_up_q``).
-* ``ihn_memif`` of the small build missed hold after layout by 100.4 ps
-  at the slow corner and 63.3 ps at the fast one, on 21 endpoints from the
-  AXI R inputs straight into the read register, because the ports' minimum
-  input delay of 2 % of the period (35 ps) was given against the ideal
-  clock while the clock tree brought the capturing flop's clock some 154 ps
-  later, and hold repair stopped at its buffer limit (RSZ-0508). The layout
-  SDC now gives the port delays against a virtual clock whose source latency
-  is the expected insertion delay of 150 ps (see the port timing in the
-  interface specification). With it and the memory interface's edge
-  registers, ``make pnr PNR_BUILD=small PNR_TOP=ihn_memif`` meets setup and
-  hold at both corners: setup 349.7 ps and hold 29.7 ps at the slow corner,
-  setup 759.5 ps and hold 15.9 ps at the fast one, no failing endpoint,
-  24,370 cells, no routing violation, and the routed netlist proved
+* ``ihn_tracker``, ``ihn_hazard``, ``ihn_decide``, ``ihn_snoop`` and
+  ``ihn_sf`` were last laid out at the RTL of 3f54721, with the earlier
+  SDC that gave the port delays against the ideal clock. This round's fixes
+  to the interface rules (from 879d97c on) did not touch their files. Their
+  files did change after 3f54721, though: 18 commits to the tracker's files
+  (the beat claims, the spare line and the snoop-data write among them), 7
+  to the snoop engine (the snoop sink among them), 4 to the hazard unit (the
+  comp-ack table and the tracker lines held in the pending-line CAM), 4 to
+  the filter (its read stage and the s4 pick) and 2 to the decide stage,
+  besides 4 to the shared package and 4 to the library. Their layout
+  figures are therefore those of an older RTL and SDC, and none of the five
+  has been laid out again.
+* ``ihn_tracker`` of the small build, at the RTL of 3f54721, missed setup
+  after layout by 50.4 ps at the slow corner (-1,189 ps total over 84
+  endpoints, ``make pnr PNR_TOP=ihn_tracker``). Every failing path found
+  ran from the input ``dp_trk_send_ready[0]`` to the outputs
+  ``trk_dp_send[*]`` (-50.4 to -33.2 ps), which in the unit alone takes 30 %
+  of the period at each end. In the whole top this is a path from the data
+  path through the tracker and back, whose real budget only a layout of the
+  slice can give. Hold was met at the fast corner with 10.5 ps
+  (``history_set_q`` shift registers).
+* ``ihn_arb`` of the small build, laid out at 6461cbc, misses setup by
+  85.9 ps at the slow corner (-13,487 ps total over 229 endpoints, ``make
+  pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every failing endpoint is an
+  output, and the worst paths run from the inputs ``xbar_arb_req[228]`` and
+  ``xbar_arb_req[95]`` to the s0 operation ``arb_sf_op_s0`` (-85.9 to
+  -84.4 ps over the ten worst), input to output through the unit with 30 %
+  of the period at each end. The register endpoints meet setup, the worst
+  with 32.4 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
+  The arbiter also misses hold at the fast corner by 2.2 ps (-5.4 ps total
+  over 4 endpoints), on the new RESEND outputs, each driven straight from
+  its flop: ``arb_regs_resend_err`` (-2.2 ps), ``arb_regs_resend_txn[5]``
+  (-1.6 ps) and ``arb_regs_resend_port[0]`` and ``[1]`` (-1.4 and -0.2 ps).
+  The clock tree reaches those flops about 68 ps after the clock pin at the
+  fast corner, where the SDC's virtual clock assumes 150 ps, so the 35 ps
+  minimum output delay is not covered. At 3f54721 the arbiter missed setup
+  by 48.8 ps on the same kind of path and met hold.
+* ``ihn_regs`` of the small build, laid out at 4eecb9d (its RTL is the
+  same at 6461cbc), meets setup with 331.5 ps at the slow corner but misses
+  hold at the fast corner by 1.4 ps (-3.9 ps total over 3 endpoints,
+  ``make pnr PNR_BUILD=small PNR_TOP=ihn_regs``). The three paths run from
+  each caching port's ``g_cport[*].u_port.sweep_q`` straight to the output
+  ``regs_slc_cfg[0]`` to ``[2]`` (-1.4, -1.4 and -1.1 ps), the same case
+  as the arbiter's RESEND outputs, with the flops clocked about 73 ps after
+  the clock pin. Hold repair after clock tree synthesis found no violation,
+  and the flow runs no repair after routing (``SKIP_INCREMENTAL_REPAIR``).
+  At 3f54721, with the port delays against the ideal clock, the register
+  block met hold with 11.4 ps.
+* ``ihn_memif`` of the small build missed hold after layout at 3f54721 by
+  100.4 ps at the slow corner and 63.3 ps at the fast one, on 21 endpoints
+  from the AXI R inputs straight into the read register, because the ports'
+  minimum input delay of 2 % of the period (35 ps) was given against the
+  ideal clock while the clock tree brought the capturing flop's clock some
+  154 ps later, and hold repair stopped at its buffer limit (RSZ-0508). The
+  layout SDC now gives the port delays against a virtual clock whose source
+  latency is the expected insertion delay of 150 ps (see the port timing in
+  the interface specification). With it and the memory interface's edge
+  registers, ``make pnr PNR_BUILD=small PNR_TOP=ihn_memif`` at 6461cbc meets
+  setup and hold at both corners: setup 367.7 ps and hold 31.8 ps at the
+  slow corner, setup 791.9 ps and hold 4.8 ps at the fast one (the read data
+  register ``r_q`` to the outputs ``mem_dp_rd_data``), no failing endpoint,
+  24,094 cells, no routing violation, and the routed netlist proved
   equivalent to the RTL.
-* ``ihn_cport`` (port 0) of the small build missed hold after layout by
-  99.6 ps at the slow corner and 58.0 ps at the fast one, on 157 endpoints
-  from the crossbar's data inputs ``xbar_cp_dat[*]`` into the outbound data
-  register ``u_dat_tx.out_data_q``, the same fault of the port budget as in
-  ``ihn_memif``. With the virtual clock of the layout SDC, ``make pnr
-  PNR_BUILD=small PNR_TOP=ihn_cport`` meets setup and hold at both corners:
-  setup 163.2 ps and hold 13.6 ps at the slow corner, setup 414.7 ps and
-  hold 9.9 ps at the fast one, no failing endpoint, 15,323 cells, no routing
-  violation, and the routed netlist proved equivalent to the RTL.
-* ``ihn_iobridge`` (port 0) of the small build, 161,553 cells after layout
-  with 4 register-file macros (``make pnr PNR_TOP=ihn_iobridge``), routes
-  clean but misses hold by 285.2 ps at the slow corner and 167.2 ps at the
-  fast one, on 1,493 endpoints, and setup by 2.8 ps on one endpoint
-  (``io_hn_w[31]`` into ``u_wr.slot_be_q[848]``). The hold paths run from
-  the AXI W data ``io_hn_w[*]`` (ports of the whole top) straight into the
-  write gather registers ``u_wr.asm_data_q`` and ``u_wr.hold_data_q``
-  (-167.2 to -164.5 ps at the fast corner). Its clock tree has a latency of
-  160 to 388 ps (228 ps of skew), and hold repair stopped at its buffer
-  limit (RSZ-0508) after 27,638 buffers, which are most of the growth from
-  126,868 cells at synthesis. That layout was made with the port delays
-  against the ideal clock, before the layout SDC's virtual clock, and the
-  bridge has not been laid out again.
+* ``ihn_cport`` (port 0) of the small build missed hold after layout at
+  3f54721 by 99.6 ps at the slow corner and 58.0 ps at the fast one, on 157
+  endpoints from the crossbar's data inputs ``xbar_cp_dat[*]`` into the
+  outbound data register ``u_dat_tx.out_data_q``, the same fault of the port
+  budget as in ``ihn_memif``. With the virtual clock of the layout SDC,
+  ``make pnr PNR_BUILD=small PNR_TOP=ihn_cport`` at 4eecb9d (its RTL is the
+  same at 6461cbc) meets setup and hold at both corners: setup 131.4 ps and
+  hold 21.2 ps at the slow corner, setup 401.1 ps and hold 14.6 ps at the
+  fast one, no failing endpoint, 15,800 cells, no routing violation, and the
+  routed netlist proved equivalent to the RTL.
+* ``ihn_iobridge`` (port 0) of the small build, laid out at 6461cbc
+  (``make pnr PNR_BUILD=small PNR_TOP=ihn_iobridge``), does not route clean.
+  It has 132,013 cells at synthesis and 152,186 after layout, with 18
+  register-file macros (eight of 128x64 in the read data buffer and ten of
+  64x64 in the write side's RAMs), in a core of 48,731 um2 at 48.5 %
+  utilization. The router stopped after four rounds, once the count no
+  longer fell, with 1,204 violations on 154,049 nets: 554 metal spacing,
+  300 shorts, 259 end-of-line keep-out, 50 end-of-line spacing, 35 cut
+  spacing, 3 corner spacing and 3 cut shorts, nearly all on M4 and M5. The
+  five worst places lie along the left edge of the read buffer's macros at
+  x = 15.4 um, where pins or wires are hemmed in, in a channel of 4.9 um
+  between two columns of macros. The final report then refused to extract the routed design (282
+  faults), so no timing or power was measured after routing and
+  ``syn/check_layout.py`` did not run. A second run gave an identical
+  routed design. At global routing the estimate met setup with 34.9 ps at
+  the slow corner and missed hold by 39.5 ps on 148 endpoints (the worst
+  from ``xbar_io_rsp[8]`` into ``u_wr.u_go_queue.entry_q[41][4]``), after
+  hold repair had added 11,951 buffers. The clock tree has a latency of 220
+  to 463 ps (242 ps of skew) and after routing reaches most registers at
+  about 490 to 500 ps, some 340 ps later than the 150 ps of the SDC's
+  virtual clock, so the bridge's port paths carry an offset that a tree of
+  the whole top need not have. The routed
+  netlist was proved equal to the RTL by ``make pnr-equiv-small
+  PNR_BUILD=small PNR_TOP=ihn_iobridge``, with an x of the RTL taken as any
+  value, as the reference findings name one. At 3f54721 the bridge had 4
+  macros and 126,868 cells at synthesis, routed clean, and missed hold by
+  285.2 ps and setup by 2.8 ps with the port delays against the ideal
+  clock.
 * ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
-  ``make pnr PNR_TOP=ihn_sf``) does not route clean. With the flow's 64
-  iterations the router still had 4,685 violations after iteration 7, and
-  its report after iteration 5 held 5,073, 4,323 of them Fixed Spacing on
-  M4, the layer of the macros' pins, where the standard cells have no
-  shapes. That run was stopped for time. A second run from global routing, with the router
-  ended after 10 iterations (``DETAILED_ROUTE_END_ITERATION=10`` given to
-  the flow's make), left 5,526 violations (2,587 metal spacing, 959 and 888
-  end-of-line rules, 627 shorts, 374 corner spacing and a few more), and the
-  final report then refused to extract the layout (RCX-0577, 641 faults),
-  so no setup or hold slack was measured after routing. At global routing
-  the estimate met setup at the slow corner with 0.06 ps. The four macros
-  of ``ihn_iobridge`` routed clean, so the fault may come from the 68
-  macros packed in the filter unit's small core rather than from the
-  macros themselves. The whole top holds the same filter RAMs and may meet
-  it too. We have not yet tried other macro placements or a lower
-  utilization.
+  ``make pnr PNR_TOP=ihn_sf``), at the RTL of 3f54721, did not route clean.
+  With the flow's 64 iterations the router still had 4,685 violations after
+  iteration 7, and its report after iteration 5 held 5,073, 4,323 of them
+  Fixed Spacing on M4, the layer of the macros' pins, where the standard
+  cells have no shapes. That run was stopped for time. A second run from
+  global routing, with the router ended after 10 iterations
+  (``DETAILED_ROUTE_END_ITERATION=10`` given to the flow's make), left 5,526
+  violations (2,587 metal spacing, 959 and 888 end-of-line rules, 627
+  shorts, 374 corner spacing and a few more), and the final report then
+  refused to extract the layout (RCX-0577, 641 faults), so no setup or hold
+  slack was measured after routing. At global routing the estimate met
+  setup at the slow corner with 0.06 ps. The bridge at 6461cbc now shows
+  the same kind of fault with 18 macros, where its 4 macros at 3f54721
+  routed clean, so the fault may come from macros packed closely rather
+  than from the macros themselves. The whole top holds the same filter RAMs
+  and may meet it too. We have not yet tried other macro placements or a
+  lower utilization.
 
 Features not built yet: none beyond the layouts above.
 
