@@ -191,10 +191,10 @@ builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
 tried and did not get through global placement on the shared machine (see
 the known issues), and ten units of the small build have been laid out.
 
-The five units changed by this round's fixes to the interface rules were
-laid out again, one at a time with four threads: `ihn_memif`, `ihn_arb`
-and `ihn_iobridge` at commit 6461cbc, and `ihn_cport` and `ihn_regs` at
-4eecb9d, where the RTL of those two units is the same as at 6461cbc. Only
+Five units are laid out at the present RTL, one at a time with four
+threads: `ihn_memif`, `ihn_arb` and `ihn_iobridge` at commit 6461cbc, and
+`ihn_cport` and `ihn_regs` at 4eecb9d, where the RTL of those two units is
+the same as at 6461cbc and at the head of main. Only
 `ihn_cport` and `ihn_memif` pass every check. `ihn_regs` and `ihn_arb`
 miss hold at the fast corner by 1.4 and 2.2 ps, on outputs driven
 straight from a flop, and `ihn_arb` misses setup by 85.9 ps from its
@@ -206,12 +206,11 @@ PNR_TOP=ihn_iobridge`. The failing paths are listed in the known issues.
 
 The other five units (`ihn_tracker`, `ihn_hazard`, `ihn_decide`,
 `ihn_snoop` and `ihn_sf`) were laid out at the RTL of 3f54721, with the
-earlier SDC, which gave the port delays against the ideal clock. This
-round's changes did not touch their files. The previous round changed all
-five after that layout, though (18 commits to the tracker's files, 7 to
-the snoop engine, 4 each to the hazard unit and the filter, 2 to the
-decide stage, and the shared package and library), so their rows stand
-for an older RTL and SDC.
+earlier SDC, which gave the port delays against the ideal clock. All five
+have changed since (18 commits to the tracker's files, 7 to the snoop
+engine, 4 each to the hazard unit and the filter, 2 to the decide stage,
+and the shared package and library), so their rows stand for an older RTL
+and SDC.
 
 Power is the vectorless estimate of the final report. Cell counts leave
 out fillers, taps and end caps. The count of `ihn_sf` is that of
