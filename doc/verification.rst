@@ -3072,6 +3072,37 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* Design review row R11-2 is open: an acknowledge that is low for one cycle
+  only, and high again in the cycle in which the home lowers its request,
+  lets the link come up on an acknowledge that answered the old request.
+  Step 1 of the link handshake allows it as written, nothing is lost and no
+  error is recorded, and the adapter does not require the acknowledge to be
+  sampled low while its own request is low. No test runs the case.
+* Design review row R11-3 is open: a granted re-send that the port adapter
+  refuses (OPCODE after a table write in OUT, or DOMAIN from a cluster that
+  breaks the exit rules) never reaches its slice, so its credit reservation
+  is held until the port's link next falls. Repeats can take every tracker
+  of a slice from new requests. Neither RESEND nor any counter shows it,
+  and no test runs the case.
+* In the first cycle of a link the receivers take and check messages, while
+  ``PORT_STATUS.LINK_UP``, the LINK interrupt and the slices' view of the
+  link follow the adapter's LINK_UP flop, one cycle later. The
+  specification does not say which cycle a register read reflects.
+* ``CNT_REQ`` of an I/O port counts an AR when its burst leaves the bridge's
+  AR input queue, one or more cycles after the handshake, and an AW at its
+  handshake. The counts agree once the queue is empty.
+* The write side of the I/O bridge still judges the AXI rules on the raw AW
+  input for the drop bit of its AW queue, so a path from the AW input
+  through the rule check into a flop remains. The read side judges them
+  twice, on its handshake register and at the head of its queue.
+* ``tb_top_loss_outside`` bounds the rise of the link request after a loss
+  by the lost read's last R beat at the memory port, not by the cycle in
+  which its data leaves the home, and runs READ_ONCE alone, with the other
+  ports idle.
+* The benches of the bridge and the slice fix the distance from a
+  handshake to its rule-break event (two cycles) and from a taken request to
+  its RESEND event (one cycle), which are the design's choices and not the
+  specification's.
 * Under a reused home tag the reference model ties a snoop by send times
   and sets, not by the tracker's own order, which it cannot see. A snoop to
   the line of a caching request that was sent before it and is not answered

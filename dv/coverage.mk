@@ -15,7 +15,7 @@ COVERAGE_BUILDS_ALL := small large
 COVERAGE_BUILDS_CI := small
 COVERAGE_BUILDS ?= $(if $(filter ci,$(SEEDS)),$(COVERAGE_BUILDS_CI),$(COVERAGE_BUILDS_ALL))
 COVERAGE_RUNS_small ?= tb_top_random_noncaching_small@1 tb_top_random_io_small@1 \
-	tb_top_exit_snoops_small@1 unit_regs_small@1 unit_sf_smoke_small@1
+	tb_top_exit_snoops_small@1 tb_top_wb_race_small@1 unit_regs_small@1 unit_sf_smoke_small@1
 COVERAGE_RUNS_large ?= cov_random_large@1 cov_random_io_large@1 tb_top_exit@1 \
 	tb_top_exit_snoops@1 unit_regs@1 unit_sf_smoke@1 unit_sf@1 unit_iobridge@1
 COVERAGE_RUNS := $(foreach b,$(COVERAGE_BUILDS),$(COVERAGE_RUNS_$(b)))

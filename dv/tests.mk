@@ -572,6 +572,12 @@ tb_top_wb_race.bench := top
 tb_top_wb_race.test := tb_top_wb_race
 tb_top_wb_race.seeds := 1 2
 
+TESTS += tb_top_wb_race_small
+tb_top_wb_race_small.build := small
+tb_top_wb_race_small.bench := top
+tb_top_wb_race_small.test := tb_top_wb_race
+tb_top_wb_race_small.seeds := 1 2
+
 TESTS += tb_top_backinv
 tb_top_backinv.build := large
 tb_top_backinv.bench := top

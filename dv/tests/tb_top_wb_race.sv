@@ -5,6 +5,8 @@ module tb_top_wb_race;
   import ihn_tb_pkg::*;
 
   localparam int unsigned ROUNDS = 24;
+  localparam int unsigned LATE_ROUNDS = 12;
+  localparam int unsigned LATE_GAPS = 6;  // cycles from the read to the write-back, 0 to 5
 
   // Runs when +test names this module
   bit selected = test_selected("tb_top_wb_race");
@@ -22,7 +24,7 @@ module tb_top_wb_race;
     cfg_mem_backpressure = 1'b1;
     cfg_eager_first = 1'b0;
     cfg_snoop_delay_max = 3;
-    u_tb.set_timeout(INIT_CYCLES + ROUNDS * 3000 + 20000);
+    u_tb.set_timeout(INIT_CYCLES + (ROUNDS + LATE_ROUNDS) * 3000 + 20000);
     u_tb.reset_home(5);
     u_tb.wait_links(INIT_CYCLES + 3000);
 
@@ -64,6 +66,32 @@ module tb_top_wb_race;
       if (stat_cancels != cancels_before) crossed++;
     end
     $display("tb_top_wb_race: %0d rounds, %0d write-backs cancelled by a crossing snoop", ROUNDS, crossed);
+
+    // The read goes first and the write-back follows it, so that the write-back
+    // reaches the slice while the read's lookup is on its way to the snoop
+    crossed = 0;
+    for (int round = 0; round < LATE_ROUNDS; round++) begin
+      int owner;
+      int reader;
+      int index;
+      owner = round % NUM_CPORTS;
+      reader = (owner + 1) % NUM_CPORTS;
+      index = (round + 1) % pool_line.size();
+
+      directed[owner].push_back('{op: D_READ_UNIQUE, index: index});
+      settle();
+      directed[owner].push_back('{op: D_STORE, index: index});
+      settle();
+
+      cancels_before = stat_cancels;
+      directed[reader].push_back('{op: (round % 2) ? D_READ_SHARED : D_READ_UNIQUE, index: index});
+      u_tb.wait_cycles(round % LATE_GAPS);
+      directed[owner].push_back('{op: D_WRITE_BACK, index: index});
+      settle();
+      if (stat_cancels != cancels_before) crossed++;
+    end
+    $display("tb_top_wb_race: %0d rounds with the write-back after the read, %0d cancelled",
+             LATE_ROUNDS, crossed);
 
     u_tb.check_protocol_errors();
     u_tb.exit_all(10000);
