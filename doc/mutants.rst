@@ -48,6 +48,9 @@ the old line, the new line and the test that must catch it.
    * - ``ihn_iobridge_issue``, ``ihn_arb_pool`` (one file each)
      - 2 each
      - yes
+   * - ``ihn_iobridge_top`` (``ihn_iobridge.sv`` alone)
+     - 1
+     - yes
 
 A one-file unit is named after its module, or after the module with ``_top``
 where the module's name is already that of a larger unit. Its file stays in
@@ -60,8 +63,10 @@ gone leaves the table and is topped up. ``ihn_iobridge_issue.sv`` was split
 out of the bridge's sides after their units were drawn and was in no unit's
 file list, and the only row of
 ``ihn_arb_pool.sv`` (m14) is waived, so both files became units of their own
-last. With these units the table holds 47 rows, 24 of control and 23 of
-data.
+last. The only row of ``ihn_iobridge.sv`` (m30) left the table with its line,
+and the unit's top-up was drawn from the read side, so that file became a
+unit of its own too. With these units the table holds 48 rows, 25 of control
+and 23 of data.
 
 The files of more than 150 lines of logic, counted with the comment
 stripping of ``mutants/draw``, and their rows:
@@ -74,22 +79,22 @@ stripping of ``mutants/draw``, and their rows:
      - lines of logic
      - rows
    * - ``rtl/port/ihn_cport.sv``
-     - 537
+     - 539
      - m05, m06
    * - ``rtl/port/ihn_iobridge.sv``
-     - 353
-     - m30
+     - 340
+     - m55
    * - ``rtl/port/ihn_iobridge_issue.sv``
      - 154
      - m50, m51
    * - ``rtl/port/ihn_iobridge_rd.sv``
-     - 682
-     - m45
+     - 717
+     - m45, m54
    * - ``rtl/port/ihn_iobridge_wr.sv``
-     - 602
+     - 637
      - m42, m46
    * - ``rtl/port/ihn_regs.sv``
-     - 623
+     - 639
      - m44, m48
    * - ``rtl/port/ihn_regs_dbg.sv``
      - 158
@@ -98,7 +103,7 @@ stripping of ``mutants/draw``, and their rows:
      - 152
      - m10
    * - ``rtl/port/ihn_regs_port.sv``
-     - 469
+     - 473
      - m11
    * - ``rtl/port/ihn_regs_slice.sv``
      - 202
@@ -110,7 +115,7 @@ stripping of ``mutants/draw``, and their rows:
      - 206
      - m32, m33
    * - ``rtl/slice/ihn_arb.sv``
-     - 480
+     - 500
      - m13
    * - ``rtl/slice/ihn_arb_credit.sv``
      - 352
@@ -140,7 +145,7 @@ stripping of ``mutants/draw``, and their rows:
      - 494
      - m03, m04
    * - ``rtl/slice/ihn_slice.sv``
-     - 668
+     - 683
      - m39 (waived), m47
    * - ``rtl/slice/ihn_snoop.sv``
      - 395
@@ -298,12 +303,13 @@ changed to kill a mutant.
 Results
 -------
 
-Every row of the table (m01 to m53, without m07, m27, m31, m40, m41 and m43)
-is run by ``make mutants`` on the committed design, in the team simulator.
-The outcomes below are those of ``make mutants JOBS=3`` on the design with
-rows m50 to m53 and their checker assertions, which passed in 8.5 minutes on
-the clock and 13.4 minutes of processor time, on a machine shared with other
-jobs. Row m07 left the table
+Every row of the table (m01 to m55, without m07, m27, m30, m31, m40, m41 and
+m43) is run by ``make mutants`` on the committed design, in the team
+simulator. The outcomes below are those of ``make mutants JOBS=3`` on the
+design with the fixes to the link, RESEND, rule-break and memory-ready rules
+and row m54's checker assertion, on a machine shared with other jobs: 48
+rows, 44 killed, m16 and m18 proved equivalent, m14 and m39 waived. Row m07
+left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
 the sweep was added, and its text is no longer unique, so its line number was
@@ -317,7 +323,8 @@ again, the register was named ``alloc_idx_q`` and both rows were set to their
 statements' new lines. The mutants were not run again after that change.
 When the arbiter gained the fifth interlock stage, m13's statement moved down
 one line and was set to its new line, and when the tracker's ack-only input
-left the arbiter it moved back up to line 79, where it now stands.
+left the arbiter it moved back up to line 79. The RESEND outputs of the
+arbiter moved it to line 83, where it now stands.
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +333,8 @@ left the arbiter it moved back up to line 79, where it now stands.
    * - outcome
      - rows
    * - killed
-     - 43: m01 to m06, m08 to m13, m15, m17, m19 to m26, m28 to m30, m32 to
-       m38, m42, m44 to m53
+     - 44: m01 to m06, m08 to m13, m15, m17, m19 to m26, m28, m29, m32 to
+       m38, m42, m44 to m55
    * - proved equivalent by eqy
      - m16 (the lint sink of ``ihn_hazard``, which has no fanout) and m18 (a
        default of the decide stage's filter write that is overwritten field by
@@ -459,6 +466,17 @@ again through the same assertion (``slice_flows`` seeds 1, 3 and 4 kill it,
 on the test's first seed like every other row. Its kill rests on the random
 traffic of one seed, not on a directed case.
 
+The bridge's two rule-break events removed the line of m30 (the AW hold
+behind a write error that waited for a read error of the same cycle). It
+moved to ``mutants/removed.tsv``, and its top-up m54 was drawn from the read
+side. m54 resets the first-line flags of the read burst table to ones.
+Every freed burst entry keeps that flag set, so the mutant's reset state is
+one the design reaches anyway, and m54 first survived ``unit_iobridge``.
+``ihn_iobridge_rd_chk`` now asserts that every flag of the burst table is
+clear in the first cycle out of reset, which kills it. With m30 gone,
+``ihn_iobridge.sv`` had no row, so it became the one-file unit
+``ihn_iobridge_top`` with one row, m55, which the bench kills.
+
 Rows m50 to m53 were drawn for ``ihn_iobridge_issue`` and ``ihn_arb_pool``
 and run alone (``make build/mutants/ID/done``), in the team simulator. Two of
 them first survived. m51 sets a slot's wait flag when the slot is taken, one
@@ -502,3 +520,14 @@ rows are killed with them.
      - ``unit_arb_hazard``
      - killed (limit out of range)
      - 2.1 s
+   * - m54
+     - ``ihn_iobridge_rd`` reset value of the first-line flags of the burst
+       table
+     - ``unit_iobridge``
+     - killed (burst table not clear out of reset)
+     - not recorded
+   * - m55
+     - ``ihn_iobridge`` read and write opcodes of the line request swapped
+     - ``unit_iobridge``
+     - killed
+     - not recorded
