@@ -152,10 +152,10 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, final design: 97.3 % of lines (1,706 of 1,753), 95.0 % of branch arms (1,229 of 1,294), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, final design: 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
-| mutants | 30 drawn, killed or proved | 47 rows (30, 2 of the atomic ALU, 15 for files of more than 150 lines that had no killed or proved row, less 6 whose lines the rework removed, and their 6 top-ups): on the final design 43 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
+| mutants | 30 drawn, killed or proved | 48 rows (30, 2 of the atomic ALU, 16 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 44 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build: at 6461cbc (`ihn_cport` and `ihn_regs` run at 4eecb9d, where their RTL is the same) `ihn_cport` and `ihn_memif` met, `ihn_regs` -1.4 ps hold at BC, `ihn_arb` -85.9 ps setup and -2.2 ps hold, `ihn_iobridge` left with 1,204 router DRC violations and not timed after routing; at 3f54721, with the earlier SDC, `ihn_hazard`, `ihn_decide` and `ihn_snoop` met, `ihn_tracker` -50.4 ps setup, `ihn_sf` left with 5,526 router DRC violations (missed; the five units of 3f54721 have changed since, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` and `ihn_iobridge` an x of the RTL taken as any value), five of them at 6461cbc; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit`, and for `ihn_iobridge`, whose layout stopped at the final report, `make pnr-equiv-small PNR_TOP=ihn_iobridge` |
-| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
+| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -140.5 ps worst, -52,665 ps total over 1,539 of 127,050 endpoints; large build: -329.1 ps worst, -2,321,911 ps total over 34,024 of 408,559 endpoints; the worst paths of both run from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts; -142.2 and -210.2 ps before this round's second beat place and starvation guard). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
 A clean-clone run of `.ci/run` of the final design with an empty HOME, held
@@ -231,6 +231,6 @@ report ran.
 | `ihn_snoop` | 3f54721 | 13,487 | 0 | 3,700 | 49.1 % | 12.9 / 632.1 ps | 47.7 / 14.0 ps | 6.2 / 10.2 mW | all nets, 0 | proved |
 | `ihn_sf` | 3f54721 | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps at WC, estimated at global routing) | not timed | not measured | 5,526 DRC violations (missed) | proved, with an x of the RTL taken as any value |
 
-The gate-level tests passed on the small build's synthesized netlist at
-the RTL of 3f54721 (`make pnr-gates`) and have not been run since. Units
+The gate-level tests pass on the small build's synthesized netlist of the
+present RTL (`make synth-netlist-small`, then `make pnr-gates`). Units
 not yet laid out, and the whole top, stand in the known issues.
