@@ -2057,17 +2057,16 @@ build unless stated.
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
        the atomic ALU. After layout, missed: the whole builds are not laid
-       out. Of the units of the small build, ``ihn_hazard``, ``ihn_decide``,
-       ``ihn_snoop`` and ``ihn_regs`` meet setup and hold at both corners
-       (worst 12.7 ps setup at the slow corner, 9.9 ps hold at the fast
-       one), and so do ``ihn_memif`` and ``ihn_cport`` since the layout SDC
-       gives the port delays against a virtual clock (setup 349.7 and
-       163.2 ps at the slow corner, hold 15.9 and 9.9 ps at the fast one).
-       ``ihn_iobridge`` misses hold by 285.2 ps and setup by 2.8 ps (laid
-       out before that SDC), ``ihn_tracker`` misses setup by 50.4 ps and
-       ``ihn_arb`` by 48.8 ps at the slow corner, and ``ihn_sf`` was left
-       with 5,526 router DRC violations, so its routed design was not
-       extracted or timed
+       out. Of the units of the small build at the present RTL,
+       ``ihn_memif`` and ``ihn_cport`` meet setup and hold at both corners
+       (setup 367.7 and 131.4 ps at the slow corner, hold 4.8 and 14.6 ps
+       at the fast one), ``ihn_regs`` misses hold at the fast corner by
+       1.4 ps, ``ihn_arb`` misses setup by 85.9 ps and hold by 2.2 ps, and
+       ``ihn_iobridge`` was left with 1,204 router DRC violations and not
+       timed after routing. At the older RTL of 3f54721, ``ihn_hazard``,
+       ``ihn_decide`` and ``ihn_snoop`` met both corners, ``ihn_tracker``
+       missed setup by 50.4 ps and ``ihn_sf`` was left with 5,526 router
+       DRC violations (see Known issues)
 
 Other make targets
 ------------------
@@ -2137,14 +2136,16 @@ Other make targets
        to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
-     - outside CI, fails. Small build, by unit: ``ihn_hazard``,
-       ``ihn_decide``, ``ihn_snoop`` and ``ihn_regs`` pass every check.
-       ``ihn_tracker``, ``ihn_arb``, ``ihn_memif``, ``ihn_cport`` and
-       ``ihn_iobridge`` routed with no DRC violation and
-       proved equal to the RTL, but each misses setup or hold (see known
-       issues). ``ihn_sf``: 5,526 router DRC violations left, not timed
-       after routing, proved equal. Both gate-level tests pass. The whole builds were not
-       laid out (see known issues)
+     - outside CI, fails. Small build, by unit at the present RTL:
+       ``ihn_cport`` and ``ihn_memif`` pass every check, ``ihn_regs`` and
+       ``ihn_arb`` route clean and are proved equal but miss hold (and
+       ``ihn_arb`` setup), ``ihn_iobridge`` is left with 1,204 router DRC
+       violations and is proved equal by ``make pnr-equiv-small``. At the
+       older RTL of 3f54721, ``ihn_hazard``, ``ihn_decide`` and
+       ``ihn_snoop`` passed every check, ``ihn_tracker`` missed setup and
+       ``ihn_sf`` was left with 5,526 router DRC violations. Both gate-level
+       tests pass on the present RTL. The whole builds were not laid out
+       (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
