@@ -1041,3 +1041,63 @@ tb_top_wu_ref.build := large
 tb_top_wu_ref.bench := top_refhome
 tb_top_wu_ref.test := tb_top_wu
 tb_top_wu_ref.seeds := 1
+
+# LINK RULES, MEMORY READIES AND ERROR RECORDS
+# The link request held low through the exit sweep of a loss in IN and in ENTERING, a
+# message in the first and the second cycle of a link, and PORT_STATUS before and after
+# the link. The first-cycle test drives the cluster's side of its port itself.
+TESTS += tb_top_link_hold
+tb_top_link_hold.build := large
+tb_top_link_hold.bench := top
+tb_top_link_hold.test := tb_top_link_rules
+tb_top_link_hold.plusargs := +link_case=hold
+tb_top_link_hold.seeds := 1 2
+
+TESTS += tb_top_link_hold_small
+tb_top_link_hold_small.build := small
+tb_top_link_hold_small.bench := top
+tb_top_link_hold_small.test := tb_top_link_rules
+tb_top_link_hold_small.plusargs := +link_case=hold
+tb_top_link_hold_small.seeds := 1
+
+TESTS += tb_top_link_hold_entering
+tb_top_link_hold_entering.build := large
+tb_top_link_hold_entering.bench := top
+tb_top_link_hold_entering.test := tb_top_link_rules
+tb_top_link_hold_entering.plusargs := +link_case=hold_entering
+tb_top_link_hold_entering.seeds := 1 2
+
+TESTS += tb_top_link_hold_entering_small
+tb_top_link_hold_entering_small.build := small
+tb_top_link_hold_entering_small.bench := top
+tb_top_link_hold_entering_small.test := tb_top_link_rules
+tb_top_link_hold_entering_small.plusargs := +link_case=hold_entering
+tb_top_link_hold_entering_small.seeds := 1
+
+TESTS += tb_top_link_first
+tb_top_link_first.build := large
+tb_top_link_first.bench := top
+tb_top_link_first.test := tb_top_link_rules
+tb_top_link_first.plusargs := +link_case=first
+tb_top_link_first.seeds := 1 2
+
+TESTS += tb_top_link_first_small
+tb_top_link_first_small.build := small
+tb_top_link_first_small.bench := top
+tb_top_link_first_small.test := tb_top_link_rules
+tb_top_link_first_small.plusargs := +link_case=first
+tb_top_link_first_small.seeds := 1
+
+TESTS += tb_top_port_status
+tb_top_port_status.build := large
+tb_top_port_status.bench := top
+tb_top_port_status.test := tb_top_link_rules
+tb_top_port_status.plusargs := +link_case=status
+tb_top_port_status.seeds := 1
+
+TESTS += tb_top_port_status_small
+tb_top_port_status_small.build := small
+tb_top_port_status_small.bench := top
+tb_top_port_status_small.test := tb_top_link_rules
+tb_top_port_status_small.plusargs := +link_case=status
+tb_top_port_status_small.seeds := 1
