@@ -1119,3 +1119,18 @@ tb_top_loss_traffic_small.test := tb_top_loss_traffic
 tb_top_loss_traffic_small.ci_plusargs := +loss_episodes=4
 tb_top_loss_traffic_small.seeds := 1 2 3 4
 tb_top_loss_traffic_small.timeout := 1200
+
+# Memory port readies through a reset from power-up and one in mid-traffic
+TESTS += tb_top_mem_ready
+tb_top_mem_ready.build := large
+tb_top_mem_ready.bench := top
+tb_top_mem_ready.test := tb_top_mem_ready
+tb_top_mem_ready.seeds := 1 2
+tb_top_mem_ready.dut := ihn_top
+
+TESTS += tb_top_mem_ready_small
+tb_top_mem_ready_small.build := small
+tb_top_mem_ready_small.bench := top
+tb_top_mem_ready_small.test := tb_top_mem_ready
+tb_top_mem_ready_small.seeds := 1
+tb_top_mem_ready_small.dut := ihn_top
