@@ -1134,3 +1134,34 @@ tb_top_mem_ready_small.bench := top
 tb_top_mem_ready_small.test := tb_top_mem_ready
 tb_top_mem_ready_small.seeds := 1
 tb_top_mem_ready_small.dut := ihn_top
+
+# AXI rule breaks of a read and a write in one cycle and in two cycles in a row, and
+# the cycle between their records
+TESTS += tb_top_axi_pair
+tb_top_axi_pair.build := large
+tb_top_axi_pair.bench := top
+tb_top_axi_pair.test := tb_top_error_records
+tb_top_axi_pair.plusargs := +error_case=axi
+tb_top_axi_pair.seeds := 1
+
+TESTS += tb_top_axi_pair_small
+tb_top_axi_pair_small.build := small
+tb_top_axi_pair_small.bench := top
+tb_top_axi_pair_small.test := tb_top_error_records
+tb_top_axi_pair_small.plusargs := +error_case=axi
+tb_top_axi_pair_small.seeds := 1
+
+# A READ_SHARED and a write-back sent with granted set and no credit grant
+TESTS += tb_top_resend
+tb_top_resend.build := large
+tb_top_resend.bench := top
+tb_top_resend.test := tb_top_error_records
+tb_top_resend.plusargs := +error_case=resend
+tb_top_resend.seeds := 1 2
+
+TESTS += tb_top_resend_small
+tb_top_resend_small.build := small
+tb_top_resend_small.bench := top
+tb_top_resend_small.test := tb_top_error_records
+tb_top_resend_small.plusargs := +error_case=resend
+tb_top_resend_small.seeds := 1
