@@ -1077,3 +1077,127 @@ tb_top_wu_ref.build := large
 tb_top_wu_ref.bench := top_refhome
 tb_top_wu_ref.test := tb_top_wu
 tb_top_wu_ref.seeds := 1
+
+# LINK RULES, MEMORY READIES AND ERROR RECORDS
+# The link request held low through the exit sweep of a loss in IN and in ENTERING, a
+# message in the first and the second cycle of a link, and PORT_STATUS before and after
+# the link. The first-cycle test drives the cluster's side of its port itself.
+TESTS += tb_top_link_hold
+tb_top_link_hold.build := large
+tb_top_link_hold.bench := top
+tb_top_link_hold.test := tb_top_link_rules
+tb_top_link_hold.plusargs := +link_case=hold
+tb_top_link_hold.seeds := 1 2
+
+TESTS += tb_top_link_hold_small
+tb_top_link_hold_small.build := small
+tb_top_link_hold_small.bench := top
+tb_top_link_hold_small.test := tb_top_link_rules
+tb_top_link_hold_small.plusargs := +link_case=hold
+tb_top_link_hold_small.seeds := 1
+
+TESTS += tb_top_link_hold_entering
+tb_top_link_hold_entering.build := large
+tb_top_link_hold_entering.bench := top
+tb_top_link_hold_entering.test := tb_top_link_rules
+tb_top_link_hold_entering.plusargs := +link_case=hold_entering
+tb_top_link_hold_entering.seeds := 1 2
+
+TESTS += tb_top_link_hold_entering_small
+tb_top_link_hold_entering_small.build := small
+tb_top_link_hold_entering_small.bench := top
+tb_top_link_hold_entering_small.test := tb_top_link_rules
+tb_top_link_hold_entering_small.plusargs := +link_case=hold_entering
+tb_top_link_hold_entering_small.seeds := 1
+
+TESTS += tb_top_link_first
+tb_top_link_first.build := large
+tb_top_link_first.bench := top
+tb_top_link_first.test := tb_top_link_rules
+tb_top_link_first.plusargs := +link_case=first
+tb_top_link_first.seeds := 1 2
+
+TESTS += tb_top_link_first_small
+tb_top_link_first_small.build := small
+tb_top_link_first_small.bench := top
+tb_top_link_first_small.test := tb_top_link_rules
+tb_top_link_first_small.plusargs := +link_case=first
+tb_top_link_first_small.seeds := 1
+
+TESTS += tb_top_port_status
+tb_top_port_status.build := large
+tb_top_port_status.bench := top
+tb_top_port_status.test := tb_top_link_rules
+tb_top_port_status.plusargs := +link_case=status
+tb_top_port_status.seeds := 1
+
+TESTS += tb_top_port_status_small
+tb_top_port_status_small.build := small
+tb_top_port_status_small.bench := top
+tb_top_port_status_small.test := tb_top_link_rules
+tb_top_port_status_small.plusargs := +link_case=status
+tb_top_port_status_small.seeds := 1
+
+# Links lost under random traffic while a request of the port waits at a slice input.
+# CI runs four losses against twelve.
+TESTS += tb_top_loss_traffic
+tb_top_loss_traffic.build := large
+tb_top_loss_traffic.bench := top
+tb_top_loss_traffic.test := tb_top_loss_traffic
+tb_top_loss_traffic.ci_plusargs := +loss_episodes=4
+tb_top_loss_traffic.seeds := 1 2 3 4
+tb_top_loss_traffic.timeout := 1200
+
+TESTS += tb_top_loss_traffic_small
+tb_top_loss_traffic_small.build := small
+tb_top_loss_traffic_small.bench := top
+tb_top_loss_traffic_small.test := tb_top_loss_traffic
+tb_top_loss_traffic_small.ci_plusargs := +loss_episodes=4
+tb_top_loss_traffic_small.seeds := 1 2 3 4
+tb_top_loss_traffic_small.timeout := 1200
+
+# Memory port readies through a reset from power-up and one in mid-traffic
+TESTS += tb_top_mem_ready
+tb_top_mem_ready.build := large
+tb_top_mem_ready.bench := top
+tb_top_mem_ready.test := tb_top_mem_ready
+tb_top_mem_ready.seeds := 1 2
+tb_top_mem_ready.dut := ihn_top
+
+TESTS += tb_top_mem_ready_small
+tb_top_mem_ready_small.build := small
+tb_top_mem_ready_small.bench := top
+tb_top_mem_ready_small.test := tb_top_mem_ready
+tb_top_mem_ready_small.seeds := 1
+tb_top_mem_ready_small.dut := ihn_top
+
+# AXI rule breaks of a read and a write in one cycle and in two cycles in a row, and
+# the cycle between their records
+TESTS += tb_top_axi_pair
+tb_top_axi_pair.build := large
+tb_top_axi_pair.bench := top
+tb_top_axi_pair.test := tb_top_error_records
+tb_top_axi_pair.plusargs := +error_case=axi
+tb_top_axi_pair.seeds := 1
+
+TESTS += tb_top_axi_pair_small
+tb_top_axi_pair_small.build := small
+tb_top_axi_pair_small.bench := top
+tb_top_axi_pair_small.test := tb_top_error_records
+tb_top_axi_pair_small.plusargs := +error_case=axi
+tb_top_axi_pair_small.seeds := 1
+
+# A READ_SHARED and a write-back sent with granted set and no credit grant
+TESTS += tb_top_resend
+tb_top_resend.build := large
+tb_top_resend.bench := top
+tb_top_resend.test := tb_top_error_records
+tb_top_resend.plusargs := +error_case=resend
+tb_top_resend.seeds := 1 2
+
+TESTS += tb_top_resend_small
+tb_top_resend_small.build := small
+tb_top_resend_small.bench := top
+tb_top_resend_small.test := tb_top_error_records
+tb_top_resend_small.plusargs := +error_case=resend
+tb_top_resend_small.seeds := 1
