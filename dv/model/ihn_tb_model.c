@@ -379,6 +379,7 @@ void ihn_model_restart_line(int index, unsigned id) {
   l->log_len = 0;
   l->dropped = 0;
   log_push(l, -1, 1, id);
+  ihn_io_hook_clear(index, id);
 }
 
 /* LOST FLAGS: set by an uncorrectable filter error, cleared by software */

@@ -203,8 +203,8 @@ module tb_top_error_records;
       expect_axi_record(ioport, 8'h3F, 4, $sformatf("pairs in cycles %0d and %0d", first, first + 1));
     end
 
-    // The read's error is counted one cycle before the write's: a count of 1 is seen at
-    // exactly one offset of the read from the handshake, between counts of 0 and 2
+    // The read's and the write's errors are counted in the same cycle: the count goes
+    // from 0 to 2 between two neighbouring offsets of the read from the handshake
     for (int unsigned offset = 0; offset < SCAN_OFFSETS; offset++) begin
       count_at(0, offset, offset_seen, count);
       if (offset_seen < 0) begin
@@ -229,8 +229,8 @@ module tb_top_error_records;
     end
     if (last_zero < 0 || first_two < 0) begin
       fail("setup: the offsets read do not span the counts before and after the pair's errors");
-    end else if (ones != 1 || first_two != last_zero + 2) begin
-      fail($sformatf("the read and the write error of one cycle are counted %0d cycles apart, expected the write one cycle after the read",
+    end else if (ones != 0 || first_two != last_zero + 1) begin
+      fail($sformatf("the read and the write error of one cycle are counted %0d cycles apart, expected both in one cycle",
                      first_two - last_zero - 1));
     end
 
@@ -275,7 +275,7 @@ module tb_top_error_records;
   end
 
   // One request sent with granted set, and its record
-  task automatic resend_one(int port, directed_t request, string what);
+  task automatic resend_one(int port, directed_t request, op_e canonical, string what);
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;
@@ -309,11 +309,11 @@ module tb_top_error_records;
     $display("cycle %0d: %s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h",
              cycle, what, port, info, message, count, irq);
     if (info !== {24'b0, 4'(PERR_RESEND), 4'b0001} ||
-        message !== {17'b0, 3'(CHANNEL_REQ), 4'(granted_req[port].opcode), 8'(granted_req[port].txn)} ||
+        message !== {17'b0, 3'(CHANNEL_REQ), 4'(canonical), 8'(granted_req[port].txn)} ||
         count !== 32'd1 || irq[IRQ_PERR] !== 1'b1) begin
       fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, 1 and the PERR interrupt",
                      what, port, info, message, count, irq, {24'b0, 4'(PERR_RESEND), 4'b0001},
-                     {17'b0, 3'(CHANNEL_REQ), 4'(granted_req[port].opcode), 8'(granted_req[port].txn)}));
+                     {17'b0, 3'(CHANNEL_REQ), 4'(canonical), 8'(granted_req[port].txn)}));
     end
     clear_perr(port);
   endtask
@@ -334,9 +334,10 @@ module tb_top_error_records;
     // A few reads first, so that the request's txn is not zero
     for (int i = 0; i < 3; i++) directed[READER_PORT].push_back('{op: D_READ_ONCE, index: 10 + i});
     u_tb.wait_port_idle(READER_PORT, 20, 5000);
-    resend_one(READER_PORT, '{op: D_READ_SHARED, index: 20}, "READ_SHARED");
+    resend_one(READER_PORT, '{op: D_READ_SHARED, index: 20}, OP_READ_SHARED, "READ_SHARED");
 
-    // A write-back, whose native opcode differs from its canonical one on a MEI port
+    // A write-back, whose native opcode differs from its canonical one on a MEI port, so
+    // that OPCODE shows the canonical request
     dirty_line = 30;
     directed[WRITER_PORT].push_back('{op: D_READ_UNIQUE, index: dirty_line});
     directed[WRITER_PORT].push_back('{op: D_STORE, index: dirty_line});
@@ -345,7 +346,7 @@ module tb_top_error_records;
       fail($sformatf("setup: port %0d holds line 0x%0h in %s", WRITER_PORT, pool_line[dirty_line],
                      line_state[WRITER_PORT][dirty_line].name()));
     end
-    resend_one(WRITER_PORT, '{op: D_WRITE_BACK, index: dirty_line}, "write-back");
+    resend_one(WRITER_PORT, '{op: D_WRITE_BACK, index: dirty_line}, OP_WRITE_BACK, "write-back");
 
     u_tb.quiesce(50, 10000);
     u_tb.check_filter(8);
