@@ -79,6 +79,39 @@ package ihn_io_pkg;
     return error;
   endfunction
 
+  // RULE CHECK OF A HANDSHAKEN BURST
+  // The fields of an AR or AW that the rules read, with its ID, kept in a
+  // register at the handshake and judged in the next cycle
+  localparam int unsigned RULE_OFFSET_W = 12;
+
+  typedef struct packed {
+    logic [IO_ID_W-1:0]       id;
+    logic [RULE_OFFSET_W-1:0] offset;
+    logic [7:0]               len;
+    logic [2:0]               size;
+    logic [1:0]               burst;
+  } ax_rule_t;
+
+  function automatic ax_rule_t ax_rule(io_ax_t ax);
+    return '{
+        id: ax.id,
+        offset: ax.addr[RULE_OFFSET_W-1:0],
+        len: ax.len,
+        size: ax.size,
+        burst: ax.burst
+    };
+  endfunction
+
+  function automatic logic ax_rule_error(ax_rule_t rule);
+    io_ax_t ax;
+    ax = '0;
+    ax.addr[RULE_OFFSET_W-1:0] = rule.offset;
+    ax.len = rule.len;
+    ax.size = rule.size;
+    ax.burst = rule.burst;
+    return axi_rule_error(ax);
+  endfunction
+
   // BEAT ADDRESSES
   function automatic addr_t size_mask(logic [2:0] size);
     return (addr_t'(1) << size) - addr_t'(1);

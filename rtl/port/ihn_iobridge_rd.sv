@@ -169,17 +169,8 @@ module ihn_iobridge_rd
   // The event is judged on a register of the handshaken AR, not at the head of
   // the input queue, so that it comes a fixed cycle after the handshake, in the
   // same cycle as that of a write handshaken with it.
-  typedef struct packed {
-    logic [IO_ID_W-1:0]       id;
-    logic [PAGE_OFFSET_W-1:0] offset;
-    logic [7:0]               len;
-    logic [2:0]               size;
-    logic [1:0]               burst;
-  } ax_rule_t;
-
   logic     ar_check_valid_q;
   ax_rule_t ar_check_q;
-  io_ax_t   ar_check_ax;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,26 +182,11 @@ module ihn_iobridge_rd
 
   always_ff @(posedge clk) begin
     if (ar_accept) begin
-      ar_check_q <= '{
-          id: io_hn_ar.id,
-          offset: io_hn_ar.addr[PAGE_OFFSET_W-1:0],
-          len: io_hn_ar.len,
-          size: io_hn_ar.size,
-          burst: io_hn_ar.burst
-      };
+      ar_check_q <= ax_rule(io_hn_ar);
     end
   end
 
-  // The rule check reads only these fields
-  always_comb begin
-    ar_check_ax = '0;
-    ar_check_ax.addr[PAGE_OFFSET_W-1:0] = ar_check_q.offset;
-    ar_check_ax.len = ar_check_q.len;
-    ar_check_ax.size = ar_check_q.size;
-    ar_check_ax.burst = ar_check_q.burst;
-  end
-
-  assign rd_axi_err = ar_check_valid_q && axi_rule_error(ar_check_ax);
+  assign rd_axi_err = ar_check_valid_q && ax_rule_error(ar_check_q);
   assign rd_axi_err_id = ar_check_q.id;
 
   // Bursts are split in AR order, one at a time

@@ -116,17 +116,8 @@ module ihn_iobridge_wr
   // The rules are judged again on a register of the handshaken AW, as on the
   // read side, so that a read and a write handshaken in one cycle report their
   // rule breaks in one cycle, and no AW input reaches the status register.
-  typedef struct packed {
-    logic [IO_ID_W-1:0]       id;
-    logic [PAGE_OFFSET_W-1:0] offset;
-    logic [7:0]               len;
-    logic [2:0]               size;
-    logic [1:0]               burst;
-  } ax_rule_t;
-
   logic     aw_check_valid_q;
   ax_rule_t aw_check_q;
-  io_ax_t   aw_check_ax;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,26 +129,11 @@ module ihn_iobridge_wr
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      aw_check_q <= '{
-          id: io_hn_aw.id,
-          offset: io_hn_aw.addr[PAGE_OFFSET_W-1:0],
-          len: io_hn_aw.len,
-          size: io_hn_aw.size,
-          burst: io_hn_aw.burst
-      };
+      aw_check_q <= ax_rule(io_hn_aw);
     end
   end
 
-  // The rule check reads only these fields
-  always_comb begin
-    aw_check_ax = '0;
-    aw_check_ax.addr[PAGE_OFFSET_W-1:0] = aw_check_q.offset;
-    aw_check_ax.len = aw_check_q.len;
-    aw_check_ax.size = aw_check_q.size;
-    aw_check_ax.burst = aw_check_q.burst;
-  end
-
-  assign wr_axi_err = aw_check_valid_q && axi_rule_error(aw_check_ax);
+  assign wr_axi_err = aw_check_valid_q && ax_rule_error(aw_check_q);
   assign wr_axi_err_id = aw_check_q.id;
 
   ihn_fifo #(
