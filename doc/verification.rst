@@ -1385,9 +1385,11 @@ Planned tests
 These tests are planned and have no implementation yet.
 
 * Protocol-error injection at the top level for the kinds OPCODE, DOMAIN,
-  ATOMIC, RESEND, CREDIT, GRANT and COH, with their outcomes. These kinds are
-  tested today in ``unit_cport``, ``unit_regs`` and ``slice_flows``. TAG,
-  SNOOPRSP, LINK, HELD and AXI run at the top level.
+  ATOMIC, GRANT and COH, with their outcomes. These kinds are tested today
+  in ``unit_cport`` and ``unit_regs``. TAG, SNOOPRSP, LINK, HELD, AXI,
+  RESEND (``tb_top_resend``, and in ``unit_regs``, ``unit_arb_hazard`` and
+  ``slice_resend_err``) and CREDIT on REQ in the first cycle of a link
+  (``tb_top_link_first``) run at the top level.
 * Table remapping at the top level, with request, grant and snoop maps other
   than the reset ones. Only the policy bits are changed today.
 * Upgrade races with a back-invalidation, with a MEI read and with an I/O
