@@ -85,7 +85,8 @@ AXI memory models:
 - QoS classes with tracker reservations, retry with a credit type, and
   credit grants made only from free trackers, so that a granted re-send never
   waits for a tracker; class 3 is granted first and an aged class is
-  promoted by one class
+  promoted by one class; a re-send with `granted` set and no credit grant
+  held is retried and recorded as a RESEND error
 - a crossbar with one request queue and one inbound data queue per port and
   slice, so that a request or data beat for a busy slice does not hold back a
   port's traffic to the other slices
