@@ -186,10 +186,9 @@ run beside it for its first ten minutes):
      - 97.7 minutes
      - 28.3 minutes
 
-A clean-clone ``.ci/run`` of the design with the second place per beat
-index and the arbiter's starvation guard (commit e6532ec) was then run on 2
-cores (the run held to two processors with ``taskset -c 0,1``, so that
-``nproc`` gives 2, empty HOME), on a machine with no other load, and
+A clean-clone ``.ci/run`` of commit 37afe6b was run on 2 cores (the run
+held to two processors with ``taskset -c 0,1``, so that ``nproc`` gives 2,
+empty HOME), while other jobs ran on the machine's other cores, and
 passed:
 
 .. list-table::
@@ -200,30 +199,29 @@ passed:
      - processor time
      - on the clock, 2 cores
    * - ``lint``
-     - 3.2 minutes
-     - 3.1 minutes
-   * - ``test``, 103 runs, 143 left to ``make test``
-     - 33.3 minutes
-     - 17.3 minutes
+     - 3.8 minutes
+     - 3.6 minutes
+   * - ``test``, 112 runs, 168 left to ``make test``
+     - 31.8 minutes
+     - 16.2 minutes
    * - ``elab``
      - 0.3 minutes
      - 0.3 minutes
-   * - ``mutants``, 47 rows
-     - 11.1 minutes
-     - 5.6 minutes
+   * - ``mutants``, 48 rows
+     - 12.3 minutes
+     - 6.2 minutes
    * - ``coverage``, small build
-     - 6.9 minutes
-     - 4.1 minutes
+     - 8.3 minutes
+     - 4.8 minutes
    * - ``formal``, 21 tasks
-     - 3.7 minutes
-     - 1.9 minutes
+     - 4.4 minutes
+     - 2.2 minutes
    * - ``.ci/run`` in all
-     - 58.5 minutes
-     - 32.2 minutes
+     - 60.8 minutes
+     - 33.4 minutes
 
-The processor times are lower than those of the 8-core run because that
-machine was loaded by other jobs. The test target's 103 runs are 100
-passes and 3 failures of listed known issues (``tb_top_saturation``,
+The test target's 112 runs are 109 passes and 3 runs of tests marked known
+that missed only their targets (``tb_top_saturation``,
 ``tb_top_streaming`` and ``tb_top_io_ids_small``).
 
 
@@ -1929,11 +1927,14 @@ tracker (see the known issues), which ``cov_random_io_large`` needed. The
 target took 25 minutes on the clock and 36 minutes of processor time, 885 s
 of it on the clock in the build of the top-level bench. The large build's
 miss of the branch target is no longer a known issue, and
-``COVERAGE_KNOWN_large`` is clear. Both builds' figures were taken while the
-tracker entry's exclusion still named lines 636 and 637, so they leave out
-the two arms of the data path's ``if (|beat_lands)`` there and count the two
-arms of line 705 in their place. They have not been measured with the
-present exclusions.
+``COVERAGE_KNOWN_large`` is clear. The small build's figures are those of the
+clean-clone ``.ci/run`` of commit 37afe6b (``make coverage SEEDS=ci``), with
+the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
+build's figures were taken on an earlier RTL, while the tracker entry's
+exclusion still named lines 636 and 637, so they leave out the two arms of
+the data path's ``if (|beat_lands)`` there and count the two arms of line
+705 in their place. They have not been measured with the present exclusions
+and RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1945,17 +1946,17 @@ present exclusions.
      - large build
    * - lines
      - 90 %
-     - met. 1,706 of 1,753 hit, 97.3 % (18 excluded)
-     - met. 1,698 of 1,753 hit, 96.9 % (18 excluded)
+     - met. 1,720 of 1,764 hit, 97.5 % (18 excluded)
+     - met. 1,698 of 1,753 hit, 96.9 % (18 excluded), earlier RTL
    * - branch arms
      - 90 %
-     - met. 1,229 of 1,294 hit, 95.0 % (10 excluded)
-     - met. 1,228 of 1,294 hit, 94.9 % (10 excluded)
+     - met. 1,237 of 1,298 hit, 95.3 % (10 excluded)
+     - met. 1,228 of 1,294 hit, 94.9 % (10 excluded), earlier RTL
    * - cover points
      - every one hit
-     - met. Fewest hits: ``c_binv_dirty_mei_wait`` 1,
-       ``c_io_partial_dirty`` 1, ``c_wb_snoop_cross`` 3, ``c_ue_owned_set``
-       3, ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5
+     - met. Fewest hits: ``c_ue_owned_set`` 3, ``c_io_partial_dirty`` 4,
+       ``c_ce_written_back`` 4, ``c_binv_dirty_mei_wait`` 5,
+       ``c_exit_snoops_in_flight`` 5, ``c_wb_snoop_cross`` 12
      - counted on the small build only. The eight runs do not hit
        ``c_resend_granted``, ``c_atomic_beat``, ``c_back_to_back``,
        ``c_engine_held``, ``c_forward_last_write``, ``c_forward_write``,
@@ -2235,9 +2236,8 @@ Failing tests and missed targets:
   it within its time (see Cost of CI): the large-build runs of the directed
   tests that have a small-build twin, and the large build's coverage, which
   meets both targets under ``make coverage`` (see Coverage).
-* The coverage figures of both builds have not been measured with the
-  present exclusions, in which the tracker entry's COMP hold is excluded at
-  its own lines (see Coverage).
+* The large build's coverage figures have not been measured with the
+  present exclusions and RTL (see Coverage).
 * ``make test SIM=verilator`` has not been run to its end in one call. We
   ran it in parts on a machine loaded by other jobs (load average 11 to 23
   on 8 cores), every C++ build at ``-O0``. The unit tests ran every seed

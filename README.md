@@ -151,7 +151,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | 164 cycles on seed 1 with 256 in flight on the final design (missed after two attempts; 179, 251 and 239 on seeds 1 to 3 before the last work), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
 | a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, final design: 97.3 % of lines (1,706 of 1,753), 95.0 % of branch arms (1,229 of 1,294), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, final design: 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 97.5 % of lines (1,720 of 1,764), 95.3 % of branch arms (1,237 of 1,298), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 48 rows (30, 2 of the atomic ALU, 16 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 44 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build: at 6461cbc (`ihn_cport` and `ihn_regs` run at 4eecb9d, where their RTL is the same) `ihn_cport` and `ihn_memif` met, `ihn_regs` -1.4 ps hold at BC, `ihn_arb` -85.9 ps setup and -2.2 ps hold, `ihn_iobridge` left with 1,204 router DRC violations and not timed after routing; at 3f54721, with the earlier SDC, `ihn_hazard`, `ihn_decide` and `ihn_snoop` met, `ihn_tracker` -50.4 ps setup, `ihn_sf` left with 5,526 router DRC violations (missed; the five units of 3f54721 have changed since, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
@@ -159,10 +159,10 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -140.5 ps worst, -52,665 ps total over 1,539 of 127,050 endpoints; large build: -329.1 ps worst, -2,321,911 ps total over 34,024 of 408,559 endpoints; the worst paths of both run from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts; -142.2 and -210.2 ps before this round's second beat place and starvation guard). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
-A clean-clone run of `.ci/run` of the final design with an empty HOME, held
-to 2 cores, passed in 32.2 minutes and took 58.5 minutes of processor time,
-within the limit of 120 minutes and the aim of 150: lint 3.2, test 33.3,
-elab 0.3, mutants 11.1, coverage 6.9 and formal 3.7 (`build/ci_times.txt`;
+A clean-clone run of `.ci/run` of commit 37afe6b with an empty HOME, held
+to 2 cores, passed in 33.4 minutes and took 60.8 minutes of processor time,
+within the limit of 120 minutes and the aim of 150: lint 3.8, test 31.8,
+elab 0.3, mutants 12.3, coverage 8.3 and formal 4.4 (`build/ci_times.txt`;
 see Cost of CI in `doc/verification.rst`).
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
