@@ -75,8 +75,6 @@ module ihn_iobridge
   logic                        wr_aw_taken;
   logic                        wr_axi_err;
   logic       [   IO_ID_W-1:0] wr_axi_err_id;
-  logic                        aw_valid;
-  logic                        aw_ready;
 
   // RESPONSES FROM THE SLICES
   // Every response and data beat is taken at once: read data has its slot, and GO,
@@ -92,9 +90,6 @@ module ihn_iobridge
   assign rsp_credit = xbar_io_rsp_valid && (xbar_io_rsp.kind == RSPO_CREDIT);
   assign rd_rsp_err_valid = xbar_io_rsp_valid && !rsp_write && (xbar_io_rsp.kind == RSPO_ERR);
   assign wr_rsp_valid = xbar_io_rsp_valid && rsp_write;
-
-  assign aw_valid = io_hn_aw_valid;
-  assign hn_io_aw_ready = aw_ready;
 
   ihn_iobridge_rd u_rd (
       .clk              (clk),
@@ -126,9 +121,9 @@ module ihn_iobridge
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_io_init_done(regs_io_init_done),
-      .io_hn_aw_valid   (aw_valid),
+      .io_hn_aw_valid   (io_hn_aw_valid),
       .io_hn_aw         (io_hn_aw),
-      .hn_io_aw_ready   (aw_ready),
+      .hn_io_aw_ready   (hn_io_aw_ready),
       .io_hn_w_valid    (io_hn_w_valid),
       .io_hn_w          (io_hn_w),
       .hn_io_w_ready    (hn_io_w_ready),
