@@ -39,3 +39,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/port/ihn_io_pkg.sv"
 // The snoop engine judges the beat under check by its tracker, kind and source,
 // and leaves its beat index to the trackers' claims.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/ihn_snoop.sv" -match "*'dp_snp_dat_check'*"
+
+// A give-back never reaches a tracker, so the tracker's request word leaves out
+// its flag (bit 7 of creq_t).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/ihn_trk_pkg.sv" -match "*'req'[7]*"

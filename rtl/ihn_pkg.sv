@@ -201,6 +201,7 @@ package ihn_pkg;
     txn_t       txn;
     qos_t       qos;
     logic       granted;
+    logic       give_back;  // granted re-send answered in the adapter
     logic [2:0] size;
     amo_e       amo;
   } creq_t;

@@ -312,6 +312,7 @@ module ihn_cport
   assign cp_xbar_req.txn = req_rx.txn;
   assign cp_xbar_req.qos = req_rx.qos;
   assign cp_xbar_req.granted = req_rx.granted;
+  assign cp_xbar_req.give_back = 1'b0;
   assign cp_xbar_req.size = req_rx.size;
   assign cp_xbar_req.amo = req_rx.amo;
 

@@ -363,6 +363,7 @@ module ihn_iobridge
           txn: {req_out.write, (TXN_W - 1)'(req_out.idx)},
           qos: req_out.qos,
           granted: req_out.granted,
+          give_back: 1'b0,
           size: 3'd0,
           amo: AMO_SWAP
       };

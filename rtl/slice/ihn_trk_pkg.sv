@@ -76,6 +76,7 @@ package ihn_trk_pkg;
         txn: word.txn,
         qos: word.qos,
         granted: word.granted,
+        give_back: 1'b0,
         size: word.size,
         amo: word.amo
     };
