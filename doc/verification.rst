@@ -3609,10 +3609,8 @@ Weaknesses:
   flag rises. Only the tracker that snooped the leaving port in the round is
   followed. The port's own requests are finished before each round, so none
   of its own trackers is waited for.
-* The specification bounds the sweep at 8 cycles per set but gives no bound
-  on the time from the exit request to the sweep's first operation. The
-  tests print that delay (8 cycles on both builds) and check it only through
-  the whole exit time in ``tb_top_exit``.
+* The tests check the start of the sweep only through the whole exit time in
+  ``tb_top_exit``.
 * The sweep monitor counts a sweep operation for every port whose sweep bit is
   high, so it cannot tell apart the passes of two ports that leave at once.
   The exit tests let one port leave at a time.
