@@ -254,6 +254,23 @@ for other granted re-sends, which win the port slot ahead of every new
 request, and for an urgent request (see Starvation guard). The slice input never holds a request that waits for a tracker. A request that cannot have one is answered with RETRY in the
 cycle it wins the slot.
 
+Give-back. A re-send with ``granted`` set that the adapter answers itself (an
+unmapped opcode, a caching request from outside the domain, a malformed
+atomic, a silent EVICT) would otherwise keep its reservation until the port's
+link next falls. Enough of them would leave an idle slice that admits no
+request of a low class. The adapter therefore also sends such a re-send to
+the slice its address selects, with ``give_back`` set, and takes it from its
+receive buffer only when both its local answer queue and the crossbar have
+room. At the slice input a give-back competes as a granted re-send. When it
+wins, it uses up one reservation of its port and class like a granted
+re-send, but takes no tracker, launches nothing into s0 and sends nothing to
+the port. The free trackers it leaves reach the pool with the used
+reservation, one cycle late through the reservation total, so the pool is
+understated for that cycle and never overstated. A give-back for which its
+port and class hold no reservation is dropped without a RESEND record, since
+the adapter has already recorded the request's own error. The give-back
+waits for no set interlock, because it opens no line.
+
 The price is the idle time of a reservation. From the CREDIT leaving the slice
 to the re-send reaching the slice input the reserved tracker does nothing.
 The round trip is the crossbar response register (1 cycle), the adapter's

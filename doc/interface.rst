@@ -1141,6 +1141,11 @@ Rules for the port:
 * A request with ``granted`` set and no credit grant held for its port, slice
   and class is answered with RETRY, like a request that found no tracker, and
   is recorded as a protocol error (RESEND).
+* A re-send with ``granted`` set that the home answers without a slice (ERR
+  for an OPCODE, DOMAIN or ATOMIC error, or COMP for a silent EVICT) still
+  uses up its credit grant. The reservation returns to the pool of its slice,
+  as it would after a link loss. Such a re-send with no credit grant held is
+  not recorded as RESEND, because its own error is recorded.
 * A CREDIT always follows, on the same channel, the RETRY that it answers.
 
 Arbitration. Each cycle a slice takes at most one operation. Woken and
@@ -1900,6 +1905,8 @@ Where requests meet
        allow is correct
    * - a credit grant and a link that goes down
      - the grant is cancelled and its reservation returns to the pool
+   * - a credit grant and a re-send refused before it reaches a slice
+     - the re-send uses up the grant and its reservation returns to the pool
    * - the write data of a write unique or an atomic and the loss of its
        requester's link before the last beat has arrived
      - none of the write's bytes reach memory. Dirty snoop data under it is
