@@ -1847,3 +1847,149 @@ plan.
      - planned: a READ_ONCE retried at a port outside the domain, its opcode
        unmapped before the credit, and a check that the slice's reservations
        return to zero once the re-send is refused
+
+Review of the give-back of a refused granted re-send
+----------------------------------------------------
+
+This review read, on paper, the text of commit ``9f9cc99``, which answers
+row R11-3: the give-back paragraph under admission and credit grants in the
+architecture, and the interface's new rule for the port and its new row in
+the table of meeting requests. Cases were worked, cycle by cycle where the
+text gives cycles, against the interface's retry and quality-of-service
+rules, link handshake, protocol error table and table of meeting requests,
+and against the architecture's admission, aging, starvation guard, exit
+sweep, link-loss cleanup and crossbar text and the verification plan's
+arbiter proof. The RTL was not read, and no simulation, proof or synthesis
+was run. The canonical request already has the flag (``4a71505``), and
+every source drives it low, so nothing of the give-back is built yet. These
+cases were worked and held:
+
+* A give-back racing its own CREDIT. The reservation is counted at the
+  grant and the per-port count follows one cycle later, while the re-send's
+  round trip is at least 7 cycles, so a give-back always finds it.
+* The pool at the class floor. With the reset values, 9 free trackers and
+  one reservation of port 2, class 0, admit no class 0 request. The total
+  drops a cycle after the give-back wins, and no cycle counts the tracker
+  both free and reserved away.
+* Several give-backs from several ports in one cycle. A slice takes one port
+  request per cycle, so at most one reservation is used per slice per cycle,
+  as with granted re-sends.
+* A give-back queued in the adapter or the crossbar when its port's link
+  falls. It is dropped with the port's messages, and the loss returns every
+  reservation of the port. One taken in the last cycle of the link uses its
+  reservation as a granted re-send taken then would.
+* A give-back whose address selects another slice than its CREDIT named.
+  A re-send repeats a request that its slice retried, and the hash is
+  fixed, so only a cluster that re-sends something else gets there. It can
+  use only its own port's reservations, and the CREDIT's reservation is
+  held as if the CREDIT were never used, which the home allows anyway.
+* Aging, promotion and the starvation guard. A give-back changes no retried
+  count, so no age starts again. It passes a promoted request only as a
+  granted re-send does, and an urgent request goes ahead of it, so the
+  guard's bound (twice the limit, 96 cycles with the reset value, plus the
+  interlock, the reruns and one turn of each other urgent port) and the
+  6 trackers of the aged queue do not change. The credit bound of 2A + 4P
+  counts admitted cycles, which a give-back can only add. The arbiter's
+  harness offers no give-back, so its proofs neither cover nor restrict
+  one.
+* A full local answer queue or a full crossbar queue. The give-back stays
+  at the head of the receive buffer until both have room, and both drain,
+  because the cluster sinks responses and the slice input never holds a
+  request that waits for a tracker. The port's later requests and the ERR
+  itself wait meanwhile.
+* Exit and reset. A give-back makes no slice count its port busy, so it
+  holds no exit, and a DOMAIN refusal in EXITING gives back as in OUT. A
+  reset of the block clears it with everything else.
+* Counters. A give-back is neither a lookup nor a retry, so ``CNT_LOOKUP``
+  and both ``CNT_RETRY`` are unchanged. The architecture does not say where
+  a caching port's ``CNT_REQ`` is counted, so whether a give-back is counted
+  again there was not worked.
+
+Rows R12-1 to R12-3 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R12-1
+     - Port 2 is outside the domain, and its class 0 READ_ONCE is answered
+       with RETRY by slice 1. Software unmaps the opcode, slice 1 grants a
+       credit and the cluster re-sends. In cycle ``t`` the adapter takes the
+       re-send, queues ERR (OPCODE) and puts the give-back into its crossbar
+       queue for slice 1. From ``t+1`` slice 1 takes no port request,
+       because an urgent request of port 0 waits up to 5 cycles for its set,
+       or because reruns win s0. ERR passes the adapter's output register
+       and reaches port 2 a cycle or two after ``t``. The cluster now has
+       nothing outstanding, resets itself and drops its acknowledge in
+       ``t+3``, which the link handshake allows outside the domain. In the
+       last cycle of the link and the first one after it the crossbar still
+       reports a non-empty request queue of port 2, so the home records a
+       second protocol error (LINK) and ``PERR_COUNT`` reads 2. The
+       interface's LINK rule names requests in the adapter or the
+       crossbar, but a cluster cannot see a give-back whose request it has
+       seen answered.
+     - low
+     - Leave give-backs out of the adapter's and the crossbar's report of
+       waiting requests (the ``give_back`` flag masks them), and state in
+       the interface that a give-back is not a request of the port for the
+       LINK rule. The crossbar still drops a queued give-back at the fall,
+       and the loss returns its reservation.
+     - planned: ``tb_top_giveback_link(_small)``, the case above with a
+       hot set keeping slice 1's port slot busy and the acknowledge dropped
+       1 to 8 cycles after ERR arrives. Expected: ``PERR_COUNT`` 1 with
+       ``KIND`` OPCODE and no LINK error
+   * - R12-2
+     - Port 3 is a MEI port in the domain with ``SILENT_EVICT`` set. It sends
+       EVICT with ``granted`` set for slice 0, class 0, while it holds no
+       credit grant there. The adapter answers COMP and sends a give-back,
+       which slice 0 drops without a RESEND record, on the ground that the
+       adapter has recorded the request's own error. A silent EVICT is no
+       error, so a request with ``granted`` set and no credit grant goes
+       unrecorded, where the interface's rule for the port and its error
+       table give RESEND. If port 3 instead holds one reservation of slice 0,
+       class 0, for a retried READ_ONCE, the EVICT's give-back uses it, the
+       READ_ONCE's re-send is answered RETRY, and the RESEND record names the
+       READ_ONCE, which kept the rules. No retried EVICT can exist at a port
+       that evicts silently and keeps the rules, because ``SILENT_EVICT``
+       changes only in OUT or DOWN, which the port reaches only with its
+       requests completed or forgotten with the link. The interface also
+       leaves open whether an EVICT of a silent port outside the domain gets
+       COMP or ERR (DOMAIN).
+     - low
+     - The adapter checks DOMAIN ahead of the silent EVICT, records a silent
+       EVICT with ``granted`` set as RESEND itself (its ``txn``, canonical
+       request EVICT), since no credit grant can be held for it, and gives
+       nothing back. The interface's rule for the port and its error table
+       say so.
+     - planned: ``tb_top_resend(_small)`` with a MEI port that has
+       ``SILENT_EVICT`` set sending EVICT with ``granted`` set, once with no
+       credit grant and once with one held for its retried READ_ONCE.
+       Expected: COMP and one PERR RESEND naming the EVICT each time, and
+       the READ_ONCE's re-send served without error. An EVICT of a silent
+       port outside the domain gets ERR and PERR DOMAIN
+   * - R12-3
+     - Port 1 holds a credit grant of slice 0, class 0, and its receive
+       buffer is full, because its head waits for a full crossbar queue.
+       The cluster sends the re-send without a REQ credit. The adapter drops
+       it and records CREDIT, and nothing gives its reservation back, so the
+       reservation is held until port 1's link falls, as in row R11-3, and
+       each repeat holds one more tracker of slice 0 from new requests of
+       every port. The interface's new row in the table of meeting requests
+       says that a re-send refused before it reaches a slice uses up its
+       grant and returns its reservation, while its rule for the port gives
+       that only for re-sends answered with ERR or COMP. A test written from
+       the table expects the reservation back.
+     - low
+     - Narrow the table row to re-sends that the home answers itself, and
+       add to the error table's CREDIT row that a dropped re-send keeps its
+       credit grant until the port's link falls. A give-back from the REQ
+       receiver would need a register beside the full buffer, and a cluster
+       that never uses a CREDIT holds its reservation just as long.
+     - planned: ``unit_cport(_small)`` with a granted re-send sent without
+       a REQ credit. Expected: PERR CREDIT on REQ, no answer and no
+       give-back toward the crossbar
