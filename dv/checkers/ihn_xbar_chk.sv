@@ -9,6 +9,7 @@ module ihn_xbar_chk
     input creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     input logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
     input logic    [NUM_CPORTS-1:0] cp_xbar_link_up,
+    input logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,
     input logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
     input logic    [ NUM_PORTS-1:0] port_xbar_dat_valid,
@@ -67,6 +68,16 @@ module ihn_xbar_chk
     end
   end
 
+  // A queued give-back is no waiting request of its port
+  function automatic bit waiting_request(int unsigned port);
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      foreach (req_model[port][slice][entry]) begin
+        if (!req_model[port][slice][entry].give_back) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     int target;
     if (!rst_n) begin
@@ -76,6 +87,12 @@ module ihn_xbar_chk
         end
       end
     end else begin
+      for (int unsigned port = 0; port < NUM_CPORTS; port++) begin
+        if (req_live[port] && xbar_regs_req_pending[port] != waiting_request(port)) begin
+          $error("port %0d reports pending %0b against its queued requests", port,
+                 xbar_regs_req_pending[port]);
+        end
+      end
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
           if (!req_live[port]) begin

@@ -64,17 +64,18 @@ module ihn_xbar
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
     slice_idx_t                  req_slice;
     logic       [NUM_SLICES-1:0] queue_ready;
-    logic       [NUM_SLICES-1:0] queue_valid;
     logic                        port_live;
+
+    logic       [NUM_SLICES-1:0] queue_waiting;  // holds a request other than a give-back
 
     if (port < NUM_CPORTS) begin : g_link
       assign port_live = cp_xbar_link_up[port];
-      assign xbar_regs_req_pending[port] = |queue_valid;
+      assign xbar_regs_req_pending[port] = |queue_waiting;
     end else begin : g_io
-      logic unused_queue_valid;
+      logic unused_queue_waiting;
 
       assign port_live = 1'b1;
-      assign unused_queue_valid = |queue_valid;
+      assign unused_queue_waiting = |queue_waiting;
     end
 
     // Ready follows the request's own slice, so it is only defined with valid
@@ -88,13 +89,31 @@ module ihn_xbar
       logic                     head_valid;
       logic                     head_pop;
       logic [$bits(creq_t)-1:0] head_bits;
-      logic [  REQ_COUNT_W-1:0] unused_count;
+      logic [  REQ_COUNT_W-1:0] queue_count;
+      logic [  REQ_COUNT_W-1:0] give_back_count_q;
+      logic                     give_back_in;
+      logic                     give_back_out;
 
       assign push = port_xbar_req_valid[port] && (req_slice == slice_idx_t'(slice));
       assign queue_push = push && port_live;
       assign head_pop = slc_xbar_req_ready[slice][port] || !port_live;
       assign xbar_slc_req_valid[slice][port] = head_valid && port_live;
-      assign queue_valid[slice] = head_valid;
+      // Give-backs in the queue
+      // A cluster that has seen its re-send answered cannot know of its
+      // give-back, so a queued give-back is not a waiting request of the port.
+      assign give_back_in  = queue_push && queue_ready[slice] && port_xbar_req[port].give_back;
+      assign give_back_out = head_valid && head_pop && xbar_slc_req[slice][port].give_back;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          give_back_count_q <= '0;
+        end else if (give_back_in != give_back_out) begin
+          give_back_count_q <= give_back_in ? give_back_count_q + REQ_COUNT_W'(1)
+                                            : give_back_count_q - REQ_COUNT_W'(1);
+        end
+      end
+
+      assign queue_waiting[slice] = queue_count != give_back_count_q;
 
       ihn_fifo #(
           .WIDTH($bits(creq_t)),
@@ -108,7 +127,7 @@ module ihn_xbar
           .out_valid(head_valid),
           .out_ready(head_pop),
           .out_data (head_bits),
-          .count    (unused_count)
+          .count    (queue_count)
       );
 
       assign xbar_slc_req[slice][port] = creq_t'(head_bits);
