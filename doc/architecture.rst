@@ -267,9 +267,12 @@ re-send, but takes no tracker, launches nothing into s0 and sends nothing to
 the port. The free trackers it leaves reach the pool with the used
 reservation, one cycle late through the reservation total, so the pool is
 understated for that cycle and never overstated. A give-back for which its
-port and class hold no reservation is dropped without a RESEND record, since
-the adapter has already recorded the request's own error. The give-back
-waits for no set interlock, because it opens no line.
+port and class hold no reservation is dropped and recorded as RESEND, with
+no RETRY, since the adapter has already answered the request. The give-back
+waits for no set interlock, because it opens no line. The crossbar counts
+the give-backs in each of its request queues, and leaves them out of the
+port's waiting requests that the register block takes for the LINK rule,
+because the cluster has seen its re-send answered.
 
 The price is the idle time of a reservation. From the CREDIT leaving the slice
 to the re-send reaching the slice input the reserved tracker does nothing.

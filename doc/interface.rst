@@ -324,6 +324,9 @@ busy, or while a request of the port is still in the home without a tracker
 answer on the way to the port), the home records one protocol error (LINK).
 A request that is on its way to a tracker when the link falls counts as well,
 because the slice counts the port busy before the link can come up again.
+A re-send that the home has answered without a slice is no longer
+outstanding, even while the return of its credit grant is still on its way
+to the slice.
 Requests without a tracker are dropped with the link and never answered. The
 home finishes every tracker that waits on the
 port as if the port had answered: a snoop counts as answered without data, a
@@ -1145,7 +1148,9 @@ Rules for the port:
   for an OPCODE, DOMAIN or ATOMIC error, or COMP for a silent EVICT) still
   uses up its credit grant. The reservation returns to the pool of its slice,
   as it would after a link loss. Such a re-send with no credit grant held is
-  not recorded as RESEND, because its own error is recorded.
+  recorded as RESEND as well, after its own error. A port that keeps these
+  rules never re-sends a silent EVICT, because ``SILENT_EVICT`` changes only
+  while the port is outside the domain, where an EVICT is a DOMAIN error.
 * A CREDIT always follows, on the same channel, the RETRY that it answers.
 
 Arbitration. Each cycle a slice takes at most one operation. Woken and
@@ -1824,7 +1829,8 @@ and the request is then finished for the port.
      - dropped
      - PERR TAG
    * - message on a channel without a credit
-     - dropped
+     - dropped. A re-send with ``granted`` set dropped so keeps its credit
+       grant until the port's link falls
      - PERR CREDIT
    * - snoop response flags out of rule (``data`` without ``had_line``,
        ``dirty`` without ``data``, ``keep`` other than after SNP_CLEAN or after
@@ -1905,7 +1911,7 @@ Where requests meet
        allow is correct
    * - a credit grant and a link that goes down
      - the grant is cancelled and its reservation returns to the pool
-   * - a credit grant and a re-send refused before it reaches a slice
+   * - a credit grant and a re-send that the home answers without a slice
      - the re-send uses up the grant and its reservation returns to the pool
    * - the write data of a write unique or an atomic and the loss of its
        requester's link before the last beat has arrived
