@@ -1934,11 +1934,12 @@ Rows R12-1 to R12-3 are open.
        crossbar, but a cluster cannot see a give-back whose request it has
        seen answered.
      - low
-     - Leave give-backs out of the adapter's and the crossbar's report of
-       waiting requests (the ``give_back`` flag masks them), and state in
-       the interface that a give-back is not a request of the port for the
-       LINK rule. The crossbar still drops a queued give-back at the fall,
-       and the loss returns its reservation.
+     - Fixed. The crossbar counts the give-backs in each request queue and
+       leaves them out of the port's waiting requests (the adapter's own
+       report already ends with the answer), and the interface says that a
+       re-send answered without a slice is no longer outstanding. The
+       crossbar still drops a queued give-back at the fall, and the loss
+       returns its reservation.
      - planned: ``tb_top_giveback_link(_small)``, the case above with a
        hot set keeping slice 1's port slot busy and the acknowledge dropped
        1 to 8 cycles after ERR arrives. Expected: ``PERR_COUNT`` 1 with
@@ -1961,11 +1962,14 @@ Rows R12-1 to R12-3 are open.
        leaves open whether an EVICT of a silent port outside the domain gets
        COMP or ERR (DOMAIN).
      - low
-     - The adapter checks DOMAIN ahead of the silent EVICT, records a silent
-       EVICT with ``granted`` set as RESEND itself (its ``txn``, canonical
-       request EVICT), since no credit grant can be held for it, and gives
-       nothing back. The interface's rule for the port and its error table
-       say so.
+     - Fixed differently. The adapter already answers an EVICT from outside
+       the domain with ERR (DOMAIN) ahead of the silent EVICT, and the
+       interface now says so. A slice records RESEND for every give-back that
+       finds no reservation, with no RETRY, so the silent EVICT without a
+       credit grant is recorded, and a refused re-send without one counts a
+       second error behind its own. The variant with a held reservation
+       stands: reservations count per port, slice and class, and which
+       retried request of a type is re-sent is the port's choice.
      - planned: ``tb_top_resend(_small)`` with a MEI port that has
        ``SILENT_EVICT`` set sending EVICT with ``granted`` set, once with no
        credit grant and once with one held for its retried READ_ONCE.
@@ -1985,11 +1989,12 @@ Rows R12-1 to R12-3 are open.
        that only for re-sends answered with ERR or COMP. A test written from
        the table expects the reservation back.
      - low
-     - Narrow the table row to re-sends that the home answers itself, and
-       add to the error table's CREDIT row that a dropped re-send keeps its
-       credit grant until the port's link falls. A give-back from the REQ
-       receiver would need a register beside the full buffer, and a cluster
-       that never uses a CREDIT holds its reservation just as long.
+     - Fixed in the interface as proposed: the table row names re-sends
+       that the home answers itself, and the error table's CREDIT row says
+       that a dropped re-send keeps its credit grant until the port's link
+       falls. A give-back from the REQ receiver would need a register beside
+       the full buffer, and a cluster that never uses a CREDIT holds its
+       reservation just as long.
      - planned: ``unit_cport(_small)`` with a granted re-send sent without
        a REQ credit. Expected: PERR CREDIT on REQ, no answer and no
        give-back toward the crossbar
