@@ -712,11 +712,15 @@ A name with ``(_small)`` runs on both builds.
        grant (RESEND), retried requests aging into credit grants, a full
        response queue, a link lost with retried requests and credit grants
        held (reservations returned, no request taken until the link is up),
-       exit sweeps under random traffic with register
+       give-backs after one and after eight refused re-sends
+       (each reservation used up without a tracker, and the trackers taken
+       by new class 0 requests) and a give-back with no credit grant held
+       (dropped, no RETRY and no RESEND), exit sweeps under random traffic with register
        operations (every set swept once per port after its mask, a second
        port joining a pass and getting a full pass of its own, the done flag
        only after the last set is written, at most 8 cycles between sweep
-       operations, the interlock), three random mixes, reset in mid-traffic.
+       operations, the interlock), three random mixes and a fourth in which
+       re-sends come back as give-backs, reset in mid-traffic.
        The random mixes move half of the caching requests' lines to the
        comp-ack table and answer them 1 to 40 cycles later, with stray
        COMP_ACKs between, and the model checks the sleeps behind table lines,
@@ -898,7 +902,11 @@ A name with ``(_small)`` runs on both builds.
      - port adapter against cluster and crossbar models: a stale high link
        acknowledge after reset, outbound credits and the snoop map, every
        opcode in and out of the domain, the grant map, tag errors, messages
-       without credit on every channel, a full local response queue, a cluster
+       without credit on every channel, a full local response queue, a
+       give-back beside the ERR or COMP of a re-send with ``granted`` set for
+       each refusal (OPCODE, DOMAIN, ATOMIC, silent EVICT) and none for a
+       refusal without it, held while the crossbar or the local queue is
+       full, a cluster
        reset alone with the link held down by the register block, a home
        reset with the acknowledge left high, a response in
        the first cycle of the link, a REQ, a RSP and a DAT message with one
@@ -1795,7 +1803,7 @@ Besides the cover points, the tests report what they exercised:
 * Counters that fail a test when zero. ``unit_arb_hazard`` fails if it saw no
   link-cycle wake-up, retry, credit grant, aged credit grant, debug read,
   lost-flag clear, move to the comp-ack table, table release, wake-up behind
-  a table line or stray COMP_ACK. ``tb_top_backinv`` fails with no back-invalidation and
+  a table line, stray COMP_ACK, give-back or dropped give-back. ``tb_top_backinv`` fails with no back-invalidation and
   ``tb_top_lost_owner`` with no dirty victim.
 
 Coverage

@@ -268,7 +268,9 @@ module ihn_arb_formal
   // PORTS
   // A port holds its request until it is taken. It keeps at most OUT_MAX
   // retried and granted requests open, and while it holds a credit grant its
-  // next request is a granted re-send of a type it holds.
+  // next request is a granted re-send of a type it holds, or the give-back of
+  // one that its adapter refused. A give-back with no credit grant held may
+  // come at any time.
   logic [NUM_PORTS-1:0] hold_req_q;
   creq_t [NUM_PORTS-1:0] req_q;
   cnt_t [NUM_PORTS-1:0][NUM_QOS-1:0] retried_q;  // RETRY answers without a CREDIT yet
@@ -322,6 +324,7 @@ module ihn_arb_formal
           assume (xbar_arb_req_valid[port]);
           assume (xbar_arb_req[port].qos == req_q[port].qos);
           assume (xbar_arb_req[port].granted == req_q[port].granted);
+          assume (xbar_arb_req[port].give_back == req_q[port].give_back);
           assume (xbar_arb_req[port].addr == req_q[port].addr);
         end else if (holds_credit) begin
           assume (xbar_arb_req_valid[port] && xbar_arb_req[port].granted
@@ -330,6 +333,7 @@ module ihn_arb_formal
           assume (open_sum < OUT_MAX);
         end
         assume (CLASSES[xbar_arb_req[port].qos]);
+        assume (!xbar_arb_req[port].give_back || xbar_arb_req[port].granted);
       end
     end
 
@@ -370,14 +374,22 @@ module ihn_arb_formal
                        || (int'(credit_wait_q[port][c]) <= 2 * int'(age_limit_q) + CREDIT_SLACK));
     end
 
-    // A request taken from the input gets a tracker or a RETRY in that cycle
+    // A request taken from the input gets a tracker or a RETRY in that cycle,
+    // and a give-back gets neither and launches no op
     a_taken_answered :
-    assert property (@(posedge clk) !rst_n || !arb_xbar_req_ready[port] || arb_trk_alloc_valid
+    assert property (@(posedge clk) !rst_n || !arb_xbar_req_ready[port]
+                     || xbar_arb_req[port].give_back || arb_trk_alloc_valid
                      || (rsp_retry && (arb_trk_rsp_port == port_idx_t'(port))));
+
+    a_give_back_silent :
+    assert property (@(posedge clk) !rst_n || !arb_xbar_req_ready[port]
+                     || !xbar_arb_req[port].give_back || (!arb_trk_alloc_valid && !rsp_retry
+                     && !(arb_sf_op_s0.valid && (arb_sf_op_s0.kind == PK_NEW))));
 
     // A granted re-send with a credit grant is never retried
     a_granted_taken :
-    assert property (@(posedge clk) !rst_n || !used_here || arb_trk_alloc_valid);
+    assert property (@(posedge clk) !rst_n || !used_here || xbar_arb_req[port].give_back
+                     || arb_trk_alloc_valid);
 
     // Every request is taken within the bound
     a_admit_in_time :

@@ -2,7 +2,8 @@
 module ihn_arb_chk
   import ihn_pkg::*;
 #(
-    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1)
+    localparam int unsigned FREE_W = $clog2(NUM_TRK + 1),
+    localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,7 +67,9 @@ module ihn_arb_chk
     input logic      [  NUM_QOS-1:0]              credit_admit,
     input port_vec_t                              port_valid,
     input logic                                   alloc_free,
-    input set_t                                   rerun_set
+    input set_t                                   rerun_set,
+    input logic      [PORT_W-1:0]                 event_port_q,
+    input qos_t                                   event_class_q
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -409,6 +412,46 @@ module ihn_arb_chk
     $error;
   end
 
+  // A new request leaves its class floor free beyond every reservation, after
+  // a credit grant of the same cycle, so the pool never overstates the free
+  // trackers. The floors follow a reserve write two cycles late.
+  int unsigned floor_of[NUM_QOS];
+  logic        reserve_settled;
+  trk_count_t  [NUM_QOS-1:0] reserve_q1;
+  trk_count_t  [NUM_QOS-1:0] reserve_q2;
+  logic        [        2:0] reserve_same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q1     <= '0;
+      reserve_q2     <= '0;
+      reserve_same_q <= '0;
+    end else begin
+      reserve_q1     <= regs_arb_cfg.reserve;
+      reserve_q2     <= reserve_q1;
+      reserve_same_q <= {reserve_same_q[1:0], regs_arb_cfg.reserve == reserve_q1};
+    end
+  end
+
+  always_comb begin
+    floor_of[NUM_QOS-1] = 0;
+    for (int c = NUM_QOS - 2; c >= 0; c--) begin
+      floor_of[c] = floor_of[c+1] + int'(regs_arb_cfg.reserve[c+1]);
+    end
+  end
+
+  assign reserve_settled = (regs_arb_cfg.reserve == reserve_q1) && (reserve_q1 == reserve_q2)
+      && (reserve_same_q[1:0] == 2'b11);
+
+  a_plain_above_floor :
+  assert property (arb_trk_alloc_valid && !arb_trk_alloc_req.granted && reserve_settled
+                   |-> free_sum + int'(use_event_q) > int'(credit_total) + int'(credit_fire)
+                   + floor_of[arb_trk_alloc_req.qos])
+  else begin
+    failures++;
+    $error;
+  end
+
   // A granted re-send with a reservation is never retried
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_granted
     a_granted_not_retried :
@@ -446,6 +489,40 @@ module ihn_arb_chk
   else begin
     failures++;
     $error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // GIVE-BACKS
+  // A give-back takes no tracker, reaches no stage of the pipeline and gets no
+  // answer. With a reservation held for its port and class it uses one up in
+  // the next cycle's count, and without one it is dropped unrecorded.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_give_back
+    logic taken;
+
+    assign taken = arb_xbar_req_ready[port] && xbar_arb_req[port].give_back;
+
+    a_give_back_silent :
+    assert property (taken |-> !arb_trk_alloc_valid && !arb_haz_alloc_valid
+                     && !(arb_sf_op_s0.valid && arb_sf_op_s0.kind == PK_NEW)
+                     && !(arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY))
+    else begin
+      failures++;
+      $error;
+    end
+    a_give_back_unrecorded :
+    assert property (taken |=> !arb_regs_resend_err)
+    else begin
+      failures++;
+      $error;
+    end
+    a_give_back_uses :
+    assert property (taken |=> use_event_q == $past(port_has_credit[port])
+                     && (!use_event_q || (int'(event_port_q) == port
+                     && event_class_q == $past(xbar_arb_req[port].qos))))
+    else begin
+      failures++;
+      $error;
+    end
   end
 
   a_credit_rsp :
@@ -666,9 +743,10 @@ module ihn_arb_chk
       end
     end
 
-    // A request taken from the input gets a tracker or a RETRY in that cycle
+    // A request taken from the input gets a tracker or a RETRY in that cycle,
+    // unless it is a give-back
     a_taken_answered :
-    assert property (arb_xbar_req_ready[port]
+    assert property (arb_xbar_req_ready[port] && !xbar_arb_req[port].give_back
                      |-> arb_trk_alloc_valid || (rsp_retry && arb_trk_rsp_port == port_idx_t'(port)))
     else begin
       failures++;
@@ -677,7 +755,7 @@ module ihn_arb_chk
 
     // A re-send that uses a credit grant gets its tracker
     a_granted_taken :
-    assert property (used |-> arb_trk_alloc_valid)
+    assert property (used && !xbar_arb_req[port].give_back |-> arb_trk_alloc_valid)
     else begin
       failures++;
       $error;

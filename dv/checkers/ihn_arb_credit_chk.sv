@@ -40,7 +40,8 @@ module ihn_arb_credit_chk #(
     input logic [     PORT_W-1:0]                                oldest_port_q,
     input logic [    CLASS_W-1:0]                                oldest_class_q,
     input logic                                                  oldest_req,
-    input logic                                                  oldest_overdue_q
+    input logic                                                  oldest_overdue_q,
+    input logic [  NUM_PORTS-1:0]                                cancel_onehot
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -179,6 +180,19 @@ module ihn_arb_credit_chk #(
       end
       a_credit_flag :
       assert property (credit_nz_q[port][c] == (credit_left != 0))
+      else begin
+        failures++;
+        $error;
+      end
+
+      // A used reservation, a granted re-send's or a give-back's, leaves its
+      // count one cycle after the use
+      a_credit_step :
+      assert property (1'b1 |=> int'(credit_cnt_q[port][c]) == ($past(
+          cancel_onehot[port]
+      ) ? 0 : $past(
+          credit_left
+      )))
       else begin
         failures++;
         $error;

@@ -40,6 +40,8 @@ module ihn_cport_chk
     input logic                  req_credit_err,
     input logic                  rsp_credit_err,
     input logic                  dat_credit_err,
+    input logic                  local_push,
+    input native_req_t           req_rx,
     input logic            [1:0] link_state
 );
 
@@ -102,11 +104,23 @@ module ihn_cport_chk
   a_req_source :
   assert property (cp_xbar_req_valid |-> cp_xbar_req.src == port_idx_t'(PORT_ID));
   a_req_domain :
-  assert property (cp_xbar_req_valid && !regs_cp_in_domain
+  assert property (cp_xbar_req_valid && !cp_xbar_req.give_back && !regs_cp_in_domain
                    |-> !(cp_xbar_req.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE,
                                                 OP_WRITE_BACK, OP_EVICT}));
   a_req_silent :
-  assert property (cp_xbar_req_valid && regs_cp_table.policy.silent_evict |-> cp_xbar_req.op != OP_EVICT);
+  assert property (cp_xbar_req_valid && !cp_xbar_req.give_back && regs_cp_table.policy.silent_evict
+                   |-> cp_xbar_req.op != OP_EVICT);
+  // GIVE-BACKS
+  // A request answered here goes to the crossbar as a give-back in the same
+  // cycle exactly when it has granted set
+  a_give_back_with_answer :
+  assert property (local_push |-> req_rx.granted == (cp_xbar_req_valid && xbar_cp_req_ready));
+  a_give_back_answered :
+  assert property (cp_xbar_req_valid && xbar_cp_req_ready && cp_xbar_req.give_back
+                   |-> local_push && req_rx.granted);
+  a_give_back_granted :
+  assert property (cp_xbar_req_valid && cp_xbar_req.give_back |-> cp_xbar_req.granted);
+
   a_req_counted :
   assert property (cp_xbar_req_valid && xbar_cp_req_ready |-> cp_regs_req);
   a_snp_aligned :

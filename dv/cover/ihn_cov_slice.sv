@@ -54,7 +54,8 @@ module ihn_cov_slice
 
   // A write-back of the line from the snooped port, waiting at the input or accepted
   function automatic logic wb_pending(int unsigned port, line_addr_t line);
-    if (xbar_slc_req_valid[port] && xbar_slc_req[port].op == OP_WRITE_BACK
+    if (xbar_slc_req_valid[port] && !xbar_slc_req[port].give_back
+        && xbar_slc_req[port].op == OP_WRITE_BACK
         && line_of(xbar_slc_req[port].addr) == line) begin
       return 1'b1;
     end
@@ -95,7 +96,8 @@ module ihn_cov_slice
       end
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (xbar_slc_req_valid[p] && slc_xbar_req_ready[p] && xbar_slc_req[p].granted) begin
+      if (xbar_slc_req_valid[p] && slc_xbar_req_ready[p] && xbar_slc_req[p].granted
+          && !xbar_slc_req[p].give_back) begin
         resend_granted = 1'b1;
       end
     end
@@ -190,7 +192,7 @@ module ihn_cov_slice
 
       // Requests accepted
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (xbar_slc_req_valid[p] && slc_xbar_req_ready[p]) begin
+        if (xbar_slc_req_valid[p] && slc_xbar_req_ready[p] && !xbar_slc_req[p].give_back) begin
           req_open[p][xbar_slc_req[p].txn] <= 1'b1;
           req_op[p][xbar_slc_req[p].txn] <= xbar_slc_req[p].op;
           req_line[p][xbar_slc_req[p].txn] <= line_of(xbar_slc_req[p].addr);
@@ -201,7 +203,7 @@ module ihn_cov_slice
       for (int unsigned k = 0; k < NUM_TRK; k++) begin
         for (int unsigned q = 0; q < NUM_CPORTS; q++) begin
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            if (snp_sent[k][q] && xbar_slc_req_valid[p]
+            if (snp_sent[k][q] && xbar_slc_req_valid[p] && !xbar_slc_req[p].give_back
                 && line_of(xbar_slc_req[p].addr) == snp_line[k][q]) begin
               snp_waited[k][q] <= 1'b1;
             end

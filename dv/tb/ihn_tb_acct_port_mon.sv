@@ -54,11 +54,12 @@ module ihn_tb_acct_port_mon
       end
 
       // ADAPTER TO CROSSBAR
+      // A give-back is not the request's own passage
       if (adapter_req_valid === 1'b1 && adapter_req_ready !== 1'b1 && adapter_req.granted !== 1'b1 &&
           request[PORT][adapter_req.txn].open && request[PORT][adapter_req.txn].phase == 1) begin
         request[PORT][adapter_req.txn].held++;
       end
-      if (adapter_req_valid === 1'b1 && adapter_req_ready === 1'b1) begin
+      if (adapter_req_valid === 1'b1 && adapter_req_ready === 1'b1 && adapter_req.give_back !== 1'b1) begin
         automatic int txn = int'(adapter_req.txn);
         if (request[PORT][txn].open && request[PORT][txn].phase == 1) begin
           request[PORT][txn].phase = 2;

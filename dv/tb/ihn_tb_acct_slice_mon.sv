@@ -30,8 +30,17 @@ module ihn_tb_acct_slice_mon
       end
 
       // SLICE INPUT
+      // A give-back that uses a credit grant takes that grant's times off the
+      // queues, and is no passage of its request
       for (int p = 0; p < NUM_CPORTS; p++) begin
-        if (input_valid[p] === 1'b1) begin
+        if (input_valid[p] === 1'b1 && input_req[p].give_back === 1'b1) begin
+          automatic int q = int'(input_req[p].qos);
+          if (input_ready[p] === 1'b1 && grant_arb_queue[SLICE][p][q].size() != 0
+              && grant_port_queue[SLICE][p][q].size() != 0) begin
+            void'(grant_arb_queue[SLICE][p][q].pop_front());
+            void'(grant_port_queue[SLICE][p][q].pop_front());
+          end
+        end else if (input_valid[p] === 1'b1) begin
           automatic int txn = int'(input_req[p].txn);
           automatic bit granted = (input_req[p].granted === 1'b1);
           if (request[p][txn].open && request[p][txn].phase < 3) begin

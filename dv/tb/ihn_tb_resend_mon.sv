@@ -23,7 +23,8 @@ module ihn_tb_resend_mon
       wait_now = '{default: 0};
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (xbar_arb_req_valid[p] === 1'b1 && xbar_arb_req[p].granted === 1'b1) begin
+        if (xbar_arb_req_valid[p] === 1'b1 && xbar_arb_req[p].granted === 1'b1
+            && xbar_arb_req[p].give_back !== 1'b1) begin
           if (arb_xbar_req_ready[p] === 1'b1) begin
             if (measure) begin
               wait_sum += wait_now[p];

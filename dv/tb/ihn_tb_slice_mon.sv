@@ -13,7 +13,9 @@ module ihn_tb_slice_mon
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (xbar_slc_req_valid[p] === 1'b1 && slc_xbar_req_ready[p] === 1'b1) begin
+        // A give-back carries no request of its own
+        if (xbar_slc_req_valid[p] === 1'b1 && slc_xbar_req_ready[p] === 1'b1
+            && xbar_slc_req[p].give_back !== 1'b1) begin
           slice_accept_cycle[line_of(xbar_slc_req[p].addr)] = longint'(cycle);
         end
       end

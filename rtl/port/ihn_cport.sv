@@ -274,6 +274,8 @@ module ihn_cport
   logic            req_aligned;
   logic            req_silent;
   logic            req_local;
+  logic            req_give_back;  // answered here, and its credit grant returned to the slice
+  logic            req_xbar_ok;
   logic            req_take;
   logic            local_push;
   logic            local_ready;
@@ -304,20 +306,24 @@ module ihn_cport
   assign req_silent   = req_map.valid && !req_outside && (req_map.op == OP_EVICT)
                         && regs_cp_table.policy.silent_evict;
   assign req_local = req_unmapped || req_outside || req_bad_atomic || req_silent;
+  assign req_give_back = req_local && req_rx.granted;
 
-  assign cp_xbar_req_valid = req_rx_valid && !req_local;
+  // A give-back is offered only while the local queue has room, because the
+  // buffer head leaves when both sides take it in the same cycle
+  assign cp_xbar_req_valid = req_rx_valid && (req_local ? req_give_back && local_ready : 1'b1);
   assign cp_xbar_req.op = req_map.op;
   assign cp_xbar_req.addr = req_rx.addr;
   assign cp_xbar_req.src = port_idx_t'(PORT_ID);
   assign cp_xbar_req.txn = req_rx.txn;
   assign cp_xbar_req.qos = req_rx.qos;
   assign cp_xbar_req.granted = req_rx.granted;
-  assign cp_xbar_req.give_back = 1'b0;
+  assign cp_xbar_req.give_back = req_local;
   assign cp_xbar_req.size = req_rx.size;
   assign cp_xbar_req.amo = req_rx.amo;
 
   // Refused requests and silent evictions are answered from here
-  assign local_push = req_rx_valid && req_local && local_ready;
+  assign req_xbar_ok = !req_give_back || xbar_cp_req_ready;
+  assign local_push = req_rx_valid && req_local && local_ready && req_xbar_ok;
   assign local_rsp.kind = req_silent ? RSPO_COMP : RSPO_ERR;
   assign local_rsp.txn = req_rx.txn;
   assign local_rsp.state = '0;
@@ -325,8 +331,8 @@ module ihn_cport
   assign local_rsp.slice = '0;
   assign local_rsp.qos = '0;
 
-  assign req_rx_ready = !link_up || (req_local ? local_ready : xbar_cp_req_ready);
-  assign req_take = local_push || (cp_xbar_req_valid && xbar_cp_req_ready);
+  assign req_rx_ready = !link_up || (req_local ? local_ready && req_xbar_ok : xbar_cp_req_ready);
+  assign req_take = local_push || (cp_xbar_req_valid && xbar_cp_req_ready && !req_local);
   assign cp_regs_req = req_take;
 
   logic                                local_valid;

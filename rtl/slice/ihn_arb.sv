@@ -205,6 +205,9 @@ module ihn_arb
   class_t credit_class;
   logic [PORT_W-1:0] credit_port;
   logic granted_alloc_go;
+  logic give_back_go;
+  logic give_back_use;
+  logic credit_use;  // a reservation is used up
   logic retry_event_q;  // port grants of the previous cycle
   logic use_event_q;
   logic [PORT_W-1:0] event_port_q;
@@ -239,21 +242,33 @@ module ihn_arb
   // reservation it is a protocol error and is retried like an ordinary request.
   // While an aged port and class waits for a grant, new requests below the top
   // class are retried, so that the trackers that free go to the aged one.
+  //
+  // A give-back only returns a reservation. It takes no tracker, no response
+  // and no interlock, so its flag joins the response leg of eligibility and
+  // stays off the interlock compare.
   port_vec_t port_has_credit;
+  port_vec_t port_give_back;
+  port_vec_t port_returns;  // give-back with a reservation to use up
   port_vec_t port_takes_trk;
+  port_vec_t port_needs_rsp;  // answered with RETRY
   port_vec_t port_eligible;
   port_vec_t port_granted;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_has_credit[port] = credit_nz[port][port_class[port]];
-      port_granted[port] = xbar_arb_req[port].granted && port_has_credit[port];
-      port_takes_trk[port] = xbar_arb_req[port].granted ? port_has_credit[port]
+      port_give_back[port] = xbar_arb_req[port].give_back;
+      port_returns[port] = port_give_back[port] && port_has_credit[port];
+      port_granted[port] = xbar_arb_req[port].granted
+          && (port_has_credit[port] || port_give_back[port]);
+      port_takes_trk[port] = !port_give_back[port] && (xbar_arb_req[port].granted
+          ? port_has_credit[port]
           : class_admit[port_class[port]]
-          && (!aged_waiting || port_class[port] == CLASS_W'(NUM_QOS - 1));
+          && (!aged_waiting || port_class[port] == CLASS_W'(NUM_QOS - 1)));
+      port_needs_rsp[port] = !port_takes_trk[port] && !port_give_back[port];
       port_eligible[port] = port_valid[port] && (port_takes_trk[port]
           ? port_clear[port] && (!xbar_arb_req[port].granted || alloc_free)
-          : trk_arb_rsp_ready[port]);
+          : trk_arb_rsp_ready[port] || port_give_back[port]);
     end
   end
 
@@ -317,6 +332,9 @@ module ihn_arb
   logic clr_go;
   logic port_slot;
   logic port_go_takes_trk;
+  logic port_go_needs_rsp;
+  logic port_go_give_back;
+  logic port_go_returns;
   logic port_go_granted;
   logic port_win_blocked;
   logic port_retry_go;
@@ -362,10 +380,16 @@ module ihn_arb
   always_comb begin
     port_win_req = '0;
     port_go_takes_trk = 1'b0;
+    port_go_needs_rsp = 1'b0;
+    port_go_give_back = 1'b0;
+    port_go_returns = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (port_win_onehot[port]) begin
         port_win_req = xbar_arb_req[port];
         port_go_takes_trk = port_takes_trk[port];
+        port_go_needs_rsp = port_needs_rsp[port];
+        port_go_give_back = port_give_back[port];
+        port_go_returns = port_returns[port];
       end
     end
   end
@@ -375,11 +399,16 @@ module ihn_arb
   // A credit grant takes the response path, and its reservation may leave a new
   // request's class below its floor. When the winner needs either, it waits a
   // cycle and keeps its round-robin turn.
-  assign port_win_blocked = credit_fire && (!port_go_takes_trk
+  assign port_win_blocked = credit_fire && (port_go_needs_rsp
       || (!port_go_granted && !class_admit_past_credit[port_win_class]));
   assign port_alloc_go = port_go && port_go_takes_trk;
-  assign port_retry_go = port_go && !port_go_takes_trk;
+  assign port_retry_go = port_go && port_go_needs_rsp;
   assign granted_alloc_go = port_alloc_go && port_go_granted;
+
+  // A give-back without a reservation is dropped here
+  assign give_back_go = port_go && port_go_give_back;
+  assign give_back_use = give_back_go && port_go_returns;
+  assign credit_use = granted_alloc_go || give_back_use;
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
@@ -408,7 +437,7 @@ module ihn_arb
       .last_class  (event_class_q),
       .last_wait   (event_wait_q),
       .last_use    (use_event_q),
-      .use_valid   (granted_alloc_go),
+      .use_valid   (credit_use),
       .use_port    (port_win),
       .use_class   (port_win_class),
       .credit_nz   (credit_nz),
@@ -542,7 +571,7 @@ module ihn_arb
       use_event_q   <= 1'b0;
     end else begin
       retry_event_q <= port_retry_go;
-      use_event_q   <= granted_alloc_go;
+      use_event_q   <= credit_use;
     end
   end
 

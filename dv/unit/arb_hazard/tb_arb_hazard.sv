@@ -280,8 +280,10 @@ module tb_arb_hazard;
   // Ports
   typedef enum int {
     K_NEW,
-    K_RESEND,     // granted re-send on a credit
-    K_BAD_RESEND  // granted flag without a credit
+    K_RESEND,        // granted re-send on a credit
+    K_BAD_RESEND,    // granted flag without a credit
+    K_GIVE_BACK,     // re-send refused by the adapter, returning its credit
+    K_BAD_GIVE_BACK  // give-back with no credit held
   } req_kind_e;
 
   typedef struct {
@@ -301,6 +303,7 @@ module tb_arb_hazard;
   int txn_next[NUM_PORTS];
   int trk_of_txn[NUM_PORTS][256];
   int reserved;  // credit grants not yet used
+  int give_back_at[$];  // cycles of the give-backs that used a reservation
 
   // Credit aging. For each port and class, the input cycle of the request that
   // opened it, and the retries that the arbiter counts in this cycle and counted in
@@ -341,6 +344,7 @@ module tb_arb_hazard;
   port_vec_t rsp_ready_mask;
   int reg_pct;
   int resend_pct;
+  int give_back_pct;  // chance that a re-send is a give-back
   bit hold_new;
 
   // Directed triggers: when a request to trig_line is allocated, its tracker's
@@ -371,6 +375,8 @@ module tb_arb_hazard;
   int unsigned n_clr;
   int unsigned n_bad;
   int unsigned n_resend_err;
+  int unsigned n_give_back;
+  int unsigned n_give_back_drop;
 
   // RESEND error due in this cycle, from a granted request retried in the one before
   bit resend_due;
@@ -590,6 +596,7 @@ module tb_arb_hazard;
   task automatic model_cycle();
     bit credit_now;
     int reserved_before;
+    int reserved_seen;  // as the arbiter's admission sees it
     int contfree;
     int free_now;
     int contcredit;
@@ -819,6 +826,18 @@ module tb_arb_hazard;
     credit_now_pool = free_now;
     contcredit = contfree;
     reserved_before = reserved;
+
+    // A give-back's reservation reaches the pool through the reservation
+    // total, so admission sees it for two more cycles
+    while (give_back_at.size() != 0 && int'(cycle) - give_back_at[0] > 2) begin
+      void'(give_back_at.pop_front());
+    end
+    reserved_seen = reserved_before;
+    foreach (give_back_at[i]) begin
+      if (int'(cycle) - give_back_at[i] >= 1) begin
+        reserved_seen++;
+      end
+    end
     credit_now = 1'b0;
     rsp_used = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -882,7 +901,7 @@ module tb_arb_hazard;
       for (int q = 0; q < NUM_PORTS; q++) begin
         for (int k = c + 1; k < NUM_QOS; k++) begin
           if (uncredited[q][k] - retried_last[q][k] > 0 && trk_arb_rsp_ready[q]
-              && contcredit - reserved_before > class_floor(
+              && contcredit - reserved_seen > class_floor(
                   k
               ) && (oldest_type() != c * NUM_PORTS + p
                     || (k == NUM_QOS - 1 && !oldest_overdue()))) begin
@@ -916,7 +935,7 @@ module tb_arb_hazard;
       end
       q = (oldest < 0) ? 0 : oldest % NUM_PORTS;
       k = (oldest < 0) ? 0 : oldest / NUM_PORTS;
-      admitted = oldest >= 0 && contcredit - reserved_before > credit_floor(k) + 4;
+      admitted = oldest >= 0 && contcredit - reserved_seen > credit_floor(k) + 4;
       granted = credit_now && int'(arb_trk_rsp_port) == q && int'(arb_trk_rsp.qos) == k;
       if (admitted && (!top_waits || oldest_overdue()) && counted_cur[q][k] > 0
           && trk_arb_rsp_ready[q] && !granted) begin
@@ -964,6 +983,28 @@ module tb_arb_hazard;
         if (regs_arb_lost_clr_req.valid && !arb_regs_lost_clr_ack) begin
           clr_grants++;
         end
+
+        // A give-back takes no tracker and gets no answer. With a credit it
+        // uses up the reservation, without one it is dropped.
+        if (cur_item[p].kind inside {K_GIVE_BACK, K_BAD_GIVE_BACK}) begin
+          if (arb_trk_alloc_valid || arb_haz_alloc_valid
+              || (arb_sf_op_s0.valid && arb_sf_op_s0.kind == PK_NEW)) begin
+            fail($sformatf("port %0d: give-back allocated a tracker", p));
+          end
+          if (arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY) begin
+            fail($sformatf("port %0d: give-back answered with RETRY", p));
+          end
+          if (cur_item[p].kind == K_GIVE_BACK) begin
+            n_give_back++;
+            reserved--;
+            give_back_at.push_back(int'(cycle));
+          end else begin
+            n_give_back_drop++;
+          end
+          cur_valid[p] = 1'b0;
+          continue;
+        end
+
         retried = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY
             && int'(arb_trk_rsp_port) == int'(p);
         if (retried) begin
@@ -984,13 +1025,13 @@ module tb_arb_hazard;
             resend_due_req = req;
             resend_due_port = int'(p);
           end
-          if (cur_item[p].kind == K_NEW && contfree - reserved_before > class_floor(c)
+          if (cur_item[p].kind == K_NEW && contfree - reserved_seen > class_floor(c)
               && !(c < NUM_QOS - 1 && aged_waiting_model)) begin
             fail($sformatf(
                  "port %0d class %0d retried with %0d settled unreserved trackers",
                  p,
                  c,
-                 contfree - reserved_before
+                 contfree - reserved_seen
                  ));
           end
           req.granted = 1'b0;
@@ -1320,6 +1361,10 @@ module tb_arb_hazard;
             cur_item[p].req = retried_q[p][c].pop_front();
             cur_item[p].req.granted = 1'b1;
             cur_item[p].kind = K_RESEND;
+            if (give_back_pct != 0 && int'($urandom_range(99, 0)) < give_back_pct) begin
+              cur_item[p].req.give_back = 1'b1;
+              cur_item[p].kind = K_GIVE_BACK;
+            end
             credits[p][c]--;
             sent = 1'b1;
           end
@@ -1480,6 +1525,7 @@ module tb_arb_hazard;
     port_item_t item;
     item.req = make_req(port, line_idx, qos);
     item.req.granted = kind != K_NEW;
+    item.req.give_back = kind inside {K_GIVE_BACK, K_BAD_GIVE_BACK};
     item.kind = kind;
     trk_of_txn[port][int'(item.req.txn)] = -1;
     pend_q[port].push_back(item);
@@ -2237,6 +2283,118 @@ module tb_arb_hazard;
     drain("link loss");
   endtask
 
+  // A re-send that the adapter refused comes back as a give-back. It returns
+  // its reservation and takes no tracker, so the tracker that the credit grant
+  // kept free goes to a new request of the lowest class, after one give-back
+  // and after many in a row. A give-back with no credit held is dropped, with
+  // no RETRY and no RESEND error.
+  task automatic give_back_one(int port, int qos);
+    port_item_t item;
+    item.req = retried_q[port][qos].pop_front();
+    item.req.granted = 1'b1;
+    item.req.give_back = 1'b1;
+    item.kind = K_GIVE_BACK;
+    credits[port][qos]--;
+    pend_q[port].push_back(item);
+  endtask
+
+  task automatic give_back_round(int port, int other, int count);
+    int retried;
+    int freed;
+    int taken;
+    int unsigned returned;
+    for (int n = 0; n < count; n++) begin
+      inject(port, line_in_set(n % NUM_TEST_SETS, 3), 0);
+    end
+    for (int n = 0; n < 2000 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    retried = uncredited[port][0];
+    if (retried != count) begin
+      fail($sformatf("give-back %0d: %0d requests retried", count, retried));
+    end
+    for (freed = 0; freed < count; freed++) begin
+      void'(free_one_held());
+      wait_cycles(8);
+    end
+    wait_cycles(10);
+    if (credits[port][0] != count || int'(u_arb.u_credit.credit_total) != count) begin
+      fail($sformatf("give-back %0d: %0d credit grants, %0d reserved", count, credits[port][0],
+                     u_arb.u_credit.credit_total));
+    end
+
+    // The re-sends are refused in the adapter, and every one comes back
+    returned = n_give_back;
+    for (int n = 0; n < count; n++) begin
+      give_back_one(port, 0);
+    end
+    for (int n = 0; n < 200 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    if (n_give_back - returned != count || u_arb.u_credit.credit_total != '0
+        || u_arb.u_credit.credit_cnt_q[port][0] != '0) begin
+      fail($sformatf("give-back %0d: %0d taken, %0d still reserved", count,
+                     n_give_back - returned, u_arb.u_credit.credit_total));
+    end
+
+    // The trackers they leave take new requests of the lowest class
+    taken = count_state(T_FREE);
+    for (int n = 0; n < count; n++) begin
+      inject(other, line_in_set(n % NUM_TEST_SETS, 2), 0);
+    end
+    for (int n = 0; n < 200 && (pend_q[other].size() != 0 || cur_valid[other]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    if (taken - count_state(T_FREE) != count || uncredited[other][0] != 0) begin
+      fail($sformatf("give-back %0d: %0d new requests admitted, %0d retried", count,
+                     taken - count_state(T_FREE), uncredited[other][0]));
+    end
+  endtask
+
+  task automatic test_give_back();
+    int port;
+    int other;
+    int filler;
+    int unsigned errors_before;
+    int unsigned dropped;
+    port = 0;
+    other = 1;
+    filler = NUM_PORTS - 1;
+    hold_new = 1'b1;
+    resend_pct = 0;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = '0;
+    wait_cycles(4);
+    for (int n = 0; n < NUM_TRK; n++) begin
+      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
+    end
+    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    give_back_round(port, other, 1);
+    give_back_round(port, other, 8);
+
+    // No credit held: dropped unrecorded
+    errors_before = n_resend_err;
+    dropped = n_give_back_drop;
+    inject(port, line_in_set(0, 3), 0, K_BAD_GIVE_BACK);
+    for (int n = 0; n < 200 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    if (n_give_back_drop - dropped != 1 || n_resend_err != errors_before
+        || uncredited[port][0] != 0) begin
+      fail($sformatf("give-back without a credit: %0d dropped, %0d RESEND errors, %0d retried",
+                     n_give_back_drop - dropped, n_resend_err - errors_before, uncredited[port][0]));
+    end
+    resend_pct = 100;
+    drain("give-back");
+  endtask
+
   // A port that sends no COMP_ACK holds its table lines and the requests that
   // sleep behind them until its link falls, which takes the COMP_ACKs as received
   function automatic bit owes_ack(int port);
@@ -2511,6 +2669,7 @@ module tb_arb_hazard;
       end
     end
     reserved = 0;
+    give_back_at.delete();
     resend_due = 1'b0;
     random_on = 1'b0;
     hold_new = 1'b0;
@@ -2525,6 +2684,7 @@ module tb_arb_hazard;
     rsp_ready_mask = '1;
     reg_pct = 0;
     resend_pct = 100;
+    give_back_pct = 0;
     trig_armed = 1'b0;
     force_release = 1'b0;
     force_victim_done = 1'b0;
@@ -2571,11 +2731,15 @@ module tb_arb_hazard;
     test_credit_aging(40);
     test_rsp_full();
     test_link_loss();
+    test_give_back();
     test_ack_link_loss();
     test_sweep();
     test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
     test_random("random, hot lines", 15000, 1, 20, 70, 3, 300);
     test_random("random, short flows", 10000, 1, 6, 20, 8, 2400);
+    give_back_pct = 30;
+    test_random("random, give-backs", 8000, 40, 160, 20, 8, 400);
+    give_back_pct = 0;
     test_reset();
 
     $display(
@@ -2588,13 +2752,14 @@ module tb_arb_hazard;
              n_wake, n_direct_wake, n_rerun, n_victim);
     $display("debug reads %0d, lost-flag clears %0d, credit grants by aging %0d", n_dbg, n_clr,
              n_aged_credit);
+    $display("give-backs %0d, dropped %0d", n_give_back, n_give_back_drop);
     $display("comp-ack table: moves %0d, releases %0d, wake-ups %0d, stray COMP_ACKs %0d", n_move,
              n_ack_release, n_ack_wake, n_stray);
     if (n_move == 0 || n_ack_release == 0 || n_ack_wake == 0 || n_stray == 0) begin
       fail("a case of interest of the comp-ack table never happened");
     end
     if (n_direct_wake == 0 || n_credit == 0 || n_retry == 0 || n_dbg == 0 || n_clr == 0
-        || n_aged_credit == 0) begin
+        || n_aged_credit == 0 || n_give_back == 0 || n_give_back_drop == 0) begin
       fail("a case of interest never happened");
     end
     errors += u_arb.u_chk.failures + u_arb.u_credit.u_chk.failures + u_hazard.u_chk.failures;

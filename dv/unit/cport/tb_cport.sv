@@ -178,6 +178,8 @@ module tb_cport;
   err_t            exp_err_q                                                                    [$];
   int unsigned     req_taken = 0;
   int unsigned     req_counted = 0;
+  int unsigned     give_backs_due = 0;
+  int unsigned     give_backs_seen = 0;
 
   // Canonical messages offered by the crossbar
   csnp_t           snp_src_q                                                                    [$];
@@ -210,10 +212,18 @@ module tb_cport;
     reqmap_entry_t   entry;
     native_rsp_msg_t rsp;
     creq_t           creq;
-    entry     = regs_cp_table.reqmap[req.opcode];
-    rsp       = '0;
-    rsp.txn   = req.txn;
-    req_taken = req_taken + 1;
+    entry        = regs_cp_table.reqmap[req.opcode];
+    rsp          = '0;
+    rsp.txn      = req.txn;
+    req_taken    = req_taken + 1;
+    creq.op      = entry.op;
+    creq.addr    = req.addr;
+    creq.src     = port_idx_t'(PORT_ID);
+    creq.txn     = req.txn;
+    creq.qos     = req.qos;
+    creq.granted = req.granted;
+    creq.size    = req.size;
+    creq.amo     = req.amo;
     if (!entry.valid) begin
       rsp.kind = RSPO_ERR;
       exp_local_q.push_back(rsp);
@@ -230,15 +240,16 @@ module tb_cport;
       rsp.kind = RSPO_COMP;
       exp_local_q.push_back(rsp);
     end else begin
-      creq.op      = entry.op;
-      creq.addr    = req.addr;
-      creq.src     = port_idx_t'(PORT_ID);
-      creq.txn     = req.txn;
-      creq.qos     = req.qos;
-      creq.granted = req.granted;
-      creq.size    = req.size;
-      creq.amo     = req.amo;
+      creq.give_back = 1'b0;
       exp_req_q.push_back(creq);
+      return;
+    end
+
+    // A re-send answered here returns its credit grant to the slice
+    if (req.granted) begin
+      creq.give_back = 1'b1;
+      exp_req_q.push_back(creq);
+      give_backs_due++;
     end
   endfunction
 
@@ -575,6 +586,9 @@ module tb_cport;
   // Requests, responses and data towards the slices
   always @(posedge clk) begin
     if (rst_n && cp_xbar_req_valid && xbar_cp_req_ready) begin
+      if (cp_xbar_req.give_back) begin
+        give_backs_seen++;
+      end
       if (exp_req_q.size() == 0) begin
         report($sformatf("unexpected request %p", cp_xbar_req));
       end else begin
@@ -929,11 +943,14 @@ module tb_cport;
   // Refused requests wait while the local response queue is full, and keep their order
   task automatic test_local_queue_full();
     int unsigned taken_start;
+    native_req_t req;
     demand_grant = 1'b0;
     regs_cp_table = reset_table(1'b0, 1'b0);
     regs_cp_in_domain = 1'b1;
     for (int unsigned i = 0; i < 4; i++) begin
-      req_tx_q.push_back(random_req(12 + i));
+      req = random_req(12 + i);
+      req.granted = 1'b0;
+      req_tx_q.push_back(req);
     end
     req_tx_q.push_back(random_req(2));
     taken_start = req_counted;
@@ -946,6 +963,93 @@ module tb_cport;
     end
     demand_grant = 1'b1;
     drain("local queue full");
+  endtask
+
+  // A re-send with granted set that is answered here also goes to the crossbar
+  // as a give-back, for each kind of refusal and for a silent eviction, and a
+  // refusal without granted set does not. The request leaves the buffer only
+  // when the local queue and the crossbar both take it.
+  task automatic test_give_back();
+    native_req_t req;
+    int unsigned seen_before;
+    int unsigned counted_before;
+    string       name;
+    demand_grant = 1'b1;
+    for (int unsigned kind = 0; kind < 4; kind++) begin
+      for (int unsigned granted = 0; granted < 2; granted++) begin
+        regs_cp_table = reset_table(1'b0, 1'b0);
+        regs_cp_in_domain = 1'b1;
+        case (kind)
+          0: begin
+            name = "OPCODE";
+            req  = random_req(15);
+          end
+          1: begin
+            name = "DOMAIN";
+            regs_cp_in_domain = 1'b0;
+            req = random_req(1);
+          end
+          2: begin
+            name = "ATOMIC";
+            req = random_req(8, 1'b1);
+            req.size = 3'd1;
+          end
+          default: begin
+            name = "silent EVICT";
+            regs_cp_table.policy.silent_evict = 1'b1;
+            req = random_req(5);
+          end
+        endcase
+        req.granted = 1'(granted);
+        seen_before = give_backs_seen;
+        give_backs_due = 0;
+        @(negedge clk);
+
+        // With the crossbar stalled only a request without granted is answered
+        req_ready_pct = 0;
+        req_tx_q.push_back(req);
+        counted_before = req_counted;
+        repeat (12) @(negedge clk);
+        if (granted) begin
+          if (exp_local_q.size() != 1 || req_counted != counted_before) begin
+            report($sformatf("%s give-back: answered before the crossbar took it", name));
+          end
+        end else if (exp_local_q.size() != 0 || req_counted != counted_before + 1) begin
+          report($sformatf("%s refusal without granted waits for the crossbar", name));
+        end
+        req_ready_pct = 100;
+        drain($sformatf("give-back %s granted %0d", name, granted));
+        if (give_backs_seen - seen_before != granted || give_backs_due != granted) begin
+          report($sformatf("%s granted %0d: %0d give-backs sent, %0d expected", name, granted,
+                           give_backs_seen - seen_before, granted));
+        end
+      end
+    end
+
+    // With the local queue full the give-back waits as well
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    demand_grant = 1'b0;
+    @(negedge clk);
+    for (int unsigned i = 0; i < 2; i++) begin
+      req = random_req(14);
+      req.granted = 1'b0;
+      req_tx_q.push_back(req);
+    end
+    req = random_req(15);
+    req.granted = 1'b1;
+    req_tx_q.push_back(req);
+    seen_before = give_backs_seen;
+    repeat (20) @(negedge clk);
+    if (give_backs_seen != seen_before) begin
+      report("give-back sent while the local queue was full");
+    end
+    demand_grant = 1'b1;
+    drain("give-back behind a full local queue");
+    if (give_backs_seen - seen_before != 1) begin
+      report($sformatf("%0d give-backs behind a full local queue, expected 1",
+                       give_backs_seen - seen_before));
+    end
   endtask
 
   // The cluster resets alone: credits and buffers go both ways, then the link returns
@@ -1222,6 +1326,7 @@ module tb_cport;
     test_tag_errors();
     test_credit_errors();
     test_local_queue_full();
+    test_give_back();
     test_cluster_reset();
     test_home_reset();
     test_early_response();
