@@ -10,7 +10,7 @@ module ihn_xbar
     input  creq_t   [ NUM_PORTS-1:0] port_xbar_req,
     output logic    [ NUM_PORTS-1:0] xbar_port_req_ready,
     input  logic    [NUM_CPORTS-1:0] cp_xbar_link_up,     // a port whose link is down loses its requests
-    output logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,  // requests of the port still queued
+    output logic    [NUM_CPORTS-1:0] xbar_regs_req_pending,  // requests of the port still queued, give-backs aside
     output logic    [NUM_CPORTS-1:0] xbar_regs_acks,  // a COMP_ACK of the port is on its way to a slice
     input  logic    [NUM_CPORTS-1:0] cp_xbar_rsp_valid,
     input  rsp_in_t [NUM_CPORTS-1:0] cp_xbar_rsp,
@@ -61,20 +61,24 @@ module ihn_xbar
   // them, because a request of the lost session must not reach a slice once the
   // link comes back. The link stays down for at least two cycles, which drains
   // both entries.
+  //
+  // A give-back at the head has had its answer in the adapter already, so it is
+  // no request pending for the register block's link check. One behind the head
+  // still counts.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_req
     slice_idx_t                  req_slice;
     logic       [NUM_SLICES-1:0] queue_ready;
-    logic       [NUM_SLICES-1:0] queue_valid;
+    logic       [NUM_SLICES-1:0] queue_work;
     logic                        port_live;
 
     if (port < NUM_CPORTS) begin : g_link
       assign port_live = cp_xbar_link_up[port];
-      assign xbar_regs_req_pending[port] = |queue_valid;
+      assign xbar_regs_req_pending[port] = |queue_work;
     end else begin : g_io
-      logic unused_queue_valid;
+      logic unused_queue_work;
 
       assign port_live = 1'b1;
-      assign unused_queue_valid = |queue_valid;
+      assign unused_queue_work = |queue_work;
     end
 
     // Ready follows the request's own slice, so it is only defined with valid
@@ -88,13 +92,14 @@ module ihn_xbar
       logic                     head_valid;
       logic                     head_pop;
       logic [$bits(creq_t)-1:0] head_bits;
-      logic [  REQ_COUNT_W-1:0] unused_count;
+      logic [  REQ_COUNT_W-1:0] queue_count;
 
       assign push = port_xbar_req_valid[port] && (req_slice == slice_idx_t'(slice));
       assign queue_push = push && port_live;
       assign head_pop = slc_xbar_req_ready[slice][port] || !port_live;
       assign xbar_slc_req_valid[slice][port] = head_valid && port_live;
-      assign queue_valid[slice] = head_valid;
+      assign queue_work[slice] = head_valid
+          && (!xbar_slc_req[slice][port].give_back || queue_count > REQ_COUNT_W'(1));
 
       ihn_fifo #(
           .WIDTH($bits(creq_t)),
@@ -108,7 +113,7 @@ module ihn_xbar
           .out_valid(head_valid),
           .out_ready(head_pop),
           .out_data (head_bits),
-          .count    (unused_count)
+          .count    (queue_count)
       );
 
       assign xbar_slc_req[slice][port] = creq_t'(head_bits);
