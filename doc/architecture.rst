@@ -457,7 +457,11 @@ tracker has sent the last response or data, while a write data beat, a
 comp-ack (in a tracker or the comp-ack table), a snoop answer or snoop data
 is expected from it, and while a message for it is still queued, so nothing
 of the lost session reaches the next one. In the slices a fallen link also forgets the port's retried requests and
-gives its credit reservations back to the pool.
+gives its credit reservations back to the pool. The arbiter gives back the
+reservations of one port per cycle. A link can be down for as little as
+three cycles, fewer than the turns of six ports, so a port stays dropped
+until its turn has come even when its link is up again, and a request of
+the new link waits at the slice input meanwhile.
 
 Requests that no slice counts busy are reported by the adapter and the
 crossbar: the adapter counts every RETRY it sends until the matching re-send

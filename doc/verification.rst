@@ -712,7 +712,9 @@ A name with ``(_small)`` runs on both builds.
        grant (RESEND), retried requests aging into credit grants, a full
        response queue, a link lost with retried requests and credit grants
        held (reservations returned, no request taken until the link is up),
-       give-backs after one and after eight refused re-sends
+       the links of every caching port lost in one cycle and back three
+       cycles later with a credit grant held by each (every reservation
+       returned), give-backs after one and after eight refused re-sends
        (each reservation used up without a tracker, and the trackers taken
        by new class 0 requests) and a give-back with no credit grant held
        (dropped, no RETRY and no RESEND), exit sweeps under random traffic with register

@@ -89,15 +89,20 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // LINK LOSS
-  // A caching port whose link falls is dropped until its link is up again. Its
-  // retried requests are forgotten, its reservations go back to the pool and its
-  // requests are not taken.
+  // A caching port whose link falls is dropped until its link is up again and
+  // its reservations have gone back to the pool. Its retried requests are
+  // forgotten and its requests are not taken. Reservations go back one port per
+  // cycle and a link can be down for only three cycles, so requests of a new
+  // link may wait at the input for the port's turn.
   cport_vec_t link_up_q;
   cport_vec_t link_lost_q;
   cport_vec_t link_lost;
   port_vec_t  port_drop;
+  port_vec_t  cancel_left;
+  cport_vec_t cancel_wait;
 
   assign link_lost = link_lost_q | (link_up_q & ~regs_arb_cfg.link_up);
+  assign cancel_wait = cancel_left[NUM_CPORTS-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,7 +110,7 @@ module ihn_arb
       link_lost_q <= '0;
     end else begin
       link_up_q   <= regs_arb_cfg.link_up;
-      link_lost_q <= link_lost & ~regs_arb_cfg.link_up;
+      link_lost_q <= link_lost & (~regs_arb_cfg.link_up | cancel_wait);
     end
   end
 
@@ -429,6 +434,7 @@ module ihn_arb
       .class_admit (credit_admit),
       .rsp_ready   (trk_arb_rsp_ready),
       .port_drop   (port_drop),
+      .cancel_left (cancel_left),
       .credit_fire (credit_fire),
       .credit_port (credit_port),
       .credit_class(credit_class),
@@ -559,7 +565,8 @@ module ihn_arb
     sf_op_s4,
     sf_op_s5,
     regs_arb_cfg.policy,
-    regs_arb_lost_clr_req.way
+    regs_arb_lost_clr_req.way,
+    cancel_left[NUM_PORTS-1:NUM_CPORTS]
   };
 
   // ---------------------------------------------------------------------------

@@ -20,6 +20,7 @@ module ihn_arb_credit #(
     input logic [NUM_CLASSES-1:0] class_admit,  // the pool has a tracker for the class
     input logic [NUM_PORTS-1:0] rsp_ready,
     input logic [NUM_PORTS-1:0] port_drop,  // link down: retried requests and reservations go
+    output logic [NUM_PORTS-1:0] cancel_left,  // dropped ports whose reservations wait their turn
     output logic credit_fire,
     output logic [PORT_W-1:0] credit_port,
     output logic [CLASS_W-1:0] credit_class,
@@ -185,6 +186,8 @@ module ihn_arb_credit #(
       .idx   (unused_cancel_idx),
       .onehot(cancel_onehot)
   );
+
+  assign cancel_left = cancel_want & ~cancel_onehot;
 
   always_comb begin
     cancel_total = '0;

@@ -2283,6 +2283,58 @@ module tb_arb_hazard;
     drain("link loss");
   endtask
 
+  // Every caching port holds a credit grant when all their links fall in one
+  // cycle and come back as soon as the handshake allows, three cycles later.
+  // Every reservation must still return to the pool.
+  task automatic test_link_loss_all();
+    int filler;
+    filler = NUM_PORTS - 1;
+    hold_new = 1'b1;
+    resend_pct = 0;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = '0;
+    wait_cycles(4);
+    for (int n = 0; n < NUM_TRK; n++) begin
+      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
+    end
+    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      inject(p, line_in_set(p % NUM_TEST_SETS, 3), 0);
+    end
+    wait_cycles(40);
+    for (int n = 0; n < NUM_CPORTS; n++) begin
+      void'(free_one_held());
+      wait_cycles(8);
+    end
+    wait_cycles(10);
+    if (reserved != NUM_CPORTS || int'(u_arb.u_credit.credit_total) != NUM_CPORTS) begin
+      fail($sformatf("link loss of all ports: %0d reserved, %0d in the arbiter, expected %0d",
+                     reserved, u_arb.u_credit.credit_total, NUM_CPORTS));
+    end
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      regs_arb_cfg.link_up[p] = 1'b0;
+      for (int c = 0; c < NUM_QOS; c++) begin
+        reserved -= credits[p][c];
+        credits[p][c] = 0;
+        uncredited[p][c] = 0;
+        retried_q[p][c].delete();
+        type_start[p][c] = -1;
+      end
+    end
+    wait_cycles(3);
+    regs_arb_cfg.link_up = '1;
+    wait_cycles(20);
+    if (u_arb.u_credit.credit_total != 0) begin
+      fail($sformatf("link loss of all ports: %0d trackers still reserved",
+                     u_arb.u_credit.credit_total));
+    end
+    resend_pct = 100;
+    drain("link loss of all ports");
+  endtask
+
   // A re-send that the adapter refused comes back as a give-back. It returns
   // its reservation and takes no tracker, so the tracker that the credit grant
   // kept free goes to a new request of the lowest class, after one give-back
@@ -2732,6 +2784,7 @@ module tb_arb_hazard;
     test_rsp_full();
     test_link_loss();
     test_give_back();
+    test_link_loss_all();
     test_ack_link_loss();
     test_sweep();
     test_random("random, long flows", 15000, 40, 160, 0, 1, 340);
