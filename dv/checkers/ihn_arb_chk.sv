@@ -468,6 +468,10 @@ module ihn_arb_chk
   // nothing else is
   creq_t retry_req;
   logic  retry_granted;
+  port_vec_t give_back_drops;
+  logic  give_back_dropped;
+
+  assign give_back_dropped = |give_back_drops;
 
   assign retry_req = xbar_arb_req[arb_trk_rsp_port];
   assign retry_granted = arb_trk_rsp_valid && arb_trk_rsp.kind == RSPO_RETRY && retry_req.granted;
@@ -485,7 +489,7 @@ module ihn_arb_chk
     $error;
   end
   a_resend_err_cause :
-  assert property (arb_regs_resend_err |-> $past(retry_granted))
+  assert property (arb_regs_resend_err |-> $past(retry_granted || give_back_dropped))
   else begin
     failures++;
     $error;
@@ -495,11 +499,12 @@ module ihn_arb_chk
   // GIVE-BACKS
   // A give-back takes no tracker, reaches no stage of the pipeline and gets no
   // answer. With a reservation held for its port and class it uses one up in
-  // the next cycle's count, and without one it is dropped unrecorded.
+  // the next cycle's count, and without one it is dropped and recorded.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_give_back
     logic taken;
 
     assign taken = arb_xbar_req_ready[port] && xbar_arb_req[port].give_back;
+    assign give_back_drops[port] = taken && !port_has_credit[port];
 
     a_give_back_silent :
     assert property (taken |-> !arb_trk_alloc_valid && !arb_haz_alloc_valid
@@ -509,8 +514,8 @@ module ihn_arb_chk
       failures++;
       $error;
     end
-    a_give_back_unrecorded :
-    assert property (taken |=> !arb_regs_resend_err)
+    a_give_back_recorded :
+    assert property (taken |=> arb_regs_resend_err == !$past(port_has_credit[port]))
     else begin
       failures++;
       $error;

@@ -595,10 +595,11 @@ module ihn_arb
   end
 
   // RESEND ERROR
-  // A winner retried with granted set holds no credit grant for its port and class
+  // A winner retried with granted set, or a give-back dropped, holds no credit
+  // grant for its port and class
   logic resend_err;
 
-  assign resend_err = port_retry_go && port_go_granted;
+  assign resend_err = port_go_granted && (port_retry_go || (give_back_go && !port_go_returns));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -985,7 +985,7 @@ module tb_arb_hazard;
         end
 
         // A give-back takes no tracker and gets no answer. With a credit it
-        // uses up the reservation, without one it is dropped.
+        // uses up the reservation, without one it is dropped and recorded.
         if (cur_item[p].kind inside {K_GIVE_BACK, K_BAD_GIVE_BACK}) begin
           if (arb_trk_alloc_valid || arb_haz_alloc_valid
               || (arb_sf_op_s0.valid && arb_sf_op_s0.kind == PK_NEW)) begin
@@ -1000,6 +1000,9 @@ module tb_arb_hazard;
             give_back_at.push_back(int'(cycle));
           end else begin
             n_give_back_drop++;
+            resend_due = 1'b1;
+            resend_due_req = req;
+            resend_due_port = int'(p);
           end
           cur_valid[p] = 1'b0;
           continue;
@@ -2339,7 +2342,7 @@ module tb_arb_hazard;
   // its reservation and takes no tracker, so the tracker that the credit grant
   // kept free goes to a new request of the lowest class, after one give-back
   // and after many in a row. A give-back with no credit held is dropped, with
-  // no RETRY and no RESEND error.
+  // no RETRY, and recorded as a RESEND error.
   task automatic give_back_one(int port, int qos);
     port_item_t item;
     item.req = retried_q[port][qos].pop_front();
@@ -2430,7 +2433,7 @@ module tb_arb_hazard;
     give_back_round(port, other, 1);
     give_back_round(port, other, 8);
 
-    // No credit held: dropped unrecorded
+    // No credit held: dropped and recorded
     errors_before = n_resend_err;
     dropped = n_give_back_drop;
     inject(port, line_in_set(0, 3), 0, K_BAD_GIVE_BACK);
@@ -2438,7 +2441,7 @@ module tb_arb_hazard;
       @(negedge clk);
     end
     wait_cycles(4);
-    if (n_give_back_drop - dropped != 1 || n_resend_err != errors_before
+    if (n_give_back_drop - dropped != 1 || n_resend_err - errors_before != 1
         || uncredited[port][0] != 0) begin
       fail($sformatf("give-back without a credit: %0d dropped, %0d RESEND errors, %0d retried",
                      n_give_back_drop - dropped, n_resend_err - errors_before, uncredited[port][0]));
@@ -2797,9 +2800,10 @@ module tb_arb_hazard;
 
     $display(
         "allocations %0d, retries %0d, credits %0d, re-sends %0d, protocol errors %0d recorded %0d times",
-        n_alloc, n_retry, n_credit, n_resend, n_bad, n_resend_err);
-    if (n_resend_err != n_bad) begin
-      fail($sformatf("%0d RESEND errors recorded for %0d sent", n_resend_err, n_bad));
+        n_alloc, n_retry, n_credit, n_resend, n_bad + n_give_back_drop, n_resend_err);
+    if (n_resend_err != n_bad + n_give_back_drop) begin
+      fail($sformatf("%0d RESEND errors recorded for %0d sent", n_resend_err,
+                     n_bad + n_give_back_drop));
     end
     $display("sleeps %0d, wake-ups %0d, link-cycle wake-ups %0d, reruns %0d, victims %0d", n_sleep,
              n_wake, n_direct_wake, n_rerun, n_victim);
