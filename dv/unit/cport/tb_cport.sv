@@ -908,22 +908,40 @@ module tb_cport;
     drain("tag errors");
   endtask
 
-  // A message with no credit is dropped and recorded, on every inbound channel
+  // A message with no credit is dropped and recorded, on every inbound channel.
+  // A refused re-send dropped so sends no give-back, because it is never taken.
   task automatic test_credit_errors();
+    native_req_t req;
+    int unsigned seen_before;
     regs_cp_table = reset_table(1'b0, 1'b0);
     regs_cp_in_domain = 1'b1;
 
-    // Fill the request buffer, then send one more
-    req_ready_pct = 0;
-    while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
-    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
-      req_tx_q.push_back(random_req(0));
+    // Fill the request buffer, then send one more, twice
+    for (int unsigned round = 0; round < 2; round++) begin
+      req_ready_pct = 0;
+      while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
+      for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+        req_tx_q.push_back(random_req(0));
+      end
+      while (req_tx_q.size() != 0) @(negedge clk);
+      repeat (4) @(negedge clk);
+      seen_before = give_backs_seen;
+      force_req = 1'b1;
+      if (round == 0) begin
+        req_tx_q.push_back(random_req(1));
+      end else begin
+        req = random_req(15);
+        req.granted = 1'b1;
+        req_tx_q.push_back(req);
+      end
+      repeat (4) @(negedge clk);
+      req_ready_pct = 100;
+      drain("request credit error");
+      if (give_backs_seen != seen_before) begin
+        report("give-back sent for a re-send dropped without a credit");
+      end
     end
-    while (req_tx_q.size() != 0) @(negedge clk);
-    repeat (4) @(negedge clk);
-    force_req = 1'b1;
-    req_tx_q.push_back(random_req(1));
-    repeat (4) @(negedge clk);
+    req_ready_pct = 0;
 
     // Same for data with the crossbar stalled
     dat_ready_pct = 0;
