@@ -1995,6 +1995,22 @@ Rows R12-1 to R12-3 are open.
        falls. A give-back from the REQ receiver would need a register beside
        the full buffer, and a cluster that never uses a CREDIT holds its
        reservation just as long.
-     - planned: ``unit_cport(_small)`` with a granted re-send sent without
-       a REQ credit. Expected: PERR CREDIT on REQ, no answer and no
-       give-back toward the crossbar
+     - ``unit_cport(_small)``, credit errors: a refused re-send with
+       ``granted`` set sent without a REQ credit is recorded as CREDIT on REQ
+       and sends no give-back
+   * - R12-4
+     - Found while the give-back was built, not on paper. Every caching port
+       of the large build holds a credit grant of slice 0, and all six lose
+       their links in one cycle and are back three cycles later, the least a
+       link can be down. The arbiter gives back the reservations of one
+       dropped port per cycle, so the fifth and sixth ports are up again
+       before their turn, and their reservations are held for good. Later
+       class 0 and 1 requests are retried while trackers stand free.
+     - medium
+     - Fixed. A port stays dropped at the slice until the credit unit has
+       given its reservations back, and a request of the new link waits at
+       the slice input meanwhile.
+     - ``unit_arb_hazard(_small)``, link loss of all ports: every caching
+       link dropped for three cycles with a credit grant held by each port,
+       and every reservation back afterwards (failed before the fix with 2
+       trackers still reserved)
