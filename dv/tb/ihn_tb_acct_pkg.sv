@@ -89,6 +89,9 @@ package ihn_tb_acct_pkg;
   int unsigned     worst_resend[NUM_QOS][NUM_RESEND_PARTS];
   int              worst_port[NUM_QOS];
   int              worst_slice[NUM_QOS];
+  op_e             worst_op[NUM_QOS];
+  longint          worst_sent[NUM_QOS];   // first send at the port
+  longint          worst_alloc[NUM_QOS];  // tracker allocation
   int unsigned     anomaly_unmatched;  // allocation of a caching request with no send seen
   int unsigned     anomaly_no_grant;   // granted re-send with no grant seen for its type
   int unsigned     anomaly_double;     // request retried more than once
@@ -118,6 +121,9 @@ package ihn_tb_acct_pkg;
       worst_held[q] = 0;
       worst_port[q] = -1;
       worst_slice[q] = -1;
+      worst_op[q] = OP_READ_SHARED;
+      worst_sent[q] = -1;
+      worst_alloc[q] = -1;
       life_count[q] = 0;
       life_worst_total[q] = 0;
       life_worst_slice[q] = -1;
@@ -178,7 +184,7 @@ package ihn_tb_acct_pkg;
   endfunction
 
   // An allocation closes the request's wait
-  function automatic void close_wait(int port, int txn, longint now, bit measure);
+  function automatic void close_wait(int port, int txn, op_e op, longint now, bit measure);
     int unsigned part[NUM_WAIT_PARTS];
     int unsigned resend[NUM_RESEND_PARTS];
     int unsigned total;
@@ -221,6 +227,9 @@ package ihn_tb_acct_pkg;
       worst_resend[r.qos] = resend;
       worst_port[r.qos] = port;
       worst_slice[r.qos] = r.slice;
+      worst_op[r.qos] = op;
+      worst_sent[r.qos] = r.port_in;
+      worst_alloc[r.qos] = now;
     end
   endfunction
 
@@ -281,13 +290,16 @@ package ihn_tb_acct_pkg;
                mean_text(resend_sum[q][RESEND_CLUSTER], wait_retried[q]),
                mean_text(resend_sum[q][RESEND_PATH], wait_retried[q]),
                mean_text(resend_sum[q][RESEND_INPUT], wait_retried[q]));
-      $display("%s:   %0d      worst  port %0d slice %0d  %0d (%0d)  %0d  %0d  %0d  %0d  %0d | %0d %0d %0d %0d", test, q,
-               worst_port[q], worst_slice[q], worst_part[q][WAIT_ADAPTER], worst_held[q], worst_part[q][WAIT_XBAR],
-               worst_part[q][WAIT_INPUT], worst_part[q][WAIT_RETRY], worst_part[q][WAIT_GRANT],
-               worst_total[q], worst_resend[q][RESEND_TO_PORT], worst_resend[q][RESEND_CLUSTER],
-               worst_resend[q][RESEND_PATH], worst_resend[q][RESEND_INPUT]);
+      $display("%s:   %0d      worst  port %0d slice %0d  %0d (%0d)  %0d  %0d  %0d  %0d  %0d | %0d %0d %0d %0d | %s sent %0d allocated %0d",
+               test, q, worst_port[q], worst_slice[q], worst_part[q][WAIT_ADAPTER], worst_held[q],
+               worst_part[q][WAIT_XBAR], worst_part[q][WAIT_INPUT], worst_part[q][WAIT_RETRY],
+               worst_part[q][WAIT_GRANT], worst_total[q], worst_resend[q][RESEND_TO_PORT],
+               worst_resend[q][RESEND_CLUSTER], worst_resend[q][RESEND_PATH], worst_resend[q][RESEND_INPUT],
+               worst_op[q].name(), worst_sent[q], worst_alloc[q]);
     end
     $display("%s:   held: adapter cycles with the request at its output and the crossbar not ready", test);
+    $display("%s:   sent and allocated: cycles of the worst request's first send at the port and of its allocation",
+             test);
     $display("%s:   retry-grant and grant-alloc means are over all requests, the grant-alloc parts over retried requests",
              test);
     $display("%s:   accounting: %0d allocations with no send seen, %0d re-sends with no grant seen, %0d requests retried twice",

@@ -66,7 +66,7 @@ module ihn_tb_acct_slice_mon
 
       // ALLOCATION
       if (alloc_valid === 1'b1 && alloc_req.src < NUM_CPORTS) begin
-        close_wait(int'(alloc_req.src), int'(alloc_req.txn), now, ihn_tb_pkg::measure);
+        close_wait(int'(alloc_req.src), int'(alloc_req.txn), alloc_req.op, now, ihn_tb_pkg::measure);
       end
     end
   end

@@ -24,6 +24,15 @@ module tb_top_saturation;
   int unsigned     accept_count[NUM_QOS];
   longint unsigned accept_sum[NUM_QOS];
   int unsigned     accept_unmatched;
+  longint          accept_first_cycle[NUM_CPORTS][2**TXN_W];
+
+  // Worst wait per class, the first request to reach it
+  int              accept_worst_port[NUM_QOS];
+  int              accept_worst_txn[NUM_QOS];
+  op_e             accept_worst_op[NUM_QOS];
+  addr_t           accept_worst_addr[NUM_QOS];
+  longint          accept_worst_sent[NUM_QOS];
+  longint          accept_worst_alloc[NUM_QOS];
 
   // Wait at the slice input, arrival to acceptance with a tracker
   int unsigned     input_wait[NUM_SLICES][NUM_PORTS];
@@ -90,6 +99,12 @@ module tb_top_saturation;
       if (accept_max[q] > overall) overall = accept_max[q];
       requests += accept_count[q];
     end
+    for (int q = 0; q < NUM_QOS; q++) begin
+      if (accept_worst_port[q] < 0) continue;
+      $display("tb_top_saturation: class %0d worst: port %0d txn %0d %s line 0x%0h, first send in cycle %0d, tracker in cycle %0d",
+               q, accept_worst_port[q], accept_worst_txn[q], accept_worst_op[q].name(),
+               accept_worst_addr[q] >> LINE_OFFSET_W, accept_worst_sent[q], accept_worst_alloc[q]);
+    end
     $display("tb_top_saturation: wait at the slice input before allocation: %0d requests, max %0d mean %0d.%01d cycles",
              input_count, input_max, input_count ? int'(input_sum / input_count) : 0,
              input_count ? int'(input_sum * 10 / input_count) % 10 : 0);
@@ -143,6 +158,7 @@ module tb_top_saturation;
       accept_max[q] = 0;
       accept_count[q] = 0;
       accept_sum[q] = 0;
+      accept_worst_port[q] = -1;
     end
     for (int p = 0; p < NUM_CPORTS; p++) begin
       for (int t = 0; t < 2 ** TXN_W; t++) accept_first_send[p][t] = -1;
@@ -160,6 +176,7 @@ module tb_top_saturation;
     for (int p = 0; p < NUM_CPORTS; p++) begin
       if (u_tb.cl_hn_req_valid[p] === 1'b1 && u_tb.cl_hn_req[p].granted === 1'b0) begin
         accept_first_send[p][u_tb.cl_hn_req[p].txn] = accept_cycle;
+        accept_first_cycle[p][u_tb.cl_hn_req[p].txn] = longint'(cycle);
       end
     end
   end
@@ -181,7 +198,15 @@ module tb_top_saturation;
               automatic int unsigned wait_cycles = int'(accept_cycle - first);
               accept_count[req.qos]++;
               accept_sum[req.qos] += wait_cycles;
-              if (wait_cycles > accept_max[req.qos]) accept_max[req.qos] = wait_cycles;
+              if (wait_cycles > accept_max[req.qos]) begin
+                accept_max[req.qos] = wait_cycles;
+                accept_worst_port[req.qos] = p;
+                accept_worst_txn[req.qos] = int'(req.txn);
+                accept_worst_op[req.qos] = req.op;
+                accept_worst_addr[req.qos] = req.addr;
+                accept_worst_sent[req.qos] = accept_first_cycle[p][req.txn];
+                accept_worst_alloc[req.qos] = longint'(cycle);
+              end
               input_count++;
               input_sum += input_wait[slice][p];
               if (input_wait[slice][p] > input_max) input_max = input_wait[slice][p];
