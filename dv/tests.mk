@@ -540,11 +540,12 @@ tb_top_latency.bench := top
 tb_top_latency.test := tb_top_latency
 tb_top_latency.seeds := 1
 
+# The load tests run eight seeds, because each of their figures is the worst over the seeds
 TESTS += tb_top_saturation
 tb_top_saturation.build := large
 tb_top_saturation.bench := top
 tb_top_saturation.test := tb_top_saturation
-tb_top_saturation.seeds := 1 2 3
+tb_top_saturation.seeds := 1 2 3 4 5 6 7 8
 tb_top_saturation.timeout := 1200
 tb_top_saturation.known := yes
 
@@ -554,7 +555,7 @@ tb_top_saturation_caching.build := large
 tb_top_saturation_caching.bench := top
 tb_top_saturation_caching.test := tb_top_saturation
 tb_top_saturation_caching.plusargs := +saturation_caching
-tb_top_saturation_caching.seeds := 1 2 3
+tb_top_saturation_caching.seeds := 1 2 3 4 5 6 7 8
 tb_top_saturation_caching.ci := no
 tb_top_saturation_caching.timeout := 1200
 tb_top_saturation_caching.known := yes
@@ -563,7 +564,7 @@ TESTS += tb_top_streaming
 tb_top_streaming.build := large
 tb_top_streaming.bench := top
 tb_top_streaming.test := tb_top_streaming
-tb_top_streaming.seeds := 1
+tb_top_streaming.seeds := 1 2 3 4 5 6 7 8
 tb_top_streaming.known := yes
 
 TESTS += tb_top_wb_race
@@ -692,13 +693,13 @@ TESTS += tb_top_slow_port
 tb_top_slow_port.build := large
 tb_top_slow_port.bench := top
 tb_top_slow_port.test := tb_top_slow_port
-tb_top_slow_port.seeds := 1
+tb_top_slow_port.seeds := 1 2 3 4 5 6 7 8
 
 TESTS += tb_top_slow_port_small
 tb_top_slow_port_small.build := small
 tb_top_slow_port_small.bench := top
 tb_top_slow_port_small.test := tb_top_slow_port
-tb_top_slow_port_small.seeds := 1
+tb_top_slow_port_small.seeds := 1 2 3 4 5 6 7 8
 
 # ATOMICS FROM CACHING PORTS
 # Ports inside and outside the domain against every lookup, and the same test run
@@ -1029,14 +1030,14 @@ TESTS += tb_top_io_ids
 tb_top_io_ids.build := large
 tb_top_io_ids.bench := top
 tb_top_io_ids.test := tb_top_io_ids
-tb_top_io_ids.seeds := 1
+tb_top_io_ids.seeds := 1 2 3 4 5 6 7 8
 tb_top_io_ids.known := yes
 
 TESTS += tb_top_io_ids_small
 tb_top_io_ids_small.build := small
 tb_top_io_ids_small.bench := top
 tb_top_io_ids_small.test := tb_top_io_ids
-tb_top_io_ids_small.seeds := 1
+tb_top_io_ids_small.seeds := 1 2 3 4 5 6 7 8
 tb_top_io_ids_small.known := yes
 
 # CACHE MAINTENANCE AND WRITE UNIQUE FROM CACHING PORTS
