@@ -220,7 +220,7 @@ package ihn_tb_acct_pkg;
     for (int k = 0; k < NUM_WAIT_PARTS; k++) wait_sum[r.qos][k] += part[k];
     for (int k = 0; k < NUM_RESEND_PARTS; k++) resend_sum[r.qos][k] += resend[k];
     held_sum[r.qos] += r.held;
-    if (total >= worst_total[r.qos]) begin
+    if (total > worst_total[r.qos] || worst_port[r.qos] < 0) begin
       worst_total[r.qos] = total;
       worst_held[r.qos] = r.held;
       worst_part[r.qos] = part;

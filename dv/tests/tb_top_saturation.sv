@@ -198,7 +198,7 @@ module tb_top_saturation;
               automatic int unsigned wait_cycles = int'(accept_cycle - first);
               accept_count[req.qos]++;
               accept_sum[req.qos] += wait_cycles;
-              if (wait_cycles > accept_max[req.qos]) begin
+              if (wait_cycles > accept_max[req.qos] || accept_worst_port[req.qos] < 0) begin
                 accept_max[req.qos] = wait_cycles;
                 accept_worst_port[req.qos] = p;
                 accept_worst_txn[req.qos] = int'(req.txn);
