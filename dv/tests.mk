@@ -1204,3 +1204,17 @@ tb_top_resend_small.bench := top
 tb_top_resend_small.test := tb_top_error_records
 tb_top_resend_small.plusargs := +error_case=resend
 tb_top_resend_small.seeds := 1
+
+# A refused re-send on a credit grant answered with ERR while a hot set keeps its slice
+# busy, the acknowledge dropped 1 to 8 cycles after the ERR, and the reservations back
+TESTS += tb_top_giveback_link
+tb_top_giveback_link.build := large
+tb_top_giveback_link.bench := top
+tb_top_giveback_link.test := tb_top_giveback_link
+tb_top_giveback_link.seeds := 1 2
+
+TESTS += tb_top_giveback_link_small
+tb_top_giveback_link_small.build := small
+tb_top_giveback_link_small.bench := top
+tb_top_giveback_link_small.test := tb_top_giveback_link
+tb_top_giveback_link_small.seeds := 1 2

@@ -1,0 +1,444 @@
+// A refused re-send on a credit grant, answered with ERR while its slice is kept busy, and the link dropped after the answer.
+module tb_top_giveback_link;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_QOS_RESERVE = 16'h0020;
+  localparam logic [15:0] REG_QOS_AGING = 16'h0024;
+  localparam int unsigned REG_REQ_MAP0 = 16'h20;
+  localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned REG_PERR_MSG = 16'h44;
+  localparam int unsigned REG_PERR_COUNT = 16'h48;
+  localparam int unsigned PERR_OPCODE = 1;
+  localparam int unsigned CHANNEL_REQ = 0;
+  localparam int unsigned IRQ_PERR = 2;
+
+  // The port that the test drives, outside the domain, and the cluster models beside it
+  localparam int unsigned DRIVEN = NUM_CPORTS - 1;
+  localparam int unsigned NUM_OTHERS = NUM_CPORTS - 1;
+  localparam int unsigned SLICE = 1;
+  localparam int unsigned READ_ONCE_OP = 2;  // RD_ONCE and RD_NC of the reset tables
+  localparam int unsigned READ_ONCE_VALID_BIT = 8 * READ_ONCE_OP + 4;  // in REQ_MAP0
+  localparam int unsigned RSP_DEPTH = 4;
+
+  // Class 3 holds back half the trackers, so class 0 is retried once half are busy
+  localparam int unsigned HELD_BACK = NUM_TRK / 2;
+  localparam logic [31:0] QOS_RESERVE_VALUE = 32'(HELD_BACK) << 24;
+  localparam int unsigned AGING_LIMIT = 4;
+
+  // Lines of the slice: a hot set first, then one line per set for the fillers
+  localparam int unsigned HOT_LINES = 4;
+  localparam int unsigned HOT_SET = 3;
+  localparam int unsigned FILL_LINES = HELD_BACK + 4;
+  localparam int unsigned FILL_LATENCY = 600;
+  localparam int unsigned HOT_LATENCY = 12;
+  localparam int unsigned ADMIT_LATENCY = 2000;
+  localparam int unsigned HOT_CYCLES_AFTER = 60;  // of hot traffic after the answer
+  localparam int unsigned DRIVEN_LINE_TAG = 'h155;  // a line that no cluster model uses
+
+  // Runs when +test names this module; +giveback_first=N and +giveback_last=N bound the
+  // offsets of the fall from the answer
+  bit selected = test_selected("tb_top_giveback_link");
+  int unsigned offset_first = 1;
+  int unsigned offset_last = 8;
+
+  initial begin
+    void'($value$plusargs("giveback_first=%d", offset_first));
+    void'($value$plusargs("giveback_last=%d", offset_last));
+  end
+
+  function automatic logic [15:0] port_reg(int port, int unsigned offset);
+    return 16'(16'h1000 + 16'h100 * port + offset);
+  endfunction
+
+  // PORT DRIVEN BY THE TEST
+  // Its cluster model keeps its own link down and is told that the home may send to the
+  // port. The test drives the acknowledge, the requests and the RSP credits.
+  logic        drive_ack = 1'b0;
+  logic        drive_req_valid = 1'b0;
+  native_req_t drive_req = '0;
+  logic        drive_rsp_credit = 1'b0;
+
+  bit          session = 1'b0;  // both link levels were high at the last edge
+  int unsigned req_credits = 0;
+  int unsigned rsp_grants = 0;  // RSP credits still to grant
+
+  typedef struct {
+    native_rsp_msg_t msg;
+    longint          cycle;
+  } seen_rsp_t;
+
+  seen_rsp_t   rsp_seen [$];
+  int unsigned dat_seen = 0;
+  int unsigned snp_seen = 0;
+  int unsigned late_messages = 0;
+
+  // Fall of the acknowledge at a given offset from the ERR of the re-send
+  bit          arm_fall = 1'b0;
+  int unsigned fall_offset = 0;
+  logic [TXN_W-1:0] resend_txn = '0;
+  longint      err_cycle = -1;
+  longint      fall_cycle = -1;  // first low cycle of the acknowledge
+  longint      relink_cycle = -1;
+
+  task automatic take_port();
+    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_link_ack = drive_ack;
+    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_req_valid = drive_req_valid;
+    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_req = drive_req;
+    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_rsp_credit = drive_rsp_credit;
+    link_drop_cycle[DRIVEN] = 64'h7FFF_FFFF_FFFF_FFFF;
+  endtask
+
+  always @(posedge u_tb.clk) if (selected) begin
+    longint now;
+    bit     up;
+    now = longint'(cycle);
+    up = (drive_ack === 1'b1 && u_tb.hn_cl_link_req[DRIVEN] === 1'b1);
+    drive_rsp_credit <= 1'b0;
+
+    if (up && !session) rsp_grants = RSP_DEPTH;
+    if (!up) begin
+      req_credits = 0;
+      rsp_grants = 0;
+    end
+    session = up;
+
+    // Messages of the home
+    if (up) begin
+      if (u_tb.hn_cl_req_credit[DRIVEN] === 1'b1) req_credits++;
+      if (u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1) begin
+        rsp_seen.push_back('{msg: u_tb.hn_cl_rsp[DRIVEN], cycle: now});
+        rsp_grants++;
+      end
+      if (u_tb.hn_cl_dat_valid[DRIVEN] === 1'b1) dat_seen++;
+      if (u_tb.hn_cl_snp_valid[DRIVEN] === 1'b1) snp_seen++;
+    end else if (fall_cycle >= 0 && now > fall_cycle &&
+                 (u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1 || u_tb.hn_cl_dat_valid[DRIVEN] === 1'b1 ||
+                  u_tb.hn_cl_snp_valid[DRIVEN] === 1'b1)) begin
+      // A message in the first low cycle still belongs to the link
+      late_messages++;
+      fail($sformatf("offset %0d: port %0d gets a message in cycle %0d while its link is down (acknowledge low from cycle %0d)",
+                     fall_offset, DRIVEN, now, fall_cycle));
+    end
+    if (up && rsp_grants != 0) begin
+      drive_rsp_credit <= 1'b1;
+      rsp_grants--;
+    end
+
+    // Acknowledge low from cycle err_cycle + fall_offset
+    if (arm_fall && err_cycle < 0 && u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1 &&
+        u_tb.hn_cl_rsp[DRIVEN].kind == RSPO_ERR && u_tb.hn_cl_rsp[DRIVEN].txn == resend_txn) begin
+      err_cycle = now;
+    end
+    if (arm_fall && err_cycle >= 0 && now == err_cycle + longint'(fall_offset) - 1) begin
+      drive_ack <= 1'b0;
+      fall_cycle = now + 1;
+      arm_fall = 1'b0;
+    end
+  end
+
+  function automatic native_req_t read_once(logic [TXN_W-1:0] txn, bit granted);
+    return '{
+        opcode: native_op_t'(READ_ONCE_OP),
+        addr: addr_t'({line_from(slice_idx_t'(SLICE), set_t'(HOT_SET + FILL_LINES + 1),
+                                 tag_t'(DRIVEN_LINE_TAG)), 6'b0}),
+        txn: txn_t'(txn),
+        qos: qos_t'(0),
+        granted: granted,
+        size: 3'd6,
+        amo: AMO_SWAP
+    };
+  endfunction
+
+  task automatic send(native_req_t request, string what);
+    longint limit;
+    limit = longint'(cycle) + 200;
+    while (!(session && req_credits != 0) && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (!(session && req_credits != 0)) begin
+      fail($sformatf("setup: %s: port %0d holds no REQ credit", what, DRIVEN));
+      return;
+    end
+    req_credits--;
+    drive_req_valid <= 1'b1;
+    drive_req <= request;
+    @(posedge u_tb.clk);
+    drive_req_valid <= 1'b0;
+  endtask
+
+  // First answer of a kind for a txn at or after index from of rsp_seen, or -1
+  function automatic int find_rsp(int from, rsp_out_e kind, int txn);
+    for (int i = from; i < rsp_seen.size(); i++) begin
+      if (rsp_seen[i].msg.kind == kind && (kind == RSPO_CREDIT || int'(rsp_seen[i].msg.txn) == txn)) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_rsp(int from, rsp_out_e kind, int txn, longint timeout, output int found);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    found = find_rsp(from, kind, txn);
+    while (found < 0 && longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+      found = find_rsp(from, kind, txn);
+    end
+  endtask
+
+  task automatic bring_link_up(longint timeout, string what);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    while (u_tb.hn_cl_link_req[DRIVEN] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (u_tb.hn_cl_link_req[DRIVEN] !== 1'b1) begin
+      fail($sformatf("%s: port %0d link request not high within %0d cycles", what, DRIVEN, timeout));
+      return;
+    end
+    drive_ack <= 1'b1;
+    while (!(session && req_credits == HOME_CREDITS) && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (!session) fail($sformatf("%s: port %0d link not up within %0d cycles", what, DRIVEN, timeout));
+  endtask
+
+  // GIVE-BACK AT THE SLICE INPUT
+  // Shown only: the ports show no give-back, so its wait is a figure of the setup
+  longint giveback_cycle = -1;
+
+  always @(posedge u_tb.clk) if (selected && err_cycle >= 0 && giveback_cycle < 0) begin
+    if (u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req_valid[DRIVEN] === 1'b1 &&
+        u_tb.u_dut.g_slice[SLICE].u_slice.slc_xbar_req_ready[DRIVEN] === 1'b1 &&
+        u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req[DRIVEN].give_back === 1'b1) begin
+      giveback_cycle = longint'(cycle);
+    end
+  end
+
+  // REGISTERS
+  task automatic read_perr(output logic [31:0] info, output logic [31:0] message,
+                           output logic [31:0] count, output logic [31:0] irq);
+    bit slverr;
+    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_INFO), info, slverr);
+    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_MSG), message, slverr);
+    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_COUNT), count, slverr);
+    u_tb.apb_read(REG_IRQ_STATUS, irq, slverr);
+  endtask
+
+  task automatic clear_perr();
+    bit slverr;
+    u_tb.apb_write(port_reg(DRIVEN, REG_PERR_INFO), 32'h1, slverr);
+    u_tb.apb_write(REG_IRQ_STATUS, 32'h7F, slverr);
+  endtask
+
+  // FILLERS AND HOT TRAFFIC
+  task automatic fill_slice(int unsigned count, int unsigned qos, int unsigned latency);
+    longint limit;
+    bit     pending;
+    cfg_mem_latency = latency;
+    cfg_qos_percent = '{default: 0};
+    cfg_qos_percent[qos] = 100;
+    for (int i = 0; i < count; i++) begin
+      directed[i % NUM_OTHERS].push_back('{op: D_READ_ONCE, index: HOT_LINES + i});
+    end
+    limit = longint'(cycle) + 2000;
+    do begin
+      @(posedge u_tb.clk);
+      pending = 1'b0;
+      for (int p = 0; p < NUM_OTHERS; p++) if (directed[p].size() != 0) pending = 1'b1;
+    end while (pending && longint'(cycle) < limit);
+    if (pending) fail("setup: the fillers were not sent within 2000 cycles");
+    u_tb.wait_cycles(40);
+  endtask
+
+  task automatic start_hot_traffic();
+    cfg_mem_latency = HOT_LATENCY;
+    cfg_qos_percent = '{0, 0, 0, 100};
+    for (int p = 0; p < NUM_OTHERS; p++) cfg_traffic[p] = 1'b1;
+  endtask
+
+  // ONE ROUND
+  typedef struct {
+    int unsigned offset;
+    longint      err_cycle;
+    longint      fall_cycle;
+    longint      giveback_cycle;
+    bit          failed;
+  } round_t;
+
+  round_t rounds [$];
+
+  task automatic run_round(int unsigned offset, logic [31:0] map_reset);
+    logic [TXN_W-1:0] txn;
+    int          first;
+    int          retry;
+    int          credit;
+    int          answer;
+    int unsigned errors_before;
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    logic [31:0] expected_message;
+    string       what;
+
+    errors_before = errors;
+    what = $sformatf("offset %0d", offset);
+    txn = TXN_W'(8'h40 + offset);
+    rsp_seen.delete();
+    dat_seen = 0;
+    snp_seen = 0;
+    err_cycle = -1;
+    fall_cycle = -1;
+    giveback_cycle = -1;
+
+    // A class 0 READ_ONCE retried by the full slice
+    fill_slice(FILL_LINES, 3, FILL_LATENCY);
+    first = rsp_seen.size();
+    send(read_once(txn, 1'b0), what);
+    wait_rsp(first, RSPO_RETRY, int'(txn), 400, retry);
+    if (retry < 0 || rsp_seen[retry].msg.slice != slice_idx_t'(SLICE) || rsp_seen[retry].msg.qos != 0) begin
+      fail($sformatf("setup: %s: port %0d READ_ONCE txn 0x%02h to slice %0d not retried for slice %0d class 0 (%0d answers)",
+                     what, DRIVEN, txn, SLICE, SLICE, rsp_seen.size() - first));
+      return;
+    end
+
+    // Software unmaps the opcode, and the other ports keep the slice busy
+    u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset & ~(32'h1 << READ_ONCE_VALID_BIT));
+    start_hot_traffic();
+    wait_rsp(retry + 1, RSPO_CREDIT, 0, FILL_LATENCY + 4000, credit);
+    if (credit < 0 || rsp_seen[credit].msg.slice != slice_idx_t'(SLICE) || rsp_seen[credit].msg.qos != 0) begin
+      fail($sformatf("setup: %s: port %0d got no CREDIT for slice %0d class 0", what, DRIVEN, SLICE));
+      u_tb.quiesce(50, 20000);
+      return;
+    end
+
+    // The re-send, refused by the adapter; the acknowledge falls after the ERR
+    resend_txn = txn;
+    fall_offset = offset;
+    arm_fall = 1'b1;
+    send(read_once(txn, 1'b1), what);
+    wait_rsp(credit + 1, RSPO_ERR, int'(txn), 400, answer);
+    u_tb.wait_cycles(offset + 2);
+    if (answer < 0 || fall_cycle < 0) begin
+      fail($sformatf("%s: port %0d re-send txn 0x%02h on its credit grant got no ERR (%0d answers after the CREDIT, the first of kind %0d)",
+                     what, DRIVEN, txn, rsp_seen.size() - credit - 1,
+                     rsp_seen.size() > credit + 1 ? int'(rsp_seen[credit+1].msg.kind) : -1));
+      arm_fall = 1'b0;
+      drive_ack <= 1'b0;
+      fall_cycle = longint'(cycle) + 1;
+    end
+    u_tb.wait_cycles(HOT_CYCLES_AFTER);
+    u_tb.quiesce(50, 20000);
+
+    // The link comes back on its own schedule
+    bring_link_up(20000, what);
+    relink_cycle = longint'(cycle);
+    u_tb.wait_cycles(20);
+
+    // Only RETRY and ERR for the txn, and no data
+    for (int i = first; i < rsp_seen.size(); i++) begin
+      if (rsp_seen[i].msg.kind != RSPO_CREDIT && i != retry && i != answer) begin
+        fail($sformatf("%s: port %0d gets response kind %0d txn 0x%02h in cycle %0d, expected only RETRY, CREDIT and ERR",
+                       what, DRIVEN, rsp_seen[i].msg.kind, rsp_seen[i].msg.txn, rsp_seen[i].cycle));
+      end
+    end
+    if (dat_seen != 0 || snp_seen != 0) begin
+      fail($sformatf("%s: port %0d gets %0d data beats and %0d snoops", what, DRIVEN, dat_seen, snp_seen));
+    end
+
+    // One OPCODE error and no LINK error
+    read_perr(info, message, count, irq);
+    expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(READ_ONCE_OP), 8'(txn)};
+    $display("cycle %0d: %s: ERR in cycle %0d, acknowledge low from %0d, give-back at slice %0d %s, link up again by %0d: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d",
+             cycle, what, err_cycle, fall_cycle, SLICE,
+             giveback_cycle < 0 ? "not seen" : $sformatf("taken in cycle %0d", giveback_cycle),
+             relink_cycle, info, message, count);
+    if (info !== {24'b0, 4'(PERR_OPCODE), 4'b0001} || message !== expected_message ||
+        count !== 32'd1 || irq[IRQ_PERR] !== 1'b1) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, 1 and the PERR interrupt",
+                     what, DRIVEN, info, message, count, irq, {24'b0, 4'(PERR_OPCODE), 4'b0001},
+                     expected_message));
+    end
+    clear_perr();
+    u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset);
+    rounds.push_back('{
+        offset: offset,
+        err_cycle: err_cycle,
+        fall_cycle: fall_cycle,
+        giveback_cycle: giveback_cycle,
+        failed: errors != errors_before
+    });
+  endtask
+
+  // ADMISSION ON THE IDLE SLICE
+  // Half the trackers are held back from class 0, so exactly that many class 0 requests are
+  // taken while no reservation is held, and the one after them is retried
+  task automatic check_admission(string what);
+    int unsigned retries_before;
+    int unsigned retries;
+    retries_before = 0;
+    for (int p = 0; p < NUM_OTHERS; p++) retries_before += stat_retries[p];
+    fill_slice(HELD_BACK + 1, 0, ADMIT_LATENCY);
+    u_tb.wait_cycles(100);
+    retries = 0;
+    for (int p = 0; p < NUM_OTHERS; p++) retries += stat_retries[p];
+    retries -= retries_before;
+    $display("cycle %0d: %s: %0d class 0 READ_ONCEs to idle slice %0d, %0d retried",
+             cycle, what, HELD_BACK + 1, SLICE, retries);
+    if (retries != 1) begin
+      fail($sformatf("%s: %0d of %0d class 0 READ_ONCEs to idle slice %0d retried, expected exactly 1 with %0d of %0d trackers held back and no reservation held",
+                     what, retries, HELD_BACK + 1, SLICE, HELD_BACK, NUM_TRK));
+    end
+    u_tb.quiesce(50, 20000);
+  endtask
+
+  initial if (selected) begin
+    line_addr_t  lines[$];
+    logic [31:0] map_reset;
+    bit          slverr;
+    string       summary;
+
+    for (int i = 0; i < HOT_LINES; i++) begin
+      lines.push_back(line_from(slice_idx_t'(SLICE), set_t'(HOT_SET), tag_t'(i + 1)));
+    end
+    for (int i = 0; i < FILL_LINES; i++) begin
+      lines.push_back(line_from(slice_idx_t'(SLICE), set_t'(HOT_SET + 1 + i), tag_t'(i + 1)));
+    end
+    pool_build(lines);
+    cfg_eager_first = 1'b0;
+    cfg_issue_percent = 100;
+    cfg_hot_lines = HOT_LINES;
+    cfg_hot_percent = 100;
+    cfg_rx_delay_max = 0;
+    for (int p = 0; p < NUM_OTHERS; p++) cfg_max_outstanding[p] = 4;
+    cfg_want_link[DRIVEN] = 1'b0;
+    cfg_want_coh[DRIVEN] = 1'b0;
+    take_port();
+    u_tb.set_timeout(INIT_CYCLES + 80000 + 12000 * (offset_last - offset_first + 1));
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    u_tb.apb_write(REG_QOS_RESERVE, QOS_RESERVE_VALUE, slverr);
+    if (slverr) fail("setup: QOS_RESERVE write refused");
+    u_tb.apb_write(REG_QOS_AGING, 32'(AGING_LIMIT), slverr);
+    u_tb.apb_read(port_reg(DRIVEN, REG_REQ_MAP0), map_reset, slverr);
+    bring_link_up(3000, "first link");
+    u_tb.quiesce(20, 2000);
+    clear_perr();
+
+    for (int unsigned offset = offset_first; offset <= offset_last; offset++) begin
+      run_round(offset, map_reset);
+    end
+    summary = "";
+    foreach (rounds[i]) begin
+      summary = {summary, $sformatf(" %0d:%s", rounds[i].offset,
+                                    rounds[i].giveback_cycle < 0 ? "none" :
+                                    rounds[i].giveback_cycle < rounds[i].fall_cycle ? "before" : "after")};
+    end
+    $display("cycle %0d: give-back taken at the slice against the fall, by offset:%s", cycle, summary);
+
+    // Every reservation is back in the pool
+    check_admission("after the rounds");
+    u_tb.check_protocol_errors();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(100, 20000);
+    u_tb.check_final_memory();
+    u_tb.finish_test("tb_top_giveback_link");
+  end
+
+endmodule
