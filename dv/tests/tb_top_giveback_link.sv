@@ -26,16 +26,20 @@ module tb_top_giveback_link;
   // Class 3 holds back half the trackers, so class 0 is retried once half are busy
   localparam int unsigned HELD_BACK = NUM_TRK / 2;
   localparam logic [31:0] QOS_RESERVE_VALUE = 32'(HELD_BACK) << 24;
-  localparam int unsigned AGING_LIMIT = 4;
+  // Requests that wait two cycles at the slice input turn urgent and go ahead of granted
+  // re-sends, which keeps the slice's port slot from the give-back
+  localparam int unsigned AGING_LIMIT = 1;
 
   // Lines of the slice: a hot set first, then one line per set for the fillers
-  localparam int unsigned HOT_LINES = 4;
+  localparam int unsigned HOT_LINES = 8;
   localparam int unsigned HOT_SET = 3;
   localparam int unsigned FILL_LINES = HELD_BACK + 4;
   localparam int unsigned FILL_LATENCY = 600;
   localparam int unsigned HOT_LATENCY = 12;
   localparam int unsigned ADMIT_LATENCY = 2000;
-  localparam int unsigned HOT_CYCLES_AFTER = 60;  // of hot traffic after the answer
+  localparam int unsigned HOT_CYCLES_AFTER = 60;  // after the answer, ahead of the quiet point
+  localparam int unsigned LEAD_MIN = 2;  // cycles from the hot burst to the re-send
+  localparam int unsigned LEAD_MAX = 10;
   localparam int unsigned DRIVEN_LINE_TAG = 'h155;  // a line that no cluster model uses
 
   // Runs when +test names this module; +giveback_first=N and +giveback_last=N bound the
@@ -199,14 +203,30 @@ module tb_top_giveback_link;
   endtask
 
   // GIVE-BACK AT THE SLICE INPUT
-  // Shown only: the ports show no give-back, so its wait is a figure of the setup
-  longint giveback_cycle = -1;
+  // Shown only, since the ports show no give-back: the cycle in which the slice takes it,
+  // and the cycles after the re-send in which a port request waits at the slice input
+  localparam int unsigned BUSY_WINDOW = 12;
 
-  always @(posedge u_tb.clk) if (selected && err_cycle >= 0 && giveback_cycle < 0) begin
-    if (u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req_valid[DRIVEN] === 1'b1 &&
+  bit          watch_slice = 1'b0;
+  longint      resend_cycle = -1;
+  longint      giveback_cycle = -1;
+  int unsigned blocked_cycles = 0;
+
+  always @(posedge u_tb.clk) if (selected && watch_slice) begin
+    if (giveback_cycle < 0 && u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req_valid[DRIVEN] === 1'b1 &&
         u_tb.u_dut.g_slice[SLICE].u_slice.slc_xbar_req_ready[DRIVEN] === 1'b1 &&
         u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req[DRIVEN].give_back === 1'b1) begin
       giveback_cycle = longint'(cycle);
+    end
+    if (resend_cycle >= 0 && longint'(cycle) > resend_cycle &&
+        longint'(cycle) <= resend_cycle + BUSY_WINDOW) begin
+      bit blocked;
+      blocked = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_tb.u_dut.g_slice[SLICE].u_slice.xbar_slc_req_valid[p] === 1'b1 &&
+            u_tb.u_dut.g_slice[SLICE].u_slice.slc_xbar_req_ready[p] !== 1'b1) blocked = 1'b1;
+      end
+      if (blocked) blocked_cycles++;
     end
   end
 
@@ -246,10 +266,16 @@ module tb_top_giveback_link;
     u_tb.wait_cycles(40);
   endtask
 
-  task automatic start_hot_traffic();
+  // Every other port reads each line of the hot set, each starting at a line of its own,
+  // so that the reads meet on lines and on the set
+  task automatic start_hot_burst();
     cfg_mem_latency = HOT_LATENCY;
     cfg_qos_percent = '{0, 0, 0, 100};
-    for (int p = 0; p < NUM_OTHERS; p++) cfg_traffic[p] = 1'b1;
+    for (int p = 0; p < NUM_OTHERS; p++) begin
+      for (int i = 0; i < HOT_LINES; i++) begin
+        directed[p].push_back('{op: D_READ_ONCE, index: (p + i) % HOT_LINES});
+      end
+    end
   endtask
 
   // ONE ROUND
@@ -269,6 +295,7 @@ module tb_top_giveback_link;
     int          retry;
     int          credit;
     int          answer;
+    int unsigned lead;
     int unsigned errors_before;
     logic [31:0] info;
     logic [31:0] message;
@@ -285,7 +312,9 @@ module tb_top_giveback_link;
     snp_seen = 0;
     err_cycle = -1;
     fall_cycle = -1;
+    resend_cycle = -1;
     giveback_cycle = -1;
+    blocked_cycles = 0;
 
     // A class 0 READ_ONCE retried by the full slice
     fill_slice(FILL_LINES, 3, FILL_LATENCY);
@@ -298,9 +327,8 @@ module tb_top_giveback_link;
       return;
     end
 
-    // Software unmaps the opcode, and the other ports keep the slice busy
+    // Software unmaps the opcode
     u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset & ~(32'h1 << READ_ONCE_VALID_BIT));
-    start_hot_traffic();
     wait_rsp(retry + 1, RSPO_CREDIT, 0, FILL_LATENCY + 4000, credit);
     if (credit < 0 || rsp_seen[credit].msg.slice != slice_idx_t'(SLICE) || rsp_seen[credit].msg.qos != 0) begin
       fail($sformatf("setup: %s: port %0d got no CREDIT for slice %0d class 0", what, DRIVEN, SLICE));
@@ -308,11 +336,17 @@ module tb_top_giveback_link;
       return;
     end
 
-    // The re-send, refused by the adapter; the acknowledge falls after the ERR
+    // The other ports keep the slice busy. The re-send is refused by the adapter, and
+    // the acknowledge falls after the ERR
+    lead = $urandom_range(LEAD_MAX, LEAD_MIN);
+    start_hot_burst();
+    u_tb.wait_cycles(lead);
     resend_txn = txn;
     fall_offset = offset;
     arm_fall = 1'b1;
+    watch_slice = 1'b1;
     send(read_once(txn, 1'b1), what);
+    resend_cycle = longint'(cycle);
     wait_rsp(credit + 1, RSPO_ERR, int'(txn), 400, answer);
     u_tb.wait_cycles(offset + 2);
     if (answer < 0 || fall_cycle < 0) begin
@@ -324,6 +358,7 @@ module tb_top_giveback_link;
       fall_cycle = longint'(cycle) + 1;
     end
     u_tb.wait_cycles(HOT_CYCLES_AFTER);
+    watch_slice = 1'b0;
     u_tb.quiesce(50, 20000);
 
     // The link comes back on its own schedule
@@ -345,10 +380,10 @@ module tb_top_giveback_link;
     // One OPCODE error and no LINK error
     read_perr(info, message, count, irq);
     expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(READ_ONCE_OP), 8'(txn)};
-    $display("cycle %0d: %s: ERR in cycle %0d, acknowledge low from %0d, give-back at slice %0d %s, link up again by %0d: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d",
-             cycle, what, err_cycle, fall_cycle, SLICE,
+    $display("cycle %0d: %s: hot burst %0d cycles ahead of the re-send in cycle %0d, ERR in %0d, acknowledge low from %0d, give-back at slice %0d %s, %0d of the %0d cycles after the re-send with a port request waiting at the slice, link up again by %0d: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d",
+             cycle, what, lead, resend_cycle, err_cycle, fall_cycle, SLICE,
              giveback_cycle < 0 ? "not seen" : $sformatf("taken in cycle %0d", giveback_cycle),
-             relink_cycle, info, message, count);
+             blocked_cycles, BUSY_WINDOW, relink_cycle, info, message, count);
     if (info !== {24'b0, 4'(PERR_OPCODE), 4'b0001} || message !== expected_message ||
         count !== 32'd1 || irq[IRQ_PERR] !== 1'b1) begin
       fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, 1 and the PERR interrupt",
@@ -402,11 +437,8 @@ module tb_top_giveback_link;
     end
     pool_build(lines);
     cfg_eager_first = 1'b0;
-    cfg_issue_percent = 100;
-    cfg_hot_lines = HOT_LINES;
-    cfg_hot_percent = 100;
+    cfg_issue_percent = 0;
     cfg_rx_delay_max = 0;
-    for (int p = 0; p < NUM_OTHERS; p++) cfg_max_outstanding[p] = 4;
     cfg_want_link[DRIVEN] = 1'b0;
     cfg_want_coh[DRIVEN] = 1'b0;
     take_port();
