@@ -1161,6 +1161,33 @@ the large build only.
        no credit grant: RETRY first, then PERR RESEND with the request's
        ``txn`` and canonical request in PERR_MSG, ``PERR_COUNT`` 1 and the
        PERR interrupt
+   * - ``tb_top_giveback_link(_small)``
+     - design review row R12-1: the test drives the last caching port, outside
+       the domain. Its class 0 READ_ONCE is retried by slice 1, which class 3
+       fillers hold full with half the trackers held back from class 0.
+       Software unmaps the opcode, the slice grants a CREDIT, and the
+       re-send with ``granted`` set is refused with ERR while the other
+       ports' reads of one hot set keep the slice's port slot busy
+       (``QOS_AGING.LIMIT`` 1). The acknowledge falls 1 to 8 cycles after the
+       ERR, one round per offset, and the link comes back between rounds.
+       Each round must record exactly one OPCODE error (no LINK) and no
+       message may reach the port while its link is down. After the rounds
+       exactly one of 17 (small) or 33 (large) class 0 READ_ONCEs to the idle
+       slice is retried, so every reservation is back in the pool. The test
+       shows where the slice took the give-back against the fall
+   * - ``tb_top_resend_refused(_small)``
+     - design review row R12-2, at the last caching port driven by the test:
+       an unmapped opcode with ``granted`` set and no credit grant (ERR,
+       OPCODE first, ``PERR_COUNT`` 2), EVICT of a port outside the domain
+       with ``SILENT_EVICT`` set, without and with ``granted`` (ERR, DOMAIN
+       first, ``PERR_COUNT`` 1 and 2), and in the domain a silent EVICT with
+       ``granted`` and no credit grant (COMP, one RESEND naming EVICT). No
+       other answer may come. Then a silent EVICT re-sent on the credit grant
+       of the port's retried READ_ONCE uses it up with no error, the
+       READ_ONCE's re-send gets RETRY and one RESEND naming READ_ONCE, and it
+       is served on its next grant. The admission check of
+       ``tb_top_giveback_link`` closes the test. Outside CI, fails (see Known
+       issues)
    * - ``tb_top_loss_traffic(_small)``
      - caching ports send about 0.2 requests per cycle over 32 lines and I/O
        ports 0.03 bursts per cycle, and caching ports lose their links 12
@@ -2227,6 +2254,13 @@ Failing tests and missed targets:
 
   Data corruption after a link loss under traffic is therefore not ruled
   out. The directed link-loss tests pass, but for the next item.
+* ``tb_top_resend_refused`` and ``tb_top_resend_refused_small`` fail, so CI
+  leaves them to ``make test``. A give-back that finds no credit grant is not
+  recorded as RESEND: the unmapped opcode and the EVICT from outside the
+  domain with ``granted`` set read ``PERR_COUNT`` 1 where 2 is expected, and
+  the silent EVICT with ``granted`` set in the domain records nothing (small
+  build, seed 1, port 2, txn 0xA1, 0xB2 and 0xC1). The case with a held
+  credit grant passes once the give-back is built.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
