@@ -61,6 +61,7 @@ module tb_top_giveback_link;
   // Its cluster model keeps its own link down and is told that the home may send to the
   // port. The test drives the acknowledge, the requests and the RSP credits.
   logic        drive_ack = 1'b0;
+  bit          ack_wanted = 1'b0;  // the acknowledge follows at the next edge
   logic        drive_req_valid = 1'b0;
   native_req_t drive_req = '0;
   logic        drive_rsp_credit = 1'b0;
@@ -137,10 +138,11 @@ module tb_top_giveback_link;
       err_cycle = now;
     end
     if (arm_fall && err_cycle >= 0 && now == err_cycle + longint'(fall_offset) - 1) begin
-      drive_ack <= 1'b0;
+      ack_wanted = 1'b0;
       fall_cycle = now + 1;
       arm_fall = 1'b0;
     end
+    drive_ack <= ack_wanted;
   end
 
   function automatic native_req_t read_once(logic [TXN_W-1:0] txn, bit granted);
@@ -197,7 +199,7 @@ module tb_top_giveback_link;
       fail($sformatf("%s: port %0d link request not high within %0d cycles", what, DRIVEN, timeout));
       return;
     end
-    drive_ack <= 1'b1;
+    ack_wanted = 1'b1;
     while (!(session && req_credits == HOME_CREDITS) && longint'(cycle) < limit) @(posedge u_tb.clk);
     if (!session) fail($sformatf("%s: port %0d link not up within %0d cycles", what, DRIVEN, timeout));
   endtask
@@ -354,7 +356,7 @@ module tb_top_giveback_link;
                      what, DRIVEN, txn, rsp_seen.size() - credit - 1,
                      rsp_seen.size() > credit + 1 ? int'(rsp_seen[credit+1].msg.kind) : -1));
       arm_fall = 1'b0;
-      drive_ack <= 1'b0;
+      ack_wanted = 1'b0;
       fall_cycle = longint'(cycle) + 1;
     end
     u_tb.wait_cycles(HOT_CYCLES_AFTER);
