@@ -1171,10 +1171,10 @@ the large build only.
        (``QOS_AGING.LIMIT`` 1). The acknowledge falls 1 to 8 cycles after the
        ERR, one round per offset, and the link comes back between rounds.
        Each round must record exactly one OPCODE error (no LINK) and no
-       message may reach the port while its link is down. After the rounds
+       message may reach the port while its link is down. After each round
        exactly one of 17 (small) or 33 (large) class 0 READ_ONCEs to the idle
-       slice is retried, so every reservation is back in the pool. The test
-       shows where the slice took the give-back against the fall
+       slice must be retried, so the reservation is back in the pool. The
+       test shows where the slice took the give-back against the fall
    * - ``tb_top_resend_refused(_small)``
      - design review row R12-2, at the last caching port driven by the test:
        an unmapped opcode with ``granted`` set and no credit grant (ERR,

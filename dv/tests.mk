@@ -1206,7 +1206,8 @@ tb_top_resend_small.plusargs := +error_case=resend
 tb_top_resend_small.seeds := 1
 
 # A refused re-send on a credit grant answered with ERR while a hot set keeps its slice
-# busy, the acknowledge dropped 1 to 8 cycles after the ERR, and the reservations back
+# busy, the acknowledge dropped 1 to 8 cycles after the ERR (1 to 4 in CI), and the
+# reservation back after each round
 TESTS += tb_top_giveback_link
 tb_top_giveback_link.build := large
 tb_top_giveback_link.bench := top
@@ -1217,6 +1218,7 @@ TESTS += tb_top_giveback_link_small
 tb_top_giveback_link_small.build := small
 tb_top_giveback_link_small.bench := top
 tb_top_giveback_link_small.test := tb_top_giveback_link
+tb_top_giveback_link_small.ci_plusargs := +giveback_last=4
 tb_top_giveback_link_small.seeds := 1 2
 
 # Re-sends with granted set that the home answers without a slice: an unmapped opcode and

@@ -36,7 +36,7 @@ module tb_top_giveback_link;
   localparam int unsigned FILL_LINES = HELD_BACK + 4;
   localparam int unsigned FILL_LATENCY = 600;
   localparam int unsigned HOT_LATENCY = 12;
-  localparam int unsigned ADMIT_LATENCY = 2000;
+  localparam int unsigned ADMIT_LATENCY = 400;  // well past the last admission
   localparam int unsigned HOT_CYCLES_AFTER = 60;  // after the answer, ahead of the quiet point
   localparam int unsigned LEAD_MIN = 2;  // cycles from the hot burst to the re-send
   localparam int unsigned LEAD_MAX = 10;
@@ -394,6 +394,9 @@ module tb_top_giveback_link;
     end
     clear_perr();
     u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset);
+
+    // The reservation is back, by the give-back or by the loss
+    check_admission(what);
     rounds.push_back('{
         offset: offset,
         err_cycle: err_cycle,
@@ -465,9 +468,6 @@ module tb_top_giveback_link;
                                     rounds[i].giveback_cycle < rounds[i].fall_cycle ? "before" : "after")};
     end
     $display("cycle %0d: give-back taken at the slice against the fall, by offset:%s", cycle, summary);
-
-    // Every reservation is back in the pool
-    check_admission("after the rounds");
     u_tb.check_protocol_errors();
     u_tb.exit_all(40000);
     u_tb.quiesce(100, 20000);
