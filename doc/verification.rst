@@ -2254,6 +2254,11 @@ Failing tests and missed targets:
 
   Data corruption after a link loss under traffic is therefore not ruled
   out. The directed link-loss tests pass, but for the next item.
+* ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
+  fails: the reference model places no dropped request by its snoops (home
+  tag 0x06). It fails the same way on the RTL before the fixes to the link,
+  RESEND, rule-break and memory-ready rules, so it predates them, and it
+  was not traced. Seed 1 and both seeds of the small build pass.
 * ``tb_top_resend_refused`` and ``tb_top_resend_refused_small`` fail, so CI
   leaves them to ``make test``. A give-back that finds no credit grant is not
   recorded as RESEND: the unmapped opcode and the EVICT from outside the
@@ -2261,11 +2266,6 @@ Failing tests and missed targets:
   the silent EVICT with ``granted`` set in the domain records nothing (small
   build, seed 1, port 2, txn 0xA1, 0xB2 and 0xC1). The case with a held
   credit grant passes once the give-back is built.
-* ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
-  fails: the reference model places no dropped request by its snoops (home
-  tag 0x06). It fails the same way on the RTL before the fixes to the link,
-  RESEND, rule-break and memory-ready rules, so it predates them, and it
-  was not traced. Seed 1 and both seeds of the small build pass.
 * Two sets of runs left CI for ``make test`` and ``make coverage`` to bring
   it within its time (see Cost of CI): the large-build runs of the directed
   tests that have a small-build twin, and the large build's coverage, which
