@@ -463,9 +463,11 @@ module tb_top_giveback_link;
     end
     summary = "";
     foreach (rounds[i]) begin
-      summary = {summary, $sformatf(" %0d:%s", rounds[i].offset,
-                                    rounds[i].giveback_cycle < 0 ? "none" :
-                                    rounds[i].giveback_cycle < rounds[i].fall_cycle ? "before" : "after")};
+      string taken;
+      if (rounds[i].giveback_cycle < 0) taken = "none";
+      else if (rounds[i].giveback_cycle < rounds[i].fall_cycle) taken = "before";
+      else taken = "after";
+      summary = {summary, $sformatf(" %0d:%s", rounds[i].offset, taken)};
     end
     $display("cycle %0d: give-back taken at the slice against the fall, by offset:%s", cycle, summary);
     u_tb.check_protocol_errors();
