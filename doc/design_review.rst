@@ -1940,10 +1940,12 @@ Rows R12-1 to R12-3 are open.
        re-send answered without a slice is no longer outstanding. The
        crossbar still drops a queued give-back at the fall, and the loss
        returns its reservation.
-     - planned: ``tb_top_giveback_link(_small)``, the case above with a
-       hot set keeping slice 1's port slot busy and the acknowledge dropped
-       1 to 8 cycles after ERR arrives. Expected: ``PERR_COUNT`` 1 with
-       ``KIND`` OPCODE and no LINK error
+     - ``tb_top_giveback_link(_small)``: the case above with a hot set
+       keeping slice 1's port slot busy and the acknowledge dropped 1 to 8
+       cycles after ERR arrives (1 to 4 in CI). Expected: ``PERR_COUNT`` 1
+       with ``KIND`` OPCODE, no LINK error, and the reservation back after
+       every round. It failed on the adapter's give-back before the
+       crossbar left queued give-backs out
    * - R12-2
      - Port 3 is a MEI port in the domain with ``SILENT_EVICT`` set. It sends
        EVICT with ``granted`` set for slice 0, class 0, while it holds no
@@ -1970,12 +1972,13 @@ Rows R12-1 to R12-3 are open.
        second error behind its own. The variant with a held reservation
        stands: reservations count per port, slice and class, and which
        retried request of a type is re-sent is the port's choice.
-     - planned: ``tb_top_resend(_small)`` with a MEI port that has
-       ``SILENT_EVICT`` set sending EVICT with ``granted`` set, once with no
-       credit grant and once with one held for its retried READ_ONCE.
-       Expected: COMP and one PERR RESEND naming the EVICT each time, and
-       the READ_ONCE's re-send served without error. An EVICT of a silent
-       port outside the domain gets ERR and PERR DOMAIN
+     - ``tb_top_resend_refused(_small)``: an unmapped opcode re-sent with
+       ``granted`` set and no credit grant (ERR, OPCODE recorded first,
+       PERR_COUNT 2), an EVICT of a silent port outside the domain (ERR,
+       DOMAIN), a silent EVICT re-sent with no credit grant (COMP and one
+       RESEND naming EVICT), and a silent EVICT re-sent on the grant held
+       for a retried READ_ONCE (COMP with no error, then RETRY and RESEND
+       for the READ_ONCE's re-send, which is served on its next grant)
    * - R12-3
      - Port 1 holds a credit grant of slice 0, class 0, and its receive
        buffer is full, because its head waits for a full crossbar queue.

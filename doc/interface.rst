@@ -525,8 +525,9 @@ native state, and is recorded as a protocol error (GRANT). A table may be
 written only while its port is outside the domain, so no slice ever sees a
 table change under traffic.
 
-When ``silent_evict`` is set the adapter answers an EVICT from the port itself
-with COMP and the slices never see it. Presence bits of that port are then a
+When ``silent_evict`` is set the adapter answers an EVICT from the port in the
+domain itself with COMP and the slices never see it. An EVICT from outside
+the domain is refused with ERR (DOMAIN) like any caching request. Presence bits of that port are then a
 superset of its lines, and a snoop that finds no line is a normal answer.
 
 The reset tables describe the two cluster types of the SoC:

@@ -1196,8 +1196,7 @@ the large build only.
        of the port's retried READ_ONCE uses it up with no error, the
        READ_ONCE's re-send gets RETRY and one RESEND naming READ_ONCE, and it
        is served on its next grant. The admission check of
-       ``tb_top_giveback_link`` closes the test. Outside CI, fails (see Known
-       issues)
+       ``tb_top_giveback_link`` closes the test
    * - ``tb_top_loss_traffic(_small)``
      - caching ports send about 0.2 requests per cycle over 32 lines and I/O
        ports 0.03 bursts per cycle, and caching ports lose their links 12
@@ -2269,13 +2268,6 @@ Failing tests and missed targets:
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
   RESEND, rule-break and memory-ready rules, so it predates them, and it
   was not traced. Seed 1 and both seeds of the small build pass.
-* ``tb_top_resend_refused`` and ``tb_top_resend_refused_small`` fail, so CI
-  leaves them to ``make test``. A give-back that finds no credit grant is not
-  recorded as RESEND: the unmapped opcode and the EVICT from outside the
-  domain with ``granted`` set read ``PERR_COUNT`` 1 where 2 is expected, and
-  the silent EVICT with ``granted`` set in the domain records nothing (small
-  build, seed 1, port 2, txn 0xA1, 0xB2 and 0xC1). The case with a held
-  credit grant passes once the give-back is built.
 * Two sets of runs left CI for ``make test`` and ``make coverage`` to bring
   it within its time (see Cost of CI): the large-build runs of the directed
   tests that have a small-build twin, and the large build's coverage, which

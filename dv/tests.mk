@@ -1230,12 +1230,10 @@ TESTS += tb_top_resend_refused
 tb_top_resend_refused.build := large
 tb_top_resend_refused.bench := top
 tb_top_resend_refused.test := tb_top_resend_refused
-tb_top_resend_refused.ci := no
 tb_top_resend_refused.seeds := 1
 
 TESTS += tb_top_resend_refused_small
 tb_top_resend_refused_small.build := small
 tb_top_resend_refused_small.bench := top
 tb_top_resend_refused_small.test := tb_top_resend_refused
-tb_top_resend_refused_small.ci := no
 tb_top_resend_refused_small.seeds := 1
