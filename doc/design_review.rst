@@ -1759,8 +1759,8 @@ held:
   judged in the next cycle gives a report two cycles after the handshake.
 
 Row R11-3 predates the change and was met while working the RESEND cases.
-R11-2 and R11-3 are open and stand in the known issues of the verification
-plan.
+It is closed. R11-2 is open and stands in the known issues of the
+verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -1839,14 +1839,17 @@ plan.
        request does the same through DOMAIN. RESEND sees only re-sends that
        reach a slice, so nothing shows the lost reservation.
      - medium
-     - The adapter passes a refused request that has ``granted`` set to its
-       slice as a grant return, which uses up one reservation of its port
-       and class and takes no tracker. Forbidding table writes while the
+     - Fixed. The adapter passes a re-send that it answers itself, with
+       ``granted`` set, to its slice as a give-back, which uses up one
+       reservation of its port and class and takes no tracker (see the
+       review of the give-back below). Forbidding table writes while the
        port has retried requests would not do, because software cannot see
        them.
-     - planned: a READ_ONCE retried at a port outside the domain, its opcode
-       unmapped before the credit, and a check that the slice's reservations
-       return to zero once the re-send is refused
+     - ``tb_top_give_back(_small)``: the case above with OPCODE, DOMAIN and
+       ATOMIC refusals, once and 56 times (28 on the small build), then a
+       class 0 request of another port admitted on the idle slice (failed
+       before the fix). ``unit_cport`` and ``unit_arb_hazard`` give-back
+       cases
 
 Review of the give-back of a refused granted re-send
 ----------------------------------------------------
@@ -1905,7 +1908,7 @@ cases were worked and held:
   a caching port's ``CNT_REQ`` is counted, so whether a give-back is counted
   again there was not worked.
 
-Rows R12-1 to R12-3 are open.
+Rows R12-1 to R12-4 are closed.
 
 .. list-table::
    :header-rows: 1

@@ -3187,12 +3187,6 @@ Weaknesses:
   Step 1 of the link handshake allows it as written, nothing is lost and no
   error is recorded, and the adapter does not require the acknowledge to be
   sampled low while its own request is low. No test runs the case.
-* Design review row R11-3 is open: a granted re-send that the port adapter
-  refuses (OPCODE after a table write in OUT, or DOMAIN from a cluster that
-  breaks the exit rules) never reaches its slice, so its credit reservation
-  is held until the port's link next falls. Repeats can take every tracker
-  of a slice from new requests. Neither RESEND nor any counter shows it,
-  and no test runs the case.
 * In the first cycle of a link the receivers take and check messages, while
   ``PORT_STATUS.LINK_UP``, the LINK interrupt and the slices' view of the
   link follow the adapter's LINK_UP flop, one cycle later. The
