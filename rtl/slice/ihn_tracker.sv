@@ -560,6 +560,32 @@ module ihn_tracker
 
   assign trk_haz_release_acked = entry_ack_here[release_pick];
 
+  // LOST SESSIONS
+  // A beat reaches the check four cycles after it enters the slice, and the
+  // port adapter and the crossbar drop a port's beats from the first cycle its
+  // link is down. A beat whose port's link was down in any of those cycles
+  // was sent in the lost session. It is dropped without a tag error, because
+  // the forced completion has already closed its transfer or is closing it.
+  localparam int unsigned INBOUND_DELAY = 4;
+
+  cport_vec_t [INBOUND_DELAY-1:0] link_down_q;
+  cport_vec_t                     lost_ports;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_down_q <= '1;
+    end else begin
+      link_down_q <= {link_down_q[INBOUND_DELAY-2:0], ~regs_trk_cfg.link_up};
+    end
+  end
+
+  always_comb begin
+    lost_ports = ~regs_trk_cfg.link_up;
+    for (int unsigned age = 0; age < INBOUND_DELAY; age++) begin
+      lost_ports = lost_ports | link_down_q[age];
+    end
+  end
+
   // INBOUND BEAT CHECK
   // A beat is taken only from a port that still owes this tracker snoop data, or
   // from the requester after GO, and only for a beat index that is not closed.
@@ -570,6 +596,7 @@ module ihn_tracker
   trk_slot_t  check_slot;
   logic       check_in_range;
   cport_vec_t check_src_vec;
+  logic       check_lost;
   logic       check_due;
   logic       check_closed;
   logic       check_ok;
@@ -579,13 +606,14 @@ module ihn_tracker
   assign check_in_range = (int'(dp_trk_dat_check.trk) < NUM_TRK);
   assign check_src_vec = (dp_trk_dat_check.src < port_idx_t'(NUM_CPORTS)) ?
       (cport_vec_t'(1) << dp_trk_dat_check.src) : '0;
+  assign check_lost = |(check_src_vec & lost_ports);
   assign check_due = dp_trk_dat_check_valid && check_in_range
       && ((dp_trk_dat_check.kind == DATI_SNOOP) ?
           |(entry_snoop_due[check_slot] & snp_trk_data_open[check_slot] & check_src_vec)
           : (entry_write_due[check_slot] && (entry_req[check_slot].src == dp_trk_dat_check.src)));
   assign check_closed = entry_lb_closed[check_slot][dp_trk_dat_check.beat];
-  assign check_ok = check_due && !check_closed;
-  assign check_bad = dp_trk_dat_check_valid && !check_ok
+  assign check_ok = check_due && !check_closed && !check_lost;
+  assign check_bad = dp_trk_dat_check_valid && !check_ok && !check_lost
       && !(check_due && (dp_trk_dat_check.kind == DATI_SNOOP));
   assign trk_dp_dat_ok = check_ok;
   assign trk_dp_dat_spare = entry_check_spare[check_slot];
