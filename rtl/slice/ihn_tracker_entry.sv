@@ -452,6 +452,8 @@ module ihn_tracker_entry
   end
 
   // NEXT STATE
+  logic write_whole;  // the last write beat lands in this cycle
+
   always_comb begin
     ctl_d    = ctl_q;
     claim_d  = claim_q;
@@ -634,11 +636,13 @@ module ihn_tracker_entry
 
     // Line buffer beats. A beat that lands over an earlier one of its index
     // replaces it, dirty flag included.
+    write_whole = 1'b0;
     if (|beat_lands) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
       ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
       if (ctl_d.lb_beats == 2'b11) begin
+        write_whole = ctl_q.wb_wait;
         if (ctl_q.wb_wait && write_flow) begin
           // Write unique and atomic data goes to memory, unless the atomic's old
           // line came with a memory error
@@ -724,11 +728,13 @@ module ihn_tracker_entry
     end
 
     // Requester gone: its acknowledge counts as received and its write data as
-    // cancelled, and dirty snoop data in the buffer still goes to memory
+    // cancelled, and dirty snoop data in the buffer still goes to memory. Write
+    // data whose last beat lands in the cycle of the loss is whole, and its
+    // write goes on as if the link had held.
     if (src_down && ctl_q.ack_pend) begin
       ctl_d.ack_pend = 1'b0;
     end
-    if (src_down && ctl_q.wb_wait) begin
+    if (src_down && ctl_q.wb_wait && !write_whole) begin
       ctl_d.wb_wait   = 1'b0;
       ctl_d.lb_beats  = '0;
       claim_d.lb_claim = '0;
