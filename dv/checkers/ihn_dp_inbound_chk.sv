@@ -2,28 +2,31 @@
 module ihn_dp_inbound_chk
   import ihn_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 dp_trk_dat_check_valid,
-    input logic                 trk_dp_dat_ok,
-    input logic                 dp_trk_dat_valid,
-    input logic                 trk_dp_wr_cfg_valid,
-    input dp_wr_cfg_t           trk_dp_wr_cfg,
-    input logic                 alu_dp_valid_a3,
-    input logic                 lbuf_wr_en,
-    input logic       [TRK_W:0] in_addr_i2,
-    input logic       [TRK_W:0] in_addr_i3,
-    input logic       [TRK_W:0] in_addr_i4,
-    input logic                 in_operand_i2,
-    input logic                 in_operand_i3,
-    input logic                 in_operand_i4,
-    input logic                 in_valid_i2,
-    input logic                 in_valid_i3,
-    input logic                 in_valid_i4,
-    input logic                 in_merge_i1,
-    input logic                 in_valid_i1,
-    input logic                 last_wr_hit_i1,
-    input logic                 wr_hit_i1
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    xbar_slc_dat_valid,
+    input slc_dat_t                xbar_slc_dat,
+    input logic                    dp_trk_dat_check_valid,
+    input dp_dat_check_t           dp_trk_dat_check,
+    input logic                    trk_dp_dat_ok,
+    input logic                    dp_trk_dat_valid,
+    input logic                    trk_dp_wr_cfg_valid,
+    input dp_wr_cfg_t              trk_dp_wr_cfg,
+    input logic                    alu_dp_valid_a3,
+    input logic                    lbuf_wr_en,
+    input logic          [TRK_W:0] in_addr_i2,
+    input logic          [TRK_W:0] in_addr_i3,
+    input logic          [TRK_W:0] in_addr_i4,
+    input logic                    in_operand_i2,
+    input logic                    in_operand_i3,
+    input logic                    in_operand_i4,
+    input logic                    in_valid_i2,
+    input logic                    in_valid_i3,
+    input logic                    in_valid_i4,
+    input logic                    in_merge_i1,
+    input logic                    in_valid_i1,
+    input logic                    last_wr_hit_i1,
+    input logic                    wr_hit_i1
 );
 
   // INBOUND BEATS
@@ -34,6 +37,14 @@ module ihn_dp_inbound_chk
   a_refused_beat_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_trk_dat_check_valid && !trk_dp_dat_ok |=> !dp_trk_dat_valid && !lbuf_wr_en);
+  // Every beat is checked four cycles after it enters the slice, which the
+  // trackers count on to tell the beats of a lost link session
+  a_check_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_trk_dat_check_valid == $past(xbar_slc_dat_valid, 4));
+  a_check_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_trk_dat_check_valid |-> dp_trk_dat_check.src == $past(xbar_slc_dat.src, 4));
   a_alu_result_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_i4 && in_operand_i4 |-> alu_dp_valid_a3);

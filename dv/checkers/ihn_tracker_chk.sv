@@ -34,8 +34,12 @@ module ihn_tracker_chk
     input mem_req_t                 trk_mem_wr,
     input logic                     trk_dp_wr_cfg_valid,
     input dp_wr_cfg_t               trk_dp_wr_cfg,
+    input slc_cfg_t                 regs_trk_cfg,
     input logic                     dp_trk_dat_check_valid,
+    input dp_dat_check_t            dp_trk_dat_check,
     input logic                     trk_dp_dat_ok,
+    input logic                     trk_regs_dat_err,
+    input port_idx_t                trk_regs_dat_err_port,
     input logic                     trk_snp_req_valid,
     input logic                     trk_arb_rerun_valid,
     input port_vec_t                flow_push,
@@ -213,6 +217,57 @@ module ihn_tracker_chk
                    |-> entry_busy[SLOT_W'(trk_dp_send.trk)][trk_dp_send.port]);
   a_dat_ok_offered :
   assert property (trk_dp_dat_ok |-> dp_trk_dat_check_valid);
+
+  // LINK LOSS
+  // A beat reaches the check four cycles after it enters the slice. One of a
+  // port whose link was down in any of those cycles was sent before the loss:
+  // it is never taken and never a tag error. I/O ports have no link, so each
+  // of their beats that no tracker takes is a tag error.
+  cport_vec_t [3:0] link_up_q;
+  cport_vec_t       link_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= '0;
+    end else begin
+      link_up_q <= {link_up_q[2:0], regs_trk_cfg.link_up};
+    end
+  end
+
+  assign link_held = regs_trk_cfg.link_up & link_up_q[0] & link_up_q[1] & link_up_q[2]
+      & link_up_q[3];
+
+  for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_loss
+    a_lost_beat_no_err :
+    assert property (trk_regs_dat_err && (trk_regs_dat_err_port == port_idx_t'(port))
+                     |-> link_held[port]);
+    a_lost_beat_refused :
+    assert property (trk_dp_dat_ok && (dp_trk_dat_check.src == port_idx_t'(port))
+                     |-> link_held[port]);
+  end
+  a_io_beat_err :
+  assert property (dp_trk_dat_check_valid && !trk_dp_dat_ok
+                   && (dp_trk_dat_check.src >= port_idx_t'(NUM_CPORTS)) |-> trk_regs_dat_err);
+
+  // One COMP per allocation, so a write that goes on after a loss is not
+  // also completed as cancelled
+  logic [NUM_TRK-1:0] comp_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_sent_q <= '0;
+    end else begin
+      if (rsp_any && (flow_rsp.kind == RSPO_COMP)) begin
+        comp_sent_q[rsp_pick] <= 1'b1;
+      end
+      if (arb_trk_alloc_valid) begin
+        comp_sent_q[SLOT_W'(arb_trk_alloc_idx)] <= 1'b0;
+      end
+    end
+  end
+
+  a_one_comp :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_COMP) |-> !comp_sent_q[rsp_pick]);
 
   // QUEUES
   a_flow_rsp_room :
