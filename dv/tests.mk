@@ -303,6 +303,29 @@ slice_stale_collision.seeds := 1
 slice_stale_collision.dut := ihn_slice
 slice_stale_collision.defines := IHN_REVIEW_STALE_COLLISION
 
+# Messages of a port still on their way through the slice when its link falls:
+# snoop data with the loss at each cycle around its beats, snoop answers and
+# COMP_ACKs in the cycle of the loss, and write and atomic data at each cycle
+# around their beats. None may be a tag error, while stray beats of an I/O port
+# and of a live caching port still are.
+TESTS += slice_loss_beats
+slice_loss_beats.build := large
+slice_loss_beats.top := tb_slice
+slice_loss_beats.files := dv/unit/slice/tb_slice.sv
+slice_loss_beats.seeds := 1 2
+slice_loss_beats.dut := ihn_slice
+slice_loss_beats.defines := IHN_LOSS_BEATS
+
+# A write-back's and a merged write's data beats with the requester's link lost
+# at each cycle around them: one COMP, after the write response of any write
+TESTS += slice_loss_writeback
+slice_loss_writeback.build := large
+slice_loss_writeback.top := tb_slice
+slice_loss_writeback.files := dv/unit/slice/tb_slice.sv
+slice_loss_writeback.seeds := 1 2
+slice_loss_writeback.dut := ihn_slice
+slice_loss_writeback.defines := IHN_LOSS_WRITEBACK
+
 # Design review row R6-1: a comp-ack table release as another op of the set
 # reads the locked-way mask, the set full
 TESTS += slice_table_release

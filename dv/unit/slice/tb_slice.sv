@@ -282,6 +282,7 @@ module tb_slice;
     longint      go_cycle;
     longint      old_queued_cycle;  // second beat of an atomic's old line queued for the port
     longint      data_cycle;
+    int unsigned version;  // version of the first data beat
     amo_e        amo;
     logic [2:0]  size;
     logic [5:0]  offset;
@@ -306,6 +307,14 @@ module tb_slice;
   // Operand of atomics and bytes of partial writes
   data_t operand_data = {8{32'h0123_4567}};
   longint comp_cycle[key_t];  // last COMP per port and line
+
+  // Every COMP that leaves the slice, taken by its port or dropped at a lost link
+  typedef struct {
+    int unsigned txn;
+    longint      cycle;
+  } comp_out_t;
+
+  comp_out_t comps_out[NUM_PORTS][$];
 
   // Snoops waiting for their answer
   typedef struct {
@@ -417,6 +426,7 @@ module tb_slice;
         go_cycle: -1,
         old_queued_cycle: -1,
         data_cycle: -1,
+        version: 0,
         amo: AMO_SWAP,
         size: 3'd3,
         offset: '0,
@@ -692,6 +702,7 @@ module tb_slice;
     if (txns[port][txn].beats == 0) begin
       txns[port][txn].htag  = beat.htag;
       txns[port][txn].state = beat.state;
+      txns[port][txn].version = data_version(beat.data);
     end else begin
       check(beat.htag == txns[port][txn].htag && beat.state == txns[port][txn].state, $sformatf(
             "port %0d beats of line %h disagree", port, line));
@@ -1017,6 +1028,9 @@ module tb_slice;
 
     // Outbound responses and data
     for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rsp_valid[port] && rsp_ready[port] && rsp[port].kind == RSPO_COMP) begin
+        comps_out[port].push_back('{txn: int'(rsp[port].txn), cycle: cycle});
+      end
       // A port whose link is down drops what reaches it
       if (rsp_valid[port] && rsp_ready[port] && link_ok(port)) begin
         rsps_seen[port]++;
@@ -3556,6 +3570,357 @@ module tb_slice;
     end
   endtask
 
+  // LOSS WITH MESSAGES IN FLIGHT
+  // A port's messages sent before its link falls may still be on their way
+  // through the slice. Each is dropped without a tag error, and every flow that
+  // waited on the port completes once, as the specification's link handshake
+  // gives.
+  longint loss_cycle = -1;
+  longint write_beat_in[NUM_TRK][2];  // last cycle a write beat of the tracker reached the buffer
+
+  always @(posedge clk) begin
+    if (rst_n && u_slice.dp_trk_dat_valid && u_slice.dp_trk_dat.kind == DATI_WRITE) begin
+      write_beat_in[trk_slot(u_slice.dp_trk_dat.trk)][u_slice.dp_trk_dat.beat] = cycle;
+    end
+  end
+
+  // The link falls in the cycle of the next falling edge, after that cycle's
+  // inputs are driven, so they are the last messages of the lost session.
+  // Messages of the port still queued in the bench are never sent.
+  task automatic lose_link_now(int port);
+    @(negedge clk);
+    #2;
+    loss_cycle = cycle;
+    link_lost(port);
+    release_writes(port, 1);
+    for (int i = dat_queue.size() - 1; i >= 0; i--) begin
+      if (dat_src_queue[i] == port) begin
+        dat_queue.delete(i);
+        dat_src_queue.delete(i);
+      end
+    end
+  endtask
+
+  // Called just after a rising edge: the port's held beats enter the slice one
+  // per cycle from this cycle on, and the link falls OFFSET cycles after the
+  // first of them
+  task automatic send_held_then_lose(int port, int offset);
+    while (held_dat[port].size() > 0) begin
+      dat_queue.push_back(held_dat[port].pop_front());
+      dat_src_queue.push_back(port);
+    end
+    repeat (offset) @(posedge clk);
+    lose_link_now(port);
+  endtask
+
+  task automatic wait_txn(int port, int unsigned txn, string what);
+    longint start;
+    start = cycle;
+    while (txns[port][txn].valid && cycle - start < 4000) @(posedge clk);
+    check(!txns[port][txn].valid, $sformatf("%s: port %0d txn %0d did not complete", what, port,
+                                            txn));
+  endtask
+
+  // COMPs of a port's txn sent since entry FIRST of the log
+  function automatic int unsigned comps_since(int port, int unsigned first, int unsigned txn,
+                                              output longint last);
+    int unsigned count;
+    count = 0;
+    last  = -1;
+    for (int unsigned i = first; i < comps_out[port].size(); i++) begin
+      if (comps_out[port][i].txn == txn) begin
+        count++;
+        last = comps_out[port][i].cycle;
+      end
+    end
+    return count;
+  endfunction
+
+  // Port 1 answers port 0's read with its dirty line and loses its link OFFSET
+  // cycles after the answer and the first beat enter the slice. With STRAYS,
+  // write beats naming the read's tracker follow from I/O port 6 and from port
+  // 2, whose link stays up, and each is a tag error of its own port.
+  task automatic loss_snoop_data(int offset, bit strays);
+    line_addr_t line;
+    int unsigned txn;
+    int unsigned dirty_version;
+    int unsigned mem_version;
+    csnp_t msg;
+    int unsigned stray_ports[2] = '{6, 2};
+    string what;
+    what = $sformatf("snoop data lost at %0d", offset);
+    line = make_line(40 + offset, 'h1600 + strays);
+    own(1, line);
+    quiesce($sformatf("%s setup", what));
+    dirty_version = gold_of(line);
+    mem_version = data_version(mem_read(line, 0));
+    unmodelled[key_t'(line)] = 1;
+    hold_snoops[1] = 1;
+    txn = issue(0, OP_READ_SHARED, line);
+    while (snoop_jobs[1].size() == 0) @(posedge clk);
+    @(posedge clk);
+    msg = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    divert_snoop_dat[1] = 1;
+    answer_snoop(1, msg);
+    divert_snoop_dat[1] = 0;
+    check(held_dat[1].size() == BEATS, $sformatf("%s: the owner sent no data", what));
+    while (held_dat[1].size() > 0) begin
+      dat_queue.push_back(held_dat[1].pop_front());
+      dat_src_queue.push_back(1);
+    end
+    if (strays) begin
+      tag_errors.delete();
+      expect_tag_errors = 1;
+      foreach (stray_ports[i]) begin
+        for (int beat = 0; beat < BEATS; beat++) begin
+          dat_queue.push_back('{kind: DATI_WRITE, htag: msg.htag, beat: beat[0], dirty: 1'b1,
+                                cancel: 1'b0, byte_en: '1, data: '1});
+          dat_src_queue.push_back(stray_ports[i]);
+        end
+      end
+    end
+    repeat (offset) @(posedge clk);
+    lose_link_now(1);
+    hold_snoops[1] = 0;
+    wait_txn(0, txn, what);
+    check(txns[0][txn].version inside {dirty_version, mem_version}, $sformatf(
+          "%s: the read got version %0d, expected %0d (owner) or %0d (memory)", what,
+          txns[0][txn].version, dirty_version, mem_version));
+    $display("%s: the read got the %s line", what,
+             txns[0][txn].version == dirty_version ? "owner's" : "memory's");
+    link_back(1);
+    quiesce(what);
+    if (strays) begin
+      int unsigned io_errors;
+      int unsigned live_errors;
+      io_errors   = 0;
+      live_errors = 0;
+      foreach (tag_errors[i]) begin
+        if (tag_errors[i].dat && tag_errors[i].port == 6) io_errors++;
+        if (tag_errors[i].dat && tag_errors[i].port == 2) live_errors++;
+      end
+      check(io_errors == BEATS && live_errors == BEATS && tag_errors.size() == 2 * BEATS,
+            $sformatf("%s: %0d tag errors, %0d of I/O port 6 and %0d of port 2, expected %0d each",
+                      what, tag_errors.size(), io_errors, live_errors, BEATS));
+      expect_tag_errors = 0;
+    end
+    exerrs.delete();
+  endtask
+
+  // Port 1 answers a write's SNP_INVALID without data OFFSET cycles before its
+  // link falls, or not at all when OFFSET is negative
+  task automatic loss_answer(int offset);
+    line_addr_t line;
+    int unsigned txn;
+    csnp_t msg;
+    string what;
+    what = $sformatf("answer lost at %0d", offset);
+    line = make_line(52 + offset, 'h1610);
+    run(1, OP_READ_SHARED, line);
+    quiesce($sformatf("%s setup", what));
+    hold_snoops[1] = 1;
+    txn = issue(3, OP_WRITE_FULL, line);
+    while (snoop_jobs[1].size() == 0) @(posedge clk);
+    if (offset >= 0) begin
+      @(posedge clk);
+      msg = snoop_jobs[1][0].msg;
+      void'(snoop_jobs[1].pop_front());
+      answer_snoop(1, msg);
+      repeat (offset) @(posedge clk);
+    end
+    lose_link_now(1);
+    hold_snoops[1] = 0;
+    wait_txn(3, txn, what);
+    link_back(1);
+    quiesce(what);
+    check(mem_read(line, 0) == make_data(line, 0, gold_of(line)), $sformatf(
+          "%s: memory does not hold the write", what));
+    exerrs.delete();
+  endtask
+
+  // Port 1's COMP_ACK enters the slice OFFSET cycles before its link falls, or
+  // never when OFFSET is negative. The read's line waits in the comp-ack table,
+  // the atomic's in its tracker.
+  task automatic loss_comp_ack(bit atomic, int offset);
+    line_addr_t line;
+    int unsigned txn;
+    longint start;
+    string what;
+    what = $sformatf("%s COMP_ACK lost at %0d", atomic ? "atomic" : "read", offset);
+    line = make_line(56 + offset, 'h1620 + atomic);
+    hold_rsp[1] = 1;
+    txn = atomic ? issue_amo(1, line, 6'd8, 3'd3, AMO_ADD) : issue(1, OP_READ_SHARED, line);
+    start = cycle;
+    while (rsp_queue[1].size() == 0 && cycle - start < 2000) @(posedge clk);
+    check(rsp_queue[1].size() == 1, $sformatf("%s: no COMP_ACK", what));
+    wait_cycles(atomic ? 60 : 10);
+    if (offset >= 0) begin
+      @(posedge clk);
+      hold_rsp[1] = 0;
+      repeat (offset) @(posedge clk);
+    end
+    lose_link_now(1);
+    hold_rsp[1] = 0;
+    wait_not_busy(1, what);
+    link_back(1);
+    quiesce(what);
+    forget_line(line);
+  endtask
+
+  typedef enum {
+    LOSS_WRITE_BACK,
+    LOSS_WRITE_FULL,
+    LOSS_MERGE,
+    LOSS_ATOMIC
+  } loss_write_e;
+
+  // Port 1's write data enters the slice from the cycle after GO is seen, one
+  // beat per cycle, and its link falls OFFSET cycles after the first beat
+  // (before it when OFFSET is negative). The write goes to memory exactly when
+  // both beats reached the line buffer by the cycle of the loss, else the data
+  // counts as cancelled and only dirty snoop data under it is written. Either
+  // way one COMP leaves, after the write response of any write.
+  task automatic loss_write(loss_write_e kind, int offset);
+    line_addr_t line;
+    int unsigned txn;
+    int unsigned writes;
+    int unsigned comps_first;
+    int unsigned old_version;
+    int unsigned new_version;
+    int unsigned comps;
+    longint comp_last;
+    longint start;
+    byte_en_t enables[2];
+    data_t expected[2];
+    trk_slot_t slot;
+    bit landed;
+    bit written;
+    string what;
+    what = $sformatf("%s lost at %0d", kind.name(), offset);
+    line = make_line(60 + offset, 'h1700 + int'(kind));
+    enables = '{32'h0ff0_00ff, 32'hf000_0f0f};
+    case (kind)
+      LOSS_WRITE_BACK: own(1, line);
+      LOSS_MERGE: own(2, line);
+      default: ;
+    endcase
+    quiesce($sformatf("%s setup", what));
+    old_version = (kind == LOSS_MERGE) ? gold_of(line) : data_version(mem_read(line, 0));
+    writes = count_of(mem_writes, line);
+    hold_write[1] = 1;
+    case (kind)
+      LOSS_WRITE_BACK: txn = issue(1, OP_WRITE_BACK, line);
+      LOSS_WRITE_FULL: txn = issue(1, OP_WRITE_FULL, line);
+      LOSS_MERGE: begin
+        txn = issue(1, OP_WRITE_PARTIAL, line);
+        txns[1][txn].wr_en = enables;
+      end
+      default: txn = issue_amo(1, line, 6'd40, 3'd3, AMO_ADD);
+    endcase
+    start = cycle;
+    while (held_dat[1].size() < BEATS && cycle - start < 2000) @(posedge clk);
+    check(held_dat[1].size() == BEATS, $sformatf("%s: no write data after GO", what));
+    slot = trk_slot(held_dat[1][0].htag.trk);
+    new_version = data_version(held_dat[1][0].data);
+    for (int beat = 0; beat < BEATS; beat++) begin
+      write_beat_in[slot][beat] = -1;
+    end
+    comps_first = comps_out[1].size();
+    if (offset < 0) begin
+      lose_link_now(1);
+    end else begin
+      @(posedge clk);
+      send_held_then_lose(1, offset);
+    end
+    wait_not_busy(1, what);
+    start = cycle;
+    while (b_jobs.size() != 0 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(40);
+
+    landed = 1;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (write_beat_in[slot][beat] < 0 || write_beat_in[slot][beat] > loss_cycle) begin
+        landed = 0;
+      end
+    end
+    written = count_of(mem_writes, line) > writes;
+    comps = comps_since(1, comps_first, txn, comp_last);
+    $display("%s: beats %0d and %0d in the buffer, loss in %0d, %s", what,
+             write_beat_in[slot][0], write_beat_in[slot][1], loss_cycle,
+             written ? "written" : "not written");
+    check(comps == 1, $sformatf("%s: %0d COMPs, expected one", what, comps));
+    check(count_of(mem_writes, line) - writes <= 1, $sformatf("%s: %0d memory writes", what,
+                                                                count_of(mem_writes, line) - writes));
+    if (written) begin
+      check(comp_last > last_b_cycle[key_t'(line)], $sformatf(
+            "%s: COMP before the write response", what));
+    end
+    case (kind)
+      LOSS_WRITE_BACK, LOSS_WRITE_FULL: begin
+        check(written == landed, $sformatf("%s: %s although the data %s", what,
+              written ? "written" : "not written",
+              landed ? "was complete" : "was not complete at the loss"));
+        for (int beat = 0; beat < BEATS; beat++) begin
+          check(mem_read(line, beat[0]) == make_data(line, beat[0], written ? new_version : old_version),
+                $sformatf("%s: memory beat %0d holds version %0d", what, beat,
+                          data_version(mem_read(line, beat[0]))));
+        end
+        gold[key_t'(line)] = written ? new_version : old_version;
+      end
+      LOSS_MERGE: begin
+        check(written, $sformatf("%s: the snooped dirty line was not written", what));
+        for (int beat = 0; beat < BEATS; beat++) begin
+          expected[beat] = make_data(line, beat[0], old_version);
+          if (landed) begin
+            expected[beat] = merge_bytes(expected[beat], make_data(line, beat[0], new_version),
+                                         enables[beat]);
+          end
+          check(mem_read(line, beat[0]) == expected[beat], $sformatf(
+                "%s: memory beat %0d is not the %s", what, beat,
+                landed ? "merged line" : "snooped line alone"));
+        end
+        forget_line(line);
+      end
+      default: begin
+        check(written == landed, $sformatf("%s: %s although the operand %s", what,
+              written ? "written" : "not written",
+              landed ? "was complete" : "was not complete at the loss"));
+        forget_line(line);
+      end
+    endcase
+    wb_pending.delete(port_key(1, line));
+    wb_cancel.delete(port_key(1, line));
+    link_back(1);
+    quiesce(what);
+    exerrs.delete();
+  endtask
+
+  task automatic test_loss_beats();
+    for (int offset = 0; offset <= 7; offset++) begin
+      loss_snoop_data(offset, 1'b0);
+    end
+    loss_snoop_data(1, 1'b1);
+    for (int offset = -1; offset <= 1; offset++) begin
+      loss_answer(offset);
+    end
+    for (int offset = -1; offset <= 1; offset++) begin
+      loss_comp_ack(1'b0, offset);
+      loss_comp_ack(1'b1, offset);
+    end
+    for (int offset = -1; offset <= 8; offset++) begin
+      loss_write(LOSS_WRITE_FULL, offset);
+      loss_write(LOSS_ATOMIC, offset);
+    end
+  endtask
+
+  task automatic test_loss_writeback();
+    for (int offset = -1; offset <= 9; offset++) begin
+      loss_write(LOSS_WRITE_BACK, offset);
+      loss_write(LOSS_MERGE, offset);
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     $display("tb_slice: slice %0d, %0d caching ports, %0d trackers", SLICE, NUM_CPORTS, NUM_TRK);
@@ -3614,6 +3979,12 @@ module tb_slice;
     stale_swap_write_case(1'b0);
     stale_swap_write_case(1'b1);
     finish_review("stale beat before a clean owner's, under a write");
+`elsif IHN_LOSS_BEATS
+    test_loss_beats();
+    finish_review("messages in flight at a link loss");
+`elsif IHN_LOSS_WRITEBACK
+    test_loss_writeback();
+    finish_review("write data at a link loss");
 `elsif IHN_STALE_BEFORE_ANSWER
     stale_owner_case(STALE_BEFORE_ANSWER);
     stale_owner_case(STALE_LINE_AFTER);
