@@ -785,7 +785,9 @@ whose snoop data was owed by ports that are all down gives it up, and a read
 or atomic then reads memory. A tracker whose requester is down takes its
 acknowledge as received and its write data as cancelled. A write-back then
 completes without a write, and a write or atomic writes only the dirty snoop
-data already in its buffer. Messages to the port are still sent, and the port
+data already in its buffer. Write data whose last beat lands in the tracker
+in the first cycle of the loss is whole, and its write goes on with one COMP
+after the write response. Messages to the port are still sent, and the port
 adapter drops them. The comp-ack table does the same for its entries.
 ``busy`` covers snoop answers, snoop data owed by a port, and write data and
 acknowledges still due from the requester, in a tracker or in the table.
@@ -795,11 +797,17 @@ the trackers judge it from its tracker, kind, beat index and source port.
 Snoop data is taken only from a port that was snooped and may still owe
 data, write data only from the requester after GO, and each beat only while
 its index is open (below). Other beats are dropped and reported as tag
-errors, with two exceptions. The beats of data after SNP_INVALID are sunk by
-the snoop engine, from a target that has not answered or that answered with
-data, until the tracker's next snoop, so they are dropped without a tag
-error and the answer is recorded as SNOOPRSP. A snoop beat that is owed but
-finds its index closed is dropped without a tag error as well. The check also
+errors, with three exceptions. A beat reaches the check four cycles after it
+enters the slice, and the adapter and crossbar drop a port's beats from the
+first cycle its link is down, so a beat of a caching port whose link was down
+in the cycle of its check or any of the four before was sent in a lost
+session. The tracker unit keeps that history of the link state and drops such
+a beat without a tag error, whatever the tracker still expects. I/O ports
+have no link and are never in this case. The beats of data after SNP_INVALID
+are sunk by the snoop engine, from a target that has not answered or that
+answered with data, until the tracker's next snoop, so they are dropped
+without a tag error and the answer is recorded as SNOOPRSP. A snoop beat that
+is owed but finds its index closed is dropped without a tag error as well. The check also
 names the place that a taken beat is written to (below).
 
 Snoop data landing. Snoop data may reach the slice before its answer, and in
