@@ -1364,6 +1364,8 @@ module tb_slice;
 
   bit           expect_tag_errors = 0;
   tag_err_rec_t tag_errors            [$];
+  bit           expect_rule_errors = 0;  // snoop answers out of rule are counted
+  int unsigned  rule_errors           [NUM_CPORTS];
 
   function automatic void take_tag_error(port_idx_t port, logic dat);
     if (expect_tag_errors) begin
@@ -1379,9 +1381,13 @@ module tb_slice;
         if (status.ack_err_ports[port]) take_tag_error(port_idx_t'(port), 1'b0);
       end
       for (int port = 0; port < NUM_CPORTS; port++) begin
-        if (status.snp_err_ports[port]) take_tag_error(port_idx_t'(port), 1'b0);
-        if (status.snp_err_rule[port]) begin
-          fail($sformatf("slice reported a snoop answer out of rule from port %0d", port));
+        if (status.snp_err_rule[port] && expect_rule_errors) begin
+          rule_errors[port]++;
+        end else begin
+          if (status.snp_err_ports[port]) take_tag_error(port_idx_t'(port), 1'b0);
+          if (status.snp_err_rule[port]) begin
+            fail($sformatf("slice reported a snoop answer out of rule from port %0d", port));
+          end
         end
       end
       if (status.dat_err) take_tag_error(status.dat_err_port, 1'b1);
@@ -3768,6 +3774,48 @@ module tb_slice;
     forget_line(line);
   endtask
 
+  // Port 1 answers a write's SNP_INVALID with data, out of rule, and sends its
+  // two beats, which the snoop engine would sink. Its link falls OFFSET cycles
+  // after the answer and the first beat enter the slice. The answer is one
+  // SNOOPRSP error and no beat is a tag error.
+  task automatic loss_sink(int offset);
+    line_addr_t line;
+    int unsigned txn;
+    csnp_t msg;
+    string what;
+    what = $sformatf("sunk beats lost at %0d", offset);
+    line = make_line(48 + offset, 'h1630);
+    run(1, OP_READ_SHARED, line);
+    quiesce($sformatf("%s setup", what));
+    hold_snoops[1] = 1;
+    expect_rule_errors = 1;
+    rule_errors[1] = 0;
+    txn = issue(3, OP_WRITE_FULL, line);
+    while (snoop_jobs[1].size() == 0) @(posedge clk);
+    @(posedge clk);
+    msg = snoop_jobs[1][0].msg;
+    void'(snoop_jobs[1].pop_front());
+    check(msg.op == SNP_INVALID, $sformatf("%s: port 1 got %s", what, msg.op.name()));
+    rsp_queue[1].push_back('{kind: RSPI_SNP_RESP, htag: msg.htag, had_line: 1, data: 1, dirty: 0,
+                             keep: 0});
+    for (int beat = 0; beat < BEATS; beat++) begin
+      dat_queue.push_back('{kind: DATI_SNOOP, htag: msg.htag, beat: beat[0], dirty: 1'b0,
+                            cancel: 1'b0, byte_en: '1,
+                            data: make_data(line, beat[0], gold_of(line))});
+      dat_src_queue.push_back(1);
+    end
+    repeat (offset) @(posedge clk);
+    lose_link_now(1);
+    hold_snoops[1] = 0;
+    wait_txn(3, txn, what);
+    link_back(1);
+    quiesce(what);
+    check(rule_errors[1] == 1, $sformatf("%s: %0d SNOOPRSP errors, expected one", what,
+                                         rule_errors[1]));
+    expect_rule_errors = 0;
+    exerrs.delete();
+  endtask
+
   typedef enum {
     LOSS_WRITE_BACK,
     LOSS_WRITE_FULL,
@@ -3903,6 +3951,9 @@ module tb_slice;
     loss_snoop_data(1, 1'b1);
     for (int offset = -1; offset <= 1; offset++) begin
       loss_answer(offset);
+    end
+    for (int offset = 0; offset <= 3; offset++) begin
+      loss_sink(offset);
     end
     for (int offset = -1; offset <= 1; offset++) begin
       loss_comp_ack(1'b0, offset);
