@@ -864,6 +864,30 @@ A name with ``(_small)`` runs on both builds.
        and port 0's COMP_ACK is let go 0 to 15 cycles after that read is
        issued, one offset per round and set. Port 1 must get port 0's data
        and both reads must finish
+   * - ``slice_loss_beats``
+     - port 1 loses its link while its messages are still on their way
+       through the slice. Its link falls from the cycle in which its answer
+       with data to port 0's read and the first of its two snoop beats enter
+       the slice to seven cycles after it, once with stray write beats of I/O
+       port 6 and of port 2 behind them. An answer without data, a COMP_ACK
+       through the comp-ack table and one held by an atomic's tracker enter
+       in the cycle of the loss, one cycle before it or never. An answer
+       with data to SNP_INVALID, whose beats the snoop engine would sink,
+       enters zero to three cycles before the loss and must be one SNOOPRSP
+       error. The link falls from before the first of the two beats of a
+       WRITE_FULL and of an atomic's operand to eight cycles after it. No
+       tag error of port 1 may be reported, each stray beat must be one tag
+       error of its own port, the read must get the owner's line or
+       memory's, and the write must reach memory exactly when both of its
+       beats reached the line buffer by the cycle of the loss
+   * - ``slice_loss_writeback``
+     - the sweep of ``slice_loss_beats`` over port 1's WRITE_BACK of a line
+       it holds dirty and its WRITE_PARTIAL over port 2's dirty line, from
+       before the first beat to nine cycles after it. Exactly one COMP must
+       leave for the request, after the write response of any write, the
+       write-back must reach memory exactly when both beats reached the line
+       buffer by the cycle of the loss, and the partial write must write the
+       merged line then and the snooped line alone otherwise
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
