@@ -1932,12 +1932,12 @@ its range fails the report as well.
        elaboration and never run in simulation
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
-   * - ``ihn_tracker_entry`` lines 705 and 706, branches
+   * - ``ihn_tracker_entry`` lines 709 and 710, branches
      - the hold of an atomic's COMP for a requester that sends no COMP_ACK.
        Only an I/O port is such a requester, and the I/O bridges issue no
        atomics (``a_atomic_from_cport`` of ``ihn_slice_atomic_chk`` asserts
        it at the top level, and only the slice bench drives the case). Both
-       arms of the ``if`` on line 705 are dropped, the else arm taken by
+       arms of the ``if`` on line 709 are dropped, the else arm taken by
        every other send to an I/O port included. The two lines hold no line
        point of their own
 
@@ -1956,8 +1956,8 @@ clean-clone ``.ci/run`` of commit 37afe6b (``make coverage SEEDS=ci``), with
 the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
 build's figures were taken on an earlier RTL, while the tracker entry's
 exclusion still named lines 636 and 637, so they leave out the two arms of
-the data path's ``if (|beat_lands)`` there and count the two arms of line
-705 in their place. They have not been measured with the present exclusions
+the data path's ``if (|beat_lands)`` there and count the two arms of the
+atomic's hold in their place. They have not been measured with the present exclusions
 and RTL.
 
 .. list-table::
