@@ -281,6 +281,22 @@ module ihn_tracker_entry
   assign snoop_write = snoop_flow && (beat_answered == 2'b11) && (&(beat_lands | beat_stays))
       && (|(beat_lands & {2{dat.dirty}}) || |(beat_stays & ctl_q.lb_dirty));
 
+  // LAST WRITE BEAT
+  // A write beat claimed while the other index is claimed lands in the next
+  // cycle as the last of the line. The flag is taken from the claim rather than
+  // from the landing, so that a loss in that cycle leaves the landing's late
+  // nets alone.
+  logic last_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_q <= 1'b0;
+    end else begin
+      last_write_q <= dat_claim && (dat_check.kind == DATI_WRITE)
+          && claim_q.lb_claim[!dat_check.beat];
+    end
+  end
+
   // REQUESTS OUT
   logic drain_done;
   logic vic_xfer_done;
@@ -452,8 +468,6 @@ module ihn_tracker_entry
   end
 
   // NEXT STATE
-  logic write_whole;  // the last write beat lands in this cycle
-
   always_comb begin
     ctl_d    = ctl_q;
     claim_d  = claim_q;
@@ -636,13 +650,11 @@ module ihn_tracker_entry
 
     // Line buffer beats. A beat that lands over an earlier one of its index
     // replaces it, dirty flag included.
-    write_whole = 1'b0;
     if (|beat_lands) begin
       ctl_d.lb_beats[dat.beat] = 1'b1;
       ctl_d.lb_dirty[dat.beat] = dat.dirty;
       ctl_d.lb_cancel = ctl_q.lb_cancel | dat.cancel;
       if (ctl_d.lb_beats == 2'b11) begin
-        write_whole = ctl_q.wb_wait;
         if (ctl_q.wb_wait && write_flow) begin
           // Write unique and atomic data goes to memory, unless the atomic's old
           // line came with a memory error
@@ -734,7 +746,7 @@ module ihn_tracker_entry
     if (src_down && ctl_q.ack_pend) begin
       ctl_d.ack_pend = 1'b0;
     end
-    if (src_down && ctl_q.wb_wait && !write_whole) begin
+    if (src_down && ctl_q.wb_wait && !last_write_q) begin
       ctl_d.wb_wait   = 1'b0;
       ctl_d.lb_beats  = '0;
       claim_d.lb_claim = '0;
