@@ -1932,12 +1932,12 @@ its range fails the report as well.
        elaboration and never run in simulation
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
-   * - ``ihn_tracker_entry`` lines 709 and 710, branches
+   * - ``ihn_tracker_entry`` lines 721 and 722, branches
      - the hold of an atomic's COMP for a requester that sends no COMP_ACK.
        Only an I/O port is such a requester, and the I/O bridges issue no
        atomics (``a_atomic_from_cport`` of ``ihn_slice_atomic_chk`` asserts
        it at the top level, and only the slice bench drives the case). Both
-       arms of the ``if`` on line 709 are dropped, the else arm taken by
+       arms of the ``if`` on line 721 are dropped, the else arm taken by
        every other send to an I/O port included. The two lines hold no line
        point of their own
 
