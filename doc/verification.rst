@@ -2224,19 +2224,11 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` fail on every
-  seed, so CI leaves them to ``make test``. The arbiter checker's
-  ``a_req_stable`` no longer fires on them. What was traced on the small
-  build, seeds 1 to 4:
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` are left to
+  ``make test`` by CI. On the small build seed 1 passes, and seeds 2 to 4
+  fail on the reference model's checks alone. The large build has not been
+  run on the present RTL. What was traced on the small build:
 
-  - A fault of the block. Snoop data beats that a cluster sent with credit
-    on a live link, and that are still before the tag check of a slice's
-    inbound pipeline when the loss forces the snoop's end, are each
-    recorded as a TAG error on DAT (opcode SNOOP_DATA, the snoop's home
-    tag) 2 to 4 cycles after the LINK error, so ``PERR_COUNT`` reads 2 or 3
-    where the specification gives one LINK error (seed 1, port 2, home tag
-    0x40, cycles 4059 and 4060). Beats past the check are held back as
-    specified. Not mended.
   - Faults of the reference model. A lost port's dirty snoop answer whose
     data the home gives up, as the specification allows, is still expected
     in memory ("dirty value never reached memory", stale read data on the
@@ -2245,9 +2237,9 @@ Failing tests and missed targets:
     checked as a back-invalidation against the entry as it is later ("a
     victim, but the filter has no entry", seed 2). A model change for the
     first was tried on a branch and not merged.
-  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and
-    ``a_comp_after_write`` of slice 1's tracker checker, which fires on seed
-    3 one cycle after port 1's loss and may be a second fault of the block.
+  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and the
+    final write-order check of line 0x53da on seed 4, which fails after
+    that line's "dirty value never reached memory".
 
   Data corruption after a link loss under traffic is therefore not ruled
   out. The directed link-loss tests pass, but for the next item.
