@@ -870,6 +870,30 @@ A name with ``(_small)`` runs on both builds.
        and port 0's COMP_ACK is let go 0 to 15 cycles after that read is
        issued, one offset per round and set. Port 1 must get port 0's data
        and both reads must finish
+   * - ``slice_loss_beats``
+     - port 1 loses its link while its messages are still on their way
+       through the slice. Its link falls from the cycle in which its answer
+       with data to port 0's read and the first of its two snoop beats enter
+       the slice to seven cycles after it, once with stray write beats of I/O
+       port 6 and of port 2 behind them. An answer without data, a COMP_ACK
+       through the comp-ack table and one held by an atomic's tracker enter
+       in the cycle of the loss, one cycle before it or never. An answer
+       with data to SNP_INVALID, whose beats the snoop engine would sink,
+       enters zero to three cycles before the loss and must be one SNOOPRSP
+       error. The link falls from before the first of the two beats of a
+       WRITE_FULL and of an atomic's operand to eight cycles after it. No
+       tag error of port 1 may be reported, each stray beat must be one tag
+       error of its own port, the read must get the owner's line or
+       memory's, and the write must reach memory exactly when both of its
+       beats reached the line buffer by the cycle of the loss
+   * - ``slice_loss_writeback``
+     - the sweep of ``slice_loss_beats`` over port 1's WRITE_BACK of a line
+       it holds dirty and its WRITE_PARTIAL over port 2's dirty line, from
+       before the first beat to nine cycles after it. Exactly one COMP must
+       leave for the request, after the write response of any write, the
+       write-back must reach memory exactly when both beats reached the line
+       buffer by the cycle of the loss, and the partial write must write the
+       merged line then and the snooped line alone otherwise
    * - ``unit_amo(_small)``
      - far-atomic ALU against a C model of the atomic table: every operation
        at both widths, at every legal offset in the beat, with every pair of
@@ -1944,12 +1968,12 @@ its range fails the report as well.
        elaboration and never run in simulation
    * - ``ihn_secded_dec`` lines 19 to 30, lines and branches
      - the same for the bit positions
-   * - ``ihn_tracker_entry`` lines 705 and 706, branches
+   * - ``ihn_tracker_entry`` lines 721 and 722, branches
      - the hold of an atomic's COMP for a requester that sends no COMP_ACK.
        Only an I/O port is such a requester, and the I/O bridges issue no
        atomics (``a_atomic_from_cport`` of ``ihn_slice_atomic_chk`` asserts
        it at the top level, and only the slice bench drives the case). Both
-       arms of the ``if`` on line 705 are dropped, the else arm taken by
+       arms of the ``if`` on line 721 are dropped, the else arm taken by
        every other send to an I/O port included. The two lines hold no line
        point of their own
 
@@ -1968,8 +1992,8 @@ clean-clone ``.ci/run`` of commit 37afe6b (``make coverage SEEDS=ci``), with
 the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
 build's figures were taken on an earlier RTL, while the tracker entry's
 exclusion still named lines 636 and 637, so they leave out the two arms of
-the data path's ``if (|beat_lands)`` there and count the two arms of line
-705 in their place. They have not been measured with the present exclusions
+the data path's ``if (|beat_lands)`` there and count the two arms of the
+atomic's hold in their place. They have not been measured with the present exclusions
 and RTL.
 
 .. list-table::
@@ -2236,19 +2260,11 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` fail on every
-  seed, so CI leaves them to ``make test``. The arbiter checker's
-  ``a_req_stable`` no longer fires on them. What was traced on the small
-  build, seeds 1 to 4:
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` are left to
+  ``make test`` by CI. On the small build seed 1 passes, and seeds 2 to 4
+  fail on the reference model's checks alone. The large build has not been
+  run on the present RTL. What was traced on the small build:
 
-  - A fault of the block. Snoop data beats that a cluster sent with credit
-    on a live link, and that are still before the tag check of a slice's
-    inbound pipeline when the loss forces the snoop's end, are each
-    recorded as a TAG error on DAT (opcode SNOOP_DATA, the snoop's home
-    tag) 2 to 4 cycles after the LINK error, so ``PERR_COUNT`` reads 2 or 3
-    where the specification gives one LINK error (seed 1, port 2, home tag
-    0x40, cycles 4059 and 4060). Beats past the check are held back as
-    specified. Not mended.
   - Faults of the reference model. A lost port's dirty snoop answer whose
     data the home gives up, as the specification allows, is still expected
     in memory ("dirty value never reached memory", stale read data on the
@@ -2257,9 +2273,9 @@ Failing tests and missed targets:
     checked as a back-invalidation against the entry as it is later ("a
     victim, but the filter has no entry", seed 2). A model change for the
     first was tried on a branch and not merged.
-  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and
-    ``a_comp_after_write`` of slice 1's tracker checker, which fires on seed
-    3 one cycle after port 1's loss and may be a second fault of the block.
+  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and the
+    final write-order check of line 0x53da on seed 4, which fails after
+    that line's "dirty value never reached memory".
 
   Data corruption after a link loss under traffic is therefore not ruled
   out. The directed link-loss tests pass, but for the next item.

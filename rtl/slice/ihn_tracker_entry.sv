@@ -281,6 +281,22 @@ module ihn_tracker_entry
   assign snoop_write = snoop_flow && (beat_answered == 2'b11) && (&(beat_lands | beat_stays))
       && (|(beat_lands & {2{dat.dirty}}) || |(beat_stays & ctl_q.lb_dirty));
 
+  // LAST WRITE BEAT
+  // A write beat claimed while the other index is claimed lands in the next
+  // cycle as the last of the line. The flag is taken from the claim rather than
+  // from the landing, so that a loss in that cycle leaves the landing's late
+  // nets alone.
+  logic last_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_q <= 1'b0;
+    end else begin
+      last_write_q <= dat_claim && (dat_check.kind == DATI_WRITE)
+          && claim_q.lb_claim[!dat_check.beat];
+    end
+  end
+
   // REQUESTS OUT
   logic drain_done;
   logic vic_xfer_done;
@@ -724,11 +740,13 @@ module ihn_tracker_entry
     end
 
     // Requester gone: its acknowledge counts as received and its write data as
-    // cancelled, and dirty snoop data in the buffer still goes to memory
+    // cancelled, and dirty snoop data in the buffer still goes to memory. Write
+    // data whose last beat lands in the cycle of the loss is whole, and its
+    // write goes on as if the link had held.
     if (src_down && ctl_q.ack_pend) begin
       ctl_d.ack_pend = 1'b0;
     end
-    if (src_down && ctl_q.wb_wait) begin
+    if (src_down && ctl_q.wb_wait && !last_write_q) begin
       ctl_d.wb_wait   = 1'b0;
       ctl_d.lb_beats  = '0;
       claim_d.lb_claim = '0;
