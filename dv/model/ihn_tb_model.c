@@ -128,6 +128,8 @@ typedef struct {
   int memory_mark;         /* history from which a later write may already be in memory */
   long long last_send;     /* last send at the port, -1 before the first */
   int retry_wait;          /* retried and not yet sent again */
+  int native;              /* native opcode on the wire */
+  int refused;             /* the port adapter refuses its last send (OPCODE, DOMAIN, ATOMIC) */
 } req_t;
 
 static req_t reqs[MAX_PORTS][NUM_TXN];
@@ -366,6 +368,8 @@ void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed =
 /* LINK LOSS: a port dropped its link holding this line dirty. Until the line's next epoch its
    readers and memory may see any value written so far. */
 void ihn_model_drop_line(int index) { lines[index].dropped = 1; }
+
+int ihn_model_line_dropped(int index) { return lines[index].dropped; }
 
 /* The line's set has its lost flag set, so its entry may be gone */
 int ihn_model_line_lost(int index) { return set_lost(lines[index].line); }
@@ -2523,6 +2527,8 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->history_at_issue = lines[index].history_len - 1;
   q->last_send = -1;
   q->retry_wait = 0;
+  q->native = native_op;
+  q->refused = 0;
   noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
   if (q->op == OP_EVICT && !silent_evict(port)) {
@@ -2533,13 +2539,20 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   return errors - before;
 }
 
-/* A request leaves the port, first or again after a retry */
+/* A request leaves the port, first or again after a retry. Software may have rewritten the
+   port's request map since the request was made (a port outside the domain), so the adapter's
+   refusal is judged on the map as it is now. A request that a cluster model made as no atomic
+   carries a size of 6, which an atomic may not have. */
 void ihn_model_send(int port, int txn, long long cycle) {
+  req_t *q = &reqs[port][txn];
+  int now_op = request_op(port, q->native);
   if (verbose)
     printf("model %lld: port %d txn %d %s line 0x%llx sent\n", cycle, port, txn,
-           op_name[reqs[port][txn].op], (unsigned long long)lines[reqs[port][txn].index].line);
-  reqs[port][txn].last_send = cycle;
-  reqs[port][txn].retry_wait = 0;
+           op_name[q->op], (unsigned long long)lines[q->index].line);
+  q->last_send = cycle;
+  q->retry_wait = 0;
+  q->refused = now_op == OP_UNMAPPED || (now_op <= OP_EVICT && coh[port] == COH_OUT) ||
+               (now_op == OP_ATOMIC && q->op != OP_ATOMIC);
 }
 
 int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, int qos,
@@ -2586,7 +2599,7 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
       q->retry_wait = 1;
       break;
     case RSPO_ERR:
-      report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
+      if (!q->refused) report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
       if ((lines[q->index].evict_pending >> port) & 1) lines[q->index].evict_pending &= ~(1u << port);
       q->valid = 0;
       break;
@@ -2749,9 +2762,13 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
 int ihn_model_dropped_placed(void) { return (int)count_dropped_placed; }
 
 int ihn_model_link_down(int port, long long cycle) {
-  int t;
+  int t, i;
   now = cycle;
   if (coh[port] == COH_EXITING) link_lost |= 1u << port;
+  /* Dirty snoop data of the port whose request has not had its answer may be given up by the
+     home, which then reads memory, so the line may keep any value written so far */
+  for (i = 0; i < snoops_len; i++)
+    if (snoops[i].port == port && snoops[i].data && snoops[i].dirty) lines[snoops[i].index].dropped = 1;
   for (t = 0; t < NUM_TXN; t++)
     if (reqs[port][t].valid) {
       forced_drops++;

@@ -257,18 +257,24 @@ module ihn_tb_cluster
   endfunction
 
   // LINK LOSS
-  // The acknowledge falls with work outstanding. Dirty lines are lost with it, so the model
-  // accepts any written value for them until the test starts their next epoch.
+  // The acknowledge falls with work outstanding. Dirty lines are lost with it, and so are the
+  // writes and atomics whose data the home may cancel and the dirty snoop data it may give up,
+  // so the model accepts any written value for those lines until the test starts their next
+  // epoch.
   function automatic void drop_link();
     for (int i = 0; i < pool_line.size(); i++) begin
       if (line_state[PORT][i] == LS_M || line_state[PORT][i] == LS_WB ||
-          (busy[i] >= 0 && reqs[busy[i]].kind == K_WRITE_BACK)) begin
+          (busy[i] >= 0 && reqs[busy[i]].kind inside {K_WRITE_BACK, K_WRITE_FULL, K_WRITE_PARTIAL,
+                                                      K_ATOMIC})) begin
         ihn_model_drop_line(i);
         dropped_lines.push_back(i);
       end
     end
     forced_drop = 1'b1;
     discard();
+    for (int i = 0; i < pool_line.size(); i++) begin
+      if (ihn_model_line_dropped(i) != 0 && !(i inside {dropped_lines})) dropped_lines.push_back(i);
+    end
     need_req_low = 1'b1;
     cl_hn_link_ack <= 1'b0;
     link_state = LK_DOWN;

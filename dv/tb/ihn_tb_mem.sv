@@ -261,7 +261,10 @@ module ihn_tb_mem
           for (int j = 0; j < i; j++) begin
             if (reads[j].id == reads[i].id) older_same_id = 1'b1;
           end
-          if (reads[i].ready <= longint'(cycle) && !older_same_id) candidates.push_back(i);
+          if (reads[i].ready <= longint'(cycle) && !older_same_id &&
+              (reads[i].beat != 0 || !mem_read_gate[SLICE] || mem_read_release[SLICE] != 0)) begin
+            candidates.push_back(i);
+          end
           if (reads[i].beat == 1) started = i;
         end
         // Without interleaving a started burst finishes first
@@ -273,6 +276,7 @@ module ihn_tb_mem
           read_t pick;
           r_index = candidates[$urandom_range(candidates.size() - 1)];
           pick = reads[r_index];
+          if (pick.beat == 0 && mem_read_gate[SLICE]) mem_read_release[SLICE]--;
           mem_hn_r_valid <= 1'b1;
           mem_hn_r <= '{
               id: pick.id,

@@ -130,6 +130,7 @@ package ihn_tb_pkg;
   );
   import "DPI-C" function void ihn_model_lose_line(input int index);
   import "DPI-C" function void ihn_model_drop_line(input int index);
+  import "DPI-C" function int ihn_model_line_dropped(input int index);
   import "DPI-C" function int ihn_model_line_lost(input int index);
   import "DPI-C" function void ihn_model_restart_line(
     input int          index,
@@ -345,6 +346,10 @@ package ihn_tb_pkg;
   int unsigned cfg_mem_latency = 100;
   bit          cfg_mem_strict = 1'b1;
   bit          cfg_mem_interleave = 1'b1;  // beats of reads with different IDs interleave
+  // With mem_read_gate set, a slice's memory holds every read that has not started, and a
+  // test lets them go one at a time by counting up mem_read_release
+  bit          mem_read_gate [NUM_SLICES] = '{default: 1'b0};
+  int unsigned mem_read_release [NUM_SLICES] = '{default: 0};
 
   // STATE SHARED BY THE MODELS AND CHECKERS
   longint unsigned cycle = 0;
