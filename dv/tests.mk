@@ -1204,3 +1204,47 @@ tb_top_resend_small.bench := top
 tb_top_resend_small.test := tb_top_error_records
 tb_top_resend_small.plusargs := +error_case=resend
 tb_top_resend_small.seeds := 1
+
+# A write-back's port loses its link at each offset from -2 to 12 cycles around its data
+# beats, with the bound checkers on
+TESTS += tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep.build := large
+tb_top_loss_wb_sweep.bench := top
+tb_top_loss_wb_sweep.test := tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep.seeds := 1 2
+
+TESTS += tb_top_loss_wb_sweep_small
+tb_top_loss_wb_sweep_small.build := small
+tb_top_loss_wb_sweep_small.bench := top
+tb_top_loss_wb_sweep_small.test := tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep_small.seeds := 1 2
+
+# A caching port loses its link 1 to 5 cycles after the first beat of snoop data, write-back
+# data, write unique data and atomic data leaves it, and with a snoop answer without data on
+# its way. One LINK error per loss, and TAG errors of live ports are still recorded.
+TESTS += tb_top_loss_beats
+tb_top_loss_beats.build := large
+tb_top_loss_beats.bench := top
+tb_top_loss_beats.test := tb_top_loss_beats
+tb_top_loss_beats.seeds := 1 2
+
+TESTS += tb_top_loss_beats_small
+tb_top_loss_beats_small.build := small
+tb_top_loss_beats_small.bench := top
+tb_top_loss_beats_small.test := tb_top_loss_beats
+tb_top_loss_beats_small.seeds := 1 2
+
+# Granted re-sends of a port outside the domain that the adapter refuses (OPCODE, DOMAIN
+# and ATOMIC through request map changes), once and then once per tracker above the class 0
+# floor. The reservation must come back each time.
+TESTS += tb_top_give_back
+tb_top_give_back.build := large
+tb_top_give_back.bench := top
+tb_top_give_back.test := tb_top_give_back
+tb_top_give_back.seeds := 1 2
+
+TESTS += tb_top_give_back_small
+tb_top_give_back_small.build := small
+tb_top_give_back_small.bench := top
+tb_top_give_back_small.test := tb_top_give_back
+tb_top_give_back_small.seeds := 1 2
