@@ -86,6 +86,7 @@ typedef struct {
   unsigned evict_pending; /* ports whose EVICT is not yet placed in the line's order */
   int error_allowed;      /* memory answers this line with an error */
   int dropped;            /* a dirty copy was lost with its port's link: any written value */
+  unsigned dirty_ports;   /* ports whose dirty snoop data is among the values still expected */
   unsigned late_exit;     /* ports that left after answering a snoop of a transaction not yet
                              placed, which was looked up while they were in the domain */
   access_t *log;
@@ -300,6 +301,7 @@ static void clear_line(line_t *l, unsigned initial) {
   l->history_len = 0;
   history_push(l, initial);
   l->expect_len = 0;
+  l->dirty_ports = 0;
   l->evict_pending = 0;
   l->log_len = 0;
   l->dropped = 0;
@@ -380,6 +382,7 @@ void ihn_model_restart_line(int index, unsigned id) {
   l->history_len = 0;
   history_push(l, id);
   l->expect_len = 0;
+  l->dirty_ports = 0;
   l->log_len = 0;
   l->dropped = 0;
   log_push(l, -1, 1, id);
@@ -1745,12 +1748,34 @@ static void io_place_earlier(io_req_t *k) {
   } while (moved);
 }
 
+/* Snoops of the line answered before the request's own, or of its tracker when it has none,
+   that a request dropped with its link can own are placed with it on the entry as it is now,
+   before this request's write changes the entry. Left in the list, the next request of their
+   tracker would take them for a back-invalidation. */
+static void io_place_dropped(io_req_t *k) {
+  long long first = io_first_snoop(k);
+  int i, d, again;
+  do {
+    again = 0;
+    for (d = 0; d < dropped_len; d++)
+      if (dropped[d].open && dropped[d].index == k->index) break;
+    if (d == dropped_len) return;
+    for (i = 0; i < snoops_len && !again; i++) {
+      const snoop_t *s = &snoops[i];
+      if (s->taken || s->index != k->index) continue;
+      if (first >= 0 ? s->cycle >= first : (k->htag < 0 || s->htag != k->htag)) continue;
+      again = dropped_place(k->index, s->htag, first >= 0 ? first : LLONG_MAX);
+    }
+  } while (again);
+}
+
 static void io_place(io_req_t *k) {
   line_t *l = &lines[k->index];
   prediction_t pr;
   char why[512], pres[64];
   if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
   io_place_earlier(k);
+  io_place_dropped(k);
   io_predict(k->op, l, &pr);
   count_io_placed++;
   if (compare_snoops(&pr, k->seen, why)) {
@@ -2664,7 +2689,10 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->drops = htag_drops[htag & 0xFF];
   s->held = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
-  if (data && dirty) expect_memory(&lines[index], id);
+  if (data && dirty) {
+    expect_memory(&lines[index], id);
+    lines[index].dirty_ports |= 1u << port;
+  }
   if (!io_take_snoop(s)) snoop_append(s);
   return errors - before;
 }
@@ -2765,10 +2793,11 @@ int ihn_model_link_down(int port, long long cycle) {
   int t, i;
   now = cycle;
   if (coh[port] == COH_EXITING) link_lost |= 1u << port;
-  /* Dirty snoop data of the port whose request has not had its answer may be given up by the
-     home, which then reads memory, so the line may keep any value written so far */
-  for (i = 0; i < snoops_len; i++)
-    if (snoops[i].port == port && snoops[i].data && snoops[i].dirty) lines[snoops[i].index].dropped = 1;
+  /* Dirty snoop data of the port that has not reached memory may have been given up by the
+     home, which then reads memory for the requester, so the line may keep any value written
+     so far */
+  for (i = 0; i < num_lines; i++)
+    if (lines[i].expect_len && ((lines[i].dirty_ports >> port) & 1)) lines[i].dropped = 1;
   for (t = 0; t < NUM_TXN; t++)
     if (reqs[port][t].valid) {
       forced_drops++;
@@ -2928,6 +2957,7 @@ int ihn_model_settle(long long cycle) {
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;
+    lines[i].dirty_ports = 0;
     lines[i].merged_len = 0;
   }
   io_settle(1);
