@@ -1189,6 +1189,39 @@ the large build only.
        answer, while the data is still on its way. The reference model must
        place the dropped read by its snoops (it counts such placements), one
        PERR LINK is recorded, and the filter and final memory checks pass
+   * - ``tb_top_loss_beats(_small)``
+     - port 1 loses its link 1 to 5 cycles after the first beat of its
+       answer to a snoop with dirty data, of a write-back, of a WRITE_FULL
+       and of an atomic has left it, and port 0 loses its link 1 to 3 cycles
+       after a SNP_RESP without data. Each loss must record exactly one
+       LINK error. With one beat sent the data counts as cancelled or given
+       up, so memory and the reader keep the old line. With both sent the
+       home may write the whole line or drop it, and the reader sees what
+       memory holds. A stray beat of port 2 that names the snooping or
+       write-back tracker in the cycle of the loss, and one of port 1 after
+       it has relinked, must each be one TAG error of that port
+   * - ``tb_top_loss_wb_sweep(_small)``
+     - port 1 takes a line unique, stores, writes it back and has its
+       acknowledge low from cycle t + k, where the first WRITE_DATA beat
+       leaves in cycle t, one round per k from -2 to 12 (negative offsets
+       are timed from the request by the go-ahead delay of a calibration
+       round). The bound checkers run, ``a_comp_after_write`` among them.
+       Each loss is one LINK error. Memory holds the old line up to k = 1
+       and the old or the new whole line after, and a read by port 0 sees
+       it. The test prints the outcome at each offset
+   * - ``tb_top_give_back(_small)``
+     - with aging off and port 1 outside the domain, port 0's class 3
+       READ_ONCEs hold all trackers of one slice but the class 0 floor, with
+       their memory reads held. Port 1's class 0 READ_ONCE is retried,
+       the held reads are let go one at a time, and the first one must bring
+       port 1 a CREDIT. A change of port 1's request map then makes the
+       adapter refuse the re-send (OPCODE, or the READ_ONCE opcode mapped to
+       READ_SHARED for DOMAIN, or to ATOMIC, whose size 6 gives ATOMIC), with
+       one record of that kind, and the map is restored. After the first
+       refusal, and again after one per tracker above the floor (56 on the
+       large build, 28 on the small), a class 0 READ_SHARED of port 0 must
+       take a tracker with the floor and one more tracker free, and in the
+       idle slice
    * - ``tb_top_stray_late(_small)``
      - design review row R5-7: every cluster answers a quarter of its snoops
        out of rule for 12,000 cycles, as in ``tb_top_snoop_rules``, and holds
