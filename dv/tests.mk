@@ -1217,6 +1217,7 @@ TESTS += tb_top_loss_wb_sweep_small
 tb_top_loss_wb_sweep_small.build := small
 tb_top_loss_wb_sweep_small.bench := top
 tb_top_loss_wb_sweep_small.test := tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep_small.ci_plusargs := +sweep_first=5 +sweep_last=9
 tb_top_loss_wb_sweep_small.seeds := 1 2
 
 # A caching port loses its link 1 to 5 cycles after the first beat of snoop data, write-back
@@ -1232,6 +1233,7 @@ TESTS += tb_top_loss_beats_small
 tb_top_loss_beats_small.build := small
 tb_top_loss_beats_small.bench := top
 tb_top_loss_beats_small.test := tb_top_loss_beats
+tb_top_loss_beats_small.ci_plusargs := +last_gap=2
 tb_top_loss_beats_small.seeds := 1 2
 
 # Granted re-sends of a port outside the domain that the adapter refuses (OPCODE, DOMAIN
@@ -1247,4 +1249,5 @@ TESTS += tb_top_give_back_small
 tb_top_give_back_small.build := small
 tb_top_give_back_small.bench := top
 tb_top_give_back_small.test := tb_top_give_back
+tb_top_give_back_small.ci_plusargs := +give_back_rounds=6
 tb_top_give_back_small.seeds := 1 2

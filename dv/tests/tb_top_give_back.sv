@@ -24,8 +24,7 @@ module tb_top_give_back;
   localparam longint CREDIT_WAIT = 400;
 
   // Runs when +test names this module; +give_back_rounds=N sets the number of refused
-  // re-sends after the first, by default as many as the slice has trackers above the
-  // class 0 floor
+  // re-sends, by default as many as the slice has trackers above the class 0 floor
   bit selected = test_selected("tb_top_give_back");
   int rounds = -1;
   initial void'($value$plusargs("give_back_rounds=%d", rounds));

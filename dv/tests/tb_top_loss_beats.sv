@@ -19,8 +19,10 @@ module tb_top_loss_beats;
   localparam longint WAIT_LIMIT = 6000;
   localparam longint RELINK_LIMIT = 10 * NUM_SETS + 6000;
 
-  // Runs when +test names this module
+  // Runs when +test names this module; +last_gap=N ends the gaps at N
   bit selected = test_selected("tb_top_loss_beats");
+  int unsigned last_gap = LAST_GAP;
+  initial void'($value$plusargs("last_gap=%d", last_gap));
 
   // THE DROP
   // The watched port's first message of the watched kind leaves in cycle first. The drop is
@@ -338,14 +340,14 @@ module tb_top_loss_beats;
     u_tb.wait_links(INIT_CYCLES + 3000);
     settle();
 
-    for (int unsigned g = FIRST_GAP; g <= LAST_GAP; g++) begin
+    for (int unsigned g = FIRST_GAP; g <= last_gap; g++) begin
       // The second round's stray beat of a live port names the snooping tracker
       snoop_round(g, g == 2 ? THIRD : -1);
       write_back_round(g, g == 2 ? THIRD : -1);
       write_round(D_WRITE_FULL, g);
       write_round(D_ATOMIC, g);
     end
-    for (int unsigned g = 1; g <= 3; g++) answer_round(g);
+    for (int unsigned g = 1; g <= 3 && g <= last_gap; g++) answer_round(g);
 
     // A stray beat of the port after it has relinked is still its own TAG error
     settle();
