@@ -1167,7 +1167,7 @@ the large build only.
        times while a request of the port waits at a slice input (the test
        counts how many losses met one). No assertion may fail, each loss
        must record one protocol error (LINK), and the reference model's
-       checks must pass. Outside CI, fails (see Known issues)
+       checks must pass. Outside CI (see Known issues)
    * - ``tb_top_loss_outside(_small)``
      - design review row R11-1: the last caching port, outside the domain,
        sends one READ_ONCE, and its acknowledge falls 1 to 11 cycles later,
@@ -2233,33 +2233,16 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` fail on every
-  seed, so CI leaves them to ``make test``. The arbiter checker's
-  ``a_req_stable`` no longer fires on them. What was traced on the small
-  build, seeds 1 to 4:
-
-  - A fault of the block. Snoop data beats that a cluster sent with credit
-    on a live link, and that are still before the tag check of a slice's
-    inbound pipeline when the loss forces the snoop's end, are each
-    recorded as a TAG error on DAT (opcode SNOOP_DATA, the snoop's home
-    tag) 2 to 4 cycles after the LINK error, so ``PERR_COUNT`` reads 2 or 3
-    where the specification gives one LINK error (seed 1, port 2, home tag
-    0x40, cycles 4059 and 4060). Beats past the check are held back as
-    specified. Not mended.
-  - Faults of the reference model. A lost port's dirty snoop answer whose
-    data the home gives up, as the specification allows, is still expected
-    in memory ("dirty value never reached memory", stale read data on the
-    same line, seeds 3 and 4), and a snoop of a request dropped with the
-    link, whose tracker an I/O write then reuses on the same line, is
-    checked as a back-invalidation against the entry as it is later ("a
-    victim, but the filter has no entry", seed 2). A model change for the
-    first was tried on a branch and not merged.
-  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and
-    ``a_comp_after_write`` of slice 1's tracker checker, which fires on seed
-    3 one cycle after port 1's loss and may be a second fault of the block.
-
-  Data corruption after a link loss under traffic is therefore not ruled
-  out. The directed link-loss tests pass, but for the next item.
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` stay outside CI
+  (``make test`` only). With the forced completion's two mends (no TAG error
+  for beats of a lost session, one COMP after the write of a write-back
+  whose data is whole at the loss) and the reservation give-back merged,
+  seeds 1 to 4 of the small build pass. Two faults of the reference model
+  were mended first: a lost port's dirty snoop data that the home may give
+  up was still expected in memory, and a snoop of a request dropped with
+  its link was taken for a back-invalidation once an I/O write of its line
+  under the same tracker had been placed. The large build's seeds have not
+  been run to their end with these changes.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
