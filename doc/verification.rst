@@ -2241,8 +2241,8 @@ Failing tests and missed targets:
   were mended first: a lost port's dirty snoop data that the home may give
   up was still expected in memory, and a snoop of a request dropped with
   its link was taken for a back-invalidation once an I/O write of its line
-  under the same tracker had been placed. The large build's seeds have not
-  been run to their end with these changes.
+  under the same tracker had been placed. Seeds 1 and 2 of the large build
+  pass as well, and its seeds 3 and 4 have not been run with these changes.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
