@@ -1227,7 +1227,7 @@ the large build only.
        times while a request of the port waits at a slice input (the test
        counts how many losses met one). No assertion may fail, each loss
        must record one protocol error (LINK), and the reference model's
-       checks must pass. Outside CI, fails (see Known issues)
+       checks must pass. Outside CI (see Known issues)
    * - ``tb_top_loss_outside(_small)``
      - design review row R11-1: the last caching port, outside the domain,
        sends one READ_ONCE, and its acknowledge falls 1 to 11 cycles later,
@@ -1249,6 +1249,39 @@ the large build only.
        answer, while the data is still on its way. The reference model must
        place the dropped read by its snoops (it counts such placements), one
        PERR LINK is recorded, and the filter and final memory checks pass
+   * - ``tb_top_loss_beats(_small)``
+     - port 1 loses its link 1 to 5 cycles after the first beat of its
+       answer to a snoop with dirty data, of a write-back, of a WRITE_FULL
+       and of an atomic has left it, and port 0 loses its link 1 to 3 cycles
+       after a SNP_RESP without data. Each loss must record exactly one
+       LINK error. With one beat sent the data counts as cancelled or given
+       up, so memory and the reader keep the old line. With both sent the
+       home may write the whole line or drop it, and the reader sees what
+       memory holds. A stray beat of port 2 that names the snooping or
+       write-back tracker in the cycle of the loss, and one of port 1 after
+       it has relinked, must each be one TAG error of that port
+   * - ``tb_top_loss_wb_sweep(_small)``
+     - port 1 takes a line unique, stores, writes it back and has its
+       acknowledge low from cycle t + k, where the first WRITE_DATA beat
+       leaves in cycle t, one round per k from -2 to 12 (negative offsets
+       are timed from the request by the go-ahead delay of a calibration
+       round). The bound checkers run, ``a_comp_after_write`` among them.
+       Each loss is one LINK error. Memory holds the old line up to k = 1
+       and the old or the new whole line after, and a read by port 0 sees
+       it. The test prints the outcome at each offset
+   * - ``tb_top_give_back(_small)``
+     - with aging off and port 1 outside the domain, port 0's class 3
+       READ_ONCEs hold all trackers of one slice but the class 0 floor, with
+       their memory reads held. Port 1's class 0 READ_ONCE is retried,
+       the held reads are let go one at a time, and the first one must bring
+       port 1 a CREDIT. A change of port 1's request map then makes the
+       adapter refuse the re-send (OPCODE, or the READ_ONCE opcode mapped to
+       READ_SHARED for DOMAIN, or to ATOMIC, whose size 6 gives ATOMIC), with
+       one record of that kind, and the map is restored. After the first
+       refusal, and again after one per tracker above the floor (56 on the
+       large build, 28 on the small), a class 0 READ_SHARED of port 0 must
+       take a tracker with the floor and one more tracker free, and in the
+       idle slice
    * - ``tb_top_stray_late(_small)``
      - design review row R5-7: every cluster answers a quarter of its snoops
        out of rule for 12,000 cycles, as in ``tb_top_snoop_rules``, and holds
@@ -2260,25 +2293,16 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` are left to
-  ``make test`` by CI. On the small build seed 1 passes, and seeds 2 to 4
-  fail on the reference model's checks alone. The large build has not been
-  run on the present RTL. What was traced on the small build:
-
-  - Faults of the reference model. A lost port's dirty snoop answer whose
-    data the home gives up, as the specification allows, is still expected
-    in memory ("dirty value never reached memory", stale read data on the
-    same line, seeds 3 and 4), and a snoop of a request dropped with the
-    link, whose tracker an I/O write then reuses on the same line, is
-    checked as a back-invalidation against the entry as it is later ("a
-    victim, but the filter has no entry", seed 2). A model change for the
-    first was tried on a branch and not merged.
-  - Not traced: the victim errors of line 0x47f9b9 on seed 3, and the
-    final write-order check of line 0x53da on seed 4, which fails after
-    that line's "dirty value never reached memory".
-
-  Data corruption after a link loss under traffic is therefore not ruled
-  out. The directed link-loss tests pass, but for the next item.
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` stay outside CI
+  (``make test`` only). With the forced completion's two mends (no TAG error
+  for beats of a lost session, one COMP after the write of a write-back
+  whose data is whole at the loss) and the reservation give-back merged,
+  seeds 1 to 4 of the small build pass. Two faults of the reference model
+  were mended first: a lost port's dirty snoop data that the home may give
+  up was still expected in memory, and a snoop of a request dropped with
+  its link was taken for a back-invalidation once an I/O write of its line
+  under the same tracker had been placed. Seeds 1 and 2 of the large build
+  pass as well, and its seeds 3 and 4 have not been run with these changes.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,

@@ -1247,8 +1247,7 @@ tb_top_giveback_link_small.seeds := 1 2
 
 # Re-sends with granted set that the home answers without a slice: an unmapped opcode and
 # an EVICT from outside the domain with no credit grant, a silent EVICT in the domain with
-# none and one on the credit grant of a retried READ_ONCE. Both fail (see the known issues
-# of the verification plan), so CI leaves them to make test.
+# none and one on the credit grant of a retried READ_ONCE
 TESTS += tb_top_resend_refused
 tb_top_resend_refused.build := large
 tb_top_resend_refused.bench := top
@@ -1260,3 +1259,50 @@ tb_top_resend_refused_small.build := small
 tb_top_resend_refused_small.bench := top
 tb_top_resend_refused_small.test := tb_top_resend_refused
 tb_top_resend_refused_small.seeds := 1
+
+# A write-back's port loses its link at each offset from -2 to 12 cycles around its data
+# beats, with the bound checkers on
+TESTS += tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep.build := large
+tb_top_loss_wb_sweep.bench := top
+tb_top_loss_wb_sweep.test := tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep.seeds := 1 2
+
+TESTS += tb_top_loss_wb_sweep_small
+tb_top_loss_wb_sweep_small.build := small
+tb_top_loss_wb_sweep_small.bench := top
+tb_top_loss_wb_sweep_small.test := tb_top_loss_wb_sweep
+tb_top_loss_wb_sweep_small.ci_plusargs := +sweep_first=5 +sweep_last=9
+tb_top_loss_wb_sweep_small.seeds := 1 2
+
+# A caching port loses its link 1 to 5 cycles after the first beat of snoop data, write-back
+# data, write unique data and atomic data leaves it, and with a snoop answer without data on
+# its way. One LINK error per loss, and TAG errors of live ports are still recorded.
+TESTS += tb_top_loss_beats
+tb_top_loss_beats.build := large
+tb_top_loss_beats.bench := top
+tb_top_loss_beats.test := tb_top_loss_beats
+tb_top_loss_beats.seeds := 1 2
+
+TESTS += tb_top_loss_beats_small
+tb_top_loss_beats_small.build := small
+tb_top_loss_beats_small.bench := top
+tb_top_loss_beats_small.test := tb_top_loss_beats
+tb_top_loss_beats_small.ci_plusargs := +last_gap=2
+tb_top_loss_beats_small.seeds := 1 2
+
+# Granted re-sends of a port outside the domain that the adapter refuses (OPCODE, DOMAIN
+# and ATOMIC through request map changes), once and then once per tracker above the class 0
+# floor. The reservation must come back each time.
+TESTS += tb_top_give_back
+tb_top_give_back.build := large
+tb_top_give_back.bench := top
+tb_top_give_back.test := tb_top_give_back
+tb_top_give_back.seeds := 1 2
+
+TESTS += tb_top_give_back_small
+tb_top_give_back_small.build := small
+tb_top_give_back_small.bench := top
+tb_top_give_back_small.test := tb_top_give_back
+tb_top_give_back_small.ci_plusargs := +give_back_rounds=6
+tb_top_give_back_small.seeds := 1 2

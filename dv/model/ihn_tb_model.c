@@ -86,6 +86,7 @@ typedef struct {
   unsigned evict_pending; /* ports whose EVICT is not yet placed in the line's order */
   int error_allowed;      /* memory answers this line with an error */
   int dropped;            /* a dirty copy was lost with its port's link: any written value */
+  unsigned dirty_ports;   /* ports whose dirty snoop data is among the values still expected */
   unsigned late_exit;     /* ports that left after answering a snoop of a transaction not yet
                              placed, which was looked up while they were in the domain */
   access_t *log;
@@ -128,6 +129,8 @@ typedef struct {
   int memory_mark;         /* history from which a later write may already be in memory */
   long long last_send;     /* last send at the port, -1 before the first */
   int retry_wait;          /* retried and not yet sent again */
+  int native;              /* native opcode on the wire */
+  int refused;             /* the port adapter refuses its last send (OPCODE, DOMAIN, ATOMIC) */
 } req_t;
 
 static req_t reqs[MAX_PORTS][NUM_TXN];
@@ -298,6 +301,7 @@ static void clear_line(line_t *l, unsigned initial) {
   l->history_len = 0;
   history_push(l, initial);
   l->expect_len = 0;
+  l->dirty_ports = 0;
   l->evict_pending = 0;
   l->log_len = 0;
   l->dropped = 0;
@@ -367,6 +371,8 @@ void ihn_model_error_line(int index, int allowed) { lines[index].error_allowed =
    readers and memory may see any value written so far. */
 void ihn_model_drop_line(int index) { lines[index].dropped = 1; }
 
+int ihn_model_line_dropped(int index) { return lines[index].dropped; }
+
 /* The line's set has its lost flag set, so its entry may be gone */
 int ihn_model_line_lost(int index) { return set_lost(lines[index].line); }
 
@@ -376,6 +382,7 @@ void ihn_model_restart_line(int index, unsigned id) {
   l->history_len = 0;
   history_push(l, id);
   l->expect_len = 0;
+  l->dirty_ports = 0;
   l->log_len = 0;
   l->dropped = 0;
   log_push(l, -1, 1, id);
@@ -1741,12 +1748,34 @@ static void io_place_earlier(io_req_t *k) {
   } while (moved);
 }
 
+/* Snoops of the line answered before the request's own, or of its tracker when it has none,
+   that a request dropped with its link can own are placed with it on the entry as it is now,
+   before this request's write changes the entry. Left in the list, the next request of their
+   tracker would take them for a back-invalidation. */
+static void io_place_dropped(io_req_t *k) {
+  long long first = io_first_snoop(k);
+  int i, d, again;
+  do {
+    again = 0;
+    for (d = 0; d < dropped_len; d++)
+      if (dropped[d].open && dropped[d].index == k->index) break;
+    if (d == dropped_len) return;
+    for (i = 0; i < snoops_len && !again; i++) {
+      const snoop_t *s = &snoops[i];
+      if (s->taken || s->index != k->index) continue;
+      if (first >= 0 ? s->cycle >= first : (k->htag < 0 || s->htag != k->htag)) continue;
+      again = dropped_place(k->index, s->htag, first >= 0 ? first : LLONG_MAX);
+    }
+  } while (again);
+}
+
 static void io_place(io_req_t *k) {
   line_t *l = &lines[k->index];
   prediction_t pr;
   char why[512], pres[64];
   if (k->htag >= 0 && !io_claim_off) io_claim_held(k);
   io_place_earlier(k);
+  io_place_dropped(k);
   io_predict(k->op, l, &pr);
   count_io_placed++;
   if (compare_snoops(&pr, k->seen, why)) {
@@ -2523,6 +2552,8 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   q->history_at_issue = lines[index].history_len - 1;
   q->last_send = -1;
   q->retry_wait = 0;
+  q->native = native_op;
+  q->refused = 0;
   noncaching_reset(q);
   if (q->op == OP_UNMAPPED) report("port %d native opcode %d is unmapped", port, native_op);
   if (q->op == OP_EVICT && !silent_evict(port)) {
@@ -2533,13 +2564,20 @@ int ihn_model_req(int port, int txn, int native_op, int index, int qos, int gran
   return errors - before;
 }
 
-/* A request leaves the port, first or again after a retry */
+/* A request leaves the port, first or again after a retry. Software may have rewritten the
+   port's request map since the request was made (a port outside the domain), so the adapter's
+   refusal is judged on the map as it is now. A request that a cluster model made as no atomic
+   carries a size of 6, which an atomic may not have. */
 void ihn_model_send(int port, int txn, long long cycle) {
+  req_t *q = &reqs[port][txn];
+  int now_op = request_op(port, q->native);
   if (verbose)
     printf("model %lld: port %d txn %d %s line 0x%llx sent\n", cycle, port, txn,
-           op_name[reqs[port][txn].op], (unsigned long long)lines[reqs[port][txn].index].line);
-  reqs[port][txn].last_send = cycle;
-  reqs[port][txn].retry_wait = 0;
+           op_name[q->op], (unsigned long long)lines[q->index].line);
+  q->last_send = cycle;
+  q->retry_wait = 0;
+  q->refused = now_op == OP_UNMAPPED || (now_op <= OP_EVICT && coh[port] == COH_OUT) ||
+               (now_op == OP_ATOMIC && q->op != OP_ATOMIC);
 }
 
 int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, int qos,
@@ -2586,7 +2624,7 @@ int ihn_model_rsp(int port, int txn, int kind, int htag, int state, int slice, i
       q->retry_wait = 1;
       break;
     case RSPO_ERR:
-      report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
+      if (!q->refused) report("port %d txn %d %s: refused with ERR", port, txn, op_name[q->op]);
       if ((lines[q->index].evict_pending >> port) & 1) lines[q->index].evict_pending &= ~(1u << port);
       q->valid = 0;
       break;
@@ -2651,7 +2689,10 @@ int ihn_model_snoop(int port, int native_op, int index, int htag, int had, int d
   s->drops = htag_drops[htag & 0xFF];
   s->held = 0;
   /* dirty snoop data always goes to memory, possibly before the requester sees its grant */
-  if (data && dirty) expect_memory(&lines[index], id);
+  if (data && dirty) {
+    expect_memory(&lines[index], id);
+    lines[index].dirty_ports |= 1u << port;
+  }
   if (!io_take_snoop(s)) snoop_append(s);
   return errors - before;
 }
@@ -2749,9 +2790,14 @@ int ihn_model_mem_write(int slice, int index, int valid_pattern, unsigned id, lo
 int ihn_model_dropped_placed(void) { return (int)count_dropped_placed; }
 
 int ihn_model_link_down(int port, long long cycle) {
-  int t;
+  int t, i;
   now = cycle;
   if (coh[port] == COH_EXITING) link_lost |= 1u << port;
+  /* Dirty snoop data of the port that has not reached memory may have been given up by the
+     home, which then reads memory for the requester, so the line may keep any value written
+     so far */
+  for (i = 0; i < num_lines; i++)
+    if (lines[i].expect_len && ((lines[i].dirty_ports >> port) & 1)) lines[i].dropped = 1;
   for (t = 0; t < NUM_TXN; t++)
     if (reqs[port][t].valid) {
       forced_drops++;
@@ -2911,6 +2957,7 @@ int ihn_model_settle(long long cycle) {
       report("line 0x%llx: dirty value %u never reached memory", (unsigned long long)lines[i].line,
              lines[i].expect[0]);
     lines[i].expect_len = 0;
+    lines[i].dirty_ports = 0;
     lines[i].merged_len = 0;
   }
   io_settle(1);
