@@ -2101,16 +2101,21 @@ build unless stated.
        to ``hn_mem_ar_valid``, failing above 6. ``tb_top_latency``: one read
        at a time from every port, from acceptance at the slice's request
        input to AR valid, failing above 6
-     - met. 5 cycles in ``slice_flows`` and in ``tb_top_latency`` seed 1
-       (7 from request valid at the port)
+     - met. 5 cycles in ``slice_flows``, and in ``tb_top_latency`` on every
+       request of seeds 1 to 8 (7 from request valid at the port). The seed
+       picks the test's lines, and so their slices, but the test adds no
+       random delay, so the figure does not change with it. ``make test``
+       runs seed 1, and seeds 2 to 8 were run with ``tb_top_latency.seeds``
+       set on the command line
    * - owned read, at most 6 cycles from acceptance to the snoop
      - ``slice_flows``: a read of a line another cluster holds dirty, from
        acceptance to the snoop leaving the slice, failing above 5 (the
        crossbar and adapter add 1 cycle on the way to the owner).
        ``tb_top_latency``: from acceptance at the slice to snoop valid at the
        owner's port, failing above 6
-     - met. 5 cycles in ``slice_flows``, 6 at the owner's port in
-       ``tb_top_latency`` seed 1 (8 from request valid at the port)
+     - met. 5 cycles in ``slice_flows``, and 6 at the owner's port in
+       ``tb_top_latency`` on every request of seeds 1 to 8 (8 from request
+       valid at the port)
    * - highest class waits at most 32 cycles for a tracker, every request at
        most 128
      - The target holds for a load of 32 line requests outstanding on every
@@ -2124,25 +2129,26 @@ build unless stated.
        memory or I/O backpressure. After 2,000 cycles of warm-up, the wait of
        each caching request whose tracker is allocated in the next 10,000
        cycles is taken from its first send at the port to that allocation in
-       the slice, and the maximum is reported per class. The test also prints
+       the slice, and the maximum is reported per class, with the port,
+       request, line and cycles of the first request that reached it and the
+       parts of its wait. The test also prints
        the wait at the slice input before allocation, the port's own figure
        (first send to last re-send) and the mean load in flight over the
        window. The bridge retries its line requests inside the block, so
        the wait of an I/O request for a tracker is not seen at the AXI port
        and is not measured
-     - both missed. Seeds 1 to 3: highest class 108, 95 and 99 cycles,
-       overall 232, 238 and 226 cycles, with 255 requests in flight on average
-       (191 at the caching ports and 64 at the I/O ports). The wait at the
-       slice input is 0.9 or 1.0 cycles on average and at most 52, 48 and 51
-       cycles. With the caching ports alone (``tb_top_saturation_caching``)
-       the highest class waits 93, 73 and 65 cycles and every request 190, 144
-       and 141 cycles. The port's own figure, which ends at the last re-send,
-       gives 0 cycles for the highest class, overall 186, 178 and 152 cycles,
-       and 123, 108 and 123 cycles with the caching ports alone. Measured that
-       way, the figures were 181, 180 and 189 and 112, 118 and 125 before
-       credit grants could count trackers that wait for their comp-ack.
-       These figures are of the design with direct forwarding, counted credit
-       grants and the registered RAM inputs together (``make test``)
+     - both missed. Over seeds 1 to 8 (``make test``) the highest class
+       waits at most 136 cycles and every request at most 212, both on seed
+       3 (see the table below). Seeds 9 to 24, run with
+       ``tb_top_saturation.seeds`` set on the command line, reach 145 cycles
+       in the highest class (seed 18) and 287 for any request (seed 14). No
+       seed meets the 32-cycle bound, and seed 4 alone meets the 128-cycle
+       bound. The load in flight is 255 on average on every seed (191 at the
+       caching ports and 64 at the I/O ports). With the caching ports alone
+       (``tb_top_saturation_caching``, seeds 1 to 16) the highest class
+       waits 13 to 57 cycles and any request 68 to 118, so that load meets
+       the 128-cycle bound on every seed and the 32-cycle bound on seeds 2,
+       3, 6, 7, 8, 10, 12 and 14
    * - streaming reads at 90 % of the slices' AXI read bandwidth, one lookup
        per cycle per slice
      - ``tb_top_streaming``: four caching ports each read their own quarter
@@ -2151,15 +2157,19 @@ build unless stated.
        over 6,000 cycles after 1,500 of warm-up, against one beat per cycle
        per slice. ``ihn_arb_chk`` asserts one pipe operation per cycle per
        slice
-     - missed. Seed 1: 81.7 % (78.4 % before direct forwarding and credit
-       grants that count trackers waiting for their comp-ack)
+     - missed on every seed. 82.2 % at worst over seeds 1 to 8 (seed 2) and
+       89.5 % at best (seed 7). The spread follows the random line pool,
+       which loads the slices unevenly. On seed 2 a read of slice 0 waits 91
+       cycles for a tracker on average, against 5 to 6 cycles in the other
+       slices
    * - read data of other ports not held by a slow port (second review)
      - ``tb_top_slow_port``: the fast ports' data beats per cycle alone and
        beside a port held to one data credit every 4 cycles. Each port must
        keep 90 %
-     - met. Seed 1: 1.790 beats per cycle alone, 1.770 beside the slow port
-       (98.7 to 99.2 % per port). Small build seed 1, not run again since
-       reservations became counts: 0.343 and 0.341
+     - met on every seed. Over seeds 1 to 8 each fast port keeps 98.8 to
+       100.4 % of its own rate (1.803 to 1.811 beats per cycle alone, 1.795
+       to 1.800 beside the slow port). Small build, seeds 1 to 8: 98.9 to
+       100.3 % (0.348 to 0.350 and 0.346 to 0.349 beats per cycle)
    * - exit sweep at most 8 cycles per set, coherence acknowledge at most
        16 cycles after the later of the sweep's end and the last tracker
        finish (specification bound)
@@ -2201,6 +2211,66 @@ build unless stated.
        ``ihn_decide`` and ``ihn_snoop`` met both corners, ``ihn_tracker``
        missed setup by 50.4 ps and ``ihn_sf`` was left with 5,526 router
        DRC violations (see Known issues)
+
+Tracker waits under the saturation load
+---------------------------------------
+
+``tb_top_saturation`` prints, for each class, the request that first
+reached the class's longest wait and the parts of that wait: the adapter
+(first send at the port to the crossbar handshake, with the cycles the
+request was held at the adapter's output in parentheses), the crossbar, the
+slice input, the retry to its credit grant, and the grant to the
+allocation. The figures are from ``make test TESTS=tb_top_saturation``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 32 10 42
+
+   * - seed
+     - class 3 worst
+     - request and parts
+     - any class worst
+     - request and parts
+   * - 1
+     - 103
+     - port 2 READ_UNIQUE, cycles 2953 to 3056. Adapter 51 (1), crossbar 51, input 1
+     - 164
+     - class 0, port 2 READ_UNIQUE, cycles 2914 to 3078. Adapter 1, crossbar 4, input 25, retry 27, grant 107
+   * - 2
+     - 86
+     - port 1 READ_SHARED, cycles 4852 to 4938. Adapter 85 (42), crossbar 1
+     - 163
+     - class 0, port 2 READ_SHARED, cycles 12260 to 12423. Adapter 9, crossbar 1, input 54, retry 42, grant 57
+   * - 3
+     - 136
+     - port 2 EVICT, cycles 8487 to 8623. Adapter 135 (38), crossbar 1
+     - 212
+     - class 0, port 2 READ_SHARED, cycles 8470 to 8682. Adapter 110 (38), crossbar 1, input 40, retry 10, grant 51
+   * - 4
+     - 74
+     - port 0 EVICT, cycles 6217 to 6291. Adapter 73 (0), crossbar 1
+     - 124
+     - class 0, port 0 CLEAN_UNIQUE, cycles 6165 to 6289. Adapter 1, crossbar 1, input 6, retry 38, grant 78
+   * - 5
+     - 101
+     - port 0 READ_SHARED, cycles 3901 to 4002. Adapter 100 (0), crossbar 1
+     - 172
+     - class 0, port 0 READ_UNIQUE, cycles 3893 to 4065. Adapter 50 (36), crossbar 21, input 35, retry 34, grant 32
+   * - 6
+     - 104
+     - port 5 READ_UNIQUE, cycles 4332 to 4436. Adapter 103 (0), crossbar 1
+     - 178
+     - class 0, port 3 READ_SHARED, cycles 6148 to 6326. Adapter 1, crossbar 1, input 28, retry 36, grant 112
+   * - 7
+     - 78
+     - port 0 READ_ONCE, cycles 5835 to 5913. Adapter 76 (12), crossbar 2
+     - 158
+     - class 0, port 0 READ_SHARED, cycles 5758 to 5916. Adapter 21, crossbar 1, input 34, retry 26, grant 76
+   * - 8
+     - 102
+     - port 4 READ_SHARED, cycles 4010 to 4112. Adapter 89 (31), crossbar 11, input 2
+     - 181
+     - class 0, port 5 READ_ONCE, cycles 10432 to 10613. Adapter 30 (29), crossbar 41, input 19, retry 61, grant 30
 
 Other make targets
 ------------------
@@ -2726,105 +2796,47 @@ Failing tests and missed targets:
        - none
 
   ``tb_top_saturation`` seed 1 was also run with the present model. It fails
-  on its tracker-wait targets alone (79 and 179 cycles, as listed below),
-  and the model finds no error in it.
+  on its tracker-wait targets alone (see Targets), and the model finds no
+  error in it.
 
-* ``tb_top_saturation`` fails on every seed, because both tracker-wait
-  targets are missed at the full load of 256 transactions in flight, after
-  two attempts at the reworked request path (the adapter's queues per slice,
-  then a RETRY for a request held at the slice input; see the weaknesses).
-  On the final design of this round (with the tracker request store, the
-  arbiter's kept sets and the snoop sink fix), the same measure gives 179,
-  251 and 239 cycles for every request and 79, 113 and 107 for the highest
-  class (``make test TESTS=tb_top_saturation``), and ``tb_top_streaming``
-  seed 1 reaches 87.5 %. With this work's bridge, tracker and timing changes
-  seed 1 gives 164 cycles for every request and 103 for the highest class,
-  and streaming stays at 87.5 % (CI's run of seed 1). On the same RTL
-  (commit d8b44bd) seeds 2 and 3 give 163 and 212 cycles for every request
-  and 86 and 136 for the highest class (``make test
-  TESTS=tb_top_saturation``). The starvation guard leaves seed 1 at 164
-  and 103 cycles. The figures and split that follow are those of the
-  design at the start of this round. On the design as merged (the filter's read stage, the comp-ack table, the
-  credit grants from free trackers and the inbound data queues), taken to
-  the allocation of the tracker, a request waits at most 219, 195 and 240
-  cycles against 128 on seeds 1 to 3, and the highest class 96, 93 and 105
-  cycles against 32 (before this rework 232, 238 and 226, and 108, 95 and
-  99). The slices allocate 18,548, 19,120 and 18,734 requests in the
-  10,000 measured cycles, against about 15,400 before, and a tracker lives
-  84 to 88 cycles on average, against about 105. On seed 1 the mean wait is
-  18.5 cycles in class 0, 9.4 in class 1, 6.4 in class 2 and 5.2 in class 3.
-  Class 3 is never retried, and its worst request (96 cycles) spent 87 of
-  them in its port's adapter, 48 of those at the adapter's output with the
-  crossbar not ready, behind requests of the same port for a slice whose
-  crossbar queue was full. The worst request of class 0 (219 cycles) spent
-  90 from RETRY to its credit grant and 59 from the grant to its
-  allocation, 54 of those with its re-send in the adapter and crossbar
-  again (``make test TESTS=tb_top_saturation``, which prints both
-  breakdowns).
-* ``tb_top_saturation`` reported reference model errors with the earlier
-  model (back-invalidations tied to a request of another set, and dirty
-  values that never reached memory at the quiet point). With the present
-  model no seed finds one.
-* ``tb_top_saturation_caching`` was not run to its end on the merged design
-  of this round: its three seeds reached the 1,200 s wall-clock limit on a
-  machine loaded by a CI run. The figures below are those of the design
-  before the request path rework.
-  ``tb_top_saturation_caching`` fails on every seed since its wait is taken
-  to the allocation of the tracker: a request waits at most 190, 144 and 141
-  cycles against 128, and the highest class 93, 73 and 65 cycles against 32.
-  The port's own figure, first send to last re-send, is 123, 108 and 123
-  cycles, under the 128 cycles on every seed, and the test passed on that
-  figure before (112, 118 and 125 cycles, with little margin and only on
-  those random streams). The design before credit grants could count
-  ack-only trackers, measured to the allocation by the same test, waits at
-  most 143, 121 and 165 cycles, and 63, 62 and 57 in the highest class, so
-  it fails the new measure on every seed as well. The test is therefore a
-  known issue again. Its earlier passes rested on a measure that stopped at
-  the port's last re-send and left out the wait behind the crossbar and at
-  the slice input.
-* ``tb_top_streaming`` fails because the streaming target is missed, at
-  88.0 % of the AXI read bandwidth against 90 % (seed 1, on the merged design:
-  the filter's read stage, trackers freed at their last message, credit
-  grants from free trackers only, class 3 granted first and reservations of
-  2, 2 and 4 trackers at reset, inbound data queued per port and slice; the
-  clean-clone run of ``make ci``). A tracker lives 118.6 to 120.3 cycles on
-  average per slice, of which 107.6 to 108.2 are the memory read, and the
-  port's round trip is 136.5 to 150.8 cycles per slice against the 142 that
-  64 reads outstanding allow at 90 %. The rest is the wait for a tracker:
-  1,730 of 2,654 class 0 requests and 1,277 of 2,633 class 1 requests were
-  retried, and a class 0 request waited 22.4 cycles on average from RETRY to
-  its grant and 5.9 from the grant to its allocation, 34.9 in all. This is
-  the second attempt at the reworked request path, so the miss stands with
-  this figure. Earlier in this round the figure was 82.4 % with the credit
-  grant changes alone, and 81.7 % before the rework.
-  A probe with reset reservations of 1, 1 and 2 trackers (not committed)
-  reached 86.9 % on seed 1, with more of the class 0 and 1 requests retried
-  than before, and ``tb_top_saturation`` gave 76, 86 and 72 cycles for the
-  highest class and 172, 288 and 129 for every class on seeds 1 to 3. The
-  reset values were left at 2, 2 and 4.
-  Every port keeps 64 requests outstanding, so 90 % needs a mean read latency of at most 142
-  cycles. With the earlier reset reservations (16 trackers per slice held
-  back from class 0) about a fifth of the requests, almost all of class 0,
-  were retried. With every request in class 3 a trial reached about 81
-  %. Three attempts were made (credit aging, whole-line grants in the crossbar
-  and an earlier first-beat read, 74.9 % to 76.7 %, then per-slice request
-  queues in the crossbar, 78.4 %, then credit grants that count trackers
-  waiting only for their comp-ack, 81.0 %, and 81.7 % with both changes
-  merged), and the miss stands. Direct
-  forwarding of memory read data, measured before the credit change, gave
-  77.9 % against 78.4 %, so it does not close the gap. A build of the test
-  with counters in the outbound checker (not committed) found that the
-  testbench memory returns only 44 to 50 % of the lines with their two beats
-  back to back, because it interleaves the beats of different IDs, and that
-  22 to 38 % of the lines per slice were forwarded. The others found the
-  port's send queue in use or its outbound queue without room for a line.
-* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail, because R carries
-  0.958 (large) and 0.815 (small) beats per cycle against the
-  specification's one, with four IDs interleaved in bursts of eight lines
-  (seed 1, ``make test TESTS=tb_top_io_ids`` and ``TESTS=tb_top_io_ids_small``
-  on the bridge with the 16-burst limit and one line request per FIXED
-  burst). W carries 1.000 on both. Before that change the figures were 0.869
-  and 0.805. A build of the test with counters (not committed, R at 0.937
+* ``tb_top_saturation`` misses both tracker-wait targets on every seed of 1
+  to 24 but seed 4, which meets the 128-cycle bound (see Targets and the
+  table of tracker waits). The worst class 3 request of each seed spent 28
+  to 135 cycles between its first send at the port and the crossbar
+  handshake, in the port adapter's request buffer, which is served in
+  order. It was itself held at the buffer's output, with the crossbar not
+  ready, for at most 50 of those cycles, so most of the time went to
+  earlier requests of its port. The class has no effect there, and class 3
+  is never retried. On every seed the longest wait of any class is that of
+  a retried request of class 0, 1 or 2. Its time goes to the slice input,
+  the retry and the wait for its credit grant, and to the granted re-send's
+  second pass through the adapter and the crossbar, which took up to 121
+  cycles (seed 16) while its tracker was reserved. Two attempts at the
+  reworked request path did not meet the targets. The reference model finds
+  no error on any seed.
+* ``tb_top_saturation_caching`` misses the highest-class target on seeds
+  1, 4, 5, 9, 11, 13, 15 and 16 of seeds 1 to 16 (33 to 57 cycles) and meets
+  the 128-cycle bound on all of them. Its runs of seeds 2, 3, 6, 7 and 8
+  under ``make test`` pass, and are reported as known issues that now pass.
+* ``tb_top_streaming`` fails on every seed because the streaming target is
+  missed, at 82.2 % to 89.5 % of the AXI read bandwidth against 90 % (seeds
+  1 to 8). Every port keeps 64 requests outstanding, so 90 % needs a port
+  round trip of at most 142 cycles. On seed 1 a tracker lives 120.6 to
+  121.3 cycles on average per class, of which 108.4 to 109.1 are the memory
+  read, and the round trip is 143.1 to 145.2 cycles. The rest is the wait
+  for a tracker: 1,790 of 2,678 class 0 requests and 1,211 of 2,599 class 1
+  requests were retried, and a class 0 request waited 35.1 cycles on average
+  for its tracker. On seed 2 the random line pool loads slice 0 most, and a
+  read there waits 91 cycles for a tracker on average. Two attempts at the
+  reworked request path did not meet the target. The testbench memory
+  interleaves the beats of different IDs, so it returns only about half of
+  the lines with their two beats back to back.
+* ``tb_top_io_ids`` and ``tb_top_io_ids_small`` fail on every seed, because
+  R carries 0.919 to 0.958 beats per cycle on the large build and 0.806 to
+  0.821 on the small one (seeds 1 to 8, ``make test TESTS=tb_top_io_ids``
+  and ``TESTS=tb_top_io_ids_small``) against the specification's one, with
+  four IDs interleaved in bursts of eight lines. W carries 1.000 on every
+  seed of both. A build of the test with counters (not committed, R at 0.937
   on the large build, before the write data slots were merged with the
   entries) shows that
   read data reaches the bridge only as fast as its lines are requested, and
@@ -3782,8 +3794,7 @@ Weaknesses:
   limit of 64 in ``slice_flows`` it allows 208 cycles and leaves the
   128-cycle target to ``tb_top_saturation``. Whether a test makes a request
   urgent or a port and class overdue was not counted. ``tb_top_saturation``
-  seed 1 gives the same tracker waits as before the guard (164 cycles for
-  every request, 103 for class 3), and ``unit_arb_hazard`` seeds 2 and 3 and
+  gives the waits listed under Targets, and ``unit_arb_hazard`` seeds 2 and 3 and
   ``unit_arb_hazard_small`` seed 1 made credit grants ahead of class 3 that
   its model had to allow, so the overdue rule is exercised there.
 * While the chosen urgent request waits for its set to clear, no other port

@@ -144,13 +144,13 @@ each step, and the tool versions, are given in `tools/README.rst`.
 
 | target | required | measured | measured by |
 |---|---|---|---|
-| unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles | `slice_flows`, `tb_top_latency` (`make test`) |
-| owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port | `slice_flows`, `tb_top_latency` (`make test`) |
-| streaming reads from four ports | 90 % of AXI read bandwidth | 87.5 % on the final design, seed 1 (missed after two attempts at the reworked request path; 88.0 % at the start of the request path work, 81.7 % before it) | `tb_top_streaming` (`make test`) |
-| highest QoS class wait for a tracker | at most 32 cycles | 103 cycles on seed 1 with 256 in flight on the final design (missed after two attempts at the reworked request path; 79, 113 and 107 on seeds 1 to 3 before the bridge, tracker and timing changes of the last work, whose seeds 2 and 3 were not run), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
-| any request's wait for a tracker | at most 128 cycles | 164 cycles on seed 1 with 256 in flight on the final design (missed after two attempts; 179, 251 and 239 on seeds 1 to 3 before the last work), first send at the port to the allocation of the tracker | `tb_top_saturation` (`make test`) |
-| a slow port beside streaming ports | others keep their rate | 97 to 99 % of their own rate | `tb_top_slow_port` (`make test`) |
-| one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R 0.958 (large) and 0.815 (small), W 1.000 on both, with R interleaving bursts of different IDs at line boundaries (R missed after two attempts; read data reaches the bridge only as fast as the 16 bursts in flight are answered) | `tb_top_io_ids` (`make test`) |
+| unloaded miss, acceptance at the slice to AR valid | at most 6 cycles | 5 cycles, the same on seeds 1 to 8 | `slice_flows`, `tb_top_latency` (`make test` runs seed 1, and seeds 2 to 8 were run with `tb_top_latency.seeds` set on the command line) |
+| owned read, acceptance at the slice to its snoop | at most 6 cycles | 5 cycles to the slice output, 6 at the owner's port, the same on seeds 1 to 8 | `slice_flows`, `tb_top_latency` (as above) |
+| streaming reads from four ports | 90 % of AXI read bandwidth | missed on every seed: 82.2 % at worst over seeds 1 to 8 (seed 2), 89.5 % at best (seed 7) | `tb_top_streaming` (`make test`) |
+| highest QoS class wait for a tracker | at most 32 cycles | missed on every seed: 136 cycles at worst over seeds 1 to 8 (seed 3), and 145 over seeds 1 to 24 (seed 18), from the first send at the port to the allocation of the tracker, with 255 requests in flight on average | `tb_top_saturation` (`make test`; seeds 9 to 24 with `tb_top_saturation.seeds` set on the command line) |
+| any request's wait for a tracker | at most 128 cycles | missed: 212 cycles at worst over seeds 1 to 8 (seed 3), and 287 over seeds 1 to 24 (seed 14), counted the same way. Seed 4 alone of the 24 stays within the bound (124 cycles) | `tb_top_saturation` (`make test`; seeds 9 to 24 as above) |
+| a slow port beside streaming ports | others keep their rate | 98.8 to 100.4 % of their own rate over seeds 1 to 8 (98.9 to 100.3 % on the small build) | `tb_top_slow_port` (`make test`) |
+| one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R missed: 0.919 beats per cycle at worst over seeds 1 to 8 on the large build (seed 4, 0.958 at best) and 0.806 on the small build (seed 2, 0.821 at best). W 1.000 on every seed of both. R interleaves bursts of different IDs at line boundaries, and read data reaches the bridge only as fast as the 16 bursts in flight are answered | `tb_top_io_ids` (`make test`) |
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 97.5 % of lines (1,720 of 1,764), 95.3 % of branch arms (1,237 of 1,298), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 48 rows (30, 2 of the atomic ALU, 16 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 44 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
