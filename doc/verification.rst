@@ -2201,16 +2201,14 @@ build unless stated.
        grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
        120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
        the atomic ALU. After layout, missed: the whole builds are not laid
-       out. Of the units of the small build at the present RTL,
-       ``ihn_memif`` and ``ihn_cport`` meet setup and hold at both corners
-       (setup 367.7 and 131.4 ps at the slow corner, hold 4.8 and 14.6 ps
-       at the fast one), ``ihn_regs`` misses hold at the fast corner by
-       1.4 ps, ``ihn_arb`` misses setup by 85.9 ps and hold by 2.2 ps, and
-       ``ihn_iobridge`` was left with 1,204 router DRC violations and not
-       timed after routing. At the older RTL of 3f54721, ``ihn_hazard``,
-       ``ihn_decide`` and ``ihn_snoop`` met both corners, ``ihn_tracker``
-       missed setup by 50.4 ps and ``ihn_sf`` was left with 5,526 router
-       DRC violations (see Known issues)
+       out. Of the ten units of the small build, each laid out at the
+       present RTL, ``ihn_cport``, ``ihn_memif`` and ``ihn_hazard`` meet
+       setup and hold at both corners, ``ihn_regs``, ``ihn_arb``,
+       ``ihn_decide`` and ``ihn_snoop`` miss hold at the fast corner by 1.4,
+       1.6, 11.1 and 0.4 ps, ``ihn_arb`` and ``ihn_tracker`` miss setup by
+       84.3 and 48.7 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
+       5,718 and 1,519 router DRC violations and not timed after routing
+       (see Known issues)
 
 Tracker waits under the saturation load
 ---------------------------------------
@@ -3109,125 +3107,62 @@ Failing tests and missed targets:
   build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
   its ports, which no slice-level budget has set, so its figures do not
   stand for the whole top.
-* ``ihn_tracker``, ``ihn_hazard``, ``ihn_decide``, ``ihn_snoop`` and
-  ``ihn_sf`` were last laid out at the RTL of 3f54721, with the earlier
-  SDC that gave the port delays against the ideal clock. This round's fixes
-  to the interface rules (from 879d97c on) did not touch their files. Their
-  files did change after 3f54721, though: 18 commits to the tracker's files
-  (the beat claims, the spare line and the snoop-data write among them), 7
-  to the snoop engine (the snoop sink among them), 4 to the hazard unit (the
-  comp-ack table and the tracker lines held in the pending-line CAM), 4 to
-  the filter (its read stage and the s4 pick) and 2 to the decide stage,
-  besides 4 to the shared package and 4 to the library. Their layout
-  figures are therefore those of an older RTL and SDC, and none of the five
-  has been laid out again.
-* ``ihn_tracker`` of the small build, at the RTL of 3f54721, missed setup
-  after layout by 50.4 ps at the slow corner (-1,189 ps total over 84
-  endpoints, ``make pnr PNR_TOP=ihn_tracker``). Every failing path found
-  ran from the input ``dp_trk_send_ready[0]`` to the outputs
-  ``trk_dp_send[*]`` (-50.4 to -33.2 ps), which in the unit alone takes 30 %
-  of the period at each end. In the whole top this is a path from the data
-  path through the tracker and back, whose real budget only a layout of the
-  slice can give. Hold was met at the fast corner with 10.5 ps
-  (``history_set_q`` shift registers).
-* ``ihn_arb`` of the small build, laid out at 6461cbc, misses setup by
-  85.9 ps at the slow corner (-13,487 ps total over 229 endpoints, ``make
-  pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every failing endpoint is an
-  output, and the worst paths run from the inputs ``xbar_arb_req[228]`` and
-  ``xbar_arb_req[95]`` to the s0 operation ``arb_sf_op_s0`` (-85.9 to
-  -84.4 ps over the ten worst), input to output through the unit with 30 %
-  of the period at each end. The register endpoints meet setup, the worst
-  with 32.4 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
-  The arbiter also misses hold at the fast corner by 2.2 ps (-5.4 ps total
-  over 4 endpoints), on the new RESEND outputs, each driven straight from
-  its flop: ``arb_regs_resend_err`` (-2.2 ps), ``arb_regs_resend_txn[5]``
-  (-1.6 ps) and ``arb_regs_resend_port[0]`` and ``[1]`` (-1.4 and -0.2 ps).
-  The clock tree reaches those flops about 68 ps after the clock pin at the
-  fast corner, where the SDC's virtual clock assumes 150 ps, so the 35 ps
-  minimum output delay is not covered. At 3f54721 the arbiter missed setup
-  by 48.8 ps on the same kind of path and met hold.
-* ``ihn_regs`` of the small build, laid out at 4eecb9d (its RTL is the
-  same at 6461cbc), meets setup with 331.5 ps at the slow corner but misses
-  hold at the fast corner by 1.4 ps (-3.9 ps total over 3 endpoints,
-  ``make pnr PNR_BUILD=small PNR_TOP=ihn_regs``). The three paths run from
-  each caching port's ``g_cport[*].u_port.sweep_q`` straight to the output
-  ``regs_slc_cfg[0]`` to ``[2]`` (-1.4, -1.4 and -1.1 ps), the same case
-  as the arbiter's RESEND outputs, with the flops clocked about 73 ps after
-  the clock pin. Hold repair after clock tree synthesis found no violation,
-  and the flow runs no repair after routing (``SKIP_INCREMENTAL_REPAIR``).
-  At 3f54721, with the port delays against the ideal clock, the register
-  block met hold with 11.4 ps.
-* ``ihn_memif`` of the small build missed hold after layout at 3f54721 by
-  100.4 ps at the slow corner and 63.3 ps at the fast one, on 21 endpoints
-  from the AXI R inputs straight into the read register, because the ports'
-  minimum input delay of 2 % of the period (35 ps) was given against the
-  ideal clock while the clock tree brought the capturing flop's clock some
-  154 ps later, and hold repair stopped at its buffer limit (RSZ-0508). The
-  layout SDC now gives the port delays against a virtual clock whose source
-  latency is the expected insertion delay of 150 ps (see the port timing in
-  the interface specification). With it and the memory interface's edge
-  registers, ``make pnr PNR_BUILD=small PNR_TOP=ihn_memif`` at 6461cbc meets
-  setup and hold at both corners: setup 367.7 ps and hold 31.8 ps at the
-  slow corner, setup 791.9 ps and hold 4.8 ps at the fast one (the read data
-  register ``r_q`` to the outputs ``mem_dp_rd_data``), no failing endpoint,
-  24,094 cells, no routing violation, and the routed netlist proved
-  equivalent to the RTL.
-* ``ihn_cport`` (port 0) of the small build missed hold after layout at
-  3f54721 by 99.6 ps at the slow corner and 58.0 ps at the fast one, on 157
-  endpoints from the crossbar's data inputs ``xbar_cp_dat[*]`` into the
-  outbound data register ``u_dat_tx.out_data_q``, the same fault of the port
-  budget as in ``ihn_memif``. With the virtual clock of the layout SDC,
-  ``make pnr PNR_BUILD=small PNR_TOP=ihn_cport`` at 4eecb9d (its RTL is the
-  same at 6461cbc) meets setup and hold at both corners: setup 131.4 ps and
-  hold 21.2 ps at the slow corner, setup 401.1 ps and hold 14.6 ps at the
-  fast one, no failing endpoint, 15,800 cells, no routing violation, and the
-  routed netlist proved equivalent to the RTL.
-* ``ihn_iobridge`` (port 0) of the small build, laid out at 6461cbc
-  (``make pnr PNR_BUILD=small PNR_TOP=ihn_iobridge``), does not route clean.
-  It has 132,013 cells at synthesis and 152,186 after layout, with 18
+* Every unit named above is laid out at the present RTL (see the README's
+  Layout for the commit of each run). A unit laid out alone has a clock
+  tree of its own, which reaches its flops about 70 ps after the clock pin
+  at the fast corner (about 490 ps in ``ihn_iobridge``), while the layout
+  SDC's virtual clock assumes 150 ps for the partner at every port. Outputs
+  driven straight from a flop therefore see their minimum output delay
+  uncovered by up to 80 ps less the flop's own delay, and the flow runs no
+  hold repair after routing (``SKIP_INCREMENTAL_REPAIR``).
+* ``ihn_tracker`` misses setup by 48.7 ps at the slow corner (-308.1 ps
+  total over 22 endpoints, ``make pnr PNR_BUILD=small
+  PNR_TOP=ihn_tracker``). The failing paths run from the input
+  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-48.7 ps at worst)
+  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-45.6 ps),
+  input to output through the unit with 30 % of the period at each end. In
+  the whole top these are paths from the data path and the hazard unit
+  through the tracker and back, whose real budget only a layout of the
+  slice can give. Hold is met at the fast corner with 11.0 ps.
+* ``ihn_arb`` misses setup by 84.3 ps at the slow corner (-14,386 ps total
+  over 233 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every
+  failing endpoint is an output, and the worst paths run from the request
+  input ``xbar_arb_req[167]`` to the s0 operation ``arb_sf_op_s0``, input
+  to output through the unit. The register endpoints meet setup, the worst
+  with 45.8 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
+  It also misses hold at the fast corner by 1.6 ps on one endpoint, the
+  output ``arb_regs_resend_err`` driven straight from its flop.
+* ``ihn_decide`` misses hold at the fast corner by 11.1 ps (-412.3 ps total
+  over 46 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_decide``), on
+  the outputs ``dec_trk_start_s5`` driven straight from ``start_q``.
+  ``ihn_snoop`` misses it by 0.4 ps (-0.7 ps over 3 endpoints), on
+  ``snp_regs_err_htags`` from ``g_err_htag[1].err_htag_q``. ``ihn_regs``,
+  laid out at 4eecb9d, misses it by 1.4 ps (-3.9 ps over 3 endpoints), on
+  ``regs_slc_cfg[0]`` to ``[2]`` from each caching port's ``sweep_q``. All
+  three meet setup at both corners.
+* ``ihn_sf`` does not route clean (``make pnr PNR_BUILD=small
+  PNR_TOP=ihn_sf``). It has 24,575 cells at synthesis and 68 register-file
+  macros, at 47.3 % utilization after placement. The router stopped after
+  eight rounds with 5,718 violations, and the final report refused to
+  extract the layout (RCX-0577), so no timing or power was measured after
+  routing and ``syn/check_layout.py`` did not run. At global routing the
+  estimate met setup with 249.2 ps at the slow corner and missed hold by
+  4.1 ps. The routed netlist was proved equal to the RTL by ``make
+  pnr-equiv-small PNR_TOP=ihn_sf``, with an x of the RTL taken as any
+  value. Its earlier layouts, at older RTL, left 5,073 to 5,526 violations,
+  most of them spacing faults on M4, the layer of the macros' pins. We have
+  not tried other macro placements or a lower utilization.
+* ``ihn_iobridge`` (port 0) does not route (``make pnr PNR_BUILD=small
+  PNR_TOP=ihn_iobridge``). It has 132,014 cells at synthesis and 18
   register-file macros (eight of 128x64 in the read data buffer and ten of
-  64x64 in the write side's RAMs), in a core of 48,731 um2 at 48.5 %
-  utilization. The router stopped after four rounds, once the count no
-  longer fell, with 1,204 violations on 154,049 nets: 554 metal spacing,
-  300 shorts, 259 end-of-line keep-out, 50 end-of-line spacing, 35 cut
-  spacing, 3 corner spacing and 3 cut shorts, nearly all on M4 and M5. The
-  five worst places lie along the left edge of the read buffer's macros at
-  x = 15.4 um, where pins or wires are hemmed in, in a channel of 4.9 um
-  between two columns of macros. The final report then refused to extract the routed design (282
-  faults), so no timing or power was measured after routing and
-  ``syn/check_layout.py`` did not run. A second run gave an identical
-  routed design. At global routing the estimate met setup with 34.9 ps at
-  the slow corner and missed hold by 39.5 ps on 148 endpoints (the worst
-  from ``xbar_io_rsp[8]`` into ``u_wr.u_go_queue.entry_q[41][4]``), after
-  hold repair had added 11,951 buffers. The clock tree has a latency of 220
-  to 463 ps (242 ps of skew) and after routing reaches most registers at
-  about 490 to 500 ps, some 340 ps later than the 150 ps of the SDC's
-  virtual clock, so the bridge's port paths carry an offset that a tree of
-  the whole top need not have. The routed
-  netlist was proved equal to the RTL by ``make pnr-equiv-small
-  PNR_BUILD=small PNR_TOP=ihn_iobridge``, with an x of the RTL taken as any
-  value, as the reference findings name one. At 3f54721 the bridge had 4
-  macros and 126,868 cells at synthesis, routed clean, and missed hold by
-  285.2 ps and setup by 2.8 ps with the port delays against the ideal
-  clock.
-* ``ihn_sf`` of the small build (24,962 cells and 68 register-file macros,
-  ``make pnr PNR_TOP=ihn_sf``), at the RTL of 3f54721, did not route clean.
-  With the flow's 64 iterations the router still had 4,685 violations after
-  iteration 7, and its report after iteration 5 held 5,073, 4,323 of them
-  Fixed Spacing on M4, the layer of the macros' pins, where the standard
-  cells have no shapes. That run was stopped for time. A second run from
-  global routing, with the router ended after 10 iterations
-  (``DETAILED_ROUTE_END_ITERATION=10`` given to the flow's make), left 5,526
-  violations (2,587 metal spacing, 959 and 888 end-of-line rules, 627
-  shorts, 374 corner spacing and a few more), and the final report then
-  refused to extract the layout (RCX-0577, 641 faults), so no setup or hold
-  slack was measured after routing. At global routing the estimate met
-  setup at the slow corner with 0.06 ps. The bridge at 6461cbc now shows
-  the same kind of fault with 18 macros, where its 4 macros at 3f54721
-  routed clean, so the fault may come from macros packed closely rather
-  than from the macros themselves. The whole top holds the same filter RAMs
-  and may meet it too. We have not yet tried other macro placements or a
-  lower utilization.
+  64x64 in the write side's RAMs), at 46.4 % utilization after placement.
+  The router stopped after four rounds with 1,519 violations and nets left
+  unrouted, so the flow ended in detailed routing. No timing, power or
+  equivalence was measured on a routed netlist of the present RTL. At
+  global routing the estimate met setup with 36.2 ps at the slow corner and
+  missed hold by 33.2 ps. Its layout at 6461cbc, whose RTL differed only in
+  the bridge's rule-field registers and the give-back field that the bridge
+  drives low, routed with 1,204 violations and was proved equal to its RTL.
 
 Features not built yet: none beyond the layouts above.
 

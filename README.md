@@ -154,8 +154,8 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 97.5 % of lines (1,720 of 1,764), 95.3 % of branch arms (1,237 of 1,298), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 48 rows (30, 2 of the atomic ALU, 16 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 44 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build: at 6461cbc (`ihn_cport` and `ihn_regs` run at 4eecb9d, where their RTL is the same) `ihn_cport` and `ihn_memif` met, `ihn_regs` -1.4 ps hold at BC, `ihn_arb` -85.9 ps setup and -2.2 ps hold, `ihn_iobridge` left with 1,204 router DRC violations and not timed after routing; at 3f54721, with the earlier SDC, `ihn_hazard`, `ihn_decide` and `ihn_snoop` met, `ihn_tracker` -50.4 ps setup, `ihn_sf` left with 5,526 router DRC violations (missed; the five units of 3f54721 have changed since, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
-| routed netlist equal to the RTL | proved | the ten units laid out proved (registers free, mode replace, and for `ihn_sf` and `ihn_iobridge` an x of the RTL taken as any value), five of them at 6461cbc; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit`, and for `ihn_iobridge`, whose layout stopped at the final report, `make pnr-equiv-small PNR_TOP=ihn_iobridge` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL: `ihn_cport`, `ihn_memif` and `ihn_hazard` met; `ihn_regs`, `ihn_arb`, `ihn_decide` and `ihn_snoop` -1.4, -1.6, -11.1 and -0.4 ps hold at BC; `ihn_arb` -84.3 ps and `ihn_tracker` -48.7 ps setup at WC; `ihn_sf` left with 5,718 and `ihn_iobridge` with 1,519 router DRC violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| routed netlist equal to the RTL | proved | nine of the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); `ihn_iobridge` has no routed netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit`, and for `ihn_sf`, whose layout stopped at the final report, `make pnr-equiv-small PNR_TOP=ihn_sf` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -140.5 ps worst, -52,665 ps total over 1,539 of 127,050 endpoints; large build: -329.1 ps worst, -2,321,911 ps total over 34,024 of 408,559 endpoints; the worst paths of both run from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts; -142.2 and -210.2 ps before this round's second beat place and starvation guard). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
@@ -192,45 +192,48 @@ builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
 tried and did not get through global placement on the shared machine (see
 the known issues), and ten units of the small build have been laid out.
 
-Five units are laid out at the present RTL, one at a time with four
-threads: `ihn_memif`, `ihn_arb` and `ihn_iobridge` at commit 6461cbc, and
-`ihn_cport` and `ihn_regs` at 4eecb9d, where the RTL of those two units is
-the same as at 6461cbc and at the head of main. Only
-`ihn_cport` and `ihn_memif` pass every check. `ihn_regs` and `ihn_arb`
-miss hold at the fast corner by 1.4 and 2.2 ps, on outputs driven
-straight from a flop, and `ihn_arb` misses setup by 85.9 ps from its
-request inputs to its s0 operation output. In `ihn_iobridge`, which now
-holds 18 register-file macros, the router left 1,204 DRC violations, so
-its final report did not run and it was not timed after routing. Its
-routed netlist was then proved equal to the RTL by `make pnr-equiv-small
-PNR_TOP=ihn_iobridge`. The failing paths are listed in the known issues.
+Ten units of the small build are laid out at the present RTL, one at a
+time. `ihn_cport` and `ihn_arb` were laid out at commit 47c3eeb,
+`ihn_tracker` at 2176398, and `ihn_hazard`, `ihn_decide`, `ihn_snoop`,
+`ihn_sf` and `ihn_iobridge` at 12bef2c, where the RTL of each is that of
+the head of main. `ihn_memif` and `ihn_regs` were laid out at 6461cbc and
+4eecb9d. Their own files and the library are unchanged since, and the one
+field that the shared package gained since (the give-back flag of a
+request) is used by neither. No ECO was made, so no ECO script or patch
+exists, and every row below is a full run.
 
-The other five units (`ihn_tracker`, `ihn_hazard`, `ihn_decide`,
-`ihn_snoop` and `ihn_sf`) were laid out at the RTL of 3f54721, with the
-earlier SDC, which gave the port delays against the ideal clock. All five
-have changed since (18 commits to the tracker's files, 7 to the snoop
-engine, 4 each to the hazard unit and the filter, 2 to the decide stage,
-and the shared package and library), so their rows stand for an older RTL
-and SDC.
+`ihn_cport`, `ihn_memif` and `ihn_hazard` pass every check. `ihn_regs`,
+`ihn_arb`, `ihn_decide` and `ihn_snoop` miss hold at the fast corner by
+1.4, 1.6, 11.1 and 0.4 ps on outputs driven straight from a flop, whose
+clock arrives about 70 ps after the clock pin while the layout SDC's
+virtual clock assumes 150 ps. `ihn_arb` misses setup by 84.3 ps from its
+request inputs to its s0 operation output, and `ihn_tracker` by 48.7 ps
+from the data path's send ready to its send outputs, both input to output
+through the unit alone with 30 % of the period at each end. The router left
+5,718 DRC violations in `ihn_sf`, whose final report then did not run, and
+1,519 in `ihn_iobridge` with nets unrouted, so that run stopped in detailed
+routing. Neither was timed after routing. The routed netlist of `ihn_sf`
+was proved equal to the RTL by `make pnr-equiv-small PNR_TOP=ihn_sf`, and
+`ihn_iobridge` has no routed netlist of the present RTL. The failing paths
+are listed in the known issues.
 
 Power is the vectorless estimate of the final report. Cell counts leave
-out fillers, taps and end caps. The count of `ihn_sf` is that of
-synthesis, and the area figures of `ihn_iobridge` were read from its
-routed design in the way the summary counts them, because neither final
-report ran.
+out fillers, taps and end caps. The counts of `ihn_sf` and `ihn_iobridge`
+are those of synthesis, and their utilization is that of detailed
+placement, because neither final report ran.
 
 | `make pnr PNR_BUILD=small PNR_TOP=` | RTL | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ihn_cport` | 4eecb9d | 15,800 | 0 | 4,312 | 49.2 % | 131.4 / 401.1 ps | 21.2 / 14.6 ps | 3.1 / 5.0 mW | all 16,662 nets, 0 | proved |
+| `ihn_cport` | 47c3eeb | 15,425 | 0 | 4,312 | 48.5 % | 170.6 / 418.1 ps | 12.5 / 9.1 ps | 3.1 / 5.0 mW | all nets, 0 | proved |
 | `ihn_regs` | 4eecb9d | 11,207 | 0 | 3,295 | 49.4 % | 331.5 / 496.5 ps | 21.6 / -1.4 ps (missed) | 2.3 / 3.8 mW | all 12,038 nets, 0 | proved |
 | `ihn_memif` | 6461cbc | 24,094 | 0 | 6,974 | 47.4 % | 367.7 / 791.9 ps | 31.8 / 4.8 ps | 6.2 / 10.1 mW | all 24,788 nets, 0 | proved |
-| `ihn_arb` | 6461cbc | 9,399 | 0 | 2,563 | 49.5 % | -85.9 / 282.3 ps (missed) | 28.5 / -2.2 ps (missed) | 2.2 / 3.6 mW | all 10,119 nets, 0 | proved |
-| `ihn_iobridge` | 6461cbc | 152,186 | 18 | 48,731 | 48.5 % | not timed after routing (+34.9 ps at WC, estimated at global routing) | not timed after routing (-39.5 ps worst, 148 endpoints, estimated at global routing) | not measured after routing (87 / 104 mW estimated at global routing) | 154,049 nets, 1,204 DRC violations (missed) | proved (`make pnr-equiv-small`), with an x of the RTL taken as any value |
-| `ihn_tracker` | 3f54721 | 46,803 | 0 | 11,397 | 50.9 % | -50.4 / 295.3 ps (missed) | 50.1 / 10.5 ps | 11.6 / 18.9 mW | all nets, 0 | proved |
-| `ihn_hazard` | 3f54721 | 11,391 | 0 | 3,190 | 47.4 % | 26.2 / 347.6 ps | 38.2 / 9.9 ps | 2.0 / 3.3 mW | all nets, 0 | proved |
-| `ihn_decide` | 3f54721 | 1,399 | 0 | 225 | 65.9 % | 79.9 / 369.6 ps | 16.7 / 11.0 ps | 0.17 / 0.28 mW | all nets, 0 | proved |
-| `ihn_snoop` | 3f54721 | 13,487 | 0 | 3,700 | 49.1 % | 12.9 / 632.1 ps | 47.7 / 14.0 ps | 6.2 / 10.2 mW | all nets, 0 | proved |
-| `ihn_sf` | 3f54721 | 24,962 | 68 | 50,160 | 49 % | not timed after routing (+0.06 ps at WC, estimated at global routing) | not timed | not measured | 5,526 DRC violations (missed) | proved, with an x of the RTL taken as any value |
+| `ihn_arb` | 47c3eeb | 9,603 | 0 | 2,610 | 49.3 % | -84.3 / 277.5 ps (missed) | 30.0 / -1.6 ps (missed) | 2.1 / 3.5 mW | all nets, 0 | proved |
+| `ihn_tracker` | 2176398 | 41,759 | 0 | 10,605 | 48.2 % | -48.7 / 299.7 ps (missed) | 19.5 / 11.0 ps | 10.6 / 17.4 mW | all nets, 0 | proved |
+| `ihn_hazard` | 12bef2c | 22,769 | 0 | 6,055 | 47.8 % | 68.9 / 363.3 ps | 53.3 / 1.7 ps | 3.0 / 4.8 mW | all nets, 0 | proved |
+| `ihn_decide` | 12bef2c | 1,543 | 0 | 242 | 67.4 % | 89.8 / 376.2 ps | 37.4 / -11.1 ps (missed) | 0.19 / 0.30 mW | all nets, 0 | proved |
+| `ihn_snoop` | 12bef2c | 16,473 | 0 | 4,604 | 47.7 % | 59.1 / 365.2 ps | 39.9 / -0.4 ps (missed) | 5.4 / 8.8 mW | all nets, 0 | proved |
+| `ihn_sf` | 12bef2c | 24,575 | 68 | not reported | 47.3 % | not timed after routing (+249.2 ps at WC, estimated at global routing) | not timed after routing (-4.1 ps, estimated at global routing) | not measured | 5,718 DRC violations (missed) | proved (`make pnr-equiv-small`), with an x of the RTL taken as any value |
+| `ihn_iobridge` | 12bef2c | 132,014 | 18 | not reported | 46.4 % | not timed after routing (+36.2 ps at WC, estimated at global routing) | not timed after routing (-33.2 ps, estimated at global routing) | not measured | nets left unrouted, 1,519 DRC violations (missed) | not run: no routed netlist |
 
 The gate-level tests pass on the small build's synthesized netlist of the
 present RTL (`make synth-netlist-small`, then `make pnr-gates`). Units
