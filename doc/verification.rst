@@ -2190,17 +2190,13 @@ build unless stated.
        ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
-     - missed at synthesis after two attempts, and not measured on the
-       whole builds after the third, whose reworked units, synthesized alone, meet the
-       clock but for 10.3 ps in the large build's data path (see Known
-       issues). Large build after the second attempt, as merged:
-       worst setup slack -243 ps, total -863,414 ps over 21,884 of 380,023
-       endpoints, and the synthesis tool's own estimate of the layout meets
-       the clock with 29 ps to spare. Small build, synthesized with the RAM
-       input registers but before direct forwarding and the counted credit
-       grants were merged: -714 ps, total -4,990,156 ps over 29,990 of
-       120,304 endpoints, and the estimate misses by 243 ps on stage a1 of
-       the atomic ALU. After layout, missed: the whole builds are not laid
+     - missed at synthesis after four attempts. On the present RTL the small
+       build's worst setup slack is -103.4 ps (-25,492 ps total over 893 of
+       127,302 endpoints) and the large build's -275.5 ps (-1,153,624 ps
+       over 22,807 of 409,227 endpoints), the large build's worst from a
+       tracker entry through the tracker unit's read request choice into
+       the memory interface's read line registers (``make synth
+       SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed: the whole builds are not laid
        out. Of the ten units of the small build, each laid out at the
        present RTL, ``ihn_cport``, ``ihn_memif`` and ``ihn_hazard`` meet
        setup and hold at both corners, ``ihn_regs``, ``ihn_arb``,
@@ -3040,19 +3036,18 @@ Failing tests and missed targets:
   slack of untouched units by 30 to 50 ps, so a single run measures a
   local fix only roughly.
 
-  With the second place per beat index and the arbiter's starvation guard
-  (the RTL of commit fd29105) the whole builds were synthesized once more.
-  ``make synth SYNTH_BUILD=small`` gives -140.5 ps, total -52,665 ps over
-  1,539 of 127,050 endpoints, 540,410 cells, 105,811 flops and 170 macros
-  in 120,954 um2, and ``make synth SYNTH_BUILD=large`` gives -329.1 ps,
-  total -2,321,911 ps over 34,024 of 408,559 endpoints, 1,772,995 cells,
-  334,596 flops and 628 macros in 419,575 um2. The worst paths of both
-  builds now run from a tracker entry's state register through the tracker
-  unit's read request choice, a chain of some 30 gates, into the memory
-  interface's line registers (``rd_line_q``), 119 ps worse than before on
-  the large build. The bridge's ``io_hn_aw`` path is no longer among the
-  small build's worst. Which of the two changes lengthened the read request
-  path was not traced, and the path was not registered in this round.
+  On the present RTL ``make synth SYNTH_BUILD=small`` gives -103.4 ps,
+  total -25,492 ps over 893 of 127,302 endpoints, 534,866 cells, 106,059
+  flops and 170 macros in 120,764 um2, and ``make synth SYNTH_BUILD=large``
+  gives -275.5 ps, total -1,153,624 ps over 22,807 of 409,227 endpoints,
+  1,771,577 cells, 335,256 flops and 628 macros in 419,713 um2. The large
+  build's worst paths run from a tracker entry's state register through the
+  tracker unit's read request choice, a chain of some 30 gates, into the
+  memory interface's line registers (``rd_line_q``). The small build's worst
+  run from the snoop engine's expected-answer register (``expect_q``) into
+  the tracker entries' state and claim registers (-103.4 to -84.8 ps) and
+  from the snoop engine's queue count into its issue arbiter (-101.4 ps).
+  The read request path was not registered.
 
   With the comp-ack table the trackers' victim snoop offer comes from
   registers and is picked from a registered copy of the ready flags, which

@@ -157,7 +157,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL: `ihn_cport`, `ihn_memif` and `ihn_hazard` met; `ihn_regs`, `ihn_arb`, `ihn_decide` and `ihn_snoop` -1.4, -1.6, -11.1 and -0.4 ps hold at BC; `ihn_arb` -84.3 ps and `ihn_tracker` -48.7 ps setup at WC; `ihn_sf` left with 5,718 and `ihn_iobridge` with 1,519 router DRC violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | nine of the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); `ihn_iobridge` has no routed netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit`, and for `ihn_sf`, whose layout stopped at the final report, `make pnr-equiv-small PNR_TOP=ihn_sf` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | final design, small build: -140.5 ps worst, -52,665 ps total over 1,539 of 127,050 endpoints; large build: -329.1 ps worst, -2,321,911 ps total over 34,024 of 408,559 endpoints; the worst paths of both run from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts; -142.2 and -210.2 ps before this round's second beat place and starvation guard). Alone: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -103.4 ps worst, -25,492 ps total over 893 of 127,302 endpoints, the worst from the snoop engine's expected-answer register into a tracker entry; large build: -275.5 ps worst, -1,153,624 ps total over 22,807 of 409,227 endpoints, the worst from a tracker entry through the tracker unit's read request choice into the memory interface's read line registers (missed after four attempts). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
 A clean-clone run of `.ci/run` of commit 37afe6b with an empty HOME, held
 to 2 cores, passed in 33.4 minutes and took 60.8 minutes of processor time,
@@ -169,13 +169,14 @@ see Cost of CI in `doc/verification.rst`).
 times it at the slow corner, outside CI. The slack above is that of the
 synthesized netlist, before the buffers of wide nets that synthesis leaves to
 layout. The known issues in `doc/verification.rst` list the worst paths and
-the register bits that synthesis finds constant (2,283 in the small build
-and 4,612 in the large one, traced by unit and not removed).
+the register bits that synthesis found constant in an earlier RTL (2,283
+in the small build and 4,612 in the large one, traced by unit and not
+removed).
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large (before the bridge's write slot and tracker store changes) | 1,753,570 | 418,744 | 170,984 | not recorded | 624 |
-| small (final design) | 517,339 | 118,847 | 45,956 | 104,346 | 170 |
+| large | 1,771,577 | 419,713 | 171,901 | 335,256 | 628 |
+| small | 534,866 | 120,764 | 45,956 | 106,059 | 170 |
 
 ## Layout
 
