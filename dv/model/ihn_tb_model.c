@@ -1872,6 +1872,16 @@ static int io_all_in(const io_req_t *k) {
   return 1;
 }
 
+/* Order of two unbound requests for a snoop of their line and kind. Two bridges serve their
+   requests of one line in any order, so the oldest request need not be the one snooped. A
+   request whose burst was answered can take no snoop answered later, so it goes first,
+   earliest answer first. */
+static int io_bind_before(const io_req_t *a, const io_req_t *b) {
+  if (a->done != b->done) return a->done;
+  if (a->done && a->answered != b->answered) return a->answered < b->answered;
+  return a->order < b->order;
+}
+
 /* A snoop answer: 1 when it belongs to an I/O line request */
 static int io_take_snoop(const snoop_t *s) {
   io_req_t *k = io_bound(s->htag), *pick = NULL;
@@ -1897,14 +1907,14 @@ static int io_take_snoop(const snoop_t *s) {
     io_tracker_moves(k);
   }
 
-  /* the oldest request of the line that would send this snoop */
+  /* the request of the line that would send this snoop and has the least time left for it */
   for (i = 0; i < MAX_IO_REQS; i++) {
     io_req_t *c = &io_reqs[i];
     if (!c->valid || c->placed || c->htag >= 0 || c->index != s->index) continue;
     if (s->cycle < c->accepted || (c->done && s->cycle > c->answered)) continue;
     io_predict(c->op, &lines[c->index], &pr);
     if (pr.canon[s->port] < 0 || snoop_native(s->port, pr.canon[s->port]) != s->native) continue;
-    if (!pick || c->order < pick->order) pick = c;
+    if (!pick || io_bind_before(c, pick)) pick = c;
   }
   if (!pick) return 0;
   if (verbose)
