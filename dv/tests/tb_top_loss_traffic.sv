@@ -55,6 +55,8 @@ module tb_top_loss_traffic;
         met[counting]++;
         $display("cycle %0d: port %0d loses its link with a request waiting at a slice input", cycle,
                  counting);
+      end else begin
+        $display("cycle %0d: port %0d loses its link", cycle, counting);
       end
       counting = -1;
     end
