@@ -2357,28 +2357,13 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` stay outside CI
-  (``make test`` only). With the forced completion's two mends (no TAG error
-  for beats of a lost session, one COMP after the write of a write-back
-  whose data is whole at the loss) and the reservation give-back merged,
-  seeds 1 to 4 of both builds pass, and so do seeds 5 to 8 of both builds,
-  which were run once and are not in the test list. Three faults of the
-  reference model were mended first:
-
-  - a lost port's dirty snoop data that the home may give up was still
-    expected in memory,
-  - a snoop of a request dropped with its link was taken for a
-    back-invalidation once an I/O write of its line under the same tracker
-    had been placed,
-  - the SNP_CLEAN of an I/O READ_ONCE was given to the oldest READ_ONCE of
-    its line, although a READ_ONCE of that line from the other bridge had
-    already been answered and needed it. The next SNP_CLEAN of the line,
-    answered after that answer, was then judged as a back-invalidation
-    (large build, seed 4, cycles 2734 and 6037). The model now gives such a
-    snoop to an answered request first, earliest answer first. The choice
-    is still a guess where the answered request could have been served
-    without snoops and the outstanding one could not.
-
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` run under
+  ``make test`` only, for time. They pass seeds 1 to 4 of both builds, and
+  seeds 5 to 8 of both builds, which were run once and are not in the test
+  list. The reference model gives the SNP_CLEAN of an I/O READ_ONCE to an
+  answered READ_ONCE of its line first, earliest answer first. That choice
+  is a guess where the answered request could have been served without
+  snoops and the outstanding one could not.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
