@@ -2357,13 +2357,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` run under
-  ``make test`` only, for time. They pass seeds 1 to 4 of both builds, and
-  seeds 5 to 8 of both builds, which were run once and are not in the test
-  list. The reference model gives the SNP_CLEAN of an I/O READ_ONCE to an
-  answered READ_ONCE of its line first, earliest answer first. That choice
-  is a guess where the answered request could have been served without
-  snoops and the outstanding one could not.
 * ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
   fails: the reference model places no dropped request by its snoops (home
   tag 0x06). It fails the same way on the RTL before the fixes to the link,
@@ -3160,6 +3153,13 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` run under
+  ``make test`` only, for time. They pass seeds 1 to 4 of both builds, and
+  seeds 5 to 8 of both builds, which were run once and are not in the test
+  list. The reference model gives the SNP_CLEAN of an I/O READ_ONCE to an
+  answered READ_ONCE of its line first, earliest answer first. That choice
+  is a guess where the answered request could have been served without
+  snoops and the outstanding one could not.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
