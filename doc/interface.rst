@@ -330,7 +330,11 @@ to the slice.
 Requests without a tracker are dropped with the link and never answered. The
 home finishes every tracker that waits on the
 port as if the port had answered: a snoop counts as answered without data, a
-comp-ack as received and write data as cancelled. Snoop data that the port
+comp-ack as received and write data that has not all arrived as cancelled.
+Write data whose beats were all sent before the acknowledge fell may still
+be taken whole, and its write then goes on as if the link had held, with
+COMP after the write's response. It is never written in part. Snoop data
+that the port
 still owes after an answer with data is given up as well, and a read or an
 atomic that waited for it reads memory instead. A write-back whose data is
 cancelled completes without a memory write. A write unique or an atomic
