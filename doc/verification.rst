@@ -3160,6 +3160,37 @@ Weaknesses:
   answered READ_ONCE of its line first, earliest answer first. That choice
   is a guess where the answered request could have been served without
   snoops and the outstanding one could not.
+* A slice drops without a TAG error every beat of a caching port whose link
+  was down in any of the four cycles before the beat reached the tracker's
+  check, so a beat with a bad home tag that a cluster sends in its last few
+  cycles before a loss is not recorded either. The window rests on the
+  inbound path's fixed delay of four cycles (``a_check_delay``) and on no
+  beat of a lost session entering the slice once the link is back, which
+  the adapter and the crossbar give today.
+* At a link loss, write data whose last beat reaches the tracker by the
+  cycle in which it sees the loss is written, while snoop data in the same
+  position is given up and its reader reads memory. The specification
+  allows both. In ``tb_top_loss_beats`` every round ended with the write
+  cancelled, so only ``tb_top_loss_wb_sweep`` (offsets 8 and later) and
+  ``slice_loss_writeback`` reach the written outcome.
+* A give-back of an unmapped opcode carries the request map entry's
+  operation field, and a RESEND record of it shows that field as its
+  OPCODE. The record can be seen only when software clears ``PERR_INFO``
+  between the adapter's OPCODE error and the slice's RESEND. The
+  specification does not say what that field holds, and no test reads it.
+* A granted re-send that a cluster sends without a REQ credit is dropped
+  as a CREDIT error and keeps its reservation until the port's link falls,
+  as the specification says.
+* The slice arbiter's proofs hold every link up, so the arbiter's hold of a
+  lost port until its reservations have gone back is checked in simulation
+  only (``unit_arb_hazard``, link loss of all ports).
+* ``tb_top_giveback_link`` prints whether a give-back was still in the
+  crossbar when the link fell (2 or 3 of 8 rounds per seed) but does not
+  require it, because that is internal timing.
+* The saturation test starts a request's wait at its first send at the port.
+  A request that waits in the cluster model for a REQ credit before that is
+  not counted, so under the saturation load the figures understate the wait
+  from issue.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
