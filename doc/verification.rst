@@ -239,7 +239,11 @@ The variants of a test are plusargs (``+random_io``, ``+random_noncaching``,
 ``+saturation_caching``). The benches differ only in defines: the plain one,
 the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
 (``IHN_TB_IO_SELFTEST``). The form of a test module is given at the head of
-``dv/tests.mk``. The harness holds these components:
+``dv/tests.mk``. A test that drives the last caching port itself, in place of
+its cluster model, instantiates ``ihn_tb_driven_port`` (``dv/tb``) with its own
+selected flag, so only the selected test forces that port. The module keeps the
+port's credits and the answers it receives, and holds the filler traffic and
+admission check of the slice behind it. The harness holds these components:
 
 * **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
   the canonical entry of every line of the test's pool, the port tables (the

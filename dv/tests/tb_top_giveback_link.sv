@@ -4,13 +4,8 @@ module tb_top_giveback_link;
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 
-  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
-  localparam logic [15:0] REG_QOS_RESERVE = 16'h0020;
   localparam logic [15:0] REG_QOS_AGING = 16'h0024;
   localparam int unsigned REG_REQ_MAP0 = 16'h20;
-  localparam int unsigned REG_PERR_INFO = 16'h40;
-  localparam int unsigned REG_PERR_MSG = 16'h44;
-  localparam int unsigned REG_PERR_COUNT = 16'h48;
   localparam int unsigned PERR_OPCODE = 1;
   localparam int unsigned CHANNEL_REQ = 0;
   localparam int unsigned IRQ_PERR = 2;
@@ -25,7 +20,6 @@ module tb_top_giveback_link;
 
   // Class 3 holds back half the trackers, so class 0 is retried once half are busy
   localparam int unsigned HELD_BACK = NUM_TRK / 2;
-  localparam logic [31:0] QOS_RESERVE_VALUE = 32'(HELD_BACK) << 24;
   // Requests that wait two cycles at the slice input turn urgent and go ahead of granted
   // re-sends, which keeps the slice's port slot from the give-back
   localparam int unsigned AGING_LIMIT = 1;
@@ -53,31 +47,18 @@ module tb_top_giveback_link;
     void'($value$plusargs("giveback_last=%d", offset_last));
   end
 
-  function automatic logic [15:0] port_reg(int port, int unsigned offset);
-    return 16'(16'h1000 + 16'h100 * port + offset);
-  endfunction
-
   // PORT DRIVEN BY THE TEST
-  // Its cluster model keeps its own link down and is told that the home may send to the
-  // port. The test drives the acknowledge, the requests and the RSP credits.
-  logic        drive_ack = 1'b0;
+  // The test drives the acknowledge, the requests and the RSP credits
+  ihn_tb_driven_port #(
+      .SLICE(SLICE),
+      .FILL_FIRST(HOT_LINES),
+      .ADMIT_LATENCY(ADMIT_LATENCY),
+      .RSP_DEPTH(RSP_DEPTH)
+  ) u_port (
+      .enable(selected)
+  );
+
   bit          ack_wanted = 1'b0;  // the acknowledge follows at the next edge
-  logic        drive_req_valid = 1'b0;
-  native_req_t drive_req = '0;
-  logic        drive_rsp_credit = 1'b0;
-
-  bit          session = 1'b0;  // both link levels were high at the last edge
-  int unsigned req_credits = 0;
-  int unsigned rsp_grants = 0;  // RSP credits still to grant
-
-  typedef struct {
-    native_rsp_msg_t msg;
-    longint          cycle;
-  } seen_rsp_t;
-
-  seen_rsp_t   rsp_seen [$];
-  int unsigned dat_seen = 0;
-  int unsigned snp_seen = 0;
   int unsigned late_messages = 0;
 
   // Fall of the acknowledge at a given offset from the ERR of the re-send
@@ -88,48 +69,19 @@ module tb_top_giveback_link;
   longint      fall_cycle = -1;  // first low cycle of the acknowledge
   longint      relink_cycle = -1;
 
-  task automatic take_port();
-    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_link_ack = drive_ack;
-    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_req_valid = drive_req_valid;
-    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_req = drive_req;
-    force u_tb.g_cluster[DRIVEN].u_cluster.cl_hn_rsp_credit = drive_rsp_credit;
-    link_drop_cycle[DRIVEN] = 64'h7FFF_FFFF_FFFF_FFFF;
-  endtask
-
   always @(posedge u_tb.clk) if (selected) begin
     longint now;
     bit     up;
     now = longint'(cycle);
-    up = (drive_ack === 1'b1 && u_tb.hn_cl_link_req[DRIVEN] === 1'b1);
-    drive_rsp_credit <= 1'b0;
+    up = (u_port.drive_ack === 1'b1 && u_tb.hn_cl_link_req[DRIVEN] === 1'b1);
 
-    if (up && !session) rsp_grants = RSP_DEPTH;
-    if (!up) begin
-      req_credits = 0;
-      rsp_grants = 0;
-    end
-    session = up;
-
-    // Messages of the home
-    if (up) begin
-      if (u_tb.hn_cl_req_credit[DRIVEN] === 1'b1) req_credits++;
-      if (u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1) begin
-        rsp_seen.push_back('{msg: u_tb.hn_cl_rsp[DRIVEN], cycle: now});
-        rsp_grants++;
-      end
-      if (u_tb.hn_cl_dat_valid[DRIVEN] === 1'b1) dat_seen++;
-      if (u_tb.hn_cl_snp_valid[DRIVEN] === 1'b1) snp_seen++;
-    end else if (fall_cycle >= 0 && now > fall_cycle &&
-                 (u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1 || u_tb.hn_cl_dat_valid[DRIVEN] === 1'b1 ||
-                  u_tb.hn_cl_snp_valid[DRIVEN] === 1'b1)) begin
-      // A message in the first low cycle still belongs to the link
+    // A message in the first low cycle still belongs to the link
+    if (!up && fall_cycle >= 0 && now > fall_cycle &&
+        (u_tb.hn_cl_rsp_valid[DRIVEN] === 1'b1 || u_tb.hn_cl_dat_valid[DRIVEN] === 1'b1 ||
+         u_tb.hn_cl_snp_valid[DRIVEN] === 1'b1)) begin
       late_messages++;
       fail($sformatf("offset %0d: port %0d gets a message in cycle %0d while its link is down (acknowledge low from cycle %0d)",
                      fall_offset, DRIVEN, now, fall_cycle));
-    end
-    if (up && rsp_grants != 0) begin
-      drive_rsp_credit <= 1'b1;
-      rsp_grants--;
     end
 
     // Acknowledge low from cycle err_cycle + fall_offset
@@ -142,54 +94,14 @@ module tb_top_giveback_link;
       fall_cycle = now + 1;
       arm_fall = 1'b0;
     end
-    drive_ack <= ack_wanted;
+    u_port.drive_ack <= ack_wanted;
   end
 
   function automatic native_req_t read_once(logic [TXN_W-1:0] txn, bit granted);
-    return '{
-        opcode: native_op_t'(READ_ONCE_OP),
-        addr: addr_t'({line_from(slice_idx_t'(SLICE), set_t'(HOT_SET + FILL_LINES + 1),
-                                 tag_t'(DRIVEN_LINE_TAG)), 6'b0}),
-        txn: txn_t'(txn),
-        qos: qos_t'(0),
-        granted: granted,
-        size: 3'd6,
-        amo: AMO_SWAP
-    };
+    return u_port.line_request(READ_ONCE_OP,
+                               line_from(slice_idx_t'(SLICE), set_t'(HOT_SET + FILL_LINES + 1),
+                                         tag_t'(DRIVEN_LINE_TAG)), txn, granted);
   endfunction
-
-  task automatic send(native_req_t request, string what);
-    longint limit;
-    limit = longint'(cycle) + 200;
-    while (!(session && req_credits != 0) && longint'(cycle) < limit) @(posedge u_tb.clk);
-    if (!(session && req_credits != 0)) begin
-      fail($sformatf("setup: %s: port %0d holds no REQ credit", what, DRIVEN));
-      return;
-    end
-    req_credits--;
-    drive_req_valid <= 1'b1;
-    drive_req <= request;
-    @(posedge u_tb.clk);
-    drive_req_valid <= 1'b0;
-  endtask
-
-  // First answer of a kind for a txn at or after index from of rsp_seen, or -1
-  function automatic int find_rsp(int from, rsp_out_e kind, int txn);
-    for (int i = from; i < rsp_seen.size(); i++) begin
-      if (rsp_seen[i].msg.kind == kind && (kind == RSPO_CREDIT || int'(rsp_seen[i].msg.txn) == txn)) return i;
-    end
-    return -1;
-  endfunction
-
-  task automatic wait_rsp(int from, rsp_out_e kind, int txn, longint timeout, output int found);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    found = find_rsp(from, kind, txn);
-    while (found < 0 && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-      found = find_rsp(from, kind, txn);
-    end
-  endtask
 
   task automatic bring_link_up(longint timeout, string what);
     longint limit;
@@ -200,8 +112,10 @@ module tb_top_giveback_link;
       return;
     end
     ack_wanted = 1'b1;
-    while (!(session && req_credits == HOME_CREDITS) && longint'(cycle) < limit) @(posedge u_tb.clk);
-    if (!session) fail($sformatf("%s: port %0d link not up within %0d cycles", what, DRIVEN, timeout));
+    u_port.wait_session(limit);
+    if (!u_port.session) begin
+      fail($sformatf("%s: port %0d link not up within %0d cycles", what, DRIVEN, timeout));
+    end
   endtask
 
   // GIVE-BACK AT THE SLICE INPUT
@@ -232,42 +146,7 @@ module tb_top_giveback_link;
     end
   end
 
-  // REGISTERS
-  task automatic read_perr(output logic [31:0] info, output logic [31:0] message,
-                           output logic [31:0] count, output logic [31:0] irq);
-    bit slverr;
-    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_INFO), info, slverr);
-    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_MSG), message, slverr);
-    u_tb.apb_read(port_reg(DRIVEN, REG_PERR_COUNT), count, slverr);
-    u_tb.apb_read(REG_IRQ_STATUS, irq, slverr);
-  endtask
-
-  task automatic clear_perr();
-    bit slverr;
-    u_tb.apb_write(port_reg(DRIVEN, REG_PERR_INFO), 32'h1, slverr);
-    u_tb.apb_write(REG_IRQ_STATUS, 32'h7F, slverr);
-  endtask
-
-  // FILLERS AND HOT TRAFFIC
-  task automatic fill_slice(int unsigned count, int unsigned qos, int unsigned latency);
-    longint limit;
-    bit     pending;
-    cfg_mem_latency = latency;
-    cfg_qos_percent = '{default: 0};
-    cfg_qos_percent[qos] = 100;
-    for (int i = 0; i < count; i++) begin
-      directed[i % NUM_OTHERS].push_back('{op: D_READ_ONCE, index: HOT_LINES + i});
-    end
-    limit = longint'(cycle) + 2000;
-    do begin
-      @(posedge u_tb.clk);
-      pending = 1'b0;
-      for (int p = 0; p < NUM_OTHERS; p++) if (directed[p].size() != 0) pending = 1'b1;
-    end while (pending && longint'(cycle) < limit);
-    if (pending) fail("setup: the fillers were not sent within 2000 cycles");
-    u_tb.wait_cycles(40);
-  endtask
-
+  // HOT TRAFFIC
   // Every other port reads each line of the hot set, each starting at a line of its own,
   // so that the reads meet on lines and on the set
   task automatic start_hot_burst();
@@ -309,9 +188,9 @@ module tb_top_giveback_link;
     errors_before = errors;
     what = $sformatf("offset %0d", offset);
     txn = TXN_W'(8'h40 + offset);
-    rsp_seen.delete();
-    dat_seen = 0;
-    snp_seen = 0;
+    u_port.rsp_seen.delete();
+    u_port.dat_seen = 0;
+    u_port.snp_seen = 0;
     err_cycle = -1;
     fall_cycle = -1;
     resend_cycle = -1;
@@ -319,20 +198,22 @@ module tb_top_giveback_link;
     blocked_cycles = 0;
 
     // A class 0 READ_ONCE retried by the full slice
-    fill_slice(FILL_LINES, 3, FILL_LATENCY);
-    first = rsp_seen.size();
-    send(read_once(txn, 1'b0), what);
-    wait_rsp(first, RSPO_RETRY, int'(txn), 400, retry);
-    if (retry < 0 || rsp_seen[retry].msg.slice != slice_idx_t'(SLICE) || rsp_seen[retry].msg.qos != 0) begin
+    u_port.fill_slice(FILL_LINES, 3, FILL_LATENCY);
+    first = u_port.rsp_seen.size();
+    u_port.send(read_once(txn, 1'b0), what);
+    u_port.wait_rsp(first, RSPO_RETRY, int'(txn), 400, retry);
+    if (retry < 0 || u_port.rsp_seen[retry].msg.slice != slice_idx_t'(SLICE) ||
+        u_port.rsp_seen[retry].msg.qos != 0) begin
       fail($sformatf("setup: %s: port %0d READ_ONCE txn 0x%02h to slice %0d not retried for slice %0d class 0 (%0d answers)",
-                     what, DRIVEN, txn, SLICE, SLICE, rsp_seen.size() - first));
+                     what, DRIVEN, txn, SLICE, SLICE, u_port.rsp_seen.size() - first));
       return;
     end
 
     // Software unmaps the opcode
     u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset & ~(32'h1 << READ_ONCE_VALID_BIT));
-    wait_rsp(retry + 1, RSPO_CREDIT, 0, FILL_LATENCY + 4000, credit);
-    if (credit < 0 || rsp_seen[credit].msg.slice != slice_idx_t'(SLICE) || rsp_seen[credit].msg.qos != 0) begin
+    u_port.wait_rsp(retry + 1, RSPO_CREDIT, 0, FILL_LATENCY + 4000, credit);
+    if (credit < 0 || u_port.rsp_seen[credit].msg.slice != slice_idx_t'(SLICE) ||
+        u_port.rsp_seen[credit].msg.qos != 0) begin
       fail($sformatf("setup: %s: port %0d got no CREDIT for slice %0d class 0", what, DRIVEN, SLICE));
       u_tb.quiesce(50, 20000);
       return;
@@ -347,14 +228,15 @@ module tb_top_giveback_link;
     fall_offset = offset;
     arm_fall = 1'b1;
     watch_slice = 1'b1;
-    send(read_once(txn, 1'b1), what);
+    u_port.send(read_once(txn, 1'b1), what);
     resend_cycle = longint'(cycle);
-    wait_rsp(credit + 1, RSPO_ERR, int'(txn), 400, answer);
+    u_port.wait_rsp(credit + 1, RSPO_ERR, int'(txn), 400, answer);
     u_tb.wait_cycles(offset + 2);
     if (answer < 0 || fall_cycle < 0) begin
       fail($sformatf("%s: port %0d re-send txn 0x%02h on its credit grant got no ERR (%0d answers after the CREDIT, the first of kind %0d)",
-                     what, DRIVEN, txn, rsp_seen.size() - credit - 1,
-                     rsp_seen.size() > credit + 1 ? int'(rsp_seen[credit+1].msg.kind) : -1));
+                     what, DRIVEN, txn, u_port.rsp_seen.size() - credit - 1,
+                     u_port.rsp_seen.size() > credit + 1 ? int'(u_port.rsp_seen[credit+1].msg.kind)
+                                                         : -1));
       arm_fall = 1'b0;
       ack_wanted = 1'b0;
       fall_cycle = longint'(cycle) + 1;
@@ -369,18 +251,20 @@ module tb_top_giveback_link;
     u_tb.wait_cycles(20);
 
     // Only RETRY and ERR for the txn, and no data
-    for (int i = first; i < rsp_seen.size(); i++) begin
-      if (rsp_seen[i].msg.kind != RSPO_CREDIT && i != retry && i != answer) begin
+    for (int i = first; i < u_port.rsp_seen.size(); i++) begin
+      if (u_port.rsp_seen[i].msg.kind != RSPO_CREDIT && i != retry && i != answer) begin
         fail($sformatf("%s: port %0d gets response kind %0d txn 0x%02h in cycle %0d, expected only RETRY, CREDIT and ERR",
-                       what, DRIVEN, rsp_seen[i].msg.kind, rsp_seen[i].msg.txn, rsp_seen[i].cycle));
+                       what, DRIVEN, u_port.rsp_seen[i].msg.kind, u_port.rsp_seen[i].msg.txn,
+                       u_port.rsp_seen[i].cycle));
       end
     end
-    if (dat_seen != 0 || snp_seen != 0) begin
-      fail($sformatf("%s: port %0d gets %0d data beats and %0d snoops", what, DRIVEN, dat_seen, snp_seen));
+    if (u_port.dat_seen != 0 || u_port.snp_seen != 0) begin
+      fail($sformatf("%s: port %0d gets %0d data beats and %0d snoops", what, DRIVEN,
+                     u_port.dat_seen, u_port.snp_seen));
     end
 
     // One OPCODE error and no LINK error
-    read_perr(info, message, count, irq);
+    u_port.read_perr(info, message, count, irq);
     expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(READ_ONCE_OP), 8'(txn)};
     $display("cycle %0d: %s: hot burst %0d cycles ahead of the re-send in cycle %0d, ERR in %0d, acknowledge low from %0d, give-back at slice %0d %s, %0d of the %0d cycles after the re-send with a port request waiting at the slice, link up again by %0d: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d",
              cycle, what, lead, resend_cycle, err_cycle, fall_cycle, SLICE,
@@ -392,11 +276,11 @@ module tb_top_giveback_link;
                      what, DRIVEN, info, message, count, irq, {24'b0, 4'(PERR_OPCODE), 4'b0001},
                      expected_message));
     end
-    clear_perr();
+    u_port.clear_perr(32'h7F);
     u_tb.write_table(DRIVEN, REG_REQ_MAP0, map_reset);
 
     // The reservation is back, by the give-back or by the loss
-    check_admission(what);
+    u_port.check_admission(what);
     rounds.push_back('{
         offset: offset,
         err_cycle: err_cycle,
@@ -404,28 +288,6 @@ module tb_top_giveback_link;
         giveback_cycle: giveback_cycle,
         failed: errors != errors_before
     });
-  endtask
-
-  // ADMISSION ON THE IDLE SLICE
-  // Half the trackers are held back from class 0, so exactly that many class 0 requests are
-  // taken while no reservation is held, and the one after them is retried
-  task automatic check_admission(string what);
-    int unsigned retries_before;
-    int unsigned retries;
-    retries_before = 0;
-    for (int p = 0; p < NUM_OTHERS; p++) retries_before += stat_retries[p];
-    fill_slice(HELD_BACK + 1, 0, ADMIT_LATENCY);
-    u_tb.wait_cycles(100);
-    retries = 0;
-    for (int p = 0; p < NUM_OTHERS; p++) retries += stat_retries[p];
-    retries -= retries_before;
-    $display("cycle %0d: %s: %0d class 0 READ_ONCEs to idle slice %0d, %0d retried",
-             cycle, what, HELD_BACK + 1, SLICE, retries);
-    if (retries != 1) begin
-      fail($sformatf("%s: %0d of %0d class 0 READ_ONCEs to idle slice %0d retried, expected exactly 1 with %0d of %0d trackers held back and no reservation held",
-                     what, retries, HELD_BACK + 1, SLICE, HELD_BACK, NUM_TRK));
-    end
-    u_tb.quiesce(50, 20000);
   endtask
 
   initial if (selected) begin
@@ -441,22 +303,12 @@ module tb_top_giveback_link;
       lines.push_back(line_from(slice_idx_t'(SLICE), set_t'(HOT_SET + 1 + i), tag_t'(i + 1)));
     end
     pool_build(lines);
-    cfg_eager_first = 1'b0;
-    cfg_issue_percent = 0;
-    cfg_rx_delay_max = 0;
-    cfg_want_link[DRIVEN] = 1'b0;
-    cfg_want_coh[DRIVEN] = 1'b0;
-    take_port();
-    u_tb.set_timeout(INIT_CYCLES + 80000 + 12000 * (offset_last - offset_first + 1));
-    u_tb.reset_home(5);
-    u_tb.wait_links(INIT_CYCLES + 3000);
-    u_tb.apb_write(REG_QOS_RESERVE, QOS_RESERVE_VALUE, slverr);
-    if (slverr) fail("setup: QOS_RESERVE write refused");
+    u_port.start_home(INIT_CYCLES + 80000 + 12000 * (offset_last - offset_first + 1));
     u_tb.apb_write(REG_QOS_AGING, 32'(AGING_LIMIT), slverr);
-    u_tb.apb_read(port_reg(DRIVEN, REG_REQ_MAP0), map_reset, slverr);
+    u_tb.apb_read(u_port.port_reg(REG_REQ_MAP0), map_reset, slverr);
     bring_link_up(3000, "first link");
     u_tb.quiesce(20, 2000);
-    clear_perr();
+    u_port.clear_perr(32'h7F);
 
     for (int unsigned offset = offset_first; offset <= offset_last; offset++) begin
       run_round(offset, map_reset);
