@@ -206,11 +206,25 @@ module tb_top_loss_beats;
     next_line++;
   endfunction
 
-  // SNOOP DATA
-  // The dropper owns the line dirty and answers the reader's snoop with data. With one beat
-  // sent the data is given up and the reader reads memory. With both sent the home may
-  // have taken them or dropped them, and the reader and memory agree either way.
-  task automatic snoop_round(int unsigned drop_gap, int stray);
+  // The dropper's link falls around the data beats of one request
+  task automatic drop_beats(int index, int requester, directed_e op, watch_e kind,
+                            int unsigned drop_gap, int stray, string what, output bit ok);
+    arm(DROPPER, kind, drop_gap, stray);
+    directed[requester].push_back('{op: op, index: index});
+    after_drop(DROPPER, what, ok);
+    if (!ok) return;
+    if (sent != (drop_gap == 1 ? 1 : 2)) fail($sformatf("setup: %s: %0d beats left the port", what, sent));
+    if (stray >= 0) begin
+      expect_tag_error(stray, htag, DATI_SNOOP, {what, ", stray beat of a live port"});
+    end
+  endtask
+
+  // SNOOP AND WRITE-BACK DATA
+  // The dropper owns the line dirty and answers the reader's snoop with data or writes the
+  // line back. With one snoop beat sent the data is given up and the reader reads memory.
+  // With both sent the home may have taken them or dropped them, and the reader and memory
+  // agree either way.
+  task automatic dirty_round(watch_e kind, int unsigned drop_gap, int stray);
     int          index;
     int unsigned old_id;
     int unsigned new_id;
@@ -218,53 +232,33 @@ module tb_top_loss_beats;
     bit          ok;
     string       what;
     index = fresh_line();
-    what = $sformatf("snoop data, gap %0d, line 0x%0h", drop_gap, pool_line[index]);
+    what = $sformatf("%s data, gap %0d, line 0x%0h", kind == W_SNOOP_DATA ? "snoop" : "write-back",
+                     drop_gap, pool_line[index]);
     run(DROPPER, D_READ_UNIQUE, index);
     old_id = line_id[DROPPER][index];
     run(DROPPER, D_STORE, index);
     new_id = line_id[DROPPER][index];
-    arm(DROPPER, W_SNOOP_DATA, drop_gap, stray);
-    directed[READER].push_back('{op: D_READ_SHARED, index: index});
-    after_drop(DROPPER, what, ok);
+    if (kind == W_SNOOP_DATA) begin
+      drop_beats(index, READER, D_READ_SHARED, kind, drop_gap, stray, what, ok);
+    end else begin
+      drop_beats(index, DROPPER, D_WRITE_BACK, kind, drop_gap, stray, what, ok);
+    end
     if (!ok) return;
-    if (sent != (drop_gap == 1 ? 1 : 2)) fail($sformatf("setup: %s: %0d beats left the port", what, sent));
-    if (stray >= 0) begin
-      expect_tag_error(stray, htag, DATI_SNOOP, {what, ", stray beat of a live port"});
+    if (kind == W_WRITE_DATA) begin
+      expect_whole(index, old_id, new_id, sent == 2, what);
+      read_back(index, what);
+    end else begin
+      id = memory_value(index, what);
+      if (line_state[READER][index] == LS_I) begin
+        fail($sformatf("%s: the reader holds no copy", what));
+      end else if (line_id[READER][index] != id ||
+                   !(id == old_id || (drop_gap > 1 && id == new_id))) begin
+        fail($sformatf("%s: the reader got %0d and memory holds %0d, expected both %0d%s", what,
+                       line_id[READER][index], id, old_id,
+                       drop_gap > 1 ? $sformatf(" or both %0d", new_id) : " (one beat left the port)"));
+      end
+      run(READER, D_EVICT, index);
     end
-    id = memory_value(index, what);
-    if (line_state[READER][index] == LS_I) begin
-      fail($sformatf("%s: the reader holds no copy", what));
-    end else if (line_id[READER][index] != id || !(id == old_id || (drop_gap > 1 && id == new_id))) begin
-      fail($sformatf("%s: the reader got %0d and memory holds %0d, expected both %0d%s", what,
-                     line_id[READER][index], id, old_id,
-                     drop_gap > 1 ? $sformatf(" or both %0d", new_id) : " (one beat left the port)"));
-    end
-    run(READER, D_EVICT, index);
-  endtask
-
-  // WRITE-BACK DATA
-  task automatic write_back_round(int unsigned drop_gap, int stray);
-    int          index;
-    int unsigned old_id;
-    int unsigned new_id;
-    bit          ok;
-    string       what;
-    index = fresh_line();
-    what = $sformatf("write-back data, gap %0d, line 0x%0h", drop_gap, pool_line[index]);
-    run(DROPPER, D_READ_UNIQUE, index);
-    old_id = line_id[DROPPER][index];
-    run(DROPPER, D_STORE, index);
-    new_id = line_id[DROPPER][index];
-    arm(DROPPER, W_WRITE_DATA, drop_gap, stray);
-    directed[DROPPER].push_back('{op: D_WRITE_BACK, index: index});
-    after_drop(DROPPER, what, ok);
-    if (!ok) return;
-    if (sent != (drop_gap == 1 ? 1 : 2)) fail($sformatf("setup: %s: %0d beats left the port", what, sent));
-    if (stray >= 0) begin
-      expect_tag_error(stray, htag, DATI_SNOOP, {what, ", stray beat of a live port"});
-    end
-    expect_whole(index, old_id, new_id, sent == 2, what);
-    read_back(index, what);
   endtask
 
   // WRITE UNIQUE AND ATOMIC DATA
@@ -285,11 +279,8 @@ module tb_top_loss_beats;
       amo_args[DROPPER].push_back('{amo: AMO_ADD, size: 3, offset: 8, operand: 64'h0000_0100_0000_0001});
     end
     new_id = next_id;
-    arm(DROPPER, W_WRITE_DATA, drop_gap);
-    directed[DROPPER].push_back('{op: op, index: index});
-    after_drop(DROPPER, what, ok);
+    drop_beats(index, DROPPER, op, W_WRITE_DATA, drop_gap, -1, what, ok);
     if (!ok) return;
-    if (sent != (drop_gap == 1 ? 1 : 2)) fail($sformatf("setup: %s: %0d beats left the port", what, sent));
     id = memory_value(index, what);
     if (op == D_ATOMIC) begin
       if (drop_gap == 1 && id != old_id) begin
@@ -342,8 +333,8 @@ module tb_top_loss_beats;
 
     for (int unsigned g = FIRST_GAP; g <= last_gap; g++) begin
       // The second round's stray beat of a live port names the snooping tracker
-      snoop_round(g, g == 2 ? THIRD : -1);
-      write_back_round(g, g == 2 ? THIRD : -1);
+      dirty_round(W_SNOOP_DATA, g, g == 2 ? THIRD : -1);
+      dirty_round(W_WRITE_DATA, g, g == 2 ? THIRD : -1);
       write_round(D_WRITE_FULL, g);
       write_round(D_ATOMIC, g);
     end
