@@ -1534,6 +1534,22 @@ module tb_arb_hazard;
     pend_q[port].push_back(item);
   endfunction
 
+  // Nothing of the port left queued or waiting at the input
+  task automatic wait_sent(int port, int limit);
+    for (int n = 0; n < limit && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Requests of one class over the lines of the test sets, set by set, all of them sent
+  task automatic send_spread(int port, int count, int qos);
+    for (int n = 0; n < count; n++) begin
+      inject(port, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), qos);
+    end
+    wait_sent(port, 20000);
+    wait_cycles(4);
+  endtask
+
   // Tracker of the last request injected on a port, once allocated
   task automatic wait_tracker(input int port, output int trk);
     int txn;
@@ -1928,13 +1944,7 @@ module tb_arb_hazard;
     wait_cycles(4);
     for (int c = 0; c < NUM_QOS; c++) begin
       allocs = int'(n_alloc);
-      for (int n = 0; n < inject_n[c]; n++) begin
-        inject(c, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), c);
-      end
-      for (int n = 0; n < 20000 && (pend_q[c].size() != 0 || cur_valid[c]); n++) begin
-        @(negedge clk);
-      end
-      wait_cycles(4);
+      send_spread(c, inject_n[c], c);
       per_class[c] = int'(n_alloc) - allocs;
     end
     if (per_class[0] != NUM_TRK - 8 || per_class[1] != 2 || per_class[2] != 2
@@ -1957,9 +1967,7 @@ module tb_arb_hazard;
     bad_resends = n_resend;
     inject(bad_port, 0, 2, K_BAD_RESEND);
     n_bad++;
-    for (int n = 0; n < 200 && (pend_q[bad_port].size() != 0 || cur_valid[bad_port]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(bad_port, 200);
     wait_cycles(2);
     if (uncredited[bad_port][2] != 1) begin
       fail("granted re-send without a credit was not retried");
@@ -2035,6 +2043,13 @@ module tb_arb_hazard;
     return -1;
   endfunction
 
+  task automatic free_held(int count);
+    for (int n = 0; n < count; n++) begin
+      void'(free_one_held());
+      wait_cycles(8);
+    end
+  endtask
+
   task automatic credit_wait(input int cycles, output int port, output int qos, output int at);
     port = -1;
     qos  = -1;
@@ -2073,13 +2088,7 @@ module tb_arb_hazard;
     unaged_freed = class_floor(1) - class_floor(NUM_QOS - 2) + 1;  // also class 0 aged
     regs_arb_cfg.age_limit = 8'(limit);
     wait_cycles(4);
-    for (int n = 0; n < NUM_TRK - class_floor(NUM_QOS - 2); n++) begin
-      inject(2, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), NUM_QOS - 1);
-    end
-    for (int n = 0; n < 20000 && (pend_q[2].size() != 0 || cur_valid[2]); n++) begin
-      @(negedge clk);
-    end
-    wait_cycles(4);
+    send_spread(2, NUM_TRK - class_floor(NUM_QOS - 2), NUM_QOS - 1);
     retry_one(0, 0, start0);
     wait_cycles(20);
     retry_one(1, 1, start1);
@@ -2137,15 +2146,7 @@ module tb_arb_hazard;
     hold_new = 1'b1;
     set_reserves(0, 0, 0, 0);
     wait_cycles(4);
-    for (int n = 0; n < NUM_TRK; n++) begin
-      inject(NUM_PORTS - 1, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 1);
-    end
-    for (
-        int n = 0; n < 20000 && (pend_q[NUM_PORTS-1].size() != 0 || cur_valid[NUM_PORTS-1]); n++
-    ) begin
-      @(negedge clk);
-    end
-    wait_cycles(4);
+    send_spread(NUM_PORTS - 1, NUM_TRK, 1);
     rsp_ready_mask[0] = 1'b0;
     inject(0, 0, 3);
     wait_cycles(50);
@@ -2206,6 +2207,27 @@ module tb_arb_hazard;
     drain("reset in mid-traffic");
   endtask
 
+  // Every tracker taken by class 0 requests of the filler port, with no class reserved
+  task automatic hold_pool(int filler);
+    hold_new = 1'b1;
+    resend_pct = 0;
+    set_reserves(0, 0, 0, 0);
+    regs_arb_cfg.age_limit = '0;
+    wait_cycles(4);
+    send_spread(filler, NUM_TRK, 0);
+  endtask
+
+  // The cluster forgets its retried requests and credit grants as its link falls
+  function automatic void forget_port(int port);
+    for (int c = 0; c < NUM_QOS; c++) begin
+      reserved -= credits[port][c];
+      credits[port][c] = 0;
+      uncredited[port][c] = 0;
+      retried_q[port][c].delete();
+      type_start[port][c] = -1;
+    end
+  endfunction
+
   // A caching port whose link falls loses its retried requests and the trackers
   // reserved by its credit grants, and none of its requests is taken until the
   // link is up again.
@@ -2215,32 +2237,16 @@ module tb_arb_hazard;
     int held;
     port = 0;
     filler = NUM_PORTS - 1;
-    hold_new = 1'b1;
-    resend_pct = 0;
-    set_reserves(0, 0, 0, 0);
-    regs_arb_cfg.age_limit = '0;
     regs_arb_cfg.link_up = '1;
-    wait_cycles(4);
-    for (int n = 0; n < NUM_TRK; n++) begin
-      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
-    end
-    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
-      @(negedge clk);
-    end
-    wait_cycles(4);
+    hold_pool(filler);
     for (int n = 0; n < 6; n++) begin
       inject(port, line_in_set(n % NUM_TEST_SETS, 3), 1);
     end
-    for (int n = 0; n < 2000 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(port, 2000);
     if (uncredited[port][1] != 6) begin
       fail($sformatf("link loss: %0d requests retried, expected 6", uncredited[port][1]));
     end
-    for (int n = 0; n < 3; n++) begin
-      void'(free_one_held());
-      wait_cycles(8);
-    end
+    free_held(3);
     wait_cycles(20);
     if (credits[port][1] != 3 || reserved != 3) begin
       fail($sformatf("link loss: %0d credit grants held, %0d reserved, expected 3", credits[port][1],
@@ -2260,13 +2266,7 @@ module tb_arb_hazard;
     cur_valid[port] = 1'b0;
     xbar_arb_req_valid[port] = 1'b0;
     rsp_ready_mask[port] = 1'b1;
-    for (int c = 0; c < NUM_QOS; c++) begin
-      reserved -= credits[port][c];
-      credits[port][c] = 0;
-      uncredited[port][c] = 0;
-      retried_q[port][c].delete();
-      type_start[port][c] = -1;
-    end
+    forget_port(port);
     wait_cycles(10);
     if (u_arb.u_credit.credit_total != 0) begin
       fail($sformatf("link loss: %0d trackers still reserved", u_arb.u_credit.credit_total));
@@ -2292,26 +2292,12 @@ module tb_arb_hazard;
   task automatic test_link_loss_all();
     int filler;
     filler = NUM_PORTS - 1;
-    hold_new = 1'b1;
-    resend_pct = 0;
-    set_reserves(0, 0, 0, 0);
-    regs_arb_cfg.age_limit = '0;
-    wait_cycles(4);
-    for (int n = 0; n < NUM_TRK; n++) begin
-      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
-    end
-    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
-      @(negedge clk);
-    end
-    wait_cycles(4);
+    hold_pool(filler);
     for (int p = 0; p < NUM_CPORTS; p++) begin
       inject(p, line_in_set(p % NUM_TEST_SETS, 3), 0);
     end
     wait_cycles(40);
-    for (int n = 0; n < NUM_CPORTS; n++) begin
-      void'(free_one_held());
-      wait_cycles(8);
-    end
+    free_held(NUM_CPORTS);
     wait_cycles(10);
     if (reserved != NUM_CPORTS || int'(u_arb.u_credit.credit_total) != NUM_CPORTS) begin
       fail($sformatf("link loss of all ports: %0d reserved, %0d in the arbiter, expected %0d",
@@ -2319,13 +2305,7 @@ module tb_arb_hazard;
     end
     for (int p = 0; p < NUM_CPORTS; p++) begin
       regs_arb_cfg.link_up[p] = 1'b0;
-      for (int c = 0; c < NUM_QOS; c++) begin
-        reserved -= credits[p][c];
-        credits[p][c] = 0;
-        uncredited[p][c] = 0;
-        retried_q[p][c].delete();
-        type_start[p][c] = -1;
-      end
+      forget_port(p);
     end
     wait_cycles(3);
     regs_arb_cfg.link_up = '1;
@@ -2355,24 +2335,18 @@ module tb_arb_hazard;
 
   task automatic give_back_round(int port, int other, int count);
     int retried;
-    int freed;
     int taken;
     int unsigned returned;
     for (int n = 0; n < count; n++) begin
       inject(port, line_in_set(n % NUM_TEST_SETS, 3), 0);
     end
-    for (int n = 0; n < 2000 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(port, 2000);
     wait_cycles(4);
     retried = uncredited[port][0];
     if (retried != count) begin
       fail($sformatf("give-back %0d: %0d requests retried", count, retried));
     end
-    for (freed = 0; freed < count; freed++) begin
-      void'(free_one_held());
-      wait_cycles(8);
-    end
+    free_held(count);
     wait_cycles(10);
     if (credits[port][0] != count || int'(u_arb.u_credit.credit_total) != count) begin
       fail($sformatf("give-back %0d: %0d credit grants, %0d reserved", count, credits[port][0],
@@ -2384,9 +2358,7 @@ module tb_arb_hazard;
     for (int n = 0; n < count; n++) begin
       give_back_one(port, 0);
     end
-    for (int n = 0; n < 200 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(port, 200);
     wait_cycles(4);
     if (n_give_back - returned != count || u_arb.u_credit.credit_total != '0
         || u_arb.u_credit.credit_cnt_q[port][0] != '0) begin
@@ -2399,9 +2371,7 @@ module tb_arb_hazard;
     for (int n = 0; n < count; n++) begin
       inject(other, line_in_set(n % NUM_TEST_SETS, 2), 0);
     end
-    for (int n = 0; n < 200 && (pend_q[other].size() != 0 || cur_valid[other]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(other, 200);
     wait_cycles(4);
     if (taken - count_state(T_FREE) != count || uncredited[other][0] != 0) begin
       fail($sformatf("give-back %0d: %0d new requests admitted, %0d retried", count,
@@ -2418,18 +2388,7 @@ module tb_arb_hazard;
     port = 0;
     other = 1;
     filler = NUM_PORTS - 1;
-    hold_new = 1'b1;
-    resend_pct = 0;
-    set_reserves(0, 0, 0, 0);
-    regs_arb_cfg.age_limit = '0;
-    wait_cycles(4);
-    for (int n = 0; n < NUM_TRK; n++) begin
-      inject(filler, line_in_set(n % NUM_TEST_SETS, (n / NUM_TEST_SETS) % TAGS_PER_SET), 0);
-    end
-    for (int n = 0; n < 20000 && (pend_q[filler].size() != 0 || cur_valid[filler]); n++) begin
-      @(negedge clk);
-    end
-    wait_cycles(4);
+    hold_pool(filler);
     give_back_round(port, other, 1);
     give_back_round(port, other, 8);
 
@@ -2437,9 +2396,7 @@ module tb_arb_hazard;
     errors_before = n_resend_err;
     dropped = n_give_back_drop;
     inject(port, line_in_set(0, 3), 0, K_BAD_GIVE_BACK);
-    for (int n = 0; n < 200 && (pend_q[port].size() != 0 || cur_valid[port]); n++) begin
-      @(negedge clk);
-    end
+    wait_sent(port, 200);
     wait_cycles(4);
     if (n_give_back_drop - dropped != 1 || n_resend_err - errors_before != 1
         || uncredited[port][0] != 0) begin
