@@ -86,7 +86,8 @@ AXI memory models:
   credit grants made only from free trackers, so that a granted re-send never
   waits for a tracker; class 3 is granted first and an aged class is
   promoted by one class; a re-send with `granted` set and no credit grant
-  held is retried and recorded as a RESEND error
+  held is retried and recorded as a RESEND error, and one that the adapter
+  answers itself gives its reservation back to the slice
 - a crossbar with one request queue and one inbound data queue per port and
   slice, so that a request or data beat for a busy slice does not hold back a
   port's traffic to the other slices
@@ -99,7 +100,8 @@ AXI memory models:
   dirty flag kept per beat
 - the exit sweep of every slice, interleaved with traffic, exit errors found
   by the sweep and by lookups, and forced completion of every tracker that
-  waits on a cluster whose link is lost
+  waits on a cluster whose link is lost, with the beats of the lost session
+  dropped without an error and write data that arrived whole written
 - AXI4 I/O bridges: INCR, WRAP and FIXED bursts of every size split into
   read-once and write-unique line requests (one for a whole FIXED burst),
   write data gathered per line before its request in a data slot of its own
