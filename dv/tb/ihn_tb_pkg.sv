@@ -289,6 +289,7 @@ package ihn_tb_pkg;
   int unsigned cfg_capacity = 512;
   int unsigned cfg_hot_lines = 64;  // the first lines of the pool, shared by every cluster
   int unsigned cfg_hot_percent = 50;
+  int unsigned cfg_random_lines = 0;  // random requests pick from the first lines of the pool, all when 0
   int unsigned cfg_snoop_delay_max = 4;
   int unsigned cfg_rx_delay_max = 2;
   int unsigned cfg_credit_delay_max = 3;
@@ -731,10 +732,12 @@ package ihn_tb_pkg;
   endfunction
 
   function automatic int pick_index();
+    int unsigned size;
+    size = (cfg_random_lines != 0 && cfg_random_lines < pool_line.size()) ? cfg_random_lines : pool_line.size();
     if (cfg_hot_lines != 0 && $urandom_range(99) < cfg_hot_percent) begin
-      return $urandom_range((cfg_hot_lines < pool_line.size() ? cfg_hot_lines : pool_line.size()) - 1);
+      return $urandom_range((cfg_hot_lines < size ? cfg_hot_lines : size) - 1);
     end
-    return $urandom_range(pool_line.size() - 1);
+    return $urandom_range(size - 1);
   endfunction
 
   function automatic int pick_qos();

@@ -23,14 +23,21 @@ module tb_top_link_loss;
   bit arm_drop = 1'b0;
   int owner_htag = -1;
   longint answer_cycle = -1;
+  int unsigned outstanding_at_drop = 0;
 
+  // The snoop of the owned line is taken before the reader can answer it
   always @(negedge u_tb.clk) if (selected && answered_case && arm_drop) begin
+    if (owner_htag < 0 && u_tb.g_cluster[READER].u_cluster.hn_cl_snp_valid === 1'b1
+        && line_of(u_tb.g_cluster[READER].u_cluster.hn_cl_snp.addr) == pool_line[OWNED_LINE]) begin
+      owner_htag = int'(u_tb.g_cluster[READER].u_cluster.hn_cl_snp.htag);
+    end
     if (owner_htag >= 0 && u_tb.g_cluster[READER].u_cluster.cl_hn_rsp_valid === 1'b1
         && u_tb.g_cluster[READER].u_cluster.cl_hn_rsp.kind == RSPI_SNP_RESP
         && int'(u_tb.g_cluster[READER].u_cluster.cl_hn_rsp.htag) == owner_htag) begin
       cfg_drop_link[DROPPER] = 1'b1;
       arm_drop = 1'b0;
       answer_cycle = longint'(cycle);
+      outstanding_at_drop = outstanding[DROPPER];
     end
   end
 
@@ -41,10 +48,11 @@ module tb_top_link_loss;
     logic [31:0] count;
     bit          slverr;
     longint      limit;
-    int unsigned snoops_before;
     int          placed_before;
 
+    // Random requests keep off the owned line, so the dropper's read alone snoops it at the reader
     pool_random(512, 0);
+    cfg_random_lines = OWNED_LINE;
     cfg_issue_percent = 30;
     for (int p = 0; p < NUM_CPORTS; p++) cfg_max_outstanding[p] = 8;
     u_tb.set_timeout(INIT_CYCLES + 200000);
@@ -60,26 +68,26 @@ module tb_top_link_loss;
     while (line_state[READER][OWNED_LINE] != LS_M && longint'(cycle) < limit) @(posedge u_tb.clk);
     cfg_traffic[DROPPER] = 1'b0;
     while (outstanding[DROPPER] != 0 && longint'(cycle) < limit) @(posedge u_tb.clk);
-    if (longint'(cycle) >= limit) fail("setup: the reader does not own the line, or the dropper is busy");
+    if (longint'(cycle) >= limit || line_state[READER][OWNED_LINE] != LS_M) begin
+      fail("setup: the reader does not own the line, or the dropper is busy");
+    end
 
     // The link falls at the edge that takes the reader's answer to the read's snoop
     placed_before = ihn_model_dropped_placed();
-    snoops_before = snoops_to_line[READER].exists(OWNED_LINE) ? snoops_to_line[READER][OWNED_LINE] : 0;
     arm_drop = 1'b1;
     directed[DROPPER].push_back('{op: D_READ_SHARED, index: OWNED_LINE});
-    while (arm_drop && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-      if (snoops_to_line[READER].exists(OWNED_LINE) && snoops_to_line[READER][OWNED_LINE] != snoops_before
-          && owner_htag < 0) begin
-        owner_htag = last_snoop_htag[READER];
-      end
-    end
+    while (arm_drop && longint'(cycle) < limit) @(posedge u_tb.clk);
     if (arm_drop) begin
       arm_drop = 1'b0;
       fail($sformatf("setup: port %0d never answered a snoop of line 0x%0h", READER, pool_line[OWNED_LINE]));
     end
     $display("cycle %0d: port %0d drops its link as port %0d answers htag 0x%02h", answer_cycle + 1,
              DROPPER, READER, owner_htag);
+    if (outstanding_at_drop != 1) begin
+      fail($sformatf("setup: port %0d had %0d requests outstanding at its drop, expected its read alone",
+                     DROPPER, outstanding_at_drop));
+    end
+    cfg_random_lines = 0;
     cfg_traffic[READER] = 1'b1;
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = (p != DROPPER);
     u_tb.wait_cycles(2000);
