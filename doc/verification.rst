@@ -266,7 +266,8 @@ the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
   maintenance requests to lines it does not hold. It stores to and loads
   from the lines it holds and evicts at random, silently where the port's
   policy and the test allow it. Tests also queue directed operations, hold a
-  port's requests back, or stream READ_ONCE reads over a range of pool lines
+  port's requests back, keep random requests to the first lines of the pool
+  (``cfg_random_lines``), or stream READ_ONCE reads over a range of pool lines
   in turn. A retried request is kept and re-sent with ``granted`` set on its
   CREDIT. The model grants the home its buffer depths in credits (4 snoop, 4
   response and 8 data by default) and returns each credit after a random
@@ -1246,9 +1247,13 @@ the large build only.
    * - ``tb_top_link_loss_answered(_small)``
      - the dropper's READ_SHARED of a line that the reader holds dirty has
        its snoop answered, and the link falls at the edge that takes that
-       answer, while the data is still on its way. The reference model must
-       place the dropped read by its snoops (it counts such placements), one
-       PERR LINK is recorded, and the filter and final memory checks pass
+       answer, while the data is still on its way. Random requests keep off
+       the line until the drop, so the only snoop of it at the reader is the
+       read's. The setup fails unless the reader holds the line dirty when
+       the read is queued and the read is the dropper's only request
+       outstanding at the drop. The reference model must place the dropped
+       read by its snoops (it counts such placements), one PERR LINK is
+       recorded, and the filter and final memory checks pass
    * - ``tb_top_loss_beats(_small)``
      - port 1 loses its link 1 to 5 cycles after the first beat of its
        answer to a snoop with dirty data, of a write-back, of a WRITE_FULL
@@ -2357,11 +2362,6 @@ Known issues
 
 Failing tests and missed targets:
 
-* ``tb_top_link_loss_answered`` seed 2 (large build, ``make test`` only)
-  fails: the reference model places no dropped request by its snoops (home
-  tag 0x06). It fails the same way on the RTL before the fixes to the link,
-  RESEND, rule-break and memory-ready rules, so it predates them, and it
-  was not traced. Seed 1 and both seeds of the small build pass.
 * Two sets of runs left CI for ``make test`` and ``make coverage`` to bring
   it within its time (see Cost of CI): the large-build runs of the directed
   tests that have a small-build twin, and the large build's coverage, which
@@ -3153,6 +3153,19 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* ``tb_top_link_loss_answered`` seed 2 of the large build failed because
+  its setup missed the case, not through the block or the reference model.
+  The reader's own random traffic wrote the line back before the dropper's
+  read, which memory then served without a snoop. The test took the home
+  tag of a later snoop of the line for another port's READ_UNIQUE (0x06),
+  and the link fell at the reader's next answer under that tag, to a snoop
+  of another line, with no request of the dropper outstanding. There was
+  nothing for the model to place. The test now keeps random requests off
+  the line until the drop, takes the tag from the snoop of the line at the
+  reader's port, and fails its setup unless the reader holds the line dirty
+  when the read is queued and the read is the dropper's only request at the
+  drop. Seeds 1 to 6 of the large build and 1 to 4 of the small build pass.
+  No request of another port competes for the line during the case.
 * ``tb_top_loss_traffic`` and ``tb_top_loss_traffic_small`` run under
   ``make test`` only, for time. They pass seeds 1 to 4 of both builds, and
   seeds 5 to 8 of both builds, which were run once and are not in the test
