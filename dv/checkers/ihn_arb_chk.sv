@@ -514,16 +514,33 @@ module ihn_arb_chk
       failures++;
       $error;
     end
+    // The give-back's reservation flag and class, kept for the next cycle
+    logic   taken_q;
+    logic   had_credit_q;
+    qos_t   class_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_q <= 1'b0;
+      end else begin
+        taken_q <= taken;
+      end
+    end
+
+    always @(posedge clk) begin
+      had_credit_q <= port_has_credit[port];
+      class_q      <= xbar_arb_req[port].qos;
+    end
+
     a_give_back_recorded :
-    assert property (taken |=> arb_regs_resend_err == !$past(port_has_credit[port]))
+    assert property (taken_q |-> arb_regs_resend_err == !had_credit_q)
     else begin
       failures++;
       $error;
     end
     a_give_back_uses :
-    assert property (taken |=> use_event_q == $past(port_has_credit[port])
-                     && (!use_event_q || (int'(event_port_q) == port
-                     && event_class_q == $past(xbar_arb_req[port].qos))))
+    assert property (taken_q |-> use_event_q == had_credit_q
+                     && (!use_event_q || (int'(event_port_q) == port && event_class_q == class_q)))
     else begin
       failures++;
       $error;
