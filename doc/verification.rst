@@ -3208,6 +3208,13 @@ Weaknesses:
   A request that waits in the cluster model for a REQ credit before that is
   not counted, so under the saturation load the figures understate the wait
   from issue.
+* The reservation step check of ``ihn_arb_credit_chk`` (``a_credit_step``),
+  first written with ``$past`` of a combinational count, failed in the
+  Verilator runs of ``make coverage`` (``tb_top_random_io_small`` and
+  ``tb_top_random_noncaching_small``, seed 1) while the simulator passed the
+  same tests. It now keeps the expected count in a register of the checker
+  and passes in both, as do the give-back checks of ``ihn_arb_chk``
+  rewritten the same way. The cause of the difference was not traced.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
