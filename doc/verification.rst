@@ -83,113 +83,15 @@ the limit is 120 minutes on the clock on a machine of 2 cores. ``.ci/run``
 runs the targets of ``make ci`` one at a time and writes each target's time
 on the clock and its user and system time to ``build/ci_times.txt``.
 
-We measured a clean-clone ``.ci/run`` with an empty HOME on the shared
-8-core machine, whose load average stood at 17 to 27 from other jobs, so
-the times on the clock are long and the processor times somewhat
-inflated. The simulator's calls of ``make test`` were timed one by one.
-That run still had every directed top-level test on both builds and both
-coverage builds, and it stopped at ``make mutants``, where m20 survived
-its first seed (see the mutants' notes). Coverage
-and formal were then run alone on the same clone with CI's rules of
-today.
+Two rules keep CI within that time. A directed top-level test that has a
+small-build twin runs in CI on the small build only, and CI measures
+coverage on the small build only, because the large build's coverage bench
+alone took 51.6 minutes of processor time to build. ``make test`` and
+``make coverage`` still run both builds.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - what ran
-     - processor time
-     - on the clock
-     - measured by
-   * - ``lint``
-     - 4.5 minutes
-     - 4.3 minutes
-     - ``.ci/run``
-   * - ``test``, 124 runs with every directed top-level test on both
-       builds
-     - 101.3 minutes
-     - 43.2 minutes
-     - ``.ci/run``
-   * - of which the large build's plain bench, 39 runs in one batch
-     - 68.6 minutes
-     -
-     - the simulator's batch call
-   * - of which the large build's random-start batch (random tests and
-       resets, 7 runs)
-     - 11.2 minutes
-     -
-     - the simulator's batch call
-   * - of which the small build's two batches
-     - 16.4 minutes
-     -
-     - the simulator's batch calls
-   * - of which the 38 unit and slice runs and the self-test benches
-     - 5.1 minutes
-     -
-     - the simulator's single-run calls
-   * - ``elab``
-     - 0.4 minutes
-     - 0.4 minutes
-     - ``.ci/run``
-   * - ``coverage``, small build only (five runs)
-     - 12.7 minutes
-     - 5.6 minutes
-     - ``make coverage SEEDS=ci``
-   * - ``formal``, 19 tasks
-     - 4.1 minutes
-     - 2.0 minutes
-     - ``make formal SEEDS=ci``
-
-Two changes of CI's rules followed from these figures:
-
-* A directed top-level test that has a small-build twin runs in CI on the
-  small build only. In the large batch above, the runs that CI keeps took
-  31 % of the batch's time, so the large batch falls to about 21 minutes
-  and ``test`` to about 54.
-* CI measures coverage on the small build only. The large build's coverage
-  bench took 51.6 minutes of processor time to build, 18.5 of them in
-  Verilator's own single-threaded run, and its two random runs 19.6 more,
-  which alone would take most of CI's time on 2 cores. ``make coverage``
-  still measures both builds.
-
-With ``mutants`` at its earlier 16 minutes, CI came to about 92 minutes of
-processor time by these figures. A clean-clone ``.ci/run`` of the final
-design with these rules then passed (empty HOME, 8 cores, one synthesis
-run beside it for its first ten minutes):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - target
-     - processor time
-     - on the clock, 8 cores
-   * - ``lint``
-     - 5.4 minutes
-     - 5.3 minutes
-   * - ``test``, 98 runs, 141 left to ``make test``
-     - 54.9 minutes
-     - 11.7 minutes
-   * - ``elab``
-     - 0.4 minutes
-     - 0.4 minutes
-   * - ``mutants``, 43 rows
-     - 20.0 minutes
-     - 3.2 minutes
-   * - ``coverage``, small build
-     - 13.6 minutes
-     - 6.1 minutes
-   * - ``formal``, 19 tasks
-     - 3.4 minutes
-     - 1.7 minutes
-   * - ``.ci/run`` in all
-     - 97.7 minutes
-     - 28.3 minutes
-
-A clean-clone ``.ci/run`` of commit 37afe6b was run on 2 cores (the run
-held to two processors with ``taskset -c 0,1``, so that ``nproc`` gives 2,
-empty HOME), while other jobs ran on the machine's other cores, and
-passed:
+A clean-clone ``.ci/run`` of commit d32c8a4 was run on 2 cores (held to two
+processors with ``taskset -c 0,1``, so that ``nproc`` gives 2, empty HOME),
+while other jobs ran on the machine's other cores, and passed:
 
 .. list-table::
    :header-rows: 1
@@ -199,28 +101,28 @@ passed:
      - processor time
      - on the clock, 2 cores
    * - ``lint``
-     - 3.8 minutes
-     - 3.6 minutes
-   * - ``test``, 112 runs, 168 left to ``make test``
-     - 31.8 minutes
-     - 16.2 minutes
+     - 4.4 minutes
+     - 4.2 minutes
+   * - ``test``, 119 runs, 228 left to ``make test``
+     - 54.2 minutes
+     - 27.8 minutes
    * - ``elab``
      - 0.3 minutes
      - 0.3 minutes
    * - ``mutants``, 48 rows
-     - 12.3 minutes
-     - 6.2 minutes
+     - 18.2 minutes
+     - 9.1 minutes
    * - ``coverage``, small build
-     - 8.3 minutes
-     - 4.8 minutes
+     - 13.3 minutes
+     - 7.5 minutes
    * - ``formal``, 21 tasks
-     - 4.4 minutes
-     - 2.2 minutes
+     - 6.4 minutes
+     - 3.4 minutes
    * - ``.ci/run`` in all
-     - 60.8 minutes
-     - 33.4 minutes
+     - 101.9 minutes
+     - 52.4 minutes
 
-The test target's 112 runs are 109 passes and 3 runs of tests marked known
+The test target's 119 runs are 116 passes and 3 runs of tests marked known
 that missed only their targets (``tb_top_saturation``,
 ``tb_top_streaming`` and ``tb_top_io_ids_small``).
 
@@ -2030,7 +1932,7 @@ target took 25 minutes on the clock and 36 minutes of processor time, 885 s
 of it on the clock in the build of the top-level bench. The large build's
 miss of the branch target is no longer a known issue, and
 ``COVERAGE_KNOWN_large`` is clear. The small build's figures are those of the
-clean-clone ``.ci/run`` of commit 37afe6b (``make coverage SEEDS=ci``), with
+clean-clone ``.ci/run`` of commit d32c8a4 (``make coverage SEEDS=ci``), with
 the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
 build's figures were taken on an earlier RTL, while the tracker entry's
 exclusion still named lines 636 and 637, so they leave out the two arms of
@@ -2048,17 +1950,17 @@ and RTL.
      - large build
    * - lines
      - 90 %
-     - met. 1,720 of 1,764 hit, 97.5 % (18 excluded)
+     - met. 1,733 of 1,780 hit, 97.4 % (18 excluded)
      - met. 1,698 of 1,753 hit, 96.9 % (18 excluded), earlier RTL
    * - branch arms
      - 90 %
-     - met. 1,237 of 1,298 hit, 95.3 % (10 excluded)
+     - met. 1,242 of 1,304 hit, 95.2 % (10 excluded)
      - met. 1,228 of 1,294 hit, 94.9 % (10 excluded), earlier RTL
    * - cover points
      - every one hit
      - met. Fewest hits: ``c_ue_owned_set`` 3, ``c_io_partial_dirty`` 4,
-       ``c_ce_written_back`` 4, ``c_binv_dirty_mei_wait`` 5,
-       ``c_exit_snoops_in_flight`` 5, ``c_wb_snoop_cross`` 12
+       ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5,
+       ``c_binv_dirty_mei_wait`` 10, ``c_wb_snoop_cross`` 13
      - counted on the small build only. The eight runs do not hit
        ``c_resend_granted``, ``c_atomic_beat``, ``c_back_to_back``,
        ``c_engine_held``, ``c_forward_last_write``, ``c_forward_write``,
