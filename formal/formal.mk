@@ -47,12 +47,14 @@ formal-runs: $(FORMAL_RESULTS)
 
 # Task $* is FILE@TASK. Its result line holds the first word of the status
 # that sby writes, or TIMEOUT or NOSTATUS, and the processor seconds that sby
-# reports.
+# reports. Each task names its own work folder with -d, so that tasks of one
+# file that run side by side keep their status databases apart (with --prefix
+# they share one, which a forced run may remove while another task writes it).
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@file=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	work=$(FORMAL_DIR)/$${file}_$${task}; rm -rf $$work; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_DIR)/$$file formal/$$file.sby $$task \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$work formal/$$file.sby $$task \
 		> $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
 	status=$$(awk 'NR == 1 && NF == 3 {print $$1}' $$work/status 2>/dev/null); \
 	case "$$status" in PASS|FAIL|UNKNOWN|ERROR) ;; *) status=NOSTATUS;; esac; \
