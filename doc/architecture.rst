@@ -274,6 +274,31 @@ the give-backs in each of its request queues, and leaves them out of the
 port's waiting requests that the register block takes for the LINK rule,
 because the cluster has seen its re-send answered.
 
+Owed give-backs. A re-send with ``granted`` set that the REQ receiver drops
+because the cluster held no REQ credit (a CREDIT error) never enters the
+buffer, so it cannot travel as a give-back itself. The adapter counts such
+drops instead, one count per slice and class: the slice that the dropped
+request's address selects and the class in its ``qos``. A drop is counted
+only while the adapter's LINK_UP flop is set. In the link's first cycle the
+port holds no grant, because every grant of the port was forgotten at its
+last fall. While a count is nonzero, a register offers one give-back of that
+slice and class to the crossbar, ahead of the buffer head, and the count
+falls by one when the crossbar takes it. The register is loaded from the
+counts of the next cycle, lowest slice and class first, so a count is never
+offered twice. The owed give-back carries ``txn`` 0, the operation
+READ_SHARED and the line address of its slice number, and the adapter
+answers nothing for it, since the cluster has already been refused. At the
+slice it is an ordinary give-back. Every count and the register clear when
+the LINK_UP flop falls, because the slice then returns every reservation of
+the port. A count stops at ``NUM_TRK``, the most reservations a port and
+class can hold at one slice, so it never wraps, and a cluster that sends
+more re-sends without a credit than it holds grants has the excess
+recorded as RESEND at the slice. The owed give-back goes ahead of the buffer
+head, so that a cluster that always has a request waiting cannot hold it
+back. It costs the head one cycle per drop, and drops happen only when the
+cluster breaks the credit rule. The counts take 16 counters of 7 bits per
+caching port on the large build (8 of 6 bits on the small).
+
 The price is the idle time of a reservation. From the CREDIT leaving the slice
 to the re-send reaching the slice input the reserved tracker does nothing.
 The round trip is the crossbar response register (1 cycle), the adapter's

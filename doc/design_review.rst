@@ -1995,15 +1995,19 @@ Rows R12-1 to R12-4 are closed.
        that only for re-sends answered with ERR or COMP. A test written from
        the table expects the reservation back.
      - low
-     - Fixed in the interface as proposed: the table row names re-sends
-       that the home answers itself, and the error table's CREDIT row says
-       that a dropped re-send keeps its credit grant until the port's link
-       falls. A give-back from the REQ receiver would need a register beside
-       the full buffer, and a cluster that never uses a CREDIT holds its
-       reservation just as long.
-     - ``unit_cport(_small)``, credit errors: a refused re-send with
-       ``granted`` set sent without a REQ credit is recorded as CREDIT on REQ
-       and sends no give-back
+     - Fixed. The adapter counts every granted re-send that its REQ
+       receiver drops for want of a credit, per slice and class, and offers
+       one owed give-back per count to the crossbar ahead of its buffer
+       head (see Owed give-backs in the architecture). The interface's rule
+       for the port and the error table's CREDIT row now say that such a
+       re-send uses up its credit grant and returns its reservation
+     - ``unit_cport(_small)``, credit errors: a granted re-send sent without
+       a REQ credit is recorded as CREDIT on REQ and brings one give-back of
+       its slice and class, once and many times, and none after the link
+       falls. ``tb_top_credit_give_back(_small)``: the retried READ_ONCE's
+       re-send sent without a REQ credit, once and 56 times (28 on the small
+       build), then a class 0 request of another port admitted on the idle
+       slice
    * - R12-4
      - Found while the give-back was built, not on paper. Every caching port
        of the large build holds a credit grant of slice 0, and all six lose

@@ -1153,7 +1153,12 @@ Rules for the port:
   for an OPCODE, DOMAIN or ATOMIC error, or COMP for a silent EVICT) still
   uses up its credit grant. The reservation returns to the pool of its slice,
   as it would after a link loss. Such a re-send with no credit grant held is
-  recorded as RESEND as well, after its own error. A port that keeps these
+  recorded as RESEND as well, after its own error. A re-send with
+  ``granted`` set that the home drops for want of a REQ credit (CREDIT)
+  uses up its credit grant in the same way, and its reservation returns to
+  the pool of the slice that its address selects. Such a re-send with no
+  credit grant held is also recorded as RESEND, with ``TAG`` 0 and
+  ``OPCODE`` 0, after its CREDIT error. A port that keeps these
   rules never re-sends a silent EVICT, because ``SILENT_EVICT`` changes only
   while the port is outside the domain, where an EVICT is a DOMAIN error.
 * A CREDIT always follows, on the same channel, the RETRY that it answers.
@@ -1834,8 +1839,9 @@ and the request is then finished for the port.
      - dropped
      - PERR TAG
    * - message on a channel without a credit
-     - dropped. A re-send with ``granted`` set dropped so keeps its credit
-       grant until the port's link falls
+     - dropped. A re-send with ``granted`` set dropped so uses up its credit
+       grant, which returns to the pool of its slice (see Retry, credit
+       grants and quality of service)
      - PERR CREDIT
    * - snoop response flags out of rule (``data`` without ``had_line``,
        ``dirty`` without ``data``, ``keep`` other than after SNP_CLEAN or after
