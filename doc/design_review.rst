@@ -2024,3 +2024,285 @@ Rows R12-1 to R12-4 are closed.
        link dropped for three cycles with a credit grant held by each port,
        and every reservation back afterwards (failed before the fix with 2
        trackers still reserved)
+
+Review of the owed give-back of a dropped granted re-send
+---------------------------------------------------------
+
+This review read, on paper, the text of commit ``5c29170``, which changes
+the fix of row R12-3: the paragraph on owed give-backs under admission and
+credit grants in the architecture, the interface's rule for the port under
+retry, credit grants and quality of service, the CREDIT row of its error
+table, and row R12-3 itself. Cases were worked, cycle by cycle where the text
+gives cycles, against the interface's link handshake, links and credits,
+retry and arbitration rules, coherence exit, ``PERR_MSG`` rules, counters and
+error table, against the architecture's admission, credit grants, aging,
+starvation guard, give-back, crossbar and link-loss text and row R12-4, and
+against the verification plan's tests and weaknesses. For context we read
+the present RTL of the adapter and its receiver, the crossbar, the slice
+arbiter with its credit and port units, the register block's error paths,
+the adapter's checker and ``slice_of`` in the package. No RTL of the change
+was read, and no simulation, proof or synthesis was run. Below, ``t`` is the
+cycle of a drop, ``F`` the first cycle in which the acknowledge is low (the
+LINK_UP flop is still set and is clear from ``F+1``), and ``U`` the first
+cycle in which the request and the acknowledge are both high. These cases
+were worked and held:
+
+* One drop, then many drops of one slice and class. A count rises by at most
+  one per cycle, because the REQ channel carries one message per cycle, and
+  falls by at most one. The register is loaded from the counts of the next
+  cycle, so a drop in ``t`` is offered from ``t+1``, and a count taken in
+  ``t`` is not offered again in ``t+1``. For a cluster that keeps the grant
+  rule every count stands for a reservation of its slice that is still held,
+  so a count plus the give-backs of its type on their way never exceeds the
+  reservations of that port and class, which are at most ``NUM_TRK``. The
+  stop therefore loses no give-back that the cluster is owed. Seven bits
+  hold 64 and six bits hold 32.
+* Drops of several slices and classes in one burst. Each type has its own
+  count and each count is offered once. The order between classes does not
+  matter to the pool, because every reservation counts against the free
+  trackers alike.
+* A drop beside the adapter's own give-back of a locally answered re-send of
+  the same type. Whichever goes first, each uses one reservation, and the
+  head's ERR leaves with its own give-back, because the head leaves only when
+  both sides take it.
+* A drop beside a head for the same slice whose crossbar queue is full. Both
+  wait, the owed give-back goes first when the queue has room and the head
+  follows. With the head's queue full and the owed give-back's queue free,
+  the owed give-back goes in ``t+1``. The reverse case is row R13-3.
+* A drop in ``F-1``. The crossbar may take the give-back in ``F``, but it
+  empties the port's queues from ``F+1`` and offers nothing of the port to
+  a slice from then, and the fall returns every reservation of the port, so
+  the lost give-back costs nothing. A give-back that a slice takes in ``F``
+  uses its reservation before the cancel counts the rest.
+* A drop in ``U``. It is not counted and needs no count, because no CREDIT
+  of the new link can exist yet (the cluster's first RSP credit comes in
+  ``U`` at the earliest) and the cluster has discarded the old link's
+  grants.
+* A count pending across a fall and a relink three cycles later, with the
+  arbiter's cancel window of row R12-4. The counts start at zero in the new
+  link, and the earliest drop of the new link is counted in ``U+1``. Its
+  give-back waits at the slice input with the port's requests while the
+  port is still dropped there, then finds no reservation and is recorded as
+  RESEND, which that cluster has earned. The old link's reservations go back
+  whole. This needs the clear of row R13-2.
+* The address. With a line address equal to the slice number, the bits that
+  ``slice_of`` folds in from above the set are zero, so the hash gives that
+  slice on both builds (line 0 to 3 in the large build, 0 and 1 in the
+  small). The set is 0, and a give-back opens no line, so neither the
+  interlock nor the sweep window stops it.
+* The RESEND record. TAG 0 and OPCODE 0 follow the ``PERR_MSG`` rule, since
+  they are the give-back's ``txn`` and canonical request, and READ_SHARED is
+  code 0. The RESEND reaches the record in ``t+3`` at the earliest (register
+  in ``t+1``, slice input in ``t+2``, the arbiter's registered error in
+  ``t+3``), and the CREDIT error in ``t+2`` when no other adapter error
+  waits. When others wait they are recorded first anyway, so the RESEND is
+  seen ahead of its CREDIT only when software clears ``PERR_INFO`` between
+  them, as the plan already lists for the refused re-send. Such a record
+  cannot be told from the RESEND of a READ_SHARED re-send with ``txn`` 0.
+  When a CREDIT of the same type reaches the slice before the owed
+  give-back of a re-send that had no grant, the give-back uses the new
+  reservation and the later correct re-send is the one answered with RETRY
+  and recorded, as in row R12-2. Only the offending port is affected.
+* Exit and reset. A give-back makes no slice count the port busy, so it holds
+  up neither EXITING nor the relink. The drop happens before the request
+  map, so no DOMAIN check applies, and at the slice the give-back takes no
+  tracker, so READ_SHARED from a port in OUT is neither a DOMAIN nor a HELD
+  case. A reset of the block clears the counts with the rest of the control
+  state.
+* Counters. The owed give-back is neither a lookup nor a retry, so
+  ``CNT_LOOKUP`` and both ``CNT_RETRY`` are unchanged. ``CNT_REQ`` is row
+  R13-6.
+* Aging and the starvation guard. A give-back changes no retried count, and
+  an urgent request goes ahead of it, so the guard's bound holds for a
+  cluster that keeps the credit rule. The owed give-back is never held back
+  by its own buffer, since it goes ahead of the head.
+
+Rows R13-1 to R13-9 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R13-1
+     - Port 0 holds no credit grant and no REQ credit, and sends 256 REQ
+       messages with ``granted`` set for slice 0, 64 of each class. Each is
+       a CREDIT error, and each is counted, so the four counts of slice 0
+       reach 64. The owed give-backs then reach slice 0 one per cycle for
+       about 256 cycles. Each finds no reservation and is dropped with
+       RESEND, but at the slice input every give-back competes as a granted
+       re-send, whether its port and class hold a reservation or not, so it
+       wins the port slot over every new request. A class 3 READ_SHARED of
+       port 1 at slice 0 waits until it turns urgent, 96 cycles with the
+       reset limit, against the 32-cycle bound for the top class, and the
+       other ports' requests there wait the same way. The error table says
+       that a message without a credit is dropped, with no outcome for the
+       other ports. The priority of a give-back without a reservation dates
+       from the give-back of a refused re-send, where the cluster needed REQ
+       credits for it. The counts now let a cluster without credits do it
+       and keep it going after it has stopped sending.
+     - medium
+     - Open. A give-back should go ahead of new requests only when its port
+       and class hold a reservation, as a granted re-send already does. One
+       without a reservation is still dropped with RESEND. Proposed wording
+       for the architecture's give-back paragraph: "At the slice input a
+       give-back whose port and class hold a reservation competes as a
+       granted re-send. One whose port and class hold none competes as a new
+       request of its class, and when it wins it is dropped and recorded as
+       RESEND, with no RETRY."
+     - ``unit_arb_hazard(_small)``: port 0 offers give-backs without a
+       reservation in every cycle for 300 cycles while port 1 sends class 3
+       requests to the same slice. Expected: port 1's wait at the slice
+       input within 32 cycles, and one RESEND per give-back
+   * - R13-2
+     - The acknowledge falls in ``F``. The REQ receiver still checks messages
+       in ``F``, because the LINK_UP flop is set, and a granted re-send
+       without a REQ credit in ``F`` (or any count still nonzero in ``F``)
+       leaves a count of 1 at the end of ``F``. The text counts a drop while
+       the flop is set and clears the counts "when the flop falls", but does
+       not say which wins at the end of ``F``. If the clear follows the
+       flop, as the adapter's own retry and COMP_ACK counts do, the register
+       is loaded at the end of ``F`` and offers the give-back in ``F+1`` with
+       the flop clear. The crossbar drops it, but the adapter check
+       ``a_quiet_xbar`` fails. If the clear is a pulse at the fall, the count
+       of ``F`` outlives the fall, and its give-back reaches the slice in the
+       next link and records a RESEND there.
+     - low
+     - Open. Proposed wording for the architecture: "A drop is counted only
+       in a cycle in which the LINK_UP flop is set and the acknowledge is
+       high. The counts and the register clear at the end of the cycle in
+       which the acknowledge is first low, and the register offers nothing
+       while the flop is clear." Nothing is lost, because the slice returns
+       every reservation of the port at the fall
+     - ``unit_cport(_small)``: a granted re-send without a REQ credit in
+       ``F-1``, in ``F`` and in ``U``, each with the crossbar ready and not
+       ready. Expected: no request to the crossbar from ``F+1`` on, and none
+       in the next link until its own drops
+   * - R13-3
+     - The text says that the owed give-back costs the head one cycle per
+       drop. The crossbar's ready follows the slice of the request that the
+       adapter offers, so while the owed give-back's queue is full, the head
+       waits even when its own queue has room. Port 1's head is for slice 2,
+       whose queue is empty, and its owed give-back is for slice 0, where
+       both entries of port 1's queue wait behind an urgent port and a hot
+       set. The head then waits as long as that queue stays full, up to the
+       starvation bound of its head and more, and a cluster that keeps
+       dropping re-sends holds its own head back for as long as it does so.
+       Only the offending port loses time.
+     - low
+     - Open. Proposed wording for the architecture: "The owed give-back is
+       offered like a head of the buffer, so the buffer head waits behind
+       it. That costs one cycle when the crossbar queue of its slice has room,
+       and as long as that queue is full otherwise. Drops happen only when
+       the cluster breaks the credit rule, and only its own requests wait."
+     - ``unit_cport(_small)``: a drop for slice 0 with slice 0's crossbar
+       queue held full and the head's queue free. Expected: the head waits
+       until slice 0's queue has room, then follows the give-back
+   * - R13-4
+     - Port 2 holds a class 3 grant of slice 3 and its re-send is dropped,
+       so count (3, 3) is 1. Port 2 also sends a granted message for slice 0,
+       class 0, without a credit in every cycle, while reruns leave slice 0
+       a port slot only every other cycle. Count (0, 0) climbs to 64 and
+       stays nonzero. Because the register is loaded lowest slice and class
+       first, it never offers (3, 3), and a class 3 reservation of slice 3
+       is held from every port's admission for as long as port 2 goes on.
+     - low
+     - Open. Load the register in round robin over the types, with the
+       pointer moved past a type when the crossbar takes it, so that each
+       type waits for at most one offer of every other. Proposed wording:
+       "The register is loaded from the counts of the next cycle, in round
+       robin over slices and classes, so a count is never offered twice and
+       no count waits for more than one give-back of each other."
+     - ``unit_cport(_small)``: one type refilled by a drop in every cycle
+       and a second type with a count of 1. Expected: the second type is
+       offered within 16 (large) or 8 (small) offers
+   * - R13-5
+     - The text gives the owed give-back ``txn`` 0, READ_SHARED and an
+       address, but not its other fields. The arbiter records RESEND only
+       for a winner with ``granted`` set, and the crossbar leaves a request
+       out of the LINK rule only with ``give_back`` set. An owed give-back
+       built with ``granted`` clear would lose the re-send's priority, and
+       one that finds no reservation would be dropped without a RESEND.
+       "The line address of its slice number" can also be read as a byte
+       address equal to the slice number, which ``slice_of`` maps to slice 0
+       for every slice.
+     - low
+     - Open. Proposed wording for the architecture: "The owed give-back has
+       ``granted`` and ``give_back`` set, the class in ``qos``, the port as
+       source, ``txn`` 0, the operation READ_SHARED and the byte address 64
+       times the slice number, whose line the hash maps to that slice on
+       both builds."
+     - ``unit_cport(_small)``: every field of each owed give-back, for each
+       slice and class. ``tb_top_credit_give_back(_small)``: one owed
+       give-back per slice, each taken by its own slice
+   * - R13-6
+     - The adapter's ``CNT_REQ`` event is its take from the receive buffer,
+       and ``CNT_REQ`` counts requests taken from the port, which a dropped
+       message is not. The adapter's checker asserts that every request
+       taken by the crossbar is counted (``a_req_counted``), that every
+       give-back taken by the crossbar goes with a local answer of a granted
+       re-send (``a_give_back_answered``), and that a local answer is taken
+       with a crossbar request exactly when it is granted
+       (``a_give_back_with_answer``). All three fail on the owed give-back,
+       the last when an ungranted refused request is answered in the cycle
+       the owed give-back is taken. Counting it to satisfy the first check
+       would raise ``CNT_REQ`` by requests that the port never had taken.
+     - low
+     - Open. The architecture should say that the owed give-back is not
+       counted in ``CNT_REQ``, and the three checks should leave it out. The
+       verification plan's adapter checker text should name the change
+     - ``unit_cport(_small)``: ``CNT_REQ`` event count unchanged by drops
+       and their give-backs, with the three checks on
+   * - R13-7
+     - The adapter counts every RETRY it sends until a granted re-send is
+       taken from its buffer, for the LINK rule. A dropped re-send is never
+       taken, so the count stays up for the rest of the link. Port 1's
+       retried READ_ONCE gets its CREDIT, the re-send is dropped for want of
+       a REQ credit, and the owed give-back returns the reservation. Port 1
+       is in OUT with nothing else outstanding and drops its acknowledge.
+       The home records LINK. The interface says that a re-send answered
+       without a slice is no longer outstanding, but says nothing of one
+       dropped for a credit, so a test written from it cannot tell whether
+       LINK is expected.
+     - low
+     - Open. We would keep the LINK error, because the dropped request is
+       never answered and the cluster still has it outstanding. Proposed
+       wording for the interface's rule for the port: "The request of such a
+       re-send is never answered, so it stays outstanding for the LINK rule
+       until the link falls."
+     - ``tb_top_credit_give_back(_small)``: the acknowledge dropped in OUT
+       after the owed give-back has returned the reservation. Expected: one
+       LINK error
+   * - R13-8
+     - The text says that a cluster that sends more re-sends without a
+       credit than it holds grants has the excess recorded as RESEND at the
+       slice. A drop while its count stands at ``NUM_TRK``, a drop in ``U``
+       and, with row R13-2, a drop in ``F`` are not counted, so they are
+       recorded as CREDIT only. A second CREDIT error of the REQ source
+       while the first still waits is lost as well. The tests of row R12-3
+       stop at 56 drops (28 on the small build), so the stop at ``NUM_TRK``
+       is never reached.
+     - low
+     - Open. Proposed wording: "has the excess recorded as RESEND at the
+       slice while its count is below ``NUM_TRK``. A drop at a full count
+       is recorded as CREDIT only."
+     - ``unit_cport(_small)``: ``NUM_TRK`` + 3 drops of one type with the
+       crossbar not ready. Expected: exactly ``NUM_TRK`` give-backs once it
+       is ready
+   * - R13-9
+     - Row R12-3 reads "Fixed" and its section calls it closed, while no RTL
+       or test of the owed give-back exists. The verification plan still
+       lists among its weaknesses that a granted re-send sent without a REQ
+       credit keeps its reservation until the link falls, "as the
+       specification says", which the interface no longer says. Neither the
+       new ``unit_cport`` cases nor ``tb_top_credit_give_back`` are in the
+       plan's test lists.
+     - low
+     - Open. Row R12-3 should read "Fixed in the text" until the RTL and its
+       tests pass. The plan should drop that weakness and describe the tests
+       in the commit that adds the RTL
+     - none, a documentation fix
