@@ -261,9 +261,12 @@ link next falls. Enough of them would leave an idle slice that admits no
 request of a low class. The adapter therefore also sends such a re-send to
 the slice its address selects, with ``give_back`` set, and takes it from its
 receive buffer only when both its local answer queue and the crossbar have
-room. At the slice input a give-back competes as a granted re-send. When it
-wins, it uses up one reservation of its port and class like a granted
-re-send, but takes no tracker, launches nothing into s0 and sends nothing to
+room. At the slice input a give-back whose port and class hold a
+reservation competes as a granted re-send. One whose port and class hold
+none competes as a new request of its class, so that give-backs without a
+reservation cannot hold the port slot from the other ports. When a give-back
+with a reservation wins, it uses up one reservation of its port and class
+like a granted re-send, but takes no tracker, launches nothing into s0 and sends nothing to
 the port. The free trackers it leaves reach the pool with the used
 reservation, one cycle late through the reservation total, so the pool is
 understated for that cycle and never overstated. A give-back for which its
@@ -279,25 +282,33 @@ because the cluster held no REQ credit (a CREDIT error) never enters the
 buffer, so it cannot travel as a give-back itself. The adapter counts such
 drops instead, one count per slice and class: the slice that the dropped
 request's address selects and the class in its ``qos``. A drop is counted
-only while the adapter's LINK_UP flop is set. In the link's first cycle the
-port holds no grant, because every grant of the port was forgotten at its
-last fall. While a count is nonzero, a register offers one give-back of that
-slice and class to the crossbar, ahead of the buffer head, and the count
-falls by one when the crossbar takes it. The register is loaded from the
-counts of the next cycle, lowest slice and class first, so a count is never
-offered twice. The owed give-back carries ``txn`` 0, the operation
-READ_SHARED and the line address of its slice number, and the adapter
-answers nothing for it, since the cluster has already been refused. At the
-slice it is an ordinary give-back. Every count and the register clear when
-the LINK_UP flop falls, because the slice then returns every reservation of
-the port. A count stops at ``NUM_TRK``, the most reservations a port and
-class can hold at one slice, so it never wraps, and a cluster that sends
-more re-sends without a credit than it holds grants has the excess
-recorded as RESEND at the slice. The owed give-back goes ahead of the buffer
-head, so that a cluster that always has a request waiting cannot hold it
-back. It costs the head one cycle per drop, and drops happen only when the
-cluster breaks the credit rule. The counts take 16 counters of 7 bits per
-caching port on the large build (8 of 6 bits on the small).
+only in a cycle in which the LINK_UP flop is set and the acknowledge is high.
+In the link's first cycle the port holds no grant, because every grant of
+the port was forgotten at its last fall. The counts and the offer register
+clear at the end of the cycle in which the acknowledge is first low, and the
+register offers nothing while the flop is clear. Nothing is lost, because the
+slice returns every reservation of the port at the fall. While a count is
+nonzero, the register offers one give-back of that slice and class to the
+crossbar, ahead of the buffer head, and the count falls by one when the
+crossbar takes it. The register is loaded from the counts of the next cycle,
+in round robin over slices and classes, so a count is never offered twice
+and no count waits for more than one give-back of each other. The owed
+give-back has ``granted`` and ``give_back`` set, the class in ``qos``, the
+port as source, ``txn`` 0, the operation READ_SHARED and the byte address 64
+times the slice number, whose line the hash maps to that slice on both
+builds. The adapter answers nothing for it, since the cluster has already
+been refused, and does not count it in ``CNT_REQ``, since the port's request
+was never taken. At the slice it is an ordinary give-back. A count stops at
+``NUM_TRK``, the most reservations a port and class can hold at one slice, so
+it never wraps. A cluster that sends more re-sends without a credit than it
+holds grants has the excess recorded as RESEND at the slice while its count
+is below ``NUM_TRK``. A drop at a full count is recorded as CREDIT only. The
+owed give-back is offered like a head of the buffer, so the buffer head
+waits behind it. That costs one cycle when the crossbar queue of its slice
+has room, and as long as that queue is full otherwise. Drops happen only
+when the cluster breaks the credit rule, and only its own requests wait. The
+counts take 16 counters of 7 bits per caching port on the large build (8 of
+6 bits on the small).
 
 The price is the idle time of a reservation. From the CREDIT leaving the slice
 to the re-send reaching the slice input the reserved tracker does nothing.

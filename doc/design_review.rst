@@ -1995,7 +1995,8 @@ Rows R12-1 to R12-4 are closed.
        that only for re-sends answered with ERR or COMP. A test written from
        the table expects the reservation back.
      - low
-     - Fixed. The adapter counts every granted re-send that its REQ
+     - Fixed in the text, with the changes of rows R13-1 to R13-8. The RTL
+       and its tests are not built yet. The adapter counts every granted re-send that its REQ
        receiver drops for want of a credit, per slice and class, and offers
        one owed give-back per count to the crossbar ahead of its buffer
        head (see Owed give-backs in the architecture). The interface's rule

@@ -1153,14 +1153,17 @@ Rules for the port:
   for an OPCODE, DOMAIN or ATOMIC error, or COMP for a silent EVICT) still
   uses up its credit grant. The reservation returns to the pool of its slice,
   as it would after a link loss. Such a re-send with no credit grant held is
-  recorded as RESEND as well, after its own error. A re-send with
-  ``granted`` set that the home drops for want of a REQ credit (CREDIT)
-  uses up its credit grant in the same way, and its reservation returns to
-  the pool of the slice that its address selects. Such a re-send with no
-  credit grant held is also recorded as RESEND, with ``TAG`` 0 and
-  ``OPCODE`` 0, after its CREDIT error. A port that keeps these
-  rules never re-sends a silent EVICT, because ``SILENT_EVICT`` changes only
-  while the port is outside the domain, where an EVICT is a DOMAIN error.
+  recorded as RESEND as well, after its own error. A re-send with ``granted``
+  set that the home drops for want of a REQ credit (CREDIT) uses up its
+  credit grant in the same way, and its reservation returns to the pool of
+  the slice that its address selects. Such a re-send with no credit grant
+  held is also recorded as RESEND, with ``TAG`` 0 and ``OPCODE`` 0, after its
+  CREDIT error, unless 64 such re-sends of its slice and class (32 on the
+  small build) already wait to be returned. The request of a re-send dropped
+  so is never answered, so it stays outstanding for the LINK rule until the
+  link falls. A port that keeps these rules never re-sends a silent EVICT,
+  because ``SILENT_EVICT`` changes only while the port is outside the domain,
+  where an EVICT is a DOMAIN error.
 * A CREDIT always follows, on the same channel, the RETRY that it answers.
 
 Arbitration. Each cycle a slice takes at most one operation. Woken and
