@@ -250,7 +250,10 @@ module ihn_arb
   //
   // A give-back only returns a reservation. It takes no tracker, no response
   // and no interlock, so its flag joins the response leg of eligibility and
-  // stays off the interlock compare.
+  // stays off the interlock compare. Only a give-back whose port and class
+  // hold a reservation takes the granted path. One without competes as a new
+  // request of its class, so that a stream of them cannot hold the port slot
+  // from the other ports.
   port_vec_t port_has_credit;
   port_vec_t port_give_back;
   port_vec_t port_returns;  // give-back with a reservation to use up
@@ -264,8 +267,7 @@ module ihn_arb
       port_has_credit[port] = credit_nz[port][port_class[port]];
       port_give_back[port] = xbar_arb_req[port].give_back;
       port_returns[port] = port_give_back[port] && port_has_credit[port];
-      port_granted[port] = xbar_arb_req[port].granted
-          && (port_has_credit[port] || port_give_back[port]);
+      port_granted[port] = xbar_arb_req[port].granted && port_has_credit[port];
       port_takes_trk[port] = !port_give_back[port] && (xbar_arb_req[port].granted
           ? port_has_credit[port]
           : class_admit[port_class[port]]
