@@ -56,6 +56,10 @@ module ihn_arb_chk
     input logic      [   FREE_W-1:0]              credit_total,
     input logic                                   use_event_q,
     input port_vec_t                              port_has_credit,
+    input port_vec_t                              port_granted,
+    input port_vec_t                              port_takes_trk,
+    input port_vec_t                              port_needs_rsp,
+    input port_vec_t                              port_eligible,
     input logic                                   credit_fire,
     input logic                                   sweep_go,
     input logic                                   sweep_pending,
@@ -502,9 +506,38 @@ module ihn_arb_chk
   // the next cycle's count, and without one it is dropped and recorded.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_give_back
     logic taken;
+    logic offered;
 
     assign taken = arb_xbar_req_ready[port] && xbar_arb_req[port].give_back;
+    assign offered = port_valid[port] && xbar_arb_req[port].give_back;
     assign give_back_drops[port] = taken && !port_has_credit[port];
+
+    // A give-back is a refused granted re-send, which its RESEND record needs
+    a_give_back_granted :
+    assert property (offered |-> xbar_arb_req[port].granted)
+    else begin
+      failures++;
+      $error;
+    end
+
+    // Only a give-back with a reservation competes as a granted re-send. One
+    // without competes as a new request of its class.
+    a_give_back_path :
+    assert property (offered |-> port_granted[port] == port_has_credit[port])
+    else begin
+      failures++;
+      $error;
+    end
+
+    // Neither admission, the response path nor the interlock holds a give-back
+    // back, and it is never given a tracker or a RETRY
+    a_give_back_never_retried :
+    assert property (offered |-> port_eligible[port] && !port_takes_trk[port]
+                     && !port_needs_rsp[port])
+    else begin
+      failures++;
+      $error;
+    end
 
     a_give_back_silent :
     assert property (taken |-> !arb_trk_alloc_valid && !arb_haz_alloc_valid

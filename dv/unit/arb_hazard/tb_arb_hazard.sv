@@ -2407,6 +2407,77 @@ module tb_arb_hazard;
     drain("give-back");
   endtask
 
+  // Give-backs without a reservation compete as new requests of their class.
+  // Port 0 keeps one at the input in every cycle, of every class in turn,
+  // while port 1 keeps a top-class request there. Port 1 must wait no longer
+  // than the top class's bound, and each give-back is dropped with one RESEND.
+  localparam int unsigned GIVE_BACK_LOAD_CYCLES = 300;
+  localparam int unsigned TOP_CLASS_WAIT_MAX = 32;  // the specification's bound for the top class
+
+  task automatic test_give_back_load();
+    int port;
+    int other;
+    int sent;
+    int requests;
+    int since;
+    int longest;
+    int unsigned errors_before;
+    int unsigned dropped;
+    port = 0;
+    other = 1;
+    run_min = 1;
+    run_max = 4;
+    hold_new = 1'b0;
+    resend_pct = 100;
+    set_reserves(0, 2, 2, 4);
+    regs_arb_cfg.age_limit = 8'd48;
+    wait_cycles(4);
+    errors_before = n_resend_err;
+    dropped = n_give_back_drop;
+    sent = 0;
+    requests = 0;
+    since = -1;
+    longest = 0;
+    for (int n = 0; n < int'(GIVE_BACK_LOAD_CYCLES); n++) begin
+      @(negedge clk);
+      if (xbar_arb_req_valid[other]) begin
+        if (since < 0) begin
+          since = n;
+        end
+        if (arb_xbar_req_ready[other]) begin
+          longest = (n - since > longest) ? n - since : longest;
+          since   = -1;
+        end
+      end
+      if (pend_q[port].size() == 0) begin
+        inject(port, line_in_set(0, 0), sent % NUM_QOS, K_BAD_GIVE_BACK);
+        sent++;
+      end
+      if (pend_q[other].size() == 0) begin
+        inject(other, line_in_set(requests % NUM_TEST_SETS,
+                                  (requests / NUM_TEST_SETS) % TAGS_PER_SET), NUM_QOS - 1);
+        requests++;
+      end
+    end
+    if (since >= 0 && int'(GIVE_BACK_LOAD_CYCLES) - since > longest) begin
+      longest = int'(GIVE_BACK_LOAD_CYCLES) - since;
+    end
+    wait_sent(port, 2000);
+    wait_sent(other, 2000);
+    wait_cycles(4);
+    $display("give-backs under load: %0d sent, port 1 waited at most %0d cycles over %0d requests",
+             sent, longest, requests);
+    if (longest > int'(TOP_CLASS_WAIT_MAX)) begin
+      fail($sformatf("top class of port %0d waited %0d cycles behind give-backs without a credit",
+                     other, longest));
+    end
+    if (n_give_back_drop - dropped != sent || n_resend_err - errors_before != sent) begin
+      fail($sformatf("give-backs without a credit: %0d sent, %0d dropped, %0d RESEND errors", sent,
+                     n_give_back_drop - dropped, n_resend_err - errors_before));
+    end
+    drain("give-backs under load");
+  endtask
+
   // A port that sends no COMP_ACK holds its table lines and the requests that
   // sleep behind them until its link falls, which takes the COMP_ACKs as received
   function automatic bit owes_ack(int port);
@@ -2744,6 +2815,7 @@ module tb_arb_hazard;
     test_rsp_full();
     test_link_loss();
     test_give_back();
+    test_give_back_load();
     test_link_loss_all();
     test_ack_link_loss();
     test_sweep();
