@@ -2147,18 +2147,16 @@ Rows R13-1 to R13-9 are open.
        credits for it. The counts now let a cluster without credits do it
        and keep it going after it has stopped sending.
      - medium
-     - Open. A give-back should go ahead of new requests only when its port
-       and class hold a reservation, as a granted re-send already does. One
-       without a reservation is still dropped with RESEND. Proposed wording
-       for the architecture's give-back paragraph: "At the slice input a
-       give-back whose port and class hold a reservation competes as a
-       granted re-send. One whose port and class hold none competes as a new
-       request of its class, and when it wins it is dropped and recorded as
-       RESEND, with no RETRY."
+     - Fixed. A give-back goes ahead of new requests only when its port
+       and class hold a reservation, as a granted re-send does. One without
+       a reservation competes as a new request of its class and, when it
+       wins, is dropped with RESEND and no RETRY. The architecture's
+       give-back paragraph says so
      - ``unit_arb_hazard(_small)``: port 0 offers give-backs without a
        reservation in every cycle for 300 cycles while port 1 sends class 3
        requests to the same slice. Expected: port 1's wait at the slice
-       input within 32 cycles, and one RESEND per give-back
+       input within 32 cycles, and one RESEND per give-back (failed before
+       the fix with a wait of 96 cycles)
    * - R13-2
      - The acknowledge falls in ``F``. The REQ receiver still checks messages
        in ``F``, because the LINK_UP flop is set, and a granted re-send

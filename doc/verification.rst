@@ -463,7 +463,9 @@ They are compiled into every test, top level and unit alike.
        a waiting request withdrawn only in a cycle in which its port is
        dropped, no tracker both free and ack-only, every reservation backed by a free or ack-only
        tracker, and a new request allocated only with a free tracker left for
-       every reservation. The progress properties of the arbiter's proof
+       every reservation, a give-back with ``granted`` set, on the granted
+       path only with a reservation, never given a tracker or a RETRY. The
+       progress properties of the arbiter's proof
        (see Formal proofs)
    * - ``ihn_arb_credit_chk``
      - retry and reservation counts and their total, credit grants, a
@@ -624,7 +626,10 @@ A name with ``(_small)`` runs on both builds.
        returned), give-backs after one and after eight refused re-sends
        (each reservation used up without a tracker, and the trackers taken
        by new class 0 requests) and a give-back with no credit grant held
-       (dropped, no RETRY and no RESEND), exit sweeps under random traffic with register
+       (dropped with a RESEND, no RETRY), give-backs without a credit grant
+       at the input in every cycle for 300 cycles beside a class 3 request
+       of another port (its wait within 32 cycles, one RESEND per
+       give-back), exit sweeps under random traffic with register
        operations (every set swept once per port after its mask, a second
        port joining a pass and getting a full pass of its own, the done flag
        only after the last set is written, at most 8 cycles between sweep
