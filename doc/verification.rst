@@ -3110,13 +3110,41 @@ Weaknesses:
   A request that waits in the cluster model for a REQ credit before that is
   not counted, so under the saturation load the figures understate the wait
   from issue.
-* The reservation step check of ``ihn_arb_credit_chk`` (``a_credit_step``),
-  first written with ``$past`` of a combinational count, failed in the
+* The reservation step check of ``ihn_arb_credit_chk`` (``a_credit_step``)
+  was first written with ``$past(credit_left)``, a count declared inside the
+  checker's generate loops over ports and classes. It failed in the
   Verilator runs of ``make coverage`` (``tb_top_random_io_small`` and
   ``tb_top_random_noncaching_small``, seed 1) while the simulator passed the
-  same tests. It now keeps the expected count in a register of the checker
-  and passes in both, as do the give-back checks of ``ihn_arb_chk``
-  rewritten the same way. The cause of the difference was not traced.
+  same tests. The cause is the Verilator fault of ``$past`` in a generate
+  loop described below, and neither the design nor the rule of the check was
+  wrong. We rebuilt the small build's coverage bench with the ``$past``
+  version and reproduced both failures. In ``tb_top_random_io_small`` the
+  check first fired in cycle 732, for port 3 and class 1 of slice 0. A
+  credit had been granted there in cycle 731, so the count rose from 0 to 1
+  as it must, but the check expected 0, the count of port 0 and class 0. In
+  ``tb_top_random_noncaching_small`` it first fired the same way in cycle
+  1209, for port 1 and class 1 of slice 1. We then gave each iteration of a
+  copy of the checker a register holding ``credit_left``. In both runs
+  Verilator's ``$past(credit_left)`` equalled the register of iteration 0
+  in every cycle and every iteration, and it differed from the iteration's
+  own register in exactly the cycles in which the check fired (85,731 and
+  53,944 times with the error limit lifted). In the simulator the ``$past``
+  value always equalled the iteration's own register, and the check passed.
+  Every failure was one of ``credit_left``, and a small case showed that
+  Verilator takes ``$past`` of a vector indexed by the loop variable, as in
+  ``$past(cancel_onehot[port])``, from the right element. These checks were written after
+  the search for such properties that the entry on that fault describes, and
+  no lint rule or CI step refuses a new one.
+* The first give-back checks of ``ihn_arb_chk`` had ``taken``, declared
+  inside a generate loop over ports, as the antecedent of ``|=>``, which
+  Verilator also takes from iteration 0. In Verilator they were therefore
+  checked for port 0 only and could never fire for another port. They were
+  not the cause of the failures above, because neither random test took a
+  give-back in either simulator. In ``tb_top_give_back`` (seed 1, the same
+  Verilator build) 28 give-backs were taken at port 1 of slice 0 and the old
+  checks stayed silent. The checks now keep the flag, the reservation and
+  the class in registers of the checker, as ``a_credit_step`` keeps its
+  expected count, and read them without ``$past`` or ``|=>``.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
