@@ -3137,9 +3137,9 @@ Weaknesses:
   value always equalled the iteration's own register, and the check passed.
   Every failure was one of ``credit_left``, and a small case showed that
   Verilator takes ``$past`` of a vector indexed by the loop variable, as in
-  ``$past(cancel_onehot[port])``, from the right element. These checks were written after
-  the search for such properties that the entry on that fault describes, and
-  no lint rule or CI step refuses a new one.
+  ``$past(cancel_onehot[port])``, from the right element. These checks were
+  written after the search for such properties that the entry on that fault
+  describes, and no lint rule or CI step refuses a new one.
 * The first give-back checks of ``ihn_arb_chk`` had ``taken``, declared
   inside a generate loop over ports, as the antecedent of ``|=>``, which
   Verilator also takes from iteration 0. In Verilator they were therefore
@@ -3149,7 +3149,8 @@ Weaknesses:
   Verilator build) 28 give-backs were taken at port 1 of slice 0 and the old
   checks stayed silent. The checks now keep the flag, the reservation and
   the class in registers of the checker, as ``a_credit_step`` keeps its
-  expected count, and read them without ``$past`` or ``|=>``.
+  expected count, and read them without ``$past`` or ``|=>``. In this form
+  they passed ``tb_top_give_back_small`` (seed 1, CI length) in Verilator.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
