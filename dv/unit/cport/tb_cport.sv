@@ -6,6 +6,8 @@ module tb_cport;
   localparam int unsigned REQ_DEPTH = 8;
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned DAT_DEPTH = 8;
+  localparam int unsigned LOCAL_RSP_DEPTH = 2;
+  localparam int unsigned NUM_OWED = NUM_SLICES * NUM_QOS;  // owed give-back types
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned DRAIN_LIMIT = 2000;
   localparam int unsigned MAX_REPORTS = 20;
@@ -158,6 +160,7 @@ module tb_cport;
   rsp_in_t         rsp_tx_q                                                                     [$];
   dat_in_t         dat_tx_q                                                                     [$];
   logic            force_req = 1'b0;  // next request ignores the credit count
+  logic            force_req_all = 1'b0;  // every request ignores it, one per cycle
   logic            force_rsp = 1'b0;
   logic            force_dat = 1'b0;
 
@@ -180,6 +183,11 @@ module tb_cport;
   int unsigned     req_counted = 0;
   int unsigned     give_backs_due = 0;
   int unsigned     give_backs_seen = 0;
+  int unsigned     owed_due[NUM_SLICES][NUM_QOS];
+  bit              owed_passed[NUM_OWED][NUM_OWED];  // give-backs of a type while another waited
+  int              owed_log[$];  // types of the owed give-backs taken, in order
+  logic            quiet_xbar = 1'b0;  // no request may reach the crossbar  // give-backs owed for dropped re-sends
+  logic            req_forced = 1'b0;  // the request on the link ignores the credit count
 
   // Canonical messages offered by the crossbar
   csnp_t           snp_src_q                                                                    [$];
@@ -187,6 +195,7 @@ module tb_cport;
   cdat_t           dat_src_q                                                                    [$];
   int unsigned     req_ready_pct = 100;
   int unsigned     dat_ready_pct = 100;
+  logic [NUM_SLICES-1:0] slice_full = '0;  // the crossbar queue of the slice is full
 
   logic            link_ok;  // the cluster sees the link up
 
@@ -267,10 +276,12 @@ module tb_cport;
     cl_hn_req_valid <= 1'b0;
     cl_hn_rsp_valid <= 1'b0;
     cl_hn_dat_valid <= 1'b0;
-    if (may_send(req_tx_q.size(), cl_req_credits, force_req)) begin
+    req_forced      <= 1'b0;
+    if (may_send(req_tx_q.size(), cl_req_credits, force_req || force_req_all)) begin
       cl_hn_req_valid <= 1'b1;
       cl_hn_req       <= req_tx_q[0];
-      if (force_req) begin
+      req_forced      <= force_req || force_req_all;
+      if (force_req || force_req_all) begin
         force_req = 1'b0;
         exp_err_q.push_back('{kind: PERR_CREDIT, info: req_tx_q[0].txn, opcode: req_tx_q[0].opcode, channel: 3'd0});
       end else begin
@@ -514,12 +525,15 @@ module tb_cport;
 
   // CROSSBAR MODEL
   // Like the crossbar, data is taken only when it is offered.
+  // A request waits while the queue of its slice is full.
   logic dat_ready_roll;
+  logic req_ready_roll;
 
   assign xbar_cp_dat_ready = dat_ready_roll && cp_xbar_dat_valid;
+  assign xbar_cp_req_ready = req_ready_roll && !slice_full[slice_of(line_of(cp_xbar_req.addr))];
 
   always @(negedge clk) begin
-    xbar_cp_req_ready <= roll(req_ready_pct);
+    req_ready_roll    <= roll(req_ready_pct);
     dat_ready_roll    <= roll(dat_ready_pct);
     xbar_cp_snp_valid <= snp_src_q.size() != 0;
     xbar_cp_rsp_valid <= rsp_src_q.size() != 0;
@@ -583,13 +597,47 @@ module tb_cport;
     end
   end
 
-  // Requests, responses and data towards the slices
+  // Requests, responses and data towards the slices. An owed give-back goes
+  // ahead of the buffer head from the cycle after its drop, and no type is
+  // given back twice while another waits. The counts step at the clock edge in
+  // this order: take, drop, then the clear when the link falls.
   always @(posedge clk) begin
+    int unsigned owed_before;
+    owed_before = owed_total();
+    if (rst_n && quiet_xbar && cp_xbar_req_valid) begin
+      report($sformatf("request %p offered after the link fell", cp_xbar_req));
+    end
     if (rst_n && cp_xbar_req_valid && xbar_cp_req_ready) begin
       if (cp_xbar_req.give_back) begin
         give_backs_seen++;
       end
-      if (exp_req_q.size() == 0) begin
+      if (owed_before != 0 && is_owed_form(cp_xbar_req)) begin
+        int unsigned slice;
+        int unsigned kind;
+        slice = int'(cp_xbar_req.addr[LINE_OFFSET_W+:SLICE_W]);
+        kind  = slice * NUM_QOS + int'(cp_xbar_req.qos);
+        if (owed_due[slice][cp_xbar_req.qos] == 0) begin
+          report($sformatf("owed give-back of slice %0d class %0d, which is owed none", slice,
+                           cp_xbar_req.qos));
+        end else begin
+          owed_due[slice][cp_xbar_req.qos]--;
+        end
+        foreach (owed_due[other_slice, other_qos]) begin
+          automatic int unsigned other = other_slice * NUM_QOS + other_qos;
+          if (other != kind && owed_due[other_slice][other_qos] != 0) begin
+            if (owed_passed[other][kind]) begin
+              report($sformatf("slice %0d class %0d given back twice while slice %0d class %0d waited",
+                               slice, cp_xbar_req.qos, other_slice, other_qos));
+            end
+            owed_passed[other][kind] = 1'b1;
+          end
+        end
+        foreach (owed_passed[kind][other]) owed_passed[kind][other] = 1'b0;
+        owed_log.push_back(int'(kind));
+      end else if (owed_before != 0) begin
+        report($sformatf("request %p taken ahead of an owed give-back", cp_xbar_req));
+        if (exp_req_q.size() != 0) void'(exp_req_q.pop_front());
+      end else if (exp_req_q.size() == 0) begin
         report($sformatf("unexpected request %p", cp_xbar_req));
       end else begin
         if (cp_xbar_req !== exp_req_q[0]) begin
@@ -621,7 +669,44 @@ module tb_cport;
     if (rst_n && cp_regs_req) begin
       req_counted++;
     end
+
+    // A granted request dropped without a credit while the link is up owes one give-back
+    if (rst_n && cl_hn_req_valid && req_forced && cl_hn_req.granted && cp_regs_link_up) begin
+      automatic int unsigned slice = int'(slice_of(line_of(cl_hn_req.addr)));
+      if (owed_due[slice][cl_hn_req.qos] == 0) begin
+        foreach (owed_passed[slice*NUM_QOS+cl_hn_req.qos][other]) begin
+          owed_passed[slice*NUM_QOS+cl_hn_req.qos][other] = 1'b0;
+        end
+      end
+      if (owed_due[slice][cl_hn_req.qos] < NUM_TRK) begin
+        owed_due[slice][cl_hn_req.qos]++;
+      end
+    end
+    if (!(cp_regs_link_up && cl_hn_link_ack)) begin
+      clear_owed();
+    end
   end
+
+  // OWED GIVE-BACKS
+  function automatic int unsigned owed_total();
+    int unsigned total;
+    total = 0;
+    foreach (owed_due[slice, qos]) total += owed_due[slice][qos];
+    return total;
+  endfunction
+
+  function automatic void clear_owed();
+    foreach (owed_due[slice, qos]) owed_due[slice][qos] = 0;
+    foreach (owed_passed[waiting, other]) owed_passed[waiting][other] = 1'b0;
+  endfunction
+
+  // READ_SHARED with txn 0 to the line whose address is the slice number
+  function automatic logic is_owed_form(creq_t req);
+    return req.give_back && req.granted && req.op == OP_READ_SHARED && req.txn == '0
+        && req.src == port_idx_t'(PORT_ID) && req.size == '0 && req.amo == AMO_SWAP
+        && req.addr[ADDR_W-1:LINE_OFFSET_W] < LINE_ADDR_W'(NUM_SLICES)
+        && req.addr[LINE_OFFSET_W-1:0] == '0;
+  endfunction
 
   // STIMULUS HELPERS
   function automatic native_req_t random_req(int unsigned opcode, logic well_formed = 1'b0);
@@ -643,6 +728,14 @@ module tb_cport;
       req.amo  = amo_e'($urandom_range(8));
     end
     return req;
+  endfunction
+
+  function automatic addr_t addr_in_slice(int unsigned slice);
+    addr_t addr;
+    do begin
+      addr = {$urandom(), $urandom()};
+    end while (slice_of(line_of(addr)) != slice_idx_t'(slice));
+    return addr;
   endfunction
 
   function automatic htag_t random_htag();
@@ -698,8 +791,8 @@ module tb_cport;
   endfunction
 
   function automatic int unsigned outstanding();
-    return exp_req_q.size() + exp_rsp_in_q.size() + exp_dat_in_q.size() + exp_snp_q.size()
-           + exp_local_q.size() + exp_xrsp_q.size() + exp_dat_q.size() + exp_err_q.size()
+    return owed_total() + exp_req_q.size() + exp_rsp_in_q.size() + exp_dat_in_q.size()
+           + exp_snp_q.size() + exp_local_q.size() + exp_xrsp_q.size() + exp_dat_q.size() + exp_err_q.size()
            + req_tx_q.size() + rsp_tx_q.size() + dat_tx_q.size()
            + snp_src_q.size() + rsp_src_q.size() + dat_src_q.size();
   endfunction
@@ -714,8 +807,9 @@ module tb_cport;
     repeat (4) @(posedge clk);
     if (outstanding() != 0) begin
       report($sformatf(
-             "%s: work left: req %0d rsp_in %0d dat_in %0d snp %0d local %0d rsp %0d dat %0d err %0d",
+             "%s: work left: owed %0d req %0d rsp_in %0d dat_in %0d snp %0d local %0d rsp %0d dat %0d err %0d",
              phase,
+             owed_total(),
              exp_req_q.size(),
              exp_rsp_in_q.size(),
              exp_dat_in_q.size(),
@@ -747,6 +841,7 @@ module tb_cport;
     snp_src_q.delete();
     rsp_src_q.delete();
     dat_src_q.delete();
+    clear_owed();
     req_taken   = 0;
     req_counted = 0;
   endtask
@@ -909,7 +1004,8 @@ module tb_cport;
   endtask
 
   // A message with no credit is dropped and recorded, on every inbound channel.
-  // A refused re-send dropped so sends no give-back, because it is never taken.
+  // A dropped request without granted owes nothing, and a dropped re-send with
+  // granted set owes one give-back of its slice and class.
   task automatic test_credit_errors();
     native_req_t req;
     int unsigned seen_before;
@@ -919,27 +1015,15 @@ module tb_cport;
     // Fill the request buffer, then send one more, twice
     for (int unsigned round = 0; round < 2; round++) begin
       req_ready_pct = 0;
-      while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
-      for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
-        req_tx_q.push_back(random_req(0));
-      end
-      while (req_tx_q.size() != 0) @(negedge clk);
-      repeat (4) @(negedge clk);
+      fill_request_buffer(-1);
       seen_before = give_backs_seen;
-      force_req = 1'b1;
-      if (round == 0) begin
-        req_tx_q.push_back(random_req(1));
-      end else begin
-        req = random_req(15);
-        req.granted = 1'b1;
-        req_tx_q.push_back(req);
-      end
+      req = random_req(round == 0 ? 1 : 15);
+      req.granted = 1'(round);
+      drop_request(req);
       repeat (4) @(negedge clk);
       req_ready_pct = 100;
       drain("request credit error");
-      if (give_backs_seen != seen_before) begin
-        report("give-back sent for a re-send dropped without a credit");
-      end
+      expect_give_backs($sformatf("request credit error granted %0d", round), seen_before, round);
     end
     req_ready_pct = 0;
 
@@ -956,6 +1040,36 @@ module tb_cport;
     req_ready_pct = 100;
     dat_ready_pct = 100;
     drain("credit errors");
+  endtask
+
+  // Fill the request buffer with requests to one slice, or to any slice, so
+  // that the cluster is left with no REQ credit
+  task automatic fill_request_buffer(int slice);
+    native_req_t req;
+    while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
+    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+      req = random_req(0);
+      if (slice >= 0) begin
+        req.addr = addr_in_slice(slice);
+      end
+      req_tx_q.push_back(req);
+    end
+    while (req_tx_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Send a request that the cluster holds no credit for
+  task automatic drop_request(native_req_t req);
+    force_req = 1'b1;
+    req_tx_q.push_back(req);
+    while (req_tx_q.size() != 0) @(negedge clk);
+  endtask
+
+  task automatic expect_give_backs(string phase, int unsigned seen_before, int unsigned count);
+    if (give_backs_seen - seen_before != count) begin
+      report($sformatf("%s: %0d give-backs, expected %0d", phase, give_backs_seen - seen_before,
+                       count));
+    end
   endtask
 
   // Refused requests wait while the local response queue is full, and keep their order
@@ -1070,6 +1184,305 @@ module tb_cport;
     end
   endtask
 
+  // Granted re-sends dropped for want of a REQ credit owe give-backs by slice and
+  // class. Each goes to the crossbar ahead of the buffer head, the types take
+  // turns, a count stops at NUM_TRK, and a link loss forgets them.
+  task automatic test_owed_give_backs();
+    native_req_t req;
+    int unsigned seen_before;
+    int unsigned blocked;
+    int unsigned drops;
+    int unsigned kinds[$];
+    int          kind;
+    int          waited_for;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    blocked = NUM_SLICES - 1;
+
+    // Many drops of one slice and class behind a stalled crossbar
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    seen_before = give_backs_seen;
+    req = random_req(0);
+    req.granted = 1'b1;
+    drops = $urandom_range(2, 8);
+    for (int unsigned i = 0; i < drops; i++) begin
+      req.addr = addr_in_slice(0);
+      req.txn  = txn_t'($urandom());
+      drop_request(req);
+    end
+    repeat (4) @(negedge clk);
+    req_ready_pct = 100;
+    drain("owed give-backs of one slice and class");
+    expect_give_backs("owed give-backs of one slice and class", seen_before, drops);
+
+    // Every slice and class once, in random order, then more at random, all
+    // behind a stalled crossbar and then given back in turns
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    seen_before = give_backs_seen;
+    for (int unsigned i = 0; i < NUM_OWED; i++) kinds.push_back(i);
+    kinds.shuffle();
+    for (int unsigned i = 0; i < 24; i++) kinds.push_back($urandom_range(NUM_OWED - 1));
+    foreach (kinds[i]) begin
+      req = random_req($urandom_range(15));
+      req.addr = addr_in_slice(kinds[i] / NUM_QOS);
+      req.qos = qos_t'(kinds[i] % NUM_QOS);
+      req.granted = 1'b1;
+      drop_request(req);
+    end
+    repeat (4) @(negedge clk);
+    req_ready_pct = 50;
+    drain("owed give-backs of every slice and class");
+    expect_give_backs("owed give-backs of every slice and class", seen_before, kinds.size());
+    req_ready_pct = 100;
+
+    // The owed give-back waits for the full crossbar queue of its slice, and the
+    // buffer head, whose own queue has room, waits behind it
+    req_ready_pct = 0;
+    fill_request_buffer(1);
+    slice_full[0] = 1'b1;
+    req = random_req(0);
+    req.addr = addr_in_slice(0);
+    req.granted = 1'b1;
+    seen_before = give_backs_seen;
+    drop_request(req);
+    req_ready_pct = 100;
+    repeat (20) @(negedge clk);
+    if (give_backs_seen != seen_before || exp_req_q.size() != REQ_DEPTH) begin
+      report($sformatf("%0d give-backs and %0d requests passed a full slice queue",
+                       give_backs_seen - seen_before, REQ_DEPTH - exp_req_q.size()));
+    end
+    slice_full = '0;
+    drain("owed give-back to a full slice queue");
+    expect_give_backs("owed give-back to a full slice queue", seen_before, 1);
+
+    // One type dropped in every cycle does not hold back another with one drop
+    slice_full[blocked] = 1'b1;
+    fill_request_buffer(blocked);
+    seen_before = give_backs_seen;
+    owed_log.delete();
+    for (int unsigned i = 0; i < 32; i++) begin
+      req = random_req(0);
+      req.addr = addr_in_slice(0);
+      req.qos = (i == 8) ? qos_t'(NUM_QOS - 1) : qos_t'(0);
+      req.granted = 1'b1;
+      req_tx_q.push_back(req);
+    end
+    force_req_all = 1'b1;
+    while (req_tx_q.size() != 0) @(negedge clk);
+    force_req_all = 1'b0;
+    repeat (4) @(negedge clk);
+    waited_for = -1;
+    foreach (owed_log[i]) begin
+      if (waited_for < 0 && owed_log[i] == NUM_QOS - 1) waited_for = i;
+    end
+    if (waited_for < 0 || waited_for > 8 + NUM_OWED) begin
+      report($sformatf("slice 0 class %0d given back after %0d others, expected at most %0d",
+                       NUM_QOS - 1, waited_for, 8 + NUM_OWED));
+    end
+    slice_full = '0;
+    drain("owed give-backs of a type dropped in every cycle");
+    expect_give_backs("owed give-backs of a type dropped in every cycle", seen_before, 32);
+
+    // A drop in the cycle of a take goes next when it comes sooner after the
+    // taken type than every other count: classes 0 and 3 wait, and class 1 is
+    // dropped as class 0 is taken
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    seen_before = give_backs_seen;
+    owed_log.delete();
+    for (int unsigned qos = 0; qos < NUM_QOS; qos += NUM_QOS - 1) begin
+      req = random_req(0);
+      req.addr = addr_in_slice(0);
+      req.qos = qos_t'(qos);
+      req.granted = 1'b1;
+      drop_request(req);
+    end
+    repeat (4) @(negedge clk);
+    req.qos = qos_t'(1);
+    #1;
+    req_ready_pct  = 100;
+    req_ready_roll = 1'b1;
+    drive_request(req);
+    drain("owed give-back dropped as another is taken");
+    expect_give_backs("owed give-back dropped as another is taken", seen_before, 3);
+    if (owed_log.size() != 3 || owed_log[0] != 0 || owed_log[1] != 1
+        || owed_log[2] != int'(NUM_QOS - 1)) begin
+      report($sformatf("owed give-backs of classes %p, expected 0, 1 and %0d", owed_log,
+                       NUM_QOS - 1));
+    end
+
+    // Drops of random types in every cycle while the crossbar takes at random,
+    // so that drops and takes meet in one cycle
+    slice_full[blocked] = 1'b1;
+    fill_request_buffer(blocked);
+    seen_before = give_backs_seen;
+    req_ready_pct = 50;
+    for (int unsigned i = 0; i < 160; i++) begin
+      req = random_req(0);
+      req.addr = addr_in_slice($urandom_range(blocked - 1));
+      req.granted = 1'b1;
+      req_tx_q.push_back(req);
+    end
+    force_req_all = 1'b1;
+    while (req_tx_q.size() != 0) @(negedge clk);
+    force_req_all = 1'b0;
+    repeat (4) @(negedge clk);
+    req_ready_pct = 100;
+    slice_full = '0;
+    drain("owed give-backs dropped and taken at random");
+    expect_give_backs("owed give-backs dropped and taken at random", seen_before, 160);
+
+    // A count stops at NUM_TRK
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    seen_before = give_backs_seen;
+    kind = $urandom_range(NUM_OWED - 1);
+    for (int unsigned i = 0; i < NUM_TRK + 3; i++) begin
+      req = random_req(0);
+      req.addr = addr_in_slice(kind / NUM_QOS);
+      req.qos = qos_t'(kind % NUM_QOS);
+      req.granted = 1'b1;
+      drop_request(req);
+    end
+    repeat (4) @(negedge clk);
+    req_ready_pct = 100;
+    drain("owed give-backs past the limit");
+    expect_give_backs("owed give-backs past the limit", seen_before, NUM_TRK);
+
+    // A refusal answered here waits behind an owed give-back as well. With no
+    // RSP credit the local queue fills and the buffer behind it, and once
+    // credits come only the queue's own answers leave before the give-back.
+    demand_grant = 1'b0;
+    slice_full[blocked] = 1'b1;
+    while (cl_req_credits != int'(REQ_DEPTH)) @(negedge clk);
+    for (int i = 0; i < int'(REQ_DEPTH + LOCAL_RSP_DEPTH) + rsp_granted - rsp_received; i++) begin
+      req = random_req(15);
+      req.granted = 1'b0;
+      req_tx_q.push_back(req);
+    end
+    while (req_tx_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    req = random_req(0);
+    req.addr = addr_in_slice(blocked);
+    req.granted = 1'b1;
+    drop_request(req);
+    demand_grant = 1'b1;
+    repeat (20) @(negedge clk);
+    if (exp_local_q.size() != REQ_DEPTH) begin
+      report($sformatf("%0d refusals wait behind an owed give-back, expected %0d",
+                       exp_local_q.size(), REQ_DEPTH));
+    end
+    slice_full = '0;
+    drain("refusals behind an owed give-back");
+
+    // Counts still owed when the link falls are dropped with it
+    slice_full[blocked] = 1'b1;
+    fill_request_buffer(blocked);
+    for (int unsigned i = 0; i < 3; i++) begin
+      req = random_req(0);
+      req.addr = addr_in_slice(blocked);
+      req.granted = 1'b1;
+      drop_request(req);
+    end
+    repeat (4) @(negedge clk);
+    seen_before = give_backs_seen;
+    cl_hn_link_ack = 1'b0;
+    ignore_errors  = 1'b1;
+    @(negedge clk);
+    forget();
+    slice_full = '0;
+    expect_level("link_up after a drop with give-backs owed", cp_regs_link_up, 1'b0);
+    bring_up("owed give-backs after a link loss", 1'b1);
+    forget();
+    ignore_errors = 1'b0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      req = random_req(0);
+      req.addr = addr_in_slice(blocked);
+      req_tx_q.push_back(req);
+    end
+    drain("owed give-backs after a link loss");
+    expect_give_backs("owed give-backs after a link loss", seen_before, 0);
+
+    // The first drop of the new link brings its own give-back and nothing older
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    req = random_req(0);
+    req.granted = 1'b1;
+    drop_request(req);
+    repeat (4) @(negedge clk);
+    req_ready_pct = 100;
+    drain("owed give-back of a new link");
+    expect_give_backs("owed give-back of a new link", seen_before, 1);
+  endtask
+
+  // Put a request on the link in this cycle, bypassing the credit count
+  task automatic drive_request(native_req_t req);
+    cl_hn_req_valid = 1'b1;
+    cl_hn_req       = req;
+    req_forced      = 1'b1;
+    exp_err_q.push_back('{kind: PERR_CREDIT, info: req.txn, opcode: req.opcode, channel: 3'd0});
+  endtask
+
+  // A granted re-send without a REQ credit in the last cycle before the
+  // acknowledge falls, in the first cycle with it low and in the first cycle
+  // of the next link, with the crossbar ready and not ready. Only the first
+  // is counted, the crossbar may take its give-back while the LINK_UP flop is
+  // still set, and from the next cycle on nothing is offered to it.
+  task automatic test_owed_link_edges();
+    native_req_t req;
+    int unsigned seen_before;
+    int unsigned blocked;
+    blocked = NUM_SLICES - 1;
+    regs_cp_table = reset_table(1'b0, 1'b0);
+    regs_cp_in_domain = 1'b1;
+    demand_grant = 1'b1;
+    for (int unsigned edge_cycle = 0; edge_cycle < 3; edge_cycle++) begin
+      for (int unsigned ready = 0; ready < 2; ready++) begin
+        slice_full[blocked] = 1'b1;
+        req_ready_pct = 100;
+        fill_request_buffer(blocked);
+        req_ready_pct = ready ? 100 : 0;
+        req = random_req(0);
+        req.addr = addr_in_slice(0);
+        req.granted = 1'b1;
+        seen_before = give_backs_seen;
+        ignore_errors = 1'b1;
+        @(negedge clk);
+        #1;
+        if (edge_cycle == 0) begin
+          drive_request(req);
+          @(negedge clk);
+          #1;
+        end
+        cl_hn_link_ack = 1'b0;
+        if (edge_cycle == 1) begin
+          drive_request(req);
+        end
+        @(negedge clk);
+        quiet_xbar = 1'b1;
+        forget();
+        slice_full = '0;
+        while (!hn_cl_link_req) @(negedge clk);
+        repeat ($urandom_range(3)) @(negedge clk);
+        #1;
+        cl_hn_link_ack = 1'b1;
+        if (edge_cycle == 2) begin
+          drive_request(req);
+        end
+        repeat (REQ_DEPTH + 20) @(negedge clk);
+        quiet_xbar = 1'b0;
+        forget();
+        ignore_errors = 1'b0;
+        expect_give_backs($sformatf("drop at link edge %0d ready %0d", edge_cycle, ready),
+                          seen_before, (edge_cycle == 0 && ready) ? 1 : 0);
+        check_held_credits($sformatf("drop at link edge %0d ready %0d", edge_cycle, ready));
+      end
+    end
+    req_ready_pct = 100;
+  endtask
+
   // The cluster resets alone: credits and buffers go both ways, then the link returns
   task automatic test_cluster_reset();
     int unsigned waited;
@@ -1166,7 +1579,8 @@ module tb_cport;
 
   // Messages in the first cycle of a link, before either side holds a credit,
   // are dropped and recorded as CREDIT on their channels, while the cluster's
-  // credit pulses of that cycle count
+  // credit pulses of that cycle count. The port holds no credit grant yet, so a
+  // granted re-send dropped then owes no give-back.
   task automatic test_first_cycle_messages();
     native_req_t req;
     rsp_in_t     rsp;
@@ -1183,6 +1597,7 @@ module tb_cport;
     while (!hn_cl_link_req) @(negedge clk);
     repeat ($urandom_range(3)) @(negedge clk);
     req = random_req(0);
+    req.granted = 1'b1;
     rsp = random_rsp_in();
     dat = random_dat_in();
     @(posedge clk);
@@ -1192,6 +1607,7 @@ module tb_cport;
     cl_hn_link_ack  = 1'b1;
     cl_hn_req_valid = 1'b1;
     cl_hn_req       = req;
+    req_forced      = 1'b1;
     cl_hn_rsp_valid = 1'b1;
     cl_hn_rsp       = rsp;
     cl_hn_dat_valid = 1'b1;
@@ -1345,6 +1761,8 @@ module tb_cport;
     test_credit_errors();
     test_local_queue_full();
     test_give_back();
+    test_owed_give_backs();
+    test_owed_link_edges();
     test_cluster_reset();
     test_home_reset();
     test_early_response();
