@@ -1,8 +1,9 @@
-// The last caching port driven by a test in place of its cluster model, beside filler traffic of the other ports.
+// A caching port, by default the last, driven by a test in place of its cluster model, beside filler traffic of the other ports.
 module ihn_tb_driven_port
   import ihn_pkg::*;
   import ihn_tb_pkg::*;
 #(
+    parameter int unsigned PORT = NUM_CPORTS - 1,
     parameter int unsigned SLICE = 1,  // slice of the fillers and of the admission check
     parameter int unsigned FILL_FIRST = 0,  // pool index of the first filler line
     parameter int unsigned ADMIT_LATENCY = 400,
@@ -13,7 +14,6 @@ module ihn_tb_driven_port
     input bit enable
 );
 
-  localparam int unsigned PORT = NUM_CPORTS - 1;
   localparam int unsigned NUM_OTHERS = NUM_CPORTS - 1;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
   localparam logic [15:0] REG_QOS_RESERVE = 16'h0020;
@@ -40,6 +40,7 @@ module ihn_tb_driven_port
   int unsigned req_credits = 0;
   int unsigned rsp_out_credits = 0;  // inbound RSP credits granted by the home
   int unsigned grants [3] = '{default: 0};  // SNP, RSP and DAT credits still to grant
+  bit          hold_rsp_credits = 1'b0;  // RSP credits owed are kept back while set
   int          acks [$];  // home tags owed a COMP_ACK
 
   typedef struct {
@@ -52,14 +53,37 @@ module ihn_tb_driven_port
   int unsigned dat_seen = 0;
   int unsigned snp_seen = 0;
 
+  // BURST WITHOUT CREDIT
+  // While armed, the fillers go one a cycle while the port holds a REQ credit, and the last
+  // request goes in the first cycle in which it holds none
+  bit          burst_armed = 1'b0;
+  native_req_t burst_fillers [$];
+  native_req_t burst_last = '0;
+  int unsigned burst_sent = 0;  // fillers sent
+  longint      burst_last_cycle = -1;  // cycle of the last request at the port
+  logic        burst_req_valid = 1'b0;
+  native_req_t burst_req = '0;
+
+  // Requests of the send task and of the burst, which never overlap
+  logic        req_valid_out;
+  native_req_t req_out;
+
+  assign req_valid_out = drive_req_valid | burst_req_valid;
+  assign req_out = burst_req_valid ? burst_req : drive_req;
+
+  // The other caching ports, in order
+  function automatic int unsigned other_port(int unsigned index);
+    return index < PORT ? index : index + 1;
+  endfunction
+
   // The cluster model keeps its own link down and is told that the home may send to the port
   task automatic take_port();
     cfg_want_link[PORT] = 1'b0;
     cfg_want_coh[PORT] = 1'b0;
     force u_tb.g_cluster[PORT].u_cluster.cl_hn_link_ack = drive_ack;
     force u_tb.g_cluster[PORT].u_cluster.cl_hn_coh_req = drive_coh;
-    force u_tb.g_cluster[PORT].u_cluster.cl_hn_req_valid = drive_req_valid;
-    force u_tb.g_cluster[PORT].u_cluster.cl_hn_req = drive_req;
+    force u_tb.g_cluster[PORT].u_cluster.cl_hn_req_valid = req_valid_out;
+    force u_tb.g_cluster[PORT].u_cluster.cl_hn_req = req_out;
     force u_tb.g_cluster[PORT].u_cluster.cl_hn_rsp_valid = drive_rsp_valid;
     force u_tb.g_cluster[PORT].u_cluster.cl_hn_rsp = drive_rsp;
     force u_tb.g_cluster[PORT].u_cluster.cl_hn_snp_credit = drive_snp_credit;
@@ -107,7 +131,7 @@ module ihn_tb_driven_port
         drive_snp_credit <= 1'b1;
         grants[0]--;
       end
-      if (grants[1] != 0) begin
+      if (grants[1] != 0 && !hold_rsp_credits) begin
         drive_rsp_credit <= 1'b1;
         grants[1]--;
       end
@@ -127,8 +151,32 @@ module ihn_tb_driven_port
         };
         rsp_out_credits--;
       end
+
+      // Burst, ending with a request sent while the port holds no REQ credit
+      burst_req_valid <= 1'b0;
+      if (burst_armed && req_credits == 0) begin
+        burst_req_valid <= 1'b1;
+        burst_req <= burst_last;
+        burst_last_cycle = longint'(cycle) + 1;
+        burst_armed = 1'b0;
+      end else if (burst_armed && burst_fillers.size() != 0) begin
+        burst_req_valid <= 1'b1;
+        burst_req <= burst_fillers.pop_front();
+        req_credits--;
+        burst_sent++;
+      end
+    end else begin
+      burst_req_valid <= 1'b0;
     end
   end
+
+  task automatic start_burst(native_req_t fillers[$], native_req_t last);
+    burst_fillers = fillers;
+    burst_last = last;
+    burst_sent = 0;
+    burst_last_cycle = -1;
+    burst_armed = 1'b1;
+  endtask
 
   // REQUESTS AND ANSWERS
   function automatic native_req_t line_request(int unsigned native_op, line_addr_t line,
@@ -224,13 +272,13 @@ module ihn_tb_driven_port
     cfg_qos_percent = '{default: 0};
     cfg_qos_percent[qos] = 100;
     for (int i = 0; i < count; i++) begin
-      directed[i % NUM_OTHERS].push_back('{op: D_READ_ONCE, index: FILL_FIRST + i});
+      directed[other_port(i % NUM_OTHERS)].push_back('{op: D_READ_ONCE, index: FILL_FIRST + i});
     end
     limit = longint'(cycle) + 2000;
     do begin
       @(posedge u_tb.clk);
       pending = 1'b0;
-      for (int p = 0; p < NUM_OTHERS; p++) if (directed[p].size() != 0) pending = 1'b1;
+      for (int p = 0; p < NUM_OTHERS; p++) if (directed[other_port(p)].size() != 0) pending = 1'b1;
     end while (pending && longint'(cycle) < limit);
     if (pending) fail("setup: the fillers were not sent within 2000 cycles");
     u_tb.wait_cycles(40);
@@ -242,11 +290,11 @@ module ihn_tb_driven_port
     int unsigned retries_before;
     int unsigned retries;
     retries_before = 0;
-    for (int p = 0; p < NUM_OTHERS; p++) retries_before += stat_retries[p];
+    for (int p = 0; p < NUM_OTHERS; p++) retries_before += stat_retries[other_port(p)];
     fill_slice(HELD_BACK + 1, 0, ADMIT_LATENCY);
     u_tb.wait_cycles(100);
     retries = 0;
-    for (int p = 0; p < NUM_OTHERS; p++) retries += stat_retries[p];
+    for (int p = 0; p < NUM_OTHERS; p++) retries += stat_retries[other_port(p)];
     retries -= retries_before;
     $display("cycle %0d: %s: %0d class 0 READ_ONCEs to idle slice %0d, %0d retried", cycle, what,
              HELD_BACK + 1, SLICE, retries);
