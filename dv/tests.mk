@@ -1306,3 +1306,19 @@ tb_top_give_back_small.bench := top
 tb_top_give_back_small.test := tb_top_give_back
 tb_top_give_back_small.ci_plusargs := +give_back_rounds=6
 tb_top_give_back_small.seeds := 1 2
+
+# Granted re-sends that the home drops for want of a REQ credit, once and then once per
+# tracker above the class 0 floor, and two with no credit grant held (CREDIT, then RESEND).
+# The reservation must come back each time.
+TESTS += tb_top_credit_give_back
+tb_top_credit_give_back.build := large
+tb_top_credit_give_back.bench := top
+tb_top_credit_give_back.test := tb_top_credit_give_back
+tb_top_credit_give_back.seeds := 1 2
+
+TESTS += tb_top_credit_give_back_small
+tb_top_credit_give_back_small.build := small
+tb_top_credit_give_back_small.bench := top
+tb_top_credit_give_back_small.test := tb_top_credit_give_back
+tb_top_credit_give_back_small.ci_plusargs := +credit_give_back_rounds=6
+tb_top_credit_give_back_small.seeds := 1 2

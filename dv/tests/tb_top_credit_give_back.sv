@@ -1,0 +1,472 @@
+// Granted re-sends that the home drops for want of a REQ credit give their tracker reservations back.
+module tb_top_credit_give_back;
+
+  import ihn_pkg::*;
+  import ihn_tb_pkg::*;
+
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_QOS_RESERVE = 16'h0020;
+  localparam logic [15:0] REG_QOS_AGING = 16'h0024;
+  localparam int unsigned REG_PERR_INFO = 16'h40;
+  localparam int unsigned PERR_CREDIT = 4;
+  localparam int unsigned PERR_RESEND = 7;
+  localparam int unsigned CHANNEL_REQ = 0;
+  localparam int unsigned IRQ_PERR = 2;
+  localparam int unsigned FILLER = 0;  // in the domain, holds the slice's trackers
+  localparam int unsigned GIVER = 1;  // driven by the test, in the domain with silent evictions
+  localparam int unsigned READ_ONCE_NATIVE = 2;  // RD_ONCE and RD_NC
+  localparam int unsigned EVICT_NATIVE = CPORT_IS_MEI[GIVER] ? MEI_EVICT : MESI_EVICT;
+  localparam int unsigned GIVER_TAG = 'h155;  // tag of the giver's lines, used by no cluster model
+  localparam longint WAIT_LIMIT = 6000;
+  // A freed tracker reaches the credit grant logic well within this many cycles of its read
+  // data's release at the memory port. The specification gives no bound, so a grant that
+  // has not come by then is taken to wait for a second free tracker.
+  localparam longint CREDIT_WAIT = 400;
+  // The specification bounds the adapter's report of an error (8 cycles) but not the way of
+  // the give-back to its slice, so the records are read this long after the drop
+  localparam longint RECORD_WAIT = 200;
+  localparam longint ANSWER_WAIT = 300;  // an idle home answers long before this
+  localparam int unsigned BURST_LIMIT = 64;  // silent EVICTs to use up the REQ credits
+
+  // Runs when +test names this module; +credit_give_back_rounds=N sets the number of dropped
+  // re-sends on a credit grant, by default as many as the slice has trackers above the
+  // class 0 floor
+  bit selected = test_selected("tb_top_credit_give_back");
+  int rounds = -1;
+  initial void'($value$plusargs("credit_give_back_rounds=%d", rounds));
+
+  // The three ways the re-send is dropped
+  typedef enum {
+    DROP_GRANTED,  // on a credit grant: CREDIT alone
+    DROP_UNGRANTED,  // with no grant: CREDIT, then RESEND
+    DROP_UNGRANTED_CLEARED  // with no grant, the record cleared after the CREDIT: RESEND
+  } drop_e;
+
+  // PORT DRIVEN BY THE TEST
+  ihn_tb_driven_port #(
+      .PORT(GIVER),
+      .SLICE(0),
+      .SNP_DEPTH(2),
+      .RSP_DEPTH(2),
+      .DAT_DEPTH(4)
+  ) u_port (
+      .enable(selected)
+  );
+
+  int slice_under_test = 0;
+
+  // The giver holds no line
+  always @(posedge u_tb.clk) if (selected) begin
+    if (u_port.session && u_tb.hn_cl_snp_valid[GIVER] === 1'b1) begin
+      fail($sformatf("port %0d holds no line and gets a snoop of line 0x%0h", GIVER,
+                     line_of(u_tb.hn_cl_snp[GIVER].addr)));
+    end
+  end
+
+  function automatic native_req_t read_once(logic [TXN_W-1:0] txn, bit granted);
+    return u_port.line_request(READ_ONCE_NATIVE,
+                               line_from(slice_idx_t'(slice_under_test), set_t'(NUM_TRK + 8),
+                                         tag_t'(GIVER_TAG)), txn, granted);
+  endfunction
+
+  function automatic native_req_t evict(logic [TXN_W-1:0] txn);
+    return u_port.line_request(EVICT_NATIVE,
+                               line_from(slice_idx_t'(slice_under_test), set_t'(NUM_TRK + 9),
+                                         tag_t'(GIVER_TAG + txn)), txn, 1'b0);
+  endfunction
+
+  // LINK AND DOMAIN OF THE GIVER
+  task automatic bring_link_up(longint timeout);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    while (u_tb.hn_cl_link_req[GIVER] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
+    u_port.drive_ack <= 1'b1;
+    u_port.wait_session(limit);
+    if (!u_port.session) begin
+      fail($sformatf("setup: port %0d link not up within %0d cycles", GIVER, timeout));
+    end
+  endtask
+
+  task automatic set_coherence(bit enter, longint timeout);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    u_port.drive_coh <= enter;
+    do @(posedge u_tb.clk); while (u_tb.hn_cl_coh_ack[GIVER] !== enter && longint'(cycle) < limit);
+    if (u_tb.hn_cl_coh_ack[GIVER] !== enter) begin
+      fail($sformatf("setup: port %0d coherence acknowledge not %b within %0d cycles", GIVER,
+                     enter, timeout));
+    end
+  endtask
+
+  // TRACKERS OF THE SLICE
+  task automatic wait_until_idle(int port, string what);
+    longint limit;
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while ((outstanding[port] != 0 || directed[port].size() != 0) && longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    if (outstanding[port] != 0) fail($sformatf("%s: port %0d still has %0d requests", what, port, outstanding[port]));
+  endtask
+
+  // The filler's class 3 reads of count lines, whose data the slice's memory holds back
+  task automatic fill(int count, string what, output bit ok);
+    int unsigned reads_before;
+    int unsigned retries_before;
+    longint      limit;
+    reads_before = counted_ar[slice_under_test];
+    retries_before = stat_retries[FILLER];
+    cfg_qos_percent = '{0, 0, 0, 100};
+    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: i});
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (counted_ar[slice_under_test] != reads_before + count && stat_retries[FILLER] == retries_before &&
+           longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    ok = counted_ar[slice_under_test] == reads_before + count && stat_retries[FILLER] == retries_before;
+    if (!ok) begin
+      fail($sformatf("%s: %0d of %0d class 3 reads reached memory and %0d were retried, expected every one to take a tracker",
+                     what, counted_ar[slice_under_test] - reads_before, count,
+                     stat_retries[FILLER] - retries_before));
+    end
+  endtask
+
+  task automatic drain(string what);
+    mem_read_gate[slice_under_test] = 1'b0;
+    wait_until_idle(FILLER, what);
+    mem_read_gate[slice_under_test] = 1'b1;
+    mem_read_release[slice_under_test] = 0;
+  endtask
+
+  // A class 0 READ_SHARED of the filler must take a tracker
+  task automatic expect_admitted(int index, string what);
+    int unsigned reads_before;
+    int unsigned retries_before;
+    longint      limit;
+    reads_before = counted_ar[slice_under_test];
+    retries_before = stat_retries[FILLER];
+    cfg_qos_percent = '{100, 0, 0, 0};
+    directed[FILLER].push_back('{op: D_READ_SHARED, index: index});
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (counted_ar[slice_under_test] == reads_before && stat_retries[FILLER] == retries_before &&
+           longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    if (stat_retries[FILLER] != retries_before || counted_ar[slice_under_test] == reads_before) begin
+      fail($sformatf("%s: port %0d's class 0 READ_SHARED of line 0x%0h was %s, expected a tracker",
+                     what, FILLER, pool_line[index],
+                     stat_retries[FILLER] != retries_before ? "answered with RETRY" : "not taken"));
+    end else begin
+      $display("cycle %0d: %s: class 0 READ_SHARED took a tracker", cycle, what);
+    end
+  endtask
+
+  // RECORDS
+  task automatic expect_no_record(string what);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    u_port.read_perr(info, message, count, irq);
+    if (info[0] !== 1'b0 || count !== 32'd0) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected no protocol error",
+                     what, GIVER, info, message, count));
+    end
+    u_port.clear_perr(32'h7F);
+  endtask
+
+  task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
+                               logic [TXN_W-1:0] tag, int unsigned expected_count);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    logic [31:0] expected_message;
+    u_port.read_perr(info, message, count, irq);
+    expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(opcode), 8'(tag)};
+    $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
+             message, count);
+    if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
+        count !== 32'(expected_count) || irq[IRQ_PERR] !== 1'b1) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, %0d and the PERR interrupt",
+                     what, GIVER, info, message, count, irq, {24'b0, 4'(kind), 4'b0001},
+                     expected_message, expected_count));
+    end
+    u_port.clear_perr(32'h7F);
+  endtask
+
+  // DROPPED RE-SEND
+  // The giver keeps its RSP credits back, so the adapter's silent EVICT answers cannot leave
+  // and the EVICTs stay in its REQ buffer. Once the giver holds no REQ credit, and before a
+  // new credit pulse counts, it sends the re-send. Returns whether the re-send was sent.
+  task automatic drop_resend(string what, native_req_t resend, drop_e drop, output bit sent);
+    native_req_t fillers [$];
+    int          first;
+    int          comps [int];
+    int          answers;
+    int unsigned beats_before;
+    int unsigned snoops_before;
+    int unsigned sent_evicts;
+    longint      limit;
+    longint      irq_cycle;
+    longint      clear_cycle;
+    bit          slverr;
+    string       seen;
+
+    expect_no_record($sformatf("%s: before the drop", what));
+    for (int i = 1; i <= BURST_LIMIT; i++) fillers.push_back(evict(TXN_W'(i)));
+    if (drop == DROP_UNGRANTED_CLEARED) u_tb.apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PERR), slverr);
+    first = u_port.rsp_seen.size();
+    beats_before = u_port.beats.exists(int'(resend.txn)) ? u_port.beats[int'(resend.txn)] : 0;
+    snoops_before = u_port.snp_seen;
+    u_port.hold_rsp_credits = 1'b1;
+    u_port.start_burst(fillers, resend);
+
+    // Only the CREDIT error can raise the interrupt, and the record is cleared at once
+    irq_cycle = -1;
+    clear_cycle = -1;
+    if (drop == DROP_UNGRANTED_CLEARED) begin
+      limit = longint'(cycle) + WAIT_LIMIT;
+      while (u_tb.hn_irq !== 1'b1 && longint'(cycle) < limit) @(negedge u_tb.clk);
+      if (u_tb.hn_irq === 1'b1) begin
+        irq_cycle = longint'(cycle);
+        u_tb.apb_write(u_port.port_reg(REG_PERR_INFO), 32'h1, slverr);
+        clear_cycle = longint'(cycle);
+      end
+    end
+
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (u_port.burst_armed && longint'(cycle) < limit) @(posedge u_tb.clk);
+    sent = !u_port.burst_armed;
+    sent_evicts = u_port.burst_sent;
+    if (!sent) begin
+      fail($sformatf("setup: %s: port %0d still holds a REQ credit after %0d silent EVICTs", what,
+                     GIVER, sent_evicts));
+      u_port.burst_armed = 1'b0;
+    end else begin
+      $display("cycle %0d: %s: %0d silent EVICTs, then the re-send txn 0x%02h without a REQ credit in cycle %0d",
+               cycle, what, sent_evicts, resend.txn, u_port.burst_last_cycle);
+    end
+    while (longint'(cycle) < u_port.burst_last_cycle + RECORD_WAIT) @(posedge u_tb.clk);
+
+    // Records
+    if (sent) begin
+      case (drop)
+        DROP_GRANTED: begin
+          expect_record($sformatf("%s: on a credit grant", what), PERR_CREDIT, int'(resend.opcode),
+                        resend.txn, 1);
+        end
+        DROP_UNGRANTED: begin
+          expect_record($sformatf("%s: with no credit grant", what), PERR_CREDIT,
+                        int'(resend.opcode), resend.txn, 2);
+        end
+        default: begin
+          $display("cycle %0d: %s: PERR interrupt in cycle %0d, record cleared in cycle %0d", cycle,
+                   what, irq_cycle, clear_cycle);
+          if (irq_cycle < 0) fail($sformatf("%s: no PERR interrupt after the re-send", what));
+          expect_record($sformatf("%s: with no credit grant, after the CREDIT record was cleared", what),
+                        PERR_RESEND, 0, 0, 1);
+        end
+      endcase
+    end
+    if (drop == DROP_UNGRANTED_CLEARED) u_tb.apb_write(REG_IRQ_ENABLE, 32'h0, slverr);
+
+    // Every EVICT is answered once, and the re-send never
+    u_port.hold_rsp_credits = 1'b0;
+    limit = longint'(cycle) + WAIT_LIMIT;
+    do begin
+      @(posedge u_tb.clk);
+      answers = 0;
+      for (int i = first; i < u_port.rsp_seen.size(); i++) begin
+        if (u_port.rsp_seen[i].msg.kind == RSPO_COMP) answers++;
+      end
+    end while (answers < int'(sent_evicts) && longint'(cycle) < limit);
+    u_tb.wait_cycles(ANSWER_WAIT);
+    seen = "";
+    for (int i = first; i < u_port.rsp_seen.size(); i++) begin
+      int txn;
+      txn = int'(u_port.rsp_seen[i].msg.txn);
+      if (u_port.rsp_seen[i].msg.kind == RSPO_COMP && txn >= 1 && txn <= int'(sent_evicts)) begin
+        comps[txn] = comps.exists(txn) ? comps[txn] + 1 : 1;
+      end else begin
+        seen = {seen, $sformatf(" %s txn 0x%02h in cycle %0d", u_port.rsp_seen[i].msg.kind.name(),
+                                txn, u_port.rsp_seen[i].cycle)};
+      end
+    end
+    for (int txn = 1; txn <= int'(sent_evicts); txn++) begin
+      if (!comps.exists(txn) || comps[txn] != 1) begin
+        fail($sformatf("%s: port %0d silent EVICT txn 0x%02h answered with %0d COMP, expected 1", what,
+                       GIVER, txn, comps.exists(txn) ? comps[txn] : 0));
+      end
+    end
+    if (seen.len() != 0) begin
+      fail($sformatf("%s: port %0d got%s, expected only the COMPs of its EVICTs", what, GIVER, seen));
+    end
+    if ((u_port.beats.exists(int'(resend.txn)) ? u_port.beats[int'(resend.txn)] : 0) != beats_before ||
+        u_port.snp_seen != snoops_before) begin
+      fail($sformatf("%s: port %0d got data beats for the dropped re-send txn 0x%02h or a snoop", what,
+                     GIVER, resend.txn));
+    end
+    expect_no_record($sformatf("%s: after the answers", what));
+  endtask
+
+  // ONE ROUND
+  // A retried READ_ONCE gets its credit grant and its re-send is dropped. Returns the
+  // trackers freed before the credit grant came, or 0 when the round could not be run to
+  // its end.
+  task automatic dropped_round(int round, int fillers, output int freed);
+    logic [TXN_W-1:0] txn;
+    int          first;
+    int          retry;
+    int          credit;
+    bit          ok;
+    bit          sent;
+    string       what;
+
+    what = $sformatf("round %0d", round);
+    txn = TXN_W'(8'h80 + round % 64);
+    freed = 0;
+    fill(fillers, what, ok);
+    if (!ok) begin
+      drain(what);
+      return;
+    end
+
+    // The giver's class 0 READ_ONCE finds only the class 0 floor free
+    first = u_port.rsp_seen.size();
+    u_port.send(read_once(txn, 1'b0), what);
+    u_port.wait_rsp(first, RSPO_RETRY, int'(txn), WAIT_LIMIT, retry);
+    if (retry < 0) begin
+      fail($sformatf("%s: port %0d's class 0 READ_ONCE txn 0x%02h was not retried with %0d of %0d trackers busy",
+                     what, GIVER, txn, fillers, NUM_TRK));
+      drain(what);
+      u_tb.wait_cycles(ANSWER_WAIT);
+      return;
+    end
+    if (u_port.rsp_seen[retry].msg.slice != slice_idx_t'(slice_under_test) ||
+        u_port.rsp_seen[retry].msg.qos != 0) begin
+      fail($sformatf("%s: RETRY of slice %0d class %0d, expected slice %0d class 0", what,
+                     u_port.rsp_seen[retry].msg.slice, u_port.rsp_seen[retry].msg.qos,
+                     slice_under_test));
+    end
+
+    // Trackers freed one at a time until the credit grant comes
+    credit = -1;
+    while (credit < 0 && freed < fillers) begin
+      mem_read_release[slice_under_test]++;
+      freed++;
+      u_port.wait_rsp(retry + 1, RSPO_CREDIT, 0, CREDIT_WAIT, credit);
+    end
+    if (credit < 0) begin
+      fail($sformatf("%s: no CREDIT for port %0d with every tracker of slice %0d free", what, GIVER,
+                     slice_under_test));
+      freed = 0;
+      drain(what);
+      return;
+    end
+    if (u_port.rsp_seen[credit].msg.slice != slice_idx_t'(slice_under_test) ||
+        u_port.rsp_seen[credit].msg.qos != 0) begin
+      fail($sformatf("%s: CREDIT of slice %0d class %0d, expected slice %0d class 0", what,
+                     u_port.rsp_seen[credit].msg.slice, u_port.rsp_seen[credit].msg.qos,
+                     slice_under_test));
+    end
+
+    drop_resend(what, read_once(txn, 1'b1), DROP_GRANTED, sent);
+    if (!sent) freed = 0;
+    drain(what);
+  endtask
+
+  initial if (selected) begin
+    logic [31:0] reserve;
+    line_addr_t  lines[$];
+    int          floor;
+    int          fillers;
+    int          freed;
+    int          late;
+    bit          slverr;
+    bit          ok;
+    bit          sent;
+
+    // Lines of one slice in distinct sets
+    slice_under_test = $urandom_range(NUM_SLICES - 1);
+    for (int i = 0; i < NUM_TRK + 4; i++) begin
+      lines.push_back(line_from(slice_idx_t'(slice_under_test), set_t'(i), tag_t'($urandom_range(4095) + 1)));
+    end
+    pool_build(lines);
+    cfg_eager_first = 1'b0;
+    u_port.take_port();
+    u_tb.set_timeout(INIT_CYCLES + 4000 * NUM_TRK + 60000);
+    u_tb.reset_home(5);
+    u_tb.wait_links(INIT_CYCLES + 3000);
+    bring_link_up(3000);
+    u_tb.quiesce(20, 2000);
+    u_port.clear_perr(32'h7F);
+
+    // The giver evicts silently and joins the domain, so that its EVICTs are answered by
+    // its adapter alone
+    u_tb.set_policy(GIVER, CPORT_READ_NONALLOC[GIVER], 1'b1);
+    set_coherence(1'b1, 2000);
+
+    // Aging off and the reset class floors
+    u_tb.apb_write(REG_QOS_AGING, 32'h0, slverr);
+    u_tb.apb_read(REG_QOS_RESERVE, reserve, slverr);
+    floor = int'(reserve[14:8]) + int'(reserve[22:16]) + int'(reserve[30:24]);
+    fillers = NUM_TRK - floor;
+    if (rounds < 0) rounds = fillers;
+    mem_read_gate[slice_under_test] = 1'b1;
+    mem_read_release[slice_under_test] = 0;
+    $display("cycle %0d: slice %0d, %0d trackers, class 0 floor %0d, %0d rounds", cycle,
+             slice_under_test, NUM_TRK, floor, rounds);
+
+    // ONE DROPPED RE-SEND
+    // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
+    dropped_round(0, fillers, freed);
+    if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
+    fill(fillers - 1, "after one dropped re-send", ok);
+    if (ok) expect_admitted(fillers + 1, "after one dropped re-send, class 0 floor and one tracker free");
+    drain("after one dropped re-send");
+
+    // RE-SENDS WITH NO CREDIT GRANT
+    // The give-back finds no reservation, so the slice records RESEND and holds nothing
+    drop_resend("no credit grant", read_once(8'hE1, 1'b1), DROP_UNGRANTED, sent);
+    drop_resend("no credit grant, record cleared", read_once(8'hE2, 1'b1), DROP_UNGRANTED_CLEARED, sent);
+    fill(fillers - 1, "after the re-sends with no credit grant", ok);
+    if (ok) expect_admitted(fillers + 2, "after the re-sends with no credit grant, class 0 floor and one tracker free");
+    drain("after the re-sends with no credit grant");
+
+    // MANY DROPPED RE-SENDS
+    // Each round frees one tracker for its credit grant once the reservations are back
+    late = 0;
+    for (int round = 1; round < rounds; round++) begin
+      dropped_round(round, fillers, freed);
+      if (freed == 0) break;
+      if (freed > 1) begin
+        late++;
+        if (late <= 4) begin
+          fail($sformatf("round %0d: the CREDIT came after %0d trackers were freed, expected 1 (%0d reservations not given back)",
+                         round, freed, freed - 1));
+        end
+      end
+    end
+
+    // The idle slice admits a class 0 request, and so does one with one tracker above the floor
+    u_tb.quiesce(50, WAIT_LIMIT);
+    expect_admitted(fillers + 3, "idle slice");
+    drain("idle slice");
+    fill(fillers - 1, "after every round", ok);
+    if (ok) expect_admitted(fillers + 4, "after every round, class 0 floor and one tracker free");
+    drain("after every round");
+
+    mem_read_gate[slice_under_test] = 1'b0;
+    u_tb.quiesce(50, WAIT_LIMIT);
+    set_coherence(1'b0, 10 * NUM_SETS + 2000);
+    u_tb.check_protocol_errors();
+    u_tb.check_tables();
+    u_tb.exit_all(40000);
+    u_tb.quiesce(100, 20000);
+    u_tb.check_final_memory();
+    u_tb.report_figures("tb_top_credit_give_back");
+    u_tb.finish_test("tb_top_credit_give_back");
+  end
+
+endmodule
