@@ -141,10 +141,12 @@ The variants of a test are plusargs (``+random_io``, ``+random_noncaching``,
 ``+saturation_caching``). The benches differ only in defines: the plain one,
 the behavioural home (``IHN_TB_REFHOME``) and the I/O self-test
 (``IHN_TB_IO_SELFTEST``). The form of a test module is given at the head of
-``dv/tests.mk``. A test that drives the last caching port itself, in place of
-its cluster model, instantiates ``ihn_tb_driven_port`` (``dv/tb``) with its own
-selected flag, so only the selected test forces that port. The module keeps the
-port's credits and the answers it receives, and holds the filler traffic and
+``dv/tests.mk``. A test that drives a caching port itself (the last one unless
+it names another), in place of its cluster model, instantiates
+``ihn_tb_driven_port`` (``dv/tb``) with its own selected flag, so only the
+selected test forces that port. The module keeps the port's credits and the
+answers it receives, can hold back the port's RSP credits and send a burst
+whose last request goes without a REQ credit, and holds the filler traffic and
 admission check of the slice behind it. The harness holds these components:
 
 * **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
@@ -1193,6 +1195,21 @@ the large build only.
        large build, 28 on the small), a class 0 READ_SHARED of port 0 must
        take a tracker with the floor and one more tracker free, and in the
        idle slice
+   * - ``tb_top_credit_give_back(_small)``
+     - as ``tb_top_give_back``, but port 1 is driven by the test and sits
+       in the domain with silent evictions. Once it holds its CREDIT, it
+       keeps its RSP credits back and sends silent EVICTs, whose answers
+       cannot leave its adapter, until it holds no REQ credit, and then
+       sends the re-send with ``granted`` set. The home must record CREDIT
+       on REQ with the re-send's ``txn`` and native opcode and no RESEND,
+       answer every EVICT once and the re-send never. The admission checks
+       and the number of rounds are those of ``tb_top_give_back``. After the
+       first round two re-sends go without a REQ credit and without a credit
+       grant. The first must leave CREDIT as the first record with a count
+       of 2. For the second the record is cleared as soon as the PERR
+       interrupt rises, and it must then hold RESEND with ``TAG`` 0 and
+       ``OPCODE`` 0. The slice must still admit a class 0 request with one
+       tracker above the floor
    * - ``tb_top_stray_late(_small)``
      - design review row R5-7: every cluster answers a quarter of its snoops
        out of rule for 12,000 cycles, as in ``tb_top_snoop_rules``, and holds
