@@ -1995,8 +1995,8 @@ Rows R12-1 to R12-4 are closed.
        that only for re-sends answered with ERR or COMP. A test written from
        the table expects the reservation back.
      - low
-     - Fixed in the text, with the changes of rows R13-1 to R13-8. The RTL
-       and its tests are not built yet. The adapter counts every granted re-send that its REQ
+     - Fixed, with the changes of rows R13-1 to R13-8. The adapter counts
+       every granted re-send that its REQ
        receiver drops for want of a credit, per slice and class, and offers
        one owed give-back per count to the crossbar ahead of its buffer
        head (see Owed give-backs in the architecture). The interface's rule
@@ -2118,7 +2118,7 @@ were worked and held:
   cluster that keeps the credit rule. The owed give-back is never held back
   by its own buffer, since it goes ahead of the head.
 
-Rows R13-1 to R13-9 are open.
+Rows R13-1 to R13-9 are closed, each with its test.
 
 .. list-table::
    :header-rows: 1
@@ -2171,12 +2171,9 @@ Rows R13-1 to R13-9 are open.
        of ``F`` outlives the fall, and its give-back reaches the slice in the
        next link and records a RESEND there.
      - low
-     - Open. Proposed wording for the architecture: "A drop is counted only
-       in a cycle in which the LINK_UP flop is set and the acknowledge is
-       high. The counts and the register clear at the end of the cycle in
-       which the acknowledge is first low, and the register offers nothing
-       while the flop is clear." Nothing is lost, because the slice returns
-       every reservation of the port at the fall
+     - Fixed as proposed. A drop is counted only while the LINK_UP flop is
+       set and the acknowledge is high, and the counts and the offer
+       register clear at the end of the acknowledge's first low cycle
      - ``unit_cport(_small)``: a granted re-send without a REQ credit in
        ``F-1``, in ``F`` and in ``U``, each with the crossbar ready and not
        ready. Expected: no request to the crossbar from ``F+1`` on, and none
@@ -2193,11 +2190,8 @@ Rows R13-1 to R13-9 are open.
        dropping re-sends holds its own head back for as long as it does so.
        Only the offending port loses time.
      - low
-     - Open. Proposed wording for the architecture: "The owed give-back is
-       offered like a head of the buffer, so the buffer head waits behind
-       it. That costs one cycle when the crossbar queue of its slice has room,
-       and as long as that queue is full otherwise. Drops happen only when
-       the cluster breaks the credit rule, and only its own requests wait."
+     - Fixed in the text as proposed. The owed give-back is offered like a
+       head of the buffer, and the architecture gives the head's wait
      - ``unit_cport(_small)``: a drop for slice 0 with slice 0's crossbar
        queue held full and the head's queue free. Expected: the head waits
        until slice 0's queue has room, then follows the give-back
@@ -2210,12 +2204,8 @@ Rows R13-1 to R13-9 are open.
        first, it never offers (3, 3), and a class 3 reservation of slice 3
        is held from every port's admission for as long as port 2 goes on.
      - low
-     - Open. Load the register in round robin over the types, with the
-       pointer moved past a type when the crossbar takes it, so that each
-       type waits for at most one offer of every other. Proposed wording:
-       "The register is loaded from the counts of the next cycle, in round
-       robin over slices and classes, so a count is never offered twice and
-       no count waits for more than one give-back of each other."
+     - Fixed. The offer register is loaded in round robin over slices and
+       classes from the counts of the next cycle
      - ``unit_cport(_small)``: one type refilled by a drop in every cycle
        and a second type with a count of 1. Expected: the second type is
        offered within 16 (large) or 8 (small) offers
@@ -2230,11 +2220,9 @@ Rows R13-1 to R13-9 are open.
        address equal to the slice number, which ``slice_of`` maps to slice 0
        for every slice.
      - low
-     - Open. Proposed wording for the architecture: "The owed give-back has
-       ``granted`` and ``give_back`` set, the class in ``qos``, the port as
-       source, ``txn`` 0, the operation READ_SHARED and the byte address 64
-       times the slice number, whose line the hash maps to that slice on
-       both builds."
+     - Fixed as proposed. The owed give-back has ``granted`` and
+       ``give_back`` set, the class, the port, ``txn`` 0, READ_SHARED and the
+       byte address 64 times the slice number
      - ``unit_cport(_small)``: every field of each owed give-back, for each
        slice and class. ``tb_top_credit_give_back(_small)``: one owed
        give-back per slice, each taken by its own slice
@@ -2251,9 +2239,8 @@ Rows R13-1 to R13-9 are open.
        the owed give-back is taken. Counting it to satisfy the first check
        would raise ``CNT_REQ`` by requests that the port never had taken.
      - low
-     - Open. The architecture should say that the owed give-back is not
-       counted in ``CNT_REQ``, and the three checks should leave it out. The
-       verification plan's adapter checker text should name the change
+     - Fixed. The owed give-back is not counted in ``CNT_REQ``, the
+       architecture says so, and the three checks leave it out
      - ``unit_cport(_small)``: ``CNT_REQ`` event count unchanged by drops
        and their give-backs, with the three checks on
    * - R13-7
@@ -2268,11 +2255,9 @@ Rows R13-1 to R13-9 are open.
        dropped for a credit, so a test written from it cannot tell whether
        LINK is expected.
      - low
-     - Open. We would keep the LINK error, because the dropped request is
-       never answered and the cluster still has it outstanding. Proposed
-       wording for the interface's rule for the port: "The request of such a
-       re-send is never answered, so it stays outstanding for the LINK rule
-       until the link falls."
+     - Fixed in the interface as proposed: the request of a re-send dropped
+       for want of a REQ credit stays outstanding for the LINK rule until
+       the link falls. The adapter already keeps its retry count
      - ``tb_top_credit_give_back(_small)``: the acknowledge dropped in OUT
        after the owed give-back has returned the reservation. Expected: one
        LINK error
@@ -2286,9 +2271,8 @@ Rows R13-1 to R13-9 are open.
        stop at 56 drops (28 on the small build), so the stop at ``NUM_TRK``
        is never reached.
      - low
-     - Open. Proposed wording: "has the excess recorded as RESEND at the
-       slice while its count is below ``NUM_TRK``. A drop at a full count
-       is recorded as CREDIT only."
+     - Fixed in the text as proposed. A drop at a full count is recorded
+       as CREDIT only
      - ``unit_cport(_small)``: ``NUM_TRK`` + 3 drops of one type with the
        crossbar not ready. Expected: exactly ``NUM_TRK`` give-backs once it
        is ready
@@ -2301,7 +2285,6 @@ Rows R13-1 to R13-9 are open.
        new ``unit_cport`` cases nor ``tb_top_credit_give_back`` are in the
        plan's test lists.
      - low
-     - Open. Row R12-3 should read "Fixed in the text" until the RTL and its
-       tests pass. The plan should drop that weakness and describe the tests
-       in the commit that adds the RTL
+     - Fixed. Row R12-3 reads fixed with the RTL and its tests, the plan no
+       longer lists the weakness, and it describes the new tests
      - none, a documentation fix

@@ -522,7 +522,12 @@ They are compiled into every test, top level and unit alike.
      - link handshake, nothing moves while the link is down, a message in
        the first cycle of the link checked as a message without credit on its
        own channel, no credit error outside the link, translation, every
-       receive buffer slot accounted for, send credits never exceeded
+       receive buffer slot accounted for, send credits never exceeded, the
+       owed give-back counts stepping by their drops and takes and clear
+       while the link is down, the offer only with the link up, with every
+       field of an owed give-back, in round robin over slices and classes,
+       and with the buffer head held behind it, and the owed give-back left
+       out of the request count and of the local give-back checks
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
@@ -852,7 +857,17 @@ A name with ``(_small)`` runs on both builds.
        the first cycle of the link, a REQ, a RSP and a DAT message with one
        credit pulse per outbound channel in the first cycle of the link (three
        CREDIT errors on channels 0 to 2, the pulses counted), random traffic,
-       the acknowledge dropped in mid-traffic again and again
+       the acknowledge dropped in mid-traffic again and again. Owed
+       give-backs: a granted re-send without a REQ credit brings one
+       give-back of its slice and class, one and many drops, every slice and
+       class, a full crossbar queue of the give-back's slice with the head's
+       queue free, one type dropped in every cycle beside another with one
+       drop, drops meeting takes, ``NUM_TRK`` + 3 drops of one type giving
+       exactly ``NUM_TRK`` give-backs, a local refusal behind the offer,
+       counts pending at a link loss (none given after it), and drops in the
+       last cycle before the acknowledge falls, in the first cycle with it
+       low and in the first cycle of the next link, with the crossbar ready
+       and not ready
    * - ``unit_xbar(_small)``
      - crossbar: one message per cycle on a free path, fair sharing of one
        slice, both beats of a line back to back with slices sharing a port by
@@ -3119,9 +3134,6 @@ Weaknesses:
   OPCODE. The record can be seen only when software clears ``PERR_INFO``
   between the adapter's OPCODE error and the slice's RESEND. The
   specification does not say what that field holds, and no test reads it.
-* A granted re-send that a cluster sends without a REQ credit is dropped
-  as a CREDIT error and keeps its reservation until the port's link falls,
-  as the specification says.
 * The slice arbiter's proofs hold every link up, so the arbiter's hold of a
   lost port until its reservations have gone back is checked in simulation
   only (``unit_arb_hazard``, link loss of all ports).
