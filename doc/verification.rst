@@ -3180,6 +3180,33 @@ Weaknesses:
   the class in registers of the checker, as ``a_credit_step`` keeps its
   expected count, and read them without ``$past`` or ``|=>``. In this form
   they passed ``tb_top_give_back_small`` (seed 1, CI length) in Verilator.
+* The adapter's owed give-back counts are read through the LINK_UP flop and
+  clear one cycle after it falls, so a drop in that cycle enters a count
+  that is never seen and is cleared a cycle later. The checker states the
+  counts as seen. An offer that waits for a full crossbar queue holds back
+  the buffer head and every other slice and class's give-back, and a drop of
+  a type that comes sooner in the round robin does not replace it. Three of
+  the planted faults tried on copies of the adapter while it was built
+  (counts not cleared, counts not masked, an offer lost on a drop in the
+  same cycle) were caught by the checker alone, not by the unit bench's
+  scoreboard.
+* At the slice input a give-back without a reservation now competes as a
+  new request of its class. A low-class one waits at a busy slice up to its
+  promotion or urgent bound, with its port's buffer head behind it, and
+  several ports sending top-class give-backs without a reservation share
+  class 3's round robin with ports that keep the rules, which no test runs.
+  The arbiter's formal harness offers no give-back, so this rule is checked
+  in simulation only, by a case of ``unit_arb_hazard`` that does the same on
+  every seed apart from random fields. ``a_admit_in_time`` of
+  ``ihn_arb_chk`` and the harness's wait count skip a wait while no tracker
+  is free and the request has ``granted`` set, which a give-back always has,
+  so that bound does not cover give-backs.
+* ``make coverage`` runs no test that takes a give-back, so its Verilator
+  runs do not exercise the give-back checks. A ``|=>`` whose antecedent is a
+  signal declared inside a generate loop is vacuous in Verilator for every
+  iteration but 0, and ``make verilator-faults`` holds a minimal case of the
+  ``$past`` form only. Nothing in lint or CI refuses a new property of
+  either form.
 * Design review row R11-2 is open: an acknowledge that is low for one cycle
   only, and high again in the cycle in which the home lowers its request,
   lets the link come up on an acknowledge that answered the old request.
