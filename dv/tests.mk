@@ -1308,7 +1308,9 @@ tb_top_give_back_small.ci_plusargs := +give_back_rounds=6
 tb_top_give_back_small.seeds := 1 2
 
 # Granted re-sends that the home drops for want of a REQ credit, once and then once per
-# tracker above the class 0 floor, and two with no credit grant held (CREDIT, then RESEND).
+# tracker above the class 0 floor, two with no credit grant held (CREDIT, then RESEND, the
+# second read after a clear while other ports keep the slice input busy), one for each
+# slice, and one before the port leaves the domain and drops its link (one LINK error).
 # The reservation must come back each time.
 TESTS += tb_top_credit_give_back
 tb_top_credit_give_back.build := large

@@ -11,10 +11,13 @@ module tb_top_credit_give_back;
   localparam int unsigned REG_PERR_INFO = 16'h40;
   localparam int unsigned PERR_CREDIT = 4;
   localparam int unsigned PERR_RESEND = 7;
+  localparam int unsigned PERR_LINK = 9;
   localparam int unsigned CHANNEL_REQ = 0;
+  localparam int unsigned CHANNEL_LINK = 3;
   localparam int unsigned IRQ_PERR = 2;
   localparam int unsigned FILLER = 0;  // in the domain, holds the slice's trackers
   localparam int unsigned GIVER = 1;  // driven by the test, in the domain with silent evictions
+  localparam int unsigned OTHER = 2;  // competes with the filler for the slice input
   localparam int unsigned READ_ONCE_NATIVE = 2;  // RD_ONCE and RD_NC
   localparam int unsigned EVICT_NATIVE = CPORT_IS_MEI[GIVER] ? MEI_EVICT : MESI_EVICT;
   localparam int unsigned GIVER_TAG = 'h155;  // tag of the giver's lines, used by no cluster model
@@ -27,7 +30,16 @@ module tb_top_credit_give_back;
   // the give-back to its slice, so the records are read this long after the drop
   localparam longint RECORD_WAIT = 200;
   localparam longint ANSWER_WAIT = 300;  // an idle home answers long before this
+  localparam longint LINK_WAIT = 100;
   localparam int unsigned BURST_LIMIT = 64;  // silent EVICTs to use up the REQ credits
+
+  // Pool lines: a block of distinct sets in every slice, then the competitors' lines
+  localparam int unsigned SLICE_LINES = NUM_TRK + 7;
+  localparam int unsigned COMPETE_LINES = 64;  // per competing port
+  localparam int unsigned COMPETE_SET = NUM_TRK + 16;
+  localparam int unsigned COMPETE_BACKLOG = 4;  // requests each competitor keeps waiting
+  localparam int unsigned PER_SLICE_INDEX = 5;  // above the fillers, admission after each slice
+  localparam int unsigned LINK_INDEX = 6;  // same, before the link drop
 
   // Runs when +test names this module; +credit_give_back_rounds=N sets the number of dropped
   // re-sends on a credit grant, by default as many as the slice has trackers above the
@@ -55,6 +67,7 @@ module tb_top_credit_give_back;
   );
 
   int slice_under_test = 0;
+  int main_slice = 0;
 
   // The giver holds no line
   always @(posedge u_tb.clk) if (selected) begin
@@ -74,6 +87,10 @@ module tb_top_credit_give_back;
     return u_port.line_request(EVICT_NATIVE,
                                line_from(slice_idx_t'(slice_under_test), set_t'(NUM_TRK + 9),
                                          tag_t'(GIVER_TAG + txn)), txn, 1'b0);
+  endfunction
+
+  function automatic int slice_index(int index);
+    return slice_under_test * int'(SLICE_LINES) + index;
   endfunction
 
   // LINK AND DOMAIN OF THE GIVER
@@ -117,7 +134,7 @@ module tb_top_credit_give_back;
     reads_before = counted_ar[slice_under_test];
     retries_before = stat_retries[FILLER];
     cfg_qos_percent = '{0, 0, 0, 100};
-    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: i});
+    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: slice_index(i)});
     limit = longint'(cycle) + WAIT_LIMIT;
     while (counted_ar[slice_under_test] != reads_before + count && stat_retries[FILLER] == retries_before &&
            longint'(cycle) < limit) begin
@@ -134,6 +151,7 @@ module tb_top_credit_give_back;
   task automatic drain(string what);
     mem_read_gate[slice_under_test] = 1'b0;
     wait_until_idle(FILLER, what);
+    wait_until_idle(OTHER, what);
     mem_read_gate[slice_under_test] = 1'b1;
     mem_read_release[slice_under_test] = 0;
   endtask
@@ -146,7 +164,7 @@ module tb_top_credit_give_back;
     reads_before = counted_ar[slice_under_test];
     retries_before = stat_retries[FILLER];
     cfg_qos_percent = '{100, 0, 0, 0};
-    directed[FILLER].push_back('{op: D_READ_SHARED, index: index});
+    directed[FILLER].push_back('{op: D_READ_SHARED, index: slice_index(index)});
     limit = longint'(cycle) + WAIT_LIMIT;
     while (counted_ar[slice_under_test] == reads_before && stat_retries[FILLER] == retries_before &&
            longint'(cycle) < limit) begin
@@ -154,11 +172,80 @@ module tb_top_credit_give_back;
     end
     if (stat_retries[FILLER] != retries_before || counted_ar[slice_under_test] == reads_before) begin
       fail($sformatf("%s: port %0d's class 0 READ_SHARED of line 0x%0h was %s, expected a tracker",
-                     what, FILLER, pool_line[index],
+                     what, FILLER, pool_line[slice_index(index)],
                      stat_retries[FILLER] != retries_before ? "answered with RETRY" : "not taken"));
     end else begin
       $display("cycle %0d: %s: class 0 READ_SHARED took a tracker", cycle, what);
     end
+  endtask
+
+  // COMPETING CLASS 3 TRAFFIC
+  // While compete is set, the filler and the other port each keep a few class 3 READ_ONCEs
+  // of lines in distinct sets waiting for a REQ credit. With aging off, a class 0 request at
+  // the slice input then waits as long as their requests keep coming.
+  bit          compete = 1'b0;
+  bit          watch_backlog = 1'b0;
+  int unsigned compete_next [2];
+  int unsigned compete_sent [2];
+  int unsigned backlog_gaps [2];
+
+  function automatic int unsigned competitor(int which);
+    return which == 0 ? FILLER : OTHER;
+  endfunction
+
+  // Requests made and not yet sent, which wait only for a REQ credit
+  function automatic int unsigned unsent(int which);
+    return which == 0 ? u_tb.g_cluster[FILLER].u_cluster.send_q.size()
+                      : u_tb.g_cluster[OTHER].u_cluster.send_q.size();
+  endfunction
+
+  function automatic int unsigned backlog(int which);
+    return unsent(which) + directed[competitor(which)].size();
+  endfunction
+
+  always @(posedge u_tb.clk) if (selected) begin
+    for (int which = 0; which < 2; which++) begin
+      int unsigned port;
+      port = competitor(which);
+      if (watch_backlog && unsent(which) == 0) backlog_gaps[which]++;
+      if (compete && backlog(which) < COMPETE_BACKLOG && compete_next[which] < COMPETE_LINES) begin
+        directed[port].push_back('{
+            op: D_READ_ONCE,
+            index: NUM_SLICES * SLICE_LINES + which * COMPETE_LINES + compete_next[which]
+        });
+        compete_next[which]++;
+      end
+      if (u_tb.cl_hn_req_valid[port] === 1'b1) compete_sent[which]++;
+    end
+  end
+
+  // Both competitors hold requests that they cannot send for want of a REQ credit
+  task automatic start_competition(string what, output bit ok);
+    longint limit;
+    cfg_qos_percent = '{0, 0, 0, 100};
+    compete_next = '{0, 0};
+    compete_sent = '{0, 0};
+    compete = 1'b1;
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (!(unsent(0) >= COMPETE_BACKLOG - 1 && unsent(1) >= COMPETE_BACKLOG - 1 &&
+             compete_sent[0] > HOME_CREDITS && compete_sent[1] > HOME_CREDITS) &&
+           longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    ok = longint'(cycle) < limit;
+    if (!ok) begin
+      fail($sformatf("setup: %s: ports %0d and %0d hold no backlog of class 3 requests (%0d and %0d sent)",
+                     what, FILLER, OTHER, compete_sent[0], compete_sent[1]));
+    end
+  endtask
+
+  task automatic stop_competition(string what);
+    longint limit;
+    compete = 1'b0;
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while ((backlog(0) != 0 || backlog(1) != 0) && longint'(cycle) < limit) @(posedge u_tb.clk);
+    $display("cycle %0d: %s: ports %0d and %0d sent %0d and %0d class 3 READ_ONCEs", cycle, what,
+             FILLER, OTHER, compete_sent[0], compete_sent[1]);
   endtask
 
   // RECORDS
@@ -176,14 +263,15 @@ module tb_top_credit_give_back;
   endtask
 
   task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
-                               logic [TXN_W-1:0] tag, int unsigned expected_count);
+                               logic [TXN_W-1:0] tag, int unsigned expected_count,
+                               int unsigned channel = CHANNEL_REQ);
     logic [31:0] info;
     logic [31:0] message;
     logic [31:0] count;
     logic [31:0] irq;
     logic [31:0] expected_message;
     u_port.read_perr(info, message, count, irq);
-    expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(opcode), 8'(tag)};
+    expected_message = {17'b0, 3'(channel), 4'(opcode), 8'(tag)};
     $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
              message, count);
     if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
@@ -211,18 +299,25 @@ module tb_top_credit_give_back;
     longint      irq_cycle;
     longint      clear_cycle;
     bit          slverr;
+    bit          ok;
     string       seen;
 
     expect_no_record($sformatf("%s: before the drop", what));
     for (int i = 1; i <= BURST_LIMIT; i++) fillers.push_back(evict(TXN_W'(i)));
-    if (drop == DROP_UNGRANTED_CLEARED) u_tb.apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PERR), slverr);
+    if (drop == DROP_UNGRANTED_CLEARED) begin
+      u_tb.apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PERR), slverr);
+      start_competition(what, ok);
+      backlog_gaps = '{0, 0};
+      watch_backlog = 1'b1;
+    end
     first = u_port.rsp_seen.size();
     beats_before = u_port.beats.exists(int'(resend.txn)) ? u_port.beats[int'(resend.txn)] : 0;
     snoops_before = u_port.snp_seen;
     u_port.hold_rsp_credits = 1'b1;
     u_port.start_burst(fillers, resend);
 
-    // Only the CREDIT error can raise the interrupt, and the record is cleared at once
+    // Only the CREDIT error can raise the interrupt, and the record is cleared at once. The
+    // competitors keep the give-back, a class 0 request, from the slice until then.
     irq_cycle = -1;
     clear_cycle = -1;
     if (drop == DROP_UNGRANTED_CLEARED) begin
@@ -233,6 +328,13 @@ module tb_top_credit_give_back;
         u_tb.apb_write(u_port.port_reg(REG_PERR_INFO), 32'h1, slverr);
         clear_cycle = longint'(cycle);
       end
+      @(posedge u_tb.clk);
+      watch_backlog = 1'b0;
+      if (backlog_gaps[0] != 0 || backlog_gaps[1] != 0) begin
+        fail($sformatf("setup: %s: ports %0d and %0d had no request waiting in %0d and %0d cycles before the clear",
+                       what, FILLER, OTHER, backlog_gaps[0], backlog_gaps[1]));
+      end
+      stop_competition(what);
     end
 
     limit = longint'(cycle) + WAIT_LIMIT;
@@ -247,7 +349,9 @@ module tb_top_credit_give_back;
       $display("cycle %0d: %s: %0d silent EVICTs, then the re-send txn 0x%02h without a REQ credit in cycle %0d",
                cycle, what, sent_evicts, resend.txn, u_port.burst_last_cycle);
     end
-    while (longint'(cycle) < u_port.burst_last_cycle + RECORD_WAIT) @(posedge u_tb.clk);
+    limit = u_port.burst_last_cycle + RECORD_WAIT;
+    if (drop == DROP_UNGRANTED_CLEARED) limit = longint'(cycle) + RECORD_WAIT;
+    while (longint'(cycle) < limit) @(posedge u_tb.clk);
 
     // Records
     if (sent) begin
@@ -314,17 +418,13 @@ module tb_top_credit_give_back;
   // A retried READ_ONCE gets its credit grant and its re-send is dropped. Returns the
   // trackers freed before the credit grant came, or 0 when the round could not be run to
   // its end.
-  task automatic dropped_round(int round, int fillers, output int freed);
-    logic [TXN_W-1:0] txn;
+  task automatic dropped_round(string what, logic [TXN_W-1:0] txn, int fillers, output int freed);
     int          first;
     int          retry;
     int          credit;
     bit          ok;
     bit          sent;
-    string       what;
 
-    what = $sformatf("round %0d", round);
-    txn = TXN_W'(8'h80 + round % 64);
     freed = 0;
     fill(fillers, what, ok);
     if (!ok) begin
@@ -376,6 +476,100 @@ module tb_top_credit_give_back;
     drain(what);
   endtask
 
+  task automatic round(int number, int fillers, output int freed);
+    dropped_round($sformatf("round %0d", number), TXN_W'(8'h80 + number % 64), fillers, freed);
+  endtask
+
+  // ONE OWED GIVE-BACK PER SLICE
+  // Each slice in turn grants the giver a credit whose re-send is dropped. The give-back
+  // goes to the byte address 64 times the slice number, and only that slice holds the
+  // reservation, so a give-back taken by another slice is a RESEND there and leaves the
+  // reservation held.
+  task automatic every_slice(int fillers);
+    int    freed;
+    bit    ok;
+    string what;
+    for (int slice = 0; slice < int'(NUM_SLICES); slice++) begin
+      what = $sformatf("slice %0d", slice);
+      slice_under_test = slice;
+      mem_read_gate[slice] = 1'b1;
+      mem_read_release[slice] = 0;
+      dropped_round(what, TXN_W'(8'hC0 + slice), fillers, freed);
+      if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
+      fill(fillers - 1, what, ok);
+      if (ok) expect_admitted(fillers + PER_SLICE_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
+      drain(what);
+      mem_read_gate[slice] = 1'b0;
+    end
+    slice_under_test = main_slice;
+    mem_read_gate[slice_under_test] = 1'b1;
+    mem_read_release[slice_under_test] = 0;
+  endtask
+
+  // LINK DROP AFTER AN OWED GIVE-BACK
+  // The retried READ_ONCE of the dropped re-send stays outstanding, so a port in OUT that
+  // drops its acknowledge with nothing else outstanding is one LINK error
+  task automatic link_drop(int fillers);
+    logic [TXN_W-1:0] txn;
+    int          freed;
+    int          first;
+    bit          ok;
+    longint      limit;
+    longint      fall_cycle;
+    string       what;
+    string       seen;
+
+    what = "link drop";
+    dropped_round(what, TXN_W'(8'hD0), fillers, freed);
+    if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
+    fill(fillers - 1, what, ok);
+    if (ok) expect_admitted(fillers + LINK_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
+    drain(what);
+    mem_read_gate[slice_under_test] = 1'b0;
+    u_tb.quiesce(50, WAIT_LIMIT);
+
+    // Out of the domain, then the acknowledge falls
+    set_coherence(1'b0, 10 * NUM_SETS + 2000);
+    expect_no_record($sformatf("%s: in OUT", what));
+    u_port.drive_ack <= 1'b0;
+    @(posedge u_tb.clk);
+    fall_cycle = longint'(cycle);
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (u_tb.hn_cl_link_req[GIVER] !== 1'b0 && longint'(cycle) < limit) @(posedge u_tb.clk);
+    if (u_tb.hn_cl_link_req[GIVER] !== 1'b0) begin
+      fail($sformatf("%s: port %0d link request still high %0d cycles after the acknowledge fell",
+                     what, GIVER, WAIT_LIMIT));
+    end
+    u_tb.wait_cycles(LINK_WAIT);
+    $display("cycle %0d: %s: acknowledge low from cycle %0d", cycle, what, fall_cycle);
+    expect_record($sformatf("%s: acknowledge dropped with the re-send's request outstanding", what),
+                  PERR_LINK, 0, 0, 1, CHANNEL_LINK);
+
+    // A request of the next link is served
+    bring_link_up(WAIT_LIMIT);
+    txn = TXN_W'(8'hD1);
+    first = u_port.rsp_seen.size();
+    u_port.send(read_once(txn, 1'b0), $sformatf("%s: after the relink", what));
+    limit = longint'(cycle) + WAIT_LIMIT;
+    while (!(u_port.beats.exists(int'(txn)) && u_port.beats[int'(txn)] >= 2) && longint'(cycle) < limit) begin
+      @(posedge u_tb.clk);
+    end
+    u_tb.wait_cycles(ANSWER_WAIT);
+    seen = "";
+    for (int i = first; i < u_port.rsp_seen.size(); i++) begin
+      seen = {seen, $sformatf(" %s txn 0x%02h in cycle %0d", u_port.rsp_seen[i].msg.kind.name(),
+                              u_port.rsp_seen[i].msg.txn, u_port.rsp_seen[i].cycle)};
+    end
+    if (!u_port.beats.exists(int'(txn)) || u_port.beats[int'(txn)] != 2 || seen.len() != 0) begin
+      fail($sformatf("%s: port %0d READ_ONCE txn 0x%02h after the relink got %0d data beats and%s, expected 2 beats and no response",
+                     what, GIVER, txn, u_port.beats.exists(int'(txn)) ? u_port.beats[int'(txn)] : 0,
+                     seen.len() != 0 ? seen : " no response"));
+    end else begin
+      $display("cycle %0d: %s: READ_ONCE txn 0x%02h after the relink served", cycle, what, txn);
+    end
+    expect_no_record($sformatf("%s: after the relink", what));
+  endtask
+
   initial if (selected) begin
     logic [31:0] reserve;
     line_addr_t  lines[$];
@@ -387,15 +581,23 @@ module tb_top_credit_give_back;
     bit          ok;
     bit          sent;
 
-    // Lines of one slice in distinct sets
-    slice_under_test = $urandom_range(NUM_SLICES - 1);
-    for (int i = 0; i < NUM_TRK + 4; i++) begin
-      lines.push_back(line_from(slice_idx_t'(slice_under_test), set_t'(i), tag_t'($urandom_range(4095) + 1)));
+    // Lines of every slice in distinct sets, then the competitors' lines in the slice under
+    // test
+    main_slice = $urandom_range(NUM_SLICES - 1);
+    slice_under_test = main_slice;
+    for (int slice = 0; slice < int'(NUM_SLICES); slice++) begin
+      for (int i = 0; i < int'(SLICE_LINES); i++) begin
+        lines.push_back(line_from(slice_idx_t'(slice), set_t'(i), tag_t'($urandom_range(4095) + 1)));
+      end
+    end
+    for (int i = 0; i < 2 * int'(COMPETE_LINES); i++) begin
+      lines.push_back(line_from(slice_idx_t'(main_slice), set_t'(COMPETE_SET + i),
+                                tag_t'($urandom_range(4095) + 1)));
     end
     pool_build(lines);
     cfg_eager_first = 1'b0;
     u_port.take_port();
-    u_tb.set_timeout(INIT_CYCLES + 4000 * NUM_TRK + 60000);
+    u_tb.set_timeout(INIT_CYCLES + 4000 * NUM_TRK + 6000 * NUM_SLICES + 20 * NUM_SETS + 80000);
     u_tb.reset_home(5);
     u_tb.wait_links(INIT_CYCLES + 3000);
     bring_link_up(3000);
@@ -420,16 +622,20 @@ module tb_top_credit_give_back;
 
     // ONE DROPPED RE-SEND
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
-    dropped_round(0, fillers, freed);
+    round(0, fillers, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
     fill(fillers - 1, "after one dropped re-send", ok);
     if (ok) expect_admitted(fillers + 1, "after one dropped re-send, class 0 floor and one tracker free");
     drain("after one dropped re-send");
 
     // RE-SENDS WITH NO CREDIT GRANT
-    // The give-back finds no reservation, so the slice records RESEND and holds nothing
+    // The give-back finds no reservation, so the slice records RESEND and holds nothing.
+    // The second one is dropped while every tracker is busy and two ports keep the slice
+    // input full of class 3 requests.
     drop_resend("no credit grant", read_once(8'hE1, 1'b1), DROP_UNGRANTED, sent);
+    fill(fillers, "no credit grant, record cleared", ok);
     drop_resend("no credit grant, record cleared", read_once(8'hE2, 1'b1), DROP_UNGRANTED_CLEARED, sent);
+    drain("no credit grant, record cleared");
     fill(fillers - 1, "after the re-sends with no credit grant", ok);
     if (ok) expect_admitted(fillers + 2, "after the re-sends with no credit grant, class 0 floor and one tracker free");
     drain("after the re-sends with no credit grant");
@@ -437,14 +643,14 @@ module tb_top_credit_give_back;
     // MANY DROPPED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
     late = 0;
-    for (int round = 1; round < rounds; round++) begin
-      dropped_round(round, fillers, freed);
+    for (int number = 1; number < rounds; number++) begin
+      round(number, fillers, freed);
       if (freed == 0) break;
       if (freed > 1) begin
         late++;
         if (late <= 4) begin
           fail($sformatf("round %0d: the CREDIT came after %0d trackers were freed, expected 1 (%0d reservations not given back)",
-                         round, freed, freed - 1));
+                         number, freed, freed - 1));
         end
       end
     end
@@ -457,9 +663,11 @@ module tb_top_credit_give_back;
     if (ok) expect_admitted(fillers + 4, "after every round, class 0 floor and one tracker free");
     drain("after every round");
 
+    every_slice(fillers);
+    link_drop(fillers);
+
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
-    set_coherence(1'b0, 10 * NUM_SETS + 2000);
     u_tb.check_protocol_errors();
     u_tb.check_tables();
     u_tb.exit_all(40000);
