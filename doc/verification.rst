@@ -1223,13 +1223,35 @@ the large build only.
        sends the re-send with ``granted`` set. The home must record CREDIT
        on REQ with the re-send's ``txn`` and native opcode and no RESEND,
        answer every EVICT once and the re-send never. The admission checks
-       and the number of rounds are those of ``tb_top_give_back``. After the
-       first round two re-sends go without a REQ credit and without a credit
-       grant. The first must leave CREDIT as the first record with a count
-       of 2. For the second the record is cleared as soon as the PERR
-       interrupt rises, and it must then hold RESEND with ``TAG`` 0 and
-       ``OPCODE`` 0. The slice must still admit a class 0 request with one
-       tracker above the floor
+       and the number of rounds are those of ``tb_top_give_back``. The
+       cases:
+
+       * After the first round two re-sends go without a REQ credit and
+         without a credit grant. The first must leave CREDIT as the first
+         record with a count of 2. The second is sent while the slice's
+         trackers are busy and ports 0 and 2 keep class 3 READ_ONCEs
+         waiting for REQ credits, so that with aging off the owed
+         give-back, a class 0 request without a reservation, cannot win
+         the slice input. The record is cleared as soon as the PERR
+         interrupt rises, and only then do ports 0 and 2 stop. The record
+         must then hold RESEND with ``TAG`` 0 and ``OPCODE`` 0 and a count
+         of 1. The setup fails if either port had no request waiting in a
+         cycle between the burst and the clear. Afterwards the slice must
+         admit a class 0 request with one tracker above the floor.
+       * Design review row R13-5: one round on a credit grant of every
+         slice in turn, each dropping the re-send to that slice. The
+         CREDIT must come after one freed tracker, the record must hold
+         the CREDIT alone, and the slice must then admit a class 0 request
+         with one tracker above the floor. A give-back taken by another
+         slice would leave a RESEND there and the reservation held.
+       * Design review row R13-7: one more round, after which the slice
+         admits the class 0 request as above, so the owed give-back has
+         returned the reservation. Port 1 then leaves the domain and, in
+         OUT with only the dropped re-send's request outstanding, drops
+         its acknowledge. Exactly one LINK error must be recorded
+         (``PERR_COUNT`` 1, ``TAG`` and ``OPCODE`` 0, channel 3). The link
+         must come up again, and a READ_ONCE of port 1 must then get its
+         two data beats and no response, with no error recorded
    * - ``tb_top_stray_late(_small)``
      - design review row R5-7: every cluster answers a quarter of its snoops
        out of rule for 12,000 cycles, as in ``tb_top_snoop_rules``, and holds
