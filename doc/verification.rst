@@ -3223,6 +3223,18 @@ Weaknesses:
   ``ihn_arb_chk`` and the harness's wait count skip a wait while no tracker
   is free and the request has ``granted`` set, which a give-back always has,
   so that bound does not cover give-backs.
+* The specification puts no lower bound on the time from an owed
+  give-back's CREDIT record to its RESEND at the slice (two cycles in the
+  first runs of ``tb_top_credit_give_back``), so software that clears
+  ``PERR_INFO`` on the interrupt can lose the RESEND. The test therefore
+  holds the class 0 give-back behind class 3 traffic of two other ports,
+  with aging off, until the clear. It checks at the cluster models that
+  both ports had a request waiting for a REQ credit in every cycle of that
+  time, not that one stood at the slice input in every cycle. With the two
+  ports at class 0 the record read empty, as before. In the link drop case
+  the re-send is dropped while the port is still in the domain, because its
+  silent EVICTs would be DOMAIN errors outside it, and the port leaves the
+  domain before it drops its acknowledge.
 * ``make coverage`` runs no test that takes a give-back, so its Verilator
   runs do not exercise the give-back checks. A ``|=>`` whose antecedent is a
   signal declared inside a generate loop is vacuous in Verilator for every
