@@ -284,9 +284,11 @@ drops instead, one count per slice and class: the slice that the dropped
 request's address selects and the class in its ``qos``. A drop is counted
 only in a cycle in which the LINK_UP flop is set and the acknowledge is high.
 In the link's first cycle the port holds no grant, because every grant of
-the port was forgotten at its last fall. The counts and the offer register
-clear at the end of the cycle in which the acknowledge is first low, and the
-register offers nothing while the flop is clear. Nothing is lost, because the
+the port was forgotten at its last fall. The offer register clears at the
+end of the cycle in which the acknowledge is first low, and the counts read
+as zero from the next cycle, when the LINK_UP flop is clear. The count flops
+themselves clear a cycle later, which nothing can see, because they are read
+through the flop. The register offers nothing while the flop is clear. Nothing is lost, because the
 slice returns every reservation of the port at the fall. While a count is
 nonzero, the register offers one give-back of that slice and class to the
 crossbar, ahead of the buffer head, and the count falls by one when the
@@ -302,7 +304,9 @@ was never taken. At the slice it is an ordinary give-back. A count stops at
 ``NUM_TRK``, the most reservations a port and class can hold at one slice, so
 it never wraps. A cluster that sends more re-sends without a credit than it
 holds grants has the excess recorded as RESEND at the slice while its count
-is below ``NUM_TRK``. A drop at a full count is recorded as CREDIT only. The
+is below ``NUM_TRK``. A drop at a full count is recorded as CREDIT only,
+unless the crossbar takes an owed give-back of the same slice and class in
+that cycle, in which case the count stays full and the drop is kept. The
 owed give-back is offered like a head of the buffer, so the buffer head
 waits behind it. That costs one cycle when the crossbar queue of its slice
 has room, and as long as that queue is full otherwise. Drops happen only
@@ -1111,7 +1115,10 @@ head of every queue is offered to its slice from the cycle after it enters,
 so a request that waits for a busy slice never holds back the same port's
 requests to the other slices once they are in the crossbar. Requests of one
 port to one slice keep their order, and the order between slices is free. The
-port sees ready when the queue of its request's slice has room. The I/O
+port sees ready when the queue of its request's slice has room, so a port
+may offer another request in the next cycle in place of one that was not
+taken (the adapter puts an owed give-back ahead of a waiting head), and the
+crossbar keeps no state of an offer that it did not take. The I/O
 bridge keeps its own request queue in order,
 and a request that waits there for a busy slice can hold back the bridge's
 requests to other slices.

@@ -1159,7 +1159,8 @@ Rules for the port:
   the slice that its address selects. Such a re-send with no credit grant
   held is also recorded as RESEND, with ``TAG`` 0 and ``OPCODE`` 0, after its
   CREDIT error, unless 64 such re-sends of its slice and class (32 on the
-  small build) already wait to be returned. The request of a re-send dropped
+  small build) already wait to be returned and none of them is returned in
+  the same cycle. The request of a re-send dropped
   so is never answered, so it stays outstanding for the LINK rule until the
   link falls. A port that keeps these rules never re-sends a silent EVICT,
   because ``SILENT_EVICT`` changes only while the port is outside the domain,

@@ -3217,9 +3217,11 @@ Weaknesses:
   promotion or urgent bound, with its port's buffer head behind it, and
   several ports sending top-class give-backs without a reservation share
   class 3's round robin with ports that keep the rules, which no test runs.
-  The arbiter's formal harness offers no give-back, so this rule is checked
-  in simulation only, by a case of ``unit_arb_hazard`` that does the same on
-  every seed apart from random fields. ``a_admit_in_time`` of
+  The arbiter's formal harness leaves ``give_back`` free, so its proofs run
+  with give-backs with and without a reservation offered, but no property
+  bounds the wait of other ports behind give-backs without one. That load
+  is run in simulation only, by a case of ``unit_arb_hazard`` that does the
+  same on every seed apart from random fields. ``a_admit_in_time`` of
   ``ihn_arb_chk`` and the harness's wait count skip a wait while no tracker
   is free and the request has ``granted`` set, which a give-back always has,
   so that bound does not cover give-backs.
