@@ -30,6 +30,7 @@ rtl/slice/ihn_memif.sv
 rtl/slice/ihn_slice.sv
 rtl/port/ihn_cport_rx.sv
 rtl/port/ihn_cport_tx.sv
+rtl/port/ihn_cport_owed.sv
 rtl/port/ihn_cport.sv
 rtl/port/ihn_io_pkg.sv
 rtl/port/ihn_iobridge_issue.sv

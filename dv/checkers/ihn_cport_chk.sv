@@ -49,8 +49,8 @@ module ihn_cport_chk
     input native_req_t                                         cl_hn_req,
     input logic                                                req_rx_ready,
     input logic            [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count,
-    input logic                                                owed_valid_q,
-    input logic            [OWED_TYPE_W-1:0]                   owed_type_q
+    input logic                                                owed_valid,
+    input logic            [OWED_TYPE_W-1:0]                   owed_type
 );
 
   localparam logic [1:0] STATE_DOWN = 2'b00;
@@ -122,17 +122,17 @@ module ihn_cport_chk
   // A request answered here goes to the crossbar as a give-back in the same
   // cycle exactly when it has granted set
   a_give_back_with_answer :
-  assert property (local_push && !owed_valid_q
+  assert property (local_push && !owed_valid
                    |-> req_rx.granted == (cp_xbar_req_valid && xbar_cp_req_ready));
   a_give_back_answered :
-  assert property (cp_xbar_req_valid && xbar_cp_req_ready && cp_xbar_req.give_back && !owed_valid_q
+  assert property (cp_xbar_req_valid && xbar_cp_req_ready && cp_xbar_req.give_back && !owed_valid
                    |-> local_push && req_rx.granted);
   a_give_back_granted :
   assert property (cp_xbar_req_valid && cp_xbar_req.give_back |-> cp_xbar_req.granted);
 
   // An owed give-back is neither answered nor counted as a request
   a_req_counted :
-  assert property (cp_xbar_req_valid && xbar_cp_req_ready |-> cp_regs_req == !owed_valid_q);
+  assert property (cp_xbar_req_valid && xbar_cp_req_ready |-> cp_regs_req == !owed_valid);
 
   a_snp_aligned :
   assert property (hn_cl_snp_valid |-> hn_cl_snp.addr[LINE_OFFSET_W-1:0] == '0);
@@ -166,7 +166,7 @@ module ihn_cport_chk
   logic [OWED_TYPE_W-1:0] owed_type_last_q;
 
   assign owed_drop_seen  = cp_regs_link_up && req_credit_err && cl_hn_req.granted;
-  assign owed_take_seen  = owed_valid_q && cp_xbar_req_valid && xbar_cp_req_ready;
+  assign owed_take_seen  = owed_valid && cp_xbar_req_valid && xbar_cp_req_ready;
   assign owed_drop_index = owed_index(cl_hn_req.addr, cl_hn_req.qos);
   assign owed_take_index = owed_index(cp_xbar_req.addr, cp_xbar_req.qos);
 
@@ -193,9 +193,9 @@ module ihn_cport_chk
       owed_take_last_q  <= 1'b0;
       owed_type_last_q  <= '0;
     end else begin
-      owed_valid_last_q <= owed_valid_q;
+      owed_valid_last_q <= owed_valid;
       owed_take_last_q  <= owed_take_seen;
-      owed_type_last_q  <= owed_type_q;
+      owed_type_last_q  <= owed_type;
     end
   end
 
@@ -218,30 +218,30 @@ module ihn_cport_chk
   a_owed_step :
   assert property (owed_count == owed_model_q);
   a_owed_link_down :
-  assert property (!cp_regs_link_up |-> owed_count == '0 && !owed_valid_q);
+  assert property (!cp_regs_link_up |-> owed_count == '0 && !owed_valid);
   a_owed_offer_link :
-  assert property (owed_valid_q |-> cp_regs_link_up);
+  assert property (owed_valid |-> cp_regs_link_up);
   // An offer stands while any count is nonzero, and never for an empty count
   a_owed_register :
-  assert property (owed_valid_q == (owed_lowest >= 0)
-                   && (!owed_valid_q || owed_count[owed_type_q] != '0));
+  assert property (owed_valid == (owed_lowest >= 0)
+                   && (!owed_valid || owed_count[owed_type] != '0));
   // An offer stays until the crossbar takes it, and the next one is the first
   // nonzero count after it in round robin
   a_owed_kept :
-  assert property (owed_valid_q && owed_valid_last_q && !owed_take_last_q
-                   |-> owed_type_q == owed_type_last_q);
+  assert property (owed_valid && owed_valid_last_q && !owed_take_last_q
+                   |-> owed_type == owed_type_last_q);
   a_owed_round_robin :
-  assert property (owed_valid_q && owed_take_last_q
-                   |-> int'(owed_type_q) == owed_next(owed_count, int'(owed_type_last_q)));
+  assert property (owed_valid && owed_take_last_q
+                   |-> int'(owed_type) == owed_next(owed_count, int'(owed_type_last_q)));
   a_owed_fields :
-  assert property (owed_valid_q |-> cp_xbar_req_valid && cp_xbar_req.give_back && cp_xbar_req.granted
+  assert property (owed_valid |-> cp_xbar_req_valid && cp_xbar_req.give_back && cp_xbar_req.granted
                    && cp_xbar_req.txn == '0 && cp_xbar_req.op == OP_READ_SHARED
                    && cp_xbar_req.src == port_idx_t'(PORT_ID)
-                   && cp_xbar_req.addr == {LINE_ADDR_W'(owed_type_q[QOS_W+:SLICE_W]), LINE_OFFSET_W'(0)}
-                   && cp_xbar_req.qos == owed_type_q[QOS_W-1:0]);
+                   && cp_xbar_req.addr == {LINE_ADDR_W'(owed_type[QOS_W+:SLICE_W]), LINE_OFFSET_W'(0)}
+                   && cp_xbar_req.qos == owed_type[QOS_W-1:0]);
   // The buffer head stays in the buffer while an owed give-back is offered
   a_owed_head_waits :
-  assert property (owed_valid_q |-> !req_rx_ready && !local_push && !cp_regs_req);
+  assert property (owed_valid |-> !req_rx_ready && !local_push && !cp_regs_req);
 
 endmodule
 
@@ -249,5 +249,7 @@ bind ihn_cport ihn_cport_chk #(
     .PORT_ID(PORT_ID)
 ) u_chk (
     .*,
-    .link_state(link_state_q[1:0])
+    .link_state(link_state_q[1:0]),
+    .owed_count(u_owed.count),
+    .owed_type (u_owed.offer_type_q)
 );

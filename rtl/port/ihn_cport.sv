@@ -266,190 +266,28 @@ module ihn_cport
   assign dat_rx_ready      = dat_tag_ok ? xbar_cp_dat_ready : 1'b1;
 
   // OWED GIVE-BACKS
-  // A granted re-send dropped for want of a REQ credit never enters the buffer,
-  // so its give-back is counted by slice and class and sent later. The offer
-  // register is loaded from the counts' next state, so it never offers a count
-  // that its own take has just emptied, and it moves on in round robin only
-  // when the crossbar takes the offer.
-  typedef struct packed {
-    logic [SLICE_W-1:0] slice;
-    qos_t               qos;
-  } owed_type_t;
+  logic                owed_drop;
+  logic  [SLICE_W-1:0] owed_drop_slice;
+  logic                owed_valid;
+  creq_t               owed_req;
 
-  localparam int unsigned NUM_OWED = NUM_SLICES * NUM_QOS;
-  localparam int unsigned OWED_TYPE_W = $bits(owed_type_t);
-  localparam int unsigned OWED_COUNT_W = $clog2(NUM_TRK + 1);
-  localparam logic [OWED_COUNT_W-1:0] OWED_MAX = OWED_COUNT_W'(NUM_TRK);
+  assign owed_drop       = req_credit_err && cl_hn_req.granted;
+  assign owed_drop_slice = SLICE_W'(slice_of(line_of(cl_hn_req.addr)));
 
-  logic       [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count_q;
-  logic       [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count;  // zero while the link is down
-  logic       [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count_d;
-  logic       [   NUM_OWED-1:0]                   owed_count_en;
-  logic       [   NUM_OWED-1:0]                   owed_inc;
-  logic       [   NUM_OWED-1:0]                   owed_dec;
-  logic       [   NUM_OWED-1:0]                   owed_rest;  // left nonzero by the offer's take
-  logic       [   NUM_OWED-1:0]                   owed_above;  // types after the offer
-  logic                                           owed_drop;
-  owed_type_t                                     owed_drop_type;
-  logic                                           owed_take;
-  logic                                           owed_valid_q;
-  logic                                           owed_valid_d;
-  logic                                           owed_en;
-  owed_type_t                                     owed_type_q;
-  owed_type_t                                     owed_type_d;
-  logic       [            1:0]                   owed_search_found;
-  owed_type_t [            1:0]                   owed_search_type;
-  logic                                           owed_rest_found;
-  owed_type_t                                     owed_rest_type;
-  logic       [OWED_TYPE_W-1:0]                   owed_drop_distance;
-  logic       [OWED_TYPE_W-1:0]                   owed_rest_distance;
-  logic                                           owed_drop_first;
-  creq_t                                          owed_req;
-
-  assign owed_drop = req_credit_err && cl_hn_req.granted;
-  assign owed_drop_type.slice = SLICE_W'(slice_of(line_of(cl_hn_req.addr)));
-  assign owed_drop_type.qos = cl_hn_req.qos;
-  assign owed_take = owed_valid_q && xbar_cp_req_ready;
-
-  // Counts are zero from the cycle the LINK_UP flop falls, since the slice then
-  // returns every reservation of the port, and a drop in the link's first
-  // cycle is not counted, since the port holds no grant then. The flops clear
-  // while the LINK_UP flop is low and are read through it, so that the
-  // acknowledge input drives the offer register only and not every count bit.
-  for (genvar owed = 0; owed < NUM_OWED; owed++) begin : g_owed
-    localparam owed_type_t OWED_TYPE = owed_type_t'(OWED_TYPE_W'(owed));
-
-    logic [OWED_COUNT_W-1:0] owed_up;
-    logic [OWED_COUNT_W-1:0] owed_down;
-
-    assign owed_inc[owed] = owed_drop && (owed_drop_type == OWED_TYPE);
-    assign owed_dec[owed] = owed_take && (owed_type_q == OWED_TYPE);
-
-    assign owed_count[owed] = link_up ? owed_count_q[owed] : '0;
-
-    // Both steps come from the flop, and the late events only select one
-    assign owed_up = (owed_count[owed] == OWED_MAX) ? OWED_MAX
-        : owed_count[owed] + OWED_COUNT_W'(1);
-    assign owed_down = owed_count[owed] - OWED_COUNT_W'(1);
-
-    always_comb begin
-      if (!link_up) begin
-        owed_count_d[owed] = '0;
-      end else if (owed_inc[owed] && !owed_dec[owed]) begin
-        owed_count_d[owed] = owed_up;
-      end else if (owed_dec[owed] && !owed_inc[owed]) begin
-        owed_count_d[owed] = owed_down;
-      end else begin
-        owed_count_d[owed] = owed_count[owed];
-      end
-    end
-
-    assign owed_count_en[owed] = !link_up || owed_inc[owed] || owed_dec[owed];
-
-    assign owed_rest[owed] = (owed_count[owed] != '0)
-        && !((owed_type_q == OWED_TYPE) && (owed_count[owed] == OWED_COUNT_W'(1)));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        owed_count_q[owed] <= '0;
-      end else if (owed_count_en[owed]) begin
-        owed_count_q[owed] <= owed_count_d[owed];
-      end
-    end
-  end
-
-  // ROUND ROBIN OVER THE TYPES
-  // The counts that the offer's take leaves are searched from the flops alone,
-  // the first search above the offer and the second over every type. Each runs
-  // over the classes of every slice in parallel and then over the slices, so no
-  // carry chain spans all the counts. This cycle's drop and the crossbar's
-  // ready come late and only select.
-  // Bits above the offer
-  assign owed_above = ~((NUM_OWED'(2) << owed_type_q) - NUM_OWED'(1));
-
-  for (genvar search = 0; search < 2; search++) begin : g_owed_search
-    logic [  NUM_OWED-1:0]              search_vec;
-    logic [NUM_SLICES-1:0]              slice_found;
-    qos_t [NUM_SLICES-1:0]              slice_class;
-    logic [NUM_SLICES-1:0][NUM_QOS-1:0] unused_class_onehot;
-    logic [NUM_SLICES-1:0]              unused_slice_onehot;
-
-    assign search_vec = (search == 0) ? owed_rest & owed_above : owed_rest;
-
-    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-      ihn_first_set #(
-          .N(NUM_QOS)
-      ) u_class_first (
-          .vec   (search_vec[slice*NUM_QOS+:NUM_QOS]),
-          .found (slice_found[slice]),
-          .idx   (slice_class[slice]),
-          .onehot(unused_class_onehot[slice])
-      );
-    end
-
-    ihn_first_set #(
-        .N(NUM_SLICES)
-    ) u_slice_first (
-        .vec   (slice_found),
-        .found (owed_search_found[search]),
-        .idx   (owed_search_type[search].slice),
-        .onehot(unused_slice_onehot)
-    );
-
-    assign owed_search_type[search].qos = slice_class[owed_search_type[search].slice];
-  end
-
-  assign owed_rest_found = owed_search_found[1];
-  assign owed_rest_type = owed_search_found[0] ? owed_search_type[0] : owed_search_type[1];
-
-  // The drop goes first when it comes sooner after the offer in round robin.
-  // The types are numbered to a power of two, so the distance wraps by itself.
-  assign owed_drop_distance = owed_drop_type - owed_type_q - OWED_TYPE_W'(1);
-  assign owed_rest_distance = owed_rest_type - owed_type_q - OWED_TYPE_W'(1);
-  assign owed_drop_first = !owed_rest_found
-      || (owed_drop && (owed_drop_distance < owed_rest_distance));
-
-  // OFFER REGISTER
-  // With no offer every count is zero, so only this cycle's drop can be next.
-  // An offer the crossbar does not take stays as it is.
-  always_comb begin
-    if (!link_stay) begin
-      owed_valid_d = 1'b0;
-      owed_type_d  = owed_type_q;
-    end else if (!owed_valid_q) begin
-      owed_valid_d = owed_drop;
-      owed_type_d  = owed_drop_type;
-    end else if (!xbar_cp_req_ready) begin
-      owed_valid_d = 1'b1;
-      owed_type_d  = owed_type_q;
-    end else begin
-      owed_valid_d = owed_rest_found || owed_drop;
-      owed_type_d  = owed_drop_first ? owed_drop_type : owed_rest_type;
-    end
-  end
-
-  assign owed_en = owed_valid_q || owed_valid_d;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed_valid_q <= 1'b0;
-      owed_type_q  <= '0;
-    end else if (owed_en) begin
-      owed_valid_q <= owed_valid_d;
-      owed_type_q  <= owed_type_d;
-    end
-  end
-
-  // The line address equal to the slice number hashes to that slice
-  assign owed_req.op = OP_READ_SHARED;
-  assign owed_req.addr = {LINE_ADDR_W'(owed_type_q.slice), LINE_OFFSET_W'(0)};
-  assign owed_req.src = port_idx_t'(PORT_ID);
-  assign owed_req.txn = '0;
-  assign owed_req.qos = owed_type_q.qos;
-  assign owed_req.granted = 1'b1;
-  assign owed_req.give_back = 1'b1;
-  assign owed_req.size = '0;
-  assign owed_req.amo = AMO_SWAP;
+  ihn_cport_owed #(
+      .PORT_ID(PORT_ID)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link_up    (link_up),
+      .link_stay  (link_stay),
+      .drop       (owed_drop),
+      .drop_slice (owed_drop_slice),
+      .drop_qos   (cl_hn_req.qos),
+      .offer_valid(owed_valid),
+      .offer_req  (owed_req),
+      .offer_ready(xbar_cp_req_ready)
+  );
 
   // REQUEST TRANSLATION
   reqmap_entry_t   req_map;
@@ -511,9 +349,9 @@ module ihn_cport
   assign head_xbar_req.amo = req_rx.amo;
 
   // An owed give-back goes first, and the head waits for the next cycle
-  assign head_turn = !owed_valid_q;
-  assign cp_xbar_req_valid = owed_valid_q || head_xbar_valid;
-  assign cp_xbar_req = owed_valid_q ? owed_req : head_xbar_req;
+  assign head_turn = !owed_valid;
+  assign cp_xbar_req_valid = owed_valid || head_xbar_valid;
+  assign cp_xbar_req = owed_valid ? owed_req : head_xbar_req;
 
   // Refused requests and silent evictions are answered from here
   assign req_xbar_ok = !req_give_back || xbar_cp_req_ready;
