@@ -32,7 +32,10 @@ Units
    * - ``ihn_cport``
      - per caching port
      - credit links, link handshake, request, grant and snoop maps of the
-       translation table, protocol checks, completion of silent evictions
+       translation table, protocol checks, completion of silent evictions.
+       It holds ``ihn_cport_rx`` and ``ihn_cport_tx`` (one inbound or
+       outbound credit link each) and ``ihn_cport_owed`` (owed give-back
+       counts and their offer to the crossbar)
    * - ``ihn_iobridge``
      - per I/O port
      - AXI4 slave, bursts split into line requests, write data gathered per

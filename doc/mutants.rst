@@ -79,7 +79,7 @@ stripping of ``mutants/draw``, and their rows:
      - lines of logic
      - rows
    * - ``rtl/port/ihn_cport.sv``
-     - 539
+     - 585
      - m05, m06
    * - ``rtl/port/ihn_iobridge.sv``
      - 340
@@ -161,6 +161,9 @@ The other files of the two folders hold 69 to 116 lines of logic each
 (``ihn_cport_rx``, ``ihn_cport_tx``, ``ihn_io_pkg``, ``ihn_regs_io``,
 ``ihn_xbar_merge``, ``ihn_arb_port``, ``ihn_arb_sweep``, ``ihn_rsp_queue``,
 ``ihn_sf_victim`` and ``ihn_trk_pkg``).
+``ihn_cport_owed.sv`` was split out of ``ihn_cport.sv`` after the adapter's
+rows were drawn. It holds 149 lines of logic, so it needs no row of its own,
+and it is listed with the adapter's files in ``mutants/shares.tsv``.
 
 Drawing a unit
 --------------
