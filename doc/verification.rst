@@ -2161,18 +2161,18 @@ build unless stated.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
      - missed at synthesis after four attempts. On the present RTL the small
-       build's worst setup slack is -103.4 ps (-25,492 ps total over 893 of
-       127,302 endpoints) and the large build's -275.5 ps (-1,153,624 ps
-       over 22,807 of 409,227 endpoints), the large build's worst from a
-       tracker entry through the tracker unit's read request choice into
-       the memory interface's read line registers (``make synth
+       build's worst setup slack is -144.5 ps (-43,966 ps total over 1,195
+       of 127,430 endpoints) and the large build's -268.3 ps (-784,887 ps
+       over 16,386 of 409,924 endpoints), the large build's worst from the
+       data path's inbound beat register into a tracker entry's state
+       (``make synth
        SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed: the whole builds are not laid
        out. Of the ten units of the small build, each laid out at the
-       present RTL, ``ihn_cport``, ``ihn_memif`` and ``ihn_hazard`` meet
-       setup and hold at both corners, ``ihn_regs``, ``ihn_arb``,
+       present RTL, ``ihn_memif`` and ``ihn_hazard`` meet setup and hold at
+       both corners, ``ihn_regs``, ``ihn_cport``, ``ihn_arb``,
        ``ihn_decide`` and ``ihn_snoop`` miss hold at the fast corner by 1.4,
-       1.6, 11.1 and 0.4 ps, ``ihn_arb`` and ``ihn_tracker`` miss setup by
-       84.3 and 48.7 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
+       6.6, 6.0, 11.1 and 0.4 ps, ``ihn_arb`` and ``ihn_tracker`` miss setup
+       by 89.8 and 48.7 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
        5,718 and 1,519 router DRC violations and not timed after routing
        (see Known issues)
 
@@ -2305,15 +2305,14 @@ Other make targets
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
      - outside CI, fails. Small build, by unit at the present RTL:
-       ``ihn_cport`` and ``ihn_memif`` pass every check, ``ihn_regs`` and
-       ``ihn_arb`` route clean and are proved equal but miss hold (and
-       ``ihn_arb`` setup), ``ihn_iobridge`` is left with 1,204 router DRC
-       violations and is proved equal by ``make pnr-equiv-small``. At the
-       older RTL of 3f54721, ``ihn_hazard``, ``ihn_decide`` and
-       ``ihn_snoop`` passed every check, ``ihn_tracker`` missed setup and
-       ``ihn_sf`` was left with 5,526 router DRC violations. Both gate-level
-       tests pass on the present RTL. The whole builds were not laid out
-       (see known issues)
+       ``ihn_memif`` and ``ihn_hazard`` pass every check. ``ihn_regs``,
+       ``ihn_cport``, ``ihn_arb``, ``ihn_decide``, ``ihn_snoop`` and
+       ``ihn_tracker`` route clean and are proved equal, but the first five
+       miss hold at the fast corner and ``ihn_arb`` and ``ihn_tracker``
+       miss setup at the slow one. ``ihn_sf`` and ``ihn_iobridge`` are left
+       with 5,718 and 1,519 router DRC violations, and ``ihn_sf`` is proved
+       equal by ``make pnr-equiv-small``. Both gate-level tests pass on the
+       present RTL. The whole builds were not laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
@@ -2991,17 +2990,25 @@ Failing tests and missed targets:
   slack of untouched units by 30 to 50 ps, so a single run measures a
   local fix only roughly.
 
-  On the present RTL ``make synth SYNTH_BUILD=small`` gives -103.4 ps,
-  total -25,492 ps over 893 of 127,302 endpoints, 534,866 cells, 106,059
-  flops and 170 macros in 120,764 um2, and ``make synth SYNTH_BUILD=large``
-  gives -275.5 ps, total -1,153,624 ps over 22,807 of 409,227 endpoints,
-  1,771,577 cells, 335,256 flops and 628 macros in 419,713 um2. The large
-  build's worst paths run from a tracker entry's state register through the
-  tracker unit's read request choice, a chain of some 30 gates, into the
-  memory interface's line registers (``rd_line_q``). The small build's worst
-  run from the snoop engine's expected-answer register (``expect_q``) into
-  the tracker entries' state and claim registers (-103.4 to -84.8 ps) and
-  from the snoop engine's queue count into its issue arbiter (-101.4 ps).
+  On the present RTL ``make synth SYNTH_BUILD=small`` gives -144.5 ps,
+  total -43,966 ps over 1,195 of 127,430 endpoints, 544,249 cells, 106,187
+  flops and 170 macros in 121,198 um2, and ``make synth SYNTH_BUILD=large``
+  gives -268.3 ps, total -784,887 ps over 16,386 of 409,924 endpoints,
+  1,777,211 cells, 335,953 flops and 628 macros in 419,986 um2. The large
+  build's worst paths run from the data path's inbound beat register
+  (``in_beat_i4_q``) into a tracker entry's state register (-268.3 to
+  -237.8 ps), and from a tracker entry's state register through the
+  tracker unit's read request choice into the memory interface's read
+  address queue (-256.8 ps). The small build's worst run in the I/O
+  bridge's re-send pick, from ``resend_type_q`` into ``resend_idx_q``
+  (-144.5 and -135.0 ps), then from the inbound beat register into a
+  tracker entry's state (-125.9 ps) and from the snoop engine's
+  expected-answer register (``expect_q``) into the tracker entries' claim
+  registers (-121.2 ps). None of the bridge's files changed since the
+  small build's previous run, which gave -103.4 ps over 893 endpoints and
+  gives the same when run again at its commit (9257075), so the bridge's
+  path moved through the changes of the adapter and the arbiter alone, as
+  the note above on untouched units says.
   The read request path was not registered.
 
   With the comp-ack table the trackers' victim snoop offer comes from
@@ -3074,14 +3081,24 @@ Failing tests and missed targets:
   the whole top these are paths from the data path and the hazard unit
   through the tracker and back, whose real budget only a layout of the
   slice can give. Hold is met at the fast corner with 11.0 ps.
-* ``ihn_arb`` misses setup by 84.3 ps at the slow corner (-14,386 ps total
-  over 233 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every
+* ``ihn_arb`` misses setup by 89.8 ps at the slow corner (-14,547 ps total
+  over 231 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every
   failing endpoint is an output, and the worst paths run from the request
-  input ``xbar_arb_req[167]`` to the s0 operation ``arb_sf_op_s0``, input
+  input ``xbar_arb_req[162]`` to the s0 operation ``arb_sf_op_s0``, input
   to output through the unit. The register endpoints meet setup, the worst
-  with 45.8 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
-  It also misses hold at the fast corner by 1.6 ps on one endpoint, the
-  output ``arb_regs_resend_err`` driven straight from its flop.
+  with 50.9 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
+  It also misses hold at the fast corner by 6.0 ps (-17.1 ps over 7
+  endpoints), on the outputs ``arb_regs_resend_err`` and
+  ``arb_regs_resend_txn`` driven straight from their flops. This is the
+  second layout of the unit that misses, after 84.3 ps before the give-back
+  without a reservation competed as a new request, and no third was tried.
+* ``ihn_cport`` misses hold at the fast corner by 6.6 ps (-787.7 ps total
+  over 334 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_cport``), on
+  the outputs ``hn_cl_dat`` and ``hn_cl_rsp`` driven straight from the send
+  registers' flops (``u_dat_tx.out_data_q``, ``u_rsp_tx.out_data_q``).
+  Setup is met with 166.1 ps at the slow corner. The unit met hold before
+  the owed give-backs were added, and its second layout with them (before
+  the owed logic moved into ``ihn_cport_owed``) missed by 1.1 ps.
 * ``ihn_decide`` misses hold at the fast corner by 11.1 ps (-412.3 ps total
   over 46 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_decide``), on
   the outputs ``dec_trk_start_s5`` driven straight from ``start_q``.
