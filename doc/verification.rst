@@ -3135,6 +3135,14 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* In one ``make test SEEDS=ci`` run of the present RTL made beside other
+  jobs (about 13 at once on 8 cores), ``tb_top_random_noncaching`` seed 1
+  left the simulator's two-state trial ("differs from the plain run") and
+  ran past its 1,200 s limit, a time-out and so a failure. The same batch
+  of the large bench's five ``ihn_top`` rows, run again alone with
+  ``JOBS=2``, and the three random tests alone passed in the fast form with
+  no such note. Which start value reached behaviour, if any, was not found,
+  so a CI run can still fail this way.
 * ``tb_top_link_loss_answered`` seed 2 of the large build failed because
   its setup missed the case, not through the block or the reference model.
   The reader's own random traffic wrote the line back before the dropper's
