@@ -49,6 +49,7 @@ module ihn_cport_chk
     input native_req_t                                         cl_hn_req,
     input logic                                                req_rx_ready,
     input logic            [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count,
+    input logic            [   NUM_OWED-1:0][OWED_COUNT_W-1:0] owed_count_q,
     input logic                                                owed_valid,
     input logic            [OWED_TYPE_W-1:0]                   owed_type
 );
@@ -219,6 +220,24 @@ module ihn_cport_chk
   assert property (owed_count == owed_model_q);
   a_owed_link_down :
   assert property (!cp_regs_link_up |-> owed_count == '0 && !owed_valid);
+
+  // The count flops are read through the LINK_UP flop and clear a cycle after
+  // it falls, so a stale flop would show only at the next link. They are
+  // checked directly from the second cycle with the flop clear. Reset clears
+  // them too, so the register starts set.
+  logic owed_down_last_q;  // LINK_UP flop clear in the previous cycle
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_down_last_q <= 1'b1;
+    end else begin
+      owed_down_last_q <= !cp_regs_link_up;
+    end
+  end
+
+  a_owed_flops_clear :
+  assert property (owed_down_last_q && !cp_regs_link_up |-> owed_count_q == '0);
+
   a_owed_offer_link :
   assert property (owed_valid |-> cp_regs_link_up);
   // An offer stands while any count is nonzero, and never for an empty count
@@ -238,7 +257,8 @@ module ihn_cport_chk
                    && cp_xbar_req.txn == '0 && cp_xbar_req.op == OP_READ_SHARED
                    && cp_xbar_req.src == port_idx_t'(PORT_ID)
                    && cp_xbar_req.addr == {LINE_ADDR_W'(owed_type[QOS_W+:SLICE_W]), LINE_OFFSET_W'(0)}
-                   && cp_xbar_req.qos == owed_type[QOS_W-1:0]);
+                   && cp_xbar_req.qos == owed_type[QOS_W-1:0]
+                   && cp_xbar_req.size == '0 && cp_xbar_req.amo == AMO_SWAP);
   // The buffer head stays in the buffer while an owed give-back is offered
   a_owed_head_waits :
   assert property (owed_valid |-> !req_rx_ready && !local_push && !cp_regs_req);
@@ -250,6 +270,7 @@ bind ihn_cport ihn_cport_chk #(
 ) u_chk (
     .*,
     .link_state(link_state_q[1:0]),
-    .owed_count(u_owed.count),
-    .owed_type (u_owed.offer_type_q)
+    .owed_count  (u_owed.count),
+    .owed_count_q(u_owed.count_q),
+    .owed_type   (u_owed.offer_type_q)
 );
