@@ -1194,6 +1194,9 @@ module tb_cport;
     int unsigned drops;
     int unsigned kinds[$];
     int          kind;
+    int          other_kind;
+    int unsigned kept;
+    int unsigned lost;
     int          waited_for;
     regs_cp_table = reset_table(1'b0, 1'b0);
     regs_cp_in_domain = 1'b1;
@@ -1351,6 +1354,61 @@ module tb_cport;
     drain("owed give-backs past the limit");
     expect_give_backs("owed give-backs past the limit", seen_before, NUM_TRK);
 
+    // A drop at a full count is kept only when the crossbar takes a give-back of
+    // its own type in that cycle. One give-back of another type is offered first
+    // and the full type waits behind it. Drops with nothing taken and a drop as
+    // the other type is taken are lost, and then drops as the full type is taken
+    // are kept. The kept drops come last, so that no later drop can make up for
+    // one that was lost.
+    req_ready_pct = 0;
+    fill_request_buffer(-1);
+    seen_before = give_backs_seen;
+    owed_log.delete();
+    kind = $urandom_range(NUM_OWED - 1);
+    other_kind = (kind + $urandom_range(1, NUM_OWED - 1)) % NUM_OWED;
+    kept = $urandom_range(2, 5);
+    lost = $urandom_range(1, 3);
+    drop_request(owed_req(other_kind));
+    for (int unsigned i = 0; i < NUM_TRK; i++) drop_request(owed_req(kind));
+    @(negedge clk);
+    expect_full_count("drops to a full count", kind, other_kind, 1);
+    if (!(u_dut.owed_valid && int'(cp_xbar_req.addr[LINE_OFFSET_W+:SLICE_W]) * NUM_QOS
+          + int'(cp_xbar_req.qos) == int'(other_kind))) begin
+      report($sformatf("owed give-back of type %0d is not offered ahead of the full type %0d",
+                       other_kind, kind));
+    end
+
+    for (int unsigned i = 0; i < lost; i++) drop_request(owed_req(kind));
+    repeat (4) @(negedge clk);
+    expect_full_count("drops at a full count without a take", kind, other_kind, 1);
+    expect_give_backs("drops at a full count without a take", seen_before, 0);
+
+    #1;
+    req_ready_roll = 1'b1;
+    drive_request(owed_req(kind));
+    @(negedge clk);
+    expect_full_count("drop at a full count with a take of another type", kind, other_kind, 0);
+    expect_give_backs("drop at a full count with a take of another type", seen_before, 1);
+
+    for (int unsigned i = 0; i < kept; i++) begin
+      #1;
+      req_ready_roll = 1'b1;
+      drive_request(owed_req(kind));
+      @(negedge clk);
+    end
+    expect_full_count("drops at a full count with takes of their type", kind, other_kind, 0);
+    expect_give_backs("drops at a full count with takes of their type", seen_before, kept + 1);
+    req_ready_pct = 100;
+    drain("drops at a full count");
+    expect_give_backs("drops at a full count", seen_before, NUM_TRK + kept + 1);
+    foreach (owed_log[i]) begin
+      if (owed_log[i] != ((i == 0) ? other_kind : kind)) begin
+        report($sformatf("owed give-back %0d of type %0d, expected %0d and then %0d only", i,
+                         owed_log[i], other_kind, kind));
+        break;
+      end
+    end
+
     // A refusal answered here waits behind an owed give-back as well. With no
     // RSP credit the local queue fills and the buffer behind it, and once
     // credits come only the queue's own answers leave before the give-back.
@@ -1415,6 +1473,28 @@ module tb_cport;
     req_ready_pct = 100;
     drain("owed give-back of a new link");
     expect_give_backs("owed give-back of a new link", seen_before, 1);
+  endtask
+
+  // A granted re-send of an owed give-back type, by its index
+  function automatic native_req_t owed_req(int unsigned kind);
+    native_req_t req;
+    req         = random_req(0);
+    req.addr    = addr_in_slice(kind / NUM_QOS);
+    req.qos     = qos_t'(kind % NUM_QOS);
+    req.granted = 1'b1;
+    return req;
+  endfunction
+
+  // The scoreboard holds a full count of one type and the given count of another
+  task automatic expect_full_count(string phase, int unsigned kind, int unsigned other_kind,
+                                   int unsigned other_count);
+    if (owed_due[kind / NUM_QOS][kind % NUM_QOS] != NUM_TRK
+        || owed_due[other_kind / NUM_QOS][other_kind % NUM_QOS] != other_count
+        || owed_total() != NUM_TRK + other_count) begin
+      report($sformatf("%s: scoreboard owes %0d of type %0d and %0d in all, expected %0d and %0d",
+                       phase, owed_due[kind / NUM_QOS][kind % NUM_QOS], kind, owed_total(), NUM_TRK,
+                       NUM_TRK + other_count));
+    end
   endtask
 
   // Put a request on the link in this cycle, bypassing the credit count
