@@ -299,9 +299,9 @@ crossbar takes it. The register is loaded from the counts of the next cycle,
 in round robin over slices and classes, so a count is never offered twice
 and no count waits for more than one give-back of each other. The owed
 give-back has ``granted`` and ``give_back`` set, the class in ``qos``, the
-port as source, ``txn`` 0, the operation READ_SHARED and the byte address 64
-times the slice number, whose line the hash maps to that slice on both
-builds. The adapter answers nothing for it, since the cluster has already
+port as source, ``txn`` 0, ``size`` 0, ``amo`` SWAP, the operation
+READ_SHARED and the byte address 64 times the slice number, whose line the
+hash maps to that slice on both builds. The adapter answers nothing for it, since the cluster has already
 been refused, and does not count it in ``CNT_REQ``, since the port's request
 was never taken. At the slice it is an ordinary give-back. A count stops at
 ``NUM_TRK``, the most reservations a port and class can hold at one slice, so

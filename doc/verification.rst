@@ -519,15 +519,17 @@ They are compiled into every test, top level and unit alike.
        ``hn_mem_b_ready`` low in reset and never low after it, a forwardable
        pair followed at once by its beat 1
    * - ``ihn_cport_chk``, ``ihn_cport_rx_chk``, ``ihn_cport_tx_chk``
-     - link handshake, nothing moves while the link is down, a message in
-       the first cycle of the link checked as a message without credit on its
-       own channel, no credit error outside the link, translation, every
-       receive buffer slot accounted for, send credits never exceeded, the
-       owed give-back counts stepping by their drops and takes and clear
-       while the link is down, the offer only with the link up, with every
-       field of an owed give-back, in round robin over slices and classes,
-       and with the buffer head held behind it, and the owed give-back left
-       out of the request count and of the local give-back checks
+     - link handshake, nothing moves while the link is down, a message in the
+       first cycle of the link checked as a message without credit on its own
+       channel, no credit error outside the link, translation, every receive
+       buffer slot accounted for, send credits never exceeded, the owed
+       give-back counts stepping by their drops and takes and clear while the
+       link is down, the count flops themselves clear from the second cycle
+       with the LINK_UP flop clear (``a_owed_flops_clear``), the offer only
+       with the link up, with every field of an owed give-back (``size`` and
+       ``amo`` included), in round robin over slices and classes, and with the
+       buffer head held behind it, and the owed give-back left out of the
+       request count and of the local give-back checks
    * - ``ihn_xbar_chk``
      - nothing lost, duplicated or reordered on any path, each port link
        holds one message at most until taken, two requests at most per port
@@ -863,7 +865,11 @@ A name with ``(_small)`` runs on both builds.
        class, a full crossbar queue of the give-back's slice with the head's
        queue free, one type dropped in every cycle beside another with one
        drop, drops meeting takes, ``NUM_TRK`` + 3 drops of one type giving
-       exactly ``NUM_TRK`` give-backs, a local refusal behind the offer,
+       exactly ``NUM_TRK`` give-backs, drops at a full count behind an offer
+       of another type (1 to 3 with nothing taken and one as the other type
+       is taken, all lost, then 2 to 5 as the full type is taken, all kept,
+       so ``NUM_TRK`` + 1 + the kept drops in all), a local refusal behind
+       the offer,
        counts pending at a link loss (none given after it), and drops in the
        last cycle before the acknowledge falls, in the first cycle with it
        low and in the first cycle of the next link, with the crossbar ready
@@ -3203,15 +3209,23 @@ Weaknesses:
   expected count, and read them without ``$past`` or ``|=>``. In this form
   they passed ``tb_top_give_back_small`` (seed 1, CI length) in Verilator.
 * The adapter's owed give-back counts are read through the LINK_UP flop and
-  clear one cycle after it falls, so a drop in that cycle enters a count
-  that is never seen and is cleared a cycle later. The checker states the
-  counts as seen. An offer that waits for a full crossbar queue holds back
-  the buffer head and every other slice and class's give-back, and a drop of
-  a type that comes sooner in the round robin does not replace it. Three of
-  the planted faults tried on copies of the adapter while it was built
-  (counts not cleared, counts not masked, an offer lost on a drop in the
-  same cycle) were caught by the checker alone, not by the unit bench's
-  scoreboard.
+  clear one cycle after it falls, so a drop in that cycle enters a count that
+  is never seen and is cleared a cycle later. The checker states the counts as
+  seen, and checks the count flops on their own from the second cycle with the
+  flop clear. An offer that waits for a full crossbar queue holds back the
+  buffer head and every other slice and class's give-back, and a drop of a type
+  that comes sooner in the round robin does not replace it. Three of the
+  planted faults tried on copies of the adapter while it was built (counts not
+  cleared, counts not masked, an offer lost on a drop in the same cycle) were
+  caught by the checker alone, not by the unit bench's scoreboard. Two faults
+  planted since on copies of ``ihn_cport_owed`` are caught with the link still
+  down or by the bench itself. Count flops without the clear at a link fall
+  failed ``a_owed_flops_clear`` in ``unit_cport`` seed 1 in both simulators, 11
+  cycles before ``a_owed_step`` saw the stale count at the next link in the
+  team simulator. A drop at a full count lost although its type was taken in
+  that cycle failed ``a_owed_step`` and the bench's own give-back count of the
+  full-count case in ``unit_cport`` and ``unit_cport_small`` seed 1 in the team
+  simulator.
 * At the slice input a give-back without a reservation now competes as a
   new request of its class. A low-class one waits at a busy slice up to its
   promotion or urgent bound, with its port's buffer head behind it, and
