@@ -12,7 +12,7 @@ ALU, a unit added after the shares were set, carries 2 more. Every file of
 ``rtl/slice`` and ``rtl/port`` with more than 150 lines of logic (lines that
 hold code once comments are removed) must also hold at least one mutant that
 a test kills or that is proved equivalent, so each such file that the first
-draws had missed became a unit of its own, with 15 more rows. Each unit holds
+draws had missed became a unit of its own, with 17 more rows. Each unit holds
 a share, listed with its files in ``mutants/shares.tsv``. A unit's share is
 drawn once, in the landing where the unit's own tests first pass, so mutants do not
 wait for the top level. Every drawn row is kept in ``mutants/table.tsv`` with
@@ -51,6 +51,9 @@ the old line, the new line and the test that must catch it.
    * - ``ihn_iobridge_top`` (``ihn_iobridge.sv`` alone)
      - 1
      - yes
+   * - ``ihn_arb_port`` (one file)
+     - 1
+     - yes
 
 A one-file unit is named after its module, or after the module with ``_top``
 where the module's name is already that of a larger unit. Its file stays in
@@ -65,8 +68,10 @@ file list, and the only row of
 ``ihn_arb_pool.sv`` (m14) is waived, so both files became units of their own
 last. The only row of ``ihn_iobridge.sv`` (m30) left the table with its line,
 and the unit's top-up was drawn from the read side, so that file became a
-unit of its own too. With these units the table holds 48 rows, 25 of control
-and 23 of data.
+unit of its own too. ``ihn_arb_port.sv`` was split out of the arbiter after
+its unit was drawn, is in no unit's file list and has grown past 150 lines of
+logic, so it became a unit of its own with a share of one, m56. With these
+units the table holds 49 rows, 26 of control and 23 of data.
 
 The files of more than 150 lines of logic, counted with the comment
 stripping of ``mutants/draw``, and their rows:
@@ -82,16 +87,16 @@ stripping of ``mutants/draw``, and their rows:
      - 585
      - m05, m06
    * - ``rtl/port/ihn_iobridge.sv``
-     - 340
+     - 337
      - m55
    * - ``rtl/port/ihn_iobridge_issue.sv``
      - 154
      - m50, m51
    * - ``rtl/port/ihn_iobridge_rd.sv``
-     - 717
+     - 696
      - m45, m54
    * - ``rtl/port/ihn_iobridge_wr.sv``
-     - 637
+     - 616
      - m42, m46
    * - ``rtl/port/ihn_regs.sv``
      - 639
@@ -106,31 +111,34 @@ stripping of ``mutants/draw``, and their rows:
      - 473
      - m11
    * - ``rtl/port/ihn_regs_slice.sv``
-     - 202
+     - 206
      - m12
    * - ``rtl/port/ihn_xbar.sv``
-     - 245
+     - 258
      - m08, m29
    * - ``rtl/slice/ihn_amo_alu.sv``
      - 206
      - m32, m33
    * - ``rtl/slice/ihn_arb.sv``
-     - 500
+     - 527
      - m13
    * - ``rtl/slice/ihn_arb_credit.sv``
-     - 352
+     - 366
      - m34, m35
    * - ``rtl/slice/ihn_arb_pool.sv``
      - 158
      - m14 (waived), m52, m53
+   * - ``rtl/slice/ihn_arb_port.sv``
+     - 175
+     - m56
    * - ``rtl/slice/ihn_datapath.sv``
-     - 176
+     - 184
      - m38
    * - ``rtl/slice/ihn_decide.sv``
      - 426
      - m17, m18 (proved)
    * - ``rtl/slice/ihn_dp_inbound.sv``
-     - 353
+     - 363
      - m36, m37
    * - ``rtl/slice/ihn_dp_outbound.sv``
      - 404
@@ -148,19 +156,20 @@ stripping of ``mutants/draw``, and their rows:
      - 683
      - m39 (waived), m47
    * - ``rtl/slice/ihn_snoop.sv``
-     - 395
+     - 349
      - m23, m24
    * - ``rtl/slice/ihn_tracker.sv``
-     - 664
+     - 711
      - m19, m20
    * - ``rtl/slice/ihn_tracker_entry.sv``
-     - 592
+     - 669
      - m21, m22
 
-The other files of the two folders hold 69 to 116 lines of logic each
-(``ihn_cport_rx``, ``ihn_cport_tx``, ``ihn_io_pkg``, ``ihn_regs_io``,
-``ihn_xbar_merge``, ``ihn_arb_port``, ``ihn_arb_sweep``, ``ihn_rsp_queue``,
-``ihn_sf_victim`` and ``ihn_trk_pkg``).
+Apart from ``ihn_cport_owed.sv``, the other files of the two folders hold 69
+to 140 lines of logic each (``ihn_cport_rx`` 79, ``ihn_cport_tx`` 75,
+``ihn_io_pkg`` 140, ``ihn_regs_io`` 121, ``ihn_xbar_merge`` 98,
+``ihn_arb_sweep`` 110, ``ihn_rsp_queue`` 69, ``ihn_sf_victim`` 69 and
+``ihn_trk_pkg`` 73).
 ``ihn_cport_owed.sv`` was split out of ``ihn_cport.sv`` after the adapter's
 rows were drawn. It holds 149 lines of logic, so it needs no row of its own,
 and it is listed with the adapter's files in ``mutants/shares.tsv``.
@@ -306,12 +315,13 @@ changed to kill a mutant.
 Results
 -------
 
-Every row of the table (m01 to m55, without m07, m27, m30, m31, m40, m41 and
+Every row of the table (m01 to m56, without m07, m27, m30, m31, m40, m41 and
 m43) is run by ``make mutants`` on the committed design, in the team
 simulator. The outcomes below are those of ``make mutants JOBS=3`` on the
 design with the fixes to the link, RESEND, rule-break and memory-ready rules
 and row m54's checker assertion, on a machine shared with other jobs: 48
-rows, 44 killed, m16 and m18 proved equivalent, m14 and m39 waived. Row m07
+rows, 44 killed, m16 and m18 proved equivalent, m14 and m39 waived. Row m56
+was drawn after that run and was run alone (see the last table). Row m07
 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when
@@ -534,3 +544,15 @@ rows are killed with them.
      - ``unit_iobridge``
      - killed
      - not recorded
+   * - m56
+     - ``ihn_arb_port`` class request of a port set for every class but its
+       own
+     - ``unit_arb_hazard``
+     - killed (class 0 served ahead of class 3 without aging)
+     - 6.8 s
+
+Row m56 was drawn for ``ihn_arb_port`` once its file had passed 150 lines of
+logic, and run alone with ``make build/mutants/m56/done`` in the team
+simulator, on the RTL as it now stands. The
+bench's class order check fails at cycle 632 of seed 1. The other rows were
+not run again with it.
