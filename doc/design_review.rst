@@ -2288,3 +2288,77 @@ Rows R13-1 to R13-9 are closed, each with its test.
      - Fixed. Row R12-3 reads fixed with the RTL and its tests, the plan no
        longer lists the weakness, and it describes the new tests
      - none, a documentation fix
+
+Read-through of the owed give-back RTL
+--------------------------------------
+
+A reviewer with no part in the owed give-back read the adapter's and the
+arbiter's RTL against the design text and worked the cases of the text
+through it on both builds, with a bench of its own and two faults planted
+on copies. No case broke a rule of the block. The findings are about the
+text and the checks. Rows R13-10 to R13-13 are closed, each with its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R13-10
+     - A count of 1 and a drop in ``F``. The count flop takes the drop at
+       the end of ``F`` and clears at the end of ``F+1``, while the text
+       said that the counts clear at the end of ``F``. Nothing outside can
+       see it, because the counts are read through the LINK_UP flop, but
+       for the same reason ``a_owed_link_down`` holds for any flop value,
+       and a flop that never cleared would be caught only after a relink
+     - low
+     - Fixed. The text says that the counts read as zero from ``F+1`` and
+       the flops clear a cycle later. The adapter checker asserts that
+       every count flop is zero from the second cycle with the LINK_UP flop
+       clear
+     - ``unit_cport(_small)`` with ``a_owed_flops_clear``. A copy of the
+       owed unit whose count flops never clear fails it on seed 1 in both
+       simulators, while the link is still down in the team simulator
+   * - R13-11
+     - Small build, 33 drops of slice 0 class 3 with the crossbar not ready,
+       so the count stops at 32, then two drops of the same type, each in a
+       cycle in which the crossbar takes that type. The count sees the step
+       up and the step down together and stays full, so both drops are
+       kept and 34 give-backs leave, where the text said that a drop at a
+       full count is lost
+     - low
+     - Fixed in the text, which now says that such a drop is kept when a
+       give-back of its type is taken in the same cycle, in the
+       architecture and in the CREDIT rule of the interface
+     - ``unit_cport(_small)``, drops at a full count: lost with nothing
+       taken and when another type is taken, kept when their own type is
+       taken, and the total of give-backs ``NUM_TRK`` plus one plus the
+       kept drops. A copy that loses the kept drops fails it
+   * - R13-12
+     - The head is for slice 1, whose queue is full, so it is offered and
+       not taken in ``t``, and a drop for slice 0 comes in ``t``. In
+       ``t+1`` the adapter offers the owed give-back in place of the head,
+       which comes back in ``t+2``. The crossbar's ready follows the slice
+       of the offered request in the same cycle and a queue takes a request
+       only with valid and ready, so nothing is lost, but no text allowed a
+       port to replace a request that was not taken
+     - low
+     - Fixed in the text. The crossbar section says that a port may offer
+       another request in place of one that was not taken, and that the
+       crossbar keeps no state of an untaken offer
+     - ``unit_cport(_small)``: the owed give-back ahead of a head whose
+       queue is full (row R13-3). The crossbar's request proof
+       (``ihn_xbar@requests``) assumes no stability of a port's request
+   * - R13-13
+     - The plan said that the arbiter's formal harness offers no give-back.
+       The harness leaves ``give_back`` free, and a cover on a copy of it
+       reached a give-back without a reservation taken in step 3 and one
+       with a reservation in step 6
+     - low
+     - Fixed. The plan says that the proofs run with give-backs offered and
+       that no property bounds the wait behind give-backs without a
+       reservation
+     - none, a documentation fix
