@@ -147,7 +147,9 @@ it names another), in place of its cluster model, instantiates
 selected test forces that port. The module keeps the port's credits and the
 answers it receives, can hold back the port's RSP credits and send a burst
 whose last request goes without a REQ credit, and holds the filler traffic and
-admission check of the slice behind it. The harness holds these components:
+admission check of the slice behind it. It also brings the port's link up,
+moves the port into or out of the domain and checks the port's error record.
+The harness holds these components:
 
 * **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
   the canonical entry of every line of the test's pool, the port tables (the

@@ -20,6 +20,8 @@ module ihn_tb_driven_port
   localparam int unsigned REG_PERR_INFO = 16'h40;
   localparam int unsigned REG_PERR_MSG = 16'h44;
   localparam int unsigned REG_PERR_COUNT = 16'h48;
+  localparam int unsigned CHANNEL_REQ = 0;
+  localparam int unsigned IRQ_PERR = 2;
 
   // Class 3 holds back half the trackers, so class 0 is retried once half are busy
   localparam int unsigned HELD_BACK = NUM_TRK / 2;
@@ -230,6 +232,29 @@ module ihn_tb_driven_port
     while (!(session && req_credits == HOME_CREDITS) && longint'(cycle) < limit) @(posedge u_tb.clk);
   endtask
 
+  // LINK AND DOMAIN
+  task automatic bring_link_up(longint timeout);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    while (u_tb.hn_cl_link_req[PORT] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
+    drive_ack <= 1'b1;
+    wait_session(limit);
+    if (!session) begin
+      fail($sformatf("setup: port %0d link not up within %0d cycles", PORT, timeout));
+    end
+  endtask
+
+  task automatic set_coherence(bit enter, longint timeout);
+    longint limit;
+    limit = longint'(cycle) + timeout;
+    drive_coh <= enter;
+    do @(posedge u_tb.clk); while (u_tb.hn_cl_coh_ack[PORT] !== enter && longint'(cycle) < limit);
+    if (u_tb.hn_cl_coh_ack[PORT] !== enter) begin
+      fail($sformatf("setup: port %0d coherence acknowledge not %b within %0d cycles", PORT,
+                     enter, timeout));
+    end
+  endtask
+
   // SETUP AND RECORDS
   // Reset with the port taken and the class 3 reservation set
   task automatic start_home(longint timeout);
@@ -262,6 +287,52 @@ module ihn_tb_driven_port
     bit slverr;
     u_tb.apb_write(port_reg(REG_PERR_INFO), 32'h1, slverr);
     u_tb.apb_write(REG_IRQ_STATUS, irq_clear, slverr);
+  endtask
+
+  // The first error's record and the count, then the record and the interrupts in irq_clear
+  // are cleared
+  task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
+                               logic [TXN_W-1:0] txn, int unsigned expected_count,
+                               int unsigned channel = CHANNEL_REQ,
+                               logic [31:0] irq_clear = 32'h7F);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    logic [31:0] expected_message;
+    read_perr(info, message, count, irq);
+    expected_message = {17'b0, 3'(channel), 4'(opcode), 8'(txn)};
+    $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
+             message, count);
+    if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
+        count !== 32'(expected_count) || irq[IRQ_PERR] !== 1'b1) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, %0d and the PERR interrupt",
+                     what, PORT, info, message, count, irq, {24'b0, 4'(kind), 4'b0001},
+                     expected_message, expected_count));
+    end
+    clear_perr(irq_clear);
+  endtask
+
+  // With quick set only PERR_INFO and PERR_COUNT are read, and only a record found is
+  // cleared. Otherwise the record and every interrupt are cleared after the check.
+  task automatic expect_no_record(string what, bit quick = 1'b0);
+    logic [31:0] info;
+    logic [31:0] message;
+    logic [31:0] count;
+    logic [31:0] irq;
+    bit          slverr;
+    if (quick) begin
+      u_tb.apb_read(port_reg(REG_PERR_INFO), info, slverr);
+      u_tb.apb_read(port_reg(REG_PERR_COUNT), count, slverr);
+    end else begin
+      read_perr(info, message, count, irq);
+    end
+    if (info[0] !== 1'b0 || count !== 32'd0) begin
+      fail($sformatf("%s: port %0d PERR_INFO 0x%08h%s PERR_COUNT %0d, expected no protocol error",
+                     what, PORT, info, quick ? "" : $sformatf(" PERR_MSG 0x%08h", message), count));
+      if (quick) u_tb.apb_write(port_reg(REG_PERR_INFO), 32'h1, slverr);
+    end
+    if (!quick) clear_perr(32'h7F);
   endtask
 
   // FILLERS ON THE OTHER PORTS

@@ -12,7 +12,6 @@ module tb_top_credit_give_back;
   localparam int unsigned PERR_CREDIT = 4;
   localparam int unsigned PERR_RESEND = 7;
   localparam int unsigned PERR_LINK = 9;
-  localparam int unsigned CHANNEL_REQ = 0;
   localparam int unsigned CHANNEL_LINK = 3;
   localparam int unsigned IRQ_PERR = 2;
   localparam int unsigned FILLER = 0;  // in the domain, holds the slice's trackers
@@ -92,29 +91,6 @@ module tb_top_credit_give_back;
   function automatic int slice_index(int index);
     return slice_under_test * int'(SLICE_LINES) + index;
   endfunction
-
-  // LINK AND DOMAIN OF THE GIVER
-  task automatic bring_link_up(longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    while (u_tb.hn_cl_link_req[GIVER] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
-    u_port.drive_ack <= 1'b1;
-    u_port.wait_session(limit);
-    if (!u_port.session) begin
-      fail($sformatf("setup: port %0d link not up within %0d cycles", GIVER, timeout));
-    end
-  endtask
-
-  task automatic set_coherence(bit enter, longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    u_port.drive_coh <= enter;
-    do @(posedge u_tb.clk); while (u_tb.hn_cl_coh_ack[GIVER] !== enter && longint'(cycle) < limit);
-    if (u_tb.hn_cl_coh_ack[GIVER] !== enter) begin
-      fail($sformatf("setup: port %0d coherence acknowledge not %b within %0d cycles", GIVER,
-                     enter, timeout));
-    end
-  endtask
 
   // TRACKERS OF THE SLICE
   task automatic wait_until_idle(int port, string what);
@@ -248,41 +224,6 @@ module tb_top_credit_give_back;
              FILLER, OTHER, compete_sent[0], compete_sent[1]);
   endtask
 
-  // RECORDS
-  task automatic expect_no_record(string what);
-    logic [31:0] info;
-    logic [31:0] message;
-    logic [31:0] count;
-    logic [31:0] irq;
-    u_port.read_perr(info, message, count, irq);
-    if (info[0] !== 1'b0 || count !== 32'd0) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected no protocol error",
-                     what, GIVER, info, message, count));
-    end
-    u_port.clear_perr(32'h7F);
-  endtask
-
-  task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
-                               logic [TXN_W-1:0] tag, int unsigned expected_count,
-                               int unsigned channel = CHANNEL_REQ);
-    logic [31:0] info;
-    logic [31:0] message;
-    logic [31:0] count;
-    logic [31:0] irq;
-    logic [31:0] expected_message;
-    u_port.read_perr(info, message, count, irq);
-    expected_message = {17'b0, 3'(channel), 4'(opcode), 8'(tag)};
-    $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
-             message, count);
-    if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
-        count !== 32'(expected_count) || irq[IRQ_PERR] !== 1'b1) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, %0d and the PERR interrupt",
-                     what, GIVER, info, message, count, irq, {24'b0, 4'(kind), 4'b0001},
-                     expected_message, expected_count));
-    end
-    u_port.clear_perr(32'h7F);
-  endtask
-
   // DROPPED RE-SEND
   // The giver keeps its RSP credits back, so the adapter's silent EVICT answers cannot leave
   // and the EVICTs stay in its REQ buffer. Once the giver holds no REQ credit, and before a
@@ -302,7 +243,7 @@ module tb_top_credit_give_back;
     bit          ok;
     string       seen;
 
-    expect_no_record($sformatf("%s: before the drop", what));
+    u_port.expect_no_record($sformatf("%s: before the drop", what));
     for (int i = 1; i <= BURST_LIMIT; i++) fillers.push_back(evict(TXN_W'(i)));
     if (drop == DROP_UNGRANTED_CLEARED) begin
       u_tb.apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PERR), slverr);
@@ -357,19 +298,20 @@ module tb_top_credit_give_back;
     if (sent) begin
       case (drop)
         DROP_GRANTED: begin
-          expect_record($sformatf("%s: on a credit grant", what), PERR_CREDIT, int'(resend.opcode),
-                        resend.txn, 1);
+          u_port.expect_record($sformatf("%s: on a credit grant", what), PERR_CREDIT,
+                               int'(resend.opcode), resend.txn, 1);
         end
         DROP_UNGRANTED: begin
-          expect_record($sformatf("%s: with no credit grant", what), PERR_CREDIT,
-                        int'(resend.opcode), resend.txn, 2);
+          u_port.expect_record($sformatf("%s: with no credit grant", what), PERR_CREDIT,
+                               int'(resend.opcode), resend.txn, 2);
         end
         default: begin
           $display("cycle %0d: %s: PERR interrupt in cycle %0d, record cleared in cycle %0d", cycle,
                    what, irq_cycle, clear_cycle);
           if (irq_cycle < 0) fail($sformatf("%s: no PERR interrupt after the re-send", what));
-          expect_record($sformatf("%s: with no credit grant, after the CREDIT record was cleared", what),
-                        PERR_RESEND, 0, 0, 1);
+          u_port.expect_record(
+              $sformatf("%s: with no credit grant, after the CREDIT record was cleared", what),
+              PERR_RESEND, 0, 0, 1);
         end
       endcase
     end
@@ -411,7 +353,7 @@ module tb_top_credit_give_back;
       fail($sformatf("%s: port %0d got data beats for the dropped re-send txn 0x%02h or a snoop", what,
                      GIVER, resend.txn));
     end
-    expect_no_record($sformatf("%s: after the answers", what));
+    u_port.expect_no_record($sformatf("%s: after the answers", what));
   endtask
 
   // ONE ROUND
@@ -529,8 +471,8 @@ module tb_top_credit_give_back;
     u_tb.quiesce(50, WAIT_LIMIT);
 
     // Out of the domain, then the acknowledge falls
-    set_coherence(1'b0, 10 * NUM_SETS + 2000);
-    expect_no_record($sformatf("%s: in OUT", what));
+    u_port.set_coherence(1'b0, 10 * NUM_SETS + 2000);
+    u_port.expect_no_record($sformatf("%s: in OUT", what));
     u_port.drive_ack <= 1'b0;
     @(posedge u_tb.clk);
     fall_cycle = longint'(cycle);
@@ -542,11 +484,12 @@ module tb_top_credit_give_back;
     end
     u_tb.wait_cycles(LINK_WAIT);
     $display("cycle %0d: %s: acknowledge low from cycle %0d", cycle, what, fall_cycle);
-    expect_record($sformatf("%s: acknowledge dropped with the re-send's request outstanding", what),
-                  PERR_LINK, 0, 0, 1, CHANNEL_LINK);
+    u_port.expect_record(
+        $sformatf("%s: acknowledge dropped with the re-send's request outstanding", what),
+        PERR_LINK, 0, 0, 1, CHANNEL_LINK);
 
     // A request of the next link is served
-    bring_link_up(WAIT_LIMIT);
+    u_port.bring_link_up(WAIT_LIMIT);
     txn = TXN_W'(8'hD1);
     first = u_port.rsp_seen.size();
     u_port.send(read_once(txn, 1'b0), $sformatf("%s: after the relink", what));
@@ -567,7 +510,7 @@ module tb_top_credit_give_back;
     end else begin
       $display("cycle %0d: %s: READ_ONCE txn 0x%02h after the relink served", cycle, what, txn);
     end
-    expect_no_record($sformatf("%s: after the relink", what));
+    u_port.expect_no_record($sformatf("%s: after the relink", what));
   endtask
 
   initial if (selected) begin
@@ -600,14 +543,14 @@ module tb_top_credit_give_back;
     u_tb.set_timeout(INIT_CYCLES + 4000 * NUM_TRK + 6000 * NUM_SLICES + 20 * NUM_SETS + 80000);
     u_tb.reset_home(5);
     u_tb.wait_links(INIT_CYCLES + 3000);
-    bring_link_up(3000);
+    u_port.bring_link_up(3000);
     u_tb.quiesce(20, 2000);
     u_port.clear_perr(32'h7F);
 
     // The giver evicts silently and joins the domain, so that its EVICTs are answered by
     // its adapter alone
     u_tb.set_policy(GIVER, CPORT_READ_NONALLOC[GIVER], 1'b1);
-    set_coherence(1'b1, 2000);
+    u_port.set_coherence(1'b1, 2000);
 
     // Aging off and the reset class floors
     u_tb.apb_write(REG_QOS_AGING, 32'h0, slverr);

@@ -5,13 +5,12 @@ module tb_top_resend_refused;
   import ihn_tb_pkg::*;
 
   localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
-  localparam int unsigned REG_PERR_INFO = 16'h40;
-  localparam int unsigned REG_PERR_COUNT = 16'h48;
   localparam int unsigned PERR_OPCODE = 1;
   localparam int unsigned PERR_DOMAIN = 2;
   localparam int unsigned PERR_RESEND = 7;
   localparam int unsigned CHANNEL_REQ = 0;
   localparam int unsigned IRQ_PERR = 2;
+  localparam logic [31:0] IRQ_CLEAR = 32'(1 << IRQ_PERR);  // the PERR interrupt alone
 
   // A MEI port driven by the test, and the cluster models beside it
   localparam int unsigned DRIVEN = NUM_CPORTS - 1;
@@ -89,63 +88,6 @@ module tb_top_resend_refused;
     return text.len() == 0 ? " none" : text;
   endfunction
 
-  task automatic bring_link_up(longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    while (u_tb.hn_cl_link_req[DRIVEN] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
-    u_port.drive_ack <= 1'b1;
-    u_port.wait_session(limit);
-    if (!u_port.session) begin
-      fail($sformatf("setup: port %0d link not up within %0d cycles", DRIVEN, timeout));
-    end
-  endtask
-
-  task automatic set_coherence(bit enter, longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    u_port.drive_coh <= enter;
-    do @(posedge u_tb.clk); while (u_tb.hn_cl_coh_ack[DRIVEN] !== enter && longint'(cycle) < limit);
-    if (u_tb.hn_cl_coh_ack[DRIVEN] !== enter) begin
-      fail($sformatf("setup: port %0d coherence acknowledge not %b within %0d cycles", DRIVEN,
-                     enter, timeout));
-    end
-  endtask
-
-  // RECORDS
-  // The first error's record and the count; the interrupt is cleared with the record
-  task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
-                               logic [TXN_W-1:0] txn, int unsigned count);
-    logic [31:0] info;
-    logic [31:0] message;
-    logic [31:0] counted;
-    logic [31:0] irq;
-    logic [31:0] expected_message;
-    u_port.read_perr(info, message, counted, irq);
-    expected_message = {17'b0, 3'(CHANNEL_REQ), 4'(opcode), 8'(txn)};
-    $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
-             message, counted);
-    if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
-        counted !== 32'(count) || irq[IRQ_PERR] !== 1'b1) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, %0d and the PERR interrupt",
-                     what, DRIVEN, info, message, counted, irq, {24'b0, 4'(kind), 4'b0001},
-                     expected_message, count));
-    end
-    u_port.clear_perr(32'(1 << IRQ_PERR));
-  endtask
-
-  task automatic expect_no_record(string what);
-    logic [31:0] info;
-    logic [31:0] counted;
-    bit          slverr;
-    u_tb.apb_read(u_port.port_reg(REG_PERR_INFO), info, slverr);
-    u_tb.apb_read(u_port.port_reg(REG_PERR_COUNT), counted, slverr);
-    if (info[0] !== 1'b0 || counted !== 32'd0) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_COUNT %0d, expected no protocol error",
-                     what, DRIVEN, info, counted));
-      u_tb.apb_write(u_port.port_reg(REG_PERR_INFO), 32'h1, slverr);
-    end
-  endtask
-
   // One request and its only answer
   task automatic one_answer(string what, native_req_t request, rsp_out_e expected);
     int first;
@@ -199,7 +141,7 @@ module tb_top_resend_refused;
 
     one_answer("held grant: silent EVICT on the READ_ONCE's credit grant",
                request_of(native_of(K_EVICT), evict_txn, 1'b1), RSPO_COMP);
-    expect_no_record("held grant: silent EVICT on the READ_ONCE's credit grant");
+    u_port.expect_no_record("held grant: silent EVICT on the READ_ONCE's credit grant", 1'b1);
 
     // The READ_ONCE's re-send is retried and recorded, and is served on its next grant
     first = u_port.rsp_seen.size();
@@ -214,7 +156,8 @@ module tb_top_resend_refused;
                      DRIVEN, read_txn, seen,
                      u_port.beats.exists(int'(read_txn)) ? u_port.beats[int'(read_txn)] : 0));
     end
-    expect_record("held grant: READ_ONCE re-send", PERR_RESEND, OP_READ_ONCE, read_txn, 1);
+    u_port.expect_record("held grant: READ_ONCE re-send", PERR_RESEND, OP_READ_ONCE, read_txn, 1,
+                         CHANNEL_REQ, IRQ_CLEAR);
     if (found < 0) return;
 
     u_port.wait_rsp(found + 1, RSPO_CREDIT, 0, FILL_LATENCY + 4000, credit);
@@ -232,7 +175,7 @@ module tb_top_resend_refused;
                      DRIVEN, read_txn, seen,
                      u_port.beats.exists(int'(read_txn)) ? u_port.beats[int'(read_txn)] : 0));
     end
-    expect_no_record("held grant: READ_ONCE served on its new grant");
+    u_port.expect_no_record("held grant: READ_ONCE served on its new grant", 1'b1);
     u_tb.quiesce(50, 20000);
   endtask
 
@@ -245,28 +188,31 @@ module tb_top_resend_refused;
     end
     pool_build(lines);
     u_port.start_home(INIT_CYCLES + 16 * NUM_SETS + 60000);
-    bring_link_up(3000);
+    u_port.bring_link_up(3000);
     u_tb.quiesce(20, 2000);
     u_tb.apb_write(REG_IRQ_STATUS, 32'h7F, slverr);
 
     // Outside the domain: an unmapped opcode, then EVICT of a silent port
     one_answer("unmapped opcode with granted set", request_of(UNMAPPED_OP, 8'hA1, 1'b1), RSPO_ERR);
-    expect_record("unmapped opcode with granted set", PERR_OPCODE, UNMAPPED_OP, 8'hA1, 2);
+    u_port.expect_record("unmapped opcode with granted set", PERR_OPCODE, UNMAPPED_OP, 8'hA1, 2,
+                         CHANNEL_REQ, IRQ_CLEAR);
     u_tb.set_policy(DRIVEN, CPORT_READ_NONALLOC[DRIVEN], 1'b1);
     one_answer("EVICT of a silent port outside the domain",
                request_of(native_of(K_EVICT), 8'hB1, 1'b0), RSPO_ERR);
-    expect_record("EVICT of a silent port outside the domain", PERR_DOMAIN, native_of(K_EVICT), 8'hB1, 1);
+    u_port.expect_record("EVICT of a silent port outside the domain", PERR_DOMAIN,
+                         native_of(K_EVICT), 8'hB1, 1, CHANNEL_REQ, IRQ_CLEAR);
     one_answer("EVICT of a silent port outside the domain with granted set",
                request_of(native_of(K_EVICT), 8'hB2, 1'b1), RSPO_ERR);
-    expect_record("EVICT of a silent port outside the domain with granted set", PERR_DOMAIN,
-                  native_of(K_EVICT), 8'hB2, 2);
+    u_port.expect_record("EVICT of a silent port outside the domain with granted set", PERR_DOMAIN,
+                         native_of(K_EVICT), 8'hB2, 2, CHANNEL_REQ, IRQ_CLEAR);
 
     // In the domain: a silent EVICT with granted set and no credit grant
-    set_coherence(1'b1, 2000);
+    u_port.set_coherence(1'b1, 2000);
     one_answer("silent EVICT with granted set", request_of(native_of(K_EVICT), 8'hC1, 1'b1), RSPO_COMP);
-    expect_record("silent EVICT with granted set", PERR_RESEND, OP_EVICT, 8'hC1, 1);
+    u_port.expect_record("silent EVICT with granted set", PERR_RESEND, OP_EVICT, 8'hC1, 1,
+                         CHANNEL_REQ, IRQ_CLEAR);
     if (run_held != 0) held_case();
-    set_coherence(1'b0, 10 * NUM_SETS + 2000);
+    u_port.set_coherence(1'b0, 10 * NUM_SETS + 2000);
 
     // No reservation was taken or given back twice
     u_tb.quiesce(50, 20000);
