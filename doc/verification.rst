@@ -149,7 +149,10 @@ answers it receives, can hold back the port's RSP credits and send a burst
 whose last request goes without a REQ credit, and holds the filler traffic and
 admission check of the slice behind it. It also brings the port's link up,
 moves the port into or out of the domain and checks the port's error record.
-The harness holds these components:
+The give-back tests share ``ihn_tb_slice_filler`` (``dv/tb``). Its class 3
+reads from a filler port hold trackers of a slice while the slice's memory
+holds back their data, and it checks that a class 0 read of the filler takes a
+tracker. The harness holds these components:
 
 * **Reference model**, in C over DPI (``dv/model/ihn_tb_model.c``). It holds
   the canonical entry of every line of the test's pool, the port tables (the

@@ -65,6 +65,14 @@ module tb_top_credit_give_back;
       .enable(selected)
   );
 
+  // FILLER AND ADMISSION
+  ihn_tb_slice_filler #(
+      .FILLER(FILLER),
+      .OTHER(OTHER),
+      .SLICE_STRIDE(SLICE_LINES),
+      .WAIT_LIMIT(WAIT_LIMIT)
+  ) u_filler ();
+
   int slice_under_test = 0;
   int main_slice = 0;
 
@@ -87,73 +95,6 @@ module tb_top_credit_give_back;
                                line_from(slice_idx_t'(slice_under_test), set_t'(NUM_TRK + 9),
                                          tag_t'(GIVER_TAG + txn)), txn, 1'b0);
   endfunction
-
-  function automatic int slice_index(int index);
-    return slice_under_test * int'(SLICE_LINES) + index;
-  endfunction
-
-  // TRACKERS OF THE SLICE
-  task automatic wait_until_idle(int port, string what);
-    longint limit;
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while ((outstanding[port] != 0 || directed[port].size() != 0) && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (outstanding[port] != 0) fail($sformatf("%s: port %0d still has %0d requests", what, port, outstanding[port]));
-  endtask
-
-  // The filler's class 3 reads of count lines, whose data the slice's memory holds back
-  task automatic fill(int count, string what, output bit ok);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{0, 0, 0, 100};
-    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: slice_index(i)});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] != reads_before + count && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    ok = counted_ar[slice_under_test] == reads_before + count && stat_retries[FILLER] == retries_before;
-    if (!ok) begin
-      fail($sformatf("%s: %0d of %0d class 3 reads reached memory and %0d were retried, expected every one to take a tracker",
-                     what, counted_ar[slice_under_test] - reads_before, count,
-                     stat_retries[FILLER] - retries_before));
-    end
-  endtask
-
-  task automatic drain(string what);
-    mem_read_gate[slice_under_test] = 1'b0;
-    wait_until_idle(FILLER, what);
-    wait_until_idle(OTHER, what);
-    mem_read_gate[slice_under_test] = 1'b1;
-    mem_read_release[slice_under_test] = 0;
-  endtask
-
-  // A class 0 READ_SHARED of the filler must take a tracker
-  task automatic expect_admitted(int index, string what);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{100, 0, 0, 0};
-    directed[FILLER].push_back('{op: D_READ_SHARED, index: slice_index(index)});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] == reads_before && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (stat_retries[FILLER] != retries_before || counted_ar[slice_under_test] == reads_before) begin
-      fail($sformatf("%s: port %0d's class 0 READ_SHARED of line 0x%0h was %s, expected a tracker",
-                     what, FILLER, pool_line[slice_index(index)],
-                     stat_retries[FILLER] != retries_before ? "answered with RETRY" : "not taken"));
-    end else begin
-      $display("cycle %0d: %s: class 0 READ_SHARED took a tracker", cycle, what);
-    end
-  endtask
 
   // COMPETING CLASS 3 TRAFFIC
   // While compete is set, the filler and the other port each keep a few class 3 READ_ONCEs
@@ -368,9 +309,9 @@ module tb_top_credit_give_back;
     bit          sent;
 
     freed = 0;
-    fill(fillers, what, ok);
+    u_filler.fill(slice_under_test, fillers, what, ok);
     if (!ok) begin
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       return;
     end
 
@@ -381,7 +322,7 @@ module tb_top_credit_give_back;
     if (retry < 0) begin
       fail($sformatf("%s: port %0d's class 0 READ_ONCE txn 0x%02h was not retried with %0d of %0d trackers busy",
                      what, GIVER, txn, fillers, NUM_TRK));
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       u_tb.wait_cycles(ANSWER_WAIT);
       return;
     end
@@ -403,7 +344,7 @@ module tb_top_credit_give_back;
       fail($sformatf("%s: no CREDIT for port %0d with every tracker of slice %0d free", what, GIVER,
                      slice_under_test));
       freed = 0;
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       return;
     end
     if (u_port.rsp_seen[credit].msg.slice != slice_idx_t'(slice_under_test) ||
@@ -415,7 +356,7 @@ module tb_top_credit_give_back;
 
     drop_resend(what, read_once(txn, 1'b1), DROP_GRANTED, sent);
     if (!sent) freed = 0;
-    drain(what);
+    u_filler.drain(slice_under_test, what);
   endtask
 
   task automatic round(int number, int fillers, output int freed);
@@ -438,9 +379,12 @@ module tb_top_credit_give_back;
       mem_read_release[slice] = 0;
       dropped_round(what, TXN_W'(8'hC0 + slice), fillers, freed);
       if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-      fill(fillers - 1, what, ok);
-      if (ok) expect_admitted(fillers + PER_SLICE_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
-      drain(what);
+      u_filler.fill(slice_under_test, fillers - 1, what, ok);
+      if (ok) begin
+        u_filler.expect_admitted(slice_under_test, fillers + PER_SLICE_INDEX,
+                                 $sformatf("%s: class 0 floor and one tracker free", what));
+      end
+      u_filler.drain(slice_under_test, what);
       mem_read_gate[slice] = 1'b0;
     end
     slice_under_test = main_slice;
@@ -464,9 +408,12 @@ module tb_top_credit_give_back;
     what = "link drop";
     dropped_round(what, TXN_W'(8'hD0), fillers, freed);
     if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-    fill(fillers - 1, what, ok);
-    if (ok) expect_admitted(fillers + LINK_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
-    drain(what);
+    u_filler.fill(slice_under_test, fillers - 1, what, ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + LINK_INDEX,
+                               $sformatf("%s: class 0 floor and one tracker free", what));
+    end
+    u_filler.drain(slice_under_test, what);
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
 
@@ -567,21 +514,28 @@ module tb_top_credit_give_back;
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
     round(0, fillers, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
-    fill(fillers - 1, "after one dropped re-send", ok);
-    if (ok) expect_admitted(fillers + 1, "after one dropped re-send, class 0 floor and one tracker free");
-    drain("after one dropped re-send");
+    u_filler.fill(slice_under_test, fillers - 1, "after one dropped re-send", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 1,
+                               "after one dropped re-send, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after one dropped re-send");
 
     // RE-SENDS WITH NO CREDIT GRANT
     // The give-back finds no reservation, so the slice records RESEND and holds nothing.
     // The second one is dropped while every tracker is busy and two ports keep the slice
     // input full of class 3 requests.
     drop_resend("no credit grant", read_once(8'hE1, 1'b1), DROP_UNGRANTED, sent);
-    fill(fillers, "no credit grant, record cleared", ok);
+    u_filler.fill(slice_under_test, fillers, "no credit grant, record cleared", ok);
     drop_resend("no credit grant, record cleared", read_once(8'hE2, 1'b1), DROP_UNGRANTED_CLEARED, sent);
-    drain("no credit grant, record cleared");
-    fill(fillers - 1, "after the re-sends with no credit grant", ok);
-    if (ok) expect_admitted(fillers + 2, "after the re-sends with no credit grant, class 0 floor and one tracker free");
-    drain("after the re-sends with no credit grant");
+    u_filler.drain(slice_under_test, "no credit grant, record cleared");
+    u_filler.fill(slice_under_test, fillers - 1, "after the re-sends with no credit grant", ok);
+    if (ok) begin
+      u_filler.expect_admitted(
+          slice_under_test, fillers + 2,
+          "after the re-sends with no credit grant, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after the re-sends with no credit grant");
 
     // MANY DROPPED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
@@ -600,11 +554,14 @@ module tb_top_credit_give_back;
 
     // The idle slice admits a class 0 request, and so does one with one tracker above the floor
     u_tb.quiesce(50, WAIT_LIMIT);
-    expect_admitted(fillers + 3, "idle slice");
-    drain("idle slice");
-    fill(fillers - 1, "after every round", ok);
-    if (ok) expect_admitted(fillers + 4, "after every round, class 0 floor and one tracker free");
-    drain("after every round");
+    u_filler.expect_admitted(slice_under_test, fillers + 3, "idle slice");
+    u_filler.drain(slice_under_test, "idle slice");
+    u_filler.fill(slice_under_test, fillers - 1, "after every round", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 4,
+                               "after every round, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after every round");
 
     every_slice(fillers);
     link_drop(fillers);

@@ -35,6 +35,12 @@ module tb_top_give_back;
     REFUSE_ATOMIC
   } refusal_e;
 
+  // FILLER AND ADMISSION
+  ihn_tb_slice_filler #(
+      .FILLER(FILLER),
+      .WAIT_LIMIT(WAIT_LIMIT)
+  ) u_filler ();
+
   // MESSAGES OF THE GIVER
   int          slice_under_test = 0;
   int unsigned credits = 0;
@@ -59,67 +65,6 @@ module tb_top_give_back;
     return 16'(16'h1000 + 16'h100 * port + offset);
   endfunction
 
-  task automatic wait_until_idle(int port, string what);
-    longint limit;
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while ((outstanding[port] != 0 || directed[port].size() != 0) && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (outstanding[port] != 0) fail($sformatf("%s: port %0d still has %0d requests", what, port, outstanding[port]));
-  endtask
-
-  // The filler's class 3 reads of count lines, whose data the slice's memory holds back
-  task automatic fill(int count, string what, output bit ok);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{0, 0, 0, 100};
-    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: i});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] != reads_before + count && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    ok = counted_ar[slice_under_test] == reads_before + count && stat_retries[FILLER] == retries_before;
-    if (!ok) begin
-      fail($sformatf("%s: %0d of %0d class 3 reads reached memory and %0d were retried, expected every one to take a tracker",
-                     what, counted_ar[slice_under_test] - reads_before, count,
-                     stat_retries[FILLER] - retries_before));
-    end
-  endtask
-
-  task automatic drain(string what);
-    mem_read_gate[slice_under_test] = 1'b0;
-    wait_until_idle(FILLER, what);
-    mem_read_gate[slice_under_test] = 1'b1;
-    mem_read_release[slice_under_test] = 0;
-  endtask
-
-  // A class 0 READ_SHARED of the filler must take a tracker
-  task automatic expect_admitted(int index, string what);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{100, 0, 0, 0};
-    directed[FILLER].push_back('{op: D_READ_SHARED, index: index});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] == reads_before && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (stat_retries[FILLER] != retries_before || counted_ar[slice_under_test] == reads_before) begin
-      fail($sformatf("%s: port %0d's class 0 READ_SHARED of line 0x%0h was %s, expected a tracker",
-                     what, FILLER, pool_line[index],
-                     stat_retries[FILLER] != retries_before ? "answered with RETRY" : "not taken"));
-    end else begin
-      $display("cycle %0d: %s: class 0 READ_SHARED took a tracker", cycle, what);
-    end
-  endtask
-
   // One refused re-send. Returns the trackers freed before the credit grant came, or 0 when
   // the round could not be run to its end.
   task automatic refused_round(int round, refusal_e refusal, int fillers, logic [31:0] map0,
@@ -139,9 +84,9 @@ module tb_top_give_back;
 
     what = $sformatf("round %0d (%s)", round, refusal.name());
     freed = 0;
-    fill(fillers, what, ok);
+    u_filler.fill(slice_under_test, fillers, what, ok);
     if (!ok) begin
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       return;
     end
 
@@ -160,8 +105,8 @@ module tb_top_give_back;
       fail($sformatf("%s: port %0d's class 0 READ_ONCE was not retried with %0d of %0d trackers busy",
                      what, GIVER, fillers, NUM_TRK));
       hold_requests[GIVER] = 1'b0;
-      drain(what);
-      wait_until_idle(GIVER, what);
+      u_filler.drain(slice_under_test, what);
+      u_filler.wait_until_idle(GIVER, what);
       return;
     end
 
@@ -195,7 +140,7 @@ module tb_top_give_back;
     resend_txn = -1;
     expect_err[GIVER] = 1'b1;
     hold_requests[GIVER] = 1'b0;
-    wait_until_idle(GIVER, what);
+    u_filler.wait_until_idle(GIVER, what);
     expect_err[GIVER] = 1'b0;
     if (errs != errs_before + 1 || resend_txn < 0) begin
       fail($sformatf("%s: the re-send was %0sanswered with %0d ERR", what, resend_txn < 0 ? "not sent and " : "",
@@ -212,7 +157,7 @@ module tb_top_give_back;
     end
     u_tb.apb_write(port_reg(GIVER, REG_PERR_INFO), 32'h1, slverr);
     u_tb.write_table(GIVER, REG_REQ_MAP0, map0);
-    drain(what);
+    u_filler.drain(slice_under_test, what);
   endtask
 
   initial if (selected) begin
@@ -256,9 +201,12 @@ module tb_top_give_back;
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
     refused_round(0, REFUSE_OPCODE, fillers, map0, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
-    fill(fillers - 1, "after one refused re-send", ok);
-    if (ok) expect_admitted(fillers + 1, "after one refused re-send, class 0 floor and one tracker free");
-    drain("after one refused re-send");
+    u_filler.fill(slice_under_test, fillers - 1, "after one refused re-send", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 1,
+                               "after one refused re-send, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after one refused re-send");
 
     // MANY REFUSED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
@@ -277,11 +225,14 @@ module tb_top_give_back;
 
     // The idle slice admits a class 0 request, and so does one with one tracker above the floor
     u_tb.quiesce(50, WAIT_LIMIT);
-    expect_admitted(fillers + 2, "idle slice");
-    drain("idle slice");
-    fill(fillers - 1, "after every round", ok);
-    if (ok) expect_admitted(fillers + 3, "after every round, class 0 floor and one tracker free");
-    drain("after every round");
+    u_filler.expect_admitted(slice_under_test, fillers + 2, "idle slice");
+    u_filler.drain(slice_under_test, "idle slice");
+    u_filler.fill(slice_under_test, fillers - 1, "after every round", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 3,
+                               "after every round, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after every round");
 
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
