@@ -12,7 +12,6 @@ module tb_top_credit_give_back;
   localparam int unsigned PERR_CREDIT = 4;
   localparam int unsigned PERR_RESEND = 7;
   localparam int unsigned PERR_LINK = 9;
-  localparam int unsigned CHANNEL_REQ = 0;
   localparam int unsigned CHANNEL_LINK = 3;
   localparam int unsigned IRQ_PERR = 2;
   localparam int unsigned FILLER = 0;  // in the domain, holds the slice's trackers
@@ -66,6 +65,14 @@ module tb_top_credit_give_back;
       .enable(selected)
   );
 
+  // FILLER AND ADMISSION
+  ihn_tb_slice_filler #(
+      .FILLER(FILLER),
+      .OTHER(OTHER),
+      .SLICE_STRIDE(SLICE_LINES),
+      .WAIT_LIMIT(WAIT_LIMIT)
+  ) u_filler ();
+
   int slice_under_test = 0;
   int main_slice = 0;
 
@@ -88,96 +95,6 @@ module tb_top_credit_give_back;
                                line_from(slice_idx_t'(slice_under_test), set_t'(NUM_TRK + 9),
                                          tag_t'(GIVER_TAG + txn)), txn, 1'b0);
   endfunction
-
-  function automatic int slice_index(int index);
-    return slice_under_test * int'(SLICE_LINES) + index;
-  endfunction
-
-  // LINK AND DOMAIN OF THE GIVER
-  task automatic bring_link_up(longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    while (u_tb.hn_cl_link_req[GIVER] !== 1'b1 && longint'(cycle) < limit) @(posedge u_tb.clk);
-    u_port.drive_ack <= 1'b1;
-    u_port.wait_session(limit);
-    if (!u_port.session) begin
-      fail($sformatf("setup: port %0d link not up within %0d cycles", GIVER, timeout));
-    end
-  endtask
-
-  task automatic set_coherence(bit enter, longint timeout);
-    longint limit;
-    limit = longint'(cycle) + timeout;
-    u_port.drive_coh <= enter;
-    do @(posedge u_tb.clk); while (u_tb.hn_cl_coh_ack[GIVER] !== enter && longint'(cycle) < limit);
-    if (u_tb.hn_cl_coh_ack[GIVER] !== enter) begin
-      fail($sformatf("setup: port %0d coherence acknowledge not %b within %0d cycles", GIVER,
-                     enter, timeout));
-    end
-  endtask
-
-  // TRACKERS OF THE SLICE
-  task automatic wait_until_idle(int port, string what);
-    longint limit;
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while ((outstanding[port] != 0 || directed[port].size() != 0) && longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (outstanding[port] != 0) fail($sformatf("%s: port %0d still has %0d requests", what, port, outstanding[port]));
-  endtask
-
-  // The filler's class 3 reads of count lines, whose data the slice's memory holds back
-  task automatic fill(int count, string what, output bit ok);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{0, 0, 0, 100};
-    for (int i = 0; i < count; i++) directed[FILLER].push_back('{op: D_READ_ONCE, index: slice_index(i)});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] != reads_before + count && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    ok = counted_ar[slice_under_test] == reads_before + count && stat_retries[FILLER] == retries_before;
-    if (!ok) begin
-      fail($sformatf("%s: %0d of %0d class 3 reads reached memory and %0d were retried, expected every one to take a tracker",
-                     what, counted_ar[slice_under_test] - reads_before, count,
-                     stat_retries[FILLER] - retries_before));
-    end
-  endtask
-
-  task automatic drain(string what);
-    mem_read_gate[slice_under_test] = 1'b0;
-    wait_until_idle(FILLER, what);
-    wait_until_idle(OTHER, what);
-    mem_read_gate[slice_under_test] = 1'b1;
-    mem_read_release[slice_under_test] = 0;
-  endtask
-
-  // A class 0 READ_SHARED of the filler must take a tracker
-  task automatic expect_admitted(int index, string what);
-    int unsigned reads_before;
-    int unsigned retries_before;
-    longint      limit;
-    reads_before = counted_ar[slice_under_test];
-    retries_before = stat_retries[FILLER];
-    cfg_qos_percent = '{100, 0, 0, 0};
-    directed[FILLER].push_back('{op: D_READ_SHARED, index: slice_index(index)});
-    limit = longint'(cycle) + WAIT_LIMIT;
-    while (counted_ar[slice_under_test] == reads_before && stat_retries[FILLER] == retries_before &&
-           longint'(cycle) < limit) begin
-      @(posedge u_tb.clk);
-    end
-    if (stat_retries[FILLER] != retries_before || counted_ar[slice_under_test] == reads_before) begin
-      fail($sformatf("%s: port %0d's class 0 READ_SHARED of line 0x%0h was %s, expected a tracker",
-                     what, FILLER, pool_line[slice_index(index)],
-                     stat_retries[FILLER] != retries_before ? "answered with RETRY" : "not taken"));
-    end else begin
-      $display("cycle %0d: %s: class 0 READ_SHARED took a tracker", cycle, what);
-    end
-  endtask
 
   // COMPETING CLASS 3 TRAFFIC
   // While compete is set, the filler and the other port each keep a few class 3 READ_ONCEs
@@ -248,41 +165,6 @@ module tb_top_credit_give_back;
              FILLER, OTHER, compete_sent[0], compete_sent[1]);
   endtask
 
-  // RECORDS
-  task automatic expect_no_record(string what);
-    logic [31:0] info;
-    logic [31:0] message;
-    logic [31:0] count;
-    logic [31:0] irq;
-    u_port.read_perr(info, message, count, irq);
-    if (info[0] !== 1'b0 || count !== 32'd0) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d, expected no protocol error",
-                     what, GIVER, info, message, count));
-    end
-    u_port.clear_perr(32'h7F);
-  endtask
-
-  task automatic expect_record(string what, int unsigned kind, int unsigned opcode,
-                               logic [TXN_W-1:0] tag, int unsigned expected_count,
-                               int unsigned channel = CHANNEL_REQ);
-    logic [31:0] info;
-    logic [31:0] message;
-    logic [31:0] count;
-    logic [31:0] irq;
-    logic [31:0] expected_message;
-    u_port.read_perr(info, message, count, irq);
-    expected_message = {17'b0, 3'(channel), 4'(opcode), 8'(tag)};
-    $display("cycle %0d: %s: PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d", cycle, what, info,
-             message, count);
-    if (info !== {24'b0, 4'(kind), 4'b0001} || message !== expected_message ||
-        count !== 32'(expected_count) || irq[IRQ_PERR] !== 1'b1) begin
-      fail($sformatf("%s: port %0d PERR_INFO 0x%08h PERR_MSG 0x%08h PERR_COUNT %0d IRQ_STATUS 0x%02h, expected 0x%08h, 0x%08h, %0d and the PERR interrupt",
-                     what, GIVER, info, message, count, irq, {24'b0, 4'(kind), 4'b0001},
-                     expected_message, expected_count));
-    end
-    u_port.clear_perr(32'h7F);
-  endtask
-
   // DROPPED RE-SEND
   // The giver keeps its RSP credits back, so the adapter's silent EVICT answers cannot leave
   // and the EVICTs stay in its REQ buffer. Once the giver holds no REQ credit, and before a
@@ -302,7 +184,7 @@ module tb_top_credit_give_back;
     bit          ok;
     string       seen;
 
-    expect_no_record($sformatf("%s: before the drop", what));
+    u_port.expect_no_record($sformatf("%s: before the drop", what));
     for (int i = 1; i <= BURST_LIMIT; i++) fillers.push_back(evict(TXN_W'(i)));
     if (drop == DROP_UNGRANTED_CLEARED) begin
       u_tb.apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PERR), slverr);
@@ -357,19 +239,20 @@ module tb_top_credit_give_back;
     if (sent) begin
       case (drop)
         DROP_GRANTED: begin
-          expect_record($sformatf("%s: on a credit grant", what), PERR_CREDIT, int'(resend.opcode),
-                        resend.txn, 1);
+          u_port.expect_record($sformatf("%s: on a credit grant", what), PERR_CREDIT,
+                               int'(resend.opcode), resend.txn, 1);
         end
         DROP_UNGRANTED: begin
-          expect_record($sformatf("%s: with no credit grant", what), PERR_CREDIT,
-                        int'(resend.opcode), resend.txn, 2);
+          u_port.expect_record($sformatf("%s: with no credit grant", what), PERR_CREDIT,
+                               int'(resend.opcode), resend.txn, 2);
         end
         default: begin
           $display("cycle %0d: %s: PERR interrupt in cycle %0d, record cleared in cycle %0d", cycle,
                    what, irq_cycle, clear_cycle);
           if (irq_cycle < 0) fail($sformatf("%s: no PERR interrupt after the re-send", what));
-          expect_record($sformatf("%s: with no credit grant, after the CREDIT record was cleared", what),
-                        PERR_RESEND, 0, 0, 1);
+          u_port.expect_record(
+              $sformatf("%s: with no credit grant, after the CREDIT record was cleared", what),
+              PERR_RESEND, 0, 0, 1);
         end
       endcase
     end
@@ -411,7 +294,7 @@ module tb_top_credit_give_back;
       fail($sformatf("%s: port %0d got data beats for the dropped re-send txn 0x%02h or a snoop", what,
                      GIVER, resend.txn));
     end
-    expect_no_record($sformatf("%s: after the answers", what));
+    u_port.expect_no_record($sformatf("%s: after the answers", what));
   endtask
 
   // ONE ROUND
@@ -426,9 +309,9 @@ module tb_top_credit_give_back;
     bit          sent;
 
     freed = 0;
-    fill(fillers, what, ok);
+    u_filler.fill(slice_under_test, fillers, what, ok);
     if (!ok) begin
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       return;
     end
 
@@ -439,7 +322,7 @@ module tb_top_credit_give_back;
     if (retry < 0) begin
       fail($sformatf("%s: port %0d's class 0 READ_ONCE txn 0x%02h was not retried with %0d of %0d trackers busy",
                      what, GIVER, txn, fillers, NUM_TRK));
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       u_tb.wait_cycles(ANSWER_WAIT);
       return;
     end
@@ -461,7 +344,7 @@ module tb_top_credit_give_back;
       fail($sformatf("%s: no CREDIT for port %0d with every tracker of slice %0d free", what, GIVER,
                      slice_under_test));
       freed = 0;
-      drain(what);
+      u_filler.drain(slice_under_test, what);
       return;
     end
     if (u_port.rsp_seen[credit].msg.slice != slice_idx_t'(slice_under_test) ||
@@ -473,7 +356,7 @@ module tb_top_credit_give_back;
 
     drop_resend(what, read_once(txn, 1'b1), DROP_GRANTED, sent);
     if (!sent) freed = 0;
-    drain(what);
+    u_filler.drain(slice_under_test, what);
   endtask
 
   task automatic round(int number, int fillers, output int freed);
@@ -496,9 +379,12 @@ module tb_top_credit_give_back;
       mem_read_release[slice] = 0;
       dropped_round(what, TXN_W'(8'hC0 + slice), fillers, freed);
       if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-      fill(fillers - 1, what, ok);
-      if (ok) expect_admitted(fillers + PER_SLICE_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
-      drain(what);
+      u_filler.fill(slice_under_test, fillers - 1, what, ok);
+      if (ok) begin
+        u_filler.expect_admitted(slice_under_test, fillers + PER_SLICE_INDEX,
+                                 $sformatf("%s: class 0 floor and one tracker free", what));
+      end
+      u_filler.drain(slice_under_test, what);
       mem_read_gate[slice] = 1'b0;
     end
     slice_under_test = main_slice;
@@ -522,15 +408,18 @@ module tb_top_credit_give_back;
     what = "link drop";
     dropped_round(what, TXN_W'(8'hD0), fillers, freed);
     if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-    fill(fillers - 1, what, ok);
-    if (ok) expect_admitted(fillers + LINK_INDEX, $sformatf("%s: class 0 floor and one tracker free", what));
-    drain(what);
+    u_filler.fill(slice_under_test, fillers - 1, what, ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + LINK_INDEX,
+                               $sformatf("%s: class 0 floor and one tracker free", what));
+    end
+    u_filler.drain(slice_under_test, what);
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
 
     // Out of the domain, then the acknowledge falls
-    set_coherence(1'b0, 10 * NUM_SETS + 2000);
-    expect_no_record($sformatf("%s: in OUT", what));
+    u_port.set_coherence(1'b0, 10 * NUM_SETS + 2000);
+    u_port.expect_no_record($sformatf("%s: in OUT", what));
     u_port.drive_ack <= 1'b0;
     @(posedge u_tb.clk);
     fall_cycle = longint'(cycle);
@@ -542,11 +431,12 @@ module tb_top_credit_give_back;
     end
     u_tb.wait_cycles(LINK_WAIT);
     $display("cycle %0d: %s: acknowledge low from cycle %0d", cycle, what, fall_cycle);
-    expect_record($sformatf("%s: acknowledge dropped with the re-send's request outstanding", what),
-                  PERR_LINK, 0, 0, 1, CHANNEL_LINK);
+    u_port.expect_record(
+        $sformatf("%s: acknowledge dropped with the re-send's request outstanding", what),
+        PERR_LINK, 0, 0, 1, CHANNEL_LINK);
 
     // A request of the next link is served
-    bring_link_up(WAIT_LIMIT);
+    u_port.bring_link_up(WAIT_LIMIT);
     txn = TXN_W'(8'hD1);
     first = u_port.rsp_seen.size();
     u_port.send(read_once(txn, 1'b0), $sformatf("%s: after the relink", what));
@@ -567,7 +457,7 @@ module tb_top_credit_give_back;
     end else begin
       $display("cycle %0d: %s: READ_ONCE txn 0x%02h after the relink served", cycle, what, txn);
     end
-    expect_no_record($sformatf("%s: after the relink", what));
+    u_port.expect_no_record($sformatf("%s: after the relink", what));
   endtask
 
   initial if (selected) begin
@@ -600,14 +490,14 @@ module tb_top_credit_give_back;
     u_tb.set_timeout(INIT_CYCLES + 4000 * NUM_TRK + 6000 * NUM_SLICES + 20 * NUM_SETS + 80000);
     u_tb.reset_home(5);
     u_tb.wait_links(INIT_CYCLES + 3000);
-    bring_link_up(3000);
+    u_port.bring_link_up(3000);
     u_tb.quiesce(20, 2000);
     u_port.clear_perr(32'h7F);
 
     // The giver evicts silently and joins the domain, so that its EVICTs are answered by
     // its adapter alone
     u_tb.set_policy(GIVER, CPORT_READ_NONALLOC[GIVER], 1'b1);
-    set_coherence(1'b1, 2000);
+    u_port.set_coherence(1'b1, 2000);
 
     // Aging off and the reset class floors
     u_tb.apb_write(REG_QOS_AGING, 32'h0, slverr);
@@ -624,21 +514,28 @@ module tb_top_credit_give_back;
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
     round(0, fillers, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
-    fill(fillers - 1, "after one dropped re-send", ok);
-    if (ok) expect_admitted(fillers + 1, "after one dropped re-send, class 0 floor and one tracker free");
-    drain("after one dropped re-send");
+    u_filler.fill(slice_under_test, fillers - 1, "after one dropped re-send", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 1,
+                               "after one dropped re-send, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after one dropped re-send");
 
     // RE-SENDS WITH NO CREDIT GRANT
     // The give-back finds no reservation, so the slice records RESEND and holds nothing.
     // The second one is dropped while every tracker is busy and two ports keep the slice
     // input full of class 3 requests.
     drop_resend("no credit grant", read_once(8'hE1, 1'b1), DROP_UNGRANTED, sent);
-    fill(fillers, "no credit grant, record cleared", ok);
+    u_filler.fill(slice_under_test, fillers, "no credit grant, record cleared", ok);
     drop_resend("no credit grant, record cleared", read_once(8'hE2, 1'b1), DROP_UNGRANTED_CLEARED, sent);
-    drain("no credit grant, record cleared");
-    fill(fillers - 1, "after the re-sends with no credit grant", ok);
-    if (ok) expect_admitted(fillers + 2, "after the re-sends with no credit grant, class 0 floor and one tracker free");
-    drain("after the re-sends with no credit grant");
+    u_filler.drain(slice_under_test, "no credit grant, record cleared");
+    u_filler.fill(slice_under_test, fillers - 1, "after the re-sends with no credit grant", ok);
+    if (ok) begin
+      u_filler.expect_admitted(
+          slice_under_test, fillers + 2,
+          "after the re-sends with no credit grant, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after the re-sends with no credit grant");
 
     // MANY DROPPED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
@@ -657,11 +554,14 @@ module tb_top_credit_give_back;
 
     // The idle slice admits a class 0 request, and so does one with one tracker above the floor
     u_tb.quiesce(50, WAIT_LIMIT);
-    expect_admitted(fillers + 3, "idle slice");
-    drain("idle slice");
-    fill(fillers - 1, "after every round", ok);
-    if (ok) expect_admitted(fillers + 4, "after every round, class 0 floor and one tracker free");
-    drain("after every round");
+    u_filler.expect_admitted(slice_under_test, fillers + 3, "idle slice");
+    u_filler.drain(slice_under_test, "idle slice");
+    u_filler.fill(slice_under_test, fillers - 1, "after every round", ok);
+    if (ok) begin
+      u_filler.expect_admitted(slice_under_test, fillers + 4,
+                               "after every round, class 0 floor and one tracker free");
+    end
+    u_filler.drain(slice_under_test, "after every round");
 
     every_slice(fillers);
     link_drop(fillers);
