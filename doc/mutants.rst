@@ -321,7 +321,9 @@ simulator. The outcomes below are those of ``make mutants JOBS=3`` on the
 design with the fixes to the link, RESEND, rule-break and memory-ready rules
 and row m54's checker assertion, on a machine shared with other jobs: 48
 rows, 44 killed, m16 and m18 proved equivalent, m14 and m39 waived. Row m56
-was drawn after that run and was run alone (see the last table). Row m07
+was drawn after that run and was run alone (see the last table). The
+clean-clone CI run of commit e572be7 ran all 49 rows with the same outcome
+for each of the 48 and m56 killed. Row m07
 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when

@@ -89,9 +89,10 @@ coverage on the small build only, because the large build's coverage bench
 alone took 51.6 minutes of processor time to build. ``make test`` and
 ``make coverage`` still run both builds.
 
-A clean-clone ``.ci/run`` of commit d32c8a4 was run on 2 cores (held to two
-processors with ``taskset -c 0,1``, so that ``nproc`` gives 2, empty HOME),
-while other jobs ran on the machine's other cores, and passed:
+A clean-clone ``.ci/run`` of commit e572be7 was run on 2 cores (held to two
+processors with ``taskset -c 2,3``, so that ``nproc`` gives 2, empty HOME),
+while a second clean-clone run and other jobs used the machine's other
+cores for part of its time, and passed:
 
 .. list-table::
    :header-rows: 1
@@ -101,30 +102,33 @@ while other jobs ran on the machine's other cores, and passed:
      - processor time
      - on the clock, 2 cores
    * - ``lint``
-     - 4.4 minutes
-     - 4.2 minutes
-   * - ``test``, 119 runs, 228 left to ``make test``
-     - 54.2 minutes
-     - 27.8 minutes
+     - 5.6 minutes
+     - 5.5 minutes
+   * - ``test``, 120 runs, 231 left to ``make test``
+     - 65.4 minutes
+     - 33.5 minutes
    * - ``elab``
-     - 0.3 minutes
-     - 0.3 minutes
-   * - ``mutants``, 48 rows
-     - 18.2 minutes
-     - 9.1 minutes
+     - 0.5 minutes
+     - 0.5 minutes
+   * - ``mutants``, 49 rows
+     - 26.7 minutes
+     - 13.4 minutes
    * - ``coverage``, small build
-     - 13.3 minutes
-     - 7.5 minutes
+     - 18.1 minutes
+     - 10.4 minutes
    * - ``formal``, 21 tasks
-     - 6.4 minutes
-     - 3.4 minutes
+     - 8.8 minutes
+     - 4.5 minutes
    * - ``.ci/run`` in all
-     - 101.9 minutes
-     - 52.4 minutes
+     - 125.1 minutes
+     - 67.8 minutes
 
-The test target's 119 runs are 116 passes and 3 runs of tests marked known
+The test target's 120 runs are 117 passes and 3 runs of tests marked known
 that missed only their targets (``tb_top_saturation``,
-``tb_top_streaming`` and ``tb_top_io_ids_small``).
+``tb_top_streaming`` and ``tb_top_io_ids_small``). The same targets took
+101.9 minutes of processor time in an earlier run of this kind, with 119
+test runs and 48 mutant rows. How much of the rise comes from the jobs
+beside it was not measured.
 
 
 Testbench
@@ -2002,7 +2006,7 @@ target took 25 minutes on the clock and 36 minutes of processor time, 885 s
 of it on the clock in the build of the top-level bench. The large build's
 miss of the branch target is no longer a known issue, and
 ``COVERAGE_KNOWN_large`` is clear. The small build's figures are those of the
-clean-clone ``.ci/run`` of commit d32c8a4 (``make coverage SEEDS=ci``), with
+clean-clone ``.ci/run`` of commit e572be7 (``make coverage SEEDS=ci``), with
 the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
 build's figures were taken on an earlier RTL, while the tracker entry's
 exclusion still named lines 636 and 637, so they leave out the two arms of
@@ -2020,17 +2024,17 @@ and RTL.
      - large build
    * - lines
      - 90 %
-     - met. 1,733 of 1,780 hit, 97.4 % (18 excluded)
+     - met. 1,760 of 1,818 hit, 96.8 % (18 excluded)
      - met. 1,698 of 1,753 hit, 96.9 % (18 excluded), earlier RTL
    * - branch arms
      - 90 %
-     - met. 1,242 of 1,304 hit, 95.2 % (10 excluded)
+     - met. 1,247 of 1,318 hit, 94.6 % (10 excluded)
      - met. 1,228 of 1,294 hit, 94.9 % (10 excluded), earlier RTL
    * - cover points
      - every one hit
-     - met. Fewest hits: ``c_ue_owned_set`` 3, ``c_io_partial_dirty`` 4,
-       ``c_ce_written_back`` 4, ``c_exit_snoops_in_flight`` 5,
-       ``c_binv_dirty_mei_wait`` 10, ``c_wb_snoop_cross`` 13
+     - met. Fewest hits: ``c_io_partial_dirty`` 3, ``c_ue_owned_set`` 3,
+       ``c_ce_written_back`` 4, ``c_binv_dirty_mei_wait`` 5,
+       ``c_exit_snoops_in_flight`` 5, ``c_wb_snoop_cross`` 10
      - counted on the small build only. The eight runs do not hit
        ``c_resend_granted``, ``c_atomic_beat``, ``c_back_to_back``,
        ``c_engine_held``, ``c_forward_last_write``, ``c_forward_write``,
