@@ -76,4 +76,13 @@ module ihn_tb_slice_filler
     end
   endtask
 
+  // With count trackers held by the filler, its class 0 READ_SHARED of the
+  // line at index must still take a tracker, then everything drains
+  task automatic admit_above_floor(int slice, int count, int index, string what);
+    bit ok;
+    fill(slice, count, what, ok);
+    if (ok) expect_admitted(slice, index, {what, ", class 0 floor and one tracker free"});
+    drain(slice, what);
+  endtask
+
 endmodule

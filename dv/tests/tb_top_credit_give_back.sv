@@ -379,12 +379,7 @@ module tb_top_credit_give_back;
       mem_read_release[slice] = 0;
       dropped_round(what, TXN_W'(8'hC0 + slice), fillers, freed);
       if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-      u_filler.fill(slice_under_test, fillers - 1, what, ok);
-      if (ok) begin
-        u_filler.expect_admitted(slice_under_test, fillers + PER_SLICE_INDEX,
-                                 $sformatf("%s: class 0 floor and one tracker free", what));
-      end
-      u_filler.drain(slice_under_test, what);
+      u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + PER_SLICE_INDEX, what);
       mem_read_gate[slice] = 1'b0;
     end
     slice_under_test = main_slice;
@@ -408,12 +403,7 @@ module tb_top_credit_give_back;
     what = "link drop";
     dropped_round(what, TXN_W'(8'hD0), fillers, freed);
     if (freed > 1) fail($sformatf("%s: the CREDIT came after %0d trackers were freed, expected 1", what, freed));
-    u_filler.fill(slice_under_test, fillers - 1, what, ok);
-    if (ok) begin
-      u_filler.expect_admitted(slice_under_test, fillers + LINK_INDEX,
-                               $sformatf("%s: class 0 floor and one tracker free", what));
-    end
-    u_filler.drain(slice_under_test, what);
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + LINK_INDEX, what);
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
 
@@ -514,12 +504,7 @@ module tb_top_credit_give_back;
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
     round(0, fillers, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
-    u_filler.fill(slice_under_test, fillers - 1, "after one dropped re-send", ok);
-    if (ok) begin
-      u_filler.expect_admitted(slice_under_test, fillers + 1,
-                               "after one dropped re-send, class 0 floor and one tracker free");
-    end
-    u_filler.drain(slice_under_test, "after one dropped re-send");
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + 1, "after one dropped re-send");
 
     // RE-SENDS WITH NO CREDIT GRANT
     // The give-back finds no reservation, so the slice records RESEND and holds nothing.
@@ -529,13 +514,7 @@ module tb_top_credit_give_back;
     u_filler.fill(slice_under_test, fillers, "no credit grant, record cleared", ok);
     drop_resend("no credit grant, record cleared", read_once(8'hE2, 1'b1), DROP_UNGRANTED_CLEARED, sent);
     u_filler.drain(slice_under_test, "no credit grant, record cleared");
-    u_filler.fill(slice_under_test, fillers - 1, "after the re-sends with no credit grant", ok);
-    if (ok) begin
-      u_filler.expect_admitted(
-          slice_under_test, fillers + 2,
-          "after the re-sends with no credit grant, class 0 floor and one tracker free");
-    end
-    u_filler.drain(slice_under_test, "after the re-sends with no credit grant");
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + 2, "after the re-sends with no credit grant");
 
     // MANY DROPPED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
@@ -556,12 +535,7 @@ module tb_top_credit_give_back;
     u_tb.quiesce(50, WAIT_LIMIT);
     u_filler.expect_admitted(slice_under_test, fillers + 3, "idle slice");
     u_filler.drain(slice_under_test, "idle slice");
-    u_filler.fill(slice_under_test, fillers - 1, "after every round", ok);
-    if (ok) begin
-      u_filler.expect_admitted(slice_under_test, fillers + 4,
-                               "after every round, class 0 floor and one tracker free");
-    end
-    u_filler.drain(slice_under_test, "after every round");
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + 4, "after every round");
 
     every_slice(fillers);
     link_drop(fillers);

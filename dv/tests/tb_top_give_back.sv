@@ -201,12 +201,7 @@ module tb_top_give_back;
     // Then with the class 0 floor and one more tracker free, a class 0 request is admitted
     refused_round(0, REFUSE_OPCODE, fillers, map0, freed);
     if (freed > 1) fail($sformatf("round 0: the CREDIT came after %0d trackers were freed, expected 1", freed));
-    u_filler.fill(slice_under_test, fillers - 1, "after one refused re-send", ok);
-    if (ok) begin
-      u_filler.expect_admitted(slice_under_test, fillers + 1,
-                               "after one refused re-send, class 0 floor and one tracker free");
-    end
-    u_filler.drain(slice_under_test, "after one refused re-send");
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + 1, "after one refused re-send");
 
     // MANY REFUSED RE-SENDS
     // Each round frees one tracker for its credit grant once the reservations are back
@@ -227,12 +222,7 @@ module tb_top_give_back;
     u_tb.quiesce(50, WAIT_LIMIT);
     u_filler.expect_admitted(slice_under_test, fillers + 2, "idle slice");
     u_filler.drain(slice_under_test, "idle slice");
-    u_filler.fill(slice_under_test, fillers - 1, "after every round", ok);
-    if (ok) begin
-      u_filler.expect_admitted(slice_under_test, fillers + 3,
-                               "after every round, class 0 floor and one tracker free");
-    end
-    u_filler.drain(slice_under_test, "after every round");
+    u_filler.admit_above_floor(slice_under_test, fillers - 1, fillers + 3, "after every round");
 
     mem_read_gate[slice_under_test] = 1'b0;
     u_tb.quiesce(50, WAIT_LIMIT);
