@@ -1228,11 +1228,7 @@ module tb_cport;
     kinds.shuffle();
     for (int unsigned i = 0; i < 24; i++) kinds.push_back($urandom_range(NUM_OWED - 1));
     foreach (kinds[i]) begin
-      req = random_req($urandom_range(15));
-      req.addr = addr_in_slice(kinds[i] / NUM_QOS);
-      req.qos = qos_t'(kinds[i] % NUM_QOS);
-      req.granted = 1'b1;
-      drop_request(req);
+      drop_request(owed_req(kinds[i], $urandom_range(15)));
     end
     repeat (4) @(negedge clk);
     req_ready_pct = 50;
@@ -1342,13 +1338,7 @@ module tb_cport;
     fill_request_buffer(-1);
     seen_before = give_backs_seen;
     kind = $urandom_range(NUM_OWED - 1);
-    for (int unsigned i = 0; i < NUM_TRK + 3; i++) begin
-      req = random_req(0);
-      req.addr = addr_in_slice(kind / NUM_QOS);
-      req.qos = qos_t'(kind % NUM_QOS);
-      req.granted = 1'b1;
-      drop_request(req);
-    end
+    for (int unsigned i = 0; i < NUM_TRK + 3; i++) drop_request(owed_req(kind));
     repeat (4) @(negedge clk);
     req_ready_pct = 100;
     drain("owed give-backs past the limit");
@@ -1476,9 +1466,9 @@ module tb_cport;
   endtask
 
   // A granted re-send of an owed give-back type, by its index
-  function automatic native_req_t owed_req(int unsigned kind);
+  function automatic native_req_t owed_req(int unsigned kind, int unsigned opcode = 0);
     native_req_t req;
-    req         = random_req(0);
+    req         = random_req(opcode);
     req.addr    = addr_in_slice(kind / NUM_QOS);
     req.qos     = qos_t'(kind % NUM_QOS);
     req.granted = 1'b1;
