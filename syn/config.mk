@@ -31,6 +31,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# HOLD
+# Hold is repaired once, after clock tree synthesis, on placement estimates of
+# the wires, because the repair after global routing is left out (see RUN
+# TIME). The margin covers what the routed wires and clock tree then take away.
+export HOLD_SLACK_MARGIN = 15
+
 # RESETS
 # Asynchronous pins are timed from clock tree synthesis on, once placement has
 # buffered the reset tree.
