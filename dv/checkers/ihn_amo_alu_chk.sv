@@ -12,6 +12,15 @@ module ihn_amo_alu_chk
     input byte_en_t       alu_dp_byte_en_a3
 );
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // OPERANDS
   // The port adapter refuses other sizes, misaligned addresses and unknown codes
   a_amo_known :
@@ -31,10 +40,11 @@ module ihn_amo_alu_chk
   // RESULTS
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) dp_alu_valid_a0 |-> ##3 alu_dp_valid_a3);
+  // A reset drops the operations in flight, so no result comes while three
+  // cycles back is before the latest reset
   a_no_stray_result :
-  assert property (@(posedge clk) disable iff (!rst_n) alu_dp_valid_a3 |-> $past(
-      dp_alu_valid_a0, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alu_dp_valid_a3 |-> reset_age >= 3 && $past(dp_alu_valid_a0, 3));
   a_byte_en_shape :
   assert property (@(posedge clk) disable iff (!rst_n) alu_dp_valid_a3 |-> $countones(
       alu_dp_byte_en_a3

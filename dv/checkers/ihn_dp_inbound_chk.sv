@@ -29,6 +29,15 @@ module ihn_dp_inbound_chk
     input logic                    wr_hit_i1
 );
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // INBOUND BEATS
   a_event_after_check :
   assert property (@(posedge clk) disable iff (!rst_n) dp_trk_dat_valid |-> $past(
@@ -38,13 +47,16 @@ module ihn_dp_inbound_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_trk_dat_check_valid && !trk_dp_dat_ok |=> !dp_trk_dat_valid && !lbuf_wr_en);
   // Every beat is checked four cycles after it enters the slice, which the
-  // trackers count on to tell the beats of a lost link session
+  // trackers count on to tell the beats of a lost link session. A reset empties
+  // the pipeline, so no beat is checked while four cycles back is before the
+  // latest reset.
   a_check_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dp_trk_dat_check_valid == $past(xbar_slc_dat_valid, 4));
+      dp_trk_dat_check_valid == (reset_age >= 4 && $past(xbar_slc_dat_valid, 4)));
   a_check_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dp_trk_dat_check_valid |-> dp_trk_dat_check.src == $past(xbar_slc_dat.src, 4));
+      dp_trk_dat_check_valid && reset_age >= 4
+      |-> dp_trk_dat_check.src == $past(xbar_slc_dat.src, 4));
   a_alu_result_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_i4 && in_operand_i4 |-> alu_dp_valid_a3);
@@ -56,8 +68,10 @@ module ihn_dp_inbound_chk
   a_atomic_old_word_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_i4 && in_operand_i4
-      |-> !$past(lbuf_wr_en && in_valid_i3 && in_operand_i3 && in_addr_i3 == in_addr_i4)
-      && !$past(lbuf_wr_en && in_valid_i2 && in_operand_i2 && in_addr_i2 == in_addr_i4, 2));
+      |-> !(reset_age >= 1
+            && $past(lbuf_wr_en && in_valid_i3 && in_operand_i3 && in_addr_i3 == in_addr_i4))
+      && !(reset_age >= 2
+           && $past(lbuf_wr_en && in_valid_i2 && in_operand_i2 && in_addr_i2 == in_addr_i4, 2)));
 
   // WRITE MODES
   a_wr_cfg_mode :
