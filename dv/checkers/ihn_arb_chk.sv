@@ -83,6 +83,15 @@ module ihn_arb_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // ---------------------------------------------------------------------------
   // INPUTS
   a_inputs_known :
@@ -163,7 +172,7 @@ module ihn_arb_chk
   // A tracker leaves the free pool only when the arbiter allocates it
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk
     a_free_falls_on_alloc :
-    assert property ($fell(
+    assert property (reset_age >= 1 && $fell(
         trk_arb_free[trk]
     ) |-> $past(
         arb_trk_alloc_valid && arb_trk_alloc_idx == trk_idx_t'(trk)
@@ -493,7 +502,8 @@ module ihn_arb_chk
     $error;
   end
   a_resend_err_cause :
-  assert property (arb_regs_resend_err |-> $past(retry_granted || give_back_dropped))
+  assert property (arb_regs_resend_err
+                   |-> reset_age >= 1 && $past(retry_granted || give_back_dropped))
   else begin
     failures++;
     $error;

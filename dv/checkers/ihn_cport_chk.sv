@@ -67,20 +67,32 @@ module ihn_cport_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // LINK HANDSHAKE
   a_state_legal :
   assert property (link_state inside {STATE_DOWN, STATE_ARMED, STATE_UP});
   a_req_rise :
-  assert property ($rose(hn_cl_link_req) |-> $past(regs_cp_init_done && !cl_hn_link_ack));
+  assert property (reset_age >= 1 && $rose(hn_cl_link_req)
+                   |-> $past(regs_cp_init_done && !cl_hn_link_ack));
   a_up_rise :
-  assert property ($rose(cp_regs_link_up) |-> $past(hn_cl_link_req && cl_hn_link_ack));
+  assert property (reset_age >= 1 && $rose(cp_regs_link_up)
+                   |-> $past(hn_cl_link_req && cl_hn_link_ack));
   a_up_needs_req :
   assert property (cp_regs_link_up |-> hn_cl_link_req);
   a_ack_loss :
   assert property (cp_regs_link_up && !cl_hn_link_ack |=> !hn_cl_link_req && !cp_regs_link_up);
   // No outbound message of the old session is left when the request rises
   a_req_rise_drained :
-  assert property ($rose(hn_cl_link_req) |-> $past(!regs_cp_link_hold && !xbar_cp_snp_valid
+  assert property (reset_age >= 1 && $rose(hn_cl_link_req)
+                   |-> $past(!regs_cp_link_hold && !xbar_cp_snp_valid
                    && !xbar_cp_rsp_valid && !xbar_cp_dat_valid));
   a_no_init_no_req :
   assert property (!regs_cp_init_done && !hn_cl_link_req |=> !hn_cl_link_req);

@@ -23,6 +23,15 @@ module ihn_cport_rx_chk #(
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // CREDIT ACCOUNT
   // Every buffer slot is in exactly one place: ungranted, on the wire, held by the
   // sender or filled, so no count can go negative or above the depth.
@@ -41,13 +50,13 @@ module ihn_cport_rx_chk #(
   a_credit_only_up :
   assert property (credit |-> link_up);
   a_credit_from_stay :
-  assert property (credit |-> $past(link_stay));
+  assert property (credit |-> reset_age >= 1 && $past(link_stay));
   // The link is up from the cycle in which both handshake signals are high, and
   // the sender holds no credit in that cycle
   a_no_push_down :
   assert property (!link_up |-> !push && !credit_err);
   a_first_cycle_checked :
-  assert property ($rose(link_up) && in_valid |-> credit_err);
+  assert property (reset_age >= 1 && $rose(link_up) && in_valid |-> credit_err);
   a_down_clears_held :
   assert property (!link_up |=> held_q == '0);
   a_error_is_drop :

@@ -38,10 +38,19 @@ module ihn_cport_rx_credit_chk #(
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   a_credit_limit :
   assert property (held_q + buffered_q <= DEPTH);
   a_credit_on_link :
-  assert property (credit |-> $past(link_stay));
+  assert property (credit |-> reset_age >= 1 && $past(link_stay));
   a_credit_err :
   assert property (credit_err == (link_up && in_valid && (held_q == 0)));
   a_delivered :

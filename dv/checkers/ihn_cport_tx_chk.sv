@@ -23,6 +23,15 @@ module ihn_cport_tx_chk #(
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // CREDITS
   a_send_with_credit :
   assert property (send |-> credit_q != '0);
@@ -31,7 +40,7 @@ module ihn_cport_tx_chk #(
   a_start_from_zero :
   assert property (!link_req |=> credit_q == '0);
   a_out_from_send :
-  assert property (out_valid |-> $past(send));
+  assert property (out_valid |-> reset_age >= 1 && $past(send));
 
   // LINK RULES
   a_send_only_up :

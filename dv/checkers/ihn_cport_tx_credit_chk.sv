@@ -45,6 +45,15 @@ module ihn_cport_tx_credit_chk #(
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   a_credit_held :
   assert property (out_valid |-> held_q > 0);
   a_sent_one :
@@ -54,7 +63,7 @@ module ihn_cport_tx_credit_chk #(
   a_sent_on_link :
   assert property ((sent != '0) |=> out_valid && (out_data == $past(sent_data)));
   a_link_sent :
-  assert property (out_valid |-> $past(sent != '0));
+  assert property (out_valid |-> reset_age >= 1 && $past(sent != '0));
 
 endmodule
 

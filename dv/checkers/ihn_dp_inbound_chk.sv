@@ -40,9 +40,8 @@ module ihn_dp_inbound_chk
 
   // INBOUND BEATS
   a_event_after_check :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_trk_dat_valid |-> $past(
-      dp_trk_dat_check_valid && trk_dp_dat_ok
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_trk_dat_valid |-> reset_age >= 1 && $past(dp_trk_dat_check_valid && trk_dp_dat_ok));
   a_refused_beat_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_trk_dat_check_valid && !trk_dp_dat_ok |=> !dp_trk_dat_valid && !lbuf_wr_en);

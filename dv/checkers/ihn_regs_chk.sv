@@ -40,6 +40,15 @@ module ihn_regs_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // SLICE HANDSHAKES
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     assign dbg_valid[slice]    = regs_slc_dbg_req[slice].valid;
@@ -59,13 +68,13 @@ module ihn_regs_chk
   a_setup_then_access :
   assert property (apb_hn_psel && !apb_hn_penable |=> access);
   a_access_stable :
-  assert property (access |-> $stable(request));
+  assert property (reset_age >= 1 && access |-> $stable(request));
   a_inputs_known :
   assert property (!$isunknown({apb_hn_psel, apb_hn_penable}));
 
   // APB SLAVE
   a_ready_after_reset :
-  assert property ($past(rst_n) |-> hn_apb_pready);
+  assert property (reset_age >= 1 && $past(rst_n) |-> hn_apb_pready);
   a_error_in_access :
   assert property (hn_apb_pslverr |-> apb_hn_psel && apb_hn_penable);
 

@@ -39,9 +39,18 @@ module ihn_regs_port_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // TABLE
   a_table_frozen :
-  assert property (engaged && $past(engaged) |-> $stable(table_q));
+  assert property (reset_age >= 1 && engaged && $past(engaged) |-> $stable(table_q));
   a_no_refused_write :
   assert property (reg_write && is_table_offset |-> table_writable);
   a_writable_states :
@@ -51,13 +60,15 @@ module ihn_regs_port_chk
   a_state_legal :
   assert property (coh_state <= STATE_EXITING);
   a_down_without_link :
-  assert property (!$past(cp_regs_link_up) |-> coh_state == STATE_DOWN);
+  assert property (reset_age >= 1 && !$past(cp_regs_link_up) |-> coh_state == STATE_DOWN);
   a_ack_rise :
-  assert property ($rose(hn_cl_coh_ack) |-> $past(entering) && regs_cp_in_domain);
+  assert property (reset_age >= 1 && $rose(hn_cl_coh_ack)
+                   |-> $past(entering) && regs_cp_in_domain);
   a_ack_fall :
-  assert property ($fell(hn_cl_coh_ack) |-> $past(!cp_regs_link_up || quiet_done));
+  assert property (reset_age >= 1 && $fell(hn_cl_coh_ack)
+                   |-> $past(!cp_regs_link_up || quiet_done));
   a_domain_needs_link :
-  assert property (regs_cp_in_domain |-> $past(cp_regs_link_up));
+  assert property (regs_cp_in_domain |-> reset_age >= 1 && $past(cp_regs_link_up));
   a_domain_states :
   assert property (regs_cp_in_domain == ((coh_state == STATE_ENTERING) || (coh_state == STATE_IN)));
   a_ack_states :
@@ -69,17 +80,18 @@ module ihn_regs_port_chk
   a_sweep_out_of_domain :
   assert property (regs_slc_sweep |-> !regs_cp_in_domain);
   a_exit_after_sweep :
-  assert property ($past(coh_state == STATE_EXITING) && coh_state == STATE_OUT
-                   |-> $past(&slc_sweep_done && slc_busy == '0));
+  assert property (reset_age >= 1 && $past(coh_state == STATE_EXITING)
+                   && coh_state == STATE_OUT |-> $past(&slc_sweep_done && slc_busy == '0));
   a_sweep_while_exiting :
-  assert property (coh_state == STATE_EXITING && $past(coh_state == STATE_EXITING)
-                   |-> regs_slc_sweep);
+  assert property (reset_age >= 1 && coh_state == STATE_EXITING
+                   && $past(coh_state == STATE_EXITING) |-> regs_slc_sweep);
   a_cleanup_holds_link :
   assert property (cleanup_q || slc_busy != '0 |-> regs_cp_link_hold);
   a_loss_holds_at_once :
-  assert property ($fell(cp_regs_link_up) && engaged |-> regs_cp_link_hold);
+  assert property (reset_age >= 1 && $fell(cp_regs_link_up) && engaged |-> regs_cp_link_hold);
   a_cleanup_ends_swept :
-  assert property ($fell(cleanup_q) |-> $past(&slc_sweep_done && slc_busy == '0));
+  assert property (reset_age >= 1 && $fell(cleanup_q)
+                   |-> $past(&slc_sweep_done && slc_busy == '0));
 
 endmodule
 

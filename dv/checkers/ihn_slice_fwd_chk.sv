@@ -16,6 +16,15 @@ module ihn_slice_fwd_chk
     input dp_send_t  trk_dp_send
 );
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // The forward ends with the read, which then carries no error
   a_forward_done_with_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -24,11 +33,9 @@ module ihn_slice_fwd_chk
 
   // The tracker offered the line when its beat 0 was checked
   a_forward_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_trk_fwd_done_valid |-> $past(
-      trk_dp_fwd_ok
-  ) && (dp_trk_fwd_done_idx == $past(
-      dp_trk_fwd_trk
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_trk_fwd_done_valid |-> reset_age >= 1 && $past(trk_dp_fwd_ok)
+      && (dp_trk_fwd_done_idx == $past(dp_trk_fwd_trk)));
 
   // The send record names its own tracker and the read buffer. The index is
   // that of the R register, which holds no reset value before the first beat.

@@ -36,6 +36,15 @@ module ihn_snoop_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // HANDSHAKES
   a_inputs_known :
   assert property (!$isunknown({dec_snp_valid_s4, trk_snp_req_valid}));
@@ -76,7 +85,7 @@ module ihn_snoop_chk
   // that answered can owe data
   for (genvar slot = 0; slot < NUM_TRK; slot++) begin : g_slot
     a_down_port_answered :
-    assert property (coll_q[slot] && $past(coll_q[slot])
+    assert property (reset_age >= 1 && coll_q[slot] && $past(coll_q[slot])
                      |-> (expect_q[slot] & ~answered_q[slot] & ~$past(regs_snp_link_up)) == '0);
     a_data_from_answered :
     assert property (coll_q[slot] |-> (data_ports_q[slot] & ~answered_q[slot]) == '0);

@@ -51,6 +51,15 @@ module ihn_xbar_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // REQUESTS
   // One queue per port and slice holds what entered and has not left. A request
   // leaving for a slice must be the oldest of its port for that slice, and at most
@@ -148,7 +157,8 @@ module ihn_xbar_chk
       a_rsp_kept :
       assert property (rsp_in_sent[slice][port] |=> xbar_slc_rsp[slice][port] == rsp_in_last[port]);
       a_rsp_only_routed :
-      assert property (xbar_slc_rsp_valid[slice][port] |-> $past(rsp_in_sent[slice][port]));
+      assert property (xbar_slc_rsp_valid[slice][port]
+                       |-> reset_age >= 1 && $past(rsp_in_sent[slice][port]));
     end
 
     a_rsp_in_range :

@@ -50,6 +50,15 @@ module ihn_xbar_order_chk
 
   default disable iff (!rst_n);
 
+  // RESET AGE
+  logic [2:0] reset_age;
+
+  ihn_reset_age u_reset_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .age  (reset_age)
+  );
+
   // Signals that a $past or |=> reads are declared here, outside the generate
   // blocks, because Verilator 5.052 gives every iteration of a generate loop the
   // history of iteration 0 for a signal declared inside the loop.
@@ -122,7 +131,8 @@ module ihn_xbar_order_chk
                        |=> xbar_slc_rsp_valid[slice][port] && (xbar_slc_rsp[slice][port] == $past(cp_xbar_rsp[port])));
       a_rsp_in_sent :
       assert property (xbar_slc_rsp_valid[slice][port]
-                       |-> $past(cp_xbar_rsp_valid[port] && (cp_xbar_rsp[port].htag.slice == slice_idx_t'(slice))));
+                       |-> reset_age >= 1 && $past(cp_xbar_rsp_valid[port]
+                       && (cp_xbar_rsp[port].htag.slice == slice_idx_t'(slice))));
     end
   end
 
@@ -215,8 +225,9 @@ module ihn_xbar_order_chk
     a_rsp_out_no_overwrite :
     assert property ((rsp_out_take[port] != '0) |-> !xbar_port_rsp_valid[port] || port_xbar_rsp_ready[port]);
     a_rsp_out_sent :
-    assert property (xbar_port_rsp_valid[port] |-> $past(rsp_out_take[port] != '0)
-                     || $past(xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port]));
+    assert property (xbar_port_rsp_valid[port]
+                     |-> reset_age >= 1 && ($past(rsp_out_take[port] != '0)
+                         || $past(xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port])));
     a_rsp_out_held :
     assert property (xbar_port_rsp_valid[port] && !port_xbar_rsp_ready[port]
                      |=> xbar_port_rsp_valid[port] && $stable(xbar_port_rsp[port]));
@@ -226,8 +237,9 @@ module ihn_xbar_order_chk
     a_dat_out_no_overwrite :
     assert property ((dat_out_take[port] != '0) |-> !xbar_port_dat_valid[port] || port_xbar_dat_ready[port]);
     a_dat_out_sent :
-    assert property (xbar_port_dat_valid[port] |-> $past(dat_out_take[port] != '0)
-                     || $past(xbar_port_dat_valid[port] && !port_xbar_dat_ready[port]));
+    assert property (xbar_port_dat_valid[port]
+                     |-> reset_age >= 1 && ($past(dat_out_take[port] != '0)
+                         || $past(xbar_port_dat_valid[port] && !port_xbar_dat_ready[port])));
     a_dat_out_held :
     assert property (xbar_port_dat_valid[port] && !port_xbar_dat_ready[port]
                      |=> xbar_port_dat_valid[port] && $stable(xbar_port_dat[port]));
