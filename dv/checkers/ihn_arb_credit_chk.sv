@@ -117,15 +117,6 @@ module ihn_arb_credit_chk #(
   // ---------------------------------------------------------------------------
   // COUNTS
   int unsigned reserved_sum;
-  logic        step_live_q;  // a cycle out of reset has passed
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_live_q <= 1'b0;
-    end else begin
-      step_live_q <= 1'b1;
-    end
-  end
 
   always_comb begin
     reserved_sum = 0;
@@ -196,15 +187,20 @@ module ihn_arb_credit_chk #(
 
       // A used reservation, a granted re-send's or a give-back's, leaves its
       // count one cycle after the use. The expected count is kept in a
-      // register of its own rather than taken with $past.
+      // register of its own rather than taken with $past, and clears in reset
+      // as the count does.
       int credit_due_q;
 
-      always @(posedge clk) begin
-        credit_due_q <= cancel_onehot[port] ? 0 : credit_left;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_due_q <= 0;
+        end else begin
+          credit_due_q <= cancel_onehot[port] ? 0 : credit_left;
+        end
       end
 
       a_credit_step :
-      assert property (step_live_q |-> int'(credit_cnt_q[port][c]) == credit_due_q)
+      assert property (int'(credit_cnt_q[port][c]) == credit_due_q)
       else begin
         failures++;
         $error;
