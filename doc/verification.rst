@@ -459,6 +459,15 @@ Checkers
 The bound checkers hold the concurrent assertions of every unit built so far.
 They are compiled into every test, top level and unit alike.
 
+Every check is off while its unit's reset is low. A check that compares with
+an earlier sample reads ``ihn_reset_age``, the count of sampled edges since
+the first one of the latest reset, and looks N samples back only while that
+count is N or more. Samples taken in reset count, because they hold reset
+values. Where the earlier sample is the cause of an event, such as a beat at
+the trackers' check or an ALU result, the event must not come before the
+count reaches N, because the reset dropped its cause. Checker registers that
+hold earlier samples clear in reset, or are read only under a flag that does.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -512,8 +521,9 @@ They are compiled into every test, top level and unit alike.
        link is down answered for within a cycle, data owed only by a port
        that answered
    * - ``ihn_dp_inbound_chk``
-     - inbound beats reported only after their check, refused beats dropped,
-       the ALU result in step, write modes
+     - every beat checked four cycles after it enters the slice and none
+       sooner after a reset, inbound beats reported only after their check,
+       refused beats dropped, the ALU result in step, write modes
    * - ``ihn_dp_outbound_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
        order with nothing between them, stable data while valid waits, one
@@ -3690,7 +3700,20 @@ Weaknesses:
   request's creation to its last response.
 * With a random start state the synchronized reset can be low from time 0, so
   the flops behind it take their reset only at the first clock edge. The
-  first edge of the first reset is therefore not checked.
+  first edge of the first reset is therefore not checked, and no look-back
+  of a checker reads its sample.
+* The team simulator also checks at the edge at which the synchronized reset
+  is released, whose sample still shows the reset and whose inputs the units
+  ignore. A check that starts there takes the handshakes of that sample as
+  real. The top-level tests, in which every unit leaves reset at such an
+  edge, pass, but no check states that a unit's handshake inputs are idle in
+  reset. A unit bench that drives handshakes in reset and releases its reset
+  by a write at a clock edge fails the FIFO checkers' count and order checks
+  (``a_count_step``, ``a_entry_leaves_in_turn``). No bench does so.
+* In Verilator an attempt of a property that spans several cycles is not
+  ended by a reset that no clock edge samples. Every unit sees the
+  synchronized reset, which is low at two edges at least, and the one
+  checker on the reset pin (``ihn_slice_atomic_chk``) has no such property.
 * The COMP of a maintenance request carries no home tag, so the model ties
   its snoops to it by home tag and line. Snoops that a back-invalidation of
   the line would also explain (SNP_UNIQUE to an owner for CLEAN_INVALID,
