@@ -14,7 +14,7 @@ first seed of every test, and no run of a test marked ``NAME.ci := no`` (the
 caching-only saturation test), so that CI stays within its time on two cores.
 A directed top-level test that has a small-build twin (``NAME_small``) runs
 in CI on the small build only, and its large-build run is left to ``make
-test``. The large build's smoke, reset and random tests
+test``. The large build's smoke, reset, one-cycle reset and random tests
 (``CI_LARGE_TESTS`` in ``dv/tests.mk``) and its tests without a twin stay in
 CI, so that CI still drives every port, slice and I/O bridge of the large
 build. ``make coverage`` measures both builds, and CI's coverage run
@@ -1012,6 +1012,20 @@ the large build only.
        a coherence request while the link is down, passed
        ``tb_top_reset_small`` and ``tb_top_reset_first_small`` (seed 1) and
        failed this test on ``a_down_without_link`` of ``ihn_regs_port_chk``
+   * - ``tb_top_short_reset(_small)``
+     - resets of the home with ``rst_n`` low across one rising edge, under
+       coherent traffic on every caching port with write unique and atomics
+       mixed in, so that snoop data, write-back data and write data keep
+       entering the slices. Each reset falls 0 to 7 cycles after the edge
+       that takes a data beat at the first or the last caching port, one
+       reset per offset and port (16 in all), with the bound checkers on.
+       After each reset the links come back, every port sends its first
+       request in the first cycle its link allows, and grants, snoop data and
+       write data must be seen again within 400 cycles. After the first reset
+       an APB read of ``ID`` has its setup phase in the first cycle out of
+       reset and must complete in its first access cycle. Then the filter,
+       protocol-error and final memory checks. The test prints how many beats
+       the ports took in the 8 cycles before each reset
    * - ``tb_top_latency``
      - unloaded miss and owned read, one at a time, from acceptance at the
        slice, failing above 6 cycles
@@ -1415,6 +1429,8 @@ first cycle after its reset ends.
      - in mid-traffic
      - ``tb_top_reset(_small)`` (credits held, dirty lines),
        ``tb_top_home_reset`` (memory reads in flight),
+       ``tb_top_short_reset(_small)`` (resets of one cycle while data beats
+       enter the slices),
        ``tb_top_io_reset(_small)`` (I/O bursts open),
        ``tb_top_reset_first(_small)``, and at unit level ``unit_fifo``,
        ``unit_sf(_small)``, ``unit_arb_hazard(_small)``, ``unit_xbar(_small)``,
@@ -1422,7 +1438,8 @@ first cycle after its reset ends.
    * - home
      - first cycle after, APB
      - ``tb_top_reset_first(_small)`` (setup phase in the first cycle,
-       completed in the first access cycle), ``unit_regs(_small)``
+       completed in the first access cycle), ``tb_top_short_reset(_small)``
+       (the same after a reset of one cycle), ``unit_regs(_small)``
    * - home
      - first cycle after, caching ports
      - ``tb_top_reset(_small)`` (the first request of every port in the first
@@ -3195,6 +3212,15 @@ Weaknesses:
   inbound path's fixed delay of four cycles (``a_check_delay``) and on no
   beat of a lost session entering the slice once the link is back, which
   the adapter and the crossbar give today.
+* ``tb_top_short_reset`` times each reset from the edge that takes a data
+  beat at a caching port, because the ports do not show when a beat enters
+  a slice. It cannot tell whether a given reset met a beat at a slice's data
+  input, so a check that looks back across a reset fails only in the rounds
+  that did. With the inbound checker of commit 056712d, ``a_check_delay``
+  of ``ihn_dp_inbound_chk`` failed in 11 to 15 of the 16 rounds of each
+  run (seeds 1 and 2 of the large build, 1 to 3 of the small build), at
+  every offset, so the traffic around each reset meets the case more than
+  the offset does. No other check failed in those runs.
 * At a link loss, write data whose last beat reaches the tracker by the
   cycle in which it sees the loss is written, while snoop data in the same
   position is given up and its reader reads memory. The specification
@@ -3843,8 +3869,9 @@ Weaknesses:
   whose line is gone must leave the table and be topped up, and the checker
   names the bridge's ``burst_valid_q`` and ``burst_lines_q``.
 * The APB access in the first cycle out of reset is a read, in
-  ``tb_top_reset_first`` (of ``ID``) and in ``unit_regs`` (of
-  ``QOS_AGING``). No test writes a register in that cycle.
+  ``tb_top_reset_first`` and ``tb_top_short_reset`` (of ``ID``) and in
+  ``unit_regs`` (of ``QOS_AGING``). No test writes a register in that
+  cycle.
 * ``tb_top_link_loss`` seed 1 failed with 17 inclusion errors ("port 1 holds
   line 0xa0df5d in LS_S 4001 cycles after a filter write left out its
   presence bit", from cycle 6700, long before the link is dropped) on two

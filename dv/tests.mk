@@ -51,7 +51,8 @@
 
 # The large build's top-level tests that CI runs although they have a
 # small-build twin (see ci_seeds in the Makefile)
-CI_LARGE_TESTS := tb_top_smoke tb_top_random tb_top_random_io tb_top_random_noncaching tb_top_reset
+CI_LARGE_TESTS := tb_top_smoke tb_top_random tb_top_random_io tb_top_random_noncaching tb_top_reset \
+	tb_top_short_reset
 
 # LIBRARY
 TESTS += unit_secded
@@ -660,6 +661,24 @@ tb_top_reset_coh_small.bench := top
 tb_top_reset_coh_small.test := tb_top_reset_coh
 tb_top_reset_coh_small.seeds := 1
 tb_top_reset_coh_small.dut := ihn_top
+
+# A reset of the home one cycle long, 0 to 7 cycles after a data beat is taken at the first
+# and the last caching port, under coherent traffic with the bound checkers on. After each
+# reset the links come back and traffic runs, and after the first one an APB read goes in the
+# first cycle out of reset.
+TESTS += tb_top_short_reset
+tb_top_short_reset.build := large
+tb_top_short_reset.bench := top
+tb_top_short_reset.test := tb_top_short_reset
+tb_top_short_reset.seeds := 1 2
+tb_top_short_reset.dut := ihn_top
+
+TESTS += tb_top_short_reset_small
+tb_top_short_reset_small.build := small
+tb_top_short_reset_small.bench := top
+tb_top_short_reset_small.test := tb_top_short_reset
+tb_top_short_reset_small.seeds := 1 2 3
+tb_top_short_reset_small.dut := ihn_top
 
 TESTS += tb_top_selftest
 tb_top_selftest.build := large
