@@ -26,8 +26,6 @@ module ihn_arb_port
     output logic      [ WAIT_W-1:0] win_wait     // cycles the winner has waited
 );
 
-  typedef logic [NUM_QOS-1:0] class_vec_t;
-
   // ---------------------------------------------------------------------------
   // WAIT COUNTERS
   logic [NUM_PORTS-1:0][WAIT_W-1:0] wait_q;
@@ -81,42 +79,74 @@ module ihn_arb_port
   assign win_wait = wait_q[win];
 
   // ---------------------------------------------------------------------------
-  // CLASSES
+  // ORDER
+  // Every port is ranked against every other before eligibility is known, so
+  // that eligibility, which settles last, only removes ports from a fixed
+  // order. Granted re-sends come first, in a round robin of their own, because
+  // each holds a reserved tracker. Then come the promoted classes, then the
+  // highest class, with a round robin among the ports of one class.
   port_vec_t port_aged;
-  port_vec_t [NUM_QOS-1:0] class_req;
-  port_vec_t [NUM_QOS-1:0] class_rr_grant;
-  logic [NUM_QOS-1:0][PORT_W-1:0] class_rr_idx;
-  class_vec_t class_rr_valid;
-  class_vec_t class_rr_advance;
-  class_vec_t class_promoted;
-  class_vec_t class_top;
+  port_vec_t port_promoted;  // some port of the same class has aged
+  port_vec_t granted_above_q;  // after the granted re-send last taken
+  port_vec_t [NUM_QOS-1:0] class_above_q;  // after the port of the class last taken
+  port_vec_t port_above;  // after the last port taken by its own round robin
+  port_vec_t [NUM_PORTS-1:0] ahead;  // ahead[p][q]: port q goes before port p
 
   always_comb begin
-    class_promoted = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_aged[port] = valid[port] && wait_q[port] >= age_limit;
     end
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        class_req[c][port] = eligible[port] && req_class[port] == CLASS_W'(c);
-        class_promoted[c] = class_promoted[c] | (port_aged[port] && req_class[port] == CLASS_W'(c));
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      port_promoted[port] = 1'b0;
+      for (int unsigned other = 0; other < NUM_PORTS; other++) begin
+        port_promoted[port] = port_promoted[port]
+            | (port_aged[other] && req_class[other] == req_class[port]);
+      end
+      port_above[port] = granted[port] ? granted_above_q[port] : class_above_q[req_class[port]][port];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned other = 0; other < NUM_PORTS; other++) begin
+        if (other == port) begin
+          ahead[port][other] = 1'b0;
+        end else if (granted[other] != granted[port]) begin
+          ahead[port][other] = granted[other];
+        end else if (!granted[port] && port_promoted[other] != port_promoted[port]) begin
+          ahead[port][other] = port_promoted[other];
+        end else if (!granted[port] && req_class[other] != req_class[port]) begin
+          ahead[port][other] = req_class[other] > req_class[port];
+        end else if (port_above[other] != port_above[port]) begin
+          ahead[port][other] = port_above[other];
+        end else begin
+          ahead[port][other] = other < port;
+        end
       end
     end
   end
 
-  for (genvar c = 0; c < NUM_QOS; c++) begin : g_class_rr
-    ihn_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_rr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (class_req[c]),
-        .advance    (class_rr_advance[c]),
-        .grant      (class_rr_grant[c]),
-        .grant_idx  (class_rr_idx[c]),
-        .grant_valid(class_rr_valid[c])
-    );
+  // ROUND-ROBIN CHOICE
+  port_vec_t rr_pick;  // one-hot
+  logic rr_found;
+  logic granted_found;
+  logic [PORT_W-1:0] rr_idx;
+  logic [CLASS_W-1:0] rr_class;
+
+  always_comb begin
+    rr_idx   = '0;
+    rr_class = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      rr_pick[port] = eligible[port] && (eligible & ahead[port]) == '0;
+      if (rr_pick[port]) begin
+        rr_idx   = rr_idx | PORT_W'(port);
+        rr_class = rr_class | req_class[port];
+      end
+    end
   end
+
+  assign rr_found = eligible != '0;
+  assign granted_found = (eligible & granted) != '0;
 
   // URGENT PORT
   // The urgent port is chosen a cycle ahead and held while it stays urgent. A
@@ -156,65 +186,38 @@ module ihn_arb_port
   end
 
   // While the urgent port waits for its set, no other port is taken
-  assign urgent_sel = urgent_pick_q & urgent_q & valid;
+  assign urgent_sel    = urgent_pick_q & urgent_q & valid;
   assign urgent_active = urgent_sel != '0;
 
-  // GRANTED RE-SENDS
-  // A granted re-send holds a reserved tracker, so it goes ahead of every new
-  // request to keep the reservation's idle time short
-  port_vec_t granted_req;
-  port_vec_t granted_rr_grant;
-  logic [PORT_W-1:0] granted_rr_idx;
-  logic granted_rr_valid;
+  // WINNER
+  assign win_valid     = urgent_active ? (urgent_sel & eligible) != '0 : rr_found;
+  assign win_class     = urgent_active ? req_class[urgent_idx_q] : rr_class;
+  assign win           = urgent_active ? urgent_idx_q : rr_idx;
+  assign win_onehot    = urgent_active ? urgent_pick_q : rr_pick;
 
-  assign granted_req = eligible & granted;
+  // ROUND-ROBIN POINTERS
+  // The winner keeps its turn when it is not taken
+  logic rr_taken;
+  port_vec_t rr_above_next;
 
-  ihn_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_granted_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (granted_req),
-      .advance    (go && !urgent_active && granted_rr_valid),
-      .grant      (granted_rr_grant),
-      .grant_idx  (granted_rr_idx),
-      .grant_valid(granted_rr_valid)
-  );
+  assign rr_taken = go && !urgent_active && rr_found;
+  assign rr_above_next = ~(rr_pick | (rr_pick - NUM_PORTS'(1)));
 
-  // Promoted classes first, then the highest class
-  assign class_top = ((class_rr_valid & class_promoted) != '0) ? (class_rr_valid & class_promoted)
-      : class_rr_valid;
-
-  always_comb begin
-    win_valid  = 1'b0;
-    win_class  = '0;
-    win        = '0;
-    win_onehot = '0;
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      if (class_top[c]) begin
-        win_valid  = 1'b1;
-        win_class  = CLASS_W'(c);
-        win        = class_rr_idx[c];
-        win_onehot = class_rr_grant[c];
-      end
-    end
-    if (granted_rr_valid) begin
-      win_class  = req_class[granted_rr_idx];
-      win        = granted_rr_idx;
-      win_onehot = granted_rr_grant;
-    end
-    if (urgent_active) begin
-      win_valid  = (urgent_sel & eligible) != '0;
-      win_class  = req_class[urgent_idx_q];
-      win        = urgent_idx_q;
-      win_onehot = urgent_pick_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_above_q <= '1;
+    end else if (rr_taken && granted_found) begin
+      granted_above_q <= rr_above_next;
     end
   end
 
-  // The winner keeps its turn when it is not taken
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_QOS; c++) begin
-      class_rr_advance[c] = go && !urgent_active && !granted_rr_valid && win_class == CLASS_W'(c);
+  for (genvar c = 0; c < NUM_QOS; c++) begin : g_class_above
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_above_q[c] <= '1;
+      end else if (rr_taken && !granted_found && rr_class == CLASS_W'(c)) begin
+        class_above_q[c] <= rr_above_next;
+      end
     end
   end
 
