@@ -210,7 +210,6 @@ module ihn_arb
   class_t credit_class;
   logic [PORT_W-1:0] credit_port;
   logic granted_alloc_go;
-  logic give_back_go;
   logic give_back_use;
   logic credit_use;  // a reservation is used up
   logic retry_event_q;  // port grants of the previous cycle
@@ -254,28 +253,37 @@ module ihn_arb
   // hold a reservation takes the granted path. One without competes as a new
   // request of its class, so that a stream of them cannot hold the port slot
   // from the other ports.
+  //
+  // A credit grant takes the response path, and its reservation may leave a new
+  // request's class below its floor. A winner that needs either is blocked for
+  // a cycle and keeps its round-robin turn.
   port_vec_t port_has_credit;
+  port_vec_t port_resend;  // granted flag of the request
   port_vec_t port_give_back;
   port_vec_t port_returns;  // give-back with a reservation to use up
   port_vec_t port_takes_trk;
   port_vec_t port_needs_rsp;  // answered with RETRY
   port_vec_t port_eligible;
   port_vec_t port_granted;
+  port_vec_t port_blocked;  // waits for this cycle's credit grant
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_has_credit[port] = credit_nz[port][port_class[port]];
+      port_resend[port] = xbar_arb_req[port].granted;
       port_give_back[port] = xbar_arb_req[port].give_back;
       port_returns[port] = port_give_back[port] && port_has_credit[port];
-      port_granted[port] = xbar_arb_req[port].granted && port_has_credit[port];
-      port_takes_trk[port] = !port_give_back[port] && (xbar_arb_req[port].granted
+      port_granted[port] = port_resend[port] && port_has_credit[port];
+      port_takes_trk[port] = !port_give_back[port] && (port_resend[port]
           ? port_has_credit[port]
           : class_admit[port_class[port]]
           && (!aged_waiting || port_class[port] == CLASS_W'(NUM_QOS - 1)));
       port_needs_rsp[port] = !port_takes_trk[port] && !port_give_back[port];
       port_eligible[port] = port_valid[port] && (port_takes_trk[port]
-          ? port_clear[port] && (!xbar_arb_req[port].granted || alloc_free)
+          ? port_clear[port] && (!port_resend[port] || alloc_free)
           : trk_arb_rsp_ready[port] || port_give_back[port]);
+      port_blocked[port] = credit_fire && (port_needs_rsp[port] || (!port_resend[port]
+          && !class_admit_past_credit[port_class[port]]));
     end
   end
 
@@ -337,14 +345,15 @@ module ihn_arb
   logic reg_go;
   logic dbg_go;
   logic clr_go;
+  logic sweep_fill;  // a sweep step in a slot that no port takes
+  logic reg_free;  // a register operation goes unless a rerun does
+  logic port_free;  // the ports have the slot unless a rerun takes it
   logic port_slot;
-  logic port_go_takes_trk;
-  logic port_go_needs_rsp;
-  logic port_go_give_back;
-  logic port_go_returns;
-  logic port_go_granted;
-  logic port_win_blocked;
+  port_vec_t port_free_take;  // one-hot
+  logic port_free_alloc;
+  port_vec_t port_take;
   logic port_retry_go;
+  logic resend_err;
   creq_t port_win_req;
 
   assign dbg_pending = init_done_q && regs_arb_dbg_req.valid;
@@ -376,46 +385,37 @@ module ihn_arb
 
   assign rerun_go = init_done_q && trk_arb_rerun_valid && rerun_clear && !reg_urgent
       && !sweep_urgent;
-  assign reg_go = (dbg_ready || clr_ready) && !rerun_go && !sweep_first;
+  assign reg_free = (dbg_ready || clr_ready) && !sweep_first;
+  assign reg_go = reg_free && !rerun_go;
   assign dbg_go = reg_go && !pick_clr;
   assign clr_go = reg_go && pick_clr;
-  assign port_slot = !reg_urgent && !sweep_urgent && !rerun_go && !reg_go;
-  assign port_go = port_slot && port_win_valid && !port_win_blocked;
-  assign sweep_go = sweep_first || (sweep_ready && !sweep_urgent && !rerun_go && !reg_go
-      && !port_alloc_go);
+  assign port_free = !reg_urgent && !sweep_urgent && !reg_free;
+  assign port_slot = port_free && !rerun_go;
+  assign sweep_fill = sweep_ready && !sweep_urgent && !rerun_go && !reg_free;
+  assign sweep_go = sweep_first || (sweep_fill && !port_alloc_go);
+
+  // The winner's own terms are selected by its one-hot flag, each worked out
+  // for every port beforehand. The rerun, which is offered late, comes in last.
+  assign port_free_take = (port_free && port_win_valid) ? port_win_onehot & ~port_blocked : '0;
+  assign port_free_alloc = (port_free_take & port_takes_trk) != '0;
+  assign port_take = rerun_go ? '0 : port_free_take;
+  assign port_go = port_take != '0;
+  assign port_alloc_go = port_free_alloc && !rerun_go;
+  assign port_retry_go = (port_take & port_needs_rsp) != '0;
+  assign granted_alloc_go = (port_take & port_takes_trk & port_resend) != '0;
+
+  // A give-back without a reservation is dropped here
+  assign give_back_use = (port_take & port_returns) != '0;
+  assign credit_use = granted_alloc_go || give_back_use;
+  assign resend_err = (port_take & port_resend & (port_needs_rsp | (port_give_back & ~port_returns)))
+      != '0;
 
   always_comb begin
     port_win_req = '0;
-    port_go_takes_trk = 1'b0;
-    port_go_needs_rsp = 1'b0;
-    port_go_give_back = 1'b0;
-    port_go_returns = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (port_win_onehot[port]) begin
-        port_win_req = xbar_arb_req[port];
-        port_go_takes_trk = port_takes_trk[port];
-        port_go_needs_rsp = port_needs_rsp[port];
-        port_go_give_back = port_give_back[port];
-        port_go_returns = port_returns[port];
-      end
+      port_win_req = port_win_req | (port_win_onehot[port] ? xbar_arb_req[port] : '0);
     end
   end
-
-  assign port_go_granted = port_win_req.granted;
-
-  // A credit grant takes the response path, and its reservation may leave a new
-  // request's class below its floor. When the winner needs either, it waits a
-  // cycle and keeps its round-robin turn.
-  assign port_win_blocked = credit_fire && (port_go_needs_rsp
-      || (!port_go_granted && !class_admit_past_credit[port_win_class]));
-  assign port_alloc_go = port_go && port_go_takes_trk;
-  assign port_retry_go = port_go && port_go_needs_rsp;
-  assign granted_alloc_go = port_alloc_go && port_go_granted;
-
-  // A give-back without a reservation is dropped here
-  assign give_back_go = port_go && port_go_give_back;
-  assign give_back_use = give_back_go && port_go_returns;
-  assign credit_use = granted_alloc_go || give_back_use;
 
   // ---------------------------------------------------------------------------
   // CREDIT GRANTS
@@ -496,22 +496,25 @@ module ihn_arb
     end
   end
 
-  // The four go signals are exclusive. The sweep step is the default, so the
-  // late port grant selects the payload and the sweep's own go only its valid.
+  // The four go signals are exclusive. The late selects come last: the port
+  // grant between its own op and that of the register operation or sweep
+  // step, then the rerun.
+  pipe_op_t free_op;
+  pipe_op_t slot_op;
+
   always_comb begin
-    if (rerun_go) begin
-      arb_sf_op_s0 = rerun_op;
-    end else if (reg_go) begin
-      arb_sf_op_s0 = reg_op;
-    end else if (port_alloc_go) begin
-      arb_sf_op_s0 = port_op;
+    if (reg_free) begin
+      free_op = reg_op;
     end else begin
-      arb_sf_op_s0 = sweep_op;
-      arb_sf_op_s0.valid = sweep_go;
+      free_op = sweep_op;
+      free_op.valid = sweep_first || (sweep_ready && !sweep_urgent);
     end
   end
 
-  assign arb_xbar_req_ready = port_go ? port_win_onehot : '0;
+  assign slot_op = port_free_alloc ? port_op : free_op;
+  assign arb_sf_op_s0 = rerun_go ? rerun_op : slot_op;
+
+  assign arb_xbar_req_ready = port_take;
   assign arb_trk_rerun_ready = rerun_go;
   assign arb_regs_dbg_ack = dbg_go;
   assign arb_regs_lost_clr_ack = clr_go;
@@ -599,10 +602,6 @@ module ihn_arb
   // RESEND ERROR
   // A winner retried with granted set, or a give-back dropped, holds no credit
   // grant for its port and class
-  logic resend_err;
-
-  assign resend_err = port_go_granted && (port_retry_go || (give_back_go && !port_go_returns));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_regs_resend_err <= 1'b0;
