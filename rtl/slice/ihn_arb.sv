@@ -348,7 +348,6 @@ module ihn_arb
   logic sweep_fill;  // a sweep step in a slot that no port takes
   logic reg_free;  // a register operation goes unless a rerun does
   logic port_free;  // the ports have the slot unless a rerun takes it
-  logic port_slot;
   port_vec_t port_free_take;  // one-hot
   logic port_free_alloc;
   port_vec_t port_take;
@@ -390,7 +389,6 @@ module ihn_arb
   assign dbg_go = reg_go && !pick_clr;
   assign clr_go = reg_go && pick_clr;
   assign port_free = !reg_urgent && !sweep_urgent && !reg_free;
-  assign port_slot = port_free && !rerun_go;
   assign sweep_fill = sweep_ready && !sweep_urgent && !rerun_go && !reg_free;
   assign sweep_go = sweep_first || (sweep_fill && !port_alloc_go);
 
@@ -407,8 +405,8 @@ module ihn_arb
   // A give-back without a reservation is dropped here
   assign give_back_use = (port_take & port_returns) != '0;
   assign credit_use = granted_alloc_go || give_back_use;
-  assign resend_err = (port_take & port_resend & (port_needs_rsp | (port_give_back & ~port_returns)))
-      != '0;
+  assign resend_err = (port_take & port_resend
+      & (port_needs_rsp | (port_give_back & ~port_returns))) != '0;
 
   always_comb begin
     port_win_req = '0;

@@ -102,7 +102,8 @@ module ihn_arb_port
         port_promoted[port] = port_promoted[port]
             | (port_aged[other] && req_class[other] == req_class[port]);
       end
-      port_above[port] = granted[port] ? granted_above_q[port] : class_above_q[req_class[port]][port];
+      port_above[port] = granted[port] ? granted_above_q[port]
+          : class_above_q[req_class[port]][port];
     end
   end
 
