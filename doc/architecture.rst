@@ -422,9 +422,14 @@ the filter RAMs' read registers. That path still holds the tracker unit's
 choice of the offer and the arbiter's slot choice. It closes once the
 tracker unit offers the woken request from registers, held until it is
 taken. Port requests are compared with the sets in s1 to s5 as they arrive.
-The slot choice's go signals are exclusive, and the sweep operation is the
-default of the op select, so the late port grant selects the op and the
-sweep's own go sets only its valid bit.
+The port choice ranks every pair of ports by their grant flags, promoted
+classes, classes and round-robin pointers before eligibility is known, so
+eligibility only masks ports out of a fixed order. The tracker, RETRY and
+block terms are worked out for every port, and the winner's one-hot flag
+selects them. The slot choice's go signals are exclusive, and
+the op select takes the late ones last. The port grant chooses between its
+own op and that of the register operation or sweep step, whose go sets only
+the valid bit, and the offered rerun chooses last.
 
 Exit sweep. Each arbiter has one sweep engine, a set pointer that steps
 through every set and sends one ``PK_SWEEP`` operation per set through s0 to
