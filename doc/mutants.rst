@@ -71,7 +71,8 @@ and the unit's top-up was drawn from the read side, so that file became a
 unit of its own too. ``ihn_arb_port.sv`` was split out of the arbiter after
 its unit was drawn, is in no unit's file list and has grown past 150 lines of
 logic, so it became a unit of its own with a share of one, m56. With these
-units the table holds 49 rows, 26 of control and 23 of data.
+units the table holds 49 rows, 26 of control and 23 of data. The line of m56
+left with the port choice's rework, and its top-up is m57.
 
 The files of more than 150 lines of logic, counted with the comment
 stripping of ``mutants/draw``, and their rows:
@@ -120,7 +121,7 @@ stripping of ``mutants/draw``, and their rows:
      - 206
      - m32, m33
    * - ``rtl/slice/ihn_arb.sv``
-     - 527
+     - 521
      - m13
    * - ``rtl/slice/ihn_arb_credit.sv``
      - 366
@@ -129,8 +130,8 @@ stripping of ``mutants/draw``, and their rows:
      - 158
      - m14 (waived), m52, m53
    * - ``rtl/slice/ihn_arb_port.sv``
-     - 175
-     - m56
+     - 174
+     - m57
    * - ``rtl/slice/ihn_datapath.sv``
      - 184
      - m38
@@ -315,8 +316,8 @@ changed to kill a mutant.
 Results
 -------
 
-Every row of the table (m01 to m56, without m07, m27, m30, m31, m40, m41 and
-m43) is run by ``make mutants`` on the committed design, in the team
+Every row of the table (m01 to m57, without m07, m27, m30, m31, m40, m41,
+m43 and m56) is run by ``make mutants`` on the committed design, in the team
 simulator. The outcomes below are those of ``make mutants JOBS=3`` on the
 design with the fixes to the link, RESEND, rule-break and memory-ready rules
 and row m54's checker assertion, on a machine shared with other jobs: 48
@@ -552,9 +553,21 @@ rows are killed with them.
      - ``unit_arb_hazard``
      - killed (class 0 served ahead of class 3 without aging)
      - 6.8 s
+   * - m57
+     - ``ihn_arb_port`` order of two ports with the same above flag taken as
+       if the flags differed
+     - ``unit_arb_hazard``
+     - killed
+     - not recorded
 
 Row m56 was drawn for ``ihn_arb_port`` once its file had passed 150 lines of
 logic, and run alone with ``make build/mutants/m56/done`` in the team
 simulator, on the RTL as it now stands. The
 bench's class order check fails at cycle 632 of seed 1. The other rows were
-not run again with it.
+not run again with it. The port choice now ranks every pair of ports before
+eligibility, so the class requests of its round robins, and m56's line, are
+gone. m56 moved to ``mutants/removed.tsv``, and ``mutants/draw --top-up
+ihn_arb_port unit_arb_hazard`` drew m57 in its place. m57 and the other
+rows of the arbiter's units (m13, m14, m34, m35, m52 and m53) were run alone
+with ``make build/mutants/ID/done`` on the reworked arbiter: m57 and all but
+m14 are killed, and m14 survives as its waiver says.
