@@ -2208,14 +2208,14 @@ build unless stated.
        over 16,386 of 409,924 endpoints), the large build's worst from the
        data path's inbound beat register into a tracker entry's state
        (``make synth
-       SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed: the whole builds are not laid
-       out. Of the ten units of the small build, each laid out at the
-       present RTL, ``ihn_memif`` and ``ihn_hazard`` meet setup and hold at
-       both corners, ``ihn_regs``, ``ihn_cport``, ``ihn_arb``,
-       ``ihn_decide`` and ``ihn_snoop`` miss hold at the fast corner by 1.4,
-       6.6, 6.0, 11.1 and 0.4 ps, ``ihn_arb`` and ``ihn_tracker`` miss setup
-       by 89.8 and 48.7 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
-       5,718 and 1,519 router DRC violations and not timed after routing
+       SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed:
+       the whole builds are not laid out. Of the ten units of the small
+       build, each laid out at the present RTL and config, ``ihn_cport``,
+       ``ihn_regs``, ``ihn_memif``, ``ihn_hazard`` and ``ihn_snoop`` meet
+       setup and hold at both corners, ``ihn_arb`` and ``ihn_tracker`` miss
+       setup by 0.9 and 48.3 ps, ``ihn_decide`` misses hold at the fast
+       corner by 11.1 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
+       6,413 and 1,546 router DRC violations and not timed after routing
        (see Known issues)
 
 Tracker waits under the saturation load
@@ -3106,72 +3106,63 @@ Failing tests and missed targets:
   build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
   its ports, which no slice-level budget has set, so its figures do not
   stand for the whole top.
-* Every unit named above is laid out at the present RTL (see the README's
-  Layout for the commit of each run). A unit laid out alone has a clock
-  tree of its own, which reaches its flops about 70 ps after the clock pin
-  at the fast corner (about 490 ps in ``ihn_iobridge``), while the layout
-  SDC's virtual clock assumes 150 ps for the partner at every port. Outputs
-  driven straight from a flop therefore see their minimum output delay
-  uncovered by up to 80 ps less the flop's own delay, and the flow runs no
-  hold repair after routing (``SKIP_INCREMENTAL_REPAIR``).
-* ``ihn_tracker`` misses setup by 48.7 ps at the slow corner (-308.1 ps
-  total over 22 endpoints, ``make pnr PNR_BUILD=small
+* Every unit named above is laid out at the present RTL and config (see the
+  README's Layout for the commit of each run). A unit laid out alone has a
+  clock tree of its own, which reaches its flops about 70 ps after the clock
+  pin at the fast corner, while the layout SDC's virtual clock assumes
+  150 ps for the partner at every port. Outputs driven straight from a flop
+  therefore see their minimum output delay uncovered by up to 80 ps less the
+  flop's own delay. The flow repairs hold once, after the clock tree, with a
+  margin of 15 ps, and the extracted tree comes out 1 to 2 ps faster per
+  stage than its estimate there (7.4 ps at the worst output of
+  ``ihn_cport``). The margin is what closes hold on those outputs: the
+  outputs of ``ihn_cport``, ``ihn_arb``, ``ihn_regs`` and ``ihn_snoop``
+  keep 4.9 to 8.9 ps at the fast corner, so a netlist whose tree comes out
+  more than about 15 ps faster than its estimate would miss again.
+* ``ihn_tracker`` misses setup by 48.3 ps at the slow corner (-305.2 ps
+  total over 21 endpoints, ``make pnr PNR_BUILD=small
   PNR_TOP=ihn_tracker``). The failing paths run from the input
-  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-48.7 ps at worst)
-  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-45.6 ps),
+  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-48.3 ps at worst)
+  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-46.5 ps),
   input to output through the unit with 30 % of the period at each end. In
   the whole top these are paths from the data path and the hazard unit
   through the tracker and back, whose real budget only a layout of the
-  slice can give. Hold is met at the fast corner with 11.0 ps.
-* ``ihn_arb`` misses setup by 89.8 ps at the slow corner (-14,547 ps total
-  over 231 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``). Every
-  failing endpoint is an output, and the worst paths run from the request
-  input ``xbar_arb_req[162]`` to the s0 operation ``arb_sf_op_s0``, input
-  to output through the unit. The register endpoints meet setup, the worst
-  with 50.9 ps (``regs_arb_cfg[3]`` into ``u_credit.credit_total_q[5]``).
-  It also misses hold at the fast corner by 6.0 ps (-17.1 ps over 7
-  endpoints), on the outputs ``arb_regs_resend_err`` and
-  ``arb_regs_resend_txn`` driven straight from their flops. This is the
-  second layout of the unit that misses, after 84.3 ps before the give-back
-  without a reservation competed as a new request, and no third was tried.
-* ``ihn_cport`` misses hold at the fast corner by 6.6 ps (-787.7 ps total
-  over 334 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_cport``), on
-  the outputs ``hn_cl_dat`` and ``hn_cl_rsp`` driven straight from the send
-  registers' flops (``u_dat_tx.out_data_q``, ``u_rsp_tx.out_data_q``).
-  Setup is met with 166.1 ps at the slow corner. The unit met hold before
-  the owed give-backs were added, and its second layout with them (before
-  the owed logic moved into ``ihn_cport_owed``) missed by 1.1 ps.
-* ``ihn_decide`` misses hold at the fast corner by 11.1 ps (-412.3 ps total
+  slice can give. Hold is met at the fast corner with 13.7 ps.
+* ``ihn_arb`` misses setup by 0.9 ps at the slow corner (-1.7 ps total over
+  3 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``), on paths from
+  the request inputs to the s0 operation ``arb_sf_op_s0``, input to output
+  through the unit. The unit's port budget gives every input 30 % of the
+  period, while in the top the requests come from the crossbar's queues and
+  the s0 operation goes to the filter's read address registers, so the
+  unit's figure does not rank changes of this path for the top: a further
+  rework of the arbiter met the unit's setup with 17.9 ps but made the
+  small build's synthesis miss by 178.3 ps through the same path, with the
+  arbiter some 30 % larger, and it was not kept.
+* ``ihn_decide`` misses hold at the fast corner by 11.1 ps (-414.1 ps total
   over 46 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_decide``), on
-  the outputs ``dec_trk_start_s5`` driven straight from ``start_q``.
-  ``ihn_snoop`` misses it by 0.4 ps (-0.7 ps over 3 endpoints), on
-  ``snp_regs_err_htags`` from ``g_err_htag[1].err_htag_q``. ``ihn_regs``,
-  laid out at 4eecb9d, misses it by 1.4 ps (-3.9 ps over 3 endpoints), on
-  ``regs_slc_cfg[0]`` to ``[2]`` from each caching port's ``sweep_q``. All
-  three meet setup at both corners.
-* ``ihn_sf`` does not route clean (``make pnr PNR_BUILD=small
-  PNR_TOP=ihn_sf``). It has 24,575 cells at synthesis and 68 register-file
-  macros, at 47.3 % utilization after placement. The router stopped after
-  eight rounds with 5,718 violations, and the final report refused to
-  extract the layout (RCX-0577), so no timing or power was measured after
-  routing and ``syn/check_layout.py`` did not run. At global routing the
-  estimate met setup with 249.2 ps at the slow corner and missed hold by
-  4.1 ps. The routed netlist was proved equal to the RTL by ``make
-  pnr-equiv-small PNR_TOP=ihn_sf``, with an x of the RTL taken as any
-  value. Its earlier layouts, at older RTL, left 5,073 to 5,526 violations,
-  most of them spacing faults on M4, the layer of the macros' pins. We have
-  not tried other macro placements or a lower utilization.
-* ``ihn_iobridge`` (port 0) does not route (``make pnr PNR_BUILD=small
-  PNR_TOP=ihn_iobridge``). It has 132,014 cells at synthesis and 18
-  register-file macros (eight of 128x64 in the read data buffer and ten of
-  64x64 in the write side's RAMs), at 46.4 % utilization after placement.
-  The router stopped after four rounds with 1,519 violations and nets left
-  unrouted, so the flow ended in detailed routing. No timing, power or
-  equivalence was measured on a routed netlist of the present RTL. At
-  global routing the estimate met setup with 36.2 ps at the slow corner and
-  missed hold by 33.2 ps. Its layout at 6461cbc, whose RTL differed only in
-  the bridge's rule-field registers and the give-back field that the bridge
-  drives low, routed with 1,204 violations and was proved equal to its RTL.
+  the outputs ``dec_trk_start_s5`` driven straight from ``start_q``. The
+  hold repair after the clock tree stopped at its buffer limit of 276
+  buffers, which the flow sets from the unit's cell count, with hold still
+  short of its margin. Setup is met at both corners.
+* ``ihn_sf`` does not route (``make pnr PNR_BUILD=small PNR_TOP=ihn_sf``).
+  It has 24,575 cells at synthesis and 68 register-file macros, at 47 %
+  utilization after placement. The router stopped after four rounds with
+  6,413 violations and nets left unrouted, so the flow ended in detailed
+  routing and no timing, power or equivalence was measured on a routed
+  netlist. Its earlier layouts, at older RTL and without the hold margin,
+  left 5,073 to 5,718 violations, most of them spacing faults on M4, the
+  layer of the macros' pins. We have not tried other macro placements or a
+  lower utilization.
+* ``ihn_iobridge`` (port 0) does not route clean (``make pnr
+  PNR_BUILD=small PNR_TOP=ihn_iobridge``). It has 132,014 cells at
+  synthesis and 18 register-file macros (eight of 128x64 in the read data
+  buffer and ten of 64x64 in the write side's RAMs), at 46 % utilization
+  after placement. The router stopped after four rounds with 1,546
+  violations, and the final report then refused to extract the layout (340
+  faults), so no timing, power or equivalence was measured after routing.
+  Its layout at 6461cbc, whose RTL differed only in the bridge's rule-field
+  registers and the give-back field that the bridge drives low, routed with
+  1,204 violations and was proved equal to its RTL.
 
 Features not built yet: none beyond the layouts above.
 

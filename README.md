@@ -156,8 +156,8 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,760 of 1,818), 94.6 % of branch arms (1,247 of 1,318), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL: `ihn_memif` and `ihn_hazard` met; `ihn_regs`, `ihn_cport`, `ihn_arb`, `ihn_decide` and `ihn_snoop` -1.4, -6.6, -6.0, -11.1 and -0.4 ps hold at BC; `ihn_arb` -89.8 ps and `ihn_tracker` -48.7 ps setup at WC; `ihn_sf` left with 5,718 and `ihn_iobridge` with 1,519 router DRC violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
-| routed netlist equal to the RTL | proved | nine of the ten units laid out proved (registers free, mode replace, and for `ihn_sf` an x of the RTL taken as any value); `ihn_iobridge` has no routed netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit`, and for `ihn_sf`, whose layout stopped at the final report, `make pnr-equiv-small PNR_TOP=ihn_sf` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -48.3 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| routed netlist equal to the RTL | proved | eight of the ten units laid out proved (registers free, mode replace); `ihn_sf` and `ihn_iobridge` have no final netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -144.5 ps worst, -43,966 ps total over 1,195 of 127,430 endpoints, the worst in the I/O bridge's re-send pick (`resend_type_q` into `resend_idx_q`); large build: -268.3 ps worst, -784,887 ps total over 16,386 of 409,924 endpoints, the worst from the data path's inbound beat register into a tracker entry's state (missed after four attempts). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
@@ -195,32 +195,27 @@ builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
 tried and did not get through global placement on the shared machine (see
 the known issues), and ten units of the small build have been laid out.
 
-Ten units of the small build are laid out at the present RTL, one at a
-time. `ihn_cport` and `ihn_arb` were laid out at commit b48ac3a,
-`ihn_tracker` at 2176398, and `ihn_hazard`, `ihn_decide`, `ihn_snoop`,
-`ihn_sf` and `ihn_iobridge` at 12bef2c, where the RTL of each is that of
-the head of main. `ihn_memif` and `ihn_regs` were laid out at 6461cbc and
-4eecb9d. Their own files and the library are unchanged since, and the one
-field that the shared package gained since (the give-back flag of a
-request) is used by neither. No ECO was made, so no ECO script or patch
-exists, and every row below is a full run.
+Ten units of the small build are laid out at the present RTL and config,
+one at a time: `ihn_arb` at commit 30b91fb and the other nine at 056712d,
+where the RTL of each is that of the head of main. The config repairs hold
+after the clock tree with a margin of 15 ps (`HOLD_SLACK_MARGIN`), because
+the flow leaves out the repair after global routing and the extracted clock
+tree reaches the flops a few picoseconds earlier than its estimate. No ECO
+was made, so no ECO script or patch exists, and every row below is a full
+run.
 
-`ihn_memif` and `ihn_hazard` pass every check. `ihn_regs`, `ihn_arb`,
-`ihn_decide` and `ihn_snoop` miss hold at the fast corner by 1.4, 6.0, 11.1
-and 0.4 ps on outputs driven straight from a flop, whose clock arrives
-about 70 ps after the clock pin while the layout SDC's virtual clock
-assumes 150 ps. `ihn_cport` misses it by 6.6 ps on 334 endpoints, the
-outputs `hn_cl_dat` and `hn_cl_rsp` driven straight from the send
-registers' flops; its clock tree's latency was not read. `ihn_arb` misses setup by 89.8 ps from its
-request inputs to its s0 operation output, and `ihn_tracker` by 48.7 ps
+`ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` pass
+every check. `ihn_arb` misses setup by 0.9 ps on 3 endpoints, from its
+request inputs to its s0 operation output, and `ihn_tracker` by 48.3 ps
 from the data path's send ready to its send outputs, both input to output
-through the unit alone with 30 % of the period at each end. The router left
-5,718 DRC violations in `ihn_sf`, whose final report then did not run, and
-1,519 in `ihn_iobridge` with nets unrouted, so that run stopped in detailed
-routing. Neither was timed after routing. The routed netlist of `ihn_sf`
-was proved equal to the RTL by `make pnr-equiv-small PNR_TOP=ihn_sf`, and
-`ihn_iobridge` has no routed netlist of the present RTL. The failing paths
-are listed in the known issues.
+through the unit alone with 30 % of the period at each end. `ihn_decide`
+misses hold at the fast corner by 11.1 ps on the outputs
+`dec_trk_start_s5`, driven straight from flops, where the hold repair
+stopped at its buffer limit (276 buffers). The router left `ihn_sf` with
+6,413 DRC violations and nets unrouted, and `ihn_iobridge` with 1,546
+violations, after which the final report refused to extract the layout.
+Neither was timed after routing, and neither has a routed netlist that was
+proved equal to the RTL. The failing paths are listed in the known issues.
 
 Power is the vectorless estimate of the final report. Cell counts leave
 out fillers, taps and end caps. The counts of `ihn_sf` and `ihn_iobridge`
@@ -229,16 +224,16 @@ placement, because neither final report ran.
 
 | `make pnr PNR_BUILD=small PNR_TOP=` | RTL | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ihn_cport` | b48ac3a | 16,032 | 0 | 4,458 | 48.6 % | 166.1 / 414.4 ps | 54.6 / -6.6 ps (missed) | 3.2 / 5.3 mW | all nets, 0 | proved |
-| `ihn_regs` | 4eecb9d | 11,207 | 0 | 3,295 | 49.4 % | 331.5 / 496.5 ps | 21.6 / -1.4 ps (missed) | 2.3 / 3.8 mW | all 12,038 nets, 0 | proved |
-| `ihn_memif` | 6461cbc | 24,094 | 0 | 6,974 | 47.4 % | 367.7 / 791.9 ps | 31.8 / 4.8 ps | 6.2 / 10.1 mW | all 24,788 nets, 0 | proved |
-| `ihn_arb` | b48ac3a | 9,710 | 0 | 2,615 | 49.0 % | -89.8 / 279.8 ps (missed) | 24.8 / -6.0 ps (missed) | 2.0 / 3.3 mW | all nets, 0 | proved |
-| `ihn_tracker` | 2176398 | 41,759 | 0 | 10,605 | 48.2 % | -48.7 / 299.7 ps (missed) | 19.5 / 11.0 ps | 10.6 / 17.4 mW | all nets, 0 | proved |
-| `ihn_hazard` | 12bef2c | 22,769 | 0 | 6,055 | 47.8 % | 68.9 / 363.3 ps | 53.3 / 1.7 ps | 3.0 / 4.8 mW | all nets, 0 | proved |
-| `ihn_decide` | 12bef2c | 1,543 | 0 | 242 | 67.4 % | 89.8 / 376.2 ps | 37.4 / -11.1 ps (missed) | 0.19 / 0.30 mW | all nets, 0 | proved |
-| `ihn_snoop` | 12bef2c | 16,473 | 0 | 4,604 | 47.7 % | 59.1 / 365.2 ps | 39.9 / -0.4 ps (missed) | 5.4 / 8.8 mW | all nets, 0 | proved |
-| `ihn_sf` | 12bef2c | 24,575 | 68 | not reported | 47.3 % | not timed after routing (+249.2 ps at WC, estimated at global routing) | not timed after routing (-4.1 ps, estimated at global routing) | not measured | 5,718 DRC violations (missed) | proved (`make pnr-equiv-small`), with an x of the RTL taken as any value |
-| `ihn_iobridge` | 12bef2c | 132,014 | 18 | not reported | 46.4 % | not timed after routing (+36.2 ps at WC, estimated at global routing) | not timed after routing (-33.2 ps, estimated at global routing) | not measured | nets left unrouted, 1,519 DRC violations (missed) | not run: no routed netlist |
+| `ihn_cport` | 056712d | 16,556 | 0 | 4,458 | 49.5 % | 166.1 / 414.3 ps | 54.0 / 4.9 ps | 3.2 / 5.3 mW | all nets, 0 | proved |
+| `ihn_regs` | 056712d | 11,257 | 0 | 3,295 | 49.5 % | 331.5 / 496.8 ps | 21.2 / 7.8 ps | 2.3 / 3.8 mW | all nets, 0 | proved |
+| `ihn_memif` | 056712d | 24,098 | 0 | 6,974 | 47.4 % | 368.4 / 788.9 ps | 31.7 / 4.8 ps | 6.2 / 10.1 mW | all nets, 0 | proved |
+| `ihn_arb` | 30b91fb | 9,186 | 0 | 2,528 | 49.0 % | -0.9 / 322.0 ps (missed) | 34.9 / 8.9 ps | 2.3 / 3.7 mW | all nets, 0 | proved |
+| `ihn_tracker` | 056712d | 41,909 | 0 | 10,605 | 48.3 % | -48.3 / 300.2 ps (missed) | 20.6 / 13.7 ps | 10.7 / 17.5 mW | all nets, 0 | proved |
+| `ihn_hazard` | 056712d | 22,807 | 0 | 6,055 | 47.8 % | 71.0 / 363.9 ps | 54.0 / 8.9 ps | 3.0 / 4.8 mW | all nets, 0 | proved |
+| `ihn_decide` | 056712d | 1,543 | 0 | 242 | 68.6 % | 89.7 / 375.6 ps | 37.0 / -11.1 ps (missed) | 0.19 / 0.31 mW | all nets, 0 | proved |
+| `ihn_snoop` | 056712d | 16,547 | 0 | 4,604 | 47.8 % | 42.2 / 365.2 ps | 39.7 / 8.7 ps | 5.4 / 8.8 mW | all nets, 0 | proved |
+| `ihn_sf` | 056712d | 24,575 | 68 | not reported | 47 % | not timed after routing | not timed after routing | not measured | nets left unrouted, 6,413 DRC violations (missed) | not run: no routed netlist |
+| `ihn_iobridge` | 056712d | 132,014 | 18 | not reported | 46 % | not timed after routing | not timed after routing | not measured | 1,546 DRC violations (missed) | not run: no final netlist |
 
 The gate-level tests pass on the small build's synthesized netlist of the
 present RTL (`make synth-netlist-small`, then `make pnr-gates`). Units
