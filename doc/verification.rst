@@ -2346,14 +2346,14 @@ Other make targets
        to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
        ``gates_smoke_small`` on the small build's synthesized netlist from
        unknown flop values
-     - outside CI, fails. Small build, by unit at the present RTL:
-       ``ihn_memif`` and ``ihn_hazard`` pass every check. ``ihn_regs``,
-       ``ihn_cport``, ``ihn_arb``, ``ihn_decide``, ``ihn_snoop`` and
-       ``ihn_tracker`` route clean and are proved equal, but the first five
-       miss hold at the fast corner and ``ihn_arb`` and ``ihn_tracker``
-       miss setup at the slow one. ``ihn_sf`` and ``ihn_iobridge`` are left
-       with 5,718 and 1,519 router DRC violations, and ``ihn_sf`` is proved
-       equal by ``make pnr-equiv-small``. Both gate-level tests pass on the
+     - outside CI, fails. Small build, by unit at the present RTL and
+       config: ``ihn_cport``, ``ihn_regs``, ``ihn_memif``, ``ihn_hazard``
+       and ``ihn_snoop`` pass every check. ``ihn_arb``, ``ihn_tracker`` and
+       ``ihn_decide`` route clean and are proved equal, but ``ihn_arb`` and
+       ``ihn_tracker`` miss setup at the slow corner and ``ihn_decide``
+       misses hold at the fast one. ``ihn_sf`` and ``ihn_iobridge`` are left
+       with 6,413 and 1,546 router DRC violations. Both gate-level tests pass
+       on the
        present RTL. The whole builds were not laid out (see known issues)
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
