@@ -2203,9 +2203,9 @@ build unless stated.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
      - missed at synthesis after four attempts. On the present RTL the small
-       build's worst setup slack is -144.5 ps (-43,966 ps total over 1,195
-       of 127,430 endpoints) and the large build's -268.3 ps (-784,887 ps
-       over 16,386 of 409,924 endpoints), the large build's worst from the
+       build's worst setup slack is -136.9 ps (-38,723 ps total over 1,383
+       of 127,429 endpoints) and the large build's -335.9 ps (-1,043,379 ps
+       over 16,404 of 409,989 endpoints), the large build's worst from the
        data path's inbound beat register into a tracker entry's state
        (``make synth
        SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed:
@@ -3032,25 +3032,36 @@ Failing tests and missed targets:
   slack of untouched units by 30 to 50 ps, so a single run measures a
   local fix only roughly.
 
-  On the present RTL ``make synth SYNTH_BUILD=small`` gives -144.5 ps,
-  total -43,966 ps over 1,195 of 127,430 endpoints, 544,249 cells, 106,187
-  flops and 170 macros in 121,198 um2, and ``make synth SYNTH_BUILD=large``
-  gives -268.3 ps, total -784,887 ps over 16,386 of 409,924 endpoints,
-  1,777,211 cells, 335,953 flops and 628 macros in 419,986 um2. The large
-  build's worst paths run from the data path's inbound beat register
-  (``in_beat_i4_q``) into a tracker entry's state register (-268.3 to
-  -237.8 ps), and from a tracker entry's state register through the
-  tracker unit's read request choice into the memory interface's read
-  address queue (-256.8 ps). The small build's worst run in the I/O
-  bridge's re-send pick, from ``resend_type_q`` into ``resend_idx_q``
-  (-144.5 and -135.0 ps), then from the inbound beat register into a
-  tracker entry's state (-125.9 ps) and from the snoop engine's
-  expected-answer register (``expect_q``) into the tracker entries' claim
-  registers (-121.2 ps). None of the bridge's files changed since the
-  small build's previous run, which gave -103.4 ps over 893 endpoints and
-  gives the same when run again at its commit (9257075), so the bridge's
-  path moved through the changes of the adapter and the arbiter alone, as
-  the note above on untouched units says.
+  On the present RTL ``make synth SYNTH_BUILD=small`` gives -136.9 ps,
+  total -38,723 ps over 1,383 of 127,429 endpoints, 537,904 cells, 106,186
+  flops and 170 macros in 120,770 um2, and ``make synth SYNTH_BUILD=large``
+  gives -335.9 ps, total -1,043,379 ps over 16,404 of 409,989 endpoints,
+  1,756,734 cells, 336,018 flops and 628 macros in 418,143 um2. The small
+  build's worst paths run from the snoop engine's expected-answer register
+  (``expect_q``) into the tracker entries' claim registers (-136.9 ps) and
+  from the arbiter's credit registers (``oldest_port_q``) into the filter's
+  read address registers (-129.2 ps). The large build's 20 worst paths all
+  start at one bit of the data path's inbound beat register
+  (``in_beat_i4_q``) and end in tracker entries' state registers. The
+  first two gates of the worst one, an inverter that drives 19 pins and
+  54 fF with a 769 ps slew and the gate behind it, take 575 ps of its
+  2,011 ps. The report times such nets unbuffered, as synthesis leaves
+  them to layout, while synthesis's own estimate of the layout meets the
+  clock on both builds (by 3 ps). The large build's figure is worse than
+  the -268.3 ps of the RTL before the arbiter's rework, although neither
+  the data path nor the tracker changed. Each change of the text moves the
+  worst figure by tens of picoseconds on paths that it does not touch. On
+  the small build the same flow gave -144.5 ps before the rework, -165.6 ps
+  with only the I/O bridge's re-send pick split into two searches (its own
+  path went from -144.5 to -32.3 ps, and synthesis's estimate from 20 to
+  53 ps to spare), -178.3 ps with a further rework of the arbiter and
+  -194.2 ps with a one-hot of the beat's tracker handed from the data path
+  to the tracker entries, worst from the crossbar's request queue through
+  the arbiter into the filter's read address. The last change took the
+  large build to -209.3 ps, with the inbound beat's paths gone from its
+  worst. None of these three changes was kept, because each made the small
+  build's figure worse, so the bridge's re-send pick, the data path and
+  the tracker are as before.
   The read request path was not registered.
 
   With the comp-ack table the trackers' victim snoop offer comes from
