@@ -573,6 +573,62 @@ module tb_top
     apb_access(1'b0, addr, '0, data, slverr);
   endtask
 
+  // RESET CHECKS
+  // The first request after a link comes up goes in the first cycle that link allows
+  task automatic check_first_requests(string when);
+    for (int p = 0; p < NUM_CPORTS; p++) begin
+      longint allowed;
+      allowed = (first_credit_cycle[p] > coh_in_cycle[p] ? first_credit_cycle[p] : coh_in_cycle[p]) + 1;
+      $display("%s, port %0d: link up at %0d, first request credit %0d, in domain %0d, first request %0d",
+               when, p, link_up_cycle[p], first_credit_cycle[p], coh_in_cycle[p], first_send_cycle[p]);
+      if (first_send_cycle[p] != allowed) begin
+        fail($sformatf("%s, port %0d: first request at %0d, the link allowed it at %0d", when, p,
+                       first_send_cycle[p], allowed));
+      end
+    end
+  endtask
+
+  // reset_home returns on the first edge after rst_n rises. The synchronized reset
+  // lets go on the second, so the setup phase placed on that edge is the first cycle
+  // out of reset, and its access phase must complete at once.
+  task automatic first_cycle_read(string when, logic [15:0] addr, logic [31:0] expected);
+    // Still in reset
+    @(negedge clk);
+    if (hn_apb_pready !== 1'b0) fail($sformatf("%s: PREADY high before the reset ends", when));
+
+    // Setup phase in the first cycle
+    @(posedge clk);
+    apb_hn_psel    <= 1'b1;
+    apb_hn_penable <= 1'b0;
+    apb_hn_pwrite  <= 1'b0;
+    apb_hn_paddr   <= addr;
+    apb_hn_pwdata  <= '0;
+    apb_hn_pstrb   <= '0;
+    @(negedge clk);
+    if (hn_mem_r_ready !== '1 || hn_mem_b_ready !== '1) begin
+      fail($sformatf("%s: memory RREADY %b BREADY %b in the first cycle", when, hn_mem_r_ready,
+                     hn_mem_b_ready));
+    end
+    if (hn_mem_ar_valid !== '0 || hn_mem_aw_valid !== '0) begin
+      fail($sformatf("%s: memory request in the first cycle", when));
+    end
+    if (hn_cl_link_req !== '0) fail($sformatf("%s: link request in the first cycle", when));
+
+    // Access phase
+    @(posedge clk);
+    apb_hn_penable <= 1'b1;
+    @(negedge clk);
+    if (hn_apb_pready !== 1'b1) begin
+      fail($sformatf("%s: read presented in the first cycle not completed in its first access cycle",
+                     when));
+    end else if (hn_apb_pslverr !== 1'b0 || hn_apb_prdata !== expected) begin
+      fail($sformatf("%s: first read gave 0x%08h, PSLVERR %b", when, hn_apb_prdata, hn_apb_pslverr));
+    end
+    @(posedge clk);
+    apb_hn_psel    <= 1'b0;
+    apb_hn_penable <= 1'b0;
+  endtask
+
   // Table write of a port outside the domain, mirrored into the reference model
   task automatic write_table(int port, int offset, logic [31:0] value);
     bit slverr;

@@ -9,20 +9,6 @@ module tb_top_reset;
   // Runs when +test names this module
   bit selected = test_selected("tb_top_reset");
 
-  // The first request after a link comes up goes in the first cycle that link allows
-  task automatic check_first_access(string when);
-    for (int p = 0; p < NUM_CPORTS; p++) begin
-      longint allowed;
-      allowed = (first_credit_cycle[p] > coh_in_cycle[p] ? first_credit_cycle[p] : coh_in_cycle[p]) + 1;
-      $display("%s, port %0d: link up at %0d, first request credit %0d, in domain %0d, first request %0d",
-               when, p, link_up_cycle[p], first_credit_cycle[p], coh_in_cycle[p], first_send_cycle[p]);
-      if (first_send_cycle[p] != allowed) begin
-        fail($sformatf("%s, port %0d: first request at %0d, the link allowed it at %0d", when, p,
-                       first_send_cycle[p], allowed));
-      end
-    end
-  endtask
-
   initial if (selected) begin
     int unsigned dirty;
     int unsigned victim_port;
@@ -38,7 +24,7 @@ module tb_top_reset;
     u_tb.set_timeout(4 * INIT_CYCLES + 8 * TRAFFIC_CYCLES + 60000);
     u_tb.reset_home(5);
     u_tb.wait_links(INIT_CYCLES + 3000);
-    check_first_access("after the first reset");
+    u_tb.check_first_requests("after the first reset");
 
     // Traffic, then credits held unused on half the ports
     for (int p = 0; p < NUM_CPORTS; p++) cfg_traffic[p] = 1'b1;
@@ -58,7 +44,7 @@ module tb_top_reset;
     u_tb.reset_home(9);
     for (int p = 0; p < NUM_CPORTS; p++) hold_requests[p] = 1'b0;
     u_tb.wait_links(INIT_CYCLES + 3000);
-    check_first_access("after the home reset in mid-traffic");
+    u_tb.check_first_requests("after the home reset in mid-traffic");
     u_tb.wait_cycles(TRAFFIC_CYCLES);
     u_tb.quiesce(300, 40000);
     u_tb.check_filter(16);

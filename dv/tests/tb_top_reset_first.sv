@@ -13,51 +13,12 @@ module tb_top_reset_first;
   // Runs when +test names this module
   bit selected = test_selected("tb_top_reset_first");
 
-  // reset_home returns on the first edge after rst_n rises. The synchronized reset
-  // lets go on the second, so the setup phase placed on that edge is the first cycle
-  // out of reset, and its access phase must complete at once.
+  // The read of the first cycle out of reset, then init, with the debug read refused
   task automatic first_cycle_access(string when);
     logic [31:0] value;
     bit          slverr;
 
-    // Still in reset
-    @(negedge u_tb.clk);
-    if (u_tb.hn_apb_pready !== 1'b0) fail($sformatf("%s: PREADY high before the reset ends", when));
-
-    // Setup phase in the first cycle
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_psel    <= 1'b1;
-    u_tb.apb_hn_penable <= 1'b0;
-    u_tb.apb_hn_pwrite  <= 1'b0;
-    u_tb.apb_hn_paddr   <= ID_ADDR;
-    u_tb.apb_hn_pwdata  <= '0;
-    u_tb.apb_hn_pstrb   <= '0;
-    @(negedge u_tb.clk);
-    if (u_tb.hn_mem_r_ready !== '1 || u_tb.hn_mem_b_ready !== '1) begin
-      fail($sformatf("%s: memory RREADY %b BREADY %b in the first cycle", when,
-                     u_tb.hn_mem_r_ready, u_tb.hn_mem_b_ready));
-    end
-    if (u_tb.hn_mem_ar_valid !== '0 || u_tb.hn_mem_aw_valid !== '0) begin
-      fail($sformatf("%s: memory request in the first cycle", when));
-    end
-    if (u_tb.hn_cl_link_req !== '0) fail($sformatf("%s: link request in the first cycle", when));
-
-    // Access phase
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_penable <= 1'b1;
-    @(negedge u_tb.clk);
-    if (u_tb.hn_apb_pready !== 1'b1) begin
-      fail($sformatf("%s: read presented in the first cycle not completed in its first access cycle",
-                     when));
-    end else if (u_tb.hn_apb_pslverr !== 1'b0 || u_tb.hn_apb_prdata !== ID_VALUE) begin
-      fail($sformatf("%s: first read gave 0x%08h, PSLVERR %b", when, u_tb.hn_apb_prdata,
-                     u_tb.hn_apb_pslverr));
-    end
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_psel    <= 1'b0;
-    u_tb.apb_hn_penable <= 1'b0;
-
-    // Init follows, with the debug read refused
+    u_tb.first_cycle_read(when, ID_ADDR, ID_VALUE);
     u_tb.apb_read(STATUS_ADDR, value, slverr);
     if (slverr || value[0] !== 1'b0) begin
       fail($sformatf("%s: STATUS 0x%08h right after reset, INIT_DONE must be clear", when, value));

@@ -41,58 +41,6 @@ module tb_top_short_reset;
     recent_beats[cycle % 8] = now;
   end
 
-  // The first request after a link comes up goes in the first cycle that link allows
-  task automatic check_first_request(string when);
-    for (int p = 0; p < NUM_CPORTS; p++) begin
-      longint allowed;
-      allowed = (first_credit_cycle[p] > coh_in_cycle[p] ? first_credit_cycle[p] : coh_in_cycle[p]) + 1;
-      if (first_send_cycle[p] != allowed) begin
-        fail($sformatf("%s, port %0d: first request at %0d, the link allowed it at %0d", when, p,
-                       first_send_cycle[p], allowed));
-      end
-    end
-  endtask
-
-  // reset_home returns on the first edge after rst_n rises and the logic leaves reset on
-  // the second, so a setup phase placed on that edge is in the first cycle out of reset
-  task automatic first_cycle_read(string when);
-    @(negedge u_tb.clk);
-    if (u_tb.hn_apb_pready !== 1'b0) fail($sformatf("%s: PREADY high before the reset ends", when));
-
-    // Setup phase
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_psel    <= 1'b1;
-    u_tb.apb_hn_penable <= 1'b0;
-    u_tb.apb_hn_pwrite  <= 1'b0;
-    u_tb.apb_hn_paddr   <= ID_ADDR;
-    u_tb.apb_hn_pwdata  <= '0;
-    u_tb.apb_hn_pstrb   <= '0;
-    @(negedge u_tb.clk);
-    if (u_tb.hn_mem_r_ready !== '1 || u_tb.hn_mem_b_ready !== '1) begin
-      fail($sformatf("%s: memory RREADY %b BREADY %b in the first cycle", when, u_tb.hn_mem_r_ready,
-                     u_tb.hn_mem_b_ready));
-    end
-    if (u_tb.hn_mem_ar_valid !== '0 || u_tb.hn_mem_aw_valid !== '0) begin
-      fail($sformatf("%s: memory request in the first cycle", when));
-    end
-    if (u_tb.hn_cl_link_req !== '0) fail($sformatf("%s: link request in the first cycle", when));
-
-    // Access phase
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_penable <= 1'b1;
-    @(negedge u_tb.clk);
-    if (u_tb.hn_apb_pready !== 1'b1) begin
-      fail($sformatf("%s: read presented in the first cycle not completed in its first access cycle",
-                     when));
-    end else if (u_tb.hn_apb_pslverr !== 1'b0 || u_tb.hn_apb_prdata !== ID_VALUE) begin
-      fail($sformatf("%s: first read gave 0x%08h, PSLVERR %b", when, u_tb.hn_apb_prdata,
-                     u_tb.hn_apb_pslverr));
-    end
-    @(posedge u_tb.clk);
-    u_tb.apb_hn_psel    <= 1'b0;
-    u_tb.apb_hn_penable <= 1'b0;
-  endtask
-
   // Waits for a data beat of the port, then returns on the edge that is offset cycles
   // after the one that takes it
   task automatic wait_beat(int port, int offset, output int slice, output bit write);
@@ -163,7 +111,7 @@ module tb_top_short_reset;
                  cycle, when, write ? "write" : "snoop", slice, recent);
         u_tb.reset_home(1);
         if (round == 0) begin
-          first_cycle_read(when);
+          u_tb.first_cycle_read(when, ID_ADDR, ID_VALUE);
           u_tb.apb_read(STATUS_ADDR, value, slverr);
           if (slverr || value[0] !== 1'b0) begin
             fail($sformatf("%s: STATUS 0x%08h right after reset, INIT_DONE must be clear", when,
@@ -174,7 +122,7 @@ module tb_top_short_reset;
         // Links back, then traffic with data beats again
         u_tb.wait_links(INIT_CYCLES + 3000);
         u_tb.wait_cycles(4);
-        check_first_request(when);
+        u_tb.check_first_requests(when);
         snoop_before = beats_snoop;
         write_before = beats_write;
         grants_before = 0;
