@@ -967,6 +967,13 @@ A beat is checked in the cycle in which the beat ahead of it reports its
 event, so the tracker's answer must already count that event. Otherwise a
 duplicate beat right behind its first copy would be taken.
 
+The event carries the beat's tracker slot twice, as the index and as a
+one-hot (``dp_trk_dat_hit``) that is decoded from the index in i3 and
+registered beside the beat. Every tracker entry, and each held-beat and
+byte-mask register of i4, reads its own bit, because comparing the index in
+each of them would put the index's fan-out to every tracker on the path into
+the trackers' state. The check in i3 still selects the tracker by its index.
+
 Inbound reads win the RAM read ports, so a send or a memory write waits a
 cycle when they collide. A read in i0 cannot see the writes of the four beats
 ahead of it. A merge therefore takes the write of i4 and the write just done

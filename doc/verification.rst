@@ -523,7 +523,8 @@ hold earlier samples clear in reset, or are read only under a flag that does.
    * - ``ihn_dp_inbound_chk``
      - every beat checked four cycles after it enters the slice and none
        sooner after a reset, inbound beats reported only after their check,
-       refused beats dropped, the ALU result in step, write modes
+       refused beats dropped, the event's one-hot of its tracker equal to
+       its index, the ALU result in step, write modes
    * - ``ihn_dp_outbound_chk``
      - sends accepted, outbound queue room, the two beats of a line queued in
        order with nothing between them, stable data while valid waits, one

@@ -10,6 +10,8 @@ module ihn_dp_inbound_chk
     input dp_dat_check_t           dp_trk_dat_check,
     input logic                    trk_dp_dat_ok,
     input logic                    dp_trk_dat_valid,
+    input dp_dat_event_t           dp_trk_dat,
+    input trk_vec_t                dp_trk_dat_hit,
     input logic                    trk_dp_wr_cfg_valid,
     input dp_wr_cfg_t              trk_dp_wr_cfg,
     input logic                    alu_dp_valid_a3,
@@ -56,6 +58,9 @@ module ihn_dp_inbound_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_trk_dat_check_valid && reset_age >= 4
       |-> dp_trk_dat_check.src == $past(xbar_slc_dat.src, 4));
+  a_event_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_trk_dat_valid |-> dp_trk_dat_hit == (trk_vec_t'(1) << trk_slot(dp_trk_dat.trk)));
   a_alu_result_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_i4 && in_operand_i4 |-> alu_dp_valid_a3);

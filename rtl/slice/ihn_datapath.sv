@@ -16,6 +16,7 @@ module ihn_datapath
     input  logic          trk_dp_dat_spare,
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
+    output trk_vec_t      dp_trk_dat_hit,
     output logic          dp_trk_dat_spare,
 
     // Kept snoop beats that sit in the spare line
@@ -98,6 +99,7 @@ module ihn_datapath
       .trk_dp_dat_spare      (trk_dp_dat_spare),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .dp_trk_dat_hit        (dp_trk_dat_hit),
       .dp_trk_dat_spare      (dp_trk_dat_spare),
       .trk_dp_lb_spare       (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),

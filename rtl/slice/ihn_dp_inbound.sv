@@ -14,6 +14,7 @@ module ihn_dp_inbound
     input  logic          trk_dp_dat_spare,        // the beat goes to the spare line
     output logic          dp_trk_dat_valid,
     output dp_dat_event_t dp_trk_dat,
+    output trk_vec_t      dp_trk_dat_hit,          // the beat's tracker, one-hot
     output logic          dp_trk_dat_spare,
 
     // Kept snoop beats that sit in the spare line
@@ -56,6 +57,15 @@ module ihn_dp_inbound
   // Own entries first, then the spare line of every tracker
   function automatic lbuf_addr_t lbuf_addr(buf_addr_t addr, logic spare);
     return {spare, addr};
+  endfunction
+
+  // Tracker slot, one-hot
+  function automatic trk_vec_t trk_hit(trk_idx_t trk);
+    trk_vec_t hit;
+    for (int unsigned t = 0; t < NUM_TRK; t++) begin
+      hit[t] = (trk_slot(trk) == trk_slot_t'(t));
+    end
+    return hit;
   endfunction
 
 
@@ -131,6 +141,7 @@ module ihn_dp_inbound
   in_beat_t in_beat_i3_q;
   logic     in_valid_i4_q;
   logic     in_spare_i4_q;
+  trk_vec_t in_hit_i4_q;
   // verilator lint_off UNUSEDSIGNAL
   in_beat_t in_beat_i4_q;  // the source port is used by the check in i3 only
   // verilator lint_on UNUSEDSIGNAL
@@ -326,6 +337,7 @@ module ihn_dp_inbound
     if (in_valid_i3_q) begin
       in_beat_i4_q  <= take_write(in_beat_i3_q, in_addr_i3, lbuf_wr_en, in_addr_i4, lbuf_wr_data);
       in_spare_i4_q <= trk_dp_dat_spare;
+      in_hit_i4_q   <= trk_hit(in_beat_i3_q.trk);
     end
   end
 
@@ -397,8 +409,14 @@ module ihn_dp_inbound
 
   assign in_hold_mode_i4 = (in_beat_i4_q.kind == DATI_WRITE) && ((in_beat_i4_q.mode == DPW_MERGE)
       || ((in_beat_i4_q.mode == DPW_ATOMIC) && in_beat_i4_q.full_line));
-  assign in_hold_seen_i4 = hold_q[trk_slot(in_beat_i4_q.trk)].seen;
   assign in_hold_i4 = in_valid_i4_q && in_hold_mode_i4 && !in_hold_seen_i4[!in_beat_i4_q.beat];
+
+  always_comb begin
+    in_hold_seen_i4 = '0;
+    for (int unsigned t = 0; t < NUM_TRK; t++) begin
+      in_hold_seen_i4 = in_hold_seen_i4 | ({BEATS{in_hit_i4_q[t]}} & hold_q[t].seen);
+    end
+  end
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_hold
     logic hold_cfg_en;
@@ -406,7 +424,7 @@ module ihn_dp_inbound
 
     // Every GO and every snoop beat starts the entry afresh
     assign hold_cfg_en  = trk_dp_wr_cfg_valid && (trk_slot(trk_dp_wr_cfg.trk) == trk_slot_t'(t));
-    assign hold_beat_en = in_valid_i4_q && (trk_slot(in_beat_i4_q.trk) == trk_slot_t'(t));
+    assign hold_beat_en = in_valid_i4_q && in_hit_i4_q[t];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -433,6 +451,7 @@ module ihn_dp_inbound
   end
 
   assign dp_trk_dat_valid = in_valid_i4_q;
+  assign dp_trk_dat_hit = in_hit_i4_q;
   assign dp_trk_dat_spare = in_spare_i4;
   assign dp_trk_dat = '{
           trk: in_beat_i4_q.trk,
@@ -446,7 +465,8 @@ module ihn_dp_inbound
   for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_mask
     logic mask_en;
 
-    assign mask_en = in_valid_i4_q && (in_addr_i4 == buf_addr_t'(entry));
+    assign mask_en = in_valid_i4_q && in_hit_i4_q[entry/BEATS]
+        && (in_beat_i4_q.beat == 1'(entry % BEATS));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -201,6 +201,7 @@ module ihn_slice
   byte_en_t      dp_mem_wdata_strb;
   logic          dp_trk_dat_valid;
   dp_dat_event_t dp_trk_dat;
+  trk_vec_t      dp_trk_dat_hit;
   logic          dp_trk_dat_check_valid;
   dp_dat_check_t dp_trk_dat_check;
   logic          trk_dp_dat_ok;
@@ -507,6 +508,7 @@ module ihn_slice
       .trk_dp_dat_spare         (trk_dp_dat_spare),
       .dp_trk_dat_valid         (dp_trk_dat_valid),
       .dp_trk_dat               (dp_trk_dat),
+      .dp_trk_dat_hit           (dp_trk_dat_hit),
       .dp_trk_dat_spare         (dp_trk_dat_spare),
       .trk_dp_lb_spare          (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid      (trk_dp_wr_cfg_valid),
@@ -590,6 +592,7 @@ module ihn_slice
       .trk_dp_dat_spare      (trk_dp_dat_spare),
       .dp_trk_dat_valid      (dp_trk_dat_valid),
       .dp_trk_dat            (dp_trk_dat),
+      .dp_trk_dat_hit        (dp_trk_dat_hit),
       .dp_trk_dat_spare      (dp_trk_dat_spare),
       .trk_dp_lb_spare       (trk_dp_lb_spare),
       .trk_dp_wr_cfg_valid   (trk_dp_wr_cfg_valid),

@@ -115,6 +115,7 @@ module ihn_tracker
     output logic          trk_dp_dat_spare,  // the beat goes to the spare line
     input  logic          dp_trk_dat_valid,
     input  dp_dat_event_t dp_trk_dat,
+    input  trk_vec_t      dp_trk_dat_hit,        // the beat's tracker, one-hot
     input  logic          dp_trk_dat_spare,
     output logic          [NUM_TRK-1:0][1:0] trk_dp_lb_spare,  // kept beats in the spare line
     output logic          trk_dp_wr_cfg_valid,
@@ -620,16 +621,19 @@ module ihn_tracker
 
   // INBOUND DATA BEATS
   // Beats that passed the check are gated again when they land, because a link
-  // loss may close their transfer in between.
-  trk_slot_t dat_slot;
-  logic dat_in_range;
-  logic dat_ok;
+  // loss may close their transfer in between. Each entry reads its own bit of
+  // the data path's one-hot of the beat's tracker, because the index would fan
+  // out to every entry on the path into its state.
+  logic     dat_in_range;
+  trk_vec_t dat_here;
 
-  assign dat_slot = trk_slot(dp_trk_dat.trk);
   assign dat_in_range = (int'(dp_trk_dat.trk) < NUM_TRK);
-  assign dat_ok = dp_trk_dat_valid && dat_in_range
-      && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[dat_slot]
-                                          : entry_lb_open_write[dat_slot]);
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_dat
+    assign dat_here[trk] = dp_trk_dat_valid && dat_in_range && dp_trk_dat_hit[trk]
+        && ((dp_trk_dat.kind == DATI_SNOOP) ? entry_lb_open_snoop[trk]
+                                            : entry_lb_open_write[trk]);
+  end
 
   // TAG ERRORS
   // Beats and acknowledges are reported apart, so a port with both in one cycle
@@ -808,7 +812,7 @@ module ihn_tracker
         .wr_victim      (entry_wr_victim[trk]),
         .wr_taken       (wr_taken && (wr_idx == trk_slot_t'(trk))),
         .wr_done_valid  (mem_trk_wr_done_valid && (mem_trk_wr_done.trk == trk_idx_t'(trk))),
-        .dat_valid      (dat_ok && (dat_slot == trk_slot_t'(trk))),
+        .dat_valid      (dat_here[trk]),
         .dat            (dp_trk_dat),
         .dat_spare      (dp_trk_dat_spare),
         .lb_open_snoop  (entry_lb_open_snoop[trk]),

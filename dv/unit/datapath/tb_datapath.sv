@@ -84,6 +84,7 @@ module tb_datapath;
       .trk_dp_dat_spare      (check_spare),
       .dp_trk_dat_valid      (event_valid),
       .dp_trk_dat            (event_msg),
+      .dp_trk_dat_hit        (),
       .dp_trk_dat_spare      (),
       .trk_dp_lb_spare       (place),
       .trk_dp_wr_cfg_valid   (cfg_valid),
