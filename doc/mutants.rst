@@ -133,13 +133,13 @@ stripping of ``mutants/draw``, and their rows:
      - 174
      - m57
    * - ``rtl/slice/ihn_datapath.sv``
-     - 184
+     - 186
      - m38
    * - ``rtl/slice/ihn_decide.sv``
      - 426
      - m17, m18 (proved)
    * - ``rtl/slice/ihn_dp_inbound.sv``
-     - 363
+     - 380
      - m36, m37
    * - ``rtl/slice/ihn_dp_outbound.sv``
      - 404
@@ -154,13 +154,13 @@ stripping of ``mutants/draw``, and their rows:
      - 494
      - m03, m04
    * - ``rtl/slice/ihn_slice.sv``
-     - 683
+     - 686
      - m39 (waived), m47
    * - ``rtl/slice/ihn_snoop.sv``
      - 349
      - m23, m24
    * - ``rtl/slice/ihn_tracker.sv``
-     - 711
+     - 712
      - m19, m20
    * - ``rtl/slice/ihn_tracker_entry.sv``
      - 669
