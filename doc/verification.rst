@@ -2204,10 +2204,10 @@ build unless stated.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
      - missed at synthesis after four attempts. On the present RTL the small
-       build's worst setup slack is -136.9 ps (-38,723 ps total over 1,383
-       of 127,429 endpoints) and the large build's -335.9 ps (-1,043,379 ps
-       over 16,404 of 409,989 endpoints), the large build's worst from the
-       data path's inbound beat register into a tracker entry's state
+       build's worst setup slack is -126.9 ps (-36,553 ps total over 1,292
+       of 127,492 endpoints) and the large build's -201.1 ps (-700,371 ps
+       over 17,338 of 410,247 endpoints), the large build's worst from the
+       snoop engine's expected-answer register into its done round robin
        (``make synth
        SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed:
        the whole builds are not laid out. Of the ten units of the small
@@ -3033,36 +3033,39 @@ Failing tests and missed targets:
   slack of untouched units by 30 to 50 ps, so a single run measures a
   local fix only roughly.
 
-  On the present RTL ``make synth SYNTH_BUILD=small`` gives -136.9 ps,
-  total -38,723 ps over 1,383 of 127,429 endpoints, 537,904 cells, 106,186
-  flops and 170 macros in 120,770 um2, and ``make synth SYNTH_BUILD=large``
-  gives -335.9 ps, total -1,043,379 ps over 16,404 of 409,989 endpoints,
-  1,756,734 cells, 336,018 flops and 628 macros in 418,143 um2. The small
-  build's worst paths run from the snoop engine's expected-answer register
-  (``expect_q``) into the tracker entries' claim registers (-136.9 ps) and
-  from the arbiter's credit registers (``oldest_port_q``) into the filter's
-  read address registers (-129.2 ps). The large build's 20 worst paths all
-  start at one bit of the data path's inbound beat register
-  (``in_beat_i4_q``) and end in tracker entries' state registers. The
-  first two gates of the worst one, an inverter that drives 19 pins and
-  54 fF with a 769 ps slew and the gate behind it, take 575 ps of its
-  2,011 ps. The report times such nets unbuffered, as synthesis leaves
-  them to layout, while synthesis's own estimate of the layout meets the
-  clock on both builds (by 3 ps). The large build's figure is worse than
-  the -268.3 ps of the RTL before the arbiter's rework, although neither
-  the data path nor the tracker changed. Each change of the text moves the
+  On the present RTL ``make synth SYNTH_BUILD=small`` gives -126.9 ps,
+  total -36,553 ps over 1,292 of 127,492 endpoints, 539,962 cells, 106,249
+  flops and 170 macros in 121,142 um2, and ``make synth SYNTH_BUILD=large``
+  gives -201.1 ps, total -700,371 ps over 17,338 of 410,247 endpoints,
+  1,756,083 cells, 336,276 flops and 628 macros in 418,044 um2. The small
+  build's worst paths run from one tracker entry's state register into
+  another's (-126.9 to -113.0 ps) and from the snoop engine's collection
+  registers into the tracker entries' claim registers (about -102 ps). The
+  large build's run from the snoop engine's expected-answer register
+  (``expect_q``) into its done round robin (-201.1 ps), from a tracker
+  entry's state register into the memory interface's read address queue
+  (-192.2 ps), and from the register block's address decode into a
+  caching port's retry counter (-180.8 ps). The data path now hands the
+  inbound beat's tracker to the tracker entries as a one-hot register,
+  which took the large build's former worst paths (from the inbound beat
+  register ``in_beat_i4_q`` into the tracker entries' state, -335.9 ps
+  before it) out of its 200 worst. In those paths an inverter that drove
+  19 pins and 54 fF with a 769 ps slew, and the gate behind it, took
+  575 ps. The report times the wires by fan-out alone, while synthesis's
+  own estimate of the layout meets the clock on both builds (by 36 ps on
+  the small and 7 ps on the large). Each change of the text moves the
   worst figure by tens of picoseconds on paths that it does not touch. On
-  the small build the same flow gave -144.5 ps before the rework, -165.6 ps
-  with only the I/O bridge's re-send pick split into two searches (its own
-  path went from -144.5 to -32.3 ps, and synthesis's estimate from 20 to
-  53 ps to spare), -178.3 ps with a further rework of the arbiter and
-  -194.2 ps with a one-hot of the beat's tracker handed from the data path
-  to the tracker entries, worst from the crossbar's request queue through
-  the arbiter into the filter's read address. The last change took the
-  large build to -209.3 ps, with the inbound beat's paths gone from its
-  worst. None of these three changes was kept, because each made the small
-  build's figure worse, so the bridge's re-send pick, the data path and
-  the tracker are as before.
+  the small build the same flow gave -144.5 ps before the arbiter's rework
+  and -136.9 ps after it, and three changes that were tried and not kept
+  gave -165.6 ps (the I/O bridge's re-send pick split into two searches,
+  whose own path went from -144.5 to -32.3 ps), -178.3 ps (a further
+  rework of the arbiter) and -194.2 ps (a one-hot of the tracker for the
+  check in i3 as well, with the large build at -209.3 ps), each worst
+  from paths the change did not touch or from the crossbar's request
+  queue through the arbiter into the filter's read address. The bridge's
+  re-send pick and the check in i3 are therefore as before. The large
+  build has 934 more failing endpoints than before the one-hot, with a
+  lower total.
   The read request path was not registered.
 
   With the comp-ack table the trackers' victim snoop offer comes from

@@ -159,7 +159,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -48.3 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | eight of the ten units laid out proved (registers free, mode replace); `ihn_sf` and `ihn_iobridge` have no final netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -136.9 ps worst, -38,723 ps total over 1,383 of 127,429 endpoints, the worst from the snoop engine's expected-answer register into a tracker entry's claim register; large build: -335.9 ps worst, -1,043,379 ps total over 16,404 of 409,989 endpoints, the worst from the data path's inbound beat register into a tracker entry's state (missed after four attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -126.9 ps worst, -36,553 ps total over 1,292 of 127,492 endpoints, the worst between two tracker entries' state registers; large build: -201.1 ps worst, -700,371 ps total over 17,338 of 410,247 endpoints, the worst from the snoop engine's expected-answer register into its done round robin (missed after four attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
 A clean-clone run of `.ci/run` of commit e572be7 with an empty HOME, held
 to 2 cores, passed in 67.8 minutes and took 125.1 minutes of processor time,
@@ -177,8 +177,8 @@ removed).
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large | 1,756,734 | 418,143 | 171,901 | 336,018 | 628 |
-| small | 537,904 | 120,770 | 45,956 | 106,186 | 170 |
+| large | 1,756,083 | 418,044 | 171,901 | 336,276 | 628 |
+| small | 539,962 | 121,142 | 45,956 | 106,249 | 170 |
 
 ## Layout
 
