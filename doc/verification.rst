@@ -3183,6 +3183,16 @@ Features not built yet: none beyond the layouts above.
 
 Weaknesses:
 
+* Six RTL files are past about 600 lines of logic, counted as
+  ``mutants/draw`` counts them, and are not split: ``ihn_tracker.sv``
+  (712), ``ihn_iobridge_rd.sv`` (696), ``ihn_slice.sv`` (686),
+  ``ihn_tracker_entry.sv`` (669), ``ihn_regs.sv`` (639) and
+  ``ihn_iobridge_wr.sv`` (616).
+* The arbiter's port choice after its rework was proved equal to a netlist
+  of the rework that followed it, which was proved equal to the arbiter
+  before the rework (both from reset, registers free). The one-hot of the
+  inbound beat's tracker was not proved equal to the data path and tracker
+  before it. Both rest on that and on the tests.
 * In one ``make test SEEDS=ci`` run of the present RTL made beside other
   jobs (about 13 at once on 8 cores), ``tb_top_random_noncaching`` seed 1
   left the simulator's two-state trial ("differs from the plain run") and
