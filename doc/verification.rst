@@ -2214,7 +2214,7 @@ build unless stated.
        build, each laid out at the present RTL and config, ``ihn_cport``,
        ``ihn_regs``, ``ihn_memif``, ``ihn_hazard`` and ``ihn_snoop`` meet
        setup and hold at both corners, ``ihn_arb`` and ``ihn_tracker`` miss
-       setup by 0.9 and 48.3 ps, ``ihn_decide`` misses hold at the fast
+       setup by 0.9 and 67.5 ps, ``ihn_decide`` misses hold at the fast
        corner by 11.1 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
        6,413 and 1,546 router DRC violations and not timed after routing
        (see Known issues)
@@ -3134,15 +3134,19 @@ Failing tests and missed targets:
   outputs of ``ihn_cport``, ``ihn_arb``, ``ihn_regs`` and ``ihn_snoop``
   keep 4.9 to 8.9 ps at the fast corner, so a netlist whose tree comes out
   more than about 15 ps faster than its estimate would miss again.
-* ``ihn_tracker`` misses setup by 48.3 ps at the slow corner (-305.2 ps
-  total over 21 endpoints, ``make pnr PNR_BUILD=small
+* ``ihn_tracker`` misses setup by 67.5 ps at the slow corner (-874.3 ps
+  total over 42 endpoints, ``make pnr PNR_BUILD=small
   PNR_TOP=ihn_tracker``). The failing paths run from the input
-  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-48.3 ps at worst)
-  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-46.5 ps),
+  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-67.5 ps at worst)
+  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-41.8 ps),
   input to output through the unit with 30 % of the period at each end. In
   the whole top these are paths from the data path and the hazard unit
   through the tracker and back, whose real budget only a layout of the
-  slice can give. Hold is met at the fast corner with 13.7 ps.
+  slice can give. The same paths missed by 48.3 ps before the inbound
+  beat's tracker came as a one-hot, which did not change them. Selecting
+  the send by the one-hot grant in place of its index gave -46.8 ps, but
+  made the small build's synthesis miss by 179.0 ps, and was not kept.
+  Hold is met at the fast corner with 13.5 ps.
 * ``ihn_arb`` misses setup by 0.9 ps at the slow corner (-1.7 ps total over
   3 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``), on paths from
   the request inputs to the s0 operation ``arb_sf_op_s0``, input to output

@@ -156,7 +156,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,760 of 1,818), 94.6 % of branch arms (1,247 of 1,318), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -48.3 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -67.5 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | eight of the ten units laid out proved (registers free, mode replace); `ihn_sf` and `ihn_iobridge` have no final netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -126.9 ps worst, -36,553 ps total over 1,292 of 127,492 endpoints, the worst between two tracker entries' state registers; large build: -201.1 ps worst, -700,371 ps total over 17,338 of 410,247 endpoints, the worst from the snoop engine's expected-answer register into its done round robin (missed after four attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
@@ -196,8 +196,9 @@ tried and did not get through global placement on the shared machine (see
 the known issues), and ten units of the small build have been laid out.
 
 Ten units of the small build are laid out at the present RTL and config,
-one at a time: `ihn_arb` at commit 30b91fb and the other nine at 056712d,
-where the RTL of each is that of the head of main. The config repairs hold
+one at a time: `ihn_arb` at commit 30b91fb, `ihn_tracker` at 1b9f3aa and
+the other eight at 056712d, where the RTL of each is that of the head of
+main. The config repairs hold
 after the clock tree with a margin of 15 ps (`HOLD_SLACK_MARGIN`), because
 the flow leaves out the repair after global routing and the extracted clock
 tree reaches the flops a few picoseconds earlier than its estimate. No ECO
@@ -206,7 +207,7 @@ run.
 
 `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` pass
 every check. `ihn_arb` misses setup by 0.9 ps on 3 endpoints, from its
-request inputs to its s0 operation output, and `ihn_tracker` by 48.3 ps
+request inputs to its s0 operation output, and `ihn_tracker` by 67.5 ps
 from the data path's send ready to its send outputs, both input to output
 through the unit alone with 30 % of the period at each end. `ihn_decide`
 misses hold at the fast corner by 11.1 ps on the outputs
@@ -228,7 +229,7 @@ placement, because neither final report ran.
 | `ihn_regs` | 056712d | 11,257 | 0 | 3,295 | 49.5 % | 331.5 / 496.8 ps | 21.2 / 7.8 ps | 2.3 / 3.8 mW | all nets, 0 | proved |
 | `ihn_memif` | 056712d | 24,098 | 0 | 6,974 | 47.4 % | 368.4 / 788.9 ps | 31.7 / 4.8 ps | 6.2 / 10.1 mW | all nets, 0 | proved |
 | `ihn_arb` | 30b91fb | 9,186 | 0 | 2,528 | 49.0 % | -0.9 / 322.0 ps (missed) | 34.9 / 8.9 ps | 2.3 / 3.7 mW | all nets, 0 | proved |
-| `ihn_tracker` | 056712d | 41,909 | 0 | 10,605 | 48.3 % | -48.3 / 300.2 ps (missed) | 20.6 / 13.7 ps | 10.7 / 17.5 mW | all nets, 0 | proved |
+| `ihn_tracker` | 1b9f3aa | 41,617 | 0 | 10,499 | 48.6 % | -67.5 / 286.8 ps (missed) | 18.5 / 13.5 ps | 10.7 / 17.5 mW | all nets, 0 | proved |
 | `ihn_hazard` | 056712d | 22,807 | 0 | 6,055 | 47.8 % | 71.0 / 363.9 ps | 54.0 / 8.9 ps | 3.0 / 4.8 mW | all nets, 0 | proved |
 | `ihn_decide` | 056712d | 1,543 | 0 | 242 | 68.6 % | 89.7 / 375.6 ps | 37.0 / -11.1 ps (missed) | 0.19 / 0.31 mW | all nets, 0 | proved |
 | `ihn_snoop` | 056712d | 16,547 | 0 | 4,604 | 47.8 % | 42.2 / 365.2 ps | 39.7 / 8.7 ps | 5.4 / 8.8 mW | all nets, 0 | proved |
