@@ -324,7 +324,9 @@ and row m54's checker assertion, on a machine shared with other jobs: 48
 rows, 44 killed, m16 and m18 proved equivalent, m14 and m39 waived. Row m56
 was drawn after that run and was run alone (see the last table). The
 clean-clone CI run of commit e572be7 ran all 49 rows with the same outcome
-for each of the 48 and m56 killed. Row m07
+for each of the 48 and m56 killed, and that of commit 1b9f3aa ran the 49
+rows of the present table with m57 in place of m56: 45 killed, 2 proved
+equivalent and 2 waived. Row m07
 left the table
 because the crossbar's per-slice request queues removed its line, and m29 is
 its top-up. The line of m13 (``if (!rst_n) begin`` in ``ihn_arb``) moved when

@@ -89,10 +89,10 @@ coverage on the small build only, because the large build's coverage bench
 alone took 51.6 minutes of processor time to build. ``make test`` and
 ``make coverage`` still run both builds.
 
-A clean-clone ``.ci/run`` of commit e572be7 was run on 2 cores (held to two
-processors with ``taskset -c 2,3``, so that ``nproc`` gives 2, empty HOME),
-while a second clean-clone run and other jobs used the machine's other
-cores for part of its time, and passed:
+A clean-clone ``.ci/run`` of commit 1b9f3aa was run on 2 cores (held to two
+processors with ``taskset -c 0,1``, so that ``nproc`` gives 2, empty HOME),
+while layout and synthesis runs used the machine's other cores for part of
+its time, and passed:
 
 .. list-table::
    :header-rows: 1
@@ -102,33 +102,34 @@ cores for part of its time, and passed:
      - processor time
      - on the clock, 2 cores
    * - ``lint``
-     - 5.6 minutes
-     - 5.5 minutes
-   * - ``test``, 120 runs, 231 left to ``make test``
-     - 65.4 minutes
-     - 33.5 minutes
+     - 3.6 minutes
+     - 3.5 minutes
+   * - ``test``, 122 runs, 234 left to ``make test``
+     - 44.0 minutes
+     - 22.8 minutes
    * - ``elab``
-     - 0.5 minutes
-     - 0.5 minutes
+     - 0.3 minutes
+     - 0.3 minutes
    * - ``mutants``, 49 rows
-     - 26.7 minutes
-     - 13.4 minutes
+     - 14.8 minutes
+     - 7.4 minutes
    * - ``coverage``, small build
-     - 18.1 minutes
-     - 10.4 minutes
+     - 13.5 minutes
+     - 7.8 minutes
    * - ``formal``, 21 tasks
-     - 8.8 minutes
-     - 4.5 minutes
+     - 5.6 minutes
+     - 3.1 minutes
    * - ``.ci/run`` in all
-     - 125.1 minutes
-     - 67.8 minutes
+     - 81.8 minutes
+     - 44.9 minutes
 
-The test target's 120 runs are 117 passes and 3 runs of tests marked known
+The test target's 122 runs are 119 passes and 3 runs of tests marked known
 that missed only their targets (``tb_top_saturation``,
 ``tb_top_streaming`` and ``tb_top_io_ids_small``). The same targets took
-101.9 minutes of processor time in an earlier run of this kind, with 119
-test runs and 48 mutant rows. How much of the rise comes from the jobs
-beside it was not measured.
+125.1 minutes of processor time in an earlier run of this kind, of commit
+e572be7 with 120 test runs, while a second clean-clone run used the other
+cores. How much of the difference comes from the jobs beside each run was
+not measured.
 
 
 Testbench
@@ -2034,7 +2035,7 @@ target took 25 minutes on the clock and 36 minutes of processor time, 885 s
 of it on the clock in the build of the top-level bench. The large build's
 miss of the branch target is no longer a known issue, and
 ``COVERAGE_KNOWN_large`` is clear. The small build's figures are those of the
-clean-clone ``.ci/run`` of commit e572be7 (``make coverage SEEDS=ci``), with
+clean-clone ``.ci/run`` of commit 1b9f3aa (``make coverage SEEDS=ci``), with
 the present exclusions and ``tb_top_wb_race_small`` among its runs. The large
 build's figures were taken on an earlier RTL, while the tracker entry's
 exclusion still named lines 636 and 637, so they leave out the two arms of
@@ -2052,11 +2053,11 @@ and RTL.
      - large build
    * - lines
      - 90 %
-     - met. 1,760 of 1,818 hit, 96.8 % (18 excluded)
+     - met. 1,778 of 1,836 hit, 96.8 % (18 excluded)
      - met. 1,698 of 1,753 hit, 96.9 % (18 excluded), earlier RTL
    * - branch arms
      - 90 %
-     - met. 1,247 of 1,318 hit, 94.6 % (10 excluded)
+     - met. 1,261 of 1,332 hit, 94.7 % (10 excluded)
      - met. 1,228 of 1,294 hit, 94.9 % (10 excluded), earlier RTL
    * - cover points
      - every one hit

@@ -153,18 +153,18 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | missed: 212 cycles at worst over seeds 1 to 8 (seed 3), and 287 over seeds 1 to 24 (seed 14), counted the same way. Seed 4 alone of the 24 stays within the bound (124 cycles) | `tb_top_saturation` (`make test`; seeds 9 to 24 as above) |
 | a slow port beside streaming ports | others keep their rate | 98.8 to 100.4 % of their own rate over seeds 1 to 8 (98.9 to 100.3 % on the small build) | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R missed: 0.919 beats per cycle at worst over seeds 1 to 8 on the large build (seed 4, 0.958 at best) and 0.806 on the small build (seed 2, 0.821 at best). W 1.000 on every seed of both. R interleaves bursts of different IDs at line boundaries, and read data reaches the bridge only as fast as the 16 bursts in flight are answered | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,760 of 1,818), 94.6 % of branch arms (1,247 of 1,318), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,778 of 1,836), 94.7 % of branch arms (1,261 of 1,332), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
-| mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 7 whose lines were removed, and their 7 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
+| mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 8 whose lines were removed, and their 8 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -67.5 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | routed netlist equal to the RTL | proved | eight of the ten units laid out proved (registers free, mode replace); `ihn_sf` and `ihn_iobridge` have no final netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
 | synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
 | 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -126.9 ps worst, -36,553 ps total over 1,292 of 127,492 endpoints, the worst between two tracker entries' state registers; large build: -201.1 ps worst, -700,371 ps total over 17,338 of 410,247 endpoints, the worst from the snoop engine's expected-answer register into its done round robin (missed after four attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
 
-A clean-clone run of `.ci/run` of commit e572be7 with an empty HOME, held
-to 2 cores, passed in 67.8 minutes and took 125.1 minutes of processor time,
-within the limit of 120 minutes and the aim of 150: lint 5.6, test 65.4,
-elab 0.5, mutants 26.7, coverage 18.1 and formal 8.8 (`build/ci_times.txt`;
+A clean-clone run of `.ci/run` of commit 1b9f3aa with an empty HOME, held
+to 2 cores, passed in 44.9 minutes and took 81.8 minutes of processor time,
+within the limit of 120 minutes and the aim of 150: lint 3.6, test 44.0,
+elab 0.3, mutants 14.8, coverage 13.5 and formal 5.6 (`build/ci_times.txt`;
 see Cost of CI in `doc/verification.rst`).
 
 `make synth` synthesizes a build for ASAP7 with the register-file macros and
