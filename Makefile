@@ -400,41 +400,56 @@ synth-%: FORCE
 	python3 syn/check_synth.py $(SYNTH_DIR)/$*/summary.rpt
 
 # PLACE AND ROUTE
-# Outside CI. Each build of PNR_BUILD is synthesized and laid out by the stock
-# flow with syn/config.mk and syn/ihn_top_layout.sdc. The summary of its final
-# reports is checked by syn/check_layout.py, and its routed netlist is proved
-# equal to the RTL. The synthesized netlist of the small build then runs the
-# gate-level tests. Every step runs, and the target fails if any step failed.
-# PNR_TOP names one unit to lay out in place of the whole top, with the same
-# config and SDC. PNR_SYNTH=no lays out the netlist of an earlier run.
+# Outside CI. Both builds are past 40,000 cells, so make pnr lays out the
+# small build unit by unit: each unit of PNR_UNITS is synthesized alone and
+# laid out by the stock flow with syn/config.mk and syn/ihn_top_layout.sdc.
+# The summary of its final reports is checked by syn/check_layout.py, and its
+# routed netlist is proved equal to its RTL. The synthesized netlist of the
+# whole small build then runs the gate-level tests. Every step runs, and the
+# target fails if any step failed. PNR_TOP names the units to lay out in place
+# of the list (ihn_top lays out the whole build), and PNR_SYNTH=no lays out
+# the netlists of an earlier run.
 PNR_BUILD ?= small
-PNR_TOP ?= $(TOP)
+PNR_UNITS := ihn_cport ihn_iobridge ihn_xbar ihn_regs ihn_arb ihn_hazard ihn_sf \
+	ihn_decide ihn_tracker ihn_snoop ihn_datapath ihn_memif
+PNR_TOP ?= $(PNR_UNITS)
+PNR_UNIT ?= $(firstword $(PNR_TOP))
 PNR_SYNTH ?= yes
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/config.mk
 PNR_SDC := syn/ihn_top_layout.sdc
-PNR_SYNTH_DIR := $(if $(filter $(TOP),$(PNR_TOP)),$(SYNTH_DIR),$(BUILD_DIR)/synth_$(PNR_TOP))
-pnr_work = $(PNR_DIR)/$(PNR_TOP)_$(1)
-pnr_results = $(call pnr_work,$(1))/results/asap7/$(PNR_TOP)_$(1)/base
-pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(PNR_TOP)_$(1)/base
+PNR_SYNTH_DIR = $(if $(filter $(TOP),$(PNR_UNIT)),$(SYNTH_DIR),$(BUILD_DIR)/synth_$(PNR_UNIT))
+pnr_work = $(PNR_DIR)/$(PNR_UNIT)_$(1)
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(PNR_UNIT)_$(1)/base
+pnr_reports = $(call pnr_work,$(1))/reports/asap7/$(PNR_UNIT)_$(1)/base
 
 pnr: FORCE
 	@failed=""; \
-	for build in $(PNR_BUILD); do \
-		$(MAKE) --no-print-directory pnr-synth-$$build || { failed="$$failed synthesis-$$build"; continue; }; \
-		$(MAKE) --no-print-directory pnr-layout-$$build || { failed="$$failed layout-$$build"; continue; }; \
-		$(MAKE) --no-print-directory pnr-check-$$build || failed="$$failed check-$$build"; \
-		$(MAKE) --no-print-directory pnr-equiv-$$build || failed="$$failed equivalence-$$build"; \
-	done; \
-	$(if $(filter $(TOP),$(PNR_TOP)),$(MAKE) --no-print-directory pnr-gates || failed="$$failed gates";) \
+	for build in $(PNR_BUILD); do for unit in $(PNR_TOP); do \
+		$(MAKE) --no-print-directory pnr-unit-$$build PNR_UNIT=$$unit || failed="$$failed $$unit-$$build"; \
+	done; done; \
+	$(MAKE) --no-print-directory pnr-gates || failed="$$failed gates"; \
 	if [ -n "$$failed" ]; then echo "make pnr failed:$$failed"; exit 1; fi; \
-	echo "make pnr passed"
+	echo "make pnr passed: $(PNR_TOP) ($(PNR_BUILD)) and the gate-level tests"
+
+# One unit of a build: synthesis, layout, report check and equivalence
+pnr-unit-%: FORCE
+	@echo "== $(PNR_UNIT) ($*)"
+	@failed=""; \
+	$(MAKE) --no-print-directory pnr-synth-$* || failed="synthesis"; \
+	if [ -z "$$failed" ]; then \
+		$(MAKE) --no-print-directory pnr-layout-$* || failed="layout"; fi; \
+	if [ -z "$$failed" ]; then \
+		$(MAKE) --no-print-directory pnr-check-$* || failed="check"; \
+		$(MAKE) --no-print-directory pnr-equiv-$* || failed="$$failed equivalence"; fi; \
+	if [ -n "$$failed" ]; then echo "$(PNR_UNIT) ($*) failed: $$failed"; exit 1; fi; \
+	echo "$(PNR_UNIT) ($*) passed"
 
 pnr-synth-%: FORCE
 ifeq ($(PNR_SYNTH),yes)
-	@$(MAKE) --no-print-directory synth-netlist-$* TOP=$(PNR_TOP) SYNTH_DIR=$(PNR_SYNTH_DIR)
+	@$(MAKE) --no-print-directory synth-netlist-$* TOP=$(PNR_UNIT) SYNTH_DIR=$(PNR_SYNTH_DIR)
 else
-	@[ -f $(PNR_SYNTH_DIR)/$*/$(PNR_TOP).v ] || { echo "no netlist of $* in $(PNR_SYNTH_DIR)/$*"; exit 1; }
+	@[ -f $(PNR_SYNTH_DIR)/$*/$(PNR_UNIT).v ] || { echo "no netlist of $* in $(PNR_SYNTH_DIR)/$*"; exit 1; }
 endif
 
 # Synthesis alone, without the check of its timing, which make synth makes
@@ -444,13 +459,13 @@ synth-netlist-%: FORCE
 pnr-layout-%: FORCE
 	rm -rf $(call pnr_work,$*)
 	@mkdir -p $(call pnr_work,$*)
-	$(call place_and_route,$*,$(call pnr_work,$*),$(PNR_SYNTH_DIR)/$*/$(PNR_TOP).v,$(call pnr_results,$*),$(PNR_TOP))
+	$(call place_and_route,$*,$(call pnr_work,$*),$(PNR_SYNTH_DIR)/$*/$(PNR_UNIT).v,$(call pnr_results,$*),$(PNR_UNIT))
 
 pnr-check-%: FORCE
 	python3 syn/check_layout.py $(call pnr_reports,$*)/6_layout_summary.rpt
 
 pnr-equiv-%: FORCE
-	$(call check_equivalence,$*,$(call pnr_work,$*)/equivalence,$(call pnr_results,$*)/6_final.v,$(PNR_SYNTH_DIR)/$*/stages,$(PNR_TOP))
+	$(call check_equivalence,$*,$(call pnr_work,$*)/equivalence,$(call pnr_results,$*)/6_final.v,$(PNR_SYNTH_DIR)/$*/stages,$(PNR_UNIT))
 
 # GATE-LEVEL TESTS
 # The synthesized netlist of the small build runs from X: the reset test
@@ -469,7 +484,7 @@ gates_smoke_small.plusargs := +test=tb_top_smoke
 GATE_SEED := 1
 
 pnr-gates: FORCE
-	$(if $(filter $(GATE_BUILD),$(PNR_BUILD)),,@$(MAKE) --no-print-directory synth-netlist-$(GATE_BUILD))
+	$(if $(and $(filter $(GATE_BUILD),$(PNR_BUILD)),$(filter $(TOP),$(PNR_TOP)),$(filter yes,$(PNR_SYNTH))),,@$(MAKE) --no-print-directory synth-netlist-$(GATE_BUILD) TOP=$(TOP))
 	@[ -f $(GATE_NETLIST) ] || { echo "no netlist of $(GATE_BUILD) in $(SYNTH_DIR)/$(GATE_BUILD)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@failed=0; for test in $(GATE_TESTS); do \
