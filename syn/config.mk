@@ -42,6 +42,14 @@ export HOLD_SLACK_MARGIN = 15
 # buffered the reset tree.
 export PRE_CTS_TCL = $(SYN_DIR)layout_time_resets.tcl
 
+# PINS
+# The crossbar is bound by its pins (6,906), not by its cells. At every
+# second track of M4 and M5 the die that its cells need has about 4,150 pin
+# positions, so its pins take every track.
+ifeq ($(PNR_TOP),ihn_xbar)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_summary.tcl
 
