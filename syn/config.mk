@@ -50,6 +50,12 @@ ifeq ($(PNR_TOP),ihn_xbar)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# HOLD REPAIR
+# A second hold repair follows the flow's own, which stops at a buffer count
+# of a fifth of the instances. ihn_decide needed more than that for its
+# outputs driven straight from flops.
+export POST_CTS_TCL = $(SYN_DIR)layout_hold_repair.tcl
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_summary.tcl
 
