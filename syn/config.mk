@@ -51,9 +51,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # HOLD REPAIR
-# A second hold repair follows the flow's own, which stops at a buffer count
-# of a fifth of the instances. ihn_decide needed more than that for its
-# outputs driven straight from flops.
+# A unit's own clock tree reaches its flops well before the insertion delay
+# that the ports are timed with, so every output driven straight from a flop
+# needs buffers at the fast corner. In a small unit with many such outputs
+# (ihn_decide) that is more than the fifth of the instances at which the
+# flow's repair stops, so a second repair with a larger allowance follows it.
 export POST_CTS_TCL = $(SYN_DIR)layout_hold_repair.tcl
 
 # REPORTS

@@ -1,9 +1,6 @@
-# Second hold repair after the clock tree, with a larger buffer allowance.
-# The flow's own repair stops once its hold buffers reach a fifth of the
-# instances. A small unit with many outputs straight from flops can need more,
-# because its own clock tree is shorter than the insertion delay that the port
-# budget assumes. Only ends that still miss the hold margin get buffers, and
-# setup is kept.
+# The flow's own hold repair stops once its buffers reach a fifth of the
+# instances, which left the outputs of a small unit short of the margin. This
+# second pass buffers only the ends that still miss it, and keeps setup.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 50 -verbose
 
 # LEGALIZE
