@@ -67,6 +67,15 @@ set_design_rules -same_polarity
 
 read_sdc $sdc
 
+# The timing that make synth checks (report_checks) takes the netlist as
+# written, with wires by fan-out, while synthesis steers by its estimate of
+# the layout, which counts on layout to rebuild the buffer trees of wide nets
+# and so leaves weak drivers on them. Synthesis therefore builds those trees
+# itself (hand_over 0, pin_trees 4) and aims at 80 % of the period. This
+# tightens what synthesis builds for, and the check still times the full
+# period of the SDC.
+set_layout_estimate -figures {aim 0.80 hand_over 0 pin_trees 4}
+
 # The inner stages guide the equivalence check of the routed netlist, and
 # leave the netlist as it is.
 synthesize -stages $out_dir/stages
