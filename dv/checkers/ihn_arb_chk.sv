@@ -72,6 +72,7 @@ module ihn_arb_chk
     input port_vec_t                              port_valid,
     input logic                                   alloc_free,
     input set_t                                   rerun_set,
+    input logic                                   rerun_clear,
     input logic      [PORT_W-1:0]                 event_port_q,
     input qos_t                                   event_class_q
 );
@@ -263,6 +264,23 @@ module ihn_arb_chk
   a_op_valid :
   assert property (arb_sf_op_s0.valid == (arb_trk_alloc_valid || arb_trk_rerun_ready
                    || arb_regs_dbg_ack || arb_regs_lost_clr_ack || sweep_go))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // The offered tracker's interlock, with s2 to s5 taken from its earlier s1
+  // compares, is the interlock against every stage and the sweep's window
+  a_rerun_clear :
+  assert property (trk_arb_rerun_valid && init_done_q
+                   |-> rerun_clear == !((sf_op_s1.valid && sf_op_s1.set == rerun_set)
+                   || (sf_op_s2.valid && sf_op_s2.set == rerun_set)
+                   || (sf_op_s3.valid && sf_op_s3.set == rerun_set)
+                   || (sf_op_s4.valid && sf_op_s4.set == rerun_set)
+                   || (sf_op_s5.valid && sf_op_s5.set == rerun_set)
+                   || (sweep_pending && (rerun_set == sweep_window[0]
+                   || rerun_set == sweep_window[1] || rerun_set == sweep_window[2]
+                   || rerun_set == sweep_window[3] || rerun_set == sweep_window[4]))))
   else begin
     failures++;
     $error;

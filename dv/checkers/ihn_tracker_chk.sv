@@ -148,6 +148,12 @@ module ihn_tracker_chk
   // tag, and a COMP_ACK goes to the table or to a tracker, never both.
   a_one_ack_per_tag :
   assert property ((entry_ack_wait & ack_hold) == '0);
+  // The picks read the hold a cycle late, so it must never rise under a send
+  // or a GRANT that is already picked
+  a_send_not_held :
+  assert property (trk_dp_send_valid |-> !ack_hold[SLOT_W'(trk_dp_send.trk)]);
+  a_grant_not_held :
+  assert property (rsp_any && (flow_rsp.kind == RSPO_GRANT) |-> !ack_hold[rsp_pick]);
   for (genvar port = 0; port < NUM_CPORTS; port++) begin : g_ack
     a_ack_routed_once :
     assert property (!(ack_ok[port] && haz_trk_ack_hit[port]));

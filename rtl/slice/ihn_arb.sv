@@ -180,11 +180,32 @@ module ihn_arb
   trk_slot_t            rerun_slot;
   set_t [NUM_TRK-1:0]   trk_set_q;  // set of each tracker's request
   logic [NUM_TRK-1:0]   trk_clear;
+  logic [NUM_TRK-1:0]   trk_in_s1;
+  logic [NUM_TRK-1:0]   trk_alloc_here;
+  logic [NUM_TRK-1:0][NUM_STAGES-2:0] trk_seen_q;  // bit k: the set is in s(k+2)
 
+  // The pipeline moves every cycle, so s2 to s5 hold the ops that were in s1
+  // in the four cycles before, and each tracker keeps its s1 compares of those
+  // cycles. Only s1 and the sweep's window are compared in the cycle of the
+  // offer. An allocated tracker reads busy in all four until its own op has
+  // passed them, which blocks it in those cycles anyway.
   always_comb begin
     for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
-      trk_clear[trk] = !set_in_flight(trk_set_q[trk], stage_valid, stage_set)
+      trk_in_s1[trk] = stage_valid[0] && (stage_set[0] == trk_set_q[trk]);
+      trk_clear[trk] = !trk_in_s1[trk] && (trk_seen_q[trk] == '0)
           && !set_ahead_of_sweep(trk_set_q[trk], sweep_pending, sweep_window);
+    end
+  end
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk_seen
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trk_seen_q[trk] <= '0;
+      end else if (trk_alloc_here[trk]) begin
+        trk_seen_q[trk] <= '1;
+      end else begin
+        trk_seen_q[trk] <= {trk_seen_q[trk][NUM_STAGES-3:0], trk_in_s1[trk]};
+      end
     end
   end
 
@@ -518,14 +539,12 @@ module ihn_arb
   assign arb_regs_lost_clr_ack = clr_go;
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk_set
-    logic set_en;
-
-    assign set_en = port_alloc_go && (alloc_pick == trk_slot_t'(trk));
+    assign trk_alloc_here[trk] = port_alloc_go && (alloc_pick == trk_slot_t'(trk));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         trk_set_q[trk] <= '0;
-      end else if (set_en) begin
+      end else if (trk_alloc_here[trk]) begin
         trk_set_q[trk] <= port_op.set;
       end
     end

@@ -217,9 +217,24 @@ module ihn_tracker
   // the messages that a COMP_ACK answers, so that one port never owes two
   // COMP_ACKs under one home tag.
   port_vec_t               rsp_room;
+  port_vec_t               send_room;
   logic      [NUM_TRK-1:0] send_ready;
   logic      [NUM_TRK-1:0] rsp_ready;
   logic      [NUM_TRK-1:0] ack_hold;
+  logic      [NUM_TRK-1:0] pick_hold;
+  trk_vec_t                ack_held_q;
+
+  // The send and response picks read the hold a cycle late, which keeps the
+  // hazard unit's register off the paths to the send and write-mode outputs.
+  // The hold rises two cycles after a move, long before a reused index can
+  // have a send or a GRANT, and a late fall holds them for one more cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_held_q <= '0;
+    end else begin
+      ack_held_q <= haz_trk_ack_held;
+    end
+  end
 
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_room
     port_idx_t send_port;
@@ -228,13 +243,14 @@ module ihn_tracker
     assign send_port = entry_send_req[trk].port;
     assign rsp_port = entry_req[trk].src;
     assign ack_hold[trk] = haz_trk_ack_held[trk] && (rsp_port < port_idx_t'(NUM_CPORTS));
-    assign send_ready[trk] = entry_send[trk] && !ack_hold[trk] && port_in_range(
+    assign pick_hold[trk] = ack_held_q[trk] && (rsp_port < port_idx_t'(NUM_CPORTS));
+    assign send_ready[trk] = entry_send[trk] && !pick_hold[trk] && port_in_range(
         send_port
-    ) && dp_trk_send_ready[PORT_SEL_W'(send_port)];
+    ) && send_room[PORT_SEL_W'(send_port)];
     assign rsp_ready[trk] = entry_rsp[trk] && port_in_range(
         rsp_port
     ) && rsp_room[PORT_SEL_W'(rsp_port)]
-        && !(ack_hold[trk] && (entry_rsp_req[trk].kind == RSPO_GRANT));
+        && !(pick_hold[trk] && (entry_rsp_req[trk].kind == RSPO_GRANT));
   end
 
   // ARBITERS
@@ -242,6 +258,7 @@ module ihn_tracker
   logic      [NUM_TRK-1:0] rerun_grant;  // the held offer takes precedence, so the index is used
   logic      [NUM_TRK-1:0] snp_grant;
   logic      [NUM_TRK-1:0] wr_grant;
+  logic      [NUM_TRK-1:0] send_grant;  // the offer is held by its index
   // verilator lint_on UNUSEDSIGNAL
   trk_slot_t               rerun_pick;
   logic                    rerun_any;
@@ -255,7 +272,6 @@ module ihn_tracker
   trk_slot_t               wr_pick;
   logic                    wr_any;
   logic                    wr_taken;
-  logic      [NUM_TRK-1:0] send_grant;
   trk_slot_t               send_pick;
   logic                    send_any;
   logic      [NUM_TRK-1:0] rsp_grant;
@@ -310,17 +326,31 @@ module ihn_tracker
       .grant_valid(snp_any)
   );
 
-  ihn_rr_arb #(
+  // The memory read is picked by the grouped search, because its index reads
+  // the line out of the CAM on the way into the AR queue in the same cycle. The
+  // order is the round robin of the other picks.
+  logic [NUM_TRK-1:0] rd_above_q;  // trackers after the last read taken
+  logic [NUM_TRK-1:0] rd_above_d;
+
+  ihn_rr_pick #(
       .N(NUM_TRK)
-  ) u_rd_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_rd),
-      .advance    (rd_any),
-      .grant      (rd_grant),
-      .grant_idx  (rd_pick),
-      .grant_valid(rd_any)
+  ) u_rd_pick (
+      .req   (entry_rd),
+      .above (rd_above_q),
+      .found (rd_any),
+      .idx   (rd_pick),
+      .onehot(rd_grant)
   );
+
+  assign rd_above_d = ~(rd_grant | (rd_grant - NUM_TRK'(1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_above_q <= '1;
+    end else if (rd_any) begin
+      rd_above_q <= rd_above_d;
+    end
+  end
 
   ihn_rr_arb #(
       .N(NUM_TRK)
@@ -463,8 +493,45 @@ module ihn_tracker
     end
   end
 
-  assign trk_dp_send_valid = send_any;
-  assign trk_dp_send = entry_send_req[send_pick];
+  // SEND OFFER
+  // The send is picked a cycle ahead into flops, so the data path's ready
+  // reaches only the pick. The pick leaves out the port of the send on offer,
+  // whose queue may fill with it, so every offer finds room in its queue.
+  logic                    send_offer_q;
+  trk_slot_t               send_offer_idx_q;
+  port_vec_t               send_offer_port;
+  logic      [NUM_TRK-1:0] send_taken;
+
+  assign trk_dp_send_valid = send_offer_q && entry_send[send_offer_idx_q];
+  assign trk_dp_send = entry_send_req[send_offer_idx_q];
+
+  always_comb begin
+    send_offer_port = '0;
+    if (send_offer_q && port_in_range(trk_dp_send.port)) begin
+      send_offer_port[PORT_SEL_W'(trk_dp_send.port)] = 1'b1;
+    end
+  end
+
+  assign send_room = dp_trk_send_ready & ~send_offer_port;
+
+  for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_send_taken
+    assign send_taken[trk] = send_offer_q && (send_offer_idx_q == trk_slot_t'(trk))
+        && entry_send[trk];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_offer_q <= 1'b0;
+    end else begin
+      send_offer_q <= send_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_any) begin
+      send_offer_idx_q <= send_pick;
+    end
+  end
 
   // Forward flag and send record of the tracker whose memory data is in r1
   assign trk_dp_fwd_ok = entry_fwd_ok[trk_slot(dp_trk_fwd_trk)]
@@ -827,7 +894,7 @@ module ihn_tracker
         .wr_cfg         (entry_wr_cfg[trk]),
         .send_req_valid (entry_send[trk]),
         .send_req       (entry_send_req[trk]),
-        .send_taken     (send_grant[trk]),
+        .send_taken     (send_taken[trk]),
         .send_done_valid(dp_trk_send_done_valid && (dp_trk_send_done_idx == trk_idx_t'(trk))),
         .fwd_ok         (entry_fwd_ok[trk]),
         .send_fwd_valid (dp_trk_fwd_done_valid && (dp_trk_fwd_done_idx == trk_idx_t'(trk))),
