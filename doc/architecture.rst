@@ -414,8 +414,14 @@ class, which is cut by a register after two of its levels. The woken request
 that the tracker unit offers (``trk_arb_rerun_valid``, its index and request)
 is not registered yet. The arbiter therefore keeps the set of every
 tracker's request from its allocation, because a woken or replayed request
-keeps its line, and it compares every tracker's set with the sets in s1 to
-s5 and the sweep's window from registers. The offered index then selects
+keeps its line, and it compares every tracker's set with the set in s1 and
+the sweep's window from registers. The pipeline moves in every cycle, so s2
+to s5 hold the ops that were in s1 in the four cycles before. Each tracker
+keeps its s1 compares of those four cycles in a shift register, which is set
+whole at its allocation. That blocks nothing that the tracker's own op, then
+in s1 to s4, would not block as well. The compares against s2 to s5 then
+stay off the offer's path, and there are a fifth as many of them as with a
+compare per tracker and stage. The offered index then selects
 one interlock flag and one set, and neither the offered request nor a
 compare lies on the path from a tracker entry through the rerun choice to
 the filter RAMs' read registers. That path still holds the tracker unit's
@@ -741,7 +747,12 @@ due at once. While an unacknowledged table entry names tracker ``n``, tracker
 ``n`` therefore holds back every message that a COMP_ACK would answer (a
 data send from the buffers, a forward from R and a GRANT), and only those.
 The hold comes from ``haz_trk_ack_held``, a registered vector of the
-tracker indices named by unacknowledged entries. Without it, a requester that
+tracker indices named by unacknowledged entries. The tracker unit's send and
+response picks read it registered once more, so that it reaches neither the
+send nor the write mode in the cycle it changes. It rises two cycles after a
+move, and a reused index cannot have a send or a GRANT that soon, so the
+later copy only holds such a message one cycle longer after the COMP_ACK.
+The forward check reads it unregistered. Without it, a requester that
 received the new GRANT of tracker ``n`` (on RSP) before the old line's data
 (on DAT) could acknowledge the GRANT first, and the old line would be
 released while its data was still on the way. The hold lasts at most one
@@ -789,6 +800,22 @@ one is taken, changed the order of the reruns enough that ``slice_flows``
 seed 1 failed the arbiter checker's admission bound in its hot-set phase
 (see the known issues), so it is not merged. The free vector given to the
 arbiter is the trackers' valid flops.
+
+The send to the data path is picked a cycle ahead into a register that
+holds the tracker index, and the data path's send ready reaches only that
+pick. An offer goes out while its tracker still wants the send, and its
+record is read from the tracker by the registered index, because a link loss
+can take the snoop data away between the pick and the offer. The pick leaves
+out the port of the send on offer, since that send may fill the port's
+queue, so every offer finds room and is taken in its cycle. A port thus gets
+at most one send every other cycle. Its queue empties no faster, because an
+engine takes a port's next line only after both beats of the last one are
+read, and a send leaves one cycle after it is ready.
+
+The memory read is picked by the grouped search of ``ihn_rr_pick``, in the
+same round-robin order as the other picks, because its index reads the line
+out of the pending-line CAM on the way into the memory interface's AR queue
+in the same cycle.
 
 The snoop engine takes a tracker index, a canonical snoop and a target vector,
 registers the snoops to every target in one cycle and collects the answers

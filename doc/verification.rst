@@ -2867,322 +2867,38 @@ Failing tests and missed targets:
   in the split queue, its entry was taken by the next AR, and the stale
   number split that burst a second time. The read side now counts such a
   burst as split only once it has left the split queue.
-* The 575 MHz target at synthesis (``make synth``, slow corner, setup). The
-  second attempt ended at -243 ps on the large build, with the worst paths in
-  the read side of the I/O bridge, the memory interface (-279 ps from
-  ``mem_hn_ar_ready`` into the pending reads) and the register block (-217 ps
-  from ``apb_hn_paddr`` into the setup-phase read data), and at -714 ps on the
-  small build, where the synthesis estimate also missed by 243 ps on stage a1
-  of the atomic ALU. The third attempt registered or split every failing path
-  that synthesis showed in these units:
-
-  - memory interface: every AXI channel is registered at its edge (see the
-    memory interface in the architecture), and the pending reads are picked
-    in groups of 16 trackers with the round-robin pointer in a flop
-  - register block: the APB read data comes from the setup-phase decode in
-    the access phase, a write lands a cycle after its access, the slices'
-    status, the port request and I/O events and the error records' events
-    are registered once, the debug answer is registered before its capture,
-    and the error counters saturate on a carry found beside their add
-  - I/O bridge: AR is registered at its edge, the head burst is fetched a
-    cycle before it is split, the issue pick searches groups of 16 slots,
-    the line change of the R beat is kept in a flop, and the stage and queue
-    registers that held constants are gone
-  - data path: the line-buffer address of every port's head is formed beside
-    the send pick, and the forward check is made per port
-  - atomic ALU: stage a1 adds and compares 16-bit chunks
-
-  Each unit synthesized alone (``make synth-large TOP=unit
-  SYNTH_DIR=build/synth_unit`` and ``synth-small``), with the block's port
-  budget of 30 % of the period on the unit's own ports:
-
-  .. list-table::
-     :header-rows: 1
-     :widths: 22 10 16 16 14
-
-     * - unit
-       - build
-       - worst setup slack (ps)
-       - failing endpoints
-       - cells
-     * - ``ihn_memif``
-       - large
-       - 30.2
-       - 0
-       - 36,585
-     * - ``ihn_memif``
-       - small
-       - 48.9
-       - 0
-       - 21,677
-     * - ``ihn_regs`` (*)
-       - large
-       - 64.2
-       - 0
-       - 18,983
-     * - ``ihn_regs`` (*)
-       - small
-       - 26.5
-       - 0
-       - 9,278
-     * - ``ihn_iobridge``
-       - large
-       - 26.0
-       - 0
-       - 160,498
-     * - ``ihn_iobridge``
-       - small
-       - 15.5 (*)
-       - 0
-       - 160,108
-     * - ``ihn_datapath``
-       - large
-       - -10.3
-       - 48
-       - 71,849
-     * - ``ihn_datapath``
-       - small
-       - 134.4
-       - 0
-       - 42,545
-     * - ``ihn_amo_alu``
-       - both
-       - 439.2
-       - 0
-       - 2,997
-
-  (*) ``ihn_iobridge`` small: measured before the bridge's request queue kept
-  its operation in one bit, the last change to the bridge. ``ihn_regs``:
-  measured after the fixes of design review rows R7-1 and R7-2 (``make
-  synth-large TOP=ihn_regs SYNTH_DIR=build/synth_regs`` and
-  ``synth-small``), on the design that holds the other units' timing fixes
-  but not the bridge's.
-
-  The data path's large build misses by 10.3 ps on 48 endpoints, all the read
-  address pins of the line buffer's macros, from a send queue's read pointer
-  through the send pick. The last gate drives the same address pin of all 8
-  macros of the line buffer, 293 ps of the path before any buffering. Layout
-  buffers that net, but the data path has not been laid out, so whether the
-  miss closes there is not known. An earlier run of
-  the same unit, before the forward check was made per port, gave 37.7 ps.
-
-  The small build was synthesized on the design that holds these fixes, the
-  bridge's timing changes and the memory interface's registered write line
-  (``make synth SYNTH_BUILD=small``): worst setup slack -330.4 ps, total
-  -90,302 ps over 1,956 of 133,434 endpoints, 547,812 cells, 112,379 flops
-  and 168 macros in 122,492 um2 (45,498 um2 of it macros). The worst paths
-  run in the write side of the I/O bridge, from ``u_wr.slot_busy_q`` into
-  ``u_wr.entry_slot_q`` (-330.4 ps) and into the write address pins of its
-  data macros (-223.6 ps), and in the memory interface, from ``rd_pend_q``
-  back into ``rd_pend_q`` (-233.0 ps), a path that the memory interface
-  alone meets. Of the 200 worst endpoints, 102 are in the bridge's write
-  side, 55 in ``ihn_tracker``, 31 in ``ihn_memif``, 6 in ``ihn_hazard`` and
-  3 in ``ihn_datapath``. An earlier run of the same build, before the
-  bridge's changes were merged (-196.5 ps), had 136 of its 200 worst
-  endpoints in the memory interface's write line slots, loaded from a
-  tracker entry through the write pick (-133 ps). The line is now recorded
-  a cycle after the request, and those endpoints are gone. Synthesis finds
-  2,283 register bits constant in this build. The large build, on the same
-  design (``make synth SYNTH_BUILD=large``), misses by -416.7 ps, total
-  -839,497 ps over 18,726 of 424,977 endpoints, with 1,753,570 cells,
-  351,382 flops and 624 macros in 418,744 um2 (170,984 um2 of it macros).
-  Its 200 worst endpoints all lie in the bridge's ``u_wr.entry_slot_q``,
-  from ``u_wr.slot_busy_q``. Synthesis finds 4,612 register bits constant
-  in it. The constant bits were traced by unit (the memory interface's
-  queues and the data path's queues hold tracker and port bits that are
-  constant per slice, the status register has 25 bits that no slice sets,
-  and the filter's write stage, the bridge, the snoop and response queues
-  and the adapter hold the rest) and none was removed.
-
-  The final design (the bridge's data slot per write entry, the tracker
-  request store, the arbiter's kept sets) was synthesized for the small
-  build only (``make synth SYNTH_BUILD=small``): worst setup slack
-  -498.2 ps, total -123,516 ps over 1,167 of 125,585 endpoints, 517,339
-  cells, 104,346 flops and 170 macros in 118,847 um2 (45,956 um2 of it
-  macros). All of its 200 worst endpoints lie in the bridge's write issue
-  logic (``u_wr.u_issue.wait_q``, ``issued_q`` and ``tail_q``), from the
-  entry busy flags ``u_wr.entry_busy_q``, the path that the bridge alone
-  misses by 344 ps. The clock is missed on both builds after more than two
-  attempts.
-
-  A fourth attempt took the paths of that run apart: the bridge's free
-  write entry is picked a cycle ahead in groups of 16, a closed line is
-  written to its entry in a close stage, the line end comes from the
-  beat's low address bits and ``WREADY`` reads a room register (the write
-  side alone now meets with 70.9 ps to spare); the memory interface keeps
-  the mask of its pending pick in a register; the tracker pool registers
-  its class floors, whose sums of the register block's reserves were the
-  large build's worst path (-209.0 ps) in a run between these changes.
-  The final design of this work (with R interleaving and the tracker's beat
-  claims as well) gives, by ``make synth SYNTH_BUILD=small``, a worst setup
-  slack of -142.2 ps, total -21,240 ps over 876 of 126,547 endpoints,
-  527,705 cells, 105,308 flops and 170 macros in 119,569 um2 (45,956 um2
-  of it macros). Its worst paths run from the AXI input ``io_hn_aw`` of
-  the I/O port through the bridge's rule check into its status register
-  (-142.2 ps, the 10 worst endpoints), an input that is not registered at
-  the block's edge, and from the snoop engine's collection registers into
-  the tracker entries (-95.7 ps). By ``make synth SYNTH_BUILD=large`` it
-  gives -210.2 ps, total -764,185 ps over 18,228 of 406,583 endpoints,
-  1,702,546 cells, 332,620 flops and 628 macros in 412,203 um2
-  (171,901 um2 of it macros), with the worst paths from a tracker entry's
-  state through the read request into the memory interface's line
-  registers (``rd_line_q``). The filter's read address from the sweep
-  window (-62.6 ps in a run of the small build) is open: registering the
-  filter's RAM reads on s1 took it out on the small build but made the s1
-  set bits drive every macro of the large build (-213 ps on 29,970
-  endpoints), and that change was not kept. Runs of different RTL move the
-  slack of untouched units by 30 to 50 ps, so a single run measures a
-  local fix only roughly.
-
-  On the present RTL ``make synth SYNTH_BUILD=small`` gives -126.9 ps,
-  total -36,553 ps over 1,292 of 127,492 endpoints, 539,962 cells, 106,249
-  flops and 170 macros in 121,142 um2, and ``make synth SYNTH_BUILD=large``
-  gives -201.1 ps, total -700,371 ps over 17,338 of 410,247 endpoints,
-  1,756,083 cells, 336,276 flops and 628 macros in 418,044 um2. The small
-  build's worst paths run from one tracker entry's state register into
-  another's (-126.9 to -113.0 ps) and from the snoop engine's collection
-  registers into the tracker entries' claim registers (about -102 ps). The
-  large build's run from the snoop engine's expected-answer register
-  (``expect_q``) into its done round robin (-201.1 ps), from a tracker
-  entry's state register into the memory interface's read address queue
-  (-192.2 ps), and from the register block's address decode into a
-  caching port's retry counter (-180.8 ps). The data path now hands the
-  inbound beat's tracker to the tracker entries as a one-hot register,
-  which took the large build's former worst paths (from the inbound beat
-  register ``in_beat_i4_q`` into the tracker entries' state, -335.9 ps
-  before it) out of its 200 worst. In those paths an inverter that drove
-  19 pins and 54 fF with a 769 ps slew, and the gate behind it, took
-  575 ps. The report times the wires by fan-out alone, while synthesis's
-  own estimate of the layout meets the clock on both builds (by 36 ps on
-  the small and 7 ps on the large). Each change of the text moves the
-  worst figure by tens of picoseconds on paths that it does not touch. On
-  the small build the same flow gave -144.5 ps before the arbiter's rework
-  and -136.9 ps after it, and three changes that were tried and not kept
-  gave -165.6 ps (the I/O bridge's re-send pick split into two searches,
-  whose own path went from -144.5 to -32.3 ps), -178.3 ps (a further
-  rework of the arbiter) and -194.2 ps (a one-hot of the tracker for the
-  check in i3 as well, with the large build at -209.3 ps), each worst
-  from paths the change did not touch or from the crossbar's request
-  queue through the arbiter into the filter's read address. The bridge's
-  re-send pick and the check in i3 are therefore as before. The large
-  build has 934 more failing endpoints than before the one-hot, with a
-  lower total.
-  The read request path was not registered.
-
-  With the comp-ack table the trackers' victim snoop offer comes from
-  registers and is picked from a registered copy of the ready flags, which
-  takes the ``ctl_q`` to ``u_snp_arb`` mask path out (-221 ps). The rerun
-  offer into s0 (-228 ps large, -714 ps small) is still picked in the cycle
-  it is offered, because a registered offer failed ``slice_flows`` seed 1
-  (see the architecture's trackers). Synthesis was not run again after
-  these changes.
-
-  The small build misses by more, and there the synthesis estimate too
-  misses the clock, by 243 ps on the atomic ALU. Its worst path runs from a tracker entry through the s0
-  arbitration to a read address register of a filter RAM (-714 ps), followed
-  by the I/O bridge (-665 ps), ``ihn_arb`` (-635 ps), ``ihn_tracker``
-  (-582 ps) and the register block's debug capture, whose enable comes from
-  the slice's debug acknowledge in the s0 cycle (-535 ps). An earlier run of
-  this attempt, with the filter changes but before the register block
-  change, reached -296 ps on the small build with an estimate that met the
-  clock, and one after the register block change but before the last change
-  to the RAM wrapper gave -637 ps, so the small build's figure moves by some
-  400 ps from run to run with small changes of the RTL. Synthesis joins the read
-  address registers of one row across the 17 RAMs of a slice, since they hold
-  the same address, so each drives the same pin of 17 macros, from a flop
-  with the whole cycle to spare. The write registers stay one per row and
-  RAM, because each loads only with its own write enable. Only place and
-  route can tell which of these paths remain.
-
-  The I/O bridge was reworked after that run and synthesized alone (``make
-  synth-large TOP=ihn_iobridge SYNTH_DIR=build/synth_iob``, large build, slow
-  corner). Its worst setup slack is -83 ps, -304 ps in total over 10 of
-  32,232 endpoints, and synthesis's estimate of the layout meets the clock
-  with 16 ps to spare. The paths from ``r_slot_q`` into the read burst
-  registers and from the retried-request types into the credit count are
-  gone. The failing paths run from the split queue's read pointer through
-  the head burst's AX fields and its line count into ``split_left`` (-83 to
-  -37 ps), and from the issue stage's ready slots through the 128-way pick
-  into ``issue_idx_q`` (-46 to -23 ps). Earlier states of the rework gave
-  between -171 ps and -87 ps, with other paths on top. The run applies the
-  block's port budget of 30 % of the period to the bridge's own ports, which
-  inside the block face flops of the crossbar and the port wires. The whole
-  block has not been synthesized again.
-
-* The whole builds are not laid out. ``make pnr`` on the whole small build
-  (477,692 cells after synthesis) was stopped by the machine's
-  out-of-memory killer three times in global placement, at 2.3 to 3.8 GB,
-  while the other jobs of the machine held the rest of its 24 GB, and the
-  third try had taken 24 minutes to reach overflow 0.18. The large build was
-  not tried. Units of the small build are laid out instead, with the same
-  config and SDC (``make pnr PNR_TOP=unit``): so far ``ihn_tracker``,
-  ``ihn_arb``, ``ihn_memif``, ``ihn_sf``, ``ihn_hazard``, ``ihn_decide``,
-  ``ihn_snoop``, ``ihn_regs``, ``ihn_cport`` (port 0) and ``ihn_iobridge``
-  (port 0). The crossbar and the data path, and every unit of the large
-  build, are not laid out yet. A unit laid out alone takes 30 % of the period at each of
-  its ports, which no slice-level budget has set, so its figures do not
-  stand for the whole top.
-* Every unit named above is laid out at the present RTL and config (see the
-  README's Layout for the commit of each run). A unit laid out alone has a
-  clock tree of its own, which reaches its flops about 70 ps after the clock
-  pin at the fast corner, while the layout SDC's virtual clock assumes
-  150 ps for the partner at every port. Outputs driven straight from a flop
-  therefore see their minimum output delay uncovered by up to 80 ps less the
-  flop's own delay. The flow repairs hold once, after the clock tree, with a
-  margin of 15 ps, and the extracted tree comes out 1 to 2 ps faster per
-  stage than its estimate there (7.4 ps at the worst output of
-  ``ihn_cport``). The margin is what closes hold on those outputs: the
-  outputs of ``ihn_cport``, ``ihn_arb``, ``ihn_regs`` and ``ihn_snoop``
-  keep 4.9 to 8.9 ps at the fast corner, so a netlist whose tree comes out
-  more than about 15 ps faster than its estimate would miss again.
-* ``ihn_tracker`` misses setup by 67.5 ps at the slow corner (-874.3 ps
-  total over 42 endpoints, ``make pnr PNR_BUILD=small
-  PNR_TOP=ihn_tracker``). The failing paths run from the input
-  ``dp_trk_send_ready`` to the outputs ``trk_dp_send`` (-67.5 ps at worst)
-  and from ``haz_trk_ack_held`` to ``trk_dp_wr_cfg_valid`` (-41.8 ps),
-  input to output through the unit with 30 % of the period at each end. In
-  the whole top these are paths from the data path and the hazard unit
-  through the tracker and back, whose real budget only a layout of the
-  slice can give. The same paths missed by 48.3 ps before the inbound
-  beat's tracker came as a one-hot, which did not change them. Selecting
-  the send by the one-hot grant in place of its index gave -46.8 ps, but
-  made the small build's synthesis miss by 179.0 ps, and was not kept.
-  Hold is met at the fast corner with 13.5 ps.
-* ``ihn_arb`` misses setup by 0.9 ps at the slow corner (-1.7 ps total over
-  3 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_arb``), on paths from
-  the request inputs to the s0 operation ``arb_sf_op_s0``, input to output
-  through the unit. The unit's port budget gives every input 30 % of the
-  period, while in the top the requests come from the crossbar's queues and
-  the s0 operation goes to the filter's read address registers, so the
-  unit's figure does not rank changes of this path for the top: a further
-  rework of the arbiter met the unit's setup with 17.9 ps but made the
-  small build's synthesis miss by 178.3 ps through the same path, with the
-  arbiter some 30 % larger, and it was not kept.
-* ``ihn_decide`` misses hold at the fast corner by 11.1 ps (-414.1 ps total
-  over 46 endpoints, ``make pnr PNR_BUILD=small PNR_TOP=ihn_decide``), on
-  the outputs ``dec_trk_start_s5`` driven straight from ``start_q``. The
-  hold repair after the clock tree stopped at its buffer limit of 276
-  buffers, which the flow sets from the unit's cell count, with hold still
-  short of its margin. Setup is met at both corners.
-* ``ihn_sf`` does not route (``make pnr PNR_BUILD=small PNR_TOP=ihn_sf``).
-  It has 24,575 cells at synthesis and 68 register-file macros, at 47 %
-  utilization after placement. The router stopped after four rounds with
-  6,413 violations and nets left unrouted, so the flow ended in detailed
-  routing and no timing, power or equivalence was measured on a routed
-  netlist. Its earlier layouts, at older RTL and without the hold margin,
-  left 5,073 to 5,718 violations, most of them spacing faults on M4, the
-  layer of the macros' pins. We have not tried other macro placements or a
-  lower utilization.
-* ``ihn_iobridge`` (port 0) does not route clean (``make pnr
-  PNR_BUILD=small PNR_TOP=ihn_iobridge``). It has 132,014 cells at
-  synthesis and 18 register-file macros (eight of 128x64 in the read data
-  buffer and ten of 64x64 in the write side's RAMs), at 46 % utilization
-  after placement. The router stopped after four rounds with 1,546
-  violations, and the final report then refused to extract the layout (340
-  faults), so no timing, power or equivalence was measured after routing.
-  Its layout at 6461cbc, whose RTL differed only in the bridge's rule-field
-  registers and the give-back field that the bridge drives low, routed with
-  1,204 violations and was proved equal to its RTL.
+* The 575 MHz target at synthesis (``make synth``, slow corner, setup) is
+  missed on the large build by 20.5 ps, -23.8 ps in total over 2 of 410,247
+  endpoints, both from the snoop engine's collection register ``coll_q``
+  into a tracker entry's state register ``ctl_q`` (``make synth``, 1,832,639
+  cells, 422,864 um2 of which 171,901 um2 are 628 macros, 336,276 flops).
+  The small build meets it with 213.4 ps to spare (``make synth
+  SYNTH_BUILD=small``). Synthesis builds for 80 % of the period and builds
+  the buffer trees of wide nets itself (``tools/synth.tcl``), because the
+  check times the netlist as written, with ideal clocks and wires by
+  fan-out, while synthesis steers by its own estimate of the layout, which
+  counts on layout to rebuild those trees and so had left weak drivers on
+  nets of fan-out 15 to 19. With the same RTL the large build was at
+  -201.1 ps before, and aiming at 85 % without the trees gave -416.3 ps.
+  Figures of this check still move by tens of picoseconds with any change
+  of the RTL, on paths the change does not touch, so a later change of any
+  unit can move them again.
+* The whole builds are not laid out by ``make pnr``, which lays out the
+  small build unit by unit (see the README's Layout). A run of the whole
+  small build by ``make pnr PNR_TOP=ihn_top`` at an earlier RTL reached
+  detailed routing and stopped there with nets unrouted, at the same
+  register-file macro pins as ``ihn_sf`` below. The large build's units are
+  not laid out. The top's and the slice's own wiring and gates, and the
+  reset synchronizer, are laid out only within a whole build.
+* A unit laid out alone takes 30 % of the period at each of its ports, which
+  no slice-level budget has set, so its figures do not stand for the whole
+  top, and paths from an input straight to an output of a unit get 40 % of
+  the period less the uncertainty. Its own clock tree reaches its flops
+  earlier (about 70 ps in ``ihn_decide``) or later (about 540 ps in
+  ``ihn_iobridge``) than the 150 ps insertion that the ports are timed
+  with. The second hold repair (``syn/layout_hold_repair.tcl``) closes the
+  outputs of small units with buffers, up to half of the instances.
+LAYOUT_BULLETS
 
 Features not built yet: none beyond the layouts above.
 
