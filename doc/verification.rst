@@ -2204,21 +2204,15 @@ build unless stated.
        ``syn/ihn_top.sdc``, with ideal clocks and wires estimated by fan-out.
        Worst setup and hold slack after place and route at both corners
        (``make pnr``)
-     - missed at synthesis after four attempts. On the present RTL the small
-       build's worst setup slack is -126.9 ps (-36,553 ps total over 1,292
-       of 127,492 endpoints) and the large build's -201.1 ps (-700,371 ps
-       over 17,338 of 410,247 endpoints), the large build's worst from the
-       snoop engine's expected-answer register into its done round robin
-       (``make synth
-       SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``). After layout, missed:
-       the whole builds are not laid out. Of the ten units of the small
-       build, each laid out at the present RTL and config, ``ihn_cport``,
-       ``ihn_regs``, ``ihn_memif``, ``ihn_hazard`` and ``ihn_snoop`` meet
-       setup and hold at both corners, ``ihn_arb`` and ``ihn_tracker`` miss
-       setup by 0.9 and 67.5 ps, ``ihn_decide`` misses hold at the fast
-       corner by 11.1 ps, and ``ihn_sf`` and ``ihn_iobridge`` were left with
-       6,413 and 1,546 router DRC violations and not timed after routing
-       (see Known issues)
+     - missed at synthesis after five attempts on the large build: -31.0 ps
+       worst, -201.3 ps total over 24 of 411,465 endpoints (``make
+       synth``). The small build meets it with 101.1 ps to spare (``make
+       synth SYNTH_BUILD=small``). After layout, missed: the whole builds
+       are not laid out, and of the twelve units of the small build
+       (``make pnr``) nine meet setup and hold at both corners, ``ihn_arb``
+       misses setup by 4.4 ps, and ``ihn_sf``, ``ihn_datapath`` and
+       ``ihn_iobridge`` are left with router DRC violations and not timed
+       after routing (see Known issues)
 
 Tracker waits under the saturation load
 ---------------------------------------
@@ -2331,32 +2325,29 @@ Other make targets
        negative slack, cell area, flop and macro counts and the worst paths,
        and fails on a missing section, an unparsed line or negative slack.
        Four threads (``SYNTH_THREADS``)
-     - outside CI, fails: the clock is missed (see known issues). Large build
-       1,517,158 cells, 376,461 um2 of which 160,710 um2 are 584 macros,
-       312,736 flops. Small build 476,641 cells, 109,308 um2 of which 42,196
-       um2 are 156 macros, 101,165 flops. Under a heavy load the large build
-       took 20 minutes and the small build 10 minutes
+     - outside CI. Large build: fails, missed by 31.0 ps (see known issues),
+       1,809,104 cells, 421,527 um2 of which 171,901 um2 are 628 macros,
+       337,494 flops, in about 15 minutes and 10 GB beside other jobs. Small
+       build: passes with 101.1 ps to spare, 555,598 cells, 122,094 um2 of
+       which 45,956 um2 are 170 macros, 106,767 flops
    * - ``pnr``
-     - synthesis, then layout by the stock OpenROAD-flow-scripts flow with
-       ``syn/config.mk`` and ``syn/ihn_top_layout.sdc`` at the slow (setup)
-       and fast (hold) corners, of the whole top or of one unit
-       (``PNR_TOP``). ``syn/check_layout.py`` reads the summary that the
-       final-report hook writes (setup and hold slack at both corners, area,
-       utilization, macros, power, unrouted nets and router DRC count), and
-       fails on a missing section, an unparsed line, an unrouted net, a DRC
-       violation or negative slack. The routed netlist is then proved equal
-       to the RTL, and ``pnr-gates`` runs ``gates_reset`` and
-       ``gates_smoke_small`` on the small build's synthesized netlist from
-       unknown flop values
-     - outside CI, fails. Small build, by unit at the present RTL and
-       config: ``ihn_cport``, ``ihn_regs``, ``ihn_memif``, ``ihn_hazard``
-       and ``ihn_snoop`` pass every check. ``ihn_arb``, ``ihn_tracker`` and
-       ``ihn_decide`` route clean and are proved equal, but ``ihn_arb`` and
-       ``ihn_tracker`` miss setup at the slow corner and ``ihn_decide``
-       misses hold at the fast one. ``ihn_sf`` and ``ihn_iobridge`` are left
-       with 6,413 and 1,546 router DRC violations. Both gate-level tests pass
-       on the
-       present RTL. The whole builds were not laid out (see known issues)
+     - the small build unit by unit (``PNR_UNITS``, or the units that
+       ``PNR_TOP`` names; ``ihn_top`` is the whole build): each unit is
+       synthesized alone and laid out by the stock OpenROAD-flow-scripts
+       flow with ``syn/config.mk`` and ``syn/ihn_top_layout.sdc`` at the
+       slow (setup) and fast (hold) corners. ``syn/check_layout.py`` reads
+       the summary that the final-report hook writes (setup and hold slack
+       at both corners, area, utilization, macros, power, unrouted nets and
+       router DRC count), and fails on a missing section, an unparsed line,
+       an unrouted net, a DRC violation or negative slack. The routed
+       netlist is then proved equal to the unit's RTL, and ``pnr-gates``
+       runs ``gates_reset`` and ``gates_smoke_small`` on the whole small
+       build's synthesized netlist from unknown flop values
+     - outside CI, fails. Nine of the twelve units pass every check;
+       ``ihn_arb`` misses setup at the slow corner by 4.4 ps, and
+       ``ihn_sf``, ``ihn_datapath`` and ``ihn_iobridge`` are left with router
+       DRC violations (see the README's Layout and the known issues). Both
+       gate-level tests pass on the small build's netlist of the present RTL. The whole builds were not laid out
    * - ``ci``
      - ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and ``formal``
      - 5,437 s on 8 cores for the last clean-clone ``.ci/run`` before the
@@ -2868,11 +2859,14 @@ Failing tests and missed targets:
   number split that burst a second time. The read side now counts such a
   burst as split only once it has left the split queue.
 * The 575 MHz target at synthesis (``make synth``, slow corner, setup) is
-  missed on the large build by 20.5 ps, -23.8 ps in total over 2 of 410,247
-  endpoints, both from the snoop engine's collection register ``coll_q``
-  into a tracker entry's state register ``ctl_q`` (``make synth``, 1,832,639
-  cells, 422,864 um2 of which 171,901 um2 are 628 macros, 336,276 flops).
-  The small build meets it with 213.4 ps to spare (``make synth
+  missed on the large build by 31.0 ps, -201.3 ps in total over 24 of
+  411,465 endpoints (``make synth`` at d4b6961). The worst paths run from
+  one tracker entry's state register ``ctl_q`` into another's (-31.0 to
+  -16.7 ps) and from the snoop engine's collection register ``coll_q``
+  into its done round robin (-25.7 ps). At c6b2e28, before the tracker's
+  send offer was registered, the same settings gave -20.5 ps over 2
+  endpoints, from ``coll_q`` into a tracker entry's ``ctl_q``. The small
+  build meets the clock with 101.1 ps to spare (``make synth
   SYNTH_BUILD=small``). Synthesis builds for 80 % of the period and builds
   the buffer trees of wide nets itself (``tools/synth.tcl``), because the
   check times the netlist as written, with ideal clocks and wires by
@@ -2885,9 +2879,8 @@ Failing tests and missed targets:
   unit can move them again.
 * The whole builds are not laid out by ``make pnr``, which lays out the
   small build unit by unit (see the README's Layout). A run of the whole
-  small build by ``make pnr PNR_TOP=ihn_top`` at an earlier RTL reached
-  detailed routing and stopped there with nets unrouted, at the same
-  register-file macro pins as ``ihn_sf`` below. The large build's units are
+  small build at 99e3ff7, on 8 cores, reached detailed routing and
+  stopped there with nets unrouted. It was not run again. The large build's units are
   not laid out. The top's and the slice's own wiring and gates, and the
   reset synchronizer, are laid out only within a whole build.
 * A unit laid out alone takes 30 % of the period at each of its ports, which
@@ -2898,7 +2891,37 @@ Failing tests and missed targets:
   ``ihn_iobridge``) than the 150 ps insertion that the ports are timed
   with. The second hold repair (``syn/layout_hold_repair.tcl``) closes the
   outputs of small units with buffers, up to half of the instances.
-LAYOUT_BULLETS
+* ``ihn_sf`` does not route (``make pnr PNR_TOP=ihn_sf``, run at c6b2e28,
+  whose RTL of the unit is that of the head). It has 24,742 cells at
+  synthesis and 68 register-file macros, at 47 % utilization after
+  placement. The router stopped after five rounds with 4,706 violations,
+  most of them spacing, short and end-of-line faults on M4, the layer of
+  the macros' pins, where the router finds the pins hemmed in by the
+  supply straps and the macros' own obstructions, and with nets unrouted.
+  So no timing, power or equivalence was measured on a routed netlist.
+* ``ihn_datapath`` (43,152 cells, 8 macros) and ``ihn_iobridge`` (port 0,
+  130,643 cells, 18 macros) route with 824 and 209 router DRC violations,
+  of the same kinds on M4 at the macros' pin edges (run at c6b2e28, whose
+  RTL of these units is that of the head). The final report of each then
+  refused to extract the layout, so neither was timed after routing or
+  proved equal to its RTL. A trial that moves each macro by up to half a
+  track pitch, so that its pins lie between the tracks of the layer above,
+  brought ``ihn_sf`` to 1,633 violations with nets still unrouted. It is
+  not part of the config. That trial ran at 99e3ff7, with the synthesis
+  settings of that commit.
+* ``ihn_arb`` misses setup by 4.4 ps at the slow corner (-25.8 ps total
+  over 15 endpoints, ``make pnr PNR_TOP=ihn_arb`` at d4b6961), on paths
+  from the inputs ``sf_op_s3`` and ``regs_arb_cfg`` straight to the s0
+  operation ``arb_sf_op_s0``, input to output through the unit with 30 % of
+  the period at each end. At c6b2e28, before the arbiter kept each
+  tracker's s1 compares, it missed by 30.1 ps. The present RTL laid out
+  from a netlist synthesized for the full period (the settings before
+  c6b2e28) met setup by 11.8 ps.
+* The tracker's send is offered from a pick made a cycle ahead, so that
+  the data path's send ready reaches only the pick, and a port gets at
+  most one send every other cycle (see the architecture's trackers). The
+  streaming, saturation and latency figures of the README were measured
+  before this change, except where the README names the commit.
 
 Features not built yet: none beyond the layouts above.
 

@@ -62,9 +62,9 @@ export POST_CTS_TCL = $(SYN_DIR)layout_hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_summary.tcl
 
 # RUN TIME
-# The clock is already missed at synthesis, so timing repair is bounded to the
-# worst 10 % of failing endpoints, and the incremental repair in global
-# routing is left out, because it stalls the router on a far-missed clock.
+# Timing repair is bounded to the worst 10 % of failing endpoints, and the
+# incremental repair in global routing is left out, because it stalls the
+# router where a unit misses the clock by far.
 export TNS_END_PERCENT         = 10
 export SKIP_LAST_GASP          = 1
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -156,10 +156,10 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,778 of 1,836), 94.7 % of branch arms (1,261 of 1,332), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 8 whose lines were removed, and their 8 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
-| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | whole builds not laid out (missed after two attempts, stopped by the out-of-memory killer in global placement). Ten units of the small build, each at the present RTL and config: `ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` met; `ihn_arb` -0.9 ps and `ihn_tracker` -67.5 ps setup at WC; `ihn_decide` -11.1 ps hold at BC; `ihn_sf` left with 6,413 router DRC violations and nets unrouted and `ihn_iobridge` with 1,546 violations, neither timed after routing (missed, see Layout) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
-| routed netlist equal to the RTL | proved | eight of the ten units laid out proved (registers free, mode replace); `ihn_sf` and `ihn_iobridge` have no final netlist of the present RTL; whole builds not laid out (missed) | `make pnr PNR_BUILD=small PNR_TOP=unit` |
-| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr-gates` |
-| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL, small build: -126.9 ps worst, -36,553 ps total over 1,292 of 127,492 endpoints, the worst between two tracker entries' state registers; large build: -201.1 ps worst, -700,371 ps total over 17,338 of 410,247 endpoints, the worst from the snoop engine's expected-answer register into its done round robin (missed after four attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues). Alone, at an earlier RTL: `ihn_iobridge_wr` +70.9 ps, `ihn_sf` +2.4 ps, `ihn_regs` +64.2 ps, `ihn_memif` +28.7 ps (large) | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=large`, `make synth-large TOP=unit` |
+| 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | the small build unit by unit, at the present RTL of each unit: `ihn_cport`, `ihn_xbar`, `ihn_regs`, `ihn_hazard`, `ihn_decide`, `ihn_tracker`, `ihn_snoop` and `ihn_memif` met; `ihn_arb` -4.4 ps setup at WC (15 endpoints, input to output); `ihn_sf` nets unrouted and 4,706 router DRC violations; `ihn_datapath` 824 and `ihn_iobridge` 209 violations, neither timed after routing (missed, see Layout). Whole builds and the large build's units not laid out | `make pnr` |
+| routed netlist equal to the RTL | proved | nine of the twelve units of the small build proved (registers free, mode replace); `ihn_sf`, `ihn_datapath` and `ihn_iobridge` not run, because their layouts failed (missed) | `make pnr` |
+| synthesized netlist from unknown values | leaves reset with every control output known, passes one top-level test | small build, present RTL: both pass (`gates_reset`, `gates_smoke_small`); large build not run | `make pnr` (or `make pnr-gates`) |
+| 575 MHz (1.739 ns) at the slow corner | no negative setup slack | present RTL: large build missed by 31.0 ps, -201.3 ps total over 24 of 411,465 endpoints, the worst between two tracker entries' state registers and from the snoop engine's collection register into its done round robin (missed after five attempts; the figures move by tens of picoseconds with any change of the RTL, see the known issues); small build met with 101.1 ps to spare (0 of 128,010 endpoints failing) | `make synth`, `make synth SYNTH_BUILD=small` |
 
 A clean-clone run of `.ci/run` of commit 1b9f3aa with an empty HOME, held
 to 2 cores, passed in 44.9 minutes and took 81.8 minutes of processor time,
@@ -167,9 +167,12 @@ within the limit of 120 minutes and the aim of 150: lint 3.6, test 44.0,
 elab 0.3, mutants 14.8, coverage 13.5 and formal 5.6 (`build/ci_times.txt`;
 see Cost of CI in `doc/verification.rst`).
 
-`make synth` synthesizes a build for ASAP7 with the register-file macros and
-times it at the slow corner, outside CI. The slack above is that of the
-synthesized netlist, before the buffers of wide nets that synthesis leaves to
+`make synth` synthesizes a build (`SYNTH_BUILD`, the large one by
+default) for ASAP7 with the register-file macros and times the netlist at
+the slow corner, outside CI, with ideal clocks and wires estimated by
+fan-out. Synthesis builds for 80 % of the period and builds the buffer
+trees of wide nets itself (`tools/synth.tcl`), so that the netlist meets
+the clock as it is written and not only in synthesis's own estimate of the
 layout. The known issues in `doc/verification.rst` list the worst paths and
 the register bits that synthesis found constant in an earlier RTL (2,283
 in the small build and 4,612 in the large one, traced by unit and not
@@ -177,65 +180,65 @@ removed).
 
 | build | cells | area (um2) | of which macros | flops | macros |
 |---|---|---|---|---|---|
-| large | 1,756,083 | 418,044 | 171,901 | 336,276 | 628 |
-| small | 539,962 | 121,142 | 45,956 | 106,249 | 170 |
+| large | 1,809,104 | 421,527 | 171,901 | 337,494 | 628 |
+| small | 555,598 | 122,094 | 45,956 | 106,767 | 170 |
 
 ## Layout
 
-`make pnr` synthesizes a build, lays it out with the stock
-OpenROAD-flow-scripts flow for ASAP7 (`syn/config.mk`,
-`syn/ihn_top_layout.sdc`), checks the final reports with
-`syn/check_layout.py` and proves the routed netlist equal to the RTL. It
-then runs two tests on the synthesized netlist of the small build, from
-unknown flop values: reset alone (`gates_reset`), which checks every
-control output after reset, and `tb_top_smoke_small` (`gates_smoke_small`).
-Setup and hold are timed at the slow (WC) and fast (BC) corners. Both
-builds are past 40,000 cells, so `make pnr` may lay them out unit by unit
-(`PNR_TOP=unit`) from the same config and SDC. The whole small build was
-tried and did not get through global placement on the shared machine (see
-the known issues), and ten units of the small build have been laid out.
+Both builds are past 40,000 cells, so `make pnr` lays out the small build
+unit by unit. Each unit of `PNR_UNITS` in the Makefile is synthesized alone
+and laid out by the stock OpenROAD-flow-scripts flow for ASAP7, from one
+config and SDC (`syn/config.mk`, `syn/ihn_top_layout.sdc`). The final
+reports are checked by `syn/check_layout.py`, and the routed netlist is
+proved equal to the unit's RTL. The units are `ihn_cport`, `ihn_iobridge`,
+`ihn_xbar` and `ihn_regs` of the top, and `ihn_arb`, `ihn_hazard`,
+`ihn_sf`, `ihn_decide`, `ihn_tracker`, `ihn_snoop`, `ihn_datapath` and
+`ihn_memif` of a slice. Together they hold every module of the design but
+the reset synchronizer, and what the top and the slice hold besides them is
+wiring and a few gates (the status bits and the ports' pending flags).
+`make pnr` then synthesizes the whole small build and runs two tests on
+its netlist from unknown flop values: reset alone (`gates_reset`), which
+checks every control output after reset, and `tb_top_smoke_small`
+(`gates_smoke_small`). Every step runs, and the target fails if any unit
+or test failed. `make pnr PNR_TOP="unit .."` lays out the units named, and
+`PNR_TOP=ihn_top` the whole build.
 
-Ten units of the small build are laid out at the present RTL and config,
-one at a time: `ihn_arb` at commit 30b91fb, `ihn_tracker` at 1b9f3aa and
-the other eight at 056712d, where the RTL of each is that of the head of
-main. The config repairs hold
-after the clock tree with a margin of 15 ps (`HOLD_SLACK_MARGIN`), because
-the flow leaves out the repair after global routing and the extracted clock
-tree reaches the flops a few picoseconds earlier than its estimate. No ECO
-was made, so no ECO script or patch exists, and every row below is a full
-run.
-
-`ihn_cport`, `ihn_regs`, `ihn_memif`, `ihn_hazard` and `ihn_snoop` pass
-every check. `ihn_arb` misses setup by 0.9 ps on 3 endpoints, from its
-request inputs to its s0 operation output, and `ihn_tracker` by 67.5 ps
-from the data path's send ready to its send outputs, both input to output
-through the unit alone with 30 % of the period at each end. `ihn_decide`
-misses hold at the fast corner by 11.1 ps on the outputs
-`dec_trk_start_s5`, driven straight from flops, where the hold repair
-stopped at its buffer limit (276 buffers). The router left `ihn_sf` with
-6,413 DRC violations and nets unrouted, and `ihn_iobridge` with 1,546
-violations, after which the final report refused to extract the layout.
-Neither was timed after routing, and neither has a routed netlist that was
-proved equal to the RTL. The failing paths are listed in the known issues.
+Setup and hold are timed at the slow (WC) and fast (BC) corners. A unit laid out alone takes 30 % of the period at each of its
+ports. The config repairs hold after the clock tree with a margin of 15 ps
+(`HOLD_SLACK_MARGIN`), and a second hold repair with a larger buffer
+allowance follows the flow's own (`syn/layout_hold_repair.tcl`), because
+the ports are timed against a clock insertion of 150 ps that the tree of a
+small unit does not reach. The crossbar's pins take every track, because
+the die that its cells need is too small for them at every second track.
 
 Power is the vectorless estimate of the final report. Cell counts leave
-out fillers, taps and end caps. The counts of `ihn_sf` and `ihn_iobridge`
-are those of synthesis, and their utilization is that of detailed
-placement, because neither final report ran.
+out fillers, taps and end caps. Each row below is a full run of `make pnr PNR_TOP=unit`. The units
+other than `ihn_tracker` and `ihn_arb` were laid out at commit c6b2e28,
+whose RTL of these units is that of the head of main, and `ihn_tracker`
+and `ihn_arb` at d4b6961. The counts and utilization of the three units
+that did not get through their final report are those of synthesis and
+detailed placement.
 
-| `make pnr PNR_BUILD=small PNR_TOP=` | RTL | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
+| `make pnr PNR_TOP=` | RTL | cells | macros | core area (um2) | utilization | setup slack, WC / BC | hold slack, WC / BC | power, WC / BC | routed, router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ihn_cport` | 056712d | 16,556 | 0 | 4,458 | 49.5 % | 166.1 / 414.3 ps | 54.0 / 4.9 ps | 3.2 / 5.3 mW | all nets, 0 | proved |
-| `ihn_regs` | 056712d | 11,257 | 0 | 3,295 | 49.5 % | 331.5 / 496.8 ps | 21.2 / 7.8 ps | 2.3 / 3.8 mW | all nets, 0 | proved |
-| `ihn_memif` | 056712d | 24,098 | 0 | 6,974 | 47.4 % | 368.4 / 788.9 ps | 31.7 / 4.8 ps | 6.2 / 10.1 mW | all nets, 0 | proved |
-| `ihn_arb` | 30b91fb | 9,186 | 0 | 2,528 | 49.0 % | -0.9 / 322.0 ps (missed) | 34.9 / 8.9 ps | 2.3 / 3.7 mW | all nets, 0 | proved |
-| `ihn_tracker` | 1b9f3aa | 41,617 | 0 | 10,499 | 48.6 % | -67.5 / 286.8 ps (missed) | 18.5 / 13.5 ps | 10.7 / 17.5 mW | all nets, 0 | proved |
-| `ihn_hazard` | 056712d | 22,807 | 0 | 6,055 | 47.8 % | 71.0 / 363.9 ps | 54.0 / 8.9 ps | 3.0 / 4.8 mW | all nets, 0 | proved |
-| `ihn_decide` | 056712d | 1,543 | 0 | 242 | 68.6 % | 89.7 / 375.6 ps | 37.0 / -11.1 ps (missed) | 0.19 / 0.31 mW | all nets, 0 | proved |
-| `ihn_snoop` | 056712d | 16,547 | 0 | 4,604 | 47.8 % | 42.2 / 365.2 ps | 39.7 / 8.7 ps | 5.4 / 8.8 mW | all nets, 0 | proved |
-| `ihn_sf` | 056712d | 24,575 | 68 | not reported | 47 % | not timed after routing | not timed after routing | not measured | nets left unrouted, 6,413 DRC violations (missed) | not run: no routed netlist |
-| `ihn_iobridge` | 056712d | 132,014 | 18 | not reported | 46 % | not timed after routing | not timed after routing | not measured | 1,546 DRC violations (missed) | not run: no final netlist |
+| `ihn_cport` | c6b2e28 | 16,855 | 0 | 4,455 | 50.3 % | 324.6 / 488.8 ps | 26.2 / 15.0 ps | 3.8 / 6.2 mW | all nets, 0 | proved |
+| `ihn_iobridge` | c6b2e28 | 130,643 (synthesis) | 18 | not reported | 47 % (placement) | not timed after routing | not timed after routing | not measured | all nets, 209 (missed) | not run: the final report refused extraction |
+| `ihn_xbar` | c6b2e28 | 38,245 | 0 | 9,312 | 53.0 % | 335.0 / 495.2 ps | 20.5 / 14.7 ps | 12 / 20 mW | all nets, 0 | proved |
+| `ihn_regs` | c6b2e28 | 11,351 | 0 | 3,317 | 49.5 % | 392.2 / 525.1 ps | 23.1 / 7.0 ps | 2.3 / 3.7 mW | all nets, 0 | proved |
+| `ihn_arb` | d4b6961 | 10,016 | 0 | 2,732 | 49.6 % | -4.4 / 323.0 ps (missed) | 29.7 / 7.4 ps | 2.5 / 4.1 mW | all nets, 0 | proved |
+| `ihn_hazard` | c6b2e28 | 23,151 | 0 | 6,190 | 47.4 % | 79.1 / 369.4 ps | 57.3 / 6.6 ps | 3.1 / 5 mW | all nets, 0 | proved |
+| `ihn_sf` | c6b2e28 | 24,742 (synthesis) | 68 | not reported | 47 % (placement) | not timed after routing | not timed after routing | not measured | nets unrouted, 4,706 (missed) | not run: no routed netlist |
+| `ihn_decide` | c6b2e28 | 1,589 | 0 | 258 | 66.0 % | 219.1 / 436.1 ps | 20.9 / 12.3 ps | 0.22 / 0.35 mW | all nets, 0 | proved |
+| `ihn_tracker` | d4b6961 | 41,221 | 0 | 10,482 | 48.3 % | 26.6 / 340.1 ps | 15.9 / 14.6 ps | 10 / 17 mW | all nets, 0 | proved |
+| `ihn_snoop` | c6b2e28 | 16,538 | 0 | 4,637 | 47.3 % | 172.1 / 411.5 ps | 33.5 / 10.4 ps | 5.2 / 8.6 mW | all nets, 0 | proved |
+| `ihn_datapath` | c6b2e28 | 43,152 (synthesis) | 8 | not reported | 47 % (placement) | not timed after routing | not timed after routing | not measured | all nets, 824 (missed) | not run: the final report refused extraction |
+| `ihn_memif` | c6b2e28 | 24,970 | 0 | 6,934 | 48.7 % | 402.9 / 807.8 ps | 23.4 / 15.7 ps | 6.2 / 10 mW | all nets, 0 | proved |
 
-The gate-level tests pass on the small build's synthesized netlist of the
-present RTL (`make synth-netlist-small`, then `make pnr-gates`). Units
-not yet laid out, and the whole top, stand in the known issues.
+`make pnr` fails. Nine units pass every check. `ihn_arb` misses setup by
+4.4 ps on paths from its inputs straight to its s0 operation output. The
+router leaves violations on M4 at the register-file macros' pin edges in
+the three units that hold macros: `ihn_sf` with nets unrouted, and
+`ihn_datapath` and `ihn_iobridge`, whose final reports then refuse to
+extract the layout. The failing paths and the state of the layout stand in
+the known issues of `doc/verification.rst`. The gate-level tests
+pass (`gates_reset`, `gates_smoke_small`) on the small build's synthesized netlist of commit d4b6961.
