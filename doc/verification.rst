@@ -2921,7 +2921,11 @@ Failing tests and missed targets:
   the data path's send ready reaches only the pick, and a port gets at
   most one send every other cycle (see the architecture's trackers). The
   streaming, saturation and latency figures of the README were measured
-  before this change, except where the README names the commit.
+  before this change. On seed 1 at d4b6961 (``make test SEEDS=ci``, in a
+  clean-clone ``.ci/run``) streaming reached 87.3 % of the read bandwidth,
+  the highest class waited at most 93 cycles for a tracker and any request
+  208 cycles, and the unloaded miss and the owned read took 5 and 6 cycles.
+  Seeds 2 to 8 were not run again.
 
 Features not built yet: none beyond the layouts above.
 
