@@ -153,7 +153,7 @@ each step, and the tool versions, are given in `tools/README.rst`.
 | any request's wait for a tracker | at most 128 cycles | missed: 212 cycles at worst over seeds 1 to 8 (seed 3), and 287 over seeds 1 to 24 (seed 14), counted the same way. Seed 4 alone of the 24 stays within the bound (124 cycles) | `tb_top_saturation` (`make test`; seeds 9 to 24 as above) |
 | a slow port beside streaming ports | others keep their rate | 98.8 to 100.4 % of their own rate over seeds 1 to 8 (98.9 to 100.3 % on the small build) | `tb_top_slow_port` (`make test`) |
 | one I/O port, four IDs interleaved with a held line | one beat per cycle on R and on W | R missed: 0.919 beats per cycle at worst over seeds 1 to 8 on the large build (seed 4, 0.958 at best) and 0.806 on the small build (seed 2, 0.821 at best). W 1.000 on every seed of both. R interleaves bursts of different IDs at line boundaries, and read data reaches the bridge only as fast as the 16 bursts in flight are answered | `tb_top_io_ids` (`make test`) |
-| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.8 % of lines (1,778 of 1,836), 94.7 % of branch arms (1,261 of 1,332), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
+| line and branch coverage of the RTL, cover points | 90 % each, every cover point hit | small build, present RTL: 96.9 % of lines (1,795 of 1,853), 95.0 % of branch arms (1,275 of 1,342), all 9 cover points hit (`make coverage SEEDS=ci`, as CI runs it); large build, earlier RTL and exclusions (not measured again): 96.9 % of lines (1,698 of 1,753) and 94.9 % of branch arms (1,228 of 1,294), all eight runs passing | `make coverage`, `make coverage COVERAGE_BUILDS=large` |
 | formal proofs at small sizes | ordering, ownership, nothing lost or duplicated, progress | 21 tasks pass: FIFO, round-robin arbiter, crossbar (with the inbound data queues), snoop engine, credit links and the pending-line CAM in full (with the comp-ack table held empty); the slice arbiter's every-cycle properties in full by induction, its credit bound (2A + 4P admitted cycles) in full for every class, its admission bound (2A + 4P cycles, with the urgent rule) to 36 cycles | `make formal` |
 | mutants | 30 drawn, killed or proved | 49 rows (30, 2 of the atomic ALU, 17 for files of more than 150 lines that had no killed or proved row, less 8 whose lines were removed, and their 8 top-ups): 45 killed (m20 on `slice_flows` seed 1), 2 proved equivalent, 2 waived | `make mutants` |
 | 575 MHz after layout, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | the small build unit by unit, at the present RTL of each unit: `ihn_cport`, `ihn_xbar`, `ihn_regs`, `ihn_hazard`, `ihn_decide`, `ihn_tracker`, `ihn_snoop` and `ihn_memif` met; `ihn_arb` -4.4 ps setup at WC (15 endpoints, input to output); `ihn_sf` nets unrouted and 4,706 router DRC violations; `ihn_datapath` 824 and `ihn_iobridge` 209 violations, neither timed after routing (missed, see Layout). Whole builds and the large build's units not laid out | `make pnr` |
@@ -165,7 +165,12 @@ A clean-clone run of `.ci/run` of commit 1b9f3aa with an empty HOME, held
 to 2 cores, passed in 44.9 minutes and took 81.8 minutes of processor time,
 within the limit of 120 minutes and the aim of 150: lint 3.6, test 44.0,
 elab 0.3, mutants 14.8, coverage 13.5 and formal 5.6 (`build/ci_times.txt`;
-see Cost of CI in `doc/verification.rst`).
+see Cost of CI in `doc/verification.rst`). A clean-clone run of d4b6961,
+with an empty HOME on all 8 cores while layouts of other jobs shared the
+machine (load average about 19), passed in 48.0 minutes and took 124.1
+minutes of processor time: lint 4.8, test 70.4, elab 0.5, mutants 27.2,
+coverage 14.4 and formal 6.9. It was not held to 2 cores, and its
+processor time is inflated by the shared cores.
 
 `make synth` synthesizes a build (`SYNTH_BUILD`, the large one by
 default) for ASAP7 with the register-file macros and times the netlist at
