@@ -415,7 +415,13 @@ that the tracker unit offers (``trk_arb_rerun_valid``, its index and request)
 is not registered yet. The arbiter therefore keeps the set of every
 tracker's request from its allocation, because a woken or replayed request
 keeps its line, and it compares every tracker's set with the set in s1 and
-the sweep's window from registers. The pipeline moves in every cycle, so s2
+the sweep's window from registers. Those of s1 to s5 are the arbiter's own:
+the filter's pipeline moves in every cycle and passes each op's valid bit
+and set on unchanged, so the arbiter shifts the valid bit and set of the op
+that it sends into five registers of its own, which hold what the filter
+holds in s1 to s5. No compare of the interlock reads the filter's stages,
+and no path runs from them through the arbiter to its s0 op. The bound
+checks compare the copy with the filter's stages in every cycle. The pipeline moves in every cycle, so s2
 to s5 hold the ops that were in s1 in the four cycles before. Each tracker
 keeps its s1 compares of those four cycles in a shift register, which is set
 whole at its allocation. That blocks nothing that the tracker's own op, then
@@ -427,7 +433,8 @@ compare lies on the path from a tracker entry through the rerun choice to
 the filter RAMs' read registers. That path still holds the tracker unit's
 choice of the offer and the arbiter's slot choice. It closes once the
 tracker unit offers the woken request from registers, held until it is
-taken. Port requests are compared with the sets in s1 to s5 as they arrive.
+taken. Port requests, register operations and sweep steps are compared
+with the copy of s1 to s5 as they arrive.
 The port choice ranks every pair of ports by their grant flags, promoted
 classes, classes and round-robin pointers before eligibility is known, so
 eligibility only masks ports out of a fixed order. The tracker, RETRY and
