@@ -451,6 +451,21 @@ module ihn_arb_formal
   a_trk_set :
   assert property (@(posedge clk) !rst_n || (u_dut.trk_set_q == trk_set_q));
 
+  // The interlock's own copy of the pipeline
+  a_stage_copy :
+  assert property (@(posedge clk) !rst_n || (u_dut.stage_valid == {sf_op_s5.valid,
+      sf_op_s4.valid, sf_op_s3.valid, sf_op_s2.valid, sf_op_s1.valid}));
+  for (genvar k = 0; k < 5; k++) begin : g_stage_inv
+    pipe_op_t stage;
+
+    assign stage = (k == 0) ? sf_op_s1 : (k == 1) ? sf_op_s2 : (k == 2) ? sf_op_s3
+        : (k == 3) ? sf_op_s4 : sf_op_s5;
+
+    a_stage_set :
+    assert property (@(posedge clk) !rst_n || !stage.valid
+                     || (u_dut.stage_set[k] == stage.set));
+  end
+
   for (genvar trk = 0; trk < NUM_TRK; trk++) begin : g_trk_inv
     a_hold_bound :
     assert property (@(posedge clk) !rst_n || !busy_q[trk] || (int'(hold_q[trk]) <= HOLD_MAX));

@@ -74,7 +74,9 @@ module ihn_arb_chk
     input set_t                                   rerun_set,
     input logic                                   rerun_clear,
     input logic      [PORT_W-1:0]                 event_port_q,
-    input qos_t                                   event_class_q
+    input qos_t                                   event_class_q,
+    input logic      [          4:0]              stage_valid,
+    input set_t      [          4:0]              stage_set
 );
 
   int unsigned failures = 0;  // read by testbenches
@@ -281,6 +283,20 @@ module ihn_arb_chk
                    || (sweep_pending && (rerun_set == sweep_window[0]
                    || rerun_set == sweep_window[1] || rerun_set == sweep_window[2]
                    || rerun_set == sweep_window[3] || rerun_set == sweep_window[4]))))
+  else begin
+    failures++;
+    $error;
+  end
+
+  // The interlock's own copy of s1 to s5 is the filter's pipeline
+  a_stage_copy :
+  assert property (stage_valid == {sf_op_s5.valid, sf_op_s4.valid, sf_op_s3.valid,
+                                   sf_op_s2.valid, sf_op_s1.valid}
+                   && (!sf_op_s1.valid || stage_set[0] == sf_op_s1.set)
+                   && (!sf_op_s2.valid || stage_set[1] == sf_op_s2.set)
+                   && (!sf_op_s3.valid || stage_set[2] == sf_op_s3.set)
+                   && (!sf_op_s4.valid || stage_set[3] == sf_op_s4.set)
+                   && (!sf_op_s5.valid || stage_set[4] == sf_op_s5.set))
   else begin
     failures++;
     $error;

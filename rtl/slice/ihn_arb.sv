@@ -118,13 +118,25 @@ module ihn_arb
 
   // ---------------------------------------------------------------------------
   // INTERLOCK
-  logic [NUM_STAGES-1:0] stage_valid;
+  // The filter's pipeline moves every cycle and passes each op's valid bit and
+  // set on unchanged, so s1 to s5 hold the s0 ops of the five cycles before.
+  // The interlock keeps its own copy of them, shifted from the op it sends,
+  // and reads none of the filter's stages: its compares then start from flops
+  // of this unit, not from the filter's.
+  logic [NUM_STAGES-1:0] stage_valid;  // bit k: s(k+1)
   set_t [NUM_STAGES-1:0] stage_set;
 
-  assign stage_valid = {
-    sf_op_s5.valid, sf_op_s4.valid, sf_op_s3.valid, sf_op_s2.valid, sf_op_s1.valid
-  };
-  assign stage_set = {sf_op_s5.set, sf_op_s4.set, sf_op_s3.set, sf_op_s2.set, sf_op_s1.set};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[NUM_STAGES-2:0], arb_sf_op_s0.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_set <= {stage_set[NUM_STAGES-2:0], arb_sf_op_s0.set};
+  end
 
   function automatic logic set_in_flight(set_t set, logic [NUM_STAGES-1:0] valid,
                                          set_t [NUM_STAGES-1:0] sets);
@@ -577,7 +589,8 @@ module ihn_arb
     end
   end
 
-  // Fields the arbiter has no use for
+  // Fields the arbiter has no use for. The filter's stages are read only by
+  // the bound checks, which compare the interlock's copy with them.
   logic unused_fields;
 
   assign unused_fields = ^{
